@@ -1,0 +1,253 @@
+// Korat-TIC core: four timestamping channels, register bank and result arithmetic.
+// The macros' responses run through capture, fine lookup and the per-channel
+// sequencer into the final arithmetic, whose results land in the register bank.
+// The AXI write master is held idle until the ring writer is built.
+module kt_top
+  import kt_pkg::*;
+#(
+  parameter int unsigned FE_LATENCY = FE_LATENCY_DEFAULT,
+  parameter logic [COARSE_W-1:0] COARSE_PRESET = '0,
+  parameter logic [COUNT_TOP_W-1:0] COUNT_TOP_PRESET = '0,
+  parameter int unsigned SPACING_CYCLES = SPACING_LIMIT
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // APB4 slave
+  input  logic                               psel_i,
+  input  logic                               penable_i,
+  input  logic                               pwrite_i,
+  input  logic [APB_ADDR_W-1:0]              paddr_i,
+  input  logic [APB_DATA_W-1:0]              pwdata_i,
+  input  logic [APB_DATA_W/8-1:0]            pstrb_i,
+  input  logic [2:0]                         pprot_i,
+  output logic                               pready_o,
+  output logic [APB_DATA_W-1:0]              prdata_o,
+  output logic                               pslverr_o,
+  output logic                               irq_o,
+
+  // AXI4 write master
+  output logic                               awvalid_o,
+  input  logic                               awready_i,
+  output logic [AXI_ID_W-1:0]                awid_o,
+  output logic [AXI_ADDR_W-1:0]              awaddr_o,
+  output logic [7:0]                         awlen_o,
+  output logic [2:0]                         awsize_o,
+  output logic [1:0]                         awburst_o,
+  output logic                               awlock_o,
+  output logic [3:0]                         awcache_o,
+  output logic [2:0]                         awprot_o,
+  output logic                               wvalid_o,
+  input  logic                               wready_i,
+  output logic [AXI_DATA_W-1:0]              wdata_o,
+  output logic [AXI_DATA_W/8-1:0]            wstrb_o,
+  output logic                               wlast_o,
+  input  logic                               bvalid_i,
+  output logic                               bready_o,
+  input  logic [AXI_ID_W-1:0]                bid_i,
+  input  logic [1:0]                         bresp_i,
+
+  // front-end macros
+  output logic [NUM_CH-1:0]                  fe_arm_o,
+  output logic [NUM_CH-1:0]                  fe_fall_o,
+  output logic [NUM_CH-1:0]                  fe_cal_o,
+  output logic [NUM_CH-1:0]                  fe_disarm_o,
+  input  logic [NUM_CH-1:0]                  fe_valid_i,
+  input  logic [NUM_CH-1:0]                  fe_empty_i,
+  input  logic [NUM_CH-1:0][TAPS-1:0]        fe_taps_i,
+  input  logic [NUM_CH-1:0][GRAY_W-1:0]      fe_count_i
+);
+
+  logic                              rst_n;
+
+  logic [COARSE_W-1:0]               coarse;
+  kt_ch_cfg_t [NUM_CH-1:0]           shadow_cfg;
+  kt_ch_cfg_t [NUM_CH-1:0]           active_cfg;
+  kt_global_cfg_t                    global_cfg;
+  logic                              commit_valid;
+  kt_commit_t                        commit;
+  logic [NUM_CH-1:0]                 switch_now;
+
+  logic [NUM_CH-1:0]                 tag_valid;
+  kt_tag_t [NUM_CH-1:0]              tag;
+  logic [NUM_CH-1:0]                 response;
+
+  logic [NUM_CH-1:0]                 cap_valid;
+  kt_cap_t [NUM_CH-1:0]              cap;
+  logic [NUM_CH-1:0]                 cal_valid;
+  logic [NUM_CH-1:0][CODE_W-1:0]     cal_code;
+
+  logic [NUM_CH-1:0]                 lookup_valid;
+  logic [NUM_CH-1:0][CODE_W-1:0]     lookup_code;
+  kt_fine_t [NUM_CH-1:0]             lookup;
+
+  logic [NUM_CH-1:0]                 stamp_valid;
+  kt_stamp_t [NUM_CH-1:0]            stamp;
+  logic [NUM_CH-1:0]                 marker;
+
+  logic                              job_valid;
+  kt_job_t                           job;
+  logic [NUM_CH-1:0]                 seq_release;
+  logic [NUM_CH-1:0]                 no_signal;
+
+  logic [FIN_FREE_W-1:0]             fin_free;
+  logic                              fin_reserved_enq;
+  logic                              result_valid;
+  kt_result_t                        result;
+
+  // reset
+  kt_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // registers and commit
+  kt_regs u_regs (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .pstrb_i            (pstrb_i),
+    .pprot_i            (pprot_i),
+    .pready_o           (pready_o),
+    .prdata_o           (prdata_o),
+    .pslverr_o          (pslverr_o),
+    .irq_o              (irq_o),
+    .coarse_i           (coarse),
+    .shadow_cfg_o       (shadow_cfg),
+    .active_cfg_o       (active_cfg),
+    .global_cfg_o       (global_cfg),
+    .commit_valid_o     (commit_valid),
+    .commit_o           (commit),
+    .switch_i           (switch_now),
+    .marker_i           (marker),
+    .no_signal_i        (no_signal),
+    .fin_free_i         (fin_free),
+    .fin_reserved_enq_i (fin_reserved_enq),
+    .seq_release_i      (seq_release),
+    // Until the statistics unit exists, its reservation is returned with the marker.
+    .stats_release_i    (marker),
+    .result_valid_i     (result_valid),
+    .result_i           (result)
+  );
+
+  // schedule and arming
+  kt_timebase #(
+    .FE_LATENCY    (FE_LATENCY),
+    .COARSE_PRESET (COARSE_PRESET)
+  ) u_timebase (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .shadow_cfg_i   (shadow_cfg),
+    .active_cfg_i   (active_cfg),
+    .commit_valid_i (commit_valid),
+    .commit_i       (commit),
+    .switch_o       (switch_now),
+    .coarse_o       (coarse),
+    .fe_arm_o       (fe_arm_o),
+    .fe_fall_o      (fe_fall_o),
+    .fe_cal_o       (fe_cal_o),
+    .fe_disarm_o    (fe_disarm_o),
+    .tag_valid_o    (tag_valid),
+    .tag_o          (tag),
+    .response_i     (response)
+  );
+
+  // capture, one per channel
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
+    kt_capture #(
+      .FE_LATENCY       (FE_LATENCY),
+      .COUNT_TOP_PRESET (COUNT_TOP_PRESET),
+      .SPACING_CYCLES   (SPACING_CYCLES)
+    ) u_capture (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .coarse_i    (coarse),
+      .tag_valid_i (tag_valid[ch]),
+      .tag_i       (tag[ch]),
+      .fe_valid_i  (fe_valid_i[ch]),
+      .fe_empty_i  (fe_empty_i[ch]),
+      .fe_taps_i   (fe_taps_i[ch]),
+      .fe_count_i  (fe_count_i[ch]),
+      .response_o  (response[ch]),
+      .cap_valid_o (cap_valid[ch]),
+      .cap_o       (cap[ch]),
+      .cal_valid_o (cal_valid[ch]),
+      .cal_code_o  (cal_code[ch])
+    );
+  end
+
+  // fine tables
+  kt_calib u_calib (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .lookup_valid_i (lookup_valid),
+    .lookup_code_i  (lookup_code),
+    .lookup_o       (lookup),
+    .cal_valid_i    (cal_valid),
+    .cal_code_i     (cal_code)
+  );
+
+  // timestamp assembly
+  kt_stamp u_stamp (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cap_valid_i    (cap_valid),
+    .cap_i          (cap),
+    .lookup_valid_o (lookup_valid),
+    .lookup_code_o  (lookup_code),
+    .lookup_i       (lookup),
+    .stamp_valid_o  (stamp_valid),
+    .stamp_o        (stamp),
+    .marker_o       (marker)
+  );
+
+  // measurement sequencing
+  kt_seq u_seq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .stamp_valid_i (stamp_valid),
+    .stamp_i       (stamp),
+    .active_cfg_i  (active_cfg),
+    .job_valid_o   (job_valid),
+    .job_o         (job),
+    .release_o     (seq_release),
+    .no_signal_o   (no_signal)
+  );
+
+  // final arithmetic
+  kt_fin u_fin (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .job_valid_i    (job_valid),
+    .job_i          (job),
+    .free_o         (fin_free),
+    .reserved_enq_o (fin_reserved_enq),
+    .result_valid_o (result_valid),
+    .result_o       (result)
+  );
+
+  // AXI write master idle
+  assign awvalid_o = 1'b0;
+  assign awid_o    = '0;
+  assign awaddr_o  = '0;
+  assign awlen_o   = '0;
+  assign awsize_o  = 3'd3;
+  assign awburst_o = 2'b01;
+  assign awlock_o  = 1'b0;
+  assign awcache_o = 4'b0010;
+  assign awprot_o  = 3'b000;
+  assign wvalid_o  = 1'b0;
+  assign wdata_o   = '0;
+  assign wstrb_o   = '0;
+  assign wlast_o   = 1'b0;
+  assign bready_o  = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{awready_i, wready_i, bvalid_i, bid_i, bresp_i, global_cfg};
+
+endmodule
