@@ -107,6 +107,9 @@ ends):
 * ``awvalid_o``, ``wvalid_o`` and ``bready_o`` are low;
 * ``fe_arm_o`` is low and ``fe_disarm_o`` is high on every channel.
 
+``fe_disarm_o`` also stays high in cycle ``COARSE_PRESET``, the first cycle
+after the internal reset ends, because it comes from a flop that reset sets.
+
 The macros are not reset with the block and can still hold an arm, so the
 disarm is held during reset and the core protects itself after it. In cycles
 ``COARSE_PRESET`` to ``COARSE_PRESET + FE_LATENCY`` no arm is driven, and
@@ -251,11 +254,21 @@ index.
 Every arm carries a tag: kind (measurement, calibration or switch token),
 epoch, gate index, boundary, switch and stop flags, and the captured edge.
 The gate index of a boundary arm is that of the gate it opens; other arms
-carry the index of the gate they fall in.
+carry the index of the gate they fall in. When ticks merge across more than
+one boundary, the arm carries the gate index of the latest merged tick.
 
 No-signal timeout. An arm driven in cycle a whose response has not arrived
 by cycle a + TIMEOUT - 1 is disarmed in cycle a + TIMEOUT. The macro then
-returns an empty response, or the capture if it raced with the disarm.
+returns an empty response, or the capture if it raced with the disarm. An
+arm is *outstanding* in cycle d if it was driven before d and its response
+comes in cycle d or later, and only an outstanding arm is disarmed, at most
+once: a stop while a timed-out arm waits for its empty response drives no
+second disarm.
+
+A switching boundary arm already uses the new settings in full (edge and
+timeout). If its tick is deferred, the switch still happens in the tick's
+cycle and the schedule counts from it; the deferred arm carries the switch
+and the new epoch. A stop drops any deferred tick.
 
 Cross-channel arming (*not built yet*). Arm sources per channel are its own
 schedule and, for the paired modes, another channel's capture plus the
@@ -288,7 +301,9 @@ except a write to COMMIT, which completes after at most four wait states
 while the settings are validated. Unmapped addresses, writes to read-only
 registers and reads of write-only registers return PSLVERR with read data 0
 and change nothing. Bits above a register's width read as 0 and ignore
-writes. PSTRB selects the bytes written in RW registers.
+writes, and so do the unused bits inside a register (CFG bit 7, CAL_CTRL
+bits 7:1, IRQ_EN bits that are not STATUS bits). PSTRB selects the bytes
+written in RW and W1C registers and is ignored on COMMIT.
 
 Global registers
 ----------------
@@ -371,7 +386,8 @@ Offset (active)    Name            Reset             Meaning
 0x18 (0x58)        NOMINAL_HI      0x98              nominal value, bits 63:32
 0x1C (0x5C)        BLOCK           100               gates per statistics block (17 bits)
 0x60               FTB_ACTIVE      96,000,000        the channel's active F, copied at its switch
-0x64               STATE           0                 bit 0 running, bit 1 commit pending
+0x64               STATE           0                 bit 0 running (the active enable), bit 1
+                                                     commit pending
 0x80 .. 0xBC       RESULT          0                 latest result window, 16 words
 0xC0 .. 0xFC       STATS           0                 latest statistics window, 16 words
                                                      (reads 0, *not built yet*)
@@ -381,8 +397,9 @@ Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
 4 pulse width and duty, 5 gated totalize, 6 raw streaming. Only mode 0 is
 built; a commit that enables a channel in another mode is refused.
 
-Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into a
-read buffer and returns word 0; reads of words 1 to 15 return the buffer. A
+Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into
+that window's read buffer and returns word 0; reads of words 1 to 15 return
+the buffer, which holds zeros until the first read of word 0. A
 result that is written in the same cycle as that read of word 0 is not in the
 buffer; the next read of word 0 gets it. Word i holds bits 32i+31:32i of the
 result record.
@@ -442,7 +459,7 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 
 A channel is *paired* with its partner when its mode is ratio or time
-interval or its arm source is the partner. For every named channel, in both
+interval or its arm source is the partner, whether or not it is enabled. For every named channel, in both
 its active and its shadow settings, a paired channel's partner must be
 named, and every channel that is paired with a named channel must be named.
 A pair is therefore always named, switched and stopped together.
@@ -466,10 +483,13 @@ its active copy, and the channel's FTB_ACTIVE to the active global FTB.
   boundary that closes the old gate under the old epoch and opens gate 0 of
   the new epoch.
 * A stopped channel switches in cycle w + 2 with a token. If the commit
-  enables it, its first tick is in cycle w + 3 and opens gate 0.
+  enables it, its first tick is in cycle w + 3 and opens gate 0; if it
+  leaves the channel off, the token is a stop token.
 * A running channel that the commit disables stops in cycle w + 2. Its
   outstanding arm, if any, is disarmed in that cycle, and a stop token
-  follows that arm.
+  follows that arm. The disarm is certain when the arm's response has not
+  arrived by cycle w + 1; when it arrives in w + 1 the disarm may still be
+  driven and is ignored by the macro. A tick in cycle w + 2 is dropped.
 
 Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
@@ -479,7 +499,9 @@ PENDING clears for its channels and COMMIT_DONE is set. Arms issued after the
 switch carry the new epoch. Units that act later in the pipeline take what
 they need from tags and jobs, never from the active copy.
 
-Each channel has its own active F (FTB_ACTIVE), loaded at its switch, and
+Active copies change at the end of the switch cycle and read the new value
+from the next cycle. Each channel has its own active F (FTB_ACTIVE), loaded
+at its switch from the active global FTB of that cycle, and
 every gate result uses the F of its own epoch. A commit that changes FTB must
 name every running channel, so no gate mixes two values of F.
 
@@ -516,15 +538,18 @@ order.
   Any other stamp joins the open gate.
 * An empty response that was not caused by a stop is a no-signal event: the
   open gate closes on its last stamp flagged *no-signal*, NO_SIGNAL[c] is
-  set, and the next stamp opens a new gate flagged *gap*. That gate closes at
-  the next boundary as usual.
+  set, and the next stamp opens a new gate flagged *gap*, whether or not a
+  gate was open. That gate closes at the next boundary as usual. This holds
+  for a timed-out switch arm as well: the first gate of the new epoch is then
+  flagged gap.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
   marker follows it.
 * A switch stamp closes the old gate as a boundary does (or as an edge
   change, above); the switch then loads the new settings.
-* A gate closed with fewer than two stamps gives a result flagged *no-data*
-  with zero values.
+* A gate closed with fewer than two stamps gives a result flagged *no-data*.
+  Its samples (1) and open_ts are those of the gate, and value0, value1,
+  deviation, delta_count and delta_time are zero.
 
 The gate index of a result is the gate index of its opening stamp's tag. The
 results of a channel leave kt_fin in the order their gates closed.
@@ -734,7 +759,8 @@ STATUS write of 1 and hardware set of that bit     the bit stays set
 Result written and read of its window's word 0     the read buffer holds the previous result
 Write of a shadow register of a pending channel    PSLVERR, no change
 COMMIT write and a marker that completes an        the order is free: the commit may be
-overlapping commit during its wait states          accepted or refused with OVERLAP
+overlapping commit in the 5 cycles before the      accepted or refused with OVERLAP
+write completes
 COMMIT completes in cycle w and a boundary tick    the switch is at the first boundary tick
 of a named channel                                 in cycle w + 2 or later
 Timeout of a boundary arm that carries a switch    the switch acts on the empty response

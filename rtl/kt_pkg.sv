@@ -237,13 +237,13 @@ package kt_pkg;
     COMMIT_OK          = 4'd0,
     COMMIT_ERR_EMPTY   = 4'd1,
     COMMIT_ERR_OVERLAP = 4'd2,
-    COMMIT_ERR_RANGE   = 4'd3,
-    COMMIT_ERR_SPAN    = 4'd4,
-    COMMIT_ERR_STREAM  = 4'd5,
-    COMMIT_ERR_PAIRING = 4'd6,
-    COMMIT_ERR_FTB     = 4'd7,
-    COMMIT_ERR_ROOM    = 4'd8,
-    COMMIT_ERR_MODE    = 4'd9
+    COMMIT_ERR_MODE    = 4'd3,
+    COMMIT_ERR_RANGE   = 4'd4,
+    COMMIT_ERR_SPAN    = 4'd5,
+    COMMIT_ERR_STREAM  = 4'd6,
+    COMMIT_ERR_PAIRING = 4'd7,
+    COMMIT_ERR_FTB     = 4'd8,
+    COMMIT_ERR_ROOM    = 4'd9
   } kt_commit_err_e;
 
   // register offsets, global block
