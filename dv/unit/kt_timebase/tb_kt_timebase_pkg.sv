@@ -1,0 +1,141 @@
+// Reference model, macro stand-in and environment of the kt_timebase testbench
+package tb_kt_timebase_pkg;
+  import kt_pkg::*;
+
+  localparam longint REARM_CYCLES = 4;
+  localparam longint NEVER = 64'sd1 <<< 60;
+  localparam longint unsigned COARSE_MASK = (64'd1 << COARSE_W) - 1;
+  localparam int unsigned REPORT_LIMIT = 40;
+
+  // what one channel shows in one cycle
+  typedef struct packed {
+    logic    arm;
+    logic    fall;
+    logic    cal;
+    logic    disarm;
+    logic    tag_valid;
+    kt_tag_t tag;
+    logic    switch_now;
+  } ch_out_t;
+
+  typedef enum int {
+    SIGNAL_FAST,
+    SIGNAL_SLOW,
+    SIGNAL_DEAD,
+    SIGNAL_MIXED
+  } signal_e;
+
+  function automatic string tag_text(kt_tag_t tag);
+    return $sformatf("kind=%0d epoch=%0d gate=%0d boundary=%0b switch=%0b stop=%0b fall=%0b",
+                     tag.kind, tag.epoch, tag.gate, tag.boundary, tag.epoch_switch, tag.stop,
+                     tag.fall_edge);
+  endfunction
+
+  function automatic string out_text(ch_out_t out);
+    string text;
+    text = $sformatf("arm=%0b fall=%0b cal=%0b disarm=%0b switch=%0b tag_valid=%0b", out.arm,
+                     out.fall, out.cal, out.disarm, out.switch_now, out.tag_valid);
+    if (out.tag_valid) text = {text, " ", tag_text(out.tag)};
+    return text;
+  endfunction
+
+  function automatic kt_ch_cfg_t make_cfg(int unsigned channel, bit enable, int unsigned sample,
+                                          int unsigned gate, int unsigned timeout, bit fall);
+    kt_ch_cfg_t cfg;
+    cfg            = '0;
+    cfg.enable     = enable;
+    cfg.mode       = MODE_RECIP;
+    cfg.fall_edge  = fall;
+    cfg.arm_source = ARM_OWN;
+    cfg.partner    = CH_W'(channel);
+    cfg.sample     = SAMPLE_W'(sample);
+    cfg.gate       = GATE_W'(gate);
+    cfg.holdoff    = '0;
+    cfg.timeout    = TIMEOUT_W'(timeout);
+    cfg.nominal    = NOMINAL_RESET;
+    cfg.block      = BLOCK_RESET;
+    cfg.ftb        = FTB_RESET;
+    return cfg;
+  endfunction
+
+  function automatic kt_ch_cfg_t reset_cfg(int unsigned channel);
+    return make_cfg(channel, 1'b0, 32'(SAMPLE_RESET), 32'(GATE_RESET), 32'(TIMEOUT_RESET), 1'b0);
+  endfunction
+
+  // Settings with every field random, for channels the DUT must not read.
+  function automatic kt_ch_cfg_t junk_cfg();
+    kt_ch_cfg_t cfg;
+    logic [$bits(kt_ch_cfg_t)-1:0] bits;
+    for (int i = 0; i < $bits(kt_ch_cfg_t); i += 32) begin
+      for (int j = 0; j < 32 && i + j < $bits(kt_ch_cfg_t); j++) begin
+        bits[i+j] = $urandom_range(1, 0) == 1;
+      end
+    end
+    cfg = kt_ch_cfg_t'(bits);
+    return cfg;
+  endfunction
+
+  // checks, errors and how often each case was reached
+  class tb_tally;
+    string       name;
+    int unsigned checks;
+    int unsigned errors;
+    int unsigned ticks;
+    int unsigned boundary_ticks;
+    int unsigned arms;
+    int unsigned deferred_arms;
+    int unsigned merged_arms;
+    int unsigned merged_boundaries;
+    int unsigned multi_boundaries;
+    int unsigned timeout_disarms;
+    int unsigned stop_disarms;
+    int unsigned stops_idle;
+    int unsigned starts;
+    int unsigned starts_off;
+    int unsigned window_held;
+    int unsigned boundary_switches;
+    int unsigned switches_at_w2;
+    int unsigned boundaries_at_w1;
+    int unsigned deferred_switch_arms;
+    int unsigned rearm_held;
+    int unsigned response_at_timeout;
+    int unsigned disarm_races;
+    int unsigned resets;
+    int unsigned coarse_wraps;
+    int unsigned commits;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        errors++;
+        if (errors <= REPORT_LIMIT) $error("[%s] %s", name, what);
+      end
+    endfunction
+
+    function void show();
+      $display("[%s] checks %0d errors %0d", name, checks, errors);
+      $display("[%s] ticks %0d boundary ticks %0d arms %0d deferred %0d merged %0d", name, ticks,
+               boundary_ticks, arms, deferred_arms, merged_arms);
+      $display("[%s] merged boundary %0d two or more boundaries %0d rearm held %0d", name,
+               merged_boundaries, multi_boundaries, rearm_held);
+      $display("[%s] timeout disarms %0d response at the timeout edge %0d races %0d", name,
+               timeout_disarms, response_at_timeout, disarm_races);
+      $display("[%s] commits %0d starts %0d starts staying off %0d stops with disarm %0d idle %0d",
+               name, commits, starts, starts_off, stop_disarms, stops_idle);
+      $display("[%s] boundary switches %0d at w+2 %0d boundary at w+1 passed %0d deferred %0d",
+               name, boundary_switches, switches_at_w2, boundaries_at_w1, deferred_switch_arms);
+      $display("[%s] window held %0d resets %0d coarse wraps %0d", name, window_held, resets,
+               coarse_wraps);
+    endfunction
+  endclass
+
+  `include "tb_kt_timebase_model.svh"
+  `include "tb_kt_timebase_macro.svh"
+  `include "tb_kt_timebase_env.svh"
+  `include "tb_kt_timebase_program.svh"
+
+endpackage

@@ -1,0 +1,110 @@
+// Coarse counter and the four channel schedulers. After reset the disarm outputs
+// stay high for one more cycle and no arm goes out for FE_LATENCY + 1 cycles,
+// because the macros keep any arm they held when the block was reset.
+module kt_timebase
+  import kt_pkg::*;
+#(
+  parameter int unsigned                FE_LATENCY    = FE_LATENCY_DEFAULT,
+  parameter logic        [COARSE_W-1:0] COARSE_PRESET = '0
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  kt_ch_cfg_t [  NUM_CH-1:0] shadow_cfg_i,
+  input  kt_ch_cfg_t [  NUM_CH-1:0] active_cfg_i,
+  input  logic                      commit_valid_i,
+  input  kt_commit_t                commit_i,
+  output logic       [  NUM_CH-1:0] switch_o,
+  output logic       [COARSE_W-1:0] coarse_o,
+  output logic       [  NUM_CH-1:0] fe_arm_o,
+  output logic       [  NUM_CH-1:0] fe_fall_o,
+  output logic       [  NUM_CH-1:0] fe_cal_o,
+  output logic       [  NUM_CH-1:0] fe_disarm_o,
+  output logic       [  NUM_CH-1:0] tag_valid_o,
+  output kt_tag_t    [  NUM_CH-1:0] tag_o,
+  input  logic       [  NUM_CH-1:0] response_i
+);
+
+  // One spare count keeps the window compare meaningful at FE_LATENCY 0.
+  localparam int unsigned WINDOW_W = $clog2(FE_LATENCY + 3);
+  localparam logic [WINDOW_W-1:0] WINDOW_LEN = WINDOW_W'(FE_LATENCY + 1);
+  localparam int unsigned COARSE_LOW_W = COARSE_W / 2;
+  localparam int unsigned COARSE_HIGH_W = COARSE_W - COARSE_LOW_W;
+  localparam logic [COARSE_LOW_W-1:0] COARSE_LOW_ALMOST = {{(COARSE_LOW_W - 1) {1'b1}}, 1'b0};
+
+  logic [ COARSE_LOW_W-1:0] coarse_low_q;
+  logic [COARSE_HIGH_W-1:0] coarse_high_q;
+  logic                     coarse_carry_q;
+  logic [     COARSE_W-1:0] coarse_q;
+  logic                     reset_disarm_q;
+  logic [     WINDOW_W-1:0] window_q;
+  logic                     window_next;
+  logic [       NUM_CH-1:0] channel_disarm;
+
+  // Coarse count in two halves. The carry into the upper half is registered a cycle ahead,
+  // when the lower half is one below all ones, so no carry chain spans all 48 bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_low_q   <= COARSE_PRESET[COARSE_LOW_W-1:0];
+      coarse_high_q  <= COARSE_PRESET[COARSE_W-1:COARSE_LOW_W];
+      coarse_carry_q <= COARSE_PRESET[COARSE_LOW_W-1:0] == '1;
+    end else begin
+      coarse_low_q   <= coarse_low_q + 1'b1;
+      coarse_high_q  <= coarse_high_q + COARSE_HIGH_W'(coarse_carry_q);
+      coarse_carry_q <= coarse_low_q == COARSE_LOW_ALMOST;
+    end
+  end
+
+  assign coarse_q = {coarse_high_q, coarse_low_q};
+  assign coarse_o = coarse_q;
+
+  // reset window, counting down from FE_LATENCY + 1 in cycle COARSE_PRESET
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_disarm_q <= 1'b1;
+      window_q       <= WINDOW_LEN;
+    end else begin
+      reset_disarm_q <= 1'b0;
+      if (window_q != '0) begin
+        window_q <= window_q - 1'b1;
+      end
+    end
+  end
+
+  assign window_next = window_q > WINDOW_W'(1);
+
+  // channels
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
+    kt_timebase_ch u_channel (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .window_next_i (window_next),
+      .shadow_cfg_i  (shadow_cfg_i[ch]),
+      .commit_i      (commit_valid_i && commit_i.mask[ch]),
+      .commit_epoch_i(commit_i.epoch),
+      .response_i    (response_i[ch]),
+      .switch_o      (switch_o[ch]),
+      .arm_o         (fe_arm_o[ch]),
+      .fall_o        (fe_fall_o[ch]),
+      .cal_o         (fe_cal_o[ch]),
+      .disarm_o      (channel_disarm[ch]),
+      .tag_valid_o   (tag_valid_o[ch]),
+      .tag_o         (tag_o[ch])
+    );
+  end
+
+  assign fe_disarm_o = {NUM_CH{reset_disarm_q}} | channel_disarm;
+
+  // The switch reads the shadow copy, which kt_regs holds while the commit is pending.
+  logic unused_inputs;
+  assign unused_inputs = ^{active_cfg_i, commit_i.globals};
+
+`ifndef SYNTHESIS
+  // A net of its own keeps lint from taking the reset as synchronous here.
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  a_no_arm_in_window :
+  assert property (@(posedge clk_i) disable iff (in_reset) window_q != '0 |-> fe_arm_o == '0);
+`endif
+
+endmodule
