@@ -1,0 +1,325 @@
+// One channel's capture. Every macro response pops the arm tag at the head of the
+// tag queue, and a switch token at the head pops in a cycle without a response.
+// Responses and tokens then share one pipeline: the set taps are counted, the Gray
+// count is extended to 48 bits, and the record leaves CAP_LATENCY cycles later.
+module kt_capture
+  import kt_pkg::*;
+#(
+  parameter int unsigned                   FE_LATENCY       = FE_LATENCY_DEFAULT,
+  parameter logic        [COUNT_TOP_W-1:0] COUNT_TOP_PRESET = '0,
+  parameter int unsigned                   SPACING_CYCLES   = SPACING_LIMIT
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic    [COARSE_W-1:0] coarse_i,
+  input  logic                   tag_valid_i,
+  input  kt_tag_t                tag_i,
+  input  logic                   fe_valid_i,
+  input  logic                   fe_empty_i,
+  input  logic    [    TAPS-1:0] fe_taps_i,
+  input  logic    [  GRAY_W-1:0] fe_count_i,
+  output logic                   response_o,
+  output logic                   cap_valid_o,
+  output kt_cap_t                cap_o,
+  output logic                   cal_valid_o,
+  output logic    [  CODE_W-1:0] cal_code_o
+);
+
+  localparam int unsigned CAP_LATENCY = 3;
+  localparam int unsigned DISCARD_W = $clog2(FE_LATENCY + 2);
+  localparam logic [DISCARD_W-1:0] DISCARD_END = DISCARD_W'(FE_LATENCY + 1);
+  localparam int unsigned ELAPSED_W = $clog2(SPACING_CYCLES + 2);
+  localparam logic [ELAPSED_W-1:0] ELAPSED_LATE = ELAPSED_W'(SPACING_CYCLES + 1);
+  localparam logic [COUNT_W-1:0] COUNT_PRESET = {COUNT_TOP_PRESET, {GRAY_W{1'b0}}};
+  localparam logic [COUNT_W-1:0] COUNT_STEP_LIMIT = COUNT_W'(1) << (COUNT_W - 1);
+  localparam int unsigned GRAY_LEVELS = $clog2(GRAY_W);
+
+  typedef struct packed {
+    logic    empty;
+    kt_tag_t tag;
+    logic    by_stop;
+    logic    spacing;
+  } slot_t;
+
+  logic                                head_valid;
+  kt_tag_t                             head;
+  logic                                next_valid;
+  logic                                next_stop;
+  logic                                head_is_arm;
+  logic                                head_is_token;
+  logic                                behind_is_stop;
+
+  logic    [DISCARD_W-1:0]             discard_q;
+  logic                                discarding;
+  logic                                accept;
+  logic                                token_pop;
+  logic                                pop;
+
+  logic    [ELAPSED_W-1:0]             elapsed_q;
+  logic                                seen_q;
+  logic                                late;
+
+  logic                                response_q;
+
+  slot_t                               slot;
+  logic                                load_valid_q;
+  slot_t                               load_q;
+  logic    [ COARSE_W-1:0]             coarse_q;
+  logic    [   GRAY_W-1:0]             gray_q;
+
+  logic    [GRAY_LEVELS:0][GRAY_W-1:0] suffix;
+  logic    [   GRAY_W-1:0]             binary;
+  logic                                decode_valid_q;
+  slot_t                               decode_q;
+  logic    [ COARSE_W-1:0]             sample_q;
+  logic    [   GRAY_W-1:0]             binary_q;
+
+  logic                                count_wrap;
+  logic    [  COUNT_W-1:0]             extended;
+  logic                                extend;
+  logic    [  COUNT_W-1:0]             count_q;
+
+  logic                                tally_valid;
+  logic    [   CODE_W-1:0]             code;
+  logic                                is_token;
+  logic                                is_cal;
+  logic                                is_stamp;
+  kt_cap_t                             record;
+
+  // tag queue
+  kt_capture_tag_queue u_tag_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (tag_valid_i),
+    .tag_i       (tag_i),
+    .pop_i       (pop),
+    .head_valid_o(head_valid),
+    .head_o      (head),
+    .next_valid_o(next_valid),
+    .next_stop_o (next_stop)
+  );
+
+  assign head_is_arm   = head_valid && (head.kind == TAG_MEAS || head.kind == TAG_CAL);
+  assign head_is_token = head_valid && head.kind == TAG_SWITCH;
+
+  // A stop token pushed in the response's own cycle still counts as following the arm.
+  always_comb begin
+    if (next_valid) begin
+      behind_is_stop = next_stop;
+    end else begin
+      behind_is_stop = tag_valid_i && tag_i.kind == TAG_SWITCH && tag_i.stop;
+    end
+  end
+
+  // reset discard window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= '0;
+    end else if (discard_q != DISCARD_END) begin
+      discard_q <= discard_q + 1'b1;
+    end
+  end
+
+  assign discarding = discard_q != DISCARD_END;
+  assign accept     = fe_valid_i && !discarding;
+  assign token_pop  = head_is_token && !accept;
+  assign pop        = accept || token_pop;
+
+  // response spacing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q <= '0;
+      seen_q    <= 1'b0;
+    end else if (accept && !fe_empty_i) begin
+      elapsed_q <= ELAPSED_W'(1);
+      seen_q    <= 1'b1;
+    end else if (elapsed_q != ELAPSED_LATE) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  assign late = seen_q && elapsed_q == ELAPSED_LATE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_q <= 1'b0;
+    end else begin
+      response_q <= accept;
+    end
+  end
+
+  assign response_o = response_q;
+
+  // load stage
+  always_comb begin
+    slot.empty   = token_pop || fe_empty_i;
+    slot.tag     = head;
+    slot.by_stop = accept && fe_empty_i && behind_is_stop;
+    slot.spacing = accept && !fe_empty_i && late;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      load_q   <= slot;
+      coarse_q <= coarse_i;
+    end
+    if (accept && !fe_empty_i) begin
+      gray_q <= fe_count_i;
+    end
+  end
+
+  kt_capture_popcount u_popcount (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(accept && !fe_empty_i),
+    .taps_i (fe_taps_i),
+    .valid_o(tally_valid),
+    .count_o(code)
+  );
+
+  // decode stage: binary bit i is the XOR of Gray bits 31 down to i, as a prefix tree
+  assign suffix[0] = gray_q;
+
+  for (genvar level = 0; level < GRAY_LEVELS; level++) begin : g_decode
+    localparam int unsigned SPAN = 1 << level;
+
+    assign suffix[level+1][GRAY_W-1-:SPAN] = suffix[level][GRAY_W-1-:SPAN];
+    assign suffix[level+1][GRAY_W-SPAN-1:0] = suffix[level][GRAY_W-SPAN-1:0]
+                                            ^ suffix[level][GRAY_W-1:SPAN];
+  end
+
+  assign binary = suffix[GRAY_LEVELS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_valid_q <= 1'b0;
+    end else begin
+      decode_valid_q <= load_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_valid_q) begin
+      decode_q <= load_q;
+      sample_q <= coarse_q - COARSE_W'(FE_LATENCY);
+    end
+    if (load_valid_q && !load_q.empty) begin
+      binary_q <= binary;
+    end
+  end
+
+  // record stage, with the count extension
+  assign count_wrap = binary_q < count_q[GRAY_W-1:0];
+  assign extended   = {count_q[COUNT_W-1:GRAY_W] + COUNT_TOP_W'(count_wrap), binary_q};
+  assign extend     = decode_valid_q && !decode_q.empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= COUNT_PRESET;
+    end else if (extend) begin
+      count_q <= extended;
+    end
+  end
+
+  assign is_token = decode_q.tag.kind == TAG_SWITCH;
+  assign is_cal   = decode_q.tag.kind == TAG_CAL;
+  assign is_stamp = !decode_q.empty && !is_token;
+
+  always_comb begin
+    record              = '0;
+    record.tag          = decode_q.tag;
+    record.sample_cycle = sample_q;
+    record.count        = extend ? extended : count_q;
+    record.by_stop      = decode_q.by_stop;
+    if (is_token) begin
+      record.kind = REC_TOKEN;
+    end else if (decode_q.empty) begin
+      record.kind = REC_EMPTY;
+    end else begin
+      record.kind      = REC_STAMP;
+      record.code      = code;
+      record.overrange = code == CODE_W'(TAPS);
+      record.spacing   = decode_q.spacing;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_valid_o <= 1'b0;
+      cap_o       <= '0;
+      cal_valid_o <= 1'b0;
+      cal_code_o  <= '0;
+    end else begin
+      cap_valid_o <= decode_valid_q && !is_cal;
+      cal_valid_o <= decode_valid_q && is_cal && is_stamp;
+      if (decode_valid_q && !is_cal) begin
+        cap_o <= record;
+      end
+      if (decode_valid_q && is_cal && is_stamp) begin
+        cal_code_o <= code;
+      end
+    end
+  end
+
+  // Assertions see the reset through this net, so the lint keeps checking that
+  // rst_ni itself only resets flops asynchronously.
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  // pairing
+  response_finds_arm :
+  assert property (@(posedge clk_i) disable iff (in_reset) accept |-> head_is_arm)
+  else $error("response without an arm tag at the head of the queue");
+
+  stamp_leaves_on_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    accept && head.kind == TAG_MEAS |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)
+  else $error("measurement record late or missing");
+
+  token_leaves_on_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    token_pop |-> ##CAP_LATENCY cap_valid_o && cap_o.kind == REC_TOKEN)
+  else $error("token record late or missing");
+
+  tally_in_step :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    tally_valid == (decode_valid_q && is_stamp))
+  else $error("popcount out of step with its record");
+
+  // counts never decrease, modulo 2^48
+  count_forward :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
+  else $error("extended count went backwards");
+
+`ifndef SYNTHESIS
+  // One pop per response: the queue never holds more arm tags than the one the
+  // macro can hold, and every accepted response consumes one of them.
+  logic [1:0] arms_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arms_queued_q <= '0;
+    end else begin
+      arms_queued_q <= arms_queued_q + 2'(tag_valid_i && tag_i.kind != TAG_SWITCH) - 2'(accept);
+    end
+  end
+
+  one_pop_per_response :
+  assert property (@(posedge clk_i) disable iff (in_reset) accept |-> arms_queued_q != '0)
+  else $error("response without a queued arm");
+
+  one_arm_outstanding :
+  assert property (@(posedge clk_i) disable iff (in_reset) arms_queued_q <= 2'd1)
+  else $error("second arm queued before the first was answered");
+`endif
+
+endmodule
