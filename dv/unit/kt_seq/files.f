@@ -1,0 +1,9 @@
+rtl/kt_pkg.sv
+rtl/kt_stamp_ch.sv
+rtl/kt_stamp.sv
+rtl/kt_seq_ch.sv
+rtl/kt_seq_queue.sv
+rtl/kt_seq_arb.sv
+rtl/kt_seq.sv
+dv/unit/kt_seq/kt_seq_tb_pkg.sv
+dv/unit/kt_seq/tb_kt_seq.sv

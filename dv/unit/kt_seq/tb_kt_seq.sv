@@ -1,0 +1,379 @@
+// Testbench of timestamp assembly and the gate sequencer, run as in the core
+module tb_kt_seq;
+  import kt_pkg::*;
+  import kt_seq_tb_pkg::*;
+
+  // fixed latencies of the units under test
+  localparam int STAMP_LATENCY = 3;
+  localparam int LOOKUP_LATENCY = 2;
+
+  // Release and no-signal pulses and jobs may follow their record by a few
+  // cycles; these bounds are generous for queueing behind other channels.
+  localparam int PULSE_WINDOW = 4;
+  localparam int JOB_WINDOW = 24;
+  localparam int DRAIN_CYCLES = 80;
+
+  typedef struct {
+    kt_stamp_t stamp;
+    int        due;
+  } stamp_expect_t;
+
+  typedef struct {
+    kt_fine_t fine;
+    int       due;
+  } lookup_answer_t;
+
+  typedef struct {
+    kt_job_t job;
+    int      record;
+  } job_expect_t;
+
+  logic                                clk;
+  logic                                rst_n;
+  logic       [NUM_CH-1:0]             cap_valid;
+  kt_cap_t    [NUM_CH-1:0]             cap;
+  logic       [NUM_CH-1:0]             lookup_valid;
+  logic       [NUM_CH-1:0][CODE_W-1:0] lookup_code;
+  kt_fine_t   [NUM_CH-1:0]             lookup;
+  logic       [NUM_CH-1:0]             stamp_valid;
+  kt_stamp_t  [NUM_CH-1:0]             stamp;
+  logic       [NUM_CH-1:0]             marker;
+  kt_ch_cfg_t [NUM_CH-1:0]             active_cfg;
+  logic                                job_valid;
+  kt_job_t                             job;
+  logic       [NUM_CH-1:0]             seq_release;
+  logic       [NUM_CH-1:0]             no_signal;
+
+  kt_stamp u_stamp (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .cap_valid_i    (cap_valid),
+    .cap_i          (cap),
+    .lookup_valid_o (lookup_valid),
+    .lookup_code_o  (lookup_code),
+    .lookup_i       (lookup),
+    .stamp_valid_o  (stamp_valid),
+    .stamp_o        (stamp),
+    .marker_o       (marker)
+  );
+
+  kt_seq u_seq (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .stamp_valid_i (stamp_valid),
+    .stamp_i       (stamp),
+    .active_cfg_i  (active_cfg),
+    .job_valid_o   (job_valid),
+    .job_o         (job),
+    .release_o     (seq_release),
+    .no_signal_o   (no_signal)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int now;
+  always @(posedge clk) now <= now + 1;
+
+  int unsigned checks;
+  int unsigned errors;
+  int          max_job_latency;
+  int          jobs_seen;
+  int          records_driven;
+  int          meeting_jobs;
+
+  logic [COARSE_W-1:0] coarse_base;
+  channel_source       sources[NUM_CH];
+  channel_model        models[NUM_CH];
+  stimulus             upcoming[NUM_CH];
+  int                  countdown[NUM_CH];
+  stamp_expect_t       stamp_queue[NUM_CH][$];
+  lookup_answer_t      lookup_queue[NUM_CH][$];
+  job_expect_t         job_queue[NUM_CH][$];
+  int                  release_queue[NUM_CH][$];
+  int                  no_signal_queue[NUM_CH][$];
+  bit                  driven_stamp[NUM_CH];
+  logic [CODE_W-1:0]   driven_code[NUM_CH];
+  int unsigned         case_total[CASE_COUNT];
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", now, what);
+    end
+  endfunction
+
+  // fresh stimulus and model state, as after a reset of the core
+  function automatic void start_channels(bit first_now, int unsigned lockstep_records);
+    channel_source::reset_epochs();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (models[ch] != null) begin
+        foreach (models[ch].seen[i]) case_total[i] += models[ch].seen[i];
+      end
+      sources[ch]  = new(lockstep_records);
+      models[ch]   = new(ch);
+      upcoming[ch] = sources[ch].next();
+      countdown[ch] = (first_now && ch == 0) ? 0 : int'(upcoming[ch].gap);
+      active_cfg[ch] = '{
+          enable: 1'b0,
+          mode: MODE_RECIP,
+          fall_edge: 1'b0,
+          stream: 1'b0,
+          arm_source: ARM_OWN,
+          partner: CH_W'(ch),
+          sample: SAMPLE_RESET,
+          gate: GATE_RESET,
+          holdoff: '0,
+          timeout: TIMEOUT_RESET,
+          nominal: NOMINAL_RESET,
+          block: BLOCK_RESET,
+          ftb: FTB_RESET
+      };
+      stamp_queue[ch].delete();
+      lookup_queue[ch].delete();
+      job_queue[ch].delete();
+      release_queue[ch].delete();
+      no_signal_queue[ch].delete();
+    end
+  endfunction
+
+  // outputs of the cycle that just began
+  task automatic observe();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (stamp_queue[ch].size() != 0 && stamp_queue[ch][0].due == now) begin
+        stamp_expect_t expected;
+        expected = stamp_queue[ch].pop_front();
+        check(stamp_valid[ch] === 1'b1, $sformatf("channel %0d: stamp missing", ch));
+        check(stamp[ch] === expected.stamp,
+              $sformatf("channel %0d: stamp %p, expected %p", ch, stamp[ch], expected.stamp));
+        check(marker[ch] === expected.stamp.tag.epoch_switch,
+              $sformatf("channel %0d: marker %b, switch %b", ch, marker[ch],
+                        expected.stamp.tag.epoch_switch));
+      end else begin
+        check(stamp_valid[ch] === 1'b0 && marker[ch] === 1'b0,
+              $sformatf("channel %0d: stamp or marker out of turn", ch));
+      end
+
+      if (seq_release[ch] === 1'b1) begin
+        check(release_queue[ch].size() != 0, $sformatf("channel %0d: release without a switch", ch));
+        if (release_queue[ch].size() != 0) begin
+          int record = release_queue[ch].pop_front();
+          check(now > record && now <= record + PULSE_WINDOW,
+                $sformatf("channel %0d: release %0d cycles after its record", ch, now - record));
+        end
+      end else begin
+        check(seq_release[ch] === 1'b0, $sformatf("channel %0d: release unknown", ch));
+      end
+      if (release_queue[ch].size() != 0 && now > release_queue[ch][0] + PULSE_WINDOW) begin
+        check(1'b0, $sformatf("channel %0d: release missing", ch));
+        void'(release_queue[ch].pop_front());
+      end
+
+      if (no_signal[ch] === 1'b1) begin
+        check(no_signal_queue[ch].size() != 0, $sformatf("channel %0d: stray no-signal", ch));
+        if (no_signal_queue[ch].size() != 0) begin
+          int record = no_signal_queue[ch].pop_front();
+          check(now > record && now <= record + PULSE_WINDOW,
+                $sformatf("channel %0d: no-signal %0d cycles after its record", ch, now - record));
+        end
+      end else begin
+        check(no_signal[ch] === 1'b0, $sformatf("channel %0d: no-signal unknown", ch));
+      end
+      if (no_signal_queue[ch].size() != 0 && now > no_signal_queue[ch][0] + PULSE_WINDOW) begin
+        check(1'b0, $sformatf("channel %0d: no-signal missing", ch));
+        void'(no_signal_queue[ch].pop_front());
+      end
+
+      if (job_queue[ch].size() != 0 && now > job_queue[ch][0].record + JOB_WINDOW) begin
+        check(1'b0, $sformatf("channel %0d: job of record at %0d missing", ch,
+                              job_queue[ch][0].record));
+        void'(job_queue[ch].pop_front());
+      end
+    end
+
+    if (job_valid === 1'b1) begin
+      logic [CH_W-1:0] ch;
+      ch = job.channel;
+      jobs_seen++;
+      check(job_queue[ch].size() != 0, $sformatf("unexpected job %p", job));
+      if (job_queue[ch].size() != 0) begin
+        job_expect_t expected = job_queue[ch].pop_front();
+        check(job === expected.job, $sformatf("job %p, expected %p", job, expected.job));
+        check(now > expected.record && now <= expected.record + JOB_WINDOW,
+              $sformatf("job %0d cycles after its record", now - expected.record));
+        if (now - expected.record > max_job_latency) begin
+          max_job_latency = now - expected.record;
+        end
+      end
+    end else begin
+      check(job_valid === 1'b0, "job valid unknown");
+    end
+  endtask
+
+  // records and lookup answers of this cycle
+  task automatic drive(bit generate_records);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      kt_cap_t junk;
+      junk = kt_cap_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      cap_valid[ch]    = 1'b0;
+      cap[ch]          = junk;
+      driven_stamp[ch] = 1'b0;
+
+      if (generate_records && countdown[ch] == 0) begin
+        stimulus item = upcoming[ch];
+        kt_stamp_t expected;
+        int departure;
+
+        item.cap.sample_cycle = coarse_base + COARSE_W'(now) - COARSE_W'(FE_LATENCY_DEFAULT);
+        cap_valid[ch] = 1'b1;
+        cap[ch] = item.cap;
+        records_driven++;
+        if (item.cap.tag.epoch_switch) begin
+          active_cfg[ch] = item.cfg;
+        end
+        if (item.cap.kind == REC_STAMP) begin
+          driven_stamp[ch] = 1'b1;
+          driven_code[ch]  = item.cap.code;
+          lookup_queue[ch].push_back('{fine: item.fine, due: now + LOOKUP_LATENCY});
+        end
+
+        departure = now + STAMP_LATENCY;
+        expected = channel_model::assemble(item.cap, item.fine);
+        stamp_queue[ch].push_back('{stamp: expected, due: departure});
+        models[ch].take(expected, active_cfg[ch], departure);
+        while (models[ch].jobs.size() != 0) begin
+          for (int other = 0; other < ch; other++) begin
+            if (job_queue[other].size() != 0 && job_queue[other][$].record == departure) begin
+              meeting_jobs++;
+            end
+          end
+          job_queue[ch].push_back('{job: models[ch].jobs.pop_front(), record: departure});
+        end
+        while (models[ch].releases.size() != 0) begin
+          void'(models[ch].releases.pop_front());
+          release_queue[ch].push_back(departure);
+        end
+        while (models[ch].no_signals.size() != 0) begin
+          void'(models[ch].no_signals.pop_front());
+          no_signal_queue[ch].push_back(departure);
+        end
+
+        upcoming[ch]  = sources[ch].next();
+        countdown[ch] = int'(upcoming[ch].gap);
+      end
+      if (countdown[ch] > 0) begin
+        countdown[ch]--;
+      end
+
+      if (lookup_queue[ch].size() != 0 && lookup_queue[ch][0].due == now) begin
+        lookup[ch] = lookup_queue[ch][0].fine;
+        void'(lookup_queue[ch].pop_front());
+      end else begin
+        lookup[ch] = kt_fine_t'($urandom);
+      end
+    end
+  endtask
+
+  task automatic check_lookups();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      check(lookup_valid[ch] === driven_stamp[ch],
+            $sformatf("channel %0d: lookup request %b, stamp driven %b", ch, lookup_valid[ch],
+                      driven_stamp[ch]));
+      if (driven_stamp[ch]) begin
+        check(lookup_code[ch] === driven_code[ch], $sformatf("channel %0d: lookup code", ch));
+      end
+    end
+  endtask
+
+  task automatic check_quiet();
+    check(stamp_valid === '0 && marker === '0 && job_valid === 1'b0 && seq_release === '0
+          && no_signal === '0, "output active during reset");
+  endtask
+
+  initial begin
+    int run_cycles;
+    int reset_at;
+    int reset_length;
+    bit reset_done;
+
+    if (!$value$plusargs("cycles=%d", run_cycles)) begin
+      run_cycles = 40000;
+    end
+    checks          = 0;
+    errors          = 0;
+    max_job_latency = 0;
+    jobs_seen       = 0;
+    records_driven  = 0;
+    meeting_jobs    = 0;
+    now             = 0;
+    foreach (case_total[i]) case_total[i] = 0;
+
+    // start a few thousand cycles before the coarse count wraps
+    coarse_base = COARSE_W'(48'hFFFF_FFFF_FFFF) - COARSE_W'($urandom_range(1000, 8000));
+    reset_at = $urandom_range(run_cycles / 3, (2 * run_cycles) / 3);
+    reset_length = $urandom_range(1, 5);
+    reset_done = 1'b0;
+
+    rst_n     = 1'b0;
+    cap_valid = '0;
+    cap       = '0;
+    lookup    = '0;
+    start_channels(1'b0, 24);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    while (now < run_cycles + DRAIN_CYCLES) begin
+      bit records_on;
+      records_on = now < run_cycles;
+
+      // reset in mid-traffic, then a record in the first cycle after it
+      if (!reset_done && now == reset_at) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        repeat (reset_length) begin
+          @(negedge clk);
+          check_quiet();
+        end
+        start_channels(1'b1, 0);
+        rst_n = 1'b1;
+        reset_done = 1'b1;
+      end else begin
+        observe();
+      end
+
+      drive(records_on);
+      #1 check_lookups();
+      @(negedge clk);
+    end
+
+    // everything expected has come out
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      check(stamp_queue[ch].size() == 0, $sformatf("channel %0d: stamps left", ch));
+      check(job_queue[ch].size() == 0, $sformatf("channel %0d: jobs left", ch));
+      check(release_queue[ch].size() == 0, $sformatf("channel %0d: releases left", ch));
+      check(no_signal_queue[ch].size() == 0, $sformatf("channel %0d: no-signals left", ch));
+    end
+
+    // every rule was exercised
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      foreach (models[ch].seen[i]) case_total[i] += models[ch].seen[i];
+    end
+    for (int i = 0; i < CASE_COUNT; i++) begin
+      case_e name;
+      name = case_e'(i);
+      $display("case %s: %0d", name.name(), case_total[i]);
+      check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
+    end
+    check(reset_done, "reset in mid-traffic did not happen");
+    check(meeting_jobs != 0, "jobs of two channels never met");
+
+    $display("records %0d, jobs %0d, jobs meeting another channel's %0d, longest job latency %0d cycles",
+             records_driven, jobs_seen, meeting_jobs, max_job_latency);
+    $display("RESULT kt_seq checks=%0d errors=%0d", checks, errors);
+    $finish;
+  end
+
+endmodule

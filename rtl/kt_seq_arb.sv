@@ -1,0 +1,87 @@
+// Round-robin choice among the channels' job queues, one job per cycle.
+module kt_seq_arb
+  import kt_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic    [NUM_CH-1:0] request_i,
+  input  kt_job_t [NUM_CH-1:0] job_i,
+  output logic    [NUM_CH-1:0] grant_o,
+  output logic                 job_valid_o,
+  output kt_job_t              job_o
+);
+
+  logic [CH_W-1:0] first_q;
+  logic [CH_W-1:0] chosen;
+  logic            any_request;
+
+  // first requester at or after the pointer
+  always_comb begin
+    chosen      = first_q;
+    any_request = 1'b0;
+    for (int offset = NUM_CH - 1; offset >= 0; offset--) begin
+      if (request_i[CH_W'(first_q+CH_W'(offset))]) begin
+        chosen      = CH_W'(first_q + CH_W'(offset));
+        any_request = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant_o = '0;
+    if (any_request) begin
+      grant_o[chosen] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q     <= '0;
+      job_valid_o <= 1'b0;
+    end else begin
+      job_valid_o <= any_request;
+      if (any_request) begin
+        first_q <= chosen + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (any_request) begin
+      job_o <= job_i[chosen];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions see the reset through this net, so the lint keeps checking
+  // that rst_ni itself only resets flops asynchronously.
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  // fairness: a waiting channel is served within NUM_CH cycles
+  logic [NUM_CH-1:0][CH_W:0] waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        waited_q[ch] <= (request_i[ch] && !grant_o[ch]) ? waited_q[ch] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_fair
+    assert property (@(posedge clk_i) disable iff (in_reset) waited_q[ch] < (CH_W + 1)'(NUM_CH))
+    else $error("channel %0d waited too long for the job port", ch);
+  end
+
+  // one grant, to a requester
+  logic grant_ok;
+  assign grant_ok = $onehot0(grant_o) && ((grant_o & ~request_i) == '0);
+
+  assert property (@(posedge clk_i) disable iff (in_reset) grant_ok)
+  else $error("bad grant");
+`endif
+
+endmodule

@@ -1,0 +1,70 @@
+// Job queue of one sequencer channel, in flops.
+module kt_seq_queue
+  import kt_pkg::*;
+#(
+  parameter int unsigned DEPTH = 4
+) (
+  input  logic    clk_i,
+  input  logic    rst_ni,
+  input  logic    push_i,
+  input  kt_job_t job_i,
+  input  logic    pop_i,
+  output logic    valid_o,
+  output kt_job_t job_o
+);
+
+  localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
+
+  kt_job_t               entries_q[DEPTH];
+  logic    [INDEX_W-1:0] write_q;
+  logic    [INDEX_W-1:0] read_q;
+  logic    [ FILL_W-1:0] fill_q;
+
+  assign valid_o = fill_q != '0;
+  assign job_o   = entries_q[read_q];
+
+  // pointers and fill level
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q  <= '0;
+      fill_q  <= '0;
+    end else begin
+      if (push_i) begin
+        write_q <= (write_q == LAST_INDEX) ? '0 : write_q + 1'b1;
+      end
+      if (pop_i) begin
+        read_q <= (read_q == LAST_INDEX) ? '0 : read_q + 1'b1;
+      end
+      if (push_i && !pop_i) begin
+        fill_q <= fill_q + 1'b1;
+      end else if (pop_i && !push_i) begin
+        fill_q <= fill_q - 1'b1;
+      end
+    end
+  end
+
+  // storage
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      entries_q[write_q] <= job_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions see the reset through this net, so the lint keeps checking
+  // that rst_ni itself only resets flops asynchronously.
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    push_i |-> (fill_q != FILL_W'(DEPTH) || pop_i))
+  else $error("job queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (in_reset) pop_i |-> valid_o)
+  else $error("job queue underflow");
+`endif
+
+endmodule
