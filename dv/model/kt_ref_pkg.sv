@@ -1,0 +1,1672 @@
+// Transaction-level reference model of the Korat-TIC core
+package kt_ref_pkg;
+  import kt_ref_arith_pkg::*;
+
+  localparam int NUM_CH = 4;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam longint unsigned COARSE_MOD = 64'd1 << 48;
+
+  // The specification bounds no internal latency except the result window's
+  // 1,000 cycles. These bounds only widen the windows in which the model
+  // accepts a status change, a commit completion or a window write.
+  localparam longint unsigned RECORD_LATENCY_MAX = 128;
+  localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX;
+  localparam longint unsigned JOB_CYCLES_MAX = 400;
+  localparam longint unsigned COMMIT_WAIT_MAX = 5;
+
+  // macro and fine values
+  localparam longint unsigned REARM_MIN = 4;
+  localparam int unsigned NOMINAL_STEP = 283;
+  localparam int unsigned FULL_PERIOD = 65536;
+
+  // global registers
+  localparam bit [11:0] A_ID = 12'h000;
+  localparam bit [11:0] A_VERSION = 12'h004;
+  localparam bit [11:0] A_TIME_LO = 12'h008;
+  localparam bit [11:0] A_TIME_HI = 12'h00C;
+  localparam bit [11:0] A_COMMIT = 12'h010;
+  localparam bit [11:0] A_PENDING = 12'h014;
+  localparam bit [11:0] A_EPOCH = 12'h018;
+  localparam bit [11:0] A_COMMIT_ERR = 12'h01C;
+  localparam bit [11:0] A_STATUS = 12'h020;
+  localparam bit [11:0] A_IRQ_EN = 12'h024;
+  localparam bit [11:0] A_FIN_ROOM = 12'h028;
+  localparam bit [11:0] A_GLOBAL_SHADOW = 12'h040;
+  localparam bit [11:0] A_GLOBAL_ACTIVE = 12'h080;
+  localparam bit [11:0] A_STREAM_TAIL = 12'h0C4;
+  localparam bit [11:0] A_RESULT_TAIL = 12'h0D4;
+  localparam bit [11:0] A_CAL_STATUS = 12'h0E0;
+
+  localparam bit [31:0] ID_VALUE = 32'h4B54_4943;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // global settings, in register order from 0x040
+  localparam int GLOBAL_COUNT = 12;
+  localparam int G_FTB = 0;
+  localparam int G_STREAM_BASE = 5;
+  localparam int G_STREAM_SIZE = 6;
+  localparam int G_RESULT_BASE = 8;
+  localparam int G_RESULT_SIZE = 9;
+  localparam bit [31:0] GLOBAL_RESET[GLOBAL_COUNT] = '{
+    32'd96_000_000, 32'h0000_1400, 32'd96_000_000, 32'd960_000_000, 32'h0000_1000,
+    32'd0, 32'd12, 32'd2048, 32'd0, 32'd12, 32'd2048, 32'd0
+  };
+  localparam bit [31:0] GLOBAL_MASK[GLOBAL_COUNT] = '{
+    32'hFFFF_FFFF, 32'h0000_1F01, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+    32'hFFFF_FFFF, 32'h0000_001F, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_001F,
+    32'hFFFF_FFFF, 32'h0000_0003
+  };
+
+  // channel settings, in register order from the channel base
+  localparam int CH_SETTINGS = 8;
+  localparam int S_CFG = 0;
+  localparam int S_SAMPLE = 1;
+  localparam int S_GATE = 2;
+  localparam int S_HOLDOFF = 3;
+  localparam int S_TIMEOUT = 4;
+  localparam int S_NOMINAL_LO = 5;
+  localparam int S_NOMINAL_HI = 6;
+  localparam int S_BLOCK = 7;
+  localparam bit [31:0] CH_RESET[CH_SETTINGS] = '{
+    32'h0, 32'd96_000, 32'd1000, 32'd0, 32'd96_000_000, 32'h9680_0000, 32'h0000_0098, 32'd100
+  };
+  localparam bit [31:0] CH_MASK[CH_SETTINGS] = '{
+    32'h0000_037F, 32'h07FF_FFFF, 32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+    32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0001_FFFF
+  };
+  localparam bit [7:0] CH_ACTIVE_OFFSET = 8'h40;
+  localparam bit [7:0] CH_FTB_ACTIVE = 8'h60;
+  localparam bit [7:0] CH_STATE = 8'h64;
+  localparam bit [7:0] CH_RESULT = 8'h80;
+  localparam bit [7:0] CH_STATS = 8'hC0;
+
+  // STATUS bits
+  localparam int ST_COMMIT_DONE = 0;
+  localparam int ST_RESULT = 4;
+  localparam int ST_NO_SIGNAL = 8;
+  localparam bit [31:0] STATUS_MASK = 32'h0F1F_3FF1;
+
+  // commit refusal codes
+  localparam int ERR_EMPTY = 1;
+  localparam int ERR_OVERLAP = 2;
+  localparam int ERR_MODE = 3;
+  localparam int ERR_RANGE = 4;
+  localparam int ERR_SPAN = 5;
+  localparam int ERR_STREAM = 6;
+  localparam int ERR_PAIRING = 7;
+  localparam int ERR_FTB = 8;
+  localparam int ERR_ROOM = 9;
+
+  // modes
+  localparam int MODE_RECIP = 0;
+  localparam int MODE_RATIO = 2;
+  localparam int MODE_TI = 3;
+  localparam int MODE_PULSE = 4;
+
+  // result flag bits
+  localparam int F_PARTIAL = 0;
+  localparam int F_NO_SIGNAL = 1;
+  localparam int F_NO_DATA = 2;
+  localparam int F_SHORT = 3;
+  localparam int F_GAP = 4;
+  localparam int F_UNCAL = 5;
+  localparam int F_CLAMP = 6;
+  localparam int F_SPACING = 7;
+  localparam int F_SATURATED = 9;
+
+  typedef bit [31:0] ch_regs_t[CH_SETTINGS];
+
+  function automatic bit cfg_enable(ch_regs_t regs);
+    return regs[S_CFG][0];
+  endfunction
+
+  function automatic int cfg_mode(ch_regs_t regs);
+    return int'(regs[S_CFG][3:1]);
+  endfunction
+
+  function automatic bit cfg_fall(ch_regs_t regs);
+    return regs[S_CFG][4];
+  endfunction
+
+  function automatic bit cfg_stream(ch_regs_t regs);
+    return regs[S_CFG][5];
+  endfunction
+
+  function automatic int cfg_partner(ch_regs_t regs);
+    return int'(regs[S_CFG][9:8]);
+  endfunction
+
+  function automatic bit cfg_paired(ch_regs_t regs);
+    return cfg_mode(regs) == MODE_RATIO || cfg_mode(regs) == MODE_TI || regs[S_CFG][6];
+  endfunction
+
+  function automatic bit [63:0] cfg_nominal(ch_regs_t regs);
+    return {regs[S_NOMINAL_HI], regs[S_NOMINAL_LO]};
+  endfunction
+
+  // cycle arithmetic, on unwrapped cycle numbers
+  function automatic longint unsigned min_cycle(longint unsigned a, longint unsigned b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic longint unsigned max_cycle(longint unsigned a, longint unsigned b);
+    return a > b ? a : b;
+  endfunction
+
+  // a change that happens in one cycle of [lo, hi]; hi = NEVER while unbounded
+  class kt_ref_event;
+    longint unsigned lo;
+    longint unsigned hi;
+    string what;
+
+    function new(longint unsigned lo, longint unsigned hi, string what);
+      this.lo   = lo;
+      this.hi   = hi;
+      this.what = what;
+    endfunction
+
+    function string describe();
+      if (hi == NEVER) return $sformatf("%s from cycle %0d on", what, lo);
+      return $sformatf("%s in cycles %0d to %0d", what, lo, hi);
+    endfunction
+
+    // surely in a cycle of [from, to]
+    function bit surely_within(longint unsigned from, longint unsigned to);
+      return lo >= from && hi <= to;
+    endfunction
+
+    // possibly in a cycle of [from, to]
+    function bit maybe_within(longint unsigned from, longint unsigned to);
+      return hi >= from && lo <= to;
+    endfunction
+
+    // narrow to [from, to]; 0 when the window would become empty
+    function bit pin(longint unsigned from, longint unsigned to);
+      longint unsigned new_lo = max_cycle(lo, from);
+      longint unsigned new_hi = min_cycle(hi, to);
+      if (new_lo > new_hi) return 1'b0;
+      lo = new_lo;
+      hi = new_hi;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // a commit as accepted, with the shadow settings it carries
+  class kt_ref_commit;
+    longint unsigned write_cycle;
+    bit [3:0] mask;
+    bit [31:0] epoch;
+    ch_regs_t settings[NUM_CH];
+    kt_ref_event marker[NUM_CH];
+    kt_ref_event done;
+
+    function new(longint unsigned write_cycle, bit [3:0] mask, bit [31:0] epoch);
+      this.write_cycle = write_cycle;
+      this.mask = mask;
+      this.epoch = epoch;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        marker[ch] = new(write_cycle + 2, NEVER, $sformatf("ch%0d marker of epoch %0d", ch, epoch));
+      end
+      if (mask == 0) done = new(write_cycle, write_cycle + 3, $sformatf("commit %0d done", epoch));
+      else done = new(write_cycle + 2, NEVER, $sformatf("commit %0d done", epoch));
+    endfunction
+
+    // a channel's switch record left timestamp assembly somewhere in [lo, hi]
+    function void marker_known(int ch, longint unsigned lo, longint unsigned hi);
+      longint unsigned done_lo = write_cycle + 2;
+      longint unsigned done_hi = 0;
+      void'(marker[ch].pin(lo, hi));
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!mask[c]) continue;
+        done_lo = max_cycle(done_lo, marker[c].lo);
+        done_hi = max_cycle(done_hi, marker[c].hi);
+      end
+      void'(done.pin(done_lo, done_hi));
+    endfunction
+  endclass
+
+  // the tag of an arm, or a switch token
+  class kt_ref_tag;
+    bit token;
+    bit boundary;
+    bit epoch_switch;
+    bit stop;
+    bit fall;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    longint unsigned arm_cycle;
+    longint unsigned timeout;
+    kt_ref_commit commit;
+    bit stop_follows;
+
+    function string describe();
+      if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
+      return $sformatf("arm in cycle %0d (%s%s%s edge, epoch %0d, gate %0d)", arm_cycle,
+                       boundary ? "boundary, " : "", epoch_switch ? "switch, " : "",
+                       fall ? "falling" : "rising", epoch, gate);
+    endfunction
+  endclass
+
+  // one timestamp as the sequencer sees it
+  typedef struct {
+    bit [63:0] ts;
+    bit [47:0] count;
+    bit uncal;
+    bit clamp;
+    bit spacing;
+    bit [31:0] gate;
+    longint unsigned cycle;
+  } stamp_t;
+
+  // a predicted gate result
+  class kt_ref_result;
+    int channel;
+    int index;
+    bit [31:0] words[16];
+    kt_ref_event written;
+    bit read_seen;
+    string origin;
+
+    function string describe();
+      return $sformatf("ch%0d result %0d (%s): epoch %0d gate %0d samples %0d flags %h dn %0d dt %0d",
+                       channel, index, origin, words[1], words[2], words[3], words[0][31:16],
+                       {words[11], words[10]}, {words[13], words[12]});
+    endfunction
+  endclass
+
+  typedef class kt_ref_model;
+
+  // Per-channel schedule, capture and gate sequencer. The schedule is stepped
+  // only through the cycles in which something can happen, and each step
+  // predicts the arms and disarms that the core must drive in that cycle.
+  class kt_ref_channel;
+    int index;
+    kt_ref_model model;
+
+    // schedule
+    bit running;
+    ch_regs_t active;
+    bit [31:0] epoch;
+    longint unsigned next_tick;
+    bit first_tick;
+    int unsigned since_boundary;
+    bit [31:0] gate_index;
+    bit deferred;
+    bit deferred_boundary;
+    bit deferred_switch;
+    bit [31:0] deferred_gate;
+    kt_ref_commit deferred_commit;
+    kt_ref_commit pending;
+    bit pending_acted;
+    longint unsigned stepped;
+
+    // arm and response
+    bit armed_ever;
+    longint unsigned last_arm;
+    bit response_seen;
+    longint unsigned last_response;
+    kt_ref_tag outstanding;
+    bit timeout_done;
+
+    // expected outputs
+    bit arm_expected;
+    longint unsigned arm_cycle;
+    kt_ref_tag arm_tag;
+    bit arm_seen;
+    longint unsigned disarm_cycles[$];
+    bit disarm_maybe[$];
+    bit disarm_seen[$];
+
+    // capture
+    kt_ref_tag tags[$];
+    bit have_count;
+    bit [47:0] last_count;
+    longint unsigned last_nonempty;
+
+    // sequencer
+    ch_regs_t seq_regs;
+    bit [31:0] seq_epoch;
+    bit [31:0] seq_ftb;
+    bit gate_open;
+    stamp_t open_stamp;
+    stamp_t last_stamp;
+    int unsigned samples;
+    bit gate_spacing;
+    bit gate_gap;
+    bit gap_pending;
+
+    // results and status
+    kt_ref_result results[$];
+    kt_ref_event no_signal_sets[$];
+
+    function new(int index, kt_ref_model model);
+      this.index = index;
+      this.model = model;
+      clear(0);
+    endfunction
+
+    function void clear(longint unsigned cycle);
+      running = 1'b0;
+      for (int i = 0; i < CH_SETTINGS; i++) active[i] = CH_RESET[i];
+      active[S_CFG][9:8] = 2'(index);
+      epoch = 0;
+      next_tick = NEVER;
+      first_tick = 1'b0;
+      since_boundary = 0;
+      gate_index = 0;
+      deferred = 1'b0;
+      deferred_commit = null;
+      pending = null;
+      pending_acted = 1'b0;
+      stepped = cycle;
+      armed_ever = 1'b0;
+      response_seen = 1'b1;
+      outstanding = null;
+      timeout_done = 1'b0;
+      arm_expected = 1'b0;
+      arm_tag = null;
+      disarm_cycles.delete();
+      disarm_maybe.delete();
+      disarm_seen.delete();
+      tags.delete();
+      have_count = 1'b0;
+      seq_regs = active;
+      seq_epoch = 0;
+      seq_ftb = GLOBAL_RESET[G_FTB];
+      gate_open = 1'b0;
+      gap_pending = 1'b0;
+      results.delete();
+      no_signal_sets.delete();
+    endfunction
+
+    // the macro may be armed in this cycle
+    function bit free_at(longint unsigned cycle);
+      if (cycle <= model.window_end) return 1'b0;
+      if (!armed_ever) return 1'b1;
+      if (!response_seen) return 1'b0;
+      return cycle >= last_arm + REARM_MIN && cycle >= last_response + 2;
+    endfunction
+
+    function longint unsigned next_free(longint unsigned after);
+      longint unsigned cycle = max_cycle(after, model.window_end + 1);
+      if (armed_ever) begin
+        if (!response_seen) return NEVER;
+        cycle = max_cycle(cycle, last_arm + REARM_MIN);
+        cycle = max_cycle(cycle, last_response + 2);
+      end
+      return cycle;
+    endfunction
+
+    // the next cycle after the last stepped one in which something can happen
+    function longint unsigned next_step();
+      longint unsigned cycle = NEVER;
+      if (pending != null && !pending_acted && pending.write_cycle + 2 > stepped)
+        cycle = min_cycle(cycle, pending.write_cycle + 2);
+      if (running) cycle = min_cycle(cycle, next_tick);
+      if (outstanding != null && !response_seen && !timeout_done)
+        cycle = min_cycle(cycle, last_arm + outstanding.timeout);
+      if (deferred) cycle = min_cycle(cycle, next_free(stepped + 1));
+      return cycle;
+    endfunction
+
+    function void expect_disarm(longint unsigned cycle, bit maybe);
+      if (disarm_cycles.size() > 0 && disarm_cycles[$] == cycle) begin
+        disarm_maybe[$] = disarm_maybe[$] && maybe;
+        return;
+      end
+      disarm_cycles.push_back(cycle);
+      disarm_maybe.push_back(maybe);
+      disarm_seen.push_back(1'b0);
+    endfunction
+
+    // The earliest cycle in which the switch of a commit written in cycle w
+    // can leave timestamp assembly. A running channel that stays enabled
+    // switches on a boundary arm, whose response comes at least
+    // FE_LATENCY + 1 cycles after the boundary tick.
+    function longint unsigned earliest_marker(longint unsigned w, ch_regs_t settings);
+      longint unsigned boundary_tick;
+      longint unsigned gate_span;
+      if (!running || !cfg_enable(settings)) return w + 2;
+      gate_span = longint'(active[S_GATE]) * longint'(active[S_SAMPLE]);
+      if (first_tick) boundary_tick = next_tick;
+      else boundary_tick = next_tick + (longint'(active[S_GATE]) - longint'(since_boundary) - 1) *
+                                        longint'(active[S_SAMPLE]);
+      while (boundary_tick < w + 2) boundary_tick += gate_span;
+      return boundary_tick + 1 + longint'(model.fe_latency);
+    endfunction
+
+    // copy a commit's settings into the schedule
+    function void load_switch(kt_ref_commit commit, longint unsigned cycle);
+      active = commit.settings[index];
+      epoch  = commit.epoch;
+      model.set_active(index, active, cycle + 1);
+    endfunction
+
+    function void push_token(kt_ref_commit commit, bit stop, longint unsigned cycle);
+      kt_ref_tag tag = new();
+      tag.token = 1'b1;
+      tag.stop = stop;
+      tag.epoch_switch = 1'b1;
+      tag.epoch = commit.epoch;
+      tag.commit = commit;
+      tag.arm_cycle = cycle;
+      if (stop && outstanding != null && !response_seen) outstanding.stop_follows = 1'b1;
+      tags.push_back(tag);
+      if (tags.size() == 1) pop_tokens(cycle);
+    endfunction
+
+    // everything that happens in one cycle, in the order the schedule acts
+    function void step(longint unsigned cycle);
+      bit boundary;
+      bit switching;
+
+      // commit actions two cycles after the write
+      if (pending != null && !pending_acted && cycle == pending.write_cycle + 2) begin
+        if (!cfg_enable(pending.settings[index])) begin
+          bit was_running = running;
+          pending_acted = 1'b1;
+          if (running && outstanding != null && !response_seen)
+            expect_disarm(cycle, 1'b0);
+          else if (running && outstanding != null && last_response + 1 == cycle)
+            expect_disarm(cycle, 1'b1);
+          running = 1'b0;
+          deferred = 1'b0;
+          next_tick = NEVER;
+          load_switch(pending, cycle);
+          push_token(pending, was_running, cycle);
+          pending = null;
+        end else if (!running) begin
+          pending_acted = 1'b1;
+          load_switch(pending, cycle);
+          push_token(pending, 1'b0, cycle);
+          pending = null;
+          running = 1'b1;
+          first_tick = 1'b1;
+          next_tick = cycle + 1;
+        end
+      end
+
+      // no-signal timeout
+      if (outstanding != null && !response_seen && !timeout_done &&
+          cycle == last_arm + outstanding.timeout) begin
+        timeout_done = 1'b1;
+        expect_disarm(cycle, 1'b0);
+      end
+
+      // tick
+      if (running && cycle == next_tick) begin
+        switching = 1'b0;
+        if (first_tick) begin
+          boundary = 1'b1;
+          first_tick = 1'b0;
+          since_boundary = 0;
+          gate_index = 0;
+        end else begin
+          since_boundary++;
+          boundary = since_boundary >= active[S_GATE];
+          if (boundary) begin
+            since_boundary = 0;
+            gate_index++;
+          end
+        end
+        if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2) begin
+          switching = 1'b1;
+          pending_acted = 1'b1;
+          deferred_commit = pending;
+          load_switch(pending, cycle);
+          pending = null;
+          gate_index = 0;
+          since_boundary = 0;
+        end
+        next_tick = cycle + longint'(active[S_SAMPLE]);
+        if (!deferred) begin
+          deferred = 1'b1;
+          deferred_boundary = 1'b0;
+          deferred_switch = 1'b0;
+        end
+        deferred_boundary |= boundary;
+        deferred_switch |= switching;
+        deferred_gate = gate_index;
+      end
+
+      // arm
+      if (deferred && free_at(cycle)) begin
+        kt_ref_tag tag = new();
+        tag.boundary = deferred_boundary;
+        tag.epoch_switch = deferred_switch;
+        tag.commit = deferred_switch ? deferred_commit : null;
+        tag.fall = cfg_fall(active);
+        tag.epoch = epoch;
+        tag.gate = deferred_gate;
+        tag.arm_cycle = cycle;
+        tag.timeout = longint'(active[S_TIMEOUT]);
+        deferred = 1'b0;
+        armed_ever = 1'b1;
+        last_arm = cycle;
+        response_seen = 1'b0;
+        timeout_done = 1'b0;
+        outstanding = tag;
+        tags.push_back(tag);
+        arm_expected = 1'b1;
+        arm_cycle = cycle;
+        arm_tag = tag;
+        arm_seen = 1'b0;
+      end
+      stepped = cycle;
+    endfunction
+
+    // Predict every cycle up to and including this one, and report the
+    // expected arms and disarms of earlier cycles that never came.
+    function void predict_through(longint unsigned cycle);
+      longint unsigned next;
+      check_missing(cycle);
+      forever begin
+        next = next_step();
+        if (next == NEVER || next > cycle) break;
+        if (next <= stepped) next = stepped + 1;
+        step(next);
+        check_missing(cycle);
+      end
+    endfunction
+
+    function void check_missing(longint unsigned cycle);
+      if (arm_expected && !arm_seen && arm_cycle < cycle) begin
+        model.fail($sformatf("ch%0d: expected %s, no arm seen", index, arm_tag.describe()));
+        arm_seen = 1'b1;
+      end
+      while (disarm_cycles.size() > 0 && disarm_cycles[0] < cycle) begin
+        if (!disarm_seen[0] && !disarm_maybe[0])
+          model.fail($sformatf("ch%0d: expected a disarm in cycle %0d, none seen", index,
+                               disarm_cycles[0]));
+        void'(disarm_cycles.pop_front());
+        void'(disarm_maybe.pop_front());
+        void'(disarm_seen.pop_front());
+      end
+    endfunction
+
+    function void observe_arm(longint unsigned cycle, bit fall, bit cal);
+      model.count_check();
+      if (!arm_expected || arm_seen || arm_cycle != cycle) begin
+        string why = "no arm due";
+        if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
+                                      last_arm, response_seen ? $sformatf("%0d", last_response) : "none");
+        else if (running) why = $sformatf("next tick in cycle %0d", next_tick);
+        else why = "channel stopped";
+        model.fail($sformatf("ch%0d: arm in cycle %0d not expected: %s", index, cycle, why));
+        return;
+      end
+      arm_seen = 1'b1;
+      model.count_check();
+      if (fall !== arm_tag.fall || cal !== 1'b0)
+        model.fail($sformatf("ch%0d: %s: expected fall %0d cal 0, seen fall %0d cal %0d", index,
+                             arm_tag.describe(), arm_tag.fall, fall, cal));
+    endfunction
+
+    function void observe_disarm(longint unsigned cycle);
+      model.count_check();
+
+      // a registered disarm still shows its reset value in the first cycle
+      if (cycle == model.coarse_preset && !armed_ever) return;
+      foreach (disarm_cycles[i]) begin
+        if (disarm_cycles[i] == cycle && !disarm_seen[i]) begin
+          disarm_seen[i] = 1'b1;
+          return;
+        end
+      end
+      model.fail($sformatf("ch%0d: disarm in cycle %0d not expected (%s)", index, cycle,
+                           outstanding == null ? "no arm yet" :
+                           $sformatf("last %s, timeout in cycle %0d", outstanding.describe(),
+                                     last_arm + outstanding.timeout)));
+    endfunction
+
+    // a macro response in cycle r
+    function void observe_response(longint unsigned cycle, bit empty, bit [255:0] taps, bit [31:0] gray);
+      kt_ref_tag tag;
+      stamp_t stamp;
+      int code;
+      bit [31:0] binary;
+      bit [47:0] count;
+
+      if (cycle <= model.window_end) return;
+      if (tags.size() == 0 || tags[0].token || outstanding == null || response_seen) begin
+        model.fail($sformatf("ch%0d: response in cycle %0d with no arm outstanding", index, cycle));
+        return;
+      end
+      tag = tags.pop_front();
+      response_seen = 1'b1;
+      last_response = cycle;
+
+      if (empty) begin
+        empty_record(tag, cycle);
+      end else begin
+        code = popcount256(taps);
+        binary = gray_to_binary32(gray);
+        if (!have_count) count = {model.count_top_preset[15:0], binary};
+        else begin
+          bit [31:0] advance_by = binary - last_count[31:0];
+          count = last_count + {16'h0, advance_by};
+        end
+        stamp.spacing = have_count && cycle - last_nonempty > model.spacing_cycles;
+        have_count = 1'b1;
+        last_count = count;
+        last_nonempty = cycle;
+        stamp.count = count;
+        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) -
+                   64'(code * NOMINAL_STEP > FULL_PERIOD ? FULL_PERIOD : code * NOMINAL_STEP);
+        stamp.clamp = code * NOMINAL_STEP >= FULL_PERIOD;
+        stamp.uncal = 1'b1;
+        stamp.gate = tag.gate;
+        stamp.cycle = cycle;
+        stamp_record(tag, stamp);
+      end
+      pop_tokens(cycle);
+    endfunction
+
+    function void pop_tokens(longint unsigned cycle);
+      while (tags.size() > 0 && tags[0].token) begin
+        kt_ref_tag tag = tags.pop_front();
+        token_record(tag, max_cycle(cycle, tag.arm_cycle));
+      end
+    endfunction
+
+    // sequencer
+    function void open_gate(stamp_t stamp, bit gap);
+      gate_open = 1'b1;
+      open_stamp = stamp;
+      last_stamp = stamp;
+      samples = 1;
+      gate_spacing = 1'b0;
+      gate_gap = gap;
+    endfunction
+
+    function void join_gate(stamp_t stamp);
+      last_stamp = stamp;
+      samples++;
+      gate_spacing |= stamp.spacing;
+    endfunction
+
+    function void close_gate(int flag_bit, longint unsigned cycle, string origin);
+      bit [15:0] flags = '0;
+      if (!gate_open) return;
+      if (flag_bit >= 0) flags[flag_bit] = 1'b1;
+      flags[F_GAP] = gate_gap;
+      flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
+      flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
+      flags[F_SPACING] = gate_spacing;
+      model.predict_result(index, seq_regs, seq_epoch, seq_ftb, open_stamp, last_stamp, samples,
+                           flags, cycle, origin);
+      gate_open = 1'b0;
+    endfunction
+
+    function void seq_load(kt_ref_commit commit);
+      seq_regs = commit.settings[index];
+      seq_epoch = commit.epoch;
+      seq_ftb = model.ftb_at_switch(index);
+    endfunction
+
+    function void stamp_record(kt_ref_tag tag, stamp_t stamp);
+      bit edge_change;
+      if (tag.epoch_switch) begin
+        edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
+        if (gate_open && edge_change) begin
+          close_gate(F_SHORT, stamp.cycle, "edge change");
+          gap_pending = 1'b1;
+        end else if (gate_open) begin
+          join_gate(stamp);
+          close_gate(-1, stamp.cycle, "switch boundary");
+        end
+        seq_load(tag.commit);
+        marker(tag, stamp.cycle);
+        open_gate(stamp, gap_pending);
+        gap_pending = 1'b0;
+        return;
+      end
+      if (!gate_open) begin
+        open_gate(stamp, gap_pending);
+        gap_pending = 1'b0;
+      end else if (tag.boundary) begin
+        join_gate(stamp);
+        close_gate(-1, stamp.cycle, "boundary");
+        open_gate(stamp, 1'b0);
+      end else begin
+        join_gate(stamp);
+      end
+    endfunction
+
+    function void empty_record(kt_ref_tag tag, longint unsigned cycle);
+      kt_ref_event no_signal;
+      if (tag.stop_follows && !tag.epoch_switch) return;
+      close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
+      gap_pending = 1'b1;
+      no_signal = new(cycle, cycle + RECORD_LATENCY_MAX, $sformatf("ch%0d no-signal", index));
+      no_signal_sets.push_back(no_signal);
+      model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
+      if (tag.epoch_switch) begin
+        seq_load(tag.commit);
+        marker(tag, cycle);
+      end
+    endfunction
+
+    function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
+      gap_pending = 1'b0;
+      seq_load(tag.commit);
+      marker(tag, cycle);
+    endfunction
+
+    function void marker(kt_ref_tag tag, longint unsigned cycle);
+      tag.commit.marker_known(index, cycle, cycle + RECORD_LATENCY_MAX);
+      model.add_check_window(tag.commit.done.lo, tag.commit.done.hi);
+    endfunction
+  endclass
+
+  // The model follows the core event by event and predicts arms, disarms,
+  // register values and result contents exactly. Where the specification
+  // fixes no cycle (a window write, a marker, a status bit set), it keeps the
+  // window of cycles in which the change may happen, accepts either value
+  // inside that window, and narrows the window with every read that shows it.
+  class kt_ref_model;
+    int unsigned checks;
+    int unsigned errors;
+
+    int unsigned fe_latency;
+    longint unsigned coarse_preset;
+    int unsigned count_top_preset;
+    longint unsigned spacing_cycles;
+
+    int unsigned errors_printed;
+
+    // The model's own self-test sets this to feed it faulty events on
+    // purpose; mismatches are then printed as notes, not raised as $error.
+    bit faults_expected;
+
+    // +kt_ref_trace prints every event the model is given
+    bit trace;
+
+    bit in_reset;
+    longint unsigned now;
+    longint unsigned window_end;
+
+    kt_ref_channel channels[NUM_CH];
+
+    // registers
+    bit [31:0] global_shadow[GLOBAL_COUNT];
+    bit [31:0] global_active[GLOBAL_COUNT];
+    bit [31:0] global_active_old[GLOBAL_COUNT];
+    longint unsigned global_active_from;
+    ch_regs_t shadow[NUM_CH];
+    ch_regs_t active_now[NUM_CH];
+    ch_regs_t active_old[NUM_CH];
+    longint unsigned active_from[NUM_CH];
+    bit [31:0] ftb_active_now[NUM_CH];
+    bit [31:0] ftb_active_old[NUM_CH];
+    bit [31:0] epoch_count;
+    int commit_err_choices[$];
+    bit [15:0] time_hi;
+    kt_ref_commit commits[$];
+    kt_ref_commit owner[NUM_CH];
+
+    // status, interrupt enables and the interrupt line
+    kt_ref_event commit_done_sets[$];
+    longint unsigned status_clears[32][$];
+    longint unsigned irq_en_from[$];
+    bit [31:0] irq_en_value[$];
+    longint unsigned irq_change_cycle[$];
+    bit irq_change_level[$];
+    longint unsigned irq_checks[$];
+
+    // result windows
+    longint unsigned job_hi;
+    int window_choices[NUM_CH][$];
+    longint unsigned window_read_cycle[NUM_CH];
+    bit window_buffered[NUM_CH];
+    bit window_lost[NUM_CH];
+    bit [15:0] window_words[NUM_CH];
+    bit expect_all[NUM_CH];
+
+    function new(int unsigned fe_latency, longint unsigned coarse_preset, int unsigned count_top_preset,
+                 longint unsigned spacing_cycles);
+      this.fe_latency = fe_latency;
+      this.coarse_preset = coarse_preset;
+      this.count_top_preset = count_top_preset;
+      this.spacing_cycles = spacing_cycles;
+      checks = 0;
+      errors = 0;
+      errors_printed = 0;
+      faults_expected = 1'b0;
+      trace = $test$plusargs("kt_ref_trace");
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        channels[ch] = new(ch, this);
+        expect_all[ch] = 1'b0;
+      end
+      in_reset = 1'b1;
+      clear_state(coarse_preset);
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (faults_expected) begin
+        $display("kt_ref_model: cycle %0d: caught as intended: %s", now, message);
+      end else if (errors_printed < 200) begin
+        errors_printed++;
+        $error("kt_ref_model: cycle %0d: %s", now, message);
+      end
+    endfunction
+
+    function void count_check();
+      checks++;
+    endfunction
+
+    function void compare32(string what, bit [31:0] seen, bit [31:0] expected);
+      checks++;
+      if (seen !== expected) fail($sformatf("%s: expected %h, seen %h", what, expected, seen));
+    endfunction
+
+    function void clear_state(longint unsigned cycle);
+      now = cycle;
+      window_end = cycle + longint'(fe_latency);
+      for (int i = 0; i < GLOBAL_COUNT; i++) begin
+        global_shadow[i] = GLOBAL_RESET[i];
+        global_active[i] = GLOBAL_RESET[i];
+        global_active_old[i] = GLOBAL_RESET[i];
+      end
+      global_active_from = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        channels[ch].clear(cycle);
+        shadow[ch] = channels[ch].active;
+        active_now[ch] = channels[ch].active;
+        active_old[ch] = channels[ch].active;
+        active_from[ch] = 0;
+        ftb_active_now[ch] = GLOBAL_RESET[G_FTB];
+        ftb_active_old[ch] = GLOBAL_RESET[G_FTB];
+        owner[ch] = null;
+        window_choices[ch].delete();
+        window_buffered[ch] = 1'b0;
+        window_lost[ch] = 1'b0;
+        window_words[ch] = '0;
+      end
+      epoch_count = 0;
+      commit_err_choices.delete();
+      commit_err_choices.push_back(0);
+      time_hi = 0;
+      commits.delete();
+      commit_done_sets.delete();
+      for (int b = 0; b < 32; b++) status_clears[b].delete();
+      irq_en_from.delete();
+      irq_en_value.delete();
+      irq_en_from.push_back(0);
+      irq_en_value.push_back(0);
+      irq_change_cycle.delete();
+      irq_change_level.delete();
+      irq_change_cycle.push_back(0);
+      irq_change_level.push_back(1'b0);
+      irq_checks.delete();
+      job_hi = 0;
+    endfunction
+
+    // reset
+    function void reset_begin();
+      in_reset = 1'b1;
+    endfunction
+
+    function void reset_end(longint unsigned cycle);
+      if (cycle != coarse_preset)
+        fail($sformatf("reset ended in cycle %0d, expected COARSE_PRESET %0d", cycle, coarse_preset));
+      in_reset = 1'b0;
+      clear_state(cycle);
+    endfunction
+
+    // Everything the core must have done before this cycle is predicted and
+    // its absence reported; outputs of this cycle are predicted too.
+    function void advance(longint unsigned cycle);
+      if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
+      now = cycle;
+      for (int ch = 0; ch < NUM_CH; ch++) channels[ch].predict_through(cycle);
+      run_irq_checks(cycle);
+    endfunction
+
+    // settings the schedule switched to, readable from the given cycle
+    function void set_active(int ch, ch_regs_t regs, longint unsigned from);
+      active_old[ch] = active_read(ch, from - 1);
+      ftb_active_old[ch] = ftb_active_read(ch, from - 1);
+      active_now[ch] = regs;
+      ftb_active_now[ch] = global_read_active(G_FTB, from - 1);
+      active_from[ch] = from;
+    endfunction
+
+    function ch_regs_t active_read(int ch, longint unsigned cycle);
+      return cycle >= active_from[ch] ? active_now[ch] : active_old[ch];
+    endfunction
+
+    function bit [31:0] ftb_active_read(int ch, longint unsigned cycle);
+      return cycle >= active_from[ch] ? ftb_active_now[ch] : ftb_active_old[ch];
+    endfunction
+
+    function bit [31:0] global_read_active(int index, longint unsigned cycle);
+      return cycle >= global_active_from ? global_active[index] : global_active_old[index];
+    endfunction
+
+    function bit [31:0] ftb_at_switch(int ch);
+      return ftb_active_now[ch];
+    endfunction
+
+    function bit running_at(int ch, longint unsigned cycle);
+      return cfg_enable(active_read(ch, cycle));
+    endfunction
+
+    // interrupt enables in force during a cycle
+    function bit [31:0] irq_en_at(longint unsigned cycle);
+      bit [31:0] value = 0;
+      foreach (irq_en_from[i]) if (irq_en_from[i] <= cycle) value = irq_en_value[i];
+      return value;
+    endfunction
+
+    // the latest W1C of a status bit that acts in this cycle, 0 for none
+    function longint unsigned last_clear(int b, longint unsigned cycle);
+      longint unsigned clear_cycle = 0;
+      longint unsigned clears[$] = status_clears[b];
+      foreach (clears[i]) if (clears[i] + 1 <= cycle) clear_cycle = clears[i];
+      return clear_cycle;
+    endfunction
+
+    // Status bit b as read in a cycle: 1, 0, or 2 where the model cannot tell
+    // because a set it predicts has no exact cycle.
+    function int status_bit(int b, longint unsigned cycle);
+      longint unsigned from = last_clear(b, cycle);
+      bit maybe = 1'b0;
+      kt_ref_event sets[$];
+      status_sets(b, sets);
+      foreach (sets[i]) begin
+        if (sets[i].surely_within(from, cycle - 1)) return 1;
+        if (sets[i].maybe_within(from, cycle - 1)) maybe = 1'b1;
+      end
+      return maybe ? 2 : 0;
+    endfunction
+
+    function void status_sets(int b, ref kt_ref_event sets[$]);
+      sets.delete();
+      if (b == ST_COMMIT_DONE) sets = commit_done_sets;
+      else if (b >= ST_RESULT && b < ST_RESULT + NUM_CH) begin
+        kt_ref_result list[$] = channels[b-ST_RESULT].results;
+        foreach (list[i]) sets.push_back(list[i].written);
+      end else if (b >= ST_NO_SIGNAL && b < ST_NO_SIGNAL + NUM_CH) begin
+        sets = channels[b-ST_NO_SIGNAL].no_signal_sets;
+      end
+    endfunction
+
+    // the interrupt line in a cycle: 1, 0, or 2 for either
+    function int irq_expected(longint unsigned cycle);
+      bit [31:0] enables;
+      bit maybe = 1'b0;
+      int value;
+      if (cycle < coarse_preset + 2) return 0;
+      enables = irq_en_at(cycle - 1);
+      for (int b = 0; b < 32; b++) begin
+        if (!enables[b]) continue;
+        value = status_bit(b, cycle - 1);
+        if (value == 1) return 1;
+        if (value == 2) maybe = 1'b1;
+      end
+      return maybe ? 2 : 0;
+    endfunction
+
+    function bit irq_level_at(longint unsigned cycle);
+      bit level = 1'b0;
+      foreach (irq_change_cycle[i]) if (irq_change_cycle[i] <= cycle) level = irq_change_level[i];
+      return level;
+    endfunction
+
+    // check the line wherever the status or enables may have changed it
+    function void add_check(longint unsigned cycle);
+      if (cycle == NEVER) return;
+      foreach (irq_checks[i]) if (irq_checks[i] == cycle) return;
+      irq_checks.push_back(cycle);
+    endfunction
+
+    function void add_check_window(longint unsigned lo, longint unsigned hi);
+      add_check(lo + 2);
+      if (hi != NEVER) add_check(hi + 2);
+    endfunction
+
+    function void run_irq_checks(longint unsigned cycle);
+      int expected;
+      irq_checks.sort();
+      while (irq_checks.size() > 0 && irq_checks[0] < cycle) begin
+        longint unsigned check_cycle = irq_checks.pop_front();
+        expected = irq_expected(check_cycle);
+        if (expected == 2) continue;
+        checks++;
+        if (irq_level_at(check_cycle) != expected[0])
+          fail($sformatf("irq_o in cycle %0d: expected %0d, seen %0d (STATUS & IRQ_EN of cycle %0d)",
+                         check_cycle, expected, irq_level_at(check_cycle), check_cycle - 1));
+      end
+    endfunction
+
+    function void irq(longint unsigned cycle, bit level);
+      int expected_before;
+      int expected_now;
+      if (in_reset) begin
+        checks++;
+        if (level) fail("irq_o rose during reset");
+        irq_change_cycle.push_back(cycle);
+        irq_change_level.push_back(level);
+        return;
+      end
+      advance(cycle);
+      irq_change_cycle.push_back(cycle);
+      irq_change_level.push_back(level);
+      expected_now = irq_expected(cycle);
+      expected_before = irq_expected(cycle - 1);
+      checks++;
+      if (expected_now != 2 && expected_now != int'(level))
+        fail($sformatf("irq_o changed to %0d in cycle %0d, expected %0d", level, cycle, expected_now));
+      else if (expected_before != 2 && expected_before == int'(level))
+        fail($sformatf("irq_o changed to %0d in cycle %0d, expected that level from cycle %0d already",
+                       level, cycle, cycle - 1));
+    endfunction
+
+    // macro interface
+    function void fe_arm(int ch, longint unsigned cycle, bit fall, bit cal);
+      if (trace) $display("kt_ref_model: %0d ch%0d arm fall %0d cal %0d", cycle, ch, fall, cal);
+      advance(cycle);
+      channels[ch].observe_arm(cycle, fall, cal);
+    endfunction
+
+    function void fe_disarm(int ch, longint unsigned cycle);
+      if (trace) $display("kt_ref_model: %0d ch%0d disarm", cycle, ch);
+      advance(cycle);
+      channels[ch].observe_disarm(cycle);
+    endfunction
+
+    function void fe_response(int ch, longint unsigned cycle, bit empty, bit [255:0] taps, bit [31:0] gray);
+      if (in_reset) return;
+      if (trace) $display("kt_ref_model: %0d ch%0d response empty %0d code %0d count %h", cycle, ch, empty,
+                          popcount256(taps), gray_to_binary32(gray));
+      advance(cycle);
+      channels[ch].observe_response(cycle, empty, taps, gray);
+    endfunction
+
+    // results
+    function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb,
+                                 stamp_t open_stamp, stamp_t close_stamp, int unsigned samples,
+                                 bit [15:0] flags, longint unsigned cycle, string origin);
+      kt_ref_result result = new();
+      bit [63:0] value0 = 0;
+      bit [63:0] value1 = 0;
+      bit [63:0] deviation = 0;
+      bit [47:0] delta_count = 0;
+      bit [63:0] delta_time = 0;
+      bit saturated;
+      wide_t p;
+      wide_t nominal_dt;
+      wide_t magnitude;
+      bit negative;
+
+      if (samples < 2) begin
+        flags[F_NO_DATA] = 1'b1;
+      end else begin
+        delta_count = close_stamp.count - open_stamp.count;
+        delta_time = close_stamp.ts - open_stamp.ts;
+        p = wide_t'(delta_count) * wide_t'(ftb) * (wide_t'(1) << 16);
+        if (delta_count == 0) begin
+          value0 = 64'h0;
+          value1 = BINARY64_INF;
+        end else begin
+          value0 = rational_to_binary64(p, wide_t'(delta_time));
+          value1 = rational_to_binary64(wide_t'(delta_time), p);
+        end
+        nominal_dt = wide_t'(cfg_nominal(regs)) * wide_t'(delta_time);
+        signed_difference(p << 16, nominal_dt, negative, magnitude);
+        deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dt, saturated);
+        flags[F_SATURATED] = saturated;
+      end
+
+      result.channel = ch;
+      result.index = channels[ch].results.size();
+      result.origin = origin;
+      result.words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
+      result.words[1] = epoch;
+      result.words[2] = open_stamp.gate;
+      result.words[3] = samples;
+      {result.words[5], result.words[4]} = value0;
+      {result.words[7], result.words[6]} = value1;
+      {result.words[9], result.words[8]} = deviation;
+      {result.words[11], result.words[10]} = 64'(delta_count);
+      {result.words[13], result.words[12]} = delta_time;
+      {result.words[15], result.words[14]} = open_stamp.ts;
+
+      // one job ahead of another in the arithmetic queue delays it
+      job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
+      result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
+      if (result.index > 0)
+        result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
+      channels[ch].results.push_back(result);
+      add_check_window(result.written.lo, result.written.hi);
+    endfunction
+
+    // Keep the window writes of a channel in order after one of them was pinned.
+    function void order_results(int ch);
+      kt_ref_result list[$] = channels[ch].results;
+      for (int i = 1; i < list.size(); i++)
+        list[i].written.lo = max_cycle(list[i].written.lo, list[i-1].written.lo + 1);
+      for (int i = list.size() - 2; i >= 0; i--)
+        list[i].written.hi = min_cycle(list[i].written.hi, list[i+1].written.hi - 1);
+    endfunction
+
+    // the window content that a read of word 0 in this cycle can capture
+    function bit window_choice_possible(int ch, int j, longint unsigned cycle);
+      kt_ref_result list[$] = channels[ch].results;
+      if (j >= 0 && list[j].written.lo > cycle - 1) return 1'b0;
+      if (j + 1 < list.size() && list[j+1].written.hi < cycle) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit [31:0] window_word(int ch, int j, int word);
+      if (j < 0) return 32'h0;
+      return channels[ch].results[j].words[word];
+    endfunction
+
+    function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
+      int kept[$];
+      int choices_now[$];
+      kt_ref_result list[$] = channels[ch].results;
+      checks++;
+      if (word == 0) begin
+        window_choices[ch].delete();
+        for (int j = -1; j < list.size(); j++)
+          if (window_choice_possible(ch, j, cycle)) window_choices[ch].push_back(j);
+        window_read_cycle[ch] = cycle;
+        window_buffered[ch] = 1'b1;
+        window_lost[ch] = 1'b0;
+        window_words[ch] = '0;
+      end else if (window_lost[ch]) begin
+        // the buffer did not match any prediction, so its words are unknown
+        return;
+      end else if (!window_buffered[ch]) begin
+        if (data !== 32'h0) fail($sformatf("ch%0d result word %0d before any read of word 0: expected 0, seen %h",
+                                           ch, word, data));
+        return;
+      end
+      choices_now = window_choices[ch];
+      foreach (choices_now[i])
+        if (window_word(ch, choices_now[i], word) === data) kept.push_back(choices_now[i]);
+      if (kept.size() == 0) begin
+        string choices = "";
+        foreach (choices_now[i]) begin
+          int j = choices_now[i];
+          choices = {choices, $sformatf("\n    %h from %s", window_word(ch, j, word),
+                                        j < 0 ? "the empty window" : list[j].describe())};
+        end
+        fail($sformatf("ch%0d result word %0d read in cycle %0d: seen %h, expected one of:%s", ch, word, cycle,
+                       data, choices));
+        window_choices[ch].delete();
+        window_lost[ch] = 1'b1;
+        return;
+      end
+      window_choices[ch] = kept;
+      window_words[ch][word] = 1'b1;
+      if (kept.size() == 1) begin
+        int j = kept[0];
+        if (j >= 0) begin
+          void'(list[j].written.pin(0, window_read_cycle[ch] - 1));
+          if (window_words[ch] == 16'hFFFF) list[j].read_seen = 1'b1;
+        end
+        if (j + 1 < list.size()) void'(list[j+1].written.pin(window_read_cycle[ch], NEVER));
+        order_results(ch);
+      end
+    endfunction
+
+    // commit validation, every rule in order; maybe-rules keep their code as a choice
+    function void commit_outcomes(longint unsigned cycle, bit [3:0] mask, bit globals, ref int codes[$]);
+      int named = 0;
+      bit room_maybe;
+      bit done;
+      codes.delete();
+      for (int ch = 0; ch < NUM_CH; ch++) named += int'(mask[ch]);
+
+      if (mask == 0 && !globals) begin
+        codes.push_back(ERR_EMPTY);
+        return;
+      end
+
+      // overlap, with completions that may fall inside the wait states
+      done = 1'b0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch] || owner[ch] == null) continue;
+        if (owner[ch].done.lo > cycle) done = 1'b1;
+        else if (owner[ch].done.hi == NEVER || owner[ch].done.hi + COMMIT_WAIT_MAX >= cycle)
+          codes.push_back(ERR_OVERLAP);
+      end
+      if (done) begin
+        codes.delete();
+        codes.push_back(ERR_OVERLAP);
+        return;
+      end
+
+      begin
+        int code = static_refusal(cycle, mask, globals);
+        if (code != 0) begin
+          codes.push_back(code);
+          return;
+        end
+      end
+
+      room_maybe = 16 - int'(jobs_possible(cycle)) - int'(reserved_possible(cycle)) < 2 * named;
+      if (room_maybe) codes.push_back(ERR_ROOM);
+      codes.push_back(0);
+    endfunction
+
+    // MODE to FTB, which depend only on settings the model knows exactly
+    function int static_refusal(longint unsigned cycle, bit [3:0] mask, bit globals);
+      ch_regs_t regs;
+      longint unsigned span;
+      longint unsigned s;
+      longint unsigned g;
+
+      for (int ch = 0; ch < NUM_CH; ch++)
+        if (mask[ch] && cfg_enable(shadow[ch]) && cfg_mode(shadow[ch]) != MODE_RECIP) return ERR_MODE;
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
+        regs = shadow[ch];
+        s = longint'(regs[S_SAMPLE]);
+        g = longint'(regs[S_GATE]);
+        if (s < 96 || s > 96_000_000) return ERR_RANGE;
+        if (g < 1 || g > (64'd1 << 30)) return ERR_RANGE;
+        if (s * g < 960 || s * g > 64'd96_000_000_000) return ERR_RANGE;
+        if (regs[S_TIMEOUT] < 16) return ERR_RANGE;
+        if (cfg_nominal(regs) == 0) return ERR_RANGE;
+        if (regs[S_BLOCK] < 4 || regs[S_BLOCK] > 65536) return ERR_RANGE;
+      end
+      if (globals) begin
+        if (global_shadow[G_FTB] == 0) return ERR_RANGE;
+        if (!ring_ok(global_shadow[G_STREAM_BASE], global_shadow[G_STREAM_SIZE])) return ERR_RANGE;
+        if (!ring_ok(global_shadow[G_RESULT_BASE], global_shadow[G_RESULT_SIZE])) return ERR_RANGE;
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
+        span = 64'(shadow[ch][S_SAMPLE]) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
+        if (span > 960_000_000) return ERR_SPAN;
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch] || !cfg_enable(shadow[ch]) || !cfg_stream(shadow[ch])) continue;
+        if (shadow[ch][S_SAMPLE] < (cfg_mode(shadow[ch]) == MODE_PULSE ? 3 : 1) * 96) return ERR_STREAM;
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        ch_regs_t copies[2];
+        copies[0] = active_read(ch, cycle);
+        copies[1] = shadow[ch];
+        foreach (copies[k]) begin
+          if (!cfg_paired(copies[k])) continue;
+          if (mask[ch] && !mask[cfg_partner(copies[k])]) return ERR_PAIRING;
+          if (!mask[ch] && mask[cfg_partner(copies[k])]) return ERR_PAIRING;
+        end
+      end
+
+      if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin
+        for (int ch = 0; ch < NUM_CH; ch++)
+          if (running_at(ch, cycle) && !mask[ch]) return ERR_FTB;
+      end
+      return 0;
+    endfunction
+
+    function bit ring_ok(bit [31:0] base, bit [31:0] size);
+      if (size < 12 || size > 24) return 1'b0;
+      return (base & ((32'd1 << size) - 1)) == 0;
+    endfunction
+
+    // jobs that may still sit in the arithmetic queue
+    function int unsigned jobs_possible(longint unsigned cycle);
+      int unsigned count = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        kt_ref_result list[$] = channels[ch].results;
+        foreach (list[i]) if (list[i].written.hi >= cycle) count++;
+      end
+      return count;
+    endfunction
+
+    // Entries a commit may still hold: two per named channel until a while
+    // after its marker, when the closing job has surely entered the queue.
+    function int unsigned reserved_possible(longint unsigned cycle);
+      int unsigned count = 0;
+      foreach (commits[i])
+        for (int ch = 0; ch < NUM_CH; ch++)
+          if (commits[i].mask[ch] && (commits[i].marker[ch].hi == NEVER ||
+                                      commits[i].marker[ch].hi + RECORD_LATENCY_MAX >= cycle)) count += 2;
+      return count;
+    endfunction
+
+    function void accept_commit(longint unsigned cycle, bit [3:0] mask, bit globals);
+      kt_ref_commit commit;
+      epoch_count++;
+      commit = new(cycle, mask, epoch_count);
+      for (int ch = 0; ch < NUM_CH; ch++) commit.settings[ch] = shadow[ch];
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch]) continue;
+        void'(commit.marker[ch].pin(channels[ch].earliest_marker(cycle, shadow[ch]), NEVER));
+        void'(commit.done.pin(commit.marker[ch].lo, NEVER));
+        owner[ch] = commit;
+        channels[ch].pending = commit;
+        channels[ch].pending_acted = 1'b0;
+      end
+      if (globals) begin
+        global_active_old = global_active;
+        global_active = global_shadow;
+        global_active_from = cycle + 1;
+      end
+      commits.push_back(commit);
+      commit_done_sets.push_back(commit.done);
+      add_check_window(commit.done.lo, commit.done.hi);
+    endfunction
+
+    // APB
+    function bit decode_channel(bit [11:0] addr, output int ch, output bit [7:0] offset);
+      ch = int'(addr[11:8]) - 1;
+      offset = addr[7:0];
+      return addr >= 12'h100 && addr < 12'h500;
+    endfunction
+
+    function bit is_global_setting(bit [11:0] addr, bit [11:0] base, output int index);
+      index = int'(addr[11:2]) - int'(base[11:2]);
+      return addr >= base && addr < base + 12'(4 * GLOBAL_COUNT);
+    endfunction
+
+    function bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb, bit [31:0] mask);
+      bit [31:0] value = old_value;
+      for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+      return value & mask;
+    endfunction
+
+    function void apb_write(longint unsigned cycle, bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit err);
+      int ch;
+      bit [7:0] offset;
+      int index;
+      bit expected_err;
+      if (trace) $display("kt_ref_model: %0d write %h = %h strb %h err %0d", cycle, addr, data, strb, err);
+      advance(cycle);
+      addr[1:0] = 2'b00;
+
+      if (addr == A_COMMIT) begin
+        write_commit(cycle, data, err);
+        return;
+      end
+
+      expected_err = 1'b1;
+      if (addr == A_STATUS) begin
+        expected_err = 1'b0;
+        if (!err) begin
+          bit [31:0] clear = strobe_merge(32'h0, data, strb, STATUS_MASK);
+          for (int b = 0; b < 32; b++) if (clear[b]) status_clears[b].push_back(cycle);
+          add_check(cycle + 2);
+        end
+      end else if (addr == A_IRQ_EN) begin
+        expected_err = 1'b0;
+        if (!err) begin
+          irq_en_from.push_back(cycle + 1);
+          irq_en_value.push_back(strobe_merge(irq_en_at(cycle + 1), data, strb, STATUS_MASK));
+          add_check(cycle + 2);
+        end
+      end else if (is_global_setting(addr, A_GLOBAL_SHADOW, index)) begin
+        expected_err = 1'b0;
+        if (!err) global_shadow[index] = strobe_merge(global_shadow[index], data, strb, GLOBAL_MASK[index]);
+      end else if (addr == A_STREAM_TAIL || addr == A_RESULT_TAIL) begin
+        expected_err = 1'b0;
+      end else if (decode_channel(addr, ch, offset) && offset < 8'h20) begin
+        index = int'(offset[7:2]);
+        expected_err = owner[ch] != null && owner[ch].done.lo > cycle;
+        if (owner[ch] != null && owner[ch].done.lo <= cycle && owner[ch].done.hi >= cycle) begin
+          // the commit may have completed in this very cycle
+          checks++;
+          if (err) void'(owner[ch].done.pin(cycle, NEVER));
+          else void'(owner[ch].done.pin(0, cycle - 1));
+          expected_err = err;
+        end
+        if (!err && !expected_err) shadow[ch][index] = strobe_merge(shadow[ch][index], data, strb, CH_MASK[index]);
+      end
+
+      checks++;
+      if (err !== expected_err)
+        fail($sformatf("write of %h to %h: expected PSLVERR %0d, seen %0d", data, addr, expected_err, err));
+    endfunction
+
+    function void write_commit(longint unsigned cycle, bit [31:0] data, bit err);
+      int codes[$];
+      bit accept_possible = 1'b0;
+      bit refuse_possible = 1'b0;
+      string choice_text = "";
+      commit_outcomes(cycle, data[3:0], data[4], codes);
+      foreach (codes[i]) begin
+        if (codes[i] == 0) accept_possible = 1'b1;
+        else refuse_possible = 1'b1;
+        choice_text = {choice_text, $sformatf(" %0d", codes[i])};
+      end
+      checks++;
+      if (err && !refuse_possible) begin
+        fail($sformatf("COMMIT %h refused, expected it accepted", data));
+        return;
+      end
+      if (!err && !accept_possible) begin
+        fail($sformatf("COMMIT %h accepted, expected refusal code%s", data, choice_text));
+        commit_err_choices.delete();
+        foreach (codes[i]) commit_err_choices.push_back(codes[i]);
+        return;
+      end
+      if (err) begin
+        commit_err_choices.delete();
+        foreach (codes[i]) if (codes[i] != 0) commit_err_choices.push_back(codes[i]);
+        return;
+      end
+
+      // accepted: anything that may have overlapped had completed
+      for (int ch = 0; ch < NUM_CH; ch++)
+        if (data[ch] && owner[ch] != null) void'(owner[ch].done.pin(0, cycle));
+      accept_commit(cycle, data[3:0], data[4]);
+    endfunction
+
+    function void apb_read(longint unsigned cycle, bit [11:0] addr, bit [31:0] data, bit err);
+      int ch;
+      bit [7:0] offset;
+      int index;
+      bit expected_err = 1'b0;
+      if (trace) $display("kt_ref_model: %0d read %h = %h err %0d", cycle, addr, data, err);
+      advance(cycle);
+      addr[1:0] = 2'b00;
+
+      if (addr == A_ID) compare32("ID", data, ID_VALUE);
+      else if (addr == A_VERSION) compare32("VERSION", data, VERSION_VALUE);
+      else if (addr == A_TIME_LO) begin
+        compare32("TIME_LO", data, 32'(cycle % COARSE_MOD));
+        time_hi = 16'((cycle % COARSE_MOD) >> 32);
+      end else if (addr == A_TIME_HI) compare32("TIME_HI", data, 32'(time_hi));
+      else if (addr == A_COMMIT) begin
+        expected_err = 1'b1;
+        compare32("COMMIT read data", data, 0);
+      end else if (addr == A_PENDING) read_pending("PENDING", cycle, data, 4'hF, 0);
+      else if (addr == A_EPOCH) compare32("EPOCH", data, epoch_count);
+      else if (addr == A_COMMIT_ERR) read_commit_err(data);
+      else if (addr == A_STATUS) read_status(cycle, data);
+      else if (addr == A_IRQ_EN) compare32("IRQ_EN", data, irq_en_at(cycle));
+      else if (addr == A_FIN_ROOM) read_fin_room(cycle, data);
+      else if (is_global_setting(addr, A_GLOBAL_SHADOW, index))
+        compare32($sformatf("global shadow %h", addr), data, global_shadow[index]);
+      else if (is_global_setting(addr, A_GLOBAL_ACTIVE, index))
+        compare32($sformatf("global active %h", addr), data, global_read_active(index, cycle));
+      else if (addr >= 12'h0C0 && addr <= A_CAL_STATUS) begin
+        compare32($sformatf("ring or calibration register %h", addr), data, 0);
+      end else if (decode_channel(addr, ch, offset)) begin
+        if (offset < 8'h20)
+          compare32($sformatf("ch%0d shadow %h", ch, offset), data, shadow[ch][offset[4:2]]);
+        else if (offset >= CH_ACTIVE_OFFSET && offset < CH_ACTIVE_OFFSET + 8'h20) begin
+          ch_regs_t regs = active_read(ch, cycle);
+          compare32($sformatf("ch%0d active %h", ch, offset), data, regs[offset[4:2]]);
+        end
+        else if (offset == CH_FTB_ACTIVE)
+          compare32($sformatf("ch%0d FTB_ACTIVE", ch), data, ftb_active_read(ch, cycle));
+        else if (offset == CH_STATE) read_state(ch, cycle, data);
+        else if (offset >= CH_RESULT && offset < CH_STATS) read_window(ch, int'(offset[5:2]), cycle, data);
+        else if (offset >= CH_STATS) compare32($sformatf("ch%0d STATS", ch), data, 0);
+        else begin
+          expected_err = 1'b1;
+          compare32($sformatf("unmapped %h read data", addr), data, 0);
+        end
+      end else begin
+        expected_err = 1'b1;
+        compare32($sformatf("unmapped %h read data", addr), data, 0);
+      end
+
+      checks++;
+      if (err !== expected_err)
+        fail($sformatf("read of %h: expected PSLVERR %0d, seen %0d", addr, expected_err, err));
+    endfunction
+
+    // pending bits; a read that settles an uncertain completion pins it
+    function void read_pending(string what, longint unsigned cycle, bit [31:0] data, bit [3:0] which, int lsb);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit seen;
+        if (!which[ch]) continue;
+        seen = data[lsb + (which == 4'hF ? ch : 0)];
+        checks++;
+        if (owner[ch] == null || owner[ch].write_cycle >= cycle) begin
+          if (seen) fail($sformatf("%s ch%0d: expected 0, seen 1", what, ch));
+        end else if (!owner[ch].done.maybe_within(cycle, NEVER)) begin
+          if (seen) fail($sformatf("%s ch%0d: expected 0 (commit of epoch %0d done by cycle %0d), seen 1",
+                                   what, ch, owner[ch].epoch, owner[ch].done.hi));
+        end else if (owner[ch].done.lo >= cycle) begin
+          if (!seen) fail($sformatf("%s ch%0d: expected 1 (commit of epoch %0d pending), seen 0",
+                                    what, ch, owner[ch].epoch));
+        end else if (seen) begin
+          void'(owner[ch].done.pin(cycle, NEVER));
+        end else begin
+          void'(owner[ch].done.pin(0, cycle - 1));
+        end
+      end
+      if (which == 4'hF) begin
+        checks++;
+        if (data[31:4] != 0) fail($sformatf("%s: bits 31:4 expected 0, seen %h", what, data));
+      end
+    endfunction
+
+    function void read_state(int ch, longint unsigned cycle, bit [31:0] data);
+      compare32($sformatf("ch%0d STATE bits 31:2, 0", ch), data & 32'hFFFF_FFFD, 32'(running_at(ch, cycle)));
+      read_pending($sformatf("ch%0d STATE", ch), cycle, data, 4'(1 << ch), 1);
+    endfunction
+
+    function void read_commit_err(bit [31:0] data);
+      bit ok = 1'b0;
+      string text = "";
+      checks++;
+      foreach (commit_err_choices[i]) begin
+        text = {text, $sformatf(" %0d", commit_err_choices[i])};
+        if (data == commit_err_choices[i]) ok = 1'b1;
+      end
+      if (!ok) fail($sformatf("COMMIT_ERR: expected one of%s, seen %0d", text, data));
+      else begin
+        commit_err_choices.delete();
+        commit_err_choices.push_back(data);
+      end
+    endfunction
+
+    function void read_status(longint unsigned cycle, bit [31:0] data);
+      for (int b = 0; b < 32; b++) begin
+        int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
+        checks++;
+        if (expected == 2) begin
+          pin_status(b, cycle, data[b]);
+        end else if (data[b] != expected[0]) begin
+          kt_ref_event sets[$];
+          string text = "";
+          status_sets(b, sets);
+          foreach (sets[i]) text = {text, "\n    set by ", sets[i].describe()};
+          fail($sformatf("STATUS bit %0d in cycle %0d: expected %0d, seen %0d (last W1C in cycle %0d)%s", b, cycle,
+                         expected, data[b], last_clear(b, cycle), text));
+        end
+      end
+    endfunction
+
+    // A status bit read as 0 puts every set after the last clear beyond this
+    // read; read as 1 with one possible set, that set is placed before it.
+    function void pin_status(int b, longint unsigned cycle, bit seen);
+      longint unsigned from = last_clear(b, cycle);
+      kt_ref_event sets[$];
+      kt_ref_event candidates[$];
+      status_sets(b, sets);
+      foreach (sets[i]) begin
+        if (!sets[i].maybe_within(from, cycle - 1)) continue;
+        candidates.push_back(sets[i]);
+        if (!seen && sets[i].lo >= from) void'(sets[i].pin(cycle, NEVER));
+      end
+      if (seen && candidates.size() == 1) void'(candidates[0].pin(from, cycle - 1));
+      if (b >= ST_RESULT && b < ST_RESULT + NUM_CH) order_results(b - ST_RESULT);
+    endfunction
+
+    function void read_fin_room(longint unsigned cycle, bit [31:0] data);
+      int free_entries = int'(data[4:0]);
+      int reserved = int'(data[12:8]);
+      int free_min = 16 - int'(jobs_possible(cycle));
+      checks++;
+      // A reservation may be returned as soon as the design knows its job
+      // will not come, which the specification does not time, so only the
+      // upper bound of the reserved entries is checked.
+      if ((data & ~32'h0000_1F1F) != 0 || free_entries > 16 ||
+          free_entries < free_min || reserved > int'(reserved_possible(cycle)))
+        fail($sformatf("FIN_ROOM %h: expected free %0d..16 and reserved 0..%0d", data,
+                       free_min, reserved_possible(cycle)));
+    endfunction
+
+    // queries for the testbench
+
+    // results of a channel predicted so far but not yet read whole
+    function int unsigned expected_results_pending(int ch);
+      int unsigned count = 0;
+      kt_ref_result list[$] = channels[ch].results;
+      foreach (list[i]) if (!list[i].read_seen) count++;
+      return count;
+    endfunction
+
+    function int unsigned predicted_results(int ch);
+      return channels[ch].results.size();
+    endfunction
+
+    // The test reads every result of this channel (for example on each
+    // RESULT interrupt). final_check then reports each result that surely
+    // reached the window but was never read whole, that is word 0 and then
+    // words 1 to 15 from the same buffer.
+    function void expect_all_results(int ch);
+      expect_all[ch] = 1'b1;
+    endfunction
+
+    // the epoch the next accepted commit will own
+    function bit [31:0] next_epoch();
+      return epoch_count + 1;
+    endfunction
+
+    // Lets the model predict and check everything due before this cycle
+    // when no other event is reported, for example at the end of a test.
+    function void time_passes(longint unsigned cycle);
+      if (!in_reset) advance(cycle);
+    endfunction
+
+    function void final_check();
+      run_irq_checks(now + 1);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        kt_ref_result list[$] = channels[ch].results;
+        channels[ch].check_missing(now);
+        if (!expect_all[ch]) continue;
+        foreach (list[i]) begin
+          kt_ref_result result = list[i];
+          checks++;
+          if (!result.read_seen && result.written.hi < now)
+            fail($sformatf("%s was never read", result.describe()));
+        end
+      end
+    endfunction
+
+    function void report(string test);
+      $display("RESULT %s checks=%0d errors=%0d", test, checks, errors);
+    endfunction
+  endclass
+
+endpackage

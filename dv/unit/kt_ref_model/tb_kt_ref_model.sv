@@ -1,0 +1,379 @@
+// Self-test of the reference model's exact arithmetic
+module tb_kt_ref_model;
+  import kt_ref_arith_pkg::*;
+  import kt_ref_pkg::*;
+
+  localparam int RANDOM_CASES = 2000;
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  function automatic wide_t pow2(int n);
+    return wide_t'(1) << n;
+  endfunction
+
+  task automatic check_bits(string what, bit [63:0] seen, bit [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $error("%s: expected %h, seen %h", what, expected, seen);
+    end
+  endtask
+
+  task automatic check_fixed(string what, bit negative, wide_t magnitude, wide_t den,
+                             bit [63:0] expected, bit expected_saturated);
+    bit saturated;
+    bit [63:0] seen;
+    seen = fixed_round_saturate(negative, magnitude, den, saturated);
+    check_bits(what, seen, expected);
+    check_bits({what, " saturation"}, 64'(saturated), 64'(expected_saturated));
+  endtask
+
+  // hand-worked binary64 cases
+  task automatic binary64_cases();
+    check_bits("1/1", rational_to_binary64(1, 1), 64'h3FF0_0000_0000_0000);
+    check_bits("1/3", rational_to_binary64(1, 3), 64'h3FD5_5555_5555_5555);
+    check_bits("2/3", rational_to_binary64(2, 3), 64'h3FE5_5555_5555_5555);
+    check_bits("0/7", rational_to_binary64(0, 7), 64'h0000_0000_0000_0000);
+    check_bits("3/2", rational_to_binary64(3, 2), 64'h3FF8_0000_0000_0000);
+
+    // 1000 events over 9600 periods at 96 MHz is 10 MHz exactly
+    check_bits("10 MHz", rational_to_binary64(wide_t'(1000) * 96_000_000 * 65536,
+                                              wide_t'(9600) * 65536), 64'h4163_12D0_0000_0000);
+
+    // exact ties round to the even neighbour
+    check_bits("2^53+1", rational_to_binary64(pow2(53) + 1, 1), 64'h4340_0000_0000_0000);
+    check_bits("2^53+3", rational_to_binary64(pow2(53) + 3, 1), 64'h4340_0000_0000_0002);
+    check_bits("1+2^-53", rational_to_binary64(pow2(53) + 1, pow2(53)), 64'h3FF0_0000_0000_0000);
+    check_bits("1+3*2^-53", rational_to_binary64(pow2(53) + 3, pow2(53)), 64'h3FF0_0000_0000_0002);
+
+    // a hair either side of a tie
+    check_bits("1+3*2^-54", rational_to_binary64(pow2(54) + 3, pow2(54)), 64'h3FF0_0000_0000_0001);
+    check_bits("tie+", rational_to_binary64(pow2(107) + pow2(54) + 1, pow2(107)),
+               64'h3FF0_0000_0000_0001);
+    check_bits("tie-", rational_to_binary64(pow2(107) + pow2(54) - 1, pow2(107)),
+               64'h3FF0_0000_0000_0000);
+
+    // rounding carries into the exponent
+    check_bits("2-2^-54", rational_to_binary64(pow2(55) - 1, pow2(54)), 64'h4000_0000_0000_0000);
+
+    // wide operands like a regression job
+    check_bits("2^200/2^100", rational_to_binary64(pow2(200), pow2(100)), 64'h4630_0000_0000_0000);
+    check_bits("2^-300", rational_to_binary64(1, pow2(300)), 64'h2D30_0000_0000_0000);
+
+    // the ends of the range
+    check_bits("largest normal", rational_to_binary64((pow2(53) - 1) << 971, 1),
+               64'h7FEF_FFFF_FFFF_FFFF);
+    check_bits("2^1020", rational_to_binary64(pow2(1020), 1), 64'h7FB0_0000_0000_0000);
+    check_bits("overflow", rational_to_binary64((pow2(54) - 1) << 970, 1), 64'h7FF0_0000_0000_0000);
+    check_bits("smallest normal", rational_to_binary64(1, pow2(1022)), 64'h0010_0000_0000_0000);
+    check_bits("subnormal", rational_to_binary64(1, pow2(1023)), 64'h0008_0000_0000_0000);
+    check_bits("subnormal tie", rational_to_binary64(3, pow2(1075)), 64'h0000_0000_0000_0002);
+  endtask
+
+  // deviation rounding and saturation
+  task automatic fixed_cases();
+    check_fixed("0", 1'b0, 0, 5, 64'd0, 1'b0);
+    check_fixed("+0.5", 1'b0, 1, 2, 64'd0, 1'b0);
+    check_fixed("+1.5", 1'b0, 3, 2, 64'd2, 1'b0);
+    check_fixed("+2.5", 1'b0, 5, 2, 64'd2, 1'b0);
+    check_fixed("-0.5", 1'b1, 1, 2, 64'd0, 1'b0);
+    check_fixed("-1.5", 1'b1, 3, 2, -64'sd2, 1'b0);
+    check_fixed("-2.5", 1'b1, 5, 2, -64'sd2, 1'b0);
+    check_fixed("+2/3", 1'b0, 2, 3, 64'd1, 1'b0);
+    check_fixed("-1/3", 1'b1, 1, 3, 64'd0, 1'b0);
+    check_fixed("max", 1'b0, pow2(63) - 1, 1, 64'h7FFF_FFFF_FFFF_FFFF, 1'b0);
+    check_fixed("max+", 1'b0, pow2(63), 1, 64'h7FFF_FFFF_FFFF_FFFF, 1'b1);
+    check_fixed("min", 1'b1, pow2(63), 1, 64'h8000_0000_0000_0000, 1'b0);
+    check_fixed("min-", 1'b1, pow2(63) + 1, 1, 64'h8000_0000_0000_0000, 1'b1);
+    check_fixed("max tie", 1'b0, pow2(64) - 1, 2, 64'h7FFF_FFFF_FFFF_FFFF, 1'b1);
+
+    // one part in 2^48 above nominal
+    check_fixed("1 lsb", 1'b0, pow2(48) * 1, pow2(48), 64'd1, 1'b0);
+  endtask
+
+  task automatic other_cases();
+    check_bits("popcount 0", 64'(popcount256('0)), 64'd0);
+    check_bits("popcount all", 64'(popcount256('1)), 64'd256);
+    check_bits("popcount 3", 64'(popcount256(256'h8000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0000_0101)), 64'd3);
+    check_bits("gray 0", 64'(gray_to_binary32(32'h0)), 64'd0);
+    check_bits("gray 2", 64'(gray_to_binary32(32'h3)), 64'd2);
+    check_bits("gray top", 64'(gray_to_binary32(32'h8000_0000)), 64'hFFFF_FFFF);
+  endtask
+
+  // The simulator's division and product of exactly
+  // representable doubles are correctly rounded, so they give an independent
+  // expectation for random operands below 2^53.
+  task automatic random_cases();
+    longint unsigned a;
+    longint unsigned b;
+    real quotient;
+    for (int i = 0; i < RANDOM_CASES; i++) begin
+      a = {$urandom(), $urandom()} >> ($urandom_range(11, 62));
+      b = {$urandom(), $urandom()} >> ($urandom_range(11, 62));
+      if (a == 0) a = 1;
+      if (b == 0) b = 1;
+      quotient = real'(a) / real'(b);
+      check_bits($sformatf("%0d/%0d", a, b), rational_to_binary64(wide_t'(a), wide_t'(b)), $realtobits(quotient));
+      check_bits($sformatf("%0d*%0d", a, b), rational_to_binary64(wide_t'(a) * wide_t'(b), 1),
+                 $realtobits(real'(a) * real'(b)));
+    end
+  endtask
+
+
+  // Hand-worked cycle-level scenarios. The events are what a core that
+  // follows the specification drives, worked out by hand, so the model must
+  // accept them all; the faulty events at the end must each be caught.
+  kt_ref_model model;
+
+  function automatic bit [255:0] taps_of(int code);
+    bit [255:0] taps = '0;
+    for (int i = 0; i < code; i++) taps[i] = 1'b1;
+    return taps;
+  endfunction
+
+  task automatic respond(int ch, longint unsigned cycle, int code, bit [31:0] count);
+    model.fe_response(ch, cycle, 1'b0, taps_of(code), count ^ (count >> 1));
+  endtask
+
+  task automatic write(longint unsigned cycle, bit [11:0] addr, bit [31:0] data);
+    model.apb_write(cycle, addr, data, 4'hF, 1'b0);
+  endtask
+
+  task automatic read_result(int ch, longint unsigned cycle, bit [31:0] words[16]);
+    for (int i = 0; i < 16; i++)
+      model.apb_read(cycle + longint'(i), 12'(32'h180 + ch * 32'h100 + 4 * i), words[i], 1'b0);
+  endtask
+
+  function automatic void fill_result(ref bit [31:0] words[16], input bit [1:0] ch, bit [15:0] flags, bit [31:0] epoch,
+                                      bit [31:0] gate, bit [31:0] samples, real value0, real value1,
+                                      bit [63:0] deviation, bit [63:0] delta_count, bit [63:0] delta_time,
+                                      bit [63:0] open_ts);
+    words[0] = {flags, 8'h0, 2'b0, ch, 4'h1};
+    words[1] = epoch;
+    words[2] = gate;
+    words[3] = samples;
+    {words[5], words[4]} = value0 == 0.0 ? 64'h0 : $realtobits(value0);
+    {words[7], words[6]} = value1 == 0.0 ? 64'h0 : $realtobits(value1);
+    {words[9], words[8]} = deviation;
+    {words[11], words[10]} = delta_count;
+    {words[13], words[12]} = delta_time;
+    {words[15], words[14]} = open_ts;
+  endfunction
+
+  task automatic expect_model_clean(string what);
+    checks++;
+    if (model.errors != 0) begin
+      errors++;
+      $error("%s: the model reported %0d errors on events that follow the specification", what, model.errors);
+    end
+  endtask
+
+  // one channel started, a timeout, a gap gate and a stop
+  task automatic scenario_start_timeout_stop();
+    bit [31:0] words[16];
+    model = new(4, 1000, 0, 960_000_000);
+    model.reset_begin();
+    model.reset_end(1000);
+    write(1001, 12'h104, 320);
+    write(1002, 12'h108, 3);
+    write(1003, 12'h110, 50);
+    write(1004, 12'h100, 1);
+    write(1005, 12'h024, 1);
+    write(1006, 12'h010, 1);
+    model.apb_read(1007, 12'h014, 1, 1'b0);
+
+    // gate 0 over three ticks, 320 cycles apart
+    model.fe_arm(0, 1009, 0, 0);
+    model.irq(1020, 1'b1);
+    respond(0, 1034, 100, 10);
+    write(1200, 12'h020, 1);
+    model.irq(1202, 1'b0);
+    model.apb_read(1300, 12'h014, 0, 1'b0);
+    model.fe_arm(0, 1329, 0, 0);
+    respond(0, 1354, 100, 20);
+    model.fe_arm(0, 1649, 0, 0);
+    respond(0, 1674, 100, 30);
+    model.fe_arm(0, 1969, 0, 0);
+    respond(0, 1994, 100, 40);
+
+    // no edge: timeout disarm, empty response, then a gap gate
+    model.fe_arm(0, 2289, 0, 0);
+    model.fe_disarm(0, 2339);
+    model.fe_response(0, 2344, 1'b1, '0, '0);
+    model.fe_arm(0, 2609, 0, 0);
+    respond(0, 2630, 50, 55);
+    model.fe_arm(0, 2929, 0, 0);
+    respond(0, 2950, 50, 65);
+
+    // stop with no arm outstanding
+    write(2970, 12'h100, 0);
+    write(2980, 12'h010, 1);
+    model.irq(3020, 1'b1);
+
+    model.apb_read(5000, 12'h020, 32'h111, 1'b0);
+    model.apb_read(5001, 12'h018, 2, 1'b0);
+    model.apb_read(5002, 12'h014, 0, 1'b0);
+    model.apb_read(5003, 12'h164, 0, 1'b0);
+    model.apb_read(5004, 12'h140, 0, 1'b0);
+    model.apb_read(5005, 12'h144, 320, 1'b0);
+    model.apb_read(5006, 12'h160, 96_000_000, 1'b0);
+
+    fill_result(words, 0, 16'h0025, 1, 2, 1, 0.0, 0.0, 0, 0, 0, 64'(2946) * 65536 - 14150);
+    read_result(0, 5010, words);
+
+    model.apb_read(5030, 12'h008, 5030, 1'b0);
+    model.apb_read(5031, 12'h00C, 0, 1'b0);
+    model.apb_read(5032, 12'h02C, 0, 1'b1);
+    model.apb_write(5033, 12'h000, 1, 4'hF, 1'b1);
+    model.apb_read(5034, 12'h01C, 0, 1'b0);
+    model.apb_read(5035, 12'h028, 16, 1'b0);
+    model.time_passes(6000);
+    model.final_check();
+    checks++;
+    if (model.predicted_results(0) != 4) begin
+      errors++;
+      $error("scenario 1: expected 4 predicted results, model has %0d", model.predicted_results(0));
+    end
+    expect_model_clean("scenario 1");
+
+    // faults the model must catch
+    model.faults_expected = 1'b1;
+    model.fe_arm(0, 6001, 0, 0);
+    model.apb_read(6002, 12'h180, 32'h0025_0002, 1'b0);
+    model.apb_read(6003, 12'h018, 3, 1'b0);
+    model.apb_write(6004, 12'h104, 5, 4'hF, 1'b1);
+    checks++;
+    if (model.errors != 4) begin
+      errors++;
+      $error("scenario 1 faults: expected the model to catch 4, it caught %0d", model.errors);
+    end
+  endtask
+
+  // deferral, a count wrap, an edge-changing switch at a boundary and a timeout
+  task automatic scenario_switch();
+    bit [31:0] words[16];
+    model = new(4, 0, 0, 960_000_000);
+    model.reset_begin();
+    model.reset_end(0);
+    write(1, 12'h204, 480);
+    write(2, 12'h208, 2);
+    write(3, 12'h200, 1);
+    write(4, 12'h010, 2);
+
+    // the tick of cycle 487 waits for the late response of cycle 507
+    model.fe_arm(1, 7, 0, 0);
+    respond(1, 507, 10, 32'hFFFF_FFFE);
+    model.fe_arm(1, 509, 0, 0);
+    respond(1, 520, 10, 32'hFFFF_FFFF);
+    model.fe_arm(1, 967, 0, 0);
+    respond(1, 978, 10, 0);
+
+    // new S, G, timeout and edge from the boundary tick of cycle 1927
+    write(1000, 12'h204, 960);
+    write(1001, 12'h208, 1);
+    write(1002, 12'h210, 16);
+    write(1003, 12'h200, 32'h11);
+    write(1010, 12'h010, 2);
+    model.apb_write(1011, 12'h204, 300, 4'hF, 1'b1);
+    model.fe_arm(1, 1447, 0, 0);
+    respond(1, 1452, 10, 1);
+    model.apb_read(1926, 12'h244, 480, 1'b0);
+    model.fe_arm(1, 1927, 1, 0);
+    model.apb_read(1928, 12'h244, 960, 1'b0);
+    respond(1, 1940, 20, 2);
+
+    fill_result(words, 1, 16'h0020, 1, 0, 3, 192.0e6 / 471.0, 471.0 / 192.0e6, 64'hFFFF_0A6F_87FD_641E, 2,
+                64'(471) * 65536, 64'(503) * 65536 - 2830);
+    read_result(1, 2200, words);
+
+    model.fe_arm(1, 2887, 1, 0);
+    respond(1, 2900, 20, 4);
+    fill_result(words, 1, 16'h0028, 1, 1, 2, 96.0e6 / 474.0, 474.0 / 96.0e6, 64'hFFFF_052F_4FB7_69A4, 1,
+                64'(474) * 65536, 64'(974) * 65536 - 2830);
+    read_result(1, 3500, words);
+
+    model.fe_arm(1, 3847, 1, 0);
+    model.fe_disarm(1, 3863);
+    model.fe_response(1, 3868, 1'b1, '0, '0);
+    fill_result(words, 1, 16'h0030, 2, 0, 2, 200.0e3, 1.0 / 200.0e3, 64'hFFFF_051E_B851_EB85, 2,
+                64'(960) * 65536, 64'(1936) * 65536 - 5660);
+    read_result(1, 4500, words);
+
+    model.fe_arm(1, 4807, 1, 0);
+    respond(1, 4816, 20, 8);
+
+    model.apb_read(5000, 12'h020, 32'h221, 1'b0);
+    fill_result(words, 1, 16'h0026, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(2896) * 65536 - 5660);
+    read_result(1, 5010, words);
+    model.expect_all_results(1);
+    model.time_passes(5100);
+    model.final_check();
+    expect_model_clean("scenario 2");
+  endtask
+
+  // a switch arm that times out, then a stop with an arm outstanding
+  task automatic scenario_timed_out_switch_and_stop();
+    bit [31:0] words[16];
+    model = new(4, 0, 0, 960_000_000);
+    model.reset_begin();
+    model.reset_end(0);
+    write(1, 12'h304, 960);
+    write(2, 12'h308, 1);
+    write(3, 12'h310, 20);
+    write(4, 12'h300, 1);
+    write(5, 12'h010, 4);
+    model.fe_arm(2, 8, 0, 0);
+    respond(2, 20, 30, 1);
+    model.fe_arm(2, 968, 0, 0);
+    respond(2, 980, 30, 11);
+
+    // the switch rides on the boundary arm of cycle 1928, which times out
+    write(1000, 12'h304, 1920);
+    write(1010, 12'h010, 4);
+    model.apb_read(1011, 12'h014, 4, 1'b0);
+    model.fe_arm(2, 1928, 0, 0);
+    model.fe_disarm(2, 1948);
+    model.fe_response(2, 1953, 1'b1, '0, '0);
+    fill_result(words, 2, 16'h0020, 1, 0, 2, 1.0e6, 1.0 / 1.0e6, 64'hFFFF_1999_9999_999A, 10,
+                64'(960) * 65536, 64'(16) * 65536 - 8490);
+    read_result(2, 2200, words);
+    model.apb_read(2300, 12'h014, 0, 1'b0);
+    fill_result(words, 2, 16'h0026, 1, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(976) * 65536 - 8490);
+    read_result(2, 3500, words);
+
+    // the first stamp of the new epoch opens its gate after the no-signal gap
+    model.fe_arm(2, 3848, 0, 0);
+    respond(2, 3860, 30, 40);
+
+    // stop in cycle 5772 while the arm of cycle 5768 waits for an edge
+    write(5700, 12'h300, 0);
+    model.fe_arm(2, 5768, 0, 0);
+    write(5770, 12'h010, 4);
+    model.fe_disarm(2, 5772);
+    model.fe_response(2, 5777, 1'b1, '0, '0);
+
+    model.apb_read(9000, 12'h020, 32'h441, 1'b0);
+    model.apb_read(9001, 12'h018, 3, 1'b0);
+    model.apb_read(9002, 12'h014, 0, 1'b0);
+    fill_result(words, 2, 16'h0035, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(3856) * 65536 - 8490);
+    read_result(2, 9010, words);
+    model.expect_all_results(2);
+    model.time_passes(9100);
+    model.final_check();
+    expect_model_clean("scenario 3");
+  endtask
+
+  initial begin
+    scenario_start_timeout_stop();
+    scenario_switch();
+    scenario_timed_out_switch_and_stop();
+    binary64_cases();
+    fixed_cases();
+    other_cases();
+    random_cases();
+    $display("RESULT kt_ref_model checks=%0d errors=%0d", checks, errors);
+    $finish;
+  end
+
+endmodule
