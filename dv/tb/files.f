@@ -1,0 +1,11 @@
+-f rtl/kt_top.f
+-f dv/models/models.f
+dv/model/kt_ref_arith_pkg.sv
+dv/model/kt_ref_pkg.sv
++incdir+dv/tb
+dv/tb/kt_tb_pkg.sv
+dv/tb/kt_sys_if.sv
+dv/tb/kt_apb_if.sv
+dv/tb/kt_fe_if.sv
+dv/tb/kt_axi_if.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,29 @@
+// Classes of the top-level testbench
+package kt_tb_pkg;
+  timeunit 1ps;
+  timeprecision 1fs;
+
+  import kt_pkg::*;
+  import kt_ref_pkg::kt_ref_model;
+
+  typedef longint unsigned uint64_t;
+  typedef int unsigned uint32_t;
+
+  // assertion failures in the interfaces land here
+  int unsigned assertion_errors;
+
+  function automatic void note_error();
+    assertion_errors++;
+  endfunction
+
+  `include "kt_rng.svh"
+  `include "kt_signal.svh"
+  `include "kt_fe_model.svh"
+  `include "kt_apb_host.svh"
+  `include "kt_axi_mem.svh"
+  `include "kt_settings.svh"
+  `include "kt_monitor.svh"
+  `include "kt_env.svh"
+  `include "kt_tests.svh"
+
+endpackage
