@@ -232,8 +232,18 @@ token         switch without an arm (start, stop, idle channel)     (pop cycle -
 ============  ====================================================  ============================
 
 Calibration responses go to the calibration engine and make no record. An
-empty response is marked *by stop* when a stop token follows its arm. A token
-is held behind any outstanding arm, so it always follows that arm's record.
+empty response is marked *by stop* when the entry right behind its arm is a
+stop token pushed no later than the response. A token is held behind any
+outstanding arm, so it always follows that arm's record; it leaves in the
+first cycle after its push in which it is at the head and no response is
+being taken. Before the first non-empty response after reset, empty and
+token records carry the count {COUNT_TOP_PRESET, 0}. Fields without a meaning
+(code, overrange and spacing of empty and token records) are zero.
+
+A long gap that ends in a calibration response must still flag the next
+result that spans it. Until the calibration engine is built no calibration
+responses occur; when it is, the spacing flag of a calibration response is
+carried to the channel's next stamp.
 
 Arming and schedule
 ===================
@@ -777,7 +787,10 @@ Latencies
 =========
 
 These latencies are fixed by the design and are not part of any rule above
-except where stated there. From the response cycle (or token pop) to the
+except where stated there. A record leaves kt_capture 3 cycles after its
+response or token pop and leaves timestamp assembly 3 cycles later, where
+the marker is emitted. kt_seq hands a gate job to kt_fin 2 to 9 cycles after
+the closing record. From the response cycle (or token pop) to the
 sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
 kt_fin's queue holds no other job.
