@@ -1,0 +1,949 @@
+// Checks and directed tests of the kt_regs unit testbench
+package kt_regs_bench_pkg;
+  import kt_pkg::*;
+  import kt_regs_tb_pkg::*;
+
+  class kt_regs_bench;
+    localparam longint CYCLE_LIMIT = 400_000;
+    localparam int RANDOM_REQUESTS = 6000;
+    localparam int MESSAGE_LIMIT = 30;
+
+    virtual kt_regs_tb_if vif;
+    kt_regs_model model;
+    kt_regs_env env;
+    kt_regs_driver driver;
+    kt_regs_generator generator;
+    longint cycle;
+    longint released_cycle;
+    int checks;
+    int errors;
+    int messages;
+
+    function new(virtual kt_regs_tb_if vif);
+      this.vif = vif;
+      model = new();
+      env = new();
+      driver = new();
+      generator = new(model);
+      env.coarse = 48'h0000_7FFF_FF00;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      if (messages < MESSAGE_LIMIT) begin
+        $error("cycle %0d: %s", cycle, what);
+      end
+      messages++;
+    endfunction
+
+    function void check(bit condition, string what);
+      checks++;
+      if (!condition) fail(what);
+    endfunction
+
+    // settings as the block shows them, in the model's terms
+    function settings_t from_cfg(kt_ch_cfg_t cfg);
+      settings_t settings;
+      settings.enable = cfg.enable;
+      settings.mode = cfg.mode;
+      settings.fall = cfg.fall_edge;
+      settings.stream = cfg.stream;
+      settings.arm_partner = cfg.arm_source == ARM_PARTNER;
+      settings.partner = cfg.partner;
+      settings.sample = cfg.sample;
+      settings.gate = cfg.gate;
+      settings.holdoff = cfg.holdoff;
+      settings.timeout = cfg.timeout;
+      settings.nominal = cfg.nominal;
+      settings.block = cfg.block;
+      settings.ftb = cfg.ftb;
+      return settings;
+    endfunction
+
+    function globals_t from_global(kt_global_cfg_t cfg);
+      globals_t globals;
+      globals.ftb = cfg.ftb;
+      globals.cal_ctrl = cfg.cal_ctrl;
+      globals.cal_interval = cfg.cal_interval;
+      globals.cal_timeout = cfg.cal_timeout;
+      globals.cal_maxbin = cfg.cal_maxbin;
+      globals.stream_base = cfg.stream_base;
+      globals.stream_size = cfg.stream_size;
+      globals.stream_wm = cfg.stream_wm;
+      globals.result_base = cfg.result_base;
+      globals.result_size = cfg.result_size;
+      globals.result_wm = cfg.result_wm;
+      globals.dma_ctrl = cfg.dma_ctrl;
+      return globals;
+    endfunction
+
+    // scoreboard, once a cycle
+    function void score(cycle_in_t in);
+      cycle_out_t expected;
+
+      if (!in.rst_n) model.reset();
+      checks++;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if ($isunknown(vif.shadow_cfg[ch]) || from_cfg(vif.shadow_cfg[ch]) != model.shadow_view(ch)) begin
+          fail($sformatf("shadow settings of channel %0d: 0x%0h, expected 0x%0h", ch,
+                         from_cfg(vif.shadow_cfg[ch]), model.shadow_view(ch)));
+        end
+        if ($isunknown(vif.active_cfg[ch]) || from_cfg(vif.active_cfg[ch]) != model.active[ch]) begin
+          fail($sformatf("active settings of channel %0d: 0x%0h, expected 0x%0h", ch,
+                         from_cfg(vif.active_cfg[ch]), model.active[ch]));
+        end
+      end
+      if ($isunknown(vif.global_cfg) || from_global(vif.global_cfg) != model.global_active) begin
+        fail($sformatf("active globals 0x%0h, expected 0x%0h", from_global(vif.global_cfg),
+                       model.global_active));
+      end
+
+      model.step(in, expected);
+      checks++;
+      if (vif.pready !== expected.pready) begin
+        fail($sformatf("PREADY %b, expected %b", vif.pready, expected.pready));
+      end
+      if (expected.pready && vif.pready === 1'b1) begin
+        checks++;
+        if (vif.pslverr !== expected.pslverr) begin
+          fail($sformatf("PSLVERR %b, expected %b at 0x%03h (%s)", vif.pslverr, expected.pslverr,
+                         in.paddr, in.pwrite ? "write" : "read"));
+        end
+        if (!in.pwrite && vif.prdata !== expected.prdata) begin
+          fail($sformatf("PRDATA 0x%08h, expected 0x%08h at 0x%03h", vif.prdata, expected.prdata,
+                         in.paddr));
+        end
+      end
+      if (vif.irq !== expected.irq) fail($sformatf("irq_o %b, expected %b", vif.irq, expected.irq));
+      if (vif.commit_valid !== expected.commit_valid) begin
+        fail($sformatf("commit_valid_o %b, expected %b", vif.commit_valid, expected.commit_valid));
+      end else if (expected.commit_valid
+                   && (vif.commit.mask !== expected.commit_mask || vif.commit.globals !== expected.commit_globals
+                       || vif.commit.epoch !== expected.commit_epoch)) begin
+        fail($sformatf("commit_o {0x%0h, %b, %0d}, expected {0x%0h, %b, %0d}", vif.commit.mask,
+                       vif.commit.globals, vif.commit.epoch, expected.commit_mask, expected.commit_globals,
+                       expected.commit_epoch));
+      end
+      while (model.trouble.size() != 0) begin
+        fail({"testbench stand-in broke the port rules: ", model.trouble.pop_front()});
+      end
+    endfunction
+
+    // one clock cycle: drive in its first half, score in its second
+    task run_cycles();
+      cycle_in_t next;
+      forever begin
+        @(negedge vif.clk);
+        cycle++;
+        next = '0;
+        next.rst_n = vif.rst_n;
+        env.drive(cycle, next);
+        driver.drive(next);
+        vif.applied = next;
+        #1;
+        score(vif.applied);
+        driver.sample(cycle, vif.applied, vif.pready === 1'b1, vif.prdata, vif.pslverr === 1'b1);
+        if (vif.applied.rst_n && vif.commit_valid === 1'b1) env.commit_seen(cycle, vif.commit.mask);
+        if (cycle > CYCLE_LIMIT) begin
+          fail("cycle limit reached");
+          $display("RESULT kt_regs checks=%0d errors=%0d", checks, errors);
+          $finish;
+        end
+      end
+    endtask
+
+    // APB access from the tests
+    function apb_request_t request_of(bit write, int addr, bit [31:0] data, bit [3:0] strb);
+      apb_request_t request;
+      if (addr < 0 || addr > 'hFFF) fail($sformatf("address 0x%0h outside the APB space", addr));
+      request.write = write;
+      request.addr = 12'(addr);
+      request.data = data;
+      request.strb = strb;
+      request.no_signal_in_access = '0;
+      request.result_in_access = 1'b0;
+      request.result = '0;
+      request.gap = -1;
+      return request;
+    endfunction
+
+    task transfer(apb_request_t request, output apb_response_t response);
+      int id;
+      id = driver.submit(request);
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        if (driver.responses.exists(id) && driver.responses[id].done) break;
+      end
+      response = driver.responses[id];
+    endtask
+
+    task write_reg(int addr, bit [31:0] data, output bit err,
+                             input bit [3:0] strb = 4'hF);
+      apb_response_t response;
+      transfer(request_of(1'b1, addr, data, strb), response);
+      err = response.err;
+    endtask
+
+    task read_reg(int addr, output bit [31:0] data, output bit err);
+      apb_response_t response;
+      transfer(request_of(1'b0, addr, '0, '0), response);
+      data = response.rdata;
+      err = response.err;
+    endtask
+
+    task expect_write(int addr, bit [31:0] data, bit expect_error, string what,
+                                input bit [3:0] strb = 4'hF);
+      bit err;
+      write_reg(addr, data, err, strb);
+      check(err == expect_error, $sformatf("%s: write of 0x%08h to 0x%03h gave PSLVERR %b", what,
+                                           data, addr, err));
+    endtask
+
+    task expect_read(int addr, bit [31:0] value, bit expect_error, string what);
+      bit [31:0] data;
+      bit err;
+      read_reg(addr, data, err);
+      check(err == expect_error && data == value,
+            $sformatf("%s: read of 0x%03h gave 0x%08h PSLVERR %b, expected 0x%08h PSLVERR %b", what,
+                      addr, data, err, value, expect_error));
+    endtask
+
+    task wait_cycles(int count);
+      repeat (count) @(negedge vif.clk);
+    endtask
+
+    task wait_no_pending(string what);
+      bit [31:0] data;
+      bit err;
+      for (int attempt = 0; attempt < 200; attempt++) begin
+        read_reg(ADDR_PENDING, data, err);
+        if (data == 0 && !err) return;
+      end
+      fail({what, ": commits still pending"});
+    endtask
+
+    // write a channel's shadow settings
+    task set_channel(int ch, bit enable, bit [2:0] mode, bit [31:0] sample, bit [31:0] gate,
+                               bit [31:0] holdoff, bit [31:0] timeout, bit [63:0] nominal,
+                               bit [31:0] block, bit stream = 1'b0, bit arm_partner = 1'b0,
+                               int partner = -1);
+      bit err;
+      bit refused;
+      bit [31:0] cfg;
+      cfg = {22'd0, 2'((partner < 0) ? ch : partner), 1'b0, arm_partner, stream, 1'b0, mode, enable};
+      write_reg(channel_address(ch, OFFSET_CFG), cfg, err);
+      refused = err;
+      write_reg(channel_address(ch, OFFSET_SAMPLE), sample, err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_GATE), gate, err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_HOLDOFF), holdoff, err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_TIMEOUT), timeout, err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_NOMINAL_LO), nominal[31:0], err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_NOMINAL_HI), nominal[63:32], err);
+      refused |= err;
+      write_reg(channel_address(ch, OFFSET_BLOCK), block, err);
+      refused |= err;
+      check(!refused, $sformatf("settings of channel %0d written", ch));
+    endtask
+
+    // a small valid setting: S = 960, G = 10, timeout 1000
+    task set_valid(int ch, bit enable);
+      set_channel(ch, enable, 3'd0, 960, 10, 0, 1000, 64'd1, 4);
+    endtask
+
+    task set_global(int addr, bit [31:0] value);
+      bit err;
+      write_reg(addr, value, err);
+      check(!err, $sformatf("global setting at 0x%03h", addr));
+    endtask
+
+    // COMMIT write with its expected outcome; EPOCH, COMMIT_ERR and the wait states follow from it
+    task expect_commit(bit [3:0] mask, bit globals, bit [3:0] code, string what,
+                                 input bit [31:0] extra = '0);
+      apb_response_t response;
+      bit [31:0] epoch_before;
+      bit [31:0] error_before;
+      bit [31:0] data;
+      bit err;
+      read_reg(ADDR_EPOCH, epoch_before, err);
+      check(!err, "EPOCH read");
+      read_reg(ADDR_COMMIT_ERR, error_before, err);
+      check(!err, "COMMIT_ERR read");
+      transfer(request_of(1'b1, ADDR_COMMIT, {27'd0, globals, mask} | extra, 4'hF), response);
+      check(response.err == (code != CODE_OK),
+            $sformatf("%s: COMMIT 0x%0h gave PSLVERR %b", what, {globals, mask}, response.err));
+      check(response.waits == COMMIT_WAIT,
+            $sformatf("%s: COMMIT took %0d wait states", what, response.waits));
+      read_reg(ADDR_COMMIT_ERR, data, err);
+      check(data == ((code == CODE_OK) ? error_before : 32'(code)),
+            $sformatf("%s: COMMIT_ERR %0d, expected %0d", what, data,
+                      (code == CODE_OK) ? error_before : 32'(code)));
+      read_reg(ADDR_EPOCH, data, err);
+      check(data == epoch_before + ((code == CODE_OK) ? 1 : 0),
+            $sformatf("%s: EPOCH %0d after %0d", what, data, epoch_before));
+    endtask
+
+    task reset_pulse(int length);
+      @(posedge vif.clk);
+      #2;
+      vif.rst_n = 1'b0;
+      repeat (length) @(posedge vif.clk);
+      #1;
+      vif.rst_n = 1'b1;
+      released_cycle = cycle + 1;
+    endtask
+
+    task quiet_env();
+      env.no_signal_per_mille = 0;
+      env.result_per_mille = 0;
+      env.fin_change_per_mille = 0;
+      env.fin_free = 5'd16;
+      env.switch_delay_max = 6;
+      env.marker_delay_max = 10;
+      for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b0;
+    endtask
+
+    // a read of ID that carries an event into its access cycle
+    task read_with(bit [3:0] no_signal, bit with_result, bit [511:0] result);
+      apb_request_t request;
+      apb_response_t response;
+      request = request_of(1'b0, ADDR_ID, '0, '0);
+      request.no_signal_in_access = no_signal;
+      request.result_in_access = with_result;
+      request.result = result;
+      transfer(request, response);
+      check(!response.err && response.rdata == ID_VALUE, "ID read carrying an event");
+    endtask
+
+    function bit [511:0] make_result(bit [1:0] ch, int seed);
+      bit [511:0] result;
+      for (int word = 0; word < 16; word++) result[word*32+:32] = 32'(seed * 65_537 + word * 977 + 1);
+      result[5:4] = ch;
+      return result;
+    endfunction
+
+    // directed tests
+    task test_reset_values();
+      bit [31:0] values[12];
+      values = '{32'd96_000_000, 32'h1400, 32'd96_000_000, 32'd960_000_000, 32'h1000, 32'd0,
+                 32'd12, 32'd2048, 32'd0, 32'd12, 32'd2048, 32'd0};
+      expect_read(ADDR_ID, 32'h4B54_4943, 1'b0, "ID");
+      expect_read(ADDR_VERSION, 32'h0001_0000, 1'b0, "VERSION");
+      expect_read(ADDR_TIME_HI, 32'd0, 1'b0, "TIME_HI after reset");
+      expect_read(ADDR_PENDING, 32'd0, 1'b0, "PENDING after reset");
+      expect_read(ADDR_EPOCH, 32'd0, 1'b0, "EPOCH after reset");
+      expect_read(ADDR_COMMIT_ERR, 32'd0, 1'b0, "COMMIT_ERR after reset");
+      expect_read(ADDR_STATUS, 32'd0, 1'b0, "STATUS after reset");
+      expect_read(ADDR_IRQ_EN, 32'd0, 1'b0, "IRQ_EN after reset");
+      expect_read(ADDR_FIN_ROOM, 32'd16, 1'b0, "FIN_ROOM after reset");
+      for (int index = 0; index < 12; index++) begin
+        expect_read(ADDR_GLOBALS + 4 * index, values[index], 1'b0, "global shadow reset");
+        expect_read(ADDR_GLOBALS + GLOBALS_ACTIVE + 4 * index, values[index], 1'b0,
+                    "global active reset");
+      end
+      for (int address = 'h0C0; address <= 'h0E0; address += 4) begin
+        expect_read(address, 32'd0, 1'b0, "ring and calibration registers");
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int active = 0; active < 2; active++) begin
+          expect_read(channel_address(ch, active * 'h40 + 'h00), 32'(ch) << 8, 1'b0, "CFG reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h04), 32'd96_000, 1'b0, "SAMPLE reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h08), 32'd1000, 1'b0, "GATE reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h0C), 32'd0, 1'b0, "HOLDOFF reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h10), 32'd96_000_000, 1'b0,
+                      "TIMEOUT reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h14), 32'h9680_0000, 1'b0,
+                      "NOMINAL_LO reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h18), 32'h98, 1'b0, "NOMINAL_HI reset");
+          expect_read(channel_address(ch, active * 'h40 + 'h1C), 32'd100, 1'b0, "BLOCK reset");
+        end
+        expect_read(channel_address(ch, 'h60), 32'd96_000_000, 1'b0, "FTB_ACTIVE reset");
+        expect_read(channel_address(ch, 'h64), 32'd0, 1'b0, "STATE reset");
+        expect_read(channel_address(ch, 'h80), 32'd0, 1'b0, "RESULT word 0 reset");
+        expect_read(channel_address(ch, 'hBC), 32'd0, 1'b0, "RESULT word 15 reset");
+        expect_read(channel_address(ch, 'hC0), 32'd0, 1'b0, "STATS word 0");
+        expect_read(channel_address(ch, 'hFC), 32'd0, 1'b0, "STATS word 15");
+      end
+    endtask
+
+    task test_access_rules();
+      int unmapped[$];
+      int read_only[$];
+      unmapped = '{'h02C, 'h030, 'h03C, 'h070, 'h07C, 'h0B0, 'h0BC, 'h0E4, 'h0FC, 'h120, 'h13C, 'h268,
+                   'h37C, 'h468, 'h500, 'h800, 'hFFC};
+      read_only = '{ADDR_ID, ADDR_VERSION, ADDR_TIME_LO, ADDR_TIME_HI, ADDR_PENDING, ADDR_EPOCH,
+                    ADDR_COMMIT_ERR, ADDR_FIN_ROOM, 'h080, 'h0AC, ADDR_STREAM_HEAD, ADDR_STREAM_LOST,
+                    ADDR_STREAM_OLD_HEAD, ADDR_RESULT_HEAD, ADDR_RESULT_LOST, ADDR_RESULT_OLD_HEAD,
+                    ADDR_CAL_STATUS, 'h140, 'h144, 'h15C, 'h260, 'h264, 'h380, 'h3BC, 'h4C0, 'h4FC};
+      foreach (unmapped[index]) begin
+        expect_read(unmapped[index], 32'd0, 1'b1, "unmapped read");
+        expect_write(unmapped[index], 32'hFFFF_FFFF, 1'b1, "unmapped write");
+      end
+      foreach (read_only[index]) begin
+        expect_write(read_only[index], 32'h5A5A_5A5A, 1'b1, "read-only write");
+      end
+      expect_read('h080, 32'd96_000_000, 1'b0, "active FTB after a refused write");
+      expect_read('h144, 32'd96_000, 1'b0, "active SAMPLE after a refused write");
+      expect_read(ADDR_COMMIT, 32'd0, 1'b1, "COMMIT read");
+      expect_read('h003, 32'h4B54_4943, 1'b0, "byte address bits ignored");
+      expect_read('h006, 32'h0001_0000, 1'b0, "byte address bits ignored");
+    endtask
+
+    task test_widths_and_strobes();
+      expect_write(channel_address(1, OFFSET_SAMPLE), 32'hFFFF_FFFF, 1'b0, "SAMPLE all ones");
+      expect_read(channel_address(1, OFFSET_SAMPLE), 32'h07FF_FFFF, 1'b0, "SAMPLE is 27 bits");
+      expect_write(channel_address(1, OFFSET_GATE), 32'hFFFF_FFFF, 1'b0, "GATE all ones");
+      expect_read(channel_address(1, OFFSET_GATE), 32'h7FFF_FFFF, 1'b0, "GATE is 31 bits");
+      expect_write(channel_address(1, OFFSET_BLOCK), 32'hFFFF_FFFF, 1'b0, "BLOCK all ones");
+      expect_read(channel_address(1, OFFSET_BLOCK), 32'h0001_FFFF, 1'b0, "BLOCK is 17 bits");
+      expect_write(channel_address(1, OFFSET_CFG), 32'hFFFF_FFFF, 1'b0, "CFG all ones");
+      expect_read(channel_address(1, OFFSET_CFG), 32'h0000_037F, 1'b0, "CFG fields");
+      expect_write(channel_address(1, OFFSET_HOLDOFF), 32'hFFFF_FFFF, 1'b0, "HOLDOFF all ones");
+      expect_read(channel_address(1, OFFSET_HOLDOFF), 32'hFFFF_FFFF, 1'b0, "HOLDOFF is 32 bits");
+      expect_write(ADDR_CAL_CTRL, 32'hFFFF_FFFF, 1'b0, "CAL_CTRL all ones");
+      expect_read(ADDR_CAL_CTRL, 32'h0000_1F01, 1'b0, "CAL_CTRL fields");
+      expect_write(ADDR_STREAM_SIZE, 32'hFFFF_FFFF, 1'b0, "STREAM_SIZE all ones");
+      expect_read(ADDR_STREAM_SIZE, 32'h0000_001F, 1'b0, "STREAM_SIZE is 5 bits");
+      expect_write(ADDR_DMA_CTRL, 32'hFFFF_FFFF, 1'b0, "DMA_CTRL all ones");
+      expect_read(ADDR_DMA_CTRL, 32'h0000_0003, 1'b0, "DMA_CTRL is 2 bits");
+      expect_write(ADDR_IRQ_EN, 32'hFFFF_FFFF, 1'b0, "IRQ_EN all ones");
+      expect_read(ADDR_IRQ_EN, 32'h0F1F_3FF1, 1'b0, "IRQ_EN holds the named status bits");
+      expect_write(ADDR_IRQ_EN, 32'h0, 1'b0, "IRQ_EN off");
+      expect_write(ADDR_STREAM_TAIL, 32'h1234_5678, 1'b0, "STREAM_TAIL");
+      expect_read(ADDR_STREAM_TAIL, 32'h1234_5678, 1'b0, "STREAM_TAIL read back");
+      expect_write(ADDR_RESULT_TAIL, 32'h8765_4321, 1'b0, "RESULT_TAIL");
+      expect_read(ADDR_RESULT_TAIL, 32'h8765_4321, 1'b0, "RESULT_TAIL read back");
+
+      // byte strobes
+      expect_write(channel_address(2, OFFSET_HOLDOFF), 32'h1122_3344, 1'b0, "HOLDOFF");
+      expect_write(channel_address(2, OFFSET_HOLDOFF), 32'hAABB_CCDD, 1'b0, "HOLDOFF bytes 0 and 2",
+                   4'b0101);
+      expect_read(channel_address(2, OFFSET_HOLDOFF), 32'h11BB_33DD, 1'b0, "HOLDOFF after strobes");
+      expect_write(channel_address(2, OFFSET_HOLDOFF), 32'h0, 1'b0, "HOLDOFF no strobe", 4'b0000);
+      expect_read(channel_address(2, OFFSET_HOLDOFF), 32'h11BB_33DD, 1'b0, "HOLDOFF without strobes");
+      expect_write(ADDR_FTB, 32'hFFFF_FFFF, 1'b0, "FTB byte 3", 4'b1000);
+      expect_read(ADDR_FTB, 32'hFFB8_D800, 1'b0, "FTB after a byte 3 write");
+
+      // back to the reset values
+      set_channel(1, 1'b0, 3'd0, 96_000, 1000, 0, 96_000_000, 64'h98_9680_0000, 100);
+      set_channel(2, 1'b0, 3'd0, 96_000, 1000, 0, 96_000_000, 64'h98_9680_0000, 100);
+      set_global(ADDR_FTB, 32'd96_000_000);
+      set_global(ADDR_CAL_CTRL, 32'h1400);
+      set_global(ADDR_STREAM_SIZE, 32'd12);
+      set_global(ADDR_DMA_CTRL, 32'd0);
+    endtask
+
+    task test_time();
+      apb_response_t low;
+      apb_response_t high;
+      env.coarse = 48'h0012_FFFF_FFF0;
+      for (int round = 0; round < 6; round++) begin
+        transfer(request_of(1'b0, ADDR_TIME_LO, '0, '0), low);
+        check(low.rdata == low.coarse[31:0],
+              $sformatf("TIME_LO 0x%08h, count 0x%012h", low.rdata, low.coarse));
+        wait_cycles(round * 3);
+        transfer(request_of(1'b0, ADDR_TIME_HI, '0, '0), high);
+        check(high.rdata == 32'(low.coarse[47:32]),
+              $sformatf("TIME_HI 0x%08h, captured count 0x%012h", high.rdata, low.coarse));
+      end
+    endtask
+
+    task test_refusals();
+      quiet_env();
+
+      // EMPTY
+      expect_commit(4'b0000, 1'b0, CODE_EMPTY, "empty commit");
+      expect_commit(4'b0000, 1'b0, CODE_EMPTY, "empty commit with high bits", 32'hFFFF_FFE0);
+
+      // an accepted commit leaves COMMIT_ERR alone
+      set_valid(0, 1'b1);
+      expect_commit(4'b0001, 1'b0, CODE_OK, "enable channel 0");
+      wait_no_pending("enable channel 0");
+
+      // MODE
+      set_channel(1, 1'b1, 3'd1, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_MODE, "regression mode");
+      set_channel(1, 1'b1, 3'd7, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_MODE, "mode 7");
+      set_channel(1, 1'b0, 3'd5, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "disabled channel in an unbuilt mode");
+      wait_no_pending("disabled channel in an unbuilt mode");
+      set_valid(1, 1'b0);
+
+      // RANGE, channel settings
+      set_channel(2, 1'b1, 3'd0, 95, 1000, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "SAMPLE below 96");
+      set_channel(2, 1'b1, 3'd0, 96_000_001, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "SAMPLE above 96,000,000");
+      set_channel(2, 1'b1, 3'd0, 960, 0, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "GATE 0");
+      set_channel(2, 1'b1, 3'd0, 96, (1 << 30) + 1, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "GATE above 2^30");
+      set_channel(2, 1'b1, 3'd0, 96, 9, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "gate span 864");
+      set_channel(2, 1'b1, 3'd0, 96_000_000, 1001, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "gate span 96,096,000,000");
+      set_channel(2, 1'b1, 3'd0, 12_345_678, 7777, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "gate span 96,012,337,806");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 15, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "TIMEOUT 15");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 0, 4);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "NOMINAL 0");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 3);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "BLOCK 3");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 65_537);
+      expect_commit(4'b0100, 1'b0, CODE_RANGE, "BLOCK 65,537");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 64'h1_0000_0000, 65_536);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "NOMINAL high word only, BLOCK 65,536");
+      wait_no_pending("range limits");
+      set_channel(2, 1'b1, 3'd0, 96, 10, 0, 16, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "gate span 960, TIMEOUT 16");
+      wait_no_pending("range limits");
+      set_channel(2, 1'b1, 3'd0, 96_000_000, 1000, 0, 16, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "gate span 96,000,000,000");
+      wait_no_pending("range limits");
+      set_channel(2, 1'b1, 3'd0, 12_345_678, 7776, 0, 1000, 1, 4);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "gate span 95,999,992,128");
+      wait_no_pending("range limits");
+      set_channel(2, 1'b0, 3'd0, 95, 0, 0, 0, 0, 0);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "a disabled channel is not range checked");
+      wait_no_pending("range limits");
+
+      // RANGE, global settings
+      set_global(ADDR_FTB, 32'd0);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "FTB 0");
+      expect_commit(4'b0100, 1'b0, CODE_OK, "bad globals without the global bit");
+      wait_no_pending("globals");
+      set_global(ADDR_FTB, 32'd96_000_000);
+      set_global(ADDR_STREAM_SIZE, 32'd11);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "STREAM_SIZE 11");
+      set_global(ADDR_STREAM_SIZE, 32'd25);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "STREAM_SIZE 25");
+      set_global(ADDR_STREAM_SIZE, 32'd24);
+      set_global(ADDR_STREAM_BASE, 32'h0080_0000);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "STREAM_BASE not aligned to 16 MB");
+      set_global(ADDR_STREAM_BASE, 32'h0100_0000);
+      set_global(ADDR_RESULT_SIZE, 32'd13);
+      set_global(ADDR_RESULT_BASE, 32'h0000_1000);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "RESULT_BASE not aligned to 8 KB");
+      set_global(ADDR_RESULT_BASE, 32'h0000_2000);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "aligned rings");
+      wait_no_pending("globals");
+      expect_read(ADDR_STREAM_SIZE + GLOBALS_ACTIVE, 32'd24, 1'b0, "active STREAM_SIZE");
+      expect_read(ADDR_RESULT_BASE + GLOBALS_ACTIVE, 32'h2000, 1'b0, "active RESULT_BASE");
+
+      // SPAN
+      set_channel(3, 1'b1, 3'd0, 1000, 10, 0, 959_999_000, 1, 4);
+      expect_commit(4'b1000, 1'b0, CODE_OK, "S + TIMEOUT + HOLDOFF = 960,000,000");
+      wait_no_pending("span");
+      set_channel(3, 1'b1, 3'd0, 1000, 10, 1, 959_999_000, 1, 4);
+      expect_commit(4'b1000, 1'b0, CODE_SPAN, "S + TIMEOUT + HOLDOFF = 960,000,001");
+      set_channel(3, 1'b1, 3'd0, 96_000_000, 10, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1, 4);
+      expect_commit(4'b1000, 1'b0, CODE_SPAN, "largest TIMEOUT and HOLDOFF");
+      set_valid(3, 1'b0);
+
+      // STREAM: only the pulse mode can fail it, and that mode is refused first while unbuilt
+      set_channel(2, 1'b1, 3'd0, 96, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0100, 1'b0, CODE_OK, "streaming at S = 96");
+      wait_no_pending("stream");
+      set_channel(2, 1'b1, 3'd4, 200, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0100, 1'b0, MODES_BUILT[4] ? CODE_STREAM : CODE_MODE, "pulse streaming at S = 200");
+      set_valid(2, 1'b0);
+      expect_commit(4'b0110, 1'b0, CODE_OK, "channels 1 and 2 off");
+      wait_no_pending("stream");
+
+      // PAIRING through the arm source, shadow then active
+      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b0001, 1'b0, CODE_PAIRING, "shadow partner not named");
+      expect_commit(4'b0011, 1'b0, CODE_OK, "pair named");
+      wait_no_pending("pairing");
+      set_valid(0, 1'b1);
+      expect_commit(4'b0001, 1'b0, CODE_PAIRING, "active partner not named");
+      expect_commit(4'b0010, 1'b0, CODE_PAIRING, "channel paired with a named one not named");
+      expect_commit(4'b0011, 1'b0, CODE_OK, "pair broken with both named");
+      wait_no_pending("pairing");
+      set_channel(2, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1000, 1'b0, CODE_PAIRING, "disabled channel paired with a named one");
+      expect_commit(4'b0100, 1'b0, CODE_PAIRING, "partner of a disabled channel not named");
+      expect_commit(4'b1100, 1'b0, CODE_OK, "disabled pair named");
+      wait_no_pending("pairing");
+      set_valid(2, 1'b0);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "disabled pair broken");
+      wait_no_pending("pairing");
+      set_channel(3, 1'b0, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      expect_commit(4'b0001, 1'b0, CODE_PAIRING, "time-interval channel paired with a named one");
+      expect_commit(4'b1001, 1'b0, CODE_OK, "time-interval pair named");
+      wait_no_pending("pairing");
+      set_valid(3, 1'b0);
+      expect_commit(4'b1001, 1'b0, CODE_OK, "time-interval pair broken");
+      wait_no_pending("pairing");
+      set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "channel paired with itself");
+      wait_no_pending("pairing");
+      set_valid(1, 1'b0);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "channel 1 off");
+      wait_no_pending("pairing");
+
+      // FTB, with channel 0 running
+      expect_commit(4'b0000, 1'b1, CODE_OK, "globals with FTB unchanged");
+      set_global(ADDR_FTB, 32'd96_000_001);
+      expect_commit(4'b0000, 1'b1, CODE_FTB, "FTB change without the running channel");
+      expect_commit(4'b0010, 1'b1, CODE_FTB, "FTB change naming a stopped channel");
+      expect_commit(4'b0001, 1'b1, CODE_OK, "FTB change naming the running channel");
+      wait_no_pending("ftb");
+      expect_read(channel_address(0, OFFSET_FTB_ACTIVE), 32'd96_000_001, 1'b0, "FTB_ACTIVE of the switched channel");
+      expect_read(channel_address(1, OFFSET_FTB_ACTIVE), 32'd96_000_000, 1'b0, "FTB_ACTIVE of a channel not named");
+      expect_read(ADDR_FTB + GLOBALS_ACTIVE, 32'd96_000_001, 1'b0, "active FTB");
+
+      // ROOM
+      env.hold_marker[0] = 1'b1;
+      env.fin_free = 5'd3;
+      expect_commit(4'b0011, 1'b0, CODE_ROOM, "four entries wanted, three free");
+      expect_commit(4'b0001, 1'b0, CODE_OK, "two entries wanted, three free");
+      wait_cycles(20);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0203, 1'b0, "FIN_ROOM with two reserved");
+      expect_commit(4'b0010, 1'b0, CODE_ROOM, "two entries wanted, one left");
+      env.fin_free = 5'd4;
+      env.hold_marker[1] = 1'b1;
+      expect_commit(4'b0010, 1'b0, CODE_OK, "two entries wanted, two left");
+      wait_cycles(20);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0404, 1'b0, "FIN_ROOM with four reserved");
+      expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone need no room");
+
+      // first failing rule wins
+      set_channel(2, 1'b1, 3'd1, 0, 0, 0, 0, 0, 0);
+      expect_commit(4'b0101, 1'b0, CODE_OVERLAP, "overlap before mode");
+      set_channel(3, 1'b1, 3'd0, 95, 10, 0, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_MODE, "mode before range");
+      set_global(ADDR_FTB, 32'd0);
+      expect_commit(4'b0100, 1'b1, CODE_MODE, "mode before global range");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 32'hFFFF_0000, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_RANGE, "range before span");
+      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "span before pairing");
+      set_global(ADDR_FTB, 32'd96_000_002);
+      env.fin_free = 5'd0;
+      expect_commit(4'b1000, 1'b1, CODE_PAIRING, "pairing before FTB");
+      set_valid(3, 1'b0);
+      set_valid(2, 1'b0);
+      expect_commit(4'b1100, 1'b1, CODE_FTB, "FTB before room");
+      expect_commit(4'b1100, 1'b0, CODE_ROOM, "room");
+      set_global(ADDR_FTB, 32'd96_000_001);
+      env.fin_free = 5'd16;
+      env.let_marker(0, cycle + 3);
+      env.let_marker(1, cycle + 3);
+      wait_no_pending("priority");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every release");
+    endtask
+
+    task test_lock_and_disjoint();
+      quiet_env();
+      for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b1;
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      expect_commit(4'b0001, 1'b0, CODE_OK, "commit A on channel 0");
+      expect_commit(4'b0010, 1'b0, CODE_OK, "commit B on channel 1");
+      expect_commit(4'b1100, 1'b0, CODE_OK, "commit C on channels 2 and 3");
+      expect_commit(4'b0001, 1'b0, CODE_OVERLAP, "commit on channel 0 while A is pending");
+      expect_read(ADDR_PENDING, 32'hF, 1'b0, "three commits pending");
+      expect_read(channel_address(2, OFFSET_STATE), 32'h2, 1'b0, "STATE pending, stopped");
+      expect_read(channel_address(0, OFFSET_STATE), 32'h3, 1'b0, "STATE pending, running");
+
+      // shadow lock
+      expect_write(channel_address(2, OFFSET_SAMPLE), 32'd5000, 1'b1, "locked SAMPLE");
+      expect_write(channel_address(3, OFFSET_CFG), 32'h1, 1'b1, "locked CFG");
+      expect_read(channel_address(2, OFFSET_SAMPLE), 32'd960, 1'b0, "locked SAMPLE unchanged");
+      expect_write(ADDR_CAL_INTERVAL, 32'd1234, 1'b0, "globals are never locked");
+      expect_read(ADDR_CAL_INTERVAL, 32'd1234, 1'b0, "global shadow written");
+
+      // B completes alone
+      env.let_marker(1, cycle + 2);
+      wait_cycles(30);
+      expect_read(ADDR_PENDING, 32'hD, 1'b0, "B complete");
+      expect_read(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE after B");
+      expect_write(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE clear");
+      expect_write(channel_address(1, OFFSET_SAMPLE), 32'd960, 1'b0, "channel 1 unlocked");
+
+      // C is pending on both channels until its last marker
+      env.let_marker(2, cycle + 2);
+      wait_cycles(30);
+      expect_read(ADDR_PENDING, 32'hD, 1'b0, "C waits for channel 3");
+      expect_read(ADDR_STATUS, 32'h0, 1'b0, "no COMMIT_DONE before C completes");
+      expect_write(channel_address(2, OFFSET_SAMPLE), 32'd5000, 1'b1, "channel 2 locked until C completes");
+      env.let_marker(3, cycle + 2);
+      wait_cycles(30);
+      expect_read(ADDR_PENDING, 32'h1, 1'b0, "C complete");
+      expect_read(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE after C");
+      expect_write(channel_address(2, OFFSET_SAMPLE), 32'd960, 1'b0, "channel 2 unlocked");
+
+      // two commits completing in one cycle
+      expect_write(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE clear");
+      env.hold_marker[1] = 1'b1;
+      expect_commit(4'b0010, 1'b0, CODE_OK, "commit D on channel 1");
+      wait_cycles(20);
+      env.let_marker(0, cycle + 5);
+      env.let_marker(1, cycle + 5);
+      wait_cycles(30);
+      expect_read(ADDR_PENDING, 32'h0, 1'b0, "A and D complete together");
+      expect_read(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE after A and D");
+      expect_write(ADDR_STATUS, 32'h1, 1'b0, "COMMIT_DONE clear");
+      quiet_env();
+    endtask
+
+    task test_status();
+      quiet_env();
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      read_with(4'b0100, 1'b0, '0);
+      expect_read(ADDR_STATUS, 32'h0000_0400, 1'b0, "NO_SIGNAL[2] set");
+
+      // set wins over a clear in the same cycle
+      begin
+        apb_request_t request;
+        apb_response_t response;
+        request = request_of(1'b1, ADDR_STATUS, 32'h0000_0400, 4'hF);
+        request.no_signal_in_access = 4'b0100;
+        transfer(request, response);
+        check(!response.err, "STATUS write");
+        expect_read(ADDR_STATUS, 32'h0000_0400, 1'b0, "NO_SIGNAL[2] set and cleared in one cycle");
+        request = request_of(1'b1, ADDR_STATUS, 32'h0000_0020, 4'hF);
+        request.result_in_access = 1'b1;
+        request.result = make_result(1, 7);
+        transfer(request, response);
+        expect_read(ADDR_STATUS, 32'h0000_0420, 1'b0, "RESULT[1] set by a result in the clearing cycle");
+      end
+
+      // strobes select the bytes cleared
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear without byte 1", 4'b1101);
+      expect_read(ADDR_STATUS, 32'h0000_0400, 1'b0, "byte 1 kept");
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear byte 1", 4'b0010);
+      expect_read(ADDR_STATUS, 32'h0000_0000, 1'b0, "STATUS clear");
+
+      // a global-only commit completes at once
+      expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone");
+      expect_read(ADDR_STATUS, 32'h0000_0001, 1'b0, "COMMIT_DONE after a global-only commit");
+      expect_write(ADDR_STATUS, 32'h0000_0001, 1'b0, "COMMIT_DONE clear");
+    endtask
+
+    task test_irq();
+      quiet_env();
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      expect_write(ADDR_IRQ_EN, 32'h0000_0001, 1'b0, "COMMIT_DONE enabled");
+      wait_cycles(2);
+      check(vif.irq === 1'b0, "irq_o low with STATUS clear");
+      expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone");
+      wait_cycles(2);
+      check(vif.irq === 1'b1, "irq_o after COMMIT_DONE");
+      read_with(4'b1000, 1'b0, '0);
+      expect_write(ADDR_STATUS, 32'h0000_0001, 1'b0, "COMMIT_DONE clear");
+      wait_cycles(2);
+      check(vif.irq === 1'b0, "irq_o with only a disabled bit set");
+      expect_write(ADDR_IRQ_EN, 32'h0000_0800, 1'b0, "NO_SIGNAL[3] enabled");
+      wait_cycles(2);
+      check(vif.irq === 1'b1, "irq_o when the enable follows the status");
+      expect_write(ADDR_IRQ_EN, 32'h0, 1'b0, "enables off");
+      wait_cycles(2);
+      check(vif.irq === 1'b0, "irq_o with every enable off");
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+    endtask
+
+    task test_windows();
+      bit [511:0] first;
+      bit [511:0] second;
+      bit [511:0] third;
+      bit [511:0] other;
+      quiet_env();
+      first = make_result(1, 11);
+      second = make_result(1, 22);
+      third = make_result(1, 33);
+      other = make_result(2, 44);
+
+      read_with(4'b0000, 1'b1, first);
+      expect_read(channel_address(1, OFFSET_RESULT), first[31:0], 1'b0, "word 0 of the first result");
+      for (int word = 1; word < 16; word++) begin
+        expect_read(channel_address(1, OFFSET_RESULT + 4 * word), first[word*32+:32], 1'b0,
+                    "first result");
+      end
+
+      // a new result does not reach the buffer until word 0 is read again
+      read_with(4'b0000, 1'b1, second);
+      for (int word = 1; word < 16; word++) begin
+        expect_read(channel_address(1, OFFSET_RESULT + 4 * word), first[word*32+:32], 1'b0,
+                    "buffer keeps the first result");
+      end
+      expect_read(channel_address(1, OFFSET_RESULT), second[31:0], 1'b0, "word 0 of the second result");
+      for (int word = 1; word < 16; word++) begin
+        expect_read(channel_address(1, OFFSET_RESULT + 4 * word), second[word*32+:32], 1'b0,
+                    "second result");
+      end
+
+      // a result that lands with the read of word 0
+      begin
+        apb_request_t request;
+        apb_response_t response;
+        request = request_of(1'b0, channel_address(1, OFFSET_RESULT), '0, '0);
+        request.result_in_access = 1'b1;
+        request.result = third;
+        transfer(request, response);
+        check(response.rdata == second[31:0] && !response.err,
+              "word 0 read in the cycle of a new result gives the old one");
+      end
+      for (int word = 1; word < 16; word++) begin
+        expect_read(channel_address(1, OFFSET_RESULT + 4 * word), second[word*32+:32], 1'b0,
+                    "buffer holds the previous result");
+      end
+      expect_read(channel_address(1, OFFSET_RESULT), third[31:0], 1'b0, "word 0 of the third result");
+      expect_read(channel_address(1, OFFSET_RESULT + 'h3C), third[511:480], 1'b0, "third result");
+
+      // channels have their own buffers
+      read_with(4'b0000, 1'b1, other);
+      expect_read(channel_address(2, OFFSET_RESULT + 'h14), 32'd0, 1'b0, "channel 2 buffer before its word 0");
+      expect_read(channel_address(2, OFFSET_RESULT), other[31:0], 1'b0, "channel 2 word 0");
+      expect_read(channel_address(2, OFFSET_RESULT + 'h14), other[191:160], 1'b0, "channel 2 word 5");
+      expect_read(channel_address(1, OFFSET_RESULT + 'h14), third[191:160], 1'b0, "channel 1 word 5");
+      expect_read(ADDR_STATUS, 32'h0000_0060, 1'b0, "RESULT[1] and RESULT[2]");
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+    endtask
+
+    task test_reset();
+      apb_request_t request;
+      apb_response_t response;
+      int id;
+      quiet_env();
+
+      // reset with a commit pending and status set
+      env.hold_marker[0] = 1'b1;
+      expect_commit(4'b0001, 1'b0, CODE_OK, "commit before reset");
+      read_with(4'b0011, 1'b0, '0);
+      expect_write(ADDR_IRQ_EN, 32'hFFFF_FFFF, 1'b0, "every enable");
+      wait_cycles(3);
+      check(vif.irq === 1'b1, "irq_o before reset");
+      reset_pulse(3);
+      quiet_env();
+      expect_read(ADDR_PENDING, 32'd0, 1'b0, "PENDING after reset");
+      expect_read(ADDR_EPOCH, 32'd0, 1'b0, "EPOCH after reset");
+      expect_read(ADDR_STATUS, 32'd0, 1'b0, "STATUS after reset");
+      expect_read(channel_address(0, OFFSET_ACTIVE), 32'h0, 1'b0, "active CFG after reset");
+      check(vif.irq === 1'b0, "irq_o after reset");
+
+      // a COMMIT write held through reset completes after it
+      id = driver.submit(request_of(1'b1, ADDR_COMMIT, 32'h10, 4'hF));
+      while (driver.phase != kt_regs_driver::ACCESS) @(negedge vif.clk);
+      wait_cycles(1);
+      reset_pulse(2);
+      while (!(driver.responses.exists(id) && driver.responses[id].done)) @(negedge vif.clk);
+      response = driver.responses[id];
+      check(!response.err && response.waits >= COMMIT_WAIT, "COMMIT across reset accepted");
+      check(response.cycle == released_cycle + 64'(COMMIT_WAIT),
+            $sformatf("COMMIT across reset completed in cycle %0d, reset released in %0d",
+                      response.cycle, released_cycle));
+      expect_read(ADDR_EPOCH, 32'd1, 1'b0, "EPOCH after the commit across reset");
+
+      // accesses in the first cycle after reset: set up during reset, completed after it
+      request = request_of(1'b0, ADDR_ID, '0, '0);
+      request.gap = 0;
+      fork
+        reset_pulse(4);
+        begin
+          wait_cycles(1);
+          transfer(request, response);
+        end
+      join
+      check(response.cycle == released_cycle && response.rdata == 32'h4B54_4943 && !response.err,
+            $sformatf("read completed in cycle %0d, first cycle after reset %0d", response.cycle,
+                      released_cycle));
+      request = request_of(1'b1, channel_address(0, OFFSET_SAMPLE), 32'd1234, 4'hF);
+      request.gap = 0;
+      fork
+        reset_pulse(4);
+        begin
+          wait_cycles(1);
+          transfer(request, response);
+        end
+      join
+      check(response.cycle == released_cycle && !response.err,
+            $sformatf("write completed in cycle %0d, first cycle after reset %0d", response.cycle,
+                      released_cycle));
+      expect_read(channel_address(0, OFFSET_SAMPLE), 32'd1234, 1'b0, "write in the first cycle after reset");
+      request = request_of(1'b1, ADDR_COMMIT, 32'h1, 4'hF);
+      request.gap = 0;
+      fork
+        reset_pulse(4);
+        begin
+          wait_cycles(1);
+          transfer(request, response);
+        end
+      join
+      check(response.cycle == released_cycle + 64'(COMMIT_WAIT) && !response.err,
+            $sformatf("COMMIT completed in cycle %0d, first cycle after reset %0d", response.cycle,
+                      released_cycle));
+      wait_no_pending("commit after reset");
+      expect_read(channel_address(0, OFFSET_ACTIVE + OFFSET_SAMPLE), 32'd96_000, 1'b0,
+                  "active SAMPLE from the shadow after reset");
+
+      // an access abandoned at reset
+      driver.hold_through_reset = 1'b0;
+      id = driver.submit(request_of(1'b1, ADDR_COMMIT, 32'h10, 4'hF));
+      while (driver.phase != kt_regs_driver::ACCESS) @(negedge vif.clk);
+      reset_pulse(1);
+      while (!(driver.responses.exists(id) && driver.responses[id].done)) @(negedge vif.clk);
+      check(driver.responses[id].aborted, "COMMIT abandoned at reset");
+      driver.hold_through_reset = 1'b1;
+      expect_read(ADDR_EPOCH, 32'd0, 1'b0, "EPOCH after the abandoned COMMIT and reset");
+    endtask
+
+    task test_random(int requests);
+      int resets;
+      env.switch_delay_max = 40;
+      env.marker_delay_max = 60;
+      env.no_signal_per_mille = 4;
+      env.result_per_mille = 8;
+      env.fin_change_per_mille = 20;
+      for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b0;
+      for (int count = 0; count < requests; count++) begin
+        void'(driver.submit(generator.next()));
+        while (driver.queue.size() > 1) @(negedge vif.clk);
+        if ($urandom_range(999, 0) == 0) begin
+          fork
+            reset_pulse($urandom_range(3, 1));
+          join_none
+          resets++;
+        end
+      end
+      while (driver.busy()) @(negedge vif.clk);
+      wait_cycles(200);
+      $display("random run: %0d requests, %0d resets; commit verdicts: ok %0d, empty %0d, overlap %0d, mode %0d, range %0d, span %0d, stream %0d, pairing %0d, ftb %0d, room %0d",
+               requests, resets, model.verdicts[CODE_OK], model.verdicts[CODE_EMPTY],
+               model.verdicts[CODE_OVERLAP], model.verdicts[CODE_MODE], model.verdicts[CODE_RANGE],
+               model.verdicts[CODE_SPAN], model.verdicts[CODE_STREAM], model.verdicts[CODE_PAIRING],
+               model.verdicts[CODE_FTB], model.verdicts[CODE_ROOM]);
+      check(model.verdicts[CODE_OK] > 0 && model.completions > 0, "random run accepted and completed commits");
+    endtask
+
+    task run_tests();
+      vif.rst_n = 1'b0;
+      wait_cycles(3);
+      @(posedge vif.clk);
+      #1;
+      vif.rst_n = 1'b1;
+      released_cycle = cycle + 1;
+
+      test_reset_values();
+      test_access_rules();
+      test_widths_and_strobes();
+      test_time();
+      test_refusals();
+      test_lock_and_disjoint();
+      test_status();
+      test_irq();
+      test_windows();
+      test_reset();
+      test_random(RANDOM_REQUESTS);
+
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,57 @@
+// Unit testbench of kt_regs: register access, commit protocol, status, interrupt and windows
+module tb_kt_regs;
+  import kt_regs_bench_pkg::*;
+
+  localparam int PERIOD = 10;
+
+  logic clk;
+  kt_regs_tb_if bus (.clk(clk));
+
+  kt_regs u_dut (
+    .clk_i              (clk),
+    .rst_ni             (bus.rst_n),
+    .psel_i             (bus.applied.psel),
+    .penable_i          (bus.applied.penable),
+    .pwrite_i           (bus.applied.pwrite),
+    .paddr_i            (bus.applied.paddr),
+    .pwdata_i           (bus.applied.pwdata),
+    .pstrb_i            (bus.applied.pstrb),
+    .pprot_i            (bus.applied.pprot),
+    .pready_o           (bus.pready),
+    .prdata_o           (bus.prdata),
+    .pslverr_o          (bus.pslverr),
+    .irq_o              (bus.irq),
+    .coarse_i           (bus.applied.coarse),
+    .shadow_cfg_o       (bus.shadow_cfg),
+    .active_cfg_o       (bus.active_cfg),
+    .global_cfg_o       (bus.global_cfg),
+    .commit_valid_o     (bus.commit_valid),
+    .commit_o           (bus.commit),
+    .switch_i           (bus.applied.switch_now),
+    .marker_i           (bus.applied.marker),
+    .no_signal_i        (bus.applied.no_signal),
+    .fin_free_i         (bus.applied.fin_free),
+    .fin_reserved_enq_i (bus.applied.fin_enq),
+    .seq_release_i      (bus.applied.seq_release),
+    .stats_release_i    (bus.applied.stats_release),
+    .result_valid_i     (bus.applied.result_valid),
+    .result_i           (bus.applied.result)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  initial begin
+    kt_regs_bench bench;
+    bench = new(bus);
+    fork
+      bench.run_cycles();
+    join_none
+    bench.run_tests();
+    $display("RESULT kt_regs checks=%0d errors=%0d", bench.checks, bench.errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,326 @@
+// Commit validation, epoch, pending commits and kt_fin reservations.
+// A COMMIT write is held for COMMIT_WAIT wait states while kt_regs_check settles on the shadows.
+// In the completing cycle the live rules (overlap, pairing, F_tb, room) are evaluated against
+// the state of that cycle, and the first failing rule in protocol order gives the refusal code.
+// An accepted commit takes a free entry of the pending table and stays pending on all of its
+// channels until the last of them has had its marker.
+module kt_regs_commit
+  import kt_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // COMMIT write in its access phase
+  input  logic              access_i,
+  input  logic [NUM_CH-1:0] mask_i,
+  input  logic              globals_i,
+  output logic              ready_o,
+  output logic              accept_o,
+
+  // settings
+  input kt_ch_cfg_t     [NUM_CH-1:0] shadow_cfg_i,
+  input kt_ch_cfg_t     [NUM_CH-1:0] active_cfg_i,
+  input kt_global_cfg_t              global_shadow_i,
+  input logic           [ FTB_W-1:0] active_ftb_i,
+
+  // progress of accepted commits
+  input logic [    NUM_CH-1:0] marker_i,
+  input logic [FIN_FREE_W-1:0] fin_free_i,
+  input logic                  fin_reserved_enq_i,
+  input logic [    NUM_CH-1:0] seq_release_i,
+  input logic [    NUM_CH-1:0] stats_release_i,
+
+  // state and events
+  output logic           [    NUM_CH-1:0] pending_o,
+  output logic           [   EPOCH_W-1:0] epoch_o,
+  output kt_commit_err_e                  error_o,
+  output logic           [FIN_FREE_W-1:0] reserved_o,
+  output logic                            done_o,
+  output logic                            commit_valid_o,
+  output kt_commit_t                      commit_o
+);
+
+  localparam int unsigned COMMIT_WAIT = 4;
+  localparam int unsigned WAIT_W = $clog2(COMMIT_WAIT + 1);
+  localparam int unsigned RESERVE_LIMIT = FIN_RESERVE_PER_CH * NUM_CH;
+  localparam int unsigned RESERVE_W = FIN_FREE_W;
+  localparam int unsigned SUM_W = RESERVE_W + 1;
+  localparam int unsigned RING_SIZE_MIN = 12;
+  localparam int unsigned RING_SIZE_MAX = 24;
+  localparam int unsigned RING_SIZE_W = 5;
+
+  // shadow checks
+  logic [NUM_CH-1:0] mode_bad;
+  logic [NUM_CH-1:0] range_bad;
+  logic [NUM_CH-1:0] span_bad;
+  logic [NUM_CH-1:0] stream_bad;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
+    kt_regs_check u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .shadow_i    (shadow_cfg_i[ch]),
+      .mode_bad_o  (mode_bad[ch]),
+      .range_bad_o (range_bad[ch]),
+      .span_bad_o  (span_bad[ch]),
+      .stream_bad_o(stream_bad[ch])
+    );
+  end
+
+  // global shadow checks, one stage
+  function automatic logic ring_bad(logic [AXI_ADDR_W-1:0] base, logic [RING_SIZE_W-1:0] size);
+    logic misaligned;
+    misaligned = 1'b0;
+    for (int bit_index = 0; bit_index < RING_SIZE_MAX; bit_index++) begin
+      if (bit_index < int'(size) && base[bit_index]) begin
+        misaligned = 1'b1;
+      end
+    end
+    return (size < RING_SIZE_W'(RING_SIZE_MIN)) || (size > RING_SIZE_W'(RING_SIZE_MAX)) || misaligned;
+  endfunction
+
+  logic global_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_bad_q <= 1'b0;
+    end else begin
+      global_bad_q <= (global_shadow_i.ftb == '0) ||
+          ring_bad(global_shadow_i.stream_base, global_shadow_i.stream_size) ||
+          ring_bad(global_shadow_i.result_base, global_shadow_i.result_size);
+    end
+  end
+
+  // wait states
+  logic [WAIT_W-1:0] wait_q;
+  logic [WAIT_W-1:0] wait_d;
+
+  assign ready_o = access_i && (wait_q == WAIT_W'(COMMIT_WAIT));
+  assign wait_d  = (access_i && !ready_o) ? wait_q + 1'b1 : '0;
+
+  // pairing closure over active and shadow settings
+  function automatic logic is_paired(kt_mode_e mode, kt_arm_source_e arm_source);
+    return (mode == MODE_RATIO) || (mode == MODE_TI) || (arm_source == ARM_PARTNER);
+  endfunction
+
+  logic [NUM_CH-1:0] paired_active;
+  logic [NUM_CH-1:0] paired_shadow;
+  logic              pairing_bad;
+
+  always_comb begin
+    pairing_bad = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      paired_active[ch] = is_paired(active_cfg_i[ch].mode, active_cfg_i[ch].arm_source);
+      paired_shadow[ch] = is_paired(shadow_cfg_i[ch].mode, shadow_cfg_i[ch].arm_source);
+      if (paired_active[ch] && (mask_i[ch] != mask_i[active_cfg_i[ch].partner])) begin
+        pairing_bad = 1'b1;
+      end
+      if (paired_shadow[ch] && (mask_i[ch] != mask_i[shadow_cfg_i[ch].partner])) begin
+        pairing_bad = 1'b1;
+      end
+    end
+  end
+
+  // pending table, one entry per commit: its channels and those still waiting for a marker
+  logic [NUM_CH-1:0][NUM_CH-1:0] entry_mask_q;
+  logic [NUM_CH-1:0][NUM_CH-1:0] entry_mask_d;
+  logic [NUM_CH-1:0][NUM_CH-1:0] entry_left_q;
+  logic [NUM_CH-1:0][NUM_CH-1:0] entry_left_d;
+  logic [NUM_CH-1:0]             entry_done;
+  logic [NUM_CH-1:0]             entry_take;
+  logic [NUM_CH-1:0]             pending;
+
+  always_comb begin
+    pending = '0;
+    for (int entry = 0; entry < NUM_CH; entry++) begin
+      pending |= entry_mask_q[entry];
+    end
+  end
+
+  // live rules
+  logic [RESERVE_W-1:0] reserved_q;
+  logic [    SUM_W-1:0] request;
+  logic [   NUM_CH-1:0] running;
+  logic                 ftb_bad;
+  logic                 room_bad;
+
+  always_comb begin
+    request = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      request += mask_i[ch] ? SUM_W'(FIN_RESERVE_PER_CH) : '0;
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_running
+    assign running[ch] = active_cfg_i[ch].enable;
+  end
+
+  assign ftb_bad = globals_i && (global_shadow_i.ftb != active_ftb_i)
+                && ((running & ~mask_i) != '0);
+  assign room_bad = SUM_W'(fin_free_i) < SUM_W'(reserved_q) + request;
+
+  // first failing rule
+  kt_commit_err_e verdict;
+
+  always_comb begin
+    if (mask_i == '0 && !globals_i) begin
+      verdict = COMMIT_ERR_EMPTY;
+    end else if ((mask_i & pending) != '0) begin
+      verdict = COMMIT_ERR_OVERLAP;
+    end else if ((mask_i & mode_bad) != '0) begin
+      verdict = COMMIT_ERR_MODE;
+    end else if (((mask_i & range_bad) != '0) || (globals_i && global_bad_q)) begin
+      verdict = COMMIT_ERR_RANGE;
+    end else if ((mask_i & span_bad) != '0) begin
+      verdict = COMMIT_ERR_SPAN;
+    end else if ((mask_i & stream_bad) != '0) begin
+      verdict = COMMIT_ERR_STREAM;
+    end else if (pairing_bad) begin
+      verdict = COMMIT_ERR_PAIRING;
+    end else if (ftb_bad) begin
+      verdict = COMMIT_ERR_FTB;
+    end else if (room_bad) begin
+      verdict = COMMIT_ERR_ROOM;
+    end else begin
+      verdict = COMMIT_OK;
+    end
+  end
+
+  assign accept_o = ready_o && (verdict == COMMIT_OK);
+
+  logic unused_settings;
+  assign unused_settings = ^{global_shadow_i.cal_ctrl, global_shadow_i.cal_interval,
+                             global_shadow_i.cal_timeout, global_shadow_i.cal_maxbin,
+                             global_shadow_i.stream_wm, global_shadow_i.result_wm,
+                             global_shadow_i.dma_ctrl};
+
+  // entry updates
+  always_comb begin
+    entry_take = '0;
+    for (int entry = NUM_CH - 1; entry >= 0; entry--) begin
+      if (entry_mask_q[entry] == '0) begin
+        entry_take        = '0;
+        entry_take[entry] = accept_o && (mask_i != '0);
+      end
+    end
+    for (int entry = 0; entry < NUM_CH; entry++) begin
+      entry_done[entry] = (entry_left_q[entry] != '0) && ((entry_left_q[entry] & ~marker_i) == '0);
+      entry_left_d[entry] = entry_left_q[entry] & ~marker_i;
+      entry_mask_d[entry] = entry_done[entry] ? '0 : entry_mask_q[entry];
+      if (entry_take[entry]) begin
+        entry_left_d[entry] = mask_i;
+        entry_mask_d[entry] = mask_i;
+      end
+    end
+  end
+
+  assign done_o = (entry_done != '0) || (accept_o && (mask_i == '0));
+
+  // reservations for kt_fin jobs
+  logic [    SUM_W-1:0] released;
+  logic [    SUM_W-1:0] reserved_sum;
+  logic [RESERVE_W-1:0] reserved_d;
+
+  always_comb begin
+    released = SUM_W'(fin_reserved_enq_i);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      released += SUM_W'(seq_release_i[ch]) + SUM_W'(stats_release_i[ch]);
+    end
+    reserved_sum = SUM_W'(reserved_q) + (accept_o ? request : '0);
+    // Clamp rather than wrap, so a stray release cannot lock out every later commit.
+    reserved_d   = (reserved_sum > released) ? RESERVE_W'(reserved_sum - released) : '0;
+  end
+
+  // state
+  logic           [EPOCH_W-1:0] epoch_q;
+  kt_commit_err_e               error_q;
+  logic                         commit_valid_q;
+  kt_commit_t                   commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q         <= '0;
+      entry_mask_q   <= '0;
+      entry_left_q   <= '0;
+      reserved_q     <= '0;
+      epoch_q        <= '0;
+      error_q        <= COMMIT_OK;
+      commit_valid_q <= 1'b0;
+      commit_q       <= '0;
+    end else begin
+      wait_q         <= wait_d;
+      entry_mask_q   <= entry_mask_d;
+      entry_left_q   <= entry_left_d;
+      reserved_q     <= reserved_d;
+      commit_valid_q <= accept_o;
+      if (ready_o && !accept_o) begin
+        error_q <= verdict;
+      end
+      if (accept_o) begin
+        epoch_q  <= epoch_q + 1'b1;
+        commit_q <= '{mask: mask_i, globals: globals_i, epoch: epoch_q + 1'b1};
+      end
+    end
+  end
+
+  assign pending_o      = pending;
+  assign epoch_o        = epoch_q;
+  assign error_o        = error_q;
+  assign reserved_o     = reserved_q;
+  assign commit_valid_o = commit_valid_q;
+  assign commit_o       = commit_q;
+
+`ifndef SYNTHESIS
+  // assertions
+  default clocking cb_assert @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); a_mask_stable :
+  assert property (access_i && !ready_o |=> access_i && $stable(mask_i) && $stable(globals_i));
+  a_entry_found :
+  assert property (accept_o && mask_i != '0 |-> entry_take != '0);
+  a_reserve_underflow :
+  assert property (reserved_sum >= released);
+  a_reserve_limit :
+  assert property (reserved_q <= RESERVE_W'(RESERVE_LIMIT));
+  a_epoch_step :
+  assert property (epoch_q != $past(
+      epoch_q
+  ) |-> $past(
+      accept_o
+  ) && epoch_q == $past(
+      epoch_q
+  ) + 1'b1);
+  a_epoch_accept :
+  assert property (accept_o |=> epoch_q == $past(epoch_q) + 1'b1);
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch
+    a_pending_cleared_by_marker :
+    assert property ($fell(pending[ch]) |-> $past(marker_i != '0));
+  end
+
+  for (genvar entry = 0; entry < NUM_CH; entry++) begin : g_assert_entry
+    a_left_in_mask :
+    assert property ((entry_left_q[entry] & ~entry_mask_q[entry]) == '0);
+    a_mask_has_left :
+    assert property ((entry_mask_q[entry] != '0) == (entry_left_q[entry] != '0));
+    for (genvar other = entry + 1; other < NUM_CH; other++) begin : g_other
+      a_entries_disjoint :
+      assert property ((entry_mask_q[entry] & entry_mask_q[other]) == '0);
+    end
+  end
+
+  // a marker belongs to a channel of a pending commit that has not had its marker yet
+  logic [NUM_CH-1:0] waiting;
+
+  always_comb begin
+    waiting = '0;
+    for (int entry = 0; entry < NUM_CH; entry++) begin
+      waiting |= entry_left_q[entry];
+    end
+  end
+
+  a_marker_expected :
+  assert property ((marker_i & ~waiting) == '0);
+`endif
+
+endmodule
