@@ -307,8 +307,10 @@ Register map
 ============
 
 APB4 accesses are 32-bit words. Every access completes with no wait states,
-except a write to COMMIT, which completes after at most four wait states
-while the settings are validated. Unmapped addresses, writes to read-only
+except a write to COMMIT, which completes after exactly four wait states
+while the settings are validated (a COMMIT write held through a reset counts
+its four wait states again from the end of reset). PSLVERR is driven only in
+the completing cycle, and PRDATA is 0 for errors and writes. Unmapped addresses, writes to read-only
 registers and reads of write-only registers return PSLVERR with read data 0
 and change nothing. Bits above a register's width read as 0 and ignore
 writes, and so do the unused bits inside a register (CFG bit 7, CAL_CTRL
@@ -437,7 +439,11 @@ STATUS bits are sticky and cleared by writing 1. When hardware sets a bit in
 the same cycle that software clears it, the bit stays set. ``irq_o`` is the
 OR of STATUS AND IRQ_EN, registered: it rises in the cycle after a bit and
 its enable are both set and falls in the cycle after no such bit remains.
-IRQ_EN and the ring tails are live registers, not committed.
+IRQ_EN and the ring tails are live registers, not committed. IRQ_EN stores
+every bit position named in the table (mask 0x0F1F3FF1), and STATUS bits of
+units that are not built read 0. NO_SIGNAL[c] is set in every cycle in which
+a timeout's empty response reaches the sequencer, and RESULT[c] with the
+window write.
 
 Commit protocol
 ===============
@@ -445,8 +451,14 @@ Commit protocol
 Every setting has a shadow copy and an active copy. Software writes shadows
 and then writes COMMIT with a channel mask M and a global bit G. kt_regs
 validates the request. A refused commit returns PSLVERR, sets COMMIT_ERR and
-changes nothing else. The rules are checked in this order, and the first one
-that fails gives the code:
+changes nothing else; COMMIT_ERR keeps the last refusal code until the next
+refusal. COMMIT bits 31:5 are ignored. The checks on the written settings
+(EMPTY, MODE, RANGE, SPAN, STREAM) use the shadows as they are when the write
+completes, which cannot change during its wait states. OVERLAP, PAIRING, FTB
+and ROOM use PENDING, the active settings and the reservations as they stand
+at the start of the completing cycle, and kt_fin's free entries in that
+cycle. The rules are checked in this order, and the first one that fails
+gives the code:
 
 ====  ========  ==============================================================================
 Code  Name      Refused when
@@ -464,7 +476,7 @@ Code  Name      Refused when
 7     PAIRING   the mask is not closed under pairing (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
-9     ROOM      kt_fin's free entries minus the reserved entries are fewer than
+9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
                 2 * (channels named)
 ====  ========  ==============================================================================
 
@@ -481,7 +493,9 @@ if G is set, and is handed to kt_timebase in the cycle after the write
 completes. Commits on disjoint channels can be pending at once, each with
 its own epoch. A commit with M = 0 and G = 1 completes at once. While a
 commit is pending, writes to the shadow registers of its channels return
-PSLVERR and change nothing. Global shadows are never locked.
+PSLVERR and change nothing, even with every strobe low. The active copies of
+a 64-bit setting (NOMINAL) are not captured as a pair, so software reads them
+while PENDING is clear. Global shadows are never locked.
 
 If the COMMIT write completes in cycle w, each named channel switches as
 follows. In every case the switch copies the channel's shadow settings to
@@ -505,7 +519,9 @@ Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
 record leaves timestamp assembly, and the channel's part of the commit is
 then complete. When every named channel is complete, the commit is complete:
-PENDING clears for its channels and COMMIT_DONE is set. Arms issued after the
+in the cycle after its last marker, PENDING clears for all its channels and
+COMMIT_DONE is set. For a commit with only the global bit this is the cycle
+after the write. Arms issued after the
 switch carry the new epoch. Units that act later in the pipeline take what
 they need from tags and jobs, never from the active copy.
 
