@@ -1,0 +1,10 @@
+rtl/kt_pkg.sv
+rtl/kt_fin_mul.sv
+rtl/kt_fin_norm.sv
+rtl/kt_fin_prep.sv
+rtl/kt_fin_div.sv
+rtl/kt_fin_round.sv
+rtl/kt_fin_unit.sv
+rtl/kt_fin.sv
+dv/unit/kt_fin/kt_fin_tb_pkg.sv
+dv/unit/kt_fin/tb_kt_fin.sv
