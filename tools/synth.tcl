@@ -1,0 +1,68 @@
+# Synthesis of one top at the slow corner. Words: name/value pairs for top, files (a file list),
+# sdc, out (a folder), libs (standard cells first), lefs (technology first) and reset (a port,
+# or empty).
+array set arg $argv
+foreach name {top files sdc out libs lefs} {
+  if {![info exists arg($name)]} {
+    error "synth.tcl: missing word '$name'"
+  }
+}
+
+# file list with nested -f lists and // comments, paths from the working folder
+proc read_file_list {path} {
+  set sources {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend sources {*}[read_file_list $nested]
+    } else {
+      lappend sources $line
+    }
+  }
+  close $channel
+  return $sources
+}
+
+file mkdir $arg(out)
+set_thread_count 2
+
+foreach lib $arg(libs) {
+  read_liberty $lib
+}
+read_lef -tech [lindex $arg(lefs) 0]
+foreach lef [lrange $arg(lefs) 1 end] {
+  read_lef -library $lef
+}
+
+read_rtl -top $arg(top) {*}[read_file_list $arg(files)]
+if {[info exists arg(reset)] && $arg(reset) ne ""} {
+  set_reset_inputs $arg(reset)
+}
+set_design_rules -same_polarity
+read_sdc $arg(sdc)
+synthesize
+
+write_netlist $arg(out)/$arg(top).v
+report_results > $arg(out)/results.rpt
+report_checks -path_count 20 > $arg(out)/timing.rpt
+report_cell_usage > $arg(out)/area.rpt
+report_design_area >> $arg(out)/area.rpt
+report_memories > $arg(out)/memories.rpt
+
+# summary
+set area 0.0
+set cells [get_cells *]
+foreach cell $cells {
+  set area [expr {$area + [get_property $cell area]}]
+}
+set summary [open $arg(out)/summary.txt w]
+puts $summary [format "top         %s" $arg(top)]
+puts $summary [format "worst slack %.3f ns" [worst_slack -max]]
+puts $summary [format "tns         %.3f ns" [total_negative_slack -max]]
+puts $summary [format "cells       %d" [llength $cells]]
+puts $summary [format "area        %.1f um2" $area]
+close $summary
