@@ -1,0 +1,158 @@
+# Korat-TIC build, lint, test and synthesis. Tool command lines are in tools/flow.mk, and every
+# target writes below build/.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+include tools/flow.mk
+
+BUILD := build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+OPEN_TOOLS := $(PYTHON) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) cc
+
+# design
+DESIGN_TOP := kt_top
+DESIGN_FILES := rtl/kt_top.f
+
+# SRAM macros that the RAM wrappers can pick, and their simulation models
+MACROS := \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+MACRO_MODELS := dv/models/models.f
+MACRO_MODEL_FILES := $(wildcard dv/models/*.sv)
+
+# testbenches: dv/unit/<unit>/files.f with top tb_<unit>, and dv/tb/files.f with top tb_top
+UNIT_LISTS := $(wildcard dv/unit/*/files.f)
+TOP_LIST := $(wildcard dv/tb/files.f)
+
+.PHONY: all lint test elab synth mutants check-tools versions format clean
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on the design, which is read with the behavioral macro models
+# in place of the macros, and on every testbench file list. Waivers are in lint/, each with its
+# reason. Every check runs, and the target fails if any of them fails.
+LINT_DIR := $(BUILD)/lint
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall lint/verilator.vlt
+VERILATOR_TB_LINT := $(VERILATOR_LINT) --timing --timescale 1ns/1ps
+SLANG_LINT := $(SLANG) -f lint/slang.f
+SLANG_TB_LINT := $(SLANG_LINT) -f lint/slang_tb.f
+
+lint:
+	@mkdir -p $(LINT_DIR)
+	@status=0; \
+	check() { \
+	  local name=$$1; shift; \
+	  if "$$@" > $(LINT_DIR)/$$name.log 2>&1; then \
+	    echo "PASS  lint $$name"; \
+	  else \
+	    echo "FAIL  lint $$name ($(LINT_DIR)/$$name.log)"; status=1; \
+	  fi; \
+	}; \
+	check verilator_$(DESIGN_TOP) $(VERILATOR_LINT) -f $(DESIGN_FILES) -f $(MACRO_MODELS) \
+	  --top-module $(DESIGN_TOP); \
+	check slang_$(DESIGN_TOP) $(SLANG_LINT) -f $(DESIGN_FILES) -f $(MACRO_MODELS) \
+	  --top $(DESIGN_TOP); \
+	for list in $(UNIT_LISTS) $(TOP_LIST); do \
+	  dir=$$(dirname $$list); top=tb_$$(basename $$dir); \
+	  [ "$$dir" = dv/tb ] && top=tb_top; \
+	  check verilator_$$top $(VERILATOR_TB_LINT) -f $$list --top-module $$top; \
+	  check slang_$$top $(SLANG_TB_LINT) -f $$list --top $$top; \
+	done; \
+	exit $$status
+
+# Test: every unit testbench and every test of dv/tests/top_tests.txt under the simulator, and
+# the same testbenches built and run once more by Verilator. Known failures are listed with
+# their reasons in dv/tests/known_fail.txt. TESTS=name.. runs only tests whose names start so.
+TEST_JOBS ?= 2
+TEST_TIMEOUT ?= 300
+BUILD_TIMEOUT ?= 900
+VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+VLT_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -j 1 -f {files} {cmodels} --top-module {top} {options} \
+  -Mdir {dir} -o sim
+VLT_PARAM := -G{name}={value}
+VLT_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+100 \
+  {plusargs}
+VLT_CC = cc -O2 -fPIC -I$(VERILATOR_ROOT_DIR)/include/vltstd -c {source} -o {obj}
+
+test:
+	$(PYTHON) dv/run_tests.py --out $(BUILD)/test --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --build-timeout $(BUILD_TIMEOUT) \
+	  --sim '$(SIM_RUN)' --sim-param='$(SIM_PARAM)' --sim-random-start='$(SIM_RANDOM_START)' \
+	  --dut $(DESIGN_TOP) --verilator-build '$(VLT_BUILD)' --verilator-param='$(VLT_PARAM)' \
+	  --verilator-run '$(VLT_RUN)' --cc '$(VLT_CC)' $(TESTS)
+
+# Elab: synthesis reads the whole design and refuses latches, combinational loops, undriven and
+# multiply driven nets. The macros stay black boxes.
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_RUN) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# Synth: full synthesis at the slow corner (1.08 V, 125 C) with the macros as black boxes from
+# their Liberty files. SYNTH_TOP, SYNTH_FILES, SYNTH_SDC and SYNTH_RESET can name a smaller
+# design.
+PDK_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_TOP ?= $(DESIGN_TOP)
+SYNTH_FILES ?= $(DESIGN_FILES)
+SYNTH_SDC ?= syn/kt_top.sdc
+SYNTH_RESET ?= rst_ni
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_LIBS = $(PDK_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach macro,$(MACROS),$(PDK_REF)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+SYNTH_LEFS = $(PDK_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+  $(PDK_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+  $(foreach macro,$(MACROS),$(PDK_REF)/sg13g2_sram/lef/$(macro).lef)
+
+ifneq ($(filter synth,$(MAKECMDGOALS)),)
+ifeq ($(PDK_ROOT),)
+$(error make synth needs PDK_ROOT, the folder that holds ihp-sg13g2)
+endif
+endif
+
+synth: $(SYNTH_LIBS) $(SYNTH_LEFS)
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/summary.txt
+	$(SYNTH_RUN) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@echo "--- synthesis summary ($(SYNTH_DIR))"
+	@cat $(SYNTH_DIR)/summary.txt
+	@$(SYNTH_ESTIMATE)
+
+# Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/
+mutants:
+	$(PYTHON) dv/mutants/run --sim '$(SIM_RUN)' --sim-param='$(SIM_PARAM)' \
+	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
+	  --timeout $(TEST_TIMEOUT)
+
+# tools that lint, test and elab need
+check-tools:
+	@missing=0; \
+	for tool in $(FLOW_TOOLS) $(OPEN_TOOLS); do \
+	  if ! command -v $$tool > /dev/null; then echo "missing on PATH: $$tool"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+versions:
+	@$(FLOW_VERSIONS)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@$(VERIBLE_FORMAT) --version | head -1
+
+# Verible formatting of RTL files, FILES=rtl/x.sv.. (all of rtl/ by default)
+FILES ?= $(wildcard rtl/*.sv)
+format:
+	$(VERIBLE_FORMAT) --flagfile lint/verible_format.flags --inplace $(FILES)
+
+clean:
+	rm -rf $(BUILD)

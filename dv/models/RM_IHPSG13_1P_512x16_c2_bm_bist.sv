@@ -1,0 +1,29 @@
+// Simulation model of the PDK's single-port 512 x 16 SRAM macro
+module RM_IHPSG13_1P_512x16_c2_bm_bist (
+  input  logic        A_CLK,
+  input  logic        A_MEN,
+  input  logic        A_WEN,
+  input  logic        A_REN,
+  input  logic [ 8:0] A_ADDR,
+  input  logic [15:0] A_DIN,
+  input  logic        A_DLY,
+  output logic [15:0] A_DOUT,
+  input  logic [15:0] A_BM,
+  input  logic        A_BIST_CLK,
+  input  logic        A_BIST_EN,
+  input  logic        A_BIST_MEN,
+  input  logic        A_BIST_WEN,
+  input  logic        A_BIST_REN,
+  input  logic [ 8:0] A_BIST_ADDR,
+  input  logic [15:0] A_BIST_DIN,
+  input  logic [15:0] A_BIST_BM
+);
+
+  kt_sram_1p_model #(
+    .WORDS(512),
+    .BITS (16)
+  ) u_model (
+    .*
+  );
+
+endmodule

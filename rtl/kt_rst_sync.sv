@@ -1,0 +1,22 @@
+// Reset synchronizer: asynchronous assertion, release on the second clock edge
+module kt_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [STAGES-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[STAGES-1];
+
+endmodule

@@ -1,0 +1,47 @@
+// Design files of kt_top, paths from the repository root: package first, top level last
+rtl/kt_pkg.sv
+
+// wrappers
+rtl/kt_rst_sync.sv
+rtl/kt_ram_1p.sv
+rtl/kt_ram_2p.sv
+
+// registers and commit
+rtl/kt_regs_check.sv
+rtl/kt_regs_commit.sv
+rtl/kt_regs_window.sv
+rtl/kt_regs.sv
+
+// schedule and arming
+rtl/kt_timebase_ch.sv
+rtl/kt_timebase.sv
+
+// capture
+rtl/kt_capture_popcount.sv
+rtl/kt_capture_tag_queue.sv
+rtl/kt_capture.sv
+
+// fine tables
+rtl/kt_calib_lookup.sv
+rtl/kt_calib.sv
+
+// timestamp assembly
+rtl/kt_stamp_ch.sv
+rtl/kt_stamp.sv
+
+// measurement sequencing
+rtl/kt_seq_ch.sv
+rtl/kt_seq_queue.sv
+rtl/kt_seq_arb.sv
+rtl/kt_seq.sv
+
+// final arithmetic
+rtl/kt_fin_mul.sv
+rtl/kt_fin_norm.sv
+rtl/kt_fin_prep.sv
+rtl/kt_fin_div.sv
+rtl/kt_fin_round.sv
+rtl/kt_fin_unit.sv
+rtl/kt_fin.sv
+
+rtl/kt_top.sv
