@@ -132,7 +132,8 @@ clock period. The core uses it as follows.
 
 * ``fe_arm_o`` is a one-cycle pulse. An arm in cycle a is sampled at the
   clock edge that ends cycle a, together with ``fe_fall_o`` (0 rising, 1
-  falling) and ``fe_cal_o``. The macro then captures the first selected input
+  falling) and ``fe_cal_o``. Both selects are low in every cycle without an
+  arm, reset included. The macro then captures the first selected input
   edge after that clock edge.
 * The snapshot is taken at the first clock edge after the input edge enters
   the line. If that clock edge begins cycle s, cycle s is the *sample cycle*,

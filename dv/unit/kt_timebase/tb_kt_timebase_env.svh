@@ -262,7 +262,8 @@ class tb_env;
       ok = seen.arm === expected.arm && seen.cal === expected.cal &&
            seen.disarm === expected.disarm && seen.tag_valid === expected.tag_valid &&
            seen.switch_now === expected.switch_now;
-      if (expected.arm) ok &= seen.fall === expected.fall;
+      // the edge select is low in every cycle without an arm
+      ok &= seen.fall === (expected.arm ? expected.fall : 1'b0);
       if (expected.tag_valid) ok &= seen.tag === expected.tag;
       tally.check(ok, $sformatf("cycle %0d channel %0d\n  expected %s\n  seen     %s", cycle,
                                 c, out_text(expected), out_text(seen)));
