@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Fine tables of the four channels, lookup side
 module kt_calib
   import kt_pkg::*;
@@ -27,16 +29,8 @@ module kt_calib
     );
   end
 
-  // Assertions see the reset through this net, so the lint keeps checking that
-  // rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
-    code_in_range :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-      lookup_valid_i[ch] |-> lookup_code_i[ch] <= CODE_W'(TAPS))
-    else $error("channel %0d: lookup code above 256", ch);
+    `KT_ASSERT(code_in_range, lookup_valid_i[ch] |-> lookup_code_i[ch] <= CODE_W'(TAPS))
   end
 
   // Calibration codes are taken and dropped until the histogram is built.

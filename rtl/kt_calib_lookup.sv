@@ -1,7 +1,9 @@
-// Fine-value lookup of one channel. Both table banks share one two-port RAM
-// (address {bank, code}); port A serves lookups and port B loads the idle bank.
-// Until a table has been swapped in, the nominal linear value is returned and the
-// RAM is never read. A lookup in cycle k answers in cycle k + 2 (LOOKUP_LATENCY).
+`include "kt_assert.svh"
+
+// Fine-value lookup of one channel. Both table banks share one two-port RAM at address
+// {bank, code}, where port A serves lookups and port B loads the idle bank. Until a table has
+// been swapped in, the nominal linear value is returned and the RAM is never read. A lookup in
+// cycle k answers in cycle k + 2 (LOOKUP_LATENCY).
 module kt_calib_lookup
   import kt_pkg::*;
 (
@@ -44,7 +46,6 @@ module kt_calib_lookup
 
   logic     [   PRODUCT_W-1:0] nominal;
   kt_fine_t                    fine;
-  logic                        table_hit;
 
   // bank select and table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,19 +126,14 @@ module kt_calib_lookup
     end
   end
 
-  assign table_hit = valid_q && calibrated_used_q && !above_top_q;
-
   logic unused_idle_data;
   assign unused_idle_data = ^idle_data;
 
-  // Assertions see the reset through this net, so the lint keeps checking that
-  // rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
+`ifndef SYNTHESIS
+  logic table_hit;
+  assign table_hit = valid_q && calibrated_used_q && !above_top_q;
+`endif
 
-  // table contents
-  table_entry_written :
-  assert property (@(posedge clk_i) disable iff (in_reset) table_hit |-> !$isunknown(read_data))
-  else $error("table entry read before it was written");
+  `KT_ASSERT(table_entry_written, table_hit |-> !$isunknown(read_data))
 
 endmodule

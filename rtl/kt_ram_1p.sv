@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Single-port RAM with one read or write per cycle. Arrays above FLOP_BITS_MAX bits are tiled
 // from the PDK's single-port SRAM macros, smaller ones are flops. A read gives its data in the
 // next cycle and holds it until the next access.
@@ -205,5 +207,8 @@ module kt_ram_1p #(
 
     assign rdata_o = rdata_q;
   end
+
+  // The wrapper has no reset, so this check runs from the first edge and passes an unknown enable.
+  `KT_ASSERT(access_known, en_i === 1'b1 |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Two-port RAM with one read or write per port and cycle. Arrays above FLOP_BITS_MAX bits are
 // tiled from the PDK's two-port SRAM macros, smaller ones are flops. A read gives its data in the
 // next cycle and holds it until that port's next access. A write on one port with an access of
@@ -333,10 +335,12 @@ module kt_ram_2p #(
     assign b_rdata_o = b_rdata_q;
   end
 
+  // The wrapper has no reset, so these checks run from the first edge and pass an unknown enable.
+  `KT_ASSERT(a_access_known, a_en_i === 1'b1 |-> !$isunknown({a_we_i, a_addr_i}), clk_i, 1'b1)
+  `KT_ASSERT(b_access_known, b_en_i === 1'b1 |-> !$isunknown({b_we_i, b_addr_i}), clk_i, 1'b1)
+
   // one word on both ports with a write among them
-  no_collision :
-  assert property (@(posedge clk_i)
-    (a_en_i && b_en_i && (a_we_i || b_we_i) && a_addr_i == b_addr_i) !== 1'b1)
-  else $error("port A and port B meet on word %0d with a write", a_addr_i);
+  `KT_ASSERT(no_collision,
+             (a_en_i && b_en_i && (a_we_i || b_we_i) && a_addr_i == b_addr_i) !== 1'b1, clk_i, 1'b1)
 
 endmodule

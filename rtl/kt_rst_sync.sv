@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, release on the second clock edge
+// Reset synchronizer with asynchronous assertion and release on the second clock edge
 module kt_rst_sync (
   input  logic clk_i,
   input  logic rst_ni,

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Measurement sequencer for the four channels, reciprocal mode.
 // Each channel's sequencer turns its stamp records into gate jobs, which wait
 // in a small per-channel queue. A round-robin arbiter then passes one job per
@@ -65,5 +67,8 @@ module kt_seq
     .job_valid_o(job_valid_o),
     .job_o      (job_o)
   );
+
+  `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
+  `KT_ASSERT_KNOWN(channel_flags_known, {release_o, no_signal_o})
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Round-robin choice among the channels' job queues, one job per cycle.
 module kt_seq_arb
   import kt_pkg::*;
@@ -53,13 +55,9 @@ module kt_seq_arb
   end
 
 `ifndef SYNTHESIS
-  // Assertions see the reset through this net, so the lint keeps checking
-  // that rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
+  localparam int unsigned WAITED_W = CH_W + 1;
 
-  // fairness: a waiting channel is served within NUM_CH cycles
-  logic [NUM_CH-1:0][CH_W:0] waited_q;
+  logic [NUM_CH-1:0][WAITED_W-1:0] waited_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,17 +69,13 @@ module kt_seq_arb
     end
   end
 
+  // a waiting channel is served within NUM_CH cycles
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_fair
-    assert property (@(posedge clk_i) disable iff (in_reset) waited_q[ch] < (CH_W + 1)'(NUM_CH))
-    else $error("channel %0d waited too long for the job port", ch);
+    `KT_ASSERT(served_in_time, waited_q[ch] < WAITED_W'(NUM_CH))
   end
+`endif
 
   // one grant, to a requester
-  logic grant_ok;
-  assign grant_ok = $onehot0(grant_o) && ((grant_o & ~request_i) == '0);
-
-  assert property (@(posedge clk_i) disable iff (in_reset) grant_ok)
-  else $error("bad grant");
-`endif
+  `KT_ASSERT(grant_to_requester, $onehot0(grant_o) && ((grant_o & ~request_i) == '0))
 
 endmodule

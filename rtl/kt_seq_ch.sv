@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Gate sequencer of one channel, reciprocal mode.
 // Records are taken one per cycle in arrival order: stamps open, extend and
 // close gates, empty records close a gate on its last stamp, and switch
@@ -318,52 +320,31 @@ module kt_seq_ch
   };
 
 `ifndef SYNTHESIS
-  // Assertions see the reset through this net, so the lint keeps checking
-  // that rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
+  logic delta_time_positive;
+  assign delta_time_positive = !job_o.delta_time[TS_W-1] && job_o.delta_time != '0;
+`endif
 
   // record kinds and tags
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    stamp_valid_i |-> stamp_i.kind inside {REC_STAMP, REC_EMPTY, REC_TOKEN})
-  else $error("unknown record kind");
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (stamp_valid_i && stamp_i.kind == REC_TOKEN) |-> is_switch)
-  else $error("token without a switch");
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (stamp_valid_i && stamp_i.kind == REC_TOKEN && !stamp_i.tag.stop) |-> !gate_open)
-  else $error("start token while a gate is open");
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (stamp_valid_i && stamp_i.kind == REC_EMPTY && by_stop) |-> !is_switch)
-  else $error("stop disarm carries a switch");
+  `KT_ASSERT(record_kind_valid,
+             stamp_valid_i |-> stamp_i.kind inside {REC_STAMP, REC_EMPTY, REC_TOKEN})
+  `KT_ASSERT(token_is_switch, (stamp_valid_i && stamp_i.kind == REC_TOKEN) |-> is_switch)
+  `KT_ASSERT(start_token_gate_closed,
+             (stamp_valid_i && stamp_i.kind == REC_TOKEN && !stamp_i.tag.stop) |-> !gate_open)
+  `KT_ASSERT(stop_disarm_no_switch,
+             (stamp_valid_i && stamp_i.kind == REC_EMPTY && by_stop) |-> !is_switch)
 
   // no result mixes two epochs
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (stamp_valid_i && !is_switch) |-> stamp_i.tag.epoch == loaded_q.epoch)
-  else $error("record of another epoch without a switch");
+  `KT_ASSERT(epoch_matches, (stamp_valid_i && !is_switch) |-> stamp_i.tag.epoch == loaded_q.epoch)
 
   // only reciprocal mode is built
-  assert property (@(posedge clk_i) disable iff (in_reset) loaded_q.mode == MODE_RECIP)
-  else $error("loaded mode is not reciprocal");
+  `KT_ASSERT(mode_reciprocal, loaded_q.mode == MODE_RECIP)
 
   // every switch gives one reserved job or one release, and nothing else does
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (release_d || (close && reserve)) == (stamp_valid_i && is_switch))
-  else $error("switch without one reserved job or release, or one without a switch");
+  `KT_ASSERT(switch_reserves_or_releases,
+             (release_d || (close && reserve)) == (stamp_valid_i && is_switch))
+  `KT_ASSERT_NEVER(release_and_job, release_d && close)
 
-  assert property (@(posedge clk_i) disable iff (in_reset) !(release_d && close))
-  else $error("release and job from one record");
-
-  assert property (@(posedge clk_i) disable iff (in_reset) (gate_open && add) |-> (samples_q != '1))
-  else $error("stamp count overflow");
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (job_valid_o && job_o.kind == JOB_RECIP)
-    |-> (!job_o.delta_time[TS_W-1] && job_o.delta_time != '0))
-  else $error("gate of zero or negative length");
-`endif
+  `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
+  `KT_ASSERT(gate_length_positive, (job_valid_o && job_o.kind == JOB_RECIP) |-> delta_time_positive)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Job queue of one sequencer channel, in flops.
 module kt_seq_queue
   import kt_pkg::*;
@@ -53,18 +55,7 @@ module kt_seq_queue
     end
   end
 
-`ifndef SYNTHESIS
-  // Assertions see the reset through this net, so the lint keeps checking
-  // that rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    push_i |-> (fill_q != FILL_W'(DEPTH) || pop_i))
-  else $error("job queue overflow");
-
-  assert property (@(posedge clk_i) disable iff (in_reset) pop_i |-> valid_o)
-  else $error("job queue underflow");
-`endif
+  `KT_ASSERT(no_overflow, push_i |-> (fill_q != FILL_W'(DEPTH) || pop_i))
+  `KT_ASSERT(no_underflow, pop_i |-> valid_o)
 
 endmodule

@@ -1,7 +1,8 @@
-// Fine lookup and timestamp assembly for the four channels.
-// Each channel has its own assembly pipeline with one fixed latency. The
-// stamps and markers leave per channel; the time-ordered merge into the
-// record stream is placed behind these outputs.
+`include "kt_assert.svh"
+
+// Fine lookup and timestamp assembly for the four channels. Each channel has its own assembly
+// pipeline with one fixed latency. Stamps and markers leave per channel, and the time-ordered
+// merge into the record stream is placed behind these outputs.
 module kt_stamp
   import kt_pkg::*;
 (
@@ -31,5 +32,8 @@ module kt_stamp
       .marker_o      (marker_o[ch])
     );
   end
+
+  `KT_ASSERT_KNOWN(lookup_valid_known, lookup_valid_o)
+  `KT_ASSERT_KNOWN(stamp_valid_known, {stamp_valid_o, marker_o})
 
 endmodule

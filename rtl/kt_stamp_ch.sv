@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Timestamp assembly for one channel.
 // A stamp record starts its fine lookup in the cycle it arrives, and the
 // registered answer two cycles later is subtracted from the sample cycle on
@@ -106,11 +108,6 @@ module kt_stamp_ch
       };
 
 `ifndef SYNTHESIS
-  // Assertions see the reset through this net, so the lint keeps checking
-  // that rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
   // request, lookup and assembly, output
   localparam int unsigned STAMP_LATENCY = 3;
 
@@ -127,6 +124,8 @@ module kt_stamp_ch
   logic                       last_seen_q;
   logic   [         TS_W-1:0] last_ts_q;
   logic   [         TS_W-1:0] ts_step;
+  logic                       ts_rises;
+  logic                       traced_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,27 +144,22 @@ module kt_stamp_ch
     end
   end
 
-  assign traced  = trace_q[STAMP_LATENCY-1];
+  assign traced = trace_q[STAMP_LATENCY-1];
   assign ts_step = stamp_o.ts - last_ts_q;
+  assign ts_rises = !ts_step[TS_W-1] && ts_step != '0;
+
+  assign traced_match = stamp_o.kind == traced.kind && stamp_o.tag == traced.tag
+      && stamp_o.count == traced.count;
+`endif
 
   // timestamps strictly increase, modulo 2^64
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    (stamp_valid_o && stamp_o.kind == REC_STAMP && last_seen_q)
-    |-> (!ts_step[TS_W-1] && ts_step != '0))
-  else $error("stamp timestamp does not increase");
+  `KT_ASSERT(stamp_increases,
+             (stamp_valid_o && stamp_o.kind == REC_STAMP && last_seen_q) |-> ts_rises)
 
   // fixed latency, so records leave in arrival order
-  assert property (@(posedge clk_i) disable iff (in_reset) stamp_valid_o == traced.valid)
-  else $error("record lost, added or delayed");
+  `KT_ASSERT(no_record_lost, stamp_valid_o == traced.valid)
+  `KT_ASSERT(record_order, stamp_valid_o |-> traced_match)
 
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    stamp_valid_o |-> (stamp_o.kind == traced.kind && stamp_o.tag == traced.tag
-      && stamp_o.count == traced.count))
-  else $error("record left out of arrival order");
-
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    marker_o |-> (stamp_valid_o && stamp_o.tag.epoch_switch))
-  else $error("marker without a switch record");
-`endif
+  `KT_ASSERT(marker_has_switch, marker_o |-> (stamp_valid_o && stamp_o.tag.epoch_switch))
 
 endmodule

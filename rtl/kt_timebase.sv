@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Coarse counter and the four channel schedulers. After reset the disarm outputs
 // stay high for one more cycle and no arm goes out for FE_LATENCY + 1 cycles,
 // because the macros keep any arm they held when the block was reset.
@@ -98,13 +100,9 @@ module kt_timebase
   logic unused_inputs;
   assign unused_inputs = ^{active_cfg_i, commit_i.globals};
 
-`ifndef SYNTHESIS
-  // A net of its own keeps lint from taking the reset as synchronous here.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
-  a_no_arm_in_window :
-  assert property (@(posedge clk_i) disable iff (in_reset) window_q != '0 |-> fe_arm_o == '0);
-`endif
+  // front-end outputs
+  `KT_ASSERT(no_arm_in_window, window_q != '0 |-> fe_arm_o == '0)
+  `KT_ASSERT_KNOWN(arm_known, {fe_arm_o, fe_disarm_o})
+  `KT_ASSERT_KNOWN(tag_valid_known, {tag_valid_o, switch_o})
 
 endmodule

@@ -1,8 +1,10 @@
-// One channel's sample and gate scheduler. A running channel ticks every S cycles
-// and every G-th tick is a gate boundary; a tick arms the macro when the channel
-// is free and is otherwise deferred, with later ticks merging into it. Commits
-// switch the channel at its next boundary, start it at once with a token, or stop
-// it with a disarm and a stop token. Every output is decided one cycle ahead.
+`include "kt_assert.svh"
+
+// Sample and gate scheduler of one channel, in which a running channel ticks every S cycles and
+// every G-th tick is a gate boundary. A tick arms the macro when the channel is free and is
+// deferred otherwise, with later ticks merging into it. Commits switch the channel at its next
+// boundary, start it at once with a token, or stop it with a disarm and a stop token. Every output
+// is decided one cycle ahead.
 module kt_timebase_ch
   import kt_pkg::*;
 (
@@ -226,9 +228,9 @@ module kt_timebase_ch
     end
   end
 
-  // No-signal timeout and disarm. A response seen in the disarm cycle means the macro
-  // answered in the cycle before, so the disarm is withheld; this keeps response_i
-  // combinational to disarm_o.
+  // No-signal timeout and disarm. A response seen in the disarm cycle means that the macro
+  // answered in the cycle before, so the disarm is withheld. Note that this puts a
+  // combinational path from response_i to disarm_o.
   assign timeout_due = busy && timeout_left_q == TIMEOUT_W'(1);
   assign disarm      = disarm_req_q && outstanding && !disarmed_q;
 
@@ -354,6 +356,7 @@ module kt_timebase_ch
 
 `ifndef SYNTHESIS
   logic commit_open_q;
+  logic boundary_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,44 +368,25 @@ module kt_timebase_ch
     end
   end
 
-  // A net of its own keeps lint from taking the reset as synchronous here.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
-  default clocking cb_assert @(posedge clk_i);
-  endclocking
+  assign boundary_kept = (arm_q && tag_q.boundary) || defer_boundary_q;
+`endif
 
   // arming
-  a_arm_not_outstanding :
-  assert property (disable iff (in_reset) arm_q |-> !outstanding_q);
-  a_arm_spacing :
-  assert property (disable iff (in_reset) arm_q |=> !arm_q [* REARM_MIN - 1]);
-  a_arm_has_tag :
-  assert property (disable iff (in_reset) arm_q |-> tag_valid_q && tag_q.kind == TAG_MEAS);
-  a_tag_has_arm :
-  assert property (disable iff (in_reset) tag_valid_q && tag_q.kind == TAG_MEAS |-> arm_q);
-  a_tag_fall :
-  assert property (disable iff (in_reset) arm_q |-> tag_q.fall_edge == fall_q);
-  a_response_outstanding :
-  assert property (disable iff (in_reset) response_i |-> outstanding_q);
-  a_one_disarm_per_arm :
-  assert property (disable iff (in_reset) disarm |-> !disarmed_q);
+  `KT_ASSERT(arm_not_outstanding, arm_q |-> !outstanding_q)
+  `KT_ASSERT(arm_spacing, arm_q |=> !arm_q [* REARM_MIN - 1])
+  `KT_ASSERT(arm_has_tag, arm_q |-> tag_valid_q && tag_q.kind == TAG_MEAS)
+  `KT_ASSERT(tag_has_arm, tag_valid_q && tag_q.kind == TAG_MEAS |-> arm_q)
+  `KT_ASSERT(tag_fall, arm_q |-> tag_q.fall_edge == fall_q)
+  `KT_ASSERT(response_outstanding, response_i |-> outstanding_q)
+  `KT_ASSERT(one_disarm_per_arm, disarm |-> !disarmed_q)
 
   // schedule
-  a_tick_running :
-  assert property (disable iff (in_reset) tick_next_q |-> run_q);
-  a_boundary_kept_tick :
-  assert property (disable iff (in_reset)
-    tick_next_q && boundary_next_q && !stop_now |=> (arm_q && tag_q.boundary) || defer_boundary_q);
-  a_boundary_kept_defer :
-  assert property (disable iff (in_reset)
-    defer_boundary_q && !stop_now |=> (arm_q && tag_q.boundary) || defer_boundary_q);
+  `KT_ASSERT(tick_running, tick_next_q |-> run_q)
+  `KT_ASSERT(boundary_kept_tick, tick_next_q && boundary_next_q && !stop_now |=> boundary_kept)
+  `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
 
   // commits
-  a_switch_once :
-  assert property (disable iff (in_reset) switch_q |-> commit_open_q);
-  a_commit_not_overlapping :
-  assert property (disable iff (in_reset) commit_i |-> !commit_open_q && !defer_switch_q);
-`endif
+  `KT_ASSERT(switch_once, switch_q |-> commit_open_q)
+  `KT_ASSERT(commit_not_overlapping, commit_i |-> !commit_open_q && !defer_switch_q)
 
 endmodule

@@ -1,4 +1,5 @@
 // Design files of kt_top, paths from the repository root: package first, top level last
++incdir+rtl/
 rtl/kt_pkg.sv
 
 // wrappers

@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_ram_2p.sv
 -f dv/models/models.f

@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_rst_sync.sv
 rtl/kt_ram_1p.sv

@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_stamp_ch.sv
 rtl/kt_stamp.sv

@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_timebase_ch.sv
 rtl/kt_timebase.sv
