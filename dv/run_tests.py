@@ -57,11 +57,20 @@ def stop(signal_number, _frame):
     os._exit(128 + signal_number)
 
 
+ASSERTION_FAILED = re.compile(r"^.*(Assertion failed|%Error: .*assert).*$", re.M)
+
+
 def judge(code, log):
     """A pass needs exit code 0 and one RESULT line with errors=0 and checks above 0."""
     if code is None:
         return False, "time-out"
-    results = RESULT.findall(Path(log).read_text(errors="replace"))
+    text = Path(log).read_text(errors="replace")
+    results = RESULT.findall(text)
+    # Verilator keeps running past a failed assertion once its error limit is raised, and
+    # exits 0, so a failed design assertion is found in the log.
+    failed = ASSERTION_FAILED.search(text)
+    if failed:
+        return False, f"assertion failed: {failed.group(0).strip()[:120]}"
     if len(results) != 1:
         return False, f"{len(results)} RESULT lines, exit code {code}"
     _, checks, errors = results[0]
