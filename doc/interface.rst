@@ -103,7 +103,7 @@ that samples ``rst_ni`` high, and the cycle that begins at that edge is cycle
 While the block is in reset (``rst_ni`` low, and until the internal reset
 ends):
 
-* ``pready_o`` is low, so no APB transfer completes;
+* ``pready_o`` is low, so no APB transfer completes, and ``irq_o`` is low;
 * ``awvalid_o``, ``wvalid_o`` and ``bready_o`` are low;
 * ``fe_arm_o`` is low and ``fe_disarm_o`` is high on every channel.
 
@@ -543,7 +543,8 @@ can wait. So an accepted commit reserves two queue entries per named channel,
 and ROOM refuses a commit for which free entries minus reservations are too
 few. A reservation is returned when a job marked reserved enters the queue,
 or when the unit that would have produced it knows it will not (a switch that
-closes no gate, a block with nothing to report). kt_fin's queue has 16
+closes no gate, a block with nothing to report). Both reservations of a
+channel are back within 16 cycles after its commit completes. kt_fin's queue has 16
 entries, reservations never exceed 8, and ordinary gate and block jobs at the
 budget below never hold more than the other 8.
 
@@ -571,7 +572,8 @@ order.
   flagged gap.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
-  marker follows it.
+  marker follows it. A partial gate of one stamp is flagged partial and
+  no-data, and a stop before any stamp has opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
   change, above); the switch then loads the new settings.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.

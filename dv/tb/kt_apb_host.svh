@@ -52,17 +52,17 @@ class kt_apb_host;
     end
   endtask
 
-  task access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, output kt_apb_result_t result);
+  task access(bit is_write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, output kt_apb_result_t result);
     int unsigned gap;
     int unsigned waited;
     int unsigned resets_before;
 
     while (busy) @(posedge vif.clk);
     busy = 1'b1;
-    result.write = write;
+    result.write = is_write;
     result.addr = addr;
-    result.wdata = write ? wdata : '0;
-    result.strb = write ? strb : '0;
+    result.wdata = is_write ? wdata : '0;
+    result.strb = is_write ? strb : '0;
     result.rdata = '0;
     result.err = 1'b0;
     result.aborted = 1'b0;
@@ -91,11 +91,11 @@ class kt_apb_host;
     driving = 1'b1;
     vif.psel = 1'b1;
     vif.penable = 1'b0;
-    vif.pwrite = write;
+    vif.pwrite = is_write;
     vif.paddr = addr;
-    vif.pwdata = write ? wdata : $urandom();
-    vif.pstrb = write ? strb : 4'h0;
-    vif.pprot = $urandom_range(7, 0);
+    vif.pwdata = is_write ? wdata : $urandom();
+    vif.pstrb = is_write ? strb : 4'h0;
+    vif.pprot = 3'($urandom_range(7, 0));
 
     @(posedge vif.clk);
     #(drive_ps);

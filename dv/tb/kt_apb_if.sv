@@ -18,6 +18,15 @@ interface kt_apb_if (
   logic        pslverr;
   logic        irq;
 
+  // Registers that start from random contents with the internal reset
+  // already low see no reset edge and take their reset value only at the
+  // first clock edge, so the level of irq_o in reset is checked after it.
+  bit          clocked;
+
+  initial clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   // slave rules
   a_ready_known: assert property (@(posedge clk) psel && penable |-> !$isunknown({pready, pslverr}))
     else begin $error("APB: PREADY or PSLVERR unknown in an access phase"); kt_tb_pkg::note_error(); end
@@ -31,7 +40,7 @@ interface kt_apb_if (
   a_irq_known: assert property (@(posedge clk) !in_reset |-> !$isunknown(irq))
     else begin $error("irq_o unknown"); kt_tb_pkg::note_error(); end
 
-  a_irq_low_in_reset: assert property (@(posedge clk) in_reset |-> irq !== 1'b1)
+  a_irq_low_in_reset: assert property (@(posedge clk) clocked && in_reset |-> irq !== 1'b1)
     else begin $error("irq_o high during reset"); kt_tb_pkg::note_error(); end
 
   // host rules, so that a broken host model cannot hide behind the block

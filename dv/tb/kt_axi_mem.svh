@@ -33,7 +33,6 @@ class kt_axi_mem;
   bit [7:0]          memory[bit [31:0]];
   kt_axi_burst_t     addresses[$];
   kt_axi_response_t  responses[$];
-  int unsigned       early_beats;
   bit [63:0]         early_data[$];
   bit [7:0]          early_strb[$];
   bit                early_last[$];
@@ -102,7 +101,7 @@ class kt_axi_mem;
     end
     index = addresses[0].beats_seen;
     beat_addr = addresses[0].addr + (index << addresses[0].size);
-    lanes = 8'((16'd1 << (16'd1 << addresses[0].size)) - 1) << beat_addr[2:0];
+    lanes = 8'((32'd1 << (32'd1 << addresses[0].size)) - 32'd1) << beat_addr[2:0];
     rule((strb & ~lanes) == 0, $sformatf("WSTRB 0x%02h outside the lanes of 0x%08h", strb, beat_addr));
     for (int b = 0; b < 8; b++) begin
       if (strb[b]) memory[{beat_addr[31:3], 3'b000} + b] = data[8*b +: 8];
@@ -114,10 +113,14 @@ class kt_axi_mem;
     if (last || addresses[0].beats_seen > int'(addresses[0].len)) begin
       response.id = addresses[0].id;
       response.resp = 2'b00;
-      response.ready_tick = tick + 1 + $urandom_range(response_delay_max, 0);
+      response.ready_tick = tick + 1 + uint64_t'($urandom_range(response_delay_max, 0));
       responses.push_back(response);
       void'(addresses.pop_front());
     end
+  endfunction
+
+  function int unsigned bytes_written();
+    return memory.size();
   endfunction
 
   task run();

@@ -7,7 +7,7 @@ class kt_tb_cfg;
   int unsigned      fe_latency = FE_LATENCY_DEFAULT;
   longint unsigned  coarse_preset = 0;
   int unsigned      count_top_preset = 0;
-  longint unsigned  spacing_cycles = SPACING_LIMIT;
+  longint unsigned  spacing_cycles = uint64_t'(SPACING_LIMIT);
   real              period_ps = 10417.0;
   real              drive_ps = 1000.0;
   string            dump_file = "";
@@ -40,6 +40,7 @@ class kt_env;
 
   // result collection
   bit                collecting;
+  bit                servicing;
   int unsigned       poll_cycles = 100;
   kt_result_entry_t  results[NUM_CH][$];
   int unsigned       duplicate_reads[NUM_CH];
@@ -114,7 +115,7 @@ class kt_env;
   // clock and reset
 
   task wait_cycles(longint unsigned count);
-    repeat (count) @(posedge sys.clk);
+    for (longint unsigned i = 0; i < count; i++) @(posedge sys.clk);
   endtask
 
   task wait_until_cycle(longint unsigned cycle);
@@ -232,12 +233,12 @@ class kt_env;
   task wait_not_pending(bit [3:0] mask, longint unsigned max_cycles, string what);
     bit [31:0] data;
     bit err;
-    longint unsigned start;
-    start = sys.cycle;
+    longint unsigned start_cycle;
+    start_cycle = sys.cycle;
     forever begin
       read_reg(REG_PENDING, data, err);
       if (!err && (data[3:0] & mask) == 0) break;
-      if (sys.cycle - start > max_cycles) begin
+      if (sys.cycle - start_cycle > max_cycles) begin
         fail($sformatf("%s: PENDING still 0x%0h after %0d cycles", what, data[3:0], max_cycles));
         break;
       end
@@ -275,6 +276,7 @@ class kt_env;
     kt_result_entry_t entry;
     quiet = 0;
     forever begin
+      servicing = 1'b0;
       @(negedge sys.clk);
       if (!collecting || sys.in_reset) continue;
       if (apb_vif.irq !== 1'b1 && quiet < poll_cycles) begin
@@ -282,6 +284,7 @@ class kt_env;
         continue;
       end
       quiet = 0;
+      servicing = 1'b1;
       read_reg(REG_STATUS, status, err);
       if (err) continue;
       clear = status & 32'h0000_0FF1;
@@ -318,12 +321,12 @@ class kt_env;
 
   // waits until channel ch has `count` results beyond `have`
   task wait_results(int ch, int unsigned count, longint unsigned max_cycles, string what);
-    longint unsigned start;
+    longint unsigned start_cycle;
     int unsigned target;
     target = count;
-    start = sys.cycle;
+    start_cycle = sys.cycle;
     while (results[ch].size() < target) begin
-      if (sys.cycle - start > max_cycles) begin
+      if (sys.cycle - start_cycle > max_cycles) begin
         fail($sformatf("%s: channel %0d has %0d results after %0d cycles, expected %0d",
                        what, ch, results[ch].size(), max_cycles, target));
         break;
@@ -375,6 +378,7 @@ class kt_env;
     real               value1;
     real               nominal;
     real               deviation;
+    real               seen_deviation;
     real               true_span_ps;
     string             where;
     kt_ch_settings     used;
@@ -422,8 +426,9 @@ class kt_env;
       nominal = real'(used.nominal) / 65536.0;
       if (nominal > 0.0 && !flags.saturated) begin
         deviation = (expected / nominal - 1.0) * 281474976710656.0;
-        check($signed(record.deviation) - deviation < 512.0 + 1.0e-9 * (deviation < 0 ? -deviation : deviation)
-              && deviation - $signed(record.deviation) < 512.0 + 1.0e-9 * (deviation < 0 ? -deviation : deviation),
+        seen_deviation = real'($signed(record.deviation));
+        check(seen_deviation - deviation < 512.0 + 1.0e-9 * (deviation < 0 ? -deviation : deviation)
+              && deviation - seen_deviation < 512.0 + 1.0e-9 * (deviation < 0 ? -deviation : deviation),
               $sformatf("%s: deviation %0d, expected about %0.1f", where, $signed(record.deviation), deviation));
       end
     end else if (record.delta_count == 0) begin
@@ -501,7 +506,8 @@ class kt_env;
     finished = 1'b1;
     collecting = 1'b0;
     model.final_check();
-    check(memory.rule_violations == 0 && memory.idle_violations == 0,
+    check(memory.rule_violations == 0 && memory.idle_violations == 0
+          && (!memory.expect_idle || memory.bytes_written() == 0),
           $sformatf("AXI port silent and within the rules over %0d cycles", memory.checked_cycles));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       check(fe[ch].violation_count == 0, $sformatf("macro %0d protocol kept", ch));
@@ -534,7 +540,7 @@ class kt_env;
   task watchdog(longint unsigned cycles);
     fork
       begin
-        repeat (cycles) @(posedge sys.clk);
+        for (longint unsigned i = 0; i < cycles; i++) @(posedge sys.clk);
         if (!finished) begin
           fail($sformatf("watchdog: test still running after %0d cycles", cycles));
           finish();

@@ -20,19 +20,28 @@ interface kt_fe_if (
   logic [31:0]  count;
 
   // The macro is never reset, so this bookkeeping is not either.
-  bit           outstanding = 1'b0;
-  int unsigned  since_arm = 1000;
+  bit           outstanding;
+  int unsigned  since_arm;
 
   // From a random start, registers with an asynchronous reset that is
   // already low at time zero see no reset edge and only take their reset
   // value at the first clock edge, so the reset checks start after it.
-  bit           clocked = 1'b0;
+  bit           clocked;
 
+  initial begin
+    outstanding = 1'b0;
+    since_arm = 1000;
+    clocked = 1'b0;
+  end
+
+  // An arm at the first clock edge can be a random start value that the
+  // reset has not yet cleared. The macro model samples the port only from
+  // the first falling edge on and never takes it, so neither does this.
   always @(posedge clk) begin
     clocked <= 1'b1;
     if (valid === 1'b1) outstanding <= 1'b0;
-    if (arm === 1'b1) outstanding <= 1'b1;
-    if (arm === 1'b1) since_arm <= 1;
+    if (clocked && arm === 1'b1) outstanding <= 1'b1;
+    if (clocked && arm === 1'b1) since_arm <= 1;
     else if (since_arm < 1000) since_arm <= since_arm + 1;
   end
 
@@ -41,6 +50,9 @@ interface kt_fe_if (
 
   a_select_known: assert property (@(posedge clk) arm === 1'b1 |-> !$isunknown({fall, cal}))
     else begin $error("macro port: edge or calibration select unknown with an arm"); kt_tb_pkg::note_error(); end
+
+  a_selects_idle: assert property (@(posedge clk) clocked && arm !== 1'b1 |-> fall === 1'b0 && cal === 1'b0)
+    else begin $error("macro port: edge or calibration select high without an arm"); kt_tb_pkg::note_error(); end
 
   a_one_outstanding: assert property (@(posedge clk) arm === 1'b1 |-> !outstanding)
     else begin $error("macro port: arm while the previous arm has no response yet"); kt_tb_pkg::note_error(); end

@@ -172,7 +172,7 @@ class kt_fe_model;
     capture.cal = arm_cal;
     capture.late = late_taken;
 
-    response.due_tick = now_tick + latency;
+    response.due_tick = now_tick + uint64_t'(latency);
     response.empty = 1'b0;
     response.taps = snapshot(capture.code, bubbles);
     response.gray = to_gray(capture.count[31:0]);
@@ -242,7 +242,7 @@ class kt_fe_model;
       if (disarm_s) begin
         if (armed) begin
           armed = 1'b0;
-          response.due_tick = now_tick + latency;
+          response.due_tick = now_tick + uint64_t'(latency);
           response.empty = 1'b1;
           response.taps = {rng.next(), rng.next(), rng.next(), rng.next()};
           junk = rng.next();

@@ -15,7 +15,6 @@ localparam bit [3:0] REFUSE_OVERLAP = 4'd2;
 localparam bit [3:0] REFUSE_MODE = 4'd3;
 localparam bit [3:0] REFUSE_RANGE = 4'd4;
 localparam bit [3:0] REFUSE_SPAN = 4'd5;
-localparam bit [3:0] REFUSE_STREAM = 4'd6;
 localparam bit [3:0] REFUSE_PAIRING = 4'd7;
 localparam bit [3:0] REFUSE_FTB = 4'd8;
 localparam bit [3:0] REFUSE_ROOM = 4'd9;
@@ -108,7 +107,7 @@ virtual class kt_test;
     return value;
   endfunction
 
-  function kt_ch_settings disabled(int ch, kt_ch_settings from);
+  function kt_ch_settings disabled(kt_ch_settings from);
     kt_ch_settings value;
     value = from.copy();
     value.enable = 1'b0;
@@ -153,7 +152,7 @@ virtual class kt_test;
 
   task stop_channels(bit [3:0] mask, longint unsigned max_cycles = 5_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (mask[ch]) env.set_channel(ch, disabled(ch, env.settings[ch]));
+      if (mask[ch]) env.set_channel(ch, disabled(env.settings[ch]));
     end
     env.commit_ok(mask);
     env.wait_not_pending(mask, max_cycles, "stop");
@@ -236,7 +235,7 @@ class kt_test_recip_four extends kt_test;
     real hz;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       value = new(ch);
-      if (!value.randomize()) env.fail("settings could not be drawn");
+      if (value.randomize() == 0) env.fail("settings could not be drawn");
       hz = 1.0e6 * (10.0 ** env.fe[ch].rng.range(-0.3, 2.6));
       value.set_nominal_hz(hz);
       value.timeout = value.sample + 20_000;
@@ -417,7 +416,7 @@ class kt_test_count_wrap48 extends kt_test;
   endfunction
 
   task body();
-    if (!needs(env.cfg.count_top_preset == 16'hFFFF, "COUNT_TOP_PRESET = 16'hFFFF")) return;
+    if (!needs(env.cfg.count_top_preset == 32'hFFFF, "COUNT_TOP_PRESET = 16'hFFFF")) return;
     signal(0, 10.0e6, 2.0e-6, 5.0);
     env.fe[0].count_preset = 64'h1_0000_0000 - 64'd500;
     env.settings[0] = recip(0, 96, 20, 10.0e6);
@@ -440,7 +439,7 @@ class kt_test_ts_wrap64 extends kt_test;
     bit [31:0] low;
     bit [31:0] high;
     bit err;
-    if (!needs(env.cfg.coarse_preset >= 48'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
+    if (!needs(env.cfg.coarse_preset >= 64'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
     env.read_reg(REG_TIME_LO, low, err);
     env.read_reg(REG_TIME_HI, high, err);
     env.check(high == 32'hFFFF, $sformatf("TIME_HI 0x%08h before the wrap", high));
@@ -611,7 +610,6 @@ class kt_test_commit_rules extends kt_test;
 
   task body();
     kt_ch_settings bad;
-    bit err;
     int unsigned from;
 
     // two channels running with 9,600-cycle gates
@@ -619,8 +617,8 @@ class kt_test_commit_rules extends kt_test;
     signal(1, 3.0e6, 1.0e-6, 5.0);
     env.settings[0] = recip(0, 96, 100, 2.0e6);
     env.settings[1] = recip(1, 96, 100, 3.0e6);
-    env.settings[2] = disabled(2, recip(2, 96, 10, 1.0e6));
-    env.settings[3] = disabled(3, recip(3, 96, 10, 1.0e6));
+    env.settings[2] = disabled(recip(2, 96, 10, 1.0e6));
+    env.settings[3] = disabled(recip(3, 96, 10, 1.0e6));
     collect(4'b1111);
     start_channels(4'b0011);
     env.wait_results(0, 1, 20_000, "running");
@@ -646,7 +644,7 @@ class kt_test_commit_rules extends kt_test;
     bad.mode = 3'd1;
     env.set_channel(2, bad);
     refuse(4'b0101, 1'b0, REFUSE_OVERLAP, "overlap before mode");
-    env.set_channel(2, disabled(2, recip(2, 96, 10, 1.0e6)));
+    env.set_channel(2, disabled(recip(2, 96, 10, 1.0e6)));
     env.wait_not_pending(4'b0011, 20_000, "disjoint commits");
 
     refuse(4'b0000, 1'b0, REFUSE_EMPTY, "empty");
@@ -708,7 +706,7 @@ class kt_test_commit_rules extends kt_test;
     refuse_setting(2, bad, 4'b0100, REFUSE_PAIRING, "partner not named");
     env.set_channel(2, bad);
     refuse(4'b1000, 1'b0, REFUSE_PAIRING, "channel paired with a named one not named");
-    env.set_channel(2, disabled(2, recip(2, 96, 10, 1.0e6)));
+    env.set_channel(2, disabled(recip(2, 96, 10, 1.0e6)));
 
     env.shadow_ftb = 32'd95_999_000;
     env.write_expect(REG_FTB, env.shadow_ftb, 1'b0, "FTB shadow");
@@ -776,7 +774,6 @@ class kt_test_reset_traffic extends kt_test;
   task first_access(bit commit_first, bit early);
     kt_apb_result_t result;
     longint unsigned first_cycle;
-    bit err;
     // the host may offer the setup phase in the last cycle of reset
     env.host.next_gap = 0;
     env.host.early_setup = early;
@@ -885,7 +882,7 @@ class kt_test_random_init extends kt_test;
     expect_register(REG_FIN_ROOM, 32'd16, "FIN_ROOM after reset");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       env.read_expect(env.ch_reg(ch, CH_STATE), 32'h0, 32'hFFFF_FFFF, "STATE after reset");
-      env.read_expect(env.ch_reg(ch, CH_SAMPLE), SAMPLE_RESET, 32'hFFFF_FFFF, "SAMPLE after reset");
+      env.read_expect(env.ch_reg(ch, CH_SAMPLE), 32'(SAMPLE_RESET), 32'hFFFF_FFFF, "SAMPLE after reset");
       env.read_expect(env.ch_reg(ch, CH_RESULT), 32'h0, 32'hFFFF_FFFF, "result window after reset");
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -908,7 +905,6 @@ class kt_test_stop_after_timeout extends kt_test;
 
   task body();
     kt_signal input_signal;
-    bit [31:0] done_before;
     signal(0, 1.0e6, 1.0e-6, 5.0);
     signal(1, 2.0e6, 1.0e-6, 5.0);
     env.settings[0] = recip(0, 96, 20, 1.0e6, 400);
@@ -963,7 +959,7 @@ class kt_test_stop_four extends kt_test;
     env.wait_cycles(1_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       from[ch] = env.results[ch].size();
-      env.set_channel(ch, disabled(ch, env.settings[ch]));
+      env.set_channel(ch, disabled(env.settings[ch]));
     end
     env.host.max_idle = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1029,7 +1025,7 @@ class kt_test_commit_random extends kt_test;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch]) continue;
         value = new(ch);
-        if (!value.randomize()) env.fail("settings could not be drawn");
+        if (value.randomize() == 0) env.fail("settings could not be drawn");
         value.enable = ($urandom_range(99, 0) < 75);
         value.fall_edge = ($urandom_range(99, 0) < 20) ? !env.settings[ch].fall_edge : env.settings[ch].fall_edge;
         value.set_nominal_hz(env.fe[ch].input_signal.freq_hz);
@@ -1046,13 +1042,13 @@ class kt_test_commit_random extends kt_test;
           running[ch] = env.settings[ch].enable;
         end
       end
-      env.wait_cycles($urandom_range(4_000, 100));
+      env.wait_cycles(uint64_t'($urandom_range(4_000, 100)));
     end
 
     env.wait_not_pending(4'b1111, 30_000, "random commits");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (running[ch]) begin
-        env.set_channel(ch, disabled(ch, env.settings[ch]));
+        env.set_channel(ch, disabled(env.settings[ch]));
         stops[ch]++;
       end
     end
@@ -1064,6 +1060,496 @@ class kt_test_commit_random extends kt_test;
                 $sformatf("channel %0d: %0d partial results for %0d stops", ch, count_flag(ch, 0, FLAG_PARTIAL), stops[ch]));
     end
     env.note($sformatf("%0d commits accepted", commits));
+  endtask
+endclass
+
+// A global commit that changes FTB must name every running channel, and each
+// channel then takes the new F at its own switch
+class kt_test_ftb_commit extends kt_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 200_000;
+  endfunction
+
+  task refuse_ftb(bit [3:0] mask, string what);
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned w;
+    bit [31:0] epoch_before;
+    bit [31:0] pending_before;
+    bit err;
+    env.read_reg(REG_EPOCH, epoch_before, err);
+    env.read_reg(REG_PENDING, pending_before, err);
+    env.commit(mask, 1'b1, accepted, code, w);
+    env.check(!accepted && code == REFUSE_FTB,
+              $sformatf("%s: FTB commit of mask 0x%0h %s with code %0d, expected refusal %0d", what, mask,
+                        accepted ? "accepted" : "refused", code, REFUSE_FTB));
+    env.read_expect(REG_EPOCH, epoch_before, 32'hFFFF_FFFF, {what, ": EPOCH unchanged"});
+    env.read_expect(REG_PENDING, pending_before, 32'hF, {what, ": PENDING unchanged"});
+  endtask
+
+  // Every result of a channel uses the F of its own epoch, recomputed here
+  // from the counts, and not the other value. The first gate of the epoch
+  // `switch_epoch` opens on the stamp that closed the last gate before it.
+  function void expect_ftb(int ch, int unsigned switch_epoch, bit [31:0] first_ftb, bit [31:0] second_ftb,
+                           string what);
+    kt_result_t record;
+    kt_result_t previous;
+    bit [31:0] used_ftb;
+    real value0;
+    real used;
+    real other;
+    bit seen_switch;
+    seen_switch = 1'b0;
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      record = env.results[ch][i].record;
+      if (!env.epoch_ftb[ch].exists(record.epoch)) continue;
+      used_ftb = env.epoch_ftb[ch][record.epoch];
+      if (!record.header.flags[FLAG_NO_DATA] && record.delta_count != 0 && record.delta_time != 0) begin
+        value0 = $bitstoreal(record.value0);
+        used = real'(record.delta_count) * real'(used_ftb) * 65536.0 / real'(record.delta_time);
+        other = real'(record.delta_count) * real'(used_ftb == first_ftb ? second_ftb : first_ftb) * 65536.0
+                / real'(record.delta_time);
+        env.check(value0 / used - 1.0 < 1.0e-12 && 1.0 - value0 / used < 1.0e-12
+                  && (value0 / other - 1.0 > 1.0e-7 || 1.0 - value0 / other > 1.0e-7),
+                  $sformatf("%s: channel %0d epoch %0d gate %0d: value0 %0.17g, expected %0.17g from F = %0d",
+                            what, ch, record.epoch, record.gate, value0, used, used_ftb));
+      end
+      if (i == 0 || record.epoch != switch_epoch) continue;
+      previous = env.results[ch][i-1].record;
+      if (previous.epoch >= switch_epoch) continue;
+      seen_switch = 1'b1;
+      env.check(record.gate == 0 && record.open_ts == previous.open_ts + previous.delta_time,
+                $sformatf("%s: channel %0d: gate %0d of epoch %0d opens at 0x%016h, the old gate closed at 0x%016h",
+                          what, ch, record.gate, record.epoch, record.open_ts,
+                          previous.open_ts + previous.delta_time));
+    end
+    env.check(seen_switch, $sformatf("%s: channel %0d has results on both sides of its switch", what, ch));
+  endfunction
+
+  task wait_epoch_results(int ch, int unsigned epoch, int unsigned count, longint unsigned max_cycles,
+                          string what);
+    longint unsigned start_cycle;
+    int unsigned seen;
+    start_cycle = env.sys.cycle;
+    forever begin
+      seen = 0;
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        if (env.results[ch][i].record.epoch >= epoch) seen++;
+      end
+      if (seen >= count) break;
+      if (env.sys.cycle - start_cycle > max_cycles) begin
+        env.fail($sformatf("%s: channel %0d has %0d results of epoch %0d or later after %0d cycles, expected %0d",
+                           what, ch, seen, epoch, max_cycles, count));
+        break;
+      end
+      env.wait_cycles(20);
+    end
+  endtask
+
+  task body();
+    bit [31:0] old_ftb;
+    bit [31:0] new_ftb;
+    bit [31:0] pending;
+    bit [31:0] ftb_active;
+    bit accepted;
+    bit [3:0] code;
+    bit err;
+    longint unsigned w;
+    int unsigned first_switch;
+    int unsigned second_switch;
+
+    old_ftb = FTB_RESET;
+    new_ftb = FTB_RESET + 32'd960;
+
+    // three channels with gates of 960, 3,840 and 5,760 cycles, the fourth stopped
+    signal(0, 3.0e6, 1.0e-6, 5.0);
+    signal(1, 7.0e6, -2.0e-6, 5.0);
+    signal(2, 11.0e6, 3.0e-6, 5.0);
+    signal(3, 5.0e6, 0.5e-6, 5.0);
+    env.settings[0] = recip(0, 96, 10, 3.0e6);
+    env.settings[1] = recip(1, 192, 20, 7.0e6);
+    env.settings[2] = recip(2, 480, 12, 11.0e6);
+    env.settings[3] = disabled(recip(3, 96, 20, 5.0e6));
+    collect(4'b1111);
+    env.set_channel(3, env.settings[3]);
+    start_channels(4'b0111);
+    for (int ch = 0; ch < 3; ch++) env.wait_results(ch, 2, 30_000, "before the FTB change");
+
+    // a new F in the shadow: refused unless every running channel is named
+    env.shadow_ftb = new_ftb;
+    env.write_expect(REG_FTB, new_ftb, 1'b0, "FTB shadow");
+    refuse_ftb(4'b0000, "no channel named");
+    refuse_ftb(4'b0011, "channel 2 left out");
+    refuse_ftb(4'b1011, "a stopped channel named in place of a running one");
+    expect_register(REG_FTB + GLOBAL_ACTIVE_OFFSET, old_ftb, "active FTB after the refusals");
+
+    // without the global bit the new shadow is not used
+    env.commit_ok(4'b0001);
+    env.wait_not_pending(4'b0001, 5_000, "commit without the global bit");
+    expect_register(env.ch_reg(0, CH_FTB_ACTIVE), old_ftb, "FTB_ACTIVE after a commit without the global bit");
+
+    // every running channel named: the active F changes at once, each channel's F at its switch
+    env.commit(4'b0111, 1'b1, accepted, code, w);
+    env.check(accepted, $sformatf("FTB commit naming every running channel accepted (code %0d)", code));
+    first_switch = env.epoch;
+    expect_register(REG_FTB + GLOBAL_ACTIVE_OFFSET, new_ftb, "active FTB after the accepted commit");
+    do begin
+      env.read_reg(REG_PENDING, pending, err);
+      for (int ch = 0; ch < 3; ch++) begin
+        env.read_reg(env.ch_reg(ch, CH_FTB_ACTIVE), ftb_active, err);
+        if (!pending[ch]) begin
+          env.check(!err && ftb_active == new_ftb,
+                    $sformatf("channel %0d switched: FTB_ACTIVE %0d, expected %0d", ch, ftb_active, new_ftb));
+        end
+      end
+      env.wait_cycles(40);
+    end while ((pending[2:0] != 0 || err) && env.sys.cycle < w + 20_000);
+    env.check(pending[2:0] == 0, "the FTB commit completed");
+    for (int ch = 0; ch < 3; ch++) wait_epoch_results(ch, first_switch, 2, 30_000, "after the FTB change");
+
+    // a channel started afterwards takes the new F too
+    env.settings[3] = recip(3, 96, 20, 5.0e6);
+    start_channels(4'b1000);
+    expect_register(env.ch_reg(3, CH_FTB_ACTIVE), new_ftb, "FTB_ACTIVE of a channel started later");
+    env.wait_results(3, 2, 10_000, "channel started later");
+
+    // back to the reset F: channel 3 now runs and must be named as well
+    env.shadow_ftb = old_ftb;
+    env.write_expect(REG_FTB, old_ftb, 1'b0, "FTB shadow");
+    refuse_ftb(4'b0111, "channel 3 left out");
+    env.commit_ok(4'b1111, 1'b1);
+    second_switch = env.epoch;
+    env.wait_not_pending(4'b1111, 20_000, "second FTB commit");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expect_register(env.ch_reg(ch, CH_FTB_ACTIVE), old_ftb, "FTB_ACTIVE after the second FTB commit");
+      wait_epoch_results(ch, second_switch, 1, 30_000, "after the second FTB change");
+    end
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (ch < 3) expect_ftb(ch, first_switch, old_ftb, new_ftb, "first FTB change");
+      expect_ftb(ch, second_switch, old_ftb, new_ftb, "second FTB change");
+      expect_clean(ch, 0, env.results[ch].size(), "FTB changes");
+    end
+    for (int ch = 0; ch < 3; ch++) begin
+      env.check(env.results[ch][$].record.epoch == second_switch,
+                $sformatf("channel %0d's last result carries the epoch of the second FTB commit", ch));
+    end
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// Stop and start commits back to back on all four channels, each written as
+// soon as the channel's previous commit completes, with FIN_ROOM read
+// between them
+class kt_test_reserve_storm extends kt_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 300_000;
+  endfunction
+
+  // A reservation of a completed commit is returned when its job enters
+  // kt_fin, at most 9 cycles after the closing record and 3 more behind the
+  // jobs of the other channels, so it may still be held this many cycles
+  // after PENDING clears.
+  localparam longint unsigned IN_FLIGHT_CYCLES = 16;
+  localparam int unsigned BACK_TO_BACK = 320;
+  localparam int unsigned HELD_STOPS = 80;
+
+  bit              running[NUM_CH];
+  bit              settled[NUM_CH];
+  longint unsigned settled_cycle[NUM_CH];
+  longint unsigned stop_from[NUM_CH];
+  int unsigned     open_epochs[NUM_CH][$];
+  int unsigned     stops[NUM_CH];
+  int unsigned     commits;
+  int unsigned     room_refusals;
+  int unsigned     held_starts;
+  int unsigned     room_reads;
+  int unsigned     reserved_reads[9];
+
+  // Reserved entries: two for each channel whose commit was accepted and
+  // not yet seen complete by a PENDING read, or seen complete too recently
+  // for its job to have entered kt_fin. Right after a stop of a channel with
+  // an open gate, at least that commit's two entries are held, because its
+  // partial job and its marker are both still to come.
+  task check_room(int unsigned at_least = 0);
+    bit [31:0] room;
+    bit err;
+    int unsigned free_entries;
+    int unsigned reserved;
+    int unsigned bound;
+    env.read_reg(REG_FIN_ROOM, room, err);
+    free_entries = 32'(room[4:0]);
+    reserved = 32'(room[12:8]);
+    bound = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!settled[ch] || settled_cycle[ch] + IN_FLIGHT_CYCLES >= env.sys.cycle) bound += 2;
+    end
+    room_reads++;
+    if (reserved <= 8) reserved_reads[reserved]++;
+    env.check(!err && free_entries <= 16 && reserved <= 8 && reserved <= bound && reserved >= at_least,
+              $sformatf("FIN_ROOM 0x%08h: %0d reserved, expected %0d to %0d", room, reserved, at_least, bound));
+  endtask
+
+  // `count` commits; with `hold` a stop waits up to three ticks after its
+  // start completed, so partial gates hold several stamps
+  task storm(int unsigned count, bit hold);
+    bit [31:0] pending;
+    bit err;
+    bit accepted;
+    bit [3:0] code;
+    bit [3:0] free;
+    longint unsigned w;
+    int unsigned target;
+    int unsigned held_before;
+    target = commits + count;
+    held_before = held_starts;
+    while (commits < target) begin
+      // results are read between the commits, or a start may wait for ever
+      while (env.servicing || env.apb_vif.irq === 1'b1) @(negedge env.sys.clk);
+      if (env.sys.cycle > budget() - 40_000) begin
+        env.fail($sformatf("storm: only %0d of %0d commits issued in time", commits, target));
+        break;
+      end
+      env.read_reg(REG_PENDING, pending, err);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!settled[ch] && !err && !pending[ch]) begin
+          settled[ch] = 1'b1;
+          settled_cycle[ch] = env.sys.cycle;
+          stop_from[ch] = env.sys.cycle
+                          + (hold ? uint64_t'(env.fe[ch].rng.below(3 * env.settings[ch].sample)) : 0);
+        end
+      end
+      check_room();
+
+      // The window holds only the latest result, so a start waits until the
+      // partial result of the channel's last stop has been read.
+      free = '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!settled[ch]) continue;
+        if (running[ch] && env.sys.cycle < stop_from[ch]) continue;
+        if (!running[ch] && count_flag(ch, 0, FLAG_PARTIAL) < stops[ch]) held_starts++;
+        else free[ch] = 1'b1;
+      end
+
+      // shadows first, then the commits back to back
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!free[ch]) continue;
+        env.settings[ch].enable = !running[ch];
+        env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+        env.check(!err, $sformatf("CFG of channel %0d written with its commit complete", ch));
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!free[ch] || commits >= target) continue;
+        env.commit(4'(1 << ch), 1'b0, accepted, code, w);
+        if (!accepted) begin
+          // the queue may be short of room while earlier jobs are computed
+          env.check(code == REFUSE_ROOM, $sformatf("storm commit of channel %0d refused with code %0d", ch, code));
+          room_refusals++;
+          continue;
+        end
+        commits++;
+        settled[ch] = 1'b0;
+        if (running[ch]) stops[ch]++;
+        else open_epochs[ch].push_back(env.epoch);
+        check_room(running[ch] ? 2 : 0);
+        running[ch] = !running[ch];
+      end
+    end
+    env.note($sformatf("storm of %0d commits%s: %0d polls with a start held for a result read", count,
+                       hold ? " with held stops" : "", held_starts - held_before));
+  endtask
+
+  task body();
+    bit err;
+    int unsigned partials;
+    int unsigned no_data;
+    int unsigned k;
+    real hz;
+    string spread;
+
+    // Inputs of 100 MHz and more: the first stamp after a start is back
+    // before the stop commit can complete, so every stop closes an open gate.
+    // Gates of 50 ticks never reach their boundary between a start and a stop.
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      hz = 100.0e6 + 90.0e6 * real'(ch);
+      signal(ch, hz, env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 3.0);
+      env.settings[ch] = disabled(recip(ch, 96 + 40 * ch, 50, hz, 2_000));
+      env.set_channel(ch, env.settings[ch]);
+      running[ch] = 1'b0;
+      settled[ch] = 1'b1;
+      settled_cycle[ch] = 0;
+      stops[ch] = 0;
+      env.model.expect_all_results(ch);
+    end
+    commits = 0;
+    room_refusals = 0;
+    held_starts = 0;
+    room_reads = 0;
+    foreach (reserved_reads[i]) reserved_reads[i] = 0;
+    collect(4'b1111);
+    // every commit completes here, so only results and timeouts interrupt
+    env.enable_irq((32'hF << ST_RESULT_LSB) | (32'hF << ST_NO_SIGNAL_LSB));
+
+    env.host.max_idle = 0;
+    storm(BACK_TO_BACK, 1'b0);
+    storm(HELD_STOPS, 1'b1);
+    env.host.max_idle = 2;
+
+    // the last starts stopped as well
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.wait_not_pending(4'(1 << ch), 5_000, "storm");
+      if (!running[ch]) continue;
+      env.settings[ch].enable = 1'b0;
+      env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+      env.commit_ok(4'(1 << ch));
+      stops[ch]++;
+      running[ch] = 1'b0;
+    end
+    env.wait_not_pending(4'b1111, 5_000, "last stops");
+    env.wait_cycles(3_000);
+    expect_register(REG_FIN_ROOM, 32'd16, "FIN_ROOM after the storm");
+
+    // one partial result per stop, carrying the epoch of the start it ends
+    partials = 0;
+    no_data = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.check(count_flag(ch, 0, FLAG_PARTIAL) == stops[ch] && env.results[ch].size() == stops[ch],
+                $sformatf("channel %0d: %0d results, %0d partial, for %0d stops", ch, env.results[ch].size(),
+                          count_flag(ch, 0, FLAG_PARTIAL), stops[ch]));
+      k = 0;
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        if (!flags_of(ch, i)[FLAG_PARTIAL]) continue;
+        partials++;
+        if (flags_of(ch, i)[FLAG_NO_DATA]) no_data++;
+        env.check(k < open_epochs[ch].size() && env.results[ch][i].record.epoch == open_epochs[ch][k],
+                  $sformatf("channel %0d: partial result %0d carries epoch %0d, expected %0d", ch, k,
+                            env.results[ch][i].record.epoch, k < open_epochs[ch].size() ? open_epochs[ch][k] : 0));
+        k++;
+      end
+    end
+    spread = "";
+    foreach (reserved_reads[i]) spread = {spread, $sformatf(" %0d", reserved_reads[i])};
+    env.note($sformatf("storm: %0d commits, %0d partial results (%0d of one stamp), %0d ROOM refusals",
+                       commits, partials, no_data, room_refusals));
+    env.note($sformatf("storm: %0d FIN_ROOM reads, by entries reserved 0 to 8:%s", room_reads, spread));
+  endtask
+endclass
+
+// Input edges within one tap of a clock edge, on both sides of it, for many
+// gates: the seam between a short delay and a long one
+class kt_test_edge_near_clock extends kt_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 120_000;
+  endfunction
+
+  localparam real TAP_PS = 45.0;
+  localparam longint unsigned SPAN_CYCLES = 48_000;
+  localparam int unsigned GATES = 40;
+
+  // Channel ch's input from the clock edge that begins cycle `first`, one
+  // edge every `cycles` clock periods. The selected edge starts `from_ps`
+  // off the clock edge and moves by `sweep_ps` over SPAN_CYCLES cycles.
+  // `edge_ps` is the time of the clock edge that begins cycle `now_cycle`.
+  function void near_input(int ch, longint unsigned now_cycle, real edge_ps, longint unsigned first,
+                           int unsigned cycles, bit fall, real from_ps, real sweep_ps, real jitter_ps);
+    kt_signal input_signal;
+    real period_ps;
+    period_ps = real'(cycles) * env.cfg.period_ps;
+    signal(ch, 1.0e12 / period_ps, 0.0, jitter_ps);
+    input_signal = env.fe[ch].input_signal;
+    input_signal.offset = -sweep_ps / (real'(SPAN_CYCLES) * env.cfg.period_ps);
+    input_signal.start_ps = edge_ps + real'(longint'(first - now_cycle)) * env.cfg.period_ps + from_ps
+                            - (fall ? input_signal.duty * period_ps : 0.0);
+    env.fe[ch].retarget($realtime);
+    env.note($sformatf("channel %0d input every %0d cycles, %s edges %0.1f ps off the clock edge, moving %0.1f ps",
+                       ch, cycles, fall ? "falling" : "rising", from_ps, sweep_ps));
+  endfunction
+
+  task body();
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned w;
+    longint unsigned now_cycle;
+    real edge_ps;
+    real elapsed;
+    int unsigned first_capture[NUM_CH];
+    int unsigned ahead[NUM_CH];
+    int unsigned behind[NUM_CH];
+    int unsigned distant;
+    kt_result_t record;
+    kt_result_t previous;
+
+    env.settings[0] = recip(0, 96, 10, 1.0e12 / (7.0 * env.cfg.period_ps));
+    env.settings[1] = recip(1, 96, 10, 1.0e12 / (13.0 * env.cfg.period_ps), 20_000, 1'b1);
+    env.settings[2] = recip(2, 96, 10, 1.0e12 / (96.0 * env.cfg.period_ps));
+    env.settings[3] = recip(3, 192, 5, 1.0e12 / (2.0 * env.cfg.period_ps));
+    collect(4'b1111);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.set_channel(ch, env.settings[ch]);
+      first_capture[ch] = env.fe[ch].captures.size();
+    end
+    env.commit(4'b1111, 1'b0, accepted, code, w);
+    env.check(accepted, $sformatf("channels started (code %0d)", code));
+
+    // The first ticks fall in cycle w + 3 and their arms are sampled at the
+    // edge that begins w + 4. Channel 3's edges sit on every arm edge, so
+    // each of its arms races with an input edge. Channels 0 and 1 meet an arm
+    // edge on every 7th and 13th tick, and channel 2 never does.
+    @(negedge env.sys.clk);
+    now_cycle = env.sys.cycle;
+    edge_ps = $realtime - env.cfg.period_ps / 2.0;
+    near_input(0, now_cycle, edge_ps, w + 9, 7, 1'b0, -40.0, 80.0, 1.0);
+    near_input(1, now_cycle, edge_ps, w + 10, 13, 1'b1, 40.0, -80.0, 1.0);
+    near_input(2, now_cycle, edge_ps, w + 52, 96, 1'b0, -40.0, 80.0, 0.5);
+    near_input(3, now_cycle, edge_ps, w + 4, 2, 1'b0, 40.0, -80.0, 1.0);
+    env.wait_not_pending(4'b1111, 5_000, "start");
+
+    for (int ch = 0; ch < NUM_CH; ch++) env.wait_results(ch, GATES, SPAN_CYCLES - 2_000, "gates near the clock edge");
+    stop_channels(4'b1111);
+
+    // the stimulus: every capture within one tap of a clock edge, on both sides
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      ahead[ch] = 0;
+      behind[ch] = 0;
+      distant = 0;
+      for (int i = int'(first_capture[ch]); i < env.fe[ch].captures.size(); i++) begin
+        elapsed = env.fe[ch].captures[i].elapsed_ps;
+        if (elapsed < TAP_PS || (elapsed > env.cfg.period_ps && elapsed < env.cfg.period_ps + TAP_PS)) ahead[ch]++;
+        else if (elapsed > env.cfg.period_ps - TAP_PS && elapsed <= env.cfg.period_ps) behind[ch]++;
+        else distant++;
+      end
+      env.check(distant == 0 && ahead[ch] >= 20 && behind[ch] >= 20,
+                $sformatf("channel %0d: %0d captures just before a clock edge, %0d just after, %0d farther off",
+                          ch, ahead[ch], behind[ch], distant));
+    end
+
+    // timestamps continuous and strictly increasing, gates clean
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.check(env.results[ch].size() >= GATES, $sformatf("channel %0d: %0d gates", ch, env.results[ch].size()));
+      for (int i = 1; i < env.results[ch].size(); i++) begin
+        record = env.results[ch][i].record;
+        previous = env.results[ch][i-1].record;
+        env.check(previous.delta_time != 0 && !previous.delta_time[63]
+                  && longint'(record.open_ts - previous.open_ts) > 0
+                  && record.open_ts == previous.open_ts + previous.delta_time
+                  && record.gate == previous.gate + 1,
+                  $sformatf("channel %0d gate %0d opens at 0x%016h after gate %0d at 0x%016h, dt %0d", ch,
+                            record.gate, record.open_ts, previous.gate, previous.open_ts, previous.delta_time));
+      end
+      expect_clean(ch, 0, env.results[ch].size() - 1, "edges near the clock edge");
+    end
   endtask
 endclass
 
@@ -1087,6 +1573,9 @@ class kt_test_list;
     kt_test_stop_after_timeout stop_after_timeout;
     kt_test_stop_four          stop_four;
     kt_test_commit_random      commit_random;
+    kt_test_ftb_commit         ftb_commit;
+    kt_test_reserve_storm      reserve_storm;
+    kt_test_edge_near_clock    edge_near_clock;
     case (name)
       "recip_one": begin recip_one = new(env); return recip_one; end
       "recip_four": begin recip_four = new(env); return recip_four; end
@@ -1106,6 +1595,9 @@ class kt_test_list;
       "stop_after_timeout": begin stop_after_timeout = new(env); return stop_after_timeout; end
       "stop_four": begin stop_four = new(env); return stop_four; end
       "commit_random": begin commit_random = new(env); return commit_random; end
+      "ftb_commit": begin ftb_commit = new(env); return ftb_commit; end
+      "reserve_storm": begin reserve_storm = new(env); return reserve_storm; end
+      "edge_near_clock": begin edge_near_clock = new(env); return edge_near_clock; end
       default: return null;
     endcase
   endfunction

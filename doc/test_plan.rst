@@ -1,0 +1,126 @@
+=========
+Test plan
+=========
+
+The block is verified at two levels. The hardest units have a testbench of
+their own, and the top-level testbench checks everything that the ports show
+against one transaction-level reference model written from the specification.
+Every test is self-checking, runs on a fixed seed, and ends with a line
+``RESULT <name> checks=<n> errors=<m>``. ``make test`` runs every test under
+the simulator and again under Verilator.
+
+Top-level environment
+=====================
+
+The testbench in ``dv/tb`` drives ``kt_top`` through four front-end macro
+models, an APB4 host and an AXI4 memory model. Its monitors report every APB
+access, every macro event and every change of ``irq_o`` to the reference model
+in ``dv/model``, which predicts each of them and every result word bit for
+bit.
+
+The macro model works in real time. Each channel has 256 taps drawn uniformly
+from 27 to 63 ps, a metastability window of a few picoseconds around the clock
+edge, bubbles near the transition, a 32-bit Gray event counter that a test can
+preset, disarm races and a free-running calibration oscillator. The input has
+a frequency, an offset, drift, jitter and an optional stop time. The model
+records every true edge time it captured, so the testbench also checks stamps
+against true time (within the nominal table's error while the block is
+uncalibrated) and counts against true event counts.
+
+A cycle watchdog ends every test that runs past its budget, as a failure.
+
+Unit testbenches
+================
+
+==============  ==========================================================================
+Testbench       What it checks
+==============  ==========================================================================
+kt_timebase     every output in every cycle against a cycle model: tick spacing, boundaries,
+                deferral and merging, timeout disarm, switch at the first boundary at or
+                after w + 2, start at w + 3, stop with disarm and token, reset window, coarse
+                count preset and wrap; three latencies at once; random commits with resets
+kt_capture      popcount with bubbles, overrange, Gray wraps, 48-bit extension and wrap,
+                spacing flag, tokens behind arms, by-stop marking, reset discard window,
+                fastest response rate; kt_calib's nominal lookups and table path
+kt_seq          kt_stamp and kt_seq together: stamp assembly and latency, markers, every
+                sequencing rule (boundary, no-signal, gap, stop, switch, edge change,
+                timed-out switch, no-data) and job order under arbitration
+kt_regs         the register map, every reachable refusal code and its order, shadow
+                locks, disjoint commits, W1C against set, window snapshots, irq timing,
+                resets with accesses in the first cycle after them
+kt_regs_header  the C header's offsets, fields and codes against kt_pkg
+kt_fin          binary64 and fixed-point results of thousands of random and constructed
+                jobs (exact ties both ways, exact quotients, saturation, dn = 0) against
+                exact wide-integer arithmetic; queue, order and reservations
+kt_ram          RAM wrappers and the reset synchronizer
+kt_ref_model    the reference model's own arithmetic against hand-worked cases
+==============  ==========================================================================
+
+Top-level tests
+===============
+
+The list is ``dv/tests/top_tests.txt``.
+
+==================  ==============================================================  ==========
+Test                Scenario                                                        Review row
+==================  ==============================================================  ==========
+recip_one           one channel in reciprocal mode, read over APB
+recip_four          four channels at once with random settings
+freq_range          inputs from 10 kHz to 400 MHz events
+limits              S = 96 cycles and 10 us gates
+edge_sweep          an edge swept across a clock edge in 1 ps steps
+edge_near_clock     edges within one tap of a clock edge, both sides
+count_wrap32        the 32-bit event counter wraps mid-gate                         DR-2
+count_wrap48        the extended count wraps at 2^48                                DR-1
+ts_wrap64           the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
+no_signal           the input stops mid-gate and comes back
+stop_mid_gate       a stop commit mid-gate gives exactly one partial result
+commit_change       commits change S, G and the edge at boundaries                  DR-12
+commit_rules        every reachable refusal code, disjoint pending commits          DR-6, DR-11
+spacing             a response gap beyond the spacing limit                         DR-2
+reset_traffic       resets with arms outstanding, access and commit after each      DR-8
+random_init         traffic after a start from random register contents
+stop_after_timeout  a commit whose switch arm times out, then a stop                R2-4
+stop_four           back-to-back stops on four channels                             R2-6
+ftb_commit          F changed by a global commit naming every running channel       R2-5
+reserve_storm       stop and start commits back to back on every channel            DR-4, R2-6
+commit_random       random commits on four channels under load
+==================  ==============================================================  ==========
+
+Cases for units that are not built
+==================================
+
+These cases are fixed in the specification and wait for their units. Each
+becomes a top-level test when the unit lands.
+
+* Calibration: a table swap in the same cycle as a capture; a busy channel at
+  10.5 T oscillator period whose histogram must stay uniform (R2-1); a run
+  that times out; a stop while a calibration arm is outstanding (DR-7); a
+  500 kHz input at 1 us sampling (DR-9); single-shot resolution with 2^20 hits
+  scored against true edge times.
+* Regression: precision over 100 gates of 200 us at 1 us sampling, scored at
+  generic frequencies and at a near-commensurate one (DR-13); the sums at the
+  largest gate's widths.
+* Statistics: a gate cut short by signal loss inside a block (R2-2); a block
+  of one gate; an epoch change mid-block.
+* Ring writer: four channels at 1 MS/s with memory at one beat in four and
+  5 us stalls; a commit while the ring is full; a ring change with bursts in
+  flight (R2-3); an error response.
+* Paired modes: time interval at 30 ns, 0 ns and negative offsets and a fast
+  B (DR-3); commits in time interval, pulse width and gated totalize that
+  change the partner's edge and holdoff (DR-5); forming and breaking pairs
+  under load (DR-6); pulse width streaming at the budget (DR-10).
+* The record stream: merge order and completeness, markers after their switch
+  records, and the merge across the coarse wrap (DR-1).
+* The reconfiguration target: 1,000 random commits under full streaming load
+  with no lost, duplicated or mis-epoched record and no gap between gates.
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds one-line RTL faults drawn with ``shuf`` on a
+fixed seed, three per unit and half of them in control logic, each named with
+the test that must catch it. ``make mutants`` applies each to a copy of the
+RTL. A survivor needs a new test, an equivalence proof (a miter in
+``dv/mutants/equiv`` proved by SymbiYosys), or one of at most two waivers with
+a reason.
