@@ -8,8 +8,11 @@ foreach name {top files sdc out libs lefs} {
   }
 }
 
-# file list with nested -f lists and // comments, paths from the working folder
+# file list with nested -f lists, +incdir+ folders and // comments, paths from the working
+# folder; the include folders are collected in include_dirs
+set include_dirs {}
 proc read_file_list {path} {
+  global include_dirs
   set sources {}
   set channel [open $path]
   foreach line [split [read $channel] "\n"] {
@@ -19,6 +22,12 @@ proc read_file_list {path} {
     }
     if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
       lappend sources {*}[read_file_list $nested]
+    } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
+      foreach folder [split $folders "+"] {
+        if {$folder ne ""} {
+          lappend include_dirs [string trimright $folder "/"]
+        }
+      }
     } else {
       lappend sources $line
     }
@@ -38,17 +47,27 @@ foreach lef [lrange $arg(lefs) 1 end] {
   read_lef -library $lef
 }
 
-read_rtl -top $arg(top) {*}[read_file_list $arg(files)]
+set sources [read_file_list $arg(files)]
+set include_options {}
+foreach folder $include_dirs {
+  lappend include_options -include $folder
+}
+read_rtl -top $arg(top) {*}$include_options {*}$sources
 if {[info exists arg(reset)] && $arg(reset) ne ""} {
   set_reset_inputs $arg(reset)
 }
 set_design_rules -same_polarity
 read_sdc $arg(sdc)
+# Synthesis-only margin: the netlist is built for 80 % of the clock period, and every report
+# below times it against the full period of the SDC. See README.rst for the reason.
+set_layout_estimate -figures {aim 0.8}
 synthesize
 
 write_netlist $arg(out)/$arg(top).v
 report_results > $arg(out)/results.rpt
 report_checks -path_count 20 > $arg(out)/timing.rpt
+report_checks -path_count 2000 -format end > $arg(out)/endpoints.rpt
+report_estimate -path_count 4 > $arg(out)/estimate.rpt
 report_cell_usage > $arg(out)/area.rpt
 report_design_area >> $arg(out)/area.rpt
 report_memories > $arg(out)/memories.rpt
