@@ -32,7 +32,19 @@ module kt_capture
   localparam logic [ELAPSED_W-1:0] ELAPSED_LATE = ELAPSED_W'(SPACING_CYCLES + 1);
   localparam logic [COUNT_W-1:0] COUNT_PRESET = {COUNT_TOP_PRESET, {GRAY_W{1'b0}}};
   localparam logic [COUNT_W-1:0] COUNT_STEP_LIMIT = COUNT_W'(1) << (COUNT_W - 1);
-  localparam int unsigned GRAY_LEVELS = $clog2(GRAY_W);
+  localparam int unsigned GRAY_CHUNK_W = 8;
+  localparam int unsigned GRAY_CHUNKS = GRAY_W / GRAY_CHUNK_W;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = COARSE_W / CHUNK_W;
+  localparam int unsigned COARSE_HIGH_W = COARSE_W - CHUNK_W;
+
+  if (COARSE_W % CHUNK_W != 0 || FE_LATENCY >= 2 ** CHUNK_W) begin : g_chunk_check
+    $error("kt_capture: the sample cycle subtraction needs whole 16-bit chunks");
+  end
+
+  if (GRAY_W % GRAY_CHUNK_W != 0) begin : g_gray_check
+    $error("kt_capture: the Gray count must split into whole 8-bit chunks");
+  end
 
   typedef struct packed {
     logic    empty;
@@ -41,50 +53,53 @@ module kt_capture
     logic    spacing;
   } slot_t;
 
-  logic                                head_valid;
-  kt_tag_t                             head;
-  logic                                next_valid;
-  logic                                next_stop;
-  logic                                head_is_arm;
-  logic                                head_is_token;
-  logic                                behind_is_stop;
+  logic                        head_valid;
+  kt_tag_t                     head;
+  logic                        next_valid;
+  logic                        next_stop;
+  logic                        head_is_arm;
+  logic                        head_is_token;
+  logic                        behind_is_stop;
 
-  logic    [DISCARD_W-1:0]             discard_q;
-  logic                                discarding;
-  logic                                accept;
-  logic                                token_pop;
-  logic                                pop;
+  logic    [    DISCARD_W-1:0] discard_q;
+  logic                        discarding;
+  logic                        accept;
+  logic                        token_pop;
+  logic                        pop;
 
-  logic    [ELAPSED_W-1:0]             elapsed_q;
-  logic                                seen_q;
-  logic                                late;
+  logic    [    ELAPSED_W-1:0] elapsed_q;
+  logic                        seen_q;
+  logic                        late;
 
-  logic                                response_q;
+  logic                        response_q;
 
-  slot_t                               slot;
-  logic                                load_valid_q;
-  slot_t                               load_q;
-  logic    [ COARSE_W-1:0]             coarse_q;
-  logic    [   GRAY_W-1:0]             gray_q;
+  slot_t                       slot;
+  logic                        load_valid_q;
+  slot_t                       load_q;
+  logic    [        CHUNK_W:0] sample_low_q;
+  logic    [COARSE_HIGH_W-1:0] coarse_high_q;
+  logic    [       CHUNKS-1:1] chunk_zero_q;
+  logic    [       GRAY_W-1:0] gray_q;
 
-  logic    [GRAY_LEVELS:0][GRAY_W-1:0] suffix;
-  logic    [   GRAY_W-1:0]             binary;
-  logic                                decode_valid_q;
-  slot_t                               decode_q;
-  logic    [ COARSE_W-1:0]             sample_q;
-  logic    [   GRAY_W-1:0]             binary_q;
+  logic    [  GRAY_CHUNKS-1:0] gray_parity_q;
+  logic    [       GRAY_W-1:0] binary;
+  logic                        decode_valid_q;
+  slot_t                       decode_q;
+  logic    [     COARSE_W-1:0] sample;
+  logic    [     COARSE_W-1:0] sample_q;
+  logic    [       GRAY_W-1:0] binary_q;
 
-  logic                                count_wrap;
-  logic    [  COUNT_W-1:0]             extended;
-  logic                                extend;
-  logic    [  COUNT_W-1:0]             count_q;
+  logic                        count_wrap;
+  logic    [      COUNT_W-1:0] extended;
+  logic                        extend;
+  logic    [      COUNT_W-1:0] count_q;
 
-  logic                                tally_valid;
-  logic    [   CODE_W-1:0]             code;
-  logic                                is_token;
-  logic                                is_cal;
-  logic                                is_stamp;
-  kt_cap_t                             record;
+  logic                        tally_valid;
+  logic    [       CODE_W-1:0] code;
+  logic                        is_token;
+  logic                        is_cal;
+  logic                        is_stamp;
+  kt_cap_t                     record;
 
   // tag queue
   kt_capture_tag_queue u_tag_queue (
@@ -166,13 +181,24 @@ module kt_capture
     end
   end
 
+  // The sample cycle is the pop cycle less FE_LATENCY. The low 16-bit chunk is subtracted here
+  // and keeps its borrow, and the decode stage takes the borrow into the chunks above. The
+  // chunks that are zero, which pass the borrow on, are registered here as well, so the borrow
+  // into a chunk needs no adder and no borrow ripples through all 48 bits.
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      load_q   <= slot;
-      coarse_q <= coarse_i;
+      load_q        <= slot;
+      sample_low_q  <= {1'b0, coarse_i[CHUNK_W-1:0]} - (CHUNK_W + 1)'(FE_LATENCY);
+      coarse_high_q <= coarse_i[COARSE_W-1:CHUNK_W];
+      for (int chunk = 1; chunk < CHUNKS; chunk++) begin
+        chunk_zero_q[chunk] <= coarse_i[chunk*CHUNK_W+:CHUNK_W] == '0;
+      end
     end
     if (accept && !fe_empty_i) begin
       gray_q <= fe_count_i;
+      for (int chunk = 0; chunk < GRAY_CHUNKS; chunk++) begin
+        gray_parity_q[chunk] <= ^fe_count_i[chunk*GRAY_CHUNK_W+:GRAY_CHUNK_W];
+      end
     end
   end
 
@@ -185,18 +211,32 @@ module kt_capture
     .count_o(code)
   );
 
-  // decode stage: binary bit i is the XOR of Gray bits 31 down to i, as a prefix tree
-  assign suffix[0] = gray_q;
-
-  for (genvar level = 0; level < GRAY_LEVELS; level++) begin : g_decode
-    localparam int unsigned SPAN = 1 << level;
-
-    assign suffix[level+1][GRAY_W-1-:SPAN] = suffix[level][GRAY_W-1-:SPAN];
-    assign suffix[level+1][GRAY_W-SPAN-1:0] = suffix[level][GRAY_W-SPAN-1:0]
-                                            ^ suffix[level][GRAY_W-1:SPAN];
+  // decode stage: binary bit i is the XOR of Gray bits 31 down to i
+  // The load stage registers the parity of every 8-bit chunk, so a bit takes the XOR within its
+  // chunk and the parities of the chunks above, and no XOR chain runs through all 32 bits.
+  always_comb begin
+    logic above;
+    logic running;
+    above = 1'b0;
+    for (int chunk = GRAY_CHUNKS - 1; chunk >= 0; chunk--) begin
+      running = above;
+      for (int bit_index = GRAY_CHUNK_W - 1; bit_index >= 0; bit_index--) begin
+        running                              = running ^ gray_q[chunk*GRAY_CHUNK_W+bit_index];
+        binary[chunk*GRAY_CHUNK_W+bit_index] = running;
+      end
+      above = above ^ gray_parity_q[chunk];
+    end
   end
 
-  assign binary = suffix[GRAY_LEVELS];
+  always_comb begin
+    logic borrow;
+    borrow              = sample_low_q[CHUNK_W];
+    sample[CHUNK_W-1:0] = sample_low_q[CHUNK_W-1:0];
+    for (int chunk = 1; chunk < CHUNKS; chunk++) begin
+      sample[chunk*CHUNK_W+:CHUNK_W] = coarse_high_q[(chunk-1)*CHUNK_W+:CHUNK_W] - CHUNK_W'(borrow);
+      borrow = borrow && chunk_zero_q[chunk];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,7 +249,7 @@ module kt_capture
   always_ff @(posedge clk_i) begin
     if (load_valid_q) begin
       decode_q <= load_q;
-      sample_q <= coarse_q - COARSE_W'(FE_LATENCY);
+      sample_q <= sample;
     end
     if (load_valid_q && !load_q.empty) begin
       binary_q <= binary;
@@ -299,8 +339,19 @@ module kt_capture
   assert property (@(posedge clk_i) disable iff (in_reset)
     extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
   else $error("extended count went backwards");
-
 `ifndef SYNTHESIS
+  // the chunked sample cycle against a plain subtraction
+  logic [COARSE_W-1:0] pop_coarse_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pop) pop_coarse_q <= coarse_i;
+  end
+
+  sample_cycle_exact :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    load_valid_q |-> sample == pop_coarse_q - COARSE_W'(FE_LATENCY))
+  else $error("chunked sample cycle differs from the plain subtraction");
+
   // One pop per response: the queue never holds more arm tags than the one the
   // macro can hold, and every accepted response consumes one of them.
   logic [1:0] arms_queued_q;

@@ -31,6 +31,8 @@ module kt_fin_div #(
   localparam int unsigned LAST_W = REM_W - PIECE_W * (PIECES - 1);
   localparam int unsigned PIECE_IDX_W = (PIECES > 1) ? $clog2(PIECES) : 1;
   localparam int unsigned ESTIMATE_W = 4;
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = PIECE_W / GROUP_W;
 
   typedef enum logic [1:0] {
     DIV_IDLE,
@@ -78,6 +80,19 @@ module kt_fin_div #(
     return step_out;
   endfunction
 
+  // Carry out of a + b + carry_in. Each 16-bit group tells whether it makes a carry or passes
+  // one on, so no carry ripples through the whole piece.
+  function automatic logic carry_out(logic [PIECE_W-1:0] a, logic [PIECE_W-1:0] b, logic carry_in);
+    logic               carry;
+    logic [GROUP_W : 0] group_sum;
+    carry = carry_in;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_sum = {1'b0, a[group*GROUP_W+:GROUP_W]} + {1'b0, b[group*GROUP_W+:GROUP_W]};
+      carry     = group_sum[GROUP_W] || ((&group_sum[GROUP_W-1:0]) && carry);
+    end
+    return carry;
+  endfunction
+
   div_state_e                   state_q;
   logic       [     STEP_W-1:0] steps_left_q;
   logic       [PIECE_IDX_W-1:0] piece_q;
@@ -106,8 +121,9 @@ module kt_fin_div #(
   logic       [    PIECE_W-1:0] piece_shift;
   logic       [    PIECE_W-2:0] piece_either;
   logic       [    PIECE_W-2:0] test_either;
-  logic       [      PIECE_W:0] piece_sum;
-  logic       [      PIECE_W:0] piece_test;
+  logic                         sum_carry;
+  logic                         test_carry;
+  logic       [     LAST_W-1:0] last_sum;
   logic       [    PIECE_W-1:0] piece_mask;
   logic                         last_piece;
   logic                         sum_zero;
@@ -141,8 +157,9 @@ module kt_fin_div #(
   assign piece_shift = {piece_major[PIECE_W-2:0], shifted_carry_q};
   assign piece_either = piece_a[PIECE_W-2:0] | piece_b[PIECE_W-2:0];
   assign test_either = piece_xor[PIECE_W-2:0] | piece_shift[PIECE_W-2:0];
-  assign piece_sum = {1'b0, piece_a} + {1'b0, piece_b} + {{PIECE_W{1'b0}}, sum_carry_q};
-  assign piece_test = {1'b0, piece_xor} + {1'b0, piece_shift} + {{PIECE_W{1'b0}}, test_carry_q};
+  assign sum_carry = carry_out(piece_a, piece_b, sum_carry_q);
+  assign test_carry = carry_out(piece_xor, piece_shift, test_carry_q);
+  assign last_sum = piece_a[LAST_W-1:0] + piece_b[LAST_W-1:0] + LAST_W'(sum_carry_q);
 
   assign last_piece = (piece_q == PIECE_IDX_W'(PIECES - 1));
   assign piece_mask = last_piece ? PIECE_W'({LAST_W{1'b1}}) : '1;
@@ -151,7 +168,7 @@ module kt_fin_div #(
   assign test_zero  = test_zero_q &&
                       (((piece_xor ^ piece_shift) ^ {test_either, test_carry_q}) &
                        piece_mask) == '0;
-  assign negative = piece_sum[LAST_W-1];
+  assign negative = last_sum[LAST_W-1];
 
   // control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,9 +205,9 @@ module kt_fin_div #(
         end
         DIV_RESOLVE: begin
           piece_q         <= piece_q + 1'b1;
-          sum_carry_q     <= piece_sum[PIECE_W];
+          sum_carry_q     <= sum_carry;
           shifted_carry_q <= piece_major[PIECE_W-1];
-          test_carry_q    <= piece_test[PIECE_W];
+          test_carry_q    <= test_carry;
           sum_zero_q      <= sum_zero;
           test_zero_q     <= test_zero;
           if (last_piece) begin
@@ -246,6 +263,18 @@ module kt_fin_div #(
   a_normalized_divisor :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (start_i && state_q == DIV_IDLE) |-> denom_i[OPERAND_W-1]);
+
+  // the group carries against plain sums
+  logic [PIECE_W:0] plain_sum;
+  logic [PIECE_W:0] plain_test;
+  assign plain_sum  = {1'b0, piece_a} + {1'b0, piece_b} + (PIECE_W + 1)'(sum_carry_q);
+  assign plain_test = {1'b0, piece_xor} + {1'b0, piece_shift} + (PIECE_W + 1)'(test_carry_q);
+
+  a_carries_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == DIV_RESOLVE |->
+      sum_carry == plain_sum[PIECE_W] && test_carry == plain_test[PIECE_W]
+      && negative == plain_sum[LAST_W-1]);
 
   a_steps_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,8 +1,9 @@
 // Time-shared limb multiplier of the final arithmetic.
 // One row per cycle multiplies every limb of x by the lowest remaining limb of
-// y on an array of 16x16 multipliers, and the next stage adds the row into a
-// window of narrow column sums that slides up one limb per row. After the last
-// row the column sums are resolved into the product, 64 bits per cycle.
+// y, as four products of half limbs that the next stage joins, and the stage
+// after that adds the row into a window of narrow column sums that slides up one
+// limb per row. After the last row the column sums are resolved into the
+// product, one limb per cycle.
 module kt_fin_mul #(
   parameter int unsigned LIMB_W = 16,
   parameter int unsigned LIMBS  = 4
@@ -21,7 +22,9 @@ module kt_fin_mul #(
   localparam int unsigned COLUMNS = 2 * LIMBS;
   localparam int unsigned GROWTH_W = $clog2(COLUMNS);
   localparam int unsigned COLUMN_W = LIMB_W + GROWTH_W;
-  localparam int unsigned PIECE_W = 64;
+  localparam int unsigned HALF_W = LIMB_W / 2;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned PIECE_W = LIMB_W;
   localparam int unsigned PIECE_COLUMNS = PIECE_W / LIMB_W;
   localparam int unsigned PIECES = PROD_W / PIECE_W;
   localparam int unsigned ROW_W = $clog2(LIMBS);
@@ -30,49 +33,64 @@ module kt_fin_mul #(
   typedef enum logic [1:0] {
     MUL_IDLE,
     MUL_ROWS,
-    MUL_LAST,
+    MUL_DRAIN,
     MUL_RESOLVE
   } mul_state_e;
 
-  if (PROD_W % PIECE_W != 0 || PIECE_W % LIMB_W != 0) begin : g_width_check
-    $error("kt_fin_mul: the product must split into 64-bit pieces of whole limbs");
+  if (PROD_W % PIECE_W != 0 || PIECE_W % LIMB_W != 0 || LIMB_W % 2 != 0) begin : g_width_check
+    $error("kt_fin_mul: the product must split into pieces of whole limbs of an even width");
   end
 
-  mul_state_e                   state_q;
-  logic       [      ROW_W-1:0] row_q;
-  logic       [PIECE_IDX_W-1:0] piece_q;
-  logic                         carry_q;
-  logic       [   GROWTH_W-1:0] spill_q;
-  logic                         done_q;
+  mul_state_e                                           state_q;
+  logic       [      ROW_W-1:0]                         row_q;
+  logic       [PIECE_IDX_W-1:0]                         piece_q;
+  logic                                                 carry_q;
+  logic       [   GROWTH_W-1:0]                         spill_q;
+  logic                                                 done_q;
+  logic                                                 quarter_valid_q;
+  logic                                                 quarter_last_q;
+  logic                                                 partial_valid_q;
+  logic                                                 partial_last_q;
 
-  logic       [     LIMB_W-1:0] x_limb_q   [  LIMBS];
-  logic       [     LIMB_W-1:0] y_limb_q   [  LIMBS];
-  logic       [     LIMB_W-1:0] y_factor_q [  LIMBS];
-  logic       [   2*LIMB_W-1:0] partial_q  [  LIMBS];
-  logic       [   COLUMN_W-1:0] window_q   [LIMBS+1];
-  logic       [   COLUMN_W-1:0] column_q   [COLUMNS];
-  logic       [     PROD_W-1:0] product_q;
+  logic       [     LIMB_W-1:0]                         x_limb_q        [  LIMBS];
+  logic       [     LIMB_W-1:0]                         y_limb_q        [  LIMBS];
+  logic       [     LIMB_W-1:0]                         y_factor_q      [  LIMBS];
+  logic       [     HALVES-1:0][HALVES-1:0][LIMB_W-1:0] quarter_q       [  LIMBS];
+  logic       [   2*LIMB_W-1:0]                         partial_q       [  LIMBS];
+  logic       [   COLUMN_W-1:0]                         window_q        [LIMBS+1];
+  logic       [   COLUMN_W-1:0]                         column_q        [COLUMNS];
+  logic       [     PROD_W-1:0]                         product_q;
 
-  logic                         load;
-  logic                         add_row;
-  logic       [   COLUMN_W-1:0] row_share  [LIMBS+1];
-  logic       [   COLUMN_W-1:0] window_sum [LIMBS+1];
-  logic       [    PIECE_W-1:0] low_piece;
-  logic       [    PIECE_W-1:0] high_piece;
-  logic       [      PIECE_W:0] piece_sum;
+  logic                                                 load;
+  logic                                                 add_row;
+  logic                                                 last_row;
+  logic       [   COLUMN_W-1:0]                         row_share       [LIMBS+1];
+  logic       [   COLUMN_W-1:0]                         window_sum      [LIMBS+1];
+  logic       [    PIECE_W-1:0]                         low_piece;
+  logic       [    PIECE_W-1:0]                         high_piece;
+  logic       [      PIECE_W:0]                         piece_sum;
 
-  assign load    = (state_q == MUL_IDLE) && start_i;
-  assign add_row = (state_q == MUL_ROWS && row_q != '0) || (state_q == MUL_LAST);
+  assign load     = (state_q == MUL_IDLE) && start_i;
+  assign add_row  = partial_valid_q;
+  assign last_row = partial_valid_q && partial_last_q;
 
   // sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= MUL_IDLE;
-      row_q   <= '0;
-      piece_q <= '0;
-      done_q  <= 1'b0;
+      state_q         <= MUL_IDLE;
+      row_q           <= '0;
+      piece_q         <= '0;
+      done_q          <= 1'b0;
+      quarter_valid_q <= 1'b0;
+      quarter_last_q  <= 1'b0;
+      partial_valid_q <= 1'b0;
+      partial_last_q  <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      done_q          <= 1'b0;
+      quarter_valid_q <= (state_q == MUL_ROWS);
+      quarter_last_q  <= (state_q == MUL_ROWS) && (row_q == ROW_W'(LIMBS - 1));
+      partial_valid_q <= quarter_valid_q;
+      partial_last_q  <= quarter_last_q;
       unique case (state_q)
         MUL_IDLE: begin
           row_q   <= '0;
@@ -81,10 +99,10 @@ module kt_fin_mul #(
         end
         MUL_ROWS: begin
           row_q <= row_q + 1'b1;
-          if (row_q == ROW_W'(LIMBS - 1)) state_q <= MUL_LAST;
+          if (row_q == ROW_W'(LIMBS - 1)) state_q <= MUL_DRAIN;
         end
-        MUL_LAST: begin
-          state_q <= MUL_RESOLVE;
+        MUL_DRAIN: begin
+          if (last_row) state_q <= MUL_RESOLVE;
         end
         MUL_RESOLVE: begin
           piece_q <= piece_q + 1'b1;
@@ -117,9 +135,23 @@ module kt_fin_mul #(
         y_factor_q[limb] <= (LIMBS > 1) ? y_limb_q[1] : '0;
       end
     end
+    // quarter_q[l][i][j] is half i of x limb l times half j of the y limb
     if (state_q == MUL_ROWS) begin
       for (int limb = 0; limb < LIMBS; limb++) begin
-        partial_q[limb] <= x_limb_q[limb] * y_factor_q[limb];
+        for (int x_half = 0; x_half < HALVES; x_half++) begin
+          for (int y_half = 0; y_half < HALVES; y_half++) begin
+            quarter_q[limb][x_half][y_half] <= x_limb_q[limb][x_half*HALF_W+:HALF_W]
+                                             * y_factor_q[limb][y_half*HALF_W+:HALF_W];
+          end
+        end
+      end
+    end
+    if (quarter_valid_q) begin
+      for (int limb = 0; limb < LIMBS; limb++) begin
+        partial_q[limb] <= (2 * LIMB_W)'(quarter_q[limb][0][0])
+                         + ((2 * LIMB_W)'(quarter_q[limb][0][1]) << HALF_W)
+                         + ((2 * LIMB_W)'(quarter_q[limb][1][0]) << HALF_W)
+                         + ((2 * LIMB_W)'(quarter_q[limb][1][1]) << LIMB_W);
       end
     end
   end
@@ -153,7 +185,7 @@ module kt_fin_mul #(
     if (add_row) begin
       for (int column = 0; column + 1 < LIMBS; column++) column_q[column] <= column_q[column+1];
       column_q[LIMBS-1] <= window_sum[0];
-      if (state_q == MUL_LAST) begin
+      if (last_row) begin
         for (int column = 0; column < LIMBS; column++) begin
           column_q[LIMBS+column] <= window_sum[column+1];
         end

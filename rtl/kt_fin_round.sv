@@ -38,6 +38,38 @@ module kt_fin_round #(
     $error("kt_fin_round: laid out for 66 quotient bits and scales of at most 13 bits");
   end
 
+  // terms of the scale, one cycle ahead
+  // The unit sets scale_i and fixed_i when the division starts, many cycles before valid_i, so
+  // these registers have settled when the quotient comes, and the shift and its mask stay off
+  // the quotient's path.
+  logic [EXP_BITS-1:0] biased_top_q;
+  logic [EXP_BITS-1:0] biased_low_q;
+  logic                overflow_q;
+  logic [ SHIFT_W-1:0] half_shift_q;
+  logic [  QUOT_W-1:0] below_mask_q;
+  logic                fixed_overflow;
+  logic [ SHIFT_W-1:0] fixed_shift;
+
+  always_comb begin
+    fixed_overflow = (scale_i >= FIXED_TOP);
+    fixed_shift    = '0;
+    // In range the shift is 1 to QUOT_W. Below the range (a quotient under 1/2) it stays 0, so
+    // shift - 1 wraps and every bit goes out, which gives 0 with no round bit. Above it the
+    // value saturates in stage 3.
+    if (!fixed_overflow && !scale_i[SCALE_W-1]) begin
+      fixed_shift = SHIFT_W'(QUOT_W) - SHIFT_W'(scale_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    // value = (significand / 2^52) * 2^(scale - 1 - !top)
+    biased_top_q <= EXP_BITS'(scale_i) + EXP_BITS'(EXP_BIAS - 1);
+    biased_low_q <= EXP_BITS'(scale_i) + EXP_BITS'(EXP_BIAS - 2);
+    overflow_q   <= fixed_overflow;
+    half_shift_q <= fixed_shift - 1'b1;
+    below_mask_q <= ~({QUOT_W{1'b1}} << (fixed_shift - 1'b1));
+  end
+
   // stage 1, alignment with round and sticky bits
   logic                 top;
   logic [FRAC_BITS-1:0] fraction;
@@ -45,40 +77,28 @@ module kt_fin_round #(
   logic                 sticky;
   logic [ EXP_BITS-1:0] biased;
   logic                 overflow;
-  logic [  SHIFT_W-1:0] shift;
   logic [   QUOT_W-1:0] half_shifted;
-  logic [   QUOT_W-1:0] below_mask;
   logic [   QUOT_W-1:0] packed_value;
   logic                 round_up;
 
   always_comb begin
     top          = quot_i[BINARY64_BITS-1];
     overflow     = 1'b0;
-    shift        = '0;
     half_shifted = '0;
-    below_mask   = '0;
     biased       = '0;
     fraction     = '0;
     if (!fixed_i) begin
       fraction     = top ? quot_i[BINARY64_BITS-2-:FRAC_BITS] : quot_i[BINARY64_BITS-3-:FRAC_BITS];
       round_bit    = top ? quot_i[BINARY64_BITS-FRAC_BITS-2] : quot_i[BINARY64_BITS-FRAC_BITS-3];
       sticky       = inexact_i || (top ? |quot_i[BINARY64_BITS-FRAC_BITS-3:0] : quot_i[0]);
-      // value = (significand / 2^52) * 2^(scale - 1 - !top)
-      biased       = EXP_BITS'(scale_i) + EXP_BITS'(EXP_BIAS - 1) - EXP_BITS'(!top);
+      biased       = top ? biased_top_q : biased_low_q;
       packed_value = QUOT_W'({biased, fraction});
       round_up     = round_bit && (sticky || fraction[0]);
     end else begin
-      // In range the shift is 1 to QUOT_W. Below the range (a quotient under
-      // 1/2) it stays 0, so shift - 1 wraps and every bit goes out, which gives
-      // 0 with no round bit. Above it the value saturates in stage 3.
-      overflow = (scale_i >= FIXED_TOP);
-      if (!overflow && !scale_i[SCALE_W-1]) begin
-        shift = SHIFT_W'(QUOT_W) - SHIFT_W'(scale_i);
-      end
-      half_shifted = quot_i >> (shift - 1'b1);
-      below_mask   = ~({QUOT_W{1'b1}} << (shift - 1'b1));
+      overflow     = overflow_q;
+      half_shifted = quot_i >> half_shift_q;
       round_bit    = half_shifted[0];
-      sticky       = inexact_i || |(quot_i & below_mask);
+      sticky       = inexact_i || |(quot_i & below_mask_q);
       packed_value = half_shifted >> 1;
       round_up     = round_bit && (sticky || packed_value[0]);
     end
@@ -88,6 +108,7 @@ module kt_fin_round #(
   logic              stage1_fixed_q;
   logic [SLOT_W-1:0] stage1_slot_q;
   logic [QUOT_W-1:0] stage1_value_q;
+  logic [GROUPS-1:0] stage1_ones_q;
   logic              stage1_up_q;
   logic              stage1_overflow_q;
 
@@ -99,17 +120,24 @@ module kt_fin_round #(
   logic              stage2_overflow_q;
 
   // The increment is split into groups that each add the carry of the groups
-  // below, so no carry ripples through all 66 bits in one stage.
+  // below. Stage 1 registers which groups are all ones, so the carry into a
+  // group needs no adder and no carry ripples through all 66 bits.
+  logic [GROUPS-1:0] value_ones;
   logic [QUOT_W-1:0] incremented;
 
   always_comb begin
-    logic               group_carry;
-    logic [GROUP_W-1:0] segment;
+    for (int group = 0; group < GROUPS; group++) begin
+      value_ones[group] = &packed_value[group*GROUP_W+:GROUP_W];
+    end
+  end
+
+  always_comb begin
+    logic group_carry;
     group_carry = stage1_up_q;
     for (int group = 0; group < GROUPS; group++) begin
-      segment                             = stage1_value_q[group*GROUP_W+:GROUP_W];
-      incremented[group*GROUP_W+:GROUP_W] = segment + GROUP_W'(group_carry);
-      group_carry                         = group_carry && (&segment);
+      incremented[group*GROUP_W+:GROUP_W] = stage1_value_q[group*GROUP_W+:GROUP_W]
+                                          + GROUP_W'(group_carry);
+      group_carry = group_carry && stage1_ones_q[group];
     end
   end
 
@@ -145,6 +173,7 @@ module kt_fin_round #(
       stage1_fixed_q    <= fixed_i;
       stage1_slot_q     <= slot_i;
       stage1_value_q    <= packed_value;
+      stage1_ones_q     <= value_ones;
       stage1_up_q       <= round_up;
       stage1_overflow_q <= overflow;
     end
@@ -179,6 +208,13 @@ module kt_fin_round #(
   a_exponent_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (valid_i && !fixed_i) |-> (biased_check > 0 && biased_check < BIASED_W'((1 << EXP_BITS) - 1)));
+
+  a_increment_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage1_valid_q |-> incremented == stage1_value_q + QUOT_W'(stage1_up_q));
+
+  a_scale_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $stable({scale_i, fixed_i}));
 
   a_quotient_normalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -270,7 +270,17 @@ module kt_regs
   logic                               global_shadow_hit;
   logic                               global_active_hit;
 
-  assign address = {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  // The address is registered in every cycle and decoded from the register, which keeps the
+  // decode and read mux off the path from the APB pins to PRDATA. APB holds PADDR from the
+  // setup phase through the access phase, so the register holds the address of every access.
+  // It has no reset, because a setup phase in the last cycle of reset must still be taken.
+  logic           [   APB_ADDR_W-1:0] address_q;
+
+  always_ff @(posedge clk_i) begin
+    address_q <= {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  end
+
+  assign address = address_q;
   assign ch_slot = address[APB_ADDR_W-1:CH_OFFSET_W] - CH_BASE[APB_ADDR_W-1:CH_OFFSET_W];
   assign ch_hit = (address >= CH_BASE) && (ch_slot < CH_SLOT_W'(NUM_CH));
   assign channel = ch_slot[CH_W-1:0];
@@ -569,6 +579,8 @@ module kt_regs
   assert property (##1 irq_o == $past((status_q & irq_en_q) != '0));
   a_status_built :
   assert property ((status_q & ~STATUS_BUILT) == '0);
+  a_address_from_setup :
+  assert property (psel_i && penable_i |-> $stable(paddr_i[APB_ADDR_W-1:WORD_LSB]));
   a_access_stable :
   assert property (psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(
       paddr_i

@@ -1,8 +1,9 @@
-// Commit checks on one channel's shadow settings, four register stages deep.
-// The pipeline runs freely on the shadow copy, so its flags describe the shadow of four cycles
-// ago. A COMMIT write waits four cycles in its access phase and no shadow can change meanwhile,
-// so the flags are current when the write completes. The 27x31-bit gate span is built from
-// 16x16 partial products and two adds so that no stage holds more than one of them.
+// Commit checks on one channel's shadow settings, five register stages deep.
+// The pipeline runs freely on the shadow copy, so its flags describe the shadow of five cycles
+// ago. A COMMIT write waits four cycles in its access phase, and the shadows already hold still
+// in its setup phase because the transfer before it has completed, so the flags are current
+// when the write completes. The 27x31-bit gate span is built from 8x8 partial products, 16x16
+// products, 16-bit column sums and one carry resolution, so no stage holds a long carry chain.
 module kt_regs_check
   import kt_pkg::*;
 (
@@ -19,13 +20,23 @@ module kt_regs_check
   localparam logic [2**$bits(kt_mode_e)-1:0] MODES_BUILT = 1 << MODE_RECIP;
 
   localparam int unsigned HALF_W = 16;
-  localparam int unsigned SAMPLE_HIGH_W = SAMPLE_W - HALF_W;
-  localparam int unsigned GATE_HIGH_W = GATE_W - HALF_W;
-  localparam int unsigned PRODUCT_W = SAMPLE_W + GATE_W;
-  localparam int unsigned LOW_W = SAMPLE_W + HALF_W + 1;
-  localparam int unsigned HIGH_W = SAMPLE_W + GATE_HIGH_W + 1;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned BYTES = 4;
+  localparam int unsigned PARTIAL_W = 2 * BYTE_W;
+  localparam int unsigned PRODUCT_W = 2 * HALF_W;
+  localparam int unsigned COLUMN_W = HALF_W + 2;
+  localparam int unsigned SPAN_PRODUCT_W = SAMPLE_W + GATE_W;
+  localparam int unsigned TOP_W = SPAN_PRODUCT_W - 3 * HALF_W;
   localparam int unsigned SPAN_W = TIMEOUT_W + 2;
+  localparam int unsigned SPAN_HIGH_W = SPAN_W - HALF_W;
+  localparam int unsigned SAMPLE_HIGH_W = SAMPLE_W - HALF_W;
   localparam int unsigned CAPTURES_PULSE = 3;
+
+  if (SAMPLE_W > HALVES * HALF_W || GATE_W > BYTES * BYTE_W || TOP_W > HALF_W
+      || TIMEOUT_W != 2 * HALF_W || HOLDOFF_W != 2 * HALF_W) begin : g_width_check
+    $error("kt_regs_check: laid out for 32-bit timeouts and holdoffs and narrower S and G");
+  end
 
   typedef struct packed {
     logic enable;
@@ -37,30 +48,25 @@ module kt_regs_check
   logic unused_settings;
   assign unused_settings = ^{shadow_i.fall_edge, shadow_i.arm_source, shadow_i.partner, shadow_i.ftb};
 
-  // stage 1: partial products, first sum, field checks
-  logic   [                   HALF_W-1:0] sample_low;
-  logic   [            SAMPLE_HIGH_W-1:0] sample_high;
-  logic   [                   HALF_W-1:0] gate_low;
-  logic   [              GATE_HIGH_W-1:0] gate_high;
-  logic   [            HALF_W+HALF_W-1:0] product_ll_q;
-  logic   [       HALF_W+GATE_HIGH_W-1:0] product_lh_q;
-  logic   [     SAMPLE_HIGH_W+HALF_W-1:0] product_hl_q;
-  logic   [SAMPLE_HIGH_W+GATE_HIGH_W-1:0] product_hh_q;
-  logic   [                   SPAN_W-1:0] span_1_q;
-  logic   [                HOLDOFF_W-1:0] holdoff_1_q;
-  flags_t                                 flags_1_d;
-  flags_t                                 flags_1_q;
-  logic                                   sample_bad;
-  logic                                   gate_bad;
-  logic                                   timeout_bad;
-  logic                                   nominal_bad;
-  logic                                   block_bad;
-  logic   [                 SAMPLE_W-1:0] stream_floor;
+  // stage 1: 8x8 partial products, low span sum, field checks
+  logic   [ BYTES*BYTE_W-1:0]                           sample_wide;
+  logic   [ BYTES*BYTE_W-1:0]                           gate_wide;
+  logic   [        BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
+  logic   [     COLUMN_W-1:0]                           span_low_q;
+  logic   [SAMPLE_HIGH_W-1:0]                           sample_high_q;
+  logic   [       HALF_W-1:0]                           timeout_high_q;
+  logic   [       HALF_W-1:0]                           holdoff_high_q;
+  flags_t                                               flags_1_d;
+  flags_t                                               flags_1_q;
+  logic                                                 sample_bad;
+  logic                                                 gate_bad;
+  logic                                                 timeout_bad;
+  logic                                                 nominal_bad;
+  logic                                                 block_bad;
+  logic   [     SAMPLE_W-1:0]                           stream_floor;
 
-  assign sample_low = shadow_i.sample[HALF_W-1:0];
-  assign sample_high = shadow_i.sample[SAMPLE_W-1:HALF_W];
-  assign gate_low = shadow_i.gate[HALF_W-1:0];
-  assign gate_high = shadow_i.gate[GATE_W-1:HALF_W];
+  assign sample_wide = (BYTES * BYTE_W)'(shadow_i.sample);
+  assign gate_wide = (BYTES * BYTE_W)'(shadow_i.gate);
 
   assign sample_bad = (shadow_i.sample < SAMPLE_W'(SAMPLE_MIN))
                     || (shadow_i.sample > SAMPLE_W'(SAMPLE_MAX));
@@ -79,47 +85,90 @@ module kt_regs_check
   end
 
   always_ff @(posedge clk_i) begin
-    product_ll_q <= sample_low * gate_low;
-    product_lh_q <= sample_low * gate_high;
-    product_hl_q <= sample_high * gate_low;
-    product_hh_q <= sample_high * gate_high;
-    span_1_q     <= SPAN_W'(shadow_i.sample) + SPAN_W'(shadow_i.timeout);
-    holdoff_1_q  <= shadow_i.holdoff;
+    for (int sample_index = 0; sample_index < BYTES; sample_index++) begin
+      for (int gate_index = 0; gate_index < BYTES; gate_index++) begin
+        partial_q[sample_index][gate_index] <= sample_wide[sample_index*BYTE_W+:BYTE_W]
+                                             * gate_wide[gate_index*BYTE_W+:BYTE_W];
+      end
+    end
+    span_low_q <= COLUMN_W'(shadow_i.sample[HALF_W-1:0]) + COLUMN_W'(shadow_i.timeout[HALF_W-1:0])
+                + COLUMN_W'(shadow_i.holdoff[HALF_W-1:0]);
+    sample_high_q <= shadow_i.sample[SAMPLE_W-1:HALF_W];
+    timeout_high_q <= shadow_i.timeout[TIMEOUT_W-1:HALF_W];
+    holdoff_high_q <= shadow_i.holdoff[HOLDOFF_W-1:HALF_W];
   end
 
-  // stage 2: products to two halves, span sum
-  logic   [ LOW_W-1:0] low_q;
-  logic   [HIGH_W-1:0] high_q;
-  logic   [SPAN_W-1:0] span_2_q;
-  flags_t              flags_2_q;
+  // stage 2: 16x16 products, full span sum
+  // product_q[h][g] is sample half h times gate half g.
+  logic   [HALVES-1:0][HALVES-1:0][PRODUCT_W-1:0] product_q;
+  logic   [SPAN_W-1:0]                            span_q;
+  flags_t                                         flags_2_q;
 
   always_ff @(posedge clk_i) begin
-    low_q    <= LOW_W'(product_ll_q) + (LOW_W'(product_hl_q) << HALF_W);
-    high_q   <= HIGH_W'(product_lh_q) + (HIGH_W'(product_hh_q) << HALF_W);
-    span_2_q <= span_1_q + SPAN_W'(holdoff_1_q);
+    for (int half = 0; half < HALVES; half++) begin
+      for (int gate_half = 0; gate_half < HALVES; gate_half++) begin
+        product_q[half][gate_half] <= PRODUCT_W'(partial_q[2*half][2*gate_half])
+            + (PRODUCT_W'(partial_q[2*half][2*gate_half+1]) << BYTE_W)
+            + (PRODUCT_W'(partial_q[2*half+1][2*gate_half]) << BYTE_W)
+            + (PRODUCT_W'(partial_q[2*half+1][2*gate_half+1]) << HALF_W);
+      end
+    end
+    span_q <= {
+      SPAN_HIGH_W'(sample_high_q) + SPAN_HIGH_W'(timeout_high_q) + SPAN_HIGH_W'(holdoff_high_q)
+          + SPAN_HIGH_W'(span_low_q[COLUMN_W-1:HALF_W]),
+      span_low_q[HALF_W-1:0]
+    };
   end
 
-  // stage 3: full gate span, span limit
-  logic   [PRODUCT_W-1:0] gate_span_q;
-  logic                   span_bad_3_q;
-  flags_t                 flags_3_q;
+  // stage 3: 16-bit column sums of the gate span, span limit
+  logic   [  HALF_W-1:0] column_0_q;
+  logic   [COLUMN_W-1:0] column_1_q;
+  logic   [COLUMN_W-1:0] column_2_q;
+  logic   [   TOP_W-1:0] column_3_q;
+  logic                  span_bad_3_q;
+  flags_t                flags_3_q;
 
   always_ff @(posedge clk_i) begin
-    gate_span_q <= PRODUCT_W'(low_q) + (PRODUCT_W'(high_q) << HALF_W);
+    column_0_q <= product_q[0][0][HALF_W-1:0];
+    column_1_q <= COLUMN_W'(product_q[0][0][PRODUCT_W-1:HALF_W])
+                + COLUMN_W'(product_q[0][1][HALF_W-1:0])
+                + COLUMN_W'(product_q[1][0][HALF_W-1:0]);
+    column_2_q <= COLUMN_W'(product_q[0][1][PRODUCT_W-1:HALF_W])
+                + COLUMN_W'(product_q[1][0][PRODUCT_W-1:HALF_W])
+                + COLUMN_W'(product_q[1][1][HALF_W-1:0]);
+    column_3_q <= product_q[1][1][HALF_W+:TOP_W];
   end
 
-  // stage 4: gate span limits, flags out
+  // stage 4: carries between the columns
+  logic   [SPAN_PRODUCT_W-1:0] gate_span_q;
+  logic   [      COLUMN_W-1:0] column_2_carried;
+  logic   [         TOP_W-1:0] column_3_carried;
+  logic                        span_bad_4_q;
+  flags_t                      flags_4_q;
+
+  assign column_2_carried = column_2_q + COLUMN_W'(column_1_q[COLUMN_W-1:HALF_W]);
+  assign column_3_carried = column_3_q + TOP_W'(column_2_carried[COLUMN_W-1:HALF_W]);
+
+  always_ff @(posedge clk_i) begin
+    gate_span_q <= {
+      column_3_carried, column_2_carried[HALF_W-1:0], column_1_q[HALF_W-1:0], column_0_q
+    };
+  end
+
+  // stage 5: gate span limits, flags out
   logic gate_span_bad;
 
-  assign gate_span_bad = (gate_span_q < PRODUCT_W'(GATE_SPAN_MIN))
-                       || (gate_span_q > PRODUCT_W'(GATE_SPAN_MAX));
+  assign gate_span_bad = (gate_span_q < SPAN_PRODUCT_W'(GATE_SPAN_MIN))
+                       || (gate_span_q > SPAN_PRODUCT_W'(GATE_SPAN_MAX));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_1_q    <= '0;
       flags_2_q    <= '0;
       flags_3_q    <= '0;
+      flags_4_q    <= '0;
       span_bad_3_q <= 1'b0;
+      span_bad_4_q <= 1'b0;
       mode_bad_o   <= 1'b0;
       range_bad_o  <= 1'b0;
       span_bad_o   <= 1'b0;
@@ -128,12 +177,41 @@ module kt_regs_check
       flags_1_q    <= flags_1_d;
       flags_2_q    <= flags_1_q;
       flags_3_q    <= flags_2_q;
-      span_bad_3_q <= span_2_q > SPAN_W'(ARM_SPAN_MAX);
-      mode_bad_o   <= flags_3_q.enable && flags_3_q.mode_bad;
-      range_bad_o  <= flags_3_q.enable && (flags_3_q.field_bad || gate_span_bad);
-      span_bad_o   <= flags_3_q.enable && span_bad_3_q;
-      stream_bad_o <= flags_3_q.enable && flags_3_q.stream_bad;
+      flags_4_q    <= flags_3_q;
+      span_bad_3_q <= span_q > SPAN_W'(ARM_SPAN_MAX);
+      span_bad_4_q <= span_bad_3_q;
+      mode_bad_o   <= flags_4_q.enable && flags_4_q.mode_bad;
+      range_bad_o  <= flags_4_q.enable && (flags_4_q.field_bad || gate_span_bad);
+      span_bad_o   <= flags_4_q.enable && span_bad_4_q;
+      stream_bad_o <= flags_4_q.enable && flags_4_q.stream_bad;
     end
   end
+
+`ifndef SYNTHESIS
+  // the staged gate span against a plain product of the same shadow
+  localparam int unsigned SPAN_STAGES = 4;
+
+  logic [SPAN_PRODUCT_W-1:0] plain_span_q[SPAN_STAGES];
+  logic [               2:0] filled_q;
+
+  always_ff @(posedge clk_i) begin
+    plain_span_q[0] <= SPAN_PRODUCT_W'(shadow_i.sample) * SPAN_PRODUCT_W'(shadow_i.gate);
+    for (int stage = 1; stage < SPAN_STAGES; stage++) begin
+      plain_span_q[stage] <= plain_span_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else if (filled_q != 3'(SPAN_STAGES)) begin
+      filled_q <= filled_q + 1'b1;
+    end
+  end
+
+  a_gate_span_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    filled_q == 3'(SPAN_STAGES) |-> gate_span_q == plain_span_q[SPAN_STAGES-1]);
+`endif
 
 endmodule

@@ -40,6 +40,8 @@ module kt_regs_commit
   output kt_commit_t                      commit_o
 );
 
+  // kt_regs_check is one stage deeper than the wait states, so its flags in the completing
+  // cycle come from the shadows of the setup phase.
   localparam int unsigned COMMIT_WAIT = 4;
   localparam int unsigned WAIT_W = $clog2(COMMIT_WAIT + 1);
   localparam int unsigned RESERVE_LIMIT = FIN_RESERVE_PER_CH * NUM_CH;
@@ -48,6 +50,7 @@ module kt_regs_commit
   localparam int unsigned RING_SIZE_MIN = 12;
   localparam int unsigned RING_SIZE_MAX = 24;
   localparam int unsigned RING_SIZE_W = 5;
+  localparam int unsigned EPOCH_HALF_W = EPOCH_W / 2;
 
   // shadow checks
   logic [NUM_CH-1:0] mode_bad;
@@ -233,32 +236,44 @@ module kt_regs_commit
 
   // state
   logic           [EPOCH_W-1:0] epoch_q;
+  logic           [EPOCH_W-1:0] epoch_next;
+  logic                         epoch_low_ones_q;
   kt_commit_err_e               error_q;
   logic                         commit_valid_q;
   kt_commit_t                   commit_q;
 
+  // The increment is split at the half word, and the carry between the halves is registered
+  // one cycle ahead, so no carry ripples through all 32 bits. That holds because an accepting
+  // COMMIT write has waited four cycles, and epoch_q cannot change meanwhile.
+  assign epoch_next = {
+    epoch_q[EPOCH_W-1:EPOCH_HALF_W] + (EPOCH_W - EPOCH_HALF_W)'(epoch_low_ones_q),
+    epoch_q[EPOCH_HALF_W-1:0] + 1'b1
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q         <= '0;
-      entry_mask_q   <= '0;
-      entry_left_q   <= '0;
-      reserved_q     <= '0;
-      epoch_q        <= '0;
-      error_q        <= COMMIT_OK;
-      commit_valid_q <= 1'b0;
-      commit_q       <= '0;
+      wait_q           <= '0;
+      entry_mask_q     <= '0;
+      entry_left_q     <= '0;
+      reserved_q       <= '0;
+      epoch_q          <= '0;
+      epoch_low_ones_q <= 1'b0;
+      error_q          <= COMMIT_OK;
+      commit_valid_q   <= 1'b0;
+      commit_q         <= '0;
     end else begin
-      wait_q         <= wait_d;
-      entry_mask_q   <= entry_mask_d;
-      entry_left_q   <= entry_left_d;
-      reserved_q     <= reserved_d;
-      commit_valid_q <= accept_o;
+      wait_q           <= wait_d;
+      entry_mask_q     <= entry_mask_d;
+      entry_left_q     <= entry_left_d;
+      reserved_q       <= reserved_d;
+      commit_valid_q   <= accept_o;
+      epoch_low_ones_q <= &epoch_q[EPOCH_HALF_W-1:0];
       if (ready_o && !accept_o) begin
         error_q <= verdict;
       end
       if (accept_o) begin
-        epoch_q  <= epoch_q + 1'b1;
-        commit_q <= '{mask: mask_i, globals: globals_i, epoch: epoch_q + 1'b1};
+        epoch_q  <= epoch_next;
+        commit_q <= '{mask: mask_i, globals: globals_i, epoch: epoch_next};
       end
     end
   end
@@ -276,6 +291,8 @@ module kt_regs_commit
   endclocking
   default disable iff (!rst_ni); a_mask_stable :
   assert property (access_i && !ready_o |=> access_i && $stable(mask_i) && $stable(globals_i));
+  a_shadow_still_from_setup :
+  assert property (access_i && !$past(access_i) |-> $stable(shadow_cfg_i));
   a_entry_found :
   assert property (accept_o && mask_i != '0 |-> entry_take != '0);
   a_reserve_underflow :
@@ -290,6 +307,10 @@ module kt_regs_commit
   ) && epoch_q == $past(
       epoch_q
   ) + 1'b1);
+  a_epoch_settled :
+  assert property (accept_o |-> $stable(epoch_q));
+  a_epoch_next :
+  assert property (accept_o |-> epoch_next == epoch_q + 1'b1);
   a_epoch_accept :
   assert property (accept_o |=> epoch_q == $past(epoch_q) + 1'b1);
 
