@@ -21,94 +21,94 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - After the 48-bit coarse wrap a stamp borrows to near 2^64, never passes the merge horizon and blocks its channel; the event count wraps after 8.1 days at 400 MHz.
      - high
      - Timestamps modulo 2^64 and counts modulo 2^48, compared by the sign of the difference everywhere; parameters preset the coarse count and the count extension.
-     - no test yet
+     - top tests ts_wrap64 (coarse count from just below 2^48) and count_wrap48; the merge across the wrap is not built yet
    * - DR-2
      - A channel armed only by another channel goes over 10.74 s without a capture, so the 32-bit extension misses a wrap.
      - high
      - Every enabled channel is armed on every tick; commits keep S + timeout + holdoff at or below 10 s; a record whose spacing exceeds 960,000,000 cycles is flagged.
-     - no test yet
+     - top tests count_wrap32, spacing and commit_rules (SPAN refusals); kt_capture unit testbench
    * - DR-3
      - Time interval with B 30 ns behind A: B armed after A's capture misses B and pairs the next B edge.
      - high
      - A and B both armed on A's tick; the first B at or after A plus holdoff pairs; B re-armed after early captures; skipped B edges flag the measurement ambiguous.
-     - not built yet
+     - not built yet (time interval mode)
    * - DR-4
      - A commit at every 10 us boundary gives eight or more kt_fin jobs per 960 cycles, more than one radix-4 unit can do; blocks of one gate divide by zero.
      - high
      - Budget of 8 jobs per 960 cycles with two recurrence units; commits refused without room in kt_fin's queue; a block of fewer than two gates is no-data.
-     - no test yet
+     - top test reserve_storm and the kt_fin queue assertion; kt_fin unit testbench measures 52.3 cycles per reciprocal job; the regression run with a commit at every boundary waits for kt_lsq
    * - DR-5
      - An arm triggered by a capture after the switch reads the new settings, mixing two epochs in one measurement.
      - high
      - A triggered arm takes epoch, switch and settings from the triggering capture's tag.
-     - not built yet
+     - not built yet (cross-channel arming)
    * - DR-6
      - A pair broken by disabling one side leaves the partner on a stopped schedule or divides by a zero count.
      - high
      - The commit mask must be closed under pairing in active and shadow settings.
-     - no test yet
+     - top test commit_rules (PAIRING refusals with the partner unnamed in active or shadow settings); forming and breaking pairs under load waits for the paired modes
    * - DR-7
      - A stop while the outstanding arm is a calibration arm loses the switch, so the commit never completes.
      - high
      - The stop travels as a token of its own behind any outstanding arm; a calibration arm at a stop is disarmed.
-     - not built yet
+     - stop token behind an outstanding arm: top tests stop_mid_gate and stop_after_timeout, kt_timebase and kt_capture unit testbenches; the calibration-arm case waits for calibration arms
    * - DR-8
      - Reset in mid-traffic leaves a macro armed; its late response misaligns every later tag.
      - high
      - Disarm held in reset; no arm and every response discarded for FE_LATENCY + 1 cycles after reset.
-     - no test yet
+     - top test reset_traffic; kt_timebase and kt_capture unit testbenches (reset window)
    * - DR-9
      - A channel that is never idle never offers a calibration slot, so recalibration stalls for every channel.
      - medium
      - After a deferred tick one calibration arm may go first; a run that takes too long is abandoned.
-     - not built yet
+     - not built yet (calibration arms)
    * - DR-10
      - Pulse width streams three records per tick and overloads memory at four channels and 1 us.
      - medium
      - Stream budget per record: k captures per tick stream only with S of at least k us, enforced at commit.
-     - no test yet
+     - commit validation in kt_regs (STREAM rule); not reachable from the ports while only mode 0 is built
    * - DR-11
      - One pending commit on a 1,000 s gate blocks every other commit for up to 1,000 s.
      - medium
      - Commits refused only where masks overlap a pending commit.
-     - no test yet
+     - top test commit_rules (disjoint commits pending together); kt_regs unit testbench
    * - DR-12
      - An edge-change commit opens the new gate on the old edge's boundary stamp.
      - high
      - The new gate opens on the first new-edge stamp, flagged gap; the old gate closes on its last stamp, flagged short.
-     - no test yet
+     - top test commit_change (edge change flags short and gap)
    * - DR-13
      - Regression precision on a near-commensurate input is 5.8 to 6.7 times the bound.
      - medium
      - None possible in the design: the samples hold no more information. The precision run scores generic frequencies and reports this case as a limitation.
-     - not built yet
+     - not built yet (regression mode and the precision run)
    * - R2-1
      - Calibration arms on clock edges wait a uniform time over a non-integer number of periods, so the folded histogram is biased by 248 ps at 10.5 T.
      - high
      - Calibration arms on the engine's own interval, and only hits sampled in the cycle after the arm are counted.
-     - not built yet
+     - not built yet (calibration engine); rule in the specification
    * - R2-2
      - A gate cut short by signal loss enters the statistics and dominates the block's Allan deviation without a flag.
      - high
      - Only clean full gates enter a block; a flagged gate or an epoch change closes the block early, flagged partial.
-     - not built yet
+     - not built yet (kt_stats); rule in the specification
    * - R2-3
      - Changing a ring's settings with bursts in flight moves the new head over unwritten bytes and loses the old records.
      - high
      - The ring is drained before the change; its final head is kept in OLD_HEAD.
-     - not built yet
+     - not built yet (kt_dma); rule in the specification
    * - R2-4
      - A commit on a channel without a signal never completes, because its boundary arm returns empty.
      - high
      - The switch acts on the boundary arm's response, stamp or empty.
-     - no test yet
+     - top test stop_after_timeout; kt_seq unit testbench (timed-out switch arm)
    * - R2-5
      - A global commit changes F in the middle of other channels' gates.
      - high
      - F is active per channel, loaded at its switch; a commit that changes F must name every running channel.
-     - no test yet
+     - top tests ftb_commit and commit_rules (FTB refusals)
    * - R2-6
      - Back-to-back stops each pass kt_fin's room check, then their partial jobs overflow the queue.
      - high
      - Accepted commits reserve queue entries, returned when their jobs enter the queue or are known not to be needed.
-     - no test yet
+     - top tests stop_four and reserve_storm; kt_regs unit testbench (ROOM against reservations)
