@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // One channel's capture. Every macro response pops the arm tag at the head of the
 // tag queue, and a switch token at the head pops in a cycle without a response.
 // Responses and tokens then share one pipeline: the set taps are counted, the Gray
@@ -309,36 +311,6 @@ module kt_capture
     end
   end
 
-  // Assertions see the reset through this net, so the lint keeps checking that
-  // rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
-  // pairing
-  response_finds_arm :
-  assert property (@(posedge clk_i) disable iff (in_reset) accept |-> head_is_arm)
-  else $error("response without an arm tag at the head of the queue");
-
-  stamp_leaves_on_time :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    accept && head.kind == TAG_MEAS |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)
-  else $error("measurement record late or missing");
-
-  token_leaves_on_time :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    token_pop |-> ##CAP_LATENCY cap_valid_o && cap_o.kind == REC_TOKEN)
-  else $error("token record late or missing");
-
-  tally_in_step :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    tally_valid == (decode_valid_q && is_stamp))
-  else $error("popcount out of step with its record");
-
-  // counts never decrease, modulo 2^48
-  count_forward :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
-  else $error("extended count went backwards");
 `ifndef SYNTHESIS
   // the chunked sample cycle against a plain subtraction
   logic [COARSE_W-1:0] pop_coarse_q;
@@ -346,11 +318,6 @@ module kt_capture
   always_ff @(posedge clk_i) begin
     if (pop) pop_coarse_q <= coarse_i;
   end
-
-  sample_cycle_exact :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    load_valid_q |-> sample == pop_coarse_q - COARSE_W'(FE_LATENCY))
-  else $error("chunked sample cycle differs from the plain subtraction");
 
   // One pop per response: the queue never holds more arm tags than the one the
   // macro can hold, and every accepted response consumes one of them.
@@ -363,14 +330,22 @@ module kt_capture
       arms_queued_q <= arms_queued_q + 2'(tag_valid_i && tag_i.kind != TAG_SWITCH) - 2'(accept);
     end
   end
-
-  one_pop_per_response :
-  assert property (@(posedge clk_i) disable iff (in_reset) accept |-> arms_queued_q != '0)
-  else $error("response without a queued arm");
-
-  one_arm_outstanding :
-  assert property (@(posedge clk_i) disable iff (in_reset) arms_queued_q <= 2'd1)
-  else $error("second arm queued before the first was answered");
 `endif
+
+  // pairing
+  `KT_ASSERT(response_finds_arm, accept |-> head_is_arm)
+  `KT_ASSERT(
+      stamp_leaves_on_time,
+      accept && head.kind == TAG_MEAS |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)
+  `KT_ASSERT(token_leaves_on_time,
+             token_pop |-> ##CAP_LATENCY cap_valid_o && cap_o.kind == REC_TOKEN)
+  `KT_ASSERT(tally_in_step, tally_valid == (decode_valid_q && is_stamp))
+  `KT_ASSERT(one_pop_per_response, accept |-> arms_queued_q != '0)
+  `KT_ASSERT(one_arm_outstanding, arms_queued_q <= 2'd1)
+
+  // counts never decrease, modulo 2^48
+  `KT_ASSERT(count_forward, extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
+
+  `KT_ASSERT(sample_cycle_exact, load_valid_q |-> sample == pop_coarse_q - COARSE_W'(FE_LATENCY))
 
 endmodule

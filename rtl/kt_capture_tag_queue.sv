@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Four-entry tag queue of one capture channel; it also tells whether the entry behind
 // the head is a stop token
 module kt_capture_tag_queue
@@ -64,18 +66,8 @@ module kt_capture_tag_queue
   assign next_valid_o = fill_q > FILL_W'(1);
   assign next_stop_o  = entry_q[next_ptr].kind == TAG_SWITCH && entry_q[next_ptr].stop;
 
-  // Assertions see the reset through this net, so the lint keeps checking that
-  // rst_ni itself only resets flops asynchronously.
-  logic in_reset;
-  assign in_reset = !rst_ni;
-
   // queue bounds
-  no_overflow :
-  assert property (@(posedge clk_i) disable iff (in_reset) push_i && !pop_i |-> fill_q != FILL_FULL)
-  else $error("tag queue overflow");
-
-  no_underflow :
-  assert property (@(posedge clk_i) disable iff (in_reset) pop_i |-> fill_q != '0)
-  else $error("tag queue popped while empty");
+  `KT_ASSERT(no_overflow, push_i && !pop_i |-> fill_q != FILL_FULL)
+  `KT_ASSERT(no_underflow, pop_i |-> fill_q != '0)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Final arithmetic, which turns measurement jobs into gate result records.
 // Jobs wait in a 16-entry queue. A shared preparation stage forms each job's
 // limb products and normalized operands, and two recurrence units each take a
@@ -9,10 +11,7 @@ module kt_fin
   parameter int unsigned OPERAND_W = 128
 ) (
   input  logic                        clk_i,
-  // The assertions' disable iff also samples the reset.
-  /* verilator lint_off SYNCASYNCNET */
   input  logic                        rst_ni,
-  /* verilator lint_on SYNCASYNCNET */
   input  logic                        job_valid_i,
   input  kt_job_t                     job_i,
   output logic       [FIN_FREE_W-1:0] free_o,
@@ -257,48 +256,9 @@ module kt_fin
   assign result_o       = result_q;
 
 `ifndef SYNTHESIS
-  // queue bounds
   logic [PTR_W-1:0] stored;
   assign stored = tail_q - head_q;
 
-  a_no_job_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> (free_q != '0));
-
-  a_free_matches_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (32'(free_q) + 32'(stored) + 32'(result_valid_q)) == DEPTH);
-
-  a_pointers_ordered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (PTR_W'(prep_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)));
-
-  a_known_job_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid_i |-> (job_i.kind == JOB_PASS || job_i.kind == JOB_RECIP));
-
-  a_recip_time_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.delta_time != '0));
-
-  a_recip_nominal_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.nominal != '0));
-
-  // one result per job
-  // No two units hold the same entry, and a unit only holds an entry that the
-  // preparation pointer has passed and that has not been retired.
-  a_one_holder :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(unit_out_valid[0] && unit_out_valid[1] && unit_out_tag[0] == unit_out_tag[1]));
-
-  for (genvar unit = 0; unit < UNITS; unit++) begin : g_holder_check
-    a_holder_in_flight :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unit_out_valid[unit] |->
-        (PTR_W'(SLOT_W'(unit_out_tag[unit] - head_slot)) < PTR_W'(prep_q - head_q)));
-  end
-
-  // order of results
   // An occupancy bit and a sequence number per entry are written at enqueue
   // and checked at retirement.
   logic [DEPTH-1:0] occupied_q;
@@ -324,20 +284,7 @@ module kt_fin
     end
   end
 
-  a_enqueue_to_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> !occupied_q[tail_slot]);
-
-  a_retire_held_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> occupied_q[head_slot]);
-
-  a_retire_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retire |-> (sequence_q[head_slot] == retired_q));
-
-  a_retired_not_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retired_q <= enqueued_q);
-
-  // progress within a bounded time
+  // cycles that a held job has waited without a retirement
   localparam int unsigned PROGRESS_LIMIT = 1024;
   logic [31:0] waiting_q;
 
@@ -350,9 +297,37 @@ module kt_fin
       waiting_q <= waiting_q + 1;
     end
   end
-
-  a_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q < PROGRESS_LIMIT);
 `endif
+
+  // queue bounds
+  `KT_ASSERT(no_job_when_full, job_valid_i |-> (free_q != '0))
+  `KT_ASSERT(free_matches_held, (32'(free_q) + 32'(stored) + 32'(result_valid_q)) == DEPTH)
+  `KT_ASSERT(pointers_ordered, (PTR_W'(prep_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
+  `KT_ASSERT(known_job_kind, job_valid_i |-> (job_i.kind == JOB_PASS || job_i.kind == JOB_RECIP))
+  `KT_ASSERT(recip_time_nonzero,
+             (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.delta_time != '0))
+  `KT_ASSERT(recip_nominal_nonzero,
+             (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.nominal != '0))
+
+  // one result per job
+  // No two units hold the same entry, and a unit only holds an entry that the
+  // preparation pointer has passed and that has not been retired.
+  `KT_ASSERT_NEVER(one_holder,
+                   unit_out_valid[0] && unit_out_valid[1] && unit_out_tag[0] == unit_out_tag[1])
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_holder_check
+    `KT_ASSERT(holder_in_flight,
+               unit_out_valid[unit]
+               |-> (PTR_W'(SLOT_W'(unit_out_tag[unit] - head_slot)) < PTR_W'(prep_q - head_q)))
+  end
+
+  // order of results
+  `KT_ASSERT(enqueue_to_free_entry, job_valid_i |-> !occupied_q[tail_slot])
+  `KT_ASSERT(retire_held_entry, retire |-> occupied_q[head_slot])
+  `KT_ASSERT(retire_in_order, retire |-> (sequence_q[head_slot] == retired_q))
+  `KT_ASSERT(retired_not_ahead, retired_q <= enqueued_q)
+
+  // progress within a bounded time
+  `KT_ASSERT(progress, waiting_q < PROGRESS_LIMIT)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Digit-recurrence divider with a carry-save partial remainder.
 // Both operands arrive normalized (top bit set), and two cascaded radix-2 SRT
 // stages per cycle retire two quotient digits of {-1, 0, 1}, each chosen from
@@ -257,28 +259,20 @@ module kt_fin_div #(
   assign inexact_o = inexact_q;
 
 `ifndef SYNTHESIS
-  a_start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == DIV_IDLE));
-
-  a_normalized_divisor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (start_i && state_q == DIV_IDLE) |-> denom_i[OPERAND_W-1]);
-
   // the group carries against plain sums
   logic [PIECE_W:0] plain_sum;
   logic [PIECE_W:0] plain_test;
   assign plain_sum  = {1'b0, piece_a} + {1'b0, piece_b} + (PIECE_W + 1)'(sum_carry_q);
   assign plain_test = {1'b0, piece_xor} + {1'b0, piece_shift} + (PIECE_W + 1)'(test_carry_q);
 
-  a_carries_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == DIV_RESOLVE |->
-      sum_carry == plain_sum[PIECE_W] && test_carry == plain_test[PIECE_W]
-      && negative == plain_sum[LAST_W-1]);
-
-  a_steps_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> (steps_i != '0 && 32'(steps_i) * STAGES <= QUOT_W));
+  logic carries_match;
+  assign carries_match = sum_carry == plain_sum[PIECE_W] && test_carry == plain_test[PIECE_W]
+                       && negative == plain_sum[LAST_W-1];
 `endif
+
+  `KT_ASSERT(start_when_idle, start_i |-> (state_q == DIV_IDLE))
+  `KT_ASSERT(normalized_divisor, (start_i && state_q == DIV_IDLE) |-> denom_i[OPERAND_W-1])
+  `KT_ASSERT(carries_exact, state_q == DIV_RESOLVE |-> carries_match)
+  `KT_ASSERT(steps_in_range, start_i |-> (steps_i != '0 && 32'(steps_i) * STAGES <= QUOT_W))
 
 endmodule

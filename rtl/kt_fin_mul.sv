@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Time-shared limb multiplier of the final arithmetic.
 // One row per cycle multiplies every limb of x by the lowest remaining limb of
 // y, as four products of half limbs that the next stage joins, and the stage
@@ -230,14 +232,15 @@ module kt_fin_mul #(
   assign product_o = product_q;
 
 `ifndef SYNTHESIS
-  // The top column never carries, because the product fits in PROD_W bits.
-  a_top_column_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == MUL_RESOLVE && piece_q == PIECE_IDX_W'(PIECES - 1)) |->
-      (column_q[PIECE_COLUMNS-1][COLUMN_W-1:LIMB_W] == '0 && !piece_sum[PIECE_W]));
-
-  a_start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q == MUL_IDLE));
+  logic last_piece;
+  logic top_column_clear;
+  assign last_piece = state_q == MUL_RESOLVE && piece_q == PIECE_IDX_W'(PIECES - 1);
+  assign top_column_clear = column_q[PIECE_COLUMNS-1][COLUMN_W-1:LIMB_W] == '0
+                          && !piece_sum[PIECE_W];
 `endif
+
+  // The top column never carries, because the product fits in PROD_W bits.
+  `KT_ASSERT(top_column_fits, last_piece |-> top_column_clear)
+  `KT_ASSERT(start_when_idle, start_i |-> (state_q == MUL_IDLE))
 
 endmodule

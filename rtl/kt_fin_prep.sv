@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Operand preparation for the recurrence units.
 // A job's two products (nominal times delta time, then delta count times the
 // timebase frequency) are formed on the limb multiplier, and every operand is
@@ -227,9 +229,6 @@ module kt_fin_prep
   assign op_nominal_time_o     = nominal_time_q;
   assign op_nominal_time_msb_o = nominal_time_msb_q;
 
-`ifndef SYNTHESIS
-  a_take_only_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) op_take_i |-> op_valid_q);
-`endif
+  `KT_ASSERT(take_only_valid, op_take_i |-> op_valid_q)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Rounding of one quotient to nearest, ties to even, in three stages.
 // The quotient q is the floor of the exact value with 56 bits below the binary
 // point for a binary64 and 66 for the deviation, and it stands for q * 2^scale.
@@ -205,21 +207,17 @@ module kt_fin_round #(
   logic signed [BIASED_W-1:0] biased_check;
   assign biased_check = BIASED_W'(scale_i) + BIASED_W'(EXP_BIAS - 1) - BIASED_W'(!top);
 
-  a_exponent_normal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (valid_i && !fixed_i) |-> (biased_check > 0 && biased_check < BIASED_W'((1 << EXP_BITS) - 1)));
-
-  a_increment_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage1_valid_q |-> incremented == stage1_value_q + QUOT_W'(stage1_up_q));
-
-  a_scale_settled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> $stable({scale_i, fixed_i}));
-
-  a_quotient_normalized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i |-> (fixed_i ? quot_i[QUOT_W-1:QUOT_W-2] != '0
-                         : quot_i[BINARY64_BITS-1:BINARY64_BITS-2] != '0));
+  logic quotient_top_set;
+  assign quotient_top_set = fixed_i ? quot_i[QUOT_W-1:QUOT_W-2] != '0
+                                    : quot_i[BINARY64_BITS-1:BINARY64_BITS-2] != '0;
 `endif
+
+  `KT_ASSERT(
+      exponent_normal,
+      (valid_i && !fixed_i) |-> (biased_check > 0 && biased_check < BIASED_W'((1 << EXP_BITS) - 1)))
+  `KT_ASSERT(increment_exact,
+             stage1_valid_q |-> incremented == stage1_value_q + QUOT_W'(stage1_up_q))
+  `KT_ASSERT(scale_settled, valid_i |-> $stable({scale_i, fixed_i}))
+  `KT_ASSERT(quotient_normalized, valid_i |-> quotient_top_set)
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // One recurrence unit of the final arithmetic, working on a whole job.
 // It keeps the job's normalized operands, runs the job's quotients one after
 // another on its divider and rounds each as the next one starts. A finished
@@ -269,15 +271,8 @@ module kt_fin_unit #(
   assign out_deviation_o = out_deviation_q;
   assign out_saturated_o = out_saturated_q;
 
-`ifndef SYNTHESIS
-  a_load_when_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> (state_q == UNIT_IDLE));
-
-  a_take_only_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_take_i |-> out_valid_q);
-
-  a_round_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) round_valid |-> (state_q == UNIT_RUN));
-`endif
+  `KT_ASSERT(load_when_ready, load_i |-> (state_q == UNIT_IDLE))
+  `KT_ASSERT(take_only_valid, out_take_i |-> out_valid_q)
+  `KT_ASSERT(round_in_order, round_valid |-> (state_q == UNIT_RUN))
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // APB4 register bank: identification, time, commit, status and interrupt, and the shadow and
 // active copy of every setting. Software writes shadows and commits them. Global shadows become
 // active when their commit is accepted, and a channel's shadow becomes active when kt_timebase
@@ -567,35 +569,24 @@ module kt_regs
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, paddr_i[WORD_LSB-1:0]};
 
-`ifndef SYNTHESIS
-  // assertions
-  default clocking cb_assert @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni); a_ready_in_access :
-  assert property (pready_o |-> psel_i && penable_i);
-  a_error_with_ready :
-  assert property (pslverr_o |-> pready_o);
-  a_irq_level :
-  assert property (##1 irq_o == $past((status_q & irq_en_q) != '0));
-  a_status_built :
-  assert property ((status_q & ~STATUS_BUILT) == '0);
-  a_address_from_setup :
-  assert property (psel_i && penable_i |-> $stable(paddr_i[APB_ADDR_W-1:WORD_LSB]));
-  a_access_stable :
-  assert property (psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(
-      paddr_i
-  ) && $stable(
-      pwrite_i
-  ) && $stable(
-      pwdata_i
-  ));
+  // APB handshake
+  `KT_ASSERT(ready_in_access, pready_o |-> psel_i && penable_i)
+  `KT_ASSERT(error_with_ready, pslverr_o |-> pready_o)
+  `KT_ASSERT(address_from_setup, psel_i && penable_i |-> $stable(paddr_i[APB_ADDR_W-1:WORD_LSB]))
+  // verilog_format: off
+  `KT_ASSERT(access_stable,
+             psel_i && penable_i && !pready_o
+             |=> psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i))
+  // verilog_format: on
 
+  // status and interrupt
+  `KT_ASSERT(irq_level, ##1 irq_o == $past((status_q & irq_en_q) != '0))
+  `KT_ASSERT(status_built, (status_q & ~STATUS_BUILT) == '0)
+
+  // switches and the shadow lock
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch
-    a_switch_pending :
-    assert property (switch_i[ch] |-> pending[ch]);
-    a_shadow_locked :
-    assert property (pending[ch] |=> $stable(shadow_q[ch]));
+    `KT_ASSERT(switch_pending, switch_i[ch] |-> pending[ch])
+    `KT_ASSERT(shadow_locked, pending[ch] |=> $stable(shadow_q[ch]))
   end
-`endif
 
 endmodule

@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Commit checks on one channel's shadow settings, five register stages deep.
 // The pipeline runs freely on the shadow copy, so its flags describe the shadow of five cycles
 // ago. A COMMIT write waits four cycles in its access phase, and the shadows already hold still
@@ -16,7 +18,8 @@ module kt_regs_check
   output logic       stream_bad_o
 );
 
-  // Modes accepted by a commit, one bit per kt_mode_e value
+  // Modes accepted by a commit, one bit per kt_mode_e value. Arming from the partner is not built
+  // either, so it is refused with the modes.
   localparam logic [2**$bits(kt_mode_e)-1:0] MODES_BUILT = 1 << MODE_RECIP;
 
   localparam int unsigned HALF_W = 16;
@@ -46,7 +49,7 @@ module kt_regs_check
   } flags_t;
 
   logic unused_settings;
-  assign unused_settings = ^{shadow_i.fall_edge, shadow_i.arm_source, shadow_i.partner, shadow_i.ftb};
+  assign unused_settings = ^{shadow_i.fall_edge, shadow_i.partner, shadow_i.ftb};
 
   // stage 1: 8x8 partial products, low span sum, field checks
   logic   [ BYTES*BYTE_W-1:0]                           sample_wide;
@@ -73,13 +76,14 @@ module kt_regs_check
   assign gate_bad = (shadow_i.gate == '0) || (shadow_i.gate > GATE_W'(GATE_MAX));
   assign timeout_bad = shadow_i.timeout < TIMEOUT_W'(TIMEOUT_MIN);
   assign nominal_bad = shadow_i.nominal == '0;
-  assign block_bad = (shadow_i.block < BLOCK_W'(BLOCK_MIN)) || (shadow_i.block > BLOCK_W'(BLOCK_MAX));
+  assign block_bad = (shadow_i.block < BLOCK_W'(BLOCK_MIN))
+                   || (shadow_i.block > BLOCK_W'(BLOCK_MAX));
   assign stream_floor = (shadow_i.mode == MODE_PULSE) ? SAMPLE_W'(CAPTURES_PULSE * STREAM_SLOT)
                                                       : SAMPLE_W'(STREAM_SLOT);
 
   always_comb begin
     flags_1_d.enable     = shadow_i.enable;
-    flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode];
+    flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode] || (shadow_i.arm_source == ARM_PARTNER);
     flags_1_d.field_bad  = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
     flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
   end
@@ -208,10 +212,9 @@ module kt_regs_check
       filled_q <= filled_q + 1'b1;
     end
   end
-
-  a_gate_span_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    filled_q == 3'(SPAN_STAGES) |-> gate_span_q == plain_span_q[SPAN_STAGES-1]);
 `endif
+
+  `KT_ASSERT(gate_span_exact,
+             filled_q == 3'(SPAN_STAGES) |-> gate_span_q == plain_span_q[SPAN_STAGES-1])
 
 endmodule

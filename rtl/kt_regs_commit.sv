@@ -1,3 +1,5 @@
+`include "kt_assert.svh"
+
 // Commit validation, epoch, pending commits and kt_fin reservations.
 // A COMMIT write is held for COMMIT_WAIT wait states while kt_regs_check settles on the shadows.
 // In the completing cycle the live rules (overlap, pairing, F_tb, room) are evaluated against
@@ -79,7 +81,8 @@ module kt_regs_commit
         misaligned = 1'b1;
       end
     end
-    return (size < RING_SIZE_W'(RING_SIZE_MIN)) || (size > RING_SIZE_W'(RING_SIZE_MAX)) || misaligned;
+    return (size < RING_SIZE_W'(RING_SIZE_MIN)) || (size > RING_SIZE_W'(RING_SIZE_MAX))
+        || misaligned;
   endfunction
 
   logic global_bad_q;
@@ -286,50 +289,6 @@ module kt_regs_commit
   assign commit_o       = commit_q;
 
 `ifndef SYNTHESIS
-  // assertions
-  default clocking cb_assert @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni); a_mask_stable :
-  assert property (access_i && !ready_o |=> access_i && $stable(mask_i) && $stable(globals_i));
-  a_shadow_still_from_setup :
-  assert property (access_i && !$past(access_i) |-> $stable(shadow_cfg_i));
-  a_entry_found :
-  assert property (accept_o && mask_i != '0 |-> entry_take != '0);
-  a_reserve_underflow :
-  assert property (reserved_sum >= released);
-  a_reserve_limit :
-  assert property (reserved_q <= RESERVE_W'(RESERVE_LIMIT));
-  a_epoch_step :
-  assert property (epoch_q != $past(
-      epoch_q
-  ) |-> $past(
-      accept_o
-  ) && epoch_q == $past(
-      epoch_q
-  ) + 1'b1);
-  a_epoch_settled :
-  assert property (accept_o |-> $stable(epoch_q));
-  a_epoch_next :
-  assert property (accept_o |-> epoch_next == epoch_q + 1'b1);
-  a_epoch_accept :
-  assert property (accept_o |=> epoch_q == $past(epoch_q) + 1'b1);
-
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch
-    a_pending_cleared_by_marker :
-    assert property ($fell(pending[ch]) |-> $past(marker_i != '0));
-  end
-
-  for (genvar entry = 0; entry < NUM_CH; entry++) begin : g_assert_entry
-    a_left_in_mask :
-    assert property ((entry_left_q[entry] & ~entry_mask_q[entry]) == '0);
-    a_mask_has_left :
-    assert property ((entry_mask_q[entry] != '0) == (entry_left_q[entry] != '0));
-    for (genvar other = entry + 1; other < NUM_CH; other++) begin : g_other
-      a_entries_disjoint :
-      assert property ((entry_mask_q[entry] & entry_mask_q[other]) == '0);
-    end
-  end
-
   // a marker belongs to a channel of a pending commit that has not had its marker yet
   logic [NUM_CH-1:0] waiting;
 
@@ -339,9 +298,39 @@ module kt_regs_commit
       waiting |= entry_left_q[entry];
     end
   end
-
-  a_marker_expected :
-  assert property ((marker_i & ~waiting) == '0);
 `endif
+
+  // COMMIT access
+  `KT_ASSERT(mask_held, access_i && !ready_o |=> access_i && $stable(mask_i) && $stable(globals_i))
+  `KT_ASSERT(shadow_still_from_setup, access_i && !$past(access_i) |-> $stable(shadow_cfg_i))
+  `KT_ASSERT(entry_found, accept_o && mask_i != '0 |-> entry_take != '0)
+
+  // reservations
+  `KT_ASSERT(reserve_underflow, reserved_sum >= released)
+  `KT_ASSERT(reserve_limit, reserved_q <= RESERVE_W'(RESERVE_LIMIT))
+
+  // epoch
+  // verilog_format: off
+  `KT_ASSERT(epoch_step,
+             epoch_q != $past(epoch_q) |-> $past(accept_o) && epoch_q == $past(epoch_q) + 1'b1)
+  // verilog_format: on
+  `KT_ASSERT(epoch_settled, accept_o |-> $stable(epoch_q))
+  `KT_ASSERT(epoch_next_exact, accept_o |-> epoch_next == epoch_q + 1'b1)
+  `KT_ASSERT(epoch_accept, accept_o |=> epoch_q == $past(epoch_q) + 1'b1)
+
+  // pending table
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch
+    `KT_ASSERT(pending_cleared_by_marker, $fell(pending[ch]) |-> $past(marker_i != '0))
+  end
+
+  for (genvar entry = 0; entry < NUM_CH; entry++) begin : g_assert_entry
+    `KT_ASSERT(left_in_mask, (entry_left_q[entry] & ~entry_mask_q[entry]) == '0)
+    `KT_ASSERT(mask_has_left, (entry_mask_q[entry] != '0) == (entry_left_q[entry] != '0))
+    for (genvar other = entry + 1; other < NUM_CH; other++) begin : g_other
+      `KT_ASSERT(entries_disjoint, (entry_mask_q[entry] & entry_mask_q[other]) == '0)
+    end
+  end
+
+  `KT_ASSERT(marker_expected, (marker_i & ~waiting) == '0)
 
 endmodule

@@ -26,10 +26,12 @@ module tb_kt_capture;
   tb_kt_capture_if bus_b (.clk(clk));
   tb_kt_calib_if calib_bus (.clk(clk));
 
-  // coarse counts, as the timebase keeps them
+  // coarse counts, as the timebase keeps them, and a preset for the borrow tests
   always_ff @(posedge clk or negedge bus_a.rst_n) begin
     if (!bus_a.rst_n) begin
       bus_a.coarse <= COARSE_A;
+    end else if (bus_a.coarse_load) begin
+      bus_a.coarse <= bus_a.coarse_value;
     end else begin
       bus_a.coarse <= bus_a.coarse + 1'b1;
     end
@@ -38,6 +40,8 @@ module tb_kt_capture;
   always_ff @(posedge clk or negedge bus_b.rst_n) begin
     if (!bus_b.rst_n) begin
       bus_b.coarse <= COARSE_B;
+    end else if (bus_b.coarse_load) begin
+      bus_b.coarse <= bus_b.coarse_value;
     end else begin
       bus_b.coarse <= bus_b.coarse + 1'b1;
     end

@@ -6,6 +6,8 @@ interface tb_kt_capture_if (
 
   logic                   rst_n;
   logic    [COARSE_W-1:0] coarse;
+  logic                   coarse_load;
+  logic    [COARSE_W-1:0] coarse_value;
   logic                   tag_valid;
   kt_tag_t                tag;
   logic                   fe_valid;

@@ -228,6 +228,9 @@ package tb_kt_capture_pkg;
     int unsigned fastest;
     int unsigned tokens_behind_arm;
     int unsigned resets;
+    int unsigned borrows_one_chunk;
+    int unsigned borrows_two_chunks;
+    int unsigned borrows_all_chunks;
   endclass
 
   // reference model: the capture rules, one cycle at a time
@@ -282,6 +285,20 @@ package tb_kt_capture_pkg;
       make_room(cycle);
       expect_at[cycle].cap_valid = 1'b1;
       expect_at[cycle].cap       = rec;
+    endfunction
+
+    // how far the borrow of the sample cycle subtraction runs up the 16-bit chunks
+    function void tally_borrow(logic [COARSE_W-1:0] coarse);
+      if (longint'(coarse[15:0]) >= fe_latency) begin
+        return;
+      end
+      if (coarse[47:16] == '0) begin
+        tally.borrows_all_chunks++;
+      end else if (coarse[31:16] == '0) begin
+        tally.borrows_two_chunks++;
+      end else begin
+        tally.borrows_one_chunk++;
+      end
     endfunction
 
     // inputs of one cycle; outputs are checked by the scoreboard first
@@ -388,6 +405,7 @@ package tb_kt_capture_pkg;
       rec              = '0;
       rec.tag          = head;
       rec.sample_cycle = s.coarse - COARSE_W'(fe_latency);
+      tally_borrow(s.coarse);
       if (s.fe_empty) begin
         rec.kind    = REC_EMPTY;
         rec.count   = last_count();
@@ -415,6 +433,7 @@ package tb_kt_capture_pkg;
       rec.tag          = queue.pop_front();
       rec.sample_cycle = s.coarse - COARSE_W'(fe_latency);
       rec.count        = last_count();
+      tally_borrow(s.coarse);
       expect_record(now + CAP_LATENCY, rec);
     endfunction
   endclass
@@ -558,6 +577,8 @@ package tb_kt_capture_pkg;
     longint                         last_response;
     longint                         last_filled;
     logic                    [63:0] events;
+    bit                             preset_next;
+    logic                    [COARSE_W-1:0] preset_value;
 
     function new(virtual tb_kt_capture_if vif, int unsigned fe_latency, capture_tally tally);
       this.vif        = vif;
@@ -583,8 +604,18 @@ package tb_kt_capture_pkg;
       vif.fe_empty  <= fe_empty;
       vif.fe_taps   <= taps;
       vif.fe_count  <= count;
+      vif.coarse_load  <= preset_next;
+      vif.coarse_value <= preset_value;
+      preset_next = 1'b0;
       @(posedge vif.clk);
       cycle++;
+    endtask
+
+    // an idle cycle after which the coarse count reads value
+    task preset_coarse(logic [COARSE_W-1:0] value);
+      preset_next  = 1'b1;
+      preset_value = value;
+      idle(1);
     endtask
 
     task idle(int unsigned cycles);
@@ -791,6 +822,7 @@ package tb_kt_capture_pkg;
       vif.rst_n     = 1'b0;
       vif.tag_valid = 1'b0;
       vif.fe_valid  = 1'b0;
+      vif.coarse_load = 1'b0;
       fork
         monitor.run();
       join_none
@@ -800,6 +832,7 @@ package tb_kt_capture_pkg;
       count_wraps();
       spacing();
       tokens();
+      sample_borrows();
       random_traffic(random_items / 2);
       reset_in_traffic();
       random_traffic(random_items - random_items / 2);
@@ -924,6 +957,34 @@ package tb_kt_capture_pkg;
       driver.idle(2);
     endtask
 
+    // Responses and tokens that pop a few cycles either side of a 16-bit chunk boundary of the
+    // coarse count, so that the sample cycle borrows into one, two or all chunks above the
+    // lowest, or just misses doing so.
+    task sample_borrows();
+      logic [COARSE_W-1:0] boundaries[4];
+      capture_item         item;
+      boundaries = '{48'h0000_0001_0000, 48'h0001_0000_0000, 48'h0000_0000_0000,
+                     48'h8000_0000_0000};
+      foreach (boundaries[index]) begin
+        for (int offset = -3; offset <= int'(fe_latency) + 2; offset++) begin
+          // The arm goes out in the cycle after the preset and is answered fe_latency + 1
+          // cycles later, at boundary + offset.
+          item = plain(1'b0, offset % 3 == 1, SHAPE_THERMO, 20 + index, 3);
+          driver.idle(6);
+          driver.preset_coarse(boundaries[index] + COARSE_W'(offset) - COARSE_W'(fe_latency)
+                               - COARSE_W'(1));
+          driver.run_item(item);
+
+          // a token pushed in the cycle after the preset pops one cycle later
+          driver.idle(6);
+          driver.preset_coarse(boundaries[index] + COARSE_W'(offset) - COARSE_W'(1));
+          driver.drive(1'b1, driver.token_tag(1'b0), 1'b0, 1'b0, driver.random_taps(),
+                       GRAY_W'($urandom()));
+          driver.idle(2);
+        end
+      end
+    endtask
+
     task full_queue();
       capture_item item;
       kt_tag_t     tag;
@@ -1008,6 +1069,9 @@ package tb_kt_capture_pkg;
       need(tally.fastest, "responses at the fastest legal rate");
       need(tally.resets, "resets in traffic");
       need(tally.full_queue, "pushes into a full queue beside a response");
+      need(tally.borrows_one_chunk, "sample cycles borrowing into the second 16-bit chunk only");
+      need(tally.borrows_two_chunks, "sample cycles borrowing into the third 16-bit chunk");
+      need(tally.borrows_all_chunks, "sample cycles borrowing through every chunk");
       if (spacing_cycles <= 2000) begin
         need(tally.spacing, "records flagged for spacing");
         need(tally.spacing_edge_clear, "stamps exactly at the spacing limit");

@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv

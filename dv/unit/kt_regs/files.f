@@ -1,3 +1,4 @@
++incdir+rtl/
 rtl/kt_pkg.sv
 rtl/kt_regs_check.sv
 rtl/kt_regs_commit.sv

@@ -453,6 +453,114 @@ package kt_regs_bench_pkg;
       end
     endtask
 
+    // A shadow write and, in the very next transfer, a COMMIT whose verdict the write decides.
+    // The COMMIT must already see the write, so a check pipeline that is one stage too deep
+    // gives the verdict of the old shadow here.
+    task write_then_commit(int addr, bit [31:0] data, bit [3:0] mask, bit [3:0] code,
+                           string what);
+      apb_request_t write;
+      apb_request_t commit;
+      int write_id;
+      int commit_id;
+      bit [31:0] epoch_before;
+      bit [31:0] error_before;
+      bit [31:0] value;
+      bit err;
+      read_reg(ADDR_EPOCH, epoch_before, err);
+      check(!err, "EPOCH read");
+      read_reg(ADDR_COMMIT_ERR, error_before, err);
+      check(!err, "COMMIT_ERR read");
+      write = request_of(1'b1, addr, data, 4'hF);
+      commit = request_of(1'b1, ADDR_COMMIT, {28'd0, mask}, 4'hF);
+      commit.gap = 0;
+      write_id = driver.submit(write);
+      commit_id = driver.submit(commit);
+      while (!(driver.responses.exists(commit_id) && driver.responses[commit_id].done)) begin
+        @(negedge vif.clk);
+        #2;
+      end
+      check(!driver.responses[write_id].err,
+            $sformatf("%s: write of 0x%08h to 0x%03h refused", what, data, addr));
+      check(driver.responses[commit_id].cycle
+            == driver.responses[write_id].cycle + 2 + longint'(COMMIT_WAIT),
+            $sformatf("%s: COMMIT did not follow the write back to back (cycles %0d and %0d)",
+                      what, driver.responses[write_id].cycle, driver.responses[commit_id].cycle));
+      check(driver.responses[commit_id].err == (code != CODE_OK),
+            $sformatf("%s: COMMIT 0x%0h gave PSLVERR %b", what, mask,
+                      driver.responses[commit_id].err));
+      check(driver.responses[commit_id].waits == COMMIT_WAIT,
+            $sformatf("%s: COMMIT took %0d wait states", what, driver.responses[commit_id].waits));
+      read_reg(ADDR_COMMIT_ERR, value, err);
+      check(value == ((code == CODE_OK) ? error_before : 32'(code)),
+            $sformatf("%s: COMMIT_ERR %0d, expected %0d", what, value,
+                      (code == CODE_OK) ? error_before : 32'(code)));
+      read_reg(ADDR_EPOCH, value, err);
+      check(value == epoch_before + ((code == CODE_OK) ? 1 : 0),
+            $sformatf("%s: EPOCH %0d after %0d", what, value, epoch_before));
+      if (code == CODE_OK) wait_no_pending(what);
+    endtask
+
+    // Each check turned over by the write just before the COMMIT, both ways. STREAM cannot be
+    // reached this way while only the reciprocal mode is built, because its floor of 96 equals
+    // the lowest S that passes RANGE.
+    task test_commit_after_write();
+      int ch;
+      bit [3:0] mask;
+      bit [31:0] cfg_on;
+      bit [31:0] cfg_off;
+      quiet_env();
+      ch = 2;
+      mask = 4'b0100;
+      cfg_on = (32'(ch) << 8) | 32'h1;
+      cfg_off = 32'(ch) << 8;
+      set_channel(ch, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(mask, 1'b0, CODE_OK, "valid settings before the back-to-back commits");
+      wait_no_pending("valid settings");
+
+      // RANGE through a field
+      write_then_commit(channel_address(ch, OFFSET_SAMPLE), 95, mask, CODE_RANGE,
+                        "SAMPLE 95 just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_SAMPLE), 96, mask, CODE_OK,
+                        "SAMPLE 96 just before COMMIT");
+
+      // RANGE through the gate span, which has its own product pipeline
+      write_then_commit(channel_address(ch, OFFSET_GATE), 9, mask, CODE_RANGE,
+                        "gate span 864 just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_GATE), 10, mask, CODE_OK,
+                        "gate span 960 just before COMMIT");
+
+      // SPAN
+      write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 959_998_905, mask, CODE_SPAN,
+                        "S + TIMEOUT + HOLDOFF = 960,000,001 just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 959_998_904, mask, CODE_OK,
+                        "S + TIMEOUT + HOLDOFF = 960,000,000 just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 0, mask, CODE_OK, "HOLDOFF 0");
+
+      // MODE through the mode field and the arm source
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd1 << 1), mask, CODE_MODE,
+                        "regression mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
+                        "reciprocal mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | 32'h40, mask, CODE_MODE,
+                        "arming from the partner just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
+                        "own arming just before COMMIT");
+
+      // the enable bit alone decides whether bad settings are checked
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_off, mask, CODE_OK,
+                        "channel disabled");
+      expect_write(channel_address(ch, OFFSET_GATE), 32'd9, 1'b0, "gate span 864, disabled");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_RANGE,
+                        "enable with a bad gate span just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_off, mask, CODE_OK,
+                        "disable with a bad gate span just before COMMIT");
+
+      // back to the reset values
+      set_channel(ch, 1'b0, 3'd0, 96_000, 1000, 0, 96_000_000, 64'h98_9680_0000, 100);
+      expect_commit(mask, 1'b0, CODE_OK, "reset values again");
+      wait_no_pending("reset values again");
+    endtask
+
     task test_refusals();
       quiet_env();
 
@@ -473,6 +581,13 @@ package kt_regs_bench_pkg;
       set_channel(1, 1'b0, 3'd5, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_OK, "disabled channel in an unbuilt mode");
       wait_no_pending("disabled channel in an unbuilt mode");
+
+      // MODE, arming from the partner
+      set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
+      expect_commit(4'b0110, 1'b0, CODE_MODE, "enabled channel armed by its partner");
+      expect_commit(4'b0010, 1'b0, CODE_MODE, "arming from the partner before pairing");
+      set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b0010, 1'b0, CODE_MODE, "enabled channel armed by itself as partner");
       set_valid(1, 1'b0);
 
       // RANGE, channel settings
@@ -557,8 +672,9 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0110, 1'b0, CODE_OK, "channels 1 and 2 off");
       wait_no_pending("stream");
 
-      // PAIRING through the arm source, shadow then active
-      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      // PAIRING through the arm source, shadow then active; an enabled channel armed by its
+      // partner is refused for its mode, so the pairs here are disabled
+      set_channel(0, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b0001, 1'b0, CODE_PAIRING, "shadow partner not named");
       expect_commit(4'b0011, 1'b0, CODE_OK, "pair named");
       wait_no_pending("pairing");
@@ -582,7 +698,7 @@ package kt_regs_bench_pkg;
       set_valid(3, 1'b0);
       expect_commit(4'b1001, 1'b0, CODE_OK, "time-interval pair broken");
       wait_no_pending("pairing");
-      set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      set_channel(1, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b0010, 1'b0, CODE_OK, "channel paired with itself");
       wait_no_pending("pairing");
       set_valid(1, 1'b0);
@@ -624,7 +740,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0100, 1'b1, CODE_MODE, "mode before global range");
       set_channel(2, 1'b1, 3'd0, 960, 10, 32'hFFFF_0000, 1000, 1, 4);
       expect_commit(4'b1100, 1'b0, CODE_RANGE, "range before span");
-      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      set_channel(3, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b1100, 1'b0, CODE_SPAN, "span before pairing");
       set_global(ADDR_FTB, 32'd96_000_002);
       env.fin_free = 5'd0;
@@ -935,6 +1051,7 @@ package kt_regs_bench_pkg;
       test_access_rules();
       test_widths_and_strobes();
       test_time();
+      test_commit_after_write();
       test_refusals();
       test_lock_and_disjoint();
       test_status();

@@ -490,7 +490,10 @@ package kt_regs_tb_pkg;
       if (mask == 0 && !globals) return CODE_EMPTY;
       if ((mask & pending()) != 0) return CODE_OVERLAP;
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        if (mask[ch] && shadow[ch].enable && !MODES_BUILT[shadow[ch].mode]) return CODE_MODE;
+        if (mask[ch] && shadow[ch].enable
+            && (!MODES_BUILT[shadow[ch].mode] || shadow[ch].arm_partner)) begin
+          return CODE_MODE;
+        end
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
         settings = shadow[ch];
