@@ -307,7 +307,9 @@ the folded phase uniform for any oscillator period of at least T.
 Register map
 ============
 
-APB4 accesses are 32-bit words. Every access completes with no wait states,
+APB4 accesses are 32-bit words. As APB requires, the host holds PADDR from
+the setup phase through the access phase; the block decodes the address
+registered in the setup phase. Every access completes with no wait states,
 except a write to COMMIT, which completes after exactly four wait states
 while the settings are validated (a COMMIT write held through a reset counts
 its four wait states again from the end of reset). PSLVERR is driven only in
@@ -408,7 +410,8 @@ Offset (active)    Name            Reset             Meaning
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
 4 pulse width and duty, 5 gated totalize, 6 raw streaming. Only mode 0 is
-built; a commit that enables a channel in another mode is refused.
+built; a commit that enables a channel in another mode, or with the partner as
+its arm source, is refused.
 
 Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into
 that window's read buffer and returns word 0; reads of words 1 to 15 return
@@ -466,7 +469,8 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in a mode that is not built
+3     MODE      a named channel is enabled in a mode that is not built, or with
+                the partner as its arm source (cross-channel arming is not built)
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside

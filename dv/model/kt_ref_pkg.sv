@@ -1264,7 +1264,8 @@ package kt_ref_pkg;
       longint unsigned g;
 
       for (int ch = 0; ch < NUM_CH; ch++)
-        if (mask[ch] && cfg_enable(shadow[ch]) && cfg_mode(shadow[ch]) != MODE_RECIP) return ERR_MODE;
+        if (mask[ch] && cfg_enable(shadow[ch]) &&
+            (cfg_mode(shadow[ch]) != MODE_RECIP || shadow[ch][S_CFG][6])) return ERR_MODE;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;

@@ -654,6 +654,11 @@ class kt_test_commit_rules extends kt_test;
       bad.mode = 3'(mode);
       refuse_setting(2, bad, 4'b0100, REFUSE_MODE, $sformatf("mode %0d", mode));
     end
+    // cross-channel arming is not built: the partner as arm source is refused like a mode
+    bad = recip(2, 960, 10, 1.0e6);
+    bad.arm_source = 1'b1;
+    bad.partner = 2'd3;
+    refuse_setting(2, bad, 4'b1100, REFUSE_MODE, "arm source partner");
 
     bad = recip(2, 95, 100, 1.0e6);
     refuse_setting(2, bad, 4'b0100, REFUSE_RANGE, "S = 95");
@@ -700,7 +705,9 @@ class kt_test_commit_rules extends kt_test;
     bad.holdoff = 60_000_000;
     refuse_setting(2, bad, 4'b0100, REFUSE_SPAN, "S + TIMEOUT + HOLDOFF above 10 s");
 
-    bad = recip(2, 96, 10, 1.0e6);
+    // pairing holds whether or not a channel is enabled; an enabled channel
+    // with the partner as arm source is refused as MODE first
+    bad = disabled(recip(2, 96, 10, 1.0e6));
     bad.arm_source = 1'b1;
     bad.partner = 2'd3;
     refuse_setting(2, bad, 4'b0100, REFUSE_PAIRING, "partner not named");
