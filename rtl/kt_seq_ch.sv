@@ -3,24 +3,28 @@
 // Gate sequencer of one channel, reciprocal mode.
 // Records are taken one per cycle in arrival order: stamps open, extend and
 // close gates, empty records close a gate on its last stamp, and switch
-// records close the old epoch's gate and load the new settings. The time and
-// count differences from the opening stamp are worked out for every stamp
-// while the record is decoded, so a closed gate leaves as a job in the same
-// cycle.
+// records close the old epoch's gate and load the new settings. The lower
+// halves of the time and count differences from the opening stamp are worked
+// out for every stamp while the record is decoded, so a closed gate leaves as
+// a job in the same cycle. The upper halves leave as the stamp's own bits with
+// the borrow, and kt_seq takes the opening's off behind the job queue.
 module kt_seq_ch
   import kt_pkg::*;
 #(
   parameter int unsigned CHANNEL = 0
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       stamp_valid_i,
-  input  kt_stamp_t  stamp_i,
-  input  kt_ch_cfg_t active_cfg_i,
-  output logic       job_valid_o,
-  output kt_job_t    job_o,
-  output logic       release_o,
-  output logic       no_signal_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     stamp_valid_i,
+  input  kt_stamp_t                stamp_i,
+  input  kt_ch_cfg_t               active_cfg_i,
+  output logic                     job_valid_o,
+  output kt_job_t                  job_o,
+  output logic                     time_borrow_o,
+  output logic                     count_borrow_o,
+  output logic       [COUNT_W-1:0] open_count_o,
+  output logic                     release_o,
+  output logic                     no_signal_o
 );
 
   typedef enum logic [1:0] {
@@ -37,10 +41,13 @@ module kt_seq_ch
     logic               clamp;
   } opening_t;
 
-  // latest stamp, as its distance from the opening one
+  // latest stamp, as its distance from the opening one in lower halves, and as its own upper
+  // halves with the borrows out of the lower ones
   typedef struct packed {
     logic [TS_W-1:0]    delta_time;
     logic [COUNT_W-1:0] delta_count;
+    logic               time_borrow;
+    logic               count_borrow;
     logic               uncal;
     logic               clamp;
   } latest_t;
@@ -62,41 +69,49 @@ module kt_seq_ch
       nominal: NOMINAL_RESET
   };
 
-  gate_state_e                       state_q;
-  gate_state_e                       state_d;
-  loaded_t                           loaded_q;
-  loaded_t                           loaded_d;
-  opening_t                          opening_q;
-  logic             [GATE_IDX_W-1:0] gate_q;
-  logic                              gap_q;
-  logic                              gap_d;
-  latest_t                           latest_q;
-  latest_t                           latest_d;
-  logic             [ SAMPLES_W-1:0] samples_q;
-  logic             [ SAMPLES_W-1:0] samples_d;
-  logic                              spacing_q;
-  logic                              spacing_d;
+  // halves of the gate differences
+  localparam int unsigned TIME_LOW_W = TS_W / 2;
+  localparam int unsigned COUNT_LOW_W = COUNT_W / 2;
 
-  opening_t                          current;
-  latest_t                           distance;
-  latest_t                           closing;
-  logic                              is_switch;
-  logic                              by_stop;
-  logic                              timeout;
-  logic                              gate_open;
-  logic                              close;
-  logic                              close_on_current;
-  logic                              several;
-  logic                              open_new;
-  logic                              open_with_gap;
-  logic                              add;
-  logic                              reserve;
-  logic                              release_d;
-  logic                              no_signal_d;
-  logic                              load;
-  kt_result_flags_t                  close_cause;
-  kt_result_flags_t                  close_flags;
-  logic             [ SAMPLES_W-1:0] samples_added;
+  gate_state_e                        state_q;
+  gate_state_e                        state_d;
+  loaded_t                            loaded_q;
+  loaded_t                            loaded_d;
+  opening_t                           opening_q;
+  logic             [ GATE_IDX_W-1:0] gate_q;
+  logic                               gap_q;
+  logic                               gap_d;
+  latest_t                            latest_q;
+  latest_t                            latest_d;
+  logic             [  SAMPLES_W-1:0] samples_q;
+  logic             [  SAMPLES_W-1:0] samples_d;
+  logic                               spacing_q;
+  logic                               spacing_d;
+
+  opening_t                           current;
+  logic             [ TIME_LOW_W-1:0] time_low;
+  logic                               time_borrow;
+  logic             [COUNT_LOW_W-1:0] count_low;
+  logic                               count_borrow;
+  latest_t                            distance;
+  latest_t                            closing;
+  logic                               is_switch;
+  logic                               by_stop;
+  logic                               timeout;
+  logic                               gate_open;
+  logic                               close;
+  logic                               close_on_current;
+  logic                               several;
+  logic                               open_new;
+  logic                               open_with_gap;
+  logic                               add;
+  logic                               reserve;
+  logic                               release_d;
+  logic                               no_signal_d;
+  logic                               load;
+  kt_result_flags_t                   close_cause;
+  kt_result_flags_t                   close_flags;
+  logic             [  SAMPLES_W-1:0] samples_added;
 
   assign current = '{
           ts: stamp_i.ts,
@@ -205,10 +220,19 @@ module kt_seq_ch
     end
   end
 
-  // distance of this stamp from the opening one
+  // Distance of this stamp from the opening one. Only the lower halves are subtracted here,
+  // because the stamp comes straight from a register and the result still passes the close
+  // decision and the queue's write select.
+  assign {time_borrow, time_low} = {1'b0, current.ts[TIME_LOW_W-1:0]}
+      - {1'b0, opening_q.ts[TIME_LOW_W-1:0]};
+  assign {count_borrow, count_low} = {1'b0, current.count[COUNT_LOW_W-1:0]}
+      - {1'b0, opening_q.count[COUNT_LOW_W-1:0]};
+
   assign distance = '{
-          delta_time: current.ts - opening_q.ts,
-          delta_count: current.count - opening_q.count,
+          delta_time: {current.ts[TS_W-1:TIME_LOW_W], time_low},
+          delta_count: {current.count[COUNT_W-1:COUNT_LOW_W], count_low},
+          time_borrow: time_borrow,
+          count_borrow: count_borrow,
           uncal: current.uncal,
           clamp: current.clamp
       };
@@ -222,8 +246,15 @@ module kt_seq_ch
     loaded_d  = loaded_q;
 
     if (open_new) begin
-      gap_d     = open_with_gap;
-      latest_d  = '{delta_time: '0, delta_count: '0, uncal: current.uncal, clamp: current.clamp};
+      gap_d = open_with_gap;
+      latest_d = '{
+          delta_time: {current.ts[TS_W-1:TIME_LOW_W], TIME_LOW_W'(0)},
+          delta_count: {current.count[COUNT_W-1:COUNT_LOW_W], COUNT_LOW_W'(0)},
+          time_borrow: 1'b0,
+          count_borrow: 1'b0,
+          uncal: current.uncal,
+          clamp: current.clamp
+      };
       samples_d = SAMPLES_W'(1);
       spacing_d = 1'b0;
     end else if (add) begin
@@ -289,6 +320,9 @@ module kt_seq_ch
   end
 
   assign job_valid_o = close;
+  assign time_borrow_o = closing.time_borrow;
+  assign count_borrow_o = closing.count_borrow;
+  assign open_count_o = opening_q.count;
   assign job_o = '{
           kind: several ? JOB_RECIP : JOB_PASS,
           channel: CH_W'(CHANNEL),
@@ -320,8 +354,21 @@ module kt_seq_ch
   };
 
 `ifndef SYNTHESIS
-  logic delta_time_positive;
-  assign delta_time_positive = !job_o.delta_time[TS_W-1] && job_o.delta_time != '0;
+  logic [   TS_W-1:0] time_joined;
+  logic [COUNT_W-1:0] count_joined;
+  logic               distance_plain;
+
+  assign time_joined = {
+    current.ts[TS_W-1:TIME_LOW_W] - opening_q.ts[TS_W-1:TIME_LOW_W] - TIME_LOW_W'(time_borrow),
+    time_low
+  };
+  assign count_joined = {
+    current.count[COUNT_W-1:COUNT_LOW_W] - opening_q.count[COUNT_W-1:COUNT_LOW_W]
+        - (COUNT_W - COUNT_LOW_W)'(count_borrow),
+    count_low
+  };
+  assign distance_plain = time_joined == current.ts - opening_q.ts
+      && count_joined == current.count - opening_q.count;
 `endif
 
   // record kinds and tags
@@ -345,6 +392,8 @@ module kt_seq_ch
   `KT_ASSERT_NEVER(release_and_job, release_d && close)
 
   `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
-  `KT_ASSERT(gate_length_positive, (job_valid_o && job_o.kind == JOB_RECIP) |-> delta_time_positive)
+
+  // split differences against the plain subtraction
+  `KT_ASSERT(distance_matches, (add || close_on_current) |-> distance_plain)
 
 endmodule

@@ -1,31 +1,33 @@
 `include "kt_assert.svh"
 
-// Job queue of one sequencer channel, in flops.
+// Job queue of one sequencer channel, in flops. An entry is a job with the parts of its
+// differences that are finished behind the queue.
 module kt_seq_queue
   import kt_pkg::*;
 #(
-  parameter int unsigned DEPTH = 4
+  parameter int unsigned DEPTH = 4,
+  parameter int unsigned WIDTH = $bits(kt_job_t)
 ) (
-  input  logic    clk_i,
-  input  logic    rst_ni,
-  input  logic    push_i,
-  input  kt_job_t job_i,
-  input  logic    pop_i,
-  output logic    valid_o,
-  output kt_job_t job_o
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             push_i,
+  input  logic [WIDTH-1:0] entry_i,
+  input  logic             pop_i,
+  output logic             valid_o,
+  output logic [WIDTH-1:0] entry_o
 );
 
   localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
 
-  kt_job_t               entries_q[DEPTH];
-  logic    [INDEX_W-1:0] write_q;
-  logic    [INDEX_W-1:0] read_q;
-  logic    [ FILL_W-1:0] fill_q;
+  logic [  WIDTH-1:0] entries_q[DEPTH];
+  logic [INDEX_W-1:0] write_q;
+  logic [INDEX_W-1:0] read_q;
+  logic [ FILL_W-1:0] fill_q;
 
   assign valid_o = fill_q != '0;
-  assign job_o   = entries_q[read_q];
+  assign entry_o = entries_q[read_q];
 
   // pointers and fill level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,7 +53,7 @@ module kt_seq_queue
   // storage
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      entries_q[write_q] <= job_i;
+      entries_q[write_q] <= entry_i;
     end
   end
 

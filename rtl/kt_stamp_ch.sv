@@ -32,15 +32,31 @@ module kt_stamp_ch
     logic                by_stop;
   } record_t;
 
-  logic                 request_valid_q;
-  record_t              request_q;
-  logic                 assemble_valid_q;
-  record_t              assemble_q;
-  kt_fine_t             fine;
-  logic      [TS_W-1:0] timestamp;
-  kt_stamp_t            stamp_d;
+  // chunks of the coarse decrements
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNKS = COARSE_W / CHUNK_W;
 
-  record_t              arrival;
+  logic      [  CHUNKS-1:0] arrival_zero;
+  logic                     arrival_below_two;
+  logic                     request_valid_q;
+  logic      [  CHUNKS-1:0] request_zero_q;
+  logic                     request_below_two_q;
+  record_t                  request_q;
+  logic                     assemble_valid_q;
+  record_t                  assemble_q;
+  logic      [COARSE_W-1:0] less_one;
+  logic      [COARSE_W-1:0] less_two;
+  logic      [COARSE_W-1:0] less_one_q;
+  logic      [COARSE_W-1:0] less_two_q;
+  kt_fine_t                 fine;
+  logic      [  FRAC_W-1:0] fraction;
+  logic                     fine_low_set;
+  logic      [         1:0] coarse_take;
+  logic      [COARSE_W-1:0] coarse;
+  logic      [    TS_W-1:0] timestamp;
+  kt_stamp_t                stamp_d;
+
+  record_t                  arrival;
 
   assign arrival = '{
           kind: cap_i.kind,
@@ -75,22 +91,72 @@ module kt_stamp_ch
   // not defined in a cycle without a request of ours.
   assign fine = (assemble_q.kind == REC_STAMP) ? lookup_i : '0;
 
+  // The sample cycle less one and less two is worked out in the lookup stage, so the assembly
+  // only picks one of three registered values. The decrements go in chunks, and the zero
+  // tests that make their borrows are registered on arrival, so no chain spans two chunks.
+  always_comb begin
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      arrival_zero[chunk] = cap_i.sample_cycle[chunk*CHUNK_W+:CHUNK_W] == '0;
+    end
+    arrival_below_two = cap_i.sample_cycle[CHUNK_W-1:0] < CHUNK_W'(2);
+  end
+
+  always_comb begin
+    logic [CHUNK_W-1:0] part;
+    logic               borrow_one;
+    logic               borrow_two;
+
+    borrow_one = 1'b1;
+    borrow_two = 1'b1;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      part = request_q.sample_cycle[chunk*CHUNK_W+:CHUNK_W];
+      if (chunk == 0) begin
+        less_one[0+:CHUNK_W] = part - CHUNK_W'(1);
+        less_two[0+:CHUNK_W] = part - CHUNK_W'(2);
+        borrow_one           = request_zero_q[0];
+        borrow_two           = request_below_two_q;
+      end else begin
+        less_one[chunk*CHUNK_W+:CHUNK_W] = part - CHUNK_W'(borrow_one);
+        less_two[chunk*CHUNK_W+:CHUNK_W] = part - CHUNK_W'(borrow_two);
+        borrow_one                       = borrow_one && request_zero_q[chunk];
+        borrow_two                       = borrow_two && request_zero_q[chunk];
+      end
+    end
+  end
+
   // record payload
   always_ff @(posedge clk_i) begin
     if (cap_valid_i) begin
-      request_q <= arrival;
+      request_q           <= arrival;
+      request_zero_q      <= arrival_zero;
+      request_below_two_q <= arrival_below_two;
     end
     if (request_valid_q) begin
       assemble_q <= request_q;
+      less_one_q <= less_one;
+      less_two_q <= less_two;
     end
     if (assemble_valid_q) begin
       stamp_o <= stamp_d;
     end
   end
 
-  // The lookup answer comes from a register, so the 64-bit subtraction has
-  // the whole cycle. The borrow runs into the coarse part.
-  assign timestamp = {assemble_q.sample_cycle, FRAC_W'(0)} - TS_W'(fine.fine);
+  // The fine value is below 2^17, so the fraction is its negated lower half and the coarse
+  // part loses its upper bit plus the borrow out of the fraction.
+  assign fraction     = FRAC_W'(0) - fine.fine[FRAC_W-1:0];
+  assign fine_low_set = fine.fine[FRAC_W-1:0] != '0;
+
+  assign coarse_take  = {fine.fine[FINE_W-1], fine_low_set};
+
+  always_comb begin
+    case (coarse_take)
+      2'b00:   coarse = assemble_q.sample_cycle;
+      2'b11:   coarse = less_two_q;
+      default: coarse = less_one_q;
+    endcase
+  end
+
+  assign timestamp = {coarse, fraction};
 
   assign stamp_d = '{
           kind: assemble_q.kind,
@@ -150,6 +216,9 @@ module kt_stamp_ch
 
   assign traced_match = stamp_o.kind == traced.kind && stamp_o.tag == traced.tag
       && stamp_o.count == traced.count;
+
+  logic [TS_W-1:0] timestamp_plain;
+  assign timestamp_plain = {assemble_q.sample_cycle, FRAC_W'(0)} - TS_W'(fine.fine);
 `endif
 
   // timestamps strictly increase, modulo 2^64
@@ -159,6 +228,13 @@ module kt_stamp_ch
   // fixed latency, so records leave in arrival order
   `KT_ASSERT(no_record_lost, stamp_valid_o == traced.valid)
   `KT_ASSERT(record_order, stamp_valid_o |-> traced_match)
+
+  // assembly against the plain subtraction
+  `KT_ASSERT(less_one_matches,
+             assemble_valid_q |-> less_one_q == assemble_q.sample_cycle - COARSE_W'(1))
+  `KT_ASSERT(less_two_matches,
+             assemble_valid_q |-> less_two_q == assemble_q.sample_cycle - COARSE_W'(2))
+  `KT_ASSERT(timestamp_matches, assemble_valid_q |-> timestamp == timestamp_plain)
 
   `KT_ASSERT(marker_has_switch, marker_o |-> (stamp_valid_o && stamp_o.tag.epoch_switch))
 

@@ -26,6 +26,8 @@ module kt_timebase_ch
 
   localparam int unsigned REARM_W = $clog2(REARM_MIN);
   localparam logic [REARM_W-1:0] REARM_DONE = REARM_W'(REARM_MIN - 1);
+  localparam int unsigned GATE_LOW_W = GATE_IDX_W / 2;
+  localparam int unsigned GATE_HIGH_W = GATE_IDX_W - GATE_LOW_W;
 
   // settings copy
   logic                            run_q;
@@ -66,6 +68,8 @@ module kt_timebase_ch
   logic           [    GATE_W-1:0] ticks_left_d;
   logic           [GATE_IDX_W-1:0] gate_idx_q;
   logic           [GATE_IDX_W-1:0] gate_idx_d;
+  logic           [GATE_IDX_W-1:0] gate_idx_next;
+  logic                            gate_low_full_q;
   logic                            tick_next_q;
   logic                            tick_next_d;
   logic                            boundary_next_q;
@@ -143,6 +147,14 @@ module kt_timebase_ch
     end
   end
 
+  // The gate index steps in two halves. Whether the lower half is all ones is registered
+  // with the index, so the carry into the upper half comes from a flop and no carry chain
+  // spans all 32 bits.
+  assign gate_idx_next = {
+    gate_idx_q[GATE_IDX_W-1:GATE_LOW_W] + GATE_HIGH_W'(gate_low_full_q),
+    gate_idx_q[GATE_LOW_W-1:0] + 1'b1
+  };
+
   // Tick and boundary flags are decided a cycle ahead from compares on registers, so the
   // counters' carry chains start at flops. The counters load S and G unchanged and the
   // flags compare against 2, which keeps a subtract off the shadow path.
@@ -173,7 +185,7 @@ module kt_timebase_ch
       tick_next_d  = sample_q == SAMPLE_W'(1);
       if (boundary_next_q) begin
         ticks_left_d    = gate_len_q;
-        gate_idx_d      = gate_idx_q + 1'b1;
+        gate_idx_d      = gate_idx_next;
         boundary_next_d = gate_len_q == GATE_W'(1);
       end else begin
         ticks_left_d    = ticks_left_q - 1'b1;
@@ -269,6 +281,7 @@ module kt_timebase_ch
       tick_next_q      <= 1'b0;
       boundary_next_q  <= 1'b0;
       gate_idx_q       <= '0;
+      gate_low_full_q  <= 1'b0;
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
@@ -278,6 +291,7 @@ module kt_timebase_ch
       tick_next_q      <= tick_next_d;
       boundary_next_q  <= boundary_next_d;
       gate_idx_q       <= gate_idx_d;
+      gate_low_full_q  <= gate_idx_d[GATE_LOW_W-1:0] == '1;
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
@@ -369,6 +383,9 @@ module kt_timebase_ch
   end
 
   assign boundary_kept = (arm_q && tag_q.boundary) || defer_boundary_q;
+
+  logic [GATE_IDX_W-1:0] gate_idx_plain;
+  assign gate_idx_plain = gate_idx_q + 1'b1;
 `endif
 
   // arming
@@ -384,6 +401,8 @@ module kt_timebase_ch
   `KT_ASSERT(tick_running, tick_next_q |-> run_q)
   `KT_ASSERT(boundary_kept_tick, tick_next_q && boundary_next_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
+  `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
+  `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
 
   // commits
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)
