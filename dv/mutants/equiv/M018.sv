@@ -17,6 +17,12 @@ module equiv_M018
   logic    fault_release;
   logic    gold_no_signal;
   logic    fault_no_signal;
+  logic    gold_time_borrow;
+  logic    fault_time_borrow;
+  logic    gold_count_borrow;
+  logic    fault_count_borrow;
+  logic    [COUNT_W-1:0] gold_open_count;
+  logic    [COUNT_W-1:0] fault_open_count;
   logic    started = 1'b0;
 
   kt_seq_ch u_gold (
@@ -27,6 +33,9 @@ module equiv_M018
     .active_cfg_i  (active_cfg_i),
     .job_valid_o   (gold_job_valid),
     .job_o         (gold_job),
+    .time_borrow_o (gold_time_borrow),
+    .count_borrow_o(gold_count_borrow),
+    .open_count_o  (gold_open_count),
     .release_o     (gold_release),
     .no_signal_o   (gold_no_signal)
   );
@@ -39,6 +48,9 @@ module equiv_M018
     .active_cfg_i  (active_cfg_i),
     .job_valid_o   (fault_job_valid),
     .job_o         (fault_job),
+    .time_borrow_o (fault_time_borrow),
+    .count_borrow_o(fault_count_borrow),
+    .open_count_o  (fault_open_count),
     .release_o     (fault_release),
     .no_signal_o   (fault_no_signal)
   );
@@ -54,6 +66,9 @@ module equiv_M018
     if (started) begin
       assert (gold_job_valid == fault_job_valid);
       assert (!gold_job_valid || gold_job == fault_job);
+      assert (!gold_job_valid || gold_time_borrow == fault_time_borrow);
+      assert (!gold_job_valid || gold_count_borrow == fault_count_borrow);
+      assert (!gold_job_valid || gold_open_count == fault_open_count);
       assert (gold_release == fault_release);
       assert (gold_no_signal == fault_no_signal);
     end
