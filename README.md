@@ -1,5 +1,112 @@
 # Korat-TIC
 
+Korat-TIC is the digital core of a four-channel timer/counter for IHP SG13G2 at 96 MHz. It arms
+four front-end macros (comparator, prescaler, Gray event counter and a 256-tap delay line),
+turns their tap snapshots and event counts into 64-bit timestamps, runs a measurement on every
+gate of every channel without dead time, and reports to a host over APB4. Settings change only
+through atomic, epoch-numbered commits at gate boundaries.
+
+The specification is [doc/interface.rst](doc/interface.rst); the design review with its
+failing cases is [doc/design_review.rst](doc/design_review.rst), and the test plan is
+[doc/test_plan.rst](doc/test_plan.rst).
+
+```
+            +-----------+  commit, epoch           +--------------------+
+ APB4 ----->|  kt_regs  |------------------------->|    kt_timebase     |----> fe_arm/disarm[4]
+ irq  <-----|  shadow,  |<---- switch -------------| coarse count, ticks|
+            |  active   |                          | arms and tags      |
+            +-----------+                          +--------------------+
+              ^      ^  markers                              | tags
+              |      |                                        v
+              |      |      fe_valid/taps/count[c] -----> kt_capture x4 ----> (kt_calib histogram,
+              |      |                                        |                 not built)
+              |      |                                        v
+              |      +------------------------------- kt_stamp: fine lookup <--- kt_calib tables
+              |                                               | stamps
+              |                                               v
+              |  results                                    kt_seq ---- jobs ----> kt_fin
+              +---------------------------------------------------------------------+
+```
+
+## What works
+
+- Four channels, each armed on every tick of its own schedule (S from 1 us to 1 s, G up to
+  2^30 samples, gates from 10 us to 1,000 s), with deferral and merging of late ticks, a
+  no-signal timeout and the reset rules towards the macros.
+- Capture: a pipelined 256-tap count that absorbs bubbles, overrange detection, Gray decode,
+  48-bit event-count extension with the spacing flag, and in-order pairing of every response
+  with its arm's tag.
+- Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam, from the nominal
+  linear fine table (every stamp is flagged uncalibrated until calibration is built).
+- Reciprocal frequency and period per gate, with the closing stamp of one gate opening the
+  next. kt_fin returns f and 1/f as correctly rounded binary64 and the fractional deviation
+  from the nominal frequency as signed fixed point, with partial, no-signal, no-data, short,
+  gap, uncalibrated, clamp, spacing and saturation flags.
+- The register bank: shadow and active copies of every setting, commits validated against
+  every rule of the specification (PSLVERR with a refusal code), several commits pending on
+  disjoint channels, epochs, shadow locks, kt_fin queue reservations, sticky W1C status, the
+  interrupt line and tear-free result windows. The C register header is
+  [sw/kt_regs.h](sw/kt_regs.h).
+
+## Not built yet
+
+These units and modes are specified but not in `kt_top` yet, and commit validation refuses
+what would need them:
+
+- kt_lsq and the regression mode, kt_stats and the statistics window, kt_dma and the AXI4
+  ring writer (the AXI port is held idle), the four-way merge and the record stream.
+- The calibration engine of kt_calib (histogram, table builder, checks, swap and background
+  recalibration; the fine tables are written by nothing yet) and calibration arms.
+- The ratio, time interval, pulse width, gated totalize and raw streaming modes, and
+  cross-channel arming.
+- The RMS residual and the statistics jobs of kt_fin.
+
+## Measured results
+
+Figures from the last full runs; each names the make target that measured it.
+
+| Figure | Value | Measured by |
+| --- | --- | --- |
+| Tests, unit and top level, under the simulator and Verilator | 66 passed, 0 failed (8 unit testbenches and 25 top-level runs of 21 tests, each under both simulators) | `make test` |
+| Lint checks (Verilator `-Wall` and slang, design and testbenches) | 20 of 20 checks pass | `make lint` |
+| Latches, loops, undriven or multiply driven nets | none | `make elab` |
+| Mutants of the landed units | 21 rows: 19 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| Worst setup slack at 96 MHz, slow corner (1.08 V, 125 C), synthesis report | +0.601 ns | `make synth` |
+| Same, the synthesis tool's layout estimate | +0.31 ns | `make synth` |
+| Cells, registers, area after synthesis | 175,224 cells, 33,995 registers, 2.97 mm² | `make synth` |
+| kt_fin reciprocal job, latency from acceptance to result | 142 cycles | kt_fin unit testbench |
+| kt_fin sustained rate, two recurrence units | 52.3 cycles per reciprocal job | kt_fin unit testbench |
+
+Synthesis builds the netlist for 80 % of the clock period and times it at the full period;
+[tools/README.rst](tools/README.rst) gives the reason. The netlist holds no SRAM macro yet:
+nothing writes the fine tables until the calibration engine is built, so synthesis removes
+them. No layout has been run, so no slack
+after place and route, no hold figure at the fast corner and no equivalence check of a routed
+netlist exist yet. The requirements' precision targets (20 ps RMS and 70 ps worst-case
+single-shot error, regression precision, reconfiguration and streaming) need calibration,
+kt_lsq, kt_dma and the stream, and have not been measured.
+
+## Known issues
+
+- Synthesis meets 96 MHz only with its 80 % margin. Without it, kt_seq's difference from the
+  gate's opening stamp into its job queue misses by 0.60 ns, and a few paths of kt_regs miss.
+- No place and route, fast-corner hold check, equivalence check of a netlist or gate-level
+  simulation has been run (`make pnr` does not exist yet).
+- Coverage and formal targets are not set up yet; they join once every unit runs at the top
+  level.
+- The STREAM refusal code cannot be reached while only mode 0 is built (a stream of one
+  capture per tick always meets the budget), so no test covers it yet. ROOM is not reached at
+  the top level, where reservations never came above 3 of 8; kt_regs' unit testbench covers
+  it.
+- Mutant M011 (a table read for a code above the highest calibrated code) is waived as
+  equivalent at the ports without a proof; the clamp discards that read.
+- When the calibration engine is built, a spacing flag that ends on a calibration response
+  must be carried to the next stamp; kt_capture does not do that yet.
+- The testbench clock is 10.417 ns while FTB is 96,000,000 Hz, so measured frequencies read
+  3.2e-5 high against the true input; the result checks use the model, which is exact, but a
+  precision script must use the testbench period.
+- The edge-near-clock tests rest on the macro model's 3 ps metastability window.
+
 ## Build and test
 
 The flow needs GNU make, Python 3, a C compiler, Verilator 5.052, slang, Verible, and the
@@ -10,7 +117,7 @@ also needs the IHP SG13G2 PDK below `$PDK_ROOT`.
 CI runs the test command below from a clean clone (`.ci/run`):
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
