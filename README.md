@@ -108,7 +108,7 @@ kt_lsq, kt_dma and the stream, and have not been measured.
 - The edge-near-clock tests rest on the macro model's 3 ps metastability window.
 - The full setting ranges (S to 96,000,000 cycles, G to 2^30, timeouts to 2^32 - 1) are
   accepted and every counter is sized for them, but simulation has run only short intervals
-  and gates (S up to a few thousand cycles, G up to a few hundred).
+  and gates (S and G each up to about a thousand in the listed tests).
 
 ## Build and test
 
