@@ -121,6 +121,7 @@ package kt_pkg;
     logic                  epoch_switch;
     logic                  stop;
     logic                  fall_edge;
+    logic                  stream;
   } kt_tag_t;
 
   // capture and stamp records
@@ -202,7 +203,69 @@ package kt_pkg;
     logic [TS_W-1:0]       open_ts;
     logic [FTB_W-1:0]      ftb;
     logic [NOMINAL_W-1:0]  nominal;
+    logic [BLOCK_W-1:0]    block;
   } kt_job_t;
+
+  // regression sums, widths for the largest gate (2^30 samples of 1,000 s at 400 MHz)
+  localparam int unsigned LSQ_X_W = 39;
+  localparam int unsigned LSQ_T_W = 53;
+  localparam int unsigned LSQ_N_W = 31;
+  localparam int unsigned LSQ_SX_W = 69;
+  localparam int unsigned LSQ_ST_W = 83;
+  localparam int unsigned LSQ_SXX_W = 108;
+  localparam int unsigned LSQ_SXT_W = 122;
+  localparam int unsigned LSQ_STT_W = 136;
+
+  // one sample of a channel into the regression sums
+  typedef struct packed {
+    logic               add;
+    logic               close;
+    logic               open;
+    logic [LSQ_X_W-1:0] x;
+    logic [LSQ_T_W-1:0] t;
+  } kt_lsq_sample_t;
+
+  typedef struct packed {
+    logic [LSQ_STT_W-1:0] stt;
+    logic [LSQ_SXT_W-1:0] sxt;
+    logic [LSQ_SXX_W-1:0] sxx;
+    logic [LSQ_ST_W-1:0]  st;
+    logic [LSQ_SX_W-1:0]  sx;
+    logic [LSQ_N_W-1:0]   n;
+  } kt_lsq_sums_t;
+
+  // operands of the other job kinds, in the low bits of kt_fin_job_t.operands
+  localparam int unsigned PULSE_SUM_W = 80;
+  localparam int unsigned STATS_SV_W = 80;
+  localparam int unsigned STATS_SVV_W = 144;
+  localparam int unsigned STATS_SDD_W = 146;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] delta_count_b;
+    logic [TS_W-1:0]    delta_time_b;
+  } kt_ratio_ops_t;
+
+  typedef struct packed {
+    logic [PULSE_SUM_W-1:0] sum_period;
+    logic [PULSE_SUM_W-1:0] sum_width;
+    logic [LSQ_N_W-1:0]     n;
+  } kt_pulse_ops_t;
+
+  typedef struct packed {
+    logic [DEV_W-1:0]       max;
+    logic [DEV_W-1:0]       min;
+    logic [STATS_SDD_W-1:0] sdd;
+    logic [STATS_SVV_W-1:0] svv;
+    logic [STATS_SV_W-1:0]  sv;
+    logic [BLOCK_W-1:0]     k;
+  } kt_stats_ops_t;
+
+  localparam int unsigned OPERAND_W = 576;
+
+  typedef struct packed {
+    kt_job_t              meta;
+    logic [OPERAND_W-1:0] operands;
+  } kt_fin_job_t;
 
   // result record, word 0 in the low bits
   typedef enum logic [3:0] {
@@ -245,6 +308,46 @@ package kt_pkg;
     COMMIT_ERR_FTB     = 4'd8,
     COMMIT_ERR_ROOM    = 4'd9
   } kt_commit_err_e;
+
+  // calibration
+  localparam int unsigned HIST_W = 21;
+  localparam int unsigned CAL_LOG_MIN = 12;
+  localparam int unsigned CAL_LOG_MAX = 20;
+
+  typedef struct packed {
+    logic [NUM_CH-1:0] failed;
+    logic [NUM_CH-1:0] bank;
+    logic [NUM_CH-1:0] calibrated;
+  } kt_cal_status_t;
+
+  // record stream, byte 0 of a record in the low bits
+  typedef enum logic [1:0] {
+    SREC_STAMP    = 2'd0,
+    SREC_MARKER   = 2'd1,
+    SREC_STATUS   = 2'd2,
+    SREC_OVERFLOW = 2'd3
+  } kt_srec_type_e;
+
+  typedef struct packed {
+    logic [7:0]         epoch;
+    logic [3:0]         flags;
+    logic [CH_W-1:0]    channel;
+    kt_srec_type_e      kind;
+    logic [COUNT_W-1:0] count;
+    logic [TS_W-1:0]    time_stamp;
+  } kt_srec_t;
+
+  // ring writer state seen in the registers
+  typedef enum logic {
+    RING_STREAM = 1'b0,
+    RING_RESULT = 1'b1
+  } kt_ring_e;
+
+  typedef struct packed {
+    logic [31:0] old_head;
+    logic [31:0] lost;
+    logic [31:0] head;
+  } kt_ring_regs_t;
 
   // register offsets, global block
   localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;

@@ -59,6 +59,7 @@ module kt_seq_ch
     logic [EPOCH_W-1:0]   epoch;
     logic [FTB_W-1:0]     ftb;
     logic [NOMINAL_W-1:0] nominal;
+    logic [BLOCK_W-1:0]   block;
   } loaded_t;
 
   localparam loaded_t LOADED_RESET = '{
@@ -66,7 +67,8 @@ module kt_seq_ch
       fall_edge: 1'b0,
       epoch: '0,
       ftb: FTB_RESET,
-      nominal: NOMINAL_RESET
+      nominal: NOMINAL_RESET,
+      block: BLOCK_RESET
   };
 
   // halves of the gate differences
@@ -269,7 +271,8 @@ module kt_seq_ch
           fall_edge: active_cfg_i.fall_edge,
           epoch: stamp_i.tag.epoch,
           ftb: active_cfg_i.ftb,
-          nominal: active_cfg_i.nominal
+          nominal: active_cfg_i.nominal,
+          block: active_cfg_i.block
       };
     end
   end
@@ -336,7 +339,8 @@ module kt_seq_ch
           delta_time: closing.delta_time,
           open_ts: opening_q.ts,
           ftb: loaded_q.ftb,
-          nominal: loaded_q.nominal
+          nominal: loaded_q.nominal,
+          block: loaded_q.block
       };
 
   // settings that reciprocal mode does not use
@@ -349,8 +353,7 @@ module kt_seq_ch
       active_cfg_i.sample,
       active_cfg_i.gate,
       active_cfg_i.holdoff,
-      active_cfg_i.timeout,
-      active_cfg_i.block
+      active_cfg_i.timeout
   };
 
 `ifndef SYNTHESIS

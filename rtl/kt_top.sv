@@ -95,6 +95,39 @@ module kt_top
   logic                              result_valid;
   kt_result_t                        result;
 
+  // calibration engine, its arms and its status
+  logic [NUM_CH-1:0]                 cal_want;
+  logic [NUM_CH-1:0]                 cal_armed;
+  logic [NUM_CH-1:0]                 cal_abort;
+  logic [NUM_CH-1:0]                 cal_hit;
+  kt_cal_status_t                    cal_status;
+  logic                              cal_done;
+  logic                              cal_fail;
+
+  // arms triggered by another channel's capture
+  logic [NUM_CH-1:0]                 trig_valid;
+  kt_tag_t [NUM_CH-1:0]              trig_tag;
+
+  // regression sums and the other job sources of the final arithmetic
+  logic [NUM_CH-1:0]                 lsq_valid;
+  kt_lsq_sample_t [NUM_CH-1:0]       lsq_sample;
+  kt_job_t [NUM_CH-1:0]              lsq_meta;
+  logic                              lsq_job_valid;
+  kt_fin_job_t                       lsq_job;
+  logic                              stats_job_valid;
+  kt_fin_job_t                       stats_job;
+  logic [BLOCK_W-1:0]                result_block;
+  logic [NUM_CH-1:0]                 stats_release;
+
+  // record stream and ring writer
+  logic                              stream_valid;
+  kt_srec_t                          stream_rec;
+  logic [1:0][31:0]                  ring_tail;
+  kt_ring_regs_t [1:0]               ring_regs;
+  logic [1:0]                        ring_wm;
+  logic [1:0]                        ring_ovf;
+  logic                              dma_err;
+
   // reset
   kt_rst_sync u_rst_sync (
     .clk_i  (clk_i),

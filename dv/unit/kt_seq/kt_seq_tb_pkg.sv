@@ -298,6 +298,7 @@ package kt_seq_tb_pkg;
     logic [EPOCH_W-1:0]    epoch;
     logic [FTB_W-1:0]      ftb;
     logic [NOMINAL_W-1:0]  nominal;
+    logic [BLOCK_W-1:0]    block;
 
     kt_job_t               jobs[$];
     bit                    releases[$];
@@ -315,6 +316,7 @@ package kt_seq_tb_pkg;
       epoch           = '0;
       ftb             = FTB_RESET;
       nominal         = NOMINAL_RESET;
+      block           = BLOCK_RESET;
       last_job_record = -10;
       record_index    = 0;
       foreach (seen[i]) seen[i] = 0;
@@ -371,6 +373,7 @@ package kt_seq_tb_pkg;
       job.open_ts = gate_stamps[0].ts;
       job.ftb = ftb;
       job.nominal = nominal;
+      job.block = block;
       job.flags = cause;
       job.flags.gap = gate_gap;
       job.flags.no_data = size < 2;
@@ -395,6 +398,7 @@ package kt_seq_tb_pkg;
       fall_edge = cfg.fall_edge;
       ftb       = cfg.ftb;
       nominal   = cfg.nominal;
+      block     = cfg.block;
       epoch     = new_epoch;
     endfunction
 
