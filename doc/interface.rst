@@ -562,7 +562,9 @@ Measurement sequencing
 
 Every tick captures in every mode. Each channel's sequencer keeps the
 settings and epoch loaded at its last switch, and follows its records in
-order.
+order. The gate rules below are the same in every mode but raw streaming.
+Records of triggered arms (below) take no part in them, except that their
+empty records are no-signal events like any other.
 
 * A stamp opens a gate when none is open. A boundary stamp closes the open
   gate and opens the next one, so the closing stamp of one gate is the
@@ -579,13 +581,170 @@ order.
   marker follows it. A partial gate of one stamp is flagged partial and
   no-data, and a stop before any stamp has opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
-  change, above); the switch then loads the new settings.
+  change, above); the switch then loads the new settings, mode included.
+  The old gate is closed by the rules of the old mode, so no result mixes two
+  epochs or two modes.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
   deviation, delta_count and delta_time are zero.
 
 The gate index of a result is the gate index of its opening stamp's tag. The
-results of a channel leave kt_fin in the order their gates closed.
+results of a channel leave kt_fin in the order their gates closed. Every
+switch produces exactly one job marked reserved (the job of the gate it
+closes) or, when it closes no gate, one pulse on ``seq_release[c]``.
+
+Triggered arms
+--------------
+
+Time interval and pulse width arm a channel again on behalf of a capture.
+kt_seq then drives ``trig_valid[c]`` for one cycle with ``trig_tag[c]``, and
+kt_timebase arms channel c as soon as it is free. The tag is the triggering
+capture's tag with kind TRIG (3), boundary, switch and stop cleared, and the
+edge set to the edge that is to be captured. Epoch, gate index and stream bit
+stay those of the triggering capture, so an arm triggered after a switch by
+a capture of the old epoch still belongs to the old epoch. We clear the
+switch flag because a second record carrying it would emit a second marker.
+A record whose tag kind is TRIG is never a boundary or a switch, and only the
+mode that asked for it uses it.
+
+Paired channels
+---------------
+
+In ratio and time interval, the channel in that mode is A and its partner is
+B. B is armed on A's ticks (B's arm source is the partner), so B's tick
+records carry A's gate indices, boundaries and switches. A's sequencer runs
+the gate rules on A's records for the result and follows B's records as
+well. B's own sequencer treats B's records in B's own mode, as for any
+channel.
+
+Reciprocal frequency (mode 0)
+-----------------------------
+
+A gate of two or more stamps gives a job of kind RECIP to kt_fin with
+delta_count = n_close - n_open, delta_time = ts_close - ts_open and open_ts =
+ts_open. A gate of one stamp gives a PASS job flagged no-data.
+
+Regression frequency (mode 1)
+-----------------------------
+
+Every stamp of the gate is a sample. The gate rules decide when gates open
+and close, and each record that moves a gate gives one sample to kt_lsq on
+``lsq_valid[c]`` (x = n_i - n_0 and t = ts_i - ts_0 against the gate's
+opening stamp, modulo 2^LSQ_X_W and 2^LSQ_T_W):
+
+=======================================  =====  =====  =====  =================
+Record                                   add    close  open   x, t
+=======================================  =====  =====  =====  =================
+stamp that opens a gate (none open)      0      0      1      0, 0
+stamp that joins the open gate           1      0      0      from the opening
+boundary stamp, switch stamp (same       1      1      1      from the opening
+edge)
+switch stamp with an edge change         0      1      1      0, 0
+no-signal empty or stop token, gate      0      1      0      0, 0
+open
+=======================================  =====  =====  =====  =================
+
+``lsq_meta[c]`` is meaningful with close. It holds the closing gate's job
+fields exactly as reciprocal mode would give them (flags, samples,
+delta_count, delta_time, open_ts, epoch, gate, F, NOM, reserved), with kind
+LSQ for a gate of two or more stamps and PASS for a no-data gate. Regression
+gates send nothing on ``job_valid``. A channel's samples are at least
+REARM_MIN cycles apart, except that the close of a stop token can follow the
+previous sample in the next cycle.
+
+Ratio A/B (mode 2)
+------------------
+
+A's gate rules give A's gates, and the same rules applied to B's records
+give B's gates; each closed gate has an epoch, a gate index, dn, dt, stamps
+and flags. A's sequencer keeps the two most recent closed B gates that no A
+gate has used. When A's gate closes, its job waits for the B gate of the same
+epoch and gate index, then carries B's dn and dt as ``kt_ratio_ops_t``, the
+flags of both gates ORed, and A's samples. B gates that closed before it with
+another epoch or a lower gate index are dropped. The waiting job leaves
+without B, flagged no-signal and no-data with B's operands zero, when the
+next closed B gate has a higher gate index or another epoch, or when A closes
+its next gate first. A ratio job has kind RECIP when both gates hold two or
+more stamps, and kind PASS flagged no-data otherwise.
+
+For example, when B's input stops, B's boundary arm times out and B's gate
+closes flagged no-signal. The ratio result of that gate is flagged no-signal
+and carries B's dn and dt up to B's last stamp, and the next A gate, which B
+opens late with a gap, gets the gap flag.
+
+Time interval A to B (mode 3)
+-----------------------------
+
+A and B are both armed on A's tick. Each stamp of A from a tick arm starts a
+measurement, and a new one replaces a measurement that is still waiting.
+Each B stamp is then taken as follows, where H is A's HOLDOFF setting:
+
+* If a measurement waits and ts_B - ts_A >= H * 2^16 (sign of the wrapped
+  difference), B pairs with A and the interval is ts_B - ts_A.
+* Otherwise B is early: kt_seq re-arms B through ``trig_valid[B]`` with
+  B's tag, and the next B capture is compared in turn. A B stamp that
+  arrives before A's stamp of the same tick is early as well.
+* A pairing B stamp from a triggered arm whose event count is more than one
+  above that of the B capture that triggered it shows skipped B edges. The
+  measurement is ambiguous: it is counted and left out.
+* An empty record of B, and any record of A that closes the gate without a
+  stamp, drops the waiting measurement without counting it.
+
+The measurement belongs to the gate of its A stamp. A's boundary stamp
+closes the gate at once, because the last measurement of a gate has either
+paired or been replaced by then. Used intervals go to kt_lsq as samples with
+x = 0 and t = the interval. The opening stamp of every gate is sent with
+open, so kt_lsq's sample 0 is a zero placeholder and its N is one more than
+the intervals used. Closes follow the regression table above, with add = 0
+at every A record, and a measurement that pairs in the cycle of a boundary
+goes to kt_lsq in the cycle after it, into the new gate. kt_seq keeps the
+count of used intervals (delta_count), the count of ambiguous ones
+(samples), and the minimum and maximum interval (delta_time and open_ts) in
+``lsq_meta``. A gate that used no interval is flagged no-data and has kind
+PASS, and a gate that left one or more out is flagged ambiguous.
+
+Pulse width and duty (mode 4)
+-----------------------------
+
+Let E be the channel's configured edge and E' the other one. Each stamp of a
+tick arm starts a measurement r1 and triggers an arm of E'. The first TRIG
+stamp of E' after it (f) triggers an arm of E, and the first TRIG stamp of E
+after f (r2) completes the measurement. A new tick stamp abandons a
+measurement that has not completed, an empty record abandons it, and any
+other TRIG stamp is ignored. With rising edges counted, the whole periods
+between the captures are::
+
+    p  = n_r2 - n_r1
+    pw = n_f - n_r1       (E rising)
+    pw = n_f - n_r1 - 1   (E falling)
+
+and the measurement adds, in units of T/65536::
+
+    sum_width  += p * (ts_f - ts_r1) - pw * (ts_r2 - ts_r1)
+    sum_period += ts_r2 - ts_r1
+    n          += p
+
+so that sum_width / n is the mean width and sum_width / sum_period the mean
+duty, with the skipped periods removed. The sums of ``kt_pulse_ops_t`` are
+88 bits wide and signed (sum_width can go below zero on a jittered input),
+and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
+at the tick stamps as in reciprocal mode, and a gate with n = 0 is flagged
+no-data with kind PASS.
+
+Gated totalize (mode 5)
+-----------------------
+
+With its own schedule as arm source the channel follows reciprocal mode
+exactly, and the job of a gate of two or more stamps has kind RECIP and
+mode 5. With the partner P as arm source, each tick stamp of P triggers an
+arm of the channel's edge with P's tag, and every TRIG stamp of the channel
+is a boundary. Gate-by-partner totalize is *not built yet*.
+
+Raw streaming (mode 6)
+----------------------
+
+No gate is kept and no job is made. Every switch gives a release, and an
+empty record not caused by a stop still sets NO_SIGNAL[c].
 
 Result flags
 ------------
@@ -804,6 +963,9 @@ Table swap and lookup in one cycle                 the lookup uses the old bank
 Commit accepted in the reset window                its arms wait until the window ends
 Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
                                                    kt_fin, each channel's jobs in order
+Records of A and B of a pair in one cycle          A's record is taken first
+Boundary stamp of A and a pairing B stamp in one   the interval goes to the new gate and to
+cycle (time interval)                              kt_lsq one cycle after the close
 =================================================  ==========================================
 
 Latencies
@@ -812,8 +974,10 @@ Latencies
 These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
-the marker is emitted. kt_seq hands a gate job to kt_fin 2 to 9 cycles after
-the closing record. From the response cycle (or token pop) to the
-sequencer, every record takes the same number of cycles. A result reaches its
+the marker is emitted. kt_seq hands a gate job to kt_fin 3 to 10 cycles after
+the closing record (a ratio job waits for B on top of that), sends a sample
+to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
+boundary), and drives a triggered arm 2 cycles after the triggering
+record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
 kt_fin's queue holds no other job.
