@@ -562,8 +562,8 @@ Measurement sequencing
 
 Every tick captures in every mode. Each channel's sequencer keeps the
 settings and epoch loaded at its last switch, and follows its records in
-order. The gate rules below are the same in every mode but raw streaming.
-Records of triggered arms (below) take no part in them, except that their
+order. The gate rules below are the same in every mode. Records of triggered
+arms (below) take no part in them, except that their
 empty records are no-signal events like any other.
 
 * A stamp opens a gate when none is open. A boundary stamp closes the open
@@ -655,17 +655,22 @@ previous sample in the next cycle.
 Ratio A/B (mode 2)
 ------------------
 
-A's gate rules give A's gates, and the same rules applied to B's records
-give B's gates; each closed gate has an epoch, a gate index, dn, dt, stamps
-and flags. A's sequencer keeps the two most recent closed B gates that no A
-gate has used. When A's gate closes, its job waits for the B gate of the same
-epoch and gate index, then carries B's dn and dt as ``kt_ratio_ops_t``, the
-flags of both gates ORed, and A's samples. B gates that closed before it with
-another epoch or a lower gate index are dropped. The waiting job leaves
-without B, flagged no-signal and no-data with B's operands zero, when the
-next closed B gate has a higher gate index or another epoch, or when A closes
-its next gate first. A ratio job has kind RECIP when both gates hold two or
-more stamps, and kind PASS flagged no-data otherwise.
+B's own sequencer closes B's gates by the gate rules, whatever B's mode, and
+offers each closed gate (epoch, gate index, dn, dt, stamps and flags) to A's
+sequencer. A switch of B that closes no gate is offered as well, as a gate of
+B's new epoch that comes before every gate of that epoch. A's sequencer keeps
+the two most recent B gates that no A gate has used, dropping the oldest when
+a third arrives. When A's gate closes, its job waits for the B gate of the
+same epoch and gate index, and then carries B's dn and dt as
+``kt_ratio_ops_t``, the flags of both gates ORed, and A's samples. Epochs and
+gate indices are compared by the sign of their wrapped difference. While A's
+job waits, B gates of an older epoch, or of the same epoch and a lower gate
+index, are dropped. The waiting job leaves without B, flagged no-signal and
+no-data with B's operands zero, when the next B gate has a newer epoch or a
+higher gate index, or when A closes its next gate (in any mode) first. A
+ratio job has kind RECIP when both gates hold two or more stamps, and kind
+PASS flagged no-data otherwise. A PASS job carries delta_count and
+delta_time zero.
 
 For example, when B's input stops, B's boundary arm times out and B's gate
 closes flagged no-signal. The ratio result of that gate is flagged no-signal
@@ -676,29 +681,37 @@ Time interval A to B (mode 3)
 -----------------------------
 
 A and B are both armed on A's tick. Each stamp of A from a tick arm starts a
-measurement, and a new one replaces a measurement that is still waiting.
-Each B stamp is then taken as follows, where H is A's HOLDOFF setting:
+measurement, and a new one replaces a measurement that is still waiting. Any
+other record of A (empty or token) ends the waiting measurement, and so does
+a switch out of time interval. B is the channel named by A's active partner
+setting. Each B stamp is then taken as follows, where H is the HOLDOFF
+setting loaded with A's stamp:
 
-* If a measurement waits and ts_B - ts_A >= H * 2^16 (sign of the wrapped
-  difference), B pairs with A and the interval is ts_B - ts_A.
-* Otherwise B is early: kt_seq re-arms B through ``trig_valid[B]`` with
-  B's tag, and the next B capture is compared in turn. A B stamp that
-  arrives before A's stamp of the same tick is early as well.
+* If B's epoch is A's and a measurement waits with ts_B - ts_A >= H * 2^16
+  (sign of the wrapped difference), B pairs with A and the interval is
+  ts_B - ts_A.
+* Otherwise, if B's epoch is A's, B is early: kt_seq re-arms B through
+  ``trig_valid[B]`` with B's tag, and the next B capture is compared in
+  turn. A B stamp that arrives before A's stamp of the same tick is early as
+  well, and so is a B stamp of a newer epoch than A's while A's active mode
+  is time interval (B switched first).
+* A B stamp of an older epoch than A's is ignored.
 * A pairing B stamp from a triggered arm whose event count is more than one
-  above that of the B capture that triggered it shows skipped B edges. The
+  above that of the B stamp before it shows skipped B edges. The
   measurement is ambiguous: it is counted and left out.
-* An empty record of B, and any record of A that closes the gate without a
-  stamp, drops the waiting measurement without counting it.
+* An empty record of B of A's epoch drops the waiting measurement without
+  counting it.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
 paired or been replaced by then. Used intervals go to kt_lsq as samples with
 x = 0 and t = the interval. The opening stamp of every gate is sent with
 open, so kt_lsq's sample 0 is a zero placeholder and its N is one more than
-the intervals used. Closes follow the regression table above, with add = 0
-at every A record, and a measurement that pairs in the cycle of a boundary
-goes to kt_lsq in the cycle after it, into the new gate. kt_seq keeps the
-count of used intervals (delta_count), the count of ambiguous ones
+the intervals used. Opens and closes follow the regression table above, with
+add = 0 at every A record. An interval reaches kt_lsq three cycles after its
+B record, in one sample with any open or close of A in that cycle, and the
+add comes first, so it joins the gate that was open when it paired. kt_seq
+keeps the count of used intervals (delta_count), the count of ambiguous ones
 (samples), and the minimum and maximum interval (delta_time and open_ts) in
 ``lsq_meta``. A gate that used no interval is flagged no-data and has kind
 PASS, and a gate that left one or more out is flagged ambiguous.
@@ -743,8 +756,9 @@ is a boundary. Gate-by-partner totalize is *not built yet*.
 Raw streaming (mode 6)
 ----------------------
 
-No gate is kept and no job is made. Every switch gives a release, and an
-empty record not caused by a stop still sets NO_SIGNAL[c].
+Gates are kept by the gate rules, so that a ratio partner can use them, but
+no job and no sample is made. Every switch gives a release, and an empty
+record not caused by a stop still sets NO_SIGNAL[c].
 
 Result flags
 ------------
@@ -964,8 +978,8 @@ Commit accepted in the reset window                its arms wait until the windo
 Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
                                                    kt_fin, each channel's jobs in order
 Records of A and B of a pair in one cycle          A's record is taken first
-Boundary stamp of A and a pairing B stamp in one   the interval goes to the new gate and to
-cycle (time interval)                              kt_lsq one cycle after the close
+Boundary stamp of A and a pairing B stamp in one   the interval belongs to the new gate
+cycle (time interval)
 =================================================  ==========================================
 
 Latencies
@@ -976,8 +990,8 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 3 to 10 cycles after
 the closing record (a ratio job waits for B on top of that), sends a sample
-to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
-boundary), and drives a triggered arm 2 cycles after the triggering
+to kt_lsq 2 cycles after its record (an interval 3 cycles after its B
+record), and drives a triggered arm 2 cycles after the triggering
 record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
 kt_fin's queue holds no other job.

@@ -110,7 +110,8 @@ package kt_pkg;
   typedef enum logic [1:0] {
     TAG_MEAS   = 2'd0,
     TAG_CAL    = 2'd1,
-    TAG_SWITCH = 2'd2
+    TAG_SWITCH = 2'd2,
+    TAG_TRIG   = 2'd3
   } kt_tag_kind_e;
 
   typedef struct packed {
@@ -266,6 +267,18 @@ package kt_pkg;
     kt_job_t              meta;
     logic [OPERAND_W-1:0] operands;
   } kt_fin_job_t;
+
+  // A gate as the sequencer closed it, offered to the partner channel's sequencer. none marks a
+  // switch that closed no gate.
+  typedef struct packed {
+    logic                  none;
+    logic                  several;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [COUNT_W-1:0]    delta_count;
+    logic [TS_W-1:0]       delta_time;
+  } kt_seq_close_t;
 
   // result record, word 0 in the low bits
   typedef enum logic [3:0] {

@@ -1,52 +1,54 @@
 `include "kt_assert.svh"
 
-// Measurement sequencer for the four channels, reciprocal mode.
-// Each channel's sequencer turns its stamp records into gate jobs, which wait
-// in a small per-channel queue. The upper halves of a job's differences are
-// finished at the queue's output, and a round-robin arbiter then passes one job
-// per cycle to the final arithmetic, keeping each channel's jobs in order.
+// Measurement sequencer for the four channels.
+// Each channel's sequencer turns its stamp records into gate jobs, regression samples and, in the
+// paired modes, gates offered to the partner's sequencer. Gate jobs wait in a small per-channel
+// queue, and a round-robin arbiter passes one job per cycle to the final arithmetic, keeping each
+// channel's jobs in order.
 module kt_seq
   import kt_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic       [NUM_CH-1:0] stamp_valid_i,
-  input  kt_stamp_t  [NUM_CH-1:0] stamp_i,
-  input  kt_ch_cfg_t [NUM_CH-1:0] active_cfg_i,
-  output logic                    job_valid_o,
-  output kt_job_t                 job_o,
-  output logic       [NUM_CH-1:0] release_o,
-  output logic       [NUM_CH-1:0] no_signal_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic           [NUM_CH-1:0] stamp_valid_i,
+  input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
+  input  kt_ch_cfg_t     [NUM_CH-1:0] active_cfg_i,
+  output logic                        job_valid_o,
+  output kt_fin_job_t                 job_o,
+  output logic           [NUM_CH-1:0] lsq_valid_o,
+  output kt_lsq_sample_t [NUM_CH-1:0] lsq_sample_o,
+  output kt_job_t        [NUM_CH-1:0] lsq_meta_o,
+  output logic           [NUM_CH-1:0] trig_valid_o,
+  output kt_tag_t        [NUM_CH-1:0] trig_tag_o,
+  output logic           [NUM_CH-1:0] release_o,
+  output logic           [NUM_CH-1:0] no_signal_o
 );
 
-  // A channel's jobs come from records at least REARM_MIN cycles apart,
-  // except that a stop token can follow the record before it at once. The
-  // arbiter serves a waiting channel within NUM_CH cycles, so two entries
-  // are enough.
-  localparam int unsigned JOB_QUEUE_DEPTH = 2;
-  localparam int unsigned TIME_LOW_W = TS_W / 2;
-  localparam int unsigned TIME_HIGH_W = TS_W - TIME_LOW_W;
-  localparam int unsigned COUNT_LOW_W = COUNT_W / 2;
-  localparam int unsigned COUNT_HIGH_W = COUNT_W - COUNT_LOW_W;
+  // A channel pushes at most three jobs in three cycles (a ratio gate forced out of its holding
+  // register, then a gate and a stop token right behind it), and the arbiter serves a waiting
+  // channel within NUM_CH cycles.
+  localparam int unsigned JOB_QUEUE_DEPTH = 4;
 
-  // job whose upper halves of delta_time and delta_count still hold the closing stamp's bits
+  // Only the ratio operands are made here so far, so the queue keeps just those bits.
+  localparam int unsigned QUEUED_OPERAND_W = $bits(kt_ratio_ops_t);
+
   typedef struct packed {
-    logic                    time_borrow;
-    logic                    count_borrow;
-    logic [COUNT_HIGH_W-1:0] open_count_high;
-    kt_job_t                 job;
+    kt_job_t                     meta;
+    logic [QUEUED_OPERAND_W-1:0] operands;
   } entry_t;
 
-  logic    [NUM_CH-1:0]              closed_valid;
-  kt_job_t [NUM_CH-1:0]              closed_job;
-  logic    [NUM_CH-1:0]              closed_time_borrow;
-  logic    [NUM_CH-1:0]              closed_count_borrow;
-  logic    [NUM_CH-1:0][COUNT_W-1:0] closed_open_count;
-  entry_t  [NUM_CH-1:0]              closed_entry;
-  logic    [NUM_CH-1:0]              queued;
-  entry_t  [NUM_CH-1:0]              queued_entry;
-  kt_job_t [NUM_CH-1:0]              queued_job;
-  logic    [NUM_CH-1:0]              grant;
+  logic          [NUM_CH-1:0]           close_valid;
+  kt_seq_close_t [NUM_CH-1:0]           close;
+  logic          [NUM_CH-1:0]           closed_valid;
+  kt_fin_job_t   [NUM_CH-1:0]           closed_job;
+  entry_t        [NUM_CH-1:0]           closed_entry;
+  logic          [NUM_CH-1:0]           queued;
+  entry_t        [NUM_CH-1:0]           queued_entry;
+  kt_fin_job_t   [NUM_CH-1:0]           queued_job;
+  logic          [NUM_CH-1:0]           grant;
+  logic          [NUM_CH-1:0]           trig_request;
+  kt_tag_t       [NUM_CH-1:0]           trig_request_tag;
+  logic          [NUM_CH-1:0][CH_W-1:0] trig_target;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_seq_ch #(
@@ -54,23 +56,28 @@ module kt_seq
     ) u_channel (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .stamp_valid_i (stamp_valid_i[ch]),
-      .stamp_i       (stamp_i[ch]),
+      .stamp_valid_i (stamp_valid_i),
+      .stamp_i       (stamp_i),
       .active_cfg_i  (active_cfg_i[ch]),
+      .close_valid_i (close_valid),
+      .close_i       (close),
+      .close_valid_o (close_valid[ch]),
+      .close_o       (close[ch]),
       .job_valid_o   (closed_valid[ch]),
       .job_o         (closed_job[ch]),
-      .time_borrow_o (closed_time_borrow[ch]),
-      .count_borrow_o(closed_count_borrow[ch]),
-      .open_count_o  (closed_open_count[ch]),
+      .lsq_valid_o   (lsq_valid_o[ch]),
+      .lsq_sample_o  (lsq_sample_o[ch]),
+      .lsq_meta_o    (lsq_meta_o[ch]),
+      .trig_valid_o  (trig_request[ch]),
+      .trig_tag_o    (trig_request_tag[ch]),
+      .trig_channel_o(trig_target[ch]),
       .release_o     (release_o[ch]),
       .no_signal_o   (no_signal_o[ch])
     );
 
     assign closed_entry[ch] = '{
-            time_borrow: closed_time_borrow[ch],
-            count_borrow: closed_count_borrow[ch],
-            open_count_high: closed_open_count[ch][COUNT_W-1:COUNT_LOW_W],
-            job: closed_job[ch]
+            meta: closed_job[ch].meta,
+            operands: closed_job[ch].operands[QUEUED_OPERAND_W-1:0]
         };
 
     kt_seq_queue #(
@@ -86,35 +93,13 @@ module kt_seq
       .entry_o(queued_entry[ch])
     );
 
-    // upper halves of the differences
-    always_comb begin
-      queued_job[ch] = queued_entry[ch].job;
-      queued_job[ch].delta_time[TS_W-1:TIME_LOW_W] =
-          queued_entry[ch].job.delta_time[TS_W-1:TIME_LOW_W]
-          - queued_entry[ch].job.open_ts[TS_W-1:TIME_LOW_W]
-          - TIME_HIGH_W'(queued_entry[ch].time_borrow);
-      queued_job[ch].delta_count[COUNT_W-1:COUNT_LOW_W] =
-          queued_entry[ch].job.delta_count[COUNT_W-1:COUNT_LOW_W]
-          - queued_entry[ch].open_count_high
-          - COUNT_HIGH_W'(queued_entry[ch].count_borrow);
-    end
+    assign queued_job[ch] = '{
+            meta: queued_entry[ch].meta,
+            operands: OPERAND_W'(queued_entry[ch].operands)
+        };
 
-`ifndef SYNTHESIS
-    // The finished halves must agree with one subtraction over the whole width.
-    logic [   TS_W-1:0] time_plain;
-    logic [COUNT_W-1:0] count_plain;
-
-    assign time_plain = queued_entry[ch].job.delta_time
-        - {queued_entry[ch].job.open_ts[TS_W-1:TIME_LOW_W], TIME_LOW_W'(0)}
-        - {TIME_HIGH_W'(queued_entry[ch].time_borrow), TIME_LOW_W'(0)};
-    assign count_plain = queued_entry[ch].job.delta_count
-        - {queued_entry[ch].open_count_high, COUNT_LOW_W'(0)}
-        - {COUNT_HIGH_W'(queued_entry[ch].count_borrow), COUNT_LOW_W'(0)};
-`endif
-
-    `KT_ASSERT(upper_halves_match,
-               queued[ch] |-> queued_job[ch].delta_time == time_plain
-                   && queued_job[ch].delta_count == count_plain)
+    `KT_ASSERT(operands_fit,
+               closed_valid[ch] |-> (closed_job[ch].operands >> QUEUED_OPERAND_W) == '0)
   end
 
   kt_seq_arb u_arb (
@@ -127,13 +112,44 @@ module kt_seq
     .job_o      (job_o)
   );
 
+  // A channel re-arms its partner, and the pairing rules give each channel one partner that can
+  // ask for it.
+  always_comb begin
+    trig_valid_o = '0;
+    trig_tag_o   = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (trig_request[ch]) begin
+        trig_valid_o[trig_target[ch]] = 1'b1;
+        trig_tag_o[trig_target[ch]]   = trig_request_tag[ch];
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
-  logic delta_time_positive;
-  assign delta_time_positive = !job_o.delta_time[TS_W-1] && job_o.delta_time != '0;
+  logic [NUM_CH-1:0][CH_W:0] requests_per_target;
+
+  always_comb begin
+    requests_per_target = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (trig_request[ch]) begin
+        requests_per_target[trig_target[ch]] += 1'b1;
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_target
+    `KT_ASSERT(one_trigger_per_target, requests_per_target[ch] <= (CH_W + 1)'(1))
+  end
 `endif
 
-  `KT_ASSERT(gate_length_positive, (job_valid_o && job_o.kind == JOB_RECIP) |-> delta_time_positive)
+`ifndef SYNTHESIS
+  logic delta_time_positive;
+  assign delta_time_positive = !job_o.meta.delta_time[TS_W-1] && job_o.meta.delta_time != '0;
+`endif
+
+  `KT_ASSERT(gate_length_positive,
+             (job_valid_o && job_o.meta.kind == JOB_RECIP) |-> delta_time_positive)
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
-  `KT_ASSERT_KNOWN(channel_flags_known, {release_o, no_signal_o})
+  `KT_ASSERT_KNOWN(channel_flags_known, {release_o, no_signal_o, lsq_valid_o})
 
 endmodule

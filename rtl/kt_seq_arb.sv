@@ -4,13 +4,13 @@
 module kt_seq_arb
   import kt_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic    [NUM_CH-1:0] request_i,
-  input  kt_job_t [NUM_CH-1:0] job_i,
-  output logic    [NUM_CH-1:0] grant_o,
-  output logic                 job_valid_o,
-  output kt_job_t              job_o
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic        [NUM_CH-1:0] request_i,
+  input  kt_fin_job_t [NUM_CH-1:0] job_i,
+  output logic        [NUM_CH-1:0] grant_o,
+  output logic                     job_valid_o,
+  output kt_fin_job_t              job_o
 );
 
   logic [CH_W-1:0] first_q;

@@ -1,30 +1,35 @@
 `include "kt_assert.svh"
 
-// Gate sequencer of one channel, reciprocal mode.
-// Records are taken one per cycle in arrival order: stamps open, extend and
-// close gates, empty records close a gate on its last stamp, and switch
-// records close the old epoch's gate and load the new settings. The lower
-// halves of the time and count differences from the opening stamp are worked
-// out for every stamp while the record is decoded, so a closed gate leaves as
-// a job in the same cycle. The upper halves leave as the stamp's own bits with
-// the borrow, and kt_seq takes the opening's off behind the job queue.
+// Gate sequencer of one channel.
+// A record is registered together with its full time and count distance from the gate's opening
+// stamp, and decided in the next cycle: stamps open, extend and close gates, empty records close
+// a gate on its last stamp, and switch records close the old epoch's gate and load the new
+// settings. A closed gate leaves as a job, as regression samples to kt_lsq, or, in ratio mode,
+// waits in a holding register until the partner's gate of the same index has closed.
 module kt_seq_ch
   import kt_pkg::*;
 #(
   parameter int unsigned CHANNEL = 0
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     stamp_valid_i,
-  input  kt_stamp_t                stamp_i,
-  input  kt_ch_cfg_t               active_cfg_i,
-  output logic                     job_valid_o,
-  output kt_job_t                  job_o,
-  output logic                     time_borrow_o,
-  output logic                     count_borrow_o,
-  output logic       [COUNT_W-1:0] open_count_o,
-  output logic                     release_o,
-  output logic                     no_signal_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic           [NUM_CH-1:0] stamp_valid_i,
+  input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
+  input  kt_ch_cfg_t                  active_cfg_i,
+  input  logic           [NUM_CH-1:0] close_valid_i,
+  input  kt_seq_close_t  [NUM_CH-1:0] close_i,
+  output logic                        close_valid_o,
+  output kt_seq_close_t               close_o,
+  output logic                        job_valid_o,
+  output kt_fin_job_t                 job_o,
+  output logic                        lsq_valid_o,
+  output kt_lsq_sample_t              lsq_sample_o,
+  output kt_job_t                     lsq_meta_o,
+  output logic                        trig_valid_o,
+  output kt_tag_t                     trig_tag_o,
+  output logic           [  CH_W-1:0] trig_channel_o,
+  output logic                        release_o,
+  output logic                        no_signal_o
 );
 
   typedef enum logic [1:0] {
@@ -41,13 +46,10 @@ module kt_seq_ch
     logic               clamp;
   } opening_t;
 
-  // latest stamp, as its distance from the opening one in lower halves, and as its own upper
-  // halves with the borrows out of the lower ones
+  // distance of the latest stamp from the opening one
   typedef struct packed {
     logic [TS_W-1:0]    delta_time;
     logic [COUNT_W-1:0] delta_count;
-    logic               time_borrow;
-    logic               count_borrow;
     logic               uncal;
     logic               clamp;
   } latest_t;
@@ -56,6 +58,8 @@ module kt_seq_ch
   typedef struct packed {
     kt_mode_e             mode;
     logic                 fall_edge;
+    logic [CH_W-1:0]      partner;
+    logic [HOLDOFF_W-1:0] holdoff;
     logic [EPOCH_W-1:0]   epoch;
     logic [FTB_W-1:0]     ftb;
     logic [NOMINAL_W-1:0] nominal;
@@ -65,65 +69,156 @@ module kt_seq_ch
   localparam loaded_t LOADED_RESET = '{
       mode: MODE_RECIP,
       fall_edge: 1'b0,
+      partner: CH_W'(CHANNEL),
+      holdoff: '0,
       epoch: '0,
       ftb: FTB_RESET,
       nominal: NOMINAL_RESET,
       block: BLOCK_RESET
   };
 
-  // halves of the gate differences
-  localparam int unsigned TIME_LOW_W = TS_W / 2;
-  localparam int unsigned COUNT_LOW_W = COUNT_W / 2;
+  // closed gate of this channel waiting for the partner's, or ready to leave
+  typedef struct packed {
+    logic            wait_partner;
+    logic [CH_W-1:0] partner;
+    logic            several;
+    kt_fin_job_t     job;
+  } held_t;
 
-  gate_state_e                        state_q;
-  gate_state_e                        state_d;
-  loaded_t                            loaded_q;
-  loaded_t                            loaded_d;
-  opening_t                           opening_q;
-  logic             [ GATE_IDX_W-1:0] gate_q;
-  logic                               gap_q;
-  logic                               gap_d;
-  latest_t                            latest_q;
-  latest_t                            latest_d;
-  logic             [  SAMPLES_W-1:0] samples_q;
-  logic             [  SAMPLES_W-1:0] samples_d;
-  logic                               spacing_q;
-  logic                               spacing_d;
+  localparam int unsigned PARTNER_SLOTS = 2;
 
-  opening_t                           current;
-  logic             [ TIME_LOW_W-1:0] time_low;
-  logic                               time_borrow;
-  logic             [COUNT_LOW_W-1:0] count_low;
-  logic                               count_borrow;
-  latest_t                            distance;
-  latest_t                            closing;
-  logic                               is_switch;
-  logic                               by_stop;
-  logic                               timeout;
-  logic                               gate_open;
-  logic                               close;
-  logic                               close_on_current;
-  logic                               several;
-  logic                               open_new;
-  logic                               open_with_gap;
-  logic                               add;
-  logic                               reserve;
-  logic                               release_d;
-  logic                               no_signal_d;
-  logic                               load;
-  kt_result_flags_t                   close_cause;
-  kt_result_flags_t                   close_flags;
-  logic             [  SAMPLES_W-1:0] samples_added;
+  // stage 0: record and its distance from the opening stamp
+  logic                                 own_valid;
+  kt_stamp_t                            own;
+  logic                                 record_valid_q;
+  kt_stamp_t                            record_q;
+  logic             [         TS_W-1:0] distance_time_q;
+  logic             [      COUNT_W-1:0] distance_count_q;
 
+  // gate state
+  gate_state_e                          state_q;
+  gate_state_e                          state_d;
+  loaded_t                              loaded_q;
+  loaded_t                              loaded_d;
+  opening_t                             opening_q;
+  logic             [   GATE_IDX_W-1:0] gate_q;
+  logic                                 gap_q;
+  logic                                 gap_d;
+  latest_t                              latest_q;
+  logic             [    SAMPLES_W-1:0] samples_q;
+  logic             [    SAMPLES_W-1:0] samples_d;
+  logic                                 spacing_q;
+  logic                                 spacing_d;
+
+  // stage 1 decision
+  opening_t                             current;
+  latest_t                              distance;
+  latest_t                              closing;
+  logic                                 is_switch;
+  logic                                 by_stop;
+  logic                                 timeout;
+  logic                                 gate_open;
+  logic                                 close;
+  logic                                 close_on_current;
+  logic                                 several;
+  logic                                 open_new;
+  logic                                 open_with_gap;
+  logic                                 add;
+  logic                                 reserve;
+  logic                                 switch_alone;
+  logic                                 no_signal_d;
+  logic                                 load;
+  kt_mode_e                             new_mode;
+  kt_result_flags_t                     close_cause;
+  kt_result_flags_t                     close_flags;
+  logic             [    SAMPLES_W-1:0] samples_added;
+  kt_job_t                              closed_meta;
+  kt_job_t                              gate_meta;
+
+  // outputs by mode
+  logic                                 release_d;
+  logic                                 lsq_valid_d;
+  kt_lsq_sample_t                       lsq_sample_d;
+  logic                                 new_valid;
+  logic                                 new_wait;
+
+  // time interval
+  logic                                 partner_valid;
+  logic             [         CH_W-1:0] partner_stage1_q;
+  logic             [    HOLDOFF_W-1:0] interval_holdoff;
+  logic                                 interval_start;
+  logic                                 interval_keep;
+  logic                                 interval_add;
+  logic             [      LSQ_T_W-1:0] interval_t;
+  logic             [      COUNT_W-1:0] interval_used;
+  logic             [    SAMPLES_W-1:0] interval_ambiguous;
+  logic             [         TS_W-1:0] interval_minimum;
+  logic             [         TS_W-1:0] interval_maximum;
+
+  // partner gates and the holding register
+  logic                                 held_valid_q;
+  held_t                                held_q;
+  logic                                 held_valid_d;
+  held_t                                held_d;
+  kt_seq_close_t    [PARTNER_SLOTS-1:0] slot_q;
+  logic             [PARTNER_SLOTS-1:0] slot_valid_q;
+  kt_seq_close_t    [PARTNER_SLOTS-1:0] slot_d;
+  logic             [PARTNER_SLOTS-1:0] slot_valid_d;
+  logic                                 slot_shift;
+  logic             [         CH_W-1:0] source;
+  logic                                 slot_push;
+  logic                                 slot_pop;
+  kt_seq_close_t                        head;
+  logic                                 head_valid;
+  logic             [      EPOCH_W-1:0] epoch_ahead;
+  logic             [   GATE_IDX_W-1:0] gate_ahead;
+  logic                                 head_match;
+  logic                                 head_older;
+  logic                                 head_newer;
+  logic                                 held_waiting;
+  logic                                 held_leaves;
+  logic                                 held_forced;
+  kt_fin_job_t                          held_out;
+  kt_fin_job_t                          new_job;
+  kt_ratio_ops_t                        ratio_ops;
+
+  // stage 0
+  assign own_valid = stamp_valid_i[CHANNEL];
+  assign own       = stamp_i[CHANNEL];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+    end else begin
+      record_valid_q <= own_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (own_valid) begin
+      record_q         <= own;
+      distance_time_q  <= own.ts - opening_q.ts;
+      distance_count_q <= own.count - opening_q.count;
+    end
+  end
+
+  // stage 1
   assign current = '{
-          ts: stamp_i.ts,
-          count: stamp_i.count,
-          uncal: stamp_i.flags.uncal,
-          clamp: stamp_i.flags.clamp | stamp_i.flags.overrange
+          ts: record_q.ts,
+          count: record_q.count,
+          uncal: record_q.flags.uncal,
+          clamp: record_q.flags.clamp | record_q.flags.overrange
       };
 
-  assign is_switch = stamp_i.tag.epoch_switch;
-  assign by_stop = stamp_i.flags.by_stop;
+  assign distance = '{
+          delta_time: distance_time_q,
+          delta_count: distance_count_q,
+          uncal: current.uncal,
+          clamp: current.clamp
+      };
+
+  assign is_switch = record_q.tag.epoch_switch;
+  assign by_stop = record_q.flags.by_stop;
 
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
@@ -138,16 +233,19 @@ module kt_seq_ch
     open_with_gap    = 1'b0;
     add              = 1'b0;
     reserve          = 1'b0;
-    release_d        = 1'b0;
+    switch_alone     = 1'b0;
     no_signal_d      = 1'b0;
     load             = 1'b0;
     close_cause      = '0;
     state_d          = state_q;
 
-    if (stamp_valid_i) begin
-      unique case (stamp_i.kind)
+    if (record_valid_q) begin
+      unique case (record_q.kind)
+        // records of triggered arms serve only the mode that asked for them
         REC_STAMP: begin
-          if (is_switch) begin
+          if (record_q.tag.kind == TAG_TRIG) begin
+            // no gate rule
+          end else if (is_switch) begin
             load     = 1'b1;
             open_new = 1'b1;
             if (gate_open) begin
@@ -160,7 +258,7 @@ module kt_seq_ch
                 open_with_gap          = 1'b1;
               end
             end else begin
-              release_d     = 1'b1;
+              switch_alone  = 1'b1;
               open_with_gap = state_q == GATE_WAIT;
             end
           end else begin
@@ -171,7 +269,7 @@ module kt_seq_ch
                 open_with_gap = 1'b1;
               end
               default: begin
-                if (stamp_i.tag.boundary) begin
+                if (record_q.tag.boundary) begin
                   close            = 1'b1;
                   close_on_current = 1'b1;
                   open_new         = 1'b1;
@@ -195,7 +293,7 @@ module kt_seq_ch
               reserve               = is_switch;
               close_cause.no_signal = 1'b1;
             end else begin
-              release_d = is_switch;
+              switch_alone = is_switch;
             end
           end
         end
@@ -209,7 +307,7 @@ module kt_seq_ch
             reserve             = 1'b1;
             close_cause.partial = 1'b1;
           end else begin
-            release_d = 1'b1;
+            switch_alone = 1'b1;
           end
         end
 
@@ -222,54 +320,31 @@ module kt_seq_ch
     end
   end
 
-  // Distance of this stamp from the opening one. Only the lower halves are subtracted here,
-  // because the stamp comes straight from a register and the result still passes the close
-  // decision and the queue's write select.
-  assign {time_borrow, time_low} = {1'b0, current.ts[TIME_LOW_W-1:0]}
-      - {1'b0, opening_q.ts[TIME_LOW_W-1:0]};
-  assign {count_borrow, count_low} = {1'b0, current.count[COUNT_LOW_W-1:0]}
-      - {1'b0, opening_q.count[COUNT_LOW_W-1:0]};
-
-  assign distance = '{
-          delta_time: {current.ts[TS_W-1:TIME_LOW_W], time_low},
-          delta_count: {current.count[COUNT_W-1:COUNT_LOW_W], count_low},
-          time_borrow: time_borrow,
-          count_borrow: count_borrow,
-          uncal: current.uncal,
-          clamp: current.clamp
-      };
+  assign new_mode = load ? active_cfg_i.mode : loaded_q.mode;
 
   // gate counters and flags
   always_comb begin
     gap_d     = gap_q;
-    latest_d  = latest_q;
     samples_d = samples_q;
     spacing_d = spacing_q;
     loaded_d  = loaded_q;
 
     if (open_new) begin
-      gap_d = open_with_gap;
-      latest_d = '{
-          delta_time: {current.ts[TS_W-1:TIME_LOW_W], TIME_LOW_W'(0)},
-          delta_count: {current.count[COUNT_W-1:COUNT_LOW_W], COUNT_LOW_W'(0)},
-          time_borrow: 1'b0,
-          count_borrow: 1'b0,
-          uncal: current.uncal,
-          clamp: current.clamp
-      };
+      gap_d     = open_with_gap;
       samples_d = SAMPLES_W'(1);
       spacing_d = 1'b0;
     end else if (add) begin
-      latest_d  = distance;
       samples_d = samples_added;
-      spacing_d = spacing_q | stamp_i.flags.spacing;
+      spacing_d = spacing_q | record_q.flags.spacing;
     end
 
     if (load) begin
       loaded_d = '{
           mode: active_cfg_i.mode,
           fall_edge: active_cfg_i.fall_edge,
-          epoch: stamp_i.tag.epoch,
+          partner: active_cfg_i.partner,
+          holdoff: active_cfg_i.holdoff,
+          epoch: record_q.tag.epoch,
           ftb: active_cfg_i.ftb,
           nominal: active_cfg_i.nominal,
           block: active_cfg_i.block
@@ -280,21 +355,17 @@ module kt_seq_ch
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= GATE_IDLE;
-      loaded_q    <= LOADED_RESET;
-      samples_q   <= '0;
-      spacing_q   <= 1'b0;
-      gap_q       <= 1'b0;
-      release_o   <= 1'b0;
-      no_signal_o <= 1'b0;
+      state_q   <= GATE_IDLE;
+      loaded_q  <= LOADED_RESET;
+      samples_q <= '0;
+      spacing_q <= 1'b0;
+      gap_q     <= 1'b0;
     end else begin
-      state_q     <= state_d;
-      loaded_q    <= loaded_d;
-      samples_q   <= samples_d;
-      spacing_q   <= spacing_d;
-      gap_q       <= gap_d;
-      release_o   <= release_d;
-      no_signal_o <= no_signal_d;
+      state_q   <= state_d;
+      loaded_q  <= loaded_d;
+      samples_q <= samples_d;
+      spacing_q <= spacing_d;
+      gap_q     <= gap_d;
     end
   end
 
@@ -302,10 +373,10 @@ module kt_seq_ch
   always_ff @(posedge clk_i) begin
     if (open_new) begin
       opening_q <= current;
-      gate_q    <= stamp_i.tag.gate;
-    end
-    if (open_new || add) begin
-      latest_q <= latest_d;
+      gate_q    <= record_q.tag.gate;
+      latest_q  <= '{delta_time: '0, delta_count: '0, uncal: current.uncal, clamp: current.clamp};
+    end else if (add) begin
+      latest_q <= distance;
     end
   end
 
@@ -318,15 +389,24 @@ module kt_seq_ch
     close_flags.gap     = gap_q;
     close_flags.uncal   = opening_q.uncal | closing.uncal;
     close_flags.clamp   = opening_q.clamp | closing.clamp;
-    close_flags.spacing = spacing_q | (close_on_current & stamp_i.flags.spacing);
+    close_flags.spacing = spacing_q | (close_on_current & record_q.flags.spacing);
     close_flags.no_data = !several;
   end
 
-  assign job_valid_o = close;
-  assign time_borrow_o = closing.time_borrow;
-  assign count_borrow_o = closing.count_borrow;
-  assign open_count_o = opening_q.count;
-  assign job_o = '{
+  always_comb begin
+    closed_meta = gate_meta;
+    if (loaded_q.mode == MODE_TI) begin
+      closed_meta.kind            = (interval_used != '0) ? JOB_RECIP : JOB_PASS;
+      closed_meta.flags.no_data   = interval_used == '0;
+      closed_meta.flags.ambiguous = interval_ambiguous != '0;
+      closed_meta.samples         = interval_ambiguous;
+      closed_meta.delta_count     = interval_used;
+      closed_meta.delta_time      = interval_minimum;
+      closed_meta.open_ts         = interval_maximum;
+    end
+  end
+
+  assign gate_meta = '{
           kind: several ? JOB_RECIP : JOB_PASS,
           channel: CH_W'(CHANNEL),
           mode: loaded_q.mode,
@@ -343,60 +423,295 @@ module kt_seq_ch
           block: loaded_q.block
       };
 
-  // settings that reciprocal mode does not use
+  // The gate offered to a partner, or a switch that closed none. It leaves unregistered, so that
+  // the partner sees it in the cycle after this record's decision, as it sees its own.
+  assign close_valid_o = close || switch_alone;
+  assign close_o = '{
+          none: !close,
+          several: several,
+          epoch: close ? loaded_q.epoch : record_q.tag.epoch,
+          gate: gate_q,
+          flags: close_flags,
+          delta_count: closing.delta_count,
+          delta_time: closing.delta_time
+      };
+
+  // regression samples
+  always_comb begin
+    lsq_sample_d = '0;
+    if (loaded_q.mode == MODE_LSQ) begin
+      lsq_sample_d.add   = add || close_on_current;
+      lsq_sample_d.close = close;
+    end
+    if (loaded_q.mode == MODE_TI) begin
+      lsq_sample_d.close = close;
+    end
+    lsq_sample_d.open = open_new && new_mode inside {MODE_LSQ, MODE_TI};
+    if (lsq_sample_d.add) begin
+      lsq_sample_d.x = distance.delta_count[LSQ_X_W-1:0];
+      lsq_sample_d.t = distance.delta_time[LSQ_T_W-1:0];
+    end
+
+    // an interval paired in the previous cycle goes in ahead of this record's close
+    if (interval_add) begin
+      lsq_sample_d.add = 1'b1;
+      lsq_sample_d.t   = interval_t;
+    end
+  end
+
+  assign lsq_valid_d = lsq_sample_d.add || lsq_sample_d.close || lsq_sample_d.open;
+
+  // A switch into or out of raw streaming, or one that closes no gate, hands back the
+  // reservation, because no job is made for it.
+  assign release_d   = switch_alone || (close && reserve && loaded_q.mode == MODE_RAW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_o   <= 1'b0;
+      no_signal_o <= 1'b0;
+      lsq_valid_o <= 1'b0;
+    end else begin
+      release_o   <= release_d;
+      no_signal_o <= no_signal_d;
+      lsq_valid_o <= lsq_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lsq_valid_d) begin
+      lsq_sample_o <= lsq_sample_d;
+      lsq_meta_o   <= closed_meta;
+      if (closed_meta.kind == JOB_RECIP) begin
+        lsq_meta_o.kind <= JOB_LSQ;
+      end
+    end
+  end
+
+  // time interval against the partner
+  assign partner_valid = stamp_valid_i[active_cfg_i.partner]
+      && stamp_i[active_cfg_i.partner].kind != REC_TOKEN;
+  assign interval_holdoff = own.tag.epoch_switch ? active_cfg_i.holdoff : loaded_q.holdoff;
+  assign interval_start = record_valid_q && record_q.kind == REC_STAMP
+      && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
+  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
+
+  // the partner that a re-arm goes to, as it was when its B record came in
+  always_ff @(posedge clk_i) begin
+    partner_stage1_q <= active_cfg_i.partner;
+    trig_channel_o   <= partner_stage1_q;
+  end
+
+  kt_seq_ti u_interval (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .a_valid_i   (own_valid && own.kind == REC_STAMP),
+    .a_ts_i      (own.ts),
+    .a_holdoff_i (interval_holdoff),
+    .b_valid_i   (partner_valid),
+    .b_stamp_i   (stamp_i[active_cfg_i.partner]),
+    .start_i     (interval_start),
+    .keep_i      (interval_keep),
+    .start_ts_i  (record_q.ts),
+    .epoch_i     (loaded_d.epoch),
+    .mode_ti_i   (new_mode == MODE_TI),
+    .active_ti_i (active_cfg_i.mode == MODE_TI),
+    .gate_open_i (open_new),
+    .trig_valid_o(trig_valid_o),
+    .trig_tag_o  (trig_tag_o),
+    .add_o       (interval_add),
+    .add_t_o     (interval_t),
+    .used_o      (interval_used),
+    .ambiguous_o (interval_ambiguous),
+    .minimum_o   (interval_minimum),
+    .maximum_o   (interval_maximum)
+  );
+
+  // gate jobs of the modes that give one
+  assign new_valid  = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_TOTAL};
+  assign new_wait   = loaded_q.mode == MODE_RATIO;
+  assign new_job    = '{meta: closed_meta, operands: '0};
+
+  // partner gates, oldest first; a full list drops its oldest
+  // Partner gates are routed by the state after this cycle's record, so that a gate of A and
+  // one of B in the same cycle are taken in that order.
+  assign source     = (held_valid_d && held_d.wait_partner) ? held_d.partner : loaded_d.partner;
+  assign slot_push  = close_valid_i[source];
+  assign head       = slot_q[0];
+  assign head_valid = slot_valid_q[0];
+
+  // a push onto a full list drops the oldest
+  assign slot_shift = slot_pop || (slot_push && slot_valid_q[PARTNER_SLOTS-1]);
+
+  always_comb begin
+    slot_valid_d = slot_valid_q;
+    slot_d       = slot_q;
+    if (slot_shift) begin
+      slot_valid_d = {1'b0, slot_valid_q[PARTNER_SLOTS-1:1]};
+      slot_d[0]    = slot_q[1];
+    end
+    if (slot_push) begin
+      if (slot_valid_d[0]) begin
+        slot_valid_d[1] = 1'b1;
+        slot_d[1]       = close_i[source];
+      end else begin
+        slot_valid_d[0] = 1'b1;
+        slot_d[0]       = close_i[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slot_q <= slot_d;
+  end
+
+  // partner gate against the waiting gate, by the sign of the wrapped differences
+  assign held_waiting = held_valid_q && held_q.wait_partner;
+  assign epoch_ahead  = head.epoch - held_q.job.meta.epoch;
+  assign gate_ahead   = head.gate - held_q.job.meta.gate;
+
+  always_comb begin
+    head_match = 1'b0;
+    head_older = 1'b0;
+    head_newer = 1'b0;
+    if (held_waiting && head_valid) begin
+      if (epoch_ahead == '0) begin
+        if (head.none) begin
+          head_older = 1'b1;
+        end else if (gate_ahead == '0) begin
+          head_match = 1'b1;
+        end else if (gate_ahead[GATE_IDX_W-1]) begin
+          head_older = 1'b1;
+        end else begin
+          head_newer = 1'b1;
+        end
+      end else if (epoch_ahead[EPOCH_W-1]) begin
+        head_older = 1'b1;
+      end else begin
+        head_newer = 1'b1;
+      end
+    end
+  end
+
+  // A switch of the partner that closed no gate is used up once it has sent a gate away,
+  // because nothing of an older epoch can follow it.
+  assign slot_pop = head_match || head_older || (head_newer && head.none);
+
+  // holding register
+  assign held_forced = held_waiting && close && !head_match;
+  assign held_leaves = held_valid_q && (!held_q.wait_partner || head_match || head_newer
+                                        || held_forced);
+
+  assign ratio_ops = '{delta_count_b: head.delta_count, delta_time_b: head.delta_time};
+
+  always_comb begin
+    held_out = held_q.job;
+    if (held_q.wait_partner) begin
+      if (head_match) begin
+        held_out.meta.flags = held_q.job.meta.flags | head.flags;
+        if (held_q.several && head.several) begin
+          held_out.operands = OPERAND_W'(ratio_ops);
+        end else begin
+          held_out.meta.kind          = JOB_PASS;
+          held_out.meta.flags.no_data = 1'b1;
+        end
+      end else begin
+        held_out.meta.kind            = JOB_PASS;
+        held_out.meta.flags.no_data   = 1'b1;
+        held_out.meta.flags.no_signal = 1'b1;
+      end
+      if (held_out.meta.kind == JOB_PASS) begin
+        held_out.meta.delta_count = '0;
+        held_out.meta.delta_time  = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    held_valid_d = held_valid_q && !held_leaves;
+    held_d       = held_q;
+    job_valid_o  = 1'b0;
+    job_o        = new_job;
+
+    if (held_leaves) begin
+      job_valid_o = 1'b1;
+      job_o       = held_out;
+    end else if (new_valid && !new_wait && !held_valid_q) begin
+      job_valid_o = 1'b1;
+    end
+
+    if (new_valid && (new_wait || held_valid_q)) begin
+      held_valid_d = 1'b1;
+      held_d = '{
+          wait_partner: new_wait,
+          partner: loaded_q.partner,
+          several: several,
+          job: new_job
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= held_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_q <= held_d;
+  end
+
+  // settings the sequencer does not use
   logic unused_cfg;
   assign unused_cfg = ^{
       active_cfg_i.enable,
       active_cfg_i.stream,
       active_cfg_i.arm_source,
-      active_cfg_i.partner,
       active_cfg_i.sample,
       active_cfg_i.gate,
-      active_cfg_i.holdoff,
       active_cfg_i.timeout
   };
 
-`ifndef SYNTHESIS
-  logic [   TS_W-1:0] time_joined;
-  logic [COUNT_W-1:0] count_joined;
-  logic               distance_plain;
-
-  assign time_joined = {
-    current.ts[TS_W-1:TIME_LOW_W] - opening_q.ts[TS_W-1:TIME_LOW_W] - TIME_LOW_W'(time_borrow),
-    time_low
-  };
-  assign count_joined = {
-    current.count[COUNT_W-1:COUNT_LOW_W] - opening_q.count[COUNT_W-1:COUNT_LOW_W]
-        - (COUNT_W - COUNT_LOW_W)'(count_borrow),
-    count_low
-  };
-  assign distance_plain = time_joined == current.ts - opening_q.ts
-      && count_joined == current.count - opening_q.count;
-`endif
-
   // record kinds and tags
   `KT_ASSERT(record_kind_valid,
-             stamp_valid_i |-> stamp_i.kind inside {REC_STAMP, REC_EMPTY, REC_TOKEN})
-  `KT_ASSERT(token_is_switch, (stamp_valid_i && stamp_i.kind == REC_TOKEN) |-> is_switch)
+             record_valid_q |-> record_q.kind inside {REC_STAMP, REC_EMPTY, REC_TOKEN})
+  `KT_ASSERT(token_is_switch, (record_valid_q && record_q.kind == REC_TOKEN) |-> is_switch)
   `KT_ASSERT(start_token_gate_closed,
-             (stamp_valid_i && stamp_i.kind == REC_TOKEN && !stamp_i.tag.stop) |-> !gate_open)
+             (record_valid_q && record_q.kind == REC_TOKEN && !record_q.tag.stop) |-> !gate_open)
   `KT_ASSERT(stop_disarm_no_switch,
-             (stamp_valid_i && stamp_i.kind == REC_EMPTY && by_stop) |-> !is_switch)
+             (record_valid_q && record_q.kind == REC_EMPTY && by_stop) |-> !is_switch)
 
-  // no result mixes two epochs
-  `KT_ASSERT(epoch_matches, (stamp_valid_i && !is_switch) |-> stamp_i.tag.epoch == loaded_q.epoch)
+  // The distance is taken against the opening stamp before the record in stage 1 has been
+  // decided, so a stamp must never follow the previous record in the next cycle.
+  `KT_ASSERT_NEVER(stamp_back_to_back, own_valid && own.kind == REC_STAMP && record_valid_q)
 
-  // only reciprocal mode is built
-  `KT_ASSERT(mode_reciprocal, loaded_q.mode == MODE_RECIP)
+  // No result mixes two epochs. A re-arm can still carry the epoch before the last switch.
+  `KT_ASSERT(
+      epoch_matches,
+      (record_valid_q && !is_switch && record_q.tag.kind != TAG_TRIG) |-> record_q.tag.epoch == loaded_q.epoch)
+
+  // modes that are built
+  `KT_ASSERT(mode_built,
+             loaded_q.mode inside {MODE_RECIP, MODE_LSQ, MODE_RATIO, MODE_TI, MODE_TOTAL, MODE_RAW})
 
   // every switch gives one reserved job or one release, and nothing else does
-  `KT_ASSERT(switch_reserves_or_releases,
-             (release_d || (close && reserve)) == (stamp_valid_i && is_switch))
-  `KT_ASSERT_NEVER(release_and_job, release_d && close)
+  `KT_ASSERT(
+      switch_reserves_or_releases,
+      (release_d || (close && reserve && loaded_q.mode != MODE_RAW)) == (record_valid_q && is_switch))
+  `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
 
   `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
 
-  // split differences against the plain subtraction
-  `KT_ASSERT(distance_matches, (add || close_on_current) |-> distance_plain)
+  // the holding register never drops a gate
+  `KT_ASSERT(held_not_lost, (held_valid_q && new_valid) |-> held_leaves)
 
 endmodule

@@ -86,7 +86,7 @@ module kt_top
   logic [NUM_CH-1:0]                 marker;
 
   logic                              job_valid;
-  kt_job_t                           job;
+  kt_fin_job_t                       job;
   logic [NUM_CH-1:0]                 seq_release;
   logic [NUM_CH-1:0]                 no_signal;
 
@@ -248,6 +248,11 @@ module kt_top
     .active_cfg_i  (active_cfg),
     .job_valid_o   (job_valid),
     .job_o         (job),
+    .lsq_valid_o   (lsq_valid),
+    .lsq_sample_o  (lsq_sample),
+    .lsq_meta_o    (lsq_meta),
+    .trig_valid_o  (trig_valid),
+    .trig_tag_o    (trig_tag),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
   );
@@ -257,7 +262,7 @@ module kt_top
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .job_valid_i    (job_valid),
-    .job_i          (job),
+    .job_i          (job.meta),
     .free_o         (fin_free),
     .reserved_enq_o (fin_reserved_enq),
     .result_valid_o (result_valid),
@@ -279,6 +284,10 @@ module kt_top
   assign wstrb_o   = '0;
   assign wlast_o   = 1'b0;
   assign bready_o  = 1'b0;
+
+  // kt_fin reads the job's fields only until it takes the operands of the other job kinds
+  logic unused_job_operands;
+  assign unused_job_operands = ^job.operands;
 
   logic unused_inputs;
   assign unused_inputs = ^{awready_i, wready_i, bvalid_i, bid_i, bresp_i, global_cfg};

@@ -25,6 +25,28 @@ package kt_seq_tb_pkg;
     CASE_START,
     CASE_STAY_STOPPED,
     CASE_BACK_TO_BACK_JOBS,
+    CASE_LSQ_OPEN,
+    CASE_LSQ_JOIN,
+    CASE_LSQ_BOUNDARY,
+    CASE_LSQ_CLOSE_ONLY,
+    CASE_LSQ_EDGE_CHANGE,
+    CASE_MODE_CHANGE,
+    CASE_TOTAL_JOB,
+    CASE_RAW_SWITCH,
+    CASE_RATIO_MATCH,
+    CASE_RATIO_MATCH_FLAGGED,
+    CASE_RATIO_NEWER_PARTNER,
+    CASE_RATIO_FORCED,
+    CASE_RATIO_OLDER_DROPPED,
+    CASE_TI_PAIR_TICK,
+    CASE_TI_PAIR_REARMED,
+    CASE_TI_EARLY,
+    CASE_TI_EARLY_BEFORE_A,
+    CASE_TI_AMBIGUOUS,
+    CASE_TI_SAME_CYCLE,
+    CASE_TI_LOST,
+    CASE_TI_GATE_RESULT,
+    CASE_TI_NO_INTERVAL,
     CASE_COUNT
   } case_e;
 
@@ -34,12 +56,25 @@ package kt_seq_tb_pkg;
     kt_fine_t    fine;
     kt_ch_cfg_t  cfg;
     int unsigned gap;
+    int          at;
   endclass
+
+  // modes that the sequencer builds; ratio partners are drawn at random here, so their epochs
+  // never meet and their gates leave without the partner's
+  function automatic kt_mode_e random_mode();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 3) return MODE_RECIP;
+    if (pick < 6) return MODE_LSQ;
+    if (pick < 7) return MODE_TOTAL;
+    if (pick < 8) return MODE_RAW;
+    return MODE_RATIO;
+  endfunction
 
   function automatic kt_ch_cfg_t random_cfg(bit enable, bit fall_edge);
     kt_ch_cfg_t cfg;
     cfg.enable     = enable;
-    cfg.mode       = MODE_RECIP;
+    cfg.mode       = random_mode();
     cfg.fall_edge  = fall_edge;
     cfg.stream     = 1'($urandom);
     cfg.arm_source = kt_arm_source_e'(1'($urandom));
@@ -102,9 +137,13 @@ package kt_seq_tb_pkg;
       epoch_counter = '0;
     endfunction
 
-    local function logic [EPOCH_W-1:0] take_epoch();
+    static function logic [EPOCH_W-1:0] take_shared_epoch();
       epoch_counter = epoch_counter + 1'b1;
       return epoch_counter;
+    endfunction
+
+    local function logic [EPOCH_W-1:0] take_epoch();
+      return take_shared_epoch();
     endfunction
 
     local function void start_schedule(int unsigned length);
@@ -216,6 +255,7 @@ package kt_seq_tb_pkg;
     function stimulus next();
       stimulus item = new();
       item.cap   = '0;
+      item.at    = -1;
       item.fine  = kt_fine_t'($urandom);
       item.cfg   = cfg;
       item.cap.count = count;
@@ -279,11 +319,244 @@ package kt_seq_tb_pkg;
     endfunction
   endclass
 
+
+  // Records of a ratio or time interval pair, channel A = 0 and its partner B = 1, both armed on
+  // A's ticks. Each tick puts A's record a few cycles after the tick and B's up to 3 cycles before
+  // or 20 after A's. Commits switch both at a boundary with one epoch, stops and restarts take
+  // both, and a restart picks ratio or time interval. Re-arms of B are inserted as the model asks
+  // for them.
+  class pair_source;
+    localparam int unsigned CH_A = 0;
+    localparam int unsigned CH_B = 1;
+
+    stimulus               items[2][$];
+    bit                    running;
+    int                    tick_time;
+    int unsigned           ticks;
+    int unsigned           gate_length;
+    bit                    first_arm;
+    bit                    change_pending;
+    bit                    stop_pending;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_ch_cfg_t            cfg[2];
+    logic [COUNT_W-1:0]    count[2];
+    kt_mode_e              pair_mode;
+    logic [COUNT_W-1:0]    driven_count;
+
+    function new(int start);
+      running        = 1'b0;
+      tick_time      = start;
+      change_pending = 1'b0;
+      stop_pending   = 1'b0;
+      count[0]       = COUNT_W'({$urandom, $urandom});
+      count[1]       = COUNT_W'({$urandom, $urandom});
+      driven_count   = count[1];
+    endfunction
+
+    local function kt_ch_cfg_t pair_cfg(int unsigned side, bit enable, bit fall_edge);
+      kt_ch_cfg_t result;
+      result            = random_cfg(enable, fall_edge);
+      result.mode       = (side == 0) ? pair_mode : MODE_RECIP;
+      result.holdoff    = ($urandom_range(0, 2) == 0) ? '0 : HOLDOFF_W'($urandom_range(1, 25));
+      result.arm_source = (side == 0) ? ARM_OWN : ARM_PARTNER;
+      result.partner    = CH_W'((side == 0) ? CH_B : CH_A);
+      return result;
+    endfunction
+
+    local function stimulus blank(int at);
+      stimulus item = new();
+      item.cap  = '0;
+      item.fine = kt_fine_t'($urandom);
+      item.gap  = 0;
+      item.at   = at;
+      return item;
+    endfunction
+
+    local function void push_token(int unsigned side, int at, bit stop);
+      stimulus item = blank(at);
+      item.cfg                  = cfg[side];
+      item.cap.kind             = REC_TOKEN;
+      item.cap.tag.kind         = TAG_SWITCH;
+      item.cap.tag.epoch        = epoch;
+      item.cap.tag.epoch_switch = 1'b1;
+      item.cap.tag.stop         = stop;
+      item.cap.tag.fall_edge    = cfg[side].fall_edge;
+      item.cap.count            = count[side];
+      items[side].push_back(item);
+    endfunction
+
+    local function void push_arm(int unsigned side, int at, bit boundary, bit switch_arm,
+                                 bit empty);
+      stimulus item = blank(at);
+      item.cfg                  = cfg[side];
+      item.cap.tag.kind         = TAG_MEAS;
+      item.cap.tag.epoch        = epoch;
+      item.cap.tag.gate         = gate;
+      item.cap.tag.boundary     = boundary;
+      item.cap.tag.epoch_switch = switch_arm;
+      item.cap.tag.fall_edge    = cfg[side].fall_edge;
+      if (empty) begin
+        item.cap.kind  = REC_EMPTY;
+        item.cap.count = count[side];
+      end else begin
+        count[side]          = count[side] + COUNT_W'($urandom_range(40, 160));
+        item.cap.kind        = REC_STAMP;
+        item.cap.count       = count[side];
+        item.cap.code        = CODE_W'($urandom_range(0, TAPS));
+        item.cap.overrange   = $urandom_range(0, 39) == 0;
+        item.cap.spacing     = $urandom_range(0, 39) == 0;
+        item.fine.fine       = FINE_W'($urandom_range(0, FULL_FINE));
+        item.fine.uncal      = $urandom_range(0, 9) == 0;
+        item.fine.clamp      = $urandom_range(0, 29) == 0;
+      end
+      items[side].push_back(item);
+    endfunction
+
+    // The record of a re-arm of B, placed among B's queued records. Counts of the records behind
+    // it move up by its own step, and a step above one is a skipped edge.
+    function void insert_triggered(kt_tag_t tag, int at);
+      stimulus item = blank(at);
+      int position;
+      logic [COUNT_W-1:0] step;
+      step = ($urandom_range(0, 3) == 0) ? COUNT_W'($urandom_range(2, 4)) : COUNT_W'(1);
+      position = 0;
+      while (position < items[1].size() && items[1][position].at < at) begin
+        position++;
+      end
+      while (position < items[1].size() && items[1][position].at <= at + 2) begin
+        at = items[1][position].at + 3;
+        position++;
+      end
+      if (position > 0 && items[1][position - 1].at >= at - 2) begin
+        at = items[1][position - 1].at + 3;
+      end
+      item.at = at;
+      item.cfg = cfg[1];
+      item.cap.kind = REC_STAMP;
+      item.cap.tag = tag;
+      item.cap.count = (position == 0) ? driven_count : items[1][position - 1].cap.count;
+      item.cap.count = item.cap.count + step;
+      item.cap.code = CODE_W'($urandom_range(0, TAPS));
+      item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
+      for (int i = position; i < items[1].size(); i++) begin
+        items[1][i].cap.count = items[1][i].cap.count + step;
+        if (items[1][i].at <= at + 2) begin
+          items[1][i].at = at + 3;
+        end
+        if (i + 1 < items[1].size() && items[1][i + 1].at <= items[1][i].at + 2) begin
+          items[1][i + 1].at = items[1][i].at + 3;
+        end
+      end
+      count[1] = count[1] + step;
+      items[1].insert(position, item);
+    endfunction
+
+    // the records of the next tick, or of a start or stop
+    function void next_tick();
+      int a_at;
+      int b_at;
+      bit boundary;
+      bit switch_arm;
+      tick_time += $urandom_range(40, 90);
+
+      if (!running) begin
+        epoch = channel_source::take_shared_epoch();
+        pair_mode = ($urandom_range(0, 1) == 0) ? MODE_RATIO : MODE_TI;
+        cfg[0] = pair_cfg(0, 1'b1, 1'($urandom));
+        cfg[1] = pair_cfg(1, 1'b1, 1'($urandom));
+        push_token(0, tick_time, 1'b0);
+        push_token(1, tick_time + $urandom_range(0, 2), 1'b0);
+        running     = 1'b1;
+        first_arm   = 1'b1;
+        ticks       = 0;
+        gate_length = $urandom_range(2, 5);
+        return;
+      end
+
+      if (stop_pending) begin
+        stop_pending = 1'b0;
+        epoch = channel_source::take_shared_epoch();
+        cfg[0] = pair_cfg(0, 1'b0, cfg[0].fall_edge);
+        cfg[1] = pair_cfg(1, 1'b0, cfg[1].fall_edge);
+        push_token(0, tick_time, 1'b1);
+        push_token(1, tick_time + $urandom_range(0, 3), 1'b1);
+        running = 1'b0;
+        return;
+      end
+
+      boundary   = first_arm || ticks >= gate_length;
+      switch_arm = 1'b0;
+      if (boundary) begin
+        ticks = 1;
+        if (first_arm) begin
+          gate = '0;
+        end else if (change_pending) begin
+          change_pending = 1'b0;
+          epoch = channel_source::take_shared_epoch();
+          cfg[0] = pair_cfg(0, 1'b1, ($urandom_range(0, 2) == 0) ? !cfg[0].fall_edge
+                                                                 : cfg[0].fall_edge);
+          cfg[1] = pair_cfg(1, 1'b1, cfg[1].fall_edge);
+          gate = '0;
+          gate_length = $urandom_range(2, 5);
+          switch_arm = 1'b1;
+        end else begin
+          gate = gate + 1'b1;
+        end
+        first_arm = 1'b0;
+      end else begin
+        ticks++;
+      end
+
+      a_at = tick_time + $urandom_range(0, 3);
+      // B in A's cycle, up to 3 cycles before it, 30 ns (3 cycles) after it, or later
+      unique case ($urandom_range(0, 5))
+        0: b_at = a_at;
+        1: b_at = a_at - int'($urandom_range(1, 3));
+        2: b_at = a_at + 3;
+        default: b_at = a_at + int'($urandom_range(0, 20));
+      endcase
+      push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0);
+      push_arm(1, b_at, boundary, switch_arm, $urandom_range(0, 9) == 0);
+
+      if (!change_pending && $urandom_range(0, 11) == 0) begin
+        change_pending = 1'b1;
+      end else if ($urandom_range(0, 29) == 0) begin
+        stop_pending = 1'b1;
+      end
+    endfunction
+  endclass
+
   typedef enum int {
     GATE_IDLE,
     GATE_WAIT,
     GATE_OPEN
   } model_state_e;
+
+  // a closed gate as a partner's sequencer sees it
+  typedef struct {
+    bit                    none;
+    bit                    several;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [COUNT_W-1:0]    delta_count;
+    logic [TS_W-1:0]       delta_time;
+  } model_close_t;
+
+  // a re-arm with the cycle it must appear in
+  typedef struct {
+    kt_tag_t     tag;
+    logic [CH_W-1:0] target;
+    int          due;
+  } trig_expect_t;
+
+  // a regression sample with the cycle it must appear in
+  typedef struct {
+    kt_lsq_sample_t sample;
+    kt_job_t        meta;
+    int             due;
+  } lsq_expect_t;
 
   // One channel's expected behaviour, written from the sequencing rules. A gate
   // is kept as the list of its stamps and every job field is worked out from
@@ -295,17 +568,39 @@ package kt_seq_tb_pkg;
     bit                    gate_gap;
     kt_mode_e              mode;
     bit                    fall_edge;
+    logic [CH_W-1:0]       partner;
+    logic [HOLDOFF_W-1:0]  holdoff;
     logic [EPOCH_W-1:0]    epoch;
     logic [FTB_W-1:0]      ftb;
     logic [NOMINAL_W-1:0]  nominal;
     logic [BLOCK_W-1:0]    block;
 
-    kt_job_t               jobs[$];
+    kt_fin_job_t           jobs[$];
     bit                    releases[$];
     bit                    no_signals[$];
+    lsq_expect_t           samples[$];
+    model_close_t          closes[$];
     int unsigned           seen[CASE_COUNT];
     int                    last_job_record;
     int                    record_index;
+
+    // ratio: the gate waiting for the partner's, and the partner's gates not yet used
+    bit                    pending;
+    kt_fin_job_t           pending_job;
+    bit                    pending_several;
+    logic [CH_W-1:0]       pending_partner;
+    model_close_t          partner_gates[$];
+
+    // time interval: the measurement waiting for B and the gate's figures
+    bit                    waiting;
+    logic [TS_W-1:0]       waiting_ts;
+    logic [TS_W-1:0]       threshold;
+    logic [COUNT_W-1:0]    b_previous_count;
+    logic [COUNT_W-1:0]    used;
+    logic [SAMPLES_W-1:0]  ambiguous;
+    logic [TS_W-1:0]       minimum;
+    logic [TS_W-1:0]       maximum;
+    trig_expect_t          triggers[$];
 
     function new(int unsigned channel);
       this.channel    = CH_W'(channel);
@@ -313,12 +608,20 @@ package kt_seq_tb_pkg;
       gate_gap        = 1'b0;
       mode            = MODE_RECIP;
       fall_edge       = 1'b0;
+      partner         = CH_W'(channel);
       epoch           = '0;
       ftb             = FTB_RESET;
       nominal         = NOMINAL_RESET;
       block           = BLOCK_RESET;
       last_job_record = -10;
       record_index    = 0;
+      pending         = 1'b0;
+      holdoff         = '0;
+      waiting         = 1'b0;
+      used            = '0;
+      ambiguous       = '0;
+      minimum         = '0;
+      maximum         = '0;
       foreach (seen[i]) seen[i] = 0;
     endfunction
 
@@ -348,14 +651,42 @@ package kt_seq_tb_pkg;
     endfunction
 
     local function void open_gate(kt_stamp_t stamp, bit gap);
+      used      = '0;
+      ambiguous = '0;
+      minimum   = '0;
+      maximum   = '0;
       gate_stamps.delete();
       gate_stamps.push_back(stamp);
       gate_gap = gap;
       state = GATE_OPEN;
     endfunction
 
-    local function void close_gate(kt_result_flags_t cause, bit reserved);
+    local function void push_job(kt_fin_job_t job);
+      jobs.push_back(job);
+      if (last_job_record == record_index - 1) begin
+        seen[CASE_BACK_TO_BACK_JOBS]++;
+      end
+      last_job_record = record_index;
+    endfunction
+
+    // the waiting ratio gate leaves without its partner's
+    local function void leave_alone();
+      kt_fin_job_t job;
+      job = pending_job;
+      job.meta.kind = JOB_PASS;
+      job.meta.flags.no_data = 1'b1;
+      job.meta.flags.no_signal = 1'b1;
+      job.meta.delta_count = '0;
+      job.meta.delta_time = '0;
+      push_job(job);
+      pending = 1'b0;
+    endfunction
+
+    // the closed gate's job fields; the closing stamp is the last of the list
+    local function kt_job_t close_gate(kt_result_flags_t cause, bit reserved);
       kt_job_t job;
+      model_close_t offered;
+      kt_result_flags_t gate_flags;
       int unsigned size;
       int unsigned last;
       size = gate_stamps.size();
@@ -385,37 +716,235 @@ package kt_seq_tb_pkg;
           job.flags.spacing = 1'b1;
         end
       end
-      jobs.push_back(job);
-      if (last_job_record == record_index - 1) begin
-        seen[CASE_BACK_TO_BACK_JOBS]++;
+      gate_flags = job.flags;
+
+      if (mode == MODE_TI) begin
+        job.kind = (used != 0) ? JOB_RECIP : JOB_PASS;
+        job.flags.no_data = used == 0;
+        job.flags.ambiguous = ambiguous != 0;
+        job.samples = ambiguous;
+        job.delta_count = used;
+        job.delta_time = minimum;
+        job.open_ts = maximum;
+        seen[(used != 0) ? CASE_TI_GATE_RESULT : CASE_TI_NO_INTERVAL]++;
       end
-      last_job_record = record_index;
+
+      offered = '{none: 1'b0, several: size >= 2, epoch: epoch, gate: job.gate,
+                  flags: gate_flags, delta_count: gate_stamps[last].count - gate_stamps[0].count,
+                  delta_time: gate_stamps[last].ts - gate_stamps[0].ts};
+      closes.push_back(offered);
+
+      // a gate that closes forces a waiting ratio gate out first
+      if (pending) begin
+        seen[CASE_RATIO_FORCED]++;
+        leave_alone();
+      end
+
+      unique case (mode)
+        MODE_RECIP, MODE_TOTAL: begin
+          push_job('{meta: job, operands: '0});
+          if (mode == MODE_TOTAL && size >= 2) begin
+            seen[CASE_TOTAL_JOB]++;
+          end
+        end
+        MODE_RATIO: begin
+          pending         = 1'b1;
+          pending_job     = '{meta: job, operands: '0};
+          pending_several = size >= 2;
+          pending_partner = partner;
+        end
+        MODE_RAW: begin
+          if (reserved) begin
+            releases.push_back(1'b1);
+            seen[CASE_RAW_SWITCH]++;
+          end
+        end
+        default: ;
+      endcase
       gate_stamps.delete();
+      return job;
+    endfunction
+
+    // one gate of the partner, oldest first, at most two kept
+    function void offer(model_close_t gate);
+      partner_gates.push_back(gate);
+      if (partner_gates.size() > 2) begin
+        void'(partner_gates.pop_front());
+      end
+    endfunction
+
+    // match the waiting gate against the partner's gates
+    function void resolve();
+      while (pending && partner_gates.size() != 0) begin
+        model_close_t head;
+        logic [EPOCH_W-1:0] epoch_ahead;
+        logic [GATE_IDX_W-1:0] gate_ahead;
+        head = partner_gates[0];
+        epoch_ahead = head.epoch - pending_job.meta.epoch;
+        gate_ahead = head.gate - pending_job.meta.gate;
+        if (epoch_ahead == 0 && !head.none && gate_ahead == 0) begin
+          kt_fin_job_t job;
+          kt_ratio_ops_t ops;
+          job = pending_job;
+          job.meta.flags = job.meta.flags | head.flags;
+          if (pending_several && head.several) begin
+            ops = '{delta_count_b: head.delta_count, delta_time_b: head.delta_time};
+            job.operands = OPERAND_W'(ops);
+            seen[CASE_RATIO_MATCH]++;
+            if (head.flags.no_signal || head.flags.gap) begin
+              seen[CASE_RATIO_MATCH_FLAGGED]++;
+            end
+          end else begin
+            job.meta.kind = JOB_PASS;
+            job.meta.flags.no_data = 1'b1;
+            job.meta.delta_count = '0;
+            job.meta.delta_time = '0;
+          end
+          push_job(job);
+          pending = 1'b0;
+          void'(partner_gates.pop_front());
+        end else if ((epoch_ahead == 0 && (head.none || gate_ahead[GATE_IDX_W-1]))
+                     || (epoch_ahead != 0 && epoch_ahead[EPOCH_W-1])) begin
+          seen[CASE_RATIO_OLDER_DROPPED]++;
+          void'(partner_gates.pop_front());
+        end else begin
+          seen[CASE_RATIO_NEWER_PARTNER]++;
+          leave_alone();
+          if (head.none) begin
+            void'(partner_gates.pop_front());
+          end
+        end
+      end
+    endfunction
+
+    // a record of the partner B, after A's own record of the same cycle
+    function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
+                               int record_cycle);
+      logic [EPOCH_W-1:0] epoch_ahead;
+      logic [TS_W-1:0]    past;
+      bit                 early;
+      epoch_ahead = stamp.tag.epoch - epoch;
+      early = 1'b0;
+      if (stamp.kind == REC_EMPTY) begin
+        if (epoch_ahead == 0 && waiting) begin
+          seen[CASE_TI_LOST]++;
+        end
+        if (epoch_ahead == 0) begin
+          waiting = 1'b0;
+        end
+        return;
+      end
+      if (stamp.kind != REC_STAMP) begin
+        return;
+      end
+      if (epoch_ahead == 0 && mode == MODE_TI) begin
+        past = stamp.ts - threshold;
+        if (waiting && !past[TS_W-1]) begin
+          lsq_expect_t sample;
+          logic [TS_W-1:0] interval;
+          bit skipped;
+          interval = stamp.ts - waiting_ts;
+          skipped = stamp.tag.kind == TAG_TRIG && (stamp.count - b_previous_count) > 1;
+          waiting = 1'b0;
+          if (record_index == record_cycle) begin
+            seen[CASE_TI_SAME_CYCLE]++;
+          end
+          if (skipped) begin
+            ambiguous++;
+            seen[CASE_TI_AMBIGUOUS]++;
+          end else begin
+            if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
+            if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
+            used++;
+            seen[(stamp.tag.kind == TAG_TRIG) ? CASE_TI_PAIR_REARMED : CASE_TI_PAIR_TICK]++;
+            sample = '{sample: '0, meta: '0, due: record_cycle + 3};
+            sample.sample.add = 1'b1;
+            sample.sample.t = LSQ_T_W'(interval);
+            samples.push_back(sample);
+          end
+        end else begin
+          early = 1'b1;
+          seen[waiting ? CASE_TI_EARLY : CASE_TI_EARLY_BEFORE_A]++;
+        end
+      end else if (epoch_ahead != 0 && !epoch_ahead[EPOCH_W-1] && active_ti) begin
+        early = 1'b1;
+        seen[CASE_TI_EARLY_BEFORE_A]++;
+      end
+      if (early) begin
+        kt_tag_t tag;
+        tag = stamp.tag;
+        tag.kind = TAG_TRIG;
+        tag.boundary = 1'b0;
+        tag.epoch_switch = 1'b0;
+        tag.stop = 1'b0;
+        triggers.push_back('{tag: tag, target: source, due: record_cycle + 2});
+      end
+      b_previous_count = stamp.count;
+    endfunction
+
+    function logic [CH_W-1:0] partner_source();
+      return pending ? pending_partner : partner;
     endfunction
 
     local function void load(kt_ch_cfg_t cfg, logic [EPOCH_W-1:0] new_epoch);
+      if (cfg.mode != mode) begin
+        seen[CASE_MODE_CHANGE]++;
+      end
       mode      = cfg.mode;
       fall_edge = cfg.fall_edge;
+      partner   = cfg.partner;
+      holdoff   = cfg.holdoff;
       ftb       = cfg.ftb;
       nominal   = cfg.nominal;
       block     = cfg.block;
       epoch     = new_epoch;
     endfunction
 
+    // a switch that closed no gate
+    local function void switch_alone(logic [EPOCH_W-1:0] new_epoch);
+      releases.push_back(1'b1);
+      closes.push_back('{none: 1'b1, several: 1'b0, epoch: new_epoch, gate: '0, flags: '0,
+                         delta_count: '0, delta_time: '0});
+    endfunction
+
     // one record in arrival order; cfg is the active setting at that time
     function void take(kt_stamp_t stamp, kt_ch_cfg_t cfg, int record_cycle);
       kt_result_flags_t cause;
-      record_index = record_cycle;
-      cause = '0;
+      kt_mode_e         old_mode;
+      kt_job_t          closed;
+      bit               did_close;
+      bit               did_open;
+      bit               add;
+      lsq_expect_t      sample;
 
-      if (stamp.kind == REC_STAMP && !stamp.tag.epoch_switch) begin
+      record_index = record_cycle;
+      cause     = '0;
+      old_mode  = mode;
+      did_close = 1'b0;
+      did_open  = 1'b0;
+      add       = 1'b0;
+      sample    = '{sample: '0, meta: '0, due: record_cycle + 2};
+
+      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && state == GATE_OPEN
+          && (!stamp.tag.epoch_switch || cfg.fall_edge == fall_edge)) begin
+        sample.sample.x = LSQ_X_W'(stamp.count - gate_stamps[0].count);
+        sample.sample.t = LSQ_T_W'(stamp.ts - gate_stamps[0].ts);
+      end
+
+      if (stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG) begin
+        // records of triggered arms take no part in the gate rules
+      end else if (stamp.kind == REC_STAMP && !stamp.tag.epoch_switch) begin
         if (state == GATE_OPEN && stamp.tag.boundary) begin
           gate_stamps.push_back(stamp);
-          close_gate(cause, 1'b0);
+          add = 1'b1;
+          closed = close_gate(cause, 1'b0);
+          did_close = 1'b1;
           open_gate(stamp, 1'b0);
+          did_open = 1'b1;
           seen[CASE_BOUNDARY_CLOSE]++;
         end else if (state == GATE_OPEN) begin
           gate_stamps.push_back(stamp);
+          add = 1'b1;
           seen[CASE_JOIN]++;
         end else begin
           if (state == GATE_WAIT) begin
@@ -424,28 +953,35 @@ package kt_seq_tb_pkg;
             seen[CASE_OPEN_IDLE]++;
           end
           open_gate(stamp, state == GATE_WAIT);
+          did_open = 1'b1;
         end
       end else if (stamp.kind == REC_STAMP) begin
         if (state == GATE_OPEN) begin
           if (cfg.fall_edge == fall_edge) begin
             gate_stamps.push_back(stamp);
-            close_gate(cause, 1'b1);
+            add = 1'b1;
+            closed = close_gate(cause, 1'b1);
             open_gate(stamp, 1'b0);
             seen[CASE_SWITCH_SAME_EDGE]++;
           end else begin
             cause.short_gate = 1'b1;
-            close_gate(cause, 1'b1);
+            closed = close_gate(cause, 1'b1);
             open_gate(stamp, 1'b1);
             seen[CASE_SWITCH_EDGE_CHANGE]++;
+            if (old_mode == MODE_LSQ) begin
+              seen[CASE_LSQ_EDGE_CHANGE]++;
+            end
           end
+          did_close = 1'b1;
         end else begin
           // after a timeout the switch stamp opens the new epoch's gate flagged gap
-          releases.push_back(1'b1);
+          switch_alone(stamp.tag.epoch);
           if (state == GATE_WAIT) begin
             seen[CASE_SWITCH_STAMP_WAIT]++;
           end
           open_gate(stamp, state == GATE_WAIT);
         end
+        did_open = 1'b1;
         load(cfg, stamp.tag.epoch);
       end else if (stamp.kind == REC_EMPTY) begin
         if (!stamp.flags.by_stop) begin
@@ -456,10 +992,11 @@ package kt_seq_tb_pkg;
         if (stamp.tag.epoch_switch) begin
           if (state == GATE_OPEN) begin
             cause.no_signal = 1'b1;
-            close_gate(cause, 1'b1);
+            closed = close_gate(cause, 1'b1);
+            did_close = 1'b1;
             seen[CASE_SWITCH_EMPTY_OPEN]++;
           end else begin
-            releases.push_back(1'b1);
+            switch_alone(stamp.tag.epoch);
             seen[CASE_SWITCH_EMPTY_NO_GATE]++;
           end
           state = GATE_WAIT;
@@ -467,7 +1004,8 @@ package kt_seq_tb_pkg;
         end else if (!stamp.flags.by_stop) begin
           if (state == GATE_OPEN) begin
             cause.no_signal = 1'b1;
-            close_gate(cause, 1'b0);
+            closed = close_gate(cause, 1'b0);
+            did_close = 1'b1;
             seen[CASE_TIMEOUT_OPEN]++;
           end else if (state == GATE_IDLE) begin
             seen[CASE_TIMEOUT_IDLE]++;
@@ -485,13 +1023,14 @@ package kt_seq_tb_pkg;
               seen[CASE_STOP_OPEN]++;
             end
             cause.partial = 1'b1;
-            close_gate(cause, 1'b1);
+            closed = close_gate(cause, 1'b1);
+            did_close = 1'b1;
           end else begin
-            releases.push_back(1'b1);
+            switch_alone(stamp.tag.epoch);
             seen[CASE_STOP_NO_GATE]++;
           end
         end else begin
-          releases.push_back(1'b1);
+          switch_alone(stamp.tag.epoch);
           if (cfg.enable) begin
             seen[CASE_START]++;
           end else begin
@@ -500,6 +1039,47 @@ package kt_seq_tb_pkg;
         end
         state = GATE_IDLE;
         load(cfg, stamp.tag.epoch);
+      end
+
+      // a tick stamp of A starts a measurement, any other record of A ends it
+      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && mode == MODE_TI) begin
+        waiting    = 1'b1;
+        waiting_ts = stamp.ts;
+        threshold  = stamp.ts + TS_W'({holdoff, 16'h0000});
+      end else if (stamp.kind != REC_STAMP || mode != MODE_TI) begin
+        waiting = 1'b0;
+      end
+
+      // regression samples: the old mode adds and closes, the new one opens
+      if (old_mode == MODE_LSQ) begin
+        sample.sample.add = add;
+        sample.sample.close = did_close;
+      end
+      if (old_mode == MODE_TI) begin
+        sample.sample.close = did_close;
+      end
+      sample.sample.open = did_open && (mode == MODE_LSQ || mode == MODE_TI);
+      if (!sample.sample.add) begin
+        sample.sample.x = '0;
+        sample.sample.t = '0;
+      end
+      if (sample.sample.close) begin
+        sample.meta = closed;
+        if (closed.kind == JOB_RECIP) begin
+          sample.meta.kind = JOB_LSQ;
+        end
+      end
+      if (sample.sample.add || sample.sample.close || sample.sample.open) begin
+        samples.push_back(sample);
+        if (sample.sample.add && sample.sample.close) begin
+          seen[CASE_LSQ_BOUNDARY]++;
+        end else if (sample.sample.add) begin
+          seen[CASE_LSQ_JOIN]++;
+        end else if (sample.sample.close && !sample.sample.open) begin
+          seen[CASE_LSQ_CLOSE_ONLY]++;
+        end else if (sample.sample.open) begin
+          seen[CASE_LSQ_OPEN]++;
+        end
       end
     endfunction
   endclass

@@ -7,10 +7,11 @@ module tb_kt_seq;
   localparam int STAMP_LATENCY = 3;
   localparam int LOOKUP_LATENCY = 2;
 
-  // Release and no-signal pulses and jobs may follow their record by a few
-  // cycles; these bounds are generous for queueing behind other channels.
+  // Release and no-signal pulses may follow their record by a few cycles. A job leaves 3 to 10
+  // cycles after the record that closed its gate, or that let a ratio gate leave.
   localparam int PULSE_WINDOW = 4;
-  localparam int JOB_WINDOW = 24;
+  localparam int JOB_LATENCY_MIN = 3;
+  localparam int JOB_WINDOW = 10;
   localparam int DRAIN_CYCLES = 80;
 
   typedef struct {
@@ -24,8 +25,8 @@ module tb_kt_seq;
   } lookup_answer_t;
 
   typedef struct {
-    kt_job_t job;
-    int      record;
+    kt_fin_job_t job;
+    int          record;
   } job_expect_t;
 
   logic                                clk;
@@ -40,7 +41,12 @@ module tb_kt_seq;
   logic       [NUM_CH-1:0]             marker;
   kt_ch_cfg_t [NUM_CH-1:0]             active_cfg;
   logic                                job_valid;
-  kt_job_t                             job;
+  kt_fin_job_t                         job;
+  logic           [NUM_CH-1:0]         lsq_valid;
+  kt_lsq_sample_t [NUM_CH-1:0]         lsq_sample;
+  kt_job_t        [NUM_CH-1:0]         lsq_meta;
+  logic           [NUM_CH-1:0]         trig_valid;
+  kt_tag_t        [NUM_CH-1:0]         trig_tag;
   logic       [NUM_CH-1:0]             seq_release;
   logic       [NUM_CH-1:0]             no_signal;
 
@@ -65,6 +71,11 @@ module tb_kt_seq;
     .active_cfg_i  (active_cfg),
     .job_valid_o   (job_valid),
     .job_o         (job),
+    .lsq_valid_o   (lsq_valid),
+    .lsq_sample_o  (lsq_sample),
+    .lsq_meta_o    (lsq_meta),
+    .trig_valid_o  (trig_valid),
+    .trig_tag_o    (trig_tag),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
   );
@@ -92,6 +103,13 @@ module tb_kt_seq;
   job_expect_t         job_queue[NUM_CH][$];
   int                  release_queue[NUM_CH][$];
   int                  no_signal_queue[NUM_CH][$];
+  lsq_expect_t         lsq_queue[NUM_CH][$];
+  trig_expect_t        trig_queue[NUM_CH][$];
+  bit                  driven_now[NUM_CH];
+  kt_stamp_t           driven_record[NUM_CH];
+  int                  triggers_seen;
+  pair_source          pair;
+  int                  samples_seen;
   bit                  driven_stamp[NUM_CH];
   logic [CODE_W-1:0]   driven_code[NUM_CH];
   int unsigned         case_total[CASE_COUNT];
@@ -105,7 +123,8 @@ module tb_kt_seq;
   endfunction
 
   // fresh stimulus and model state, as after a reset of the core
-  function automatic void start_channels(bit first_now, int unsigned lockstep_records);
+  function automatic void start_channels(bit first_now, int unsigned lockstep_records,
+                                         bit paired);
     channel_source::reset_epochs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (models[ch] != null) begin
@@ -135,7 +154,22 @@ module tb_kt_seq;
       job_queue[ch].delete();
       release_queue[ch].delete();
       no_signal_queue[ch].delete();
+      lsq_queue[ch].delete();
+      trig_queue[ch].delete();
     end
+    pair = null;
+    if (paired) begin
+      pair = new(now + 10);
+    end
+  endfunction
+
+  function automatic string job_text(kt_fin_job_t value);
+    return $sformatf({"kind %0d channel %0d mode %0d epoch %0d gate %0d flags %h reserved %b ",
+                      "samples %0d dn %h dt %h open %h operands %h"},
+                     value.meta.kind, value.meta.channel, value.meta.mode, value.meta.epoch,
+                     value.meta.gate, value.meta.flags, value.meta.reserved, value.meta.samples,
+                     value.meta.delta_count, value.meta.delta_time, value.meta.open_ts,
+                     value.operands[$bits(kt_ratio_ops_t)-1:0]);
   endfunction
 
   // outputs of the cycle that just began
@@ -185,6 +219,34 @@ module tb_kt_seq;
         void'(no_signal_queue[ch].pop_front());
       end
 
+      if (lsq_queue[ch].size() != 0 && lsq_queue[ch][0].due == now) begin
+        lsq_expect_t expected;
+        expected = lsq_queue[ch].pop_front();
+        samples_seen++;
+        check(lsq_valid[ch] === 1'b1, $sformatf("channel %0d: regression sample missing", ch));
+        check(lsq_sample[ch] === expected.sample,
+              $sformatf("channel %0d: sample %p, expected %p", ch, lsq_sample[ch],
+                        expected.sample));
+        if (expected.sample.close) begin
+          check(lsq_meta[ch] === expected.meta,
+                $sformatf("channel %0d: sample job fields %p, expected %p", ch, lsq_meta[ch],
+                          expected.meta));
+        end
+      end else begin
+        check(lsq_valid[ch] === 1'b0, $sformatf("channel %0d: regression sample out of turn", ch));
+      end
+      if (trig_queue[ch].size() != 0 && trig_queue[ch][0].due == now) begin
+        trig_expect_t expected;
+        expected = trig_queue[ch].pop_front();
+        triggers_seen++;
+        check(trig_valid[ch] === 1'b1, $sformatf("channel %0d: re-arm missing", ch));
+        check(trig_tag[ch] === expected.tag,
+              $sformatf("channel %0d: re-arm tag %p, expected %p", ch, trig_tag[ch],
+                        expected.tag));
+      end else begin
+        check(trig_valid[ch] === 1'b0, $sformatf("channel %0d: re-arm out of turn", ch));
+      end
+
       if (job_queue[ch].size() != 0 && now > job_queue[ch][0].record + JOB_WINDOW) begin
         check(1'b0, $sformatf("channel %0d: job of record at %0d missing", ch,
                               job_queue[ch][0].record));
@@ -194,13 +256,14 @@ module tb_kt_seq;
 
     if (job_valid === 1'b1) begin
       logic [CH_W-1:0] ch;
-      ch = job.channel;
+      ch = job.meta.channel;
       jobs_seen++;
       check(job_queue[ch].size() != 0, $sformatf("unexpected job %p", job));
       if (job_queue[ch].size() != 0) begin
         job_expect_t expected = job_queue[ch].pop_front();
-        check(job === expected.job, $sformatf("job %p, expected %p", job, expected.job));
-        check(now > expected.record && now <= expected.record + JOB_WINDOW,
+        check(job === expected.job, $sformatf("job %s, expected %s", job_text(job),
+                                              job_text(expected.job)));
+        check(now >= expected.record + JOB_LATENCY_MIN && now <= expected.record + JOB_WINDOW,
               $sformatf("job %0d cycles after its record", now - expected.record));
         if (now - expected.record > max_job_latency) begin
           max_job_latency = now - expected.record;
@@ -211,19 +274,47 @@ module tb_kt_seq;
     end
   endtask
 
+  // the record of a channel due in this cycle, if any
+  function automatic stimulus due_item(int ch, bit generate_records);
+    stimulus item;
+    if (!generate_records) begin
+      return null;
+    end
+    if (pair != null && ch < 2) begin
+      while (pair.items[0].size() < 2 || pair.items[1].size() < 2) begin
+        pair.next_tick();
+      end
+      if (pair.items[ch][0].at == now) begin
+        return pair.items[ch].pop_front();
+      end
+      return null;
+    end
+    if (countdown[ch] != 0) begin
+      return null;
+    end
+    item = upcoming[ch];
+    upcoming[ch]  = sources[ch].next();
+    countdown[ch] = int'(upcoming[ch].gap);
+    return item;
+  endfunction
+
   // records and lookup answers of this cycle
   task automatic drive(bit generate_records);
+    int departure;
+    departure = now + STAMP_LATENCY;
+
     for (int ch = 0; ch < NUM_CH; ch++) begin
       kt_cap_t junk;
+      stimulus item;
       junk = kt_cap_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
       cap_valid[ch]    = 1'b0;
       cap[ch]          = junk;
       driven_stamp[ch] = 1'b0;
 
-      if (generate_records && countdown[ch] == 0) begin
-        stimulus item = upcoming[ch];
+      item = due_item(ch, generate_records);
+      driven_now[ch] = item != null;
+      if (item != null) begin
         kt_stamp_t expected;
-        int departure;
 
         item.cap.sample_cycle = coarse_base + COARSE_W'(now) - COARSE_W'(FE_LATENCY_DEFAULT);
         cap_valid[ch] = 1'b1;
@@ -238,29 +329,13 @@ module tb_kt_seq;
           lookup_queue[ch].push_back('{fine: item.fine, due: now + LOOKUP_LATENCY});
         end
 
-        departure = now + STAMP_LATENCY;
         expected = channel_model::assemble(item.cap, item.fine);
+        driven_record[ch] = expected;
+        if (pair != null && ch == 1 && item.cap.kind == REC_STAMP) begin
+          pair.driven_count = item.cap.count;
+        end
         stamp_queue[ch].push_back('{stamp: expected, due: departure});
         models[ch].take(expected, active_cfg[ch], departure);
-        while (models[ch].jobs.size() != 0) begin
-          for (int other = 0; other < ch; other++) begin
-            if (job_queue[other].size() != 0 && job_queue[other][$].record == departure) begin
-              meeting_jobs++;
-            end
-          end
-          job_queue[ch].push_back('{job: models[ch].jobs.pop_front(), record: departure});
-        end
-        while (models[ch].releases.size() != 0) begin
-          void'(models[ch].releases.pop_front());
-          release_queue[ch].push_back(departure);
-        end
-        while (models[ch].no_signals.size() != 0) begin
-          void'(models[ch].no_signals.pop_front());
-          no_signal_queue[ch].push_back(departure);
-        end
-
-        upcoming[ch]  = sources[ch].next();
-        countdown[ch] = int'(upcoming[ch].gap);
       end
       if (countdown[ch] > 0) begin
         countdown[ch]--;
@@ -271,6 +346,74 @@ module tb_kt_seq;
         void'(lookup_queue[ch].pop_front());
       end else begin
         lookup[ch] = kt_fine_t'($urandom);
+      end
+    end
+
+    // partner records reach the time interval sequencers after their own records
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      logic [CH_W-1:0] source;
+      source = active_cfg[ch].partner;
+      if (driven_now[source]) begin
+        models[ch].take_partner(driven_record[source], source,
+                                active_cfg[ch].mode == MODE_TI, departure);
+      end
+    end
+
+    // partner gates of this cycle reach the ratio sequencers after their own records
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      logic [CH_W-1:0] source;
+      source = models[ch].partner_source();
+      foreach (models[source].closes[i]) begin
+        models[ch].offer(models[source].closes[i]);
+      end
+      models[ch].resolve();
+    end
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      models[ch].closes.delete();
+      while (models[ch].jobs.size() != 0) begin
+        for (int other = 0; other < ch; other++) begin
+          if (job_queue[other].size() != 0 && job_queue[other][$].record == departure) begin
+            meeting_jobs++;
+          end
+        end
+        job_queue[ch].push_back('{job: models[ch].jobs.pop_front(), record: departure});
+      end
+      while (models[ch].releases.size() != 0) begin
+        void'(models[ch].releases.pop_front());
+        release_queue[ch].push_back(departure);
+      end
+      while (models[ch].no_signals.size() != 0) begin
+        void'(models[ch].no_signals.pop_front());
+        no_signal_queue[ch].push_back(departure);
+      end
+      // an interval and the record two cycles behind its B record share one sample
+      while (models[ch].samples.size() != 0) begin
+        lsq_expect_t sample;
+        sample = models[ch].samples.pop_front();
+        if (lsq_queue[ch].size() != 0 && lsq_queue[ch][$].due == sample.due) begin
+          lsq_expect_t merged;
+          merged = lsq_queue[ch].pop_back();
+          if (sample.sample.add) begin
+            merged.sample.add = 1'b1;
+            merged.sample.t = sample.sample.t;
+          end
+          merged.sample.close = merged.sample.close | sample.sample.close;
+          merged.sample.open = merged.sample.open | sample.sample.open;
+          if (sample.sample.close) begin
+            merged.meta = sample.meta;
+          end
+          sample = merged;
+        end
+        lsq_queue[ch].push_back(sample);
+      end
+      while (models[ch].triggers.size() != 0) begin
+        trig_expect_t trigger;
+        trigger = models[ch].triggers.pop_front();
+        trig_queue[trigger.target].push_back(trigger);
+        if (pair != null && trigger.target == 1) begin
+          pair.insert_triggered(trigger.tag, now + $urandom_range(14, 40));
+        end
       end
     end
   endtask
@@ -288,7 +431,8 @@ module tb_kt_seq;
 
   task automatic check_quiet();
     check(stamp_valid === '0 && marker === '0 && job_valid === 1'b0 && seq_release === '0
-          && no_signal === '0, "output active during reset");
+          && no_signal === '0 && lsq_valid === '0 && trig_valid === '0,
+          "output active during reset");
   endtask
 
   initial begin
@@ -306,12 +450,14 @@ module tb_kt_seq;
     jobs_seen       = 0;
     records_driven  = 0;
     meeting_jobs    = 0;
+    samples_seen    = 0;
+    triggers_seen   = 0;
     now             = 0;
     foreach (case_total[i]) case_total[i] = 0;
 
     // start a few thousand cycles before the coarse count wraps
     coarse_base = COARSE_W'(48'hFFFF_FFFF_FFFF) - COARSE_W'($urandom_range(1000, 8000));
-    reset_at = $urandom_range(run_cycles / 3, (2 * run_cycles) / 3);
+    reset_at = $urandom_range(run_cycles / 5, run_cycles / 3);
     reset_length = $urandom_range(1, 5);
     reset_done = 1'b0;
 
@@ -319,7 +465,7 @@ module tb_kt_seq;
     cap_valid = '0;
     cap       = '0;
     lookup    = '0;
-    start_channels(1'b0, 24);
+    start_channels(1'b0, 24, 1'b0);
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -337,7 +483,7 @@ module tb_kt_seq;
           @(negedge clk);
           check_quiet();
         end
-        start_channels(1'b1, 0);
+        start_channels(1'b1, 0, 1'b1);
         rst_n = 1'b1;
         reset_done = 1'b1;
       end else begin
@@ -355,6 +501,8 @@ module tb_kt_seq;
       check(job_queue[ch].size() == 0, $sformatf("channel %0d: jobs left", ch));
       check(release_queue[ch].size() == 0, $sformatf("channel %0d: releases left", ch));
       check(no_signal_queue[ch].size() == 0, $sformatf("channel %0d: no-signals left", ch));
+      check(lsq_queue[ch].size() == 0, $sformatf("channel %0d: regression samples left", ch));
+      check(trig_queue[ch].size() == 0, $sformatf("channel %0d: re-arms left", ch));
     end
 
     // every rule was exercised
@@ -370,8 +518,10 @@ module tb_kt_seq;
     check(reset_done, "reset in mid-traffic did not happen");
     check(meeting_jobs != 0, "jobs of two channels never met");
 
-    $display("records %0d, jobs %0d, jobs meeting another channel's %0d, longest job latency %0d cycles",
-             records_driven, jobs_seen, meeting_jobs, max_job_latency);
+    $display("records %0d, jobs %0d, regression samples %0d, re-arms %0d", records_driven,
+             jobs_seen, samples_seen, triggers_seen);
+    $display("jobs meeting another channel's %0d, longest job latency %0d cycles", meeting_jobs,
+             max_job_latency);
     $display("RESULT kt_seq checks=%0d errors=%0d", checks, errors);
     $finish;
   end
