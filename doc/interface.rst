@@ -668,6 +668,7 @@ job waits, B gates of an older epoch, or of the same epoch and a lower gate
 index, are dropped. The waiting job leaves without B, flagged no-signal and
 no-data with B's operands zero, when the next B gate has a newer epoch or a
 higher gate index, or when A closes its next gate (in any mode) first. A
+switch of B that closed no gate is dropped once it has sent a job away. A
 ratio job has kind RECIP when both gates hold two or more stamps, and kind
 PASS flagged no-data otherwise. A PASS job carries delta_count and
 delta_time zero.
@@ -708,7 +709,7 @@ paired or been replaced by then. Used intervals go to kt_lsq as samples with
 x = 0 and t = the interval. The opening stamp of every gate is sent with
 open, so kt_lsq's sample 0 is a zero placeholder and its N is one more than
 the intervals used. Opens and closes follow the regression table above, with
-add = 0 at every A record. An interval reaches kt_lsq three cycles after its
+add = 0 at every A record. An interval reaches kt_lsq five cycles after its
 B record, in one sample with any open or close of A in that cycle, and the
 add comes first, so it joins the gate that was open when it paired. kt_seq
 keeps the count of used intervals (delta_count), the count of ambiguous ones
@@ -719,8 +720,9 @@ PASS, and a gate that left one or more out is flagged ambiguous.
 Pulse width and duty (mode 4)
 -----------------------------
 
-Let E be the channel's configured edge and E' the other one. Each stamp of a
-tick arm starts a measurement r1 and triggers an arm of E'. The first TRIG
+This mode is *not built yet*. Let E be the channel's configured edge and E'
+the other one. Each stamp of a tick arm starts a measurement r1 and triggers
+an arm of E'. The first TRIG
 stamp of E' after it (f) triggers an arm of E, and the first TRIG stamp of E
 after f (r2) completes the measurement. A new tick stamp abandons a
 measurement that has not completed, an empty record abandons it, and any
@@ -738,9 +740,11 @@ and the measurement adds, in units of T/65536::
     n          += p
 
 so that sum_width / n is the mean width and sum_width / sum_period the mean
-duty, with the skipped periods removed. The sums of ``kt_pulse_ops_t`` are
-88 bits wide and signed (sum_width can go below zero on a jittered input),
-and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
+duty, with the skipped periods removed. At the largest gate a measurement
+spans fewer than 2^32 periods and the gate lasts less than 2^53 units, so
+every sum stays below 2^85. The sums of ``kt_pulse_ops_t`` are therefore 88
+bits wide, sum_width in two's complement because it can go below zero on a
+jittered input, and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
 at the tick stamps as in reciprocal mode, and a gate with n = 0 is flagged
 no-data with kind PASS.
 
@@ -988,10 +992,13 @@ Latencies
 These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
-the marker is emitted. kt_seq hands a gate job to kt_fin 3 to 10 cycles after
+the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that), sends a sample
-to kt_lsq 2 cycles after its record (an interval 3 cycles after its B
-record), and drives a triggered arm 2 cycles after the triggering
-record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
-window at most 1,000 cycles after the record that closed its gate, when
+to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
+record), and drives a triggered arm 4 cycles after the triggering record.
+kt_seq needs the stamps of a channel at least three cycles apart, which the
+re-arm time of the macros gives.
+From the response cycle (or token pop) to the sequencer, every record takes
+the same number of cycles. A result reaches its window at most 1,000 cycles
+after the record that closed its gate, when
 kt_fin's queue holds no other job.

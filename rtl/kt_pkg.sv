@@ -236,7 +236,7 @@ package kt_pkg;
   } kt_lsq_sums_t;
 
   // operands of the other job kinds, in the low bits of kt_fin_job_t.operands
-  localparam int unsigned PULSE_SUM_W = 80;
+  localparam int unsigned PULSE_SUM_W = 88;
   localparam int unsigned STATS_SV_W = 80;
   localparam int unsigned STATS_SVV_W = 144;
   localparam int unsigned STATS_SDD_W = 146;
@@ -246,10 +246,11 @@ package kt_pkg;
     logic [TS_W-1:0]    delta_time_b;
   } kt_ratio_ops_t;
 
+  // sum_width is signed; n counts input periods, up to 4 * 10^11 in a 1,000 s gate
   typedef struct packed {
     logic [PULSE_SUM_W-1:0] sum_period;
     logic [PULSE_SUM_W-1:0] sum_width;
-    logic [LSQ_N_W-1:0]     n;
+    logic [COUNT_W-1:0]     n;
   } kt_pulse_ops_t;
 
   typedef struct packed {

@@ -37,6 +37,8 @@ module kt_seq
     logic [QUEUED_OPERAND_W-1:0] operands;
   } entry_t;
 
+  logic          [NUM_CH-1:0]           stamp_valid_q;
+  kt_stamp_t     [NUM_CH-1:0]           stamp_q;
   logic          [NUM_CH-1:0]           close_valid;
   kt_seq_close_t [NUM_CH-1:0]           close;
   logic          [NUM_CH-1:0]           closed_valid;
@@ -50,14 +52,32 @@ module kt_seq
   kt_tag_t       [NUM_CH-1:0]           trig_request_tag;
   logic          [NUM_CH-1:0][CH_W-1:0] trig_target;
 
+  // Records are registered on entry, so that the wide differences start from flops next to them
+  // and not from timestamp assembly.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_valid_q <= '0;
+    end else begin
+      stamp_valid_q <= stamp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (stamp_valid_i[ch]) begin
+        stamp_q[ch] <= stamp_i[ch];
+      end
+    end
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_seq_ch #(
       .CHANNEL(ch)
     ) u_channel (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .stamp_valid_i (stamp_valid_i),
-      .stamp_i       (stamp_i),
+      .stamp_valid_i (stamp_valid_q),
+      .stamp_i       (stamp_q),
       .active_cfg_i  (active_cfg_i[ch]),
       .close_valid_i (close_valid),
       .close_i       (close),

@@ -90,6 +90,8 @@ module kt_seq_ch
   // stage 0: record and its distance from the opening stamp
   logic                                 own_valid;
   kt_stamp_t                            own;
+  logic                                 entry_valid_q;
+  kt_stamp_t                            entry_q;
   logic                                 record_valid_q;
   kt_stamp_t                            record_q;
   logic             [         TS_W-1:0] distance_time_q;
@@ -106,6 +108,7 @@ module kt_seq_ch
   logic                                 gap_d;
   latest_t                              latest_q;
   logic             [    SAMPLES_W-1:0] samples_q;
+  logic             [    SAMPLES_W-1:0] samples_plus_q;
   logic             [    SAMPLES_W-1:0] samples_d;
   logic                                 spacing_q;
   logic                                 spacing_d;
@@ -144,13 +147,17 @@ module kt_seq_ch
 
   // time interval
   logic                                 partner_valid;
+  logic             [         CH_W-1:0] partner_active_q;
+  logic             [    HOLDOFF_W-1:0] holdoff_active_q;
   logic             [         CH_W-1:0] partner_stage1_q;
+  logic             [         CH_W-1:0] partner_entry_q;
   logic             [    HOLDOFF_W-1:0] interval_holdoff;
   logic                                 interval_start;
   logic                                 interval_keep;
   logic                                 interval_add;
   logic             [      LSQ_T_W-1:0] interval_t;
   logic             [      COUNT_W-1:0] interval_used;
+  logic                                 interval_any;
   logic             [    SAMPLES_W-1:0] interval_ambiguous;
   logic             [         TS_W-1:0] interval_minimum;
   logic             [         TS_W-1:0] interval_maximum;
@@ -186,19 +193,44 @@ module kt_seq_ch
   assign own_valid = stamp_valid_i[CHANNEL];
   assign own       = stamp_i[CHANNEL];
 
+  // The distances take two stages, which is why a stamp must be three cycles behind the
+  // record before it: the opening stamp is read in both stages.
+  kt_seq_sub #(
+    .WIDTH(TS_W)
+  ) u_distance_time (
+    .clk_i  (clk_i),
+    .valid_i(own_valid),
+    .a_i    (own.ts),
+    .b_i    (opening_q.ts),
+    .diff_o (distance_time_q)
+  );
+
+  kt_seq_sub #(
+    .WIDTH(COUNT_W)
+  ) u_distance_count (
+    .clk_i  (clk_i),
+    .valid_i(own_valid),
+    .a_i    (own.count),
+    .b_i    (opening_q.count),
+    .diff_o (distance_count_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      entry_valid_q  <= 1'b0;
       record_valid_q <= 1'b0;
     end else begin
-      record_valid_q <= own_valid;
+      entry_valid_q  <= own_valid;
+      record_valid_q <= entry_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (own_valid) begin
-      record_q         <= own;
-      distance_time_q  <= own.ts - opening_q.ts;
-      distance_count_q <= own.count - opening_q.count;
+      entry_q <= own;
+    end
+    if (entry_valid_q) begin
+      record_q <= entry_q;
     end
   end
 
@@ -223,7 +255,7 @@ module kt_seq_ch
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
   assign gate_open = state_q == GATE_OPEN;
-  assign samples_added = samples_q + 1'b1;
+  assign samples_added = samples_plus_q;
 
   // record decision
   always_comb begin
@@ -355,15 +387,21 @@ module kt_seq_ch
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= GATE_IDLE;
-      loaded_q  <= LOADED_RESET;
-      samples_q <= '0;
-      spacing_q <= 1'b0;
-      gap_q     <= 1'b0;
+      state_q        <= GATE_IDLE;
+      loaded_q       <= LOADED_RESET;
+      samples_q      <= '0;
+      samples_plus_q <= SAMPLES_W'(1);
+      spacing_q      <= 1'b0;
+      gap_q          <= 1'b0;
     end else begin
       state_q   <= state_d;
       loaded_q  <= loaded_d;
       samples_q <= samples_d;
+      if (open_new) begin
+        samples_plus_q <= SAMPLES_W'(2);
+      end else if (add) begin
+        samples_plus_q <= samples_plus_q + 1'b1;
+      end
       spacing_q <= spacing_d;
       gap_q     <= gap_d;
     end
@@ -396,8 +434,8 @@ module kt_seq_ch
   always_comb begin
     closed_meta = gate_meta;
     if (loaded_q.mode == MODE_TI) begin
-      closed_meta.kind            = (interval_used != '0) ? JOB_RECIP : JOB_PASS;
-      closed_meta.flags.no_data   = interval_used == '0;
+      closed_meta.kind            = interval_any ? JOB_RECIP : JOB_PASS;
+      closed_meta.flags.no_data   = !interval_any;
       closed_meta.flags.ambiguous = interval_ambiguous != '0;
       closed_meta.samples         = interval_ambiguous;
       closed_meta.delta_count     = interval_used;
@@ -488,16 +526,24 @@ module kt_seq_ch
   end
 
   // time interval against the partner
-  assign partner_valid = stamp_valid_i[active_cfg_i.partner]
-      && stamp_i[active_cfg_i.partner].kind != REC_TOKEN;
-  assign interval_holdoff = own.tag.epoch_switch ? active_cfg_i.holdoff : loaded_q.holdoff;
+  // Partner and holdoff only change at a switch, long before the records they apply to, so local
+  // copies a cycle late keep the settings bank off the stage 0 paths.
+  always_ff @(posedge clk_i) begin
+    partner_active_q <= active_cfg_i.partner;
+    holdoff_active_q <= active_cfg_i.holdoff;
+  end
+
+  assign partner_valid = stamp_valid_i[partner_active_q]
+      && stamp_i[partner_active_q].kind != REC_TOKEN;
+  assign interval_holdoff = own.tag.epoch_switch ? holdoff_active_q : loaded_q.holdoff;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
   assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
-    partner_stage1_q <= active_cfg_i.partner;
+    partner_entry_q  <= partner_active_q;
+    partner_stage1_q <= partner_entry_q;
     trig_channel_o   <= partner_stage1_q;
   end
 
@@ -508,7 +554,7 @@ module kt_seq_ch
     .a_ts_i      (own.ts),
     .a_holdoff_i (interval_holdoff),
     .b_valid_i   (partner_valid),
-    .b_stamp_i   (stamp_i[active_cfg_i.partner]),
+    .b_stamp_i   (stamp_i[partner_active_q]),
     .start_i     (interval_start),
     .keep_i      (interval_keep),
     .start_ts_i  (record_q.ts),
@@ -521,6 +567,7 @@ module kt_seq_ch
     .add_o       (interval_add),
     .add_t_o     (interval_t),
     .used_o      (interval_used),
+    .any_used_o  (interval_any),
     .ambiguous_o (interval_ambiguous),
     .minimum_o   (interval_minimum),
     .maximum_o   (interval_maximum)
@@ -690,9 +737,10 @@ module kt_seq_ch
   `KT_ASSERT(stop_disarm_no_switch,
              (record_valid_q && record_q.kind == REC_EMPTY && by_stop) |-> !is_switch)
 
-  // The distance is taken against the opening stamp before the record in stage 1 has been
-  // decided, so a stamp must never follow the previous record in the next cycle.
-  `KT_ASSERT_NEVER(stamp_back_to_back, own_valid && own.kind == REC_STAMP && record_valid_q)
+  // The distance is taken against the opening stamp before the records ahead of it have been
+  // decided, so a stamp must be at least three cycles behind the previous record.
+  `KT_ASSERT_NEVER(stamp_back_to_back,
+                   own_valid && own.kind == REC_STAMP && (entry_valid_q || record_valid_q))
 
   // No result mixes two epochs. A re-arm can still carry the epoch before the last switch.
   `KT_ASSERT(
@@ -709,6 +757,7 @@ module kt_seq_ch
       (release_d || (close && reserve && loaded_q.mode != MODE_RAW)) == (record_valid_q && is_switch))
   `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
 
+  `KT_ASSERT(samples_successor, samples_plus_q == samples_q + 1'b1)
   `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
 
   // the holding register never drops a gate

@@ -39,16 +39,23 @@ module kt_seq_ti
   output logic                 add_o,
   output logic [  LSQ_T_W-1:0] add_t_o,
   output logic [  COUNT_W-1:0] used_o,
+  output logic                 any_used_o,
   output logic [SAMPLES_W-1:0] ambiguous_o,
   output logic [     TS_W-1:0] minimum_o,
   output logic [     TS_W-1:0] maximum_o
 );
 
   // stage 0 registers
-  logic      [     TS_W-1:0] a_threshold_q;
+  logic      [     TS_W-1:0] a_threshold;
   logic                      b_valid_q;
   kt_stamp_t                 b_q;
   logic      [  COUNT_W-1:0] b_previous_count_q;
+  logic      [ COARSE_W-1:0] a_threshold_whole;
+  logic      [   FRAC_W-1:0] a_fraction_q;
+  logic      [   FRAC_W-1:0] a_fraction_late_q;
+  logic                      b_entry_valid_q;
+  kt_stamp_t                 b_entry_q;
+  logic      [  COUNT_W-1:0] count_step_q;
 
   // measurement waiting for B
   logic                      waiting_q;
@@ -64,8 +71,11 @@ module kt_seq_ti
   logic                      epoch_same;
   logic                      epoch_newer;
   logic      [     TS_W-1:0] past_threshold;
+  logic      [     TS_W-1:0] past_waiting;
+  logic      [     TS_W-1:0] past_started;
+  logic      [     TS_W-1:0] interval_waiting;
+  logic      [     TS_W-1:0] interval_started;
   logic      [     TS_W-1:0] interval;
-  logic      [  COUNT_W-1:0] count_step;
   logic                      pair;
   logic                      early;
   logic                      skipped;
@@ -79,6 +89,8 @@ module kt_seq_ti
 
   // gate figures
   logic      [  COUNT_W-1:0] used_q;
+  logic      [  COUNT_W-1:0] used_plus_q;
+  logic      [SAMPLES_W-1:0] ambiguous_plus_q;
   logic      [SAMPLES_W-1:0] ambiguous_q;
   logic      [     TS_W-1:0] minimum_q;
   logic      [     TS_W-1:0] maximum_q;
@@ -87,20 +99,50 @@ module kt_seq_ti
   logic                      use_pending;
 
   // stage 0
+  // The holdoff only reaches the whole-cycle bits, so the sum is taken on those, as a difference
+  // with the negated holdoff. Like B's count step it takes two stages, as A's and B's records do.
+  kt_seq_sub #(
+    .WIDTH(COARSE_W)
+  ) u_threshold (
+    .clk_i  (clk_i),
+    .valid_i(a_valid_i),
+    .a_i    (a_ts_i[TS_W-1:FRAC_W]),
+    .b_i    (-COARSE_W'(a_holdoff_i)),
+    .diff_o (a_threshold_whole)
+  );
+
+  kt_seq_sub #(
+    .WIDTH(COUNT_W)
+  ) u_count_step (
+    .clk_i  (clk_i),
+    .valid_i(b_valid_i),
+    .a_i    (b_stamp_i.count),
+    .b_i    (b_previous_count_q),
+    .diff_o (count_step_q)
+  );
+
   always_ff @(posedge clk_i) begin
     if (a_valid_i) begin
-      a_threshold_q <= a_ts_i + TS_W'({a_holdoff_i, FRAC_W'(0)});
+      a_fraction_q <= a_ts_i[FRAC_W-1:0];
     end
+    a_fraction_late_q <= a_fraction_q;
     if (b_valid_i) begin
-      b_q <= b_stamp_i;
+      b_entry_q <= b_stamp_i;
+    end
+    if (b_entry_valid_q) begin
+      b_q <= b_entry_q;
     end
   end
 
+  assign a_threshold = {a_threshold_whole, a_fraction_late_q};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= 1'b0;
+      b_entry_valid_q <= 1'b0;
+      b_valid_q       <= 1'b0;
     end else begin
-      b_valid_q <= b_valid_i;
+      b_entry_valid_q <= b_valid_i;
+      b_valid_q       <= b_entry_valid_q;
     end
   end
 
@@ -112,22 +154,32 @@ module kt_seq_ti
     if (start_i) begin
       waiting_now  = 1'b1;
       waiting_ts_d = start_ts_i;
-      threshold_d  = a_threshold_q;
+      threshold_d  = a_threshold;
     end
   end
 
   // B against it
-  assign epoch_ahead    = b_q.tag.epoch - epoch_i;
-  assign epoch_same     = epoch_ahead == '0;
-  assign epoch_newer    = !epoch_same && !epoch_ahead[EPOCH_W-1];
-  assign past_threshold = b_q.ts - threshold_d;
-  assign interval       = b_q.ts - waiting_ts_d;
-  assign count_step     = b_q.count - b_previous_count_q;
-  assign skipped        = b_q.tag.kind == TAG_TRIG && count_step > COUNT_W'(1);
-  assign b_stamp        = b_valid_q && b_q.kind == REC_STAMP;
+  assign epoch_ahead      = b_q.tag.epoch - epoch_i;
+  assign epoch_same       = epoch_ahead == '0;
+  assign epoch_newer      = !epoch_same && !epoch_ahead[EPOCH_W-1];
+  assign skipped          = b_q.tag.kind == TAG_TRIG && count_step_q > COUNT_W'(1);
+
+  // Both candidates are subtracted, and A's decision only picks one, so that it does not run
+  // ahead of the carry chains.
+  assign past_waiting     = b_q.ts - threshold_q;
+
+  assign past_started     = b_q.ts - a_threshold;
+
+  assign interval_waiting = b_q.ts - waiting_ts_q;
+
+  assign interval_started = b_q.ts - start_ts_i;
+
+  assign past_threshold   = start_i ? past_started : past_waiting;
+  assign interval         = start_i ? interval_started : interval_waiting;
+  assign b_stamp          = b_valid_q && b_q.kind == REC_STAMP;
 
   // an empty record of B loses the measurement of its own epoch
-  assign b_lost         = b_valid_q && b_q.kind == REC_EMPTY && epoch_same;
+  assign b_lost           = b_valid_q && b_q.kind == REC_EMPTY && epoch_same;
 
   always_comb begin
     pair  = 1'b0;
@@ -186,7 +238,10 @@ module kt_seq_ti
   // the gate's figures with the waiting interval in them
   assign use_pending   = pending_q && !pending_ambiguous_q;
   assign below_minimum = pending_interval_q - minimum_q;
+
   assign above_maximum = maximum_q - pending_interval_q;
+
+  assign any_used_o    = used_q != '0 || use_pending;
 
   always_comb begin
     used_o      = used_q;
@@ -194,7 +249,7 @@ module kt_seq_ti
     minimum_o   = minimum_q;
     maximum_o   = maximum_q;
     if (use_pending) begin
-      used_o = used_q + 1'b1;
+      used_o = used_plus_q;
       if (used_q == '0 || below_minimum[TS_W-1]) begin
         minimum_o = pending_interval_q;
       end
@@ -202,7 +257,7 @@ module kt_seq_ti
         maximum_o = pending_interval_q;
       end
     end else if (pending_q) begin
-      ambiguous_o = ambiguous_q + 1'b1;
+      ambiguous_o = ambiguous_plus_q;
     end
   end
 
@@ -210,14 +265,24 @@ module kt_seq_ti
   // belongs to the gate that closes in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q      <= '0;
-      ambiguous_q <= '0;
+      used_q           <= '0;
+      used_plus_q      <= COUNT_W'(1);
+      ambiguous_q      <= '0;
+      ambiguous_plus_q <= SAMPLES_W'(1);
     end else if (gate_open_i) begin
-      used_q      <= '0;
-      ambiguous_q <= '0;
+      used_q           <= '0;
+      used_plus_q      <= COUNT_W'(1);
+      ambiguous_q      <= '0;
+      ambiguous_plus_q <= SAMPLES_W'(1);
     end else begin
       used_q      <= used_o;
       ambiguous_q <= ambiguous_o;
+      if (use_pending) begin
+        used_plus_q <= used_plus_q + 1'b1;
+      end
+      if (pending_q && !use_pending) begin
+        ambiguous_plus_q <= ambiguous_plus_q + 1'b1;
+      end
     end
   end
 
@@ -241,5 +306,7 @@ module kt_seq_ti
   `KT_ASSERT_NEVER(pair_and_early, pair && early)
   `KT_ASSERT(interval_not_negative, pair |-> !interval[TS_W-1])
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
+  `KT_ASSERT(successors_match,
+             used_plus_q == used_q + 1'b1 && ambiguous_plus_q == ambiguous_q + 1'b1)
 
 endmodule

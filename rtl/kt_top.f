@@ -31,6 +31,7 @@ rtl/kt_stamp_ch.sv
 rtl/kt_stamp.sv
 
 // measurement sequencing
+rtl/kt_seq_sub.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ch.sv
 rtl/kt_seq_queue.sv

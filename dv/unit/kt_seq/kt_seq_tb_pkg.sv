@@ -4,6 +4,12 @@ package kt_seq_tb_pkg;
 
   localparam int unsigned FULL_FINE = 65536;
 
+  // cycles from a record entering the sequencer to its sample, to an interval of its B record
+  // and to a re-arm
+  localparam int SAMPLE_LATENCY = 4;
+  localparam int INTERVAL_LATENCY = 5;
+  localparam int TRIGGER_LATENCY = 4;
+
   // cases the model has seen, each must occur in a run
   typedef enum int {
     CASE_OPEN_IDLE,
@@ -857,7 +863,7 @@ package kt_seq_tb_pkg;
             if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
             used++;
             seen[(stamp.tag.kind == TAG_TRIG) ? CASE_TI_PAIR_REARMED : CASE_TI_PAIR_TICK]++;
-            sample = '{sample: '0, meta: '0, due: record_cycle + 3};
+            sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
             sample.sample.add = 1'b1;
             sample.sample.t = LSQ_T_W'(interval);
             samples.push_back(sample);
@@ -877,7 +883,7 @@ package kt_seq_tb_pkg;
         tag.boundary = 1'b0;
         tag.epoch_switch = 1'b0;
         tag.stop = 1'b0;
-        triggers.push_back('{tag: tag, target: source, due: record_cycle + 2});
+        triggers.push_back('{tag: tag, target: source, due: record_cycle + TRIGGER_LATENCY});
       end
       b_previous_count = stamp.count;
     endfunction
@@ -923,7 +929,7 @@ package kt_seq_tb_pkg;
       did_close = 1'b0;
       did_open  = 1'b0;
       add       = 1'b0;
-      sample    = '{sample: '0, meta: '0, due: record_cycle + 2};
+      sample    = '{sample: '0, meta: '0, due: record_cycle + SAMPLE_LATENCY};
 
       if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && state == GATE_OPEN
           && (!stamp.tag.epoch_switch || cfg.fall_edge == fall_edge)) begin

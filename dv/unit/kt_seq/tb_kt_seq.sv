@@ -7,11 +7,11 @@ module tb_kt_seq;
   localparam int STAMP_LATENCY = 3;
   localparam int LOOKUP_LATENCY = 2;
 
-  // Release and no-signal pulses may follow their record by a few cycles. A job leaves 3 to 10
+  // Release and no-signal pulses may follow their record by a few cycles. A job leaves 5 to 12
   // cycles after the record that closed its gate, or that let a ratio gate leave.
   localparam int PULSE_WINDOW = 4;
-  localparam int JOB_LATENCY_MIN = 3;
-  localparam int JOB_WINDOW = 10;
+  localparam int JOB_LATENCY_MIN = 5;
+  localparam int JOB_WINDOW = 12;
   localparam int DRAIN_CYCLES = 80;
 
   typedef struct {
