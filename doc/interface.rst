@@ -631,55 +631,141 @@ Mode results
 ------------
 
 Let dn be delta_count, dt delta_time, F the gate's FTB_ACTIVE and NOM the
-nominal setting (Hz times 2^16). Every result is computed as exact integer
-operations followed by one rounding: binary64 values are rounded to nearest
-with ties to even, and the deviation is rounded to the nearest integer with
-ties to even and then saturated to the signed 64-bit range (setting
-*saturated*).
+nominal setting (Hz times 2^16), all taken from the job. Every value is an
+exact rational, or the square root of one, rounded once: binary64 values are
+rounded to nearest with ties to even, and the deviation is rounded to the
+nearest integer with ties to even and then saturated to the signed 64-bit
+range (setting *saturated*). Powers of two in a formula are part of the exact
+value, so a factor such as 2^-16 never adds a rounding.
 
-Reciprocal frequency and period (mode 0, built). With P = dn * F * 2^16:
+kt_fin picks the formula from the job's kind and mode:
 
-* value0 = f = P / dt in Hz;
-* value1 = dt / P in seconds, +Inf when dn = 0 (value0 is then +0.0);
-* deviation = (P * 2^16 - NOM * dt) * 2^48 / (NOM * dt), which is
-  (f - f_nom) / f_nom in units of 2^-48 with f_nom = NOM / 2^16.
+====  =============  ======================  ==============================================
+Kind  Source         Modes                   Operands (low bits of the job's operands)
+====  =============  ======================  ==============================================
+0     kt_seq         any                     none, pass-through
+1     kt_seq         0, 2, 4, 5              none (modes 0, 5), kt_ratio_ops_t (mode 2),
+                                             kt_pulse_ops_t (mode 4)
+2     kt_lsq         1, 3                    kt_lsq_sums_t
+3     kt_stats       any                     kt_stats_ops_t
+====  =============  ======================  ==============================================
 
-The remaining modes are *not built yet*; their results are fixed here.
+A pass-through job, and a job of any kind flagged *no-data*, gives zero for
+value0, value1 and deviation. Every other field of a gate result is copied
+from the job unless a mode below says otherwise: header (type 1, channel,
+mode, flags), epoch, gate, samples, delta_count, delta_time and open_ts.
 
-Regression frequency (mode 1). Every stamp of the gate is a sample, with
-x = n_i - n_0 and t = ts_i - ts_0 taken from the gate's first stamp. With the
-exact sums N, Sx, St, Sxx, Sxt, Stt over the gate, Dxx = N Sxx - Sx^2,
-Dxt = N Sxt - Sx St and Dtt = N Stt - St^2:
+Frequency-like modes
+~~~~~~~~~~~~~~~~~~~~
 
-* value0 = f = F * 2^16 * Dxx / Dxt;
-* value1 = Dxt / (F * 2^16 * Dxx);
-* deviation = (F * 2^32 * Dxx - NOM * Dxt) * 2^48 / (NOM * Dxt);
-* delta_time carries the RMS residual instead, as binary64 in units of
-  T/65536: sqrt((Dtt * Dxx - Dxt^2) / (N^2 * Dxx)), rounded once.
+Modes 0, 1 and 2 give a measured value f = X / Y with integers X, Y >= 0 and
+report
 
-Ratio A/B (mode 2, on channel A, partner B). value0 = (dn_A * dt_B) /
-(dn_B * dt_A); deviation against NOM / 2^16 as the nominal ratio.
+* value0 = X / Y;
+* value1 = Y / X;
+* deviation = X * 2^64 / (NOM * Y) - 2^48, which is (f - f_nom) / f_nom in
+  units of 2^-48 with f_nom = NOM / 2^16.
+
+==================  =======================  ===================  ==========================
+Mode                X                        Y                    Unit of value0, value1
+==================  =======================  ===================  ==========================
+0 reciprocal        dn * F * 2^16            dt                   Hz, s
+1 regression        F * 2^16 * Dxx           Dxt                  Hz, s
+2 ratio A/B         dn_A * dt_B              dn_B * dt_A          ratio, inverse ratio
+==================  =======================  ===================  ==========================
+
+For the ratio, dn_A and dt_A are the job's delta_count and delta_time, and
+dn_B and dt_B come from kt_ratio_ops_t (delta_count_b, delta_time_b). NOM /
+2^16 is then the nominal ratio.
+
+For regression (mode 1), every stamp of the gate is a sample, with
+x = n_i - n_0 and t = ts_i - ts_0 taken from the gate's first stamp. From the
+exact sums N, Sx, St, Sxx, Sxt, Stt of kt_lsq_sums_t, Dxx = N Sxx - Sx^2,
+Dxt = N Sxt - Sx St and Dtt = N Stt - St^2. Written out, value0 =
+F * 2^16 * Dxx / Dxt, value1 = Dxt / (F * 2^16 * Dxx), and the deviation is
+(F * 2^32 * Dxx - NOM * Dxt) * 2^48 / (NOM * Dxt). The delta_time field
+carries the RMS residual in units of T/65536 as binary64 bits instead of a
+time difference:
+
+    residual = sqrt((Dtt * Dxx - Dxt^2) / (N^2 * Dxx))
+
+delta_count stays the job's dn. For an exact line the residual is +0.0.
+
+Other gate modes
+~~~~~~~~~~~~~~~~
+
+These modes report a deviation of 0.
 
 Time interval A to B (mode 3). A and B are both armed on A's tick. The first
 B stamp at or after ts_A + holdoff * 2^16 pairs with A, and B is re-armed
 after each B capture that lands before that. Where B's event count shows
 that B edges were skipped across that window (B faster than one edge per
-re-arm time, about 7 cycles), the measurement is ambiguous: it is left out, counted,
-and the result is flagged ambiguous. value0 = mean of (ts_B - ts_A) in
-seconds, value1 = its standard deviation in seconds, delta_count = number of
-measurements used, samples = number left out as ambiguous, delta_time and
-open_ts = minimum and maximum interval in T/65536.
+re-arm time, about 7 cycles), the measurement is ambiguous: it is left out,
+counted, and the result is flagged ambiguous. kt_lsq sums the measured
+intervals d = ts_B - ts_A (in T/65536) as samples with x = 0 and t = d, so N
+is the number of measurements used, St their sum and Stt the sum of their
+squares (Sx, Sxx and Sxt are zero). Then
+
+* value0 = St / (N * F * 2^16), the mean interval in seconds;
+* value1 = sqrt((N Stt - St^2) / (N (N - 1) F^2 2^32)), the sample standard
+  deviation (divisor N - 1) in seconds, +0.0 for N = 1;
+* delta_count = measurements used, samples = measurements left out as
+  ambiguous, delta_time and open_ts = minimum and maximum interval in
+  T/65536, all copied from the job.
 
 Pulse width and duty (mode 4). Each tick arms the rising edge, then the next
-falling edge, then the next rising edge. value0 = mean width in seconds,
-value1 = mean duty (width over period), with whole input periods between the
-captures removed using the event counts.
+falling edge, then the next rising edge. kt_seq removes the whole input
+periods between the captures using the event counts and sends kt_pulse_ops_t
+with n pulses, sum_width and sum_period, both in T/65536. Then value0 =
+sum_width / (n * F * 2^16), the mean width in seconds, and value1 =
+sum_width / sum_period, the mean duty.
 
 Gated totalize (mode 5). delta_count = dn and delta_time = dt of the gate;
-value0 = dn as binary64 and value1 = dt / (F * 2^16) in seconds. The gate can
-come from the channel's schedule or from another channel's edges.
+value0 = dn as binary64 (always exact) and value1 = dt / (F * 2^16) in
+seconds. The gate can come from the channel's schedule or from another
+channel's edges.
 
 Raw streaming (mode 6) produces no results, only stream records.
+
+Zero operands
+~~~~~~~~~~~~~
+
+A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0 and
++Inf when n > 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
+when X = 0, and saturates high (2^63 - 1, flagged saturated) when X > 0 and
+Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
++Inf and deviation -2^48. kt_seq never sends a reciprocal job with dt = 0,
+and NOM is never 0.
+
+Statistics results
+~~~~~~~~~~~~~~~~~~
+
+A statistics job (kind 3) carries kt_stats_ops_t: the number of gates k in
+the block, Sv = the sum of v (signed, two's complement in 80 bits), Svv = the
+sum of v^2, Sdd = the sum of (v_i+1 - v_i)^2 over the k - 1 adjacent pairs,
+and the minimum and maximum v (signed 64-bit). kt_stats sends no job for
+k < 2. The record has the same 16 words as a gate result:
+
+=====  ================  ======================================================================
+Word   Field             Meaning
+=====  ================  ======================================================================
+0      header            type 2, channel, mode and flags from the job
+1      epoch             from the job
+2      gate              from the job
+3      samples           k
+4, 5   value0            mean, Sv / k, binary64 with its sign
+6, 7   value1            standard deviation, sqrt((k Svv - Sv^2) / (k (k - 1))), binary64
+8, 9   deviation         Allan deviation, sqrt(Sdd / (2 (k - 1))), binary64 bits
+10,11  delta_count       minimum v, signed 64-bit
+12,13  delta_time        maximum v, signed 64-bit
+14,15  open_ts           from the job
+=====  ================  ======================================================================
+
+Mean, standard deviation and Allan deviation are in the units of v, so for a
+frequency block they are fractions in units of 2^-48. The standard deviation
+uses the divisor k - 1, and the Allan deviation is the non-overlapping one at
+the gate time. Each result comes with result_block, the job's block field,
+for kt_stats.
 
 kt_lsq sum widths
 -----------------
