@@ -747,40 +747,201 @@ without a swap.
 Record stream and ring writer (not built yet)
 =============================================
 
-The stream is one sequence of 16-byte records in timestamp order: stamps,
-markers, status records (empty arm, no-signal) and overflow records. Each
-channel's records enter the merge in order after one fixed latency, and the
-merge releases the smallest head once no earlier record can still arrive.
-The order is the sort by (timestamp, channel, position in the channel), and a
-marker sorts directly after its switch record.
+The record stream carries the stamps of streaming channels and the markers
+of every commit to the host, in time order, through the stream ring. The
+result ring carries every result record. Both rings are written by kt_dma
+over the AXI4 port.
 
-=====  ========  ==========================================================================
+Stream records
+--------------
+
+Every record of a channel that leaves timestamp assembly is looked at once,
+in the channel's order. The tag it carries decides what the stream gets:
+
+===================================  ==============================================
+Record of channel c                  Stream records
+===================================  ==============================================
+stamp with tag.stream set            one stamp record
+empty with tag.stream set            one status record
+token                                none
+any record with tag.epoch_switch     its own record as above, then one marker
+===================================  ==============================================
+
+A channel's tag.stream is its active stream bit when the arm was issued. A
+marker is written for every channel switch of every commit, whether or not
+the channel streams, and it shares the timestamp of the record that carried
+the switch (a stamp, an empty record or a token). Calibration responses make
+no record at all. Raw streaming (mode 6) differs from the other modes only in
+producing no results.
+
+Each record is 16 bytes, little-endian, and is the packed ``kt_srec_t`` with
+its bit 0 at byte 0:
+
+=====  ========  ==============================================================
 Bytes  Field     Meaning
-=====  ========  ==========================================================================
-0-7    time      timestamp (marker: its switch record's; overflow: the last lost record's)
-8-13   count     event count (marker: bits 31:0 epoch; overflow: records lost)
-14     header    bits 1:0 type (0 stamp, 1 marker, 2 status, 3 overflow), bits 3:2
-                 channel, bits 7:4 flags (stamp: uncal, clamp, boundary, spacing; status:
-                 empty, no-signal)
-15     epoch     bits 7:0 of the epoch (overflow: of the last lost record)
-=====  ========  ==========================================================================
+=====  ========  ==============================================================
+0-7    time      timestamp, T/65536 units, modulo 2^64
+8-13   count     48-bit event count
+14     header    bits 1:0 type, bits 3:2 channel, bits 7:4 flags
+15     epoch     bits 7:0 of an epoch
+=====  ========  ==============================================================
 
-kt_dma writes the stream ring (16-byte records) and the result ring (64-byte
-records) with INCR bursts of up to 16 beats that never cross 4 KB or the
-ring's end, with at least four bursts outstanding, one AXI ID per ring. A
-ring's head advances only after the write response for those bytes returns
-OKAY. When a ring is full (head would reach tail), kt_dma stops writing it
-and its FIFO fills; records that find the FIFO full are dropped and counted,
-and the first record written after a loss is an overflow record. An error
-response stops that ring, sets DMA_ERR and interrupts.
+=======  ========  ==============================  ===================  ==========================
+Type     Name      time                            count                flags (bits 4 to 7)
+=======  ========  ==============================  ===================  ==========================
+0        stamp     the stamp's timestamp           the stamp's count    uncal, clamp or overrange,
+                                                                        boundary, spacing
+1        marker    that of its switch record       bits 31:0 the new    bit 4: the commit stops
+                                                   epoch, 47:32 zero    the channel
+2        status    the empty record's timestamp    the carried count    bit 4: 1, bit 5: no-signal
+                                                                        (the empty response was
+                                                                        not caused by a stop)
+3        overflow  the last lost record's time     records lost         0
+=======  ========  ==============================  ===================  ==========================
 
-A commit that changes a ring's settings takes effect only after that ring is
-drained: kt_dma stops issuing bursts to the old ring, waits for every
-outstanding response, stores the final head in the ring's OLD_HEAD register,
-and then loads the new base and size with head and tail at zero. The FIFO
-holds the records that arrive meanwhile. Otherwise the old ring's responses
-would advance the new ring's head over bytes never written there, and the
-old ring's last records would never be reported.
+The channel field is the record's channel (for an overflow record, that of
+the last lost record), and flag bits not named above are 0. The epoch byte
+is bits 7:0 of the tag's epoch, so the switch record and its marker both
+carry the new epoch. For an overflow record it is that of the last lost
+record.
+
+Merge order
+-----------
+
+kt_stamp merges the four channels into one stream, one record per cycle at
+most. The stream is the sort of all stream records by the key (time,
+channel, position in the channel). Times are compared by the sign of their
+difference modulo 2^64 (design review DR-1), so the order holds across the
+64-bit wrap. A marker takes the position right after its switch record, and
+since it shares that record's time and channel it comes directly after it
+in the stream, with nothing in between.
+
+The records of all channels reach the merge with one fixed latency from
+their sample cycle. A record with sample cycle s has a time above
+(s - 1) * 2^16, so once a record has been in the merge for a cycle no record
+that is still to come can sort before it on time alone. The merge uses this
+as its *horizon*: in cycle k a channel's oldest record is eligible when its
+time is below (k - FE_LATENCY - 7) * 2^16, and the merge releases the
+smallest eligible record whose key is below the oldest record of every other
+channel. A record therefore leaves the merge a few cycles after timestamp
+assembly, which is all a model needs to know, because the order never
+depends on it.
+
+Nothing in front of kt_dma waits. The merge holds up to four records per
+channel, which its input rate never exceeds, and an assertion guards the
+bound.
+
+Ring layout
+-----------
+
+Each ring is a power-of-two region of host memory:
+
+=========  ====================  ========  =================  ===============
+Ring       Base, size            Record    AXI ID (AWID)      Enable
+=========  ====================  ========  =================  ===============
+stream     STREAM_BASE, 2^SIZE   16 bytes  0                  DMA_CTRL bit 0
+result     RESULT_BASE, 2^SIZE   64 bytes  1                  DMA_CTRL bit 1
+=========  ====================  ========  =================  ===============
+
+The size is 4 KB to 16 MB and the base is aligned to it (commit validation
+refuses anything else). HEAD and TAIL are byte offsets into the ring. kt_dma
+writes record n after reset or after a ring change at offset n * record size
+modulo the ring size, so the ring's content is the record sequence itself.
+A result record is the 64-byte record of the result window; an overflow
+record of the result ring has type 3 in word 0 (bits 5:4 the channel of the
+last lost result), the last lost result's epoch in word 1, the number lost
+in words 10 and 11, and zero in every other word.
+
+HEAD is the offset up to which the ring holds records whose writes have all
+returned OKAY, and only kt_dma moves it. TAIL is written by software as the
+offset up to which it has read, and only bits below the ring size count.
+The ring is full when writing one more record would bring HEAD to TAIL, so
+it holds at most size / record - 1 records. For example, in a 4 KB stream
+ring with TAIL = 0 at most 255 records are written, up to HEAD = 0xFF0. The
+*fill* is (HEAD - TAIL) modulo the ring size.
+
+Bursts
+------
+
+Every beat is 64 bits with all strobes set, AWSIZE 3 (8 bytes), AWBURST
+INCR, AWLOCK 0, AWCACHE 0b0010 and AWPROT 0. A burst carries whole records
+of one ring and never crosses a 128-byte boundary of the ring, so it never
+crosses 4 KB or the ring's end, and it has at most 16 beats (8 stream or 2
+result records). A stream record is two beats, time first, and a result
+record eight beats, word 0 first.
+
+A ring gets a burst as soon as its FIFO holds a record, the ring has room
+for it and fewer than four of the ring's bursts are outstanding. The burst
+takes as many records as the FIFO holds, up to the next 128-byte boundary
+and up to the room in the ring. kt_dma does not wait to fill a burst; under
+backpressure records pile up and the bursts grow by themselves. When both
+rings have a burst ready, they take turns. Write data follows the address
+order, and a burst's first beat can be offered in the cycle of its address.
+
+A burst is *outstanding* from its address handshake to its response. Each
+ring has its own ID, so its responses return in order, and HEAD advances by
+a burst's bytes in the cycle after that burst's OKAY response.
+
+Watermark, loss and errors
+--------------------------
+
+STREAM_WM (RESULT_WM) is set in every cycle in which that ring's HEAD
+advances to a fill of at least its watermark (STREAM_WM or RESULT_WM, in
+bytes).
+
+Each ring has a FIFO in front of it: 256 records in SRAM for the stream, and
+8 results in flops, which covers a 5 us memory stall at the arithmetic
+budget. Records are lost in one place only, a record that finds
+its ring's FIFO full. It is dropped and counted: LOST increases by one
+(saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. The first
+record that enters the FIFO after a loss is preceded by an overflow record,
+which counts the records lost since the previous overflow record (saturating
+at 2^48 - 1) and which takes a place in the FIFO of its own. A model
+therefore checks a ring as the expected sequence in which each run of lost
+records is replaced by one overflow record holding the run's length.
+
+An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
+get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
+burst whose response and every earlier one were OKAY, no further burst is
+issued to the ring, and the responses of its other outstanding bursts are
+taken and ignored. Its records keep entering the FIFO and are lost once it
+is full. The other ring goes on. A commit that changes the stopped ring's
+settings restarts it as below.
+
+While a ring is disabled in DMA_CTRL, its records are discarded at the FIFO
+input without being counted.
+
+Ring change
+-----------
+
+A commit with the global bit changes a ring when the ring's base, size or
+enable bit differs from what kt_dma has loaded; the watermarks apply at once
+and change nothing else. A ring change goes through these steps (second
+design review, R2-3):
+
+1. kt_dma issues no further burst to the old ring. A burst whose address has
+   been accepted still sends all its data.
+2. It waits until every outstanding burst of the ring has its response. OKAY
+   responses still move HEAD.
+3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
+   HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
+4. The records that were in the FIFO, or that arrived meanwhile, are written
+   to the new ring from offset 0. If the new setting disables the ring, they
+   are discarded.
+
+A ring stopped by an error goes through the same steps. Otherwise the old
+ring's late responses would move the new ring's HEAD over bytes never
+written there, and the old ring's last records would never be reported.
+
+Reset
+-----
+
+A reset drops everything kt_dma holds: both FIFOs, outstanding bursts and any
+pending overflow count. HEAD, LOST and OLD_HEAD read 0. The AXI valid
+outputs and BREADY are low while the block is in reset, so no transfer is
+accepted or started then, and a burst cut short by the reset is never
+finished. The first address or data handshake can come in the first cycle
+after the internal reset ends.
 
 Requests that meet
 ==================
@@ -804,6 +965,14 @@ Table swap and lookup in one cycle                 the lookup uses the old bank
 Commit accepted in the reset window                its arms wait until the window ends
 Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
                                                    kt_fin, each channel's jobs in order
+TAIL write and HEAD advance in one cycle           the room seen in that cycle uses the old
+                                                   TAIL
+Record arrives as a FIFO entry is read             the entry read does not make room in that
+                                                   cycle
+Ring change while an error stops the same ring     one change: the remaining responses are
+                                                   taken, then OLD_HEAD is loaded
+Error response and ring change of the other ring   independent, each ring follows its own
+                                                   rules
 =================================================  ==========================================
 
 Latencies
@@ -816,4 +985,8 @@ the marker is emitted. kt_seq hands a gate job to kt_fin 2 to 9 cycles after
 the closing record. From the response cycle (or token pop) to the
 sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job.
+kt_fin's queue holds no other job. A stream record enters kt_dma's FIFO in the cycle
+after the merge releases it, and a result in the cycle after kt_fin
+presents it. A ring's HEAD, LOST and OLD_HEAD change in the cycle after the
+response, loss or drain that moves them, and the status pulses come in that
+same cycle.
