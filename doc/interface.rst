@@ -378,7 +378,7 @@ Offset  Name             Access  Reset  Meaning
 0x0D4   RESULT_TAIL      RW      0
 0x0D8   RESULT_LOST      RO      0
 0x0DC   RESULT_OLD_HEAD  RO      0
-0x0E0   CAL_STATUS       RO      0      bits 3:0 calibrated, 7:4 bank, 11:8 last run failed
+0x0E0   CAL_STATUS       RO      0      calibration state, fields under Calibration
 ======  ===============  ======  =====  ====================================================
 
 Channel registers
@@ -721,28 +721,144 @@ gate, and it would dominate the block's Allan deviation without a flag. A
 block closed with fewer than two gates gives a result flagged no-data and
 sends no job to kt_fin.
 
-Calibration (not built yet)
----------------------------
+Calibration
+-----------
 
-kt_calib keeps one code-density histogram in SRAM (256 bins of 21 bits) and
-one table per channel with two banks. A run collects H = 2^k hits (k from
-CAL_CTRL, 12 to 20) for one channel and builds the table in the idle bank.
-The entry for code c is the center of its bin::
+kt_calib builds each channel's fine table from a code-density histogram of
+calibration hits. One run calibrates one channel. It clears the histogram,
+asks kt_timebase for calibration arms until H = 2^k hits are counted, sweeps
+the histogram once to write the new table into the channel's idle bank and
+to check it, and swaps the bank if every check passes. The histogram is one
+single-port SRAM of 256 bins of 21 bits, shared by the channels, and each
+channel's two banks share one two-port SRAM that lookups read on one port
+and the builder writes on the other.
 
-    table[c] = (2 * cum(c - 1) + h(c)) * 2^16 / (2 * H)
+Run schedule
+~~~~~~~~~~~~
 
-which is a shift because H is a power of two. Before a swap the new table
-must pass these checks: the hit total equals H, the highest code with hits
-is below 256, no code between the lowest and highest code with hits is
-empty, and no bin holds more than CAL_MAXBIN hits. A failed table is never
-swapped in, and CAL_FAIL is set. A swap takes effect for lookups that start
-in the cycle after it; a lookup in the swap's own cycle uses the old bank,
-and every stamp carries the bank it used. A run that has not collected H
-hits within CAL_TIMEOUT cycles is abandoned (CAL_FAIL), and the engine moves
-to the next channel. Background recalibration starts a run every
-CAL_INTERVAL cycles on the next channel in turn. A calibration arm
-outstanding when its channel is stopped is disarmed and its run abandoned
-without a swap.
+Runs are started while the active CAL_CTRL bit 0 is set. A run is *due* in
+the first cycle in which the active bit reads 1 after having read 0 (the
+cycle after a global commit that sets it is accepted), and again from
+CAL_INTERVAL cycles after the start of the previous run. A due run starts in
+the first cycle s in which the bit is still set, no run is in progress and at
+least one channel is running (its active enable is set). So a run whose
+interval has passed while the previous run was still busy starts in the
+cycle after that run ends. Clearing bit 0 starts no further runs and lets a
+run in progress finish.
+
+The channel of a run is the first running channel in cyclic order after the
+channel of the previous run (after reset, channel 0 comes first). We skip
+stopped channels because kt_timebase arms only running channels, so a run on
+a stopped channel could only time out and would hold up every other channel
+for CAL_TIMEOUT cycles. A stopped channel keeps its table and is calibrated
+again once it runs.
+
+CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
+s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
+20. CAL_INTERVAL and CAL_TIMEOUT are compared as they stand in each cycle.
+
+Collecting hits
+~~~~~~~~~~~~~~~
+
+A run that starts in cycle s clears the 256 bins in cycles s + 1 to s + 256
+and raises ``cal_want`` for its channel from cycle s + 257. Only a response
+that kt_capture marks ``cal_hit`` counts: a calibration response, not empty,
+whose sample cycle is its arm cycle plus one. kt_calib sees a response 3
+cycles after its response cycle. Every counted hit with code c below 256
+adds one to bin c, and a hit with code 256 is counted towards H but sets the
+run's overrange check instead of a bin. Responses of other channels, empty
+responses, late hits and every response outside the collecting phase are
+discarded. The H-th hit ends the collecting phase: ``cal_want`` is low from
+the next cycle, and later hits are discarded. Because a channel is armed at
+most once every four cycles and a response comes only after its arm, hits
+reach kt_calib at least four cycles apart, and the histogram takes one read
+and one write per hit.
+
+Table and checks
+~~~~~~~~~~~~~~~~
+
+With h(c) the hits of bin c and cum(c) = h(0) + ... + h(c), the entry for
+code c is the center of its bin::
+
+    table[c] = floor((2 * cum(c - 1) + h(c)) * 2^16 / (2 * H))
+
+which is a shift. Every table is monotonic, and the last code with hits ends
+exactly one period (2^16) above code 0. The sweep writes all 256 entries into
+the idle bank and then checks, in this order, the first failing check giving
+the outcome:
+
+=========  ===========================================================================
+Outcome    Fails when
+=========  ===========================================================================
+RANGE      a counted hit had code 256, so the highest code is not inside the line
+TOTAL      the 256 bins do not add up to H
+GAP        a code between the lowest and highest code with hits has no hit
+WIDE       a bin holds more than CAL_MAXBIN hits
+=========  ===========================================================================
+
+A table that passes is swapped in. Its highest code with hits becomes the
+channel's top code, and lookups of codes above it return fine = 65,536
+flagged clamp. A table that fails is never swapped in, and the channel keeps
+the table it had (or the nominal values, if it has none). Entries above the
+top code are written but never read.
+
+Swap timing
+~~~~~~~~~~~
+
+Let r be the response cycle of the hit that completes H. The run ends in
+cycle r + 266, for a swap as for a failed check. When the table passes, every
+stamp of that channel whose response cycle is r + 264 or later uses the new
+bank, and every earlier stamp the old one. The lookup of a stamp starts 3
+cycles after its response, so the swap falls between two lookups, and the
+stamp's record carries the bank it used. A lookup in the swap's own cycle
+(response cycle r + 263) uses the old bank. The first entries are ready long
+before then, because the sweep ends 3 cycles before the swap.
+
+Ending a run
+~~~~~~~~~~~~
+
+A run ends in one of three ways besides its checks.
+
+* Timeout: a run that starts in cycle s and has not counted its H-th hit by
+  cycle s + CAL_TIMEOUT - 1 fails in the first cycle x > s with
+  x - s >= CAL_TIMEOUT. A hit that reaches kt_calib in cycle x is not counted.
+  A CAL_TIMEOUT of 257 or less therefore always times out.
+* Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
+  is set for its channel (a stop disarmed its calibration arm) or its
+  channel's active enable reads 0. An abandoned run neither swaps nor sets
+  CAL_DONE or CAL_FAIL, and it leaves the channel's failed bit as it was.
+* Reset ends any run. The histogram is cleared at the start of every run, so
+  its contents are never used before they are written after a reset.
+
+In each case the engine is idle from the cycle after the run ends, and the
+next run goes to the next running channel in turn.
+
+Results
+~~~~~~~
+
+``cal_done`` and ``cal_fail`` are one-cycle pulses in the cycle after the run
+ends, and CAL_STATUS changes in that same cycle. The STATUS bit reads 1 one
+cycle after its pulse, so for a swap CAL_DONE reads 1 from cycle r + 268.
+
+=======  ==========  =========================================================================
+Bits     Field       Meaning
+=======  ==========  =========================================================================
+3:0      calibrated  bit c is set once a table has been swapped in on channel c since reset
+7:4      bank        bit c is channel c's active bank, toggled by every swap
+11:8     failed      bit c is set when a run on channel c fails (timeout or check) and cleared
+                     when one passes
+14:12    outcome     how the last run ended: 0 no run since reset, 1 swapped, 2 timeout,
+                     3 abandoned, 4 RANGE, 5 TOTAL, 6 GAP, 7 WIDE
+17:16    channel     channel of the run in progress, or of the last run while idle
+20       busy        a run is in progress (cycles s + 1 up to the cycle it ends)
+=======  ==========  =========================================================================
+
+CAL_DONE is set for outcome 1, and CAL_FAIL for outcomes 2 and 4 to 7.
+
+Example. With k = 12, bins 10 to 41 each holding 128 hits and all other bins
+empty, table[10] = (0 + 128) * 2^16 / 8192 = 1024, every later code adds
+2048, table[41] = 64,512, and table[41] plus half its bin (1024) is 65,536.
+The top code is 41, so codes 42 to 256 clamp.
 
 Record stream and ring writer (not built yet)
 =============================================
