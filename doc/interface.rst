@@ -830,8 +830,9 @@ A run ends in one of three ways besides its checks.
 * Reset ends any run. The histogram is cleared at the start of every run, so
   its contents are never used before they are written after a reset.
 
-In each case the engine is idle from the cycle after the run ends, and the
-next run goes to the next running channel in turn.
+An abandonment in the same cycle as a timeout, or as the run's last cycle,
+wins. In each case the engine is idle from the cycle after the run ends, and
+the next run goes to the next running channel in turn.
 
 Results
 ~~~~~~~

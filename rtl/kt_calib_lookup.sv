@@ -16,7 +16,9 @@ module kt_calib_lookup
   input  logic     [$clog2(TAPS)-1:0] swap_top_i,
   input  logic                        table_write_i,
   input  logic     [$clog2(TAPS)-1:0] table_code_i,
-  input  logic     [     TABLE_W-1:0] table_data_i
+  input  logic     [     TABLE_W-1:0] table_data_i,
+  output logic                        bank_o,
+  output logic                        calibrated_o
 );
 
   localparam int unsigned TABLE_DEPTH = 2 * TAPS;
@@ -125,6 +127,9 @@ module kt_calib_lookup
       lookup_o <= fine;
     end
   end
+
+  assign bank_o       = bank_q;
+  assign calibrated_o = calibrated_q;
 
   logic unused_idle_data;
   assign unused_idle_data = ^idle_data;

@@ -314,11 +314,46 @@ package kt_pkg;
   localparam int unsigned CAL_LOG_MIN = 12;
   localparam int unsigned CAL_LOG_MAX = 20;
 
+  localparam int unsigned CAL_LOG_W = 5;
+
+  typedef enum logic [2:0] {
+    CAL_IDLE    = 3'd0,
+    CAL_CLEAR   = 3'd1,
+    CAL_COLLECT = 3'd2,
+    CAL_FLUSH   = 3'd3,
+    CAL_SWEEP   = 3'd4,
+    CAL_DECIDE  = 3'd5,
+    CAL_END     = 3'd6
+  } kt_cal_state_e;
+
+  // how a run ended, CAL_STATUS bits 14:12
+  typedef enum logic [2:0] {
+    OUTCOME_NONE      = 3'd0,
+    OUTCOME_SWAPPED   = 3'd1,
+    OUTCOME_TIMEOUT   = 3'd2,
+    OUTCOME_ABANDONED = 3'd3,
+    OUTCOME_RANGE     = 3'd4,
+    OUTCOME_TOTAL     = 3'd5,
+    OUTCOME_GAP       = 3'd6,
+    OUTCOME_WIDE      = 3'd7
+  } kt_cal_outcome_e;
+
   typedef struct packed {
+    logic              busy;
+    logic [CH_W-1:0]   channel;
+    kt_cal_outcome_e   outcome;
     logic [NUM_CH-1:0] failed;
     logic [NUM_CH-1:0] bank;
     logic [NUM_CH-1:0] calibrated;
   } kt_cal_status_t;
+
+  // CAL_STATUS fields
+  localparam int unsigned CAL_ST_CALIBRATED_LSB = 0;
+  localparam int unsigned CAL_ST_BANK_LSB = 4;
+  localparam int unsigned CAL_ST_FAILED_LSB = 8;
+  localparam int unsigned CAL_ST_OUTCOME_LSB = 12;
+  localparam int unsigned CAL_ST_CHANNEL_LSB = 16;
+  localparam int unsigned CAL_ST_BUSY_BIT = 20;
 
   // record stream, byte 0 of a record in the low bits
   typedef enum logic [1:0] {

@@ -24,6 +24,7 @@ rtl/kt_capture.sv
 
 // fine tables
 rtl/kt_calib_lookup.sv
+rtl/kt_calib_run.sv
 rtl/kt_calib.sv
 
 // timestamp assembly

@@ -221,8 +221,17 @@ module kt_top
     .lookup_valid_i (lookup_valid),
     .lookup_code_i  (lookup_code),
     .lookup_o       (lookup),
+    .global_cfg_i   (global_cfg),
+    .active_cfg_i   (active_cfg),
     .cal_valid_i    (cal_valid),
-    .cal_code_i     (cal_code)
+    .cal_hit_i      (cal_hit),
+    .cal_code_i     (cal_code),
+    .cal_want_o     (cal_want),
+    .cal_armed_i    (cal_armed),
+    .cal_abort_i    (cal_abort),
+    .cal_status_o   (cal_status),
+    .cal_done_o     (cal_done),
+    .cal_fail_o     (cal_fail)
   );
 
   // timestamp assembly
