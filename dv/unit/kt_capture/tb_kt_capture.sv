@@ -88,14 +88,31 @@ module tb_kt_capture;
     .cal_code_o (bus_b.cal_code)
   );
 
+  // calibration engine outputs that this testbench does not check
+  logic           [NUM_CH-1:0] unused_want;
+  kt_cal_status_t              unused_status;
+  logic                        unused_done;
+  logic                        unused_fail;
+  logic                        unused_bank;
+  logic                        unused_calibrated;
+
   kt_calib dut_calib (
     .clk_i         (clk),
     .rst_ni        (calib_bus.rst_n),
     .lookup_valid_i(calib_bus.lookup_valid),
     .lookup_code_i (calib_bus.lookup_code),
     .lookup_o      (calib_bus.lookup),
+    .global_cfg_i  ('0),
+    .active_cfg_i  ('0),
     .cal_valid_i   (calib_bus.cal_valid),
-    .cal_code_i    (calib_bus.cal_code)
+    .cal_hit_i     ('0),
+    .cal_code_i    (calib_bus.cal_code),
+    .cal_want_o    (unused_want),
+    .cal_armed_i   ('0),
+    .cal_abort_i   ('0),
+    .cal_status_o  (unused_status),
+    .cal_done_o    (unused_done),
+    .cal_fail_o    (unused_fail)
   );
 
   kt_calib_lookup dut_table (
@@ -108,7 +125,9 @@ module tb_kt_capture;
     .swap_top_i    (calib_bus.swap_top),
     .table_write_i (calib_bus.table_write),
     .table_code_i  (calib_bus.table_code),
-    .table_data_i  (calib_bus.table_data)
+    .table_data_i  (calib_bus.table_data),
+    .bank_o        (unused_bank),
+    .calibrated_o  (unused_calibrated)
   );
 
   initial begin
