@@ -232,19 +232,25 @@ empty         empty response (timeout or stop disarm)               s * 2^16, s 
 token         switch without an arm (start, stop, idle channel)     (pop cycle - FE_LATENCY) * 2^16
 ============  ====================================================  ============================
 
-Calibration responses go to the calibration engine and make no record. An
-empty response is marked *by stop* when the entry right behind its arm is a
-stop token pushed no later than the response. A token is held behind any
-outstanding arm, so it always follows that arm's record; it leaves in the
-first cycle after its push in which it is at the head and no response is
-being taken. Before the first non-empty response after reset, empty and
-token records carry the count {COUNT_TOP_PRESET, 0}. Fields without a meaning
-(code, overrange and spacing of empty and token records) are zero.
+Calibration responses make no record. Each one, empty or not, pulses
+``cal_valid`` to the calibration engine in the cycle its record would have
+left, with ``cal_hit`` and ``cal_code``. ``cal_hit`` is set when the response
+is non-empty, its sample cycle is the arm cycle plus 2 and no stop token
+follows the arm (the same test as *by stop*). ``cal_code`` is the code of a
+hit and zero otherwise. An empty response is marked *by stop* when the entry
+right behind its arm is a stop token pushed no later than the response. A
+token is held behind any outstanding arm, so it always follows that arm's
+record; it leaves in the first cycle after its push in which it is at the
+head and no response is being taken. Before the first non-empty response
+after reset, empty and token records carry the count {COUNT_TOP_PRESET, 0}.
+Fields without a meaning (code, overrange and spacing of empty and token
+records) are zero.
 
-A long gap that ends in a calibration response must still flag the next
-result that spans it. Until the calibration engine is built no calibration
-responses occur; when it is, the spacing flag of a calibration response is
-carried to the channel's next stamp.
+A non-empty calibration response extends the count and restarts the spacing
+measure like any other response. When it is itself flagged spacing, the flag
+is held and set on the channel's next stamp record, so a long gap that ends
+in a calibration response still flags the result that spans it. A reset
+clears the held flag.
 
 Arming and schedule
 ===================
@@ -263,7 +269,10 @@ it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
 
 Every arm carries a tag: kind (measurement, calibration or switch token),
-epoch, gate index, boundary, switch and stop flags, and the captured edge.
+epoch, gate index, boundary, switch and stop flags, the captured edge and the
+stream bit. The stream bit is set when the channel streams (CFG bit 5) or
+runs in raw streaming mode, as the settings stand at the arm, and a token
+takes it from the settings it loads.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
@@ -281,28 +290,112 @@ timeout). If its tick is deferred, the switch still happens in the tick's
 cycle and the schedule counts from it; the deferred arm carries the switch
 and the new epoch. A stop drops any deferred tick.
 
-Cross-channel arming (*not built yet*). Arm sources per channel are its own
-schedule and, for the paired modes, another channel's capture plus the
-holdoff. An arm triggered by a capture takes its epoch, switch flag and
-settings from the tag of the capture that triggered it, never from the active
-copy. Paired channels run on the primary channel's schedule, so they share
-gate boundaries. Every enabled channel is still armed on every tick of its
-own schedule.
+Cross-channel arming
+--------------------
 
-Calibration arms (*not built yet*). One channel is calibrated at a time.
-Calibration arms are issued at cycles fixed by the calibration engine's own
-interval counter, never timed from an earlier oscillator hit, and only where
-the response returns before the channel's next possible measurement arm.
-After a deferred own-schedule tick, one calibration arm may go first, which
-delays that already late arm by at most the oscillator period plus
-FE_LATENCY plus four cycles. Boundary arms and arms triggered by a capture
-never wait. Only hits whose sample cycle is the cycle right after the arm
-(s = a + 1) enter the histogram; later hits are discarded. We do this because
-an arm on a clock edge waits for the oscillator's next edge, and that wait,
-folded into one clock period, is uniform only over whole clock periods: with
-an oscillator period of 10.5 T half of the period would collect 11 shares of
-hits and the other half 10. Taking only the first period after the arm keeps
-the folded phase uniform for any oscillator period of at least T.
+A channel has up to three arm sources: the ticks of the schedule it follows,
+triggered arms from kt_seq, and calibration arms (below).
+
+Schedules. A channel whose arm source is own (CFG bit 6 clear) follows its
+own schedule of S and G. A channel whose arm source is the partner follows
+its partner's schedule: it ticks in every cycle in which the partner ticks,
+with the partner's boundaries and gate indices, and its own SAMPLE and GATE
+are not used. The partner must itself follow its own schedule. In ratio and
+time interval mode the channel that holds the mode with arm source own is the
+primary (A), and its partner (B) is enabled with arm source partner, so A and
+B are both armed on A's tick (DR-3) and share A's gate boundaries. Every
+enabled channel is still armed on every tick of the schedule it follows
+(DR-2).
+
+Triggered arms. kt_seq asks for an arm of channel c with ``trig_valid[c]``
+and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
+in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
+set to measurement and the stop flag clear. Epoch, switch flag, gate index,
+boundary flag, edge and stream bit all come from the trigger (DR-5), and
+``fe_fall_o`` follows the tag's edge. A trigger never waits for a
+calibration arm. When a trigger and a deferred tick wait together, the
+trigger's arm goes first and the tick stays deferred, merging later ticks as
+usual. kt_seq sends at most one trigger per channel until its arm has gone
+out, and a stop drops a waiting trigger. The modes use them as follows:
+
+* Time interval: B is re-armed by a trigger after each B capture that lands
+  before A's stamp plus the holdoff.
+* Pulse width: the tick arms the rising edge, and triggers arm the falling
+  edge and then the next rising edge.
+* Gated totalize with arm source partner: the counted channel follows the
+  partner's schedule, and triggers from the partner's edges give it the arms
+  that carry its gate boundaries.
+
+Switches of paired channels. A pair is always named in one commit. A channel
+whose new arm source is the partner switches in the cycle of the partner's
+first tick under the new settings, with a boundary arm that carries the
+switch and opens gate 0. That cycle is the partner's switching boundary when
+the partner keeps running, and w + 3 when the partner starts. A channel that
+was stopped therefore starts with that boundary arm and no token. A channel
+that was running on its own schedule, or on another channel's schedule,
+closes its old gate on that switch stamp flagged *short*.
+
+A channel that followed its partner and now follows its own schedule switches
+at the partner's switching boundary when the partner keeps running. When the
+partner stops in w + 2, the channel switches in w + 2 with a boundary arm
+that carries the switch (deferred if the channel is not free), its own
+schedule counts from that cycle, and its old gate closes on the switch stamp
+flagged *short*. A pair broken under load therefore never leaves a channel
+on a stopped schedule (DR-6). A channel that the commit disables stops in
+w + 2 as any other.
+
+Calibration arms
+----------------
+
+One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
+sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
+tag has kind calibration, the channel's epoch and gate index, and every flag
+and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
+macro then returns the capture only when its sample cycle is a + 2, the first
+sample cycle that an arm in cycle a can have, and an empty response
+otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
+the channel is free again from cycle a + 4 + FE_LATENCY. We call cycles a to
+a + 3 + FE_LATENCY the arm's *span*. ``cal_armed[c]`` is high in cycle a.
+
+A *slot* is a cycle whose coarse count has bits 2:0 clear. Channel c takes a
+calibration arm in slot a when all of these hold:
+
+* ``cal_want[c]`` is high in cycle a - 1;
+* the channel is free in cycle a, with no deferred tick, no token pushed in
+  cycle a and no trigger waiting;
+* no tick of the schedule the channel follows falls in the span (a stopped
+  channel has none);
+* the channel does not take triggered arms while it runs: it is not in pulse
+  width mode, nor in time interval or gated totalize mode with arm source
+  partner.
+
+So every tick of a running channel still arms on time, and at S = 96 all
+four channels keep zero dead time with calibration running. A channel that
+is never idle would never offer a slot (DR-9). In the first cycle f in which
+a deferred tick could arm, a calibration arm therefore goes first when the
+conditions above hold for cycle f (the deferred tick aside), the deferred
+tick is neither a boundary nor a switch, and the channel's previous arm was
+a measurement arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
+exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
+Boundary arms and triggered arms never wait for a calibration arm. The first
+tick after a start can fall in the span of a calibration arm on a stopped
+channel, and is then deferred like any tick of a channel that is not free.
+
+A stop that switches in cycle w + 2 while a calibration arm is outstanding
+pulses ``cal_abort[c]`` in w + 2, and kt_calib abandons the run without a
+swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
+w + 2 when that is the same cycle, so the stop drives no second disarm. Its
+stop token follows the calibration response, which comes with ``cal_hit``
+low, and the stop completes as usual.
+
+We count only hits sampled in cycle a + 2 because an arm on a clock edge
+waits for the oscillator's next edge, and that wait, folded into one clock
+period, is uniform only over whole clock periods. With an oscillator period
+of 10.5 T half of the period would collect 11 shares of hits and the other
+half 10. Taking only the first sample cycle keeps the folded phase uniform
+for any oscillator period of at least T. Arms are timed by the coarse count
+or by a measurement response, never by an oscillator hit, and the fixed
+disarm keeps the response cycle independent of the hit.
 
 Register map
 ============
