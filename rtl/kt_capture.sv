@@ -24,6 +24,7 @@ module kt_capture
   output logic                   cap_valid_o,
   output kt_cap_t                cap_o,
   output logic                   cal_valid_o,
+  output logic                   cal_hit_o,
   output logic    [  CODE_W-1:0] cal_code_o
 );
 
@@ -39,6 +40,10 @@ module kt_capture
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNKS = COARSE_W / CHUNK_W;
   localparam int unsigned COARSE_HIGH_W = COARSE_W - CHUNK_W;
+  // A calibration capture counts when its sample cycle is the arm cycle plus CAL_SAMPLE_OFFSET.
+  // Only one arm is outstanding at a time, so the low bits of the cycle are enough.
+  localparam int unsigned CAL_CYCLE_W = 8;
+  localparam logic [CAL_CYCLE_W-1:0] CAL_SAMPLE_OFFSET = CAL_CYCLE_W'(2);
 
   if (COARSE_W % CHUNK_W != 0 || FE_LATENCY >= 2 ** CHUNK_W) begin : g_chunk_check
     $error("kt_capture: the sample cycle subtraction needs whole 16-bit chunks");
@@ -52,6 +57,7 @@ module kt_capture
     logic    empty;
     kt_tag_t tag;
     logic    by_stop;
+    logic    stop_behind;
     logic    spacing;
   } slot_t;
 
@@ -74,6 +80,12 @@ module kt_capture
   logic                        late;
 
   logic                        response_q;
+
+  logic    [  CAL_CYCLE_W-1:0] cal_due_q;
+  logic                        cal_on_time_q;
+  logic                        spacing_held_q;
+  logic                        cal_hit;
+  logic                        stamp_spacing;
 
   slot_t                       slot;
   logic                        load_valid_q;
@@ -167,11 +179,21 @@ module kt_capture
 
   assign response_o = response_q;
 
+  // sample cycle that a calibration capture must have, from the cycle its arm's tag is pushed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_due_q <= '0;
+    end else if (tag_valid_i && tag_i.kind == TAG_CAL) begin
+      cal_due_q <= coarse_i[CAL_CYCLE_W-1:0] + CAL_SAMPLE_OFFSET;
+    end
+  end
+
   // load stage
   always_comb begin
     slot.empty   = token_pop || fe_empty_i;
     slot.tag     = head;
     slot.by_stop = accept && fe_empty_i && behind_is_stop;
+    slot.stop_behind = accept && behind_is_stop;
     slot.spacing = accept && !fe_empty_i && late;
   end
 
@@ -250,8 +272,9 @@ module kt_capture
 
   always_ff @(posedge clk_i) begin
     if (load_valid_q) begin
-      decode_q <= load_q;
-      sample_q <= sample;
+      decode_q      <= load_q;
+      sample_q      <= sample;
+      cal_on_time_q <= sample[CAL_CYCLE_W-1:0] == cal_due_q;
     end
     if (load_valid_q && !load_q.empty) begin
       binary_q <= binary;
@@ -275,6 +298,19 @@ module kt_capture
   assign is_cal   = decode_q.tag.kind == TAG_CAL;
   assign is_stamp = !decode_q.empty && !is_token;
 
+  // A calibration response makes no record, so a spacing flag it carries waits for the next
+  // stamp of the channel.
+  assign cal_hit       = is_stamp && cal_on_time_q && !decode_q.stop_behind;
+  assign stamp_spacing = decode_q.spacing || spacing_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_held_q <= 1'b0;
+    end else if (decode_valid_q && is_stamp) begin
+      spacing_held_q <= is_cal && stamp_spacing;
+    end
+  end
+
   always_comb begin
     record              = '0;
     record.tag          = decode_q.tag;
@@ -289,7 +325,7 @@ module kt_capture
       record.kind      = REC_STAMP;
       record.code      = code;
       record.overrange = code == CODE_W'(TAPS);
-      record.spacing   = decode_q.spacing;
+      record.spacing   = stamp_spacing;
     end
   end
 
@@ -298,15 +334,17 @@ module kt_capture
       cap_valid_o <= 1'b0;
       cap_o       <= '0;
       cal_valid_o <= 1'b0;
+      cal_hit_o   <= 1'b0;
       cal_code_o  <= '0;
     end else begin
       cap_valid_o <= decode_valid_q && !is_cal;
-      cal_valid_o <= decode_valid_q && is_cal && is_stamp;
+      cal_valid_o <= decode_valid_q && is_cal;
+      cal_hit_o   <= decode_valid_q && is_cal && cal_hit;
       if (decode_valid_q && !is_cal) begin
         cap_o <= record;
       end
-      if (decode_valid_q && is_cal && is_stamp) begin
-        cal_code_o <= code;
+      if (decode_valid_q && is_cal) begin
+        cal_code_o <= cal_hit ? code : '0;
       end
     end
   end
@@ -334,6 +372,8 @@ module kt_capture
 
   // pairing
   `KT_ASSERT(response_finds_arm, accept |-> head_is_arm)
+  `KT_ASSERT(cal_leaves_on_time, accept && head.kind == TAG_CAL |-> ##CAP_LATENCY cal_valid_o)
+  `KT_ASSERT(cal_hit_valid, cal_hit_o |-> cal_valid_o)
   `KT_ASSERT(
       stamp_leaves_on_time,
       accept && head.kind == TAG_MEAS |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)

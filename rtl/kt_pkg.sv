@@ -124,6 +124,9 @@ package kt_pkg;
     logic                  stream;
   } kt_tag_t;
 
+  // a calibration slot is a cycle whose coarse count has these low bits clear
+  localparam int unsigned CAL_SLOT_W = 3;
+
   // capture and stamp records
   typedef enum logic [1:0] {
     REC_STAMP = 2'd0,

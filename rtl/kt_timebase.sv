@@ -23,7 +23,12 @@ module kt_timebase
   output logic       [  NUM_CH-1:0] fe_disarm_o,
   output logic       [  NUM_CH-1:0] tag_valid_o,
   output kt_tag_t    [  NUM_CH-1:0] tag_o,
-  input  logic       [  NUM_CH-1:0] response_i
+  input  logic       [  NUM_CH-1:0] response_i,
+  input  logic       [  NUM_CH-1:0] cal_want_i,
+  output logic       [  NUM_CH-1:0] cal_armed_o,
+  output logic       [  NUM_CH-1:0] cal_abort_o,
+  input  logic       [  NUM_CH-1:0] trig_valid_i,
+  input  kt_tag_t    [  NUM_CH-1:0] trig_tag_i
 );
 
   // One spare count keeps the window compare meaningful at FE_LATENCY 0.
@@ -41,6 +46,15 @@ module kt_timebase
   logic [     WINDOW_W-1:0] window_q;
   logic                     window_next;
   logic [       NUM_CH-1:0] channel_disarm;
+  logic                     slot_next;
+
+  // each channel's own schedule, seen by the channels that follow it
+  logic [NUM_CH-1:0]                 sched_tick;
+  logic [NUM_CH-1:0]                 sched_boundary;
+  logic [NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate;
+  logic [NUM_CH-1:0]                 sched_span;
+  logic [NUM_CH-1:0]                 sched_new;
+  logic [NUM_CH-1:0]                 sched_stop;
 
   // Coarse count in two halves. The carry into the upper half is registered a cycle ahead,
   // when the lower half is one below all ones, so no carry chain spans all 48 bits.
@@ -74,23 +88,46 @@ module kt_timebase
 
   assign window_next = window_q > WINDOW_W'(1);
 
+  // the next cycle is a calibration slot
+  assign slot_next = coarse_low_q[CAL_SLOT_W-1:0] == '1;
+
   // channels
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
-    kt_timebase_ch u_channel (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .window_next_i (window_next),
-      .shadow_cfg_i  (shadow_cfg_i[ch]),
-      .commit_i      (commit_valid_i && commit_i.mask[ch]),
-      .commit_epoch_i(commit_i.epoch),
-      .response_i    (response_i[ch]),
-      .switch_o      (switch_o[ch]),
-      .arm_o         (fe_arm_o[ch]),
-      .fall_o        (fe_fall_o[ch]),
-      .cal_o         (fe_cal_o[ch]),
-      .disarm_o      (channel_disarm[ch]),
-      .tag_valid_o   (tag_valid_o[ch]),
-      .tag_o         (tag_o[ch])
+    kt_timebase_ch #(
+      .FE_LATENCY (FE_LATENCY)
+    ) u_channel (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .window_next_i   (window_next),
+      .slot_next_i     (slot_next),
+      .shadow_cfg_i    (shadow_cfg_i[ch]),
+      .commit_i        (commit_valid_i && commit_i.mask[ch]),
+      .commit_epoch_i  (commit_i.epoch),
+      .response_i      (response_i[ch]),
+      .cal_want_i      (cal_want_i[ch]),
+      .trig_valid_i    (trig_valid_i[ch]),
+      .trig_tag_i      (trig_tag_i[ch]),
+      .sched_tick_i    (sched_tick),
+      .sched_boundary_i(sched_boundary),
+      .sched_gate_i    (sched_gate),
+      .sched_span_i    (sched_span),
+      .sched_new_i     (sched_new),
+      .sched_stop_i    (sched_stop),
+      .sched_tick_o    (sched_tick[ch]),
+      .sched_boundary_o(sched_boundary[ch]),
+      .sched_gate_o    (sched_gate[ch]),
+      .sched_span_o    (sched_span[ch]),
+      .sched_new_o     (sched_new[ch]),
+      .sched_stop_o    (sched_stop[ch]),
+      .switch_o        (switch_o[ch]),
+      .arm_o           (fe_arm_o[ch]),
+      .fall_o          (fe_fall_o[ch]),
+      .cal_o           (fe_cal_o[ch]),
+      .disarm_o        (channel_disarm[ch]),
+      .cal_armed_o     (cal_armed_o[ch]),
+      .cal_abort_o     (cal_abort_o[ch]),
+      .tag_valid_o     (tag_valid_o[ch]),
+      .tag_o           (tag_o[ch])
     );
   end
 
@@ -104,5 +141,7 @@ module kt_timebase
   `KT_ASSERT(no_arm_in_window, window_q != '0 |-> fe_arm_o == '0)
   `KT_ASSERT_KNOWN(arm_known, {fe_arm_o, fe_disarm_o})
   `KT_ASSERT_KNOWN(tag_valid_known, {tag_valid_o, switch_o})
+  `KT_ASSERT_KNOWN(cal_known, {fe_cal_o, cal_armed_o, cal_abort_o})
+  `KT_ASSERT(cal_with_arm, (fe_cal_o & ~fe_arm_o) == '0)
 
 endmodule

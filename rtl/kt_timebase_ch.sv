@@ -1,39 +1,68 @@
 `include "kt_assert.svh"
 
-// Sample and gate scheduler of one channel, in which a running channel ticks every S cycles and
-// every G-th tick is a gate boundary. A tick arms the macro when the channel is free and is
-// deferred otherwise, with later ticks merging into it. Commits switch the channel at its next
-// boundary, start it at once with a token, or stop it with a disarm and a stop token. Every output
-// is decided one cycle ahead.
+// Sample and gate scheduler of one channel. A running channel ticks every S cycles on its own
+// schedule, or on its partner's ticks when its arm source is the partner, and every G-th tick is
+// a gate boundary. A tick arms the macro when the channel is free and is deferred otherwise, with
+// later ticks merging into it; triggers from kt_seq and calibration arms share the same arm slot.
+// Commits switch the channel at a boundary, start it with a token, or stop it with a disarm and a
+// stop token. Every output is decided one cycle ahead.
 module kt_timebase_ch
   import kt_pkg::*;
-(
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     window_next_i,
-  input  kt_ch_cfg_t               shadow_cfg_i,
-  input  logic                     commit_i,
-  input  logic       [EPOCH_W-1:0] commit_epoch_i,
-  input  logic                     response_i,
-  output logic                     switch_o,
-  output logic                     arm_o,
-  output logic                     fall_o,
-  output logic                     cal_o,
-  output logic                     disarm_o,
-  output logic                     tag_valid_o,
-  output kt_tag_t                  tag_o
+#(
+  parameter int unsigned FE_LATENCY = FE_LATENCY_DEFAULT
+) (
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic                                    window_next_i,
+  input  logic                                    slot_next_i,
+  input  kt_ch_cfg_t                              shadow_cfg_i,
+  input  logic                                    commit_i,
+  input  logic       [   EPOCH_W-1:0]             commit_epoch_i,
+  input  logic                                    response_i,
+  input  logic                                    cal_want_i,
+  input  logic                                    trig_valid_i,
+  input  kt_tag_t                                 trig_tag_i,
+  // every channel's own schedule, for channels that follow a partner
+  input  logic       [    NUM_CH-1:0]             sched_tick_i,
+  input  logic       [    NUM_CH-1:0]             sched_boundary_i,
+  input  logic       [    NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate_i,
+  input  logic       [    NUM_CH-1:0]             sched_span_i,
+  input  logic       [    NUM_CH-1:0]             sched_new_i,
+  input  logic       [    NUM_CH-1:0]             sched_stop_i,
+  output logic                                    sched_tick_o,
+  output logic                                    sched_boundary_o,
+  output logic       [GATE_IDX_W-1:0]             sched_gate_o,
+  output logic                                    sched_span_o,
+  output logic                                    sched_new_o,
+  output logic                                    sched_stop_o,
+  output logic                                    switch_o,
+  output logic                                    arm_o,
+  output logic                                    fall_o,
+  output logic                                    cal_o,
+  output logic                                    disarm_o,
+  output logic                                    cal_armed_o,
+  output logic                                    cal_abort_o,
+  output logic                                    tag_valid_o,
+  output kt_tag_t                                 tag_o
 );
 
   localparam int unsigned REARM_W = $clog2(REARM_MIN);
   localparam logic [REARM_W-1:0] REARM_DONE = REARM_W'(REARM_MIN - 1);
   localparam int unsigned GATE_LOW_W = GATE_IDX_W / 2;
   localparam int unsigned GATE_HIGH_W = GATE_IDX_W - GATE_LOW_W;
+  // A calibration arm in cycle a leaves the channel free from a + FE_LATENCY + 4, so the next
+  // tick, seen from the cycle before the arm, must be at least FE_LATENCY + 5 cycles away.
+  localparam logic [SAMPLE_W-1:0] SPAN_TICKS = SAMPLE_W'(FE_LATENCY + 5);
 
   // settings copy
   logic                            run_q;
   logic                            run_d;
+  kt_mode_e                        mode_q;
+  kt_mode_e                        mode_d;
   logic                            edge_fall_q;
   logic                            edge_fall_d;
+  logic                            stream_q;
+  logic                            stream_d;
   logic           [  SAMPLE_W-1:0] sample_q;
   logic           [  SAMPLE_W-1:0] sample_d;
   logic           [    GATE_W-1:0] gate_len_q;
@@ -56,12 +85,27 @@ module kt_timebase_ch
   logic           [   EPOCH_W-1:0] wait_epoch_d;
   logic                            want;
   logic           [   EPOCH_W-1:0] want_epoch;
+  logic                            new_follow;
+  logic                            follow;
+  logic                            follow_d;
+  logic                            own_run;
   logic                            start_now;
   logic                            stop_now;
+  logic                            join_now;
+  logic                            orphan_now;
   logic                            switch_tick;
   logic                            token_now;
+  logic                            load_now;
+  logic                            first_q;
 
-  // schedule
+  // ticks of the schedule the channel follows
+  logic                            tick_next;
+  logic                            boundary_next;
+  logic                            tick_now;
+  logic                            tick_boundary;
+  logic                            span_clear;
+
+  // own schedule
   logic           [  SAMPLE_W-1:0] until_tick_q;
   logic           [  SAMPLE_W-1:0] until_tick_d;
   logic           [    GATE_W-1:0] ticks_left_q;
@@ -83,6 +127,12 @@ module kt_timebase_ch
   logic                            defer_switch_q;
   logic                            defer_switch_d;
 
+  // waiting trigger
+  logic                            trig_wait_q;
+  kt_tag_t                         trig_tag_q;
+  logic                            trig_req;
+  kt_tag_t                         trig_tag;
+
   // arm slot
   logic                            outstanding_q;
   logic                            outstanding;
@@ -90,7 +140,14 @@ module kt_timebase_ch
   logic           [   REARM_W-1:0] since_arm_q;
   logic                            slot_free;
   logic                            sched_req;
+  logic                            trig_go;
   logic                            arm_go;
+  logic                            cal_ok;
+  logic                            cal_free;
+  logic                            cal_slot_go;
+  logic                            cal_defer_go;
+  logic                            cal_go;
+  logic                            last_cal_q;
 
   // timeout and disarm
   logic           [ TIMEOUT_W-1:0] timeout_left_q;
@@ -103,6 +160,7 @@ module kt_timebase_ch
   logic                            switch_q;
   logic                            arm_q;
   logic                            fall_q;
+  logic                            cal_q;
   logic                            tag_valid_q;
   kt_tag_t                         tag_q;
   kt_tag_t                         tag_d;
@@ -110,16 +168,34 @@ module kt_timebase_ch
   // commit and switch decisions for the next cycle
   assign want        = wait_q || commit_i;
   assign want_epoch  = wait_q ? wait_epoch_q : commit_epoch_i;
+  assign new_follow  = shadow_cfg_i.enable && shadow_cfg_i.arm_source == ARM_PARTNER;
+  assign follow      = run_q && arm_source_q == ARM_PARTNER;
+  assign own_run     = run_q && arm_source_q == ARM_OWN;
 
-  assign start_now   = want && !run_q;
+  assign tick_next     = follow ? sched_tick_i[partner_q] : tick_next_q;
+  assign boundary_next = follow ? sched_boundary_i[partner_q] : boundary_next_q;
+
+  // A follower joins on its new partner's first tick under the new settings, and a follower
+  // whose partner stops switches to its own schedule in the partner's stop cycle.
+  assign start_now   = want && !run_q && !new_follow;
   assign stop_now    = want && run_q && !shadow_cfg_i.enable;
-  assign switch_tick = want && run_q && shadow_cfg_i.enable && tick_next_q && boundary_next_q;
+  assign join_now    = want && new_follow && sched_new_i[shadow_cfg_i.partner];
+  assign orphan_now  = want && follow && shadow_cfg_i.enable && !new_follow &&
+                       sched_stop_i[partner_q];
+  assign switch_tick = want && run_q && shadow_cfg_i.enable && !new_follow &&
+                       ((tick_next && boundary_next) || orphan_now);
   assign token_now   = start_now || stop_now;
+  assign load_now    = start_now || stop_now || switch_tick || join_now;
+
+  assign tick_now      = tick_next || join_now || orphan_now;
+  assign tick_boundary = (tick_next && boundary_next) || join_now || orphan_now;
 
   // settings, epoch and commit bookkeeping
   always_comb begin
     run_d        = run_q;
+    mode_d       = mode_q;
     edge_fall_d  = edge_fall_q;
+    stream_d     = stream_q;
     sample_d     = sample_q;
     gate_len_d   = gate_len_q;
     timeout_d    = timeout_q;
@@ -130,9 +206,11 @@ module kt_timebase_ch
     wait_d       = wait_q;
     wait_epoch_d = wait_epoch_q;
 
-    if (start_now || stop_now || switch_tick) begin
+    if (load_now) begin
       run_d        = shadow_cfg_i.enable;
+      mode_d       = shadow_cfg_i.mode;
       edge_fall_d  = shadow_cfg_i.fall_edge;
+      stream_d     = shadow_cfg_i.stream || shadow_cfg_i.mode == MODE_RAW;
       sample_d     = shadow_cfg_i.sample;
       gate_len_d   = shadow_cfg_i.gate;
       timeout_d    = shadow_cfg_i.timeout;
@@ -147,6 +225,8 @@ module kt_timebase_ch
     end
   end
 
+  assign follow_d = run_d && arm_source_d == ARM_PARTNER;
+
   // The gate index steps in two halves. Whether the lower half is all ones is registered
   // with the index, so the carry into the upper half comes from a flop and no carry chain
   // spans all 32 bits.
@@ -157,7 +237,8 @@ module kt_timebase_ch
 
   // Tick and boundary flags are decided a cycle ahead from compares on registers, so the
   // counters' carry chains start at flops. The counters load S and G unchanged and the
-  // flags compare against 2, which keeps a subtract off the shadow path.
+  // flags compare against 2, which keeps a subtract off the shadow path. A follower's own
+  // counters stand still.
   always_comb begin
     until_tick_d    = until_tick_q;
     ticks_left_d    = ticks_left_q;
@@ -172,7 +253,7 @@ module kt_timebase_ch
       gate_idx_d      = '1;
       tick_next_d     = shadow_cfg_i.enable;
       boundary_next_d = 1'b1;
-    end else if (stop_now) begin
+    end else if (stop_now || join_now) begin
       tick_next_d = 1'b0;
     end else if (switch_tick) begin
       until_tick_d    = shadow_cfg_i.sample;
@@ -191,19 +272,43 @@ module kt_timebase_ch
         ticks_left_d    = ticks_left_q - 1'b1;
         boundary_next_d = ticks_left_q == GATE_W'(2);
       end
-    end else if (run_q) begin
+    end else if (own_run) begin
       until_tick_d = until_tick_q - 1'b1;
       tick_next_d  = until_tick_q == SAMPLE_W'(2);
     end
   end
 
+  // own schedule, for followers
+  assign sched_tick_o     = tick_next_q;
+  assign sched_boundary_o = boundary_next_q;
+  assign sched_gate_o     = gate_idx_d;
+  assign sched_span_o     = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
+  assign sched_new_o      = (switch_tick && !orphan_now) || (first_q && tick_next_q);
+  assign sched_stop_o     = stop_now;
+
+  assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
+
+  // triggers
+  assign trig_req = trig_wait_q || (trig_valid_i && run_q);
+  assign trig_tag = trig_wait_q ? trig_tag_q : trig_tag_i;
+
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
-  // tag queue takes at most one push per cycle.
+  // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
   assign outstanding = outstanding_q && !response_i;
   assign busy        = arm_q || outstanding;
   assign slot_free   = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
-  assign sched_req   = (defer_q || tick_next_q) && !stop_now;
-  assign arm_go      = sched_req && slot_free;
+  assign sched_req   = (defer_q || tick_now) && !stop_now;
+  assign trig_go     = trig_req && slot_free && !stop_now;
+
+  // calibration arms
+  assign cal_ok = !run_q || (mode_q != MODE_PULSE &&
+                  !(arm_source_q == ARM_PARTNER && (mode_q == MODE_TI || mode_q == MODE_TOTAL)));
+  assign cal_free = cal_want_i && cal_ok && slot_free && !trig_req && !tick_now && span_clear &&
+                    !(want && new_follow);
+  assign cal_slot_go  = cal_free && slot_next_i && !defer_q;
+  assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
+  assign cal_go       = cal_slot_go || cal_defer_go;
+  assign arm_go       = sched_req && slot_free && !trig_req && !cal_defer_go;
 
   always_comb begin
     defer_d          = defer_q;
@@ -216,8 +321,8 @@ module kt_timebase_ch
       defer_switch_d   = 1'b0;
     end else if (sched_req) begin
       defer_d          = 1'b1;
-      defer_boundary_d = defer_boundary_q || (tick_next_q && boundary_next_q);
-      defer_switch_d   = defer_switch_q || switch_tick;
+      defer_boundary_d = defer_boundary_q || tick_boundary;
+      defer_switch_d   = defer_switch_q || switch_tick || join_now;
     end
   end
 
@@ -230,26 +335,38 @@ module kt_timebase_ch
       tag_d.epoch_switch = 1'b1;
       tag_d.stop         = !shadow_cfg_i.enable;
       tag_d.fall_edge    = shadow_cfg_i.fall_edge;
+      tag_d.stream       = shadow_cfg_i.stream || shadow_cfg_i.mode == MODE_RAW;
+    end else if (trig_go) begin
+      tag_d      = trig_tag;
+      tag_d.kind = TAG_MEAS;
+      tag_d.stop = 1'b0;
+    end else if (cal_go) begin
+      tag_d.kind  = TAG_CAL;
+      tag_d.epoch = epoch_q;
     end else begin
       tag_d.kind         = TAG_MEAS;
       tag_d.epoch        = epoch_d;
-      tag_d.gate         = gate_idx_d;
-      tag_d.boundary     = defer_boundary_q || (tick_next_q && boundary_next_q);
-      tag_d.epoch_switch = defer_switch_q || switch_tick;
+      tag_d.gate         = follow_d ? sched_gate_i[partner_d] : gate_idx_d;
+      tag_d.boundary     = defer_boundary_q || tick_boundary;
+      tag_d.epoch_switch = defer_switch_q || switch_tick || join_now;
       tag_d.fall_edge    = edge_fall_d;
+      tag_d.stream       = stream_d;
     end
   end
 
   // No-signal timeout and disarm. A response seen in the disarm cycle means that the macro
   // answered in the cycle before, so the disarm is withheld. Note that this puts a
-  // combinational path from response_i to disarm_o.
+  // combinational path from response_i to disarm_o. A calibration arm is disarmed in the
+  // cycle after it and never times out.
   assign timeout_due = busy && timeout_left_q == TIMEOUT_W'(1);
   assign disarm      = disarm_req_q && outstanding && !disarmed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q        <= 1'b0;
+      mode_q       <= MODE_RECIP;
       edge_fall_q  <= 1'b0;
+      stream_q     <= 1'b0;
       sample_q     <= '0;
       gate_len_q   <= '0;
       timeout_q    <= '0;
@@ -259,9 +376,12 @@ module kt_timebase_ch
       epoch_q      <= '0;
       wait_q       <= 1'b0;
       wait_epoch_q <= '0;
+      first_q      <= 1'b0;
     end else begin
       run_q        <= run_d;
+      mode_q       <= mode_d;
       edge_fall_q  <= edge_fall_d;
+      stream_q     <= stream_d;
       sample_q     <= sample_d;
       gate_len_q   <= gate_len_d;
       timeout_q    <= timeout_d;
@@ -271,6 +391,11 @@ module kt_timebase_ch
       epoch_q      <= epoch_d;
       wait_q       <= wait_d;
       wait_epoch_q <= wait_epoch_d;
+      if (start_now) begin
+        first_q <= shadow_cfg_i.enable;
+      end else if (tick_next_q || stop_now) begin
+        first_q <= 1'b0;
+      end
     end
   end
 
@@ -285,6 +410,8 @@ module kt_timebase_ch
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
+      trig_wait_q      <= 1'b0;
+      trig_tag_q       <= '0;
     end else begin
       until_tick_q     <= until_tick_d;
       ticks_left_q     <= ticks_left_d;
@@ -295,6 +422,12 @@ module kt_timebase_ch
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
+      if (trig_go || stop_now) begin
+        trig_wait_q <= 1'b0;
+      end else if (trig_req) begin
+        trig_wait_q <= 1'b1;
+        trig_tag_q  <= trig_tag;
+      end
     end
   end
 
@@ -306,22 +439,26 @@ module kt_timebase_ch
       timeout_left_q <= '0;
       disarm_req_q   <= 1'b0;
       disarmed_q     <= 1'b0;
+      last_cal_q     <= 1'b0;
     end else begin
       outstanding_q <= busy;
 
       if (arm_q) begin
         since_arm_q <= REARM_W'(1);
+        last_cal_q  <= cal_q;
       end else if (since_arm_q != REARM_DONE) begin
         since_arm_q <= since_arm_q + 1'b1;
       end
 
-      if (arm_go) begin
+      if (arm_go || trig_go) begin
         timeout_left_q <= timeout_d;
+      end else if (cal_go) begin
+        timeout_left_q <= '0;
       end else if (timeout_left_q != '0) begin
         timeout_left_q <= timeout_left_q - 1'b1;
       end
 
-      disarm_req_q <= stop_now || timeout_due;
+      disarm_req_q <= stop_now || timeout_due || (arm_q && cal_q);
 
       if (arm_q) begin
         disarmed_q <= 1'b0;
@@ -336,13 +473,15 @@ module kt_timebase_ch
       switch_q    <= 1'b0;
       arm_q       <= 1'b0;
       fall_q      <= 1'b0;
+      cal_q       <= 1'b0;
       tag_valid_q <= 1'b0;
       tag_q       <= '0;
     end else begin
-      switch_q    <= start_now || stop_now || switch_tick;
-      arm_q       <= arm_go;
-      fall_q      <= arm_go && edge_fall_d;
-      tag_valid_q <= arm_go || token_now;
+      switch_q    <= load_now;
+      arm_q       <= arm_go || trig_go || cal_go;
+      fall_q      <= (arm_go && edge_fall_d) || (trig_go && trig_tag.fall_edge);
+      cal_q       <= cal_go;
+      tag_valid_q <= arm_go || trig_go || cal_go || token_now;
       tag_q       <= tag_d;
     end
   end
@@ -350,19 +489,19 @@ module kt_timebase_ch
   assign switch_o    = switch_q;
   assign arm_o       = arm_q;
   assign fall_o      = fall_q;
-  assign cal_o       = 1'b0;
+  assign cal_o       = cal_q;
   assign disarm_o    = disarm;
+  assign cal_armed_o = cal_q;
+  // a stop token pushed while a calibration arm is outstanding abandons its run
+  assign cal_abort_o = tag_valid_q && tag_q.kind == TAG_SWITCH && tag_q.stop && outstanding &&
+                       last_cal_q;
   assign tag_valid_o = tag_valid_q;
   assign tag_o       = tag_q;
 
-  // Holdoff, arm source and partner are kept for the cross-channel arm sources.
+  // Holdoff is applied by kt_seq before it triggers an arm.
   logic unused_settings;
   assign unused_settings = ^{
     holdoff_q,
-    arm_source_q,
-    partner_q,
-    shadow_cfg_i.mode,
-    shadow_cfg_i.stream,
     shadow_cfg_i.nominal,
     shadow_cfg_i.block,
     shadow_cfg_i.ftb
@@ -391,18 +530,26 @@ module kt_timebase_ch
   // arming
   `KT_ASSERT(arm_not_outstanding, arm_q |-> !outstanding_q)
   `KT_ASSERT(arm_spacing, arm_q |=> !arm_q [* REARM_MIN - 1])
-  `KT_ASSERT(arm_has_tag, arm_q |-> tag_valid_q && tag_q.kind == TAG_MEAS)
-  `KT_ASSERT(tag_has_arm, tag_valid_q && tag_q.kind == TAG_MEAS |-> arm_q)
-  `KT_ASSERT(tag_fall, arm_q |-> tag_q.fall_edge == fall_q)
+  `KT_ASSERT(arm_has_tag, arm_q |-> tag_valid_q && tag_q.kind != TAG_SWITCH)
+  `KT_ASSERT(tag_has_arm, tag_valid_q && tag_q.kind != TAG_SWITCH |-> arm_q)
+  `KT_ASSERT(cal_tag, arm_q |-> cal_q == (tag_q.kind == TAG_CAL))
+  `KT_ASSERT(cal_rising, cal_q |-> !fall_q)
+  `KT_ASSERT(tag_fall, arm_q |-> tag_q.fall_edge == fall_q || cal_q)
   `KT_ASSERT(response_outstanding, response_i |-> outstanding_q)
   `KT_ASSERT(one_disarm_per_arm, disarm |-> !disarmed_q)
+  `KT_ASSERT(cal_disarm_next, arm_q && cal_q |=> disarm)
+  `KT_ASSERT(one_arm_source, $onehot0({arm_go, trig_go, cal_go}))
+
+  // triggers
+  `KT_ASSERT(trigger_not_waiting, trig_valid_i |-> !trig_wait_q)
 
   // schedule
-  `KT_ASSERT(tick_running, tick_next_q |-> run_q)
-  `KT_ASSERT(boundary_kept_tick, tick_next_q && boundary_next_q && !stop_now |=> boundary_kept)
+  `KT_ASSERT(tick_running, tick_next_q |-> own_run)
+  `KT_ASSERT(boundary_kept_tick, tick_next && boundary_next && !stop_now |=> boundary_kept)
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
   `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
+  `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)

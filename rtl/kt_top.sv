@@ -187,8 +187,19 @@ module kt_top
     .fe_disarm_o    (fe_disarm_o),
     .tag_valid_o    (tag_valid),
     .tag_o          (tag),
-    .response_i     (response)
+    .response_i     (response),
+    .cal_want_i     (cal_want),
+    .cal_armed_o    (cal_armed),
+    .cal_abort_o    (cal_abort),
+    .trig_valid_i   (trig_valid),
+    .trig_tag_i     (trig_tag)
   );
+
+  // Until the calibration engine and the sequencer drive them, no channel asks for
+  // calibration arms and no arm is triggered.
+  assign cal_want   = '0;
+  assign trig_valid = '0;
+  assign trig_tag   = '0;
 
   // capture, one per channel
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
@@ -210,6 +221,7 @@ module kt_top
       .cap_valid_o (cap_valid[ch]),
       .cap_o       (cap[ch]),
       .cal_valid_o (cal_valid[ch]),
+      .cal_hit_o   (cal_hit[ch]),
       .cal_code_o  (cal_code[ch])
     );
   end
