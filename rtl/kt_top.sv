@@ -252,6 +252,17 @@ module kt_top
     .no_signal_o   (no_signal)
   );
 
+  // regression sums
+  kt_lsq u_lsq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .lsq_valid_i  (lsq_valid),
+    .lsq_sample_i (lsq_sample),
+    .lsq_meta_i   (lsq_meta),
+    .job_valid_o  (lsq_job_valid),
+    .job_o        (lsq_job)
+  );
+
   // final arithmetic
   kt_fin u_fin (
     .clk_i          (clk_i),
