@@ -13,6 +13,7 @@ package kt_ref_pkg;
   localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX;
   localparam longint unsigned JOB_CYCLES_MAX = 400;
   localparam longint unsigned COMMIT_WAIT_MAX = 5;
+  localparam int VARIANT_STRIDE = 1 << 20;
 
   // macro and fine values
   localparam longint unsigned REARM_MIN = 4;
@@ -99,6 +100,7 @@ package kt_ref_pkg;
 
   // modes
   localparam int MODE_RECIP = 0;
+  localparam int MODE_LSQ = 1;
   localparam int MODE_RATIO = 2;
   localparam int MODE_TI = 3;
   localparam int MODE_PULSE = 4;
@@ -238,9 +240,11 @@ package kt_ref_pkg;
     longint unsigned timeout;
     kt_ref_commit commit;
     bit stop_follows;
+    bit cal;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
+      if (cal) return $sformatf("calibration arm in cycle %0d", arm_cycle);
       return $sformatf("arm in cycle %0d (%s%s%s edge, epoch %0d, gate %0d)", arm_cycle,
                        boundary ? "boundary, " : "", epoch_switch ? "switch, " : "",
                        fall ? "falling" : "rising", epoch, gate);
@@ -256,13 +260,20 @@ package kt_ref_pkg;
     bit spacing;
     bit [31:0] gate;
     longint unsigned cycle;
+    bit ambiguous;
+    bit [63:0] alt_ts;
+    bit alt_uncal;
+    bit alt_clamp;
   } stamp_t;
+
+  typedef bit [31:0] words_t[16];
 
   // a predicted gate result
   class kt_ref_result;
     int channel;
     int index;
     bit [31:0] words[16];
+    words_t variants[$];
     kt_ref_event written;
     bit read_seen;
     string origin;
@@ -275,6 +286,9 @@ package kt_ref_pkg;
   endclass
 
   typedef class kt_ref_model;
+
+  `include "kt_ref_lsq.svh"
+  `include "kt_ref_calib.svh"
 
   // Per-channel schedule, capture and gate sequencer. The schedule is stepped
   // only through the cycles in which something can happen, and each step
@@ -307,6 +321,10 @@ package kt_ref_pkg;
     longint unsigned last_response;
     kt_ref_tag outstanding;
     bit timeout_done;
+    bit last_arm_cal;
+    longint unsigned deferred_tick;
+    bit cal_went_first;
+    bit spacing_carry;
 
     // expected outputs
     bit arm_expected;
@@ -330,6 +348,7 @@ package kt_ref_pkg;
     bit gate_open;
     stamp_t open_stamp;
     stamp_t last_stamp;
+    stamp_t gate_stamps[$];
     int unsigned samples;
     bit gate_spacing;
     bit gate_gap;
@@ -363,6 +382,9 @@ package kt_ref_pkg;
       response_seen = 1'b1;
       outstanding = null;
       timeout_done = 1'b0;
+      last_arm_cal = 1'b0;
+      cal_went_first = 1'b0;
+      spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
       disarm_cycles.delete();
@@ -465,6 +487,7 @@ package kt_ref_pkg;
         if (!cfg_enable(pending.settings[index])) begin
           bit was_running = running;
           pending_acted = 1'b1;
+          if (outstanding != null && outstanding.cal && !response_seen) model.calib.abandon(index);
           if (running && outstanding != null && !response_seen)
             expect_disarm(cycle, 1'b0);
           else if (running && outstanding != null && last_response + 1 == cycle)
@@ -519,7 +542,12 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
+        if (!deferred && last_arm_cal && cycle > model.window_end && !free_at(cycle))
+          model.fail($sformatf("ch%0d: the calibration arm of cycle %0d delays the tick of cycle %0d", index,
+                               last_arm, cycle));
         if (!deferred) begin
+          deferred_tick = cycle;
+          cal_went_first = 1'b0;
           deferred = 1'b1;
           deferred_boundary = 1'b0;
           deferred_switch = 1'b0;
@@ -543,6 +571,7 @@ package kt_ref_pkg;
         deferred = 1'b0;
         armed_ever = 1'b1;
         last_arm = cycle;
+        last_arm_cal = 1'b0;
         response_seen = 1'b0;
         timeout_done = 1'b0;
         outstanding = tag;
@@ -586,6 +615,10 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
+      if (cal) begin
+        observe_cal_arm(cycle);
+        return;
+      end
       if (!arm_expected || arm_seen || arm_cycle != cycle) begin
         string why = "no arm due";
         if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
@@ -600,6 +633,43 @@ package kt_ref_pkg;
       if (fall !== arm_tag.fall || cal !== 1'b0)
         model.fail($sformatf("ch%0d: %s: expected fall %0d cal 0, seen fall %0d cal %0d", index,
                              arm_tag.describe(), arm_tag.fall, fall, cal));
+    endfunction
+
+    // A calibration arm needs a free macro. It may take the place of a
+    // measurement arm only when that arm is already late and opens no gate.
+    function void observe_cal_arm(longint unsigned cycle);
+      kt_ref_tag tag;
+      if (arm_expected && !arm_seen && arm_cycle == cycle) begin
+        if (arm_tag.boundary || arm_tag.epoch_switch || cycle == deferred_tick || cal_went_first) begin
+          model.fail($sformatf("ch%0d: calibration arm in cycle %0d where %s is due", index, cycle,
+                               arm_tag.describe()));
+          return;
+        end
+        void'(tags.pop_back());
+        deferred = 1'b1;
+        deferred_boundary = arm_tag.boundary;
+        deferred_switch = arm_tag.epoch_switch;
+        deferred_gate = arm_tag.gate;
+        deferred_commit = arm_tag.commit;
+        arm_expected = 1'b0;
+        cal_went_first = 1'b1;
+      end else if (!free_at(cycle)) begin
+        model.fail($sformatf("ch%0d: calibration arm in cycle %0d on a busy macro", index, cycle));
+        return;
+      end
+      tag = new();
+      tag.cal = 1'b1;
+      tag.arm_cycle = cycle;
+      tag.epoch = epoch;
+      tag.timeout = NEVER >> 8;
+      armed_ever = 1'b1;
+      last_arm = cycle;
+      last_arm_cal = 1'b1;
+      response_seen = 1'b0;
+      timeout_done = 1'b1;
+      outstanding = tag;
+      tags.push_back(tag);
+      model.calib.observe_arm(index, cycle);
     endfunction
 
     function void observe_disarm(longint unsigned cycle);
@@ -636,9 +706,21 @@ package kt_ref_pkg;
       response_seen = 1'b1;
       last_response = cycle;
 
-      if (empty) begin
+      if (tag.cal) begin
+        model.calib.observe_response(index, tag.arm_cycle, cycle, empty, taps);
+        if (!empty) begin
+          binary = gray_to_binary32(gray);
+          if (!have_count) count = {model.count_top_preset[15:0], binary};
+          else count = last_count + {16'h0, binary - last_count[31:0]};
+          spacing_carry |= have_count && cycle - last_nonempty > model.spacing_cycles;
+          have_count = 1'b1;
+          last_count = count;
+          last_nonempty = cycle;
+        end
+      end else if (empty) begin
         empty_record(tag, cycle);
       end else begin
+        fine_lookup_t fine;
         code = popcount256(taps);
         binary = gray_to_binary32(gray);
         if (!have_count) count = {model.count_top_preset[15:0], binary};
@@ -646,15 +728,21 @@ package kt_ref_pkg;
           bit [31:0] advance_by = binary - last_count[31:0];
           count = last_count + {16'h0, advance_by};
         end
-        stamp.spacing = have_count && cycle - last_nonempty > model.spacing_cycles;
+        stamp.spacing = (have_count && cycle - last_nonempty > model.spacing_cycles) || spacing_carry;
+        spacing_carry = 1'b0;
         have_count = 1'b1;
         last_count = count;
         last_nonempty = cycle;
         stamp.count = count;
-        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) -
-                   64'(code * NOMINAL_STEP > FULL_PERIOD ? FULL_PERIOD : code * NOMINAL_STEP);
-        stamp.clamp = code * NOMINAL_STEP >= FULL_PERIOD;
-        stamp.uncal = 1'b1;
+        fine = model.calib.lookup(index, code, cycle);
+        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine.fine);
+        stamp.clamp = fine.clamp;
+        stamp.uncal = fine.uncal;
+        stamp.ambiguous = fine.ambiguous;
+        stamp.alt_ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine.alt_fine);
+        stamp.alt_uncal = fine.alt_uncal;
+        stamp.alt_clamp = fine.alt_clamp;
+        model.calib.note_stamp(index, cycle, code, stamp.ts, stamp.uncal, stamp.clamp, stamp.ambiguous);
         stamp.gate = tag.gate;
         stamp.cycle = cycle;
         stamp_record(tag, stamp);
@@ -674,6 +762,8 @@ package kt_ref_pkg;
       gate_open = 1'b1;
       open_stamp = stamp;
       last_stamp = stamp;
+      gate_stamps.delete();
+      gate_stamps.push_back(stamp);
       samples = 1;
       gate_spacing = 1'b0;
       gate_gap = gap;
@@ -681,6 +771,7 @@ package kt_ref_pkg;
 
     function void join_gate(stamp_t stamp);
       last_stamp = stamp;
+      gate_stamps.push_back(stamp);
       samples++;
       gate_spacing |= stamp.spacing;
     endfunction
@@ -693,8 +784,7 @@ package kt_ref_pkg;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
       flags[F_SPACING] = gate_spacing;
-      model.predict_result(index, seq_regs, seq_epoch, seq_ftb, open_stamp, last_stamp, samples,
-                           flags, cycle, origin);
+      model.predict_result(index, seq_regs, seq_epoch, seq_ftb, gate_stamps, flags, cycle, origin);
       gate_open = 1'b0;
     endfunction
 
@@ -788,6 +878,7 @@ package kt_ref_pkg;
     longint unsigned window_end;
 
     kt_ref_channel channels[NUM_CH];
+    kt_ref_calib calib;
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -835,6 +926,7 @@ package kt_ref_pkg;
       errors_printed = 0;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
+      calib = new(this);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
         expect_all[ch] = 1'b0;
@@ -902,6 +994,7 @@ package kt_ref_pkg;
       irq_change_level.push_back(1'b0);
       irq_checks.delete();
       job_hi = 0;
+      if (calib != null) calib.clear();
     endfunction
 
     // reset
@@ -991,7 +1084,8 @@ package kt_ref_pkg;
         foreach (list[i]) sets.push_back(list[i].written);
       end else if (b >= ST_NO_SIGNAL && b < ST_NO_SIGNAL + NUM_CH) begin
         sets = channels[b-ST_NO_SIGNAL].no_signal_sets;
-      end
+      end else if (b == ST_CAL_DONE) sets = calib.done_sets;
+      else if (b == ST_CAL_FAIL) sets = calib.fail_sets;
     endfunction
 
     // the interrupt line in a cycle: 1, 0, or 2 for either
@@ -1087,10 +1181,55 @@ package kt_ref_pkg;
     endfunction
 
     // results
-    function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb,
-                                 stamp_t open_stamp, stamp_t close_stamp, int unsigned samples,
+    function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
+      int first = -1;
+      int last = -1;
+
+      result.channel = ch;
+      result.index = channels[ch].results.size();
+      result.origin = origin;
+      gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
+
+      // Stamps that may have raced a table swap give one variant for each
+      // place the swap can fall among them; the old table comes first.
+      foreach (stamps[i]) begin
+        if (!stamps[i].ambiguous) continue;
+        if (first < 0) first = i;
+        last = i;
+      end
+      for (int swap_at = first; first >= 0 && swap_at <= last; swap_at++) begin
+        stamp_t variant[$] = stamps;
+        words_t words;
+        bit seen_before;
+        for (int i = swap_at; i <= last; i++) begin
+          if (!variant[i].ambiguous) continue;
+          variant[i].ts = variant[i].alt_ts;
+          variant[i].uncal = variant[i].alt_uncal;
+          variant[i].clamp = variant[i].alt_clamp;
+        end
+        gate_words(ch, regs, epoch, ftb, variant, flags, words);
+        seen_before = words == result.words;
+        foreach (result.variants[v]) seen_before |= words == result.variants[v];
+        if (!seen_before) result.variants.push_back(words);
+      end
+
+      // one job ahead of another in the arithmetic queue delays it
+      job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
+      result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
+      if (result.index > 0)
+        result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
+      channels[ch].results.push_back(result);
+      add_check_window(result.written.lo, result.written.hi);
+    endfunction
+
+    // the 16 words of a gate result from its stamps, first to last
+    function void gate_words(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
+                             bit [15:0] flags, output words_t words);
+      stamp_t open_stamp = stamps[0];
+      stamp_t close_stamp = stamps[$];
+      int unsigned samples = stamps.size();
       bit [63:0] value0 = 0;
       bit [63:0] value1 = 0;
       bit [63:0] deviation = 0;
@@ -1102,8 +1241,25 @@ package kt_ref_pkg;
       wide_t magnitude;
       bit negative;
 
+      flags[F_UNCAL] = open_stamp.uncal || close_stamp.uncal;
+      flags[F_CLAMP] = open_stamp.clamp || close_stamp.clamp;
       if (samples < 2) begin
         flags[F_NO_DATA] = 1'b1;
+      end else if (cfg_mode(regs) == MODE_LSQ) begin
+        kt_ref_lsq sums = new();
+        lsq_result_t fit;
+        sums.open(open_stamp.count, open_stamp.ts);
+        for (int i = 1; i < stamps.size(); i++) sums.add(stamps[i].count, stamps[i].ts);
+        fit = sums.result(ftb, cfg_nominal(regs));
+        if (fit.degenerate)
+          fail($sformatf("ch%0d: regression gate of %0d stamps without a slope, which the specification gives no result for",
+                         ch, samples));
+        delta_count = close_stamp.count - open_stamp.count;
+        value0 = fit.value0;
+        value1 = fit.value1;
+        deviation = fit.deviation;
+        delta_time = fit.residual;
+        flags[F_SATURATED] = fit.saturated;
       end else begin
         delta_count = close_stamp.count - open_stamp.count;
         delta_time = close_stamp.ts - open_stamp.ts;
@@ -1121,27 +1277,16 @@ package kt_ref_pkg;
         flags[F_SATURATED] = saturated;
       end
 
-      result.channel = ch;
-      result.index = channels[ch].results.size();
-      result.origin = origin;
-      result.words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
-      result.words[1] = epoch;
-      result.words[2] = open_stamp.gate;
-      result.words[3] = samples;
-      {result.words[5], result.words[4]} = value0;
-      {result.words[7], result.words[6]} = value1;
-      {result.words[9], result.words[8]} = deviation;
-      {result.words[11], result.words[10]} = 64'(delta_count);
-      {result.words[13], result.words[12]} = delta_time;
-      {result.words[15], result.words[14]} = open_stamp.ts;
-
-      // one job ahead of another in the arithmetic queue delays it
-      job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
-      result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
-      if (result.index > 0)
-        result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
-      channels[ch].results.push_back(result);
-      add_check_window(result.written.lo, result.written.hi);
+      words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
+      words[1] = epoch;
+      words[2] = open_stamp.gate;
+      words[3] = samples;
+      {words[5], words[4]} = value0;
+      {words[7], words[6]} = value1;
+      {words[9], words[8]} = deviation;
+      {words[11], words[10]} = 64'(delta_count);
+      {words[13], words[12]} = delta_time;
+      {words[15], words[14]} = open_stamp.ts;
     endfunction
 
     // Keep the window writes of a channel in order after one of them was pinned.
@@ -1156,6 +1301,7 @@ package kt_ref_pkg;
     // the window content that a read of word 0 in this cycle can capture
     function bit window_choice_possible(int ch, int j, longint unsigned cycle);
       kt_ref_result list[$] = channels[ch].results;
+      j = choice_result(j);
       if (j >= 0 && list[j].written.lo > cycle - 1) return 1'b0;
       if (j + 1 < list.size() && list[j+1].written.hi < cycle) return 1'b0;
       return 1'b1;
@@ -1163,7 +1309,13 @@ package kt_ref_pkg;
 
     function bit [31:0] window_word(int ch, int j, int word);
       if (j < 0) return 32'h0;
+      if (j >= VARIANT_STRIDE) return channels[ch].results[j % VARIANT_STRIDE].variants[j / VARIANT_STRIDE - 1][word];
       return channels[ch].results[j].words[word];
+    endfunction
+
+    // a window choice names a result and, above VARIANT_STRIDE, one of its variants
+    function int choice_result(int j);
+      return j < 0 ? j : j % VARIANT_STRIDE;
     endfunction
 
     function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
@@ -1173,8 +1325,11 @@ package kt_ref_pkg;
       checks++;
       if (word == 0) begin
         window_choices[ch].delete();
-        for (int j = -1; j < list.size(); j++)
-          if (window_choice_possible(ch, j, cycle)) window_choices[ch].push_back(j);
+        for (int j = -1; j < list.size(); j++) begin
+          if (!window_choice_possible(ch, j, cycle)) continue;
+          window_choices[ch].push_back(j);
+          if (j >= 0) foreach (list[j].variants[v]) window_choices[ch].push_back(j + VARIANT_STRIDE * (v + 1));
+        end
         window_read_cycle[ch] = cycle;
         window_buffered[ch] = 1'b1;
         window_lost[ch] = 1'b0;
@@ -1194,8 +1349,9 @@ package kt_ref_pkg;
         string choices = "";
         foreach (choices_now[i]) begin
           int j = choices_now[i];
-          choices = {choices, $sformatf("\n    %h from %s", window_word(ch, j, word),
-                                        j < 0 ? "the empty window" : list[j].describe())};
+          choices = {choices, $sformatf("\n    %h from %s%s", window_word(ch, j, word),
+                                        j < 0 ? "the empty window" : list[choice_result(j)].describe(),
+                                        j >= VARIANT_STRIDE ? $sformatf(", swap variant %0d", j / VARIANT_STRIDE) : "")};
         end
         fail($sformatf("ch%0d result word %0d read in cycle %0d: seen %h, expected one of:%s", ch, word, cycle,
                        data, choices));
@@ -1206,7 +1362,7 @@ package kt_ref_pkg;
       window_choices[ch] = kept;
       window_words[ch][word] = 1'b1;
       if (kept.size() == 1) begin
-        int j = kept[0];
+        int j = choice_result(kept[0]);
         if (j >= 0) begin
           void'(list[j].written.pin(0, window_read_cycle[ch] - 1));
           if (window_words[ch] == 16'hFFFF) list[j].read_seen = 1'b1;
@@ -1495,7 +1651,8 @@ package kt_ref_pkg;
         compare32($sformatf("global shadow %h", addr), data, global_shadow[index]);
       else if (is_global_setting(addr, A_GLOBAL_ACTIVE, index))
         compare32($sformatf("global active %h", addr), data, global_read_active(index, cycle));
-      else if (addr >= 12'h0C0 && addr <= A_CAL_STATUS) begin
+      else if (addr == A_CAL_STATUS) calib.read_status(cycle, data);
+      else if (addr >= 12'h0C0 && addr < A_CAL_STATUS) begin
         compare32($sformatf("ring or calibration register %h", addr), data, 0);
       end else if (decode_channel(addr, ch, offset)) begin
         if (offset < 8'h20)

@@ -1,6 +1,7 @@
 -f rtl/kt_top.f
 -f dv/models/models.f
 dv/model/kt_ref_arith_pkg.sv
++incdir+dv/model
 dv/model/kt_ref_pkg.sv
 +incdir+dv/tb
 dv/tb/kt_tb_pkg.sv
