@@ -979,7 +979,6 @@ channel's edges.
 
 Raw streaming (mode 6) produces no results, only stream records.
 
-<<<<<<< HEAD
 Zero operands
 ~~~~~~~~~~~~~
 
@@ -1020,9 +1019,6 @@ uses the divisor k - 1, and the Allan deviation is the non-overlapping one at
 the gate time. Each result comes with result_block, the job's block field,
 for kt_stats.
 
-kt_lsq sum widths
------------------
-=======
 Regression sums
 ---------------
 
@@ -1046,7 +1042,6 @@ opens without one. A sample with no action is ignored, and an add or a close
 before the channel's first open is an upstream error that an assertion
 catches. Time interval mode uses the same unit with x = 0 and t the measured
 interval, so its job carries N, St and Stt.
->>>>>>> lsq
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
