@@ -238,6 +238,7 @@ package kt_ref_pkg;
     longint unsigned timeout;
     kt_ref_commit commit;
     bit stop_follows;
+    bit stream;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -275,6 +276,10 @@ package kt_ref_pkg;
   endclass
 
   typedef class kt_ref_model;
+
+  `include "kt_ref_stream.svh"
+  `include "kt_ref_modes.svh"
+  `include "kt_ref_stats.svh"
 
   // Per-channel schedule, capture and gate sequencer. The schedule is stepped
   // only through the cycles in which something can happen, and each step
@@ -324,6 +329,7 @@ package kt_ref_pkg;
     longint unsigned last_nonempty;
 
     // sequencer
+    bit [63:0] switch_ts;
     ch_regs_t seq_regs;
     bit [31:0] seq_epoch;
     bit [31:0] seq_ftb;
@@ -450,6 +456,7 @@ package kt_ref_pkg;
       tag.epoch = commit.epoch;
       tag.commit = commit;
       tag.arm_cycle = cycle;
+      tag.stream = cfg_stream(commit.settings[index]);
       if (stop && outstanding != null && !response_seen) outstanding.stop_follows = 1'b1;
       tags.push_back(tag);
       if (tags.size() == 1) pop_tokens(cycle);
@@ -540,6 +547,7 @@ package kt_ref_pkg;
         tag.gate = deferred_gate;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
+        tag.stream = cfg_stream(active);
         deferred = 1'b0;
         armed_ever = 1'b1;
         last_arm = cycle;
@@ -706,6 +714,10 @@ package kt_ref_pkg;
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
+      switch_ts = stamp.ts;
+      if (tag.stream)
+        model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
+                           tag.epoch, stamp.cycle);
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
         if (gate_open && edge_change) begin
@@ -735,6 +747,10 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
+      switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
+      if (tag.stream)
+        model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
+                            !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -748,6 +764,7 @@ package kt_ref_pkg;
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit);
@@ -755,6 +772,8 @@ package kt_ref_pkg;
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
+      if (tag.stream || cfg_stream(tag.commit.settings[index]) || cfg_stream(seq_regs))
+        model.stream.marker(index, switch_ts, tag.commit.epoch, cycle);
       tag.commit.marker_known(index, cycle, cycle + RECORD_LATENCY_MAX);
       model.add_check_window(tag.commit.done.lo, tag.commit.done.hi);
     endfunction
@@ -788,6 +807,8 @@ package kt_ref_pkg;
     longint unsigned window_end;
 
     kt_ref_channel channels[NUM_CH];
+    kt_ref_stream stream;
+    kt_ref_stats stats[NUM_CH];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -835,8 +856,10 @@ package kt_ref_pkg;
       errors_printed = 0;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
+      stream = new();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
+        stats[ch] = new(ch);
         expect_all[ch] = 1'b0;
       end
       in_reset = 1'b1;
@@ -871,7 +894,9 @@ package kt_ref_pkg;
         global_active_old[i] = GLOBAL_RESET[i];
       end
       global_active_from = 0;
+      stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        stats[ch].clear();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -1120,6 +1145,8 @@ package kt_ref_pkg;
         deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dt, saturated);
         flags[F_SATURATED] = saturated;
       end
+
+      stats[ch].gate(epoch, open_stamp.gate, flags, longint'(deviation), int'(regs[S_BLOCK]));
 
       result.channel = ch;
       result.index = channels[ch].results.size();
@@ -1495,7 +1522,9 @@ package kt_ref_pkg;
         compare32($sformatf("global shadow %h", addr), data, global_shadow[index]);
       else if (is_global_setting(addr, A_GLOBAL_ACTIVE, index))
         compare32($sformatf("global active %h", addr), data, global_read_active(index, cycle));
-      else if (addr >= 12'h0C0 && addr <= A_CAL_STATUS) begin
+      else if (addr >= 12'h0C0 && addr < A_CAL_STATUS && stream.live) begin
+        count_check();
+      end else if (addr >= 12'h0C0 && addr <= A_CAL_STATUS) begin
         compare32($sformatf("ring or calibration register %h", addr), data, 0);
       end else if (decode_channel(addr, ch, offset)) begin
         if (offset < 8'h20)
@@ -1574,6 +1603,7 @@ package kt_ref_pkg;
       for (int b = 0; b < 32; b++) begin
         int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
         checks++;
+        if (stream.live && b >= ST_STREAM_WM && b <= ST_DMA_ERR) continue;
         if (expected == 2) begin
           pin_status(b, cycle, data[b]);
         end else if (data[b] != expected[0]) begin

@@ -1,5 +1,6 @@
 -f rtl/kt_top.f
 -f dv/models/models.f
++incdir+dv/model
 dv/model/kt_ref_arith_pkg.sv
 dv/model/kt_ref_pkg.sv
 +incdir+dv/tb

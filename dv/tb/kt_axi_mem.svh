@@ -1,18 +1,30 @@
-// AXI4 write-slave memory with random backpressure, long stalls and rule checks
+// AXI4 write-slave memory with random backpressure, long stalls, error responses and rule checks
 
 typedef struct {
   bit [3:0]  id;
   bit [31:0] addr;
   bit [7:0]  len;
   bit [2:0]  size;
+  int        ring;
   int        beats_seen;
+  bit [1:0]  resp;
 } kt_axi_burst_t;
 
 typedef struct {
   bit [3:0]        id;
   bit [1:0]        resp;
+  bit [31:0]       addr;
+  int unsigned     bytes;
+  int              ring;
   longint unsigned ready_tick;
 } kt_axi_response_t;
+
+// one address range that a ring may write, the current one or one being drained
+typedef struct {
+  int        ring;
+  bit [31:0] base;
+  bit [31:0] size;
+} kt_axi_region_t;
 
 class kt_axi_mem;
 
@@ -20,7 +32,7 @@ class kt_axi_mem;
   virtual kt_sys_if  sys;
   real               drive_ps;
 
-  // Until the ring writer exists the port must stay silent.
+  // The port must stay silent while no test turns the ring writer on.
   bit                expect_idle = 1'b1;
 
   real               aw_ready_chance = 0.5;
@@ -30,7 +42,23 @@ class kt_axi_mem;
   int unsigned       response_delay_max = 20;
   int unsigned       max_beats = 16;
 
+  // ready in the first cycle after a reset, for the handshake-after-reset test
+  bit                ready_after_reset;
+
+  // error injection: the next burst of a ring after `error_after[ring]`
+  // more bursts gets `error_resp[ring]`; -1 injects nothing
+  int                error_after[2] = '{-1, -1};
+  bit [1:0]          error_resp[2] = '{2'b10, 2'b10};
+  int unsigned       errors_sent[2];
+
   bit [7:0]          memory[bit [31:0]];
+  kt_axi_region_t    regions[$];
+  bit                acked[bit [31:0]];
+  bit [31:0]         unread_from[2];
+  bit [31:0]         unread_to[2];
+  bit                unread_set[2];
+  int                ring_id[2] = '{-1, -1};
+
   kt_axi_burst_t     addresses[$];
   kt_axi_response_t  responses[$];
   bit [63:0]         early_data[$];
@@ -40,10 +68,15 @@ class kt_axi_mem;
   longint unsigned   tick;
   int unsigned       stall_left;
   int unsigned       burst_count;
+  int unsigned       ring_bursts[2];
   int unsigned       beat_count;
   int unsigned       idle_violations;
   int unsigned       rule_violations;
   int unsigned       checked_cycles;
+  int unsigned       stall_count;
+  int unsigned       outstanding[2];
+  int unsigned       outstanding_max[2];
+  int unsigned       first_cycle_handshakes;
 
   function new(virtual kt_axi_if vif, virtual kt_sys_if sys, real drive_ps);
     this.vif = vif;
@@ -58,6 +91,62 @@ class kt_axi_mem;
     note_error();
   endfunction
 
+  // rings
+
+  function void add_region(int ring, bit [31:0] base, bit [31:0] size);
+    kt_axi_region_t region;
+    region.ring = ring;
+    region.base = base;
+    region.size = size;
+    regions.push_back(region);
+  endfunction
+
+  // keep only the newest region of a ring, once the old one is drained
+  function void retire_regions(int ring);
+    kt_axi_region_t keep[$];
+    int newest = -1;
+    foreach (regions[i]) if (regions[i].ring == ring) newest = i;
+    foreach (regions[i]) if (regions[i].ring != ring || i == newest) keep.push_back(regions[i]);
+    regions = keep;
+  endfunction
+
+  function int region_of(bit [31:0] addr, int unsigned bytes);
+    foreach (regions[i]) begin
+      if (addr >= regions[i].base
+          && uint64_t'(addr) + uint64_t'(bytes) <= uint64_t'(regions[i].base) + uint64_t'(regions[i].size))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // software's view: [from, to) of a ring holds records not yet read
+  function void set_unread(int ring, bit [31:0] from, bit [31:0] to);
+    unread_from[ring] = from;
+    unread_to[ring] = to;
+    unread_set[ring] = 1'b1;
+  endfunction
+
+  function bit in_unread(int ring, bit [31:0] addr);
+    if (!unread_set[ring] || unread_from[ring] == unread_to[ring]) return 1'b0;
+    if (unread_from[ring] < unread_to[ring]) return addr >= unread_from[ring] && addr < unread_to[ring];
+    return addr >= unread_from[ring] || addr < unread_to[ring];
+  endfunction
+
+  // bytes that a write response reported OKAY for; software consumes them
+  function bit all_acked(bit [31:0] addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) if (!acked.exists(addr + i)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void consume(bit [31:0] addr, int unsigned bytes);
+    for (int unsigned i = 0; i < bytes; i++) acked.delete(addr + i);
+  endfunction
+
+  function bit [7:0] byte_at(bit [31:0] addr);
+    if (memory.exists(addr)) return memory[addr];
+    return 8'h00;
+  endfunction
+
   // the memory side is reset with the block
   function void clear();
     addresses.delete();
@@ -65,25 +154,51 @@ class kt_axi_mem;
     early_data.delete();
     early_strb.delete();
     early_last.delete();
+    acked.delete();
     stall_left = 0;
+    outstanding = '{0, 0};
+    ring_id = '{-1, -1};
   endfunction
 
   function void take_address();
     kt_axi_burst_t burst;
     longint unsigned bytes;
+    int region;
     burst.id = vif.awid;
     burst.addr = vif.awaddr;
     burst.len = vif.awlen;
     burst.size = vif.awsize;
     burst.beats_seen = 0;
+    burst.resp = 2'b00;
     bytes = (uint64_t'(burst.len) + 1) << burst.size;
     rule(vif.awburst == 2'b01, $sformatf("burst type %0d, only INCR is used", vif.awburst));
-    rule(burst.size <= 3'd3, $sformatf("AWSIZE %0d wider than the bus", burst.size));
+    rule(burst.size == 3'd3, $sformatf("AWSIZE %0d, the rings are written in 64-bit beats", burst.size));
     rule(uint32_t'(burst.len) + 1 <= max_beats, $sformatf("burst of %0d beats", int'(burst.len) + 1));
     rule((burst.addr & ((32'd1 << burst.size) - 1)) == 0, $sformatf("address 0x%08h not aligned to its size", burst.addr));
     rule((uint64_t'(burst.addr[11:0]) + bytes) <= 4096,
          $sformatf("burst at 0x%08h of %0d bytes crosses 4 KB", burst.addr, bytes));
     rule(vif.awlock == 1'b0, "exclusive access");
+
+    // inside one ring, never across its end, one ID per ring
+    region = region_of(burst.addr, int'(bytes));
+    burst.ring = region < 0 ? 0 : regions[region].ring;
+    rule(region >= 0, $sformatf("burst at 0x%08h of %0d bytes outside every ring or across a ring's end",
+                                burst.addr, bytes));
+    if (region >= 0) begin
+      if (ring_id[burst.ring] < 0) ring_id[burst.ring] = int'(burst.id);
+      rule(ring_id[burst.ring] == int'(burst.id),
+           $sformatf("ring %0d written with ID %0d and %0d", burst.ring, ring_id[burst.ring], burst.id));
+      rule(ring_id[1 - burst.ring] != int'(burst.id),
+           $sformatf("both rings written with ID %0d", burst.id));
+      ring_bursts[burst.ring]++;
+      if (error_after[burst.ring] == 0) begin
+        burst.resp = error_resp[burst.ring];
+        errors_sent[burst.ring]++;
+      end
+      if (error_after[burst.ring] >= 0) error_after[burst.ring]--;
+    end
+    outstanding[burst.ring]++;
+    if (outstanding[burst.ring] > outstanding_max[burst.ring]) outstanding_max[burst.ring] = outstanding[burst.ring];
     addresses.push_back(burst);
     burst_count++;
   endfunction
@@ -103,6 +218,10 @@ class kt_axi_mem;
     beat_addr = addresses[0].addr + (index << addresses[0].size);
     lanes = 8'((32'd1 << (32'd1 << addresses[0].size)) - 32'd1) << beat_addr[2:0];
     rule((strb & ~lanes) == 0, $sformatf("WSTRB 0x%02h outside the lanes of 0x%08h", strb, beat_addr));
+    rule(strb == lanes, $sformatf("WSTRB 0x%02h at 0x%08h leaves part of a record unwritten", strb, beat_addr));
+    rule(!in_unread(addresses[0].ring, beat_addr),
+         $sformatf("beat at 0x%08h overwrites ring %0d bytes that software has not read", beat_addr,
+                   addresses[0].ring));
     for (int b = 0; b < 8; b++) begin
       if (strb[b]) memory[{beat_addr[31:3], 3'b000} + b] = data[8*b +: 8];
     end
@@ -112,10 +231,22 @@ class kt_axi_mem;
     beat_count++;
     if (last || addresses[0].beats_seen > int'(addresses[0].len)) begin
       response.id = addresses[0].id;
-      response.resp = 2'b00;
+      response.resp = addresses[0].resp;
+      response.addr = addresses[0].addr;
+      response.bytes = (int'(addresses[0].len) + 1) << addresses[0].size;
+      response.ring = addresses[0].ring;
       response.ready_tick = tick + 1 + uint64_t'($urandom_range(response_delay_max, 0));
       responses.push_back(response);
       void'(addresses.pop_front());
+    end
+  endfunction
+
+  function void take_response();
+    kt_axi_response_t response;
+    response = responses.pop_front();
+    outstanding[response.ring]--;
+    if (response.resp == 2'b00) begin
+      for (int unsigned i = 0; i < response.bytes; i++) acked[response.addr + i] = 1'b1;
     end
   endfunction
 
@@ -127,6 +258,7 @@ class kt_axi_mem;
     bit aw_go;
     bit w_go;
     bit b_go;
+    bit first_cycle;
     bit [63:0] data;
     bit [7:0]  strb;
     bit        last;
@@ -145,16 +277,19 @@ class kt_axi_mem;
         clear();
         @(posedge vif.clk);
         #(drive_ps);
-        vif.awready = 1'b0;
-        vif.wready = 1'b0;
+        // readies may be high in the first cycle after reset; the valids must not
+        // be, except as a new handshake that the block starts in that cycle
+        vif.awready = ready_after_reset && !sys.in_reset;
+        vif.wready = ready_after_reset && !sys.in_reset;
         vif.bvalid = 1'b0;
+        first_cycle = !sys.in_reset;
         continue;
       end
       checked_cycles++;
 
       if (expect_idle && (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0)) begin
         idle_violations++;
-        if (idle_violations <= 5) $error("AXI: write traffic before the ring writer exists (AWVALID %b WVALID %b)", vif.awvalid, vif.wvalid);
+        if (idle_violations <= 5) $error("AXI: write traffic while no ring is enabled (AWVALID %b WVALID %b)", vif.awvalid, vif.wvalid);
         note_error();
       end
 
@@ -162,6 +297,8 @@ class kt_axi_mem;
       aw_go = (vif.awvalid === 1'b1) && (vif.awready === 1'b1);
       w_go = (vif.wvalid === 1'b1) && (vif.wready === 1'b1);
       b_go = (vif.bvalid === 1'b1) && (vif.bready === 1'b1);
+      if (first_cycle && (aw_go || w_go)) first_cycle_handshakes++;
+      first_cycle = 1'b0;
       if (aw_go) take_address();
       while (addresses.size() != 0 && early_data.size() != 0) begin
         data = early_data.pop_front();
@@ -170,12 +307,13 @@ class kt_axi_mem;
         take_beat(data, strb, last);
       end
       if (w_go) take_beat(vif.wdata, vif.wstrb, vif.wlast);
-      if (b_go) void'(responses.pop_front());
+      if (b_go) take_response();
 
       @(posedge vif.clk);
       #(drive_ps);
       if (stall_left == 0 && $urandom_range(1000000, 1) <= int'(stall_chance * 1000000.0)) begin
         stall_left = $urandom_range(stall_max, 1);
+        stall_count++;
       end
       if (stall_left != 0) begin
         stall_left--;

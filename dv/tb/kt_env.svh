@@ -33,6 +33,8 @@ class kt_env;
   kt_axi_mem         memory;
   kt_fe_model        fe[NUM_CH];
   kt_ch_settings     settings[NUM_CH];
+  kt_ring_check      rings;
+  kt_mode_check      mode_check;
 
   int unsigned       checks;
   int unsigned       errors;
@@ -77,6 +79,8 @@ class kt_env;
       fe[ch] = new(ch, fe_vif[ch], sys, uint64_t'(cfg.seed), cfg.fe_latency, cfg.period_ps, cfg.drive_ps);
       settings[ch] = new(ch);
     end
+    rings = new(this);
+    mode_check = new(this);
   endfunction
 
   task start();
@@ -398,6 +402,10 @@ class kt_env;
     end
     used_ftb = epoch_ftb[ch][record.epoch];
     check(record.header.mode == used.mode, $sformatf("%s: mode %0d in the header", where, record.header.mode));
+    if (used.mode != 3'd0) begin
+      mode_check.check(ch, index, used, used_ftb);
+      return;
+    end
 
     // a gate of one stamp: its own samples and open_ts, zero values
     if (flags.no_data) begin
@@ -523,6 +531,7 @@ class kt_env;
       end
     end
     $display("%s", monitor.summary());
+    if (!memory.expect_idle) $display("  rings: %s", rings.summary());
     $display("  APB host: %0d accesses, %0d abandoned at a reset", host.access_count, host.abort_count);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       $display("  macro %0d: %0d captures (%0d late, %0d with bubbles), %0d empty, %0d ignored disarms, %0d results",
@@ -531,7 +540,8 @@ class kt_env;
     end
     $display("SCOREBOARD %s model checks=%0d errors=%0d, testbench checks=%0d errors=%0d, assertion errors=%0d",
              cfg.test_name, model.checks, model.errors, checks, errors, assertion_errors);
-    model.checks += checks;
+    model.checks += checks + model.stream.checks;
+    model.errors += model.stream.errors;
     model.errors += errors + assertion_errors;
     model.report(cfg.test_name);
     $finish;

@@ -5,6 +5,13 @@ package kt_tb_pkg;
 
   import kt_pkg::*;
   import kt_ref_pkg::kt_ref_model;
+  import kt_ref_pkg::kt_ref_result;
+  import kt_ref_pkg::kt_ref_block;
+  import kt_ref_pkg::srec_unpack;
+  import kt_ref_pkg::SREC_OVERFLOW;
+  import kt_ref_pkg::mode_values_t;
+  import kt_ref_pkg::kt_ref_modes;
+  import kt_ref_arith_pkg::BINARY64_NAN;
 
   typedef longint unsigned uint64_t;
   typedef int unsigned uint32_t;
@@ -16,6 +23,10 @@ package kt_tb_pkg;
     assertion_errors++;
   endfunction
 
+  typedef class kt_ring_check;
+  typedef class kt_mode_check;
+  typedef class kt_stream_test_list;
+
   `include "kt_rng.svh"
   `include "kt_signal.svh"
   `include "kt_fe_model.svh"
@@ -25,5 +36,7 @@ package kt_tb_pkg;
   `include "kt_monitor.svh"
   `include "kt_env.svh"
   `include "kt_tests.svh"
+  `include "kt_ring_check.svh"
+  `include "kt_tests_stream.svh"
 
 endpackage

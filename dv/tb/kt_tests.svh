@@ -1605,7 +1605,7 @@ class kt_test_list;
       "ftb_commit": begin ftb_commit = new(env); return ftb_commit; end
       "reserve_storm": begin reserve_storm = new(env); return reserve_storm; end
       "edge_near_clock": begin edge_near_clock = new(env); return edge_near_clock; end
-      default: return null;
+      default: return kt_stream_test_list::create(name, env);
     endcase
   endfunction
 endclass

@@ -1,0 +1,88 @@
+// Statistics blocks: which gates enter, where blocks close, and their exact sums
+
+  localparam bit [15:0] STATS_BREAKING = (16'd1 << F_PARTIAL) | (16'd1 << F_NO_SIGNAL) | (16'd1 << F_SHORT)
+                                         | (16'd1 << F_GAP) | (16'd1 << F_NO_DATA) | (16'd1 << F_SPACING);
+
+  class kt_ref_block;
+    int channel;
+    bit [31:0] epoch;
+    bit [31:0] first_gate;
+    int unsigned gates;
+    bit partial;
+    bit no_data;
+    longint signed low;
+    longint signed high;
+    longint signed values[$];
+
+    function string describe();
+      return $sformatf("ch%0d block of epoch %0d from gate %0d: %0d gates%s%s min %0d max %0d", channel, epoch,
+                       first_gate, gates, partial ? ", partial" : "", no_data ? ", no-data" : "", low, high);
+    endfunction
+  endclass
+
+  class kt_ref_stats;
+    int channel;
+    bit open;
+    kt_ref_block block;
+    kt_ref_block closed[$];
+
+    function new(int channel);
+      this.channel = channel;
+    endfunction
+
+    function void clear();
+      open = 1'b0;
+      closed.delete();
+    endfunction
+
+    function void close(bit partial);
+      if (!open) return;
+      block.partial = partial;
+      block.no_data = block.gates < 2;
+      closed.push_back(block);
+      open = 1'b0;
+    endfunction
+
+    // One gate result of the channel. `value` is the mode's statistic as a
+    // signed integer (the deviation, the mean interval in T/65536, or dn).
+    function void gate(bit [31:0] epoch, bit [31:0] gate_index, bit [15:0] flags, longint signed value,
+                       int unsigned block_length);
+      if (open && epoch != block.epoch) close(1'b1);
+      if ((flags & STATS_BREAKING) != 0) begin
+        close(1'b1);
+        return;
+      end
+      if (!open) begin
+        open = 1'b1;
+        block = new();
+        block.channel = channel;
+        block.epoch = epoch;
+        block.first_gate = gate_index;
+        block.low = value;
+        block.high = value;
+      end
+      block.values.push_back(value);
+      block.gates++;
+      if (value < block.low) block.low = value;
+      if (value > block.high) block.high = value;
+      if (block.gates == block_length) close(1'b0);
+    endfunction
+
+    // mean, standard deviation and Allan deviation of a closed block, in the
+    // units of its values; for tolerance checks of kt_fin's finished values
+    static function void finish(longint signed list[$], output real mean, output real deviation,
+                                output real allan);
+      real acc = 0.0;
+      real diff = 0.0;
+      mean = 0.0;
+      deviation = 0.0;
+      allan = 0.0;
+      if (list.size() < 2) return;
+      foreach (list[i]) mean += real'(list[i]);
+      mean /= real'(list.size());
+      foreach (list[i]) acc += (real'(list[i]) - mean) ** 2;
+      deviation = $sqrt(acc / real'(list.size() - 1));
+      for (int i = 1; i < list.size(); i++) diff += (real'(list[i]) - real'(list[i-1])) ** 2;
+      allan = $sqrt(diff / (2.0 * real'(list.size() - 1)));
+    endfunction
+  endclass

@@ -1,0 +1,221 @@
+// Record stream in merge order, and the contents of both rings as software reads them
+
+  localparam int SREC_STAMP = 0;
+  localparam int SREC_MARKER = 1;
+  localparam int SREC_STATUS = 2;
+  localparam int SREC_OVERFLOW = 3;
+
+  // stamp flags sit in header bits 7:4 in this order
+  localparam int SFLAG_UNCAL = 0;
+  localparam int SFLAG_CLAMP = 1;
+  localparam int SFLAG_BOUNDARY = 2;
+  localparam int SFLAG_SPACING = 3;
+  localparam int SFLAG_EMPTY = 0;
+  localparam int SFLAG_NO_SIGNAL = 1;
+
+  typedef struct {
+    bit [63:0] time_stamp;
+    bit [47:0] count;
+    bit [1:0] kind;
+    bit [1:0] channel;
+    bit [3:0] flags;
+    bit [7:0] epoch;
+    longint unsigned position;
+    longint unsigned cycle;
+  } srec_t;
+
+  function automatic bit [127:0] srec_pack(srec_t rec);
+    return {rec.epoch, rec.flags, rec.channel, rec.kind, rec.count, rec.time_stamp};
+  endfunction
+
+  function automatic srec_t srec_unpack(bit [127:0] bits);
+    srec_t rec;
+    rec.time_stamp = bits[63:0];
+    rec.count = bits[111:64];
+    rec.kind = bits[113:112];
+    rec.channel = bits[115:114];
+    rec.flags = bits[119:116];
+    rec.epoch = bits[127:120];
+    rec.position = 0;
+    rec.cycle = 0;
+    return rec;
+  endfunction
+
+  function automatic string srec_describe(srec_t rec);
+    string kinds[4] = '{"stamp", "marker", "status", "overflow"};
+    return $sformatf("%s ch%0d time 0x%016h count 0x%012h flags %b epoch %0d", kinds[rec.kind],
+                     rec.channel, rec.time_stamp, rec.count, rec.flags, rec.epoch);
+  endfunction
+
+  // Merge key (timestamp, channel, position). Timestamps compare by the sign
+  // of their wrapped difference, so the order holds across the 2^64 wrap.
+  function automatic bit srec_before(srec_t a, srec_t b);
+    longint signed diff = longint'(a.time_stamp - b.time_stamp);
+    if (diff != 0) return diff < 0;
+    if (a.channel != b.channel) return a.channel < b.channel;
+    return a.position < b.position;
+  endfunction
+
+  // Expected stream. Each channel's records arrive here in channel order as the
+  // model sees the responses, and leave in merge order as the ring shows them.
+  class kt_ref_stream;
+    srec_t pending[NUM_CH][$];
+    longint unsigned positions[NUM_CH];
+    longint unsigned produced;
+    longint unsigned consumed;
+    longint unsigned lost;
+
+    // the ring writer exists in the design and its registers are checked by
+    // the ring checker instead of being expected to read 0
+    bit live;
+
+    // what the checker holds against a ring record
+    int unsigned checks;
+    int unsigned errors;
+
+    function new();
+      live = 1'b0;
+      clear();
+    endfunction
+
+    function void clear();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        pending[ch].delete();
+        positions[ch] = 0;
+      end
+      produced = 0;
+      consumed = 0;
+      lost = 0;
+    endfunction
+
+    function void add(srec_t rec);
+      int ch = int'(rec.channel);
+      rec.position = positions[ch]++;
+      pending[ch].push_back(rec);
+      produced++;
+    endfunction
+
+    // records of the capture path; the stamp time and flags come from the model
+    function void stamp(int ch, bit [63:0] ts, bit [47:0] count, bit uncal, bit clamp, bit boundary,
+                        bit spacing, bit [31:0] epoch, longint unsigned cycle);
+      srec_t rec;
+      rec.time_stamp = ts;
+      rec.count = count;
+      rec.kind = 2'(SREC_STAMP);
+      rec.channel = 2'(ch);
+      rec.flags = '0;
+      rec.flags[SFLAG_UNCAL] = uncal;
+      rec.flags[SFLAG_CLAMP] = clamp;
+      rec.flags[SFLAG_BOUNDARY] = boundary;
+      rec.flags[SFLAG_SPACING] = spacing;
+      rec.epoch = epoch[7:0];
+      rec.cycle = cycle;
+      add(rec);
+    endfunction
+
+    function void status(int ch, bit [63:0] ts, bit [47:0] count, bit no_signal, bit [31:0] epoch,
+                         longint unsigned cycle);
+      srec_t rec;
+      rec.time_stamp = ts;
+      rec.count = count;
+      rec.kind = 2'(SREC_STATUS);
+      rec.channel = 2'(ch);
+      rec.flags = '0;
+      rec.flags[SFLAG_EMPTY] = 1'b1;
+      rec.flags[SFLAG_NO_SIGNAL] = no_signal;
+      rec.epoch = epoch[7:0];
+      rec.cycle = cycle;
+      add(rec);
+    endfunction
+
+    function void marker(int ch, bit [63:0] ts, bit [31:0] epoch, longint unsigned cycle);
+      srec_t rec;
+      rec.time_stamp = ts;
+      rec.count = 48'(epoch);
+      rec.kind = 2'(SREC_MARKER);
+      rec.channel = 2'(ch);
+      rec.flags = '0;
+      rec.epoch = epoch[7:0];
+      rec.cycle = cycle;
+      add(rec);
+    endfunction
+
+    function int unsigned waiting();
+      int unsigned total = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) total += pending[ch].size();
+      return total;
+    endfunction
+
+    // the channel whose head comes first, -1 when nothing waits
+    function int first_channel();
+      int best = -1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (pending[ch].size() == 0) continue;
+        if (best < 0 || srec_before(pending[ch][0], pending[best][0])) best = ch;
+      end
+      return best;
+    endfunction
+
+    function srec_t pop_first();
+      int ch = first_channel();
+      srec_t rec;
+      rec = pending[ch].pop_front();
+      consumed++;
+      return rec;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      if (errors <= 20) $error("kt_ref_stream: %s", what);
+    endfunction
+
+    // One record read from the stream ring. An overflow record stands for
+    // exactly as many expected records as it counts, and carries the time
+    // and epoch of the last of them.
+    function void check_record(bit [127:0] bits, longint unsigned ring_index);
+      srec_t seen = srec_unpack(bits);
+      srec_t expected;
+      srec_t last_lost;
+      longint unsigned count;
+      checks++;
+      if (int'(seen.kind) == SREC_OVERFLOW) begin
+        count = longint'(seen.count);
+        if (count == 0) begin
+          fail($sformatf("ring record %0d: overflow record counts no lost record", ring_index));
+          return;
+        end
+        if (count > longint'(waiting())) begin
+          fail($sformatf("ring record %0d: overflow of %0d records, only %0d expected records wait",
+                         ring_index, count, waiting()));
+          return;
+        end
+        for (longint unsigned i = 0; i < count; i++) last_lost = pop_first();
+        lost += count;
+        if (seen.time_stamp != last_lost.time_stamp || seen.epoch != last_lost.epoch
+            || seen.flags != 0)
+          fail($sformatf("ring record %0d: %s, the last lost record was %s", ring_index,
+                         srec_describe(seen), srec_describe(last_lost)));
+        return;
+      end
+      if (waiting() == 0) begin
+        fail($sformatf("ring record %0d: %s, no record expected", ring_index, srec_describe(seen)));
+        return;
+      end
+      expected = pop_first();
+      if (srec_pack(seen) != srec_pack(expected))
+        fail($sformatf("ring record %0d: %s, expected %s (response cycle %0d)", ring_index,
+                       srec_describe(seen), srec_describe(expected), expected.cycle));
+    endfunction
+
+    // after the channels stopped and the ring drained, nothing may be left over
+    function void check_drained(string what);
+      checks++;
+      if (waiting() != 0)
+        fail($sformatf("%s: %0d expected records never reached the ring (%0d read, %0d stood for by overflow records), first %s",
+                       what, waiting(), consumed - lost, lost, srec_describe(pending[first_channel()][0])));
+    endfunction
+  endclass
+
+  // STATUS bits of the ring writer, from the stream watermark to the error bit
+  localparam int ST_STREAM_WM = 16;
+  localparam int ST_DMA_ERR = 20;

@@ -1,0 +1,1028 @@
+// Top-level tests of the record stream, the ring writer, the paired and counting modes,
+// statistics blocks and reconfiguration under load
+
+localparam int unsigned FLAG_AMBIGUOUS = 8;
+localparam bit [3:0] REFUSE_STREAM = 4'd6;
+
+localparam bit [31:0] STREAM_RING_BASE = 32'h1000_0000;
+localparam bit [31:0] RESULT_RING_BASE = 32'h2000_0000;
+
+// Result checks of modes 2 to 6 against the macro models' true edges. The
+// reciprocal checks of the environment do not apply to these modes.
+class kt_mode_check;
+
+  kt_env env;
+  int unsigned checked[8];
+
+  // the skew between A and B that a time interval test set up
+  bit  expected_skew_known;
+  real expected_skew_s;
+
+  function new(kt_env env);
+    this.env = env;
+  endfunction
+
+  function bit near(real seen, real expected, real tolerance);
+    real diff = seen - expected;
+    if (diff < 0.0) diff = -diff;
+    return diff <= tolerance;
+  endfunction
+
+  // the first true capture of a channel at or after a true time, -1 if none
+  function int capture_at_or_after(int ch, real time_ps, int unsigned reset_gen, bit fall);
+    for (int i = 0; i < env.fe[ch].captures.size(); i++) begin
+      kt_fe_capture_t capture = env.fe[ch].captures[i];
+      if (capture.cal || capture.in_reset || capture.reset_gen != reset_gen || capture.fall != fall) continue;
+      if (capture.edge_ps >= time_ps) return i;
+    end
+    return -1;
+  endfunction
+
+  function real stamp_ps(bit [63:0] stamp);
+    return real'(stamp) / 65536.0 * env.cfg.period_ps;
+  endfunction
+
+  function void check(int ch, int index, kt_ch_settings used, bit [31:0] ftb);
+    kt_result_t record = env.results[ch][index].record;
+    kt_result_flags_t flags = record.header.flags;
+    string where = $sformatf("channel %0d mode %0d epoch %0d gate %0d", ch, used.mode, record.epoch, record.gate);
+    mode_values_t values;
+    real value0 = $bitstoreal(record.value0);
+    real value1 = $bitstoreal(record.value1);
+    real span_ps;
+    real tolerance;
+    real expected;
+    kt_signal partner_signal;
+    kt_signal own_signal;
+
+    checked[used.mode]++;
+    own_signal = env.fe[ch].input_signal;
+    partner_signal = env.fe[used.partner].input_signal;
+    env.check(record.header.kind == RESULT_GATE && record.header.channel == 2'(ch)
+              && record.header.mode == used.mode && flags.spare == 0,
+              $sformatf("%s: header 0x%08h", where, record.header));
+    env.check(used.mode != 6, $sformatf("%s: raw streaming gave a result", where));
+    env.check(used.mode == 3 || !flags.ambiguous, $sformatf("%s: ambiguous outside time interval", where));
+    if (flags.no_data || flags.partial || flags.no_signal || flags.short_gate) return;
+
+    span_ps = real'(record.delta_time) / 65536.0 * env.cfg.period_ps;
+    case (used.mode)
+      // gated totalize: values follow exactly from dn and dt
+      5: begin
+        values = kt_ref_modes::total_values(record.delta_count[47:0], record.delta_time, ftb);
+        env.check(record.value0 == values.value0 && record.value1 == values.value1,
+                  $sformatf("%s: value0 0x%016h value1 0x%016h, expected 0x%016h 0x%016h", where,
+                            record.value0, record.value1, values.value0, values.value1));
+        expected = real'(record.delta_count) / (span_ps * 1.0e-12);
+        env.check(span_ps > 0.0 && near(expected, own_signal.freq_hz * (1.0 + own_signal.offset),
+                                         own_signal.freq_hz * 3.0e-3 + 2.0e12 / span_ps),
+                  $sformatf("%s: %0d events in %0.1f ns against an input of %0.6g Hz", where,
+                            record.delta_count, span_ps / 1000.0, own_signal.freq_hz));
+      end
+      // ratio A/B against the true frequencies; stamps are uncalibrated
+      2: begin
+        expected = own_signal.freq_hz * (1.0 + own_signal.offset)
+                   / (partner_signal.freq_hz * (1.0 + partner_signal.offset));
+        tolerance = expected * (4.0 * env.stamp_tolerance_ps / span_ps + 1.0e-6);
+        env.check(span_ps > 0.0 && near(value0, expected, tolerance),
+                  $sformatf("%s: ratio %0.12g, true %0.12g", where, value0, expected));
+        expected = (value0 * 65536.0 / real'(used.nominal) - 1.0) * 281474976710656.0;
+        env.check(flags.saturated || near(real'($signed(record.deviation)), expected,
+                                          1.0e-9 * (expected < 0 ? -expected : expected) + 1024.0),
+                  $sformatf("%s: deviation %0d for ratio %0.15g", where, $signed(record.deviation), value0));
+      end
+      // time interval: mean, spread and extremes against the true skew
+      3: begin
+        tolerance = 2.0 * env.stamp_tolerance_ps * 1.0e-12;
+        env.check(flags.ambiguous == (record.samples != 0),
+                  $sformatf("%s: ambiguous flag %0d with %0d left out", where, flags.ambiguous, record.samples));
+        env.check(record.delta_count != 0 || flags.ambiguous,
+                  $sformatf("%s: no measurement and not ambiguous", where));
+        if (record.delta_count != 0) begin
+          env.check(record.delta_time <= record.open_ts,
+                    $sformatf("%s: minimum %0d above maximum %0d", where, record.delta_time, record.open_ts));
+          env.check(value0 >= real'(record.delta_time) / (real'(ftb) * 65536.0) - 1.0e-15
+                    && value0 <= real'(record.open_ts) / (real'(ftb) * 65536.0) + 1.0e-15,
+                    $sformatf("%s: mean %0.6g s outside [min, max]", where, value0));
+          env.check(value1 >= 0.0, $sformatf("%s: negative spread %0.6g", where, value1));
+          env.check(real'(record.delta_time) >= real'(used.holdoff) * 65536.0,
+                    $sformatf("%s: minimum interval %0d inside the holdoff of %0d cycles", where,
+                              record.delta_time, used.holdoff));
+          if (expected_skew_known) begin
+            env.check(near(value0, expected_skew_s, tolerance),
+                      $sformatf("%s: mean interval %0.6g s, true %0.6g s", where, value0, expected_skew_s));
+          end
+        end
+      end
+      // pulse width and duty against the input's duty cycle
+      4: begin
+        expected = own_signal.duty / (own_signal.freq_hz * (1.0 + own_signal.offset));
+        env.check(near(value0, expected, 2.0 * env.stamp_tolerance_ps * 1.0e-12),
+                  $sformatf("%s: width %0.6g s, true %0.6g s", where, value0, expected));
+        env.check(near(value1, own_signal.duty, 2.0 * env.stamp_tolerance_ps * 1.0e-12 * own_signal.freq_hz + 1.0e-6),
+                  $sformatf("%s: duty %0.6g, true %0.6g", where, value1, own_signal.duty));
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+endclass
+
+virtual class kt_stream_test extends kt_test;
+
+  kt_ring_check rings;
+  int unsigned  stream_log2 = 16;
+  int unsigned  result_log2 = 14;
+
+  function new(kt_env env);
+    super.new(env);
+    rings = env.rings;
+  endfunction
+
+  // globals of both rings, committed with the global bit alone
+  task setup_rings(bit stream_on = 1'b1, bit result_on = 1'b1, bit [31:0] stream_wm = 32'd2048,
+                   bit [31:0] result_wm = 32'd2048);
+    bit err;
+    env.write_reg(REG_STREAM_BASE, STREAM_RING_BASE, err);
+    env.write_reg(REG_STREAM_SIZE, stream_log2, err);
+    env.write_reg(REG_STREAM_WM, stream_wm, err);
+    env.write_reg(REG_RESULT_BASE, RESULT_RING_BASE, err);
+    env.write_reg(REG_RESULT_SIZE, result_log2, err);
+    env.write_reg(REG_RESULT_WM, result_wm, err);
+    env.write_reg(REG_DMA_CTRL, {30'd0, result_on, stream_on}, err);
+    env.memory.expect_idle = 1'b0;
+    env.model.stream.live = 1'b1;
+    rings.configure(0, STREAM_RING_BASE, stream_log2, stream_wm, stream_on);
+    rings.configure(1, RESULT_RING_BASE, result_log2, result_wm, result_on);
+    env.commit_ok(4'b0000, 1'b1);
+    rings.start();
+  endtask
+
+  function kt_ch_settings streaming(int ch, int unsigned sample, int unsigned gate, real hz, int mode = 0);
+    kt_ch_settings value;
+    value = recip(ch, sample, gate, hz, sample + 20_000);
+    value.stream = 1'b1;
+    value.mode = 3'(mode);
+    return value;
+  endfunction
+
+  // stop everything, let the rings drain and check that nothing is missing
+  task stop_and_drain(bit [3:0] mask, string what, bit expect_no_loss = 1'b1);
+    stop_channels(mask, 20_000);
+    env.wait_cycles(3_000);
+    rings.drain(200_000, what);
+    if (expect_no_loss) begin
+      env.check(rings.rings[0].lost == 0 && rings.rings[0].overflow_records == 0,
+                $sformatf("%s: %0d stream records lost, %0d overflow records", what, rings.rings[0].lost,
+                          rings.rings[0].overflow_records));
+    end
+    env.note(rings.summary());
+  endtask
+
+  // the slowest memory that the streaming target names
+  function void slow_memory();
+    env.memory.w_ready_chance = 0.25;
+    env.memory.aw_ready_chance = 0.25;
+    env.memory.stall_chance = 0.0005;
+    env.memory.stall_max = 480;
+  endfunction
+
+  function void expect_mode_checked(int mode, string what);
+    env.check(env.mode_check.checked[mode] > 0, $sformatf("%s: no result of mode %0d was checked", what, mode));
+  endfunction
+
+endclass
+
+// Four channels at 1 MS/s into a memory that takes one beat in four and stalls
+// up to 5 us. `cycles` sets the length; the long form is the streaming target.
+class kt_test_stream_four extends kt_stream_test;
+  longint unsigned cycles;
+
+  function new(kt_env env, longint unsigned cycles);
+    super.new(env);
+    this.cycles = cycles;
+  endfunction
+
+  function longint unsigned budget();
+    return cycles + 400_000;
+  endfunction
+
+  task body();
+    slow_memory();
+    collect(4'b1111);
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 5.0e6 * real'(ch + 1), env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 10.0, 1.0e-9);
+      env.settings[ch] = streaming(ch, 96, 100, 5.0e6 * real'(ch + 1));
+    end
+    start_channels(4'b1111);
+    env.wait_cycles(cycles);
+    stop_and_drain(4'b1111, "four channels at 1 MS/s");
+    env.check(env.memory.stall_count > 0, "the memory stalled at least once");
+    env.check(env.memory.outstanding_max[0] >= 4,
+              $sformatf("at most %0d stream bursts were outstanding, at least four expected",
+                        env.memory.outstanding_max[0]));
+    $display("STREAMING highest stream ring fill %0d of %0d bytes, %0d records, %0d lost",
+             rings.rings[0].fill_max, rings.rings[0].size, rings.rings[0].records, rings.rings[0].lost);
+  endtask
+endclass
+
+// the stream across the 2^64 wrap of timestamps, with markers on both sides
+class kt_test_stream_wrap extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    if (!needs(env.cfg.coarse_preset >= 64'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
+    collect(4'b1111);
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 3.0e6 + 1.0e6 * real'(ch));
+      env.settings[ch] = streaming(ch, 96 * (ch + 1), 20, 3.0e6 + 1.0e6 * real'(ch));
+    end
+    start_channels(4'b1111);
+    env.wait_cycles(20_000);
+    env.settings[1] = streaming(1, 192, 10, 4.0e6);
+    start_channels(4'b0010);
+    env.wait_cycles(20_000);
+    stop_and_drain(4'b1111, "stream across the timestamp wrap");
+    env.check(env.sys.cycle > 64'd281474976710656, "the run crossed the coarse wrap");
+  endtask
+endclass
+
+// software stops reading, the ring fills, a commit arrives while it is full,
+// then reading resumes: the overflow record must stand for exactly the lost records
+class kt_test_ring_full extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+    stream_log2 = 12;
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    bit [31:0] status;
+    bit [31:0] head;
+    bit err;
+    collect(4'b0011);
+    setup_rings();
+    for (int ch = 0; ch < 2; ch++) begin
+      signal(ch, 8.0e6 + 1.0e6 * real'(ch));
+      env.settings[ch] = streaming(ch, 96, 50, 8.0e6 + 1.0e6 * real'(ch));
+    end
+    start_channels(4'b0011);
+    rings.hold_tail[0] = 1'b1;
+    env.wait_cycles(30_000);
+    env.read_reg(REG_STREAM_HEAD, head, err);
+    env.check(((head - rings.rings[0].tail) & (rings.rings[0].size - 1)) == rings.rings[0].size - SREC_BYTES,
+              $sformatf("stream ring full: head 0x%03h tail 0x%03h", head, rings.rings[0].tail));
+
+    // a commit while the ring is full still completes
+    env.settings[0] = streaming(0, 192, 25, 8.0e6);
+    env.set_channel(0, env.settings[0]);
+    env.commit_ok(4'b0001);
+    env.wait_not_pending(4'b0001, 20_000, "commit while the ring is full");
+    env.wait_cycles(5_000);
+
+    env.read_reg(REG_STATUS, status, err);
+    env.check(status[ST_STREAM_OVF], "STREAM_OVF set after records were dropped");
+    env.read_reg(REG_STREAM_LOST, head, err);
+    env.check(head != 0, "STREAM_LOST counts the dropped records");
+    rings.hold_tail[0] = 1'b0;
+    env.wait_cycles(20_000);
+    stop_and_drain(4'b0011, "ring full", 1'b0);
+    env.check(rings.rings[0].overflow_records != 0, "an overflow record was written after the loss");
+    env.check(rings.rings[0].overflow_lost == uint64_t'(rings.rings[0].lost),
+              $sformatf("overflow records count %0d lost, LOST reads %0d", rings.rings[0].overflow_lost,
+                        rings.rings[0].lost));
+  endtask
+endclass
+
+// the stream ring moves while bursts are in flight; OLD_HEAD is the old ring's
+// final head and the new ring continues the stream without a gap
+class kt_test_ring_change extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    bit [31:0] old_head;
+    bit [31:0] head;
+    bit err;
+    bit [31:0] new_base;
+    slow_memory();
+    collect(4'b1111);
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 6.0e6 + 0.5e6 * real'(ch));
+      env.settings[ch] = streaming(ch, 96, 40, 6.0e6 + 0.5e6 * real'(ch));
+    end
+    start_channels(4'b1111);
+    for (int change = 0; change < 3; change++) begin
+      env.wait_cycles(uint64_t'($urandom_range(20_000, 5_000)));
+      while (env.memory.outstanding[0] == 0) env.wait_cycles(1);
+
+      // drain what the old ring holds, then move it
+      rings.running = 1'b0;
+      while (rings.busy) env.wait_cycles(1);
+      rings.service(0);
+      new_base = STREAM_RING_BASE + 32'h0100_0000 * (change + 1);
+      env.write_reg(REG_STREAM_BASE, new_base, err);
+      env.write_reg(REG_STREAM_SIZE, 13 + change, err);
+      env.commit_ok(4'b0000, 1'b1);
+      env.check(env.memory.outstanding[0] != 0 || env.memory.addresses.size() != 0,
+                $sformatf("change %0d: bursts were in flight at the commit", change));
+
+      // the old ring's last records, up to OLD_HEAD
+      env.wait_cycles(6_000);
+      env.read_reg(REG_STREAM_OLD_HEAD, old_head, err);
+      env.check(old_head % SREC_BYTES == 0 && old_head < rings.rings[0].size,
+                $sformatf("change %0d: OLD_HEAD 0x%08h", change, old_head));
+      env.check(env.memory.all_acked(rings.rings[0].base + rings.rings[0].tail,
+                                     (old_head - rings.rings[0].tail) & (rings.rings[0].size - 1)),
+                $sformatf("change %0d: OLD_HEAD covers only acknowledged bytes", change));
+      env.read_reg(REG_STREAM_HEAD, head, err);
+      rings.service_old(old_head);
+      rings.configure(0, new_base, 13 + change, 2048, 1'b1);
+      env.memory.retire_regions(0);
+      rings.running = 1'b1;
+    end
+    env.wait_cycles(10_000);
+    stop_and_drain(4'b1111, "ring changes with bursts in flight");
+  endtask
+endclass
+
+// an error response on one ring stops that ring, sets DMA_ERR, and leaves the other ring running
+class kt_test_ring_error extends kt_stream_test;
+  int ring;
+  bit [1:0] resp;
+
+  function new(kt_env env, int ring, bit [1:0] resp);
+    super.new(env);
+    this.ring = ring;
+    this.resp = resp;
+  endfunction
+
+  function longint unsigned budget();
+    return 500_000;
+  endfunction
+
+  task body();
+    bit [31:0] status;
+    bit [31:0] head_before;
+    bit [31:0] head_after;
+    bit err;
+    int unsigned bursts;
+    env.memory.error_after[ring] = 20;
+    env.memory.error_resp[ring] = resp;
+    collect(4'b0011);
+    setup_rings();
+    for (int ch = 0; ch < 2; ch++) begin
+      signal(ch, 4.0e6 + 1.0e6 * real'(ch));
+      env.settings[ch] = streaming(ch, 96, 12, 4.0e6 + 1.0e6 * real'(ch));
+    end
+    start_channels(4'b0011);
+    env.wait_cycles(40_000);
+    env.check(env.memory.errors_sent[ring] == 1, $sformatf("ring %0d got its error response", ring));
+    env.read_reg(REG_STATUS, status, err);
+    env.check(status[ST_DMA_ERR], "DMA_ERR set after the error response");
+
+    // the failed ring is stopped, the other one still moves
+    rings.running = 1'b0;
+    while (rings.busy) env.wait_cycles(1);
+    bursts = env.memory.ring_bursts[ring];
+    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h0 : 12'h10), head_before, err);
+    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h10 : 12'h0), head_after, err);
+    rings.running = 1'b1;
+    env.wait_cycles(20_000);
+    env.check(env.memory.ring_bursts[ring] == bursts,
+              $sformatf("ring %0d issued %0d bursts after its error", ring, env.memory.ring_bursts[ring] - bursts));
+    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h0 : 12'h10), status, err);
+    env.check(status == head_before, $sformatf("ring %0d head moved after its error", ring));
+    env.check(env.memory.ring_bursts[1 - ring] > 0, $sformatf("ring %0d kept writing", 1 - ring));
+    rings.rings[ring].enabled = 1'b0;
+    env.model.stream.clear();
+    stop_channels(4'b0011);
+  endtask
+endclass
+
+// reset while bursts are in flight; the first cycle after it carries an APB
+// access and an AXI handshake, and streaming then starts over cleanly
+class kt_test_reset_burst extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    bit [31:0] data;
+    bit err;
+    collect(4'b1111);
+    for (int round = 0; round < 3; round++) begin
+      setup_rings();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        signal(ch, 7.0e6 + 0.3e6 * real'(ch));
+        env.settings[ch] = streaming(ch, 96, 30, 7.0e6 + 0.3e6 * real'(ch));
+      end
+      start_channels(4'b1111);
+      env.wait_cycles(uint64_t'($urandom_range(8_000, 2_000)));
+      while (env.memory.addresses.size() == 0 && env.memory.outstanding[0] == 0) env.wait_cycles(1);
+
+      rings.running = 1'b0;
+      while (rings.busy) env.wait_cycles(1);
+      env.memory.ready_after_reset = 1'b1;
+      env.collecting = 1'b0;
+      env.reset(5);
+      env.read_reg(REG_STREAM_HEAD, data, err);
+      env.check(!err && data == 0, $sformatf("round %0d: first access after reset reads head 0x%08h", round, data));
+      rings.after_reset();
+      env.model.stream.clear();
+      for (int ch = 0; ch < NUM_CH; ch++) env.settings[ch] = new(ch);
+      env.collecting = 1'b1;
+      env.memory.ready_after_reset = 1'b0;
+    end
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) env.settings[ch] = streaming(ch, 96, 30, 7.0e6 + 0.3e6 * real'(ch));
+    env.memory.ready_after_reset = 1'b1;
+    start_channels(4'b1111);
+    env.wait_cycles(20_000);
+    stop_and_drain(4'b1111, "streaming after resets in mid-burst");
+  endtask
+endclass
+
+// tail writes at random moments, racing the head updates
+class kt_test_tail_race extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+    stream_log2 = 12;
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    collect(4'b1111);
+    rings.poll_cycles = 37;
+    setup_rings(1'b1, 1'b1, 32'd1024, 32'd512);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 9.0e6 - 1.0e6 * real'(ch));
+      env.settings[ch] = streaming(ch, 96 + 48 * ch, 20, 9.0e6 - 1.0e6 * real'(ch));
+    end
+    start_channels(4'b1111);
+    for (int burst = 0; burst < 40; burst++) begin
+      rings.hold_tail[0] = ($urandom_range(3, 0) == 0);
+      env.wait_cycles(uint64_t'($urandom_range(3_000, 50)));
+    end
+    stop_and_drain(4'b1111, "tail writes racing head updates");
+  endtask
+endclass
+
+// a ring of one page and a slow memory: records are dropped and reported
+class kt_test_stream_overflow extends kt_stream_test;
+  function new(kt_env env);
+    super.new(env);
+    stream_log2 = 12;
+  endfunction
+
+  function longint unsigned budget();
+    return 600_000;
+  endfunction
+
+  task body();
+    slow_memory();
+    env.memory.w_ready_chance = 0.02;
+    collect(4'b1111);
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 10.0e6);
+      env.settings[ch] = streaming(ch, 96, 10, 10.0e6);
+    end
+    start_channels(4'b1111);
+    env.wait_cycles(60_000);
+    env.memory.w_ready_chance = 0.5;
+    stop_and_drain(4'b1111, "overflow", 1'b0);
+    env.check(rings.rings[0].overflow_records != 0 && rings.rings[0].lost != 0,
+              $sformatf("records were dropped (LOST %0d) and reported in %0d overflow records",
+                        rings.rings[0].lost, rings.rings[0].overflow_records));
+    env.check(rings.rings[0].overflow_lost == uint64_t'(rings.rings[0].lost),
+              $sformatf("overflow records count %0d lost, LOST reads %0d", rings.rings[0].overflow_lost,
+                        rings.rings[0].lost));
+  endtask
+endclass
+
+// Paired and counting modes on channels 0 (A) and 1 (B), with frequency
+// offset, drift and jitter on both inputs
+class kt_test_mode extends kt_stream_test;
+  string scenario;
+
+  function new(kt_env env, string scenario);
+    super.new(env);
+    this.scenario = scenario;
+  endfunction
+
+  function longint unsigned budget();
+    return 500_000;
+  endfunction
+
+  // A in the given mode with B as partner; B armed on A's schedule
+  task start_pair(int mode, int unsigned sample, int unsigned gate, real nominal_hz, int unsigned holdoff = 0,
+                  bit fall_b = 1'b0);
+    env.settings[0] = recip(0, sample, gate, nominal_hz, sample + 20_000);
+    env.settings[0].mode = 3'(mode);
+    env.settings[0].partner = 2'd1;
+    env.settings[0].holdoff = holdoff;
+    env.settings[1] = recip(1, sample, gate, nominal_hz, sample + 20_000, fall_b);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.settings[1].holdoff = holdoff;
+    start_channels(4'b0011);
+  endtask
+
+  // the same square wave on A and B, B delayed by `skew_ps`
+  function void skewed(real hz, real skew_ps, real jitter_ps = 5.0);
+    signal(0, hz, 3.0e-6, jitter_ps, 1.0e-10);
+    signal(1, hz, 3.0e-6, jitter_ps, 1.0e-10);
+    env.fe[1].input_signal.start_ps = env.fe[0].input_signal.start_ps + skew_ps;
+    env.fe[1].retarget($realtime);
+    env.mode_check.expected_skew_known = 1'b1;
+    env.mode_check.expected_skew_s = skew_ps * 1.0e-12;
+  endfunction
+
+  task body();
+    collect(4'b1111);
+    case (scenario)
+      "ratio": begin
+        signal(0, 7.3e6, 12.0e-6, 8.0, 2.0e-10);
+        signal(1, 2.1e6, -5.0e-6, 8.0, -1.0e-10);
+        start_pair(2, 960, 50, 7.3e6 / 2.1e6);
+        env.wait_results(0, 10, 200_000, "ratio");
+        expect_mode_checked(2, "ratio");
+      end
+      "ratio_stopped": begin
+        signal(0, 5.0e6, 0.0, 5.0);
+        signal(1, 1.0e6, 0.0, 5.0);
+        start_pair(2, 960, 20, 5.0);
+        env.wait_results(0, 4, 100_000, "ratio before B stops");
+        env.fe[1].input_signal.stop_ps = $realtime;
+        env.wait_cycles(60_000);
+        env.check(count_flag(0, 0, FLAG_NO_SIGNAL) + count_flag(0, 0, FLAG_NO_DATA) > 0
+                  || count_flag(1, 0, FLAG_NO_SIGNAL) > 0,
+                  "a ratio with B stopped reports no-signal or no-data");
+        for (int i = 0; i < env.results[0].size(); i++) begin
+          kt_result_t record = env.results[0][i].record;
+          env.check(!$isunknown(record.value0) && record.value0 != BINARY64_NAN,
+                    $sformatf("ratio result %0d with B stopped is a number or infinity", i));
+        end
+      end
+      "interval_30ns": begin
+        skewed(1.0e6, 30_000.0);
+        start_pair(3, 960, 20, 1.0e6);
+        env.wait_results(0, 6, 200_000, "time interval at 30 ns");
+        expect_mode_checked(3, "time interval at 30 ns");
+        expect_clean(0, 1, env.results[0].size(), "time interval at 30 ns");
+      end
+      "interval_holdoff": begin
+        // B leads A by 200 ns; the holdoff of 20 cycles pushes the pair to B's next edge
+        skewed(1.0e6, -200_000.0);
+        env.mode_check.expected_skew_s = 1.0e-6 - 200.0e-9;
+        start_pair(3, 960, 20, 1.0e6, 20);
+        env.wait_results(0, 6, 200_000, "time interval, B before A plus holdoff");
+        expect_mode_checked(3, "time interval with holdoff");
+      end
+      "interval_fast_b": begin
+        // B edges every 4 cycles, faster than the re-arm time, so pairs are ambiguous
+        signal(0, 1.0e6, 0.0, 5.0);
+        signal(1, 24.0e6, 0.0, 5.0);
+        env.mode_check.expected_skew_known = 1'b0;
+        start_pair(3, 960, 20, 1.0e6, 40);
+        env.wait_results(0, 6, 200_000, "time interval with a fast B");
+        env.check(count_flag(0, 0, FLAG_AMBIGUOUS) > 0, "a fast B flags results ambiguous");
+      end
+      "pulse_shortest": begin
+        // 2 MHz at 3 % duty: a 15 ns pulse, under two clock periods
+        signal(0, 2.0e6, 4.0e-6, 3.0, 0.0, 0.03);
+        env.settings[0] = recip(0, 288, 20, 2.0e6);
+        env.settings[0].mode = 3'd4;
+        env.settings[0].stream = 1'b1;
+        setup_rings();
+        start_channels(4'b0001);
+        env.wait_results(0, 8, 200_000, "pulse width at the shortest pulse");
+        expect_mode_checked(4, "pulse width");
+        stop_and_drain(4'b0001, "pulse width streaming");
+      end
+      "pulse_stream_budget": begin
+        // S = 288 is the smallest that streams three captures per tick
+        signal(0, 3.0e6, 0.0, 3.0, 0.0, 0.4);
+        env.settings[0] = recip(0, 287, 20, 3.0e6);
+        env.settings[0].mode = 3'd4;
+        env.settings[0].stream = 1'b1;
+        begin
+          bit accepted;
+          bit [3:0] code;
+          longint unsigned w;
+          env.set_channel(0, env.settings[0]);
+          env.commit(4'b0001, 1'b0, accepted, code, w);
+          env.check(!accepted && code == REFUSE_STREAM,
+                    $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
+        end
+      end
+      "total": begin
+        signal(0, 12.5e6, 7.0e-6, 10.0, 1.0e-10);
+        env.settings[0] = recip(0, 480, 25, 12.5e6);
+        env.settings[0].mode = 3'd5;
+        start_channels(4'b0001);
+        env.wait_results(0, 10, 200_000, "gated totalize");
+        expect_mode_checked(5, "gated totalize");
+      end
+      "total_partner_gate": begin
+        // the gate comes from channel 1's edges
+        signal(0, 12.5e6, 0.0, 10.0);
+        signal(1, 50.0e3, 0.0, 10.0);
+        env.settings[0] = recip(0, 480, 1, 12.5e6);
+        env.settings[0].mode = 3'd5;
+        env.settings[0].arm_source = 1'b1;
+        env.settings[0].partner = 2'd1;
+        env.settings[1] = recip(1, 480, 25, 50.0e3);
+        start_channels(4'b0011);
+        env.wait_results(0, 10, 200_000, "gated totalize on partner edges");
+        expect_mode_checked(5, "gated totalize on partner edges");
+      end
+      "raw": begin
+        signal(2, 2.0e6, 0.0, 5.0);
+        env.settings[2] = streaming(2, 96, 10, 2.0e6, 6);
+        setup_rings();
+        start_channels(4'b0100);
+        env.wait_cycles(30_000);
+        env.check(env.results[2].size() == 0, $sformatf("raw streaming gave %0d results", env.results[2].size()));
+        stop_and_drain(4'b0100, "raw streaming");
+        env.check(rings.rings[0].records > 250, $sformatf("raw streaming wrote %0d records", rings.rings[0].records));
+      end
+      "pairs_load": begin
+        // pairs formed and broken by commits while all four channels stream
+        setup_rings();
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          signal(ch, 2.0e6 + 0.25e6 * real'(ch), 0.0, 5.0);
+          env.settings[ch] = streaming(ch, 96, 25, 2.0e6 + 0.25e6 * real'(ch));
+        end
+        start_channels(4'b1111);
+        for (int round = 0; round < 8; round++) begin
+          env.wait_cycles(uint64_t'($urandom_range(8_000, 2_000)));
+          for (int pair = 0; pair < 2; pair++) begin
+            int a = 2 * pair;
+            int b = 2 * pair + 1;
+            bit form = ((round + pair) % 2) == 0;
+            env.settings[a] = streaming(a, 192, 25, 2.0e6 + 0.25e6 * real'(a), form ? (pair == 0 ? 2 : 3) : 0);
+            env.settings[a].partner = form ? 2'(b) : 2'(a);
+            env.settings[b] = streaming(b, 192, 25, 2.0e6 + 0.25e6 * real'(b));
+            env.settings[b].arm_source = form;
+            env.settings[b].partner = form ? 2'(a) : 2'(b);
+          end
+          start_channels(4'b1111, 20_000);
+        end
+        stop_and_drain(4'b1111, "pairs formed and broken under load");
+        expect_mode_checked(2, "pairs under load");
+        expect_mode_checked(3, "pairs under load");
+      end
+      "room": begin
+        // stops and starts on every channel until a commit finds too few free
+        // entries; each start on a busy queue reserves two more
+        bit accepted;
+        bit [3:0] code;
+        longint unsigned w;
+        bit refused_room;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          signal(ch, 10.0e6, 0.0, 5.0);
+          env.settings[ch] = recip(ch, 96, 10, 10.0e6);
+          env.settings[ch].mode = 3'(ch == 0 ? 5 : 0);
+        end
+        start_channels(4'b1111);
+        refused_room = 1'b0;
+        for (int round = 0; round < 200 && !refused_room; round++) begin
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            env.settings[ch].sample = 96 + 96 * ($urandom_range(3, 0));
+            env.set_channel(ch, env.settings[ch]);
+            env.commit(4'(1 << ch), 1'b0, accepted, code, w);
+            if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
+            env.check(accepted || code == REFUSE_ROOM || code == REFUSE_OVERLAP,
+                      $sformatf("commit under load refused with code %0d", code));
+          end
+        end
+        env.check(refused_room, "ROOM refused a commit at the top level");
+        env.wait_not_pending(4'b1111, 30_000, "room storm");
+      end
+      default: env.fail($sformatf("no mode scenario %s", scenario));
+    endcase
+  endtask
+endclass
+
+// Statistics blocks. Every closed block that has at least two gates must reach
+// the channel's STATS window; blocks are predicted from the gate results.
+class kt_test_stats extends kt_stream_test;
+  string scenario;
+
+  function new(kt_env env, string scenario);
+    super.new(env);
+    this.scenario = scenario;
+  endfunction
+
+  function longint unsigned budget();
+    return 800_000;
+  endfunction
+
+  task read_stats(int ch, output kt_result_t record, output bit err);
+    bit [31:0] word;
+    bit e;
+    bit [RESULT_W-1:0] bits;
+    err = 1'b0;
+    for (int i = 0; i < RESULT_WORDS; i++) begin
+      env.read_reg(env.ch_reg(ch, CH_STATS + 12'(4 * i)), word, e);
+      err |= e;
+      bits[32*i +: 32] = word;
+    end
+    record = bits;
+  endtask
+
+  // the STATS window holds the last block with at least two gates
+  task expect_last_block(int ch, string what);
+    kt_result_t record;
+    kt_ref_block last;
+    bit err;
+    bit [31:0] status;
+    last = null;
+    foreach (env.model.stats[ch].closed[i]) begin
+      if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
+    end
+    if (last == null) begin
+      env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
+      return;
+    end
+    env.read_reg(REG_STATUS, status, err);
+    env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
+    read_stats(ch, record, err);
+    env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch),
+              $sformatf("%s: STATS window header 0x%08h", what, record.header));
+    env.check(record.epoch == last.epoch && record.gate == last.first_gate
+              && record.header.flags.partial == last.partial,
+              $sformatf("%s: STATS window epoch %0d gate %0d partial %0d, expected %s", what, record.epoch,
+                        record.gate, record.header.flags.partial, last.describe()));
+  endtask
+
+  function int unsigned blocks(int ch, bit partial, bit no_data);
+    int unsigned count = 0;
+    foreach (env.model.stats[ch].closed[i]) begin
+      if (env.model.stats[ch].closed[i].partial == partial && env.model.stats[ch].closed[i].no_data == no_data)
+        count++;
+    end
+    return count;
+  endfunction
+
+  task body();
+    kt_ch_settings value;
+    collect(4'b1111);
+    for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 5.0e6 + 1.0e5 * real'(ch), 2.0e-6, 8.0, 1.0e-10);
+    case (scenario)
+      "epoch": begin
+        value = recip(0, 96, 10, 5.0e6);
+        value.block = 8;
+        env.settings[0] = value;
+        start_channels(4'b0001);
+        env.wait_results(0, 12, 200_000, "first epoch");
+        value = recip(0, 192, 5, 5.0e6);
+        value.block = 8;
+        env.settings[0] = value;
+        start_channels(4'b0001);
+        env.wait_results(0, 30, 300_000, "second epoch");
+        env.check(blocks(0, 1'b1, 1'b0) >= 1, "the epoch change closed a block early");
+        expect_last_block(0, "epoch change mid-block");
+      end
+      "no_signal": begin
+        value = recip(1, 96, 10, 5.1e6, 3_000);
+        value.block = 16;
+        env.settings[1] = value;
+        start_channels(4'b0010);
+        env.wait_results(1, 8, 200_000, "before the signal loss");
+        env.fe[1].input_signal.stop_ps = $realtime;
+        env.fe[1].input_signal.resume_ps = $realtime + 50.0e6;
+        env.wait_results(1, 40, 400_000, "after the signal loss");
+        env.check(blocks(1, 1'b1, 1'b0) + blocks(1, 1'b1, 1'b1) >= 1, "the gate cut by signal loss closed a block");
+        expect_last_block(1, "signal loss inside a block");
+      end
+      "smallest": begin
+        value = recip(2, 96, 10, 5.2e6);
+        value.block = 4;
+        env.settings[2] = value;
+        start_channels(4'b0100);
+        env.wait_results(2, 20, 200_000, "blocks of four gates");
+        env.check(blocks(2, 1'b0, 1'b0) >= 3, "full blocks of four gates closed");
+        expect_last_block(2, "smallest block");
+      end
+      "large": begin
+        value = recip(3, 96, 10, 5.3e6);
+        value.block = 300;
+        env.settings[3] = value;
+        start_channels(4'b1000);
+        env.wait_results(3, 310, 1_000_000, "a block of 300 gates");
+        env.check(blocks(3, 1'b0, 1'b0) >= 1, "a full block of 300 gates closed");
+        expect_last_block(3, "large block");
+      end
+      "one_gate": begin
+        // a block of one gate, cut by a commit, reports no-data and no job
+        value = recip(0, 96, 10, 5.0e6);
+        value.block = 8;
+        env.settings[0] = value;
+        start_channels(4'b0001);
+        env.wait_results(0, 9, 200_000, "one gate into the second block");
+        start_channels(4'b0001);
+        env.wait_results(0, 20, 200_000, "after the cut");
+        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of fewer than two gates closed as no-data");
+        expect_last_block(0, "block of one gate");
+      end
+      "wrap": begin
+        if (!needs(env.cfg.coarse_preset >= 64'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
+        value = recip(0, 96, 10, 5.0e6);
+        value.block = 20;
+        env.settings[0] = value;
+        start_channels(4'b0001);
+        env.wait_results(0, 60, 400_000, "blocks across the counter wrap");
+        expect_last_block(0, "block across the counter wrap");
+      end
+      default: env.fail($sformatf("no statistics scenario %s", scenario));
+    endcase
+  endtask
+endclass
+
+// Random commits under full streaming load: modes, intervals, gates, edges,
+// enables, stream settings and F. Nothing may be lost, duplicated or carry the
+// wrong epoch, and gates follow each other without a gap except at an edge change.
+class kt_test_reconfig extends kt_stream_test;
+  int unsigned commits;
+
+  function new(kt_env env, int unsigned commits);
+    super.new(env);
+    this.commits = commits;
+  endfunction
+
+  function longint unsigned budget();
+    return 200_000 + 12_000 * longint'(commits);
+  endfunction
+
+  function kt_ch_settings draw(int ch);
+    kt_ch_settings value;
+    int unsigned modes[] = '{0, 0, 2, 3, 4, 5, 6};
+    value = new(ch);
+    value.enable = ($urandom_range(99, 0) < 85);
+    value.mode = 3'(modes[$urandom_range(modes.size() - 1, 0)]);
+    value.stream = ($urandom_range(99, 0) < 80);
+    value.sample = value.mode == 4 ? 288 * $urandom_range(3, 1) : 96 * $urandom_range(4, 1);
+    value.gate = $urandom_range(40, 1);
+    if (value.sample * value.gate < 960) value.gate = (960 + value.sample - 1) / value.sample;
+    value.fall_edge = ($urandom_range(99, 0) < 20) ? !env.settings[ch].fall_edge : env.settings[ch].fall_edge;
+    value.timeout = value.sample + 20_000;
+    value.block = $urandom_range(12, 4);
+    value.set_nominal_hz(env.fe[ch].input_signal.freq_hz);
+    // paired modes take the neighbour; it follows on A's schedule
+    value.partner = 2'(ch ^ 1);
+    if (value.mode != 2 && value.mode != 3) value.partner = 2'(ch);
+    return value;
+  endfunction
+
+  task body();
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned w;
+    bit [31:0] pending;
+    bit err;
+    bit [3:0] mask;
+    bit globals;
+    int unsigned done;
+    int unsigned gaps;
+    int unsigned edge_changes[NUM_CH];
+
+    env.continuity_strict = 1'b0;
+    slow_memory();
+    collect(4'b1111);
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 3.0e6 + 0.7e6 * real'(ch), env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 10.0, 1.0e-10);
+      env.settings[ch] = streaming(ch, 96, 20, 3.0e6 + 0.7e6 * real'(ch));
+      edge_changes[ch] = 0;
+    end
+    start_channels(4'b1111);
+
+    done = 0;
+    for (int round = 0; done < commits && round < 20 * commits; round++) begin
+      env.read_reg(REG_PENDING, pending, err);
+      mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
+      if (mask == 0) begin
+        env.wait_cycles(100);
+        continue;
+      end
+      // pairs are named together
+      for (int ch = 0; ch < NUM_CH; ch += 2) if (mask[ch] || mask[ch+1]) mask[ch +: 2] = 2'b11;
+      if ((mask & pending[3:0]) != 0) continue;
+      for (int ch = 0; ch < NUM_CH; ch += 2) begin
+        kt_ch_settings a;
+        kt_ch_settings b;
+        if (!mask[ch]) continue;
+        a = draw(ch);
+        b = draw(ch + 1);
+        if (a.mode == 2 || a.mode == 3) begin
+          b.mode = 3'd0;
+          b.arm_source = 1'b1;
+          b.partner = 2'(ch);
+          b.sample = a.sample;
+          b.gate = a.gate;
+          b.enable = a.enable;
+        end else if (b.mode == 2 || b.mode == 3) begin
+          b.mode = 3'd0;
+          b.partner = 2'(ch + 1);
+        end
+        if (a.fall_edge != env.settings[ch].fall_edge && a.enable) edge_changes[ch]++;
+        if (b.fall_edge != env.settings[ch+1].fall_edge && b.enable) edge_changes[ch+1]++;
+        env.set_channel(ch, a);
+        env.set_channel(ch + 1, b);
+      end
+      // F changes only with every running channel named
+      globals = (mask == 4'b1111) && ($urandom_range(3, 0) == 0);
+      if (globals) begin
+        env.shadow_ftb = 32'(96_000_000 + int'($urandom_range(2_000, 0)) - 1_000);
+        env.write_reg(REG_FTB, env.shadow_ftb, err);
+      end
+      env.commit(mask, globals, accepted, code, w);
+      env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", done, mask, code));
+      if (accepted) done++;
+      env.wait_cycles(uint64_t'($urandom_range(3_000, 200)));
+    end
+    env.wait_not_pending(4'b1111, 40_000, "random commits");
+    stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
+
+    // no gap between gates except where the edge changed
+    gaps = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int unsigned channel_gaps = count_flag(ch, 0, FLAG_GAP);
+      env.check(channel_gaps <= edge_changes[ch] + count_flag(ch, 0, FLAG_NO_SIGNAL),
+                $sformatf("channel %0d: %0d gates opened after a gap, %0d edge changes", ch, channel_gaps,
+                          edge_changes[ch]));
+      gaps += channel_gaps;
+    end
+    $display("RECONFIG %0d commits, %0d stream records, %0d lost, %0d overflow records, %0d gap flags",
+             done, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records, gaps);
+    env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
+  endtask
+endclass
+
+class kt_stream_test_list;
+  static function kt_test create(string name, kt_env env);
+    kt_test_stream_four     stream_four;
+    kt_test_stream_wrap     stream_wrap;
+    kt_test_ring_full       ring_full;
+    kt_test_ring_change     ring_change;
+    kt_test_ring_error      ring_error;
+    kt_test_reset_burst     reset_burst;
+    kt_test_tail_race       tail_race;
+    kt_test_stream_overflow stream_overflow;
+    kt_test_mode            mode;
+    kt_test_stats           stats;
+    kt_test_reconfig        reconfig;
+    case (name)
+      "stream_four": begin stream_four = new(env, 100_000); return stream_four; end
+      "streaming_full": begin stream_four = new(env, 10_000_000); return stream_four; end
+      "stream_wrap": begin stream_wrap = new(env); return stream_wrap; end
+      "ring_full": begin ring_full = new(env); return ring_full; end
+      "ring_change": begin ring_change = new(env); return ring_change; end
+      "ring_slverr": begin ring_error = new(env, 0, 2'b10); return ring_error; end
+      "ring_decerr": begin ring_error = new(env, 1, 2'b11); return ring_error; end
+      "reset_burst": begin reset_burst = new(env); return reset_burst; end
+      "tail_race": begin tail_race = new(env); return tail_race; end
+      "stream_overflow": begin stream_overflow = new(env); return stream_overflow; end
+      "reconfig": begin reconfig = new(env, 50); return reconfig; end
+      "reconfig_full": begin reconfig = new(env, 1_000); return reconfig; end
+      default: ;
+    endcase
+    if (name.len() > 5 && name.substr(0, 4) == "mode_") begin
+      mode = new(env, name.substr(5, name.len() - 1));
+      return mode;
+    end
+    if (name.len() > 6 && name.substr(0, 5) == "stats_") begin
+      stats = new(env, name.substr(6, name.len() - 1));
+      return stats;
+    end
+    return null;
+  endfunction
+endclass
