@@ -135,6 +135,27 @@ mutants:
 	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
 	  --timeout $(TEST_TIMEOUT)
 
+# Streaming and reconfiguration targets, the long forms of the CI tests stream_four and
+# reconfig. Each runs one test under the simulator and passes only on its RESULT line with
+# checks above 0 and no errors. Not part of CI.
+LONG_DIR := $(BUILD)/long
+LONG_TIMEOUT ?= 7200
+LONG_SEED ?= 1
+LONG_TEST_streaming := streaming_full
+LONG_TEST_reconfig := reconfig_full
+long_run = $(subst {plusargs},+TEST=$(1) +SEED=$(LONG_SEED),$(subst {options},,$(subst {seed},$(LONG_SEED),\
+  $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
+
+.PHONY: streaming reconfig
+streaming reconfig:
+	@mkdir -p $(LONG_DIR)
+	@log=$(LONG_DIR)/$@.log; status=0; \
+	timeout $(LONG_TIMEOUT) $(call long_run,$(LONG_TEST_$@)) > $$log 2>&1 || status=$$?; \
+	grep -E '^(STREAMING|RECONFIG) ' $$log || true; \
+	result=$$(grep -E '^RESULT ' $$log | tail -1); \
+	echo "$${result:-no RESULT line} (exit code $$status, $$log)"; \
+	[[ $$status -eq 0 && "$$result" =~ checks=([0-9]+)\ errors=0$$ && $${BASH_REMATCH[1]} -gt 0 ]]
+
 # tools that lint, test and elab need
 check-tools:
 	@missing=0; \
