@@ -772,8 +772,7 @@ package kt_ref_pkg;
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
-      if (tag.stream || cfg_stream(tag.commit.settings[index]) || cfg_stream(seq_regs))
-        model.stream.marker(index, switch_ts, tag.commit.epoch, cycle);
+      model.stream.marker(index, switch_ts, tag.commit.epoch, !cfg_enable(tag.commit.settings[index]), cycle);
       tag.commit.marker_known(index, cycle, cycle + RECORD_LATENCY_MAX);
       model.add_check_window(tag.commit.done.lo, tag.commit.done.hi);
     endfunction

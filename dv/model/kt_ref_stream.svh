@@ -12,6 +12,7 @@
   localparam int SFLAG_SPACING = 3;
   localparam int SFLAG_EMPTY = 0;
   localparam int SFLAG_NO_SIGNAL = 1;
+  localparam int SFLAG_STOP = 0;
 
   typedef struct {
     bit [63:0] time_stamp;
@@ -65,6 +66,12 @@
     longint unsigned consumed;
     longint unsigned lost;
 
+    // Records that a ring loses without counting them: those of the bursts
+    // outstanding when an error response stopped the ring. The next record
+    // read may skip up to this many expected records.
+    int unsigned skip_allowed;
+    longint unsigned skipped;
+
     // the ring writer exists in the design and its registers are checked by
     // the ring checker instead of being expected to read 0
     bit live;
@@ -86,6 +93,8 @@
       produced = 0;
       consumed = 0;
       lost = 0;
+      skip_allowed = 0;
+      skipped = 0;
     endfunction
 
     function void add(srec_t rec);
@@ -128,13 +137,14 @@
       add(rec);
     endfunction
 
-    function void marker(int ch, bit [63:0] ts, bit [31:0] epoch, longint unsigned cycle);
+    function void marker(int ch, bit [63:0] ts, bit [31:0] epoch, bit stop, longint unsigned cycle);
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = 48'(epoch);
       rec.kind = 2'(SREC_MARKER);
       rec.channel = 2'(ch);
       rec.flags = '0;
+      rec.flags[SFLAG_STOP] = stop;
       rec.epoch = epoch[7:0];
       rec.cycle = cycle;
       add(rec);
@@ -192,7 +202,7 @@
         for (longint unsigned i = 0; i < count; i++) last_lost = pop_first();
         lost += count;
         if (seen.time_stamp != last_lost.time_stamp || seen.epoch != last_lost.epoch
-            || seen.flags != 0)
+            || seen.channel != last_lost.channel || seen.flags != 0)
           fail($sformatf("ring record %0d: %s, the last lost record was %s", ring_index,
                          srec_describe(seen), srec_describe(last_lost)));
         return;
@@ -201,18 +211,42 @@
         fail($sformatf("ring record %0d: %s, no record expected", ring_index, srec_describe(seen)));
         return;
       end
+      if (skip_allowed != 0) skip_to(seen);
       expected = pop_first();
       if (srec_pack(seen) != srec_pack(expected))
         fail($sformatf("ring record %0d: %s, expected %s (response cycle %0d)", ring_index,
                        srec_describe(seen), srec_describe(expected), expected.cycle));
     endfunction
 
+    // drop expected records up to the first one equal to `seen`, within the allowance
+    function void skip_to(srec_t seen);
+      srec_t ahead[$];
+      int unsigned found = 0;
+      bit match = 1'b0;
+      while (ahead.size() <= int'(skip_allowed) && waiting() != 0) begin
+        ahead.push_back(pop_first());
+        if (srec_pack(ahead[$]) == srec_pack(seen)) begin
+          match = 1'b1;
+          break;
+        end
+      end
+      if (match) found = ahead.size() - 1;
+      // put everything back from the match on, in order
+      for (int i = ahead.size() - 1; i >= int'(found); i--) begin
+        int ch = int'(ahead[i].channel);
+        pending[ch].push_front(ahead[i]);
+        consumed--;
+      end
+      skipped += longint'(found);
+      skip_allowed = 0;
+    endfunction
+
     // after the channels stopped and the ring drained, nothing may be left over
     function void check_drained(string what);
       checks++;
       if (waiting() != 0)
-        fail($sformatf("%s: %0d expected records never reached the ring (%0d read, %0d stood for by overflow records), first %s",
-                       what, waiting(), consumed - lost, lost, srec_describe(pending[first_channel()][0])));
+        fail($sformatf("%s: %0d expected records never reached the ring (%0d read, %0d stood for by overflow records, %0d skipped), first %s",
+                       what, waiting(), consumed - lost - skipped, lost, skipped, srec_describe(pending[first_channel()][0])));
     endfunction
   endclass
 

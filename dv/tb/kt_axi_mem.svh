@@ -57,7 +57,8 @@ class kt_axi_mem;
   bit [31:0]         unread_from[2];
   bit [31:0]         unread_to[2];
   bit                unread_set[2];
-  int                ring_id[2] = '{-1, -1};
+  bit [31:0]         error_addr[2];
+  int unsigned       max_outstanding = 4;
 
   kt_axi_burst_t     addresses[$];
   kt_axi_response_t  responses[$];
@@ -157,7 +158,6 @@ class kt_axi_mem;
     acked.delete();
     stall_left = 0;
     outstanding = '{0, 0};
-    ring_id = '{-1, -1};
   endfunction
 
   function void take_address();
@@ -178,26 +178,32 @@ class kt_axi_mem;
     rule((uint64_t'(burst.addr[11:0]) + bytes) <= 4096,
          $sformatf("burst at 0x%08h of %0d bytes crosses 4 KB", burst.addr, bytes));
     rule(vif.awlock == 1'b0, "exclusive access");
+    rule(vif.awcache == 4'b0010 && vif.awprot == 3'b000,
+         $sformatf("AWCACHE 0x%0h AWPROT %0d, expected 0x2 and 0", vif.awcache, vif.awprot));
+    rule((uint64_t'(burst.addr[6:0]) + bytes) <= 128,
+         $sformatf("burst at 0x%08h of %0d bytes crosses a 128-byte boundary", burst.addr, bytes));
 
-    // inside one ring, never across its end, one ID per ring
+    // inside one ring and never across its end; the stream ring has ID 0, the result ring ID 1
     region = region_of(burst.addr, int'(bytes));
     burst.ring = region < 0 ? 0 : regions[region].ring;
     rule(region >= 0, $sformatf("burst at 0x%08h of %0d bytes outside every ring or across a ring's end",
                                 burst.addr, bytes));
     if (region >= 0) begin
-      if (ring_id[burst.ring] < 0) ring_id[burst.ring] = int'(burst.id);
-      rule(ring_id[burst.ring] == int'(burst.id),
-           $sformatf("ring %0d written with ID %0d and %0d", burst.ring, ring_id[burst.ring], burst.id));
-      rule(ring_id[1 - burst.ring] != int'(burst.id),
-           $sformatf("both rings written with ID %0d", burst.id));
+      rule(int'(burst.id) == burst.ring, $sformatf("ring %0d written with ID %0d", burst.ring, burst.id));
+      rule(bytes % (burst.ring == 0 ? 16 : 64) == 0 && (burst.addr % (burst.ring == 0 ? 16 : 64)) == 0,
+           $sformatf("burst at 0x%08h of %0d bytes does not hold whole records of ring %0d", burst.addr,
+                     bytes, burst.ring));
       ring_bursts[burst.ring]++;
       if (error_after[burst.ring] == 0) begin
         burst.resp = error_resp[burst.ring];
         errors_sent[burst.ring]++;
+        error_addr[burst.ring] = burst.addr;
       end
       if (error_after[burst.ring] >= 0) error_after[burst.ring]--;
     end
     outstanding[burst.ring]++;
+    rule(outstanding[burst.ring] <= max_outstanding,
+         $sformatf("%0d bursts of ring %0d outstanding", outstanding[burst.ring], burst.ring));
     if (outstanding[burst.ring] > outstanding_max[burst.ring]) outstanding_max[burst.ring] = outstanding[burst.ring];
     addresses.push_back(burst);
     burst_count++;

@@ -18,6 +18,10 @@ class kt_ring_state;
   longint unsigned overflow_lost;
   int unsigned fill_max;
 
+  // head read right after the watermark bit was cleared
+  bit [31:0] head_after_clear;
+  bit        clear_valid;
+
   function new(int ring);
     this.ring = ring;
     record_bytes = ring == 0 ? SREC_BYTES : RESULT_BYTES;
@@ -40,6 +44,9 @@ class kt_ring_check;
   bit             busy;
   int unsigned    result_index[NUM_CH];
   int unsigned    stats_records;
+  longint unsigned result_lost;
+  longint unsigned result_skipped;
+  longint unsigned result_skip_allowed;
 
   function new(kt_env env);
     this.env = env;
@@ -51,14 +58,16 @@ class kt_ring_check;
   endfunction
 
   // the ring settings as the test commits them; head and tail start at 0
-  function void configure(int ring, bit [31:0] base, int unsigned log2_size, bit [31:0] watermark, bit enabled);
+  function void configure(int ring, bit [31:0] base, int unsigned log2_size, bit [31:0] watermark, bit enabled,
+                          bit restart = 1'b0);
     rings[ring].base = base;
     rings[ring].size = 32'd1 << log2_size;
     rings[ring].watermark = watermark;
     rings[ring].enabled = enabled;
     rings[ring].tail = 0;
     rings[ring].head = 0;
-    if (ring == 1) begin
+    rings[ring].clear_valid = 1'b0;
+    if (ring == 1 && !restart) begin
       for (int ch = 0; ch < NUM_CH; ch++) result_index[ch] = env.model.channels[ch].results.size();
     end
     env.memory.add_region(ring, base, rings[ring].size);
@@ -72,6 +81,7 @@ class kt_ring_check;
       rings[r].head = 0;
       rings[r].lost = 0;
       rings[r].enabled = 1'b0;
+      rings[r].clear_valid = 1'b0;
       env.memory.set_unread(r, rings[r].base, rings[r].base);
     end
     for (int ch = 0; ch < NUM_CH; ch++) result_index[ch] = env.model.channels[ch].results.size();
@@ -163,13 +173,13 @@ class kt_ring_check;
       state.lost = lost;
     end
 
-    // the fill reached the watermark, so the status bit must be set
-    if (fill >= state.watermark && state.watermark != 0) begin
+    // HEAD moved since the watermark bit was cleared, and the move brought the
+    // fill to the watermark, so the bit must be set
+    if (state.clear_valid && head != state.head_after_clear && fill >= state.watermark) begin
       env.read_reg(REG_STATUS, status, err);
       if (!err) begin
         env.check(status[r == 0 ? ST_STREAM_WM : ST_RESULT_WM],
                   $sformatf("ring %0d fill %0d at watermark %0d without its STATUS bit", r, fill, state.watermark));
-        env.write_reg(REG_STATUS, 32'd1 << (r == 0 ? ST_STREAM_WM : ST_RESULT_WM), err);
       end
     end
 
@@ -181,6 +191,10 @@ class kt_ring_check;
     end else begin
       env.memory.set_unread(r, state.base + state.tail, state.base + head);
     end
+
+    env.write_reg(REG_STATUS, 32'd1 << (r == 0 ? ST_STREAM_WM : ST_RESULT_WM), err);
+    env.read_reg(reg_of(r, REG_STREAM_HEAD), state.head_after_clear, err);
+    state.clear_valid = !err && env.sys.reset_count == reset_before;
   endtask
 
   // A result ring record must be the channel's next result, word for word.
@@ -190,6 +204,15 @@ class kt_ring_check;
     kt_result_t record = bits;
     int ch = int'(record.header.channel);
     kt_ref_result expected;
+    bit [31:0] words[RESULT_WORDS];
+    for (int w = 0; w < RESULT_WORDS; w++) words[w] = bits[32*w +: 32];
+    if (words[0][3:0] == 4'd3) begin
+      result_lost += {words[11], words[10]};
+      env.check(words[0][31:6] == 0 && words[0][3:0] == 4'd3 && {words[9], words[8]} == 0
+                && {words[15], words[14]} == 0 && {words[13], words[12]} == 0,
+                $sformatf("result ring record %0d: overflow record words 0x%08h ..", ring_index, words[0]));
+      return;
+    end
     if (record.header.kind == RESULT_STATS) begin
       stats_records++;
       env.check(record.header.spare_low == 0 && record.header.spare_high == 0,
@@ -200,6 +223,12 @@ class kt_ring_check;
       env.fail($sformatf("result ring record %0d: channel %0d result that the model does not expect (%s)",
                          ring_index, ch, env.describe_result(record)));
       return;
+    end
+    // after an overflow record, a channel's next results may be among the lost ones
+    while (result_lost + result_skip_allowed > result_skipped && result_index[ch] + 1 < env.model.channels[ch].results.size()
+           && env.model.channels[ch].results[result_index[ch]].words != words) begin
+      result_index[ch]++;
+      result_skipped++;
     end
     expected = env.model.channels[ch].results[result_index[ch]++];
     for (int w = 0; w < RESULT_WORDS; w++) begin
@@ -218,6 +247,13 @@ class kt_ring_check;
       service_all();
     end
     env.model.stream.check_drained(what);
+    if (rings[1].enabled) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        env.check(result_index[ch] == env.model.channels[ch].results.size(),
+                  $sformatf("%s: result ring holds %0d of channel %0d's %0d results", what, result_index[ch], ch,
+                            env.model.channels[ch].results.size()));
+      end
+    end
   endtask
 
   function string summary();

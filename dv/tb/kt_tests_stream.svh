@@ -341,6 +341,7 @@ class kt_test_ring_change extends kt_stream_test;
       new_base = STREAM_RING_BASE + 32'h0100_0000 * (change + 1);
       env.write_reg(REG_STREAM_BASE, new_base, err);
       env.write_reg(REG_STREAM_SIZE, 13 + change, err);
+      env.memory.add_region(0, new_base, 32'd1 << (13 + change));
       env.commit_ok(4'b0000, 1'b1);
       env.check(env.memory.outstanding[0] != 0 || env.memory.addresses.size() != 0,
                 $sformatf("change %0d: bursts were in flight at the commit", change));
@@ -355,7 +356,7 @@ class kt_test_ring_change extends kt_stream_test;
                 $sformatf("change %0d: OLD_HEAD covers only acknowledged bytes", change));
       env.read_reg(REG_STREAM_HEAD, head, err);
       rings.service_old(old_head);
-      rings.configure(0, new_base, 13 + change, 2048, 1'b1);
+      rings.configure(0, new_base, 13 + change, 2048, 1'b1, 1'b1);
       env.memory.retire_regions(0);
       rings.running = 1'b1;
     end
@@ -364,7 +365,8 @@ class kt_test_ring_change extends kt_stream_test;
   endtask
 endclass
 
-// an error response on one ring stops that ring, sets DMA_ERR, and leaves the other ring running
+// An error response on one ring stops that ring with HEAD after the last OKAY
+// burst and sets DMA_ERR, the other ring goes on, and a ring change restarts it
 class kt_test_ring_error extends kt_stream_test;
   int ring;
   bit [1:0] resp;
@@ -376,15 +378,21 @@ class kt_test_ring_error extends kt_stream_test;
   endfunction
 
   function longint unsigned budget();
-    return 500_000;
+    return 600_000;
   endfunction
 
   task body();
     bit [31:0] status;
-    bit [31:0] head_before;
-    bit [31:0] head_after;
+    bit [31:0] head;
+    bit [31:0] old_head;
+    bit [31:0] other_head;
+    bit [31:0] later;
+    bit [11:0] head_reg;
+    bit [31:0] new_base;
     bit err;
     int unsigned bursts;
+    int unsigned other_bursts;
+    head_reg = ring == 0 ? REG_STREAM_HEAD : REG_RESULT_HEAD;
     env.memory.error_after[ring] = 20;
     env.memory.error_resp[ring] = resp;
     collect(4'b0011);
@@ -399,22 +407,41 @@ class kt_test_ring_error extends kt_stream_test;
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_DMA_ERR], "DMA_ERR set after the error response");
 
-    // the failed ring is stopped, the other one still moves
+    // HEAD stops where the error burst began, and the ring issues nothing more
     rings.running = 1'b0;
     while (rings.busy) env.wait_cycles(1);
+    rings.service(ring);
+    env.read_reg(head_reg, head, err);
+    env.check(head == ((env.memory.error_addr[ring] - rings.rings[ring].base) & (rings.rings[ring].size - 1)),
+              $sformatf("ring %0d HEAD 0x%08h after the error, the error burst was at 0x%08h", ring, head,
+                        env.memory.error_addr[ring]));
     bursts = env.memory.ring_bursts[ring];
-    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h0 : 12'h10), head_before, err);
-    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h10 : 12'h0), head_after, err);
+    other_bursts = env.memory.ring_bursts[1 - ring];
+    env.read_reg(ring == 0 ? REG_RESULT_HEAD : REG_STREAM_HEAD, other_head, err);
+    rings.rings[ring].enabled = 1'b0;
     rings.running = 1'b1;
     env.wait_cycles(20_000);
     env.check(env.memory.ring_bursts[ring] == bursts,
               $sformatf("ring %0d issued %0d bursts after its error", ring, env.memory.ring_bursts[ring] - bursts));
-    env.read_reg(REG_STREAM_HEAD + (ring == 0 ? 12'h0 : 12'h10), status, err);
-    env.check(status == head_before, $sformatf("ring %0d head moved after its error", ring));
-    env.check(env.memory.ring_bursts[1 - ring] > 0, $sformatf("ring %0d kept writing", 1 - ring));
-    rings.rings[ring].enabled = 1'b0;
-    env.model.stream.clear();
-    stop_channels(4'b0011);
+    env.read_reg(head_reg, later, err);
+    env.check(later == head, $sformatf("ring %0d HEAD moved from 0x%08h to 0x%08h after its error", ring, head, later));
+    env.check(env.memory.ring_bursts[1 - ring] > other_bursts, $sformatf("ring %0d kept writing", 1 - ring));
+
+    // a ring change restarts the stopped ring; the records of the bursts that
+    // were outstanding at the error are gone without being counted
+    new_base = (ring == 0 ? STREAM_RING_BASE : RESULT_RING_BASE) + 32'h0400_0000;
+    env.write_reg(ring == 0 ? REG_STREAM_BASE : REG_RESULT_BASE, new_base, err);
+    env.memory.add_region(ring, new_base, rings.rings[ring].size);
+    env.commit_ok(4'b0000, 1'b1);
+    env.wait_cycles(2_000);
+    env.read_reg(ring == 0 ? REG_STREAM_OLD_HEAD : REG_RESULT_OLD_HEAD, old_head, err);
+    env.check(old_head == head, $sformatf("ring %0d OLD_HEAD 0x%08h, HEAD was 0x%08h", ring, old_head, head));
+    rings.configure(ring, new_base, ring == 0 ? stream_log2 : result_log2, 2048, 1'b1, 1'b1);
+    env.memory.retire_regions(ring);
+    if (ring == 0) env.model.stream.skip_allowed = 4 * 8;
+    else rings.result_skip_allowed = 4 * 2;
+    env.wait_cycles(20_000);
+    stop_and_drain(4'b0011, $sformatf("ring %0d restarted after its error", ring), 1'b0);
   endtask
 endclass
 
