@@ -1,3 +1,4 @@
++incdir+dv/model
 dv/model/kt_ref_arith_pkg.sv
 +incdir+dv/model
 dv/model/kt_ref_pkg.sv
