@@ -195,9 +195,7 @@ module kt_top
     .trig_tag_i     (trig_tag)
   );
 
-  // Until the calibration engine and the sequencer drive them, no channel asks for
-  // calibration arms and no arm is triggered.
-  assign cal_want   = '0;
+  // Until the sequencer drives them, no arm is triggered.
   assign trig_valid = '0;
   assign trig_tag   = '0;
 
