@@ -195,8 +195,11 @@ module kt_top
     .trig_tag_i     (trig_tag)
   );
 
-  // Until the sequencer drives them, no arm is triggered.
+  // Until the sequencer drives them, no arm is triggered and no regression sample is sent.
   assign trig_valid = '0;
+  assign lsq_valid  = '0;
+  assign lsq_sample = '0;
+  assign lsq_meta   = '0;
   assign trig_tag   = '0;
 
   // capture, one per channel
