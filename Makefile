@@ -37,7 +37,7 @@ MACRO_MODEL_FILES := $(wildcard dv/models/*.sv)
 UNIT_LISTS := $(wildcard dv/unit/*/files.f)
 TOP_LIST := $(wildcard dv/tb/files.f)
 
-.PHONY: all lint test elab synth mutants check-tools versions format clean
+.PHONY: all lint test elab coverage formal synth mutants check-tools versions format clean
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on the design, which is read with the behavioral macro models
@@ -80,11 +80,11 @@ TEST_TIMEOUT ?= 300
 BUILD_TIMEOUT ?= 900
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 VLT_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique -j 1 -f {files} {cmodels} --top-module {top} {options} \
-  -Mdir {dir} -o sim
+  --x-assign unique --x-initial unique --coverage-line --coverage-user -j 1 \
+  -f {files} {cmodels} --top-module {top} {options} -Mdir {dir} -o sim
 VLT_PARAM := -G{name}={value}
 VLT_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+100 \
-  {plusargs}
+  +verilator+coverage+file+{dir}/coverage_{run}.dat {plusargs}
 VLT_CC = cc -O2 -fPIC -I$(VERILATOR_ROOT_DIR)/include/vltstd -c {source} -o {obj}
 
 test:
@@ -93,6 +93,32 @@ test:
 	  --sim '$(SIM_RUN)' --sim-param='$(SIM_PARAM)' --sim-random-start='$(SIM_RANDOM_START)' \
 	  --dut $(DESIGN_TOP) --verilator-build '$(VLT_BUILD)' --verilator-param='$(VLT_PARAM)' \
 	  --verilator-run '$(VLT_RUN)' --cc '$(VLT_CC)' $(TESTS)
+
+# Coverage: line and branch coverage of rtl/ from the Verilator runs of the last make test, with
+# the exclusions of dv/coverage/exclusions.txt. It fails without coverage data.
+COVERAGE_GOAL ?= 90
+coverage:
+	$(PYTHON) dv/coverage/score.py --data $(BUILD)/test/verilator --out $(BUILD)/coverage \
+	  --goal $(COVERAGE_GOAL)
+
+# Formal: every SymbiYosys job of dv/formal/, each in its own folder below build/formal. A job
+# that fails, errors or ends without a proof fails the target.
+SBY ?= sby
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+formal:
+	@mkdir -p $(BUILD)/formal
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "FAIL  formal: no jobs in dv/formal"; exit 1; }
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  if $(SBY) -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
+	    echo "PASS  formal $$name"; \
+	  else \
+	    echo "FAIL  formal $$name ($(BUILD)/formal/$$name.log)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # Elab: synthesis reads the whole design and refuses latches, combinational loops, undriven and
 # multiply driven nets. The macros stay black boxes.

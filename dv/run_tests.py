@@ -193,7 +193,8 @@ class Runner:
             if folder is None:
                 self.report(name, False, problem, time.monotonic() - start)
                 continue
-            command = self.args.verilator_run.format(dir=folder, seed=seed, plusargs=plusargs)
+            command = self.args.verilator_run.format(dir=folder, seed=seed, plusargs=plusargs,
+                                                     run=re.sub(r"\W", "_", name))
             code = run(command, self.log(name), self.args.timeout)
             passed, detail = judge(code, self.log(name))
             self.report(name, passed, f"{detail} ({self.log(name)})", time.monotonic() - start)
@@ -254,7 +255,7 @@ def main():
     parser.add_argument("--verilator-build", required=True,
                         help="Verilator build with {files} {cmodels} {top} {dir} {options}")
     parser.add_argument("--verilator-param", required=True, help="one parameter, {name} {value}")
-    parser.add_argument("--verilator-run", required=True, help="run with {dir} {seed} {plusargs}")
+    parser.add_argument("--verilator-run", required=True, help="run with {dir} {seed} {run} {plusargs}")
     parser.add_argument("--cc", required=True, help="C model compile with {source} {obj}")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=2)
