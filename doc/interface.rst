@@ -309,7 +309,9 @@ Register map
 
 APB4 accesses are 32-bit words. As APB requires, the host holds PADDR from
 the setup phase through the access phase; the block decodes the address
-registered in the setup phase. Every access completes with no wait states,
+registered in the setup phase. PREADY, PSLVERR and PRDATA are driven from
+flops and the block's own state, so no input port reaches them in the same
+cycle. Every access completes with no wait states,
 except a write to COMMIT, which completes after exactly four wait states
 while the settings are validated (a COMMIT write held through a reset counts
 its four wait states again from the end of reset). PSLVERR is driven only in
@@ -365,7 +367,7 @@ Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
 
 Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built, CAL_STATUS until the calibration engine is built):
+is built):
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -405,13 +407,16 @@ Offset (active)    Name            Reset             Meaning
                                                      commit pending
 0x80 .. 0xBC       RESULT          0                 latest result window, 16 words
 0xC0 .. 0xFC       STATS           0                 latest statistics window, 16 words
-                                                     (reads 0, *not built yet*)
 =================  ==============  ================  =============================================
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
-4 pulse width and duty, 5 gated totalize, 6 raw streaming. Only mode 0 is
-built; a commit that enables a channel in another mode, or with the partner as
-its arm source, is refused.
+4 pulse width and duty, 5 gated totalize, 6 raw streaming. Modes 0 and 1 are
+accepted. A commit that enables a channel in another mode, or with the
+partner as its arm source, is refused.
+
+A result record whose header type is 1 (gate) is written to its channel's
+RESULT window and sets RESULT[c]. One of type 2 (statistics) is written to
+the STATS window and sets STATS[c].
 
 Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into
 that window's read buffer and returns word 0; reads of words 1 to 15 return
@@ -429,8 +434,8 @@ Bit    Name              Set when
 0      COMMIT_DONE       a commit completes
 7:4    RESULT[c]         channel c's result window is written
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
-12     CAL_DONE          a calibration run swapped in a new table (*not built yet*)
-13     CAL_FAIL          a run failed its checks or timed out (*not built yet*)
+12     CAL_DONE          a calibration run swapped in a new table
+13     CAL_FAIL          a calibration run failed its checks or timed out
 16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
 17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
 18     STREAM_OVF        a stream record was dropped (*not built yet*)
@@ -469,7 +474,7 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in a mode that is not built, or with
+3     MODE      a named channel is enabled in a mode other than 0 and 1, or with
                 the partner as its arm source (cross-channel arming is not built)
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
@@ -796,6 +801,9 @@ GAP        a code between the lowest and highest code with hits has no hit
 WIDE       a bin holds more than CAL_MAXBIN hits
 =========  ===========================================================================
 
+Every counted hit below code 256 lands in a bin, so TOTAL fails only when the
+histogram memory loses or corrupts an update.
+
 A table that passes is swapped in. Its highest code with hits becomes the
 channel's top code, and lookups of codes above it return fine = 65,536
 flagged clamp. A table that fails is never swapped in, and the channel keeps
@@ -811,8 +819,8 @@ stamp of that channel whose response cycle is r + 264 or later uses the new
 bank, and every earlier stamp the old one. The lookup of a stamp starts 3
 cycles after its response, so the swap falls between two lookups, and the
 stamp's record carries the bank it used. A lookup in the swap's own cycle
-(response cycle r + 263) uses the old bank. The first entries are ready long
-before then, because the sweep ends 3 cycles before the swap.
+(response cycle r + 263) uses the old bank. The last entry is written in the
+cycle before the run ends.
 
 Ending a run
 ~~~~~~~~~~~~

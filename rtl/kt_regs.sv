@@ -4,7 +4,8 @@
 // active copy of every setting. Software writes shadows and commits them. Global shadows become
 // active when their commit is accepted, and a channel's shadow becomes active when kt_timebase
 // switches the channel. Every access completes without wait states except a COMMIT write, which
-// kt_regs_commit holds while it validates the commit.
+// kt_regs_commit holds while it validates the commit. The APB response comes from flops loaded
+// in the setup phase, so no input pin reaches an output pin through logic.
 module kt_regs
   import kt_pkg::*;
 (
@@ -40,11 +41,23 @@ module kt_regs
   // status, kt_fin room and results
   input logic       [    NUM_CH-1:0] no_signal_i,
   input logic       [FIN_FREE_W-1:0] fin_free_i,
-  input logic                        fin_reserved_enq_i,
+  input logic       [           1:0] fin_reserved_enq_i,
   input logic       [    NUM_CH-1:0] seq_release_i,
   input logic       [    NUM_CH-1:0] stats_release_i,
   input logic                        result_valid_i,
-  input kt_result_t                  result_i
+  input kt_result_t                  result_i,
+
+  // calibration
+  input kt_cal_status_t cal_status_i,
+  input logic           cal_done_i,
+  input logic           cal_fail_i,
+
+  // ring writer
+  input  kt_ring_regs_t [1:0]                 ring_regs_i,
+  output logic          [1:0][APB_DATA_W-1:0] ring_tail_o,
+  input  logic          [1:0]                 ring_wm_i,
+  input  logic          [1:0]                 ring_ovf_i,
+  input  logic                                dma_err_i
 );
 
   localparam int unsigned WORD_LSB = 2;
@@ -64,10 +77,9 @@ module kt_regs
   // implemented register bits
   localparam logic [APB_DATA_W-1:0] CAL_CTRL_MASK = 32'h0000_1F01;
   localparam logic [APB_DATA_W-1:0] CHANNEL_BITS = APB_DATA_W'((1 << NUM_CH) - 1);
-  localparam logic [APB_DATA_W-1:0] STATUS_BUILT = (APB_DATA_W'(1) << ST_COMMIT_DONE)
-                                                 | (CHANNEL_BITS << ST_RESULT_LSB)
-                                                 | (CHANNEL_BITS << ST_NO_SIGNAL_LSB);
-  localparam logic [APB_DATA_W-1:0] IRQ_EN_BITS = STATUS_BUILT
+  localparam logic [APB_DATA_W-1:0] STATUS_BITS = (APB_DATA_W'(1) << ST_COMMIT_DONE)
+                                                | (CHANNEL_BITS << ST_RESULT_LSB)
+                                                | (CHANNEL_BITS << ST_NO_SIGNAL_LSB)
                                                 | (APB_DATA_W'(1) << ST_CAL_DONE)
                                                 | (APB_DATA_W'(1) << ST_CAL_FAIL)
                                                 | (APB_DATA_W'(1) << ST_STREAM_WM)
@@ -260,7 +272,6 @@ module kt_regs
 
   // address decode
   logic           [   APB_ADDR_W-1:0] address;
-  logic           [    CH_SLOT_W-1:0] ch_slot;
   logic                               ch_hit;
   logic           [         CH_W-1:0] channel;
   logic           [   APB_ADDR_W-1:0] ch_offset;
@@ -272,42 +283,73 @@ module kt_regs
   logic                               global_shadow_hit;
   logic                               global_active_hit;
 
-  // The address is registered in every cycle and decoded from the register, which keeps the
-  // decode and read mux off the path from the APB pins to PRDATA. APB holds PADDR from the
-  // setup phase through the access phase, so the register holds the address of every access.
-  // It has no reset, because a setup phase in the last cycle of reset must still be taken.
+  // The address is registered in every cycle, and so is its decode, which keeps both off the
+  // path from the APB pins to PRDATA and shortens the read mux. APB holds PADDR from the setup
+  // phase through the access phase, so the registers hold the address of every access. They
+  // have no reset, because a setup phase in the last cycle of reset must still be taken.
+  logic           [   APB_ADDR_W-1:0] setup_address;
+  logic           [    CH_SLOT_W-1:0] setup_slot;
+  logic           [   APB_ADDR_W-1:0] setup_offset;
   logic           [   APB_ADDR_W-1:0] address_q;
+  logic                               ch_hit_q;
+  logic           [         CH_W-1:0] channel_q;
+  logic                               ch_shadow_hit_q;
+  logic                               ch_active_hit_q;
+  logic                               ch_result_hit_q;
+  logic                               ch_stats_hit_q;
+  logic                               global_shadow_hit_q;
+  logic                               global_active_hit_q;
+
+  assign setup_address = {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+  assign setup_slot = setup_address[APB_ADDR_W-1:CH_OFFSET_W] - CH_BASE[APB_ADDR_W-1:CH_OFFSET_W];
+  assign setup_offset = APB_ADDR_W'(setup_address[CH_OFFSET_W-1:0]);
 
   always_ff @(posedge clk_i) begin
-    address_q <= {paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)};
+    address_q <= setup_address;
+    ch_hit_q <= (setup_address >= CH_BASE) && (setup_slot < CH_SLOT_W'(NUM_CH));
+    channel_q <= setup_slot[CH_W-1:0];
+    ch_shadow_hit_q <= (setup_offset - CH_CFG) <= (CH_BLOCK - CH_CFG);
+    ch_active_hit_q     <= ((setup_offset >= CH_CFG + CH_ACTIVE_OFFSET)
+                        && (setup_offset <= CH_BLOCK + CH_ACTIVE_OFFSET))
+                        || (setup_offset == CH_FTB_ACTIVE);
+    ch_result_hit_q <= (setup_offset >= CH_RESULT) && (setup_offset < CH_RESULT + WINDOW_SPAN);
+    ch_stats_hit_q <= (setup_offset >= CH_STATS) && (setup_offset < CH_STATS + WINDOW_SPAN);
+    global_shadow_hit_q <= (setup_address >= REG_FTB) && (setup_address <= REG_DMA_CTRL);
+    global_active_hit_q <= (setup_address >= REG_FTB + GLOBAL_ACTIVE_OFFSET)
+                        && (setup_address <= REG_DMA_CTRL + GLOBAL_ACTIVE_OFFSET);
   end
 
-  assign address = address_q;
-  assign ch_slot = address[APB_ADDR_W-1:CH_OFFSET_W] - CH_BASE[APB_ADDR_W-1:CH_OFFSET_W];
-  assign ch_hit = (address >= CH_BASE) && (ch_slot < CH_SLOT_W'(NUM_CH));
-  assign channel = ch_slot[CH_W-1:0];
-  assign ch_offset = APB_ADDR_W'(address[CH_OFFSET_W-1:0]);
-  assign ch_shadow_hit = (ch_offset - CH_CFG) <= (CH_BLOCK - CH_CFG);
-  assign ch_active_hit = ((ch_offset >= CH_CFG + CH_ACTIVE_OFFSET)
-                      && (ch_offset <= CH_BLOCK + CH_ACTIVE_OFFSET))
-                      || (ch_offset == CH_FTB_ACTIVE);
-  assign ch_result_hit = (ch_offset >= CH_RESULT) && (ch_offset < CH_RESULT + WINDOW_SPAN);
-  assign ch_stats_hit = (ch_offset >= CH_STATS) && (ch_offset < CH_STATS + WINDOW_SPAN);
-  assign window_word = ch_offset[WORD_LSB+:WINDOW_WORD_W];
-  assign global_shadow_hit = (address >= REG_FTB) && (address <= REG_DMA_CTRL);
-  assign global_active_hit = (address >= REG_FTB + GLOBAL_ACTIVE_OFFSET)
-                          && (address <= REG_DMA_CTRL + GLOBAL_ACTIVE_OFFSET);
+  assign address           = address_q;
+  assign ch_hit            = ch_hit_q;
+  assign channel           = channel_q;
+  assign ch_offset         = APB_ADDR_W'(address[CH_OFFSET_W-1:0]);
+  assign ch_shadow_hit     = ch_shadow_hit_q;
+  assign ch_active_hit     = ch_active_hit_q;
+  assign ch_result_hit     = ch_result_hit_q;
+  assign ch_stats_hit      = ch_stats_hit_q;
+  assign window_word       = ch_offset[WORD_LSB+:WINDOW_WORD_W];
+  assign global_shadow_hit = global_shadow_hit_q;
+  assign global_active_hit = global_active_hit_q;
 
-  // result windows
+  // result and statistics windows
   logic [NUM_CH-1:0]                 window_write;
   logic [NUM_CH-1:0]                 window_latch;
   logic [NUM_CH-1:0][APB_DATA_W-1:0] window_data;
+  logic [NUM_CH-1:0]                 stats_write;
+  logic [NUM_CH-1:0]                 stats_latch;
+  logic [NUM_CH-1:0][APB_DATA_W-1:0] stats_data;
   logic                              apb_read_done;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_window
-    assign window_write[ch] = result_valid_i && (result_i.header.channel == CH_W'(ch));
+    logic own;
+
+    assign own = result_valid_i && (result_i.header.channel == CH_W'(ch));
+    assign window_write[ch] = own && (result_i.header.kind == RESULT_GATE);
+    assign stats_write[ch] = own && (result_i.header.kind == RESULT_STATS);
     assign window_latch[ch] = apb_read_done && ch_hit && (channel == CH_W'(ch))
                            && (ch_offset == CH_RESULT);
+    assign stats_latch[ch] = apb_read_done && ch_hit && (channel == CH_W'(ch))
+                          && (ch_offset == CH_STATS);
 
     kt_regs_window u_window (
       .clk_i   (clk_i),
@@ -317,6 +359,16 @@ module kt_regs
       .latch_i (window_latch[ch]),
       .word_i  (window_word),
       .data_o  (window_data[ch])
+    );
+
+    kt_regs_window u_stats (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (stats_write[ch]),
+      .result_i(result_i),
+      .latch_i (stats_latch[ch]),
+      .word_i  (window_word),
+      .data_o  (stats_data[ch])
     );
   end
 
@@ -348,7 +400,8 @@ module kt_regs
         read_data = window_data[channel];
         readable  = 1'b1;
       end else if (ch_stats_hit) begin
-        readable = 1'b1;
+        read_data = stats_data[channel];
+        readable  = 1'b1;
       end
     end else if (global_shadow_hit) begin
       read_data = global_read(global_shadow_q, address);
@@ -413,9 +466,38 @@ module kt_regs
           readable  = 1'b1;
           writable  = 1'b1;
         end
-        REG_STREAM_HEAD, REG_STREAM_LOST, REG_STREAM_OLD_HEAD, REG_RESULT_HEAD, REG_RESULT_LOST,
-        REG_RESULT_OLD_HEAD, REG_CAL_STATUS: begin
-          readable = 1'b1;
+        REG_STREAM_HEAD: begin
+          read_data = ring_regs_i[RING_STREAM].head;
+          readable  = 1'b1;
+        end
+        REG_STREAM_LOST: begin
+          read_data = ring_regs_i[RING_STREAM].lost;
+          readable  = 1'b1;
+        end
+        REG_STREAM_OLD_HEAD: begin
+          read_data = ring_regs_i[RING_STREAM].old_head;
+          readable  = 1'b1;
+        end
+        REG_RESULT_HEAD: begin
+          read_data = ring_regs_i[RING_RESULT].head;
+          readable  = 1'b1;
+        end
+        REG_RESULT_LOST: begin
+          read_data = ring_regs_i[RING_RESULT].lost;
+          readable  = 1'b1;
+        end
+        REG_RESULT_OLD_HEAD: begin
+          read_data = ring_regs_i[RING_RESULT].old_head;
+          readable  = 1'b1;
+        end
+        REG_CAL_STATUS: begin
+          read_data[CAL_ST_CALIBRATED_LSB+:NUM_CH]               = cal_status_i.calibrated;
+          read_data[CAL_ST_BANK_LSB+:NUM_CH]                     = cal_status_i.bank;
+          read_data[CAL_ST_FAILED_LSB+:NUM_CH]                   = cal_status_i.failed;
+          read_data[CAL_ST_OUTCOME_LSB+:$bits(kt_cal_outcome_e)] = cal_status_i.outcome;
+          read_data[CAL_ST_CHANNEL_LSB+:CH_W]                    = cal_status_i.channel;
+          read_data[CAL_ST_BUSY_BIT]                             = cal_status_i.busy;
+          readable                                               = 1'b1;
         end
         default: begin
           readable = 1'b0;
@@ -425,32 +507,48 @@ module kt_regs
   end
 
   // APB handshake
-  logic access;
-  logic apb_done;
-  logic apb_error;
-  logic write_done;
+  logic              access;
+  logic              apb_done;
+  logic              apb_error;
+  logic              write_done;
+  logic              commit_setup;
+  logic              plain_q;
+  logic              write_q;
+  logic [NUM_CH-1:0] commit_mask_q;
+  logic              commit_globals_q;
 
-  assign access = psel_i && penable_i;
+  assign access       = psel_i && penable_i;
   assign commit_write = access && pwrite_i && (address == REG_COMMIT);
-  // Held low in reset, so a host that is not reset with the block sees its transfer stall. The
-  // reset is taken combinationally here so that an access in the first cycle after reset needs
-  // no wait state.
-  assign pready_o = rst_ni && access && (!commit_write || commit_ready);
+  assign commit_setup = pwrite_i && ({paddr_i[APB_ADDR_W-1:WORD_LSB], WORD_LSB'(0)} == REG_COMMIT);
+
+  // An access other than COMMIT completes in the cycle after its setup phase, or after a cycle
+  // in which it was held (through a reset). APB holds PWRITE and PWDATA from the setup phase on,
+  // so the registered copies are those of the completing cycle. Like the address, these flops
+  // have no reset, so that a setup phase in the last cycle of reset is still taken.
+  always_ff @(posedge clk_i) begin
+    plain_q          <= psel_i && !(penable_i && pready_o) && !commit_setup;
+    write_q          <= pwrite_i;
+    commit_mask_q    <= pwdata_i[NUM_CH-1:0];
+    commit_globals_q <= pwdata_i[COMMIT_GLOBALS_BIT];
+  end
+
+  // Held low in reset, so a host that is not reset with the block sees its transfer stall.
+  assign pready_o = rst_ni && (plain_q || commit_ready);
   assign apb_done = pready_o;
-  assign apb_error = commit_write ? !commit_accept : (pwrite_i ? (!writable || locked) : !readable);
-  assign apb_read_done = apb_done && !pwrite_i && readable;
-  assign write_done = apb_done && pwrite_i && writable && !locked && !commit_write;
+  assign apb_error = commit_ready ? !commit_accept : (write_q ? (!writable || locked) : !readable);
+  assign apb_read_done = apb_done && plain_q && !write_q && readable;
+  assign write_done = apb_done && plain_q && write_q && writable && !locked;
   assign pslverr_o = apb_done && apb_error;
   // Read data does not wait for PREADY, which keeps the reset net off the address-to-data path.
-  assign prdata_o = (access && !pwrite_i && readable) ? read_data : '0;
+  assign prdata_o = (plain_q && !write_q && readable) ? read_data : '0;
 
   // commit validation and bookkeeping
   kt_regs_commit u_commit (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .access_i          (commit_write),
-    .mask_i            (pwdata_i[NUM_CH-1:0]),
-    .globals_i         (pwdata_i[COMMIT_GLOBALS_BIT]),
+    .mask_i            (commit_mask_q),
+    .globals_i         (commit_globals_q),
     .ready_o           (commit_ready),
     .accept_o          (commit_accept),
     .shadow_cfg_i      (shadow_cfg_o),
@@ -495,25 +593,32 @@ module kt_regs
     if (write_done && !ch_hit && global_shadow_hit) begin
       global_shadow_d = global_write(global_shadow_q, address, write_data);
     end
-    global_active_d = (commit_accept && pwdata_i[COMMIT_GLOBALS_BIT]) ? global_shadow_q
-                                                                       : global_active_q;
+    global_active_d = (commit_accept && commit_globals_q) ? global_shadow_q : global_active_q;
 
     status_set = '0;
     status_set[ST_COMMIT_DONE] = commit_done;
     status_set[ST_RESULT_LSB+:NUM_CH] = window_write;
     status_set[ST_NO_SIGNAL_LSB+:NUM_CH] = no_signal_i;
+    status_set[ST_CAL_DONE] = cal_done_i;
+    status_set[ST_CAL_FAIL] = cal_fail_i;
+    status_set[ST_STREAM_WM] = ring_wm_i[RING_STREAM];
+    status_set[ST_RESULT_WM] = ring_wm_i[RING_RESULT];
+    status_set[ST_STREAM_OVF] = ring_ovf_i[RING_STREAM];
+    status_set[ST_RESULT_OVF] = ring_ovf_i[RING_RESULT];
+    status_set[ST_DMA_ERR] = dma_err_i;
+    status_set[ST_STATS_LSB+:NUM_CH] = stats_write;
     status_clear = '0;
     if (write_done && !ch_hit && (address == REG_STATUS)) begin
       status_clear = write_ones;
     end
-    status_d      = ((status_q & ~status_clear) | status_set) & STATUS_BUILT;
+    status_d      = ((status_q & ~status_clear) | status_set) & STATUS_BITS;
 
     irq_en_d      = irq_en_q;
     stream_tail_d = stream_tail_q;
     result_tail_d = result_tail_q;
     if (write_done && !ch_hit) begin
       unique case (address)
-        REG_IRQ_EN:      irq_en_d = write_data & IRQ_EN_BITS;
+        REG_IRQ_EN:      irq_en_d = write_data & STATUS_BITS;
         REG_STREAM_TAIL: stream_tail_d = write_data;
         REG_RESULT_TAIL: result_tail_d = write_data;
         default:         ;
@@ -562,9 +667,11 @@ module kt_regs
     end
   end
 
-  assign active_cfg_o = active_q;
-  assign global_cfg_o = global_active_q;
-  assign irq_o        = irq_q;
+  assign active_cfg_o             = active_q;
+  assign ring_tail_o[RING_STREAM] = stream_tail_q;
+  assign ring_tail_o[RING_RESULT] = result_tail_q;
+  assign global_cfg_o             = global_active_q;
+  assign irq_o                    = irq_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, paddr_i[WORD_LSB-1:0]};
@@ -581,7 +688,7 @@ module kt_regs
 
   // status and interrupt
   `KT_ASSERT(irq_level, ##1 irq_o == $past((status_q & irq_en_q) != '0))
-  `KT_ASSERT(status_built, (status_q & ~STATUS_BUILT) == '0)
+  `KT_ASSERT(status_built, (status_q & ~STATUS_BITS) == '0)
 
   // switches and the shadow lock
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch

@@ -18,9 +18,10 @@ module kt_regs_check
   output logic       stream_bad_o
 );
 
-  // Modes accepted by a commit, one bit per kt_mode_e value. Arming from the partner is not built
-  // either, so it is refused with the modes.
-  localparam logic [2**$bits(kt_mode_e)-1:0] MODES_BUILT = 1 << MODE_RECIP;
+  // Modes a commit accepts, one bit per kt_mode_e value, and whether a channel may be armed from
+  // its partner. Everything else is refused with MODE.
+  localparam logic [2**$bits(kt_mode_e)-1:0] MODES_BUILT = (1 << MODE_RECIP) | (1 << MODE_LSQ);
+  localparam logic PARTNER_BUILT = 1'b0;
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned BYTE_W = 8;
@@ -82,9 +83,10 @@ module kt_regs_check
                                                       : SAMPLE_W'(STREAM_SLOT);
 
   always_comb begin
-    flags_1_d.enable     = shadow_i.enable;
-    flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode] || (shadow_i.arm_source == ARM_PARTNER);
-    flags_1_d.field_bad  = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
+    flags_1_d.enable = shadow_i.enable;
+    flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode]
+                       || (!PARTNER_BUILT && (shadow_i.arm_source == ARM_PARTNER));
+    flags_1_d.field_bad = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
     flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
   end
 

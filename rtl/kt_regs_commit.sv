@@ -28,7 +28,7 @@ module kt_regs_commit
   // progress of accepted commits
   input logic [    NUM_CH-1:0] marker_i,
   input logic [FIN_FREE_W-1:0] fin_free_i,
-  input logic                  fin_reserved_enq_i,
+  input logic [           1:0] fin_reserved_enq_i,
   input logic [    NUM_CH-1:0] seq_release_i,
   input logic [    NUM_CH-1:0] stats_release_i,
 
@@ -101,7 +101,10 @@ module kt_regs_commit
   logic [WAIT_W-1:0] wait_q;
   logic [WAIT_W-1:0] wait_d;
 
-  assign ready_o = access_i && (wait_q == WAIT_W'(COMMIT_WAIT));
+  // PREADY comes from a flop, set in the last wait state.
+  logic              ready_q;
+
+  assign ready_o = ready_q;
   assign wait_d  = (access_i && !ready_o) ? wait_q + 1'b1 : '0;
 
   // pairing closure over active and shadow settings
@@ -256,6 +259,7 @@ module kt_regs_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q           <= '0;
+      ready_q          <= 1'b0;
       entry_mask_q     <= '0;
       entry_left_q     <= '0;
       reserved_q       <= '0;
@@ -266,6 +270,7 @@ module kt_regs_commit
       commit_q         <= '0;
     end else begin
       wait_q           <= wait_d;
+      ready_q          <= access_i && !ready_o && (wait_q == WAIT_W'(COMMIT_WAIT - 1));
       entry_mask_q     <= entry_mask_d;
       entry_left_q     <= entry_left_d;
       reserved_q       <= reserved_d;
@@ -302,6 +307,7 @@ module kt_regs_commit
 
   // COMMIT access
   `KT_ASSERT(mask_held, access_i && !ready_o |=> access_i && $stable(mask_i) && $stable(globals_i))
+  `KT_ASSERT(ready_in_access, ready_o |-> access_i && $past(access_i, COMMIT_WAIT))
   `KT_ASSERT(shadow_still_from_setup, access_i && !$past(access_i) |-> $stable(shadow_cfg_i))
   `KT_ASSERT(entry_found, accept_o && mask_i != '0 |-> entry_take != '0)
 

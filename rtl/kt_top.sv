@@ -165,7 +165,16 @@ module kt_top
     // Until the statistics unit exists, its reservation is returned with the marker.
     .stats_release_i    (marker),
     .result_valid_i     (result_valid),
-    .result_i           (result)
+    .result_i           (result),
+    .cal_status_i       (cal_status),
+    .cal_done_i         (cal_done),
+    .cal_fail_i         (cal_fail),
+    // Until the ring writer exists, its registers read 0 and its status bits stay clear.
+    .ring_regs_i        ('0),
+    .ring_tail_o        (ring_tail),
+    .ring_wm_i          ('0),
+    .ring_ovf_i         ('0),
+    .dma_err_i          (1'b0)
   );
 
   // schedule and arming

@@ -121,6 +121,29 @@
 #define KT_FIN_ROOM_RESERVED_SHIFT  8u
 #define KT_FIN_ROOM_RESERVED_MASK   0x00001F00u
 
+/* CAL_STATUS */
+#define KT_CAL_ST_CALIBRATED_SHIFT  0u
+#define KT_CAL_ST_CALIBRATED_MASK   0x0000000Fu
+#define KT_CAL_ST_BANK_SHIFT        4u
+#define KT_CAL_ST_BANK_MASK         0x000000F0u
+#define KT_CAL_ST_FAILED_SHIFT      8u
+#define KT_CAL_ST_FAILED_MASK       0x00000F00u
+#define KT_CAL_ST_OUTCOME_SHIFT     12u
+#define KT_CAL_ST_OUTCOME_MASK      0x00007000u
+#define KT_CAL_ST_CHANNEL_SHIFT     16u
+#define KT_CAL_ST_CHANNEL_MASK      0x00030000u
+#define KT_CAL_ST_BUSY              0x00100000u
+
+/* How the last calibration run ended, CAL_STATUS bits 14:12 */
+#define KT_CAL_OUTCOME_NONE         0u
+#define KT_CAL_OUTCOME_SWAPPED      1u
+#define KT_CAL_OUTCOME_TIMEOUT      2u
+#define KT_CAL_OUTCOME_ABANDONED    3u
+#define KT_CAL_OUTCOME_RANGE        4u
+#define KT_CAL_OUTCOME_TOTAL        5u
+#define KT_CAL_OUTCOME_GAP          6u
+#define KT_CAL_OUTCOME_WIDE         7u
+
 /* CAL_CTRL and DMA_CTRL */
 #define KT_CAL_CTRL_RECAL_EN        0x00000001u
 #define KT_CAL_CTRL_HITS_LOG2_SHIFT 8u

@@ -115,6 +115,10 @@ package kt_regs_bench_pkg;
         end
       end
       if (vif.irq !== expected.irq) fail($sformatf("irq_o %b, expected %b", vif.irq, expected.irq));
+      checks++;
+      if (vif.ring_tail[0] !== expected.ring_tail[0] || vif.ring_tail[1] !== expected.ring_tail[1]) begin
+        fail($sformatf("ring_tail_o 0x%0h, expected 0x%0h", vif.ring_tail, expected.ring_tail));
+      end
       if (vif.commit_valid !== expected.commit_valid) begin
         fail($sformatf("commit_valid_o %b, expected %b", vif.commit_valid, expected.commit_valid));
       end else if (expected.commit_valid
@@ -163,6 +167,7 @@ package kt_regs_bench_pkg;
       request.no_signal_in_access = '0;
       request.result_in_access = 1'b0;
       request.result = '0;
+      request.pulses_in_access = '0;
       request.gap = -1;
       return request;
     endfunction
@@ -302,6 +307,8 @@ package kt_regs_bench_pkg;
       env.no_signal_per_mille = 0;
       env.result_per_mille = 0;
       env.fin_change_per_mille = 0;
+      env.pulse_per_mille = 0;
+      env.live_change_per_mille = 0;
       env.fin_free = 5'd16;
       env.switch_delay_max = 6;
       env.marker_delay_max = 10;
@@ -324,6 +331,14 @@ package kt_regs_bench_pkg;
       bit [511:0] result;
       for (int word = 0; word < 16; word++) result[word*32+:32] = 32'(seed * 65_537 + word * 977 + 1);
       result[5:4] = ch;
+      result[3:0] = TYPE_GATE;
+      return result;
+    endfunction
+
+    function bit [511:0] make_stats(bit [1:0] ch, int seed);
+      bit [511:0] result;
+      result = make_result(ch, seed);
+      result[3:0] = TYPE_STATS;
       return result;
     endfunction
 
@@ -537,7 +552,9 @@ package kt_regs_bench_pkg;
       write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 0, mask, CODE_OK, "HOLDOFF 0");
 
       // MODE through the mode field and the arm source
-      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd1 << 1), mask, CODE_MODE,
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1), mask, CODE_MODE,
+                        "totalize mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd1 << 1), mask, CODE_OK,
                         "regression mode just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
                         "reciprocal mode just before COMMIT");
@@ -573,9 +590,12 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0001, 1'b0, CODE_OK, "enable channel 0");
       wait_no_pending("enable channel 0");
 
-      // MODE
+      // MODE: regression is built, pulse width is not
       set_channel(1, 1'b1, 3'd1, 960, 10, 0, 1000, 1, 4);
-      expect_commit(4'b0010, 1'b0, CODE_MODE, "regression mode");
+      expect_commit(4'b0010, 1'b0, CODE_OK, "regression mode");
+      wait_no_pending("regression mode");
+      set_channel(1, 1'b1, 3'd4, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_MODE, "pulse width mode");
       set_channel(1, 1'b1, 3'd7, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_MODE, "mode 7");
       set_channel(1, 1'b0, 3'd5, 960, 10, 0, 1000, 1, 4);
@@ -732,7 +752,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone need no room");
 
       // first failing rule wins
-      set_channel(2, 1'b1, 3'd1, 0, 0, 0, 0, 0, 0);
+      set_channel(2, 1'b1, 3'd5, 0, 0, 0, 0, 0, 0);
       expect_commit(4'b0101, 1'b0, CODE_OVERLAP, "overlap before mode");
       set_channel(3, 1'b1, 3'd0, 95, 10, 0, 1000, 1, 4);
       expect_commit(4'b1100, 1'b0, CODE_MODE, "mode before range");
@@ -924,6 +944,124 @@ package kt_regs_bench_pkg;
       expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
     endtask
 
+    // ring and calibration state read straight from the ports, and the tails driven out
+    task test_live_registers();
+      quiet_env();
+      env.cal_calibrated = 4'b1010;
+      env.cal_bank = 4'b0110;
+      env.cal_failed = 4'b0001;
+      env.cal_outcome = 3'd5;
+      env.cal_channel = 2'd2;
+      env.cal_busy = 1'b1;
+      env.ring_head = {32'h0000_3000, 32'h0000_0100};
+      env.ring_lost = {32'd7, 32'd123_456};
+      env.ring_old_head = {32'h00AB_CDE0, 32'h0000_0FF0};
+      wait_cycles(2);
+      expect_read(ADDR_CAL_STATUS, 32'h0012_516A, 1'b0, "CAL_STATUS fields");
+      expect_read(ADDR_STREAM_HEAD, 32'h0000_0100, 1'b0, "STREAM_HEAD");
+      expect_read(ADDR_STREAM_LOST, 32'd123_456, 1'b0, "STREAM_LOST");
+      expect_read(ADDR_STREAM_OLD_HEAD, 32'h0000_0FF0, 1'b0, "STREAM_OLD_HEAD");
+      expect_read(ADDR_RESULT_HEAD, 32'h0000_3000, 1'b0, "RESULT_HEAD");
+      expect_read(ADDR_RESULT_LOST, 32'd7, 1'b0, "RESULT_LOST");
+      expect_read(ADDR_RESULT_OLD_HEAD, 32'h00AB_CDE0, 1'b0, "RESULT_OLD_HEAD");
+      expect_write(ADDR_CAL_STATUS, 32'h0, 1'b1, "CAL_STATUS is read-only");
+      expect_write(ADDR_STREAM_HEAD, 32'h0, 1'b1, "STREAM_HEAD is read-only");
+      expect_write(ADDR_RESULT_LOST, 32'h0, 1'b1, "RESULT_LOST is read-only");
+      env.cal_calibrated = 4'b0101;
+      env.cal_busy = 1'b0;
+      env.cal_outcome = 3'd1;
+      wait_cycles(1);
+      expect_read(ADDR_CAL_STATUS, 32'h0002_1165, 1'b0, "CAL_STATUS follows its port");
+
+      expect_write(ADDR_STREAM_TAIL, 32'h0000_1230, 1'b0, "STREAM_TAIL");
+      expect_write(ADDR_RESULT_TAIL, 32'hFFFF_FFC0, 1'b0, "RESULT_TAIL");
+      wait_cycles(1);
+      check(vif.ring_tail[0] == 32'h0000_1230 && vif.ring_tail[1] == 32'hFFFF_FFC0,
+            "ring_tail_o after the tail writes");
+      expect_write(ADDR_STREAM_TAIL, 32'h0000_0000, 1'b0, "STREAM_TAIL low byte only", 4'b0001);
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_1200, 1'b0, "STREAM_TAIL after a byte write");
+    endtask
+
+    // each status pulse sets its own bit, and a set wins over a clear in the same cycle
+    task test_new_status();
+      // pulse bits as the driver packs them: CAL_DONE, CAL_FAIL, ring_wm[1:0], ring_ovf[1:0],
+      // DMA_ERR, with ring 0 the stream ring
+      int bits[7] = '{STATUS_CAL_DONE, STATUS_CAL_FAIL, STATUS_RESULT_WM, STATUS_STREAM_WM,
+                      STATUS_RESULT_OVF, STATUS_STREAM_OVF, STATUS_DMA_ERR};
+      quiet_env();
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      for (int index = 0; index < 7; index++) begin
+        env.pulse_once = 7'(1 << (6 - index));
+        wait_cycles(2);
+        expect_read(ADDR_STATUS, 32'(1) << bits[index], 1'b0,
+                    $sformatf("STATUS bit %0d from its pulse", bits[index]));
+        expect_write(ADDR_STATUS, 32'(1) << bits[index], 1'b0, "STATUS clear");
+        expect_read(ADDR_STATUS, 32'h0, 1'b0, $sformatf("STATUS bit %0d cleared", bits[index]));
+      end
+
+      begin
+        apb_request_t request;
+        apb_response_t response;
+        request = request_of(1'b1, ADDR_STATUS, 32'h0000_2000, 4'hF);
+        request.pulses_in_access = 7'b0100000;
+        transfer(request, response);
+        expect_read(ADDR_STATUS, 32'h0000_2000, 1'b0, "CAL_FAIL set and cleared in one cycle");
+        request = request_of(1'b1, ADDR_STATUS, 32'h0010_2000, 4'hF);
+        request.pulses_in_access = 7'b0000001;
+        transfer(request, response);
+        expect_read(ADDR_STATUS, 32'h0010_0000, 1'b0, "DMA_ERR set and cleared in one cycle");
+        expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      end
+
+      // the interrupt of a calibration failure
+      expect_write(ADDR_IRQ_EN, 32'h0000_2000, 1'b0, "CAL_FAIL enabled");
+      wait_cycles(2);
+      check(vif.irq === 1'b0, "irq_o low before CAL_FAIL");
+      env.pulse_once = 7'b0100000;
+      wait_cycles(3);
+      check(vif.irq === 1'b1, "irq_o after CAL_FAIL");
+      expect_write(ADDR_STATUS, 32'h0000_2000, 1'b0, "CAL_FAIL clear");
+      wait_cycles(2);
+      check(vif.irq === 1'b0, "irq_o after CAL_FAIL is cleared");
+      expect_write(ADDR_IRQ_EN, 32'h0, 1'b0, "enables off");
+    endtask
+
+    // statistics results go to their own window and STATS bit
+    task test_stats_window();
+      bit [511:0] gate;
+      bit [511:0] stats;
+      bit [511:0] later;
+      quiet_env();
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+      gate = make_result(3, 51);
+      stats = make_stats(3, 52);
+      later = make_stats(3, 53);
+      read_with(4'b0000, 1'b1, gate);
+      read_with(4'b0000, 1'b1, stats);
+      expect_read(ADDR_STATUS, 32'h0800_0080, 1'b0, "RESULT[3] and STATS[3]");
+      expect_read(channel_address(3, OFFSET_RESULT), gate[31:0], 1'b0, "result window word 0");
+      expect_read(channel_address(3, OFFSET_STATS), stats[31:0], 1'b0, "statistics window word 0");
+      for (int word = 1; word < 16; word++) begin
+        expect_read(channel_address(3, OFFSET_STATS + 4 * word), stats[word*32+:32], 1'b0,
+                    "statistics window");
+        expect_read(channel_address(3, OFFSET_RESULT + 4 * word), gate[word*32+:32], 1'b0,
+                    "result window beside it");
+      end
+
+      // the statistics buffer is latched by its own word 0
+      read_with(4'b0000, 1'b1, later);
+      expect_read(channel_address(3, OFFSET_STATS + 'h10), stats[159:128], 1'b0,
+                  "statistics buffer before its word 0");
+      expect_read(channel_address(3, OFFSET_RESULT), gate[31:0], 1'b0, "result word 0 latches only results");
+      expect_read(channel_address(3, OFFSET_STATS + 'h10), stats[159:128], 1'b0,
+                  "statistics buffer after the result word 0");
+      expect_read(channel_address(3, OFFSET_STATS), later[31:0], 1'b0, "statistics word 0 again");
+      expect_read(channel_address(3, OFFSET_STATS + 'h10), later[159:128], 1'b0,
+                  "statistics buffer after its word 0");
+      expect_read(channel_address(0, OFFSET_STATS + 'h10), 32'd0, 1'b0, "channel 0 statistics empty");
+      expect_write(ADDR_STATUS, 32'hFFFF_FFFF, 1'b0, "STATUS clear");
+    endtask
+
     task test_reset();
       apb_request_t request;
       apb_response_t response;
@@ -1018,6 +1156,8 @@ package kt_regs_bench_pkg;
       env.no_signal_per_mille = 4;
       env.result_per_mille = 8;
       env.fin_change_per_mille = 20;
+      env.pulse_per_mille = 5;
+      env.live_change_per_mille = 10;
       for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b0;
       for (int count = 0; count < requests; count++) begin
         void'(driver.submit(generator.next()));
@@ -1057,6 +1197,9 @@ package kt_regs_bench_pkg;
       test_status();
       test_irq();
       test_windows();
+      test_live_registers();
+      test_new_status();
+      test_stats_window();
       test_reset();
       test_random(RANDOM_REQUESTS);
 

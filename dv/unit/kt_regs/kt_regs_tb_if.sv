@@ -16,4 +16,5 @@ interface kt_regs_tb_if (
   kt_global_cfg_t          global_cfg;
   logic                    commit_valid;
   kt_commit_t              commit;
+  logic [1:0][APB_DATA_W-1:0] ring_tail;
 endinterface

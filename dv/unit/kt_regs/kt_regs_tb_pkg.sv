@@ -55,17 +55,27 @@ package kt_regs_tb_pkg;
   // register contents
   localparam bit [31:0] ID_VALUE = 32'h4B54_4943;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam bit [31:0] STATUS_BITS = 32'h0000_0FF1;
+  localparam bit [31:0] STATUS_BITS = 32'h0F1F_3FF1;
   localparam bit [31:0] IRQ_EN_BITS = 32'h0F1F_3FF1;
   localparam bit [31:0] CAL_CTRL_BITS = 32'h0000_1F01;
   localparam int STATUS_COMMIT_DONE = 0;
   localparam int STATUS_RESULT = 4;
   localparam int STATUS_NO_SIGNAL = 8;
+  localparam int STATUS_CAL_DONE = 12;
+  localparam int STATUS_CAL_FAIL = 13;
+  localparam int STATUS_STREAM_WM = 16;
+  localparam int STATUS_RESULT_WM = 17;
+  localparam int STATUS_STREAM_OVF = 18;
+  localparam int STATUS_RESULT_OVF = 19;
+  localparam int STATUS_DMA_ERR = 20;
+  localparam int STATUS_STATS = 24;
+  localparam bit [3:0] TYPE_GATE = 4'd1;
+  localparam bit [3:0] TYPE_STATS = 4'd2;
   localparam int COMMIT_GLOBAL_BIT = 4;
 
   // commit rules
   localparam int COMMIT_WAIT = 4;
-  localparam bit [7:0] MODES_BUILT = 8'b0000_0001;
+  localparam bit [7:0] MODES_BUILT = 8'b0000_0011;
   localparam bit [2:0] MODE_RATIO_VALUE = 3'd2;
   localparam bit [2:0] MODE_TI_VALUE = 3'd3;
   localparam bit [2:0] MODE_PULSE_VALUE = 3'd4;
@@ -146,11 +156,25 @@ package kt_regs_tb_pkg;
     bit [3:0]   marker;
     bit [3:0]   no_signal;
     bit [4:0]   fin_free;
-    bit         fin_enq;
+    bit [1:0]   fin_enq;
     bit [3:0]   seq_release;
     bit [3:0]   stats_release;
     bit         result_valid;
     bit [511:0] result;
+    bit [3:0]   cal_calibrated;
+    bit [3:0]   cal_bank;
+    bit [3:0]   cal_failed;
+    bit [2:0]   cal_outcome;
+    bit [1:0]   cal_channel;
+    bit         cal_busy;
+    bit         cal_done;
+    bit         cal_fail;
+    bit [1:0][31:0] ring_head;
+    bit [1:0][31:0] ring_lost;
+    bit [1:0][31:0] ring_old_head;
+    bit [1:0]   ring_wm;
+    bit [1:0]   ring_ovf;
+    bit         dma_err;
   } cycle_in_t;
 
   // what the block shows in one cycle, settings aside
@@ -163,6 +187,7 @@ package kt_regs_tb_pkg;
     bit [3:0]  commit_mask;
     bit        commit_globals;
     bit [31:0] commit_epoch;
+    bit [1:0][31:0] ring_tail;
   } cycle_out_t;
 
   typedef struct {
@@ -173,6 +198,7 @@ package kt_regs_tb_pkg;
     bit [3:0]   no_signal_in_access;
     bit         result_in_access;
     bit [511:0] result;
+    bit [6:0]   pulses_in_access;
     int         gap;
   } apb_request_t;
 
@@ -340,6 +366,8 @@ package kt_regs_tb_pkg;
     int reserved;
     bit [31:0] window[CHANNELS][WINDOW_WORDS];
     bit [31:0] buffer[CHANNELS][WINDOW_WORDS];
+    bit [31:0] stats_window[CHANNELS][WINDOW_WORDS];
+    bit [31:0] stats_buffer[CHANNELS][WINDOW_WORDS];
     int waited;
     bit commit_valid;
     bit [3:0] commit_mask;
@@ -360,6 +388,8 @@ package kt_regs_tb_pkg;
         for (int word = 0; word < WINDOW_WORDS; word++) begin
           window[ch][word] = '0;
           buffer[ch][word] = '0;
+          stats_window[ch][word] = '0;
+          stats_buffer[ch][word] = '0;
         end
       end
       global_shadow = default_globals();
@@ -405,8 +435,7 @@ package kt_regs_tb_pkg;
     endfunction
 
     // access class and read value of a word address
-    function access_kind_e decode(int address, bit [4:0] fin_free, bit [47:0] coarse,
-                                  output bit [31:0] value);
+    function access_kind_e decode(int address, cycle_in_t in, output bit [31:0] value);
       int ch;
       int offset;
       bit [3:0] channels;
@@ -436,6 +465,8 @@ package kt_regs_tb_pkg;
           return KIND_RO;
         end
         if (offset >= OFFSET_STATS && offset < OFFSET_STATS + WINDOW_WORDS * 4) begin
+          value = (offset == OFFSET_STATS) ? stats_window[ch][0]
+                                           : stats_buffer[ch][(offset - OFFSET_STATS) / 4];
           return KIND_RO;
         end
         return KIND_UNMAPPED;
@@ -452,7 +483,7 @@ package kt_regs_tb_pkg;
       case (address)
         ADDR_ID: value = ID_VALUE;
         ADDR_VERSION: value = VERSION_VALUE;
-        ADDR_TIME_LO: value = coarse[31:0];
+        ADDR_TIME_LO: value = in.coarse[31:0];
         ADDR_TIME_HI: value = 32'(time_hi);
         ADDR_COMMIT: return KIND_WO;
         ADDR_PENDING: value = 32'(pending());
@@ -466,7 +497,7 @@ package kt_regs_tb_pkg;
           value = irq_en;
           return KIND_RW;
         end
-        ADDR_FIN_ROOM: value = {19'd0, 5'(reserved), 3'd0, fin_free};
+        ADDR_FIN_ROOM: value = {19'd0, 5'(reserved), 3'd0, in.fin_free};
         ADDR_STREAM_TAIL: begin
           value = stream_tail;
           return KIND_RW;
@@ -475,8 +506,17 @@ package kt_regs_tb_pkg;
           value = result_tail;
           return KIND_RW;
         end
-        ADDR_STREAM_HEAD, ADDR_STREAM_LOST, ADDR_STREAM_OLD_HEAD, ADDR_RESULT_HEAD,
-        ADDR_RESULT_LOST, ADDR_RESULT_OLD_HEAD, ADDR_CAL_STATUS: value = '0;
+        ADDR_STREAM_HEAD: value = in.ring_head[0];
+        ADDR_STREAM_LOST: value = in.ring_lost[0];
+        ADDR_STREAM_OLD_HEAD: value = in.ring_old_head[0];
+        ADDR_RESULT_HEAD: value = in.ring_head[1];
+        ADDR_RESULT_LOST: value = in.ring_lost[1];
+        ADDR_RESULT_OLD_HEAD: value = in.ring_old_head[1];
+        // bits 3:0 calibrated, 7:4 bank, 11:8 failed, 14:12 outcome, 17:16 channel, 20 busy
+        ADDR_CAL_STATUS: begin
+          value = {11'd0, in.cal_busy, 2'd0, in.cal_channel, 1'd0, in.cal_outcome, in.cal_failed,
+                   in.cal_bank, in.cal_calibrated};
+        end
         default: return KIND_UNMAPPED;
       endcase
       return KIND_RO;
@@ -563,6 +603,8 @@ package kt_regs_tb_pkg;
       bit [31:0] status_set;
       bit [31:0] next_window[CHANNELS][WINDOW_WORDS];
       bit [31:0] next_buffer[CHANNELS][WINDOW_WORDS];
+      bit [31:0] next_stats_window[CHANNELS][WINDOW_WORDS];
+      bit [31:0] next_stats_buffer[CHANNELS][WINDOW_WORDS];
       bit [3:0] left;
       int result_channel;
       int next_reserved;
@@ -578,6 +620,8 @@ package kt_regs_tb_pkg;
       out.commit_mask = commit_mask;
       out.commit_globals = commit_globals;
       out.commit_epoch = commit_epoch;
+      out.ring_tail[0] = stream_tail;
+      out.ring_tail[1] = result_tail;
       if (!in.rst_n) return;
 
       pending_now = pending();
@@ -594,6 +638,8 @@ package kt_regs_tb_pkg;
       next_irq_en = irq_en;
       next_window = window;
       next_buffer = buffer;
+      next_stats_window = stats_window;
+      next_stats_buffer = stats_buffer;
       status_clear = '0;
       status_set = '0;
       accept = 1'b0;
@@ -601,7 +647,7 @@ package kt_regs_tb_pkg;
 
       // the access that completes in this cycle
       if (complete) begin
-        kind = decode(address, in.fin_free, in.coarse, value);
+        kind = decode(address, in, value);
         if (commit_access) begin
           verdict = evaluate(in.pwdata[3:0], in.pwdata[COMMIT_GLOBAL_BIT], in.fin_free);
           verdicts[verdict]++;
@@ -641,6 +687,10 @@ package kt_regs_tb_pkg;
             if (address >= CHANNEL_BASE && address % CHANNEL_STRIDE == OFFSET_RESULT) begin
               ch = (address - CHANNEL_BASE) / CHANNEL_STRIDE;
               next_buffer[ch] = window[ch];
+            end
+            if (address >= CHANNEL_BASE && address % CHANNEL_STRIDE == OFFSET_STATS) begin
+              ch = (address - CHANNEL_BASE) / CHANNEL_STRIDE;
+              next_stats_buffer[ch] = stats_window[ch];
             end
           end
         end
@@ -702,14 +752,29 @@ package kt_regs_tb_pkg;
       reserved = next_reserved;
 
       // results and status
+      // a gate result goes to the result window, a statistics result to the statistics window
       if (in.result_valid) begin
         result_channel = int'(in.result[5:4]);
-        for (int word = 0; word < WINDOW_WORDS; word++) begin
-          next_window[result_channel][word] = in.result[word*32+:32];
+        if (in.result[3:0] == TYPE_GATE) begin
+          for (int word = 0; word < WINDOW_WORDS; word++) begin
+            next_window[result_channel][word] = in.result[word*32+:32];
+          end
+          status_set[STATUS_RESULT+result_channel] = 1'b1;
+        end else if (in.result[3:0] == TYPE_STATS) begin
+          for (int word = 0; word < WINDOW_WORDS; word++) begin
+            next_stats_window[result_channel][word] = in.result[word*32+:32];
+          end
+          status_set[STATUS_STATS+result_channel] = 1'b1;
         end
-        status_set[STATUS_RESULT+result_channel] = 1'b1;
       end
       status_set[STATUS_NO_SIGNAL+:4] = in.no_signal;
+      status_set[STATUS_CAL_DONE] = in.cal_done;
+      status_set[STATUS_CAL_FAIL] = in.cal_fail;
+      status_set[STATUS_STREAM_WM] = in.ring_wm[0];
+      status_set[STATUS_RESULT_WM] = in.ring_wm[1];
+      status_set[STATUS_STREAM_OVF] = in.ring_ovf[0];
+      status_set[STATUS_RESULT_OVF] = in.ring_ovf[1];
+      status_set[STATUS_DMA_ERR] = in.dma_err;
       next_status = ((status & ~status_clear) | status_set) & STATUS_BITS;
 
       irq = (status & irq_en) != 0;
@@ -721,6 +786,8 @@ package kt_regs_tb_pkg;
       irq_en = next_irq_en;
       window = next_window;
       buffer = next_buffer;
+      stats_window = next_stats_window;
+      stats_buffer = next_stats_buffer;
     endfunction
   endclass
 
@@ -735,6 +802,19 @@ package kt_regs_tb_pkg;
     int no_signal_per_mille = 0;
     int result_per_mille = 0;
     int fin_change_per_mille = 0;
+    int pulse_per_mille = 0;
+    int live_change_per_mille = 0;
+    int stats_percent = 20;
+    bit [6:0] pulse_once;
+    bit [3:0] cal_calibrated;
+    bit [3:0] cal_bank;
+    bit [3:0] cal_failed;
+    bit [2:0] cal_outcome;
+    bit [1:0] cal_channel;
+    bit cal_busy;
+    bit [1:0][31:0] ring_head;
+    bit [1:0][31:0] ring_lost;
+    bit [1:0][31:0] ring_old_head;
     bit [4:0] fin_free = 5'd16;
     bit [47:0] coarse;
 
@@ -786,10 +866,10 @@ package kt_regs_tb_pkg;
         result[word*32+:32] = $urandom();
       end
       result[5:4] = ch;
+      result[3:0] = ($urandom_range(99, 0) < stats_percent) ? TYPE_STATS : TYPE_GATE;
     endfunction
 
     function void drive(longint cycle, inout cycle_in_t in);
-      bit enq_used;
       coarse++;
       in.coarse = coarse;
       in.fin_free = fin_free;
@@ -797,7 +877,6 @@ package kt_regs_tb_pkg;
         clear();
         return;
       end
-      enq_used = 1'b0;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         in.switch_now[ch] = switch_at[ch] == cycle;
         if (marker_at[ch] == cycle) begin
@@ -807,9 +886,8 @@ package kt_regs_tb_pkg;
           marker_at[ch] = -1;
         end
         if (release_at[ch] == cycle) begin
-          if (!enq_used && $urandom_range(1, 0) == 1) begin
-            in.fin_enq = 1'b1;
-            enq_used = 1'b1;
+          if (in.fin_enq < 3 && $urandom_range(1, 0) == 1) begin
+            in.fin_enq++;
           end else begin
             in.seq_release[ch] = 1'b1;
           end
@@ -820,6 +898,31 @@ package kt_regs_tb_pkg;
       if ($urandom_range(999, 0) < result_per_mille) begin
         in.result_valid = 1'b1;
         random_result(2'($urandom_range(3, 0)), in.result);
+      end
+      if ($urandom_range(999, 0) < live_change_per_mille) begin
+        {cal_calibrated, cal_bank, cal_failed} = 12'($urandom());
+        cal_outcome = 3'($urandom_range(7, 0));
+        cal_channel = 2'($urandom_range(3, 0));
+        cal_busy = 1'($urandom_range(1, 0));
+        for (int ring = 0; ring < 2; ring++) begin
+          ring_head[ring] = $urandom();
+          ring_lost[ring] = $urandom();
+          ring_old_head[ring] = $urandom();
+        end
+      end
+      in.cal_calibrated = cal_calibrated;
+      in.cal_bank = cal_bank;
+      in.cal_failed = cal_failed;
+      in.cal_outcome = cal_outcome;
+      in.cal_channel = cal_channel;
+      in.cal_busy = cal_busy;
+      in.ring_head = ring_head;
+      in.ring_lost = ring_lost;
+      in.ring_old_head = ring_old_head;
+      {in.cal_done, in.cal_fail, in.ring_wm, in.ring_ovf, in.dma_err} = pulse_once;
+      pulse_once = '0;
+      if ($urandom_range(999, 0) < pulse_per_mille) begin
+        {in.cal_done, in.cal_fail, in.ring_wm, in.ring_ovf, in.dma_err} = 7'(1 << $urandom_range(6, 0));
       end
       if ($urandom_range(999, 0) < fin_change_per_mille) begin
         fin_free = ($urandom_range(3, 0) == 0) ? 5'($urandom_range(16, 0)) : 5'($urandom_range(16, 8));
@@ -892,6 +995,7 @@ package kt_regs_tb_pkg;
         in.pprot = 3'($urandom_range(7, 0));
         if (phase == ACCESS && waits == 0) begin
           in.no_signal |= current.no_signal_in_access;
+          {in.cal_done, in.cal_fail, in.ring_wm, in.ring_ovf, in.dma_err} |= current.pulses_in_access;
           if (current.result_in_access) begin
             in.result_valid = 1'b1;
             in.result = current.result;
@@ -985,6 +1089,7 @@ package kt_regs_tb_pkg;
       request.no_signal_in_access = '0;
       request.result_in_access = 1'b0;
       request.result = '0;
+      request.pulses_in_access = '0;
       request.gap = -1;
       request.data = '0;
       pick = $urandom_range(99, 0);
