@@ -232,19 +232,25 @@ empty         empty response (timeout or stop disarm)               s * 2^16, s 
 token         switch without an arm (start, stop, idle channel)     (pop cycle - FE_LATENCY) * 2^16
 ============  ====================================================  ============================
 
-Calibration responses go to the calibration engine and make no record. An
-empty response is marked *by stop* when the entry right behind its arm is a
-stop token pushed no later than the response. A token is held behind any
-outstanding arm, so it always follows that arm's record; it leaves in the
-first cycle after its push in which it is at the head and no response is
-being taken. Before the first non-empty response after reset, empty and
-token records carry the count {COUNT_TOP_PRESET, 0}. Fields without a meaning
-(code, overrange and spacing of empty and token records) are zero.
+Calibration responses make no record. Each one, empty or not, pulses
+``cal_valid`` to the calibration engine in the cycle its record would have
+left, with ``cal_hit`` and ``cal_code``. ``cal_hit`` is set when the response
+is non-empty, its sample cycle is the arm cycle plus 2 and no stop token
+follows the arm (the same test as *by stop*). ``cal_code`` is the code of a
+hit and zero otherwise. An empty response is marked *by stop* when the entry
+right behind its arm is a stop token pushed no later than the response. A
+token is held behind any outstanding arm, so it always follows that arm's
+record; it leaves in the first cycle after its push in which it is at the
+head and no response is being taken. Before the first non-empty response
+after reset, empty and token records carry the count {COUNT_TOP_PRESET, 0}.
+Fields without a meaning (code, overrange and spacing of empty and token
+records) are zero.
 
-A long gap that ends in a calibration response must still flag the next
-result that spans it. Until the calibration engine is built no calibration
-responses occur; when it is, the spacing flag of a calibration response is
-carried to the channel's next stamp.
+A non-empty calibration response extends the count and restarts the spacing
+measure like any other response. When it is itself flagged spacing, the flag
+is held and set on the channel's next stamp record, so a long gap that ends
+in a calibration response still flags the result that spans it. A reset
+clears the held flag.
 
 Arming and schedule
 ===================
@@ -263,7 +269,10 @@ it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
 
 Every arm carries a tag: kind (measurement, calibration or switch token),
-epoch, gate index, boundary, switch and stop flags, and the captured edge.
+epoch, gate index, boundary, switch and stop flags, the captured edge and the
+stream bit. The stream bit is set when the channel streams (CFG bit 5) or
+runs in raw streaming mode, as the settings stand at the arm, and a token
+takes it from the settings it loads.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
@@ -281,28 +290,112 @@ timeout). If its tick is deferred, the switch still happens in the tick's
 cycle and the schedule counts from it; the deferred arm carries the switch
 and the new epoch. A stop drops any deferred tick.
 
-Cross-channel arming (*not built yet*). Arm sources per channel are its own
-schedule and, for the paired modes, another channel's capture plus the
-holdoff. An arm triggered by a capture takes its epoch, switch flag and
-settings from the tag of the capture that triggered it, never from the active
-copy. Paired channels run on the primary channel's schedule, so they share
-gate boundaries. Every enabled channel is still armed on every tick of its
-own schedule.
+Cross-channel arming
+--------------------
 
-Calibration arms (*not built yet*). One channel is calibrated at a time.
-Calibration arms are issued at cycles fixed by the calibration engine's own
-interval counter, never timed from an earlier oscillator hit, and only where
-the response returns before the channel's next possible measurement arm.
-After a deferred own-schedule tick, one calibration arm may go first, which
-delays that already late arm by at most the oscillator period plus
-FE_LATENCY plus four cycles. Boundary arms and arms triggered by a capture
-never wait. Only hits whose sample cycle is the cycle right after the arm
-(s = a + 1) enter the histogram; later hits are discarded. We do this because
-an arm on a clock edge waits for the oscillator's next edge, and that wait,
-folded into one clock period, is uniform only over whole clock periods: with
-an oscillator period of 10.5 T half of the period would collect 11 shares of
-hits and the other half 10. Taking only the first period after the arm keeps
-the folded phase uniform for any oscillator period of at least T.
+A channel has up to three arm sources: the ticks of the schedule it follows,
+triggered arms from kt_seq, and calibration arms (below).
+
+Schedules. A channel whose arm source is own (CFG bit 6 clear) follows its
+own schedule of S and G. A channel whose arm source is the partner follows
+its partner's schedule: it ticks in every cycle in which the partner ticks,
+with the partner's boundaries and gate indices, and its own SAMPLE and GATE
+are not used. The partner must itself follow its own schedule. In ratio and
+time interval mode the channel that holds the mode with arm source own is the
+primary (A), and its partner (B) is enabled with arm source partner, so A and
+B are both armed on A's tick (DR-3) and share A's gate boundaries. Every
+enabled channel is still armed on every tick of the schedule it follows
+(DR-2).
+
+Triggered arms. kt_seq asks for an arm of channel c with ``trig_valid[c]``
+and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
+in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
+set to measurement and the stop flag clear. Epoch, switch flag, gate index,
+boundary flag, edge and stream bit all come from the trigger (DR-5), and
+``fe_fall_o`` follows the tag's edge. A trigger never waits for a
+calibration arm. When a trigger and a deferred tick wait together, the
+trigger's arm goes first and the tick stays deferred, merging later ticks as
+usual. kt_seq sends at most one trigger per channel until its arm has gone
+out, and a stop drops a waiting trigger. The modes use them as follows:
+
+* Time interval: B is re-armed by a trigger after each B capture that lands
+  before A's stamp plus the holdoff.
+* Pulse width: the tick arms the rising edge, and triggers arm the falling
+  edge and then the next rising edge.
+* Gated totalize with arm source partner: the counted channel follows the
+  partner's schedule, and triggers from the partner's edges give it the arms
+  that carry its gate boundaries.
+
+Switches of paired channels. A pair is always named in one commit. A channel
+whose new arm source is the partner switches in the cycle of the partner's
+first tick under the new settings, with a boundary arm that carries the
+switch and opens gate 0. That cycle is the partner's switching boundary when
+the partner keeps running, and w + 3 when the partner starts. A channel that
+was stopped therefore starts with that boundary arm and no token. A channel
+that was running on its own schedule, or on another channel's schedule,
+closes its old gate on that switch stamp flagged *short*.
+
+A channel that followed its partner and now follows its own schedule switches
+at the partner's switching boundary when the partner keeps running. When the
+partner stops in w + 2, the channel switches in w + 2 with a boundary arm
+that carries the switch (deferred if the channel is not free), its own
+schedule counts from that cycle, and its old gate closes on the switch stamp
+flagged *short*. A pair broken under load therefore never leaves a channel
+on a stopped schedule (DR-6). A channel that the commit disables stops in
+w + 2 as any other.
+
+Calibration arms
+----------------
+
+One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
+sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
+tag has kind calibration, the channel's epoch and gate index, and every flag
+and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
+macro then returns the capture only when its sample cycle is a + 2, the first
+sample cycle that an arm in cycle a can have, and an empty response
+otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
+the channel is free again from cycle a + 4 + FE_LATENCY. We call cycles a to
+a + 3 + FE_LATENCY the arm's *span*. ``cal_armed[c]`` is high in cycle a.
+
+A *slot* is a cycle whose coarse count has bits 2:0 clear. Channel c takes a
+calibration arm in slot a when all of these hold:
+
+* ``cal_want[c]`` is high in cycle a - 1;
+* the channel is free in cycle a, with no deferred tick, no token pushed in
+  cycle a and no trigger waiting;
+* no tick of the schedule the channel follows falls in the span (a stopped
+  channel has none);
+* the channel does not take triggered arms while it runs: it is not in pulse
+  width mode, nor in time interval or gated totalize mode with arm source
+  partner.
+
+So every tick of a running channel still arms on time, and at S = 96 all
+four channels keep zero dead time with calibration running. A channel that
+is never idle would never offer a slot (DR-9). In the first cycle f in which
+a deferred tick could arm, a calibration arm therefore goes first when the
+conditions above hold for cycle f (the deferred tick aside), the deferred
+tick is neither a boundary nor a switch, and the channel's previous arm was
+a measurement arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
+exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
+Boundary arms and triggered arms never wait for a calibration arm. The first
+tick after a start can fall in the span of a calibration arm on a stopped
+channel, and is then deferred like any tick of a channel that is not free.
+
+A stop that switches in cycle w + 2 while a calibration arm is outstanding
+pulses ``cal_abort[c]`` in w + 2, and kt_calib abandons the run without a
+swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
+w + 2 when that is the same cycle, so the stop drives no second disarm. Its
+stop token follows the calibration response, which comes with ``cal_hit``
+low, and the stop completes as usual.
+
+We count only hits sampled in cycle a + 2 because an arm on a clock edge
+waits for the oscillator's next edge, and that wait, folded into one clock
+period, is uniform only over whole clock periods. With an oscillator period
+of 10.5 T half of the period would collect 11 shares of hits and the other
+half 10. Taking only the first sample cycle keeps the folded phase uniform
+for any oscillator period of at least T. Arms are timed by the coarse count
+or by a measurement response, never by an oscillator hit, and the fixed
+disarm keeps the response cycle independent of the hit.
 
 Register map
 ============
@@ -567,7 +660,9 @@ Measurement sequencing
 
 Every tick captures in every mode. Each channel's sequencer keeps the
 settings and epoch loaded at its last switch, and follows its records in
-order.
+order. The gate rules below are the same in every mode but raw streaming.
+Records of triggered arms (below) take no part in them, except that their
+empty records are no-signal events like any other.
 
 * A stamp opens a gate when none is open. A boundary stamp closes the open
   gate and opens the next one, so the closing stamp of one gate is the
@@ -584,13 +679,170 @@ order.
   marker follows it. A partial gate of one stamp is flagged partial and
   no-data, and a stop before any stamp has opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
-  change, above); the switch then loads the new settings.
+  change, above); the switch then loads the new settings, mode included.
+  The old gate is closed by the rules of the old mode, so no result mixes two
+  epochs or two modes.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
   deviation, delta_count and delta_time are zero.
 
 The gate index of a result is the gate index of its opening stamp's tag. The
-results of a channel leave kt_fin in the order their gates closed.
+results of a channel leave kt_fin in the order their gates closed. Every
+switch produces exactly one job marked reserved (the job of the gate it
+closes) or, when it closes no gate, one pulse on ``seq_release[c]``.
+
+Triggered arms
+--------------
+
+Time interval and pulse width arm a channel again on behalf of a capture.
+kt_seq then drives ``trig_valid[c]`` for one cycle with ``trig_tag[c]``, and
+kt_timebase arms channel c as soon as it is free. The tag is the triggering
+capture's tag with kind TRIG (3), boundary, switch and stop cleared, and the
+edge set to the edge that is to be captured. Epoch, gate index and stream bit
+stay those of the triggering capture, so an arm triggered after a switch by
+a capture of the old epoch still belongs to the old epoch. We clear the
+switch flag because a second record carrying it would emit a second marker.
+A record whose tag kind is TRIG is never a boundary or a switch, and only the
+mode that asked for it uses it.
+
+Paired channels
+---------------
+
+In ratio and time interval, the channel in that mode is A and its partner is
+B. B is armed on A's ticks (B's arm source is the partner), so B's tick
+records carry A's gate indices, boundaries and switches. A's sequencer runs
+the gate rules on A's records for the result and follows B's records as
+well. B's own sequencer treats B's records in B's own mode, as for any
+channel.
+
+Reciprocal frequency (mode 0)
+-----------------------------
+
+A gate of two or more stamps gives a job of kind RECIP to kt_fin with
+delta_count = n_close - n_open, delta_time = ts_close - ts_open and open_ts =
+ts_open. A gate of one stamp gives a PASS job flagged no-data.
+
+Regression frequency (mode 1)
+-----------------------------
+
+Every stamp of the gate is a sample. The gate rules decide when gates open
+and close, and each record that moves a gate gives one sample to kt_lsq on
+``lsq_valid[c]`` (x = n_i - n_0 and t = ts_i - ts_0 against the gate's
+opening stamp, modulo 2^LSQ_X_W and 2^LSQ_T_W):
+
+=======================================  =====  =====  =====  =================
+Record                                   add    close  open   x, t
+=======================================  =====  =====  =====  =================
+stamp that opens a gate (none open)      0      0      1      0, 0
+stamp that joins the open gate           1      0      0      from the opening
+boundary stamp, switch stamp (same       1      1      1      from the opening
+edge)
+switch stamp with an edge change         0      1      1      0, 0
+no-signal empty or stop token, gate      0      1      0      0, 0
+open
+=======================================  =====  =====  =====  =================
+
+``lsq_meta[c]`` is meaningful with close. It holds the closing gate's job
+fields exactly as reciprocal mode would give them (flags, samples,
+delta_count, delta_time, open_ts, epoch, gate, F, NOM, reserved), with kind
+LSQ for a gate of two or more stamps and PASS for a no-data gate. Regression
+gates send nothing on ``job_valid``. A channel's samples are at least
+REARM_MIN cycles apart, except that the close of a stop token can follow the
+previous sample in the next cycle.
+
+Ratio A/B (mode 2)
+------------------
+
+A's gate rules give A's gates, and the same rules applied to B's records
+give B's gates; each closed gate has an epoch, a gate index, dn, dt, stamps
+and flags. A's sequencer keeps the two most recent closed B gates that no A
+gate has used. When A's gate closes, its job waits for the B gate of the same
+epoch and gate index, then carries B's dn and dt as ``kt_ratio_ops_t``, the
+flags of both gates ORed, and A's samples. B gates that closed before it with
+another epoch or a lower gate index are dropped. The waiting job leaves
+without B, flagged no-signal and no-data with B's operands zero, when the
+next closed B gate has a higher gate index or another epoch, or when A closes
+its next gate first. A ratio job has kind RECIP when both gates hold two or
+more stamps, and kind PASS flagged no-data otherwise.
+
+For example, when B's input stops, B's boundary arm times out and B's gate
+closes flagged no-signal. The ratio result of that gate is flagged no-signal
+and carries B's dn and dt up to B's last stamp, and the next A gate, which B
+opens late with a gap, gets the gap flag.
+
+Time interval A to B (mode 3)
+-----------------------------
+
+A and B are both armed on A's tick. Each stamp of A from a tick arm starts a
+measurement, and a new one replaces a measurement that is still waiting.
+Each B stamp is then taken as follows, where H is A's HOLDOFF setting:
+
+* If a measurement waits and ts_B - ts_A >= H * 2^16 (sign of the wrapped
+  difference), B pairs with A and the interval is ts_B - ts_A.
+* Otherwise B is early: kt_seq re-arms B through ``trig_valid[B]`` with
+  B's tag, and the next B capture is compared in turn. A B stamp that
+  arrives before A's stamp of the same tick is early as well.
+* A pairing B stamp from a triggered arm whose event count is more than one
+  above that of the B capture that triggered it shows skipped B edges. The
+  measurement is ambiguous: it is counted and left out.
+* An empty record of B, and any record of A that closes the gate without a
+  stamp, drops the waiting measurement without counting it.
+
+The measurement belongs to the gate of its A stamp. A's boundary stamp
+closes the gate at once, because the last measurement of a gate has either
+paired or been replaced by then. Used intervals go to kt_lsq as samples with
+x = 0 and t = the interval. The opening stamp of every gate is sent with
+open, so kt_lsq's sample 0 is a zero placeholder and its N is one more than
+the intervals used. Closes follow the regression table above, with add = 0
+at every A record, and a measurement that pairs in the cycle of a boundary
+goes to kt_lsq in the cycle after it, into the new gate. kt_seq keeps the
+count of used intervals (delta_count), the count of ambiguous ones
+(samples), and the minimum and maximum interval (delta_time and open_ts) in
+``lsq_meta``. A gate that used no interval is flagged no-data and has kind
+PASS, and a gate that left one or more out is flagged ambiguous.
+
+Pulse width and duty (mode 4)
+-----------------------------
+
+Let E be the channel's configured edge and E' the other one. Each stamp of a
+tick arm starts a measurement r1 and triggers an arm of E'. The first TRIG
+stamp of E' after it (f) triggers an arm of E, and the first TRIG stamp of E
+after f (r2) completes the measurement. A new tick stamp abandons a
+measurement that has not completed, an empty record abandons it, and any
+other TRIG stamp is ignored. With rising edges counted, the whole periods
+between the captures are::
+
+    p  = n_r2 - n_r1
+    pw = n_f - n_r1       (E rising)
+    pw = n_f - n_r1 - 1   (E falling)
+
+and the measurement adds, in units of T/65536::
+
+    sum_width  += p * (ts_f - ts_r1) - pw * (ts_r2 - ts_r1)
+    sum_period += ts_r2 - ts_r1
+    n          += p
+
+so that sum_width / n is the mean width and sum_width / sum_period the mean
+duty, with the skipped periods removed. The sums of ``kt_pulse_ops_t`` are
+88 bits wide and signed (sum_width can go below zero on a jittered input),
+and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
+at the tick stamps as in reciprocal mode, and a gate with n = 0 is flagged
+no-data with kind PASS.
+
+Gated totalize (mode 5)
+-----------------------
+
+With its own schedule as arm source the channel follows reciprocal mode
+exactly, and the job of a gate of two or more stamps has kind RECIP and
+mode 5. With the partner P as arm source, each tick stamp of P triggers an
+arm of the channel's edge with P's tag, and every TRIG stamp of the channel
+is a boundary. Gate-by-partner totalize is *not built yet*.
+
+Raw streaming (mode 6)
+----------------------
+
+No gate is kept and no job is made. Every switch gives a release, and an
+empty record not caused by a stop still sets NO_SIGNAL[c].
 
 Result flags
 ------------
@@ -636,68 +888,212 @@ Mode results
 ------------
 
 Let dn be delta_count, dt delta_time, F the gate's FTB_ACTIVE and NOM the
-nominal setting (Hz times 2^16). Every result is computed as exact integer
-operations followed by one rounding: binary64 values are rounded to nearest
-with ties to even, and the deviation is rounded to the nearest integer with
-ties to even and then saturated to the signed 64-bit range (setting
-*saturated*).
+nominal setting (Hz times 2^16), all taken from the job. Every value is an
+exact rational, or the square root of one, rounded once: binary64 values are
+rounded to nearest with ties to even, and the deviation is rounded to the
+nearest integer with ties to even and then saturated to the signed 64-bit
+range (setting *saturated*). Powers of two in a formula are part of the exact
+value, so a factor such as 2^-16 never adds a rounding.
 
-Reciprocal frequency and period (mode 0, built). With P = dn * F * 2^16:
+kt_fin picks the formula from the job's kind and mode:
 
-* value0 = f = P / dt in Hz;
-* value1 = dt / P in seconds, +Inf when dn = 0 (value0 is then +0.0);
-* deviation = (P * 2^16 - NOM * dt) * 2^48 / (NOM * dt), which is
-  (f - f_nom) / f_nom in units of 2^-48 with f_nom = NOM / 2^16.
+====  =============  ======================  ==============================================
+Kind  Source         Modes                   Operands (low bits of the job's operands)
+====  =============  ======================  ==============================================
+0     kt_seq         any                     none, pass-through
+1     kt_seq         0, 2, 4, 5              none (modes 0, 5), kt_ratio_ops_t (mode 2),
+                                             kt_pulse_ops_t (mode 4)
+2     kt_lsq         1, 3                    kt_lsq_sums_t
+3     kt_stats       any                     kt_stats_ops_t
+====  =============  ======================  ==============================================
 
-The remaining modes are *not built yet*; their results are fixed here.
+A pass-through job, and a job of any kind flagged *no-data*, gives zero for
+value0, value1 and deviation. Every other field of a gate result is copied
+from the job unless a mode below says otherwise: header (type 1, channel,
+mode, flags), epoch, gate, samples, delta_count, delta_time and open_ts.
 
-Regression frequency (mode 1). Every stamp of the gate is a sample, with
-x = n_i - n_0 and t = ts_i - ts_0 taken from the gate's first stamp. With the
-exact sums N, Sx, St, Sxx, Sxt, Stt over the gate, Dxx = N Sxx - Sx^2,
-Dxt = N Sxt - Sx St and Dtt = N Stt - St^2:
+Frequency-like modes
+~~~~~~~~~~~~~~~~~~~~
 
-* value0 = f = F * 2^16 * Dxx / Dxt;
-* value1 = Dxt / (F * 2^16 * Dxx);
-* deviation = (F * 2^32 * Dxx - NOM * Dxt) * 2^48 / (NOM * Dxt);
-* delta_time carries the RMS residual instead, as binary64 in units of
-  T/65536: sqrt((Dtt * Dxx - Dxt^2) / (N^2 * Dxx)), rounded once.
+Modes 0, 1 and 2 give a measured value f = X / Y with integers X, Y >= 0 and
+report
 
-Ratio A/B (mode 2, on channel A, partner B). value0 = (dn_A * dt_B) /
-(dn_B * dt_A); deviation against NOM / 2^16 as the nominal ratio.
+* value0 = X / Y;
+* value1 = Y / X;
+* deviation = X * 2^64 / (NOM * Y) - 2^48, which is (f - f_nom) / f_nom in
+  units of 2^-48 with f_nom = NOM / 2^16.
+
+==================  =======================  ===================  ==========================
+Mode                X                        Y                    Unit of value0, value1
+==================  =======================  ===================  ==========================
+0 reciprocal        dn * F * 2^16            dt                   Hz, s
+1 regression        F * 2^16 * Dxx           Dxt                  Hz, s
+2 ratio A/B         dn_A * dt_B              dn_B * dt_A          ratio, inverse ratio
+==================  =======================  ===================  ==========================
+
+For the ratio, dn_A and dt_A are the job's delta_count and delta_time, and
+dn_B and dt_B come from kt_ratio_ops_t (delta_count_b, delta_time_b). NOM /
+2^16 is then the nominal ratio.
+
+For regression (mode 1), every stamp of the gate is a sample, with
+x = n_i - n_0 and t = ts_i - ts_0 taken from the gate's first stamp. From the
+exact sums N, Sx, St, Sxx, Sxt, Stt of kt_lsq_sums_t, Dxx = N Sxx - Sx^2,
+Dxt = N Sxt - Sx St and Dtt = N Stt - St^2. Written out, value0 =
+F * 2^16 * Dxx / Dxt, value1 = Dxt / (F * 2^16 * Dxx), and the deviation is
+(F * 2^32 * Dxx - NOM * Dxt) * 2^48 / (NOM * Dxt). The delta_time field
+carries the RMS residual in units of T/65536 as binary64 bits instead of a
+time difference:
+
+    residual = sqrt((Dtt * Dxx - Dxt^2) / (N^2 * Dxx))
+
+delta_count stays the job's dn. For an exact line the residual is +0.0.
+
+Other gate modes
+~~~~~~~~~~~~~~~~
+
+These modes report a deviation of 0.
 
 Time interval A to B (mode 3). A and B are both armed on A's tick. The first
 B stamp at or after ts_A + holdoff * 2^16 pairs with A, and B is re-armed
 after each B capture that lands before that. Where B's event count shows
 that B edges were skipped across that window (B faster than one edge per
-re-arm time, about 7 cycles), the measurement is ambiguous: it is left out, counted,
-and the result is flagged ambiguous. value0 = mean of (ts_B - ts_A) in
-seconds, value1 = its standard deviation in seconds, delta_count = number of
-measurements used, samples = number left out as ambiguous, delta_time and
-open_ts = minimum and maximum interval in T/65536.
+re-arm time, about 7 cycles), the measurement is ambiguous: it is left out,
+counted, and the result is flagged ambiguous. kt_lsq sums the measured
+intervals d = ts_B - ts_A (in T/65536) as samples with x = 0 and t = d, so N
+is the number of measurements used, St their sum and Stt the sum of their
+squares (Sx, Sxx and Sxt are zero). Then
+
+* value0 = St / (N * F * 2^16), the mean interval in seconds;
+* value1 = sqrt((N Stt - St^2) / (N (N - 1) F^2 2^32)), the sample standard
+  deviation (divisor N - 1) in seconds, +0.0 for N = 1;
+* delta_count = measurements used, samples = measurements left out as
+  ambiguous, delta_time and open_ts = minimum and maximum interval in
+  T/65536, all copied from the job.
 
 Pulse width and duty (mode 4). Each tick arms the rising edge, then the next
-falling edge, then the next rising edge. value0 = mean width in seconds,
-value1 = mean duty (width over period), with whole input periods between the
-captures removed using the event counts.
+falling edge, then the next rising edge. kt_seq removes the whole input
+periods between the captures using the event counts and sends kt_pulse_ops_t
+with n pulses, sum_width and sum_period, both in T/65536. Then value0 =
+sum_width / (n * F * 2^16), the mean width in seconds, and value1 =
+sum_width / sum_period, the mean duty.
 
 Gated totalize (mode 5). delta_count = dn and delta_time = dt of the gate;
-value0 = dn as binary64 and value1 = dt / (F * 2^16) in seconds. The gate can
-come from the channel's schedule or from another channel's edges.
+value0 = dn as binary64 (always exact) and value1 = dt / (F * 2^16) in
+seconds. The gate can come from the channel's schedule or from another
+channel's edges.
 
 Raw streaming (mode 6) produces no results, only stream records.
 
-kt_lsq sum widths
------------------
+Zero operands
+~~~~~~~~~~~~~
+
+A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0 and
++Inf when n > 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
+when X = 0, and saturates high (2^63 - 1, flagged saturated) when X > 0 and
+Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
++Inf and deviation -2^48. kt_seq never sends a reciprocal job with dt = 0,
+and NOM is never 0.
+
+Statistics results
+~~~~~~~~~~~~~~~~~~
+
+A statistics job (kind 3) carries kt_stats_ops_t: the number of gates k in
+the block, Sv = the sum of v (signed, two's complement in 80 bits), Svv = the
+sum of v^2, Sdd = the sum of (v_i+1 - v_i)^2 over the k - 1 adjacent pairs,
+and the minimum and maximum v (signed 64-bit). kt_stats sends no job for
+k < 2. The record has the same 16 words as a gate result:
+
+=====  ================  ======================================================================
+Word   Field             Meaning
+=====  ================  ======================================================================
+0      header            type 2, channel, mode and flags from the job
+1      epoch             from the job
+2      gate              from the job
+3      samples           k
+4, 5   value0            mean, Sv / k, binary64 with its sign
+6, 7   value1            standard deviation, sqrt((k Svv - Sv^2) / (k (k - 1))), binary64
+8, 9   deviation         Allan deviation, sqrt(Sdd / (2 (k - 1))), binary64 bits
+10,11  delta_count       minimum v, signed 64-bit
+12,13  delta_time        maximum v, signed 64-bit
+14,15  open_ts           from the job
+=====  ================  ======================================================================
+
+Mean, standard deviation and Allan deviation are in the units of v, so for a
+frequency block they are fractions in units of 2^-48. The standard deviation
+uses the divisor k - 1, and the Allan deviation is the non-overlapping one at
+the gate time. Each result comes with result_block, the job's block field,
+for kt_stats.
+
+Regression sums
+---------------
+
+kt_lsq keeps the exact sums N, Sx, St, Sxx, Sxt and Stt of the open regression
+gate of every channel. kt_seq hands it one sample per stamp on
+``lsq_valid[c]``, with x and t offset from the gate's first stamp. A sample
+carries up to three actions, which are carried out in this order:
+
+=======  =====================================================================
+Action   Effect on the channel's sums
+=======  =====================================================================
+add      N += 1, Sx += x, St += t, Sxx += x^2, Sxt += x t, Stt += t^2
+close    the sums, after the add, leave as one job for kt_fin
+open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
+=======  =====================================================================
+
+A boundary stamp carries all three, so it is the last sample of one gate and
+the first of the next, and gates follow one another without dead time. A stop
+or a no-signal event closes without an add, and an edge change closes and
+opens without one. A sample with no action is ignored, and an add or a close
+before the channel's first open is an upstream error that an assertion
+catches. Time interval mode uses the same unit with x = 0 and t the measured
+interval, so its job carries N, St and Stt.
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
 1000 * 96 * 10^6 * 2^16 < 2^53. The sums therefore need N: 31 bits,
 Sx: 39 + 30 = 69, St: 53 + 30 = 83, Sxx: 78 + 30 = 108, Sxt: 92 + 30 = 122
-and Stt: 106 + 30 = 136 bits. These are the widths of kt_lsq's accumulators.
-Four channels are accumulated at 4 M samples/s in total, time-shared, with no
-stage longer than a 16x16 multiply or a 32-bit add. The boundary sample is
-the last sample of one gate and the first of the next, and a closing gate's
-sums are handed to kt_fin while the next gate accumulates.
+and Stt: 106 + 30 = 136 bits, and these are the widths of the accumulators.
+
+The job is a ``kt_fin_job_t`` whose meta is the closing sample's
+``lsq_meta`` with kind JOB_LSQ, and whose operands hold ``kt_lsq_sums_t`` in
+the low bits:
+
+==========  ========  =====
+Field       Bits      Width
+==========  ========  =====
+n           30:0      31
+sx          99:31     69
+st          182:100   83
+sxx         290:183   108
+sxt         412:291   122
+stt         548:413   136
+(zero)      575:549   27
+==========  ========  =====
+
+The four channels share one engine. Each sample waits in its channel's queue
+of four entries, and a round-robin arbiter starts one sample at a time. Three
+16x16 multipliers form x^2, x t and t^2 from 16-bit limbs, one partial
+product per cycle, and the accumulators then add 32 bits per cycle with a
+registered carry while the multipliers already work on the next sample. A
+sample with an add occupies the multipliers for 18 cycles, so the unit takes
+5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
+
+The queue cannot overflow while each channel sends at most 3 + floor(W / 96)
+samples in any window of W cycles, which is one sample per 96 cycles with
+bursts of three. The arbiter serves a waiting channel at least once every 72
+cycles, so at most three samples wait, and an assertion guards the queue.
+
+A job leaves 27 cycles after the valid of its closing sample when the unit
+is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
+above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
+waiting, then 27 cycles). Jobs of one channel leave in the order of their
+closing samples. A reset abandons every open gate and every queued sample.
+
+``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
+the sums that an open loads, and a product keeps the default (N = 1, every
+other sum 0). The unit testbench sets it close to the top of every width, so
+that gates of a few samples at the largest x and t end with every sum at its
+all-ones value.
 
 Arithmetic budget
 -----------------
@@ -872,40 +1268,201 @@ The top code is 41, so codes 42 to 256 clamp.
 Record stream and ring writer (not built yet)
 =============================================
 
-The stream is one sequence of 16-byte records in timestamp order: stamps,
-markers, status records (empty arm, no-signal) and overflow records. Each
-channel's records enter the merge in order after one fixed latency, and the
-merge releases the smallest head once no earlier record can still arrive.
-The order is the sort by (timestamp, channel, position in the channel), and a
-marker sorts directly after its switch record.
+The record stream carries the stamps of streaming channels and the markers
+of every commit to the host, in time order, through the stream ring. The
+result ring carries every result record. Both rings are written by kt_dma
+over the AXI4 port.
 
-=====  ========  ==========================================================================
+Stream records
+--------------
+
+Every record of a channel that leaves timestamp assembly is looked at once,
+in the channel's order. The tag it carries decides what the stream gets:
+
+===================================  ==============================================
+Record of channel c                  Stream records
+===================================  ==============================================
+stamp with tag.stream set            one stamp record
+empty with tag.stream set            one status record
+token                                none
+any record with tag.epoch_switch     its own record as above, then one marker
+===================================  ==============================================
+
+A channel's tag.stream is its active stream bit when the arm was issued. A
+marker is written for every channel switch of every commit, whether or not
+the channel streams, and it shares the timestamp of the record that carried
+the switch (a stamp, an empty record or a token). Calibration responses make
+no record at all. Raw streaming (mode 6) differs from the other modes only in
+producing no results.
+
+Each record is 16 bytes, little-endian, and is the packed ``kt_srec_t`` with
+its bit 0 at byte 0:
+
+=====  ========  ==============================================================
 Bytes  Field     Meaning
-=====  ========  ==========================================================================
-0-7    time      timestamp (marker: its switch record's; overflow: the last lost record's)
-8-13   count     event count (marker: bits 31:0 epoch; overflow: records lost)
-14     header    bits 1:0 type (0 stamp, 1 marker, 2 status, 3 overflow), bits 3:2
-                 channel, bits 7:4 flags (stamp: uncal, clamp, boundary, spacing; status:
-                 empty, no-signal)
-15     epoch     bits 7:0 of the epoch (overflow: of the last lost record)
-=====  ========  ==========================================================================
+=====  ========  ==============================================================
+0-7    time      timestamp, T/65536 units, modulo 2^64
+8-13   count     48-bit event count
+14     header    bits 1:0 type, bits 3:2 channel, bits 7:4 flags
+15     epoch     bits 7:0 of an epoch
+=====  ========  ==============================================================
 
-kt_dma writes the stream ring (16-byte records) and the result ring (64-byte
-records) with INCR bursts of up to 16 beats that never cross 4 KB or the
-ring's end, with at least four bursts outstanding, one AXI ID per ring. A
-ring's head advances only after the write response for those bytes returns
-OKAY. When a ring is full (head would reach tail), kt_dma stops writing it
-and its FIFO fills; records that find the FIFO full are dropped and counted,
-and the first record written after a loss is an overflow record. An error
-response stops that ring, sets DMA_ERR and interrupts.
+=======  ========  ==============================  ===================  ==========================
+Type     Name      time                            count                flags (bits 4 to 7)
+=======  ========  ==============================  ===================  ==========================
+0        stamp     the stamp's timestamp           the stamp's count    uncal, clamp or overrange,
+                                                                        boundary, spacing
+1        marker    that of its switch record       bits 31:0 the new    bit 4: the commit stops
+                                                   epoch, 47:32 zero    the channel
+2        status    the empty record's timestamp    the carried count    bit 4: 1, bit 5: no-signal
+                                                                        (the empty response was
+                                                                        not caused by a stop)
+3        overflow  the last lost record's time     records lost         0
+=======  ========  ==============================  ===================  ==========================
 
-A commit that changes a ring's settings takes effect only after that ring is
-drained: kt_dma stops issuing bursts to the old ring, waits for every
-outstanding response, stores the final head in the ring's OLD_HEAD register,
-and then loads the new base and size with head and tail at zero. The FIFO
-holds the records that arrive meanwhile. Otherwise the old ring's responses
-would advance the new ring's head over bytes never written there, and the
-old ring's last records would never be reported.
+The channel field is the record's channel (for an overflow record, that of
+the last lost record), and flag bits not named above are 0. The epoch byte
+is bits 7:0 of the tag's epoch, so the switch record and its marker both
+carry the new epoch. For an overflow record it is that of the last lost
+record.
+
+Merge order
+-----------
+
+kt_stamp merges the four channels into one stream, one record per cycle at
+most. The stream is the sort of all stream records by the key (time,
+channel, position in the channel). Times are compared by the sign of their
+difference modulo 2^64 (design review DR-1), so the order holds across the
+64-bit wrap. A marker takes the position right after its switch record, and
+since it shares that record's time and channel it comes directly after it
+in the stream, with nothing in between.
+
+The records of all channels reach the merge with one fixed latency from
+their sample cycle. A record with sample cycle s has a time above
+(s - 1) * 2^16, so once a record has been in the merge for a cycle no record
+that is still to come can sort before it on time alone. The merge uses this
+as its *horizon*: in cycle k a channel's oldest record is eligible when its
+time is below (k - FE_LATENCY - 7) * 2^16, and the merge releases the
+smallest eligible record whose key is below the oldest record of every other
+channel. A record therefore leaves the merge a few cycles after timestamp
+assembly, which is all a model needs to know, because the order never
+depends on it.
+
+Nothing in front of kt_dma waits. The merge holds up to four records per
+channel, which its input rate never exceeds, and an assertion guards the
+bound.
+
+Ring layout
+-----------
+
+Each ring is a power-of-two region of host memory:
+
+=========  ====================  ========  =================  ===============
+Ring       Base, size            Record    AXI ID (AWID)      Enable
+=========  ====================  ========  =================  ===============
+stream     STREAM_BASE, 2^SIZE   16 bytes  0                  DMA_CTRL bit 0
+result     RESULT_BASE, 2^SIZE   64 bytes  1                  DMA_CTRL bit 1
+=========  ====================  ========  =================  ===============
+
+The size is 4 KB to 16 MB and the base is aligned to it (commit validation
+refuses anything else). HEAD and TAIL are byte offsets into the ring. kt_dma
+writes record n after reset or after a ring change at offset n * record size
+modulo the ring size, so the ring's content is the record sequence itself.
+A result record is the 64-byte record of the result window; an overflow
+record of the result ring has type 3 in word 0 (bits 5:4 the channel of the
+last lost result), the last lost result's epoch in word 1, the number lost
+in words 10 and 11, and zero in every other word.
+
+HEAD is the offset up to which the ring holds records whose writes have all
+returned OKAY, and only kt_dma moves it. TAIL is written by software as the
+offset up to which it has read, and only bits below the ring size count.
+The ring is full when writing one more record would bring HEAD to TAIL, so
+it holds at most size / record - 1 records. For example, in a 4 KB stream
+ring with TAIL = 0 at most 255 records are written, up to HEAD = 0xFF0. The
+*fill* is (HEAD - TAIL) modulo the ring size.
+
+Bursts
+------
+
+Every beat is 64 bits with all strobes set, AWSIZE 3 (8 bytes), AWBURST
+INCR, AWLOCK 0, AWCACHE 0b0010 and AWPROT 0. A burst carries whole records
+of one ring and never crosses a 128-byte boundary of the ring, so it never
+crosses 4 KB or the ring's end, and it has at most 16 beats (8 stream or 2
+result records). A stream record is two beats, time first, and a result
+record eight beats, word 0 first.
+
+A ring gets a burst as soon as its FIFO holds a record, the ring has room
+for it and fewer than four of the ring's bursts are outstanding. The burst
+takes as many records as the FIFO holds, up to the next 128-byte boundary
+and up to the room in the ring. kt_dma does not wait to fill a burst; under
+backpressure records pile up and the bursts grow by themselves. When both
+rings have a burst ready, they take turns. Write data follows the address
+order, and a burst's first beat can be offered in the cycle of its address.
+
+A burst is *outstanding* from its address handshake to its response. Each
+ring has its own ID, so its responses return in order, and HEAD advances by
+a burst's bytes in the cycle after that burst's OKAY response.
+
+Watermark, loss and errors
+--------------------------
+
+STREAM_WM (RESULT_WM) is set in every cycle in which that ring's HEAD
+advances to a fill of at least its watermark (STREAM_WM or RESULT_WM, in
+bytes).
+
+Each ring has a FIFO in front of it: 256 records in SRAM for the stream, and
+8 results in flops, which covers a 5 us memory stall at the arithmetic
+budget. Records are lost in one place only, a record that finds
+its ring's FIFO full. It is dropped and counted: LOST increases by one
+(saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. The first
+record that enters the FIFO after a loss is preceded by an overflow record,
+which counts the records lost since the previous overflow record (saturating
+at 2^48 - 1) and which takes a place in the FIFO of its own. A model
+therefore checks a ring as the expected sequence in which each run of lost
+records is replaced by one overflow record holding the run's length.
+
+An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
+get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
+burst whose response and every earlier one were OKAY, no further burst is
+issued to the ring, and the responses of its other outstanding bursts are
+taken and ignored. Its records keep entering the FIFO and are lost once it
+is full. The other ring goes on. A commit that changes the stopped ring's
+settings restarts it as below.
+
+While a ring is disabled in DMA_CTRL, its records are discarded at the FIFO
+input without being counted.
+
+Ring change
+-----------
+
+A commit with the global bit changes a ring when the ring's base, size or
+enable bit differs from what kt_dma has loaded; the watermarks apply at once
+and change nothing else. A ring change goes through these steps (second
+design review, R2-3):
+
+1. kt_dma issues no further burst to the old ring. A burst whose address has
+   been accepted still sends all its data.
+2. It waits until every outstanding burst of the ring has its response. OKAY
+   responses still move HEAD.
+3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
+   HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
+4. The records that were in the FIFO, or that arrived meanwhile, are written
+   to the new ring from offset 0. If the new setting disables the ring, they
+   are discarded.
+
+A ring stopped by an error goes through the same steps. Otherwise the old
+ring's late responses would move the new ring's HEAD over bytes never
+written there, and the old ring's last records would never be reported.
+
+Reset
+-----
+
+A reset drops everything kt_dma holds: both FIFOs, outstanding bursts and any
+pending overflow count. HEAD, LOST and OLD_HEAD read 0. The AXI valid
+outputs and BREADY are low while the block is in reset, so no transfer is
+accepted or started then, and a burst cut short by the reset is never
+finished. The first address or data handshake can come in the first cycle
+after the internal reset ends.
 
 Requests that meet
 ==================
@@ -929,6 +1486,17 @@ Table swap and lookup in one cycle                 the lookup uses the old bank
 Commit accepted in the reset window                its arms wait until the window ends
 Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
                                                    kt_fin, each channel's jobs in order
+Records of A and B of a pair in one cycle          A's record is taken first
+Boundary stamp of A and a pairing B stamp in one   the interval goes to the new gate and to
+cycle (time interval)                              kt_lsq one cycle after the close
+TAIL write and HEAD advance in one cycle           the room seen in that cycle uses the old
+                                                   TAIL
+Record arrives as a FIFO entry is read             the entry read does not make room in that
+                                                   cycle
+Ring change while an error stops the same ring     one change: the remaining responses are
+                                                   taken, then OLD_HEAD is loaded
+Error response and ring change of the other ring   independent, each ring follows its own
+                                                   rules
 =================================================  ==========================================
 
 Latencies
@@ -937,8 +1505,14 @@ Latencies
 These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
-the marker is emitted. kt_seq hands a gate job to kt_fin 2 to 9 cycles after
-the closing record. From the response cycle (or token pop) to the
-sequencer, every record takes the same number of cycles. A result reaches its
+the marker is emitted. kt_seq hands a gate job to kt_fin 3 to 10 cycles after
+the closing record (a ratio job waits for B on top of that), sends a sample
+to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
+boundary), and drives a triggered arm 2 cycles after the triggering
+record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job.
+kt_fin's queue holds no other job. A stream record enters kt_dma's FIFO in the cycle
+after the merge releases it, and a result in the cycle after kt_fin
+presents it. A ring's HEAD, LOST and OLD_HEAD change in the cycle after the
+response, loss or drain that moves them, and the status pulses come in that
+same cycle.

@@ -124,6 +124,9 @@ package kt_pkg;
     logic                  stream;
   } kt_tag_t;
 
+  // a calibration slot is a cycle whose coarse count has these low bits clear
+  localparam int unsigned CAL_SLOT_W = 3;
+
   // capture and stamp records
   typedef enum logic [1:0] {
     REC_STAMP = 2'd0,
@@ -215,6 +218,10 @@ package kt_pkg;
   localparam int unsigned LSQ_SXX_W = 108;
   localparam int unsigned LSQ_SXT_W = 122;
   localparam int unsigned LSQ_STT_W = 136;
+  localparam int unsigned LSQ_LIMB_W = 16;
+  localparam int unsigned LSQ_CHUNK_W = 32;
+  localparam int unsigned LSQ_CHUNKS = (LSQ_STT_W + LSQ_CHUNK_W - 1) / LSQ_CHUNK_W;
+  localparam int unsigned LSQ_CHUNK_INDEX_W = 3;
 
   // one sample of a channel into the regression sums
   typedef struct packed {

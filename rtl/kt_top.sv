@@ -196,8 +196,17 @@ module kt_top
     .fe_disarm_o    (fe_disarm_o),
     .tag_valid_o    (tag_valid),
     .tag_o          (tag),
-    .response_i     (response)
+    .response_i     (response),
+    .cal_want_i     (cal_want),
+    .cal_armed_o    (cal_armed),
+    .cal_abort_o    (cal_abort),
+    .trig_valid_i   (trig_valid),
+    .trig_tag_i     (trig_tag)
   );
+
+  // Until the sequencer drives them, no arm is triggered.
+  assign trig_valid = '0;
+  assign trig_tag   = '0;
 
   // capture, one per channel
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
@@ -219,6 +228,7 @@ module kt_top
       .cap_valid_o (cap_valid[ch]),
       .cap_o       (cap[ch]),
       .cal_valid_o (cal_valid[ch]),
+      .cal_hit_o   (cal_hit[ch]),
       .cal_code_o  (cal_code[ch])
     );
   end
@@ -268,6 +278,17 @@ module kt_top
     .job_o         (job),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
+  );
+
+  // regression sums
+  kt_lsq u_lsq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .lsq_valid_i  (lsq_valid),
+    .lsq_sample_i (lsq_sample),
+    .lsq_meta_i   (lsq_meta),
+    .job_valid_o  (lsq_job_valid),
+    .job_o        (lsq_job)
   );
 
   // final arithmetic
