@@ -1149,10 +1149,10 @@ run in progress finish.
 
 The channel of a run is the first running channel in cyclic order after the
 channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because kt_timebase arms only running channels, so a run on
-a stopped channel could only time out and would hold up every other channel
-for CAL_TIMEOUT cycles. A stopped channel keeps its table and is calibrated
-again once it runs.
+stopped channels because recalibration is there to follow the drift of the
+lines whose stamps are in use, and every run spent on a stopped channel would
+delay the next run of a running one. A stopped channel keeps its table and
+takes its turn again once it runs.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1163,9 +1163,8 @@ Collecting hits
 
 A run that starts in cycle s clears the 256 bins in cycles s + 1 to s + 256
 and raises ``cal_want`` for its channel from cycle s + 257. Only a response
-that kt_capture marks ``cal_hit`` counts: a calibration response, not empty,
-whose sample cycle is its arm cycle plus one. kt_calib sees a response 3
-cycles after its response cycle. Every counted hit with code c below 256
+that kt_capture marks ``cal_hit`` counts (see Records of the capture path).
+kt_calib sees a response 3 cycles after its response cycle. Every counted hit with code c below 256
 adds one to bin c, and a hit with code 256 is counted towards H but sets the
 run's overrange check instead of a bin. Responses of other channels, empty
 responses, late hits and every response outside the collecting phase are

@@ -504,9 +504,7 @@ module kt_calib_run
   assign hist_requests = {clear_write, hit_read_q, hit_write_q, sweep_read};
 
   `KT_ASSERT(one_histogram_access, $onehot0(hist_requests))
-  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_spacing
-    `KT_ASSUME(responses_spaced, cal_valid_i[ch] |=> !cal_valid_i[ch] [* 3])
-  end
+  `KT_ASSUME(hits_spaced, hit |=> !hit [* 3])
 
   // every table built is monotonic and spans exactly one period
   logic [SCALE_W-1:0] previous_entry_q;

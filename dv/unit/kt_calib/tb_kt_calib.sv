@@ -110,7 +110,15 @@ module tb_kt_calib;
   endfunction
 
   // drive
+  // Each signal is built whole in a variable and assigned once, because Verilator drops some
+  // nonblocking writes to single elements inside a loop.
   initial forever begin
+    kt_ch_cfg_t [NUM_CH-1:0]             next_cfg;
+    logic       [NUM_CH-1:0]             next_lookup_valid;
+    logic       [NUM_CH-1:0][CODE_W-1:0] next_lookup_code;
+    logic       [NUM_CH-1:0][CODE_W-1:0] next_cal_code;
+    logic       [NUM_CH-1:0]             next_abort;
+
     @(posedge clk);
     #1;
     if (!rst_n) begin
@@ -121,14 +129,12 @@ module tb_kt_calib;
       foreach (response_pending[ch]) response_pending[ch] = 0;
     end else begin
       plan_cycle();
+      next_cfg = active_cfg;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        cal_valid[ch] <= next_valid[ch];
-        cal_hit[ch]   <= next_hit[ch];
-        cal_code[ch]  <= CODE_W'(next_code[ch]);
-        cal_armed[ch] <= next_armed[ch];
-        cal_abort[ch] <= abort_request[ch];
+        next_cal_code[ch] = CODE_W'(next_code[ch]);
+        next_abort[ch] = abort_request[ch];
         abort_request[ch] = 0;
-        active_cfg[ch].enable <= running[ch];
+        next_cfg[ch].enable = running[ch];
 
         // a sweep over every code after a swap, else random lookups, and a lookup in every
         // cycle around a predicted swap
@@ -138,23 +144,30 @@ module tb_kt_calib;
           sweep_request[ch] = 0;
         end
         if (sweeping[ch]) begin
-          lookup_valid[ch] <= 1'b1;
-          lookup_code[ch]  <= CODE_W'(sweep_code[ch]);
+          next_lookup_valid[ch] = 1'b1;
+          next_lookup_code[ch]  = CODE_W'(sweep_code[ch]);
           if (sweep_code[ch] == TAPS) sweeping[ch] = 0;
           sweep_code[ch]++;
         end else if (model.predicted_end != 0 && ch == model.channel
                      && cycle + 4 >= model.predicted_end && cycle <= model.predicted_end + 4) begin
-          lookup_valid[ch] <= 1'b1;
-          lookup_code[ch]  <= CODE_W'(rng.range(0, TAPS));
+          next_lookup_valid[ch] = 1'b1;
+          next_lookup_code[ch]  = CODE_W'(rng.range(0, TAPS));
         end else begin
-          lookup_valid[ch] <= rng.chance(lookup_percent);
-          lookup_code[ch]  <= CODE_W'(rng.range(0, TAPS));
+          next_lookup_valid[ch] = rng.chance(lookup_percent);
+          next_lookup_code[ch]  = CODE_W'(rng.range(0, TAPS));
         end
       end
+      cal_valid    <= next_valid;
+      cal_hit      <= next_hit;
+      cal_code     <= next_cal_code;
+      cal_armed    <= next_armed;
+      cal_abort    <= next_abort;
+      active_cfg   <= next_cfg;
+      lookup_valid <= next_lookup_valid;
+      lookup_code  <= next_lookup_code;
     end
   end
 
-  // check and model, in the middle of each cycle
   initial forever begin
     @(negedge clk);
     if (!rst_n) begin
@@ -200,10 +213,11 @@ module tb_kt_calib;
     cycle++;
   end
 
-  // Sequence steps change inputs 1 ns after a clock edge, as the driver does.
+  // Sequence steps change inputs 2 ns after a clock edge, after the driver, so a change of the
+  // running channels reaches the block one cycle after a change of the settings.
   task automatic next_cycle();
     @(posedge clk);
-    #1;
+    #2;
   endtask
 
   task automatic wait_cycles(int unsigned count);
@@ -313,10 +327,12 @@ module tb_kt_calib;
     // a stopped channel is skipped, and no run starts while no channel runs
     $display("--- stopped channels");
     running[1] = 0;
+    wait_cycles(2);
     runs(2, 12, 400_000);
     model.check(model.channel_runs[1] == 1, "stopped channel 1 was calibrated");
     model.check(model.channel == 3, "second run after channel 0 not on channel 3");
     running = '0;
+    wait_cycles(2);
     set_ctrl(1, 12);
     wait_cycles(2_000);
     model.check(!model.active, "a run started with no channel running");
@@ -423,6 +439,18 @@ module tb_kt_calib;
                 "table of the specification's example");
     for (int ch = 0; ch < NUM_CH; ch++) pattern[ch] = 0;
     global_cfg.cal_maxbin = 32'h1000;
+
+    // a histogram word that changes after collection, as a memory fault would, fails TOTAL
+    $display("--- histogram fault");
+    set_ctrl(1, 12);
+    while (!(model.active && !model.collecting && model.predicted_end != 0)) next_cycle();
+    wait_cycles(8);
+    u_dut.u_run.u_histogram.g_macro.g_row[0].g_column[0].g_256x32.u_macro.u_model.array[150] += 1;
+    model.histogram[150]++;
+    wait_runs(1, 400_000);
+    set_ctrl(0, 12);
+    wait_cycles(300);
+    expect_outcomes('{OUTCOME_TOTAL}, "histogram fault");
 
     // k = 16, whose entries are a right shift of the bin sums
     $display("--- k = 16");
