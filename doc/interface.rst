@@ -449,7 +449,7 @@ Shadow (active)  Name          Reset        Meaning
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
-0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in hits
+0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
 0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
@@ -1193,10 +1193,13 @@ Outcome    Fails when
 RANGE      a counted hit had code 256, so the highest code is not inside the line
 TOTAL      the 256 bins do not add up to H
 GAP        a code between the lowest and highest code with hits has no hit
-WIDE       a bin holds more than CAL_MAXBIN hits
+WIDE       a bin is wider than CAL_MAXBIN, that is h(c) * 2^16 > CAL_MAXBIN * H
 =========  ===========================================================================
 
-Every counted hit below code 256 lands in a bin, so TOTAL fails only when the
+CAL_MAXBIN is a width in the units of the table, so one setting serves every
+H. The reset value 0x1000 (T/16, about 650 ps) passes lines of 27 to 63 ps
+taps with a wide margin. Every
+counted hit below code 256 lands in a bin, so TOTAL fails only when the
 histogram memory loses or corrupts an update.
 
 A table that passes is swapped in. Its highest code with hits becomes the

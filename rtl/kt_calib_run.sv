@@ -52,6 +52,8 @@ module kt_calib_run
   localparam int unsigned SCALE_UP = CAL_LOG_MIN - 7;
   localparam logic [CAL_LOG_W-1:0] SHIFT_BASE = CAL_LOG_W'(CAL_LOG_MIN - 2);
   localparam logic [COUNTER_W-1:0] COUNTER_TOP = '1;
+  // CAL_MAXBIN is a width in T/65536, so a bin is too wide when h * 2^16 > CAL_MAXBIN * H.
+  localparam int unsigned LIMIT_W = COUNTER_W + CAL_LOG_MAX;
 
   kt_cal_state_e                   state_q;
   kt_cal_state_e                   state_d;
@@ -61,10 +63,8 @@ module kt_calib_run
   logic            [  INDEX_W-1:0] index_d;
   logic            [CAL_LOG_W-1:0] log_q;
   logic            [CAL_LOG_W-1:0] log_d;
-  logic            [   HIST_W-1:0] maxbin_q;
-  logic            [   HIST_W-1:0] maxbin_d;
-  logic                            maxbin_over_q;
-  logic                            maxbin_over_d;
+  logic            [  LIMIT_W-1:0] limit_q;
+  logic            [  LIMIT_W-1:0] limit_d;
   logic            [   HIST_W-1:0] count_q;
   logic            [   HIST_W-1:0] count_d;
   logic            [COUNTER_W-1:0] elapsed_q;
@@ -285,7 +285,7 @@ module kt_calib_run
       end else if (seen_q) begin
         hole_d = 1'b1;
       end
-      wide_d = wide_q || (!maxbin_over_q && (bin_q > maxbin_q));
+      wide_d = wide_q || (LIMIT_W'({bin_q, FRAC_W'(0)}) > limit_q);
     end
   end
 
@@ -356,34 +356,32 @@ module kt_calib_run
 
   // run state
   always_comb begin
-    state_d       = state_q;
-    channel_d     = channel_q;
-    index_d       = index_q;
-    log_d         = log_q;
-    maxbin_d      = maxbin_q;
-    maxbin_over_d = maxbin_over_q;
-    count_d       = count_q;
-    overrange_d   = overrange_q;
-    outcome_d     = outcome_q;
-    failed_d      = failed_q;
-    elapsed_d     = (elapsed_q == COUNTER_TOP) ? elapsed_q : elapsed_q + 1'b1;
-    since_d       = (since_q == COUNTER_TOP) ? since_q : since_q + 1'b1;
-    first_d       = enable && (first_q || !enable_q);
+    state_d     = state_q;
+    channel_d   = channel_q;
+    index_d     = index_q;
+    log_d       = log_q;
+    limit_d     = limit_q;
+    count_d     = count_q;
+    overrange_d = overrange_q;
+    outcome_d   = outcome_q;
+    failed_d    = failed_q;
+    elapsed_d   = (elapsed_q == COUNTER_TOP) ? elapsed_q : elapsed_q + 1'b1;
+    since_d     = (since_q == COUNTER_TOP) ? since_q : since_q + 1'b1;
+    first_d     = enable && (first_q || !enable_q);
 
     unique case (state_q)
       CAL_IDLE: begin
         if (start) begin
-          state_d       = CAL_CLEAR;
-          channel_d     = next_channel;
-          index_d       = '0;
-          log_d         = log_clamped;
-          maxbin_d      = global_cfg_i.cal_maxbin[HIST_W-1:0];
-          maxbin_over_d = global_cfg_i.cal_maxbin[31:HIST_W] != '0;
-          count_d       = '0;
-          overrange_d   = 1'b0;
-          elapsed_d     = COUNTER_W'(1);
-          since_d       = COUNTER_W'(1);
-          first_d       = 1'b0;
+          state_d     = CAL_CLEAR;
+          channel_d   = next_channel;
+          index_d     = '0;
+          log_d       = log_clamped;
+          limit_d     = LIMIT_W'(global_cfg_i.cal_maxbin) << log_clamped;
+          count_d     = '0;
+          overrange_d = 1'b0;
+          elapsed_d   = COUNTER_W'(1);
+          since_d     = COUNTER_W'(1);
+          first_d     = 1'b0;
         end
       end
       CAL_CLEAR: begin
@@ -442,29 +440,27 @@ module kt_calib_run
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= CAL_IDLE;
-      channel_q     <= '0;
-      index_q       <= '0;
-      log_q         <= LOG_MIN;
-      maxbin_q      <= '0;
-      maxbin_over_q <= 1'b0;
-      count_q       <= '0;
-      elapsed_q     <= '0;
-      since_q       <= '0;
-      enable_q      <= 1'b0;
-      first_q       <= 1'b0;
-      overrange_q   <= 1'b0;
-      outcome_q     <= OUTCOME_NONE;
-      failed_q      <= '0;
-      done_q        <= 1'b0;
-      fail_q        <= 1'b0;
+      state_q     <= CAL_IDLE;
+      channel_q   <= '0;
+      index_q     <= '0;
+      log_q       <= LOG_MIN;
+      limit_q     <= '0;
+      count_q     <= '0;
+      elapsed_q   <= '0;
+      since_q     <= '0;
+      enable_q    <= 1'b0;
+      first_q     <= 1'b0;
+      overrange_q <= 1'b0;
+      outcome_q   <= OUTCOME_NONE;
+      failed_q    <= '0;
+      done_q      <= 1'b0;
+      fail_q      <= 1'b0;
     end else begin
       state_q <= state_d;
       channel_q <= channel_d;
       index_q <= index_d;
       log_q <= log_d;
-      maxbin_q <= maxbin_d;
-      maxbin_over_q <= maxbin_over_d;
+      limit_q <= limit_d;
       count_q <= count_d;
       elapsed_q <= elapsed_d;
       since_q <= since_d;

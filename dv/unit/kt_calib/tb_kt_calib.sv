@@ -420,17 +420,17 @@ module tb_kt_calib;
     wait_cycles(300);
     expect_outcomes('{OUTCOME_SWAPPED}, "k of 3");
 
-    // exactly 128 hits in each of codes 10 to 41: CAL_MAXBIN at the widest bin passes, one
-    // below it fails
+    // exactly 128 hits in each of codes 10 to 41, bins 2048 wide: CAL_MAXBIN at that width
+    // passes, one below it fails
     $display("--- bins at CAL_MAXBIN");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       hit_percent[ch] = 100;
       pattern[ch] = 1;
     end
     stray_percent = 0;
-    global_cfg.cal_maxbin = 32'd127;
+    global_cfg.cal_maxbin = 32'd2047;
     runs(1, 12, 400_000);
-    global_cfg.cal_maxbin = 32'd128;
+    global_cfg.cal_maxbin = 32'd2048;
     runs(1, 12, 400_000);
     expect_outcomes('{OUTCOME_WIDE, OUTCOME_SWAPPED}, "bins at CAL_MAXBIN");
     model.check(model.top[model.channel] == 41 && model.table_value[model.channel][10] == 1024

@@ -236,7 +236,8 @@ package tb_kt_calib_pkg;
           if (low < 0) low = code;
           high = code;
         end
-        if (histogram[code] > maxbin) wide = 1;
+        // CAL_MAXBIN is a width in T/65536
+        if (histogram[code] * FULL_PERIOD > maxbin * hits_wanted) wide = 1;
         entry[code] = 32'(((2 * cum + histogram[code]) * FULL_PERIOD) / (2 * hits_wanted));
         cum += histogram[code];
       end
