@@ -402,7 +402,9 @@ Register map
 
 APB4 accesses are 32-bit words. As APB requires, the host holds PADDR from
 the setup phase through the access phase; the block decodes the address
-registered in the setup phase. Every access completes with no wait states,
+registered in the setup phase. PREADY, PSLVERR and PRDATA are driven from
+flops and the block's own state, so no input port reaches them in the same
+cycle. Every access completes with no wait states,
 except a write to COMMIT, which completes after exactly four wait states
 while the settings are validated (a COMMIT write held through a reset counts
 its four wait states again from the end of reset). PSLVERR is driven only in
@@ -447,7 +449,7 @@ Shadow (active)  Name          Reset        Meaning
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
-0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in hits
+0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
 0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
@@ -458,7 +460,7 @@ Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
 
 Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built, CAL_STATUS until the calibration engine is built):
+is built):
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -498,13 +500,16 @@ Offset (active)    Name            Reset             Meaning
                                                      commit pending
 0x80 .. 0xBC       RESULT          0                 latest result window, 16 words
 0xC0 .. 0xFC       STATS           0                 latest statistics window, 16 words
-                                                     (reads 0, *not built yet*)
 =================  ==============  ================  =============================================
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
-4 pulse width and duty, 5 gated totalize, 6 raw streaming. Only mode 0 is
-built; a commit that enables a channel in another mode, or with the partner as
-its arm source, is refused.
+4 pulse width and duty, 5 gated totalize, 6 raw streaming. Modes 0 and 1 are
+accepted. A commit that enables a channel in another mode, or with the
+partner as its arm source, is refused.
+
+A result record whose header type is 1 (gate) is written to its channel's
+RESULT window and sets RESULT[c]. One of type 2 (statistics) is written to
+the STATS window and sets STATS[c].
 
 Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into
 that window's read buffer and returns word 0; reads of words 1 to 15 return
@@ -522,8 +527,8 @@ Bit    Name              Set when
 0      COMMIT_DONE       a commit completes
 7:4    RESULT[c]         channel c's result window is written
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
-12     CAL_DONE          a calibration run swapped in a new table (*not built yet*)
-13     CAL_FAIL          a run failed its checks or timed out (*not built yet*)
+12     CAL_DONE          a calibration run swapped in a new table
+13     CAL_FAIL          a calibration run failed its checks or timed out
 16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
 17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
 18     STREAM_OVF        a stream record was dropped (*not built yet*)
@@ -562,7 +567,7 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in a mode that is not built, or with
+3     MODE      a named channel is enabled in a mode other than 0 and 1, or with
                 the partner as its arm source (cross-channel arming is not built)
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
@@ -1144,10 +1149,10 @@ run in progress finish.
 
 The channel of a run is the first running channel in cyclic order after the
 channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because kt_timebase arms only running channels, so a run on
-a stopped channel could only time out and would hold up every other channel
-for CAL_TIMEOUT cycles. A stopped channel keeps its table and is calibrated
-again once it runs.
+stopped channels because recalibration is there to follow the drift of the
+lines whose stamps are in use, and every run spent on a stopped channel would
+delay the next run of a running one. A stopped channel keeps its table and
+takes its turn again once it runs.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1158,9 +1163,8 @@ Collecting hits
 
 A run that starts in cycle s clears the 256 bins in cycles s + 1 to s + 256
 and raises ``cal_want`` for its channel from cycle s + 257. Only a response
-that kt_capture marks ``cal_hit`` counts: a calibration response, not empty,
-whose sample cycle is its arm cycle plus one. kt_calib sees a response 3
-cycles after its response cycle. Every counted hit with code c below 256
+that kt_capture marks ``cal_hit`` counts (see Records of the capture path).
+kt_calib sees a response 3 cycles after its response cycle. Every counted hit with code c below 256
 adds one to bin c, and a hit with code 256 is counted towards H but sets the
 run's overrange check instead of a bin. Responses of other channels, empty
 responses, late hits and every response outside the collecting phase are
@@ -1189,8 +1193,14 @@ Outcome    Fails when
 RANGE      a counted hit had code 256, so the highest code is not inside the line
 TOTAL      the 256 bins do not add up to H
 GAP        a code between the lowest and highest code with hits has no hit
-WIDE       a bin holds more than CAL_MAXBIN hits
+WIDE       a bin is wider than CAL_MAXBIN, that is h(c) * 2^16 > CAL_MAXBIN * H
 =========  ===========================================================================
+
+CAL_MAXBIN is a width in the units of the table, so one setting serves every
+H. The reset value 0x1000 (T/16, about 650 ps) passes lines of 27 to 63 ps
+taps with a wide margin. Every
+counted hit below code 256 lands in a bin, so TOTAL fails only when the
+histogram memory loses or corrupts an update.
 
 A table that passes is swapped in. Its highest code with hits becomes the
 channel's top code, and lookups of codes above it return fine = 65,536
@@ -1207,8 +1217,8 @@ stamp of that channel whose response cycle is r + 264 or later uses the new
 bank, and every earlier stamp the old one. The lookup of a stamp starts 3
 cycles after its response, so the swap falls between two lookups, and the
 stamp's record carries the bank it used. A lookup in the swap's own cycle
-(response cycle r + 263) uses the old bank. The first entries are ready long
-before then, because the sweep ends 3 cycles before the swap.
+(response cycle r + 263) uses the old bank. The last entry is written in the
+cycle before the run ends.
 
 Ending a run
 ~~~~~~~~~~~~
