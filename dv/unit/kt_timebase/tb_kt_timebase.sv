@@ -40,7 +40,12 @@ module tb_kt_timebase;
     .fe_disarm_o    (if_a.fe_disarm),
     .tag_valid_o    (if_a.tag_valid),
     .tag_o          (if_a.tag),
-    .response_i     (if_a.response)
+    .response_i     (if_a.response),
+    .cal_want_i     (if_a.cal_want),
+    .cal_armed_o    (if_a.cal_armed),
+    .cal_abort_o    (if_a.cal_abort),
+    .trig_valid_i   (if_a.trig_valid),
+    .trig_tag_i     (if_a.trig_tag)
   );
 
   kt_timebase #(
@@ -61,7 +66,12 @@ module tb_kt_timebase;
     .fe_disarm_o    (if_b.fe_disarm),
     .tag_valid_o    (if_b.tag_valid),
     .tag_o          (if_b.tag),
-    .response_i     (if_b.response)
+    .response_i     (if_b.response),
+    .cal_want_i     (if_b.cal_want),
+    .cal_armed_o    (if_b.cal_armed),
+    .cal_abort_o    (if_b.cal_abort),
+    .trig_valid_i   (if_b.trig_valid),
+    .trig_tag_i     (if_b.trig_tag)
   );
 
   kt_timebase #(
@@ -82,7 +92,12 @@ module tb_kt_timebase;
     .fe_disarm_o    (if_c.fe_disarm),
     .tag_valid_o    (if_c.tag_valid),
     .tag_o          (if_c.tag),
-    .response_i     (if_c.response)
+    .response_i     (if_c.response),
+    .cal_want_i     (if_c.cal_want),
+    .cal_armed_o    (if_c.cal_armed),
+    .cal_abort_o    (if_c.cal_abort),
+    .trig_valid_i   (if_c.trig_valid),
+    .trig_tag_i     (if_c.trig_tag)
   );
 
   task automatic idle_inputs(virtual tb_kt_timebase_if vif);
@@ -90,6 +105,9 @@ module tb_kt_timebase;
     vif.commit_valid = 1'b0;
     vif.commit       = '0;
     vif.response     = '0;
+    vif.cal_want     = '0;
+    vif.trig_valid   = '0;
+    vif.trig_tag     = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       vif.shadow_cfg[c] = reset_cfg(c);
       vif.active_cfg[c] = reset_cfg(c);

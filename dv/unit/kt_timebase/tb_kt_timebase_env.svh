@@ -29,6 +29,12 @@ class tb_env;
   // inputs of the next cycle that depend on this one
   bit          response_next[NUM_CH];
 
+  // calibration requests and triggers, as the tests set them
+  bit          cal_want[NUM_CH];
+  bit          cal_want_before[NUM_CH];
+  bit          trig_plan[NUM_CH];
+  kt_tag_t     trig_plan_tag[NUM_CH];
+
   // what the DUT did, for the directed checks
   longint      arm_log[NUM_CH][$];
   kt_tag_t     arm_tag_log[NUM_CH][$];
@@ -37,6 +43,9 @@ class tb_env;
   longint      switch_log[NUM_CH][$];
   longint      token_log[NUM_CH][$];
   kt_tag_t     token_tag_log[NUM_CH][$];
+  longint      cal_log[NUM_CH][$];
+  longint      abort_log[NUM_CH][$];
+  longint      tick_log[NUM_CH][$];
 
   function new(string name, virtual tb_kt_timebase_if vif, longint latency,
                longint unsigned preset);
@@ -45,7 +54,7 @@ class tb_env;
     this.preset  = preset;
     tally        = new(name);
     for (int c = 0; c < NUM_CH; c++) begin
-      model[c] = new(c, tally);
+      model[c] = new(c, latency, tally);
       macro[c] = new(c, latency, tally);
     end
     cycle         = -1;
@@ -68,6 +77,9 @@ class tb_env;
       pending[c]       = 0;
       complete_at[c]   = NEVER;
       response_next[c] = 0;
+      cal_want[c]      = 0;
+      cal_want_before[c] = 0;
+      trig_plan[c]     = 0;
       macro[c].queue.delete();
     end
   endfunction
@@ -93,6 +105,12 @@ class tb_env;
   function void set_shadow(int unsigned channel, kt_ch_cfg_t cfg);
     shadow[channel] = cfg;
     locked[channel] = 1;
+  endfunction
+
+  // kt_seq's trigger, driven in the next cycle
+  function void trigger(int unsigned channel, kt_tag_t tag);
+    trig_plan[channel]     = 1;
+    trig_plan_tag[channel] = tag;
   endfunction
 
   function void set_signal(int unsigned channel, signal_e signal, longint hint);
@@ -202,6 +220,10 @@ class tb_env;
       vif.shadow_cfg[c] = shadow[c];
       vif.active_cfg[c] = active[c];
       vif.response[c]   = response_next[c] && !in_reset;
+      vif.cal_want[c]   = cal_want[c];
+      vif.trig_valid[c] = trig_plan[c] && !in_reset;
+      vif.trig_tag[c]   = trig_plan[c] ? trig_plan_tag[c] : kt_tag_t'('0);
+      trig_plan[c]      = 0;
       if (pending[c] && complete_at[c] == cycle) begin
         pending[c]     = 0;
         locked[c]      = 0;
@@ -212,7 +234,8 @@ class tb_env;
 
   function void check_async_reset();
     tally.check(vif.fe_disarm == '1 && vif.fe_arm == '0 && vif.tag_valid == '0 &&
-                vif.switch_now == '0,
+                vif.switch_now == '0 && vif.fe_cal == '0 && vif.cal_armed == '0 &&
+                vif.cal_abort == '0,
                 $sformatf("cycle %0d: outputs not in reset right after rst_ni fell", cycle));
   endfunction
 
@@ -220,6 +243,8 @@ class tb_env;
   function void sample_and_step();
     ch_out_t seen;
     ch_out_t expected;
+    ch_out_t outs[NUM_CH];
+    bit slot;
     bit window;
     bit commit;
     bit drop;
@@ -239,6 +264,33 @@ class tb_env;
                           coarse_expected));
     if (!in_reset && cycle != release_cycle && vif.coarse == '0) tally.coarse_wraps++;
 
+    // the reference, in phases over all channels
+    slot = ((coarse_expected & 64'(CAL_SLOT - 1)) == 0);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (in_reset) begin
+        model[c].reset();
+      end else begin
+        model[c].step_own(cycle, vif.response[c], commit && vif.commit.mask[c], vif.commit.epoch,
+                          vif.shadow_cfg[c]);
+      end
+    end
+    if (!in_reset) begin
+      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, vif.shadow_cfg[c], model);
+      for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (in_reset) begin
+        outs[c]        = '0;
+        outs[c].disarm = 1;
+      end else begin
+        outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c], vif.trig_valid[c],
+                                    vif.trig_tag[c], vif.shadow_cfg[c], model);
+        if (cycle == release_cycle) outs[c].disarm = 1;
+        if (model[c].ticked) tick_log[c].push_back(cycle);
+      end
+      cal_want_before[c] = !in_reset && vif.cal_want[c];
+    end
+
     for (int c = 0; c < NUM_CH; c++) begin
       seen            = '0;
       seen.arm        = vif.fe_arm[c];
@@ -248,20 +300,14 @@ class tb_env;
       seen.tag_valid  = vif.tag_valid[c];
       seen.tag        = vif.tag[c];
       seen.switch_now = vif.switch_now[c];
-
-      if (in_reset) begin
-        model[c].reset();
-        expected        = '0;
-        expected.disarm = 1;
-      end else begin
-        expected = model[c].step(cycle, window, vif.response[c], commit && vif.commit.mask[c],
-                                 vif.commit.epoch, vif.shadow_cfg[c]);
-        if (cycle == release_cycle) expected.disarm = 1;
-      end
+      seen.cal_armed  = vif.cal_armed[c];
+      seen.cal_abort  = vif.cal_abort[c];
+      expected        = outs[c];
 
       ok = seen.arm === expected.arm && seen.cal === expected.cal &&
            seen.disarm === expected.disarm && seen.tag_valid === expected.tag_valid &&
-           seen.switch_now === expected.switch_now;
+           seen.switch_now === expected.switch_now && seen.cal_armed === expected.cal_armed &&
+           seen.cal_abort === expected.cal_abort;
       // the edge select is low in every cycle without an arm
       ok &= seen.fall === (expected.arm ? expected.fall : 1'b0);
       if (expected.tag_valid) ok &= seen.tag === expected.tag;
@@ -269,6 +315,8 @@ class tb_env;
                                 c, out_text(expected), out_text(seen)));
 
       // event log
+      if (seen.cal) cal_log[c].push_back(cycle);
+      if (seen.cal_abort) abort_log[c].push_back(cycle);
       if (seen.arm) begin
         arm_log[c].push_back(cycle);
         arm_tag_log[c].push_back(seen.tag);
@@ -282,7 +330,7 @@ class tb_env;
       end
 
       // macro and capture stand-in
-      valid            = macro[c].step(cycle, seen.arm, seen.disarm);
+      valid            = macro[c].step(cycle, seen.arm, seen.cal, seen.disarm);
       response_next[c] = valid && !drop;
       if (in_reset) macro[c].queue.delete();
       if (valid && !drop) begin

@@ -8,6 +8,8 @@ class tb_macro;
   longint      forced_gap[$];
 
   bit          armed;
+  bit          armed_cal;
+  int unsigned cal_hits;
   bit          cancelled;
   longint      snapshot;
   longint      respond_at;
@@ -25,8 +27,10 @@ class tb_macro;
     cancelled    = 0;
   endfunction
 
-  function longint pick_gap();
+  function longint pick_gap(bit cal);
     signal_e kind;
+    // the oscillator edge falls in any of the first few sample cycles
+    if (cal) return longint'($urandom_range(3, 0));
     if (forced_gap.size() != 0) return forced_gap.pop_front();
     kind = signal;
     if (kind == SIGNAL_MIXED) kind = signal_e'($urandom_range(2, 0));
@@ -37,13 +41,16 @@ class tb_macro;
     endcase
   endfunction
 
-  // One cycle of the macro. Returns whether the macro responds in cycle k.
-  function bit step(longint k, bit arm, bit disarm);
+  // One cycle of the macro. Returns whether the macro responds in cycle k. A calibration arm
+  // keeps to the macro contract: its earliest sample cycle is a + 2, and a disarm in cycle d
+  // cancels a snapshot after the edge that ends d. A measurement arm may sample one cycle
+  // sooner than the contract allows, so that the four-cycle rule is exercised on its own.
+  function bit step(longint k, bit arm, bit cal, bit disarm);
     bit valid;
     longint gap;
     valid = 0;
     if (disarm && armed && !cancelled) begin
-      if (snapshot > k) begin
+      if (snapshot > k + longint'(armed_cal)) begin
         cancelled  = 1;
         respond_at = k + 1 + latency;
       end else begin
@@ -57,10 +64,12 @@ class tb_macro;
     if (arm) begin
       tally.check(!armed, $sformatf("channel %0d: arm in cycle %0d while the macro holds one",
                                     channel, k));
-      gap        = pick_gap();
+      gap        = pick_gap(cal);
       armed      = 1;
       cancelled  = 0;
-      snapshot   = k + 1 + gap;
+      armed_cal  = cal;
+      snapshot   = k + 1 + longint'(cal) + gap;
+      if (cal && gap == 0) cal_hits++;
       respond_at = snapshot + latency;
     end
     return valid;

@@ -1,24 +1,39 @@
-// Reference of one channel, stepped once per cycle from the written rules
+// Reference of one channel, stepped once per cycle from the written rules in four phases: the
+// channel's own schedule, the ticks it takes from its partner, joins, then its arm
 class tb_model_ch;
   int unsigned channel;
+  longint      latency;
   tb_tally     tally;
 
   // settings in force
-  bit          running;
-  bit          fall;
-  longint      sample;
-  longint      gate_len;
-  longint      timeout;
-  int unsigned epoch;
+  bit             running;
+  bit             fall;
+  bit             stream;
+  kt_mode_e       mode;
+  kt_arm_source_e source;
+  int unsigned    partner;
+  longint         sample;
+  longint         gate_len;
+  longint         timeout;
+  int unsigned    epoch;
 
   // commit waiting for its switch
   bit          pending;
+  bit          pending_before;
   longint      commit_seen;
   int unsigned pending_epoch;
 
-  // schedule, with ticks counted from the one that opened gate 0
+  // own schedule, with ticks counted from the one that opened gate 0
   longint      next_tick;
   longint      tick_index;
+  int unsigned gate_now;
+  bit          first_pending;
+
+  // what the own schedule did in this cycle, for followers
+  bit          sched_tick;
+  bit          sched_boundary;
+  bit          sched_new;
+  bit          sched_stop;
 
   // tick waiting for its arm
   bit          held;
@@ -30,15 +45,29 @@ class tb_model_ch;
   longint      held_since;
   bit          held_by_window;
 
+  // trigger waiting for its arm
+  bit          trig_wait;
+  kt_tag_t     trig_tag;
+
   // arm in flight
   bit          in_flight;
+  bit          was_in_flight;
+  bit          outstanding;
   longint      arm_cycle;
   longint      arm_timeout;
   bit          disarmed;
   longint      last_arm;
+  bit          last_cal;
 
-  function new(int unsigned channel, tb_tally tally);
+  // this cycle
+  ch_out_t     out;
+  bit          token;
+  bit          stop_disarm;
+  bit          ticked;
+
+  function new(int unsigned channel, longint latency, tb_tally tally);
     this.channel = channel;
+    this.latency = latency;
     this.tally   = tally;
     reset();
   endfunction
@@ -46,15 +75,26 @@ class tb_model_ch;
   function void reset();
     running         = 0;
     fall            = 0;
+    stream          = 0;
+    mode            = MODE_RECIP;
+    source          = ARM_OWN;
+    partner         = 0;
     sample          = 0;
     gate_len        = 0;
     timeout         = 0;
     epoch           = 0;
     pending         = 0;
+    pending_before  = 0;
     commit_seen     = 0;
     pending_epoch   = 0;
     next_tick       = NEVER;
     tick_index      = 0;
+    gate_now        = 0;
+    first_pending   = 0;
+    sched_tick      = 0;
+    sched_boundary  = 0;
+    sched_new       = 0;
+    sched_stop      = 0;
     held            = 0;
     held_boundary   = 0;
     held_switch     = 0;
@@ -63,18 +103,31 @@ class tb_model_ch;
     held_boundaries = 0;
     held_since      = 0;
     held_by_window  = 0;
+    trig_wait       = 0;
+    trig_tag        = '0;
     in_flight       = 0;
+    was_in_flight   = 0;
+    outstanding     = 0;
     arm_cycle       = 0;
     arm_timeout     = 0;
     disarmed        = 0;
     last_arm        = -NEVER;
+    last_cal        = 0;
   endfunction
 
   function void load(kt_ch_cfg_t cfg);
     fall     = cfg.fall_edge;
+    stream   = cfg.stream || cfg.mode == MODE_RAW;
+    mode     = cfg.mode;
+    source   = cfg.arm_source;
+    partner  = cfg.partner;
     sample   = longint'(cfg.sample);
     gate_len = longint'(cfg.gate);
     timeout  = longint'(cfg.timeout);
+  endfunction
+
+  function bit following();
+    return running && source == ARM_PARTNER;
   endfunction
 
   function void drop_held();
@@ -86,17 +139,51 @@ class tb_model_ch;
     held_by_window  = 0;
   endfunction
 
-  function ch_out_t step(longint k, bit window, bit response, bit commit,
-                         int unsigned commit_epoch, kt_ch_cfg_t shadow);
-    ch_out_t out;
-    bit      was_in_flight;
-    bit      outstanding;
-    bit      token;
-    bit      stop_disarm;
-    bit      timeout_disarm;
-    bit      boundary;
-    bit      switch_here;
-    out = '0;
+  // a tick of the followed schedule in cycle k
+  function void take_tick(longint k, bit boundary, bit switch_here, int unsigned gate);
+    tally.ticks++;
+    ticked = 1;
+    if (boundary) tally.boundary_ticks++;
+    if (!held) held_since = k;
+    held          = 1;
+    held_boundary = held_boundary || boundary;
+    held_switch   = held_switch || switch_here;
+    held_gate     = gate;
+    held_ticks++;
+    if (boundary) held_boundaries++;
+  endfunction
+
+  // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0
+  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce);
+    out.switch_now = 1;
+    epoch          = pending_epoch;
+    pending        = 0;
+    running        = 1;
+    load(shadow);
+    tick_index     = 1;
+    gate_now       = 0;
+    next_tick      = k + sample;
+    sched_new      = announce;
+    tally.boundary_switches++;
+    if (k == commit_seen + 1) tally.switches_at_w2++;
+    take_tick(k, 1, 1, 0);
+  endfunction
+
+  // phase 1: response, commit, tokens and the own schedule
+  function void step_own(longint k, bit response, bit commit, int unsigned commit_epoch,
+                         kt_ch_cfg_t shadow);
+    bit boundary;
+    bit new_follow;
+    out            = '0;
+    token          = 0;
+    stop_disarm    = 0;
+    ticked         = 0;
+    sched_tick     = 0;
+    sched_boundary = 0;
+    sched_new      = 0;
+    sched_stop     = 0;
+    pending_before = pending;
+    new_follow     = shadow.enable && shadow.arm_source == ARM_PARTNER;
 
     // response to the arm in flight
     was_in_flight = in_flight;
@@ -115,35 +202,35 @@ class tb_model_ch;
       pending_epoch = commit_epoch;
     end
 
-    // start or stop in cycle w + 2
-    token       = 0;
-    stop_disarm = 0;
+    // start or stop in cycle w + 2; a channel that will follow a partner waits for it
     if (pending && k > commit_seen) begin
-      if (!running) begin
+      if (!running && !new_follow) begin
         token          = 1;
         out.switch_now = 1;
-        out.tag.stop   = !shadow.enable;
         epoch          = pending_epoch;
         pending        = 0;
         load(shadow);
         if (shadow.enable) begin
-          running    = 1;
-          next_tick  = k + 1;
-          tick_index = 0;
+          running       = 1;
+          next_tick     = k + 1;
+          tick_index    = 0;
+          first_pending = 1;
           tally.starts++;
         end else begin
           tally.starts_off++;
         end
-      end else if (!shadow.enable) begin
+      end else if (running && !shadow.enable) begin
         token          = 1;
         out.switch_now = 1;
-        out.tag.stop   = 1;
         epoch          = pending_epoch;
         pending        = 0;
         running        = 0;
         next_tick      = NEVER;
+        first_pending  = 0;
+        sched_stop     = 1;
         load(shadow);
         drop_held();
+        trig_wait   = 0;
         stop_disarm = outstanding;
         if (outstanding) tally.stop_disarms++;
         else tally.stops_idle++;
@@ -153,78 +240,194 @@ class tb_model_ch;
       out.tag_valid        = 1;
       out.tag.kind         = TAG_SWITCH;
       out.tag.epoch        = epoch;
-      out.tag.gate         = '0;
-      out.tag.boundary     = 0;
       out.tag.epoch_switch = 1;
+      out.tag.stop         = !shadow.enable;
       out.tag.fall_edge    = shadow.fall_edge;
+      out.tag.stream       = shadow.stream || shadow.mode == MODE_RAW;
     end
 
-    // tick, and the switch of a running channel at its boundary
-    if (running && k == next_tick) begin
-      boundary    = (tick_index % gate_len) == 0;
-      switch_here = 0;
-      tally.ticks++;
-      if (boundary) tally.boundary_ticks++;
+    // own tick, and the switch of a channel on its own schedule at its boundary
+    if (running && source == ARM_OWN && k == next_tick) begin
+      boundary       = (tick_index % gate_len) == 0;
+      sched_tick     = 1;
+      sched_boundary = boundary;
+      sched_new      = first_pending;
+      first_pending  = 0;
       if (boundary && pending && k == commit_seen) tally.boundaries_at_w1++;
-      if (boundary && pending && k > commit_seen) begin
-        switch_here    = 1;
-        out.switch_now = 1;
-        if (k == commit_seen + 1) tally.switches_at_w2++;
-        tally.boundary_switches++;
-        epoch      = pending_epoch;
-        pending    = 0;
-        load(shadow);
-        tick_index = 0;
+      if (boundary && pending && k > commit_seen && !new_follow && shadow.enable) begin
+        switch_own(k, shadow, 1);
+        return;
       end
       next_tick = k + sample;
-      if (!held) held_since = k;
-      held          = 1;
-      held_boundary = held_boundary || boundary;
-      held_switch   = held_switch || switch_here;
-      held_gate     = int'(tick_index / gate_len);
-      held_ticks++;
-      if (boundary) held_boundaries++;
+      gate_now  = int'(tick_index / gate_len);
+      take_tick(k, boundary, 0, gate_now);
       tick_index++;
     end
+  endfunction
 
-    // no-signal timeout
+  // phase 2: ticks taken from the partner's schedule, joins and switches away from it
+  // phase 3: joining, on the new partner's first tick under the new settings
+  function void step_join(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH]);
+    tb_model_ch source_model;
+    bit new_follow;
+    new_follow = shadow.enable && shadow.arm_source == ARM_PARTNER;
+    if (!(pending && k > commit_seen && new_follow && models[shadow.partner].sched_new)) return;
+    source_model   = models[shadow.partner];
+    out.switch_now = 1;
+    epoch          = pending_epoch;
+    pending        = 0;
+    running        = 1;
+    next_tick      = NEVER;
+    first_pending  = 0;
+    load(shadow);
+    tally.joins++;
+    take_tick(k, 1, 1, source_model.gate_now);
+  endfunction
+
+  // phase 2: ticks taken from the partner's schedule, and switches away from it
+  function void step_follow(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH]);
+    tb_model_ch source_model;
+    bit new_follow;
+    bit commit_window;
+    new_follow    = shadow.enable && shadow.arm_source == ARM_PARTNER;
+    commit_window = k > commit_seen;
+    if (!following()) return;
+    source_model = models[partner];
+
+    // switching away: at the partner's boundary, or in the cycle the partner stops
+    if (pending && commit_window && shadow.enable && !new_follow) begin
+      if (source_model.sched_stop) begin
+        tally.orphans++;
+        switch_own(k, shadow, 0);
+        return;
+      end
+      if (source_model.sched_tick && source_model.sched_boundary) begin
+        switch_own(k, shadow, 1);
+        return;
+      end
+    end
+
+    if (source_model.sched_tick) begin
+      take_tick(k, source_model.sched_boundary, 0, source_model.gate_now);
+    end
+  endfunction
+
+  function bit span_clear(longint k, tb_model_ch models[NUM_CH]);
+    tb_model_ch source_model;
+    if (!running) return 1;
+    source_model = following() ? models[partner] : this;
+    if (!source_model.running || source_model.source != ARM_OWN) return 1;
+    return source_model.next_tick >= k + latency + 4;
+  endfunction
+
+  function bit takes_cal();
+    if (!running) return 1;
+    if (mode == MODE_PULSE) return 0;
+    return !(source == ARM_PARTNER && (mode == MODE_TI || mode == MODE_TOTAL));
+  endfunction
+
+  // phase 4: disarms and the arm of this cycle
+  function ch_out_t step_arm(longint k, bit window, bit slot, bit cal_want_before,
+                             bit trig_valid, kt_tag_t trig_tag_in, kt_ch_cfg_t shadow,
+                             tb_model_ch models[NUM_CH]);
+    bit timeout_disarm;
+    bit cal_disarm;
+    bit free;
+    bit tick_here;
+    bit cal_common;
+    bit new_follow;
+    new_follow = shadow.enable && shadow.arm_source == ARM_PARTNER;
+    tick_here  = ticked;
+
+    // disarms: timeout, stop, and the calibration arm's own in the cycle after it
     timeout_disarm = outstanding && arm_timeout != 0 && k == arm_cycle + arm_timeout;
-    if ((stop_disarm || timeout_disarm) && !disarmed) begin
+    cal_disarm     = outstanding && last_cal && k == arm_cycle + 1;
+    if ((stop_disarm || timeout_disarm || cal_disarm) && !disarmed) begin
       out.disarm = 1;
       disarmed   = 1;
       if (timeout_disarm) tally.timeout_disarms++;
     end
+    if (token && out.tag.stop && outstanding && last_cal) begin
+      out.cal_abort = 1;
+      tally.cal_aborts++;
+    end
 
-    // arm when the channel is free
-    if (held) begin
-      if (window) held_by_window = 1;
-      if (!window && !was_in_flight && !token && k - last_arm < REARM_CYCLES) tally.rearm_held++;
-      if (!window && !was_in_flight && !token && k - last_arm >= REARM_CYCLES) begin
-        out.arm              = 1;
-        out.fall             = fall;
-        out.tag_valid        = 1;
-        out.tag.kind         = TAG_MEAS;
-        out.tag.epoch        = epoch;
-        out.tag.gate         = held_gate;
-        out.tag.boundary     = held_boundary;
-        out.tag.epoch_switch = held_switch;
-        out.tag.stop         = 0;
-        out.tag.fall_edge    = fall;
-        in_flight            = 1;
-        arm_cycle            = k;
-        arm_timeout          = timeout;
-        disarmed             = 0;
-        last_arm             = k;
-        tally.arms++;
-        if (k != held_since) tally.deferred_arms++;
-        if (held_ticks > 1) tally.merged_arms++;
-        if (held_boundary && held_ticks > 1) tally.merged_boundaries++;
-        if (held_boundaries > 1) tally.multi_boundaries++;
-        if (held_switch && k != held_since) tally.deferred_switch_arms++;
-        if (held_by_window) tally.window_held++;
-        drop_held();
+    free = !window && !was_in_flight && !token && k - last_arm >= REARM_CYCLES;
+    if (held && !window && !was_in_flight && !token && k - last_arm < REARM_CYCLES) begin
+      tally.rearm_held++;
+    end
+    if (held && window) held_by_window = 1;
+
+    cal_common = free && cal_want_before && takes_cal() && !trig_wait && !tick_here &&
+                 span_clear(k, models) && !(pending_before && new_follow);
+
+    if (free && trig_wait) begin
+      out.arm              = 1;
+      out.fall             = trig_tag.fall_edge;
+      out.tag_valid        = 1;
+      out.tag              = trig_tag;
+      out.tag.kind         = TAG_MEAS;
+      out.tag.stop         = 0;
+      arm(k, timeout, 0);
+      trig_wait = 0;
+      tally.trig_arms++;
+      if (held) tally.trig_ahead++;
+    end else if (cal_common && ((slot && !held) ||
+                                (held && !held_boundary && !held_switch && !last_cal))) begin
+      out.arm       = 1;
+      out.cal       = 1;
+      out.cal_armed = 1;
+      out.tag_valid = 1;
+      out.tag.kind  = TAG_CAL;
+      out.tag.epoch = epoch;
+      arm(k, 0, 1);
+      if (held) begin
+        tally.cal_defer_arms++;
+        held_since = -NEVER;
+      end else begin
+        tally.cal_slot_arms++;
+      end
+    end else if (held && free) begin
+      out.arm              = 1;
+      out.fall             = fall;
+      out.tag_valid        = 1;
+      out.tag.kind         = TAG_MEAS;
+      out.tag.epoch        = epoch;
+      out.tag.gate         = held_gate;
+      out.tag.boundary     = held_boundary;
+      out.tag.epoch_switch = held_switch;
+      out.tag.stop         = 0;
+      out.tag.fall_edge    = fall;
+      out.tag.stream       = stream;
+      arm(k, timeout, 0);
+      tally.arms++;
+      if (k != held_since) tally.deferred_arms++;
+      if (held_since == -NEVER) tally.late_after_cal++;
+      if (held_ticks > 1) tally.merged_arms++;
+      if (held_boundary && held_ticks > 1) tally.merged_boundaries++;
+      if (held_boundaries > 1) tally.multi_boundaries++;
+      if (held_switch && k != held_since) tally.deferred_switch_arms++;
+      if (held_by_window) tally.window_held++;
+      drop_held();
+    end
+
+    // a trigger in this cycle arms from the next cycle on
+    if (trig_valid) begin
+      tally.check(!trig_wait, $sformatf("channel %0d: testbench sent a second trigger", channel));
+      if (running) begin
+        trig_wait = 1;
+        trig_tag  = trig_tag_in;
       end
     end
     return out;
+  endfunction
+
+  function void arm(longint k, longint arm_timeout_in, bit cal);
+    in_flight   = 1;
+    arm_cycle   = k;
+    arm_timeout = arm_timeout_in;
+    disarmed    = 0;
+    last_arm    = k;
+    last_cal    = cal;
   endfunction
 endclass

@@ -6,6 +6,7 @@ package tb_kt_timebase_pkg;
   localparam longint NEVER = 64'sd1 <<< 60;
   localparam longint unsigned COARSE_MASK = (64'd1 << COARSE_W) - 1;
   localparam int unsigned REPORT_LIMIT = 40;
+  localparam longint CAL_SLOT = 64'd1 << CAL_SLOT_W;
 
   // what one channel shows in one cycle
   typedef struct packed {
@@ -16,6 +17,8 @@ package tb_kt_timebase_pkg;
     logic    tag_valid;
     kt_tag_t tag;
     logic    switch_now;
+    logic    cal_armed;
+    logic    cal_abort;
   } ch_out_t;
 
   typedef enum int {
@@ -26,26 +29,31 @@ package tb_kt_timebase_pkg;
   } signal_e;
 
   function automatic string tag_text(kt_tag_t tag);
-    return $sformatf("kind=%0d epoch=%0d gate=%0d boundary=%0b switch=%0b stop=%0b fall=%0b",
-                     tag.kind, tag.epoch, tag.gate, tag.boundary, tag.epoch_switch, tag.stop,
-                     tag.fall_edge);
+    return $sformatf(
+        "kind=%0d epoch=%0d gate=%0d boundary=%0b switch=%0b stop=%0b fall=%0b stream=%0b",
+        tag.kind, tag.epoch, tag.gate, tag.boundary, tag.epoch_switch, tag.stop, tag.fall_edge,
+        tag.stream);
   endfunction
 
   function automatic string out_text(ch_out_t out);
     string text;
-    text = $sformatf("arm=%0b fall=%0b cal=%0b disarm=%0b switch=%0b tag_valid=%0b", out.arm,
-                     out.fall, out.cal, out.disarm, out.switch_now, out.tag_valid);
+    text = $sformatf(
+        "arm=%0b fall=%0b cal=%0b disarm=%0b switch=%0b cal_armed=%0b cal_abort=%0b tag_valid=%0b",
+        out.arm, out.fall, out.cal, out.disarm, out.switch_now, out.cal_armed, out.cal_abort,
+        out.tag_valid);
     if (out.tag_valid) text = {text, " ", tag_text(out.tag)};
     return text;
   endfunction
 
   function automatic kt_ch_cfg_t make_cfg(int unsigned channel, bit enable, int unsigned sample,
-                                          int unsigned gate, int unsigned timeout, bit fall);
+                                          int unsigned gate, int unsigned timeout, bit fall,
+                                          bit stream = 0);
     kt_ch_cfg_t cfg;
     cfg            = '0;
     cfg.enable     = enable;
     cfg.mode       = MODE_RECIP;
     cfg.fall_edge  = fall;
+    cfg.stream     = stream;
     cfg.arm_source = ARM_OWN;
     cfg.partner    = CH_W'(channel);
     cfg.sample     = SAMPLE_W'(sample);
@@ -103,6 +111,14 @@ package tb_kt_timebase_pkg;
     int unsigned resets;
     int unsigned coarse_wraps;
     int unsigned commits;
+    int unsigned cal_slot_arms;
+    int unsigned cal_defer_arms;
+    int unsigned late_after_cal;
+    int unsigned cal_aborts;
+    int unsigned trig_arms;
+    int unsigned trig_ahead;
+    int unsigned joins;
+    int unsigned orphans;
 
     function new(string name);
       this.name = name;
@@ -130,6 +146,10 @@ package tb_kt_timebase_pkg;
                name, boundary_switches, switches_at_w2, boundaries_at_w1, deferred_switch_arms);
       $display("[%s] window held %0d resets %0d coarse wraps %0d", name, window_held, resets,
                coarse_wraps);
+      $display("[%s] calibration arms in slots %0d after deferred ticks %0d aborted %0d", name,
+               cal_slot_arms, cal_defer_arms, cal_aborts);
+      $display("[%s] triggered arms %0d ahead of a tick %0d joins %0d switches off a stopped partner %0d",
+               name, trig_arms, trig_ahead, joins, orphans);
     endfunction
   endclass
 
