@@ -179,6 +179,18 @@ class tb_env;
     return i < 0 ? NEVER : switch_log[channel][i];
   endfunction
 
+  function longint first_cal(int unsigned channel, longint from);
+    int i;
+    i = index_at(cal_log[channel], from);
+    return i < 0 ? NEVER : cal_log[channel][i];
+  endfunction
+
+  function longint first_abort(int unsigned channel, longint from);
+    int i;
+    i = index_at(abort_log[channel], from);
+    return i < 0 ? NEVER : abort_log[channel][i];
+  endfunction
+
   function kt_tag_t token_tag(int unsigned channel, longint at);
     int i;
     i = index_at(token_log[channel], at);

@@ -283,6 +283,332 @@ class tb_program;
     start_after_reset(first_tick);
   endtask
 
+
+  function int count_in(longint log[$], longint from, longint upto);
+    int n;
+    n = 0;
+    foreach (log[i]) if (log[i] >= from && log[i] <= upto) n++;
+    return n;
+  endfunction
+
+  task wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) wait_idle(c);
+  endtask
+
+  // Four channels at S = 96 while each in turn asks for calibration arms: every tick still
+  // arms in its own cycle, and calibration arms go only to the channel that asks.
+  task cal_four_at_96();
+    longint  w;
+    longint  start;
+    longint  finish;
+    longint  on_at[NUM_CH];
+    longint  off_at[NUM_CH];
+    longint  tick;
+    kt_tag_t tag;
+    int      late;
+
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) begin
+      env.set_shadow(c, make_cfg(c, 1, 96, 10, 2000, c[0], c[1]));
+      env.set_signal(c, SIGNAL_FAST, 96);
+    end
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    start = w + 3;
+    env.wait_until(start + 200);
+    for (int c = 0; c < NUM_CH; c++) begin
+      on_at[c] = env.now();
+      env.cal_want[c] = 1;
+      env.wait_cycles(1000);
+      env.cal_want[c] = 0;
+      off_at[c] = env.now();
+    end
+    finish = env.now();
+
+    late = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (tick = start; tick <= finish; tick += 96) begin
+        tag = env.arm_tag(c, tick);
+        if (env.first_arm(c, tick) != tick || tag.kind != TAG_MEAS) late++;
+      end
+      expect_that(count_in(env.cal_log[c], on_at[c], off_at[c] + 1) >= 40,
+                  $sformatf("channel %0d made only %0d calibration arms in 1000 cycles", c,
+                            count_in(env.cal_log[c], on_at[c], off_at[c] + 1)));
+      expect_that(count_in(env.cal_log[c], start, finish) ==
+                  count_in(env.cal_log[c], on_at[c], off_at[c] + 1),
+                  $sformatf("channel %0d calibrated while it did not ask", c));
+      tag = env.arm_tag(c, start + 96);
+      expect_that(tag.stream == c[1] && tag.fall_edge == c[0],
+                  $sformatf("channel %0d stream bit or edge in %s", c, tag_text(tag)));
+    end
+    expect_that(late == 0, $sformatf("%0d ticks did not arm in their own cycle", late));
+  endtask
+
+  // A channel that is never idle still calibrates: after a deferred tick one calibration arm
+  // goes first, and the late arm follows exactly FE_LATENCY + 4 cycles after it.
+  task cal_never_idle();
+    longint  from;
+    longint  upto;
+    longint  f;
+    longint  last_meas;
+    int      checked;
+    bit      deferred;
+    kt_tag_t tag;
+
+    env.set_signal(0, SIGNAL_SLOW, 200);
+    env.wait_cycles(400);
+    from = env.now();
+    env.cal_want[0] = 1;
+    env.wait_cycles(4000);
+    env.cal_want[0] = 0;
+    upto = env.now();
+    env.set_signal(0, SIGNAL_FAST, 96);
+    env.wait_cycles(800);
+
+    checked = 0;
+    foreach (env.cal_log[0][j]) begin
+      f = env.cal_log[0][j];
+      if (f < from || f > upto) continue;
+      last_meas = meas_before(0, f);
+      deferred = 0;
+      foreach (env.tick_log[0][k]) begin
+        if (env.tick_log[0][k] > last_meas && env.tick_log[0][k] <= f) deferred = 1;
+      end
+      if (!deferred) continue;
+      checked++;
+      tag = env.arm_tag(0, f + latency + 4);
+      expect_that(env.first_arm(0, f + 1) == f + latency + 4 && tag.kind == TAG_MEAS,
+                  $sformatf("late arm after the calibration arm in %0d came in %0d", f,
+                            env.first_arm(0, f + 1)));
+    end
+    expect_that(checked >= 5, $sformatf("only %0d calibration arms after deferred ticks",
+                                        checked));
+  endtask
+
+  // cycle of the last measurement arm before a given cycle
+  function longint meas_before(int unsigned channel, longint limit_cycle);
+    longint found;
+    found = -NEVER;
+    foreach (env.arm_log[channel][i]) begin
+      if (env.arm_log[channel][i] < limit_cycle && env.arm_tag_log[channel][i].kind == TAG_MEAS) begin
+        found = env.arm_log[channel][i];
+      end
+    end
+    return found;
+  endfunction
+
+  // A stop while a calibration arm is outstanding: cal_abort in the stop cycle, no second
+  // disarm, and the commit completes.
+  task cal_stop_outstanding();
+    longint  a;
+    longint  from;
+    longint  limit;
+    kt_tag_t tag;
+
+    from = env.now();
+    env.cal_want[1] = 1;
+    limit = from + 2000;
+    while (env.first_cal(1, from) == NEVER && env.now() < limit) env.wait_cycles(1);
+    a = env.first_cal(1, from);
+    expect_that(a == env.now(), "no calibration arm on channel 1 to stop");
+    env.set_shadow(1, make_cfg(1, 0, 96, 10, 2000, 0));
+    env.commit_at(a, 4'b0010);
+    epoch++;
+    env.wait_cycles(40);
+    env.cal_want[1] = 0;
+    expect_that(env.first_switch(1, a) == a + 2, "stop not in w + 2");
+    expect_that(env.first_abort(1, from) == a + 2,
+                $sformatf("cal_abort in %0d, expected %0d", env.first_abort(1, from), a + 2));
+    expect_that(env.first_disarm(1, a) == a + 1 && env.first_disarm(1, a + 2) > a + 2,
+                "calibration arm disarmed other than once in the cycle after it");
+    tag = env.token_tag(1, a + 2);
+    expect_that(tag.kind == TAG_SWITCH && tag.stop && tag.epoch == epoch,
+                $sformatf("stop token %s", tag_text(tag)));
+    wait_idle(1);
+  endtask
+
+  // Triggered arms take their tag from the trigger, go out as soon as the channel is free,
+  // and go ahead of a deferred tick.
+  task trigger_cases();
+    longint  tick;
+    longint  t;
+    kt_tag_t trig;
+    kt_tag_t tag;
+
+    wait_all_idle();
+    env.set_shadow(2, make_cfg(2, 1, 480, 2, 2000, 0));
+    env.set_signal(2, SIGNAL_FAST, 480);
+    env.commit_at(env.now() + 2, 4'b0100);
+    epoch++;
+    wait_idle(2);
+    env.wait_cycles(600);
+
+    // a free channel arms in the cycle after the trigger
+    tick = env.first_arm(2, env.now() - 480);
+    t    = tick + 200;
+    env.wait_until(t - 1);
+    trig              = '0;
+    trig.kind         = TAG_SWITCH;
+    trig.epoch        = epoch - 3;
+    trig.gate         = 32'h0001_0203;
+    trig.boundary     = 1;
+    trig.epoch_switch = 0;
+    trig.stop         = 1;
+    trig.fall_edge    = 1;
+    trig.stream       = 1;
+    env.trigger(2, trig);
+    env.wait_cycles(10);
+    tag = env.arm_tag(2, t + 1);
+    expect_that(env.first_arm(2, t) == t + 1 && env.arm_fall(2, t + 1),
+                $sformatf("triggered arm in %0d, expected %0d", env.first_arm(2, t), t + 1));
+    expect_that(tag.kind == TAG_MEAS && !tag.stop && tag.epoch == trig.epoch &&
+                tag.gate == trig.gate && tag.boundary && tag.fall_edge && tag.stream,
+                $sformatf("triggered arm tag %s", tag_text(tag)));
+
+    // a trigger while the tick's arm is outstanding waits for the response, and goes ahead
+    // of the next tick, which is deferred behind it
+    tick = next_on(tick, 480, env.now() + 2);
+    env.macro[2].forced_gap.push_back(480 - 3 - latency);
+    env.wait_until(tick + 5);
+    trig.epoch_switch = 1;
+    trig.boundary     = 0;
+    trig.fall_edge    = 0;
+    env.trigger(2, trig);
+    env.wait_until(tick + 600);
+    tag = env.arm_tag(2, env.first_arm(2, tick + 1));
+    expect_that(tag.epoch_switch && !tag.boundary && tag.epoch == trig.epoch,
+                $sformatf("trigger after the late response %s", tag_text(tag)));
+    expect_that(env.first_arm(2, tick + 1) < tick + 480 + 5 &&
+                env.first_arm(2, env.first_arm(2, tick + 1) + 1) > tick + 480,
+                "deferred tick did not follow the triggered arm");
+  endtask
+
+  // Pairs formed and broken by commits
+  task pair_cases();
+    longint  w;
+    longint  x;
+    kt_tag_t tag;
+    kt_ch_cfg_t cfg;
+    int      misses;
+
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_signal(c, SIGNAL_FAST, 96);
+    env.set_shadow(0, make_cfg(0, 1, 96, 10, 2000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 200, 5, 2000, 0));
+    env.set_shadow(2, make_cfg(2, 0, 480, 2, 2000, 0));
+    env.set_shadow(3, make_cfg(3, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(700);
+
+    // form a pair of two running channels on separate schedules: channel 1 joins channel 0
+    // at channel 0's switching boundary
+    env.set_shadow(0, make_cfg(0, 1, 120, 8, 2000, 0));
+    cfg            = make_cfg(1, 1, 200, 5, 2000, 1);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 0;
+    cfg.mode       = MODE_RATIO;
+    env.set_shadow(1, cfg);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    wait_idle(0);
+    wait_idle(1);
+    x = env.first_switch(0, w);
+    expect_that(env.first_switch(1, w) == x,
+                $sformatf("channel 1 joined in %0d, channel 0 switched in %0d",
+                          env.first_switch(1, w), x));
+    tag = env.arm_tag(1, env.first_arm(1, x));
+    expect_that(tag.boundary && tag.epoch_switch && tag.gate == 0 && tag.epoch == epoch &&
+                tag.fall_edge, $sformatf("channel 1 join arm %s", tag_text(tag)));
+    env.wait_until(x + 120 * 20);
+    misses = 0;
+    for (int j = 1; j < 20; j++) begin
+      tag = env.arm_tag(1, x + 120 * j);
+      if (env.first_arm(1, x + 120 * j) != x + 120 * j ||
+          tag.boundary != (j % 8 == 0) || tag.gate != j / 8) misses++;
+    end
+    expect_that(misses == 0, $sformatf("channel 1 missed %0d of channel 0's ticks", misses));
+
+    // a stopped channel joins a running one, at its switching boundary
+    cfg            = make_cfg(2, 1, 480, 2, 2000, 0);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 0;
+    env.set_shadow(2, cfg);
+    env.set_shadow(0, make_cfg(0, 1, 120, 8, 2000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0101);
+    epoch++;
+    wait_idle(0);
+    wait_idle(2);
+    x = env.first_switch(0, w);
+    expect_that(env.first_switch(2, w) == x && env.token_tag(2, w + 2).kind != TAG_SWITCH,
+                "stopped channel 2 did not join at channel 0's boundary without a token");
+
+    // break the pairs under load: channel 0 stops, channels 1 and 2 go back to their own
+    // schedules in the stop cycle
+    env.set_shadow(0, make_cfg(0, 0, 120, 8, 2000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 300, 4, 2000, 0));
+    env.set_shadow(2, make_cfg(2, 1, 250, 4, 2000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0111);
+    epoch++;
+    env.wait_until(w + 1000);
+    expect_that(env.first_switch(0, w) == w + 2, "channel 0 stop not in w + 2");
+    for (int c = 1; c < 3; c++) begin
+      x = env.first_arm(c, w + 2);
+      tag = env.arm_tag(c, x);
+      expect_that(env.first_switch(c, w) == w + 2 && tag.boundary && tag.epoch_switch &&
+                  tag.gate == 0, $sformatf("channel %0d after its partner stopped: switch %0d arm %0d %s",
+                                           c, env.first_switch(c, w), x, tag_text(tag)));
+      expect_that(env.first_arm(c, w + 3 + latency + 20) == w + 2 + (c == 1 ? 300 : 250),
+                  $sformatf("channel %0d own schedule after the break", c));
+    end
+
+    // a stopped channel starts and a running one joins it on its first tick, w + 3
+    wait_all_idle();
+    env.set_shadow(0, make_cfg(0, 1, 96, 10, 2000, 0));
+    cfg            = make_cfg(1, 1, 300, 4, 2000, 0);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 0;
+    env.set_shadow(1, cfg);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    wait_idle(0);
+    wait_idle(1);
+    expect_that(env.first_switch(0, w) == w + 2 && env.first_switch(1, w) == w + 3,
+                $sformatf("start and join in %0d and %0d, expected %0d and %0d",
+                          env.first_switch(0, w), env.first_switch(1, w), w + 2, w + 3));
+
+    // break a pair whose primary keeps running: both switch at its boundary
+    env.set_shadow(0, make_cfg(0, 1, 150, 7, 2000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 200, 5, 2000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    wait_idle(0);
+    wait_idle(1);
+    x = env.first_switch(0, w);
+    expect_that(x > w + 2 && env.first_switch(1, w) == x,
+                "pair broken at the primary's boundary: switches differ");
+    env.wait_until(x + 450);
+    expect_that(env.first_arm(1, x + 1) == x + 200, "channel 1 own schedule after the break");
+
+    // leave every channel stopped
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
   task random_phase(int unsigned commits);
     tb_settings_item   item;
     logic [NUM_CH-1:0] mask;
@@ -358,6 +684,11 @@ class tb_program;
 
   task main(int unsigned commits);
     directed();
+    cal_four_at_96();
+    cal_never_idle();
+    cal_stop_outstanding();
+    trigger_cases();
+    pair_cases();
     random_phase(commits);
     drain();
     require_cases();
