@@ -619,7 +619,7 @@ class tb_program;
     last_w = env.now();
     env.junk = 1;
     for (int unsigned i = 0; i < commits; i++) begin
-      env.wait_cycles($urandom_range(300, 1));
+      random_side_inputs($urandom_range(300, 1));
       if (i == commits / 2) begin
         env.junk = 0;
         env.request_reset(longint'($urandom_range(6, 2)));
@@ -647,6 +647,33 @@ class tb_program;
       env.commit_at(w, mask);
     end
     env.junk = 0;
+    for (int k = 0; k < NUM_CH; k++) env.cal_want[k] = 0;
+  endtask
+
+  // Wait some cycles while one channel at a time asks for calibration arms and triggers
+  // arrive now and then on running channels without one waiting.
+  task random_side_inputs(int unsigned cycles);
+    int unsigned c;
+    kt_tag_t     trig;
+    for (int unsigned i = 0; i < cycles; i++) begin
+      if ($urandom_range(199, 0) == 0) begin
+        for (int k = 0; k < NUM_CH; k++) env.cal_want[k] = 0;
+        if ($urandom_range(3, 0) != 0) env.cal_want[$urandom_range(NUM_CH - 1, 0)] = 1;
+      end
+      if ($urandom_range(63, 0) == 0) begin
+        c = $urandom_range(NUM_CH - 1, 0);
+        if (env.model[c].running && !env.model[c].trig_wait) begin
+          trig              = '0;
+          trig.epoch        = $urandom();
+          trig.gate         = $urandom();
+          trig.boundary     = $urandom_range(1, 0);
+          trig.fall_edge    = $urandom_range(1, 0);
+          trig.stream       = $urandom_range(1, 0);
+          env.trigger(c, trig);
+        end
+      end
+      env.wait_cycles(1);
+    end
   endtask
 
   task drain();
@@ -680,6 +707,14 @@ class tb_program;
     if (expect_window) expect_that(t.window_held > 0, "no arm held by the reset window");
     if (expect_rearm) expect_that(t.rearm_held > 0, "no arm held by the four-cycle rule");
     if (expect_wrap) expect_that(t.coarse_wraps > 0, "coarse count never wrapped");
+    expect_that(t.cal_slot_arms > 0, "no calibration arm in a slot");
+    expect_that(t.cal_defer_arms > 0, "no calibration arm after a deferred tick");
+    expect_that(t.late_after_cal > 0, "no late arm after a calibration arm");
+    expect_that(t.cal_aborts > 0, "no calibration arm aborted by a stop");
+    expect_that(t.trig_arms > 0, "no triggered arm");
+    expect_that(t.trig_ahead > 0, "no triggered arm ahead of a deferred tick");
+    expect_that(t.joins > 0, "no channel joined a partner");
+    expect_that(t.orphans > 0, "no channel switched off a stopped partner");
   endfunction
 
   task main(int unsigned commits);
