@@ -40,10 +40,9 @@ module kt_capture
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNKS = COARSE_W / CHUNK_W;
   localparam int unsigned COARSE_HIGH_W = COARSE_W - CHUNK_W;
-  // A calibration capture counts when its sample cycle is the arm cycle plus CAL_SAMPLE_OFFSET.
-  // Only one arm is outstanding at a time, so the low bits of the cycle are enough.
-  localparam int unsigned CAL_CYCLE_W = 8;
-  localparam logic [CAL_CYCLE_W-1:0] CAL_SAMPLE_OFFSET = CAL_CYCLE_W'(2);
+  // A calibration capture counts when its sample cycle is the arm cycle plus 2, that is when
+  // it is taken FE_LATENCY + 2 cycles after its tag was pushed.
+  localparam logic [COARSE_W-1:0] CAL_DUE_OFFSET = COARSE_W'(FE_LATENCY + 2);
 
   if (COARSE_W % CHUNK_W != 0 || FE_LATENCY >= 2 ** CHUNK_W) begin : g_chunk_check
     $error("kt_capture: the sample cycle subtraction needs whole 16-bit chunks");
@@ -58,6 +57,7 @@ module kt_capture
     kt_tag_t tag;
     logic    by_stop;
     logic    stop_behind;
+    logic    on_time;
     logic    spacing;
   } slot_t;
 
@@ -81,8 +81,7 @@ module kt_capture
 
   logic                        response_q;
 
-  logic    [  CAL_CYCLE_W-1:0] cal_due_q;
-  logic                        cal_on_time_q;
+  logic    [     COARSE_W-1:0] cal_due_q;
   logic                        spacing_held_q;
   logic                        cal_hit;
   logic                        stamp_spacing;
@@ -179,12 +178,12 @@ module kt_capture
 
   assign response_o = response_q;
 
-  // sample cycle that a calibration capture must have, from the cycle its arm's tag is pushed
+  // cycle in which a calibration capture must be taken to count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cal_due_q <= '0;
     end else if (tag_valid_i && tag_i.kind == TAG_CAL) begin
-      cal_due_q <= coarse_i[CAL_CYCLE_W-1:0] + CAL_SAMPLE_OFFSET;
+      cal_due_q <= coarse_i + CAL_DUE_OFFSET;
     end
   end
 
@@ -194,6 +193,7 @@ module kt_capture
     slot.tag     = head;
     slot.by_stop = accept && fe_empty_i && behind_is_stop;
     slot.stop_behind = accept && behind_is_stop;
+    slot.on_time = coarse_i == cal_due_q;
     slot.spacing = accept && !fe_empty_i && late;
   end
 
@@ -272,9 +272,8 @@ module kt_capture
 
   always_ff @(posedge clk_i) begin
     if (load_valid_q) begin
-      decode_q      <= load_q;
-      sample_q      <= sample;
-      cal_on_time_q <= sample[CAL_CYCLE_W-1:0] == cal_due_q;
+      decode_q <= load_q;
+      sample_q <= sample;
     end
     if (load_valid_q && !load_q.empty) begin
       binary_q <= binary;
@@ -300,7 +299,7 @@ module kt_capture
 
   // A calibration response makes no record, so a spacing flag it carries waits for the next
   // stamp of the channel.
-  assign cal_hit       = is_stamp && cal_on_time_q && !decode_q.stop_behind;
+  assign cal_hit       = is_stamp && decode_q.on_time && !decode_q.stop_behind;
   assign stamp_spacing = decode_q.spacing || spacing_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -65,6 +65,7 @@ module tb_kt_capture;
     .cap_valid_o(bus_a.cap_valid),
     .cap_o      (bus_a.cap),
     .cal_valid_o(bus_a.cal_valid),
+    .cal_hit_o  (bus_a.cal_hit),
     .cal_code_o (bus_a.cal_code)
   );
 
@@ -85,6 +86,7 @@ module tb_kt_capture;
     .cap_valid_o(bus_b.cap_valid),
     .cap_o      (bus_b.cap),
     .cal_valid_o(bus_b.cal_valid),
+    .cal_hit_o  (bus_b.cal_hit),
     .cal_code_o (bus_b.cal_code)
   );
 

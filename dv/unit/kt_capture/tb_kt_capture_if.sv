@@ -18,5 +18,6 @@ interface tb_kt_capture_if (
   logic                   cap_valid;
   kt_cap_t                cap;
   logic                   cal_valid;
+  logic                   cal_hit;
   logic    [  CODE_W-1:0] cal_code;
 endinterface

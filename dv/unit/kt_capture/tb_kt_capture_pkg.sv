@@ -166,6 +166,8 @@ package tb_kt_capture_pkg;
       boundary      = 1'($urandom());
       epoch_switch  = 1'($urandom());
       fall_edge     = 1'($urandom());
+      // half the calibration captures land in the one sample cycle that counts
+      if (cal && $urandom_range(1, 0) == 1) delay = 1;
     endfunction
   endclass
 
@@ -184,6 +186,7 @@ package tb_kt_capture_pkg;
     logic                cap_valid;
     kt_cap_t             cap;
     logic                cal_valid;
+    logic                cal_hit;
     logic [CODE_W-1:0]   cal_code;
   } capture_sample_t;
 
@@ -192,6 +195,7 @@ package tb_kt_capture_pkg;
     bit                cap_valid;
     kt_cap_t           cap;
     bit                cal_valid;
+    bit                cal_hit;
     logic [CODE_W-1:0] cal_code;
   } capture_expect_t;
 
@@ -201,6 +205,7 @@ package tb_kt_capture_pkg;
     nothing.cap_valid = 1'b0;
     nothing.cap       = '0;
     nothing.cal_valid = 1'b0;
+    nothing.cal_hit   = 1'b0;
     nothing.cal_code  = '0;
     return nothing;
   endfunction
@@ -222,6 +227,10 @@ package tb_kt_capture_pkg;
     int unsigned full_queue;
     int unsigned cal_codes;
     int unsigned cal_empties;
+    int unsigned cal_hits;
+    int unsigned cal_off_time;
+    int unsigned cal_stopped;
+    int unsigned spacing_held;
     int unsigned gray_wraps;
     int unsigned top_wraps;
     int unsigned discarded;
@@ -251,6 +260,9 @@ package tb_kt_capture_pkg;
     longint unsigned                   last_accept;
     bit                                have_accept;
     capture_expect_t                   expect_at[longint unsigned];
+    bit                                have_cal_arm;
+    logic            [   COARSE_W-1:0] cal_arm_coarse;
+    bit                                spacing_held;
 
     function new(int unsigned fe_latency, logic [COUNT_TOP_W-1:0] count_top_preset,
                  int unsigned spacing_cycles, capture_tally tally);
@@ -269,6 +281,8 @@ package tb_kt_capture_pkg;
       have_count  = 1'b0;
       count       = '0;
       have_accept = 1'b0;
+      have_cal_arm = 1'b0;
+      spacing_held = 1'b0;
     endfunction
 
     function logic [COUNT_W-1:0] last_count();
@@ -330,6 +344,10 @@ package tb_kt_capture_pkg;
 
       if (s.tag_valid) begin
         queue.push_back(s.tag);
+        if (s.tag.kind == TAG_CAL) begin
+          have_cal_arm   = 1'b1;
+          cal_arm_coarse = s.coarse;
+        end
       end
     endfunction
 
@@ -342,6 +360,7 @@ package tb_kt_capture_pkg;
       logic        [COUNT_W-1:0] extended;
       bit                        late;
       bit                        at_limit;
+      bit                        hit;
       int unsigned               code;
 
       if (queue.size() == 0 || queue[0].kind == TAG_SWITCH) begin
@@ -392,13 +411,18 @@ package tb_kt_capture_pkg;
 
       code = $countones(s.fe_taps);
       if (head.kind == TAG_CAL) begin
-        if (!s.fe_empty) begin
-          make_room(now + CAP_LATENCY);
-          expect_at[now+CAP_LATENCY].cal_valid = 1'b1;
-          expect_at[now+CAP_LATENCY].cal_code  = CODE_W'(code);
-        end else begin
-          tally.cal_empties++;
-        end
+        // a hit: non-empty, sample cycle = arm cycle + 2, and no stop token behind the arm
+        hit = !s.fe_empty && have_cal_arm && !stop_behind &&
+              s.coarse - COARSE_W'(fe_latency) == cal_arm_coarse + COARSE_W'(2);
+        make_room(now + CAP_LATENCY);
+        expect_at[now+CAP_LATENCY].cal_valid = 1'b1;
+        expect_at[now+CAP_LATENCY].cal_hit   = hit;
+        expect_at[now+CAP_LATENCY].cal_code  = hit ? CODE_W'(code) : '0;
+        if (s.fe_empty) tally.cal_empties++;
+        else if (hit) tally.cal_hits++;
+        else if (stop_behind) tally.cal_stopped++;
+        else tally.cal_off_time++;
+        if (late) spacing_held = 1'b1;
         return;
       end
 
@@ -418,7 +442,9 @@ package tb_kt_capture_pkg;
         rec.code      = CODE_W'(code);
         rec.count     = count;
         rec.overrange = code == TAPS;
-        rec.spacing   = late;
+        rec.spacing   = late || spacing_held;
+        if (spacing_held && !late) tally.spacing_held++;
+        spacing_held = 1'b0;
         if (at_limit) begin
           tally.spacing_edge_clear++;
         end
@@ -497,6 +523,8 @@ package tb_kt_capture_pkg;
       end
       tb_report::check(s.cal_valid === expected.cal_valid, $sformatf(
                        "%s: cal_valid_o %b, expected %b", name, s.cal_valid, expected.cal_valid));
+      tb_report::check(s.cal_hit === expected.cal_hit, $sformatf(
+                       "%s: cal_hit_o %b, expected %b", name, s.cal_hit, expected.cal_hit));
       if (s.cal_valid && expected.cal_valid) begin
         tb_report::check(s.cal_code === expected.cal_code, $sformatf(
                          "%s: cal_code_o %0d, expected %0d", name, s.cal_code, expected.cal_code));
@@ -558,6 +586,7 @@ package tb_kt_capture_pkg;
         s.cap_valid = vif.cap_valid;
         s.cap       = vif.cap;
         s.cal_valid = vif.cal_valid;
+        s.cal_hit   = vif.cal_hit;
         s.cal_code  = vif.cal_code;
         scoreboard.compare(s);
         model.step(s);
@@ -912,6 +941,17 @@ package tb_kt_capture_pkg;
         item.spacing_target = spacing_cycles + 2;
         driver.run_item(item);
       end
+
+      // a late calibration hit, then an empty response and a token: the flag waits for the
+      // next stamp, and the stamp after that is clear
+      item                = plain(1'b1, 1'b0, SHAPE_THERMO, 45, 7);
+      item.spacing_target = spacing_cycles + 5;
+      driver.run_item(item);
+      driver.run_item(plain(1'b0, 1'b1, SHAPE_THERMO, 0, 0));
+      item               = plain(1'b0, 1'b0, SHAPE_THERMO, 46, 7);
+      item.tokens_before = 1;
+      driver.run_item(item);
+      driver.run_item(plain(1'b0, 1'b0, SHAPE_THERMO, 47, 7));
     endtask
 
     task tokens();
@@ -937,6 +977,18 @@ package tb_kt_capture_pkg;
       item        = plain(1'b1, 1'b1, SHAPE_THERMO, 0, 0);
       item.delay  = 2;
       item.behind = BEHIND_STOP;
+      driver.run_item(item);
+      // calibration captures in the counted sample cycle, one cycle early and late, and one
+      // with a stop token behind it
+      for (int delay = 0; delay < 3; delay++) begin
+        item       = plain(1'b1, 1'b0, SHAPE_BUBBLES, 70 + delay, 3);
+        item.delay = delay;
+        driver.run_item(item);
+      end
+      item               = plain(1'b1, 1'b0, SHAPE_THERMO, 80, 3);
+      item.delay         = 1;
+      item.behind        = BEHIND_STOP;
+      item.behind_offset = 0;
       driver.run_item(item);
       // empty response of a timeout, no token
       driver.run_item(plain(1'b0, 1'b1, SHAPE_THERMO, 0, 0));
@@ -1064,6 +1116,9 @@ package tb_kt_capture_pkg;
       need(tally.bubbles, "snapshots with bubbles");
       need(tally.cal_codes, "calibration codes");
       need(tally.cal_empties, "empty calibration responses");
+      need(tally.cal_hits, "calibration hits");
+      need(tally.cal_off_time, "calibration captures outside the counted sample cycle");
+      need(tally.cal_stopped, "calibration captures with a stop token behind the arm");
       need(tally.gray_wraps, "Gray count wraps");
       need(tally.discarded, "responses discarded after reset");
       need(tally.fastest, "responses at the fastest legal rate");
@@ -1075,6 +1130,7 @@ package tb_kt_capture_pkg;
       if (spacing_cycles <= 2000) begin
         need(tally.spacing, "records flagged for spacing");
         need(tally.spacing_edge_clear, "stamps exactly at the spacing limit");
+        need(tally.spacing_held, "spacing flags carried from a calibration response");
         need(tally.late_first, "first responses after reset later than the spacing limit");
         need(tally.top_wraps, "48-bit count wraps");
       end
