@@ -349,8 +349,8 @@ Calibration arms
 
 One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
 sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
-tag has kind calibration, the channel's epoch and gate index, and every flag
-and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
+tag has kind calibration and the channel's epoch, with gate index zero and
+every flag and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
 macro then returns the capture only when its sample cycle is a + 2, the first
 sample cycle that an arm in cycle a can have, and an empty response
 otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
@@ -362,7 +362,10 @@ calibration arm in slot a when all of these hold:
 
 * ``cal_want[c]`` is high in cycle a - 1;
 * the channel is free in cycle a, with no deferred tick, no token pushed in
-  cycle a and no trigger waiting;
+  cycle a and no trigger waiting (a trigger in cycle a - 1 counts as
+  waiting);
+* no commit that makes the channel follow a partner has reached it and is
+  waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * the channel does not take triggered arms while it runs: it is not in pulse
@@ -373,17 +376,20 @@ So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
 is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
-conditions above hold for cycle f (the deferred tick aside), the deferred
-tick is neither a boundary nor a switch, and the channel's previous arm was
-a measurement arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
+conditions above hold for cycle f (the deferred tick aside, and f need not
+be a slot), the deferred tick is neither a boundary nor a switch, and the
+channel's previous arm was not a calibration arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
 exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
-Boundary arms and triggered arms never wait for a calibration arm. The first
-tick after a start can fall in the span of a calibration arm on a stopped
-channel, and is then deferred like any tick of a channel that is not free.
+Boundary arms and triggered arms never wait for a calibration arm, with one
+exception. A commit can reach a channel after a calibration arm has gone out,
+and then the first tick after a start, a join or the switch of a channel
+whose partner stops can fall in that arm's span. Such a tick is deferred
+like any tick of a channel that is not free.
 
-A stop that switches in cycle w + 2 while a calibration arm is outstanding
-pulses ``cal_abort[c]`` in w + 2, and kt_calib abandons the run without a
-swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
+A stop token pushed while a calibration arm is outstanding (the stop of a
+running channel, or a commit that leaves a stopped channel off) pulses
+``cal_abort[c]`` in that cycle, w + 2, and kt_calib abandons the run without
+a swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
 w + 2 when that is the same cycle, so the stop drives no second disarm. Its
 stop token follows the calibration response, which comes with ``cal_hit``
 low, and the stop completes as usual.
