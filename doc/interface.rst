@@ -681,18 +681,76 @@ come from the channel's schedule or from another channel's edges.
 
 Raw streaming (mode 6) produces no results, only stream records.
 
-kt_lsq sum widths
------------------
+Regression sums
+---------------
+
+kt_lsq keeps the exact sums N, Sx, St, Sxx, Sxt and Stt of the open regression
+gate of every channel. kt_seq hands it one sample per stamp on
+``lsq_valid[c]``, with x and t offset from the gate's first stamp. A sample
+carries up to three actions, which are carried out in this order:
+
+=======  =====================================================================
+Action   Effect on the channel's sums
+=======  =====================================================================
+add      N += 1, Sx += x, St += t, Sxx += x^2, Sxt += x t, Stt += t^2
+close    the sums, after the add, leave as one job for kt_fin
+open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
+=======  =====================================================================
+
+A boundary stamp carries all three, so it is the last sample of one gate and
+the first of the next, and gates follow one another without dead time. A stop
+or a no-signal event closes without an add, and an edge change closes and
+opens without one. A sample with no action is ignored, and an add or a close
+before the channel's first open is an upstream error that an assertion
+catches. Time interval mode uses the same unit with x = 0 and t the measured
+interval, so its job carries N, St and Stt.
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
 1000 * 96 * 10^6 * 2^16 < 2^53. The sums therefore need N: 31 bits,
 Sx: 39 + 30 = 69, St: 53 + 30 = 83, Sxx: 78 + 30 = 108, Sxt: 92 + 30 = 122
-and Stt: 106 + 30 = 136 bits. These are the widths of kt_lsq's accumulators.
-Four channels are accumulated at 4 M samples/s in total, time-shared, with no
-stage longer than a 16x16 multiply or a 32-bit add. The boundary sample is
-the last sample of one gate and the first of the next, and a closing gate's
-sums are handed to kt_fin while the next gate accumulates.
+and Stt: 106 + 30 = 136 bits, and these are the widths of the accumulators.
+
+The job is a ``kt_fin_job_t`` whose meta is the closing sample's
+``lsq_meta`` with kind JOB_LSQ, and whose operands hold ``kt_lsq_sums_t`` in
+the low bits:
+
+==========  ========  =====
+Field       Bits      Width
+==========  ========  =====
+n           30:0      31
+sx          99:31     69
+st          182:100   83
+sxx         290:183   108
+sxt         412:291   122
+stt         548:413   136
+(zero)      575:549   27
+==========  ========  =====
+
+The four channels share one engine. Each sample waits in its channel's queue
+of four entries, and a round-robin arbiter starts one sample at a time. Three
+16x16 multipliers form x^2, x t and t^2 from 16-bit limbs, one partial
+product per cycle, and the accumulators then add 32 bits per cycle with a
+registered carry while the multipliers already work on the next sample. A
+sample with an add occupies the multipliers for 18 cycles, so the unit takes
+5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
+
+The queue cannot overflow while each channel sends at most 3 + floor(W / 96)
+samples in any window of W cycles, which is one sample per 96 cycles with
+bursts of three. The arbiter serves a waiting channel at least once every 72
+cycles, so at most three samples wait, and an assertion guards the queue.
+
+A job leaves 27 cycles after the valid of its closing sample when the unit
+is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
+above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
+waiting, then 27 cycles). Jobs of one channel leave in the order of their
+closing samples. A reset abandons every open gate and every queued sample.
+
+``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
+the sums that an open loads, and a product keeps the default (N = 1, every
+other sum 0). The unit testbench sets it close to the top of every width, so
+that gates of a few samples at the largest x and t end with every sum at its
+all-ones value.
 
 Arithmetic budget
 -----------------

@@ -215,6 +215,10 @@ package kt_pkg;
   localparam int unsigned LSQ_SXX_W = 108;
   localparam int unsigned LSQ_SXT_W = 122;
   localparam int unsigned LSQ_STT_W = 136;
+  localparam int unsigned LSQ_LIMB_W = 16;
+  localparam int unsigned LSQ_CHUNK_W = 32;
+  localparam int unsigned LSQ_CHUNKS = (LSQ_STT_W + LSQ_CHUNK_W - 1) / LSQ_CHUNK_W;
+  localparam int unsigned LSQ_CHUNK_INDEX_W = 3;
 
   // one sample of a channel into the regression sums
   typedef struct packed {

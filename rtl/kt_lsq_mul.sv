@@ -1,0 +1,135 @@
+`include "kt_assert.svh"
+
+// Limb-serial multiplier of the regression sums. One 16x16 partial product is formed per
+// cycle, in column order, and each column is added to the carry of the column below, so every
+// finished column leaves one 16-bit digit of the product. The operands are read from the
+// cycle after start_i until busy_o falls, and must hold still meanwhile.
+module kt_lsq_mul
+  import kt_pkg::*;
+#(
+  parameter int unsigned A_LIMBS = 3,
+  parameter int unsigned B_LIMBS = 4
+) (
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic                                    start_i,
+  input  logic [          A_LIMBS*LSQ_LIMB_W-1:0] a_i,
+  input  logic [          B_LIMBS*LSQ_LIMB_W-1:0] b_i,
+  output logic                                    busy_o,
+  output logic [(A_LIMBS+B_LIMBS)*LSQ_LIMB_W-1:0] product_o
+);
+
+  localparam int unsigned LIMB_W = LSQ_LIMB_W;
+  localparam int unsigned INDEX_W = 4;
+  localparam int unsigned COLUMNS = A_LIMBS + B_LIMBS - 1;
+  localparam int unsigned PRODUCT_W = (A_LIMBS + B_LIMBS) * LIMB_W;
+  // a column holds at most min(A, B) partial products plus the carry of the one below
+  localparam int unsigned COLUMN_W = 2 * LIMB_W + 4;
+
+  localparam logic [INDEX_W-1:0] A_LAST = INDEX_W'(A_LIMBS - 1);
+  localparam logic [INDEX_W-1:0] B_LAST = INDEX_W'(B_LIMBS - 1);
+  localparam logic [INDEX_W-1:0] COLUMN_LAST = INDEX_W'(COLUMNS - 1);
+
+  logic                 issue_q;
+  logic [  INDEX_W-1:0] column_q;
+  logic [  INDEX_W-1:0] a_index_q;
+  logic [  INDEX_W-1:0] b_index;
+  logic [  INDEX_W-1:0] a_first_next;
+  logic [  INDEX_W-1:0] a_last;
+  logic                 column_end;
+  logic                 product_end;
+  logic [   LIMB_W-1:0] a_limb;
+  logic [   LIMB_W-1:0] b_limb;
+
+  logic                 partial_valid_q;
+  logic                 partial_column_end_q;
+  logic                 partial_end_q;
+  logic [  INDEX_W-1:0] partial_column_q;
+  logic [ 2*LIMB_W-1:0] partial_q;
+
+  logic [ COLUMN_W-1:0] column_sum_q;
+  logic [ COLUMN_W-1:0] column_sum;
+  logic [PRODUCT_W-1:0] product_q;
+
+  // partial product order
+  assign b_index      = column_q - a_index_q;
+  assign a_last       = (column_q < A_LAST) ? column_q : A_LAST;
+  assign a_first_next = (column_q + 1'b1 > B_LAST) ? column_q + 1'b1 - B_LAST : '0;
+  assign column_end   = a_index_q == a_last;
+  assign product_end  = column_end && column_q == COLUMN_LAST;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q   <= 1'b0;
+      column_q  <= '0;
+      a_index_q <= '0;
+    end else if (start_i) begin
+      issue_q   <= 1'b1;
+      column_q  <= '0;
+      a_index_q <= '0;
+    end else if (issue_q) begin
+      if (product_end) begin
+        issue_q <= 1'b0;
+      end else if (column_end) begin
+        column_q  <= column_q + 1'b1;
+        a_index_q <= a_first_next;
+      end else begin
+        a_index_q <= a_index_q + 1'b1;
+      end
+    end
+  end
+
+  // 16x16 multiply
+  assign a_limb = a_i[a_index_q*LIMB_W+:LIMB_W];
+  assign b_limb = b_i[b_index*LIMB_W+:LIMB_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_valid_q      <= 1'b0;
+      partial_column_end_q <= 1'b0;
+      partial_end_q        <= 1'b0;
+      partial_column_q     <= '0;
+    end else begin
+      partial_valid_q      <= issue_q;
+      partial_column_end_q <= column_end;
+      partial_end_q        <= product_end;
+      partial_column_q     <= column_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    partial_q <= a_limb * b_limb;
+  end
+
+  // column sums and digits
+  assign column_sum = column_sum_q + COLUMN_W'(partial_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_sum_q <= '0;
+    end else if (start_i || (partial_valid_q && partial_end_q)) begin
+      column_sum_q <= '0;
+    end else if (partial_valid_q) begin
+      column_sum_q <= partial_column_end_q ? column_sum >> LIMB_W : column_sum;
+    end
+  end
+
+  // The last column also leaves the top digit, which holds its carry.
+  always_ff @(posedge clk_i) begin
+    if (partial_valid_q && partial_column_end_q) begin
+      product_q[partial_column_q*LIMB_W+:LIMB_W] <= column_sum[LIMB_W-1:0];
+      if (partial_end_q) begin
+        product_q[PRODUCT_W-LIMB_W+:LIMB_W] <= column_sum[2*LIMB_W-1:LIMB_W];
+      end
+    end
+  end
+
+  assign busy_o    = issue_q || partial_valid_q;
+  assign product_o = product_q;
+
+  `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
+  `KT_ASSERT(top_digit_fits,
+             (partial_valid_q && partial_end_q) |-> column_sum[COLUMN_W-1:2*LIMB_W] == '0)
+  `KT_ASSERT_KNOWN(busy_known, busy_o)
+
+endmodule
