@@ -763,21 +763,91 @@ digit-recurrence units, each retiring two quotient bits per cycle, fed from
 one queue of 16 jobs. A job arriving at a full queue would be an upstream
 design error, and an assertion guards it. Results leave in job order.
 
-Statistics (not built yet)
---------------------------
+Block statistics
+----------------
 
-kt_stats takes one value per gate result (the deviation in frequency and
-ratio modes, the mean interval in time interval, dn in totalize) and keeps
-exact sums of v, v^2 and (v_k+1 - v_k)^2, with minimum and maximum, over a
-block of BLOCK gates. Mean, standard deviation and non-overlapping Allan
-deviation are finished by kt_fin. Only full-length gates with valid data
-enter a block. A gate result flagged partial, no-signal, short, gap, no-data
-or spacing, and any epoch change, closes the current block early (flagged
-partial), and the next clean gate starts a new block. We do this because one
-short gate's deviation is orders of magnitude larger than that of a full
-gate, and it would dominate the block's Allan deviation without a flag. A
-block closed with fewer than two gates gives a result flagged no-data and
-sends no job to kt_fin.
+kt_stats takes one value v from every gate result of kt_fin and keeps, per
+channel, the exact sums of v, v^2 and (v_k+1 - v_k)^2 with the minimum and
+maximum over a block of BLOCK gates. kt_fin finishes the mean, the standard
+deviation and the non-overlapping Allan deviation from them.
+
+==========================================  =================================================
+Mode of the gate                            v
+==========================================  =================================================
+0 reciprocal, 1 regression, 2 ratio         deviation, signed 64-bit with 48 fraction bits
+5 gated totalize                            delta_count, a positive integer below 2^48
+3 time interval, 4 pulse width, 6 raw       none, so these modes give no statistics
+==========================================  =================================================
+
+Time interval and pulse width carry their means only as binary64 in the
+result record, so no exact sum can be formed from them.
+
+A gate is *clean* when none of the flags partial, no-signal, no-data, short,
+gap and spacing is set. A clean gate of a mode with statistics enters its
+channel's block, and the first one starts the block and fixes its epoch,
+mode, first gate index, open_ts and length (the gate's ``result_block``). A
+block closes when it holds BLOCK gates. It closes early, flagged partial,
+when a gate result of the channel does not enter it (it is not clean, or its
+mode has no statistics) or comes from another epoch, and the next clean gate
+starts a new block. We do this because one short gate's deviation is orders
+of magnitude larger than that of a full gate, and it would dominate the
+block's Allan deviation without a flag. Note that kt_stats sees an epoch
+change only in the results, so a block that a switch of a running channel
+interrupts closes when the first result of the new epoch arrives. A stop or
+an edge change closes it with the old epoch's last gate, which is flagged.
+
+Every closed block leaves as one job of kind JOB_STATS. A block of fewer than
+two gates is flagged no-data and its operands are zero, so kt_fin does no
+arithmetic on it but still writes the statistics result. The job's meta holds
+the block's own fields:
+
+=============  ==================================================================
+Meta field     Value
+=============  ==================================================================
+channel, mode  those of the block's gates
+epoch          the block's epoch
+gate           gate index of the block's first gate
+flags          partial when closed early, no-data below two gates, and uncal, clamp
+               and saturated when any gate of the block carried them
+samples        k, the number of gates in the block
+open_ts        open_ts of the block's first gate
+block          the block length setting of its gates
+others         zero (reserved, delta_count, delta_time, ftb, nominal)
+=============  ==================================================================
+
+The operands hold ``kt_stats_ops_t`` in the low bits. With v_1 to v_k the
+values of the block's gates in order:
+
+======  =========  =====  ===============================================================
+Field   Bits       Width  Meaning
+======  =========  =====  ===============================================================
+k       16:0       17     gates in the block, 2 to 65,536
+sv      96:17      80     sum of v_i, two's complement
+svv     240:97     144    sum of v_i^2
+sdd     386:241    146    sum of (v_i+1 - v_i)^2 over i = 1 to k - 1
+min     450:387    64     smallest v_i, two's complement
+max     514:451    64     largest v_i, two's complement
+(zero)  575:515    61
+======  =========  =====  ===============================================================
+
+For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
+
+The four channels share one engine behind a queue of eight gate results. A
+result that only closes a block takes one cycle of the engine, and one that
+enters a block takes 27, because v^2 and the square of the step are formed
+from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
+job of a block closed early leaves 3 cycles after the valid of the result
+that closes it, and that of a full block 28 cycles after its last gate's
+result, when the queue is empty. kt_fin delivers at most one result per
+cycle, and flagged results are taken at that rate. Clean gates come from
+kt_fin's arithmetic, which sustains far less than one gate job per 27
+cycles, so the queue drains between bursts, and an assertion guards it.
+
+kt_stats returns the statistics reservation of every named channel
+(``stats_release[c]``) in the cycle after that channel's marker, and sends
+its block jobs unreserved. The block that a commit closes waits for a gate
+result that kt_fin writes up to 1,000 cycles after the commit completes, so
+it cannot be sent within 16 cycles of completion.
 
 Calibration (not built yet)
 ---------------------------

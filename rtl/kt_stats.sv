@@ -1,0 +1,400 @@
+`include "kt_assert.svh"
+
+// Block statistics of the four channels. Every gate result waits in one queue, and a single
+// engine takes them in turn: it closes the channel's block early where the result is flagged
+// or from a new epoch, and adds a clean gate's value v, v^2 and the square of its step from
+// the previous gate to the channel's exact sums. A block that reaches its length, or is closed
+// early, leaves as one job for the final arithmetic.
+module kt_stats
+  import kt_pkg::*;
+(
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      result_valid_i,
+  input  kt_result_t                result_i,
+  input  logic        [BLOCK_W-1:0] result_block_i,
+  input  logic        [ NUM_CH-1:0] marker_i,
+  output logic                      job_valid_o,
+  output kt_fin_job_t               job_o,
+  output logic        [ NUM_CH-1:0] release_o
+);
+
+  // Results come from kt_fin one a cycle at most. A result that enters no block takes one
+  // cycle here and a clean one 27, far below kt_fin's sustained rate of gate jobs.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned LIMBS = DEV_W / LSQ_LIMB_W;
+  localparam int unsigned SQUARE_W = 2 * DEV_W;
+  localparam int unsigned WIDE_W = LSQ_CHUNKS * LSQ_CHUNK_W;
+  localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_LAST = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS - 1);
+
+  typedef struct packed {
+    logic [CH_W-1:0]       channel;
+    kt_mode_e              mode;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [DEV_W-1:0]      value;
+    logic [TS_W-1:0]       open_ts;
+    logic [BLOCK_W-1:0]    block;
+  } entry_t;
+
+  // what a block keeps besides its sums
+  typedef struct packed {
+    kt_mode_e              mode;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    logic [TS_W-1:0]       open_ts;
+    logic [BLOCK_W-1:0]    block;
+    logic                  uncal;
+    logic                  clamp;
+    logic                  saturated;
+  } block_info_t;
+
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_DECIDE,
+    STEP_ABS,
+    STEP_MUL,
+    STEP_ACC,
+    STEP_DONE
+  } step_e;
+
+  logic                                                   push;
+  entry_t                                                 result_entry;
+  logic                                                   queued;
+  entry_t                                                 queued_entry;
+  logic                                                   pop;
+
+  step_e                                                  step_q;
+  entry_t                                                 work_q;
+  logic          [              DEV_W:0]                  step_value_q;
+  logic          [            DEV_W-1:0]                  abs_value_q;
+  logic          [            DEV_W-1:0]                  abs_step_q;
+  logic          [LSQ_CHUNK_INDEX_W-1:0]                  chunk_q;
+  logic          [                  1:0]                  mul_busy;
+  logic          [         SQUARE_W-1:0]                  value_square;
+  logic          [         SQUARE_W-1:0]                  step_square;
+
+  logic          [           NUM_CH-1:0]                  block_open_q;
+  block_info_t   [           NUM_CH-1:0]                  info_q;
+  logic          [           NUM_CH-1:0][    BLOCK_W-1:0] count_q;
+  logic          [           NUM_CH-1:0][      DEV_W-1:0] min_q;
+  logic          [           NUM_CH-1:0][      DEV_W-1:0] max_q;
+  logic          [           NUM_CH-1:0][      DEV_W-1:0] previous_q;
+
+  logic          [           NUM_CH-1:0][ STATS_SV_W-1:0] sum_v;
+  logic          [           NUM_CH-1:0][STATS_SVV_W-1:0] sum_vv;
+  logic          [           NUM_CH-1:0][STATS_SDD_W-1:0] sum_dd;
+
+  logic                                                   has_stats;
+  logic                                                   clean;
+  logic                                                   close_early;
+  logic                                                   enter;
+  logic                                                   start_block;
+  logic                                                   adding;
+  logic                                                   close_full;
+  logic                                                   emit;
+  logic          [             CH_W-1:0]                  channel;
+  logic          [           WIDE_W-1:0]                  wide_value;
+  logic          [           WIDE_W-1:0]                  wide_value_square;
+  logic          [           WIDE_W-1:0]                  wide_step_square;
+  logic          [      LSQ_CHUNK_W-1:0]                  addend_v;
+  logic          [      LSQ_CHUNK_W-1:0]                  addend_vv;
+  logic          [      LSQ_CHUNK_W-1:0]                  addend_dd;
+
+  logic                                                   job_valid_q;
+  kt_fin_job_t                                            job_q;
+  kt_stats_ops_t                                          ops;
+  kt_job_t                                                meta;
+  logic          [           NUM_CH-1:0]                  release_q;
+
+  // the value of each mode; time interval, pulse width and raw streaming have none
+  always_comb begin
+    result_entry = '{
+        channel: result_i.header.channel,
+        mode: result_i.header.mode,
+        epoch: result_i.epoch,
+        gate: result_i.gate,
+        flags: result_i.header.flags,
+        value: result_i.deviation,
+        open_ts: result_i.open_ts,
+        block: result_block_i
+    };
+    if (result_i.header.mode == MODE_TOTAL) begin
+      result_entry.value = result_i.delta_count;
+    end
+  end
+
+  assign push = result_valid_i && result_i.header.kind == RESULT_GATE;
+
+  logic unused_result;
+  assign unused_result = ^{result_i.delta_time, result_i.value1, result_i.value0, result_i.samples};
+
+  kt_lsq_queue #(
+    .DEPTH(QUEUE_DEPTH),
+    .WIDTH($bits(entry_t))
+  ) u_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (push),
+    .entry_i(result_entry),
+    .pop_i  (pop),
+    .valid_o(queued),
+    .entry_o(queued_entry)
+  );
+
+  // a result that enters no block leaves the engine in one cycle
+  assign pop = queued && (step_q == STEP_IDLE || (step_q == STEP_DECIDE && !enter));
+  assign channel = work_q.channel;
+
+  // which gates enter a block and which close it
+  assign has_stats = work_q.mode == MODE_RECIP || work_q.mode == MODE_LSQ
+      || work_q.mode == MODE_RATIO || work_q.mode == MODE_TOTAL;
+  assign clean = !(work_q.flags.partial || work_q.flags.no_signal || work_q.flags.no_data
+      || work_q.flags.short_gate || work_q.flags.gap || work_q.flags.spacing);
+  assign enter = has_stats && clean;
+  assign close_early = step_q == STEP_DECIDE && block_open_q[channel]
+      && (!enter || work_q.epoch != info_q[channel].epoch);
+  assign start_block = step_q == STEP_DECIDE && enter && (!block_open_q[channel] || close_early);
+  assign adding = step_q == STEP_ACC;
+  assign close_full = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
+  assign emit = close_early || close_full;
+
+  // engine steps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q  <= STEP_IDLE;
+      chunk_q <= '0;
+    end else begin
+      unique case (step_q)
+        STEP_IDLE: begin
+          if (queued) step_q <= STEP_DECIDE;
+        end
+        STEP_DECIDE: begin
+          if (enter) step_q <= STEP_ABS;
+          else if (!queued) step_q <= STEP_IDLE;
+        end
+        STEP_ABS:  step_q <= STEP_MUL;
+        STEP_MUL: begin
+          chunk_q <= '0;
+          if (mul_busy == '0) step_q <= STEP_ACC;
+        end
+        STEP_ACC: begin
+          chunk_q <= chunk_q + 1'b1;
+          if (chunk_q == CHUNK_LAST) step_q <= STEP_DONE;
+        end
+        STEP_DONE: step_q <= STEP_IDLE;
+        default:   step_q <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      work_q <= queued_entry;
+    end
+    // the first gate of a block has no step
+    if (step_q == STEP_DECIDE) begin
+      step_value_q <= start_block ? '0 : {work_q.value[DEV_W-1], work_q.value}
+          - {previous_q[channel][DEV_W-1], previous_q[channel]};
+      abs_value_q <= work_q.value[DEV_W-1] ? -work_q.value : work_q.value;
+    end
+    if (step_q == STEP_ABS) begin
+      abs_step_q <= step_value_q[DEV_W] ? DEV_W'(-step_value_q) : DEV_W'(step_value_q);
+    end
+  end
+
+  // squares of |v| and of |v - v_prev|, which fit 64 bits
+  kt_lsq_mul #(
+    .A_LIMBS(LIMBS),
+    .B_LIMBS(LIMBS)
+  ) u_mul_value (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (step_q == STEP_ABS),
+    .a_i      (abs_value_q),
+    .b_i      (abs_value_q),
+    .busy_o   (mul_busy[0]),
+    .product_o(value_square)
+  );
+
+  kt_lsq_mul #(
+    .A_LIMBS(LIMBS),
+    .B_LIMBS(LIMBS)
+  ) u_mul_step (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (step_q == STEP_ABS),
+    .a_i      (abs_step_q),
+    .b_i      (abs_step_q),
+    .busy_o   (mul_busy[1]),
+    .product_o(step_square)
+  );
+
+  // chunked sums
+  assign wide_value        = WIDE_W'($signed(work_q.value));
+  assign wide_value_square = WIDE_W'(value_square);
+  assign wide_step_square  = WIDE_W'(step_square);
+
+  always_comb begin
+    addend_v  = '0;
+    addend_vv = '0;
+    addend_dd = '0;
+    if (adding) begin
+      addend_v  = wide_value[chunk_q*LSQ_CHUNK_W+:LSQ_CHUNK_W];
+      addend_vv = wide_value_square[chunk_q*LSQ_CHUNK_W+:LSQ_CHUNK_W];
+      addend_dd = wide_step_square[chunk_q*LSQ_CHUNK_W+:LSQ_CHUNK_W];
+    end
+  end
+
+  kt_lsq_acc #(
+    .WIDTH (STATS_SV_W),
+    .SIGNED(1'b1)
+  ) u_acc_v (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .channel_i(channel),
+    .add_i    (adding),
+    .chunk_i  (chunk_q),
+    .addend_i (addend_v),
+    .open_i   (start_block),
+    .sum_o    (sum_v)
+  );
+
+  kt_lsq_acc #(
+    .WIDTH(STATS_SVV_W)
+  ) u_acc_vv (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .channel_i(channel),
+    .add_i    (adding),
+    .chunk_i  (chunk_q),
+    .addend_i (addend_vv),
+    .open_i   (start_block),
+    .sum_o    (sum_vv)
+  );
+
+  kt_lsq_acc #(
+    .WIDTH(STATS_SDD_W)
+  ) u_acc_dd (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .channel_i(channel),
+    .add_i    (adding),
+    .chunk_i  (chunk_q),
+    .addend_i (addend_dd),
+    .open_i   (start_block),
+    .sum_o    (sum_dd)
+  );
+
+  // block state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_open_q <= '0;
+    end else begin
+      if (close_early || close_full) begin
+        block_open_q[channel] <= 1'b0;
+      end
+      if (start_block) begin
+        block_open_q[channel] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_block) begin
+      info_q[channel] <= '{
+          mode: work_q.mode,
+          epoch: work_q.epoch,
+          gate: work_q.gate,
+          open_ts: work_q.open_ts,
+          block: work_q.block,
+          uncal: 1'b0,
+          clamp: 1'b0,
+          saturated: 1'b0
+      };
+      count_q[channel] <= '0;
+      min_q[channel] <= work_q.value;
+      max_q[channel] <= work_q.value;
+    end
+    if (adding && chunk_q == '0) begin
+      count_q[channel]          <= count_q[channel] + 1'b1;
+      info_q[channel].uncal     <= info_q[channel].uncal || work_q.flags.uncal;
+      info_q[channel].clamp     <= info_q[channel].clamp || work_q.flags.clamp;
+      info_q[channel].saturated <= info_q[channel].saturated || work_q.flags.saturated;
+      if ($signed(work_q.value) < $signed(min_q[channel])) min_q[channel] <= work_q.value;
+      if ($signed(work_q.value) > $signed(max_q[channel])) max_q[channel] <= work_q.value;
+    end
+    if (step_q == STEP_DONE) begin
+      previous_q[channel] <= work_q.value;
+    end
+  end
+
+  // job of a closing block; fewer than two gates give a no-data result without operands
+  always_comb begin
+    ops = '{
+        max: max_q[channel],
+        min: min_q[channel],
+        sdd: sum_dd[channel],
+        svv: sum_vv[channel],
+        sv: sum_v[channel],
+        k: count_q[channel]
+    };
+    meta = '0;
+    meta.kind = JOB_STATS;
+    meta.channel = channel;
+    meta.mode = info_q[channel].mode;
+    meta.epoch = info_q[channel].epoch;
+    meta.gate = info_q[channel].gate;
+    meta.flags.partial = close_early;
+    meta.flags.no_data = count_q[channel] < BLOCK_W'(2);
+    meta.flags.uncal = info_q[channel].uncal;
+    meta.flags.clamp = info_q[channel].clamp;
+    meta.flags.saturated = info_q[channel].saturated;
+    meta.samples = SAMPLES_W'(count_q[channel]);
+    meta.open_ts = info_q[channel].open_ts;
+    meta.block = info_q[channel].block;
+    if (meta.flags.no_data) begin
+      ops = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+    end else begin
+      job_valid_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit) begin
+      job_q.meta     <= meta;
+      job_q.operands <= OPERAND_W'(ops);
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o       = job_q;
+
+  // The block that a commit closes waits for a gate result that comes after the commit has
+  // completed, so the reservation goes back with the channel's marker and the job is sent
+  // unreserved.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= marker_i;
+    end
+  end
+
+  assign release_o = release_q;
+
+  `KT_ASSERT_NEVER(two_closes, close_early && close_full)
+  `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
+  `KT_ASSERT(
+      block_setting_in_range,
+      start_block |-> (work_q.block >= BLOCK_W'(BLOCK_MIN) && work_q.block <= BLOCK_W'(BLOCK_MAX)))
+  `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
+
+endmodule
