@@ -36,6 +36,12 @@ rtl/kt_seq_queue.sv
 rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
 
+// regression sums
+rtl/kt_lsq_queue.sv
+rtl/kt_lsq_mul.sv
+rtl/kt_lsq_acc.sv
+rtl/kt_lsq.sv
+
 // final arithmetic
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv
@@ -44,5 +50,8 @@ rtl/kt_fin_div.sv
 rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv
+
+// block statistics
+rtl/kt_stats.sv
 
 rtl/kt_top.sv

@@ -162,8 +162,7 @@ module kt_top
     .fin_free_i         (fin_free),
     .fin_reserved_enq_i (fin_reserved_enq),
     .seq_release_i      (seq_release),
-    // Until the statistics unit exists, its reservation is returned with the marker.
-    .stats_release_i    (marker),
+    .stats_release_i    (stats_release),
     .result_valid_i     (result_valid),
     .result_i           (result)
   );
@@ -252,6 +251,17 @@ module kt_top
     .no_signal_o   (no_signal)
   );
 
+  // regression sums
+  kt_lsq u_lsq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .lsq_valid_i  (lsq_valid),
+    .lsq_sample_i (lsq_sample),
+    .lsq_meta_i   (lsq_meta),
+    .job_valid_o  (lsq_job_valid),
+    .job_o        (lsq_job)
+  );
+
   // final arithmetic
   kt_fin u_fin (
     .clk_i          (clk_i),
@@ -262,6 +272,19 @@ module kt_top
     .reserved_enq_o (fin_reserved_enq),
     .result_valid_o (result_valid),
     .result_o       (result)
+  );
+
+  // block statistics
+  kt_stats u_stats (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .result_valid_i (result_valid),
+    .result_i       (result),
+    .result_block_i (result_block),
+    .marker_i       (marker),
+    .job_valid_o    (stats_job_valid),
+    .job_o          (stats_job),
+    .release_o      (stats_release)
   );
 
   // AXI write master idle
