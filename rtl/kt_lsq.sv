@@ -30,7 +30,8 @@ module kt_lsq
   localparam int unsigned XX_W = 2 * X_LIMBS * LIMB_W;
   localparam int unsigned XT_W = (X_LIMBS + T_LIMBS) * LIMB_W;
   localparam int unsigned TT_W = 2 * T_LIMBS * LIMB_W;
-  localparam int unsigned WIDE_W = LSQ_CHUNKS * LSQ_CHUNK_W;
+  // chunk selects stay in range for every index
+  localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_FINISH = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS);
 
   typedef struct packed {

@@ -21,20 +21,22 @@ module kt_lsq_acc
 
   localparam int unsigned CHUNKS = (WIDTH + LSQ_CHUNK_W - 1) / LSQ_CHUNK_W;
   localparam int unsigned PADDED_W = CHUNKS * LSQ_CHUNK_W;
+  // every chunk index selects inside this width
+  localparam int unsigned SELECT_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] TOP_CHUNK = LSQ_CHUNK_INDEX_W'(CHUNKS - 1);
 
   logic [     NUM_CH-1:0][WIDTH-1:0] sum_q;
   logic                              carry_q;
   logic                              carry_in;
-  logic [   PADDED_W-1:0]            padded;
+  logic [   SELECT_W-1:0]            padded;
   logic [LSQ_CHUNK_W-1:0]            chunk_old;
   logic [  LSQ_CHUNK_W:0]            chunk_sum;
-  logic [   PADDED_W-1:0]            padded_new;
+  logic [   SELECT_W-1:0]            padded_new;
   logic                              in_range;
 
   assign in_range  = chunk_i <= TOP_CHUNK;
   assign carry_in  = (chunk_i != '0) && carry_q;
-  assign padded    = SIGNED ? PADDED_W'($signed(sum_q[channel_i])) : PADDED_W'(sum_q[channel_i]);
+  assign padded    = SIGNED ? SELECT_W'($signed(sum_q[channel_i])) : SELECT_W'(sum_q[channel_i]);
   assign chunk_old = in_range ? padded[chunk_i*LSQ_CHUNK_W+:LSQ_CHUNK_W] : '0;
   assign chunk_sum = {1'b0, chunk_old} + {1'b0, addend_i} + (LSQ_CHUNK_W + 1)'(carry_in);
 
@@ -63,6 +65,9 @@ module kt_lsq_acc
   end
 
   assign sum_o = sum_q;
+
+  logic unused_padding;
+  assign unused_padding = ^padded_new[SELECT_W-1:PADDED_W];
 
   // Sums never leave their width. A signed sum drops the carry out of its top chunk, and its
   // bits above the width must repeat its sign.

@@ -21,6 +21,7 @@ module kt_lsq_mul
 
   localparam int unsigned LIMB_W = LSQ_LIMB_W;
   localparam int unsigned INDEX_W = 4;
+  localparam int unsigned SELECT_W = (1 << INDEX_W) * LIMB_W;
   localparam int unsigned COLUMNS = A_LIMBS + B_LIMBS - 1;
   localparam int unsigned PRODUCT_W = (A_LIMBS + B_LIMBS) * LIMB_W;
   // a column holds at most min(A, B) partial products plus the carry of the one below
@@ -79,9 +80,14 @@ module kt_lsq_mul
     end
   end
 
-  // 16x16 multiply
-  assign a_limb = a_i[a_index_q*LIMB_W+:LIMB_W];
-  assign b_limb = b_i[b_index*LIMB_W+:LIMB_W];
+  // 16x16 multiply; the limb selects are padded so that every index stays in range
+  logic [SELECT_W-1:0] a_padded;
+  logic [SELECT_W-1:0] b_padded;
+
+  assign a_padded = SELECT_W'(a_i);
+  assign b_padded = SELECT_W'(b_i);
+  assign a_limb   = a_padded[a_index_q*LIMB_W+:LIMB_W];
+  assign b_limb   = b_padded[b_index*LIMB_W+:LIMB_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

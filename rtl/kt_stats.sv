@@ -24,7 +24,8 @@ module kt_stats
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned LIMBS = DEV_W / LSQ_LIMB_W;
   localparam int unsigned SQUARE_W = 2 * DEV_W;
-  localparam int unsigned WIDE_W = LSQ_CHUNKS * LSQ_CHUNK_W;
+  // chunk selects stay in range for every index
+  localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_LAST = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS - 1);
 
   typedef struct packed {
