@@ -1,11 +1,13 @@
 `include "kt_assert.svh"
 
-// One regression sum for every channel, added 32 bits per cycle with a registered carry
+// One exact sum for every channel, added 32 bits per cycle with a registered carry
 module kt_lsq_acc
   import kt_pkg::*;
 #(
   parameter int unsigned             WIDTH      = 69,
-  parameter logic        [WIDTH-1:0] OPEN_VALUE = '0
+  parameter logic        [WIDTH-1:0] OPEN_VALUE = '0,
+  // two's complement sum, whose addends are sign-extended over every chunk
+  parameter bit                      SIGNED     = 1'b0
 ) (
   input  logic                                    clk_i,
   input  logic                                    rst_ni,
@@ -19,20 +21,22 @@ module kt_lsq_acc
 
   localparam int unsigned CHUNKS = (WIDTH + LSQ_CHUNK_W - 1) / LSQ_CHUNK_W;
   localparam int unsigned PADDED_W = CHUNKS * LSQ_CHUNK_W;
+  // every chunk index selects inside this width
+  localparam int unsigned SELECT_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] TOP_CHUNK = LSQ_CHUNK_INDEX_W'(CHUNKS - 1);
 
   logic [     NUM_CH-1:0][WIDTH-1:0] sum_q;
   logic                              carry_q;
   logic                              carry_in;
-  logic [   PADDED_W-1:0]            padded;
+  logic [   SELECT_W-1:0]            padded;
   logic [LSQ_CHUNK_W-1:0]            chunk_old;
   logic [  LSQ_CHUNK_W:0]            chunk_sum;
-  logic [   PADDED_W-1:0]            padded_new;
+  logic [   SELECT_W-1:0]            padded_new;
   logic                              in_range;
 
   assign in_range  = chunk_i <= TOP_CHUNK;
   assign carry_in  = (chunk_i != '0) && carry_q;
-  assign padded    = PADDED_W'(sum_q[channel_i]);
+  assign padded    = SIGNED ? SELECT_W'($signed(sum_q[channel_i])) : SELECT_W'(sum_q[channel_i]);
   assign chunk_old = in_range ? padded[chunk_i*LSQ_CHUNK_W+:LSQ_CHUNK_W] : '0;
   assign chunk_sum = {1'b0, chunk_old} + {1'b0, addend_i} + (LSQ_CHUNK_W + 1)'(carry_in);
 
@@ -62,12 +66,17 @@ module kt_lsq_acc
 
   assign sum_o = sum_q;
 
-  // sums never leave their width
-  logic [PADDED_W-WIDTH:0] spill;
-  assign spill = {chunk_sum[LSQ_CHUNK_W], padded_new[PADDED_W-1:WIDTH]};
+  logic unused_padding;
+  assign unused_padding = ^padded_new[SELECT_W-1:PADDED_W];
 
-  `KT_ASSERT(sum_fits, (add_i && chunk_i == TOP_CHUNK) |-> spill == '0)
-  `KT_ASSERT(nothing_above_top, (add_i && !in_range) |-> (addend_i == '0 && !carry_in))
+  // Sums never leave their width. A signed sum drops the carry out of its top chunk, and its
+  // bits above the width must repeat its sign.
+  logic [PADDED_W-WIDTH:0] spill;
+  assign spill = SIGNED ? {padded_new[PADDED_W-1:WIDTH-1]}
+                        : {chunk_sum[LSQ_CHUNK_W], padded_new[PADDED_W-1:WIDTH]};
+
+  `KT_ASSERT(sum_fits, (add_i && chunk_i == TOP_CHUNK) |-> (spill == '0 || (SIGNED && spill == '1)))
+  `KT_ASSERT(nothing_above_top, (add_i && !in_range && !SIGNED) |-> (addend_i == '0 && !carry_in))
   `KT_ASSERT_NEVER(open_during_add, open_i && add_i)
 
 endmodule

@@ -52,4 +52,7 @@ rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv
 
+// block statistics
+rtl/kt_stats.sv
+
 rtl/kt_top.sv
