@@ -696,42 +696,34 @@ Other gate modes
 
 These modes report a deviation of 0.
 
-Time interval A to B (mode 3). A and B are both armed on A's tick. The first
-B stamp at or after ts_A + holdoff * 2^16 pairs with A, and B is re-armed
-after each B capture that lands before that. Where B's event count shows
-that B edges were skipped across that window (B faster than one edge per
-re-arm time, about 7 cycles), the measurement is ambiguous: it is left out,
-counted, and the result is flagged ambiguous. kt_lsq sums the measured
-intervals d = ts_B - ts_A (in T/65536) as samples with x = 0 and t = d, so N
-is the number of measurements used, St their sum and Stt the sum of their
-squares (Sx, Sxx and Sxt are zero). Then
+Time interval A to B (mode 3). kt_lsq sums the intervals d = ts_B - ts_A
+(in T/65536) that were used as samples with x = 0 and t = d, after the zero
+placeholder sample of the gate's opening stamp. So M = N - 1 intervals were
+used, St is their sum and Stt the sum of their squares, and Sx, Sxx and Sxt
+are zero. Then
 
-* value0 = St / (N * F * 2^16), the mean interval in seconds;
-* value1 = sqrt((N Stt - St^2) / (N (N - 1) F^2 2^32)), the sample standard
-  deviation (divisor N - 1) in seconds, +0.0 for N = 1;
-* delta_count = measurements used, samples = measurements left out as
-  ambiguous, delta_time and open_ts = minimum and maximum interval in
-  T/65536, all copied from the job.
+* value0 = St / (M * F * 2^16), the mean interval in seconds;
+* value1 = sqrt((M Stt - St^2) / (M (M - 1) F^2 2^32)), the sample standard
+  deviation (divisor M - 1) in seconds, which is +0.0 for M = 1;
+* delta_count, samples, delta_time and open_ts are copied from the job (used
+  and ambiguous interval counts, minimum and maximum interval).
 
-Pulse width and duty (mode 4). Each tick arms the rising edge, then the next
-falling edge, then the next rising edge. kt_seq removes the whole input
-periods between the captures using the event counts and sends kt_pulse_ops_t
-with n pulses, sum_width and sum_period, both in T/65536. Then value0 =
-sum_width / (n * F * 2^16), the mean width in seconds, and value1 =
-sum_width / sum_period, the mean duty.
+Pulse width and duty (mode 4). The job carries kt_pulse_ops_t: n whole input
+periods, and sum_width (signed) and sum_period in T/65536, as kt_seq forms
+them. Then value0 = sum_width / (n * F * 2^16), the mean width in seconds,
+and value1 = sum_width / sum_period, the mean duty. Both take the sign of
+sum_width.
 
-Gated totalize (mode 5). delta_count = dn and delta_time = dt of the gate;
-value0 = dn as binary64 (always exact) and value1 = dt / (F * 2^16) in
-seconds. The gate can come from the channel's schedule or from another
-channel's edges.
+Gated totalize (mode 5). value0 = dn as binary64 (always exact) and value1 =
+dt / (F * 2^16) in seconds.
 
 Raw streaming (mode 6) produces no results, only stream records.
 
 Zero operands
 ~~~~~~~~~~~~~
 
-A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0 and
-+Inf when n > 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
+A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0, and
+an infinity of the sign of n when n is not 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
 when X = 0, and saturates high (2^63 - 1, flagged saturated) when X > 0 and
 Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
 +Inf and deviation -2^48. kt_seq never sends a reciprocal job with dt = 0,
@@ -785,11 +777,43 @@ Arithmetic budget
 
 kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
-boundary closes every block after each gate. A regression job needs about
-315 quotient bits and a block job about 385. kt_fin therefore has two
-digit-recurrence units, each retiring two quotient bits per cycle, fed from
-one queue of 16 jobs. A job arriving at a full queue would be an upstream
-design error, and an assertion guards it. Results leave in job order.
+boundary closes every block after each gate. Jobs from kt_seq, kt_lsq and
+kt_stats enter one queue of 16 entries in arrival order, up to three in a
+cycle (kt_seq's first, then kt_lsq's, then kt_stats'), and are handed in that
+order to four recurrence units. Results leave in job order, so each channel's
+results leave in the order its gates and blocks closed.
+
+A unit runs one whole job. It forms the exact operands with a multiplier
+that takes one row of twelve 16x16 products per cycle and an adder of one
+64-bit piece per cycle, divides with two quotient bits per cycle, and takes
+a square root with one root bit per cycle. A binary64 quotient needs 56
+quotient bits, the deviation 66, and a root 112 quotient bits and 56 root
+bits, so a regression job takes 346 recurrence bits and a statistics job 392.
+With the operand steps, a unit is busy for these times (cycles from a job's
+arrival to its result with an empty queue, measured by
+``make test TESTS=kt_fin``):
+
+==========================  ======
+Job                         Cycles
+==========================  ======
+reciprocal (mode 0)         171
+regression (mode 1)         466
+ratio (mode 2)              184
+time interval (mode 3)      275
+pulse width (mode 4)        116
+totalize (mode 5)           97
+statistics block            369
+pass-through or no-data     7
+==========================  ======
+
+At full load a 960-cycle window brings four regression and four statistics
+jobs, 4 * 466 + 4 * 369 = 3,340 unit cycles of the 3,840 that four units
+offer (87 %). The eight jobs of a window can arrive together, so four wait
+for at most one job time and the queue holds at most 8 ordinary jobs, which
+leaves the other 8 entries for reservations. The kt_fin unit testbench runs
+24 windows at full load and measures a worst occupancy of 8. A job arriving
+at a full queue would be an upstream design error, and an assertion in kt_fin
+guards it.
 
 Statistics (not built yet)
 --------------------------
@@ -902,4 +926,5 @@ the marker is emitted. kt_seq hands a gate job to kt_fin 2 to 9 cycles after
 the closing record. From the response cycle (or token pop) to the
 sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job.
+kt_fin's queue holds no other job. kt_fin's part of that is the job time in
+the table of the arithmetic budget, from the job's arrival to its result.
