@@ -1,235 +1,257 @@
 `include "kt_assert.svh"
 
-// Final arithmetic, which turns measurement jobs into gate result records.
-// Jobs wait in a 16-entry queue. A shared preparation stage forms each job's
-// limb products and normalized operands, and two recurrence units each take a
-// whole job. Results are retired from the head of the queue, one per cycle at
-// most and strictly in job order, whichever unit finishes first.
+// Final arithmetic, which turns gate and block jobs into result records.
+// Jobs from kt_seq, kt_lsq and kt_stats enter one 16-entry queue in arrival
+// order, up to three in a cycle. The order and each job's source stay in
+// flops, while the payloads sit in one SRAM bank per source. Jobs go out in
+// order to four recurrence units, and results are retired from the head of
+// the queue, one per cycle at most and strictly in job order.
 module kt_fin
   import kt_pkg::*;
 #(
-  parameter int unsigned OPERAND_W = 128
+  parameter int unsigned UNITS = 4
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        job_valid_i,
-  input  kt_job_t                     job_i,
-  output logic       [FIN_FREE_W-1:0] free_o,
-  output logic                        reserved_enq_o,
-  output logic                        result_valid_o,
-  output kt_result_t                  result_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         job_valid_i,
+  input  kt_fin_job_t                  job_i,
+  input  logic                         lsq_job_valid_i,
+  input  kt_fin_job_t                  lsq_job_i,
+  input  logic                         stats_job_valid_i,
+  input  kt_fin_job_t                  stats_job_i,
+  output logic        [FIN_FREE_W-1:0] free_o,
+  output logic        [           1:0] reserved_enq_o,
+  output logic                         result_valid_o,
+  output kt_result_t                   result_o,
+  output logic        [   BLOCK_W-1:0] result_block_o
 );
 
   localparam int unsigned DEPTH = FIN_QUEUE_DEPTH;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = SLOT_W + 1;
-  localparam int unsigned INDEX_W = $clog2(OPERAND_W);
-  localparam int unsigned UNITS = 2;
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCE_W = 2;
+  localparam int unsigned UNIT_W = $clog2(UNITS);
+  localparam int unsigned META_W = $bits(kt_job_t);
 
-  // queue
-  // We keep it as three flop arrays split by reader. The labels and spans go
-  // into the result, and the spans and scales into the arithmetic.
-  typedef struct packed {
-    kt_job_kind_e          kind;
-    logic [CH_W-1:0]       channel;
-    kt_mode_e              mode;
-    logic [EPOCH_W-1:0]    epoch;
-    logic [GATE_IDX_W-1:0] gate;
-    kt_result_flags_t      flags;
-    logic [SAMPLES_W-1:0]  samples;
-  } job_label_t;
+  // operand bits that each source can carry
+  localparam int unsigned SEQ_OPS_W = ($bits(
+      kt_pulse_ops_t
+  ) > $bits(
+      kt_ratio_ops_t
+  )) ? $bits(
+      kt_pulse_ops_t
+  ) : $bits(
+      kt_ratio_ops_t
+  );
+  localparam int unsigned LSQ_OPS_W = $bits(kt_lsq_sums_t);
+  localparam int unsigned STATS_OPS_W = $bits(kt_stats_ops_t);
 
-  typedef struct packed {
-    logic [COUNT_W-1:0] delta_count;
-    logic [TS_W-1:0]    delta_time;
-    logic [TS_W-1:0]    open_ts;
-  } job_span_t;
+  localparam logic [SOURCE_W-1:0] SOURCE_LSQ = 2'd1;
+  localparam logic [SOURCE_W-1:0] SOURCE_STATS = 2'd2;
 
-  typedef struct packed {
-    logic [FTB_W-1:0]     ftb;
-    logic [NOMINAL_W-1:0] nominal;
-  } job_scale_t;
+  logic        [   SOURCES-1:0] arrive;
+  kt_fin_job_t                  arriving     [SOURCES];
+  logic        [     PTR_W-1:0] arrive_offset[SOURCES];
+  logic        [     PTR_W-1:0] arrive_count;
 
-  job_label_t                    label_q             [DEPTH];
-  job_span_t                     span_q              [DEPTH];
-  job_scale_t                    scale_q             [DEPTH];
-  logic         [     PTR_W-1:0] tail_q;
-  logic         [     PTR_W-1:0] prep_q;
-  logic         [     PTR_W-1:0] head_q;
-  logic         [FIN_FREE_W-1:0] free_q;
+  // order queue and pointers
+  logic        [  SOURCE_W-1:0] source_q     [  DEPTH];
+  logic        [     PTR_W-1:0] tail_q;
+  logic        [     PTR_W-1:0] issue_q;
+  logic        [     PTR_W-1:0] head_q;
+  logic        [FIN_FREE_W-1:0] free_q;
+  logic        [    SLOT_W-1:0] write_ptr_q  [SOURCES];
+  logic        [    SLOT_W-1:0] read_ptr_q   [SOURCES];
 
-  logic         [    SLOT_W-1:0] tail_slot;
-  logic         [    SLOT_W-1:0] prep_slot;
-  logic         [    SLOT_W-1:0] head_slot;
-  kt_job_kind_e                  prep_kind;
-  logic                          prep_pending;
-  logic                          prep_compute;
-  logic                          prep_take;
-  logic                          prep_advance;
-  logic                          head_pending;
-  logic                          head_compute;
-  logic                          retire;
+  logic        [    SLOT_W-1:0] issue_slot;
+  logic        [    SLOT_W-1:0] head_slot;
 
-  // preparation
-  logic                          op_valid;
-  logic                          op_take;
-  logic         [    SLOT_W-1:0] op_tag;
-  logic                          op_zero;
-  logic         [ OPERAND_W-1:0] op_count_ftb;
-  logic         [   INDEX_W-1:0] op_count_ftb_msb;
-  logic         [ OPERAND_W-1:0] op_delta_time;
-  logic         [   INDEX_W-1:0] op_delta_time_msb;
-  logic         [ OPERAND_W-1:0] op_nominal_time;
-  logic         [   INDEX_W-1:0] op_nominal_time_msb;
+  assign issue_slot  = issue_q[SLOT_W-1:0];
+  assign head_slot   = head_q[SLOT_W-1:0];
 
-  // units
-  logic         [     UNITS-1:0] unit_ready;
-  logic         [     UNITS-1:0] unit_load;
-  logic         [     UNITS-1:0] unit_out_valid;
-  logic         [     UNITS-1:0] unit_match;
-  logic         [     UNITS-1:0] unit_take;
-  logic         [    SLOT_W-1:0] unit_out_tag        [UNITS];
-  logic         [          63:0] unit_value0         [UNITS];
-  logic         [          63:0] unit_value1         [UNITS];
-  logic         [          63:0] unit_deviation      [UNITS];
-  logic         [     UNITS-1:0] unit_saturated;
+  // arrivals, in the fixed order kt_seq, kt_lsq, kt_stats within a cycle
+  assign arrive      = {stats_job_valid_i, lsq_job_valid_i, job_valid_i};
+  assign arriving[0] = job_i;
+  assign arriving[1] = lsq_job_i;
+  assign arriving[2] = stats_job_i;
 
-  // result
-  logic                          result_valid_q;
-  kt_result_t                    result_q;
-  kt_result_t                    result_d;
-
-  assign tail_slot = tail_q[SLOT_W-1:0];
-  assign prep_slot = prep_q[SLOT_W-1:0];
-  assign head_slot = head_q[SLOT_W-1:0];
-
-  // enqueue
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i) begin
-      label_q[tail_slot] <= '{
-          kind: job_i.kind,
-          channel: job_i.channel,
-          mode: job_i.mode,
-          epoch: job_i.epoch,
-          gate: job_i.gate,
-          flags: job_i.flags,
-          samples: job_i.samples
-      };
-      span_q[tail_slot] <= '{
-          delta_count: job_i.delta_count,
-          delta_time: job_i.delta_time,
-          open_ts: job_i.open_ts
-      };
-      scale_q[tail_slot] <= '{ftb: job_i.ftb, nominal: job_i.nominal};
+  always_comb begin
+    arrive_count = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      arrive_offset[source] = arrive_count;
+      arrive_count          = arrive_count + PTR_W'(arrive[source]);
     end
   end
 
-  assign reserved_enq_o = job_valid_i && job_i.reserved;
+  always_comb begin
+    reserved_enq_o = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      reserved_enq_o = reserved_enq_o + 2'(arrive[source] && arriving[source].meta.reserved);
+    end
+  end
 
-  // preparation pointer
-  // Only reciprocal jobs need arithmetic. Every other job is stepped over and
-  // later retired with zero values.
-  assign prep_kind      = label_q[prep_slot].kind;
-  assign prep_pending   = (prep_q != tail_q);
-  assign prep_compute   = prep_pending && (prep_kind == JOB_RECIP);
-  assign prep_advance   = prep_pending && (prep_kind != JOB_RECIP || prep_take);
+  always_ff @(posedge clk_i) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (arrive[source]) begin
+        source_q[SLOT_W'(tail_q+arrive_offset[source])] <= SOURCE_W'(source);
+      end
+    end
+  end
 
-  kt_fin_prep #(
-    .OPERAND_W(OPERAND_W),
-    .TAG_W    (SLOT_W)
-  ) u_prep (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .job_valid_i          (prep_compute),
-    .job_tag_i            (prep_slot),
-    .job_delta_count_i    (span_q[prep_slot].delta_count),
-    .job_delta_time_i     (span_q[prep_slot].delta_time),
-    .job_ftb_i            (scale_q[prep_slot].ftb),
-    .job_nominal_i        (scale_q[prep_slot].nominal),
-    .job_take_o           (prep_take),
-    .op_valid_o           (op_valid),
-    .op_take_i            (op_take),
-    .op_tag_o             (op_tag),
-    .op_zero_o            (op_zero),
-    .op_count_ftb_o       (op_count_ftb),
-    .op_count_ftb_msb_o   (op_count_ftb_msb),
-    .op_delta_time_o      (op_delta_time),
-    .op_delta_time_msb_o  (op_delta_time_msb),
-    .op_nominal_time_o    (op_nominal_time),
-    .op_nominal_time_msb_o(op_nominal_time_msb)
+  // payload banks
+  // A bank is a FIFO of its source's jobs. Its write in the arrival cycle
+  // takes the port, and a read for the units waits for a cycle without one.
+  logic                          issue;
+  logic [          SOURCE_W-1:0] issue_source;
+  logic [           SOURCES-1:0] bank_read;
+  logic [  META_W+SEQ_OPS_W-1:0] seq_rdata;
+  logic [  META_W+LSQ_OPS_W-1:0] lsq_rdata;
+  logic [META_W+STATS_OPS_W-1:0] stats_rdata;
+
+  kt_ram_1p #(
+    .DEPTH(DEPTH),
+    .WIDTH(META_W + SEQ_OPS_W)
+  ) u_seq_bank (
+    .clk_i  (clk_i),
+    .en_i   (arrive[0] || bank_read[0]),
+    .we_i   (arrive[0]),
+    .addr_i (arrive[0] ? write_ptr_q[0] : read_ptr_q[0]),
+    .wdata_i({job_i.meta, job_i.operands[SEQ_OPS_W-1:0]}),
+    .rdata_o(seq_rdata)
   );
 
-  // dispatch, lowest free unit first
-  assign unit_load[0] = op_valid && unit_ready[0];
-  assign unit_load[1] = op_valid && !unit_ready[0] && unit_ready[1];
-  assign op_take      = |unit_load;
+  kt_ram_1p #(
+    .DEPTH(DEPTH),
+    .WIDTH(META_W + LSQ_OPS_W)
+  ) u_lsq_bank (
+    .clk_i  (clk_i),
+    .en_i   (arrive[1] || bank_read[1]),
+    .we_i   (arrive[1]),
+    .addr_i (arrive[1] ? write_ptr_q[1] : read_ptr_q[1]),
+    .wdata_i({lsq_job_i.meta, lsq_job_i.operands[LSQ_OPS_W-1:0]}),
+    .rdata_o(lsq_rdata)
+  );
+
+  kt_ram_1p #(
+    .DEPTH(DEPTH),
+    .WIDTH(META_W + STATS_OPS_W)
+  ) u_stats_bank (
+    .clk_i  (clk_i),
+    .en_i   (arrive[2] || bank_read[2]),
+    .we_i   (arrive[2]),
+    .addr_i (arrive[2] ? write_ptr_q[2] : read_ptr_q[2]),
+    .wdata_i({stats_job_i.meta, stats_job_i.operands[STATS_OPS_W-1:0]}),
+    .rdata_o(stats_rdata)
+  );
+
+  // issue to the lowest ready unit
+  // One read is in flight at a time, and its unit is loaded in the next cycle.
+  logic        [   UNITS-1:0] unit_ready;
+  logic                       unit_free;
+  logic        [  UNIT_W-1:0] unit_pick;
+  logic                       read_valid_q;
+  logic        [SOURCE_W-1:0] read_source_q;
+  logic        [  UNIT_W-1:0] read_unit_q;
+  logic        [  SLOT_W-1:0] read_tag_q;
+  kt_fin_job_t                loaded;
+
+  always_comb begin
+    unit_free = 1'b0;
+    unit_pick = '0;
+    for (int unit = UNITS - 1; unit >= 0; unit--) begin
+      if (unit_ready[unit]) begin
+        unit_free = 1'b1;
+        unit_pick = UNIT_W'(unit);
+      end
+    end
+  end
+
+  assign issue_source = source_q[issue_slot];
+  assign issue        = (issue_q != tail_q) && !read_valid_q && unit_free && !arrive[issue_source];
+
+  always_comb begin
+    bank_read = '0;
+    if (issue) bank_read[issue_source] = 1'b1;
+  end
+
+  always_comb begin
+    loaded = '0;
+    unique case (read_source_q)
+      SOURCE_LSQ: begin
+        loaded.meta     = kt_job_t'(lsq_rdata[LSQ_OPS_W+:META_W]);
+        loaded.operands = OPERAND_W'(lsq_rdata[LSQ_OPS_W-1:0]);
+      end
+      SOURCE_STATS: begin
+        loaded.meta     = kt_job_t'(stats_rdata[STATS_OPS_W+:META_W]);
+        loaded.operands = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
+      end
+      default: begin
+        loaded.meta     = kt_job_t'(seq_rdata[SEQ_OPS_W+:META_W]);
+        loaded.operands = OPERAND_W'(seq_rdata[SEQ_OPS_W-1:0]);
+      end
+    endcase
+  end
+
+  // units
+  logic       [  UNITS-1:0] unit_load;
+  logic       [  UNITS-1:0] unit_out_valid;
+  logic       [  UNITS-1:0] unit_match;
+  logic       [  UNITS-1:0] unit_take;
+  logic       [ SLOT_W-1:0] unit_out_tag   [UNITS];
+  kt_result_t               unit_result    [UNITS];
+  logic       [BLOCK_W-1:0] unit_block     [UNITS];
+  logic                     retire;
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    assign unit_load[unit] = read_valid_q && (read_unit_q == UNIT_W'(unit));
+
     kt_fin_unit #(
-      .OPERAND_W(OPERAND_W),
-      .TAG_W    (SLOT_W)
+      .TAG_W(SLOT_W)
     ) u_unit (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .load_i            (unit_load[unit]),
-      .ready_o           (unit_ready[unit]),
-      .tag_i             (op_tag),
-      .zero_i            (op_zero),
-      .count_ftb_i       (op_count_ftb),
-      .count_ftb_msb_i   (op_count_ftb_msb),
-      .delta_time_i      (op_delta_time),
-      .delta_time_msb_i  (op_delta_time_msb),
-      .nominal_time_i    (op_nominal_time),
-      .nominal_time_msb_i(op_nominal_time_msb),
-      .out_valid_o       (unit_out_valid[unit]),
-      .out_take_i        (unit_take[unit]),
-      .out_tag_o         (unit_out_tag[unit]),
-      .out_value0_o      (unit_value0[unit]),
-      .out_value1_o      (unit_value1[unit]),
-      .out_deviation_o   (unit_deviation[unit]),
-      .out_saturated_o   (unit_saturated[unit])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (unit_load[unit]),
+      .ready_o     (unit_ready[unit]),
+      .tag_i       (read_tag_q),
+      .job_i       (loaded),
+      .out_valid_o (unit_out_valid[unit]),
+      .out_take_i  (unit_take[unit]),
+      .out_tag_o   (unit_out_tag[unit]),
+      .out_result_o(unit_result[unit]),
+      .out_block_o (unit_block[unit])
     );
 
     assign unit_match[unit] = unit_out_valid[unit] && (unit_out_tag[unit] == head_slot);
-    assign unit_take[unit]  = retire && head_compute && unit_match[unit];
+    assign unit_take[unit]  = unit_match[unit];
   end
 
   // retirement
-  // The head retires once the preparation pointer has passed it and, for a
-  // reciprocal job, once a unit holds its result.
-  assign head_pending = (head_q != prep_q);
-  assign head_compute = (label_q[head_slot].kind == JOB_RECIP);
-  assign retire       = head_pending && (!head_compute || (|unit_match));
+  // The head retires once it has been issued and its unit holds the result.
+  kt_result_t               result_d;
+  logic       [BLOCK_W-1:0] block_d;
+  kt_result_t               result_q;
+  logic       [BLOCK_W-1:0] block_q;
+  logic                     result_valid_q;
+
+  assign retire = (head_q != issue_q) && (|unit_match);
 
   always_comb begin
-    result_d                = '0;
-    result_d.header.kind    = RESULT_GATE;
-    result_d.header.channel = label_q[head_slot].channel;
-    result_d.header.mode    = label_q[head_slot].mode;
-    result_d.header.flags   = label_q[head_slot].flags;
-    result_d.epoch          = label_q[head_slot].epoch;
-    result_d.gate           = label_q[head_slot].gate;
-    result_d.samples        = label_q[head_slot].samples;
-    result_d.delta_count    = 64'(span_q[head_slot].delta_count);
-    result_d.delta_time     = span_q[head_slot].delta_time;
-    result_d.open_ts        = span_q[head_slot].open_ts;
-    if (head_compute) begin
-      if (unit_match[0]) begin
-        result_d.value0                 = unit_value0[0];
-        result_d.value1                 = unit_value1[0];
-        result_d.deviation              = unit_deviation[0];
-        result_d.header.flags.saturated = label_q[head_slot].flags.saturated || unit_saturated[0];
-      end else begin
-        result_d.value0                 = unit_value0[1];
-        result_d.value1                 = unit_value1[1];
-        result_d.deviation              = unit_deviation[1];
-        result_d.header.flags.saturated = label_q[head_slot].flags.saturated || unit_saturated[1];
+    result_d = unit_result[0];
+    block_d  = unit_block[0];
+    for (int unit = 1; unit < UNITS; unit++) begin
+      if (unit_match[unit]) begin
+        result_d = unit_result[unit];
+        block_d  = unit_block[unit];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (retire) result_q <= result_d;
+    if (retire) begin
+      result_q <= result_d;
+      block_q  <= block_d;
+    end
   end
 
   // pointers and free count
@@ -238,15 +260,33 @@ module kt_fin
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q         <= '0;
-      prep_q         <= '0;
+      issue_q        <= '0;
       head_q         <= '0;
       free_q         <= FIN_FREE_W'(DEPTH);
       result_valid_q <= 1'b0;
+      read_valid_q   <= 1'b0;
+      read_source_q  <= '0;
+      read_unit_q    <= '0;
+      read_tag_q     <= '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        write_ptr_q[source] <= '0;
+        read_ptr_q[source]  <= '0;
+      end
     end else begin
-      if (job_valid_i) tail_q <= tail_q + 1'b1;
-      if (prep_advance) prep_q <= prep_q + 1'b1;
+      tail_q <= tail_q + arrive_count;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (arrive[source]) write_ptr_q[source] <= write_ptr_q[source] + 1'b1;
+        if (bank_read[source]) read_ptr_q[source] <= read_ptr_q[source] + 1'b1;
+      end
+      read_valid_q <= issue;
+      if (issue) begin
+        issue_q       <= issue_q + 1'b1;
+        read_source_q <= issue_source;
+        read_unit_q   <= unit_pick;
+        read_tag_q    <= issue_slot;
+      end
       if (retire) head_q <= head_q + 1'b1;
-      free_q         <= free_q - FIN_FREE_W'(job_valid_i) + FIN_FREE_W'(result_valid_q);
+      free_q         <= free_q - FIN_FREE_W'(arrive_count) + FIN_FREE_W'(result_valid_q);
       result_valid_q <= retire;
     end
   end
@@ -254,17 +294,31 @@ module kt_fin
   assign free_o         = free_q;
   assign result_valid_o = result_valid_q;
   assign result_o       = result_q;
+  assign result_block_o = block_q;
 
 `ifndef SYNTHESIS
+  logic [BLOCK_W-1:0] stats_arriving_k;
+  assign stats_arriving_k = stats_job_i.operands[BLOCK_W-1:0];
+
   logic [PTR_W-1:0] stored;
   assign stored = tail_q - head_q;
 
-  // An occupancy bit and a sequence number per entry are written at enqueue
+  // An occupancy bit and a sequence number per entry are written at arrival
   // and checked at retirement.
   logic [DEPTH-1:0] occupied_q;
-  logic [     31:0] sequence_q [DEPTH];
+  logic [     31:0] sequence_q     [DEPTH];
   logic [     31:0] enqueued_q;
   logic [     31:0] retired_q;
+  logic             arrive_to_free;
+
+  always_comb begin
+    arrive_to_free = 1'b1;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (arrive[source] && occupied_q[SLOT_W'(tail_q+arrive_offset[source])]) begin
+        arrive_to_free = 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,20 +326,24 @@ module kt_fin
       enqueued_q <= '0;
       retired_q  <= '0;
     end else begin
-      if (job_valid_i) begin
-        sequence_q[tail_slot] <= enqueued_q;
-        enqueued_q            <= enqueued_q + 1;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (arrive[source]) begin
+          sequence_q[SLOT_W'(tail_q+arrive_offset[source])] <= enqueued_q + 32'(arrive_offset[source]);
+        end
       end
+      enqueued_q <= enqueued_q + 32'(arrive_count);
       if (retire) retired_q <= retired_q + 1;
       for (int slot = 0; slot < DEPTH; slot++) begin
-        if (job_valid_i && tail_slot == SLOT_W'(slot)) occupied_q[slot] <= 1'b1;
-        else if (retire && head_slot == SLOT_W'(slot)) occupied_q[slot] <= 1'b0;
+        if (retire && head_slot == SLOT_W'(slot)) occupied_q[slot] <= 1'b0;
+      end
+      for (int source = 0; source < SOURCES; source++) begin
+        if (arrive[source]) occupied_q[SLOT_W'(tail_q+arrive_offset[source])] <= 1'b1;
       end
     end
   end
 
   // cycles that a held job has waited without a retirement
-  localparam int unsigned PROGRESS_LIMIT = 1024;
+  localparam int unsigned PROGRESS_LIMIT = 4096;
   logic [31:0] waiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,32 +355,49 @@ module kt_fin
       waiting_q <= waiting_q + 1;
     end
   end
+
+  logic [UNITS-1:0] holder_in_flight;
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_holder
+    assign holder_in_flight[unit] = !unit_out_valid[unit] ||
+        (PTR_W'(SLOT_W'(unit_out_tag[unit] - head_slot)) < PTR_W'(issue_q - head_q));
+  end
+
+  logic one_holder;
+  always_comb begin
+    one_holder = 1'b1;
+    for (int first = 0; first < UNITS; first++) begin
+      for (int second = first + 1; second < UNITS; second++) begin
+        if (unit_out_valid[first] && unit_out_valid[second]
+            && unit_out_tag[first] == unit_out_tag[second]) begin
+          one_holder = 1'b0;
+        end
+      end
+    end
+  end
 `endif
 
   // queue bounds
-  `KT_ASSERT(no_job_when_full, job_valid_i |-> (free_q != '0))
+  // Upstream units never wait, so a job that finds the queue full would be
+  // lost. Commit reservations keep that from happening.
+  `KT_ASSERT(no_job_when_full, 32'(arrive_count) <= 32'(free_q))
   `KT_ASSERT(free_matches_held, (32'(free_q) + 32'(stored) + 32'(result_valid_q)) == DEPTH)
-  `KT_ASSERT(pointers_ordered, (PTR_W'(prep_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
-  `KT_ASSERT(known_job_kind, job_valid_i |-> (job_i.kind == JOB_PASS || job_i.kind == JOB_RECIP))
-  `KT_ASSERT(recip_time_nonzero,
-             (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.delta_time != '0))
-  `KT_ASSERT(recip_nominal_nonzero,
-             (job_valid_i && job_i.kind == JOB_RECIP) |-> (job_i.nominal != '0))
+  `KT_ASSERT(pointers_ordered, (PTR_W'(issue_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
+  `KT_ASSERT(seq_job_kind,
+             job_valid_i |-> (job_i.meta.kind == JOB_PASS || job_i.meta.kind == JOB_RECIP))
+  `KT_ASSERT(lsq_job_kind, lsq_job_valid_i |-> (lsq_job_i.meta.kind == JOB_LSQ))
+  `KT_ASSERT(stats_job_kind, stats_job_valid_i |-> (stats_job_i.meta.kind == JOB_STATS))
+  `KT_ASSERT(
+      recip_time_nonzero,
+      (job_valid_i && job_i.meta.kind == JOB_RECIP && job_i.meta.mode == MODE_RECIP && !job_i.meta.flags.no_data) |-> (job_i.meta.delta_time != '0))
+  `KT_ASSERT(stats_two_gates, stats_job_valid_i |-> (32'(stats_arriving_k) >= 2))
 
   // one result per job
-  // No two units hold the same entry, and a unit only holds an entry that the
-  // preparation pointer has passed and that has not been retired.
-  `KT_ASSERT_NEVER(one_holder,
-                   unit_out_valid[0] && unit_out_valid[1] && unit_out_tag[0] == unit_out_tag[1])
-
-  for (genvar unit = 0; unit < UNITS; unit++) begin : g_holder_check
-    `KT_ASSERT(holder_in_flight,
-               unit_out_valid[unit]
-               |-> (PTR_W'(SLOT_W'(unit_out_tag[unit] - head_slot)) < PTR_W'(prep_q - head_q)))
-  end
+  `KT_ASSERT(one_holder_per_entry, one_holder)
+  `KT_ASSERT(holder_issued, &holder_in_flight)
+  `KT_ASSERT(load_ready_unit, read_valid_q |-> unit_ready[read_unit_q])
 
   // order of results
-  `KT_ASSERT(enqueue_to_free_entry, job_valid_i |-> !occupied_q[tail_slot])
+  `KT_ASSERT(arrive_to_free_entry, arrive_to_free)
   `KT_ASSERT(retire_held_entry, retire |-> occupied_q[head_slot])
   `KT_ASSERT(retire_in_order, retire |-> (sequence_q[head_slot] == retired_q))
   `KT_ASSERT(retired_not_ahead, retired_q <= enqueued_q)

@@ -1,165 +1,313 @@
 `include "kt_assert.svh"
 
 // One recurrence unit of the final arithmetic, working on a whole job.
-// It keeps the job's normalized operands, runs the job's quotients one after
-// another on its divider and rounds each as the next one starts. A finished
-// job waits in the output registers until it is retired, so the unit can
-// already run its next job.
-module kt_fin_unit #(
-  parameter int unsigned OPERAND_W = 128,
-  parameter int unsigned TAG_W     = 4
+// A small program per job kind forms the exact operands in ten wide
+// registers with the limb multiplier and a 64-bit piece adder, then runs each
+// quotient (or quotient and square root) through normalization, the divider
+// and one rounding. A finished job waits in the output registers until it is
+// retired, so the unit can already run its next job.
+module kt_fin_unit
+  import kt_pkg::*;
+  import kt_fin_pkg::*;
+#(
+  parameter int unsigned TAG_W = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  // prepared job
-  input  logic                         load_i,
-  output logic                         ready_o,
-  input  logic [            TAG_W-1:0] tag_i,
-  input  logic                         zero_i,
-  input  logic [        OPERAND_W-1:0] count_ftb_i,
-  input  logic [$clog2(OPERAND_W)-1:0] count_ftb_msb_i,
-  input  logic [        OPERAND_W-1:0] delta_time_i,
-  input  logic [$clog2(OPERAND_W)-1:0] delta_time_msb_i,
-  input  logic [        OPERAND_W-1:0] nominal_time_i,
-  input  logic [$clog2(OPERAND_W)-1:0] nominal_time_msb_i,
+  // job
+  input  logic                    load_i,
+  output logic                    ready_o,
+  input  logic        [TAG_W-1:0] tag_i,
+  input  kt_fin_job_t             job_i,
 
   // finished job
-  output logic             out_valid_o,
-  input  logic             out_take_i,
-  output logic [TAG_W-1:0] out_tag_o,
-  output logic [     63:0] out_value0_o,
-  output logic [     63:0] out_value1_o,
-  output logic [     63:0] out_deviation_o,
-  output logic             out_saturated_o
+  output logic                     out_valid_o,
+  input  logic                     out_take_i,
+  output logic       [  TAG_W-1:0] out_tag_o,
+  output kt_result_t               out_result_o,
+  output logic       [BLOCK_W-1:0] out_block_o
 );
 
-  localparam int unsigned INDEX_W = $clog2(OPERAND_W);
-  localparam int unsigned SCALE_W = INDEX_W + 3;
-  localparam int unsigned QUOT_W = 66;
-  localparam int unsigned STEP_W = 6;
-  localparam int unsigned SLOT_W = 2;
-
-  // quotient program of a reciprocal job
-  // Each result is q * 2^scale, with q = numerator / (2 * denominator) after
-  // normalization. Value0 takes 16 from P = dn * F * 2^16 and 1 for the halved
-  // q, value1 takes -16 + 1, and the deviation's quotient
-  // dn * F * 2^80 / (NOM * dt) takes 80 + 1.
-  localparam logic [SLOT_W-1:0] SLOT_VALUE0 = 2'd0;
-  localparam logic [SLOT_W-1:0] SLOT_VALUE1 = 2'd1;
-  localparam logic [SLOT_W-1:0] SLOT_DEVIATION = 2'd2;
-  localparam logic [STEP_W-1:0] STEPS_BINARY64 = 6'd28;
-  localparam logic [STEP_W-1:0] STEPS_FIXED = 6'd33;
-  localparam int SCALE_VALUE0 = 17;
-  localparam int SCALE_VALUE1 = -15;
-  localparam int SCALE_DEVIATION = 81;
+  localparam int unsigned INDEX_W = $clog2(WIDE_W);
+  localparam int unsigned SCALE_W = 12;
+  localparam int unsigned PIECE_IDX_W = $clog2(WIDE_PIECES);
+  localparam int unsigned ROOT_FIRST = QUOT_W;
+  localparam int unsigned BINARY64_TOP = 56;
 
   localparam logic [63:0] BINARY64_INF = 64'h7FF0_0000_0000_0000;
   localparam logic [63:0] DEVIATION_OF_ZERO = 64'hFFFF_0000_0000_0000;
+  localparam logic [63:0] DEVIATION_HIGH = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  typedef enum logic [1:0] {
+  // the job fields that the result copies
+  typedef struct packed {
+    logic [CH_W-1:0]       channel;
+    kt_mode_e              mode;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [TS_W-1:0]       open_ts;
+    logic [BLOCK_W-1:0]    block;
+  } label_t;
+
+  typedef enum logic [3:0] {
     UNIT_IDLE,
-    UNIT_RUN,
+    UNIT_FETCH,
+    UNIT_EXEC,
+    UNIT_MUL,
+    UNIT_ADD,
+    UNIT_NORM,
+    UNIT_QUOTIENT,
+    UNIT_DIVIDE,
+    UNIT_ROOT,
+    UNIT_ROUND,
     UNIT_DONE
   } unit_state_e;
 
-  unit_state_e                 state_q;
-  logic        [   SLOT_W-1:0] issue_q;
-  logic        [   SLOT_W-1:0] running_q;
+  unit_state_e                     state_q;
+  prog_e                           prog_q;
+  logic          [       PC_W-1:0] pc_q;
+  instr_t                          instr_q;
+  logic          [      TAG_W-1:0] tag_q;
+  label_t                          label_q;
+  logic          [     WIDE_W-1:0] regs_q          [REGS];
 
-  logic        [    TAG_W-1:0] tag_q;
-  logic        [OPERAND_W-1:0] count_ftb_q;
-  logic        [  INDEX_W-1:0] count_ftb_msb_q;
-  logic        [OPERAND_W-1:0] delta_time_q;
-  logic        [  INDEX_W-1:0] delta_time_msb_q;
-  logic        [OPERAND_W-1:0] nominal_time_q;
-  logic        [  INDEX_W-1:0] nominal_time_msb_q;
+  // result fields
+  logic          [           63:0] value0_q;
+  logic          [           63:0] value1_q;
+  logic          [           63:0] deviation_q;
+  logic          [           63:0] field_count_q;
+  logic          [           63:0] field_time_q;
+  logic          [  SAMPLES_W-1:0] samples_q;
+  logic                            saturated_q;
+  logic                            sign_q;
+  logic                            stats_q;
 
-  logic        [         63:0] value0_q;
-  logic        [         63:0] value1_q;
-  logic        [         63:0] deviation_q;
-  logic                        saturated_q;
+  // piece adder
+  logic                            add_from_mul_q;
+  logic          [PIECE_IDX_W-1:0] piece_q;
+  logic                            piece_carry_q;
 
-  logic                        out_valid_q;
-  logic        [    TAG_W-1:0] out_tag_q;
-  logic        [         63:0] out_value0_q;
-  logic        [         63:0] out_value1_q;
-  logic        [         63:0] out_deviation_q;
-  logic                        out_saturated_q;
+  // quotient
+  logic                            norm_sent_q;
+  logic          [     WIDE_W-1:0] numer_q;
+  logic          [    INDEX_W-1:0] numer_msb_q;
+  logic                            numer_zero_q;
+  logic          [     WIDE_W-1:0] denom_q;
+  logic          [    INDEX_W-1:0] denom_msb_q;
+  logic                            denom_zero_q;
+  logic signed   [    SCALE_W-1:0] scale_q;
+  logic signed   [    SCALE_W-1:0] root_exponent_q;
+  logic                            fixed_q;
+  logic                            root_sticky_q;
 
-  logic                        div_start;
-  logic        [OPERAND_W-1:0] div_numer;
-  logic        [OPERAND_W-1:0] div_denom;
-  logic        [   STEP_W-1:0] div_steps;
-  logic signed [  SCALE_W-1:0] div_scale;
-  logic                        div_fixed;
-  logic                        div_idle;
-  logic                        div_done;
-  logic        [   QUOT_W-1:0] div_quot;
-  logic                        div_inexact;
+  logic          [     WIDE_W-1:0] source_a;
+  logic          [     WIDE_W-1:0] source_b;
 
-  logic signed [  SCALE_W-1:0] scale_q;
-  logic                        fixed_q;
+  // load
+  kt_lsq_sums_t                    sums;
+  kt_ratio_ops_t                   ratio_ops;
+  kt_pulse_ops_t                   pulse_ops;
+  kt_stats_ops_t                   stats_ops;
+  prog_e                           load_prog;
+  logic          [     WIDE_W-1:0] load_regs       [REGS];
 
-  logic                        round_valid;
-  logic        [   SLOT_W-1:0] round_slot;
-  logic        [         63:0] round_value;
-  logic                        round_saturated;
+  function automatic logic [WIDE_W-1:0] read_reg(logic [WIDE_W-1:0] regs[REGS], reg_e index);
+    if (index == RONE) return WIDE_W'(1);
+    if (index == RZERO) return '0;
+    return regs[index];
+  endfunction
 
-  logic                        finished;
-  logic                        out_free;
+  assign sums      = kt_lsq_sums_t'(job_i.operands[$bits(kt_lsq_sums_t)-1:0]);
+  assign ratio_ops = kt_ratio_ops_t'(job_i.operands[$bits(kt_ratio_ops_t)-1:0]);
+  assign pulse_ops = kt_pulse_ops_t'(job_i.operands[$bits(kt_pulse_ops_t)-1:0]);
+  assign stats_ops = kt_stats_ops_t'(job_i.operands[$bits(kt_stats_ops_t)-1:0]);
 
-  // operand store
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      tag_q              <= tag_i;
-      count_ftb_q        <= count_ftb_i;
-      count_ftb_msb_q    <= count_ftb_msb_i;
-      delta_time_q       <= delta_time_i;
-      delta_time_msb_q   <= delta_time_msb_i;
-      nominal_time_q     <= nominal_time_i;
-      nominal_time_msb_q <= nominal_time_msb_i;
-    end
-  end
-
-  // quotient issue
+  // program and registers of a new job
   always_comb begin
-    div_numer = count_ftb_q;
-    div_denom = delta_time_q;
-    div_steps = STEPS_BINARY64;
-    div_fixed = 1'b0;
-    div_scale = SCALE_W'($signed({1'b0, count_ftb_msb_q})) -
-        SCALE_W'($signed({1'b0, delta_time_msb_q})) + SCALE_W'(SCALE_VALUE0);
-    unique case (issue_q)
-      SLOT_VALUE1: begin
-        div_numer = delta_time_q;
-        div_denom = count_ftb_q;
-        div_scale = SCALE_W'($signed({1'b0, delta_time_msb_q})) -
-            SCALE_W'($signed({1'b0, count_ftb_msb_q})) + SCALE_W'(SCALE_VALUE1);
+    for (int index = 0; index < REGS; index++) load_regs[index] = '0;
+    load_prog = PROG_PASS;
+    unique case (job_i.meta.kind)
+      JOB_RECIP: begin
+        load_regs[R0] = WIDE_W'(job_i.meta.delta_count);
+        load_regs[R1] = WIDE_W'(job_i.meta.delta_time);
+        load_regs[R6] = WIDE_W'(job_i.meta.ftb);
+        load_regs[R7] = WIDE_W'(job_i.meta.nominal);
+        unique case (job_i.meta.mode)
+          MODE_RATIO: begin
+            load_prog     = PROG_RATIO;
+            load_regs[R2] = WIDE_W'(ratio_ops.delta_count_b);
+            load_regs[R3] = WIDE_W'(ratio_ops.delta_time_b);
+          end
+          MODE_PULSE: begin
+            load_prog     = PROG_PULSE;
+            load_regs[R2] = WIDE_W'(pulse_ops.n);
+            load_regs[R3] = WIDE_W'($signed(pulse_ops.sum_width));
+            load_regs[R4] = WIDE_W'(pulse_ops.sum_period);
+          end
+          MODE_TOTAL: load_prog = PROG_TOTAL;
+          default:    load_prog = PROG_RECIP;
+        endcase
       end
-      SLOT_DEVIATION: begin
-        div_denom = nominal_time_q;
-        div_steps = STEPS_FIXED;
-        div_fixed = 1'b1;
-        div_scale = SCALE_W'($signed({1'b0, count_ftb_msb_q})) -
-            SCALE_W'($signed({1'b0, nominal_time_msb_q})) + SCALE_W'(SCALE_DEVIATION);
+      JOB_LSQ: begin
+        load_prog     = (job_i.meta.mode == MODE_TI) ? PROG_INTERVAL : PROG_REGRESSION;
+        load_regs[R0] = WIDE_W'(sums.n);
+        load_regs[R1] = WIDE_W'(sums.sx);
+        load_regs[R2] = WIDE_W'(sums.st);
+        load_regs[R3] = WIDE_W'(sums.sxx);
+        load_regs[R4] = WIDE_W'(sums.sxt);
+        load_regs[R5] = WIDE_W'(sums.stt);
+        load_regs[R6] = WIDE_W'(job_i.meta.ftb);
+        load_regs[R7] = WIDE_W'(job_i.meta.nominal);
+      end
+      JOB_STATS: begin
+        load_prog     = PROG_STATS;
+        load_regs[R0] = WIDE_W'(stats_ops.k);
+        load_regs[R1] = WIDE_W'($signed(stats_ops.sv));
+        load_regs[R2] = WIDE_W'(stats_ops.svv);
+        load_regs[R3] = WIDE_W'(stats_ops.sdd);
       end
       default: ;
     endcase
+    if (job_i.meta.flags.no_data) load_prog = PROG_PASS;
   end
 
-  assign div_start = (state_q == UNIT_RUN) && div_idle && (issue_q <= SLOT_DEVIATION);
+  // operands of the current instruction
+  assign source_a = read_reg(regs_q, instr_q.src_a);
+  assign source_b = read_reg(regs_q, instr_q.src_b);
+
+  // multiplier
+  logic              mul_start;
+  logic              mul_done;
+  logic [WIDE_W-1:0] mul_sum;
+  logic [WIDE_W-1:0] mul_carry;
+
+  assign mul_start = (state_q == UNIT_EXEC) && (instr_q.op == OP_MUL);
+
+  kt_fin_mul #(
+    .X_W   (MUL_X_W),
+    .ACC_W (WIDE_W),
+    .LIMB_W(MUL_LIMB_W),
+    .ROWS_W(ROWS_W)
+  ) u_mul (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(mul_start),
+    .x_i    (source_a[MUL_X_W-1:0]),
+    .y_i    (source_b[MUL_X_W-1:0]),
+    .rows_i (instr_q.rows),
+    .done_o (mul_done),
+    .sum_o  (mul_sum),
+    .carry_o(mul_carry)
+  );
+
+  // piece adder
+  // It resolves a product (sum + carry), a difference (a + ~b + 1) or a
+  // magnitude (0 + ~a + 1 when a is negative), one 64-bit piece per cycle,
+  // and writes each piece into the destination as it goes.
+  logic [WIDE_PIECE_W-1:0] piece_a;
+  logic [WIDE_PIECE_W-1:0] piece_b;
+  logic [WIDE_PIECE_W-1:0] piece_x;
+  logic [WIDE_PIECE_W-1:0] piece_y;
+  logic [  WIDE_PIECE_W:0] piece_sum;
+  logic                    negate_a;
+
+  assign piece_a  = source_a[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+  assign piece_b  = source_b[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+  assign negate_a = (instr_q.op == OP_ABS) && source_a[WIDE_W-1];
+
+  always_comb begin
+    if (add_from_mul_q) begin
+      piece_x = mul_sum[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+      piece_y = mul_carry[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+    end else if (instr_q.op == OP_SUB) begin
+      piece_x = piece_a;
+      piece_y = ~piece_b;
+    end else if (negate_a) begin
+      piece_x = '0;
+      piece_y = ~piece_a;
+    end else begin
+      piece_x = piece_a;
+      piece_y = '0;
+    end
+  end
+
+  assign piece_sum = {1'b0, piece_x} + {1'b0, piece_y} + (WIDE_PIECE_W + 1)'(piece_carry_q);
+
+  // normalization of numerator and denominator
+  logic               norm_valid;
+  logic               norm_out_valid;
+  logic               norm_out_sel;
+  logic [ WIDE_W-1:0] norm_out_value;
+  logic [INDEX_W-1:0] norm_out_msb;
+  logic               norm_out_zero;
+
+  logic               denom_valid_q;
+
+  // The denominator follows the numerator one cycle later.
+  assign norm_valid = (state_q == UNIT_NORM) && !norm_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) denom_valid_q <= 1'b0;
+    else denom_valid_q <= norm_valid;
+  end
+
+  logic              norm_in_valid;
+  logic              norm_in_sel;
+  logic [WIDE_W-1:0] norm_in_value;
+
+  assign norm_in_valid = norm_valid || denom_valid_q;
+  assign norm_in_sel   = denom_valid_q;
+  assign norm_in_value = denom_valid_q ? source_b : source_a;
+
+  kt_fin_norm #(
+    .WIDTH(WIDE_W),
+    .SEL_W(1)
+  ) u_norm (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(norm_in_valid),
+    .sel_i  (norm_in_sel),
+    .value_i(norm_in_value),
+    .valid_o(norm_out_valid),
+    .sel_o  (norm_out_sel),
+    .value_o(norm_out_value),
+    .msb_o  (norm_out_msb),
+    .zero_o (norm_out_zero)
+  );
+
+  // divider
+  logic                      div_start;
+  logic        [        5:0] div_steps;
+  logic                      div_idle;
+  logic                      div_done;
+  logic        [ QUOT_W-1:0] div_quot;
+  logic                      div_inexact;
+  logic                      special;
+  logic signed [SCALE_W-1:0] quotient_scale;
+
+  assign special = numer_zero_q || denom_zero_q;
+  assign div_start = (state_q == UNIT_QUOTIENT) && !special;
+  assign div_steps = (instr_q.fmt == FMT_ROOT) ? STEPS_ROOT :
+                     (instr_q.fmt == FMT_FIXED) ? STEPS_FIXED : STEPS_BINARY64;
+
+  // value = quotient * 2^(scale - 56), or 2^(scale - 66) for the deviation
+  assign quotient_scale = SCALE_W'($signed(
+      {1'b0, numer_msb_q}
+  )) - SCALE_W'($signed(
+      {1'b0, denom_msb_q}
+  )) + SCALE_W'(1) + SCALE_W'(instr_q.extra);
 
   kt_fin_div #(
-    .OPERAND_W(OPERAND_W),
+    .OPERAND_W(WIDE_W),
     .QUOT_W   (QUOT_W),
-    .STEP_W   (STEP_W)
+    .STEP_W   (6)
   ) u_div (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (div_start),
-    .numer_i  (div_numer),
-    .denom_i  (div_denom),
+    .numer_i  (numer_q),
+    .denom_i  (denom_q),
     .steps_i  (div_steps),
     .idle_o   (div_idle),
     .done_o   (div_done),
@@ -167,77 +315,146 @@ module kt_fin_unit #(
     .inexact_o(div_inexact)
   );
 
-  // the running quotient's format and scale travel to the rounding stage
-  always_ff @(posedge clk_i) begin
-    if (div_start) begin
-      scale_q <= div_scale;
-      fixed_q <= div_fixed;
-    end
-  end
+  // square root
+  // The root needs an even power of two: an odd exponent drops the quotient's
+  // lowest bit into the sticky bit, because floor(floor(x) / 2) = floor(x / 2).
+  logic                      root_start;
+  logic                      root_odd;
+  logic signed [SCALE_W-1:0] root_exponent_even;
+  logic        [ QUOT_W-1:0] radicand;
+  logic                      root_done;
+  logic        [ ROOT_W-1:0] root;
+  logic                      root_inexact;
+
+  assign root_start         = (state_q == UNIT_DIVIDE) && div_done && (instr_q.fmt == FMT_ROOT);
+  assign root_odd           = root_exponent_q[0];
+  assign root_exponent_even = root_exponent_q + $signed(SCALE_W'(root_odd));
+  assign radicand           = root_odd ? (div_quot >> 1) : div_quot;
+
+  kt_fin_sqrt #(
+    .RADICAND_W(QUOT_W)
+  ) u_sqrt (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (root_start),
+    .radicand_i(radicand),
+    .done_o    (root_done),
+    .root_o    (root),
+    .inexact_o (root_inexact)
+  );
+
+  // rounding
+  logic                    round_valid_in;
+  logic [QUOT_ROUND_W-1:0] round_quot;
+  logic                    round_inexact;
+  logic                    round_valid;
+  logic                    unused_round_slot;
+  logic [            63:0] round_value;
+  logic                    round_saturated;
+
+  assign round_valid_in = ((state_q == UNIT_DIVIDE) && div_done && (instr_q.fmt != FMT_ROOT)) ||
+                          ((state_q == UNIT_ROOT) && root_done);
+  assign round_quot = (state_q == UNIT_ROOT) ? QUOT_ROUND_W'(root) : div_quot[QUOT_ROUND_W-1:0];
+  assign round_inexact = (state_q == UNIT_ROOT) ? (root_sticky_q || root_inexact) : div_inexact;
 
   kt_fin_round #(
-    .QUOT_W (QUOT_W),
+    .QUOT_W (QUOT_ROUND_W),
     .SCALE_W(SCALE_W),
-    .SLOT_W (SLOT_W)
+    .SLOT_W (1)
   ) u_round (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .valid_i    (div_done),
+    .valid_i    (round_valid_in),
     .fixed_i    (fixed_q),
-    .slot_i     (running_q),
+    .slot_i     (1'b0),
     .scale_i    (scale_q),
-    .quot_i     (div_quot),
-    .inexact_i  (div_inexact),
+    .quot_i     (round_quot),
+    .inexact_i  (round_inexact),
     .valid_o    (round_valid),
-    .slot_o     (round_slot),
+    .slot_o     (unused_round_slot),
     .value_o    (round_value),
     .saturated_o(round_saturated)
   );
 
-  // job results
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      value0_q    <= '0;
-      value1_q    <= BINARY64_INF;
-      deviation_q <= DEVIATION_OF_ZERO;
-      saturated_q <= 1'b0;
-    end else if (round_valid) begin
-      unique case (round_slot)
-        SLOT_VALUE0: value0_q <= round_value;
-        SLOT_VALUE1: value1_q <= round_value;
-        default: begin
-          deviation_q <= round_value;
-          saturated_q <= round_saturated;
-        end
-      endcase
+  // result of the current quotient, rounded or special
+  logic        slot_write;
+  logic [63:0] slot_value;
+  logic        slot_saturated;
+
+  always_comb begin
+    slot_write     = 1'b0;
+    slot_value     = round_value;
+    slot_saturated = 1'b0;
+    if (state_q == UNIT_QUOTIENT && special) begin
+      slot_write = 1'b1;
+      if (numer_zero_q) begin
+        slot_value = (instr_q.fmt == FMT_FIXED) ? DEVIATION_OF_ZERO : '0;
+      end else begin
+        slot_value     = (instr_q.fmt == FMT_FIXED) ? DEVIATION_HIGH : BINARY64_INF;
+        slot_saturated = (instr_q.fmt == FMT_FIXED);
+        if (instr_q.negate && sign_q) slot_value[63] = 1'b1;
+      end
+    end else if (state_q == UNIT_ROUND && round_valid) begin
+      slot_write     = 1'b1;
+      slot_saturated = round_saturated;
+      if (instr_q.negate && sign_q) slot_value[63] = 1'b1;
     end
   end
 
   // control
-  // Quotients finish in issue order, so the deviation's rounding ends the job.
-  assign finished = round_valid && (round_slot == SLOT_DEVIATION);
+  logic out_free;
+  logic out_valid_q;
+
   assign out_free = !out_valid_q || out_take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= UNIT_IDLE;
-      issue_q     <= '0;
-      running_q   <= '0;
+      pc_q        <= '0;
+      norm_sent_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       unique case (state_q)
         UNIT_IDLE: begin
           if (load_i) begin
-            issue_q <= '0;
-            state_q <= zero_i ? UNIT_DONE : UNIT_RUN;
+            pc_q    <= '0;
+            state_q <= UNIT_FETCH;
           end
         end
-        UNIT_RUN: begin
-          if (div_start) begin
-            issue_q   <= issue_q + 1'b1;
-            running_q <= issue_q;
-          end
-          if (finished) state_q <= UNIT_DONE;
+        UNIT_FETCH: begin
+          pc_q    <= pc_q + 1'b1;
+          state_q <= UNIT_EXEC;
+        end
+        UNIT_EXEC: begin
+          norm_sent_q <= 1'b0;
+          unique case (instr_q.op)
+            OP_MUL:         state_q <= UNIT_MUL;
+            OP_SUB, OP_ABS: state_q <= UNIT_ADD;
+            OP_QUO:         state_q <= UNIT_NORM;
+            default:        state_q <= UNIT_DONE;
+          endcase
+        end
+        UNIT_MUL: begin
+          if (mul_done) state_q <= UNIT_ADD;
+        end
+        UNIT_ADD: begin
+          if (piece_q == PIECE_IDX_W'(WIDE_PIECES - 1)) state_q <= UNIT_FETCH;
+        end
+        UNIT_NORM: begin
+          norm_sent_q <= 1'b1;
+          if (norm_out_valid && norm_out_sel) state_q <= UNIT_QUOTIENT;
+        end
+        UNIT_QUOTIENT: begin
+          state_q <= special ? UNIT_FETCH : UNIT_DIVIDE;
+        end
+        UNIT_DIVIDE: begin
+          if (div_done) state_q <= (instr_q.fmt == FMT_ROOT) ? UNIT_ROOT : UNIT_ROUND;
+        end
+        UNIT_ROOT: begin
+          if (root_done) state_q <= UNIT_ROUND;
+        end
+        UNIT_ROUND: begin
+          if (round_valid) state_q <= UNIT_FETCH;
         end
         UNIT_DONE: begin
           if (out_free) state_q <= UNIT_IDLE;
@@ -253,26 +470,145 @@ module kt_fin_unit #(
     end
   end
 
+  // datapath
   always_ff @(posedge clk_i) begin
-    if (state_q == UNIT_DONE && out_free) begin
-      out_tag_q       <= tag_q;
-      out_value0_q    <= value0_q;
-      out_value1_q    <= value1_q;
-      out_deviation_q <= deviation_q;
-      out_saturated_q <= saturated_q;
+    if (state_q == UNIT_IDLE && load_i) begin
+      prog_q <= load_prog;
+      tag_q <= tag_i;
+      label_q <= '{
+          channel: job_i.meta.channel,
+          mode: job_i.meta.mode,
+          epoch: job_i.meta.epoch,
+          gate: job_i.meta.gate,
+          flags: job_i.meta.flags,
+          open_ts: job_i.meta.open_ts,
+          block: job_i.meta.block
+      };
+      regs_q <= load_regs;
+      value0_q <= '0;
+      value1_q <= '0;
+      deviation_q <= '0;
+      saturated_q <= 1'b0;
+      sign_q <= 1'b0;
+      stats_q <= (job_i.meta.kind == JOB_STATS);
+      field_count_q <= 64'(job_i.meta.delta_count);
+      field_time_q <= job_i.meta.delta_time;
+      samples_q <= job_i.meta.samples;
+      if (job_i.meta.kind == JOB_STATS) begin
+        field_count_q <= stats_ops.min;
+        field_time_q  <= stats_ops.max;
+        samples_q     <= SAMPLES_W'(stats_ops.k);
+      end
+    end
+
+    if (state_q == UNIT_FETCH) instr_q <= program_step(prog_q, pc_q);
+
+    // adder
+    if (state_q == UNIT_EXEC) begin
+      add_from_mul_q <= 1'b0;
+      piece_q        <= '0;
+      piece_carry_q  <= (instr_q.op == OP_SUB) || negate_a;
+      if (instr_q.op == OP_ABS) sign_q <= source_a[WIDE_W-1];
+    end else if (state_q == UNIT_MUL && mul_done) begin
+      add_from_mul_q <= 1'b1;
+      piece_q        <= '0;
+      piece_carry_q  <= 1'b0;
+    end else if (state_q == UNIT_ADD) begin
+      regs_q[instr_q.dst[$clog2(
+          REGS
+      )-1:0]][piece_q*WIDE_PIECE_W+:WIDE_PIECE_W] <= piece_sum[WIDE_PIECE_W-1:0];
+      piece_q <= piece_q + 1'b1;
+      piece_carry_q <= piece_sum[WIDE_PIECE_W];
+    end
+
+    // quotient operands
+    if (norm_out_valid) begin
+      if (norm_out_sel) begin
+        denom_q      <= norm_out_value;
+        denom_msb_q  <= norm_out_msb;
+        denom_zero_q <= norm_out_zero;
+      end else begin
+        numer_q      <= norm_out_value;
+        numer_msb_q  <= norm_out_msb;
+        numer_zero_q <= norm_out_zero;
+      end
+    end
+
+    if (div_start) begin
+      fixed_q         <= (instr_q.fmt == FMT_FIXED);
+      scale_q         <= quotient_scale;
+      root_exponent_q <= quotient_scale - SCALE_W'(ROOT_FIRST);
+    end
+    if (root_start) begin
+      root_sticky_q <= div_inexact || (root_odd && div_quot[0]);
+      scale_q       <= (root_exponent_even >>> 1) + $signed(SCALE_W'(BINARY64_TOP));
+    end
+
+    // results
+    if (slot_write) begin
+      unique case (slot_e'(instr_q.dst))
+        SLOT_VALUE0:    value0_q <= slot_value;
+        SLOT_VALUE1:    value1_q <= slot_value;
+        SLOT_DEVIATION: deviation_q <= slot_value;
+        default:        field_time_q <= slot_value;
+      endcase
+      if (slot_saturated) saturated_q <= 1'b1;
     end
   end
 
-  assign ready_o         = (state_q == UNIT_IDLE);
-  assign out_valid_o     = out_valid_q;
-  assign out_tag_o       = out_tag_q;
-  assign out_value0_o    = out_value0_q;
-  assign out_value1_o    = out_value1_q;
-  assign out_deviation_o = out_deviation_q;
-  assign out_saturated_o = out_saturated_q;
+  // output registers
+  kt_result_t               result;
+  kt_result_t               out_result_q;
+  logic       [  TAG_W-1:0] out_tag_q;
+  logic       [BLOCK_W-1:0] out_block_q;
+
+  always_comb begin
+    result                        = '0;
+    result.header.kind            = stats_q ? RESULT_STATS : RESULT_GATE;
+    result.header.channel         = label_q.channel;
+    result.header.mode            = label_q.mode;
+    result.header.flags           = label_q.flags;
+    result.header.flags.saturated = label_q.flags.saturated || saturated_q;
+    result.epoch                  = label_q.epoch;
+    result.gate                   = label_q.gate;
+    result.samples                = samples_q;
+    result.value0                 = value0_q;
+    result.value1                 = value1_q;
+    result.deviation              = deviation_q;
+    result.delta_count            = field_count_q;
+    result.delta_time             = field_time_q;
+    result.open_ts                = label_q.open_ts;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == UNIT_DONE && out_free) begin
+      out_tag_q    <= tag_q;
+      out_result_q <= result;
+      out_block_q  <= label_q.block;
+    end
+  end
+
+  assign ready_o      = (state_q == UNIT_IDLE);
+  assign out_valid_o  = out_valid_q;
+  assign out_tag_o    = out_tag_q;
+  assign out_result_o = out_result_q;
+  assign out_block_o  = out_block_q;
+
+`ifndef SYNTHESIS
+  // operand ranges of the multiplier
+  logic x_fits;
+  logic y_fits;
+  assign x_fits = (source_a[WIDE_W-1:MUL_X_W] == '0);
+  assign y_fits = ((source_b >> (32'(instr_q.rows) * MUL_LIMB_W)) == '0) || (source_a == '0);
+`endif
 
   `KT_ASSERT(load_when_ready, load_i |-> (state_q == UNIT_IDLE))
   `KT_ASSERT(take_only_valid, out_take_i |-> out_valid_q)
-  `KT_ASSERT(round_in_order, round_valid |-> (state_q == UNIT_RUN))
+  `KT_ASSERT(mul_operands_fit, mul_start |-> (x_fits && y_fits))
+  `KT_ASSERT(divider_idle_at_start, div_start |-> div_idle)
+  // A difference of exact sums is never negative, so a subtraction never borrows out.
+  `KT_ASSERT(
+      difference_not_negative,
+      (state_q == UNIT_ADD && instr_q.op == OP_SUB && !add_from_mul_q && piece_q == PIECE_IDX_W'(WIDE_PIECES - 1)) |-> piece_sum[WIDE_PIECE_W])
 
 endmodule

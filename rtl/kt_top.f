@@ -37,10 +37,11 @@ rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
 
 // final arithmetic
+rtl/kt_fin_pkg.sv
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv
-rtl/kt_fin_prep.sv
 rtl/kt_fin_div.sv
+rtl/kt_fin_sqrt.sv
 rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv

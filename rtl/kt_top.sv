@@ -91,7 +91,7 @@ module kt_top
   logic [NUM_CH-1:0]                 no_signal;
 
   logic [FIN_FREE_W-1:0]             fin_free;
-  logic                              fin_reserved_enq;
+  logic [1:0]                        fin_reserved_enq;
   logic                              result_valid;
   kt_result_t                        result;
 
@@ -252,16 +252,30 @@ module kt_top
     .no_signal_o   (no_signal)
   );
 
+  // Stand-ins until kt_seq sends kt_fin_job_t and kt_lsq and kt_stats drive their jobs: the
+  // sequencer's jobs are widened with zero operands, and the other two sources stay idle.
+  kt_fin_job_t                       seq_fin_job;
+  assign seq_fin_job     = '{meta: job, operands: '0};
+  assign lsq_job_valid   = 1'b0;
+  assign lsq_job         = '0;
+  assign stats_job_valid = 1'b0;
+  assign stats_job       = '0;
+
   // final arithmetic
   kt_fin u_fin (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .job_valid_i    (job_valid),
-    .job_i          (job),
-    .free_o         (fin_free),
-    .reserved_enq_o (fin_reserved_enq),
-    .result_valid_o (result_valid),
-    .result_o       (result)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .job_valid_i       (job_valid),
+    .job_i             (seq_fin_job),
+    .lsq_job_valid_i   (lsq_job_valid),
+    .lsq_job_i         (lsq_job),
+    .stats_job_valid_i (stats_job_valid),
+    .stats_job_i       (stats_job),
+    .free_o            (fin_free),
+    .reserved_enq_o    (fin_reserved_enq),
+    .result_valid_o    (result_valid),
+    .result_o          (result),
+    .result_block_o    (result_block)
   );
 
   // AXI write master idle

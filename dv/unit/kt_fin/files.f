@@ -1,9 +1,12 @@
 +incdir+rtl/
 rtl/kt_pkg.sv
+rtl/kt_ram_1p.sv
+-f dv/models/models.f
+rtl/kt_fin_pkg.sv
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv
-rtl/kt_fin_prep.sv
 rtl/kt_fin_div.sv
+rtl/kt_fin_sqrt.sv
 rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv

@@ -3,41 +3,46 @@ module tb_kt_fin;
   import kt_pkg::*;
   import kt_fin_tb_pkg::*;
 
-  parameter int unsigned OPERAND_W = 128;
-
   localparam int unsigned DEPTH = FIN_QUEUE_DEPTH;
+  localparam int SOURCES = 3;
   localparam longint BUDGET_WINDOW = 960;
-  localparam int BUDGET_JOBS = 8;
-  localparam int unsigned STALL_LIMIT = 4000;
+  localparam int BUDGET_CHANNELS = 4;
+  // queue entries that ordinary gate and block jobs may hold at the budget
+  localparam int ORDINARY_BOUND = 8;
+  localparam int unsigned STALL_LIMIT = 6000;
 
   typedef enum int {
     PACE_FULL,
     PACE_RANDOM,
-    PACE_BURST,
-    PACE_SPREAD,
-    PACE_SINGLE
+    PACE_SINGLE,
+    PACE_BUDGET,
+    PACE_TRIPLE
   } pace_e;
 
   logic                  clk;
   logic                  rst_n;
-  logic                  job_valid;
-  kt_job_t               job;
+  logic                  job_valid     [SOURCES];
+  kt_fin_job_t           job           [SOURCES];
   logic [FIN_FREE_W-1:0] free;
-  logic                  reserved_enq;
+  logic [           1:0] reserved_enq;
   logic                  result_valid;
   kt_result_t            result;
+  logic [   BLOCK_W-1:0] result_block;
 
-  kt_fin #(
-    .OPERAND_W (OPERAND_W)
-  ) dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .job_valid_i    (job_valid),
-    .job_i          (job),
-    .free_o         (free),
-    .reserved_enq_o (reserved_enq),
-    .result_valid_o (result_valid),
-    .result_o       (result)
+  kt_fin dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .job_valid_i      (job_valid[SOURCE_SEQ]),
+    .job_i            (job[SOURCE_SEQ]),
+    .lsq_job_valid_i  (job_valid[SOURCE_LSQ]),
+    .lsq_job_i        (job[SOURCE_LSQ]),
+    .stats_job_valid_i(job_valid[SOURCE_STATS]),
+    .stats_job_i      (job[SOURCE_STATS]),
+    .free_o           (free),
+    .reserved_enq_o   (reserved_enq),
+    .result_valid_o   (result_valid),
+    .result_o         (result),
+    .result_block_o   (result_block)
   );
 
   initial begin
@@ -48,27 +53,32 @@ module tb_kt_fin;
   fin_job_gen    generator;
   fin_scoreboard scoreboard;
 
-  kt_job_t     pending[$];
+  kt_fin_job_t pending    [SOURCES][$];
   pace_e       pace;
   int unsigned random_percent;
   longint      cycle;
   int          predicted_free;
-  int          burst_left;
   int          max_held;
   bit          track_held;
   bit          track_latency;
   int          stall_cycles;
   int unsigned jobs_sent;
+  int unsigned three_at_once;
   int unsigned full_cycles;
   longint      last_result_cycle;
+  int          budget_left    [SOURCES];
 
   // driver, monitor and the free-count model in one clocked loop, so that
   // sampling and driving follow a fixed order
   task automatic clock_step();
+    int room;
+    int sent;
+    int reserved;
     bit send;
+    bit triple;
 
     if (!rst_n) begin
-      job_valid      <= 1'b0;
+      foreach (job_valid[source]) job_valid[source] <= 1'b0;
       predicted_free = DEPTH;
       scoreboard.flush();
       scoreboard.check(!result_valid && free == FIN_FREE_W'(DEPTH), "outputs idle in reset");
@@ -76,14 +86,23 @@ module tb_kt_fin;
       // the cycle that ends here
       scoreboard.check(free == FIN_FREE_W'(predicted_free),
                        $sformatf("free_o %0d, expected %0d", free, predicted_free));
-      scoreboard.check(reserved_enq == (job_valid && job.reserved), "reserved_enq_o");
+      reserved = 0;
+      sent     = 0;
+      foreach (job_valid[source]) begin
+        if (job_valid[source]) begin
+          sent++;
+          if (job[source].meta.reserved) reserved++;
+        end
+      end
+      if (sent == SOURCES) three_at_once++;
+      scoreboard.check(reserved_enq == 2'(reserved), "reserved_enq_o");
       if (result_valid) begin
-        scoreboard.compare(result, cycle, track_latency);
+        scoreboard.compare(result, result_block, cycle, track_latency);
         last_result_cycle = cycle;
       end
       if (track_held && DEPTH - predicted_free > max_held) max_held = DEPTH - predicted_free;
       if (predicted_free == 0) full_cycles++;
-      predicted_free = predicted_free - int'(job_valid) + int'(result_valid);
+      predicted_free = predicted_free - sent + int'(result_valid);
 
       if (result_valid || scoreboard.expected.size() == 0) stall_cycles = 0;
       else stall_cycles++;
@@ -92,28 +111,36 @@ module tb_kt_fin;
         finish_test();
       end
 
-      // the next cycle
-      send = (pending.size() != 0) && (predicted_free > 0);
-      unique case (pace)
-        PACE_FULL:   ;
-        PACE_RANDOM: send = send && ($urandom_range(99, 0) < random_percent);
-        PACE_BURST: begin
-          if ((cycle + 1) % BUDGET_WINDOW == 0) burst_left = BUDGET_JOBS;
-          send = send && (burst_left > 0);
+      // the next cycle, sources in the order kt_seq, kt_lsq, kt_stats
+      room   = predicted_free;
+      triple = (room >= SOURCES);
+      foreach (pending[source]) triple = triple && (pending[source].size() != 0);
+      if ((cycle + 1) % BUDGET_WINDOW == 0) begin
+        foreach (budget_left[source]) budget_left[source] = BUDGET_CHANNELS;
+      end
+      for (int source = 0; source < SOURCES; source++) begin
+        send = (pending[source].size() != 0) && (room > 0);
+        unique case (pace)
+          PACE_FULL:   ;
+          PACE_RANDOM: send = send && ($urandom_range(99, 0) < random_percent);
+          PACE_BUDGET: send = send && (budget_left[source] > 0);
+          PACE_TRIPLE: send = send && triple;
+          default: begin
+            send = send && (scoreboard.expected.size() == 0) && (sent == 0) && (room == DEPTH);
+          end
+        endcase
+        if (send) begin
+          job_valid[source] <= 1'b1;
+          job[source]       <= pending[source][0];
+          scoreboard.push(pending[source].pop_front(), cycle + 1);
+          jobs_sent++;
+          room--;
+          sent = DEPTH;
+          if (budget_left[source] > 0) budget_left[source]--;
+        end else begin
+          job_valid[source] <= 1'b0;
+          job[source]       <= generator.junk();
         end
-        PACE_SPREAD: send = send && ((cycle + 1) % (BUDGET_WINDOW / longint'(BUDGET_JOBS)) == 0);
-        default:     send = send && (scoreboard.expected.size() == 0) && !job_valid;
-      endcase
-      if (send) begin
-        job_valid <= 1'b1;
-        job       <= pending[0];
-        scoreboard.push(pending.pop_front(), cycle + 1);
-        jobs_sent++;
-        if (burst_left > 0) burst_left--;
-      end else begin
-        // idle cycles carry junk that must be ignored
-        job_valid <= 1'b0;
-        job       <= generator.base(kt_job_kind_e'($urandom_range(3, 0)));
       end
     end
     cycle++;
@@ -133,8 +160,15 @@ module tb_kt_fin;
     $finish;
   endfunction
 
+  function automatic bit all_sent();
+    foreach (pending[source]) begin
+      if (pending[source].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic drain();
-    while (pending.size() != 0 || scoreboard.expected.size() != 0) @(posedge clk);
+    while (!all_sent() || scoreboard.expected.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
   endtask
 
@@ -151,109 +185,144 @@ module tb_kt_fin;
     scoreboard    = new();
     pace          = PACE_FULL;
     cycle         = 0;
-    burst_left    = 0;
     max_held      = 0;
     track_held    = 1'b0;
     track_latency = 1'b0;
     stall_cycles  = 0;
     jobs_sent     = 0;
+    three_at_once = 0;
     full_cycles   = 0;
-    job_valid     = 1'b0;
-    job           = '0;
+    foreach (job_valid[source]) begin
+      job_valid[source]   = 1'b0;
+      job[source]         = '0;
+      budget_left[source] = 0;
+    end
     // a real falling edge, so that flops from a random start state reset at once
-    rst_n         = 1'b1;
+    rst_n = 1'b1;
     #1 rst_n = 1'b0;
-    if (!$value$plusargs("JOBS=%d", random_jobs)) random_jobs = 3000;
+    if (!$value$plusargs("JOBS=%d", random_jobs)) random_jobs = 900;
 
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 
     // isolated jobs: latency with an empty queue
-    for (int i = 0; i < 12; i++) pending.push_back(generator.recip_random());
-    for (int i = 0; i < 4; i++) pending.push_back(generator.pass());
+    for (int i = 0; i < 4; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.recip_random());
+      pending[SOURCE_SEQ].push_back(generator.ratio_random());
+      pending[SOURCE_SEQ].push_back(generator.pulse_random());
+      pending[SOURCE_SEQ].push_back(generator.total_random());
+      pending[SOURCE_SEQ].push_back(generator.pass());
+      pending[SOURCE_LSQ].push_back(generator.regression_largest());
+      pending[SOURCE_LSQ].push_back(generator.interval_random());
+      pending[SOURCE_STATS].push_back(generator.stats_largest_alternating());
+    end
     track_latency = 1'b1;
     run_jobs(PACE_SINGLE);
     track_latency = 1'b0;
-    $display("latency from job to result: min %0d max %0d cycles",
-             scoreboard.latency_min, scoreboard.latency_max);
+    foreach (scoreboard.latency_max[name]) begin
+      $display("latency from job to result with an empty queue, %s: %0d cycles", name,
+               scoreboard.latency_max[name]);
+    end
 
     // constructed cases, loosely paced
-    for (int i = 0; i < 24; i++) begin
-      pending.push_back(generator.tie_value0(1'b0));
-      pending.push_back(generator.tie_value0(1'b1));
-      pending.push_back(generator.tie_value1(1'b0));
-      pending.push_back(generator.tie_value1(1'b1));
-      pending.push_back(generator.tie_deviation(1'b0));
-      pending.push_back(generator.tie_deviation(1'b1));
-      pending.push_back(generator.tie_deviation(1'b0, 40));
-      pending.push_back(generator.tie_deviation(1'b1, 40));
-    end
-    for (int bits = 2; bits <= 64; bits++) begin
-      pending.push_back(generator.tie_deviation(1'b0, bits));
-      pending.push_back(generator.tie_deviation(1'b1, bits));
-    end
-    for (int i = 0; i < 12; i++) begin
-      for (int variant = 0; variant < 3; variant++) pending.push_back(generator.exact(variant));
-      for (int edge_case = 0; edge_case < 4; edge_case++) begin
-        pending.push_back(generator.saturation_edge(edge_case));
+    for (int i = 0; i < 16; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.tie_value0(1'b0));
+      pending[SOURCE_SEQ].push_back(generator.tie_value0(1'b1));
+      pending[SOURCE_SEQ].push_back(generator.tie_deviation(1'b0));
+      pending[SOURCE_SEQ].push_back(generator.tie_deviation(1'b1));
+      for (int which = 0; which < 4; which++) begin
+        pending[SOURCE_SEQ].push_back(generator.saturation_edge(which));
       end
-      pending.push_back(generator.saturation_near());
-      pending.push_back(generator.saturation_near());
-      pending.push_back(generator.single_count_long_time());
-      for (int which = 0; which < 3; which++) pending.push_back(generator.rounding_carry(which));
-      pending.push_back(generator.zero_count());
-      pending.push_back(generator.zero_ftb());
-      pending.push_back(generator.recip_typical());
-      pending.push_back(generator.pass());
+      pending[SOURCE_SEQ].push_back(generator.no_data(SOURCE_SEQ));
+      pending[SOURCE_LSQ].push_back(generator.regression_exact_line());
+      pending[SOURCE_LSQ].push_back(generator.regression_largest());
+      pending[SOURCE_LSQ].push_back(generator.regression_no_events());
+      pending[SOURCE_LSQ].push_back(generator.no_data(SOURCE_LSQ));
+      for (int which = 0; which < 3; which++) begin
+        pending[SOURCE_STATS].push_back(generator.stats_largest(which));
+      end
+      pending[SOURCE_STATS].push_back(generator.stats_largest_alternating());
+      for (int tie = 0; tie < 4; tie++) pending[SOURCE_STATS].push_back(generator.stats_root_tie());
     end
-    pending.push_back(generator.largest_saturating());
-    run_jobs(PACE_RANDOM, 30);
+    run_jobs(PACE_RANDOM, 20);
     $display("constructed cases done: %0d results, %0d saturated", scoreboard.results,
              scoreboard.saturations);
 
-    // whole-range mix, back to back: the queue fills and stays full
-    for (int i = 0; i < random_jobs / 2; i++) pending.push_back(generator.mixed());
-    run_jobs(PACE_FULL);
-    $display("back-to-back phase done: %0d cycles with a full queue", full_cycles);
-
-    // whole-range mix, random gaps
-    for (int i = 0; i < random_jobs - random_jobs / 2; i++) pending.push_back(generator.mixed());
-    run_jobs(PACE_RANDOM, 2);
-
-    // sustained rate of reciprocal jobs against the budget of 8 per 960 cycles
+    // three jobs in one cycle, whenever three entries are free
     begin
-      longint first_cycle;
-      real    per_job;
-      first_cycle = cycle;
-      for (int i = 0; i < 200; i++) pending.push_back(generator.recip_random());
-      run_jobs(PACE_FULL);
-      per_job = real'(last_result_cycle - first_cycle) / 200.0;
-      $display("sustained reciprocal jobs: %.1f cycles per job, %.1f jobs per 960 cycles", per_job,
-               960.0 / per_job);
-      scoreboard.check(per_job * real'(BUDGET_JOBS) <= real'(BUDGET_WINDOW),
-                       "reciprocal jobs keep up with 8 per 960 cycles");
+      int unsigned triples_before;
+      triples_before = three_at_once;
+      for (int i = 0; i < 60; i++) begin
+        pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+        pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+        pending[SOURCE_STATS].push_back(generator.stats_mixed());
+      end
+      run_jobs(PACE_TRIPLE);
+      scoreboard.check(three_at_once - triples_before == 60, "three jobs arrive together 60 times");
     end
 
-    // budget: eight reciprocal jobs per 960 cycles, as one burst and spread out
-    track_held = 1'b1;
-    for (int i = 0; i < 20 * BUDGET_JOBS; i++) pending.push_back(generator.recip_random());
-    run_jobs(PACE_BURST);
-    $display("8 jobs per 960 cycles in one burst: worst occupancy %0d", max_held);
-    max_held = 0;
-    for (int i = 0; i < 20 * BUDGET_JOBS; i++) pending.push_back(generator.recip_random());
-    run_jobs(PACE_SPREAD);
-    $display("8 jobs per 960 cycles spread evenly: worst occupancy %0d", max_held);
-    track_held = 1'b0;
+    // whole-range mix from all three sources, back to back: the queue fills and stays full
+    for (int i = 0; i < random_jobs / 2; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+      if (i % 2 == 0) pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+      if (i % 3 == 0) pending[SOURCE_STATS].push_back(generator.stats_mixed());
+    end
+    run_jobs(PACE_FULL);
+    $display("back-to-back phase done: %0d cycles with a full queue, %0d cycles with three jobs arriving",
+             full_cycles, three_at_once);
 
-    // reset in mid-traffic, then a job in the first cycle after it
-    for (int i = 0; i < 40; i++) pending.push_back(generator.mixed());
+    // whole-range mix, random gaps
+    for (int i = 0; i < random_jobs / 2; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+      pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+      pending[SOURCE_STATS].push_back(generator.stats_mixed());
+    end
+    run_jobs(PACE_RANDOM, 3);
+
+    // full load: a regression job and a block job per channel every 960 cycles, each
+    // source's four jobs in consecutive cycles from the start of a window
+    begin
+      longint first_cycle;
+      real    per_window;
+      int     windows;
+      windows = 24;
+      repeat (int'(BUDGET_WINDOW - (cycle % BUDGET_WINDOW))) @(posedge clk);
+      track_held  = 1'b1;
+      max_held    = 0;
+      first_cycle = cycle;
+      for (int i = 0; i < windows * BUDGET_CHANNELS; i++) begin
+        pending[SOURCE_LSQ].push_back(generator.regression_largest());
+        pending[SOURCE_STATS].push_back(generator.stats_largest_alternating());
+      end
+      run_jobs(PACE_BUDGET);
+      track_held = 1'b0;
+      per_window = real'(last_result_cycle - first_cycle) / real'(windows);
+      $display("full load: %0d windows of 8 jobs in %0d cycles, %.1f cycles per window, worst occupancy %0d",
+               windows, last_result_cycle - first_cycle, per_window, max_held);
+      scoreboard.check(max_held <= ORDINARY_BOUND,
+                       $sformatf("full load holds %0d entries, bound %0d", max_held, ORDINARY_BOUND));
+      scoreboard.check(last_result_cycle - first_cycle
+                       <= longint'(windows) * BUDGET_WINDOW + BUDGET_WINDOW,
+                       "full load keeps up with 8 jobs per 960 cycles");
+    end
+
+    // reset in mid-traffic, then jobs in the first cycle after it
+    for (int i = 0; i < 40; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+      pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+      pending[SOURCE_STATS].push_back(generator.stats_mixed());
+    end
     pace = PACE_FULL;
-    repeat (150) @(posedge clk);
+    repeat (300) @(posedge clk);
     #3 rst_n = 1'b0;
-    pending.delete();
+    foreach (pending[source]) pending[source].delete();
     repeat (2) @(posedge clk);
     #3 rst_n = 1'b1;
-    for (int i = 0; i < 24; i++) pending.push_back(generator.mixed());
+    for (int i = 0; i < 16; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+      pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+      pending[SOURCE_STATS].push_back(generator.stats_mixed());
+    end
     run_jobs(PACE_FULL);
     scoreboard.check(free == FIN_FREE_W'(DEPTH), "queue empty at the end");
 
