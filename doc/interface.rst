@@ -723,9 +723,9 @@ Zero operands
 ~~~~~~~~~~~~~
 
 A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0, and
-an infinity of the sign of n when n is not 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
-when X = 0, and saturates high (2^63 - 1, flagged saturated) when X > 0 and
-Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
+an infinity with the sign of n when n is not 0 and d = 0. The deviation is
+-2^48 (f = 0, that is -100 %) when X = 0, and saturates high (2^63 - 1,
+flagged saturated) when X > 0 and Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
 +Inf and deviation -2^48. kt_seq never sends a reciprocal job with dt = 0,
 and NOM is never 0.
 

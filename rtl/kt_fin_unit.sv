@@ -113,9 +113,22 @@ module kt_fin_unit
   logic          [     WIDE_W-1:0] load_regs       [REGS];
 
   function automatic logic [WIDE_W-1:0] read_reg(logic [WIDE_W-1:0] regs[REGS], reg_e index);
-    if (index == RONE) return WIDE_W'(1);
-    if (index == RZERO) return '0;
-    return regs[index];
+    logic [WIDE_W-1:0] value;
+    value = (index == RONE) ? WIDE_W'(1) : '0;
+    for (int register = 0; register < REGS; register++) begin
+      if (index == reg_e'(register)) value = regs[register];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [WIDE_PIECE_W-1:0] piece_of(logic [WIDE_W-1:0] value,
+                                                       logic [PIECE_IDX_W-1:0] index);
+    logic [WIDE_PIECE_W-1:0] piece;
+    piece = '0;
+    for (int slice = 0; slice < WIDE_PIECES; slice++) begin
+      if (index == PIECE_IDX_W'(slice)) piece = value[slice*WIDE_PIECE_W+:WIDE_PIECE_W];
+    end
+    return piece;
   endfunction
 
   assign sums      = kt_lsq_sums_t'(job_i.operands[$bits(kt_lsq_sums_t)-1:0]);
@@ -212,14 +225,14 @@ module kt_fin_unit
   logic [  WIDE_PIECE_W:0] piece_sum;
   logic                    negate_a;
 
-  assign piece_a  = source_a[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
-  assign piece_b  = source_b[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+  assign piece_a  = piece_of(source_a, piece_q);
+  assign piece_b  = piece_of(source_b, piece_q);
   assign negate_a = (instr_q.op == OP_ABS) && source_a[WIDE_W-1];
 
   always_comb begin
     if (add_from_mul_q) begin
-      piece_x = mul_sum[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
-      piece_y = mul_carry[piece_q*WIDE_PIECE_W+:WIDE_PIECE_W];
+      piece_x = piece_of(mul_sum, piece_q);
+      piece_y = piece_of(mul_carry, piece_q);
     end else if (instr_q.op == OP_SUB) begin
       piece_x = piece_a;
       piece_y = ~piece_b;
@@ -514,10 +527,14 @@ module kt_fin_unit
       piece_q        <= '0;
       piece_carry_q  <= 1'b0;
     end else if (state_q == UNIT_ADD) begin
-      regs_q[instr_q.dst[$clog2(
-          REGS
-      )-1:0]][piece_q*WIDE_PIECE_W+:WIDE_PIECE_W] <= piece_sum[WIDE_PIECE_W-1:0];
-      piece_q <= piece_q + 1'b1;
+      for (int register = 0; register < REGS; register++) begin
+        for (int slice = 0; slice < WIDE_PIECES; slice++) begin
+          if (instr_q.dst == REG_IDX_W'(register) && piece_q == PIECE_IDX_W'(slice)) begin
+            regs_q[register][slice*WIDE_PIECE_W+:WIDE_PIECE_W] <= piece_sum[WIDE_PIECE_W-1:0];
+          end
+        end
+      end
+      piece_q       <= piece_q + 1'b1;
       piece_carry_q <= piece_sum[WIDE_PIECE_W];
     end
 
