@@ -170,52 +170,55 @@ package kt_fin_pkg;
     unique case (prog)
       PROG_RECIP: begin
         code[0] = mul(R8, R0, R6, 2);
-        code[1] = mul(R9, R1, R7, 4);
-        code[2] = quo(SLOT_VALUE0, R8, R1, FMT_BINARY64, 16);
+        code[1] = quo(SLOT_VALUE0, R8, R1, FMT_BINARY64, 16);
+        code[2] = mul(R9, R1, R7, 4);
         code[3] = quo(SLOT_VALUE1, R1, R8, FMT_BINARY64, -16);
         code[4] = quo(SLOT_DEVIATION, R8, R9, FMT_FIXED, 80);
       end
       PROG_RATIO: begin
         code[0] = mul(R8, R3, R0, 3);
         code[1] = mul(R4, R1, R2, 3);
-        code[2] = mul(R9, R4, R7, 4);
-        code[3] = quo(SLOT_VALUE0, R8, R4, FMT_BINARY64, 0);
+        code[2] = quo(SLOT_VALUE0, R8, R4, FMT_BINARY64, 0);
+        code[3] = mul(R9, R4, R7, 4);
         code[4] = quo(SLOT_VALUE1, R4, R8, FMT_BINARY64, 0);
         code[5] = quo(SLOT_DEVIATION, R8, R9, FMT_FIXED, 64);
       end
       PROG_PULSE: begin
         code[0] = abs(R3, R3);
-        code[1] = mul(R8, R6, R2, 3);
-        code[2] = quo(SLOT_VALUE0, R3, R8, FMT_BINARY64, -16, 1'b1);
-        code[3] = quo(SLOT_VALUE1, R3, R4, FMT_BINARY64, 0, 1'b1);
+        code[1] = quo(SLOT_VALUE1, R3, R4, FMT_BINARY64, 0, 1'b1);
+        code[2] = mul(R8, R6, R2, 3);
+        code[3] = quo(SLOT_VALUE0, R3, R8, FMT_BINARY64, -16, 1'b1);
       end
       PROG_TOTAL: begin
         code[0] = quo(SLOT_VALUE0, R0, RONE, FMT_BINARY64, 0);
         code[1] = quo(SLOT_VALUE1, R1, R6, FMT_BINARY64, -16);
       end
+      // Quotients start as soon as their operands exist and run while the
+      // later operands are formed. A register that a started quotient reads
+      // may be written again from the next instruction on.
       PROG_REGRESSION: begin
-        // Dxx, Dxt and Dtt
+        // Dxx, Dxt, X = F * Dxx
         code[0]  = mul(R8, R3, R0, 2);
         code[1]  = mul(R9, R1, R1, 5);
         code[2]  = sub(R3, R8, R9);
         code[3]  = mul(R8, R4, R0, 2);
         code[4]  = mul(R9, R2, R1, 5);
         code[5]  = sub(R4, R8, R9);
-        code[6]  = mul(R8, R5, R0, 2);
-        code[7]  = mul(R9, R2, R2, 6);
-        code[8]  = sub(R5, R8, R9);
+        code[6]  = mul(R8, R3, R6, 2);
+        code[7]  = quo(SLOT_VALUE0, R8, R4, FMT_BINARY64, 16);
+        // NOM * Dxt and Dtt
+        code[8]  = mul(R9, R4, R7, 4);
+        code[9]  = mul(R1, R5, R0, 2);
+        code[10] = mul(R5, R2, R2, 6);
+        code[11] = sub(R5, R1, R5);
+        code[12] = quo(SLOT_VALUE1, R4, R8, FMT_BINARY64, -16);
         // residual numerator and denominator
-        code[9]  = mul(R8, R5, R3, 9);
-        code[10] = mul(R9, R4, R4, 10);
-        code[11] = sub(R1, R8, R9);
-        code[12] = mul(R8, R0, R0, 2);
-        code[13] = mul(R2, R3, R8, 4);
-        // X = F * Dxx, and NOM * Dxt
-        code[14] = mul(R8, R3, R6, 2);
-        code[15] = mul(R9, R4, R7, 4);
-        code[16] = quo(SLOT_VALUE0, R8, R4, FMT_BINARY64, 16);
-        code[17] = quo(SLOT_VALUE1, R4, R8, FMT_BINARY64, -16);
-        code[18] = quo(SLOT_DEVIATION, R8, R9, FMT_FIXED, 80);
+        code[13] = mul(R1, R5, R3, 9);
+        code[14] = mul(R2, R4, R4, 10);
+        code[15] = sub(R1, R1, R2);
+        code[16] = quo(SLOT_DEVIATION, R8, R9, FMT_FIXED, 80);
+        code[17] = mul(R2, R0, R0, 2);
+        code[18] = mul(R2, R3, R2, 4);
         code[19] = quo(SLOT_DELTA_TIME, R1, R2, FMT_ROOT, 0);
       end
       PROG_INTERVAL: begin

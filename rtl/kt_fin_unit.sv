@@ -56,15 +56,26 @@ module kt_fin_unit
     UNIT_EXEC,
     UNIT_MUL,
     UNIT_ADD,
-    UNIT_NORM,
-    UNIT_QUOTIENT,
-    UNIT_DIVIDE,
-    UNIT_ROOT,
-    UNIT_ROUND,
     UNIT_DONE
   } unit_state_e;
 
+  // The quotient engine runs one quotient while the program goes on with its
+  // products and differences. It reads both operands in its first two cycles.
+  typedef enum logic [2:0] {
+    QUO_IDLE,
+    QUO_NORM,
+    QUO_CHOOSE,
+    QUO_DIVIDE,
+    QUO_ROOT,
+    QUO_ROUND
+  } quo_state_e;
+
   unit_state_e                     state_q;
+  quo_state_e                      quo_state_q;
+  slot_e                           quo_slot_q;
+  fmt_e                            quo_fmt_q;
+  logic signed   [    EXTRA_W-1:0] quo_extra_q;
+  logic                            quo_negative_q;
   prog_e                           prog_q;
   logic          [       PC_W-1:0] pc_q;
   instr_t                          instr_q;
@@ -89,7 +100,6 @@ module kt_fin_unit
   logic                            piece_carry_q;
 
   // quotient
-  logic                            norm_sent_q;
   logic          [     WIDE_W-1:0] numer_q;
   logic          [    INDEX_W-1:0] numer_msb_q;
   logic                            numer_zero_q;
@@ -189,6 +199,7 @@ module kt_fin_unit
   assign source_a = read_reg(regs_q, instr_q.src_a);
   assign source_b = read_reg(regs_q, instr_q.src_b);
 
+
   // multiplier
   logic              mul_start;
   logic              mul_done;
@@ -247,29 +258,29 @@ module kt_fin_unit
 
   assign piece_sum = {1'b0, piece_x} + {1'b0, piece_y} + (WIDE_PIECE_W + 1)'(piece_carry_q);
 
-  // normalization of numerator and denominator
-  logic               norm_valid;
+  // quotient engine start
+  // The program moves on after a quotient starts. The denominator is read one
+  // cycle after the numerator, while the program fetches its next
+  // instruction, so nothing overwrites either operand before it is read.
+  logic               quo_start;
+  logic               denom_valid_q;
+  logic               norm_in_valid;
+  logic               norm_in_sel;
+  logic [ WIDE_W-1:0] norm_in_value;
   logic               norm_out_valid;
   logic               norm_out_sel;
   logic [ WIDE_W-1:0] norm_out_value;
   logic [INDEX_W-1:0] norm_out_msb;
   logic               norm_out_zero;
 
-  logic               denom_valid_q;
-
-  // The denominator follows the numerator one cycle later.
-  assign norm_valid = (state_q == UNIT_NORM) && !norm_sent_q;
+  assign quo_start = (state_q == UNIT_EXEC) && (instr_q.op == OP_QUO) && (quo_state_q == QUO_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) denom_valid_q <= 1'b0;
-    else denom_valid_q <= norm_valid;
+    else denom_valid_q <= quo_start;
   end
 
-  logic              norm_in_valid;
-  logic              norm_in_sel;
-  logic [WIDE_W-1:0] norm_in_value;
-
-  assign norm_in_valid = norm_valid || denom_valid_q;
+  assign norm_in_valid = quo_start || denom_valid_q;
   assign norm_in_sel   = denom_valid_q;
   assign norm_in_value = denom_valid_q ? source_b : source_a;
 
@@ -300,16 +311,16 @@ module kt_fin_unit
   logic signed [SCALE_W-1:0] quotient_scale;
 
   assign special = numer_zero_q || denom_zero_q;
-  assign div_start = (state_q == UNIT_QUOTIENT) && !special;
-  assign div_steps = (instr_q.fmt == FMT_ROOT) ? STEPS_ROOT :
-                     (instr_q.fmt == FMT_FIXED) ? STEPS_FIXED : STEPS_BINARY64;
+  assign div_start = (quo_state_q == QUO_CHOOSE) && !special;
+  assign div_steps = (quo_fmt_q == FMT_ROOT) ? STEPS_ROOT :
+                     (quo_fmt_q == FMT_FIXED) ? STEPS_FIXED : STEPS_BINARY64;
 
   // value = quotient * 2^(scale - 56), or 2^(scale - 66) for the deviation
   assign quotient_scale = SCALE_W'($signed(
       {1'b0, numer_msb_q}
   )) - SCALE_W'($signed(
       {1'b0, denom_msb_q}
-  )) + SCALE_W'(1) + SCALE_W'(instr_q.extra);
+  )) + SCALE_W'(1) + SCALE_W'(quo_extra_q);
 
   kt_fin_div #(
     .OPERAND_W(WIDE_W),
@@ -339,7 +350,7 @@ module kt_fin_unit
   logic        [ ROOT_W-1:0] root;
   logic                      root_inexact;
 
-  assign root_start         = (state_q == UNIT_DIVIDE) && div_done && (instr_q.fmt == FMT_ROOT);
+  assign root_start         = (quo_state_q == QUO_DIVIDE) && div_done && (quo_fmt_q == FMT_ROOT);
   assign root_odd           = root_exponent_q[0];
   assign root_exponent_even = root_exponent_q + $signed(SCALE_W'(root_odd));
   assign radicand           = root_odd ? (div_quot >> 1) : div_quot;
@@ -365,10 +376,11 @@ module kt_fin_unit
   logic [            63:0] round_value;
   logic                    round_saturated;
 
-  assign round_valid_in = ((state_q == UNIT_DIVIDE) && div_done && (instr_q.fmt != FMT_ROOT)) ||
-                          ((state_q == UNIT_ROOT) && root_done);
-  assign round_quot = (state_q == UNIT_ROOT) ? QUOT_ROUND_W'(root) : div_quot[QUOT_ROUND_W-1:0];
-  assign round_inexact = (state_q == UNIT_ROOT) ? (root_sticky_q || root_inexact) : div_inexact;
+  assign round_valid_in = ((quo_state_q == QUO_DIVIDE) && div_done &&
+                           (quo_fmt_q != FMT_ROOT)) ||
+                          ((quo_state_q == QUO_ROOT) && root_done);
+  assign round_quot = (quo_state_q == QUO_ROOT) ? QUOT_ROUND_W'(root) : div_quot[QUOT_ROUND_W-1:0];
+  assign round_inexact = (quo_state_q == QUO_ROOT) ? (root_sticky_q || root_inexact) : div_inexact;
 
   kt_fin_round #(
     .QUOT_W (QUOT_ROUND_W),
@@ -398,35 +410,38 @@ module kt_fin_unit
     slot_write     = 1'b0;
     slot_value     = round_value;
     slot_saturated = 1'b0;
-    if (state_q == UNIT_QUOTIENT && special) begin
+    if (quo_state_q == QUO_CHOOSE && special) begin
       slot_write = 1'b1;
       if (numer_zero_q) begin
-        slot_value = (instr_q.fmt == FMT_FIXED) ? DEVIATION_OF_ZERO : '0;
+        slot_value = (quo_fmt_q == FMT_FIXED) ? DEVIATION_OF_ZERO : '0;
       end else begin
-        slot_value     = (instr_q.fmt == FMT_FIXED) ? DEVIATION_HIGH : BINARY64_INF;
-        slot_saturated = (instr_q.fmt == FMT_FIXED);
-        if (instr_q.negate && sign_q) slot_value[63] = 1'b1;
+        slot_value     = (quo_fmt_q == FMT_FIXED) ? DEVIATION_HIGH : BINARY64_INF;
+        slot_saturated = (quo_fmt_q == FMT_FIXED);
+        if (quo_negative_q) slot_value[63] = 1'b1;
       end
-    end else if (state_q == UNIT_ROUND && round_valid) begin
+    end else if (quo_state_q == QUO_ROUND && round_valid) begin
       slot_write     = 1'b1;
       slot_saturated = round_saturated;
-      if (instr_q.negate && sign_q) slot_value[63] = 1'b1;
+      if (quo_negative_q) slot_value[63] = 1'b1;
     end
   end
 
   // control
   logic out_free;
   logic out_valid_q;
+  logic quo_idle;
 
   assign out_free = !out_valid_q || out_take_i;
+  assign quo_idle = (quo_state_q == QUO_IDLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= UNIT_IDLE;
+      quo_state_q <= QUO_IDLE;
       pc_q        <= '0;
-      norm_sent_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
+      // program
       unique case (state_q)
         UNIT_IDLE: begin
           if (load_i) begin
@@ -439,12 +454,15 @@ module kt_fin_unit
           state_q <= UNIT_EXEC;
         end
         UNIT_EXEC: begin
-          norm_sent_q <= 1'b0;
           unique case (instr_q.op)
             OP_MUL:         state_q <= UNIT_MUL;
             OP_SUB, OP_ABS: state_q <= UNIT_ADD;
-            OP_QUO:         state_q <= UNIT_NORM;
-            default:        state_q <= UNIT_DONE;
+            OP_QUO: begin
+              if (quo_idle) state_q <= UNIT_FETCH;
+            end
+            default: begin
+              if (quo_idle) state_q <= UNIT_DONE;
+            end
           endcase
         end
         UNIT_MUL: begin
@@ -453,26 +471,33 @@ module kt_fin_unit
         UNIT_ADD: begin
           if (piece_q == PIECE_IDX_W'(WIDE_PIECES - 1)) state_q <= UNIT_FETCH;
         end
-        UNIT_NORM: begin
-          norm_sent_q <= 1'b1;
-          if (norm_out_valid && norm_out_sel) state_q <= UNIT_QUOTIENT;
-        end
-        UNIT_QUOTIENT: begin
-          state_q <= special ? UNIT_FETCH : UNIT_DIVIDE;
-        end
-        UNIT_DIVIDE: begin
-          if (div_done) state_q <= (instr_q.fmt == FMT_ROOT) ? UNIT_ROOT : UNIT_ROUND;
-        end
-        UNIT_ROOT: begin
-          if (root_done) state_q <= UNIT_ROUND;
-        end
-        UNIT_ROUND: begin
-          if (round_valid) state_q <= UNIT_FETCH;
-        end
         UNIT_DONE: begin
           if (out_free) state_q <= UNIT_IDLE;
         end
         default: state_q <= UNIT_IDLE;
+      endcase
+
+      // quotient engine
+      unique case (quo_state_q)
+        QUO_IDLE: begin
+          if (quo_start) quo_state_q <= QUO_NORM;
+        end
+        QUO_NORM: begin
+          if (norm_out_valid && norm_out_sel) quo_state_q <= QUO_CHOOSE;
+        end
+        QUO_CHOOSE: begin
+          quo_state_q <= special ? QUO_IDLE : QUO_DIVIDE;
+        end
+        QUO_DIVIDE: begin
+          if (div_done) quo_state_q <= (quo_fmt_q == FMT_ROOT) ? QUO_ROOT : QUO_ROUND;
+        end
+        QUO_ROOT: begin
+          if (root_done) quo_state_q <= QUO_ROUND;
+        end
+        QUO_ROUND: begin
+          if (round_valid) quo_state_q <= QUO_IDLE;
+        end
+        default: quo_state_q <= QUO_IDLE;
       endcase
 
       if (state_q == UNIT_DONE && out_free) begin
@@ -539,6 +564,12 @@ module kt_fin_unit
     end
 
     // quotient operands
+    if (quo_start) begin
+      quo_slot_q     <= slot_e'(instr_q.dst);
+      quo_fmt_q      <= instr_q.fmt;
+      quo_extra_q    <= instr_q.extra;
+      quo_negative_q <= instr_q.negate && sign_q;
+    end
     if (norm_out_valid) begin
       if (norm_out_sel) begin
         denom_q      <= norm_out_value;
@@ -552,7 +583,7 @@ module kt_fin_unit
     end
 
     if (div_start) begin
-      fixed_q         <= (instr_q.fmt == FMT_FIXED);
+      fixed_q         <= (quo_fmt_q == FMT_FIXED);
       scale_q         <= quotient_scale;
       root_exponent_q <= quotient_scale - SCALE_W'(ROOT_FIRST);
     end
@@ -563,7 +594,7 @@ module kt_fin_unit
 
     // results
     if (slot_write) begin
-      unique case (slot_e'(instr_q.dst))
+      unique case (quo_slot_q)
         SLOT_VALUE0:    value0_q <= slot_value;
         SLOT_VALUE1:    value1_q <= slot_value;
         SLOT_DEVIATION: deviation_q <= slot_value;
@@ -623,6 +654,8 @@ module kt_fin_unit
   `KT_ASSERT(take_only_valid, out_take_i |-> out_valid_q)
   `KT_ASSERT(mul_operands_fit, mul_start |-> (x_fits && y_fits))
   `KT_ASSERT(divider_idle_at_start, div_start |-> div_idle)
+  // The program writes no register while the quotient engine reads its denominator.
+  `KT_ASSERT(denominator_read_undisturbed, denom_valid_q |-> (state_q == UNIT_FETCH))
   // A difference of exact sums is never negative, so a subtraction never borrows out.
   `KT_ASSERT(
       difference_not_negative,
