@@ -4,12 +4,12 @@
 // Jobs from kt_seq, kt_lsq and kt_stats enter one 16-entry queue in arrival
 // order, up to three in a cycle. The order and each job's source stay in
 // flops, while the payloads sit in one SRAM bank per source. Jobs go out in
-// order to four recurrence units, and results are retired from the head of
+// order to three recurrence units, and results are retired from the head of
 // the queue, one per cycle at most and strictly in job order.
 module kt_fin
   import kt_pkg::*;
 #(
-  parameter int unsigned UNITS = 4
+  parameter int unsigned UNITS = 3
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,

@@ -1,10 +1,10 @@
 `include "kt_assert.svh"
 
-// Integer square root by digit recurrence, one root bit per cycle.
-// Each step brings down two radicand bits and subtracts the trial 4s + 1
-// from the partial remainder, which keeps every step to one narrow subtract.
-// The root is the floor of the exact root, and a nonzero final remainder
-// tells that the radicand was not a square.
+// Integer square root by digit recurrence, two root bits per cycle.
+// Each step brings down four radicand bits and picks the largest radix-4
+// digit d whose trial d * (8s + d) fits the partial remainder, with the three
+// trials subtracted side by side. The root is the floor of the exact root, and
+// a nonzero final remainder tells that the radicand was not a square.
 module kt_fin_sqrt #(
   parameter int unsigned RADICAND_W = 112
 ) (
@@ -18,8 +18,13 @@ module kt_fin_sqrt #(
 );
 
   localparam int unsigned ROOT_W = RADICAND_W / 2;
-  localparam int unsigned REM_W = ROOT_W + 4;
-  localparam int unsigned COUNT_W = $clog2(ROOT_W + 1);
+  localparam int unsigned STEPS = ROOT_W / 2;
+  localparam int unsigned REM_W = ROOT_W + 6;
+  localparam int unsigned COUNT_W = $clog2(STEPS + 1);
+
+  if (ROOT_W % 2 != 0) begin : g_width_check
+    $error("kt_fin_sqrt: the radicand must be a whole number of radix-4 digit pairs");
+  end
 
   logic                  busy_q;
   logic [   COUNT_W-1:0] left_q;
@@ -27,17 +32,30 @@ module kt_fin_sqrt #(
   logic [RADICAND_W-1:0] radicand_q;
   logic [    ROOT_W-1:0] root_q;
   logic [     REM_W-1:0] rem_q;
+  // three times the root plus one, so that 24s + 9 is 8 * (3s + 1) + 1
+  logic [     REM_W-1:0] thrice_q;
 
   logic [     REM_W-1:0] brought;
-  logic [     REM_W-1:0] trial;
-  logic [       REM_W:0] difference;
-  logic                  fits;
+  logic [     REM_W-1:0] trial      [4];
+  logic [       REM_W:0] difference [4];
+  logic [     REM_W-1:0] thrice_next[4];
+  logic [           1:0] digit;
 
-  // one step
-  assign brought    = {rem_q[REM_W-3:0], radicand_q[RADICAND_W-1-:2]};
-  assign trial      = {{(REM_W - ROOT_W - 2) {1'b0}}, root_q, 2'b01};
-  assign difference = {1'b0, brought} - {1'b0, trial};
-  assign fits       = !difference[REM_W];
+  // one step: s' = 4s + d and r' = 16r + b - d * (8s + d)
+  assign brought  = {rem_q[REM_W-5:0], radicand_q[RADICAND_W-1-:4]};
+  assign trial[0] = '0;
+  assign trial[1] = REM_W'({root_q, 3'b001});
+  assign trial[2] = REM_W'({root_q, 4'b0100});
+  assign trial[3] = {thrice_q[REM_W-4:0], 3'b001};
+
+  always_comb begin
+    digit = '0;
+    for (int candidate = 0; candidate < 4; candidate++) begin
+      difference[candidate]  = {1'b0, brought} - {1'b0, trial[candidate]};
+      thrice_next[candidate] = {thrice_q[REM_W-3:0], 2'b00} + REM_W'(3 * candidate) - REM_W'(3);
+      if (!difference[candidate][REM_W]) digit = 2'(candidate);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,7 +66,7 @@ module kt_fin_sqrt #(
       done_q <= busy_q && (left_q == COUNT_W'(1));
       if (start_i) begin
         busy_q <= 1'b1;
-        left_q <= COUNT_W'(ROOT_W);
+        left_q <= COUNT_W'(STEPS);
       end else if (busy_q) begin
         left_q <= left_q - 1'b1;
         if (left_q == COUNT_W'(1)) busy_q <= 1'b0;
@@ -61,10 +79,12 @@ module kt_fin_sqrt #(
       radicand_q <= radicand_i;
       root_q     <= '0;
       rem_q      <= '0;
+      thrice_q   <= REM_W'(1);
     end else if (busy_q) begin
-      radicand_q <= radicand_q << 2;
-      root_q     <= {root_q[ROOT_W-2:0], fits};
-      rem_q      <= fits ? difference[REM_W-1:0] : brought;
+      radicand_q <= radicand_q << 4;
+      root_q     <= {root_q[ROOT_W-3:0], digit};
+      rem_q      <= difference[digit][REM_W-1:0];
+      thrice_q   <= thrice_next[digit];
     end
   end
 
@@ -73,7 +93,8 @@ module kt_fin_sqrt #(
   assign inexact_o = (rem_q != '0);
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_q)
-  // The remainder stays at most 2 * root, so its top bits never carry anything.
-  `KT_ASSERT(remainder_bounded, busy_q |-> rem_q[REM_W-1:REM_W-2] == '0)
+  // The remainder stays at most 2s, so its top bits never carry anything.
+  `KT_ASSERT(remainder_bounded, busy_q |-> rem_q <= REM_W'({root_q, 1'b0}))
+  `KT_ASSERT(thrice_tracks_root, busy_q |-> thrice_q == REM_W'(3) * REM_W'(root_q) + REM_W'(1))
 
 endmodule
