@@ -47,6 +47,21 @@ module kt_fin
   localparam int unsigned LSQ_OPS_W = $bits(kt_lsq_sums_t);
   localparam int unsigned STATS_OPS_W = $bits(kt_stats_ops_t);
 
+  // A block job's counts, spans and scales come from its operands, so its
+  // bank keeps only the fields that its result copies.
+  typedef struct packed {
+    kt_job_kind_e          kind;
+    logic [CH_W-1:0]       channel;
+    kt_mode_e              mode;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [TS_W-1:0]       open_ts;
+    logic [BLOCK_W-1:0]    block;
+  } stats_meta_t;
+
+  localparam int unsigned STATS_META_W = $bits(stats_meta_t);
+
   localparam logic [SOURCE_W-1:0] SOURCE_LSQ = 2'd1;
   localparam logic [SOURCE_W-1:0] SOURCE_STATS = 2'd2;
 
@@ -102,12 +117,34 @@ module kt_fin
   // payload banks
   // A bank is a FIFO of its source's jobs. Its write in the arrival cycle
   // takes the port, and a read for the units waits for a cycle without one.
-  logic                          issue;
-  logic [          SOURCE_W-1:0] issue_source;
-  logic [           SOURCES-1:0] bank_read;
-  logic [  META_W+SEQ_OPS_W-1:0] seq_rdata;
-  logic [  META_W+LSQ_OPS_W-1:0] lsq_rdata;
-  logic [META_W+STATS_OPS_W-1:0] stats_rdata;
+  logic                                       issue;
+  logic        [                SOURCE_W-1:0] issue_source;
+  logic        [                 SOURCES-1:0] bank_read;
+  logic        [        META_W+SEQ_OPS_W-1:0] seq_rdata;
+  logic        [        META_W+LSQ_OPS_W-1:0] lsq_rdata;
+  logic        [STATS_META_W+STATS_OPS_W-1:0] stats_rdata;
+  stats_meta_t                                stats_arriving_meta;
+  stats_meta_t                                stats_loaded_meta;
+  logic                                       unused_stats_meta;
+
+  assign stats_arriving_meta = '{
+          kind: stats_job_i.meta.kind,
+          channel: stats_job_i.meta.channel,
+          mode: stats_job_i.meta.mode,
+          epoch: stats_job_i.meta.epoch,
+          gate: stats_job_i.meta.gate,
+          flags: stats_job_i.meta.flags,
+          open_ts: stats_job_i.meta.open_ts,
+          block: stats_job_i.meta.block
+      };
+  assign unused_stats_meta = ^{
+      stats_job_i.meta.reserved,
+      stats_job_i.meta.samples,
+      stats_job_i.meta.delta_count,
+      stats_job_i.meta.delta_time,
+      stats_job_i.meta.ftb,
+      stats_job_i.meta.nominal
+  };
 
   kt_ram_1p #(
     .DEPTH(DEPTH),
@@ -135,13 +172,13 @@ module kt_fin
 
   kt_ram_1p #(
     .DEPTH(DEPTH),
-    .WIDTH(META_W + STATS_OPS_W)
+    .WIDTH(STATS_META_W + STATS_OPS_W)
   ) u_stats_bank (
     .clk_i  (clk_i),
     .en_i   (arrive[2] || bank_read[2]),
     .we_i   (arrive[2]),
     .addr_i (arrive[2] ? write_ptr_q[2] : read_ptr_q[2]),
-    .wdata_i({stats_job_i.meta, stats_job_i.operands[STATS_OPS_W-1:0]}),
+    .wdata_i({stats_arriving_meta, stats_job_i.operands[STATS_OPS_W-1:0]}),
     .rdata_o(stats_rdata)
   );
 
@@ -175,6 +212,8 @@ module kt_fin
     if (issue) bank_read[issue_source] = 1'b1;
   end
 
+  assign stats_loaded_meta = stats_meta_t'(stats_rdata[STATS_OPS_W+:STATS_META_W]);
+
   always_comb begin
     loaded = '0;
     unique case (read_source_q)
@@ -183,8 +222,15 @@ module kt_fin
         loaded.operands = OPERAND_W'(lsq_rdata[LSQ_OPS_W-1:0]);
       end
       SOURCE_STATS: begin
-        loaded.meta     = kt_job_t'(stats_rdata[STATS_OPS_W+:META_W]);
-        loaded.operands = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
+        loaded.meta.kind    = stats_loaded_meta.kind;
+        loaded.meta.channel = stats_loaded_meta.channel;
+        loaded.meta.mode    = stats_loaded_meta.mode;
+        loaded.meta.epoch   = stats_loaded_meta.epoch;
+        loaded.meta.gate    = stats_loaded_meta.gate;
+        loaded.meta.flags   = stats_loaded_meta.flags;
+        loaded.meta.open_ts = stats_loaded_meta.open_ts;
+        loaded.meta.block   = stats_loaded_meta.block;
+        loaded.operands     = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
       end
       default: begin
         loaded.meta     = kt_job_t'(seq_rdata[SEQ_OPS_W+:META_W]);
@@ -390,6 +436,7 @@ module kt_fin
       recip_time_nonzero,
       (job_valid_i && job_i.meta.kind == JOB_RECIP && job_i.meta.mode == MODE_RECIP && !job_i.meta.flags.no_data) |-> (job_i.meta.delta_time != '0))
   `KT_ASSERT(stats_two_gates, stats_job_valid_i |-> (32'(stats_arriving_k) >= 2))
+  `KT_ASSERT(stats_with_data, stats_job_valid_i |-> !stats_job_i.meta.flags.no_data)
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)
