@@ -780,40 +780,43 @@ channel per 960 cycles, eight jobs in all, because a commit at every 10 us
 boundary closes every block after each gate. Jobs from kt_seq, kt_lsq and
 kt_stats enter one queue of 16 entries in arrival order, up to three in a
 cycle (kt_seq's first, then kt_lsq's, then kt_stats'), and are handed in that
-order to four recurrence units. Results leave in job order, so each channel's
-results leave in the order its gates and blocks closed.
+order to three recurrence units. Results leave in job order, so each
+channel's results leave in the order its gates and blocks closed.
 
-A unit runs one whole job. It forms the exact operands with a multiplier
-that takes one row of twelve 16x16 products per cycle and an adder of one
-64-bit piece per cycle, divides with two quotient bits per cycle, and takes
-a square root with one root bit per cycle. A binary64 quotient needs 56
-quotient bits, the deviation 66, and a root 112 quotient bits and 56 root
-bits, so a regression job takes 346 recurrence bits and a statistics job 392.
-With the operand steps, a unit is busy for these times (cycles from a job's
-arrival to its result with an empty queue, measured by
-``make test TESTS=kt_fin``):
+A unit runs one whole job. Its program forms the exact operands with a
+multiplier that takes one row of twelve 16x16 products per cycle and an
+adder of one 64-bit piece per cycle. Each quotient then goes to the unit's
+quotient engine, which divides with two quotient bits per cycle and takes a
+square root with two root bits per cycle while the program goes on with the
+next operands. A binary64 quotient needs 56 quotient bits, the deviation 66,
+and a root 112 quotient bits and 56 root bits. A regression job therefore
+takes 173 recurrence cycles and a statistics job 196, and each quotient adds
+about 16 cycles of normalization, remainder resolution and rounding. These
+are the job times, from a job's arrival to its result with an empty queue,
+measured by ``make test TESTS=kt_fin``:
 
 ==========================  ======
 Job                         Cycles
 ==========================  ======
-reciprocal (mode 0)         171
-regression (mode 1)         466
-ratio (mode 2)              184
-time interval (mode 3)      275
-pulse width (mode 4)        116
-totalize (mode 5)           97
-statistics block            369
+reciprocal (mode 0)         152
+regression (mode 1)         324
+ratio (mode 2)              165
+time interval (mode 3)      202
+pulse width (mode 4)        100
+totalize (mode 5)           93
+statistics block            266
 pass-through or no-data     7
 ==========================  ======
 
 At full load a 960-cycle window brings four regression and four statistics
-jobs, 4 * 466 + 4 * 369 = 3,340 unit cycles of the 3,840 that four units
-offer (87 %). The eight jobs of a window can arrive together, so four wait
-for at most one job time and the queue holds at most 8 ordinary jobs, which
+jobs, 4 * 324 + 4 * 266 = 2,360 unit cycles of the 2,880 that three units
+offer (82 %). The eight jobs of a window can arrive together, so five of
+them wait for a unit and the queue holds at most 8 ordinary jobs, which
 leaves the other 8 entries for reservations. The kt_fin unit testbench runs
-24 windows at full load and measures a worst occupancy of 8. A job arriving
-at a full queue would be an upstream design error, and an assertion in kt_fin
-guards it.
+24 windows at full load with all eight jobs arriving at the start of each
+window, and measures a worst occupancy of 8 with every window finished
+before the next one starts. A job arriving at a full queue would be an
+upstream design error, and an assertion in kt_fin guards it.
 
 Statistics (not built yet)
 --------------------------

@@ -462,14 +462,10 @@ package kt_fin_tb_pkg;
       return job;
     endfunction
 
-    // a computed kind flagged no-data
+    // a computed kind of kt_seq or kt_lsq flagged no-data; kt_stats sends no such job
     function kt_fin_job_t no_data(source_e source);
       kt_fin_job_t job;
-      unique case (source)
-        SOURCE_SEQ: job = recip_random();
-        SOURCE_LSQ: job = regression_random();
-        default:    job = stats_random();
-      endcase
+      job = (source == SOURCE_LSQ) ? regression_random() : recip_random();
       job.meta.flags.no_data = 1'b1;
       return job;
     endfunction
