@@ -799,6 +799,66 @@ package kt_fin_tb_pkg;
       return stats_job(ops);
     endfunction
 
+    // an odd 54-bit value whose bit 1 decides the tie: set, it rounds up to even
+    static function bit [63:0] odd54(bit round_up);
+      bit [63:0] value;
+      value    = random_odd(54, 54);
+      value[1] = round_up;
+      return value;
+    endfunction
+
+    // ratio halfway: dt_B an odd 54-bit value and dt_A a power of two
+    function kt_fin_job_t ratio_tie(bit round_up);
+      kt_fin_job_t   job;
+      kt_ratio_ops_t ops;
+      job = base(JOB_RECIP, MODE_RATIO);
+      job.meta.delta_count = 48'd1;
+      job.meta.delta_time  = 64'd1 << $urandom_range(63, 0);
+      ops.delta_count_b    = 48'd1;
+      ops.delta_time_b     = odd54(round_up);
+      job.meta.nominal     = random_length(NOMINAL_W);
+      job.operands         = OPERAND_W'(ops);
+      return job;
+    endfunction
+
+    // totalize period halfway: dt an odd 54-bit value and F a power of two
+    function kt_fin_job_t total_tie(bit round_up);
+      kt_fin_job_t job;
+      job = base(JOB_RECIP, MODE_TOTAL);
+      job.meta.delta_count = COUNT_W'(random_length(COUNT_W));
+      job.meta.delta_time  = odd54(round_up) << $urandom_range(10, 0);
+      job.meta.ftb         = FTB_W'(64'd1 << $urandom_range(31, 0));
+      return job;
+    endfunction
+
+    // duty halfway: sum_width an odd 54-bit value and sum_period a power of two
+    function kt_fin_job_t pulse_tie(bit round_up);
+      kt_fin_job_t   job;
+      kt_pulse_ops_t ops;
+      localparam int SUM_BITS = $bits(ops.sum_width);
+      job = base(JOB_RECIP, MODE_PULSE);
+      ops.n          = 1;
+      ops.sum_width  = SUM_BITS'(odd54(round_up));
+      ops.sum_period = SUM_BITS'(wide_t'(1) << $urandom_range(60, 55));
+      job.meta.ftb   = FTB_W'(64'd1 << $urandom_range(31, 0));
+      job.operands   = OPERAND_W'(ops);
+      return job;
+    endfunction
+
+    // Allan deviation exactly halfway: Sdd / 2 = m^2 with m odd of 54 bits
+    function kt_fin_job_t stats_root_exact_tie(bit round_up);
+      kt_stats_ops_t ops;
+      wide_t root;
+      root    = wide_t'(odd54(round_up));
+      ops.k   = BLOCK_W'(2);
+      ops.sv  = '0;
+      ops.svv = STATS_SVV_W'(random_wide(100));
+      ops.sdd = STATS_SDD_W'(2 * root * root);
+      ops.min = random64();
+      ops.max = random64();
+      return stats_job(ops);
+    endfunction
+
     function kt_fin_job_t seq_mixed();
       int pick;
       pick = $urandom_range(99, 0);

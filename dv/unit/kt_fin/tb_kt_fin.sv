@@ -234,7 +234,17 @@ module tb_kt_fin;
         pending[SOURCE_SEQ].push_back(generator.saturation_edge(which));
       end
       pending[SOURCE_SEQ].push_back(generator.no_data(SOURCE_SEQ));
-      pending[SOURCE_LSQ].push_back(generator.regression_exact_line());
+      pending[SOURCE_SEQ].push_back(generator.ratio_tie(i % 2 == 0));
+      pending[SOURCE_SEQ].push_back(generator.total_tie(i % 2 == 0));
+      pending[SOURCE_SEQ].push_back(generator.pulse_tie(i % 2 == 0));
+      pending[SOURCE_STATS].push_back(generator.stats_root_exact_tie(i % 2 == 0));
+      begin
+        kt_fin_job_t line;
+        line = generator.regression_exact_line();
+        scoreboard.check(fin_model::expect_result(line).delta_time == '0,
+                         "model gives an exact line a zero residual");
+        pending[SOURCE_LSQ].push_back(line);
+      end
       pending[SOURCE_LSQ].push_back(generator.regression_largest());
       pending[SOURCE_LSQ].push_back(generator.regression_no_events());
       pending[SOURCE_LSQ].push_back(generator.no_data(SOURCE_LSQ));
