@@ -10,6 +10,9 @@ package kt_fin_pkg;
   localparam int unsigned MUL_ROWS_MAX = MUL_X_W / MUL_LIMB_W;
   localparam int unsigned ROWS_W = $clog2(MUL_ROWS_MAX + 1);
   localparam int unsigned REGS = 10;
+  // widths that the programs need from each register: R1 and R2 hold the
+  // residual's 306-bit operands, R9 the 217-bit NOM * Dxt
+  localparam int unsigned REG_BITS[REGS] = '{64, 320, 320, 192, 192, 192, 64, 64, 192, 256};
   localparam int unsigned REG_IDX_W = 4;
   localparam int unsigned EXTRA_W = 8;
 
@@ -160,8 +163,8 @@ package kt_fin_pkg;
     ;
   endfunction
 
-  // Register use at load. Kind 1: R0 dn, R1 dt, R2 dn_B or n, R3 dt_B or sum_width
-  // sign-extended, R4 sum_period, R6 F, R7 NOM. Kind 2: R0 N, R1 Sx, R2 St, R3 Sxx, R4 Sxt, R5 Stt, R6 F, R7 NOM.
+  // Register use at load. Kind 1: R0 dn, R1 dt or sum_width sign-extended, R2 dn_B or n,
+  // R3 dt_B, R4 sum_period, R6 F, R7 NOM. Kind 2: R0 N, R1 Sx, R2 St, R3 Sxx, R4 Sxt, R5 Stt, R6 F, R7 NOM.
   // Kind 3: R0 k, R1 Sv sign-extended, R2 Svv, R3 Sdd. A multiply's x operand must fit 192 bits
   // and its y operand the given number of 16-bit rows.
   function automatic instr_t program_step(prog_e prog, logic [PC_W-1:0] pc);
@@ -184,10 +187,10 @@ package kt_fin_pkg;
         code[5] = quo(SLOT_DEVIATION, R8, R9, FMT_FIXED, 64);
       end
       PROG_PULSE: begin
-        code[0] = abs(R3, R3);
-        code[1] = quo(SLOT_VALUE1, R3, R4, FMT_BINARY64, 0, 1'b1);
+        code[0] = abs(R1, R1);
+        code[1] = quo(SLOT_VALUE1, R1, R4, FMT_BINARY64, 0, 1'b1);
         code[2] = mul(R8, R6, R2, 3);
-        code[3] = quo(SLOT_VALUE0, R3, R8, FMT_BINARY64, -16, 1'b1);
+        code[3] = quo(SLOT_VALUE0, R1, R8, FMT_BINARY64, -16, 1'b1);
       end
       PROG_TOTAL: begin
         code[0] = quo(SLOT_VALUE0, R0, RONE, FMT_BINARY64, 0);

@@ -122,11 +122,23 @@ module kt_fin_unit
   prog_e                           load_prog;
   logic          [     WIDE_W-1:0] load_regs       [REGS];
 
+  // Bits above a register's width are never read, so synthesis drops their flops.
+  function automatic logic [WIDE_W-1:0] reg_mask(logic [REG_IDX_W-1:0] register);
+    logic [WIDE_W-1:0] mask;
+    mask = '0;
+    for (int index = 0; index < REGS; index++) begin
+      if (register == REG_IDX_W'(index)) begin
+        mask = (REG_BITS[index] >= WIDE_W) ? '1 : ~({WIDE_W{1'b1}} << REG_BITS[index]);
+      end
+    end
+    return mask;
+  endfunction
+
   function automatic logic [WIDE_W-1:0] read_reg(logic [WIDE_W-1:0] regs[REGS], reg_e index);
     logic [WIDE_W-1:0] value;
     value = (index == RONE) ? WIDE_W'(1) : '0;
     for (int register = 0; register < REGS; register++) begin
-      if (index == reg_e'(register)) value = regs[register];
+      if (index == reg_e'(register)) value = regs[register] & reg_mask(REG_IDX_W'(register));
     end
     return value;
   endfunction
@@ -164,8 +176,8 @@ module kt_fin_unit
           end
           MODE_PULSE: begin
             load_prog     = PROG_PULSE;
+            load_regs[R1] = WIDE_W'($signed(pulse_ops.sum_width));
             load_regs[R2] = WIDE_W'(pulse_ops.n);
-            load_regs[R3] = WIDE_W'($signed(pulse_ops.sum_width));
             load_regs[R4] = WIDE_W'(pulse_ops.sum_period);
           end
           MODE_TOTAL: load_prog = PROG_TOTAL;
@@ -643,6 +655,25 @@ module kt_fin_unit
   assign out_block_o  = out_block_q;
 
 `ifndef SYNTHESIS
+  // Every value a register takes fits its width.
+  logic load_fits;
+  logic write_fits;
+
+  always_comb begin
+    logic [WIDE_W-1:0] mask;
+    load_fits  = 1'b1;
+    write_fits = 1'b1;
+    for (int register = 0; register < REGS; register++) begin
+      mask = reg_mask(REG_IDX_W'(register));
+      if ((load_regs[register] & ~mask) != '0) load_fits = 1'b0;
+      if (instr_q.dst == REG_IDX_W'(register) && (piece_sum[WIDE_PIECE_W-1:0] & ~piece_of(
+              mask, piece_q
+          )) != '0) begin
+        write_fits = 1'b0;
+      end
+    end
+  end
+
   // operand ranges of the multiplier
   logic x_fits;
   logic y_fits;
@@ -653,6 +684,8 @@ module kt_fin_unit
   `KT_ASSERT(load_when_ready, load_i |-> (state_q == UNIT_IDLE))
   `KT_ASSERT(take_only_valid, out_take_i |-> out_valid_q)
   `KT_ASSERT(mul_operands_fit, mul_start |-> (x_fits && y_fits))
+  `KT_ASSERT(load_fits_registers, (load_i && state_q == UNIT_IDLE) |-> load_fits)
+  `KT_ASSERT(write_fits_register, (state_q == UNIT_ADD) |-> write_fits)
   `KT_ASSERT(divider_idle_at_start, div_start |-> div_idle)
   // The program writes no register while the quotient engine reads its denominator.
   `KT_ASSERT(denominator_read_undisturbed, denom_valid_q |-> (state_q == UNIT_FETCH))
