@@ -91,7 +91,7 @@ module kt_top
   logic [NUM_CH-1:0]                 no_signal;
 
   logic [FIN_FREE_W-1:0]             fin_free;
-  logic                              fin_reserved_enq;
+  logic [1:0]                        fin_reserved_enq;
   logic                              result_valid;
   kt_result_t                        result;
 
@@ -293,16 +293,25 @@ module kt_top
     .job_o        (lsq_job)
   );
 
+  // Stand-in until kt_seq sends kt_fin_job_t: its jobs are widened with zero operands.
+  kt_fin_job_t                       seq_fin_job;
+  assign seq_fin_job = '{meta: job, operands: '0};
+
   // final arithmetic
   kt_fin u_fin (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .job_valid_i    (job_valid),
-    .job_i          (job),
-    .free_o         (fin_free),
-    .reserved_enq_o (fin_reserved_enq),
-    .result_valid_o (result_valid),
-    .result_o       (result)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .job_valid_i       (job_valid),
+    .job_i             (seq_fin_job),
+    .lsq_job_valid_i   (lsq_job_valid),
+    .lsq_job_i         (lsq_job),
+    .stats_job_valid_i (stats_job_valid),
+    .stats_job_i       (stats_job),
+    .free_o            (fin_free),
+    .reserved_enq_o    (fin_reserved_enq),
+    .result_valid_o    (result_valid),
+    .result_o          (result),
+    .result_block_o    (result_block)
   );
 
   // block statistics
