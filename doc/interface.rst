@@ -77,8 +77,9 @@ fe_taps_i[c]               in     256     with the response: tap snapshot, tap 0
 fe_count_i[c]              in     32      with the response: Gray-coded event count
 =========================  =====  ======  ====================================================
 
-The AXI4 port has write channels only. Until kt_dma is built,
-``awvalid_o``, ``wvalid_o`` and ``bready_o`` are held low.
+The AXI4 port has write channels only, driven by kt_dma. AWID is 0 for the
+stream ring and 1 for the result ring, and the other burst attributes are
+fixed (see Bursts below).
 
 ``kt_top`` has four parameters. ``FE_LATENCY`` (default 4) is the macros'
 response latency. ``COARSE_PRESET`` (default 0) is the coarse count after
@@ -744,8 +745,8 @@ CAL_INTERVAL cycles on the next channel in turn. A calibration arm
 outstanding when its channel is stopped is disarmed and its run abandoned
 without a swap.
 
-Record stream and ring writer (not built yet)
-=============================================
+Record stream and ring writer
+=============================
 
 The record stream carries the stamps of streaming channels and the markers
 of every commit to the host, in time order, through the stream ring. The
@@ -876,7 +877,8 @@ takes as many records as the FIFO holds, up to the next 128-byte boundary
 and up to the room in the ring. kt_dma does not wait to fill a burst; under
 backpressure records pile up and the bursts grow by themselves. When both
 rings have a burst ready, they take turns. Write data follows the address
-order, and a burst's first beat can be offered in the cycle of its address.
+order, and a burst's data can be offered before its address has been
+accepted (AXI4 allows this).
 
 A burst is *outstanding* from its address handshake to its response. Each
 ring has its own ID, so its responses return in order, and HEAD advances by
@@ -889,23 +891,28 @@ STREAM_WM (RESULT_WM) is set in every cycle in which that ring's HEAD
 advances to a fill of at least its watermark (STREAM_WM or RESULT_WM, in
 bytes).
 
-Each ring has a FIFO in front of it: 256 records in SRAM for the stream, and
-8 results in flops, which covers a 5 us memory stall at the arithmetic
-budget. Records are lost in one place only, a record that finds
-its ring's FIFO full. It is dropped and counted: LOST increases by one
-(saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. The first
-record that enters the FIFO after a loss is preceded by an overflow record,
-which counts the records lost since the previous overflow record (saturating
-at 2^48 - 1) and which takes a place in the FIFO of its own. A model
-therefore checks a ring as the expected sequence in which each run of lost
-records is replaced by one overflow record holding the run's length.
+Each ring has a FIFO in SRAM in front of it. The stream FIFO holds 256
+records. The result FIFO holds 64 results, and because a result arrives
+whole in one cycle but enters the SRAM a quarter per cycle, up to four
+results wait in an input stage in front of it. For the result ring, *full*
+means that this input stage is full. Records are lost at the FIFO input only. A record that
+finds its ring's FIFO full is dropped and counted: LOST increases by one
+(saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. After a loss,
+an overflow record is written into the FIFO in the first cycle in which the
+FIFO has room and no record arrives. It counts the records lost since the
+previous overflow record (saturating at 2^48 - 1). A record that arrives
+before the overflow record is written is lost and counted as well, so the
+overflow record always comes before the first record kept after a loss. A
+model therefore checks a ring as the expected sequence in which each run of
+lost records is replaced by one overflow record holding the run's length.
 
 An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
 burst whose response and every earlier one were OKAY, no further burst is
 issued to the ring, and the responses of its other outstanding bursts are
-taken and ignored. Its records keep entering the FIFO and are lost once it
-is full. The other ring goes on. A commit that changes the stopped ring's
+taken and ignored. The records of those bursts are not written again to any
+ring. Its other records keep entering the FIFO and are lost once it is
+full. The other ring goes on. A commit that changes the stopped ring's
 settings restarts it as below.
 
 While a ring is disabled in DMA_CTRL, its records are discarded at the FIFO
@@ -988,5 +995,6 @@ window at most 1,000 cycles after the record that closed its gate, when
 kt_fin's queue holds no other job. A stream record enters kt_dma's FIFO in the cycle
 after the merge releases it, and a result in the cycle after kt_fin
 presents it. A ring's HEAD, LOST and OLD_HEAD change in the cycle after the
-response, loss or drain that moves them, and the status pulses come in that
-same cycle.
+response, loss or drain that moves them. The pulses to STREAM_WM, RESULT_WM,
+the OVF bits and DMA_ERR come in that same cycle, and the watermark pulse
+uses the TAIL of that cycle.
