@@ -28,6 +28,7 @@ rtl/kt_calib.sv
 
 // timestamp assembly
 rtl/kt_stamp_ch.sv
+rtl/kt_stamp_merge.sv
 rtl/kt_stamp.sv
 
 // measurement sequencing
@@ -35,6 +36,13 @@ rtl/kt_seq_ch.sv
 rtl/kt_seq_queue.sv
 rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
+
+// ring writer
+rtl/kt_dma_fifo.sv
+rtl/kt_dma_intake.sv
+rtl/kt_dma_pack.sv
+rtl/kt_dma_ring.sv
+rtl/kt_dma.sv
 
 // final arithmetic
 rtl/kt_fin_mul.sv

@@ -1,7 +1,6 @@
 // Korat-TIC core: four timestamping channels, register bank and result arithmetic.
 // The macros' responses run through capture, fine lookup and the per-channel
 // sequencer into the final arithmetic, whose results land in the register bank.
-// The AXI write master is held idle until the ring writer is built.
 module kt_top
   import kt_pkg::*;
 #(
@@ -239,6 +238,19 @@ module kt_top
     .marker_o       (marker)
   );
 
+  // record stream
+  kt_stamp_merge #(
+    .FE_LATENCY (FE_LATENCY)
+  ) u_merge (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .coarse_i       (coarse),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .stream_valid_o (stream_valid),
+    .stream_rec_o   (stream_rec)
+  );
+
   // measurement sequencing
   kt_seq u_seq (
     .clk_i         (clk_i),
@@ -264,23 +276,42 @@ module kt_top
     .result_o       (result)
   );
 
-  // AXI write master idle
-  assign awvalid_o = 1'b0;
-  assign awid_o    = '0;
-  assign awaddr_o  = '0;
-  assign awlen_o   = '0;
-  assign awsize_o  = 3'd3;
-  assign awburst_o = 2'b01;
-  assign awlock_o  = 1'b0;
-  assign awcache_o = 4'b0010;
-  assign awprot_o  = 3'b000;
-  assign wvalid_o  = 1'b0;
-  assign wdata_o   = '0;
-  assign wstrb_o   = '0;
-  assign wlast_o   = 1'b0;
-  assign bready_o  = 1'b0;
+  // ring writer
+  // Until the register bank has the TAIL registers, both tails read zero.
+  assign ring_tail = '0;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{awready_i, wready_i, bvalid_i, bid_i, bresp_i, global_cfg};
+  kt_dma u_dma (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .global_cfg_i   (global_cfg),
+    .stream_valid_i (stream_valid),
+    .stream_rec_i   (stream_rec),
+    .result_valid_i (result_valid),
+    .result_i       (result),
+    .ring_tail_i    (ring_tail),
+    .ring_regs_o    (ring_regs),
+    .ring_wm_o      (ring_wm),
+    .ring_ovf_o     (ring_ovf),
+    .dma_err_o      (dma_err),
+    .awvalid_o      (awvalid_o),
+    .awready_i      (awready_i),
+    .awid_o         (awid_o),
+    .awaddr_o       (awaddr_o),
+    .awlen_o        (awlen_o),
+    .awsize_o       (awsize_o),
+    .awburst_o      (awburst_o),
+    .awlock_o       (awlock_o),
+    .awcache_o      (awcache_o),
+    .awprot_o       (awprot_o),
+    .wvalid_o       (wvalid_o),
+    .wready_i       (wready_i),
+    .wdata_o        (wdata_o),
+    .wstrb_o        (wstrb_o),
+    .wlast_o        (wlast_o),
+    .bvalid_i       (bvalid_i),
+    .bready_o       (bready_o),
+    .bid_i          (bid_i),
+    .bresp_i        (bresp_i)
+  );
 
 endmodule

@@ -1,0 +1,184 @@
+`include "kt_assert.svh"
+
+// Pointers of one ring: the issue offset of the next burst, the head that OKAY responses move,
+// the outstanding bursts in response order, and the ring change that drains the old ring before
+// loading the new settings. A burst is offered whenever the FIFO holds records that are not yet
+// in a burst and the ring has room for them.
+module kt_dma_ring
+  import kt_pkg::*;
+#(
+  parameter int unsigned RECORD_SHIFT = 4,
+  parameter int unsigned UNCLAIMED_W  = 9
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic [ AXI_ADDR_W-1:0] base_i,
+  input  logic [            4:0] size_i,
+  input  logic                   enable_i,
+  input  logic [           31:0] watermark_i,
+  input  logic [           31:0] tail_i,
+  input  logic [UNCLAIMED_W-1:0] unclaimed_i,
+  output logic                   request_o,
+  output logic [            3:0] records_o,
+  output logic [ AXI_ADDR_W-1:0] address_o,
+  input  logic                   grant_i,
+  input  logic                   response_i,
+  input  logic                   okay_i,
+  output logic                   flush_o,
+  output logic [           31:0] head_o,
+  output logic [           31:0] old_head_o,
+  output logic                   watermark_o,
+  output logic                   error_o
+);
+
+  localparam int unsigned OFFSET_W = 24;
+  localparam int unsigned SIZE_MIN = 12;
+  localparam int unsigned SIZE_MAX = 24;
+  localparam int unsigned OUTSTANDING = 4;
+  localparam int unsigned BOUNDARY = 128;
+  localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
+  localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
+  localparam logic [4:0] SIZE_RESET = 5'd12;
+
+  logic [ AXI_ADDR_W-1:0]      base_q;
+  logic [            4:0]      size_q;
+  logic                        enable_q;
+  logic [   OFFSET_W-1:0]      issue_q;
+  logic [   OFFSET_W-1:0]      head_q;
+  logic [   OFFSET_W-1:0]      old_head_q;
+  logic                        stopped_q;
+  logic                        moved_q;
+  logic                        error_q;
+  logic                        flush_q;
+  logic [  PENDING_W-1:0]      pending_q;
+  logic [     SLOT_W-1:0]      slot_write_q;
+  logic [     SLOT_W-1:0]      slot_read_q;
+  logic [OUTSTANDING-1:0][3:0] slot_records_q;
+
+  logic [   OFFSET_W-1:0]      mask;
+  logic [   OFFSET_W-1:0]      free_bytes;
+  logic [   OFFSET_W-1:0]      room;
+  logic [            3:0]      to_boundary;
+  logic [            3:0]      records;
+  logic                        change;
+  logic                        drained;
+  logic [   OFFSET_W-1:0]      fill;
+  logic [   OFFSET_W-1:0]      burst_bytes;
+  logic [   OFFSET_W-1:0]      acked_bytes;
+
+  // ring size, clamped to the legal range
+  always_comb begin
+    logic [4:0] size;
+    size = size_q;
+    if (size < 5'(SIZE_MIN)) begin
+      size = 5'(SIZE_MIN);
+    end else if (size > 5'(SIZE_MAX)) begin
+      size = 5'(SIZE_MAX);
+    end
+    mask = OFFSET_W'((33'd1 << size) - 33'd1);
+  end
+
+  // next burst: records not yet claimed, up to the room and the next 128-byte boundary
+  assign free_bytes  = (OFFSET_W'(tail_i) - issue_q - OFFSET_W'(1)) & mask;
+  assign room        = free_bytes >> RECORD_SHIFT;
+  assign to_boundary = 4'((BOUNDARY - 32'(issue_q[$clog2(BOUNDARY)-1:0])) >> RECORD_SHIFT);
+
+  always_comb begin
+    records = to_boundary;
+    if (OFFSET_W'(unclaimed_i) < OFFSET_W'(records)) begin
+      records = 4'(unclaimed_i);
+    end
+    if (room < OFFSET_W'(records)) begin
+      records = 4'(room);
+    end
+  end
+
+  assign change = base_i != base_q || size_i != size_q || enable_i != enable_q;
+  assign drained = pending_q == '0;
+  assign request_o = enable_q && !change && !stopped_q && pending_q < PENDING_W'(OUTSTANDING)
+      && records != '0;
+  assign records_o = records;
+  assign address_o = (base_q & ~AXI_ADDR_W'(mask)) | AXI_ADDR_W'(issue_q);
+
+  assign burst_bytes = OFFSET_W'(records) << RECORD_SHIFT;
+  assign acked_bytes = OFFSET_W'(slot_records_q[slot_read_q]) << RECORD_SHIFT;
+
+  // settings, pointers and outstanding bursts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q         <= '0;
+      size_q         <= SIZE_RESET;
+      enable_q       <= 1'b0;
+      issue_q        <= '0;
+      head_q         <= '0;
+      old_head_q     <= '0;
+      stopped_q      <= 1'b0;
+      moved_q        <= 1'b0;
+      error_q        <= 1'b0;
+      flush_q        <= 1'b0;
+      pending_q      <= '0;
+      slot_write_q   <= '0;
+      slot_read_q    <= '0;
+      slot_records_q <= '0;
+    end else begin
+      moved_q <= 1'b0;
+      error_q <= 1'b0;
+      flush_q <= 1'b0;
+
+      if (grant_i) begin
+        issue_q                      <= (issue_q + burst_bytes) & mask;
+        slot_records_q[slot_write_q] <= records;
+        slot_write_q                 <= slot_write_q + SLOT_W'(1);
+      end
+
+      if (response_i) begin
+        slot_read_q <= slot_read_q + SLOT_W'(1);
+        if (!okay_i) begin
+          stopped_q <= 1'b1;
+          error_q   <= 1'b1;
+        end else if (!stopped_q) begin
+          head_q  <= (head_q + acked_bytes) & mask;
+          moved_q <= 1'b1;
+        end
+      end
+
+      pending_q <= pending_q + PENDING_W'(grant_i) - PENDING_W'(response_i);
+
+      // The change waits for the last response, so it never meets a grant or a response.
+      if (change && drained) begin
+        base_q     <= base_i;
+        size_q     <= size_i;
+        enable_q   <= enable_i;
+        old_head_q <= head_q;
+        head_q     <= '0;
+        issue_q    <= '0;
+        stopped_q  <= 1'b0;
+        flush_q    <= !enable_i;
+      end
+    end
+  end
+
+  // watermark on the head just moved
+  assign fill        = (head_q - OFFSET_W'(tail_i)) & mask;
+  assign watermark_o = moved_q && 32'(fill) >= watermark_i;
+
+  logic unused_tail;
+
+  assign unused_tail = ^tail_i[31:OFFSET_W];
+
+  assign flush_o     = flush_q;
+  assign head_o      = 32'(head_q);
+  assign old_head_o  = 32'(old_head_q);
+  assign error_o     = error_q;
+
+  `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
+  `KT_ASSERT_NEVER(response_without_burst, response_i && pending_q == '0)
+  `KT_ASSERT(outstanding_bound, pending_q <= PENDING_W'(OUTSTANDING))
+  `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))
+
+  // a burst never runs past the ring's end or a 128-byte boundary
+  `KT_ASSERT(burst_inside, request_o |-> 32'(issue_q[$clog2(BOUNDARY)
+                           -1:0]) + 32'(burst_bytes) <= BOUNDARY)
+
+endmodule
