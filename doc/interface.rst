@@ -818,15 +818,15 @@ since it shares that record's time and channel it comes directly after it
 in the stream, with nothing in between.
 
 The records of all channels reach the merge with one fixed latency from
-their sample cycle. A record with sample cycle s has a time above
-(s - 1) * 2^16, so once a record has been in the merge for a cycle no record
-that is still to come can sort before it on time alone. The merge uses this
-as its *horizon*: in cycle k a channel's oldest record is eligible when its
-time is below (k - FE_LATENCY - 7) * 2^16, and the merge releases the
-smallest eligible record whose key is below the oldest record of every other
-channel. A record therefore leaves the merge a few cycles after timestamp
-assembly, which is all a model needs to know, because the order never
-depends on it.
+their sample cycle: a record with sample cycle s leaves timestamp assembly
+in cycle s + FE_LATENCY + 6, and its time is at least (s - 1) * 2^16. So in
+cycle k every record still to come has a time of at least
+(k - FE_LATENCY - 7) * 2^16, and this bound is the merge's *horizon*. A
+channel's oldest record is eligible once its time is below the horizon, and
+the merge releases the eligible record whose key is below the oldest record
+of every other channel. For example, with FE_LATENCY = 4 a stamp sampled in
+cycle 1000 is eligible from cycle 1012 at the latest. The release cycle does
+not change the order, so a model needs only the sort.
 
 Nothing in front of kt_dma waits. The merge holds up to four records per
 channel, which its input rate never exceeds, and an assertion guards the
