@@ -59,6 +59,8 @@ module kt_dma_ring
   logic [   OFFSET_W-1:0]      mask;
   logic [   OFFSET_W-1:0]      free_bytes;
   logic [   OFFSET_W-1:0]      room;
+  logic [   OFFSET_W-1:0]      room_q;
+  logic                        settle_q;
   logic [            3:0]      to_boundary;
   logic [            3:0]      records;
   logic                        change;
@@ -89,15 +91,15 @@ module kt_dma_ring
     if (OFFSET_W'(unclaimed_i) < OFFSET_W'(records)) begin
       records = 4'(unclaimed_i);
     end
-    if (room < OFFSET_W'(records)) begin
-      records = 4'(room);
+    if (room_q < OFFSET_W'(records)) begin
+      records = 4'(room_q);
     end
   end
 
   assign change = base_i != base_q || size_i != size_q || enable_i != enable_q;
   assign drained = pending_q == '0;
-  assign request_o = enable_q && !change && !stopped_q && pending_q < PENDING_W'(OUTSTANDING)
-      && records != '0;
+  assign request_o = enable_q && !change && !stopped_q && !settle_q
+      && pending_q < PENDING_W'(OUTSTANDING) && records != '0;
   assign records_o = records;
   assign address_o = (base_q & ~AXI_ADDR_W'(mask)) | AXI_ADDR_W'(issue_q);
 
@@ -121,10 +123,15 @@ module kt_dma_ring
       slot_write_q   <= '0;
       slot_read_q    <= '0;
       slot_records_q <= '0;
+      room_q         <= '0;
+      settle_q       <= 1'b0;
     end else begin
-      moved_q <= 1'b0;
-      error_q <= 1'b0;
-      flush_q <= 1'b0;
+      room_q   <= room;
+      settle_q <= 1'b0;
+
+      moved_q  <= 1'b0;
+      error_q  <= 1'b0;
+      flush_q  <= 1'b0;
 
       if (grant_i) begin
         issue_q                      <= (issue_q + burst_bytes) & mask;
@@ -155,6 +162,7 @@ module kt_dma_ring
         issue_q    <= '0;
         stopped_q  <= 1'b0;
         flush_q    <= !enable_i;
+        settle_q   <= 1'b1;
       end
     end
   end
@@ -173,6 +181,11 @@ module kt_dma_ring
   assign error_o     = error_q;
 
   `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
+
+  // The room is registered. It lags the tail by a cycle, which only understates it, and a grant
+  // is never followed by another one in the next cycle, so it never lags the issue offset.
+  `KT_ASSERT(room_understated, request_o |-> OFFSET_W'(records) <= room)
+  `KT_ASSERT(no_grant_twice, grant_i |=> !grant_i)
   `KT_ASSERT_NEVER(response_without_burst, response_i && pending_q == '0)
   `KT_ASSERT(outstanding_bound, pending_q <= PENDING_W'(OUTSTANDING))
   `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))

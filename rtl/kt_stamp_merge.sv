@@ -205,6 +205,7 @@ module kt_stamp_merge
   logic [    TS_W-1:0] last_time_q;
   logic [    CH_W-1:0] last_channel_q;
   logic [    TS_W-1:0] step;
+  logic                in_order;
   logic [CHANNELS-1:0] in_window;
   logic [CHANNELS-1:0] push_in_window;
 
@@ -222,7 +223,8 @@ module kt_stamp_merge
     end
   end
 
-  assign step = stream_rec_o.time_stamp - last_time_q;
+  assign step     = stream_rec_o.time_stamp - last_time_q;
+  assign in_order = !step[TS_W-1] && (step != '0 || stream_rec_o.channel >= last_channel_q);
 
   always_comb begin
     for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -239,9 +241,7 @@ module kt_stamp_merge
 `endif
 
   // The output is sorted by (time, channel), with times compared by the sign of the difference.
-  `KT_ASSERT(
-      output_sorted,
-      (stream_valid_o && last_seen_q) |-> (!step[TS_W-1] && (step != '0 || stream_rec_o.channel >= last_channel_q)))
+  `KT_ASSERT(output_sorted, (stream_valid_o && last_seen_q) |-> in_order)
 
   // A marker leaves right after its switch record.
   `KT_ASSERT(marker_follows, |to_marker |=> (|select && chosen.kind == SREC_MARKER))

@@ -149,7 +149,9 @@ module tb_kt_stamp;
         longint sample;
         int     fine;
         sample = cycle - longint'(ASSEMBLY_LAG);
-        fine = $urandom_range(3) == 0 ? ($urandom_range(1) != 0 ? 65536 : 0) : int'($urandom_range(65536));
+        // the seam values 0 and 65,536 a quarter of the time
+        fine = int'($urandom_range(65536));
+        if ($urandom_range(3) == 0) fine = $urandom_range(1) != 0 ? 65536 : 0;
         stamp[ch] = make_stamp(2'(ch), sample, fine);
         if (stamp[ch].kind != REC_STAMP) fine = 0;
         stamp_valid[ch] = 1'b1;
