@@ -27,6 +27,9 @@ module kt_dma_intake
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_RUN_W = 48;
 
+  // header type of an overflow record in the result ring, next to the gate and statistics types
+  localparam logic [3:0] RESULT_OVERFLOW = 4'h3;
+
   // what an overflow record repeats of the last lost record
   typedef struct packed {
     logic [TS_W-1:0]    time_stamp;
@@ -55,10 +58,8 @@ module kt_dma_intake
     write_overflow = 1'b0;
     write_arrival  = 1'b0;
     drop           = 1'b0;
-    if (flush_i) begin
-      drop = 1'b0;
-    end else if (lost_run_q != '0) begin
-      write_overflow = room && !arrive;
+    if (lost_run_q != '0) begin
+      write_overflow = room && !arrive && !flush_i;
       drop           = arrive;
     end else begin
       write_arrival = arrive && room;
@@ -75,7 +76,7 @@ module kt_dma_intake
 
     assign unused_fields = ^{arrival[RESULT_W-1:64], arrival.header.kind, arrival.header.mode,
                              arrival.header.spare_low, arrival.header.spare_high,
-                             arrival.header.flags, arrival.gate, lost_info_q.time_stamp};
+                             arrival.header.flags, lost_info_q.time_stamp};
     assign arrival = kt_result_t'(record_i);
     assign arrival_info = '{
             time_stamp: '0,
@@ -85,7 +86,7 @@ module kt_dma_intake
 
     always_comb begin
       overflow                = '0;
-      overflow.header.kind    = kt_result_type_e'(4'h3);
+      overflow.header.kind    = kt_result_type_e'(RESULT_OVERFLOW);
       overflow.header.channel = lost_info_q.channel;
       overflow.epoch          = lost_info_q.epoch;
       overflow.delta_count    = 64'(lost_run_q);

@@ -690,6 +690,10 @@ module tb_kt_dma;
     repeat (5000) @(posedge clk);
     drain();
 
+    check(err_pulses == failures_sent[0] + failures_sent[1],
+          $sformatf("%0d DMA_ERR pulses for %0d error responses", err_pulses,
+                    failures_sent[0] + failures_sent[1]));
+
     // everything sent is read or accounted for
     for (int r = 0; r < RINGS; r++) begin
       check(expected[r].size() == 0, $sformatf("ring %0d: %0d records never arrived", r,
