@@ -1512,9 +1512,11 @@ to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
 boundary), and drives a triggered arm 2 cycles after the triggering
 record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job. A stream record enters kt_dma's FIFO in the cycle
-after the merge releases it, and a result in the cycle after kt_fin
-presents it. A ring's HEAD, LOST and OLD_HEAD change in the cycle after the
-response, loss or drain that moves them. The pulses to STREAM_WM, RESULT_WM,
-the OVF bits and DMA_ERR come in that same cycle, and the watermark pulse
-uses the TAIL of that cycle.
+kt_fin's queue holds no other job.
+
+A stream record enters kt_dma's FIFO in the cycle after the merge releases
+it, and a result in the cycle after kt_fin presents it. A ring's HEAD, LOST
+and OLD_HEAD change in the cycle after the response, loss or drain that
+moves them. The pulses to STREAM_WM, RESULT_WM, the OVF bits and DMA_ERR
+come in that same cycle, and the watermark pulse uses the TAIL of that
+cycle.
