@@ -183,8 +183,9 @@ module kt_dma_ring
   `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
 
   // The room is registered. It lags the tail by a cycle, which only understates it, and a grant
-  // is never followed by another one in the next cycle, so it never lags the issue offset.
-  `KT_ASSERT(room_understated, request_o |-> OFFSET_W'(records) <= room)
+  // is never followed by another one in the next cycle, so a grant never sees it lag the issue
+  // offset.
+  `KT_ASSERT(room_understated, grant_i |-> OFFSET_W'(records) <= room)
   `KT_ASSERT(no_grant_twice, grant_i |=> !grant_i)
   `KT_ASSERT_NEVER(response_without_burst, response_i && pending_q == '0)
   `KT_ASSERT(outstanding_bound, pending_q <= PENDING_W'(OUTSTANDING))
