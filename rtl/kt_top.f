@@ -29,6 +29,7 @@ rtl/kt_calib.sv
 
 // timestamp assembly
 rtl/kt_stamp_ch.sv
+rtl/kt_stamp_merge.sv
 rtl/kt_stamp.sv
 
 // measurement sequencing
@@ -42,6 +43,13 @@ rtl/kt_lsq_queue.sv
 rtl/kt_lsq_mul.sv
 rtl/kt_lsq_acc.sv
 rtl/kt_lsq.sv
+
+// ring writer
+rtl/kt_dma_fifo.sv
+rtl/kt_dma_intake.sv
+rtl/kt_dma_pack.sv
+rtl/kt_dma_ring.sv
+rtl/kt_dma.sv
 
 // final arithmetic
 rtl/kt_fin_pkg.sv
