@@ -115,6 +115,7 @@
 
     function new(kt_ref_model model);
       this.model = model;
+      log_stamps = 1'b0;
       clear();
     endfunction
 
@@ -354,7 +355,7 @@
         for (int b = 0; b < 2; b++)
           for (int c = 0; c < CODES; c++)
             $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d", ch, b, c, tables[ch][b][c], highest[ch][b],
-                      calibrated[ch] && bank[ch] == b);
+                      calibrated[ch] && bank[ch] == 1'(b));
       $fclose(file);
     endfunction
   endclass

@@ -410,6 +410,10 @@ class kt_env;
                       record.open_ts, open_distance));
       return;
     end
+    if (record.header.mode == 3'd1) begin
+      check_regression(ch, index);
+      return;
+    end
     check(record.samples >= 2, $sformatf("%s: %0d samples without no-data", where, record.samples));
     check(record.delta_count[63:48] == 0, $sformatf("%s: delta_count above 48 bits", where));
 
@@ -481,6 +485,8 @@ class kt_env;
       end
     end
   endfunction
+
+  extern function void check_regression(int ch, int index);
 
   // settings of the epoch a result belongs to, as the test committed them
   function kt_ch_settings settings_of(int ch, int unsigned result_epoch);

@@ -1560,6 +1560,8 @@ class kt_test_edge_near_clock extends kt_test;
   endtask
 endclass
 
+`include "kt_tests_calib.svh"
+
 class kt_test_list;
   static function kt_test create(string name, kt_env env);
     kt_test_recip_one          recip_one;
@@ -1605,7 +1607,7 @@ class kt_test_list;
       "ftb_commit": begin ftb_commit = new(env); return ftb_commit; end
       "reserve_storm": begin reserve_storm = new(env); return reserve_storm; end
       "edge_near_clock": begin edge_near_clock = new(env); return edge_near_clock; end
-      default: return null;
+      default: return kt_test_list_calib::create(name, env);
     endcase
   endfunction
 endclass

@@ -1,0 +1,773 @@
+// Calibration, regression, resolution and precision tests
+
+localparam bit [2:0] MODE_REGRESSION = 3'd1;
+
+// A regression result against the macro's true edges. delta_time holds the
+// RMS residual, so only the opening stamp is found among the captures.
+function void kt_env::check_regression(int ch, int index);
+  kt_result_t record;
+  kt_ch_settings used;
+  int open_index;
+  real open_distance;
+  real value0;
+  real value1;
+  real residual;
+  real true_hz;
+  real span_ps;
+  string where;
+
+  record = results[ch][index].record;
+  where = $sformatf("channel %0d epoch %0d gate %0d (regression)", ch, record.epoch, record.gate);
+  used = settings_of(ch, record.epoch);
+  value0 = $bitstoreal(record.value0);
+  value1 = $bitstoreal(record.value1);
+  residual = $bitstoreal(record.delta_time);
+  check(value0 > 0.0 && value1 > 0.0 && value0 * value1 > 1.0 - 1.0e-12 && value0 * value1 < 1.0 + 1.0e-12,
+        $sformatf("%s: value0 %0.17g and value1 %0.17g are not reciprocal", where, value0, value1));
+  check(residual >= 0.0 && residual * cfg.period_ps / 65536.0 <= stamp_tolerance_ps,
+        $sformatf("%s: RMS residual %0.3f ps", where, residual * cfg.period_ps / 65536.0));
+  open_index = find_capture(ch, record.open_ts, results[ch][index].reset_gen, open_distance);
+  check(open_index >= 0 && open_distance <= stamp_tolerance_ps,
+        $sformatf("%s: opening stamp 0x%016h is %0.1f ps from the nearest true edge", where, record.open_ts,
+                  open_distance));
+
+  // the fitted rate against the input's own, over the gate's span
+  if (used != null && record.samples >= 2) begin
+    span_ps = real'(record.samples - 1) * real'(used.sample) * cfg.period_ps;
+    true_hz = fe[ch].input_signal.freq_hz * (1.0 + fe[ch].input_signal.offset)
+              * real'(epoch_ftb[ch][record.epoch]) * cfg.period_ps * 1.0e-12;
+    if (fe[ch].input_signal.drift == 0.0 && fe[ch].input_signal.stop_ps >= 1.0e29)
+      check((value0 - true_hz) / true_hz <= 4.0 * stamp_tolerance_ps / span_ps
+            && (true_hz - value0) / true_hz <= 4.0 * stamp_tolerance_ps / span_ps,
+            $sformatf("%s: value0 %0.12g Hz, input %0.12g Hz on the nominal timebase", where, value0, true_hz));
+  end
+  if (open_index >= 0) search_from[ch] = open_index;
+endfunction
+
+virtual class kt_calib_test extends kt_test;
+
+  // Oscillator periods in clock periods. Every one is at least T, which the
+  // first-period rule needs for a uniform phase.
+  real osc_periods[NUM_CH] = '{1.0313, 1.0771, 1.1137, 1.1493};
+  bit ok;
+
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function void oscillators();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.fe[ch].oscillator.freq_hz = 1.0e12 / (osc_periods[ch] * env.cfg.period_ps);
+      env.note($sformatf("channel %0d calibration oscillator at %0.4f T", ch, osc_periods[ch]));
+    end
+  endfunction
+
+  task calibration(bit background, int log2_hits, int unsigned interval, int unsigned timeout = 960_000_000,
+                   int unsigned max_bin = 32'h1000);
+    bit err;
+    env.write_reg(REG_CAL_CTRL, {19'd0, 5'(log2_hits), 7'd0, background}, err);
+    env.check(!err, "CAL_CTRL write accepted");
+    env.write_reg(REG_CAL_INTERVAL, interval, err);
+    env.check(!err, "CAL_INTERVAL write accepted");
+    env.write_reg(REG_CAL_TIMEOUT, timeout, err);
+    env.check(!err, "CAL_TIMEOUT write accepted");
+    env.write_reg(REG_CAL_MAXBIN, max_bin, err);
+    env.check(!err, "CAL_MAXBIN write accepted");
+    env.commit_ok(4'b0000, 1'b1);
+    env.note($sformatf("calibration: background %0d, 2^%0d hits, interval %0d, timeout %0d, widest bin %0d",
+                       background, log2_hits, interval, timeout, max_bin));
+  endtask
+
+  function kt_ch_settings regression(int ch, int unsigned sample, int unsigned gate, real nominal_hz,
+                                     int unsigned timeout = 20_000);
+    kt_ch_settings value;
+    value = recip(ch, sample, gate, nominal_hz, timeout);
+    value.mode = MODE_REGRESSION;
+    return value;
+  endfunction
+
+  task read_cal_status(output bit [31:0] data);
+    bit err;
+    env.read_reg(REG_CAL_STATUS, data, err);
+    env.check(!err, "CAL_STATUS read without PSLVERR");
+  endtask
+
+  // waits until the model has seen `count` runs swap in, reading CAL_STATUS on the way
+  task wait_swaps(int unsigned count, longint unsigned max_cycles, string what, output bit ok);
+    bit [31:0] status;
+    longint unsigned start_cycle;
+    start_cycle = env.sys.cycle;
+    ok = 1'b0;
+    while (env.model.calib.swaps < count) begin
+      if (env.sys.cycle - start_cycle > max_cycles) begin
+        env.fail($sformatf("%s: %0d table swaps after %0d cycles, expected %0d (%0d runs failed)", what,
+                           env.model.calib.swaps, max_cycles, count, env.model.calib.failures));
+        return;
+      end
+      env.wait_cycles(2_000);
+      read_cal_status(status);
+    end
+    env.note($sformatf("%s: %0d swaps after %0d cycles", what, env.model.calib.swaps, env.sys.cycle - start_cycle));
+    ok = 1'b1;
+  endtask
+
+  task wait_failures(int unsigned count, longint unsigned max_cycles, string what, output bit ok);
+    bit [31:0] status;
+    longint unsigned start_cycle;
+    start_cycle = env.sys.cycle;
+    ok = 1'b0;
+    while (env.model.calib.failures < count) begin
+      if (env.sys.cycle - start_cycle > max_cycles) begin
+        env.fail($sformatf("%s: %0d failed runs after %0d cycles, expected %0d", what, env.model.calib.failures,
+                           max_cycles, count));
+        return;
+      end
+      env.wait_cycles(2_000);
+      read_cal_status(status);
+    end
+    ok = 1'b1;
+  endtask
+
+  // a start that the design refuses ends the test instead of waiting for gates
+  task start_checked(bit [3:0] mask, output bit ok);
+    bit [3:0] code;
+    longint unsigned cycle;
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
+    env.commit(mask, 1'b0, ok, code, cycle);
+    env.check(ok, $sformatf("commit of mask 0x%0h accepted (refused with code %0d)", mask, code));
+    if (ok) env.wait_not_pending(mask, 5_000, "start");
+  endtask
+
+  // center of a code's bin on the macro's true taps, in T/65536
+  function real ideal_fine(int ch, int code);
+    real low;
+    real high;
+    low = (code == 0) ? 0.0 : env.fe[ch].reach_ps[code-1];
+    high = (code >= 256) ? env.cfg.period_ps : env.fe[ch].reach_ps[code];
+    if (high > env.cfg.period_ps) high = env.cfg.period_ps;
+    return (low + high) / 2.0 / env.cfg.period_ps * 65536.0;
+  endfunction
+
+  // the active table of a channel against its taps, worst entry in T/65536
+  function real table_error(int ch);
+    real worst;
+    real error;
+    bit which;
+    worst = 0.0;
+    which = env.model.calib.bank[ch];
+    for (int code = 0; code <= env.model.calib.highest[ch][which]; code++) begin
+      if (code > 0 && env.fe[ch].reach_ps[code-1] >= env.cfg.period_ps) break;
+      error = real'(env.model.calib.tables[ch][which][code]) - ideal_fine(ch, code);
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+    end
+    return worst;
+  endfunction
+
+  // Worst table error expected from counting alone: five standard deviations
+  // of the cumulative count at mid-period, plus one tap.
+  function real table_tolerance(int log2_hits);
+    return 5.0 * 65536.0 * $sqrt(0.25 / real'(64'd1 << log2_hits)) + 63.0 / env.cfg.period_ps * 65536.0;
+  endfunction
+
+  function void expect_table(int ch, int log2_hits, string what);
+    real worst;
+    if (!env.model.calib.calibrated[ch]) begin
+      env.fail($sformatf("%s: channel %0d has no accepted table", what, ch));
+      return;
+    end
+    worst = table_error(ch);
+    env.check(worst <= table_tolerance(log2_hits),
+              $sformatf("%s: channel %0d table is %0.0f units from its taps at worst, tolerance %0.0f", what, ch,
+                        worst, table_tolerance(log2_hits)));
+    env.note($sformatf("%s: channel %0d table within %0.0f units (%0.2f ps) of its taps", what, ch, worst,
+                       worst * env.cfg.period_ps / 65536.0));
+  endfunction
+
+  function bit [15:0] calibrated_flags(int ch, int index);
+    return flags_of(ch, index) & ~(16'd1 << FLAG_CLAMP);
+  endfunction
+
+  function int unsigned count_calibrated(int ch);
+    int unsigned count = 0;
+    for (int i = 0; i < env.results[ch].size(); i++) if (!flags_of(ch, i)[FLAG_UNCAL]) count++;
+    return count;
+  endfunction
+
+  // channels that every model stamp of a run must be checked on: one result per tick
+  task run_gates(bit [3:0] mask, int unsigned sample, int unsigned gate);
+    real hz[NUM_CH] = '{7.3137e6, 11.0317e6, 3.1113e6, 23.417e6};
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!mask[ch]) continue;
+      signal(ch, hz[ch], env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 3.0);
+      env.settings[ch] = recip(ch, sample, gate, hz[ch]);
+    end
+    collect(mask);
+    start_channels(mask);
+  endtask
+
+  function void print_cycles();
+    env.note($sformatf("cycle count %0d", env.sys.cycle));
+  endfunction
+
+  task run();
+    super.run();
+    print_cycles();
+  endtask
+
+endclass
+
+// Short calibration of every channel with 2^12 hits; stamps checked exactly against the tables
+class kt_test_cal_table extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 2_000_000;
+  endfunction
+
+  task body();
+    int unsigned first[NUM_CH];
+    oscillators();
+    run_gates(4'b1111, 960, 1);
+    calibration(1'b1, 12, 10_000);
+    wait_swaps(4, 1_600_000, "a table for every channel", ok);
+    if (!ok) return;
+    for (int ch = 0; ch < NUM_CH; ch++) first[ch] = env.results[ch].size();
+    for (int ch = 0; ch < NUM_CH; ch++) env.wait_results(ch, first[ch] + 20, 60_000, "calibrated gates");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expect_table(ch, 12, "2^12 hits");
+      env.check(count_calibrated(ch) >= 20, $sformatf("channel %0d: %0d calibrated results", ch, count_calibrated(ch)));
+      for (int i = first[ch]; i < env.results[ch].size(); i++)
+        env.check(calibrated_flags(ch, i) == 0, $sformatf("channel %0d result %0d flags 0x%03h after its swap", ch, i,
+                                                          flags_of(ch, i)));
+    end
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// Background runs while every channel captures every 96 cycles: stamps near a
+// swap must use the old table or the new one, never a mix
+class kt_test_cal_swap_race extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 3_000_000;
+  endfunction
+
+  task body();
+    oscillators();
+    run_gates(4'b1111, 96, 10);
+    calibration(1'b1, 12, 5_000);
+    wait_swaps(12, 2_800_000, "three swaps per channel", ok);
+    if (!ok) return;
+    env.note($sformatf("%0d results hold stamps that may have raced a swap", ambiguous_results()));
+    env.check(ambiguous_results() > 0, "some gates close or open next to a swap");
+    stop_channels(4'b1111);
+  endtask
+
+  function int unsigned ambiguous_results();
+    int unsigned count = 0;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      foreach (env.model.channels[ch].results[i]) if (env.model.channels[ch].results[i].variants.size() != 0) count++;
+    return count;
+  endfunction
+endclass
+
+// A stop while a calibration arm is outstanding disarms it and abandons the run
+class kt_test_cal_stop extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 1_500_000;
+  endfunction
+
+  function int unsigned abandoned();
+    int unsigned count = 0;
+    foreach (env.model.calib.finished_runs[i]) if (env.model.calib.finished_runs[i].abandoned) count++;
+    return count;
+  endfunction
+
+  task body();
+    longint unsigned start_cycle;
+    int unsigned tries;
+    // slow oscillators keep each calibration arm outstanding for up to ten cycles
+    osc_periods = '{9.71, 9.83, 10.07, 10.31};
+    oscillators();
+    env.settings[0] = recip(0, 4_800, 1, 7.0e6);
+    signal(0, 7.0e6);
+    collect(4'b0001);
+    calibration(1'b1, 12, 2_000);
+    tries = 0;
+    while (abandoned() == 0 && tries < 40) begin
+      tries++;
+      start_channels(4'b0001);
+      env.set_channel(0, disabled(env.settings[0]));
+      env.settings[0].enable = 1'b1;
+
+      // the stop takes effect two cycles after the write, which takes six
+      start_cycle = env.sys.cycle;
+      do @(negedge env.sys.clk);
+      while (!(env.fe_vif[0].arm === 1'b1 && env.fe_vif[0].cal === 1'b1) && env.sys.cycle - start_cycle < 200_000);
+      env.commit_ok(4'b0001);
+      env.wait_not_pending(4'b0001, 5_000, "stop");
+    end
+    env.note($sformatf("%0d stops, %0d with a calibration arm outstanding", tries, abandoned()));
+    env.check(abandoned() > 0, "a stop met an outstanding calibration arm");
+  endtask
+endclass
+
+// A channel at S = 96 still lets a run complete between its arms
+class kt_test_cal_busy extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 2_500_000;
+  endfunction
+
+  task body();
+    oscillators();
+    run_gates(4'b1111, 96, 10);
+    calibration(1'b1, 12, 1_000);
+    wait_swaps(4, 2_200_000, "every busy channel calibrated", ok);
+    if (!ok) return;
+    for (int ch = 0; ch < NUM_CH; ch++) expect_table(ch, 12, "busy channel");
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// Oscillator at 10.5 T: only the first sample cycle after an arm counts, so
+// the table stays centered although half the period would see 11 shares
+class kt_test_cal_osc_10p5 extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 4_000_000;
+  endfunction
+
+  task body();
+    int unsigned discarded;
+    int unsigned hits;
+    discarded = 0;
+    hits = 0;
+    osc_periods = '{10.5, 10.5, 10.5, 10.5};
+    oscillators();
+    for (int ch = 0; ch < NUM_CH; ch++) env.fe[ch].oscillator.jitter_ps = 0.0;
+    run_gates(4'b0001, 960, 1);
+    calibration(1'b1, 12, 1_000);
+    wait_swaps(1, 3_800_000, "one table at 10.5 T", ok);
+    if (!ok) return;
+    foreach (env.model.calib.finished_runs[i]) begin
+      discarded += env.model.calib.finished_runs[i].discarded;
+      hits += env.model.calib.finished_runs[i].hits;
+    end
+    env.note($sformatf("%0d hits taken, %0d later hits discarded", hits, discarded));
+    env.check(discarded > 5 * hits, "later sample cycles were discarded");
+    for (int ch = 0; ch < NUM_CH; ch++) if (env.model.calib.calibrated[ch]) expect_table(ch, 12, "10.5 T");
+    stop_channels(4'b0001);
+  endtask
+endclass
+
+// A run that cannot collect its hits before CAL_TIMEOUT
+class kt_test_cal_timeout extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 400_000;
+  endfunction
+
+  task body();
+    bit [31:0] status;
+    bit err;
+    oscillators();
+    run_gates(4'b0011, 960, 1);
+    calibration(1'b1, 14, 3_000, 4_000);
+    wait_failures(2, 300_000, "timed-out runs", ok);
+    if (!ok) return;
+    env.read_reg(REG_STATUS, status, err);
+    env.check(!err && status[ST_CAL_FAIL], $sformatf("STATUS 0x%08h has CAL_FAIL", status));
+    env.check(env.model.calib.swaps == 0, "no table swapped in");
+    read_cal_status(status);
+    env.check(status[3:0] == 4'h0, $sformatf("CAL_STATUS 0x%08h: no channel calibrated", status));
+    stop_channels(4'b0011);
+  endtask
+endclass
+
+// A dead tap region leaves a hole in the histogram: the run fails its
+// checks, and the table accepted before stays in use
+class kt_test_cal_dead_taps extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 2_500_000;
+  endfunction
+
+  task body();
+    bit [31:0] status;
+    bit err;
+    int unsigned failed_before;
+    oscillators();
+    run_gates(4'b1111, 960, 1);
+    calibration(1'b1, 12, 5_000);
+    wait_swaps(4, 1_200_000, "good tables first", ok);
+    if (!ok) return;
+
+    // three taps of channel 2 stop delaying; their codes never occur
+    for (int tap = 60; tap < 63; tap++) env.fe[2].tap_ps[tap] = 0.0;
+    for (int tap = 0; tap < 256; tap++)
+      env.fe[2].reach_ps[tap] = env.fe[2].tap_ps[tap] + (tap == 0 ? 0.0 : env.fe[2].reach_ps[tap-1]);
+    env.note("channel 2 taps 60 to 62 dead");
+    failed_before = env.model.calib.failures;
+    wait_failures(failed_before + 1, 1_000_000, "a run over the dead taps", ok);
+    if (!ok) return;
+    env.read_reg(REG_STATUS, status, err);
+    env.check(!err && status[ST_CAL_FAIL], $sformatf("STATUS 0x%08h has CAL_FAIL", status));
+    read_cal_status(status);
+    env.check(status[2] && status[10], $sformatf("CAL_STATUS 0x%08h: channel 2 calibrated, last run failed", status));
+    env.wait_results(2, env.results[2].size() + 10, 30_000, "the old table in use");
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// Background recalibration on four live channels: every tick gives a result,
+// so a lost stamp or one from a half-written table shows in a result
+class kt_test_cal_background extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 3_000_000;
+  endfunction
+
+  task body();
+    int unsigned captures;
+    oscillators();
+    for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
+    run_gates(4'b1111, 960, 1);
+    calibration(1'b1, 12, 3_000);
+    wait_swaps(8, 2_600_000, "two swaps per channel", ok);
+    if (!ok) return;
+    stop_channels(4'b1111);
+    env.wait_cycles(3_000);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      captures = 0;
+      foreach (env.fe[ch].captures[i]) if (!env.fe[ch].captures[i].cal && !env.fe[ch].captures[i].in_reset) captures++;
+      env.check(env.results[ch].size() + 1 >= captures,
+                $sformatf("channel %0d: %0d results for %0d measurement captures", ch, env.results[ch].size(), captures));
+    end
+  endtask
+endclass
+
+// Regression on four channels at 1 MS/s with offset, drift and jitter
+class kt_test_lsq_four extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 200_000;
+  endfunction
+
+  task body();
+    real hz[NUM_CH] = '{10.0e6, 1.234567e6, 99.99e6, 400.0e6};
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz[ch], env.fe[ch].rng.range(-50.0e-6, 50.0e-6), env.fe[ch].rng.range(1.0, 20.0),
+             env.fe[ch].rng.range(-1.0e-3, 1.0e-3));
+      env.settings[ch] = regression(ch, 96, 20 + 10 * ch, hz[ch]);
+    end
+    collect(4'b1111);
+    start_checked(4'b1111, ok);
+    if (!ok) return;
+    for (int ch = 0; ch < NUM_CH; ch++) env.wait_results(ch, 10, 100_000, "regression gates");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expect_clean(ch, 0, 10, "regression");
+      expect_samples(ch, 0, 10, env.settings[ch].gate + 1, "regression");
+    end
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// The 32-bit event counter wraps inside a regression gate
+class kt_test_lsq_count_wrap extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 150_000;
+  endfunction
+
+  task body();
+    signal(0, 50.0e6, 3.0e-6, 5.0);
+    env.fe[0].count_preset = 64'h1_0000_0000 - 64'd30_000;
+    env.settings[0] = regression(0, 96, 100, 50.0e6);
+    collect(4'b0001);
+    start_checked(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 8, 100_000, "wrap");
+    expect_clean(0, 0, 8, "32-bit wrap inside a gate");
+    env.check(env.fe[0].captures[$].count > 64'hFFFF_FFFF, "the counter passed its 32-bit wrap");
+    stop_channels(4'b0001);
+  endtask
+endclass
+
+// The input stops in the middle of a regression gate and comes back
+class kt_test_lsq_input_stop extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 150_000;
+  endfunction
+
+  task body();
+    kt_signal input_signal;
+    signal(0, 2.5e6, 1.0e-6, 10.0);
+    env.settings[0] = regression(0, 96, 50, 2.5e6, 500);
+    collect(4'b0001);
+    start_checked(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 30_000, "before the stop");
+    env.wait_cycles(50 * 96 / 2);
+    input_signal = env.fe[0].input_signal;
+    input_signal.stop_ps = $realtime;
+    input_signal.resume_ps = $realtime + 3_000.0 * env.cfg.period_ps;
+    env.fe[0].retarget($realtime);
+    env.wait_cycles(3_000);
+    env.wait_results(0, 7, 40_000, "after the input returned");
+    env.check(count_flag(0, 0, FLAG_NO_SIGNAL) == 1,
+              $sformatf("exactly one no-signal gate, saw %0d", count_flag(0, 0, FLAG_NO_SIGNAL)));
+    env.check(count_flag(0, 0, FLAG_GAP) == 1, $sformatf("exactly one gap gate, saw %0d", count_flag(0, 0, FLAG_GAP)));
+    stop_channels(4'b0001);
+  endtask
+endclass
+
+// Regression on every channel at 10 us gates with a commit at every boundary
+class kt_test_lsq_full_load extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 400_000;
+  endfunction
+
+  task body();
+    real hz[NUM_CH] = '{10.0e6, 25.0e6, 5.0e6, 50.0e6};
+    int unsigned commits;
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz[ch], 1.0e-6 * real'(ch + 1), 4.0);
+      env.settings[ch] = regression(ch, 96, 10, hz[ch]);
+    end
+    collect(4'b1111);
+    start_checked(4'b1111, ok);
+    if (!ok) return;
+
+    // commit again as soon as the previous one completes, alternating the nominal value
+    commits = 0;
+    while (commits < 150) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        env.settings[ch].nominal = env.settings[ch].nominal ^ 64'h1;
+        env.set_channel(ch, env.settings[ch]);
+      end
+      env.commit(4'b1111, 1'b0, accepted, code, cycle);
+      env.check(accepted || code == REFUSE_OVERLAP || code == REFUSE_ROOM,
+                $sformatf("commit at full load refused with code %0d", code));
+      if (accepted) commits++;
+      env.wait_not_pending(4'b1111, 5_000, "full-load commit");
+    end
+    env.wait_cycles(3_000);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.check(count_flag(ch, 0, FLAG_PARTIAL) == 0 && count_flag(ch, 0, FLAG_NO_SIGNAL) == 0,
+                $sformatf("channel %0d: no partial or no-signal gate under load", ch));
+      env.check(env.results[ch].size() + 2 >= env.model.predicted_results(ch),
+                $sformatf("channel %0d: %0d results read of %0d gates", ch, env.results[ch].size(),
+                          env.model.predicted_results(ch)));
+    end
+    env.note($sformatf("%0d commits accepted at full load", commits));
+    stop_channels(4'b1111);
+  endtask
+endclass
+
+// Single-shot resolution: 2^HITS hits (20 by default), then captures on the
+// calibrated channel. +STAMP_DUMP and +FE_DUMP write what the scoring needs.
+class kt_test_resolution extends kt_calib_test;
+  int log2_hits = 20;
+  int unsigned gates = 2_000;
+
+  function new(kt_env env);
+    super.new(env);
+    void'($value$plusargs("HITS=%d", log2_hits));
+    void'($value$plusargs("GATES=%d", gates));
+  endfunction
+
+  function longint unsigned budget();
+    return 64'd16 * (64'd1 << log2_hits) + 64'd1000 * gates + 2_000_000;
+  endfunction
+
+  task body();
+    string path;
+    int ch;
+    oscillators();
+    env.model.calib.log_stamps = 1'b1;
+    calibration(1'b1, log2_hits, 1_000);
+    wait_swaps(1, budget() - 64'd1000 * gates - 1_000_000, "the first table", ok);
+    if (!ok) return;
+    calibration(1'b0, log2_hits, 1_000);
+    ch = 0;
+    while (ch < NUM_CH - 1 && !env.model.calib.calibrated[ch]) ch++;
+    expect_table(ch, log2_hits, "resolution run");
+    env.model.calib.stamps[ch].delete();
+    run_gates(4'b1 << ch, 960, 1);
+    env.wait_results(ch, gates, 64'd1000 * gates + 100_000, "calibrated stamps");
+    stop_channels(4'b1 << ch);
+    if ($value$plusargs("STAMP_DUMP=%s", path)) env.model.calib.dump_stamps(path);
+    if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+    if ($value$plusargs("TABLE_DUMP=%s", path)) env.model.calib.dump_tables(path);
+  endtask
+
+  // every result read, with both of its stamps as the design gave them
+  function void dump_results(string path);
+    int file;
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      env.fail($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(file, "channel,epoch,gate,flags,samples,open_ts,close_ts,value0");
+    for (int c = 0; c < NUM_CH; c++)
+      for (int i = 0; i < env.results[c].size(); i++)
+        $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", c, env.results[c][i].record.epoch,
+                  env.results[c][i].record.gate, env.results[c][i].record.header.flags,
+                  env.results[c][i].record.samples, env.results[c][i].record.open_ts,
+                  env.results[c][i].record.open_ts + env.results[c][i].record.delta_time,
+                  env.results[c][i].record.value0);
+    $fclose(file);
+  endfunction
+endclass
+
+// Regression precision: calibrated tables, then GATES regression gates of
+// 200 us at 1 us sampling on jitter-free inputs. Channel 3 takes the
+// near-commensurate input, 10 MHz plus 0.1 ppm.
+class kt_test_precision extends kt_calib_test;
+  int log2_hits = 16;
+  int unsigned gates = 100;
+  real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.000001e6};
+
+  function new(kt_env env);
+    super.new(env);
+    void'($value$plusargs("HITS=%d", log2_hits));
+    void'($value$plusargs("GATES=%d", gates));
+  endfunction
+
+  function longint unsigned budget();
+    return 64'd4 * 12 * (64'd1 << log2_hits) + 64'd19_300 * gates + 2_000_000;
+  endfunction
+
+  task body();
+    string path;
+    oscillators();
+    calibration(1'b1, log2_hits, 1_000);
+    wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
+    if (!ok) return;
+    calibration(1'b0, log2_hits, 1_000);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, input_hz[ch]);
+      env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
+    end
+    collect(4'b1111);
+    start_checked(4'b1111, ok);
+    if (!ok) return;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.wait_results(ch, gates + 1, 64'd19_300 * gates + 100_000, "regression gates");
+    stop_channels(4'b1111);
+    for (int ch = 0; ch < NUM_CH; ch++) expect_clean(ch, 1, gates + 1, "calibrated regression");
+    if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+  endtask
+
+  // Gate 0 opens on the first stamp after the start and is left out. The
+  // input rate is written on the testbench's own clock.
+  function void dump_results(string path);
+    int file;
+    file = $fopen(path, "w");
+    if (file == 0) begin
+      env.fail($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(file, "channel,gate,flags,samples,sample_cycles,ftb,period_ps,input_hz,value0");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int i = 1; i < env.results[ch].size() && i <= gates; i++)
+        $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.9f,%0d", ch, env.results[ch][i].record.gate,
+                  env.results[ch][i].record.header.flags, env.results[ch][i].record.samples,
+                  env.settings[ch].sample, env.ftb, env.cfg.period_ps,
+                  env.fe[ch].input_signal.freq_hz * (1.0 + env.fe[ch].input_signal.offset),
+                  env.results[ch][i].record.value0);
+    $fclose(file);
+  endfunction
+endclass
+
+// The precision run's short form for CI: 2^12 hits and ten gates, checked
+// against the model only
+class kt_test_precision_short extends kt_test_precision;
+  function new(kt_env env);
+    super.new(env);
+    log2_hits = 12;
+    gates = 10;
+  endfunction
+endclass
+
+class kt_test_list_calib;
+  static function kt_test create(string name, kt_env env);
+    kt_test_cal_table       cal_table;
+    kt_test_cal_swap_race   cal_swap_race;
+    kt_test_cal_stop        cal_stop;
+    kt_test_cal_busy        cal_busy;
+    kt_test_cal_osc_10p5    cal_osc_10p5;
+    kt_test_cal_timeout     cal_timeout;
+    kt_test_cal_dead_taps   cal_dead_taps;
+    kt_test_cal_background  cal_background;
+    kt_test_lsq_four        lsq_four;
+    kt_test_lsq_count_wrap  lsq_count_wrap;
+    kt_test_lsq_input_stop  lsq_input_stop;
+    kt_test_lsq_full_load   lsq_full_load;
+    kt_test_resolution      resolution;
+    kt_test_precision       precision;
+    kt_test_precision_short precision_short;
+    case (name)
+      "cal_table": begin cal_table = new(env); return cal_table; end
+      "cal_swap_race": begin cal_swap_race = new(env); return cal_swap_race; end
+      "cal_stop": begin cal_stop = new(env); return cal_stop; end
+      "cal_busy": begin cal_busy = new(env); return cal_busy; end
+      "cal_osc_10p5": begin cal_osc_10p5 = new(env); return cal_osc_10p5; end
+      "cal_timeout": begin cal_timeout = new(env); return cal_timeout; end
+      "cal_dead_taps": begin cal_dead_taps = new(env); return cal_dead_taps; end
+      "cal_background": begin cal_background = new(env); return cal_background; end
+      "lsq_four": begin lsq_four = new(env); return lsq_four; end
+      "lsq_count_wrap": begin lsq_count_wrap = new(env); return lsq_count_wrap; end
+      "lsq_input_stop": begin lsq_input_stop = new(env); return lsq_input_stop; end
+      "lsq_full_load": begin lsq_full_load = new(env); return lsq_full_load; end
+      "resolution": begin resolution = new(env); return resolution; end
+      "precision": begin precision = new(env); return precision; end
+      "precision_short": begin precision_short = new(env); return precision_short; end
+      default: return null;
+    endcase
+  endfunction
+endclass
