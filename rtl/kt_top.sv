@@ -187,8 +187,17 @@ module kt_top
     .fe_disarm_o    (fe_disarm_o),
     .tag_valid_o    (tag_valid),
     .tag_o          (tag),
-    .response_i     (response)
+    .response_i     (response),
+    .cal_want_i     (cal_want),
+    .cal_armed_o    (cal_armed),
+    .cal_abort_o    (cal_abort),
+    .trig_valid_i   (trig_valid),
+    .trig_tag_i     (trig_tag)
   );
+
+  // Until the sequencer drives them, no arm is triggered.
+  assign trig_valid = '0;
+  assign trig_tag   = '0;
 
   // capture, one per channel
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
@@ -210,6 +219,7 @@ module kt_top
       .cap_valid_o (cap_valid[ch]),
       .cap_o       (cap[ch]),
       .cal_valid_o (cal_valid[ch]),
+      .cal_hit_o   (cal_hit[ch]),
       .cal_code_o  (cal_code[ch])
     );
   end
@@ -221,8 +231,17 @@ module kt_top
     .lookup_valid_i (lookup_valid),
     .lookup_code_i  (lookup_code),
     .lookup_o       (lookup),
+    .global_cfg_i   (global_cfg),
+    .active_cfg_i   (active_cfg),
     .cal_valid_i    (cal_valid),
-    .cal_code_i     (cal_code)
+    .cal_hit_i      (cal_hit),
+    .cal_code_i     (cal_code),
+    .cal_want_o     (cal_want),
+    .cal_armed_i    (cal_armed),
+    .cal_abort_i    (cal_abort),
+    .cal_status_o   (cal_status),
+    .cal_done_o     (cal_done),
+    .cal_fail_o     (cal_fail)
   );
 
   // timestamp assembly
@@ -250,6 +269,17 @@ module kt_top
     .job_o         (job),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
+  );
+
+  // regression sums
+  kt_lsq u_lsq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .lsq_valid_i  (lsq_valid),
+    .lsq_sample_i (lsq_sample),
+    .lsq_meta_i   (lsq_meta),
+    .job_valid_o  (lsq_job_valid),
+    .job_o        (lsq_job)
   );
 
   // final arithmetic

@@ -241,6 +241,7 @@ package kt_ref_pkg;
     kt_ref_commit commit;
     bit stop_follows;
     bit cal;
+    bit stream;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -289,6 +290,9 @@ package kt_ref_pkg;
 
   `include "kt_ref_lsq.svh"
   `include "kt_ref_calib.svh"
+  `include "kt_ref_stream.svh"
+  `include "kt_ref_modes.svh"
+  `include "kt_ref_stats.svh"
 
   // Per-channel schedule, capture and gate sequencer. The schedule is stepped
   // only through the cycles in which something can happen, and each step
@@ -342,6 +346,7 @@ package kt_ref_pkg;
     longint unsigned last_nonempty;
 
     // sequencer
+    bit [63:0] switch_ts;
     ch_regs_t seq_regs;
     bit [31:0] seq_epoch;
     bit [31:0] seq_ftb;
@@ -472,6 +477,7 @@ package kt_ref_pkg;
       tag.epoch = commit.epoch;
       tag.commit = commit;
       tag.arm_cycle = cycle;
+      tag.stream = cfg_stream(commit.settings[index]);
       if (stop && outstanding != null && !response_seen) outstanding.stop_follows = 1'b1;
       tags.push_back(tag);
       if (tags.size() == 1) pop_tokens(cycle);
@@ -568,6 +574,7 @@ package kt_ref_pkg;
         tag.gate = deferred_gate;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
+        tag.stream = cfg_stream(active);
         deferred = 1'b0;
         armed_ever = 1'b1;
         last_arm = cycle;
@@ -796,6 +803,10 @@ package kt_ref_pkg;
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
+      switch_ts = stamp.ts;
+      if (tag.stream)
+        model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
+                           tag.epoch, stamp.cycle);
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
         if (gate_open && edge_change) begin
@@ -825,6 +836,10 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
+      switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
+      if (tag.stream)
+        model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
+                            !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -838,6 +853,7 @@ package kt_ref_pkg;
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit);
@@ -845,6 +861,7 @@ package kt_ref_pkg;
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
+      model.stream.marker(index, switch_ts, tag.commit.epoch, !cfg_enable(tag.commit.settings[index]), cycle);
       tag.commit.marker_known(index, cycle, cycle + RECORD_LATENCY_MAX);
       model.add_check_window(tag.commit.done.lo, tag.commit.done.hi);
     endfunction
@@ -879,6 +896,8 @@ package kt_ref_pkg;
 
     kt_ref_channel channels[NUM_CH];
     kt_ref_calib calib;
+    kt_ref_stream stream;
+    kt_ref_stats stats[NUM_CH];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -927,8 +946,10 @@ package kt_ref_pkg;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
       calib = new(this);
+      stream = new();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
+        stats[ch] = new(ch);
         expect_all[ch] = 1'b0;
       end
       in_reset = 1'b1;
@@ -963,7 +984,9 @@ package kt_ref_pkg;
         global_active_old[i] = GLOBAL_RESET[i];
       end
       global_active_from = 0;
+      stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        stats[ch].clear();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -1191,6 +1214,8 @@ package kt_ref_pkg;
       result.index = channels[ch].results.size();
       result.origin = origin;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
+      stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16], longint'({result.words[9], result.words[8]}),
+                     int'(regs[S_BLOCK]));
 
       // Stamps that may have raced a table swap give one variant for each
       // place the swap can fall among them; the old table comes first.
@@ -1652,7 +1677,9 @@ package kt_ref_pkg;
       else if (is_global_setting(addr, A_GLOBAL_ACTIVE, index))
         compare32($sformatf("global active %h", addr), data, global_read_active(index, cycle));
       else if (addr == A_CAL_STATUS) calib.read_status(cycle, data);
-      else if (addr >= 12'h0C0 && addr < A_CAL_STATUS) begin
+      else if (addr >= 12'h0C0 && addr < A_CAL_STATUS && stream.live) begin
+        count_check();
+      end else if (addr >= 12'h0C0 && addr < A_CAL_STATUS) begin
         compare32($sformatf("ring or calibration register %h", addr), data, 0);
       end else if (decode_channel(addr, ch, offset)) begin
         if (offset < 8'h20)
@@ -1731,6 +1758,7 @@ package kt_ref_pkg;
       for (int b = 0; b < 32; b++) begin
         int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
         checks++;
+        if (stream.live && b >= ST_STREAM_WM && b <= ST_DMA_ERR) continue;
         if (expected == 2) begin
           pin_status(b, cycle, data[b]);
         end else if (data[b] != expected[0]) begin
