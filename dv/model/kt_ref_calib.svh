@@ -1,29 +1,30 @@
-// Calibration engine as seen at the macro ports: arms, histogram, tables, swap and status
-
-  // The specification fixes no cycle for a swap or for the status bits of a
-  // run. The model accepts either table for lookups up to this many cycles
-  // after the response that completed the run, and either status there.
-  localparam longint unsigned SWAP_LATENCY_MAX = 2048;
+// Calibration engine: run schedule, calibration arms, histogram, tables, swap and status
 
   localparam int CODES = 257;
   localparam int ST_CAL_DONE = 12;
   localparam int ST_CAL_FAIL = 13;
   localparam int G_CAL_CTRL = 1;
+  localparam int G_CAL_INTERVAL = 2;
   localparam int G_CAL_TIMEOUT = 3;
   localparam int G_CAL_MAXBIN = 4;
 
-  typedef bit [16:0] fine_table_t[CODES];
+  // cycles of a run, counted from its start or from the response of its last hit
+  localparam longint unsigned CAL_CLEAR_CYCLES = 256;
+  localparam longint unsigned CAL_SEEN_DELAY = 3;
+  localparam longint unsigned CAL_SWAP_DELAY = 264;
+  localparam longint unsigned CAL_END_DELAY = 266;
 
-  // one fine lookup, with the value of the other bank where a swap may race it
-  typedef struct {
-    bit [16:0] fine;
-    bit uncal;
-    bit clamp;
-    bit ambiguous;
-    bit [16:0] alt_fine;
-    bit alt_uncal;
-    bit alt_clamp;
-  } fine_lookup_t;
+  // outcomes as CAL_STATUS bits 14:12 give them
+  localparam int CAL_NONE = 0;
+  localparam int CAL_SWAPPED = 1;
+  localparam int CAL_TIMED_OUT = 2;
+  localparam int CAL_ABANDONED = 3;
+  localparam int CAL_RANGE = 4;
+  localparam int CAL_TOTAL = 5;
+  localparam int CAL_GAP = 6;
+  localparam int CAL_WIDE = 7;
+
+  typedef bit [16:0] fine_table_t[CODES];
 
   // a stamp as the model predicted it, for scoring against true edge times
   typedef struct {
@@ -32,79 +33,104 @@
     bit [63:0] ts;
     bit uncal;
     bit clamp;
-    bit ambiguous;
   } stamp_log_t;
 
-  // table entry of code c: the center of its bin, (2 cum(c-1) + h(c)) 2^16 / (2H)
+  // table entry of code c: the center of its bin, floor((2 cum(c-1) + h(c)) 2^16 / (2H))
   function automatic void build_table(int unsigned hist[CODES], int log2_hits, output fine_table_t entries,
                                       output int highest);
     longint unsigned cum;
     cum = 0;
     highest = -1;
-    for (int c = 0; c < CODES; c++) begin
+    for (int c = 0; c < CODES; c++) entries[c] = '0;
+    for (int c = 0; c < 256; c++) begin
       if (hist[c] != 0) highest = c;
       entries[c] = 17'(((2 * cum + longint'(hist[c])) << 16) >> (log2_hits + 1));
       cum += longint'(hist[c]);
     end
   endfunction
 
-  // the run checks: hit total, top code below 256, no hole, widest bin
-  function automatic string table_fault(int unsigned hist[CODES], int log2_hits, longint unsigned max_bin);
+  // the checks in their order; CAL_SWAPPED when every one passes
+  function automatic int table_outcome(int unsigned hist[CODES], bit overrange, int log2_hits,
+                                       longint unsigned max_bin);
     longint unsigned total;
     int lowest;
     int highest;
+    if (overrange) return CAL_RANGE;
     total = 0;
     lowest = -1;
     highest = -1;
-    for (int c = 0; c < CODES; c++) begin
+    for (int c = 0; c < 256; c++) begin
       total += longint'(hist[c]);
       if (hist[c] != 0) begin
         if (lowest < 0) lowest = c;
         highest = c;
       end
-      if (longint'(hist[c]) > max_bin) return $sformatf("code %0d holds %0d hits, above CAL_MAXBIN %0d", c, hist[c], max_bin);
     end
-    if (total != (64'd1 << log2_hits)) return $sformatf("%0d hits, expected %0d", total, 64'd1 << log2_hits);
-    if (highest >= 256) return "hits at code 256";
-    for (int c = lowest; c <= highest; c++)
-      if (hist[c] == 0) return $sformatf("code %0d empty between codes %0d and %0d", c, lowest, highest);
-    return "";
+    if (total != (64'd1 << log2_hits)) return CAL_TOTAL;
+    for (int c = lowest; c <= highest; c++) if (hist[c] == 0) return CAL_GAP;
+    for (int c = 0; c < 256; c++) if (longint'(hist[c]) > max_bin) return CAL_WIDE;
+    return CAL_SWAPPED;
   endfunction
 
   class kt_ref_cal_run;
     int channel;
     int log2_hits;
     longint unsigned max_bin;
-    longint unsigned timeout;
-    longint unsigned first_arm;
+    longint unsigned start;
+    longint unsigned timeout_at;
+    longint unsigned abandon_at = NEVER;
+    bit aborted;
+    longint unsigned last_hit = NEVER;
+    longint unsigned end_cycle = NEVER;
     int unsigned hist[CODES];
-    int unsigned hits;
-    int unsigned discarded;
+    longint unsigned seen[$];
+    bit overrange;
+    int outcome;
     int unsigned arms;
-    bit abandoned;
+    int unsigned empties;
+    int unsigned discarded;
+
+    function bit complete();
+      return seen.size() == (1 << log2_hits);
+    endfunction
+
+    // hits that kt_calib has counted by the end of this cycle
+    function int unsigned counted_by(longint unsigned cycle);
+      int unsigned count = 0;
+      foreach (seen[i]) if (seen[i] <= cycle) count++;
+      return count;
+    endfunction
   endclass
+
+  // a swap, for the lookups of stamps with this response cycle or later
+  typedef struct {
+    longint unsigned from;
+    bit bank;
+    int top;
+  } cal_swap_t;
+
+  // one change of CAL_STATUS, read from its cycle on
+  typedef struct {
+    longint unsigned from;
+    bit [31:0] value;
+  } cal_status_t;
 
   class kt_ref_calib;
     kt_ref_model model;
 
-    // tables, by channel and bank
     fine_table_t tables[NUM_CH][2];
-    int highest[NUM_CH][2];
-    bit calibrated[NUM_CH];
-    bit bank[NUM_CH];
-    bit failed[NUM_CH];
-    bit failed_known[NUM_CH];
+    cal_swap_t swaps_of[NUM_CH][$];
+    bit [31:0] status_now;
+    cal_status_t status_changes[$];
 
-    // a swap that may still be on its way
-    bit swap_pending[NUM_CH];
-    kt_ref_event swap_window[NUM_CH];
-
-    // runs and the one calibration arm the engine may hold
     kt_ref_cal_run run;
     kt_ref_cal_run finished_runs[$];
-    bit arm_out;
-    int arm_channel;
-    longint unsigned arm_cycle;
+    int last_channel;
+    bit rise_pending;
+    longint unsigned rise_cycle;
+    bit started_before;
+    longint unsigned last_start;
+    longint unsigned checked;
 
     kt_ref_event done_sets[$];
     kt_ref_event fail_sets[$];
@@ -116,67 +142,235 @@
     function new(kt_ref_model model);
       this.model = model;
       log_stamps = 1'b0;
-      clear();
+      clear(0);
     endfunction
 
-    function void clear();
+    function void clear(longint unsigned cycle);
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        calibrated[ch] = 1'b0;
-        bank[ch] = 1'b0;
-        failed[ch] = 1'b0;
-        failed_known[ch] = 1'b1;
-        swap_pending[ch] = 1'b0;
-        swap_window[ch] = null;
-        highest[ch][0] = -1;
-        highest[ch][1] = -1;
+        swaps_of[ch].delete();
         stamps[ch].delete();
       end
+      status_now = '0;
+      status_changes.delete();
+      status_changes.push_back('{from: 0, value: 32'h0});
       run = null;
       finished_runs.delete();
-      arm_out = 1'b0;
+      last_channel = NUM_CH - 1;
+      rise_pending = 1'b0;
+      started_before = 1'b0;
+      checked = cycle;
       done_sets.delete();
       fail_sets.delete();
+      swaps = 0;
+      failures = 0;
     endfunction
 
-    // a swap whose window lies wholly before this cycle has happened
-    function void settle(longint unsigned cycle);
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (!swap_pending[ch] || swap_window[ch].hi >= cycle) continue;
-        swap_pending[ch] = 1'b0;
-        bank[ch] = !bank[ch];
-        calibrated[ch] = 1'b1;
+    // run schedule
+
+    function bit enabled_at(longint unsigned cycle);
+      bit [31:0] cal_ctrl = model.global_read_active(G_CAL_CTRL, cycle);
+      return cal_ctrl[0];
+    endfunction
+
+    // A global commit that sets bit 0 makes a run due from the cycle after it.
+    function void globals_committed(longint unsigned cycle);
+      if (!enabled_at(cycle) && enabled_at(cycle + 1) && !rise_pending) begin
+        rise_pending = 1'b1;
+        rise_cycle = cycle + 1;
       end
     endfunction
 
-    function void nominal(int code, output bit [16:0] fine, output bit uncal, output bit clamp);
-      fine = code * NOMINAL_STEP >= FULL_PERIOD ? 17'(FULL_PERIOD) : 17'(code * NOMINAL_STEP);
-      uncal = 1'b1;
-      clamp = code * NOMINAL_STEP >= FULL_PERIOD;
+    function longint unsigned due_from();
+      longint unsigned due = NEVER;
+      if (rise_pending) due = rise_cycle;
+      if (started_before)
+        due = min_cycle(due, last_start + longint'(model.global_read_active(G_CAL_INTERVAL, checked + 1)));
+      return due;
     endfunction
 
-    function void from_table(int ch, bit which, int code, output bit [16:0] fine, output bit uncal,
-                             output bit clamp);
-      uncal = 1'b0;
-      clamp = code >= 256 || code > highest[ch][which];
-      fine = clamp ? 17'(FULL_PERIOD) : tables[ch][which][code];
+    function int next_channel(longint unsigned cycle);
+      for (int i = 1; i <= NUM_CH; i++) begin
+        int ch = (last_channel + i) % NUM_CH;
+        if (model.running_at(ch, cycle)) return ch;
+      end
+      return -1;
+    endfunction
+
+    // The next cycle in which the engine acts, given that every channel has
+    // been stepped up to but not including channel_next.
+    function longint unsigned next_event(longint unsigned channel_next);
+      longint unsigned cycle;
+      if (run != null) return run_end_candidate();
+      cycle = max_cycle(due_from(), checked + 1);
+      if (cycle == NEVER) return NEVER;
+      return cycle <= channel_next ? cycle : NEVER;
+    endfunction
+
+    // the cycle in which the run in progress ends, as far as known now
+    function longint unsigned run_end_candidate();
+      longint unsigned cycle = run.abandon_at;
+      if (run.complete()) cycle = min_cycle(cycle, run.last_hit + CAL_END_DELAY);
+      else cycle = min_cycle(cycle, run.timeout_at);
+      return cycle;
+    endfunction
+
+    function void step(longint unsigned cycle, longint unsigned channel_next);
+      if (run != null) begin
+        finish_run(cycle);
+        return;
+      end
+
+      // A due run waits for bit 0 and a running channel. Neither can change
+      // before the next channel step or global commit, so skip to there.
+      if (enabled_at(cycle) && next_channel(cycle) >= 0) begin
+        start_run(cycle);
+      end else begin
+        checked = cycle;
+        if (channel_next != NEVER && channel_next > cycle) checked = channel_next - 1;
+        if (model.global_active_from > cycle && model.global_active_from - 1 < checked)
+          checked = model.global_active_from - 1;
+        if (channel_next == NEVER) checked = max_cycle(cycle, model.now);
+      end
+    endfunction
+
+    function void start_run(longint unsigned cycle);
+      bit [31:0] cal_ctrl = model.global_read_active(G_CAL_CTRL, cycle);
+      longint unsigned timeout = longint'(model.global_read_active(G_CAL_TIMEOUT, cycle));
+      run = new();
+      run.channel = next_channel(cycle);
+      run.log2_hits = int'(cal_ctrl[12:8]);
+      if (run.log2_hits < 12) run.log2_hits = 12;
+      if (run.log2_hits > 20) run.log2_hits = 20;
+      run.max_bin = longint'(model.global_read_active(G_CAL_MAXBIN, cycle));
+      run.start = cycle;
+      run.timeout_at = cycle + (timeout == 0 ? 1 : timeout);
+      rise_pending = 1'b0;
+      started_before = 1'b1;
+      last_start = cycle;
+      last_channel = run.channel;
+      checked = cycle;
+      status_now[20] = 1'b1;
+      status_now[17:16] = 2'(run.channel);
+      status_changes.push_back('{from: cycle + 1, value: status_now});
+      if (model.trace)
+        $display("kt_ref_model: %0d calibration run on ch%0d, 2^%0d hits", cycle, run.channel, run.log2_hits);
+    endfunction
+
+    function void finish_run(longint unsigned cycle);
+      kt_ref_event set;
+      int ch = run.channel;
+      if (run.abandon_at <= cycle) run.outcome = CAL_ABANDONED;
+      else if (!run.complete()) run.outcome = CAL_TIMED_OUT;
+      run.end_cycle = cycle;
+      if (run.outcome == CAL_ABANDONED && swaps_of[ch].size() > 0 && swaps_of[ch][$].from > cycle)
+        void'(swaps_of[ch].pop_back());
+
+      status_now[20] = 1'b0;
+      status_now[14:12] = 3'(run.outcome);
+      if (run.outcome == CAL_SWAPPED) begin
+        status_now[ch] = 1'b1;
+        status_now[4 + ch] = !status_now[4 + ch];
+        status_now[8 + ch] = 1'b0;
+        set = new(cycle + 1, cycle + 1, $sformatf("ch%0d calibration done", ch));
+        done_sets.push_back(set);
+        swaps++;
+      end else if (run.outcome != CAL_ABANDONED) begin
+        status_now[8 + ch] = 1'b1;
+        set = new(cycle + 1, cycle + 1, $sformatf("ch%0d calibration failed (outcome %0d)", ch, run.outcome));
+        fail_sets.push_back(set);
+        failures++;
+      end
+      status_changes.push_back('{from: cycle + 1, value: status_now});
+      if (set != null) model.add_check_window(set.lo, set.hi);
+      $display("kt_ref_model: cycle %0d: ch%0d calibration run from cycle %0d ends with outcome %0d, %0d of %0d hits, %0d arms (%0d empty)",
+               cycle, ch, run.start, run.outcome, run.seen.size(), 1 << run.log2_hits, run.arms, run.empties);
+      finished_runs.push_back(run);
+      run = null;
+      checked = cycle;
+    endfunction
+
+    // channel side
+
+    // cal_want of a channel in a cycle
+    function bit want(int ch, longint unsigned cycle);
+      if (run == null || run.channel != ch) return 1'b0;
+      if (cycle < run.start + CAL_CLEAR_CYCLES + 1) return 1'b0;
+      if (cycle >= run.timeout_at || cycle >= run.abandon_at) return 1'b0;
+      return run.counted_by(cycle - 1) < (1 << run.log2_hits);
+    endfunction
+
+    // a run on this channel whose cal_want may still be high, so its slots must be stepped
+    function bit collecting(int ch);
+      return run != null && run.channel == ch && run.abandon_at == NEVER;
+    endfunction
+
+    function void note_arm(int ch);
+      if (run != null && run.channel == ch) run.arms++;
+    endfunction
+
+    // A stop abandons the channel's run: with cal_abort in the stop's cycle
+    // when a calibration arm is outstanding, else when its enable reads 0.
+    function void channel_stopped(int ch, longint unsigned cycle, bit arm_outstanding);
+      if (run == null || run.channel != ch || run.abandon_at != NEVER) return;
+      run.abandon_at = arm_outstanding ? cycle : cycle + 1;
+      run.aborted = arm_outstanding;
+    endfunction
+
+    // the response to a calibration arm, in cycle a + 2 + FE_LATENCY
+    function void response(int ch, longint unsigned cycle, bit empty, bit [255:0] taps);
+      int code;
+      longint unsigned seen_at = cycle + CAL_SEEN_DELAY;
+      if (run == null || run.channel != ch) return;
+      if (empty) begin
+        run.empties++;
+        return;
+      end
+      if (run.complete() || seen_at >= run.timeout_at || seen_at >= run.abandon_at) begin
+        run.discarded++;
+        return;
+      end
+      code = popcount256(taps);
+      if (code < 256) run.hist[code]++;
+      else run.overrange = 1'b1;
+      run.seen.push_back(seen_at);
+      if (run.complete()) complete_run(cycle);
+    endfunction
+
+    // the H-th hit: the table is built, checked and, if good, swapped in
+    function void complete_run(longint unsigned cycle);
+      int ch = run.channel;
+      bit idle;
+      int top;
+      run.last_hit = cycle;
+      run.outcome = table_outcome(run.hist, run.overrange, run.log2_hits, run.max_bin);
+      idle = swaps_of[ch].size() == 0 ? 1'b1 : !swaps_of[ch][$].bank;
+      build_table(run.hist, run.log2_hits, tables[ch][idle], top);
+      if (run.outcome == CAL_GAP)
+        for (int c = 1; c < top; c++)
+          if (run.hist[c] == 0)
+            $display("kt_ref_model: cycle %0d: ch%0d calibration run has no hit at code %0d (%0d and %0d beside it)",
+                     cycle, ch, c, run.hist[c-1], run.hist[c+1]);
+      if (run.outcome == CAL_SWAPPED)
+        swaps_of[ch].push_back('{from: cycle + CAL_SWAP_DELAY, bank: idle, top: top});
     endfunction
 
     // fine value of a measurement response in cycle r
-    function fine_lookup_t lookup(int ch, int code, longint unsigned cycle);
-      fine_lookup_t out;
-      settle(cycle);
-      out = '{default: '0};
-      if (calibrated[ch]) from_table(ch, bank[ch], code, out.fine, out.uncal, out.clamp);
-      else nominal(code, out.fine, out.uncal, out.clamp);
-      if (swap_pending[ch] && swap_window[ch].lo <= cycle) begin
-        out.ambiguous = 1'b1;
-        from_table(ch, !bank[ch], code, out.alt_fine, out.alt_uncal, out.alt_clamp);
+    function void lookup(int ch, int code, longint unsigned cycle, output bit [16:0] fine, output bit uncal,
+                         output bit clamp);
+      int chosen = -1;
+      for (int i = 0; i < swaps_of[ch].size(); i++) if (swaps_of[ch][i].from <= cycle) chosen = i;
+      if (chosen < 0) begin
+        clamp = code * NOMINAL_STEP >= FULL_PERIOD;
+        fine = clamp ? 17'(FULL_PERIOD) : 17'(code * NOMINAL_STEP);
+        uncal = 1'b1;
+        return;
       end
-      return out;
+      uncal = 1'b0;
+      clamp = code > swaps_of[ch][chosen].top;
+      fine = clamp ? 17'(FULL_PERIOD) : tables[ch][swaps_of[ch][chosen].bank][code];
     endfunction
 
-    function void note_stamp(int ch, longint unsigned cycle, int code, bit [63:0] ts, bit uncal, bit clamp,
-                             bit ambiguous);
+    function void note_stamp(int ch, longint unsigned cycle, int code, bit [63:0] ts, bit uncal, bit clamp);
       stamp_log_t entry;
       if (!log_stamps) return;
       entry.response_cycle = cycle;
@@ -184,163 +378,35 @@
       entry.ts = ts;
       entry.uncal = uncal;
       entry.clamp = clamp;
-      entry.ambiguous = ambiguous;
       stamps[ch].push_back(entry);
     endfunction
 
-    // a calibration arm on channel ch in cycle a
-    function void observe_arm(int ch, longint unsigned cycle);
-      bit [31:0] cal_ctrl;
-      model.count_check();
-      if (arm_out) begin
-        model.fail($sformatf("ch%0d: calibration arm in cycle %0d while channel %0d's calibration arm of cycle %0d is outstanding",
-                             ch, cycle, arm_channel, arm_cycle));
-      end
-      if (run != null && run.channel != ch && !run.abandoned) close_run(cycle, "another channel's arm");
-      if (run != null && run.channel == ch && cycle >= run.first_arm + run.timeout) close_run(cycle, "the next run's arm");
-      if (run == null) begin
-        cal_ctrl = model.global_read_active(G_CAL_CTRL, cycle);
-        run = new();
-        run.channel = ch;
-        run.log2_hits = int'(cal_ctrl[12:8]);
-        run.max_bin = longint'(model.global_read_active(G_CAL_MAXBIN, cycle));
-        run.timeout = longint'(model.global_read_active(G_CAL_TIMEOUT, cycle));
-        run.first_arm = cycle;
-        if (run.log2_hits < 12 || run.log2_hits > 20)
-          model.fail($sformatf("ch%0d: calibration run started with CAL_CTRL 0x%08h, hits outside 2^12 to 2^20", ch,
-                               cal_ctrl));
-      end
-      run.arms++;
-      arm_out = 1'b1;
-      arm_channel = ch;
-      arm_cycle = cycle;
-    endfunction
+    // registers
 
-    // a run that ends without its H hits: timed out, or abandoned by a stop
-    function void close_run(longint unsigned cycle, string why);
-      kt_ref_event fail_set;
-      if (run == null) return;
-      if (!run.abandoned) begin
-        model.count_check();
-        if (cycle < run.first_arm + run.timeout)
-          model.fail($sformatf("ch%0d: calibration run from cycle %0d left with %0d of %0d hits before CAL_TIMEOUT (%s in cycle %0d)",
-                               run.channel, run.first_arm, run.hits, 64'd1 << run.log2_hits, why, cycle));
-        fail_set = new(run.first_arm + 1, cycle + SWAP_LATENCY_MAX,
-                       $sformatf("ch%0d calibration run timed out", run.channel));
-        fail_sets.push_back(fail_set);
-        model.add_check_window(fail_set.lo, fail_set.hi);
-        failed[run.channel] = 1'b1;
-        failed_known[run.channel] = 1'b0;
-        failures++;
-      end
-      finished_runs.push_back(run);
-      run = null;
-    endfunction
-
-    // A stop disarms the channel's calibration arm and abandons its run
-    // without a swap and without CAL_FAIL.
-    function void abandon(int ch);
-      if (run == null || run.channel != ch) return;
-      run.abandoned = 1'b1;
-      failed_known[ch] = 1'b0;
-      finished_runs.push_back(run);
-      run = null;
-    endfunction
-
-    // the response to a calibration arm of cycle a, in cycle r
-    function void observe_response(int ch, longint unsigned arm_at, longint unsigned cycle, bit empty,
-                                   bit [255:0] taps);
-      int code;
-      arm_out = 1'b0;
-      if (empty || run == null || run.channel != ch) return;
-
-      // only a hit in the first sample cycle after the arm counts
-      if (cycle - longint'(model.fe_latency) != arm_at + 1) begin
-        run.discarded++;
-        return;
-      end
-      code = popcount256(taps);
-      run.hist[code]++;
-      run.hits++;
-      if (run.hits == (32'd1 << run.log2_hits)) finish_run(cycle);
-    endfunction
-
-    function void finish_run(longint unsigned cycle);
-      string fault;
-      int ch;
-      bit idle;
-      kt_ref_event set;
-      ch = run.channel;
-      settle(cycle);
-      idle = !bank[ch];
-      fault = table_fault(run.hist, run.log2_hits, run.max_bin);
-      build_table(run.hist, run.log2_hits, tables[ch][idle], highest[ch][idle]);
-      if (fault == "") begin
-        swap_pending[ch] = 1'b1;
-        swap_window[ch] = new(cycle + 1, cycle + SWAP_LATENCY_MAX, $sformatf("ch%0d table swap", ch));
-        set = new(cycle + 1, cycle + SWAP_LATENCY_MAX, $sformatf("ch%0d calibration done", ch));
-        done_sets.push_back(set);
-        failed[ch] = 1'b0;
-        swaps++;
-        $display("kt_ref_model: cycle %0d: ch%0d calibration run of %0d hits passes its checks (%0d discarded, highest code %0d)",
-                 cycle, ch, run.hits, run.discarded, highest[ch][idle]);
-      end else begin
-        set = new(cycle + 1, cycle + SWAP_LATENCY_MAX, $sformatf("ch%0d calibration failed: %s", ch, fault));
-        fail_sets.push_back(set);
-        failed[ch] = 1'b1;
-        failures++;
-        $display("kt_ref_model: cycle %0d: ch%0d calibration run fails: %s", cycle, ch, fault);
-      end
-      failed_known[ch] = 1'b0;
-      model.add_check_window(set.lo, set.hi);
-      finished_runs.push_back(run);
-      run = null;
-    endfunction
-
-    // CAL_STATUS: a field whose change may still be on its way takes either value
     function void read_status(longint unsigned cycle, bit [31:0] data);
-      settle(cycle);
-      model.count_check();
-      if (data[31:12] != 0) model.fail($sformatf("CAL_STATUS %h: bits 31:12 expected 0", data));
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        bit in_window = swap_pending[ch] && swap_window[ch].lo <= cycle;
-        model.count_check();
-        if (!in_window && (data[ch] != calibrated[ch] || data[4 + ch] != bank[ch]))
-          model.fail($sformatf("CAL_STATUS ch%0d: calibrated %0d bank %0d, expected %0d and %0d", ch, data[ch],
-                               data[4 + ch], calibrated[ch], bank[ch]));
-        if (in_window && !((data[ch] == calibrated[ch] && data[4 + ch] == bank[ch]) ||
-                           (data[ch] && data[4 + ch] == !bank[ch])))
-          model.fail($sformatf("CAL_STATUS ch%0d: calibrated %0d bank %0d during its swap", ch, data[ch], data[4 + ch]));
-        if (failed_known[ch] && data[8 + ch] != failed[ch])
-          model.fail($sformatf("CAL_STATUS ch%0d: last run failed %0d, expected %0d", ch, data[8 + ch], failed[ch]));
-        else if (!failed_known[ch] && data[8 + ch] == failed[ch]) failed_known[ch] = 1'b1;
-      end
+      bit [31:0] expected = 32'h0;
+      foreach (status_changes[i]) if (status_changes[i].from <= cycle) expected = status_changes[i].value;
+      model.compare32($sformatf("CAL_STATUS in cycle %0d", cycle), data, expected);
     endfunction
 
-    // hits of the finished runs of a channel, for the tests
-    function int unsigned runs_passed(int ch);
+    // queries for the tests
+
+    function bit calibrated(int ch);
+      return swaps_of[ch].size() != 0;
+    endfunction
+
+    function bit active_bank(int ch);
+      return swaps_of[ch][$].bank;
+    endfunction
+
+    function int top_code(int ch);
+      return swaps_of[ch][$].top;
+    endfunction
+
+    function int unsigned runs_with(int outcome);
       int unsigned count = 0;
-      foreach (finished_runs[i])
-        if (finished_runs[i].channel == ch && !finished_runs[i].abandoned &&
-            finished_runs[i].hits == (32'd1 << finished_runs[i].log2_hits) &&
-            table_fault(finished_runs[i].hist, finished_runs[i].log2_hits, finished_runs[i].max_bin) == "")
-          count++;
+      foreach (finished_runs[i]) if (finished_runs[i].outcome == outcome) count++;
       return count;
-    endfunction
-
-    function void dump_stamps(string path);
-      int file;
-      file = $fopen(path, "w");
-      if (file == 0) begin
-        model.fail($sformatf("cannot write %s", path));
-        return;
-      end
-      $fdisplay(file, "channel,response_cycle,code,ts,uncal,clamp,ambiguous");
-      for (int ch = 0; ch < NUM_CH; ch++)
-        for (int i = 0; i < stamps[ch].size(); i++)
-          $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0d", ch, stamps[ch][i].response_cycle, stamps[ch][i].code,
-                    stamps[ch][i].ts, stamps[ch][i].uncal, stamps[ch][i].clamp, stamps[ch][i].ambiguous);
-      $fclose(file);
     endfunction
 
     function void dump_tables(string path);
@@ -350,12 +416,25 @@
         model.fail($sformatf("cannot write %s", path));
         return;
       end
-      $fdisplay(file, "channel,bank,code,fine,highest,active");
+      $fdisplay(file, "channel,bank,code,fine");
       for (int ch = 0; ch < NUM_CH; ch++)
         for (int b = 0; b < 2; b++)
-          for (int c = 0; c < CODES; c++)
-            $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d", ch, b, c, tables[ch][b][c], highest[ch][b],
-                      calibrated[ch] && bank[ch] == 1'(b));
+          for (int c = 0; c < CODES; c++) $fdisplay(file, "%0d,%0d,%0d,%0d", ch, b, c, tables[ch][b][c]);
+      $fclose(file);
+    endfunction
+
+    function void dump_stamps(string path);
+      int file;
+      file = $fopen(path, "w");
+      if (file == 0) begin
+        model.fail($sformatf("cannot write %s", path));
+        return;
+      end
+      $fdisplay(file, "channel,response_cycle,code,ts,uncal,clamp");
+      for (int ch = 0; ch < NUM_CH; ch++)
+        for (int i = 0; i < stamps[ch].size(); i++)
+          $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d", ch, stamps[ch][i].response_cycle, stamps[ch][i].code,
+                    stamps[ch][i].ts, stamps[ch][i].uncal, stamps[ch][i].clamp);
       $fclose(file);
     endfunction
   endclass

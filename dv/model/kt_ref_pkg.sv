@@ -13,7 +13,6 @@ package kt_ref_pkg;
   localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX;
   localparam longint unsigned JOB_CYCLES_MAX = 400;
   localparam longint unsigned COMMIT_WAIT_MAX = 5;
-  localparam int VARIANT_STRIDE = 1 << 20;
 
   // macro and fine values
   localparam longint unsigned REARM_MIN = 4;
@@ -261,10 +260,6 @@ package kt_ref_pkg;
     bit spacing;
     bit [31:0] gate;
     longint unsigned cycle;
-    bit ambiguous;
-    bit [63:0] alt_ts;
-    bit alt_uncal;
-    bit alt_clamp;
   } stamp_t;
 
   typedef bit [31:0] words_t[16];
@@ -274,7 +269,6 @@ package kt_ref_pkg;
     int channel;
     int index;
     bit [31:0] words[16];
-    words_t variants[$];
     kt_ref_event written;
     bit read_seen;
     string origin;
@@ -327,7 +321,7 @@ package kt_ref_pkg;
     bit timeout_done;
     bit last_arm_cal;
     longint unsigned deferred_tick;
-    bit cal_went_first;
+    longint unsigned token_cycle;
     bit spacing_carry;
 
     // expected outputs
@@ -388,7 +382,7 @@ package kt_ref_pkg;
       outstanding = null;
       timeout_done = 1'b0;
       last_arm_cal = 1'b0;
-      cal_went_first = 1'b0;
+      token_cycle = NEVER;
       spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
@@ -433,7 +427,43 @@ package kt_ref_pkg;
       if (outstanding != null && !response_seen && !timeout_done)
         cycle = min_cycle(cycle, last_arm + outstanding.timeout);
       if (deferred) cycle = min_cycle(cycle, next_free(stepped + 1));
+      if (model.calib.collecting(index)) cycle = min_cycle(cycle, (stepped + 8) & ~64'd7);
       return cycle;
+    endfunction
+
+    // Channel may take a calibration arm in slot a: cal_want in a - 1, free,
+    // no token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and
+    // a mode without triggered arms.
+    function bit cal_slot(longint unsigned cycle);
+      int mode = cfg_mode(active);
+      if ((cycle % COARSE_MOD) % 8 != 0 || !model.calib.want(index, cycle - 1)) return 1'b0;
+      if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
+      if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
+      if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // a calibration arm in cycle a, disarmed in a + 1
+    function void cal_arm(longint unsigned cycle);
+      kt_ref_tag tag = new();
+      tag.cal = 1'b1;
+      tag.arm_cycle = cycle;
+      tag.epoch = epoch;
+      tag.gate = gate_index;
+      tag.timeout = NEVER >> 8;
+      armed_ever = 1'b1;
+      last_arm = cycle;
+      last_arm_cal = 1'b1;
+      response_seen = 1'b0;
+      timeout_done = 1'b1;
+      outstanding = tag;
+      tags.push_back(tag);
+      arm_expected = 1'b1;
+      arm_cycle = cycle;
+      arm_tag = tag;
+      arm_seen = 1'b0;
+      expect_disarm(cycle + 1, 1'b0);
+      model.calib.note_arm(index);
     endfunction
 
     function void expect_disarm(longint unsigned cycle, bit maybe);
@@ -478,6 +508,7 @@ package kt_ref_pkg;
       tag.commit = commit;
       tag.arm_cycle = cycle;
       tag.stream = cfg_stream(commit.settings[index]);
+      token_cycle = cycle;
       if (stop && outstanding != null && !response_seen) outstanding.stop_follows = 1'b1;
       tags.push_back(tag);
       if (tags.size() == 1) pop_tokens(cycle);
@@ -493,8 +524,10 @@ package kt_ref_pkg;
         if (!cfg_enable(pending.settings[index])) begin
           bit was_running = running;
           pending_acted = 1'b1;
-          if (outstanding != null && outstanding.cal && !response_seen) model.calib.abandon(index);
-          if (running && outstanding != null && !response_seen)
+          model.calib.channel_stopped(index, cycle, outstanding != null && outstanding.cal && !response_seen);
+          if (outstanding != null && outstanding.cal) begin
+            // disarmed in a + 1 already
+          end else if (running && outstanding != null && !response_seen)
             expect_disarm(cycle, 1'b0);
           else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
@@ -548,12 +581,8 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
-        if (!deferred && last_arm_cal && cycle > model.window_end && !free_at(cycle))
-          model.fail($sformatf("ch%0d: the calibration arm of cycle %0d delays the tick of cycle %0d", index,
-                               last_arm, cycle));
         if (!deferred) begin
           deferred_tick = cycle;
-          cal_went_first = 1'b0;
           deferred = 1'b1;
           deferred_boundary = 1'b0;
           deferred_switch = 1'b0;
@@ -563,8 +592,17 @@ package kt_ref_pkg;
         deferred_gate = gate_index;
       end
 
+      // A calibration arm goes first in the first cycle a deferred tick could
+      // arm, when that tick opens no gate and the previous arm measured.
+      if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
+          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_slot(cycle)) begin
+        cal_arm(cycle);
+      end else if (!deferred && cal_slot(cycle)) begin
+        cal_arm(cycle);
+      end
+
       // arm
-      if (deferred && free_at(cycle)) begin
+      if (deferred && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
         kt_ref_tag tag = new();
         tag.boundary = deferred_boundary;
         tag.epoch_switch = deferred_switch;
@@ -591,20 +629,6 @@ package kt_ref_pkg;
       stepped = cycle;
     endfunction
 
-    // Predict every cycle up to and including this one, and report the
-    // expected arms and disarms of earlier cycles that never came.
-    function void predict_through(longint unsigned cycle);
-      longint unsigned next;
-      check_missing(cycle);
-      forever begin
-        next = next_step();
-        if (next == NEVER || next > cycle) break;
-        if (next <= stepped) next = stepped + 1;
-        step(next);
-        check_missing(cycle);
-      end
-    endfunction
-
     function void check_missing(longint unsigned cycle);
       if (arm_expected && !arm_seen && arm_cycle < cycle) begin
         model.fail($sformatf("ch%0d: expected %s, no arm seen", index, arm_tag.describe()));
@@ -622,10 +646,6 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
-      if (cal) begin
-        observe_cal_arm(cycle);
-        return;
-      end
       if (!arm_expected || arm_seen || arm_cycle != cycle) begin
         string why = "no arm due";
         if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
@@ -637,46 +657,9 @@ package kt_ref_pkg;
       end
       arm_seen = 1'b1;
       model.count_check();
-      if (fall !== arm_tag.fall || cal !== 1'b0)
-        model.fail($sformatf("ch%0d: %s: expected fall %0d cal 0, seen fall %0d cal %0d", index,
-                             arm_tag.describe(), arm_tag.fall, fall, cal));
-    endfunction
-
-    // A calibration arm needs a free macro. It may take the place of a
-    // measurement arm only when that arm is already late and opens no gate.
-    function void observe_cal_arm(longint unsigned cycle);
-      kt_ref_tag tag;
-      if (arm_expected && !arm_seen && arm_cycle == cycle) begin
-        if (arm_tag.boundary || arm_tag.epoch_switch || cycle == deferred_tick || cal_went_first) begin
-          model.fail($sformatf("ch%0d: calibration arm in cycle %0d where %s is due", index, cycle,
-                               arm_tag.describe()));
-          return;
-        end
-        void'(tags.pop_back());
-        deferred = 1'b1;
-        deferred_boundary = arm_tag.boundary;
-        deferred_switch = arm_tag.epoch_switch;
-        deferred_gate = arm_tag.gate;
-        deferred_commit = arm_tag.commit;
-        arm_expected = 1'b0;
-        cal_went_first = 1'b1;
-      end else if (!free_at(cycle)) begin
-        model.fail($sformatf("ch%0d: calibration arm in cycle %0d on a busy macro", index, cycle));
-        return;
-      end
-      tag = new();
-      tag.cal = 1'b1;
-      tag.arm_cycle = cycle;
-      tag.epoch = epoch;
-      tag.timeout = NEVER >> 8;
-      armed_ever = 1'b1;
-      last_arm = cycle;
-      last_arm_cal = 1'b1;
-      response_seen = 1'b0;
-      timeout_done = 1'b1;
-      outstanding = tag;
-      tags.push_back(tag);
-      model.calib.observe_arm(index, cycle);
+      if (fall !== arm_tag.fall || cal !== arm_tag.cal)
+        model.fail($sformatf("ch%0d: %s: expected fall %0d cal %0d, seen fall %0d cal %0d", index,
+                             arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
     function void observe_disarm(longint unsigned cycle);
@@ -714,7 +697,10 @@ package kt_ref_pkg;
       last_response = cycle;
 
       if (tag.cal) begin
-        model.calib.observe_response(index, tag.arm_cycle, cycle, empty, taps);
+        if (cycle != tag.arm_cycle + 2 + longint'(model.fe_latency))
+          model.fail($sformatf("ch%0d: response to the %s in cycle %0d, expected in cycle %0d", index,
+                               tag.describe(), cycle, tag.arm_cycle + 2 + longint'(model.fe_latency)));
+        model.calib.response(index, cycle, empty, taps);
         if (!empty) begin
           binary = gray_to_binary32(gray);
           if (!have_count) count = {model.count_top_preset[15:0], binary};
@@ -727,7 +713,7 @@ package kt_ref_pkg;
       end else if (empty) begin
         empty_record(tag, cycle);
       end else begin
-        fine_lookup_t fine;
+        bit [16:0] fine;
         code = popcount256(taps);
         binary = gray_to_binary32(gray);
         if (!have_count) count = {model.count_top_preset[15:0], binary};
@@ -741,15 +727,9 @@ package kt_ref_pkg;
         last_count = count;
         last_nonempty = cycle;
         stamp.count = count;
-        fine = model.calib.lookup(index, code, cycle);
-        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine.fine);
-        stamp.clamp = fine.clamp;
-        stamp.uncal = fine.uncal;
-        stamp.ambiguous = fine.ambiguous;
-        stamp.alt_ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine.alt_fine);
-        stamp.alt_uncal = fine.alt_uncal;
-        stamp.alt_clamp = fine.alt_clamp;
-        model.calib.note_stamp(index, cycle, code, stamp.ts, stamp.uncal, stamp.clamp, stamp.ambiguous);
+        model.calib.lookup(index, code, cycle, fine, stamp.uncal, stamp.clamp);
+        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine);
+        model.calib.note_stamp(index, cycle, code, stamp.ts, stamp.uncal, stamp.clamp);
         stamp.gate = tag.gate;
         stamp.cycle = cycle;
         stamp_record(tag, stamp);
@@ -1017,7 +997,7 @@ package kt_ref_pkg;
       irq_change_level.push_back(1'b0);
       irq_checks.delete();
       job_hi = 0;
-      if (calib != null) calib.clear();
+      if (calib != null) calib.clear(cycle);
     endfunction
 
     // reset
@@ -1037,8 +1017,37 @@ package kt_ref_pkg;
     function void advance(longint unsigned cycle);
       if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
       now = cycle;
-      for (int ch = 0; ch < NUM_CH; ch++) channels[ch].predict_through(cycle);
+      predict_through(cycle);
       run_irq_checks(cycle);
+    endfunction
+
+    // Predict every cycle up to and including this one, the channels and the
+    // calibration engine in cycle order, and report the expected arms and
+    // disarms of earlier cycles that never came. In one cycle the engine acts
+    // first, because it reads only what earlier cycles set.
+    function void predict_through(longint unsigned cycle);
+      for (int ch = 0; ch < NUM_CH; ch++) channels[ch].check_missing(cycle);
+      forever begin
+        longint unsigned next = NEVER;
+        longint unsigned engine;
+        int who = -1;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          longint unsigned step_at = channels[ch].next_step();
+          if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
+          if (step_at < next) begin
+            next = step_at;
+            who = ch;
+          end
+        end
+        engine = calib.next_event(next);
+        if (engine != NEVER && engine <= next && engine <= cycle) begin
+          calib.step(engine, next);
+          continue;
+        end
+        if (next == NEVER || next > cycle) break;
+        channels[who].step(next);
+        channels[who].check_missing(cycle);
+      end
     endfunction
 
     // settings the schedule switched to, readable from the given cycle
@@ -1207,8 +1216,6 @@ package kt_ref_pkg;
     function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
-      int first = -1;
-      int last = -1;
 
       result.channel = ch;
       result.index = channels[ch].results.size();
@@ -1216,29 +1223,6 @@ package kt_ref_pkg;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
       stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16], longint'({result.words[9], result.words[8]}),
                      int'(regs[S_BLOCK]));
-
-      // Stamps that may have raced a table swap give one variant for each
-      // place the swap can fall among them; the old table comes first.
-      foreach (stamps[i]) begin
-        if (!stamps[i].ambiguous) continue;
-        if (first < 0) first = i;
-        last = i;
-      end
-      for (int swap_at = first; first >= 0 && swap_at <= last; swap_at++) begin
-        stamp_t variant[$] = stamps;
-        words_t words;
-        bit seen_before;
-        for (int i = swap_at; i <= last; i++) begin
-          if (!variant[i].ambiguous) continue;
-          variant[i].ts = variant[i].alt_ts;
-          variant[i].uncal = variant[i].alt_uncal;
-          variant[i].clamp = variant[i].alt_clamp;
-        end
-        gate_words(ch, regs, epoch, ftb, variant, flags, words);
-        seen_before = words == result.words;
-        foreach (result.variants[v]) seen_before |= words == result.variants[v];
-        if (!seen_before) result.variants.push_back(words);
-      end
 
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
@@ -1326,7 +1310,6 @@ package kt_ref_pkg;
     // the window content that a read of word 0 in this cycle can capture
     function bit window_choice_possible(int ch, int j, longint unsigned cycle);
       kt_ref_result list[$] = channels[ch].results;
-      j = choice_result(j);
       if (j >= 0 && list[j].written.lo > cycle - 1) return 1'b0;
       if (j + 1 < list.size() && list[j+1].written.hi < cycle) return 1'b0;
       return 1'b1;
@@ -1334,14 +1317,9 @@ package kt_ref_pkg;
 
     function bit [31:0] window_word(int ch, int j, int word);
       if (j < 0) return 32'h0;
-      if (j >= VARIANT_STRIDE) return channels[ch].results[j % VARIANT_STRIDE].variants[j / VARIANT_STRIDE - 1][word];
       return channels[ch].results[j].words[word];
     endfunction
 
-    // a window choice names a result and, above VARIANT_STRIDE, one of its variants
-    function int choice_result(int j);
-      return j < 0 ? j : j % VARIANT_STRIDE;
-    endfunction
 
     function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
       int kept[$];
@@ -1350,11 +1328,8 @@ package kt_ref_pkg;
       checks++;
       if (word == 0) begin
         window_choices[ch].delete();
-        for (int j = -1; j < list.size(); j++) begin
-          if (!window_choice_possible(ch, j, cycle)) continue;
-          window_choices[ch].push_back(j);
-          if (j >= 0) foreach (list[j].variants[v]) window_choices[ch].push_back(j + VARIANT_STRIDE * (v + 1));
-        end
+        for (int j = -1; j < list.size(); j++)
+          if (window_choice_possible(ch, j, cycle)) window_choices[ch].push_back(j);
         window_read_cycle[ch] = cycle;
         window_buffered[ch] = 1'b1;
         window_lost[ch] = 1'b0;
@@ -1374,9 +1349,8 @@ package kt_ref_pkg;
         string choices = "";
         foreach (choices_now[i]) begin
           int j = choices_now[i];
-          choices = {choices, $sformatf("\n    %h from %s%s", window_word(ch, j, word),
-                                        j < 0 ? "the empty window" : list[choice_result(j)].describe(),
-                                        j >= VARIANT_STRIDE ? $sformatf(", swap variant %0d", j / VARIANT_STRIDE) : "")};
+          choices = {choices, $sformatf("\n    %h from %s", window_word(ch, j, word),
+                                        j < 0 ? "the empty window" : list[j].describe())};
         end
         fail($sformatf("ch%0d result word %0d read in cycle %0d: seen %h, expected one of:%s", ch, word, cycle,
                        data, choices));
@@ -1387,7 +1361,7 @@ package kt_ref_pkg;
       window_choices[ch] = kept;
       window_words[ch][word] = 1'b1;
       if (kept.size() == 1) begin
-        int j = choice_result(kept[0]);
+        int j = kept[0];
         if (j >= 0) begin
           void'(list[j].written.pin(0, window_read_cycle[ch] - 1));
           if (window_words[ch] == 16'hFFFF) list[j].read_seen = 1'b1;
@@ -1538,6 +1512,7 @@ package kt_ref_pkg;
         global_active_old = global_active;
         global_active = global_shadow;
         global_active_from = cycle + 1;
+        calib.globals_committed(cycle);
       end
       commits.push_back(commit);
       commit_done_sets.push_back(commit.done);

@@ -60,7 +60,22 @@ virtual class kt_calib_test extends kt_test;
       env.fe[ch].oscillator.freq_hz = 1.0e12 / (osc_periods[ch] * env.cfg.period_ps);
       env.note($sformatf("channel %0d calibration oscillator at %0.4f T", ch, osc_periods[ch]));
     end
+    fork
+      phase_walk();
+    join_none
   endfunction
+
+  // Calibration arms fall on slots 8 cycles apart, and an oscillator whose
+  // period is near a rational fraction of 8 T would be sampled at a few phases
+  // only (at 10.5 T, exactly 21). A real ring oscillator drifts against the
+  // clock, so its phase is moved by a random amount every 53 cycles.
+  task phase_walk();
+    forever begin
+      env.wait_cycles(53);
+      for (int ch = 0; ch < NUM_CH; ch++)
+        env.fe[ch].oscillator.start_ps += env.fe[ch].rng.range(0.0, 1.0e12 / env.fe[ch].oscillator.freq_hz);
+    end
+  endtask
 
   task calibration(bit background, int log2_hits, int unsigned interval, int unsigned timeout = 960_000_000,
                    int unsigned max_bin = 32'h1000);
@@ -154,8 +169,8 @@ virtual class kt_calib_test extends kt_test;
     real error;
     bit which;
     worst = 0.0;
-    which = env.model.calib.bank[ch];
-    for (int code = 0; code <= env.model.calib.highest[ch][which]; code++) begin
+    which = env.model.calib.active_bank(ch);
+    for (int code = 0; code <= env.model.calib.top_code(ch); code++) begin
       if (code > 0 && env.fe[ch].reach_ps[code-1] >= env.cfg.period_ps) break;
       error = real'(env.model.calib.tables[ch][which][code]) - ideal_fine(ch, code);
       if (error < 0.0) error = -error;
@@ -172,7 +187,7 @@ virtual class kt_calib_test extends kt_test;
 
   function void expect_table(int ch, int log2_hits, string what);
     real worst;
-    if (!env.model.calib.calibrated[ch]) begin
+    if (!env.model.calib.calibrated(ch)) begin
       env.fail($sformatf("%s: channel %0d has no accepted table", what, ch));
       return;
     end
@@ -238,8 +253,10 @@ class kt_test_cal_table extends kt_calib_test;
     for (int ch = 0; ch < NUM_CH; ch++) env.wait_results(ch, first[ch] + 20, 60_000, "calibrated gates");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       expect_table(ch, 12, "2^12 hits");
-      env.check(count_calibrated(ch) >= 20, $sformatf("channel %0d: %0d calibrated results", ch, count_calibrated(ch)));
-      for (int i = first[ch]; i < env.results[ch].size(); i++)
+      env.check(count_calibrated(ch) >= 19, $sformatf("channel %0d: %0d calibrated results", ch, count_calibrated(ch)));
+
+      // the first gate after the swap can open on a stamp of the old table
+      for (int i = first[ch] + 1; i < env.results[ch].size(); i++)
         env.check(calibrated_flags(ch, i) == 0, $sformatf("channel %0d result %0d flags 0x%03h after its swap", ch, i,
                                                           flags_of(ch, i)));
     end
@@ -247,37 +264,69 @@ class kt_test_cal_table extends kt_calib_test;
   endtask
 endclass
 
-// Background runs while every channel captures every 96 cycles: stamps near a
-// swap must use the old table or the new one, never a mix
+// A capture whose lookup falls in the swap's own cycle uses the old table,
+// and one a cycle later the new one. Once a run has its last hit in cycle r,
+// the input is moved so that a capture's response comes in cycle r + 263
+// (first run) or r + 264 (second run).
 class kt_test_cal_swap_race extends kt_calib_test;
   function new(kt_env env);
     super.new(env);
   endfunction
 
   function longint unsigned budget();
-    return 3_000_000;
+    return 600_000;
+  endfunction
+
+  // An input of one edge per tick whose edges fall in cycle `sample - 1`,
+  // so every capture of the channel has a sample cycle of that phase.
+  function void edge_in_cycle(int ch, longint unsigned sample, int unsigned ticks);
+    real hz;
+    real cycle_start;
+    hz = 1.0e12 / (real'(ticks) * env.cfg.period_ps);
+    signal(ch, hz);
+    cycle_start = $realtime - env.cfg.period_ps / 2.0 + real'(sample - 1 - env.sys.cycle) * env.cfg.period_ps;
+    env.fe[ch].input_signal.start_ps = cycle_start + env.cfg.period_ps / 2.0;
+    env.fe[ch].retarget($realtime);
   endfunction
 
   task body();
+    longint unsigned target;
+    int unsigned runs_seen;
+    kt_ref_pkg::kt_ref_cal_run run;
+    env.model.calib.log_stamps = 1'b1;
     oscillators();
-    run_gates(4'b1111, 96, 10);
-    calibration(1'b1, 12, 5_000);
-    wait_swaps(12, 2_800_000, "three swaps per channel", ok);
-    if (!ok) return;
-    env.note($sformatf("%0d results hold stamps that may have raced a swap", ambiguous_results()));
-    env.check(ambiguous_results() > 0, "some gates close or open next to a swap");
-    stop_channels(4'b1111);
+    run_gates(4'b0001, 960, 1);
+    calibration(1'b1, 12, 1_000);
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      runs_seen = env.model.calib.finished_runs.size();
+      do begin
+        @(negedge env.sys.clk);
+        run = env.model.calib.run;
+      end while ((run == null || !run.complete()) && env.sys.cycle < budget() - 100_000);
+      if (run == null) begin
+        env.fail("no run completed");
+        return;
+      end
+      target = run.last_hit + 263 + longint'(attempt);
+      edge_in_cycle(0, target - longint'(env.cfg.fe_latency), 960);
+      env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", run.last_hit, target));
+      while (env.model.calib.finished_runs.size() == runs_seen) env.wait_cycles(100);
+      env.wait_results(0, env.results[0].size() + 3, 5_000, "gates around the swap");
+      env.check(stamp_at(0, target), $sformatf("a stamp responds in cycle %0d", target));
+    end
+    stop_channels(4'b0001);
   endtask
 
-  function int unsigned ambiguous_results();
-    int unsigned count = 0;
-    for (int ch = 0; ch < NUM_CH; ch++)
-      foreach (env.model.channels[ch].results[i]) if (env.model.channels[ch].results[i].variants.size() != 0) count++;
-    return count;
+  function bit stamp_at(int ch, longint unsigned cycle);
+    for (int i = 0; i < env.model.calib.stamps[ch].size(); i++)
+      if (env.model.calib.stamps[ch][i].response_cycle == cycle) return 1'b1;
+    return 1'b0;
   endfunction
 endclass
 
-// A stop while a calibration arm is outstanding disarms it and abandons the run
+// A stop while a calibration arm is outstanding abandons the run without a
+// second disarm. The stop's cycle is stepped through the eight phases of the
+// calibration slots.
 class kt_test_cal_stop extends kt_calib_test;
   function new(kt_env env);
     super.new(env);
@@ -287,38 +336,35 @@ class kt_test_cal_stop extends kt_calib_test;
     return 1_500_000;
   endfunction
 
-  function int unsigned abandoned();
+  function int unsigned aborted();
     int unsigned count = 0;
-    foreach (env.model.calib.finished_runs[i]) if (env.model.calib.finished_runs[i].abandoned) count++;
+    foreach (env.model.calib.finished_runs[i]) if (env.model.calib.finished_runs[i].aborted) count++;
     return count;
   endfunction
 
   task body();
     longint unsigned start_cycle;
-    int unsigned tries;
-    // slow oscillators keep each calibration arm outstanding for up to ten cycles
-    osc_periods = '{9.71, 9.83, 10.07, 10.31};
     oscillators();
     env.settings[0] = recip(0, 4_800, 1, 7.0e6);
     signal(0, 7.0e6);
     collect(4'b0001);
-    calibration(1'b1, 12, 2_000);
-    tries = 0;
-    while (abandoned() == 0 && tries < 40) begin
-      tries++;
+    calibration(1'b1, 12, 300);
+    for (int attempt = 0; attempt < 16; attempt++) begin
       start_channels(4'b0001);
       env.set_channel(0, disabled(env.settings[0]));
       env.settings[0].enable = 1'b1;
-
-      // the stop takes effect two cycles after the write, which takes six
       start_cycle = env.sys.cycle;
       do @(negedge env.sys.clk);
-      while (!(env.fe_vif[0].arm === 1'b1 && env.fe_vif[0].cal === 1'b1) && env.sys.cycle - start_cycle < 200_000);
+      while (!env.model.calib.want(0, env.sys.cycle) && env.sys.cycle - start_cycle < 20_000);
+      env.wait_cycles(64 + attempt % 8);
       env.commit_ok(4'b0001);
       env.wait_not_pending(4'b0001, 5_000, "stop");
+      env.wait_cycles(attempt * 3);
     end
-    env.note($sformatf("%0d stops, %0d with a calibration arm outstanding", tries, abandoned()));
-    env.check(abandoned() > 0, "a stop met an outstanding calibration arm");
+    env.note($sformatf("%0d runs abandoned, %0d of them with a calibration arm outstanding",
+                       env.model.calib.runs_with(kt_ref_pkg::CAL_ABANDONED), aborted()));
+    env.check(aborted() > 0, "a stop met an outstanding calibration arm");
+    env.check(env.model.calib.runs_with(kt_ref_pkg::CAL_ABANDONED) >= 14, "the stops abandoned their runs");
   endtask
 endclass
 
@@ -361,18 +407,17 @@ class kt_test_cal_osc_10p5 extends kt_calib_test;
     hits = 0;
     osc_periods = '{10.5, 10.5, 10.5, 10.5};
     oscillators();
-    for (int ch = 0; ch < NUM_CH; ch++) env.fe[ch].oscillator.jitter_ps = 0.0;
     run_gates(4'b0001, 960, 1);
     calibration(1'b1, 12, 1_000);
     wait_swaps(1, 3_800_000, "one table at 10.5 T", ok);
     if (!ok) return;
     foreach (env.model.calib.finished_runs[i]) begin
-      discarded += env.model.calib.finished_runs[i].discarded;
-      hits += env.model.calib.finished_runs[i].hits;
+      discarded += env.model.calib.finished_runs[i].empties;
+      hits += env.model.calib.finished_runs[i].seen.size();
     end
-    env.note($sformatf("%0d hits taken, %0d later hits discarded", hits, discarded));
-    env.check(discarded > 5 * hits, "later sample cycles were discarded");
-    for (int ch = 0; ch < NUM_CH; ch++) if (env.model.calib.calibrated[ch]) expect_table(ch, 12, "10.5 T");
+    env.note($sformatf("%0d hits taken, %0d arms returned empty", hits, discarded));
+    env.check(discarded > 5 * hits, "arms whose edge came after the first sample cycle returned empty");
+    for (int ch = 0; ch < NUM_CH; ch++) if (env.model.calib.calibrated(ch)) expect_table(ch, 12, "10.5 T");
     stop_channels(4'b0001);
   endtask
 endclass
@@ -437,7 +482,15 @@ class kt_test_cal_dead_taps extends kt_calib_test;
     env.check(!err && status[ST_CAL_FAIL], $sformatf("STATUS 0x%08h has CAL_FAIL", status));
     read_cal_status(status);
     env.check(status[2] && status[10], $sformatf("CAL_STATUS 0x%08h: channel 2 calibrated, last run failed", status));
+    env.check(env.model.calib.runs_with(kt_ref_pkg::CAL_GAP) >= 1, "the run over the dead taps failed GAP");
     env.wait_results(2, env.results[2].size() + 10, 30_000, "the old table in use");
+
+    // a widest bin below the widest tap's share
+    failed_before = env.model.calib.failures;
+    calibration(1'b1, 12, 5_000, 960_000_000, 20);
+    wait_failures(failed_before + 2, 600_000, "runs with CAL_MAXBIN 20", ok);
+    if (!ok) return;
+    env.check(env.model.calib.runs_with(kt_ref_pkg::CAL_WIDE) >= 2, "runs failed WIDE");
     stop_channels(4'b1111);
   endtask
 endclass
@@ -633,7 +686,7 @@ class kt_test_resolution extends kt_calib_test;
     if (!ok) return;
     calibration(1'b0, log2_hits, 1_000);
     ch = 0;
-    while (ch < NUM_CH - 1 && !env.model.calib.calibrated[ch]) ch++;
+    while (ch < NUM_CH - 1 && !env.model.calib.calibrated(ch)) ch++;
     expect_table(ch, log2_hits, "resolution run");
     env.model.calib.stamps[ch].delete();
     run_gates(4'b1 << ch, 960, 1);
