@@ -291,17 +291,28 @@
 
     // channel side
 
-    // cal_want of a channel in a cycle
+    // the run in progress, or the one that ended last
+    function kt_ref_cal_run latest();
+      if (run != null) return run;
+      if (finished_runs.size() != 0) return finished_runs[$];
+      return null;
+    endfunction
+
+    // cal_want of a channel in a cycle. The engine steps ahead of the channels
+    // within a cycle, so a slot may ask about the cycle in which a run ended.
     function bit want(int ch, longint unsigned cycle);
-      if (run == null || run.channel != ch) return 1'b0;
-      if (cycle < run.start + CAL_CLEAR_CYCLES + 1) return 1'b0;
-      if (cycle >= run.timeout_at || cycle >= run.abandon_at) return 1'b0;
-      return run.counted_by(cycle - 1) < (1 << run.log2_hits);
+      kt_ref_cal_run last = latest();
+      if (last == null || last.channel != ch) return 1'b0;
+      if (cycle < last.start + CAL_CLEAR_CYCLES + 1) return 1'b0;
+      if (cycle >= last.timeout_at || cycle >= last.abandon_at || cycle > last.end_cycle) return 1'b0;
+      return last.counted_by(cycle - 1) < (1 << last.log2_hits);
     endfunction
 
     // a run on this channel whose cal_want may still be high, so its slots must be stepped
     function bit collecting(int ch);
-      return run != null && run.channel == ch && run.abandon_at == NEVER;
+      kt_ref_cal_run last = latest();
+      if (last == null || last.channel != ch) return 1'b0;
+      return last.end_cycle == NEVER || last.end_cycle + 8 >= model.now;
     endfunction
 
     function void note_arm(int ch);

@@ -64,6 +64,13 @@
     return {1'b0, 11'(exponent + BINARY64_BIAS), mantissa[51:0]};
   endfunction
 
+  // n / d as binary64, +0.0 for n = 0 and +Inf for n > 0 and d = 0
+  function automatic bit [63:0] quotient_binary64(wide_t num, wide_t den);
+    if (num == 0) return '0;
+    if (den == 0) return BINARY64_INF;
+    return rational_to_binary64(num, den);
+  endfunction
+
   // mode 1 fields of a result, computed from the exact sums
   typedef struct {
     bit [63:0] value0;
@@ -102,14 +109,15 @@
       add(count, ts);
     endfunction
 
-    // x and t are taken modulo the count and timestamp ranges, relative to
-    // the gate's first stamp
+    // x and t relative to the gate's first stamp, modulo 2^39 and 2^53
     function void add(bit [47:0] count, bit [63:0] ts);
       bit [47:0] x;
       bit [63:0] t;
       x = count - count0;
       t = ts - ts0;
       if (x >= (48'd1 << X_W) || t >= (64'd1 << T_W)) wide_samples++;
+      x &= (48'd1 << X_W) - 1;
+      t &= (64'd1 << T_W) - 1;
       n += 1;
       sx += wide_t'(x);
       st += wide_t'(t);
@@ -140,24 +148,33 @@
       out = '{default: '0};
       moments(dxx, dxt_negative, dxt, dtt);
 
-      // A gate without events (Dxx = 0) or with time running backwards has no
-      // slope. The values are left at zero and the result marked so that the
-      // caller can report it.
-      if (dxx == 0 || dxt == 0 || dxt_negative) begin
+      // Stamps rise and counts never fall, so Dxt cannot be negative. The
+      // model reports it instead of guessing a result.
+      if (dxt_negative) begin
         out.degenerate = 1'b1;
         return out;
       end
 
+      // f = X / Y with X = F 2^16 Dxx and Y = Dxt; a zero operand gives +0.0
+      // or +Inf, and the deviation -2^48 or the high saturation
       scale = wide_t'(ftb) << 16;
-      out.value0 = rational_to_binary64(scale * dxx, dxt);
-      out.value1 = rational_to_binary64(dxt, scale * dxx);
-
+      out.value0 = quotient_binary64(scale * dxx, dxt);
+      out.value1 = quotient_binary64(dxt, scale * dxx);
       nominal_dxt = wide_t'(nominal) * dxt;
-      signed_difference((scale << 16) * dxx, nominal_dxt, negative, magnitude);
-      if (nominal != 0) out.deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dxt, out.saturated);
+      if (dxx == 0) begin
+        out.deviation = 64'hFFFF_0000_0000_0000;
+      end else if (dxt == 0) begin
+        out.deviation = 64'h7FFF_FFFF_FFFF_FFFF;
+        out.saturated = 1'b1;
+      end else begin
+        signed_difference((scale << 16) * dxx, nominal_dxt, negative, magnitude);
+        out.deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dxt, out.saturated);
+      end
 
       spread = dtt * dxx - dxt * dxt;
-      out.residual = sqrt_rational_to_binary64(spread, n * n * dxx);
+      if (spread == 0) out.residual = '0;
+      else if (dxx == 0) out.residual = BINARY64_INF;
+      else out.residual = sqrt_rational_to_binary64(spread, n * n * dxx);
       return out;
     endfunction
   endclass

@@ -1261,8 +1261,7 @@ package kt_ref_pkg;
         for (int i = 1; i < stamps.size(); i++) sums.add(stamps[i].count, stamps[i].ts);
         fit = sums.result(ftb, cfg_nominal(regs));
         if (fit.degenerate)
-          fail($sformatf("ch%0d: regression gate of %0d stamps without a slope, which the specification gives no result for",
-                         ch, samples));
+          fail($sformatf("ch%0d: regression gate of %0d stamps with a negative Dxt", ch, samples));
         delta_count = close_stamp.count - open_stamp.count;
         value0 = fit.value0;
         value1 = fit.value1;

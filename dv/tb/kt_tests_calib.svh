@@ -266,62 +266,70 @@ endclass
 
 // A capture whose lookup falls in the swap's own cycle uses the old table,
 // and one a cycle later the new one. Once a run has its last hit in cycle r,
-// the input is moved so that a capture's response comes in cycle r + 263
-// (first run) or r + 264 (second run).
+// the input is moved so that a capture responds in cycle r + 263, and after
+// that in r + 264. This works when the channel's next tick comes before that
+// capture's sample cycle, so runs are repeated until both cases were met.
 class kt_test_cal_swap_race extends kt_calib_test;
   function new(kt_env env);
     super.new(env);
   endfunction
 
   function longint unsigned budget();
-    return 600_000;
+    return 1_200_000;
   endfunction
 
-  // An input of one edge per tick whose edges fall in cycle `sample - 1`,
-  // so every capture of the channel has a sample cycle of that phase.
+  // An input of one edge per `ticks` cycles whose edges fall in cycle
+  // `sample - 1`, so the next capture has that sample cycle.
   function void edge_in_cycle(int ch, longint unsigned sample, int unsigned ticks);
-    real hz;
     real cycle_start;
-    hz = 1.0e12 / (real'(ticks) * env.cfg.period_ps);
-    signal(ch, hz);
+    signal(ch, 1.0e12 / (real'(ticks) * env.cfg.period_ps));
     cycle_start = $realtime - env.cfg.period_ps / 2.0 + real'(sample - 1 - env.sys.cycle) * env.cfg.period_ps;
     env.fe[ch].input_signal.start_ps = cycle_start + env.cfg.period_ps / 2.0;
     env.fe[ch].retarget($realtime);
   endfunction
-
-  task body();
-    longint unsigned target;
-    int unsigned runs_seen;
-    kt_ref_pkg::kt_ref_cal_run run;
-    env.model.calib.log_stamps = 1'b1;
-    oscillators();
-    run_gates(4'b0001, 960, 1);
-    calibration(1'b1, 12, 1_000);
-    for (int attempt = 0; attempt < 2; attempt++) begin
-      runs_seen = env.model.calib.finished_runs.size();
-      do begin
-        @(negedge env.sys.clk);
-        run = env.model.calib.run;
-      end while ((run == null || !run.complete()) && env.sys.cycle < budget() - 100_000);
-      if (run == null) begin
-        env.fail("no run completed");
-        return;
-      end
-      target = run.last_hit + 263 + longint'(attempt);
-      edge_in_cycle(0, target - longint'(env.cfg.fe_latency), 960);
-      env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", run.last_hit, target));
-      while (env.model.calib.finished_runs.size() == runs_seen) env.wait_cycles(100);
-      env.wait_results(0, env.results[0].size() + 3, 5_000, "gates around the swap");
-      env.check(stamp_at(0, target), $sformatf("a stamp responds in cycle %0d", target));
-    end
-    stop_channels(4'b0001);
-  endtask
 
   function bit stamp_at(int ch, longint unsigned cycle);
     for (int i = 0; i < env.model.calib.stamps[ch].size(); i++)
       if (env.model.calib.stamps[ch][i].response_cycle == cycle) return 1'b1;
     return 1'b0;
   endfunction
+
+  task body();
+    longint unsigned target;
+    longint unsigned latency;
+    int unsigned runs_seen;
+    int unsigned met;
+    kt_ref_pkg::kt_ref_cal_run run;
+    env.model.calib.log_stamps = 1'b1;
+    latency = longint'(env.cfg.fe_latency);
+    oscillators();
+    run_gates(4'b0001, 960, 1);
+    calibration(1'b1, 12, 1_000);
+    met = 0;
+    for (int attempt = 0; attempt < 24 && met < 2; attempt++) begin
+      runs_seen = env.model.calib.finished_runs.size();
+      do begin
+        @(negedge env.sys.clk);
+        run = env.model.calib.run;
+      end while ((run == null || !run.complete()) && env.sys.cycle < budget() - 100_000);
+      if (run == null || !run.complete()) break;
+      target = run.last_hit + 263 + longint'(met);
+      if (env.model.channels[0].next_tick + 2 <= target - latency) begin
+        edge_in_cycle(0, target - latency, 960);
+        env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", run.last_hit, target));
+      end else begin
+        target = 0;
+      end
+      while (env.model.calib.finished_runs.size() == runs_seen) env.wait_cycles(100);
+      env.wait_results(0, env.results[0].size() + 2, 5_000, "gates around the swap");
+      if (target != 0) begin
+        env.check(stamp_at(0, target), $sformatf("a stamp responds in cycle %0d", target));
+        if (stamp_at(0, target)) met++;
+      end
+    end
+    env.check(met == 2, $sformatf("captures on the swap's cycle and the next one: %0d of 2 placed", met));
+    stop_channels(4'b0001);
+  endtask
 endclass
 
 // A stop while a calibration arm is outstanding abandons the run without a
