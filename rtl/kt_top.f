@@ -24,10 +24,12 @@ rtl/kt_capture.sv
 
 // fine tables
 rtl/kt_calib_lookup.sv
+rtl/kt_calib_run.sv
 rtl/kt_calib.sv
 
 // timestamp assembly
 rtl/kt_stamp_ch.sv
+rtl/kt_stamp_merge.sv
 rtl/kt_stamp.sv
 
 // measurement sequencing
@@ -38,13 +40,30 @@ rtl/kt_seq_queue.sv
 rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
 
+// regression sums
+rtl/kt_lsq_queue.sv
+rtl/kt_lsq_mul.sv
+rtl/kt_lsq_acc.sv
+rtl/kt_lsq.sv
+
+// ring writer
+rtl/kt_dma_fifo.sv
+rtl/kt_dma_intake.sv
+rtl/kt_dma_pack.sv
+rtl/kt_dma_ring.sv
+rtl/kt_dma.sv
+
 // final arithmetic
+rtl/kt_fin_pkg.sv
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv
-rtl/kt_fin_prep.sv
 rtl/kt_fin_div.sv
+rtl/kt_fin_sqrt.sv
 rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv
+
+// block statistics
+rtl/kt_stats.sv
 
 rtl/kt_top.sv

@@ -1605,7 +1605,12 @@ class kt_test_list;
       "ftb_commit": begin ftb_commit = new(env); return ftb_commit; end
       "reserve_storm": begin reserve_storm = new(env); return reserve_storm; end
       "edge_near_clock": begin edge_near_clock = new(env); return edge_near_clock; end
-      default: return null;
+      default: begin
+        kt_test other;
+        other = kt_stream_test_list::create(name, env);
+        if (other == null) other = kt_test_list_calib::create(name, env);
+        return other;
+      end
     endcase
   endfunction
 endclass
