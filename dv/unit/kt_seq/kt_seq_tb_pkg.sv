@@ -121,7 +121,24 @@ package kt_seq_tb_pkg;
     int unsigned           lockstep_records;
     int unsigned           lockstep_arms;
 
-    function new(int unsigned lockstep_records);
+    // A sample gap above zero puts arms that far apart, and regression_only keeps every
+    // commit in regression mode.
+    int unsigned           sample_gap;
+    bit                    regression_only;
+
+    local function kt_ch_cfg_t draw_cfg(bit enable, bit fall_edge);
+      kt_ch_cfg_t result;
+      result = random_cfg(enable, fall_edge);
+      if (regression_only) begin
+        result.mode = MODE_LSQ;
+      end
+      return result;
+    endfunction
+
+    function new(int unsigned lockstep_records, int unsigned sample_gap = 0,
+                 bit regression_only = 1'b0);
+      this.sample_gap      = sample_gap;
+      this.regression_only = regression_only;
       running        = 1'b0;
       first_arm      = 1'b0;
       change_pending = 1'b0;
@@ -244,12 +261,12 @@ package kt_seq_tb_pkg;
     local function void next_lockstep(stimulus item);
       if (!running) begin
         item.gap = 8;
-        make_token(item, random_cfg(1'b1, 1'b0), take_epoch(), 1'b0);
+        make_token(item, draw_cfg(1'b1, 1'b0), take_epoch(), 1'b0);
         start_schedule(1);
         lockstep_arms = 0;
       end else if (lockstep_arms == LOCKSTEP_ARMS) begin
         item.gap = 1;
-        make_token(item, random_cfg(1'b0, 1'b0), take_epoch(), 1'b1);
+        make_token(item, draw_cfg(1'b0, 1'b0), take_epoch(), 1'b1);
       end else begin
         item.gap = REARM_MIN;
         make_arm(item, 1'b0);
@@ -275,7 +292,7 @@ package kt_seq_tb_pkg;
       // stopped: the next commit switches at once with a token
       if (!running) begin
         item.gap = $urandom_range(8, 60);
-        make_token(item, random_cfg($urandom_range(0, 4) != 0, 1'($urandom)), take_epoch(), 1'b0);
+        make_token(item, draw_cfg($urandom_range(0, 4) != 0, 1'($urandom)), take_epoch(), 1'b0);
         if (running) begin
           start_schedule($urandom_range(1, 6));
         end
@@ -291,13 +308,16 @@ package kt_seq_tb_pkg;
       end
 
       item.gap = ($urandom_range(0, 9) == 0) ? $urandom_range(15, 80) : $urandom_range(4, 12);
+      if (sample_gap != 0) begin
+        item.gap = sample_gap;
+      end
 
       // A commit on a running channel, never while the last switch record may
       // still be on its way to the sequencer.
       if (!change_pending && !first_arm && since_switch >= 8 && $urandom_range(0, 29) == 0) begin
         next_epoch = take_epoch();
         if ($urandom_range(0, 2) == 0) begin
-          next_cfg = random_cfg(1'b0, cfg.fall_edge);
+          next_cfg = draw_cfg(1'b0, cfg.fall_edge);
           if ($urandom_range(0, 1) == 0) begin
             // no arm outstanding: the token comes on its own
             item.gap = $urandom_range(1, 4);
@@ -306,7 +326,7 @@ package kt_seq_tb_pkg;
           end
           stop_pending = 1'b1;
         end else begin
-          next_cfg = random_cfg(1'b1, ($urandom_range(0, 2) == 0) ? !cfg.fall_edge : cfg.fall_edge);
+          next_cfg = draw_cfg(1'b1, ($urandom_range(0, 2) == 0) ? !cfg.fall_edge : cfg.fall_edge);
           change_pending = 1'b1;
         end
       end

@@ -108,6 +108,9 @@ module tb_kt_seq;
   bit                  driven_now[NUM_CH];
   kt_stamp_t           driven_record[NUM_CH];
   int                  triggers_seen;
+  bit                  regression_phase;
+  int                  regression_boundaries;
+  int                  regression_closes;
   pair_source          pair;
   int                  samples_seen;
   bit                  driven_stamp[NUM_CH];
@@ -124,13 +127,14 @@ module tb_kt_seq;
 
   // fresh stimulus and model state, as after a reset of the core
   function automatic void start_channels(bit first_now, int unsigned lockstep_records,
-                                         bit paired);
+                                         bit paired, int unsigned sample_gap = 0,
+                                         bit regression_only = 1'b0);
     channel_source::reset_epochs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (models[ch] != null) begin
         foreach (models[ch].seen[i]) case_total[i] += models[ch].seen[i];
       end
-      sources[ch]  = new(lockstep_records);
+      sources[ch]  = new(lockstep_records, sample_gap, regression_only);
       models[ch]   = new(ch);
       upcoming[ch] = sources[ch].next();
       countdown[ch] = (first_now && ch == 0) ? 0 : int'(upcoming[ch].gap);
@@ -223,6 +227,13 @@ module tb_kt_seq;
         lsq_expect_t expected;
         expected = lsq_queue[ch].pop_front();
         samples_seen++;
+        if (regression_phase && expected.sample.close) begin
+          if (expected.sample.add) begin
+            regression_boundaries++;
+          end else begin
+            regression_closes++;
+          end
+        end
         check(lsq_valid[ch] === 1'b1, $sformatf("channel %0d: regression sample missing", ch));
         check(lsq_sample[ch] === expected.sample,
               $sformatf("channel %0d: sample %p, expected %p", ch, lsq_sample[ch],
@@ -438,11 +449,13 @@ module tb_kt_seq;
   initial begin
     int run_cycles;
     int reset_at;
+    int regression_at;
     int reset_length;
     bit reset_done;
+    bit regression_done;
 
     if (!$value$plusargs("cycles=%d", run_cycles)) begin
-      run_cycles = 40000;
+      run_cycles = 60000;
     end
     checks          = 0;
     errors          = 0;
@@ -452,14 +465,19 @@ module tb_kt_seq;
     meeting_jobs    = 0;
     samples_seen    = 0;
     triggers_seen   = 0;
+    regression_phase      = 1'b0;
+    regression_boundaries = 0;
+    regression_closes     = 0;
     now             = 0;
     foreach (case_total[i]) case_total[i] = 0;
 
     // start a few thousand cycles before the coarse count wraps
     coarse_base = COARSE_W'(48'hFFFF_FFFF_FFFF) - COARSE_W'($urandom_range(1000, 8000));
-    reset_at = $urandom_range(run_cycles / 5, run_cycles / 3);
+    reset_at = $urandom_range(run_cycles / 6, run_cycles / 4);
+    regression_at = $urandom_range((3 * run_cycles) / 5, (2 * run_cycles) / 3);
     reset_length = $urandom_range(1, 5);
     reset_done = 1'b0;
+    regression_done = 1'b0;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -475,7 +493,17 @@ module tb_kt_seq;
       records_on = now < run_cycles;
 
       // reset in mid-traffic, then a record in the first cycle after it
-      if (!reset_done && now == reset_at) begin
+      // Second reset: four channels in regression mode with arms S = 96 cycles apart.
+      if (!regression_done && now == regression_at) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b1, 0, 1'b0, SAMPLE_MIN, 1'b1);
+        rst_n = 1'b1;
+        regression_done = 1'b1;
+        regression_phase = 1'b1;
+      end else if (!reset_done && now == reset_at) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
         cap_valid = '0;
@@ -515,7 +543,11 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done, "reset in mid-traffic did not happen");
+    check(reset_done && regression_done, "reset in mid-traffic did not happen");
+    $display("regression at S = 96: %0d boundary samples, %0d closes without a stamp",
+             regression_boundaries, regression_closes);
+    check(regression_boundaries != 0 && regression_closes != 0,
+          "regression at S = 96 saw no boundary or no close without a stamp");
     check(meeting_jobs != 0, "jobs of two channels never met");
 
     $display("records %0d, jobs %0d, regression samples %0d, re-arms %0d", records_driven,
