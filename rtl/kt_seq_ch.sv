@@ -77,117 +77,84 @@ module kt_seq_ch
       block: BLOCK_RESET
   };
 
-  // closed gate of this channel waiting for the partner's, or ready to leave
-  typedef struct packed {
-    logic            wait_partner;
-    logic [CH_W-1:0] partner;
-    logic            several;
-    kt_fin_job_t     job;
-  } held_t;
-
-  localparam int unsigned PARTNER_SLOTS = 2;
 
   // stage 0: record and its distance from the opening stamp
-  logic                                 own_valid;
-  kt_stamp_t                            own;
-  logic                                 entry_valid_q;
-  kt_stamp_t                            entry_q;
-  logic                                 record_valid_q;
-  kt_stamp_t                            record_q;
-  logic             [         TS_W-1:0] distance_time_q;
-  logic             [      COUNT_W-1:0] distance_count_q;
+  logic                              own_valid;
+  kt_stamp_t                         own;
+  logic                              entry_valid_q;
+  kt_stamp_t                         entry_q;
+  logic                              record_valid_q;
+  kt_stamp_t                         record_q;
+  logic             [      TS_W-1:0] distance_time_q;
+  logic             [   COUNT_W-1:0] distance_count_q;
 
   // gate state
-  gate_state_e                          state_q;
-  gate_state_e                          state_d;
-  loaded_t                              loaded_q;
-  loaded_t                              loaded_d;
-  opening_t                             opening_q;
-  logic             [   GATE_IDX_W-1:0] gate_q;
-  logic                                 gap_q;
-  logic                                 gap_d;
-  latest_t                              latest_q;
-  logic             [    SAMPLES_W-1:0] samples_q;
-  logic             [    SAMPLES_W-1:0] samples_plus_q;
-  logic             [    SAMPLES_W-1:0] samples_d;
-  logic                                 spacing_q;
-  logic                                 spacing_d;
+  gate_state_e                       state_q;
+  gate_state_e                       state_d;
+  loaded_t                           loaded_q;
+  loaded_t                           loaded_d;
+  opening_t                          opening_q;
+  logic             [GATE_IDX_W-1:0] gate_q;
+  logic                              gap_q;
+  logic                              gap_d;
+  latest_t                           latest_q;
+  logic             [ SAMPLES_W-1:0] samples_q;
+  logic             [ SAMPLES_W-1:0] samples_plus_q;
+  logic             [ SAMPLES_W-1:0] samples_d;
+  logic                              spacing_q;
+  logic                              spacing_d;
 
   // stage 1 decision
-  opening_t                             current;
-  latest_t                              distance;
-  latest_t                              closing;
-  logic                                 is_switch;
-  logic                                 by_stop;
-  logic                                 timeout;
-  logic                                 gate_open;
-  logic                                 close;
-  logic                                 close_on_current;
-  logic                                 several;
-  logic                                 open_new;
-  logic                                 open_with_gap;
-  logic                                 add;
-  logic                                 reserve;
-  logic                                 switch_alone;
-  logic                                 no_signal_d;
-  logic                                 load;
-  kt_mode_e                             new_mode;
-  kt_result_flags_t                     close_cause;
-  kt_result_flags_t                     close_flags;
-  logic             [    SAMPLES_W-1:0] samples_added;
-  kt_job_t                              closed_meta;
-  kt_job_t                              gate_meta;
+  opening_t                          current;
+  latest_t                           distance;
+  latest_t                           closing;
+  logic                              is_switch;
+  logic                              by_stop;
+  logic                              timeout;
+  logic                              gate_open;
+  logic                              close;
+  logic                              close_on_current;
+  logic                              several;
+  logic                              open_new;
+  logic                              open_with_gap;
+  logic                              add;
+  logic                              reserve;
+  logic                              switch_alone;
+  logic                              no_signal_d;
+  logic                              load;
+  kt_mode_e                          new_mode;
+  kt_result_flags_t                  close_cause;
+  kt_result_flags_t                  close_flags;
+  logic             [ SAMPLES_W-1:0] samples_added;
+  kt_job_t                           closed_meta;
+  kt_job_t                           gate_meta;
 
   // outputs by mode
-  logic                                 release_d;
-  logic                                 lsq_valid_d;
-  kt_lsq_sample_t                       lsq_sample_d;
-  logic                                 new_valid;
-  logic                                 new_wait;
+  logic                              release_d;
+  logic                              lsq_valid_d;
+  kt_lsq_sample_t                    lsq_sample_d;
+  logic                              new_valid;
+  logic                              new_wait;
 
   // time interval
-  logic                                 partner_valid;
-  logic             [         CH_W-1:0] partner_active_q;
-  logic             [    HOLDOFF_W-1:0] holdoff_active_q;
-  logic             [         CH_W-1:0] partner_stage1_q;
-  logic             [         CH_W-1:0] partner_entry_q;
-  logic             [    HOLDOFF_W-1:0] interval_holdoff;
-  logic                                 interval_start;
-  logic                                 interval_keep;
-  logic                                 interval_add;
-  logic             [      LSQ_T_W-1:0] interval_t;
-  logic             [      COUNT_W-1:0] interval_used;
-  logic                                 interval_any;
-  logic             [    SAMPLES_W-1:0] interval_ambiguous;
-  logic             [         TS_W-1:0] interval_minimum;
-  logic             [         TS_W-1:0] interval_maximum;
+  logic                              partner_valid;
+  logic             [      CH_W-1:0] partner_active_q;
+  logic             [ HOLDOFF_W-1:0] holdoff_active_q;
+  logic             [      CH_W-1:0] partner_stage1_q;
+  logic             [      CH_W-1:0] partner_entry_q;
+  logic             [ HOLDOFF_W-1:0] interval_holdoff;
+  logic                              interval_start;
+  logic                              interval_keep;
+  logic                              interval_add;
+  logic             [   LSQ_T_W-1:0] interval_t;
+  logic             [   COUNT_W-1:0] interval_used;
+  logic                              interval_any;
+  logic             [ SAMPLES_W-1:0] interval_ambiguous;
+  logic             [      TS_W-1:0] interval_minimum;
+  logic             [      TS_W-1:0] interval_maximum;
 
-  // partner gates and the holding register
-  logic                                 held_valid_q;
-  held_t                                held_q;
-  logic                                 held_valid_d;
-  held_t                                held_d;
-  kt_seq_close_t    [PARTNER_SLOTS-1:0] slot_q;
-  logic             [PARTNER_SLOTS-1:0] slot_valid_q;
-  kt_seq_close_t    [PARTNER_SLOTS-1:0] slot_d;
-  logic             [PARTNER_SLOTS-1:0] slot_valid_d;
-  logic                                 slot_shift;
-  logic             [         CH_W-1:0] source;
-  logic                                 slot_push;
-  logic                                 slot_pop;
-  kt_seq_close_t                        head;
-  logic                                 head_valid;
-  logic             [      EPOCH_W-1:0] epoch_ahead;
-  logic             [   GATE_IDX_W-1:0] gate_ahead;
-  logic                                 head_match;
-  logic                                 head_older;
-  logic                                 head_newer;
-  logic                                 held_waiting;
-  logic                                 held_leaves;
-  logic                                 held_forced;
-  kt_fin_job_t                          held_out;
-  kt_fin_job_t                          new_job;
-  kt_ratio_ops_t                        ratio_ops;
+  // jobs through the partner matching
+  kt_fin_job_t                       new_job;
 
   // stage 0
   assign own_valid = stamp_valid_i[CHANNEL];
@@ -574,148 +541,25 @@ module kt_seq_ch
   );
 
   // gate jobs of the modes that give one
-  assign new_valid  = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_TOTAL};
-  assign new_wait   = loaded_q.mode == MODE_RATIO;
-  assign new_job    = '{meta: closed_meta, operands: '0};
+  assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_TOTAL};
+  assign new_wait  = loaded_q.mode == MODE_RATIO;
+  assign new_job   = '{meta: closed_meta, operands: '0};
 
-  // partner gates, oldest first; a full list drops its oldest
-  // Partner gates are routed by the state after this cycle's record, so that a gate of A and
-  // one of B in the same cycle are taken in that order.
-  assign source     = (held_valid_d && held_d.wait_partner) ? held_d.partner : loaded_d.partner;
-  assign slot_push  = close_valid_i[source];
-  assign head       = slot_q[0];
-  assign head_valid = slot_valid_q[0];
-
-  // a push onto a full list drops the oldest
-  assign slot_shift = slot_pop || (slot_push && slot_valid_q[PARTNER_SLOTS-1]);
-
-  always_comb begin
-    slot_valid_d = slot_valid_q;
-    slot_d       = slot_q;
-    if (slot_shift) begin
-      slot_valid_d = {1'b0, slot_valid_q[PARTNER_SLOTS-1:1]};
-      slot_d[0]    = slot_q[1];
-    end
-    if (slot_push) begin
-      if (slot_valid_d[0]) begin
-        slot_valid_d[1] = 1'b1;
-        slot_d[1]       = close_i[source];
-      end else begin
-        slot_valid_d[0] = 1'b1;
-        slot_d[0]       = close_i[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= '0;
-    end else begin
-      slot_valid_q <= slot_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    slot_q <= slot_d;
-  end
-
-  // partner gate against the waiting gate, by the sign of the wrapped differences
-  assign held_waiting = held_valid_q && held_q.wait_partner;
-  assign epoch_ahead  = head.epoch - held_q.job.meta.epoch;
-  assign gate_ahead   = head.gate - held_q.job.meta.gate;
-
-  always_comb begin
-    head_match = 1'b0;
-    head_older = 1'b0;
-    head_newer = 1'b0;
-    if (held_waiting && head_valid) begin
-      if (epoch_ahead == '0) begin
-        if (head.none) begin
-          head_older = 1'b1;
-        end else if (gate_ahead == '0) begin
-          head_match = 1'b1;
-        end else if (gate_ahead[GATE_IDX_W-1]) begin
-          head_older = 1'b1;
-        end else begin
-          head_newer = 1'b1;
-        end
-      end else if (epoch_ahead[EPOCH_W-1]) begin
-        head_older = 1'b1;
-      end else begin
-        head_newer = 1'b1;
-      end
-    end
-  end
-
-  // A switch of the partner that closed no gate is used up once it has sent a gate away,
-  // because nothing of an older epoch can follow it.
-  assign slot_pop = head_match || head_older || (head_newer && head.none);
-
-  // holding register
-  assign held_forced = held_waiting && close && !head_match;
-  assign held_leaves = held_valid_q && (!held_q.wait_partner || head_match || head_newer
-                                        || held_forced);
-
-  assign ratio_ops = '{delta_count_b: head.delta_count, delta_time_b: head.delta_time};
-
-  always_comb begin
-    held_out = held_q.job;
-    if (held_q.wait_partner) begin
-      if (head_match) begin
-        held_out.meta.flags = held_q.job.meta.flags | head.flags;
-        if (held_q.several && head.several) begin
-          held_out.operands = OPERAND_W'(ratio_ops);
-        end else begin
-          held_out.meta.kind          = JOB_PASS;
-          held_out.meta.flags.no_data = 1'b1;
-        end
-      end else begin
-        held_out.meta.kind            = JOB_PASS;
-        held_out.meta.flags.no_data   = 1'b1;
-        held_out.meta.flags.no_signal = 1'b1;
-      end
-      if (held_out.meta.kind == JOB_PASS) begin
-        held_out.meta.delta_count = '0;
-        held_out.meta.delta_time  = '0;
-      end
-    end
-  end
-
-  always_comb begin
-    held_valid_d = held_valid_q && !held_leaves;
-    held_d       = held_q;
-    job_valid_o  = 1'b0;
-    job_o        = new_job;
-
-    if (held_leaves) begin
-      job_valid_o = 1'b1;
-      job_o       = held_out;
-    end else if (new_valid && !new_wait && !held_valid_q) begin
-      job_valid_o = 1'b1;
-    end
-
-    if (new_valid && (new_wait || held_valid_q)) begin
-      held_valid_d = 1'b1;
-      held_d = '{
-          wait_partner: new_wait,
-          partner: loaded_q.partner,
-          several: several,
-          job: new_job
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-    end else begin
-      held_valid_q <= held_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    held_q <= held_d;
-  end
+  kt_seq_ratio u_ratio (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .close_valid_i (close_valid_i),
+    .close_i       (close_i),
+    .gate_close_i  (close),
+    .new_valid_i   (new_valid),
+    .new_wait_i    (new_wait),
+    .new_job_i     (new_job),
+    .several_i     (several),
+    .partner_i     (loaded_q.partner),
+    .next_partner_i(loaded_d.partner),
+    .job_valid_o   (job_valid_o),
+    .job_o         (job_o)
+  );
 
   // settings the sequencer does not use
   logic unused_cfg;
@@ -761,6 +605,5 @@ module kt_seq_ch
   `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
 
   // the holding register never drops a gate
-  `KT_ASSERT(held_not_lost, (held_valid_q && new_valid) |-> held_leaves)
 
 endmodule
