@@ -681,6 +681,11 @@ module kt_regs
   `KT_ASSERT(error_with_ready, pslverr_o |-> pready_o)
   `KT_ASSERT(address_from_setup, psel_i && penable_i |-> $stable(paddr_i[APB_ADDR_W-1:WORD_LSB]))
   // verilog_format: off
+  `KT_ASSERT(access_after_setup,
+             psel_i && !penable_i
+             |=> psel_i && penable_i && $stable(pwrite_i) && (!pwrite_i || $stable(pwdata_i)))
+  // verilog_format: on
+  // verilog_format: off
   `KT_ASSERT(access_stable,
              psel_i && penable_i && !pready_o
              |=> psel_i && penable_i && $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i))
