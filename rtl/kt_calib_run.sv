@@ -35,7 +35,9 @@ module kt_calib_run
 
   localparam int unsigned BIN_W = $clog2(TAPS);
   localparam int unsigned INDEX_W = BIN_W + 1;
-  localparam int unsigned TOTAL_W = HIST_W + BIN_W;
+  // The running sum only has to reach H, at most 2^20. A carry out of it means the bins hold
+  // more than H hits, which is kept as a flag so the adders stay short.
+  localparam int unsigned TOTAL_W = HIST_W + 1;
   localparam int unsigned NUM_W = TOTAL_W + 1;
   localparam int unsigned SCALE_W = NUM_W + CAL_LOG_MIN - 7;
   localparam int unsigned COUNTER_W = 32;
@@ -235,6 +237,8 @@ module kt_calib_run
   // running sums and checks
   logic [TOTAL_W-1:0] cum_q;
   logic [TOTAL_W-1:0] cum_d;
+  logic               excess_q;
+  logic               excess_d;
   logic [  NUM_W-1:0] num_q;
   logic [  NUM_W-1:0] num_d;
   logic               seen_q;
@@ -257,6 +261,7 @@ module kt_calib_run
 
   always_comb begin
     cum_d     = cum_q;
+    excess_d  = excess_q;
     num_d     = num_q;
     seen_d    = seen_q;
     hole_d    = hole_q;
@@ -266,15 +271,17 @@ module kt_calib_run
     top_num_d = top_num_q;
     top_bin_d = top_bin_q;
     if (start) begin
-      cum_d  = '0;
-      seen_d = 1'b0;
-      hole_d = 1'b0;
-      gap_d  = 1'b0;
-      wide_d = 1'b0;
-      top_d  = '0;
+      cum_d    = '0;
+      excess_d = 1'b0;
+      seen_d   = 1'b0;
+      hole_d   = 1'b0;
+      gap_d    = 1'b0;
+      wide_d   = 1'b0;
+      top_d    = '0;
     end else if (sweep_sum_q) begin
-      num_d = {cum_q, 1'b0} + NUM_W'(bin_q);
-      cum_d = cum_q + TOTAL_W'(bin_q);
+      num_d             = {cum_q, 1'b0} + NUM_W'(bin_q);
+      {excess_d, cum_d} = {1'b0, cum_q} + (TOTAL_W + 1)'(bin_q);
+      excess_d          = excess_d || excess_q;
       if (bin_filled) begin
         seen_d    = 1'b1;
         hole_d    = 1'b0;
@@ -291,19 +298,21 @@ module kt_calib_run
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cum_q  <= '0;
-      seen_q <= 1'b0;
-      hole_q <= 1'b0;
-      gap_q  <= 1'b0;
-      wide_q <= 1'b0;
-      top_q  <= '0;
+      cum_q    <= '0;
+      excess_q <= 1'b0;
+      seen_q   <= 1'b0;
+      hole_q   <= 1'b0;
+      gap_q    <= 1'b0;
+      wide_q   <= 1'b0;
+      top_q    <= '0;
     end else begin
-      cum_q  <= cum_d;
-      seen_q <= seen_d;
-      hole_q <= hole_d;
-      gap_q  <= gap_d;
-      wide_q <= wide_d;
-      top_q  <= top_d;
+      cum_q    <= cum_d;
+      excess_q <= excess_d;
+      seen_q   <= seen_d;
+      hole_q   <= hole_d;
+      gap_q    <= gap_d;
+      wide_q   <= wide_d;
+      top_q    <= top_d;
     end
   end
 
@@ -334,7 +343,7 @@ module kt_calib_run
   always_comb begin
     if (overrange_q) begin
       verdict = OUTCOME_RANGE;
-    end else if (cum_q != TOTAL_W'(hits)) begin
+    end else if (excess_q || (cum_q != TOTAL_W'(hits))) begin
       verdict = OUTCOME_TOTAL;
     end else if (gap_q) begin
       verdict = OUTCOME_GAP;

@@ -516,7 +516,7 @@ package kt_regs_bench_pkg;
     endtask
 
     // Each check turned over by the write just before the COMMIT, both ways. STREAM cannot be
-    // reached this way while only the reciprocal mode is built, because its floor of 96 equals
+    // reached this way while only modes 0 and 1 are built, because their floor of 96 equals
     // the lowest S that passes RANGE.
     task test_commit_after_write();
       int ch;
