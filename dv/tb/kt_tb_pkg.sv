@@ -26,6 +26,7 @@ package kt_tb_pkg;
   typedef class kt_ring_check;
   typedef class kt_mode_check;
   typedef class kt_stream_test_list;
+  typedef class kt_test_list_calib;
 
   `include "kt_rng.svh"
   `include "kt_signal.svh"
@@ -38,5 +39,6 @@ package kt_tb_pkg;
   `include "kt_tests.svh"
   `include "kt_ring_check.svh"
   `include "kt_tests_stream.svh"
+  `include "kt_tests_calib.svh"
 
 endpackage
