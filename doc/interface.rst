@@ -466,8 +466,7 @@ Shadow (active)  Name          Reset        Meaning
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
-Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built):
+Live ring and calibration registers:
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -536,12 +535,12 @@ Bit    Name              Set when
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
 12     CAL_DONE          a calibration run swapped in a new table
 13     CAL_FAIL          a calibration run failed its checks or timed out
-16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
-17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
-18     STREAM_OVF        a stream record was dropped (*not built yet*)
-19     RESULT_OVF        a result record was dropped (*not built yet*)
-20     DMA_ERR           a write response was not OKAY (*not built yet*)
-27:24  STATS[c]          channel c's statistics window is written (*not built yet*)
+16     STREAM_WM         the stream ring's fill reached its watermark
+17     RESULT_WM         the result ring's fill reached its watermark
+18     STREAM_OVF        a stream record was dropped
+19     RESULT_OVF        a result record was dropped
+20     DMA_ERR           a write response was not OKAY
+27:24  STATS[c]          channel c's statistics window is written
 =====  ================  ====================================================================
 
 STATUS bits are sticky and cleared by writing 1. When hardware sets a bit in
