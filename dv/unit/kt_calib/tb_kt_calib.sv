@@ -56,6 +56,7 @@ module tb_kt_calib;
   int unsigned     arm_gap_max[NUM_CH];
   int unsigned     stray_percent;
   int unsigned     lookup_percent;
+  bit              fast_hits;
   bit              sweep_request[NUM_CH];
   bit              abort_request[NUM_CH];
   bit              pattern[NUM_CH];
@@ -91,12 +92,13 @@ module tb_kt_calib;
           next_code[ch] = 10 + pattern_count[ch] % 32;
           pattern_count[ch]++;
         end
-        arm_allowed[ch] = cycle + 4 + {32'd0, rng.range(0, arm_gap_max[ch])};
+        arm_allowed[ch] = cycle + (fast_hits ? 4 : 4 + {32'd0, rng.range(0, arm_gap_max[ch])});
         stray_allowed[ch] = cycle + 1 + 4;
       end else if (!response_pending[ch] && cal_want[ch] && cycle + 1 >= arm_allowed[ch]) begin
         next_armed[ch] = 1;
         response_pending[ch] = 1;
-        response_due[ch] = cycle + 1 + {32'd0, rng.range(1, 3)};
+        // the fastest a channel can answer keeps hits exactly four cycles apart
+        response_due[ch] = cycle + 1 + (fast_hits ? 1 : {32'd0, rng.range(1, 3)});
       end else if (!response_pending[ch] && !cal_want[ch] && cycle + 1 >= stray_allowed[ch]
                    && rng.chance(stray_percent)) begin
         // a response the engine must ignore: another channel's, or outside the collecting phase
@@ -296,6 +298,7 @@ module tb_kt_calib;
     end
     stray_percent           = 5;
     lookup_percent          = 40;
+    fast_hits               = 0;
     running                 = '1;
     cal_abort               = '0;
     global_cfg              = '0;
@@ -461,6 +464,14 @@ module tb_kt_calib;
     stray_percent = 0;
     runs(1, 16, 1_000_000);
     expect_outcomes('{OUTCOME_SWAPPED}, "k = 16");
+
+    // k = 20, the most hits a run takes, with the bins near their 21-bit range
+    $display("--- k = 20");
+    global_cfg.cal_timeout = 32'd6_000_000;
+    fast_hits = 1;
+    lookup_percent = 5;
+    runs(1, 20, 5_000_000);
+    expect_outcomes('{OUTCOME_SWAPPED}, "k = 20");
 
     $display("runs %0d: swapped %0d, timeout %0d, abandoned %0d, range %0d, total %0d, gap %0d, wide %0d",
              model.runs_ended, model.outcome_count[1], model.outcome_count[2],

@@ -190,10 +190,13 @@ package tb_kt_calib_pkg;
 
     function void check(bit ok, string what);
       checks++;
-      if (!ok) begin
-        errors++;
-        if (errors <= max_error_prints) $display("ERROR %s", what);
-      end
+      if (!ok) report(what);
+    endfunction
+
+    // a mismatch of a check already counted
+    function void report(string what);
+      errors++;
+      if (errors <= max_error_prints) $display("ERROR %s", what);
     endfunction
 
     // nominal or table value of a lookup, as the specification gives it
@@ -278,39 +281,50 @@ package tb_kt_calib_pkg;
     endfunction
 
     // outputs of cycle x come from what happened before it
+    // The messages are formatted only on a mismatch, which keeps the per-cycle cost low.
     function void compare(longint unsigned cycle, tb_outputs_t got);
       bit [NUM_CH-1:0] want;
-      string           where;
 
       want = '0;
       if (active && collecting && cycle >= start_cycle + COLLECT_AFTER_START) want[channel] = 1;
-      where = $sformatf("[%0d]", cycle);
-      check(got.cal_want == want, $sformatf("%s cal_want %b, expected %b", where, got.cal_want,
-                                            want));
-      check(got.busy == active, $sformatf("%s busy %0d, expected %0d", where, got.busy, active));
-      check(got.channel == last_channel, $sformatf("%s channel %0d, expected %0d", where,
-                                                   got.channel, last_channel));
-      check(got.outcome == {29'd0, outcome}, $sformatf("%s outcome %0d, expected %0d", where, got.outcome,
-                                              outcome));
-      check(got.done == done_next, $sformatf("%s cal_done %0d, expected %0d", where, got.done,
-                                             done_next));
-      check(got.fail == fail_next, $sformatf("%s cal_fail %0d, expected %0d", where, got.fail,
-                                             fail_next));
+      checks += 6;
+      if (got.cal_want != want) begin
+        report($sformatf("[%0d] cal_want %b, expected %b", cycle, got.cal_want, want));
+      end
+      if (got.busy != active) begin
+        report($sformatf("[%0d] busy %0d, expected %0d", cycle, got.busy, active));
+      end
+      if (got.channel != last_channel) begin
+        report($sformatf("[%0d] channel %0d, expected %0d", cycle, got.channel, last_channel));
+      end
+      if (got.outcome != {29'd0, outcome}) begin
+        report($sformatf("[%0d] outcome %0d, expected %0d", cycle, got.outcome, outcome));
+      end
+      if (got.done != done_next) begin
+        report($sformatf("[%0d] cal_done %0d, expected %0d", cycle, got.done, done_next));
+      end
+      if (got.fail != fail_next) begin
+        report($sformatf("[%0d] cal_fail %0d, expected %0d", cycle, got.fail, fail_next));
+      end
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        check(got.failed[ch] == failed[ch] && got.bank[ch] == bank[ch]
-              && got.calibrated[ch] == calibrated[ch],
-              $sformatf("%s channel %0d status failed/bank/calibrated %0d%0d%0d, expected %0d%0d%0d",
-                        where, ch, got.failed[ch], got.bank[ch], got.calibrated[ch], failed[ch],
-                        bank[ch], calibrated[ch]));
+        checks++;
+        if (got.failed[ch] != failed[ch] || got.bank[ch] != bank[ch]
+            || got.calibrated[ch] != calibrated[ch]) begin
+          report($sformatf("[%0d] channel %0d status failed/bank/calibrated %0d%0d%0d, expected %0d%0d%0d",
+                             cycle, ch, got.failed[ch], got.bank[ch], got.calibrated[ch],
+                             failed[ch], bank[ch], calibrated[ch]));
+        end
         if (answers[ch].size() != 0 && answers[ch][0].cycle == cycle) begin
           tb_answer_t expected;
           expected = answers[ch].pop_front();
-          check(got.fine[ch] == expected.fine && got.uncal[ch] == expected.uncal
-                && got.clamp[ch] == expected.clamp && got.fine_bank[ch] == expected.bank,
-                $sformatf("%s channel %0d lookup fine %0d uncal %0d clamp %0d bank %0d, expected %0d %0d %0d %0d",
-                          where, ch, got.fine[ch], got.uncal[ch], got.clamp[ch],
-                          got.fine_bank[ch], expected.fine, expected.uncal, expected.clamp,
-                          expected.bank));
+          checks++;
+          if (got.fine[ch] != expected.fine || got.uncal[ch] != expected.uncal
+              || got.clamp[ch] != expected.clamp || got.fine_bank[ch] != expected.bank) begin
+            report($sformatf("[%0d] channel %0d lookup fine %0d uncal %0d clamp %0d bank %0d, expected %0d %0d %0d %0d",
+                               cycle, ch, got.fine[ch], got.uncal[ch], got.clamp[ch],
+                               got.fine_bank[ch], expected.fine, expected.uncal, expected.clamp,
+                               expected.bank));
+          end
         end
       end
     endfunction
