@@ -120,7 +120,7 @@ class tb_model_ch;
     stream   = cfg.stream || cfg.mode == MODE_RAW;
     mode     = cfg.mode;
     source   = cfg.arm_source;
-    partner  = cfg.partner;
+    partner  = int'(cfg.partner);
     sample   = longint'(cfg.sample);
     gate_len = longint'(cfg.gate);
     timeout  = longint'(cfg.timeout);

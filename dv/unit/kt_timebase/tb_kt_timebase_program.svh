@@ -666,9 +666,9 @@ class tb_program;
           trig              = '0;
           trig.epoch        = $urandom();
           trig.gate         = $urandom();
-          trig.boundary     = $urandom_range(1, 0);
-          trig.fall_edge    = $urandom_range(1, 0);
-          trig.stream       = $urandom_range(1, 0);
+          trig.boundary     = 1'($urandom_range(1, 0));
+          trig.fall_edge    = 1'($urandom_range(1, 0));
+          trig.stream       = 1'($urandom_range(1, 0));
           env.trigger(c, trig);
         end
       end
