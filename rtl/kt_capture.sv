@@ -4,6 +4,7 @@
 // tag queue, and a switch token at the head pops in a cycle without a response.
 // Responses and tokens then share one pipeline: the set taps are counted, the Gray
 // count is extended to 48 bits, and the record leaves CAP_LATENCY cycles later.
+// Responses to calibration arms leave on the calibration port instead of as records.
 module kt_capture
   import kt_pkg::*;
 #(
@@ -189,12 +190,12 @@ module kt_capture
 
   // load stage
   always_comb begin
-    slot.empty   = token_pop || fe_empty_i;
-    slot.tag     = head;
-    slot.by_stop = accept && fe_empty_i && behind_is_stop;
+    slot.empty       = token_pop || fe_empty_i;
+    slot.tag         = head;
+    slot.by_stop     = accept && fe_empty_i && behind_is_stop;
     slot.stop_behind = accept && behind_is_stop;
-    slot.on_time = coarse_i == cal_due_q;
-    slot.spacing = accept && !fe_empty_i && late;
+    slot.on_time     = coarse_i == cal_due_q;
+    slot.spacing     = accept && !fe_empty_i && late;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,9 +294,9 @@ module kt_capture
     end
   end
 
-  assign is_token = decode_q.tag.kind == TAG_SWITCH;
-  assign is_cal   = decode_q.tag.kind == TAG_CAL;
-  assign is_stamp = !decode_q.empty && !is_token;
+  assign is_token      = decode_q.tag.kind == TAG_SWITCH;
+  assign is_cal        = decode_q.tag.kind == TAG_CAL;
+  assign is_stamp      = !decode_q.empty && !is_token;
 
   // A calibration response makes no record, so a spacing flag it carries waits for the next
   // stamp of the channel.

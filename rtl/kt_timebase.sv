@@ -38,23 +38,23 @@ module kt_timebase
   localparam int unsigned COARSE_HIGH_W = COARSE_W - COARSE_LOW_W;
   localparam logic [COARSE_LOW_W-1:0] COARSE_LOW_ALMOST = {{(COARSE_LOW_W - 1) {1'b1}}, 1'b0};
 
-  logic [ COARSE_LOW_W-1:0] coarse_low_q;
-  logic [COARSE_HIGH_W-1:0] coarse_high_q;
-  logic                     coarse_carry_q;
-  logic [     COARSE_W-1:0] coarse_q;
-  logic                     reset_disarm_q;
-  logic [     WINDOW_W-1:0] window_q;
-  logic                     window_next;
-  logic [       NUM_CH-1:0] channel_disarm;
-  logic                     slot_next;
+  logic [ COARSE_LOW_W-1:0]                 coarse_low_q;
+  logic [COARSE_HIGH_W-1:0]                 coarse_high_q;
+  logic                                     coarse_carry_q;
+  logic [     COARSE_W-1:0]                 coarse_q;
+  logic                                     reset_disarm_q;
+  logic [     WINDOW_W-1:0]                 window_q;
+  logic                                     window_next;
+  logic [       NUM_CH-1:0]                 channel_disarm;
+  logic                                     slot_next;
 
   // each channel's own schedule, seen by the channels that follow it
-  logic [NUM_CH-1:0]                 sched_tick;
-  logic [NUM_CH-1:0]                 sched_boundary;
-  logic [NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate;
-  logic [NUM_CH-1:0]                 sched_span;
-  logic [NUM_CH-1:0]                 sched_new;
-  logic [NUM_CH-1:0]                 sched_stop;
+  logic [       NUM_CH-1:0]                 sched_tick;
+  logic [       NUM_CH-1:0]                 sched_boundary;
+  logic [       NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate;
+  logic [       NUM_CH-1:0]                 sched_span;
+  logic [       NUM_CH-1:0]                 sched_new;
+  logic [       NUM_CH-1:0]                 sched_stop;
 
   // Coarse count in two halves. The carry into the upper half is registered a cycle ahead,
   // when the lower half is one below all ones, so no carry chain spans all 48 bits.
@@ -89,12 +89,12 @@ module kt_timebase
   assign window_next = window_q > WINDOW_W'(1);
 
   // the next cycle is a calibration slot
-  assign slot_next = coarse_low_q[CAL_SLOT_W-1:0] == '1;
+  assign slot_next   = coarse_low_q[CAL_SLOT_W-1:0] == '1;
 
   // channels
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_timebase_ch #(
-      .FE_LATENCY (FE_LATENCY)
+      .FE_LATENCY(FE_LATENCY)
     ) u_channel (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -11,39 +11,39 @@ module kt_timebase_ch
 #(
   parameter int unsigned FE_LATENCY = FE_LATENCY_DEFAULT
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    window_next_i,
-  input  logic                                    slot_next_i,
-  input  kt_ch_cfg_t                              shadow_cfg_i,
-  input  logic                                    commit_i,
-  input  logic       [   EPOCH_W-1:0]             commit_epoch_i,
-  input  logic                                    response_i,
-  input  logic                                    cal_want_i,
-  input  logic                                    trig_valid_i,
-  input  kt_tag_t                                 trig_tag_i,
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic                                        window_next_i,
+  input  logic                                        slot_next_i,
+  input  kt_ch_cfg_t                                  shadow_cfg_i,
+  input  logic                                        commit_i,
+  input  logic       [   EPOCH_W-1:0]                 commit_epoch_i,
+  input  logic                                        response_i,
+  input  logic                                        cal_want_i,
+  input  logic                                        trig_valid_i,
+  input  kt_tag_t                                     trig_tag_i,
   // every channel's own schedule, for channels that follow a partner
-  input  logic       [    NUM_CH-1:0]             sched_tick_i,
-  input  logic       [    NUM_CH-1:0]             sched_boundary_i,
+  input  logic       [    NUM_CH-1:0]                 sched_tick_i,
+  input  logic       [    NUM_CH-1:0]                 sched_boundary_i,
   input  logic       [    NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate_i,
-  input  logic       [    NUM_CH-1:0]             sched_span_i,
-  input  logic       [    NUM_CH-1:0]             sched_new_i,
-  input  logic       [    NUM_CH-1:0]             sched_stop_i,
-  output logic                                    sched_tick_o,
-  output logic                                    sched_boundary_o,
-  output logic       [GATE_IDX_W-1:0]             sched_gate_o,
-  output logic                                    sched_span_o,
-  output logic                                    sched_new_o,
-  output logic                                    sched_stop_o,
-  output logic                                    switch_o,
-  output logic                                    arm_o,
-  output logic                                    fall_o,
-  output logic                                    cal_o,
-  output logic                                    disarm_o,
-  output logic                                    cal_armed_o,
-  output logic                                    cal_abort_o,
-  output logic                                    tag_valid_o,
-  output kt_tag_t                                 tag_o
+  input  logic       [    NUM_CH-1:0]                 sched_span_i,
+  input  logic       [    NUM_CH-1:0]                 sched_new_i,
+  input  logic       [    NUM_CH-1:0]                 sched_stop_i,
+  output logic                                        sched_tick_o,
+  output logic                                        sched_boundary_o,
+  output logic       [GATE_IDX_W-1:0]                 sched_gate_o,
+  output logic                                        sched_span_o,
+  output logic                                        sched_new_o,
+  output logic                                        sched_stop_o,
+  output logic                                        switch_o,
+  output logic                                        arm_o,
+  output logic                                        fall_o,
+  output logic                                        cal_o,
+  output logic                                        disarm_o,
+  output logic                                        cal_armed_o,
+  output logic                                        cal_abort_o,
+  output logic                                        tag_valid_o,
+  output kt_tag_t                                     tag_o
 );
 
   localparam int unsigned REARM_W = $clog2(REARM_MIN);
@@ -166,28 +166,28 @@ module kt_timebase_ch
   kt_tag_t                         tag_d;
 
   // commit and switch decisions for the next cycle
-  assign want        = wait_q || commit_i;
-  assign want_epoch  = wait_q ? wait_epoch_q : commit_epoch_i;
-  assign new_follow  = shadow_cfg_i.enable && shadow_cfg_i.arm_source == ARM_PARTNER;
-  assign follow      = run_q && arm_source_q == ARM_PARTNER;
-  assign own_run     = run_q && arm_source_q == ARM_OWN;
+  assign want = wait_q || commit_i;
+  assign want_epoch = wait_q ? wait_epoch_q : commit_epoch_i;
+  assign new_follow = shadow_cfg_i.enable && shadow_cfg_i.arm_source == ARM_PARTNER;
+  assign follow = run_q && arm_source_q == ARM_PARTNER;
+  assign own_run = run_q && arm_source_q == ARM_OWN;
 
-  assign tick_next     = follow ? sched_tick_i[partner_q] : tick_next_q;
+  assign tick_next = follow ? sched_tick_i[partner_q] : tick_next_q;
   assign boundary_next = follow ? sched_boundary_i[partner_q] : boundary_next_q;
 
   // A follower joins on its new partner's first tick under the new settings, and a follower
   // whose partner stops switches to its own schedule in the partner's stop cycle.
-  assign start_now   = want && !run_q && !new_follow;
-  assign stop_now    = want && run_q && !shadow_cfg_i.enable;
-  assign join_now    = want && new_follow && sched_new_i[shadow_cfg_i.partner];
+  assign start_now = want && !run_q && !new_follow;
+  assign stop_now = want && run_q && !shadow_cfg_i.enable;
+  assign join_now = want && new_follow && sched_new_i[shadow_cfg_i.partner];
   assign orphan_now  = want && follow && shadow_cfg_i.enable && !new_follow &&
                        sched_stop_i[partner_q];
   assign switch_tick = want && run_q && shadow_cfg_i.enable && !new_follow &&
                        ((tick_next && boundary_next) || orphan_now);
-  assign token_now   = start_now || stop_now;
-  assign load_now    = start_now || stop_now || switch_tick || join_now;
+  assign token_now = start_now || stop_now;
+  assign load_now = start_now || stop_now || switch_tick || join_now;
 
-  assign tick_now      = tick_next || join_now || orphan_now;
+  assign tick_now = tick_next || join_now || orphan_now;
   assign tick_boundary = (tick_next && boundary_next) || join_now || orphan_now;
 
   // settings, epoch and commit bookkeeping
@@ -279,12 +279,12 @@ module kt_timebase_ch
   end
 
   // own schedule, for followers
-  assign sched_tick_o     = tick_next_q;
+  assign sched_tick_o = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
-  assign sched_gate_o     = gate_idx_d;
-  assign sched_span_o     = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o      = (switch_tick && !orphan_now) || (first_q && tick_next_q);
-  assign sched_stop_o     = stop_now;
+  assign sched_gate_o = gate_idx_d;
+  assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
+  assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
+  assign sched_stop_o = stop_now;
 
   assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
 
@@ -295,20 +295,20 @@ module kt_timebase_ch
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
   // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
   assign outstanding = outstanding_q && !response_i;
-  assign busy        = arm_q || outstanding;
-  assign slot_free   = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
-  assign sched_req   = (defer_q || tick_now) && !stop_now;
-  assign trig_go     = trig_req && slot_free && !stop_now;
+  assign busy = arm_q || outstanding;
+  assign slot_free = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
+  assign sched_req = (defer_q || tick_now) && !stop_now;
+  assign trig_go = trig_req && slot_free && !stop_now;
 
   // calibration arms
   assign cal_ok = !run_q || (mode_q != MODE_PULSE &&
                   !(arm_source_q == ARM_PARTNER && (mode_q == MODE_TI || mode_q == MODE_TOTAL)));
   assign cal_free = cal_want_i && cal_ok && slot_free && !trig_req && !tick_now && span_clear &&
                     !(want && new_follow);
-  assign cal_slot_go  = cal_free && slot_next_i && !defer_q;
+  assign cal_slot_go = cal_free && slot_next_i && !defer_q;
   assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
-  assign cal_go       = cal_slot_go || cal_defer_go;
-  assign arm_go       = sched_req && slot_free && !trig_req && !cal_defer_go;
+  assign cal_go = cal_slot_go || cal_defer_go;
+  assign arm_go = sched_req && slot_free && !trig_req && !cal_defer_go;
 
   always_comb begin
     defer_d          = defer_q;
@@ -486,26 +486,21 @@ module kt_timebase_ch
     end
   end
 
-  assign switch_o    = switch_q;
-  assign arm_o       = arm_q;
-  assign fall_o      = fall_q;
-  assign cal_o       = cal_q;
-  assign disarm_o    = disarm;
+  assign switch_o = switch_q;
+  assign arm_o = arm_q;
+  assign fall_o = fall_q;
+  assign cal_o = cal_q;
+  assign disarm_o = disarm;
   assign cal_armed_o = cal_q;
   // a stop token pushed while a calibration arm is outstanding abandons its run
   assign cal_abort_o = tag_valid_q && tag_q.kind == TAG_SWITCH && tag_q.stop && outstanding &&
                        last_cal_q;
   assign tag_valid_o = tag_valid_q;
-  assign tag_o       = tag_q;
+  assign tag_o = tag_q;
 
   // Holdoff is applied by kt_seq before it triggers an arm.
   logic unused_settings;
-  assign unused_settings = ^{
-    holdoff_q,
-    shadow_cfg_i.nominal,
-    shadow_cfg_i.block,
-    shadow_cfg_i.ftb
-  };
+  assign unused_settings = ^{holdoff_q, shadow_cfg_i.nominal, shadow_cfg_i.block, shadow_cfg_i.ftb};
 
 `ifndef SYNTHESIS
   logic commit_open_q;
