@@ -31,6 +31,7 @@ class tb_program;
   bit          expect_window;
   bit          expect_rearm;
   bit          expect_wrap;
+  int unsigned directed_joins;
 
   function new(tb_env env, bit expect_window, bit expect_rearm, bit expect_wrap);
     this.env           = env;
@@ -609,6 +610,34 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // A commit names every channel paired with a named one, as commit validation requires.
+  function logic [NUM_CH-1:0] close_mask(logic [NUM_CH-1:0] mask);
+    logic [NUM_CH-1:0] closed;
+    closed = mask;
+    for (int round = 0; round < NUM_CH; round++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (env.active[c].enable && env.active[c].arm_source == ARM_PARTNER) begin
+          if (closed[c] || closed[env.active[c].partner]) begin
+            closed[c]                     = 1'b1;
+            closed[env.active[c].partner] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CH; c++) if (closed[c] && env.locked[c]) return '0;
+    return closed;
+  endfunction
+
+  // own-schedule settings of a random commit, in a mode that may refuse calibration arms
+  function kt_ch_cfg_t random_cfg(int unsigned channel, tb_settings_item item);
+    kt_ch_cfg_t cfg;
+    kt_mode_e   modes[4] = '{MODE_RECIP, MODE_LSQ, MODE_PULSE, MODE_RAW};
+    cfg      = make_cfg(channel, item.enable, item.sample, item.gate, item.timeout, item.fall,
+                        1'($urandom_range(1, 0)));
+    cfg.mode = modes[$urandom_range(3, 0)];
+    return cfg;
+  endfunction
+
   task random_phase(int unsigned commits);
     tb_settings_item   item;
     logic [NUM_CH-1:0] mask;
@@ -633,14 +662,31 @@ class tb_program;
       for (int c = 0; c < NUM_CH; c++) begin
         if (!env.locked[c] && $urandom_range(1, 0) == 1) mask[c] = 1'b1;
       end
+      mask = close_mask(mask);
       if (mask == '0) continue;
       for (int c = 0; c < NUM_CH; c++) begin
         if (mask[c]) begin
           void'(item.randomize());
-          env.set_shadow(c, make_cfg(c, item.enable, item.sample, item.gate, item.timeout,
-                                     item.fall));
+          env.set_shadow(c, random_cfg(c, item));
           env.set_signal(c, signal_e'(item.signal), longint'(item.sample));
         end
+      end
+      // now and then two of the named channels form a pair
+      if ($countones(mask) >= 2 && $urandom_range(1, 0) == 0) begin
+        int unsigned primary;
+        int unsigned follower;
+        kt_ch_cfg_t  cfg;
+        do primary = $urandom_range(NUM_CH - 1, 0); while (!mask[primary]);
+        do follower = $urandom_range(NUM_CH - 1, 0); while (!mask[follower] || follower == primary);
+        cfg        = env.shadow[primary];
+        cfg.enable = 1;
+        env.set_shadow(primary, cfg);
+        cfg            = env.shadow[follower];
+        cfg.enable     = 1;
+        cfg.arm_source = ARM_PARTNER;
+        cfg.partner    = CH_W'(primary);
+        cfg.mode       = kt_mode_e'($urandom_range(5, 2));
+        env.set_shadow(follower, cfg);
       end
       w      = later(env.now() + 2 + longint'($urandom_range(3, 0)), last_w + 2);
       last_w = w;
@@ -715,6 +761,7 @@ class tb_program;
     expect_that(t.trig_ahead > 0, "no triggered arm ahead of a deferred tick");
     expect_that(t.joins > 0, "no channel joined a partner");
     expect_that(t.orphans > 0, "no channel switched off a stopped partner");
+    expect_that(t.joins > directed_joins, "no join under the random commits");
   endfunction
 
   task main(int unsigned commits);
@@ -724,6 +771,7 @@ class tb_program;
     cal_stop_outstanding();
     trigger_cases();
     pair_cases();
+    directed_joins = env.tally.joins;
     random_phase(commits);
     drain();
     require_cases();
