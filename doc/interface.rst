@@ -316,7 +316,8 @@ boundary flag, edge and stream bit all come from the trigger (DR-5), and
 calibration arm. When a trigger and a deferred tick wait together, the
 trigger's arm goes first and the tick stays deferred, merging later ticks as
 usual. kt_seq sends at most one trigger per channel until its arm has gone
-out, and a stop drops a waiting trigger. The modes use them as follows:
+out. A stop drops a waiting trigger, and a trigger for a channel that is not
+running is ignored. The modes use them as follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
   before A's stamp plus the holdoff.
