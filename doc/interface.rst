@@ -312,8 +312,9 @@ and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
 in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
 set to measurement and the stop flag clear. Epoch, switch flag, gate index,
 boundary flag, edge and stream bit all come from the trigger (DR-5), and
-``fe_fall_o`` follows the tag's edge. A trigger never waits for a
-calibration arm. When a trigger and a deferred tick wait together, the
+``fe_fall_o`` follows the tag's edge. A channel that takes triggers gets no
+calibration arms while it runs (below), so a trigger never waits for one.
+When a trigger and a deferred tick wait together, the
 trigger's arm goes first and the tick stays deferred, merging later ticks as
 usual. kt_seq sends at most one trigger per channel until its arm has gone
 out. A stop drops a waiting trigger, and a trigger for a channel that is not
@@ -351,10 +352,10 @@ Calibration arms
 One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
 sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
 tag has kind calibration and the channel's epoch, with gate index zero and
-every flag and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
-macro then returns the capture only when its sample cycle is a + 2, the first
-sample cycle that an arm in cycle a can have, and an empty response
-otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
+every flag and the stream bit clear. An arm in cycle a is disarmed in cycle
+a + 1. The macro then returns the capture only when its sample cycle is
+a + 2, the first sample cycle that an arm in cycle a can have, and an empty
+response otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
 the channel is free again from cycle a + 4 + FE_LATENCY. We call cycles a to
 a + 3 + FE_LATENCY the arm's *span*. ``cal_armed[c]`` is high in cycle a.
 
@@ -379,8 +380,9 @@ is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
 conditions above hold for cycle f (the deferred tick aside, and f need not
 be a slot), the deferred tick is neither a boundary nor a switch, and the
-channel's previous arm was not a calibration arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
-exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
+channel's previous arm was not a calibration arm. The deferred arm then goes
+out in f + 4 + FE_LATENCY, exactly FE_LATENCY + 4 cycles late, and no other
+tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
