@@ -99,6 +99,7 @@ package kt_ref_pkg;
 
   // modes
   localparam int MODE_RECIP = 0;
+  localparam int MODE_LSQ = 1;
   localparam int MODE_RATIO = 2;
   localparam int MODE_TI = 3;
   localparam int MODE_PULSE = 4;
@@ -238,9 +239,12 @@ package kt_ref_pkg;
     longint unsigned timeout;
     kt_ref_commit commit;
     bit stop_follows;
+    bit cal;
+    bit stream;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
+      if (cal) return $sformatf("calibration arm in cycle %0d", arm_cycle);
       return $sformatf("arm in cycle %0d (%s%s%s edge, epoch %0d, gate %0d)", arm_cycle,
                        boundary ? "boundary, " : "", epoch_switch ? "switch, " : "",
                        fall ? "falling" : "rising", epoch, gate);
@@ -257,6 +261,8 @@ package kt_ref_pkg;
     bit [31:0] gate;
     longint unsigned cycle;
   } stamp_t;
+
+  typedef bit [31:0] words_t[16];
 
   // a predicted gate result
   class kt_ref_result;
@@ -275,6 +281,12 @@ package kt_ref_pkg;
   endclass
 
   typedef class kt_ref_model;
+
+  `include "kt_ref_lsq.svh"
+  `include "kt_ref_calib.svh"
+  `include "kt_ref_stream.svh"
+  `include "kt_ref_modes.svh"
+  `include "kt_ref_stats.svh"
 
   // Per-channel schedule, capture and gate sequencer. The schedule is stepped
   // only through the cycles in which something can happen, and each step
@@ -307,6 +319,10 @@ package kt_ref_pkg;
     longint unsigned last_response;
     kt_ref_tag outstanding;
     bit timeout_done;
+    bit last_arm_cal;
+    longint unsigned deferred_tick;
+    longint unsigned token_cycle;
+    bit spacing_carry;
 
     // expected outputs
     bit arm_expected;
@@ -324,12 +340,14 @@ package kt_ref_pkg;
     longint unsigned last_nonempty;
 
     // sequencer
+    bit [63:0] switch_ts;
     ch_regs_t seq_regs;
     bit [31:0] seq_epoch;
     bit [31:0] seq_ftb;
     bit gate_open;
     stamp_t open_stamp;
     stamp_t last_stamp;
+    stamp_t gate_stamps[$];
     int unsigned samples;
     bit gate_spacing;
     bit gate_gap;
@@ -363,6 +381,9 @@ package kt_ref_pkg;
       response_seen = 1'b1;
       outstanding = null;
       timeout_done = 1'b0;
+      last_arm_cal = 1'b0;
+      token_cycle = NEVER;
+      spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
       disarm_cycles.delete();
@@ -406,7 +427,43 @@ package kt_ref_pkg;
       if (outstanding != null && !response_seen && !timeout_done)
         cycle = min_cycle(cycle, last_arm + outstanding.timeout);
       if (deferred) cycle = min_cycle(cycle, next_free(stepped + 1));
+      if (model.calib.collecting(index)) cycle = min_cycle(cycle, (stepped + 8) & ~64'd7);
       return cycle;
+    endfunction
+
+    // Channel may take a calibration arm in slot a: cal_want in a - 1, free,
+    // no token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and
+    // a mode without triggered arms.
+    function bit cal_slot(longint unsigned cycle);
+      int mode = cfg_mode(active);
+      if ((cycle % COARSE_MOD) % 8 != 0 || !model.calib.want(index, cycle - 1)) return 1'b0;
+      if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
+      if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
+      if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // a calibration arm in cycle a, disarmed in a + 1
+    function void cal_arm(longint unsigned cycle);
+      kt_ref_tag tag = new();
+      tag.cal = 1'b1;
+      tag.arm_cycle = cycle;
+      tag.epoch = epoch;
+      tag.gate = gate_index;
+      tag.timeout = NEVER >> 8;
+      armed_ever = 1'b1;
+      last_arm = cycle;
+      last_arm_cal = 1'b1;
+      response_seen = 1'b0;
+      timeout_done = 1'b1;
+      outstanding = tag;
+      tags.push_back(tag);
+      arm_expected = 1'b1;
+      arm_cycle = cycle;
+      arm_tag = tag;
+      arm_seen = 1'b0;
+      expect_disarm(cycle + 1, 1'b0);
+      model.calib.note_arm(index);
     endfunction
 
     function void expect_disarm(longint unsigned cycle, bit maybe);
@@ -450,6 +507,8 @@ package kt_ref_pkg;
       tag.epoch = commit.epoch;
       tag.commit = commit;
       tag.arm_cycle = cycle;
+      tag.stream = cfg_stream(commit.settings[index]);
+      token_cycle = cycle;
       if (stop && outstanding != null && !response_seen) outstanding.stop_follows = 1'b1;
       tags.push_back(tag);
       if (tags.size() == 1) pop_tokens(cycle);
@@ -465,7 +524,10 @@ package kt_ref_pkg;
         if (!cfg_enable(pending.settings[index])) begin
           bit was_running = running;
           pending_acted = 1'b1;
-          if (running && outstanding != null && !response_seen)
+          model.calib.channel_stopped(index, cycle, outstanding != null && outstanding.cal && !response_seen);
+          if (outstanding != null && outstanding.cal) begin
+            // disarmed in a + 1 already
+          end else if (running && outstanding != null && !response_seen)
             expect_disarm(cycle, 1'b0);
           else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
@@ -520,6 +582,7 @@ package kt_ref_pkg;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
         if (!deferred) begin
+          deferred_tick = cycle;
           deferred = 1'b1;
           deferred_boundary = 1'b0;
           deferred_switch = 1'b0;
@@ -529,8 +592,17 @@ package kt_ref_pkg;
         deferred_gate = gate_index;
       end
 
+      // A calibration arm goes first in the first cycle a deferred tick could
+      // arm, when that tick opens no gate and the previous arm measured.
+      if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
+          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_slot(cycle)) begin
+        cal_arm(cycle);
+      end else if (!deferred && cal_slot(cycle)) begin
+        cal_arm(cycle);
+      end
+
       // arm
-      if (deferred && free_at(cycle)) begin
+      if (deferred && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
         kt_ref_tag tag = new();
         tag.boundary = deferred_boundary;
         tag.epoch_switch = deferred_switch;
@@ -540,9 +612,11 @@ package kt_ref_pkg;
         tag.gate = deferred_gate;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
+        tag.stream = cfg_stream(active);
         deferred = 1'b0;
         armed_ever = 1'b1;
         last_arm = cycle;
+        last_arm_cal = 1'b0;
         response_seen = 1'b0;
         timeout_done = 1'b0;
         outstanding = tag;
@@ -553,20 +627,6 @@ package kt_ref_pkg;
         arm_seen = 1'b0;
       end
       stepped = cycle;
-    endfunction
-
-    // Predict every cycle up to and including this one, and report the
-    // expected arms and disarms of earlier cycles that never came.
-    function void predict_through(longint unsigned cycle);
-      longint unsigned next;
-      check_missing(cycle);
-      forever begin
-        next = next_step();
-        if (next == NEVER || next > cycle) break;
-        if (next <= stepped) next = stepped + 1;
-        step(next);
-        check_missing(cycle);
-      end
     endfunction
 
     function void check_missing(longint unsigned cycle);
@@ -597,9 +657,9 @@ package kt_ref_pkg;
       end
       arm_seen = 1'b1;
       model.count_check();
-      if (fall !== arm_tag.fall || cal !== 1'b0)
-        model.fail($sformatf("ch%0d: %s: expected fall %0d cal 0, seen fall %0d cal %0d", index,
-                             arm_tag.describe(), arm_tag.fall, fall, cal));
+      if (fall !== arm_tag.fall || cal !== arm_tag.cal)
+        model.fail($sformatf("ch%0d: %s: expected fall %0d cal %0d, seen fall %0d cal %0d", index,
+                             arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
     function void observe_disarm(longint unsigned cycle);
@@ -636,9 +696,24 @@ package kt_ref_pkg;
       response_seen = 1'b1;
       last_response = cycle;
 
-      if (empty) begin
+      if (tag.cal) begin
+        if (cycle != tag.arm_cycle + 2 + longint'(model.fe_latency))
+          model.fail($sformatf("ch%0d: response to the %s in cycle %0d, expected in cycle %0d", index,
+                               tag.describe(), cycle, tag.arm_cycle + 2 + longint'(model.fe_latency)));
+        model.calib.response(index, cycle, empty, taps);
+        if (!empty) begin
+          binary = gray_to_binary32(gray);
+          if (!have_count) count = {model.count_top_preset[15:0], binary};
+          else count = last_count + {16'h0, binary - last_count[31:0]};
+          spacing_carry |= have_count && cycle - last_nonempty > model.spacing_cycles;
+          have_count = 1'b1;
+          last_count = count;
+          last_nonempty = cycle;
+        end
+      end else if (empty) begin
         empty_record(tag, cycle);
       end else begin
+        bit [16:0] fine;
         code = popcount256(taps);
         binary = gray_to_binary32(gray);
         if (!have_count) count = {model.count_top_preset[15:0], binary};
@@ -646,15 +721,15 @@ package kt_ref_pkg;
           bit [31:0] advance_by = binary - last_count[31:0];
           count = last_count + {16'h0, advance_by};
         end
-        stamp.spacing = have_count && cycle - last_nonempty > model.spacing_cycles;
+        stamp.spacing = (have_count && cycle - last_nonempty > model.spacing_cycles) || spacing_carry;
+        spacing_carry = 1'b0;
         have_count = 1'b1;
         last_count = count;
         last_nonempty = cycle;
         stamp.count = count;
-        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) -
-                   64'(code * NOMINAL_STEP > FULL_PERIOD ? FULL_PERIOD : code * NOMINAL_STEP);
-        stamp.clamp = code * NOMINAL_STEP >= FULL_PERIOD;
-        stamp.uncal = 1'b1;
+        model.calib.lookup(index, code, cycle, fine, stamp.uncal, stamp.clamp);
+        stamp.ts = (((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16) - 64'(fine);
+        model.calib.note_stamp(index, cycle, code, stamp.ts, stamp.uncal, stamp.clamp);
         stamp.gate = tag.gate;
         stamp.cycle = cycle;
         stamp_record(tag, stamp);
@@ -674,6 +749,8 @@ package kt_ref_pkg;
       gate_open = 1'b1;
       open_stamp = stamp;
       last_stamp = stamp;
+      gate_stamps.delete();
+      gate_stamps.push_back(stamp);
       samples = 1;
       gate_spacing = 1'b0;
       gate_gap = gap;
@@ -681,6 +758,7 @@ package kt_ref_pkg;
 
     function void join_gate(stamp_t stamp);
       last_stamp = stamp;
+      gate_stamps.push_back(stamp);
       samples++;
       gate_spacing |= stamp.spacing;
     endfunction
@@ -693,8 +771,7 @@ package kt_ref_pkg;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
       flags[F_SPACING] = gate_spacing;
-      model.predict_result(index, seq_regs, seq_epoch, seq_ftb, open_stamp, last_stamp, samples,
-                           flags, cycle, origin);
+      model.predict_result(index, seq_regs, seq_epoch, seq_ftb, gate_stamps, flags, cycle, origin);
       gate_open = 1'b0;
     endfunction
 
@@ -706,6 +783,10 @@ package kt_ref_pkg;
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
+      switch_ts = stamp.ts;
+      if (tag.stream)
+        model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
+                           tag.epoch, stamp.cycle);
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
         if (gate_open && edge_change) begin
@@ -735,6 +816,10 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
+      switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
+      if (tag.stream)
+        model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
+                            !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -748,6 +833,7 @@ package kt_ref_pkg;
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit);
@@ -755,6 +841,7 @@ package kt_ref_pkg;
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
+      model.stream.marker(index, switch_ts, tag.commit.epoch, !cfg_enable(tag.commit.settings[index]), cycle);
       tag.commit.marker_known(index, cycle, cycle + RECORD_LATENCY_MAX);
       model.add_check_window(tag.commit.done.lo, tag.commit.done.hi);
     endfunction
@@ -788,6 +875,9 @@ package kt_ref_pkg;
     longint unsigned window_end;
 
     kt_ref_channel channels[NUM_CH];
+    kt_ref_calib calib;
+    kt_ref_stream stream;
+    kt_ref_stats stats[NUM_CH];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -835,8 +925,11 @@ package kt_ref_pkg;
       errors_printed = 0;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
+      calib = new(this);
+      stream = new();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
+        stats[ch] = new(ch);
         expect_all[ch] = 1'b0;
       end
       in_reset = 1'b1;
@@ -871,7 +964,9 @@ package kt_ref_pkg;
         global_active_old[i] = GLOBAL_RESET[i];
       end
       global_active_from = 0;
+      stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        stats[ch].clear();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -902,6 +997,7 @@ package kt_ref_pkg;
       irq_change_level.push_back(1'b0);
       irq_checks.delete();
       job_hi = 0;
+      if (calib != null) calib.clear(cycle);
     endfunction
 
     // reset
@@ -921,8 +1017,37 @@ package kt_ref_pkg;
     function void advance(longint unsigned cycle);
       if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
       now = cycle;
-      for (int ch = 0; ch < NUM_CH; ch++) channels[ch].predict_through(cycle);
+      predict_through(cycle);
       run_irq_checks(cycle);
+    endfunction
+
+    // Predict every cycle up to and including this one, the channels and the
+    // calibration engine in cycle order, and report the expected arms and
+    // disarms of earlier cycles that never came. In one cycle the engine acts
+    // first, because it reads only what earlier cycles set.
+    function void predict_through(longint unsigned cycle);
+      for (int ch = 0; ch < NUM_CH; ch++) channels[ch].check_missing(cycle);
+      forever begin
+        longint unsigned next = NEVER;
+        longint unsigned engine;
+        int who = -1;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          longint unsigned step_at = channels[ch].next_step();
+          if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
+          if (step_at < next) begin
+            next = step_at;
+            who = ch;
+          end
+        end
+        engine = calib.next_event(next);
+        if (engine != NEVER && engine <= next && engine <= cycle) begin
+          calib.step(engine, next);
+          continue;
+        end
+        if (next == NEVER || next > cycle) break;
+        channels[who].step(next);
+        channels[who].check_missing(cycle);
+      end
     endfunction
 
     // settings the schedule switched to, readable from the given cycle
@@ -991,7 +1116,8 @@ package kt_ref_pkg;
         foreach (list[i]) sets.push_back(list[i].written);
       end else if (b >= ST_NO_SIGNAL && b < ST_NO_SIGNAL + NUM_CH) begin
         sets = channels[b-ST_NO_SIGNAL].no_signal_sets;
-      end
+      end else if (b == ST_CAL_DONE) sets = calib.done_sets;
+      else if (b == ST_CAL_FAIL) sets = calib.fail_sets;
     endfunction
 
     // the interrupt line in a cycle: 1, 0, or 2 for either
@@ -1087,10 +1213,32 @@ package kt_ref_pkg;
     endfunction
 
     // results
-    function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb,
-                                 stamp_t open_stamp, stamp_t close_stamp, int unsigned samples,
+    function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
+
+      result.channel = ch;
+      result.index = channels[ch].results.size();
+      result.origin = origin;
+      gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
+      stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16], longint'({result.words[9], result.words[8]}),
+                     int'(regs[S_BLOCK]));
+
+      // one job ahead of another in the arithmetic queue delays it
+      job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
+      result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
+      if (result.index > 0)
+        result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
+      channels[ch].results.push_back(result);
+      add_check_window(result.written.lo, result.written.hi);
+    endfunction
+
+    // the 16 words of a gate result from its stamps, first to last
+    function void gate_words(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
+                             bit [15:0] flags, output words_t words);
+      stamp_t open_stamp = stamps[0];
+      stamp_t close_stamp = stamps[$];
+      int unsigned samples = stamps.size();
       bit [63:0] value0 = 0;
       bit [63:0] value1 = 0;
       bit [63:0] deviation = 0;
@@ -1102,8 +1250,24 @@ package kt_ref_pkg;
       wide_t magnitude;
       bit negative;
 
+      flags[F_UNCAL] = open_stamp.uncal || close_stamp.uncal;
+      flags[F_CLAMP] = open_stamp.clamp || close_stamp.clamp;
       if (samples < 2) begin
         flags[F_NO_DATA] = 1'b1;
+      end else if (cfg_mode(regs) == MODE_LSQ) begin
+        kt_ref_lsq sums = new();
+        lsq_result_t fit;
+        sums.open(open_stamp.count, open_stamp.ts);
+        for (int i = 1; i < stamps.size(); i++) sums.add(stamps[i].count, stamps[i].ts);
+        fit = sums.result(ftb, cfg_nominal(regs));
+        if (fit.degenerate)
+          fail($sformatf("ch%0d: regression gate of %0d stamps with a negative Dxt", ch, samples));
+        delta_count = close_stamp.count - open_stamp.count;
+        value0 = fit.value0;
+        value1 = fit.value1;
+        deviation = fit.deviation;
+        delta_time = fit.residual;
+        flags[F_SATURATED] = fit.saturated;
       end else begin
         delta_count = close_stamp.count - open_stamp.count;
         delta_time = close_stamp.ts - open_stamp.ts;
@@ -1121,27 +1285,16 @@ package kt_ref_pkg;
         flags[F_SATURATED] = saturated;
       end
 
-      result.channel = ch;
-      result.index = channels[ch].results.size();
-      result.origin = origin;
-      result.words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
-      result.words[1] = epoch;
-      result.words[2] = open_stamp.gate;
-      result.words[3] = samples;
-      {result.words[5], result.words[4]} = value0;
-      {result.words[7], result.words[6]} = value1;
-      {result.words[9], result.words[8]} = deviation;
-      {result.words[11], result.words[10]} = 64'(delta_count);
-      {result.words[13], result.words[12]} = delta_time;
-      {result.words[15], result.words[14]} = open_stamp.ts;
-
-      // one job ahead of another in the arithmetic queue delays it
-      job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
-      result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
-      if (result.index > 0)
-        result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
-      channels[ch].results.push_back(result);
-      add_check_window(result.written.lo, result.written.hi);
+      words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
+      words[1] = epoch;
+      words[2] = open_stamp.gate;
+      words[3] = samples;
+      {words[5], words[4]} = value0;
+      {words[7], words[6]} = value1;
+      {words[9], words[8]} = deviation;
+      {words[11], words[10]} = 64'(delta_count);
+      {words[13], words[12]} = delta_time;
+      {words[15], words[14]} = open_stamp.ts;
     endfunction
 
     // Keep the window writes of a channel in order after one of them was pinned.
@@ -1165,6 +1318,7 @@ package kt_ref_pkg;
       if (j < 0) return 32'h0;
       return channels[ch].results[j].words[word];
     endfunction
+
 
     function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
       int kept[$];
@@ -1357,6 +1511,7 @@ package kt_ref_pkg;
         global_active_old = global_active;
         global_active = global_shadow;
         global_active_from = cycle + 1;
+        calib.globals_committed(cycle);
       end
       commits.push_back(commit);
       commit_done_sets.push_back(commit.done);
@@ -1495,7 +1650,10 @@ package kt_ref_pkg;
         compare32($sformatf("global shadow %h", addr), data, global_shadow[index]);
       else if (is_global_setting(addr, A_GLOBAL_ACTIVE, index))
         compare32($sformatf("global active %h", addr), data, global_read_active(index, cycle));
-      else if (addr >= 12'h0C0 && addr <= A_CAL_STATUS) begin
+      else if (addr == A_CAL_STATUS) calib.read_status(cycle, data);
+      else if (addr >= 12'h0C0 && addr < A_CAL_STATUS && stream.live) begin
+        count_check();
+      end else if (addr >= 12'h0C0 && addr < A_CAL_STATUS) begin
         compare32($sformatf("ring or calibration register %h", addr), data, 0);
       end else if (decode_channel(addr, ch, offset)) begin
         if (offset < 8'h20)
@@ -1574,6 +1732,7 @@ package kt_ref_pkg;
       for (int b = 0; b < 32; b++) begin
         int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
         checks++;
+        if (stream.live && b >= ST_STREAM_WM && b <= ST_DMA_ERR) continue;
         if (expected == 2) begin
           pin_status(b, cycle, data[b]);
         end else if (data[b] != expected[0]) begin
