@@ -434,6 +434,43 @@ class tb_program;
     wait_idle(1);
   endtask
 
+  // A stopped channel calibrates, and a start that reaches it after a calibration arm has its
+  // first tick deferred to the end of that arm's span.
+  task cal_start_deferred();
+    longint  a;
+    longint  from;
+    longint  limit;
+    kt_tag_t tag;
+
+    wait_idle(3);
+    env.set_shadow(3, make_cfg(3, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1000);
+    epoch++;
+    wait_idle(3);
+    from = env.now();
+    env.cal_want[3] = 1;
+    limit = from + 2000;
+    while (env.first_cal(3, from) == NEVER && env.now() < limit) env.wait_cycles(1);
+    a = env.first_cal(3, from);
+    expect_that(a == env.now(), "no calibration arm on stopped channel 3");
+    env.set_shadow(3, make_cfg(3, 1, 96, 10, 2000, 0));
+    env.set_signal(3, SIGNAL_FAST, 96);
+    env.commit_at(a, 4'b1000);
+    epoch++;
+    env.cal_want[3] = 0;
+    env.wait_cycles(40);
+    expect_that(env.first_switch(3, a) == a + 2, "start not in w + 2");
+    tag = env.arm_tag(3, a + 4 + latency);
+    expect_that(env.first_arm(3, a + 1) == a + 4 + latency && tag.kind == TAG_MEAS &&
+                tag.boundary && tag.gate == 0 && tag.epoch == epoch,
+                $sformatf("first arm after the start in %0d, expected %0d, tag %s",
+                          env.first_arm(3, a + 1), a + 4 + latency, tag_text(tag)));
+    env.set_shadow(3, make_cfg(3, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1000);
+    epoch++;
+    wait_idle(3);
+  endtask
+
   // Triggered arms take their tag from the trigger, go out as soon as the channel is free,
   // and go ahead of a deferred tick.
   task trigger_cases();
@@ -769,6 +806,7 @@ class tb_program;
     cal_four_at_96();
     cal_never_idle();
     cal_stop_outstanding();
+    cal_start_deferred();
     trigger_cases();
     pair_cases();
     directed_joins = env.tally.joins;
