@@ -1,6 +1,8 @@
 // Korat-TIC core: four timestamping channels, register bank and result arithmetic.
 // The macros' responses run through capture, fine lookup and the per-channel
 // sequencer into the final arithmetic, whose results land in the register bank.
+// The stamps are also merged by time into the record stream, which the ring writer sends to
+// host memory together with the results.
 module kt_top
   import kt_pkg::*;
 #(
