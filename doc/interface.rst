@@ -1406,8 +1406,9 @@ bytes).
 
 Each ring has a FIFO in SRAM in front of it. The stream FIFO holds 256
 records. The result FIFO holds 64 results, and because a result arrives
-whole in one cycle but enters the SRAM a quarter per cycle, up to four
-results wait in an input stage in front of it. For the result ring, *full*
+whole in one cycle but enters the SRAM a quarter per cycle, up to eight
+results wait in an input stage in front of it. A burst of up to ten results
+in consecutive cycles therefore fits when the FIFO has room. For the result ring, *full*
 means that this input stage is full.
 
 Records are lost at the FIFO input only. A record that finds its ring's FIFO

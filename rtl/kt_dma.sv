@@ -44,7 +44,7 @@ module kt_dma
 
   localparam int unsigned RINGS = 2;
   localparam int unsigned STREAM_DEPTH = 256;
-  localparam int unsigned RESULT_STAGE = 4;
+  localparam int unsigned RESULT_STAGE = 8;
   localparam int unsigned RESULT_DEPTH = 256;
   localparam int unsigned ENTRY_W = 128;
   localparam int unsigned STREAM_W = $bits(kt_srec_t);

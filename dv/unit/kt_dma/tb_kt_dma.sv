@@ -292,6 +292,7 @@ module tb_kt_dma;
   int unsigned       error_skipped[RINGS];
   int                stream_chance_ppm;
   int                result_chance_ppm;
+  int                result_burst;
   bit                traffic;
   bit                host_paused;
   int                tail_chance;
@@ -404,7 +405,8 @@ module tb_kt_dma;
         expected[0].push_back(RESULT_W'(stream_rec));
         sent[0]++;
       end
-      result_valid = traffic && $urandom_range(999_999) < result_chance_ppm;
+      result_valid = (traffic && $urandom_range(999_999) < result_chance_ppm) || result_burst != 0;
+      if (result_burst != 0) result_burst--;
       result = kt_result_t'({16{$urandom}});
       result.header.kind = kt_result_type_e'($urandom_range(2, 1));
       if (result_valid && global_cfg.dma_ctrl[1]) begin
@@ -556,6 +558,7 @@ module tb_kt_dma;
     response_delay_max = 20;
     stream_valid = 1'b0;
     result_valid = 1'b0;
+    result_burst = 0;
     stream_rec = '0;
     result = '0;
     ring_tail = '0;
@@ -588,6 +591,14 @@ module tb_kt_dma;
     result_chance_ppm = 10_000;
     traffic = 1'b1;
     repeat (20000) @(posedge clk);
+
+    // ten results in consecutive cycles fit the result FIFO's input stage
+    drain();
+    lost_mark = ring_regs[1].lost;
+    result_burst = 10;
+    repeat (2000) @(posedge clk);
+    check(ring_regs[1].lost == lost_mark,
+          $sformatf("%0d of a burst of ten results lost", ring_regs[1].lost - lost_mark));
 
     // the streaming budget: four channels at 1 MS/s and results at the arithmetic budget, memory
     // taking one beat in four with stalls up to 5 us, and no record may be lost
