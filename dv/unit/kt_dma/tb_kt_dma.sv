@@ -108,7 +108,6 @@ module tb_kt_dma;
     end
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // memory
 
   bit [7:0]    memory[bit [31:0]];
@@ -280,7 +279,6 @@ module tb_kt_dma;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // records sent and the host
 
   bit [RESULT_W-1:0] expected[RINGS][$];
@@ -477,7 +475,6 @@ module tb_kt_dma;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // scenarios
 
   task automatic configure(int ring, bit [31:0] base, int size, bit enable);
