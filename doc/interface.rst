@@ -350,8 +350,8 @@ Calibration arms
 
 One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
 sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
-tag has kind calibration, the channel's epoch and gate index, and every flag
-and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
+tag has kind calibration and the channel's epoch, with gate index zero and
+every flag and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
 macro then returns the capture only when its sample cycle is a + 2, the first
 sample cycle that an arm in cycle a can have, and an empty response
 otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
@@ -363,7 +363,10 @@ calibration arm in slot a when all of these hold:
 
 * ``cal_want[c]`` is high in cycle a - 1;
 * the channel is free in cycle a, with no deferred tick, no token pushed in
-  cycle a and no trigger waiting;
+  cycle a and no trigger waiting (a trigger in cycle a - 1 counts as
+  waiting);
+* no commit that makes the channel follow a partner has reached it and is
+  waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * the channel does not take triggered arms while it runs: it is not in pulse
@@ -374,17 +377,20 @@ So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
 is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
-conditions above hold for cycle f (the deferred tick aside), the deferred
-tick is neither a boundary nor a switch, and the channel's previous arm was
-a measurement arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
+conditions above hold for cycle f (the deferred tick aside, and f need not
+be a slot), the deferred tick is neither a boundary nor a switch, and the
+channel's previous arm was not a calibration arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
 exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
-Boundary arms and triggered arms never wait for a calibration arm. The first
-tick after a start can fall in the span of a calibration arm on a stopped
-channel, and is then deferred like any tick of a channel that is not free.
+Boundary arms and triggered arms never wait for a calibration arm, with one
+exception. A commit can reach a channel after a calibration arm has gone out,
+and then the first tick after a start, a join or the switch of a channel
+whose partner stops can fall in that arm's span. Such a tick is deferred
+like any tick of a channel that is not free.
 
-A stop that switches in cycle w + 2 while a calibration arm is outstanding
-pulses ``cal_abort[c]`` in w + 2, and kt_calib abandons the run without a
-swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
+A stop token pushed while a calibration arm is outstanding (the stop of a
+running channel, or a commit that leaves a stopped channel off) pulses
+``cal_abort[c]`` in that cycle, w + 2, and kt_calib abandons the run without
+a swap (DR-7). The arm has already been disarmed in a + 1, or is disarmed in
 w + 2 when that is the same cycle, so the stop drives no second disarm. Its
 stop token follows the calibration response, which comes with ``cal_hit``
 low, and the stop completes as usual.
@@ -403,7 +409,9 @@ Register map
 
 APB4 accesses are 32-bit words. As APB requires, the host holds PADDR from
 the setup phase through the access phase; the block decodes the address
-registered in the setup phase. Every access completes with no wait states,
+registered in the setup phase. PREADY, PSLVERR and PRDATA are driven from
+flops and the block's own state, so no input port reaches them in the same
+cycle. Every access completes with no wait states,
 except a write to COMMIT, which completes after exactly four wait states
 while the settings are validated (a COMMIT write held through a reset counts
 its four wait states again from the end of reset). PSLVERR is driven only in
@@ -448,7 +456,7 @@ Shadow (active)  Name          Reset        Meaning
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
-0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in hits
+0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
 0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
@@ -459,7 +467,7 @@ Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
 
 Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built, CAL_STATUS until the calibration engine is built):
+is built):
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -499,13 +507,16 @@ Offset (active)    Name            Reset             Meaning
                                                      commit pending
 0x80 .. 0xBC       RESULT          0                 latest result window, 16 words
 0xC0 .. 0xFC       STATS           0                 latest statistics window, 16 words
-                                                     (reads 0, *not built yet*)
 =================  ==============  ================  =============================================
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
-4 pulse width and duty, 5 gated totalize, 6 raw streaming. Only mode 0 is
-built; a commit that enables a channel in another mode, or with the partner as
-its arm source, is refused.
+4 pulse width and duty, 5 gated totalize, 6 raw streaming. Modes 0 and 1 are
+accepted. A commit that enables a channel in another mode, or with the
+partner as its arm source, is refused.
+
+A result record whose header type is 1 (gate) is written to its channel's
+RESULT window and sets RESULT[c]. One of type 2 (statistics) is written to
+the STATS window and sets STATS[c].
 
 Reading word 0 of a window (offset 0x80 or 0xC0) copies all 16 words into
 that window's read buffer and returns word 0; reads of words 1 to 15 return
@@ -523,8 +534,8 @@ Bit    Name              Set when
 0      COMMIT_DONE       a commit completes
 7:4    RESULT[c]         channel c's result window is written
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
-12     CAL_DONE          a calibration run swapped in a new table (*not built yet*)
-13     CAL_FAIL          a run failed its checks or timed out (*not built yet*)
+12     CAL_DONE          a calibration run swapped in a new table
+13     CAL_FAIL          a calibration run failed its checks or timed out
 16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
 17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
 18     STREAM_OVF        a stream record was dropped (*not built yet*)
@@ -563,7 +574,7 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in a mode that is not built, or with
+3     MODE      a named channel is enabled in a mode other than 0 and 1, or with
                 the partner as its arm source (cross-channel arming is not built)
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
@@ -949,44 +960,36 @@ Other gate modes
 
 These modes report a deviation of 0.
 
-Time interval A to B (mode 3). A and B are both armed on A's tick. The first
-B stamp at or after ts_A + holdoff * 2^16 pairs with A, and B is re-armed
-after each B capture that lands before that. Where B's event count shows
-that B edges were skipped across that window (B faster than one edge per
-re-arm time, about 7 cycles), the measurement is ambiguous: it is left out,
-counted, and the result is flagged ambiguous. kt_lsq sums the measured
-intervals d = ts_B - ts_A (in T/65536) as samples with x = 0 and t = d, so N
-is the number of measurements used, St their sum and Stt the sum of their
-squares (Sx, Sxx and Sxt are zero). Then
+Time interval A to B (mode 3). kt_lsq sums the intervals d = ts_B - ts_A
+(in T/65536) that were used as samples with x = 0 and t = d, after the zero
+placeholder sample of the gate's opening stamp. So M = N - 1 intervals were
+used, St is their sum and Stt the sum of their squares, and Sx, Sxx and Sxt
+are zero. Then
 
-* value0 = St / (N * F * 2^16), the mean interval in seconds;
-* value1 = sqrt((N Stt - St^2) / (N (N - 1) F^2 2^32)), the sample standard
-  deviation (divisor N - 1) in seconds, +0.0 for N = 1;
-* delta_count = measurements used, samples = measurements left out as
-  ambiguous, delta_time and open_ts = minimum and maximum interval in
-  T/65536, all copied from the job.
+* value0 = St / (M * F * 2^16), the mean interval in seconds;
+* value1 = sqrt((M Stt - St^2) / (M (M - 1) F^2 2^32)), the sample standard
+  deviation (divisor M - 1) in seconds, which is +0.0 for M = 1;
+* delta_count, samples, delta_time and open_ts are copied from the job (used
+  and ambiguous interval counts, minimum and maximum interval).
 
-Pulse width and duty (mode 4). Each tick arms the rising edge, then the next
-falling edge, then the next rising edge. kt_seq removes the whole input
-periods between the captures using the event counts and sends kt_pulse_ops_t
-with n pulses, sum_width and sum_period, both in T/65536. Then value0 =
-sum_width / (n * F * 2^16), the mean width in seconds, and value1 =
-sum_width / sum_period, the mean duty.
+Pulse width and duty (mode 4). The job carries kt_pulse_ops_t: n whole input
+periods, and sum_width (signed) and sum_period in T/65536, as kt_seq forms
+them. Then value0 = sum_width / (n * F * 2^16), the mean width in seconds,
+and value1 = sum_width / sum_period, the mean duty. Both take the sign of
+sum_width.
 
-Gated totalize (mode 5). delta_count = dn and delta_time = dt of the gate;
-value0 = dn as binary64 (always exact) and value1 = dt / (F * 2^16) in
-seconds. The gate can come from the channel's schedule or from another
-channel's edges.
+Gated totalize (mode 5). value0 = dn as binary64 (always exact) and value1 =
+dt / (F * 2^16) in seconds.
 
 Raw streaming (mode 6) produces no results, only stream records.
 
 Zero operands
 ~~~~~~~~~~~~~
 
-A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0 and
-+Inf when n > 0 and d = 0. The deviation is -2^48 (f = 0, that is -100 %)
-when X = 0, and saturates high (2^63 - 1, flagged saturated) when X > 0 and
-Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
+A binary64 quotient n / d, or a root sqrt(n / d), is +0.0 when n = 0, and
+an infinity with the sign of n when n is not 0 and d = 0. The deviation is
+-2^48 (f = 0, that is -100 %) when X = 0, and saturates high (2^63 - 1,
+flagged saturated) when X > 0 and Y = 0. In reciprocal mode dn = 0 therefore gives value0 = +0.0, value1 =
 +Inf and deviation -2^48. kt_seq never sends a reciprocal job with dt = 0,
 and NOM is never 0.
 
@@ -1096,27 +1099,132 @@ Arithmetic budget
 
 kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
-boundary closes every block after each gate. A regression job needs about
-315 quotient bits and a block job about 385. kt_fin therefore has two
-digit-recurrence units, each retiring two quotient bits per cycle, fed from
-one queue of 16 jobs. A job arriving at a full queue would be an upstream
-design error, and an assertion guards it. Results leave in job order.
+boundary closes every block after each gate. Jobs from kt_seq, kt_lsq and
+kt_stats enter one queue of 16 entries in arrival order, up to three in a
+cycle (kt_seq's first, then kt_lsq's, then kt_stats'), and are handed in that
+order to three recurrence units. Results leave in job order, so each
+channel's results leave in the order its gates and blocks closed.
 
-Statistics (not built yet)
---------------------------
+A unit runs one whole job. Its program forms the exact operands with a
+multiplier that takes one row of twelve 16x16 products per cycle and an
+adder of one 64-bit piece per cycle. Each quotient then goes to the unit's
+quotient engine, which divides with two quotient bits per cycle and takes a
+square root with two root bits per cycle while the program goes on with the
+next operands. A binary64 quotient needs 56 quotient bits, the deviation 66,
+and a root 112 quotient bits and 56 root bits. A regression job therefore
+takes 173 recurrence cycles and a statistics job 196, and each quotient adds
+about 16 cycles of normalization, remainder resolution and rounding. These
+are the job times, from a job's arrival to its result with an empty queue,
+measured by ``make test TESTS=kt_fin``:
 
-kt_stats takes one value per gate result (the deviation in frequency and
-ratio modes, the mean interval in time interval, dn in totalize) and keeps
-exact sums of v, v^2 and (v_k+1 - v_k)^2, with minimum and maximum, over a
-block of BLOCK gates. Mean, standard deviation and non-overlapping Allan
-deviation are finished by kt_fin. Only full-length gates with valid data
-enter a block. A gate result flagged partial, no-signal, short, gap, no-data
-or spacing, and any epoch change, closes the current block early (flagged
-partial), and the next clean gate starts a new block. We do this because one
-short gate's deviation is orders of magnitude larger than that of a full
-gate, and it would dominate the block's Allan deviation without a flag. A
-block closed with fewer than two gates gives a result flagged no-data and
-sends no job to kt_fin.
+==========================  ======
+Job                         Cycles
+==========================  ======
+reciprocal (mode 0)         152
+regression (mode 1)         324
+ratio (mode 2)              165
+time interval (mode 3)      202
+pulse width (mode 4)        100
+totalize (mode 5)           93
+statistics block            266
+pass-through or no-data     7
+==========================  ======
+
+At full load a 960-cycle window brings four regression and four statistics
+jobs, 4 * 324 + 4 * 266 = 2,360 unit cycles of the 2,880 that three units
+offer (82 %). The eight jobs of a window can arrive together, so five of
+them wait for a unit and the queue holds at most 8 ordinary jobs, which
+leaves the other 8 entries for reservations. The kt_fin unit testbench runs
+24 windows at full load with all eight jobs arriving at the start of each
+window, and measures a worst occupancy of 8 with every window finished
+before the next one starts. A job arriving at a full queue would be an
+upstream design error, and an assertion in kt_fin guards it.
+
+Block statistics
+----------------
+
+kt_stats takes one value v from every gate result of kt_fin and keeps, per
+channel, the exact sums of v, v^2 and (v_k+1 - v_k)^2 with the minimum and
+maximum over a block of BLOCK gates. kt_fin finishes the mean, the standard
+deviation and the non-overlapping Allan deviation from them.
+
+==========================================  =================================================
+Mode of the gate                            v
+==========================================  =================================================
+0 reciprocal, 1 regression, 2 ratio         deviation, signed 64-bit with 48 fraction bits
+5 gated totalize                            delta_count, a positive integer below 2^48
+3 time interval, 4 pulse width, 6 raw       none, so these modes give no statistics
+==========================================  =================================================
+
+Time interval and pulse width carry their means only as binary64 in the
+result record, so no exact sum can be formed from them.
+
+A gate is *clean* when none of the flags partial, no-signal, no-data, short,
+gap and spacing is set. A clean gate of a mode with statistics enters its
+channel's block, and the first one starts the block and fixes its epoch,
+mode, first gate index, open_ts and length (the gate's ``result_block``). A
+block closes when it holds BLOCK gates. It closes early, flagged partial,
+when a gate result of the channel does not enter it (it is not clean, or its
+mode has no statistics) or comes from another epoch, and the next clean gate
+starts a new block. We do this because one short gate's deviation is orders
+of magnitude larger than that of a full gate, and it would dominate the
+block's Allan deviation without a flag. Note that kt_stats sees an epoch
+change only in the results, so a block that a switch of a running channel
+interrupts closes when the first result of the new epoch arrives. A stop or
+an edge change closes it with the old epoch's last gate, which is flagged.
+
+Every closed block leaves as one job of kind JOB_STATS. A block of fewer than
+two gates is flagged no-data and its operands are zero, so kt_fin does no
+arithmetic on it but still writes the statistics result. The job's meta holds
+the block's own fields:
+
+=============  ==================================================================
+Meta field     Value
+=============  ==================================================================
+channel, mode  those of the block's gates
+epoch          the block's epoch
+gate           gate index of the block's first gate
+flags          partial when closed early, no-data below two gates, and uncal, clamp
+               and saturated when any gate of the block carried them
+samples        k, the number of gates in the block
+open_ts        open_ts of the block's first gate
+block          the block length setting of its gates
+others         zero (reserved, delta_count, delta_time, ftb, nominal)
+=============  ==================================================================
+
+The operands hold ``kt_stats_ops_t`` in the low bits. With v_1 to v_k the
+values of the block's gates in order:
+
+======  =========  =====  ===============================================================
+Field   Bits       Width  Meaning
+======  =========  =====  ===============================================================
+k       16:0       17     gates in the block, 2 to 65,536
+sv      96:17      80     sum of v_i, two's complement
+svv     240:97     144    sum of v_i^2
+sdd     386:241    146    sum of (v_i+1 - v_i)^2 over i = 1 to k - 1
+min     450:387    64     smallest v_i, two's complement
+max     514:451    64     largest v_i, two's complement
+(zero)  575:515    61
+======  =========  =====  ===============================================================
+
+For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
+
+The four channels share one engine behind a queue of eight gate results. A
+result that only closes a block takes one cycle of the engine, and one that
+enters a block takes 27, because v^2 and the square of the step are formed
+from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
+job of a block closed early leaves 3 cycles after the valid of the result
+that closes it, and that of a full block 28 cycles after its last gate's
+result, when the queue is empty. kt_fin delivers at most one result per
+cycle, and flagged results are taken at that rate. Clean gates come from
+kt_fin's arithmetic, which sustains far less than one gate job per 27
+cycles, so the queue drains between bursts, and an assertion guards it.
+
+kt_stats returns the statistics reservation of every named channel
+(``stats_release[c]``) in the cycle after that channel's marker, and sends
+its block jobs unreserved. The block that a commit closes waits for a gate
+result that kt_fin writes up to 1,000 cycles after the commit completes, so
+it cannot be sent within 16 cycles of completion.
 
 Calibration
 -----------
@@ -1145,10 +1253,10 @@ run in progress finish.
 
 The channel of a run is the first running channel in cyclic order after the
 channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because kt_timebase arms only running channels, so a run on
-a stopped channel could only time out and would hold up every other channel
-for CAL_TIMEOUT cycles. A stopped channel keeps its table and is calibrated
-again once it runs.
+stopped channels because recalibration is there to follow the drift of the
+lines whose stamps are in use, and every run spent on a stopped channel would
+delay the next run of a running one. A stopped channel keeps its table and
+takes its turn again once it runs.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1159,9 +1267,8 @@ Collecting hits
 
 A run that starts in cycle s clears the 256 bins in cycles s + 1 to s + 256
 and raises ``cal_want`` for its channel from cycle s + 257. Only a response
-that kt_capture marks ``cal_hit`` counts: a calibration response, not empty,
-whose sample cycle is its arm cycle plus one. kt_calib sees a response 3
-cycles after its response cycle. Every counted hit with code c below 256
+that kt_capture marks ``cal_hit`` counts (see Records of the capture path).
+kt_calib sees a response 3 cycles after its response cycle. Every counted hit with code c below 256
 adds one to bin c, and a hit with code 256 is counted towards H but sets the
 run's overrange check instead of a bin. Responses of other channels, empty
 responses, late hits and every response outside the collecting phase are
@@ -1190,8 +1297,14 @@ Outcome    Fails when
 RANGE      a counted hit had code 256, so the highest code is not inside the line
 TOTAL      the 256 bins do not add up to H
 GAP        a code between the lowest and highest code with hits has no hit
-WIDE       a bin holds more than CAL_MAXBIN hits
+WIDE       a bin is wider than CAL_MAXBIN, that is h(c) * 2^16 > CAL_MAXBIN * H
 =========  ===========================================================================
+
+CAL_MAXBIN is a width in the units of the table, so one setting serves every
+H. The reset value 0x1000 (T/16, about 650 ps) passes lines of 27 to 63 ps
+taps with a wide margin. Every
+counted hit below code 256 lands in a bin, so TOTAL fails only when the
+histogram memory loses or corrupts an update.
 
 A table that passes is swapped in. Its highest code with hits becomes the
 channel's top code, and lookups of codes above it return fine = 65,536
@@ -1208,8 +1321,8 @@ stamp of that channel whose response cycle is r + 264 or later uses the new
 bank, and every earlier stamp the old one. The lookup of a stamp starts 3
 cycles after its response, so the swap falls between two lookups, and the
 stamp's record carries the bank it used. A lookup in the swap's own cycle
-(response cycle r + 263) uses the old bank. The first entries are ready long
-before then, because the sweep ends 3 cycles before the swap.
+(response cycle r + 263) uses the old bank. The last entry is written in the
+cycle before the run ends.
 
 Ending a run
 ~~~~~~~~~~~~
@@ -1513,7 +1626,8 @@ to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
 boundary), and drives a triggered arm 2 cycles after the triggering
 record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
 window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job.
+kt_fin's queue holds no other job. kt_fin's part of that is the job time in
+the table of the arithmetic budget, from the job's arrival to its result.
 
 A stream record enters kt_dma's FIFO in the cycle after the merge releases
 it, and a result in the cycle after kt_fin presents it. A ring's HEAD, LOST

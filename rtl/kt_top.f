@@ -52,12 +52,16 @@ rtl/kt_dma_ring.sv
 rtl/kt_dma.sv
 
 // final arithmetic
+rtl/kt_fin_pkg.sv
 rtl/kt_fin_mul.sv
 rtl/kt_fin_norm.sv
-rtl/kt_fin_prep.sv
 rtl/kt_fin_div.sv
+rtl/kt_fin_sqrt.sv
 rtl/kt_fin_round.sv
 rtl/kt_fin_unit.sv
 rtl/kt_fin.sv
+
+// block statistics
+rtl/kt_stats.sv
 
 rtl/kt_top.sv

@@ -92,7 +92,7 @@ module kt_top
   logic [NUM_CH-1:0]                 no_signal;
 
   logic [FIN_FREE_W-1:0]             fin_free;
-  logic                              fin_reserved_enq;
+  logic [1:0]                        fin_reserved_enq;
   logic                              result_valid;
   kt_result_t                        result;
 
@@ -163,10 +163,18 @@ module kt_top
     .fin_free_i         (fin_free),
     .fin_reserved_enq_i (fin_reserved_enq),
     .seq_release_i      (seq_release),
-    // Until the statistics unit exists, its reservation is returned with the marker.
-    .stats_release_i    (marker),
+    .stats_release_i    (stats_release),
     .result_valid_i     (result_valid),
-    .result_i           (result)
+    .result_i           (result),
+    .cal_status_i       (cal_status),
+    .cal_done_i         (cal_done),
+    .cal_fail_i         (cal_fail),
+    // Until the ring writer exists, its registers read 0 and its status bits stay clear.
+    .ring_regs_i        ('0),
+    .ring_tail_o        (ring_tail),
+    .ring_wm_i          ('0),
+    .ring_ovf_i         ('0),
+    .dma_err_i          (1'b0)
   );
 
   // schedule and arming
@@ -196,8 +204,11 @@ module kt_top
     .trig_tag_i     (trig_tag)
   );
 
-  // Until the sequencer drives them, no arm is triggered.
+  // Until the sequencer drives them, no arm is triggered and no regression sample is sent.
   assign trig_valid = '0;
+  assign lsq_valid  = '0;
+  assign lsq_sample = '0;
+  assign lsq_meta   = '0;
   assign trig_tag   = '0;
 
   // capture, one per channel
@@ -296,22 +307,41 @@ module kt_top
     .job_o        (lsq_job)
   );
 
+  // Stand-in until kt_seq sends kt_fin_job_t: its jobs are widened with zero operands.
+  kt_fin_job_t                       seq_fin_job;
+  assign seq_fin_job = '{meta: job, operands: '0};
+
   // final arithmetic
   kt_fin u_fin (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .job_valid_i       (job_valid),
+    .job_i             (seq_fin_job),
+    .lsq_job_valid_i   (lsq_job_valid),
+    .lsq_job_i         (lsq_job),
+    .stats_job_valid_i (stats_job_valid),
+    .stats_job_i       (stats_job),
+    .free_o            (fin_free),
+    .reserved_enq_o    (fin_reserved_enq),
+    .result_valid_o    (result_valid),
+    .result_o          (result),
+    .result_block_o    (result_block)
+  );
+
+  // block statistics
+  kt_stats u_stats (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
-    .job_valid_i    (job_valid),
-    .job_i          (job),
-    .free_o         (fin_free),
-    .reserved_enq_o (fin_reserved_enq),
-    .result_valid_o (result_valid),
-    .result_o       (result)
+    .result_valid_i (result_valid),
+    .result_i       (result),
+    .result_block_i (result_block),
+    .marker_i       (marker),
+    .job_valid_o    (stats_job_valid),
+    .job_o          (stats_job),
+    .release_o      (stats_release)
   );
 
   // ring writer
-  // Until the register bank has the TAIL registers, both tails read zero.
-  assign ring_tail = '0;
-
   kt_dma u_dma (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
