@@ -169,12 +169,11 @@ module kt_top
     .cal_status_i       (cal_status),
     .cal_done_i         (cal_done),
     .cal_fail_i         (cal_fail),
-    // Until the ring writer exists, its registers read 0 and its status bits stay clear.
-    .ring_regs_i        ('0),
+    .ring_regs_i        (ring_regs),
     .ring_tail_o        (ring_tail),
-    .ring_wm_i          ('0),
-    .ring_ovf_i         ('0),
-    .dma_err_i          (1'b0)
+    .ring_wm_i          (ring_wm),
+    .ring_ovf_i         (ring_ovf),
+    .dma_err_i          (dma_err)
   );
 
   // schedule and arming
