@@ -9,4 +9,5 @@ dv/tb/kt_sys_if.sv
 dv/tb/kt_apb_if.sv
 dv/tb/kt_fe_if.sv
 dv/tb/kt_axi_if.sv
+dv/tb/kt_formal_props.sv
 dv/tb/tb_top.sv
