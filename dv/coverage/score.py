@@ -4,7 +4,8 @@
 Reads every coverage.dat below the test folder, merges them with verilator_coverage, and counts
 the lines and branches of rtl/*.sv that were hit. Lines listed in dv/coverage/exclusions.txt
 (file:line and the reason) are left out of both counts. Fails when a figure is below its goal
-or when there is nothing to count.
+or when there is nothing to count. Exit code 1 means a figure is below its goal, 2 that the
+figures could not be made.
 """
 import argparse
 import re
@@ -26,7 +27,8 @@ def read_exclusions():
         where, _, reason = line.partition(" ")
         match = re.fullmatch(r"(rtl/\S+\.sv):(\d+)(?:-(\d+))?", where)
         if not match or not reason.strip():
-            sys.exit(f"{EXCLUSIONS}:{number}: needs rtl/FILE.sv:LINE[-LINE] and a reason")
+            print(f"FAIL  coverage: {EXCLUSIONS}:{number} needs rtl/FILE.sv:LINE[-LINE] and a reason")
+            sys.exit(2)
         first = int(match.group(2))
         last = int(match.group(3) or first)
         excluded.setdefault(match.group(1), set()).update(range(first, last + 1))
@@ -43,13 +45,18 @@ def main():
     data = sorted(str(path) for path in Path(args.data).rglob("*.dat")
                   if path.name.startswith("coverage"))
     if not data:
-        sys.exit(f"no coverage data below {args.data}: run make test first")
+        print(f"FAIL  coverage: no coverage data below {args.data}; make test makes it")
+        return 2
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     info = out / "coverage.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info)] + data, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1"]
-                   + data, check=True, stdout=subprocess.DEVNULL)
+    try:
+        subprocess.run(["verilator_coverage", "--write-info", str(info)] + data, check=True)
+        subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
+                        "--annotate-min", "1"] + data, check=True, stdout=subprocess.DEVNULL)
+    except (OSError, subprocess.CalledProcessError) as problem:
+        print(f"FAIL  coverage: verilator_coverage did not run ({problem})")
+        return 2
 
     excluded = read_exclusions()
     lines = {}
@@ -77,7 +84,8 @@ def main():
         keys = [key for key in table if counted(key)]
         hit = sum(1 for key in keys if table[key] > 0)
         if not keys:
-            sys.exit(f"no {label} of rtl/ in the coverage data")
+            print(f"FAIL  coverage: no {label} of rtl/ in the coverage data")
+            return 2
         percent = 100.0 * hit / len(keys)
         figures.append((label, hit, len(keys), percent))
         missed = sorted(f"{key[0]}:{key[1]}" for key in keys if table[key] == 0)
