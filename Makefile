@@ -75,7 +75,7 @@ lint:
 # Test: every unit testbench and every test of dv/tests/top_tests.txt under the simulator, and
 # the same testbenches built and run once more by Verilator. Known failures are listed with
 # their reasons in dv/tests/known_fail.txt. TESTS=name.. runs only tests whose names start so.
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 300
 BUILD_TIMEOUT ?= 900
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
