@@ -47,10 +47,9 @@ module kt_lsq_acc
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      carry_q <= 1'b0;
-    end else if (add_i) begin
+  // Chunk 0 ignores the carry, so it needs no reset.
+  always_ff @(posedge clk_i) begin
+    if (add_i) begin
       carry_q <= chunk_sum[LSQ_CHUNK_W];
     end
   end

@@ -91,29 +91,26 @@ module kt_lsq_mul
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partial_valid_q      <= 1'b0;
-      partial_column_end_q <= 1'b0;
-      partial_end_q        <= 1'b0;
-      partial_column_q     <= '0;
+      partial_valid_q <= 1'b0;
     end else begin
-      partial_valid_q      <= issue_q;
-      partial_column_end_q <= column_end;
-      partial_end_q        <= product_end;
-      partial_column_q     <= column_q;
+      partial_valid_q <= issue_q;
     end
   end
 
+  // qualified by partial_valid_q, so no reset
   always_ff @(posedge clk_i) begin
-    partial_q <= a_limb * b_limb;
+    partial_q            <= a_limb * b_limb;
+    partial_column_end_q <= column_end;
+    partial_end_q        <= product_end;
+    partial_column_q     <= column_q;
   end
 
   // column sums and digits
   assign column_sum = column_sum_q + COLUMN_W'(partial_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      column_sum_q <= '0;
-    end else if (start_i || (partial_valid_q && partial_end_q)) begin
+  // Every product starts from a cleared column sum, so it needs no reset.
+  always_ff @(posedge clk_i) begin
+    if (start_i || (partial_valid_q && partial_end_q)) begin
       column_sum_q <= '0;
     end else if (partial_valid_q) begin
       column_sum_q <= partial_column_end_q ? column_sum >> LIMB_W : column_sum;
