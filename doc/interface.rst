@@ -700,10 +700,10 @@ open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
 A boundary stamp carries all three, so it is the last sample of one gate and
 the first of the next, and gates follow one another without dead time. A stop
 or a no-signal event closes without an add, and an edge change closes and
-opens without one. A sample with no action is ignored, and an add or a close
-before the channel's first open is an upstream error that an assertion
-catches. Time interval mode uses the same unit with x = 0 and t the measured
-interval, so its job carries N, St and Stt.
+opens without one. Every sample must carry at least one action, and a channel
+can add or close only after an open. Assertions check both. Time interval
+mode uses the same unit with x = 0 and t the measured interval, so its job
+carries N, St and Stt.
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
@@ -743,7 +743,8 @@ cycles, so at most three samples wait, and an assertion guards the queue.
 A job leaves 27 cycles after the valid of its closing sample when the unit
 is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
 above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
-waiting, then 27 cycles). Jobs of one channel leave in the order of their
+waiting, then 27 cycles). The unit testbench checks all three figures
+(``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
@@ -838,10 +839,11 @@ enters a block takes 27, because v^2 and the square of the step are formed
 from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
 job of a block closed early leaves 3 cycles after the valid of the result
 that closes it, and that of a full block 28 cycles after its last gate's
-result, when the queue is empty. kt_fin delivers at most one result per
-cycle, and flagged results are taken at that rate. Clean gates come from
-kt_fin's arithmetic, which sustains far less than one gate job per 27
-cycles, so the queue drains between bursts, and an assertion guards it.
+result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
+kt_fin delivers at most one result per cycle, and flagged results are taken
+at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
+less than one gate job per 27 cycles, so the queue drains between bursts,
+and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel
 (``stats_release[c]``) in the cycle after that channel's marker, and sends
