@@ -1,7 +1,6 @@
 // Korat-TIC core: four timestamping channels, register bank and result arithmetic.
 // The macros' responses run through capture, fine lookup and the per-channel
 // sequencer into the final arithmetic, whose results land in the register bank.
-// The AXI write master is held idle until the ring writer is built.
 module kt_top
   import kt_pkg::*;
 #(
@@ -91,7 +90,7 @@ module kt_top
   logic [NUM_CH-1:0]                 no_signal;
 
   logic [FIN_FREE_W-1:0]             fin_free;
-  logic                              fin_reserved_enq;
+  logic [1:0]                        fin_reserved_enq;
   logic                              result_valid;
   kt_result_t                        result;
 
@@ -164,7 +163,16 @@ module kt_top
     .seq_release_i      (seq_release),
     .stats_release_i    (stats_release),
     .result_valid_i     (result_valid),
-    .result_i           (result)
+    .result_i           (result),
+    .cal_status_i       (cal_status),
+    .cal_done_i         (cal_done),
+    .cal_fail_i         (cal_fail),
+    // Until the ring writer exists, its registers read 0 and its status bits stay clear.
+    .ring_regs_i        ('0),
+    .ring_tail_o        (ring_tail),
+    .ring_wm_i          ('0),
+    .ring_ovf_i         ('0),
+    .dma_err_i          (1'b0)
   );
 
   // schedule and arming
@@ -186,8 +194,20 @@ module kt_top
     .fe_disarm_o    (fe_disarm_o),
     .tag_valid_o    (tag_valid),
     .tag_o          (tag),
-    .response_i     (response)
+    .response_i     (response),
+    .cal_want_i     (cal_want),
+    .cal_armed_o    (cal_armed),
+    .cal_abort_o    (cal_abort),
+    .trig_valid_i   (trig_valid),
+    .trig_tag_i     (trig_tag)
   );
+
+  // Until the sequencer drives them, no arm is triggered and no regression sample is sent.
+  assign trig_valid = '0;
+  assign lsq_valid  = '0;
+  assign lsq_sample = '0;
+  assign lsq_meta   = '0;
+  assign trig_tag   = '0;
 
   // capture, one per channel
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
@@ -209,6 +229,7 @@ module kt_top
       .cap_valid_o (cap_valid[ch]),
       .cap_o       (cap[ch]),
       .cal_valid_o (cal_valid[ch]),
+      .cal_hit_o   (cal_hit[ch]),
       .cal_code_o  (cal_code[ch])
     );
   end
@@ -220,8 +241,17 @@ module kt_top
     .lookup_valid_i (lookup_valid),
     .lookup_code_i  (lookup_code),
     .lookup_o       (lookup),
+    .global_cfg_i   (global_cfg),
+    .active_cfg_i   (active_cfg),
     .cal_valid_i    (cal_valid),
-    .cal_code_i     (cal_code)
+    .cal_hit_i      (cal_hit),
+    .cal_code_i     (cal_code),
+    .cal_want_o     (cal_want),
+    .cal_armed_i    (cal_armed),
+    .cal_abort_i    (cal_abort),
+    .cal_status_o   (cal_status),
+    .cal_done_o     (cal_done),
+    .cal_fail_o     (cal_fail)
   );
 
   // timestamp assembly
@@ -236,6 +266,19 @@ module kt_top
     .stamp_valid_o  (stamp_valid),
     .stamp_o        (stamp),
     .marker_o       (marker)
+  );
+
+  // record stream
+  kt_stamp_merge #(
+    .FE_LATENCY (FE_LATENCY)
+  ) u_merge (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .coarse_i       (coarse),
+    .stamp_valid_i  (stamp_valid),
+    .stamp_i        (stamp),
+    .stream_valid_o (stream_valid),
+    .stream_rec_o   (stream_rec)
   );
 
   // measurement sequencing
@@ -262,16 +305,25 @@ module kt_top
     .job_o        (lsq_job)
   );
 
+  // Stand-in until kt_seq sends kt_fin_job_t: its jobs are widened with zero operands.
+  kt_fin_job_t                       seq_fin_job;
+  assign seq_fin_job = '{meta: job, operands: '0};
+
   // final arithmetic
   kt_fin u_fin (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .job_valid_i    (job_valid),
-    .job_i          (job),
-    .free_o         (fin_free),
-    .reserved_enq_o (fin_reserved_enq),
-    .result_valid_o (result_valid),
-    .result_o       (result)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .job_valid_i       (job_valid),
+    .job_i             (seq_fin_job),
+    .lsq_job_valid_i   (lsq_job_valid),
+    .lsq_job_i         (lsq_job),
+    .stats_job_valid_i (stats_job_valid),
+    .stats_job_i       (stats_job),
+    .free_o            (fin_free),
+    .reserved_enq_o    (fin_reserved_enq),
+    .result_valid_o    (result_valid),
+    .result_o          (result),
+    .result_block_o    (result_block)
   );
 
   // block statistics
@@ -287,23 +339,39 @@ module kt_top
     .release_o      (stats_release)
   );
 
-  // AXI write master idle
-  assign awvalid_o = 1'b0;
-  assign awid_o    = '0;
-  assign awaddr_o  = '0;
-  assign awlen_o   = '0;
-  assign awsize_o  = 3'd3;
-  assign awburst_o = 2'b01;
-  assign awlock_o  = 1'b0;
-  assign awcache_o = 4'b0010;
-  assign awprot_o  = 3'b000;
-  assign wvalid_o  = 1'b0;
-  assign wdata_o   = '0;
-  assign wstrb_o   = '0;
-  assign wlast_o   = 1'b0;
-  assign bready_o  = 1'b0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{awready_i, wready_i, bvalid_i, bid_i, bresp_i, global_cfg};
+  // ring writer
+  kt_dma u_dma (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .global_cfg_i   (global_cfg),
+    .stream_valid_i (stream_valid),
+    .stream_rec_i   (stream_rec),
+    .result_valid_i (result_valid),
+    .result_i       (result),
+    .ring_tail_i    (ring_tail),
+    .ring_regs_o    (ring_regs),
+    .ring_wm_o      (ring_wm),
+    .ring_ovf_o     (ring_ovf),
+    .dma_err_o      (dma_err),
+    .awvalid_o      (awvalid_o),
+    .awready_i      (awready_i),
+    .awid_o         (awid_o),
+    .awaddr_o       (awaddr_o),
+    .awlen_o        (awlen_o),
+    .awsize_o       (awsize_o),
+    .awburst_o      (awburst_o),
+    .awlock_o       (awlock_o),
+    .awcache_o      (awcache_o),
+    .awprot_o       (awprot_o),
+    .wvalid_o       (wvalid_o),
+    .wready_i       (wready_i),
+    .wdata_o        (wdata_o),
+    .wstrb_o        (wstrb_o),
+    .wlast_o        (wlast_o),
+    .bvalid_i       (bvalid_i),
+    .bready_o       (bready_o),
+    .bid_i          (bid_i),
+    .bresp_i        (bresp_i)
+  );
 
 endmodule

@@ -33,6 +33,8 @@ class kt_env;
   kt_axi_mem         memory;
   kt_fe_model        fe[NUM_CH];
   kt_ch_settings     settings[NUM_CH];
+  kt_ring_check      rings;
+  kt_mode_check      mode_check;
 
   int unsigned       checks;
   int unsigned       errors;
@@ -77,6 +79,8 @@ class kt_env;
       fe[ch] = new(ch, fe_vif[ch], sys, uint64_t'(cfg.seed), cfg.fe_latency, cfg.period_ps, cfg.drive_ps);
       settings[ch] = new(ch);
     end
+    rings = new(this);
+    mode_check = new(this);
   endfunction
 
   task start();
@@ -398,6 +402,10 @@ class kt_env;
     end
     used_ftb = epoch_ftb[ch][record.epoch];
     check(record.header.mode == used.mode, $sformatf("%s: mode %0d in the header", where, record.header.mode));
+    if (used.mode != 3'd0) begin
+      mode_check.check(ch, index, used, used_ftb);
+      return;
+    end
 
     // a gate of one stamp: its own samples and open_ts, zero values
     if (flags.no_data) begin
@@ -408,6 +416,10 @@ class kt_env;
       check(open_index >= 0 && open_distance <= stamp_tolerance_ps,
             $sformatf("%s: no-data opening stamp 0x%016h is %0.1f ps from the nearest true edge", where,
                       record.open_ts, open_distance));
+      return;
+    end
+    if (record.header.mode == 3'd1) begin
+      check_regression(ch, index);
       return;
     end
     check(record.samples >= 2, $sformatf("%s: %0d samples without no-data", where, record.samples));
@@ -482,6 +494,8 @@ class kt_env;
     end
   endfunction
 
+  extern function void check_regression(int ch, int index);
+
   // settings of the epoch a result belongs to, as the test committed them
   function kt_ch_settings settings_of(int ch, int unsigned result_epoch);
     if (epoch_settings[ch].exists(result_epoch)) return epoch_settings[ch][result_epoch];
@@ -523,6 +537,7 @@ class kt_env;
       end
     end
     $display("%s", monitor.summary());
+    if (!memory.expect_idle) $display("  rings: %s", rings.summary());
     $display("  APB host: %0d accesses, %0d abandoned at a reset", host.access_count, host.abort_count);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       $display("  macro %0d: %0d captures (%0d late, %0d with bubbles), %0d empty, %0d ignored disarms, %0d results",
@@ -531,7 +546,8 @@ class kt_env;
     end
     $display("SCOREBOARD %s model checks=%0d errors=%0d, testbench checks=%0d errors=%0d, assertion errors=%0d",
              cfg.test_name, model.checks, model.errors, checks, errors, assertion_errors);
-    model.checks += checks;
+    model.checks += checks + model.stream.checks;
+    model.errors += model.stream.errors;
     model.errors += errors + assertion_errors;
     model.report(cfg.test_name);
     $finish;
