@@ -21,7 +21,7 @@ module kt_lsq
   output kt_fin_job_t                 job_o
 );
 
-  // A channel sends at most 3 + W/96 samples in any W cycles, and the arbiter serves it at
+  // A channel sends at most 4 + W/80 samples in any W cycles, and the arbiter serves it at
   // least once in every 72 cycles, so four entries never overflow.
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned LIMB_W = LSQ_LIMB_W;
@@ -370,9 +370,8 @@ module kt_lsq
 
   always_ff @(posedge clk_i) begin
     if (acc_finish && acc_close_q) begin
-      job_q.meta      <= acc_meta_q;
-      job_q.meta.kind <= JOB_LSQ;
-      job_q.operands  <= OPERAND_W'(sums);
+      job_q.meta     <= acc_meta_q;
+      job_q.operands <= OPERAND_W'(sums);
     end
   end
 

@@ -21,8 +21,9 @@ module kt_lsq_bench
   localparam longint REARM_CYCLES = 4;
   localparam longint SLOT_CYCLES = 96;
   localparam longint LATENCY_MAX = 315;
-  localparam int SLOT = 96;
-  localparam int BURST = 3;
+  // the specification's input bound: 4 + floor(W / 80) samples in any W cycles
+  localparam int SLOT = 80;
+  localparam int BURST = 4;
 
   typedef enum int {
     PACE_FULL,
@@ -110,7 +111,7 @@ module kt_lsq_bench
   function automatic kt_job_t random_meta(logic [CH_W-1:0] ch);
     kt_job_t meta;
     for (int i = 0; i < $bits(kt_job_t); i++) meta[i] = 1'($urandom());
-    meta.kind = kt_job_kind_e'($urandom_range(3, 0));
+    meta.kind = ($urandom_range(3, 0) == 0) ? JOB_PASS : JOB_LSQ;
     meta.channel = ch;
     meta.mode = MODE_LSQ;
     return meta;
@@ -177,7 +178,6 @@ module kt_lsq_bench
     end
     if (sample.close) begin
       job_expected.meta = meta;
-      job_expected.meta.kind = JOB_LSQ;
       job_expected.sums = packed_sums(sums[ch]);
       job_expected.cycle = cycle;
       job_expected.add = sample.add;
