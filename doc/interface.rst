@@ -1054,8 +1054,8 @@ Sx: 39 + 30 = 69, St: 53 + 30 = 83, Sxx: 78 + 30 = 108, Sxt: 92 + 30 = 122
 and Stt: 106 + 30 = 136 bits, and these are the widths of the accumulators.
 
 The job is a ``kt_fin_job_t`` whose meta is the closing sample's
-``lsq_meta`` with kind JOB_LSQ, and whose operands hold ``kt_lsq_sums_t`` in
-the low bits:
+``lsq_meta`` as kt_seq gave it (kind LSQ, or PASS for a no-data gate, and its
+reserved mark), and whose operands hold ``kt_lsq_sums_t`` in the low bits:
 
 ==========  ========  =====
 Field       Bits      Width
@@ -1077,10 +1077,12 @@ registered carry while the multipliers already work on the next sample. A
 sample with an add occupies the multipliers for 18 cycles, so the unit takes
 5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
 
-The queue cannot overflow while each channel sends at most 3 + floor(W / 96)
-samples in any window of W cycles, which is one sample per 96 cycles with
-bursts of three. The arbiter serves a waiting channel at least once every 72
-cycles, so at most three samples wait, and an assertion guards the queue.
+The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
+samples in any window of W cycles. That covers one stamp per 96 cycles with
+late arms and a stop token, and in time interval mode the boundary samples
+on top of one interval per tick. The arbiter serves a waiting channel at
+least once every 72 cycles, so at most four samples wait, and an assertion
+guards the queue.
 
 A job leaves 27 cycles after the valid of its closing sample when the unit
 is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
@@ -1088,6 +1090,8 @@ above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
 waiting, then 27 cycles). The unit testbench checks all three figures
 (``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
+Note that a reservation carried by a closing sample therefore comes back 27
+to 315 cycles after that sample, when its job enters kt_fin.
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1174,10 +1178,10 @@ change only in the results, so a block that a switch of a running channel
 interrupts closes when the first result of the new epoch arrives. A stop or
 an edge change closes it with the old epoch's last gate, which is flagged.
 
-Every closed block leaves as one job of kind JOB_STATS. A block of fewer than
-two gates is flagged no-data and its operands are zero, so kt_fin does no
-arithmetic on it but still writes the statistics result. The job's meta holds
-the block's own fields:
+Every closed block of two or more gates leaves as one job of kind JOB_STATS.
+A block closed with fewer than two gates has nothing to report, so kt_stats
+drops it and sends no job, and no statistics result is written for it. The
+job's meta holds the block's own fields:
 
 =============  ==================================================================
 Meta field     Value
@@ -1185,8 +1189,8 @@ Meta field     Value
 channel, mode  those of the block's gates
 epoch          the block's epoch
 gate           gate index of the block's first gate
-flags          partial when closed early, no-data below two gates, and uncal, clamp
-               and saturated when any gate of the block carried them
+flags          partial when closed early, and uncal, clamp and saturated when any gate
+               of the block carried them
 samples        k, the number of gates in the block
 open_ts        open_ts of the block's first gate
 block          the block length setting of its gates

@@ -159,7 +159,8 @@ module kt_stats
   assign start_block = step_q == STEP_DECIDE && enter && (!block_open_q[channel] || close_early);
   assign adding = step_q == STEP_ACC;
   assign close_full = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
-  assign emit = close_early || close_full;
+  // a block of fewer than two gates has nothing to report and is dropped
+  assign emit = (close_early || close_full) && count_q[channel] >= BLOCK_W'(2);
 
   // engine steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,7 +332,7 @@ module kt_stats
     end
   end
 
-  // job of a closing block; fewer than two gates give a no-data result without operands
+  // job of a closing block
   always_comb begin
     ops = '{
         max: max_q[channel],
@@ -348,16 +349,12 @@ module kt_stats
     meta.epoch = info_q[channel].epoch;
     meta.gate = info_q[channel].gate;
     meta.flags.partial = close_early;
-    meta.flags.no_data = count_q[channel] < BLOCK_W'(2);
     meta.flags.uncal = info_q[channel].uncal;
     meta.flags.clamp = info_q[channel].clamp;
     meta.flags.saturated = info_q[channel].saturated;
     meta.samples = SAMPLES_W'(count_q[channel]);
     meta.open_ts = info_q[channel].open_ts;
     meta.block = info_q[channel].block;
-    if (meta.flags.no_data) begin
-      ops = '0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

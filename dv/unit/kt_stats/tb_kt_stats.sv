@@ -67,7 +67,7 @@ module tb_kt_stats;
   logic [NUM_CH-1:0] marker_before;
   int          jobs_checked;
   int          partial_jobs;
-  int          no_data_jobs;
+  int          dropped_blocks;
   int          full_jobs;
 
   // per-channel stimulus state
@@ -100,9 +100,15 @@ module tb_kt_stats;
   endfunction
 
   // the model
+  // a block of fewer than two gates is dropped without a job
   function automatic void emit(logic [CH_W-1:0] ch, bit partial);
     kt_fin_job_t   j;
     kt_stats_ops_t ops;
+    blocks[ch].open = 1'b0;
+    if (blocks[ch].count < 2) begin
+      dropped_blocks++;
+      return;
+    end
     j = '0;
     j.meta.kind            = JOB_STATS;
     j.meta.channel         = ch;
@@ -110,26 +116,21 @@ module tb_kt_stats;
     j.meta.epoch           = blocks[ch].epoch;
     j.meta.gate            = blocks[ch].gate;
     j.meta.flags.partial   = partial;
-    j.meta.flags.no_data   = blocks[ch].count < 2;
     j.meta.flags.uncal     = blocks[ch].uncal;
     j.meta.flags.clamp     = blocks[ch].clamp;
     j.meta.flags.saturated = blocks[ch].saturated;
     j.meta.samples         = SAMPLES_W'(blocks[ch].count);
     j.meta.open_ts         = blocks[ch].open_ts;
     j.meta.block           = blocks[ch].block;
-    ops = '0;
-    if (blocks[ch].count >= 2) begin
-      ops.k   = BLOCK_W'(blocks[ch].count);
-      ops.sv  = STATS_SV_W'(blocks[ch].sv);
-      ops.svv = STATS_SVV_W'(blocks[ch].svv);
-      ops.sdd = STATS_SDD_W'(blocks[ch].sdd);
-      ops.min = blocks[ch].min;
-      ops.max = blocks[ch].max;
-    end
+    ops.k   = BLOCK_W'(blocks[ch].count);
+    ops.sv  = STATS_SV_W'(blocks[ch].sv);
+    ops.svv = STATS_SVV_W'(blocks[ch].svv);
+    ops.sdd = STATS_SDD_W'(blocks[ch].sdd);
+    ops.min = blocks[ch].min;
+    ops.max = blocks[ch].max;
     j.operands = OPERAND_W'(ops);
     expected.push_back(j);
     expected_cycle.push_back(cycle);
-    blocks[ch].open = 1'b0;
   endfunction
 
   function automatic void model_result(kt_result_t r, logic [BLOCK_W-1:0] block);
@@ -244,8 +245,7 @@ module tb_kt_stats;
                 $sformatf("channel %0d operands %h, expected %h", head.meta.channel,
                           job.operands, head.operands));
           jobs_checked++;
-          if (head.meta.flags.no_data) no_data_jobs++;
-          else if (head.meta.flags.partial) partial_jobs++;
+          if (head.meta.flags.partial) partial_jobs++;
           else full_jobs++;
         end
       end
@@ -346,7 +346,7 @@ module tb_kt_stats;
     cycle = 0;
     jobs_checked = 0;
     partial_jobs = 0;
-    no_data_jobs = 0;
+    dropped_blocks = 0;
     full_jobs = 0;
     track_idle = 1'b0;
     flag_percent = 5;
@@ -402,9 +402,9 @@ module tb_kt_stats;
     long_block(2, 1'b1);
 
     check(expected.size() == 0, $sformatf("%0d jobs never left", expected.size()));
-    check(full_jobs > 100 && partial_jobs > 100 && no_data_jobs > 20, "too few jobs of a kind");
-    $display("jobs checked %0d: %0d full, %0d partial, %0d no-data, %0d cycles", jobs_checked,
-             full_jobs, partial_jobs, no_data_jobs, cycle);
+    check(full_jobs > 100 && partial_jobs > 100 && dropped_blocks > 20, "too few blocks of a kind");
+    $display("jobs checked %0d: %0d full, %0d partial; %0d blocks dropped; %0d cycles",
+             jobs_checked, full_jobs, partial_jobs, dropped_blocks, cycle);
     $display("RESULT kt_stats checks=%0d errors=%0d", checks, errors);
     $finish;
   end
