@@ -313,11 +313,13 @@ and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
 in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
 set to measurement and the stop flag clear. Epoch, switch flag, gate index,
 boundary flag, edge and stream bit all come from the trigger (DR-5), and
-``fe_fall_o`` follows the tag's edge. A trigger never waits for a
-calibration arm. When a trigger and a deferred tick wait together, the
+``fe_fall_o`` follows the tag's edge. A channel that takes triggers gets no
+calibration arms while it runs (below), so a trigger never waits for one.
+When a trigger and a deferred tick wait together, the
 trigger's arm goes first and the tick stays deferred, merging later ticks as
 usual. kt_seq sends at most one trigger per channel until its arm has gone
-out, and a stop drops a waiting trigger. The modes use them as follows:
+out. A stop drops a waiting trigger, and a trigger for a channel that is not
+running is ignored. The modes use them as follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
   before A's stamp plus the holdoff.
@@ -351,10 +353,10 @@ Calibration arms
 One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
 sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
 tag has kind calibration and the channel's epoch, with gate index zero and
-every flag and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
-macro then returns the capture only when its sample cycle is a + 2, the first
-sample cycle that an arm in cycle a can have, and an empty response
-otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
+every flag and the stream bit clear. An arm in cycle a is disarmed in cycle
+a + 1. The macro then returns the capture only when its sample cycle is
+a + 2, the first sample cycle that an arm in cycle a can have, and an empty
+response otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
 the channel is free again from cycle a + 4 + FE_LATENCY. We call cycles a to
 a + 3 + FE_LATENCY the arm's *span*. ``cal_armed[c]`` is high in cycle a.
 
@@ -379,8 +381,9 @@ is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
 conditions above hold for cycle f (the deferred tick aside, and f need not
 be a slot), the deferred tick is neither a boundary nor a switch, and the
-channel's previous arm was not a calibration arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
-exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
+channel's previous arm was not a calibration arm. The deferred arm then goes
+out in f + 4 + FE_LATENCY, exactly FE_LATENCY + 4 cycles late, and no other
+tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
@@ -466,8 +469,7 @@ Shadow (active)  Name          Reset        Meaning
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
-Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built):
+Live ring and calibration registers:
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -536,12 +538,12 @@ Bit    Name              Set when
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
 12     CAL_DONE          a calibration run swapped in a new table
 13     CAL_FAIL          a calibration run failed its checks or timed out
-16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
-17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
-18     STREAM_OVF        a stream record was dropped (*not built yet*)
-19     RESULT_OVF        a result record was dropped (*not built yet*)
-20     DMA_ERR           a write response was not OKAY (*not built yet*)
-27:24  STATS[c]          channel c's statistics window is written (*not built yet*)
+16     STREAM_WM         the stream ring's fill reached its watermark
+17     RESULT_WM         the result ring's fill reached its watermark
+18     STREAM_OVF        a stream record was dropped
+19     RESULT_OVF        a result record was dropped
+20     DMA_ERR           a write response was not OKAY
+27:24  STATS[c]          channel c's statistics window is written
 =====  ================  ====================================================================
 
 STATUS bits are sticky and cleared by writing 1. When hardware sets a bit in
@@ -1060,10 +1062,10 @@ open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
 A boundary stamp carries all three, so it is the last sample of one gate and
 the first of the next, and gates follow one another without dead time. A stop
 or a no-signal event closes without an add, and an edge change closes and
-opens without one. A sample with no action is ignored, and an add or a close
-before the channel's first open is an upstream error that an assertion
-catches. Time interval mode uses the same unit with x = 0 and t the measured
-interval, so its job carries N, St and Stt.
+opens without one. Every sample must carry at least one action, and a channel
+can add or close only after an open. Assertions check both. Time interval
+mode uses the same unit with x = 0 and t the measured interval, so its job
+carries N, St and Stt.
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
@@ -1072,8 +1074,8 @@ Sx: 39 + 30 = 69, St: 53 + 30 = 83, Sxx: 78 + 30 = 108, Sxt: 92 + 30 = 122
 and Stt: 106 + 30 = 136 bits, and these are the widths of the accumulators.
 
 The job is a ``kt_fin_job_t`` whose meta is the closing sample's
-``lsq_meta`` with kind JOB_LSQ, and whose operands hold ``kt_lsq_sums_t`` in
-the low bits:
+``lsq_meta`` as kt_seq gave it (kind LSQ, or PASS for a no-data gate, and its
+reserved mark), and whose operands hold ``kt_lsq_sums_t`` in the low bits:
 
 ==========  ========  =====
 Field       Bits      Width
@@ -1095,16 +1097,21 @@ registered carry while the multipliers already work on the next sample. A
 sample with an add occupies the multipliers for 18 cycles, so the unit takes
 5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
 
-The queue cannot overflow while each channel sends at most 3 + floor(W / 96)
-samples in any window of W cycles, which is one sample per 96 cycles with
-bursts of three. The arbiter serves a waiting channel at least once every 72
-cycles, so at most three samples wait, and an assertion guards the queue.
+The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
+samples in any window of W cycles. That covers one stamp per 96 cycles with
+late arms and a stop token, and in time interval mode the boundary samples
+on top of one interval per tick. The arbiter serves a waiting channel at
+least once every 72 cycles, so at most four samples wait, and an assertion
+guards the queue.
 
 A job leaves 27 cycles after the valid of its closing sample when the unit
 is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
 above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
-waiting, then 27 cycles). Jobs of one channel leave in the order of their
+waiting, then 27 cycles). The unit testbench checks all three figures
+(``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
+Note that a reservation carried by a closing sample therefore comes back 27
+to 315 cycles after that sample, when its job enters kt_fin.
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1191,10 +1198,10 @@ change only in the results, so a block that a switch of a running channel
 interrupts closes when the first result of the new epoch arrives. A stop or
 an edge change closes it with the old epoch's last gate, which is flagged.
 
-Every closed block leaves as one job of kind JOB_STATS. A block of fewer than
-two gates is flagged no-data and its operands are zero, so kt_fin does no
-arithmetic on it but still writes the statistics result. The job's meta holds
-the block's own fields:
+Every closed block of two or more gates leaves as one job of kind JOB_STATS.
+A block closed with fewer than two gates has nothing to report, so kt_stats
+drops it and sends no job, and no statistics result is written for it. The
+job's meta holds the block's own fields:
 
 =============  ==================================================================
 Meta field     Value
@@ -1202,8 +1209,8 @@ Meta field     Value
 channel, mode  those of the block's gates
 epoch          the block's epoch
 gate           gate index of the block's first gate
-flags          partial when closed early, no-data below two gates, and uncal, clamp
-               and saturated when any gate of the block carried them
+flags          partial when closed early, and uncal, clamp and saturated when any gate
+               of the block carried them
 samples        k, the number of gates in the block
 open_ts        open_ts of the block's first gate
 block          the block length setting of its gates
@@ -1233,10 +1240,11 @@ enters a block takes 27, because v^2 and the square of the step are formed
 from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
 job of a block closed early leaves 3 cycles after the valid of the result
 that closes it, and that of a full block 28 cycles after its last gate's
-result, when the queue is empty. kt_fin delivers at most one result per
-cycle, and flagged results are taken at that rate. Clean gates come from
-kt_fin's arithmetic, which sustains far less than one gate job per 27
-cycles, so the queue drains between bursts, and an assertion guards it.
+result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
+kt_fin delivers at most one result per cycle, and flagged results are taken
+at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
+less than one gate job per 27 cycles, so the queue drains between bursts,
+and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel
 (``stats_release[c]``) in the cycle after that channel's marker, and sends
@@ -1537,8 +1545,9 @@ bytes).
 
 Each ring has a FIFO in SRAM in front of it. The stream FIFO holds 256
 records. The result FIFO holds 64 results, and because a result arrives
-whole in one cycle but enters the SRAM a quarter per cycle, up to four
-results wait in an input stage in front of it. For the result ring, *full*
+whole in one cycle but enters the SRAM a quarter per cycle, up to eight
+results wait in an input stage in front of it. A burst of up to ten results
+in consecutive cycles therefore fits when the FIFO has room. For the result ring, *full*
 means that this input stage is full.
 
 Records are lost at the FIFO input only. A record that finds its ring's FIFO
