@@ -1,5 +1,8 @@
 // Results of the paired and counting modes, exact from the gate's integers
 
+  localparam int MODE_TOTAL = 5;
+  localparam int MODE_RAW = 6;
+
   // One result's fields. value1_known and deviation_known mark the fields that
   // the specification fixes exactly for the mode.
   typedef struct {
@@ -90,24 +93,36 @@
       return $sqrt(acc / real'(intervals.size() - 1)) * unit;
     endfunction
 
-    // Pulse width and duty. Each width and period has had its whole input
-    // periods removed already; sums are in T/65536.
-    static function mode_values_t pulse_values(wide_t sum_width, wide_t sum_period, int unsigned n,
-                                                  bit [31:0] ftb);
+    // Pulse width and duty from the sums of pulse_terms, in T/65536. The width
+    // sum is given as its magnitude and sign.
+    static function mode_values_t pulse_values(wide_t width_magnitude, bit width_negative, wide_t sum_period,
+                                               longint unsigned n, bit [31:0] ftb);
       mode_values_t values = '{default: '0};
       if (n == 0 || sum_period == 0) return values;
-      values.value0 = rational_to_binary64(sum_width, wide_t'(n) * (wide_t'(ftb) << 16));
-      values.value1 = rational_to_binary64(sum_width, sum_period);
+      values.value0 = rational_to_binary64(width_magnitude, wide_t'(n) * (wide_t'(ftb) << 16));
+      values.value1 = rational_to_binary64(width_magnitude, sum_period);
+      if (width_magnitude != 0) begin
+        values.value0[63] = width_negative;
+        values.value1[63] = width_negative;
+      end
       values.value1_known = 1'b1;
       return values;
     endfunction
 
-    // Whole periods between a rising capture and the falling capture after it,
-    // from the event counts (rising edges). The counter counts the rising edge
-    // of the capture too, so m edges passed after it means m whole periods.
-    static function bit [63:0] pulse_width_of(bit [63:0] ts_rise, bit [47:0] n_rise, bit [63:0] ts_fall,
-                                                 bit [47:0] n_fall, bit [63:0] period);
-      bit [47:0] whole = n_fall - n_rise;
-      return ts_fall - ts_rise - 64'(whole) * period;
+    // One pulse measurement from r1 (configured edge E), f (the other edge) and
+    // r2 (E again), with rising edges counted: p whole periods from r1 to r2,
+    // pw of them before f. Width and period are in T/65536 and the width term
+    // can go below zero on a jittered input.
+    static function void pulse_terms(bit [63:0] ts_r1, bit [47:0] n_r1, bit [63:0] ts_f, bit [47:0] n_f,
+                                     bit [63:0] ts_r2, bit [47:0] n_r2, bit falling,
+                                     output longint signed width, output longint unsigned period,
+                                     output longint unsigned periods);
+      bit [47:0] whole = n_r2 - n_r1;
+      bit [47:0] before_f = n_f - n_r1;
+      longint unsigned pw;
+      periods = 64'(whole);
+      pw = 64'(before_f) - (falling ? 64'd1 : 64'd0);
+      period = ts_r2 - ts_r1;
+      width = longint'(periods * (ts_f - ts_r1) - pw * period);
     endfunction
   endclass

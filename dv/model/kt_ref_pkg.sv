@@ -809,6 +809,9 @@ package kt_ref_pkg;
     kt_ref_stream stream;
     kt_ref_stats stats[NUM_CH];
 
+    // kt_stats exists in the design; a test checks the STATS windows and bits
+    bit stats_live;
+
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
     bit [31:0] global_active[GLOBAL_COUNT];
@@ -856,6 +859,7 @@ package kt_ref_pkg;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
       stream = new();
+      stats_live = 1'b0;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
         stats[ch] = new(ch);
@@ -1126,6 +1130,9 @@ package kt_ref_pkg;
       wide_t magnitude;
       bit negative;
 
+      // raw streaming keeps no gate
+      if (cfg_mode(regs) == MODE_RAW) return;
+
       if (samples < 2) begin
         flags[F_NO_DATA] = 1'b1;
       end else begin
@@ -1143,9 +1150,18 @@ package kt_ref_pkg;
         signed_difference(p << 16, nominal_dt, negative, magnitude);
         deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dt, saturated);
         flags[F_SATURATED] = saturated;
+        if (cfg_mode(regs) == MODE_TOTAL) begin
+          mode_values_t total = kt_ref_modes::total_values(delta_count, delta_time, ftb);
+          value0 = total.value0;
+          value1 = total.value1;
+          deviation = 64'h0;
+          flags[F_SATURATED] = 1'b0;
+        end
       end
 
-      stats[ch].gate(epoch, open_stamp.gate, flags, longint'(deviation), int'(regs[S_BLOCK]));
+      stats[ch].gate(epoch, open_stamp.gate, flags,
+                     cfg_mode(regs) == MODE_TOTAL ? longint'(delta_count) : longint'(deviation),
+                     int'(regs[S_BLOCK]));
 
       result.channel = ch;
       result.index = channels[ch].results.size();
@@ -1536,6 +1552,7 @@ package kt_ref_pkg;
           compare32($sformatf("ch%0d FTB_ACTIVE", ch), data, ftb_active_read(ch, cycle));
         else if (offset == CH_STATE) read_state(ch, cycle, data);
         else if (offset >= CH_RESULT && offset < CH_STATS) read_window(ch, int'(offset[5:2]), cycle, data);
+        else if (offset >= CH_STATS && stats_live) count_check();
         else if (offset >= CH_STATS) compare32($sformatf("ch%0d STATS", ch), data, 0);
         else begin
           expected_err = 1'b1;
@@ -1603,6 +1620,7 @@ package kt_ref_pkg;
         int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
         checks++;
         if (stream.live && b >= ST_STREAM_WM && b <= ST_DMA_ERR) continue;
+        if (stats_live && b >= ST_STATS && b < ST_STATS + NUM_CH) continue;
         if (expected == 2) begin
           pin_status(b, cycle, data[b]);
         end else if (data[b] != expected[0]) begin

@@ -1,5 +1,7 @@
 // Statistics blocks: which gates enter, where blocks close, and their exact sums
 
+  localparam int ST_STATS = 24;
+
   localparam bit [15:0] STATS_BREAKING = (16'd1 << F_PARTIAL) | (16'd1 << F_NO_SIGNAL) | (16'd1 << F_SHORT)
                                          | (16'd1 << F_GAP) | (16'd1 << F_NO_DATA) | (16'd1 << F_SPACING);
 
@@ -66,6 +68,27 @@
       if (value < block.low) block.low = value;
       if (value > block.high) block.high = value;
       if (block.gates == block_length) close(1'b0);
+    endfunction
+
+    // the block mean Sv / k as correctly rounded binary64, sign included
+    static function bit [63:0] mean_bits(longint signed list[$]);
+      wide_t magnitude = 0;
+      bit negative;
+      wide_t positive_sum = 0;
+      wide_t negative_sum = 0;
+      bit [63:0] bits;
+      foreach (list[i]) begin
+        // the unsigned copy keeps -2^63 exact
+        longint unsigned size = list[i] < 0 ? longint'(-list[i]) : longint'(list[i]);
+        if (list[i] < 0) negative_sum += wide_t'(size);
+        else positive_sum += wide_t'(size);
+      end
+      negative = negative_sum > positive_sum;
+      magnitude = negative ? negative_sum - positive_sum : positive_sum - negative_sum;
+      if (list.size() == 0 || magnitude == 0) return 64'h0;
+      bits = rational_to_binary64(magnitude, wide_t'(list.size()));
+      bits[63] = negative;
+      return bits;
     endfunction
 
     // mean, standard deviation and Allan deviation of a closed block, in the

@@ -1,9 +1,9 @@
 // Record stream in merge order, and the contents of both rings as software reads them
 
-  localparam int SREC_STAMP = 0;
-  localparam int SREC_MARKER = 1;
-  localparam int SREC_STATUS = 2;
-  localparam int SREC_OVERFLOW = 3;
+  localparam bit [1:0] SREC_STAMP = 2'd0;
+  localparam bit [1:0] SREC_MARKER = 2'd1;
+  localparam bit [1:0] SREC_STATUS = 2'd2;
+  localparam bit [1:0] SREC_OVERFLOW = 2'd3;
 
   // stamp flags sit in header bits 7:4 in this order
   localparam int SFLAG_UNCAL = 0;
@@ -76,12 +76,16 @@
     // the ring checker instead of being expected to read 0
     bit live;
 
+    // the model's self-test feeds faulty rings on purpose
+    bit faults_expected;
+
     // what the checker holds against a ring record
     int unsigned checks;
     int unsigned errors;
 
     function new();
       live = 1'b0;
+      faults_expected = 1'b0;
       clear();
     endfunction
 
@@ -110,7 +114,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = count;
-      rec.kind = 2'(SREC_STAMP);
+      rec.kind = SREC_STAMP;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_UNCAL] = uncal;
@@ -127,7 +131,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = count;
-      rec.kind = 2'(SREC_STATUS);
+      rec.kind = SREC_STATUS;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_EMPTY] = 1'b1;
@@ -141,7 +145,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = 48'(epoch);
-      rec.kind = 2'(SREC_MARKER);
+      rec.kind = SREC_MARKER;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_STOP] = stop;
@@ -176,7 +180,8 @@
 
     function void fail(string what);
       errors++;
-      if (errors <= 20) $error("kt_ref_stream: %s", what);
+      if (faults_expected) $display("kt_ref_stream: caught as intended: %s", what);
+      else if (errors <= 20) $error("kt_ref_stream: %s", what);
     endfunction
 
     // One record read from the stream ring. An overflow record stands for
@@ -188,7 +193,7 @@
       srec_t last_lost;
       longint unsigned count;
       checks++;
-      if (int'(seen.kind) == SREC_OVERFLOW) begin
+      if (seen.kind == SREC_OVERFLOW) begin
         count = longint'(seen.count);
         if (count == 0) begin
           fail($sformatf("ring record %0d: overflow record counts no lost record", ring_index));

@@ -7,6 +7,7 @@ package kt_tb_pkg;
   import kt_ref_pkg::kt_ref_model;
   import kt_ref_pkg::kt_ref_result;
   import kt_ref_pkg::kt_ref_block;
+  import kt_ref_pkg::kt_ref_stats;
   import kt_ref_pkg::srec_unpack;
   import kt_ref_pkg::SREC_OVERFLOW;
   import kt_ref_pkg::mode_values_t;

@@ -132,12 +132,14 @@ endclass
 virtual class kt_stream_test extends kt_test;
 
   kt_ring_check rings;
+  kt_mode_check mode_check;
   int unsigned  stream_log2 = 16;
   int unsigned  result_log2 = 14;
 
   function new(kt_env env);
     super.new(env);
     rings = env.rings;
+    mode_check = env.mode_check;
   endfunction
 
   // globals of both rings, committed with the global bit alone
@@ -785,12 +787,19 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // the STATS window holds the last block with at least two gates
+  // The STATS window holds the last block of two or more gates: k, the mean
+  // exactly, minimum and maximum exactly, and the two deviations, which are
+  // square roots, within a relative 1e-9 of the model's.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
     bit err;
     bit [31:0] status;
+    real mean;
+    real spread;
+    real allan;
+    real seen_spread;
+    real seen_allan;
     last = null;
     foreach (env.model.stats[ch].closed[i]) begin
       if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
@@ -799,15 +808,30 @@ class kt_test_stats extends kt_stream_test;
       env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
       return;
     end
+    env.wait_cycles(3_000);
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
-    env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch),
+    env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch)
+              && record.header.mode == env.settings_of(ch, last.epoch).mode,
               $sformatf("%s: STATS window header 0x%08h", what, record.header));
-    env.check(record.epoch == last.epoch && record.gate == last.first_gate
+    env.check(record.epoch == last.epoch && record.samples == last.gates
               && record.header.flags.partial == last.partial,
-              $sformatf("%s: STATS window epoch %0d gate %0d partial %0d, expected %s", what, record.epoch,
-                        record.gate, record.header.flags.partial, last.describe()));
+              $sformatf("%s: STATS window epoch %0d k %0d partial %0d, expected %s", what, record.epoch,
+                        record.samples, record.header.flags.partial, last.describe()));
+    env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
+              $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
+                        kt_ref_stats::mean_bits(last.values)));
+    env.check($signed(record.delta_count) == last.low && $signed(record.delta_time) == last.high,
+              $sformatf("%s: minimum %0d maximum %0d, expected %0d and %0d", what, $signed(record.delta_count),
+                        $signed(record.delta_time), last.low, last.high));
+    kt_ref_stats::finish(last.values, mean, spread, allan);
+    seen_spread = $bitstoreal(record.value1);
+    seen_allan = $bitstoreal(record.deviation);
+    env.check(mode_check.near(seen_spread, spread, 1.0e-9 * spread + 1.0e-300)
+              && mode_check.near(seen_allan, allan, 1.0e-9 * allan + 1.0e-300),
+              $sformatf("%s: standard deviation %0.12g and Allan deviation %0.12g, expected %0.12g and %0.12g",
+                        what, seen_spread, seen_allan, spread, allan));
   endtask
 
   function int unsigned blocks(int ch, bit partial, bit no_data);
@@ -821,6 +845,7 @@ class kt_test_stats extends kt_stream_test;
 
   task body();
     kt_ch_settings value;
+    env.model.stats_live = 1'b1;
     collect(4'b1111);
     for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 5.0e6 + 1.0e5 * real'(ch), 2.0e-6, 8.0, 1.0e-10);
     case (scenario)
