@@ -18,7 +18,25 @@
     bit deviation_known;
   } mode_values_t;
 
+  // a channel that may be armed on behalf of a capture: pulse width, and a
+  // channel whose arm source is its partner (B of a time interval, totalize)
+  function automatic bit triggered_arms(ch_regs_t regs);
+    return cfg_mode(regs) == MODE_PULSE || regs[S_CFG][6];
+  endfunction
+
   class kt_ref_modes;
+
+    // Result words the model predicts exactly from one channel's own records.
+    // Ratio needs B's gate and ORs B's flags into the header, and time
+    // interval and pulse width need the triggered captures, so only epoch and
+    // gate (and for the ratio A's own counts and times) are predicted there.
+    static function bit [15:0] known_words(int mode);
+      case (mode)
+        MODE_RATIO: return 16'b1111_1100_0000_1110;
+        MODE_TI, MODE_PULSE: return 16'b0000_0000_0000_0110;
+        default: return 16'hFFFF;
+      endcase
+    endfunction
 
     // deviation of num / den from nom / 2^16, in units of 2^-48
     static function bit [63:0] deviation_of(wide_t num, wide_t den, bit [63:0] nom, output bit saturated);
@@ -42,6 +60,8 @@
         return values;
       end
       values.value0 = rational_to_binary64(num, den);
+      values.value1 = num == 0 ? BINARY64_INF : rational_to_binary64(den, num);
+      values.value1_known = 1'b1;
       values.deviation = deviation_of(num, den, nom, values.saturated);
       values.deviation_known = 1'b1;
       return values;

@@ -239,6 +239,7 @@ package kt_ref_pkg;
     kt_ref_commit commit;
     bit stop_follows;
     bit stream;
+    bit trig;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -264,6 +265,7 @@ package kt_ref_pkg;
     int channel;
     int index;
     bit [31:0] words[16];
+    bit [15:0] known = 16'hFFFF;
     kt_ref_event written;
     bit read_seen;
     string origin;
@@ -594,6 +596,11 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
+      if ((!arm_expected || arm_seen || arm_cycle != cycle) && running && triggered_arms(active) && !cal
+          && free_at(cycle)) begin
+        triggered_arm(cycle, fall);
+        return;
+      end
       if (!arm_expected || arm_seen || arm_cycle != cycle) begin
         string why = "no arm due";
         if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
@@ -608,6 +615,27 @@ package kt_ref_pkg;
       if (fall !== arm_tag.fall || cal !== 1'b0)
         model.fail($sformatf("ch%0d: %s: expected fall %0d cal 0, seen fall %0d cal %0d", index,
                              arm_tag.describe(), arm_tag.fall, fall, cal));
+    endfunction
+
+    // Time interval, pulse width and a partner-armed channel can be armed on
+    // behalf of a capture. The model does not predict when; it takes such an
+    // arm as it comes, so that its response pairs and its schedule defers.
+    function void triggered_arm(longint unsigned cycle, bit fall);
+      kt_ref_tag tag = new();
+      tag.trig = 1'b1;
+      tag.fall = fall;
+      tag.epoch = epoch;
+      tag.gate = gate_index;
+      tag.arm_cycle = cycle;
+      tag.timeout = longint'(active[S_TIMEOUT]);
+      tag.stream = cfg_stream(active);
+      armed_ever = 1'b1;
+      last_arm = cycle;
+      response_seen = 1'b0;
+      timeout_done = 1'b0;
+      outstanding = tag;
+      tags.push_back(tag);
+      model.triggered_arms_seen++;
     endfunction
 
     function void observe_disarm(longint unsigned cycle);
@@ -718,6 +746,7 @@ package kt_ref_pkg;
       if (tag.stream)
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
                            tag.epoch, stamp.cycle);
+      if (tag.trig) return;
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
         if (gate_open && edge_change) begin
@@ -811,6 +840,7 @@ package kt_ref_pkg;
 
     // kt_stats exists in the design; a test checks the STATS windows and bits
     bit stats_live;
+    int unsigned triggered_arms_seen;
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -1159,7 +1189,8 @@ package kt_ref_pkg;
         end
       end
 
-      stats[ch].gate(epoch, open_stamp.gate, flags,
+      if (kt_ref_modes::known_words(cfg_mode(regs)) == 16'hFFFF)
+        stats[ch].gate(epoch, open_stamp.gate, flags,
                      cfg_mode(regs) == MODE_TOTAL ? longint'(delta_count) : longint'(deviation),
                      int'(regs[S_BLOCK]));
 
@@ -1176,6 +1207,7 @@ package kt_ref_pkg;
       {result.words[11], result.words[10]} = 64'(delta_count);
       {result.words[13], result.words[12]} = delta_time;
       {result.words[15], result.words[14]} = open_stamp.ts;
+      result.known = kt_ref_modes::known_words(cfg_mode(regs));
 
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
@@ -1208,6 +1240,11 @@ package kt_ref_pkg;
       return channels[ch].results[j].words[word];
     endfunction
 
+    function bit window_known(int ch, int j, int word);
+      if (j < 0) return 1'b1;
+      return channels[ch].results[j].known[word];
+    endfunction
+
     function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
       int kept[$];
       int choices_now[$];
@@ -1231,7 +1268,8 @@ package kt_ref_pkg;
       end
       choices_now = window_choices[ch];
       foreach (choices_now[i])
-        if (window_word(ch, choices_now[i], word) === data) kept.push_back(choices_now[i]);
+        if (window_word(ch, choices_now[i], word) === data || !window_known(ch, choices_now[i], word))
+          kept.push_back(choices_now[i]);
       if (kept.size() == 0) begin
         string choices = "";
         foreach (choices_now[i]) begin

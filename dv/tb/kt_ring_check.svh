@@ -226,16 +226,21 @@ class kt_ring_check;
     end
     // after an overflow record, a channel's next results may be among the lost ones
     while (result_lost + result_skip_allowed > result_skipped && result_index[ch] + 1 < env.model.channels[ch].results.size()
-           && env.model.channels[ch].results[result_index[ch]].words != words) begin
+           && !same_result(env.model.channels[ch].results[result_index[ch]], words)) begin
       result_index[ch]++;
       result_skipped++;
     end
     expected = env.model.channels[ch].results[result_index[ch]++];
     for (int w = 0; w < RESULT_WORDS; w++) begin
-      env.check(bits[32*w +: 32] == expected.words[w],
+      env.check(bits[32*w +: 32] == expected.words[w] || !expected.known[w],
                 $sformatf("result ring record %0d word %0d: 0x%08h, expected 0x%08h (%s)", ring_index, w,
                           bits[32*w +: 32], expected.words[w], expected.describe()));
     end
+  endfunction
+
+  function bit same_result(kt_ref_result expected, bit [31:0] words[RESULT_WORDS]);
+    for (int w = 0; w < RESULT_WORDS; w++) if (expected.known[w] && expected.words[w] != words[w]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // every stream record the model expects has been read

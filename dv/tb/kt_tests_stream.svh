@@ -14,6 +14,37 @@ class kt_mode_check;
   kt_env env;
   int unsigned checked[8];
 
+  // Ratio results against the partner's own gate of the same epoch and index,
+  // exactly, once both have arrived; returns how many could be paired
+  function int unsigned check_ratios(string what);
+    int unsigned paired = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      foreach (env.results[ch][i]) begin
+        kt_result_t a = env.results[ch][i].record;
+        kt_ch_settings used = env.settings_of(ch, a.epoch);
+        kt_result_flags_t flags = a.header.flags;
+        if (used == null || used.mode != 3'd2 || flags.no_data) continue;
+        foreach (env.results[used.partner][j]) begin
+          kt_result_t b = env.results[used.partner][j].record;
+          mode_values_t values;
+          if (b.epoch != a.epoch || b.gate != a.gate || b.header.flags.no_data) continue;
+          values = kt_ref_modes::ratio_values(a.delta_count[47:0], a.delta_time, b.delta_count[47:0],
+                                              b.delta_time, used.nominal);
+          env.check(a.value0 == values.value0 && a.value1 == values.value1 && a.deviation == values.deviation,
+                    $sformatf("%s: ratio of channel %0d epoch %0d gate %0d: 0x%016h 0x%016h %0d, expected 0x%016h 0x%016h %0d from B's gate",
+                              what, ch, a.epoch, a.gate, a.value0, a.value1, $signed(a.deviation),
+                              values.value0, values.value1, $signed(values.deviation)));
+          env.check((a.header.flags & b.header.flags) == b.header.flags,
+                    $sformatf("%s: ratio flags 0x%03h do not hold B's 0x%03h", what, a.header.flags,
+                              b.header.flags));
+          paired++;
+          break;
+        end
+      end
+    end
+    return paired;
+  endfunction
+
   // the skew between A and B that a time interval test set up
   bit  expected_skew_known;
   real expected_skew_s;
@@ -105,6 +136,12 @@ class kt_mode_check;
                     && value0 <= real'(record.open_ts) / (real'(ftb) * 65536.0) + 1.0e-15,
                     $sformatf("%s: mean %0.6g s outside [min, max]", where, value0));
           env.check(value1 >= 0.0, $sformatf("%s: negative spread %0.6g", where, value1));
+          env.check(record.delta_count != 1 || record.value1 == 64'h0,
+                    $sformatf("%s: one measurement with spread 0x%016h", where, record.value1));
+          env.check(record.deviation == 0, $sformatf("%s: deviation %0d", where, $signed(record.deviation)));
+          env.check(record.delta_count != 1 || record.delta_time == record.open_ts,
+                    $sformatf("%s: one measurement with minimum %0d and maximum %0d", where,
+                              record.delta_time, record.open_ts));
           env.check(real'(record.delta_time) >= real'(used.holdoff) * 65536.0,
                     $sformatf("%s: minimum interval %0d inside the holdoff of %0d cycles", where,
                               record.delta_time, used.holdoff));
@@ -602,6 +639,8 @@ class kt_test_mode extends kt_stream_test;
         start_pair(2, 960, 50, 7.3e6 / 2.1e6);
         env.wait_results(0, 10, 200_000, "ratio");
         expect_mode_checked(2, "ratio");
+        env.wait_cycles(2_000);
+        env.check(mode_check.check_ratios("ratio") >= 8, "ratio results paired with B's own gates");
       end
       "ratio_stopped": begin
         signal(0, 5.0e6, 0.0, 5.0);
@@ -725,6 +764,7 @@ class kt_test_mode extends kt_stream_test;
           start_channels(4'b1111, 20_000);
         end
         stop_and_drain(4'b1111, "pairs formed and broken under load");
+        void'(mode_check.check_ratios("pairs under load"));
         expect_mode_checked(2, "pairs under load");
         expect_mode_checked(3, "pairs under load");
       end
@@ -1023,6 +1063,7 @@ class kt_test_reconfig extends kt_stream_test;
     end
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
+    void'(mode_check.check_ratios("random commits"));
 
     // no gap between gates except where the edge changed
     gaps = 0;
