@@ -54,6 +54,9 @@ kt_fin          binary64 and fixed-point results of thousands of random and cons
                 exact wide-integer arithmetic; queue, order and reservations
 kt_ram          RAM wrappers and the reset synchronizer
 kt_ref_model    the reference model's own arithmetic against hand-worked cases
+kt_ref_stream   the model's stream merge (ties, markers, the 2^64 wrap), its ring check
+                against every kind of faulty ring, the mode values and the statistics
+                block rules, all against hand-worked cases
 ==============  ==========================================================================
 
 Top-level tests
@@ -61,31 +64,85 @@ Top-level tests
 
 The list is ``dv/tests/top_tests.txt``.
 
-==================  ==============================================================  ==========
-Test                Scenario                                                        Review row
-==================  ==============================================================  ==========
-recip_one           one channel in reciprocal mode, read over APB
-recip_four          four channels at once with random settings
-freq_range          inputs from 10 kHz to 400 MHz events
-limits              S = 96 cycles and 10 us gates
-edge_sweep          an edge swept across a clock edge in 1 ps steps
-edge_near_clock     edges within one tap of a clock edge, both sides
-count_wrap32        the 32-bit event counter wraps mid-gate                         DR-2
-count_wrap48        the extended count wraps at 2^48                                DR-1
-ts_wrap64           the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
-no_signal           the input stops mid-gate and comes back
-stop_mid_gate       a stop commit mid-gate gives exactly one partial result
-commit_change       commits change S, G and the edge at boundaries                  DR-12
-commit_rules        every reachable refusal code, disjoint pending commits          DR-6, DR-11
-spacing             a response gap beyond the spacing limit                         DR-2
-reset_traffic       resets with arms outstanding, access and commit after each      DR-8
-random_init         traffic after a start from random register contents
-stop_after_timeout  a commit whose switch arm times out, then a stop                R2-4
-stop_four           back-to-back stops on four channels                             R2-6
-ftb_commit          F changed by a global commit naming every running channel       R2-5
-reserve_storm       stop and start commits back to back on every channel            DR-4, R2-6
-commit_random       random commits on four channels under load
-==================  ==============================================================  ==========
+=======================  ==============================================================  ==========
+Test                     Scenario                                                        Review row
+=======================  ==============================================================  ==========
+recip_one                one channel in reciprocal mode, read over APB
+recip_four               four channels at once with random settings
+freq_range               inputs from 10 kHz to 400 MHz events
+limits                   S = 96 cycles and 10 us gates
+edge_sweep               an edge swept across a clock edge in 1 ps steps
+edge_near_clock          edges within one tap of a clock edge, both sides
+count_wrap32             the 32-bit event counter wraps mid-gate                         DR-2
+count_wrap48             the extended count wraps at 2^48                                DR-1
+ts_wrap64                the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
+no_signal                the input stops mid-gate and comes back
+stop_mid_gate            a stop commit mid-gate gives exactly one partial result
+commit_change            commits change S, G and the edge at boundaries                  DR-12
+commit_rules             every reachable refusal code, disjoint pending commits          DR-6, DR-11
+spacing                  a response gap beyond the spacing limit                         DR-2
+reset_traffic            resets with arms outstanding, access and commit after each      DR-8
+random_init              traffic after a start from random register contents
+stop_after_timeout       a commit whose switch arm times out, then a stop                R2-4
+stop_four                back-to-back stops on four channels                             R2-6
+ftb_commit               F changed by a global commit naming every running channel       R2-5
+reserve_storm            stop and start commits back to back on every channel            DR-4, R2-6
+commit_random            random commits on four channels under load
+stream_four              four channels at 1 MS/s, memory at one beat in four with 5 us   R2-3
+                         stalls; every record of both rings checked, nothing lost
+stream_wrap              the stream across the 2^64 timestamp wrap with commits          DR-1
+ring_full                software stops reading, a commit while the ring is full, then
+                         the overflow record accounts for every dropped record
+ring_change              the stream ring moved three times with bursts in flight;        R2-3
+                         OLD_HEAD and the old ring's last records
+ring_slverr              SLVERR on the stream ring: HEAD, DMA_ERR, the other ring goes
+                         on, a ring change restarts it
+ring_decerr              the same with DECERR on the result ring
+reset_burst              resets with bursts in flight, an APB access and an AXI          DR-8
+                         handshake in the first cycle after each
+tail_race                tail writes at random moments against head updates
+stream_overflow          a one-page ring and a slow memory: loss, LOST and overflow
+                         records
+mode_ratio               ratio with offset, drift and jitter, exact against B's gates
+mode_ratio_stopped       ratio with B's input stopped
+mode_interval_30ns       time interval with B 30 ns behind A                             DR-3
+mode_interval_*          B before A plus holdoff, 0 ns, and a fast B flagged ambiguous   DR-3
+mode_partner_commit      commits that change B's edge and the holdoff under a pair       DR-5
+mode_pulse_*             pulse width at a 15 ns pulse, and streaming at S = 287 and 288  DR-10
+mode_total               gated totalize on the channel's own schedule
+mode_total_partner_gate  gated totalize gated by the partner's edges
+mode_raw                 raw streaming: stream records and no result
+mode_pairs_load          pairs formed and broken by commits while four channels stream   DR-6
+mode_room                stops and starts under load until ROOM refuses a commit
+stats_epoch              a block cut by an epoch change                                  R2-2
+stats_no_signal          a block cut by a gate that lost its signal                      R2-2
+stats_smallest           blocks of four gates
+stats_large              a block of 300 gates
+stats_one_gate           a block of one gate, reported as no-data
+stats_wrap               blocks across the coarse count wrap                             DR-1
+reconfig                 50 random commits under full streaming load: modes, intervals,
+                         gates, edges, enables, stream settings and F
+=======================  ==============================================================  ==========
+
+The ring checker reads each ring up to its HEAD the way software would, and
+holds every record against the model. A stream ring record must be the next
+record of the merged stream, and an overflow record must stand for exactly the
+run of records it counts, with the time, channel and epoch of the last of
+them. A result ring record must be its channel's next result. The AXI memory
+checks every burst rule of the specification, refuses a write into bytes that
+software has not read yet, and the checker refuses a HEAD that passes bytes
+without an OKAY response.
+
+Time interval and pulse width results are also replayed from the records the
+model saw, by the sequencing rules of the specification, and compared exactly
+(the standard deviation, a square root, to 1e-12 relative). Ratio results are
+compared exactly with the partner's own gate of the same epoch and index.
+
+The streaming and reconfiguration targets run the long forms of two of these
+tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
+and prints the highest fill of the stream ring, since the FIFO's high-water
+mark is not visible at the ports. ``make reconfig`` runs reconfig with 1,000
+commits. Each passes only on its RESULT line with no errors.
 
 Cases for units that are not built
 ==================================
@@ -101,19 +158,11 @@ becomes a top-level test when the unit lands.
 * Regression: precision over 100 gates of 200 us at 1 us sampling, scored at
   generic frequencies and at a near-commensurate one (DR-13); the sums at the
   largest gate's widths.
-* Statistics: a gate cut short by signal loss inside a block (R2-2); a block
-  of one gate; an epoch change mid-block.
-* Ring writer: four channels at 1 MS/s with memory at one beat in four and
-  5 us stalls; a commit while the ring is full; a ring change with bursts in
-  flight (R2-3); an error response.
-* Paired modes: time interval at 30 ns, 0 ns and negative offsets and a fast
-  B (DR-3); commits in time interval, pulse width and gated totalize that
-  change the partner's edge and holdoff (DR-5); forming and breaking pairs
-  under load (DR-6); pulse width streaming at the budget (DR-10).
-* The record stream: merge order and completeness, markers after their switch
-  records, and the merge across the coarse wrap (DR-1).
-* The reconfiguration target: 1,000 random commits under full streaming load
-  with no lost, duplicated or mis-epoched record and no gap between gates.
+
+The tests of the record stream, the ring writer, modes 2 to 6 and the
+statistics are written against the specification and listed above. They run
+in every ``make test`` and stay in ``dv/tests/known_fail.txt`` until kt_dma,
+kt_stats and the modes are built.
 
 Mutants
 =======

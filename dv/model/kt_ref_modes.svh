@@ -146,3 +146,147 @@
       width = longint'(periods * (ts_f - ts_r1) - pw * period);
     endfunction
   endclass
+
+  // sums of one gate of a time interval or pulse width replay
+  class kt_ref_gate_sums;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    longint unsigned used;
+    longint unsigned ambiguous;
+    wide_t sum;
+    wide_t sum_squares;
+    bit [63:0] low = '1;
+    bit [63:0] high = '0;
+    wide_t width_up;
+    wide_t width_down;
+
+    function void add_interval(bit [63:0] interval);
+      used++;
+      sum += wide_t'(interval);
+      sum_squares += wide_t'(interval) * wide_t'(interval);
+      if (interval < low) low = interval;
+      if (interval > high) high = interval;
+    endfunction
+
+    function void add_pulse(longint signed width, longint unsigned period, longint unsigned periods);
+      longint unsigned size = width < 0 ? longint'(-width) : longint'(width);
+      used += periods;
+      sum += wide_t'(period);
+      if (width < 0) width_down += wide_t'(size);
+      else width_up += wide_t'(size);
+    endfunction
+
+    // time interval: mean exactly, the sample standard deviation as a real
+    function mode_values_t interval_result(bit [31:0] ftb, output real spread);
+      mode_values_t values = '{default: '0};
+      real n = real'(used);
+      real mean;
+      spread = 0.0;
+      values.delta_count = 48'(used);
+      values.samples = 32'(ambiguous);
+      if (used == 0) return values;
+      values.value0 = rational_to_binary64(sum, wide_t'(used) * (wide_t'(ftb) << 16));
+      values.delta_time = low;
+      values.open_ts = high;
+      if (used > 1) begin
+        mean = real'(sum) / n;
+        spread = $sqrt((real'(sum_squares) - n * mean * mean) / (n - 1.0)) / (real'(ftb) * 65536.0);
+      end
+      return values;
+    endfunction
+
+    function mode_values_t pulse_result(bit [31:0] ftb);
+      bit negative = width_down > width_up;
+      wide_t magnitude = negative ? width_down - width_up : width_up - width_down;
+      return kt_ref_modes::pulse_values(magnitude, negative, sum, used, ftb);
+    endfunction
+  endclass
+
+  // Time interval and pulse width gates replayed from the records of the
+  // channels as the sequencer takes them (by response cycle, A before B).
+  class kt_ref_replay;
+    kt_ref_gate_sums gates[$];
+
+    function kt_ref_gate_sums gate_of(bit [31:0] epoch, bit [31:0] gate);
+      kt_ref_gate_sums sums;
+      foreach (gates[i]) if (gates[i].epoch == epoch && gates[i].gate == gate) return gates[i];
+      sums = new();
+      sums.epoch = epoch;
+      sums.gate = gate;
+      gates.push_back(sums);
+      return sums;
+    endfunction
+
+    function kt_ref_gate_sums find(bit [31:0] epoch, bit [31:0] gate);
+      foreach (gates[i]) if (gates[i].epoch == epoch && gates[i].gate == gate) return gates[i];
+      return null;
+    endfunction
+
+    // A's tick stamps start measurements, and B pairs with the waiting one at or
+    // after the holdoff of the A stamp's epoch. A pairing stamp of a triggered B arm whose count is more
+    // than one above the early B capture that triggered it is ambiguous.
+    function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
+      int ia = 0;
+      int ib = 0;
+      bit waiting = 1'b0;
+      bit early = 1'b0;
+      bit [47:0] early_count = '0;
+      hist_t start;
+      hist_t record;
+      while (ia < a.size() || ib < b.size()) begin
+        if (ib >= b.size() || (ia < a.size() && a[ia].cycle <= b[ib].cycle)) begin
+          record = a[ia++];
+          if (record.kind == REC_KIND_STAMP && !record.trig) begin
+            waiting = 1'b1;
+            start = record;
+          end else if (record.kind != REC_KIND_STAMP) begin
+            waiting = 1'b0;
+          end
+        end else begin
+          record = b[ib++];
+          if (record.kind != REC_KIND_STAMP) begin
+            waiting = 1'b0;
+            early = 1'b0;
+          end else if (waiting && holdoffs.exists(start.epoch)
+                       && longint'(record.ts - start.ts) >= longint'(holdoffs[start.epoch]) * 65536) begin
+            kt_ref_gate_sums sums = gate_of(start.epoch, start.gate);
+            if (record.trig && early && record.count - early_count > 48'd1) sums.ambiguous++;
+            else sums.add_interval(record.ts - start.ts);
+            waiting = 1'b0;
+            early = 1'b0;
+          end else begin
+            early = 1'b1;
+            early_count = record.count;
+          end
+        end
+      end
+    endfunction
+
+    // r1 from a tick stamp of edge E, f the first triggered stamp of the other
+    // edge after it, r2 the first triggered stamp of E after f
+    function void pulse(hist_t records[$], bit falling);
+      int state = 0;
+      hist_t r1;
+      hist_t f;
+      longint signed width;
+      longint unsigned period;
+      longint unsigned periods;
+      foreach (records[i]) begin
+        hist_t record = records[i];
+        if (record.kind != REC_KIND_STAMP) begin
+          state = 0;
+        end else if (!record.trig) begin
+          r1 = record;
+          state = 1;
+        end else if (state == 1 && record.fall != falling) begin
+          f = record;
+          state = 2;
+        end else if (state == 2 && record.fall == falling) begin
+          kt_ref_modes::pulse_terms(r1.ts, r1.count, f.ts, f.count, record.ts, record.count, falling, width,
+                                    period, periods);
+          gate_of(r1.epoch, r1.gate).add_pulse(width, period, periods);
+          state = 0;
+        end
+      end
+    endfunction
+  endclass

@@ -836,6 +836,8 @@ package kt_ref_pkg;
       if (tag.stream)
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
                            tag.epoch, stamp.cycle);
+      model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
+                            stamp.ts, stamp.count, stamp.cycle);
       if (tag.trig) return;
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
@@ -870,6 +872,8 @@ package kt_ref_pkg;
       if (tag.stream)
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
+      model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
+                            last_count, cycle);
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -884,6 +888,8 @@ package kt_ref_pkg;
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
+      model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count,
+                            cycle + 1);
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit);

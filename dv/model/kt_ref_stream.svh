@@ -48,6 +48,23 @@
                      rec.channel, rec.time_stamp, rec.count, rec.flags, rec.epoch);
   endfunction
 
+  // every record of a channel as the sequencer takes it, for the paired modes
+  localparam int REC_KIND_STAMP = 0;
+  localparam int REC_KIND_EMPTY = 1;
+  localparam int REC_KIND_TOKEN = 2;
+
+  typedef struct {
+    int kind;
+    bit trig;
+    bit boundary;
+    bit fall;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    bit [63:0] ts;
+    bit [47:0] count;
+    longint unsigned cycle;
+  } hist_t;
+
   // Merge key (timestamp, channel, position). Timestamps compare by the sign
   // of their wrapped difference, so the order holds across the 2^64 wrap.
   function automatic bit srec_before(srec_t a, srec_t b);
@@ -79,6 +96,10 @@
     // the model's self-test feeds faulty rings on purpose
     bit faults_expected;
 
+    // records of every channel, kept only while a test asks for them
+    bit keep_history;
+    hist_t history[NUM_CH][$];
+
     // what the checker holds against a ring record
     int unsigned checks;
     int unsigned errors;
@@ -86,12 +107,14 @@
     function new();
       live = 1'b0;
       faults_expected = 1'b0;
+      keep_history = 1'b0;
       clear();
     endfunction
 
     function void clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         pending[ch].delete();
+        history[ch].delete();
         positions[ch] = 0;
       end
       produced = 0;
@@ -99,6 +122,22 @@
       lost = 0;
       skip_allowed = 0;
       skipped = 0;
+    endfunction
+
+    function void remember(int ch, int kind, bit trig, bit boundary, bit fall, bit [31:0] epoch, bit [31:0] gate,
+                           bit [63:0] ts, bit [47:0] count, longint unsigned cycle);
+      hist_t entry;
+      if (!keep_history) return;
+      entry.kind = kind;
+      entry.trig = trig;
+      entry.boundary = boundary;
+      entry.fall = fall;
+      entry.epoch = epoch;
+      entry.gate = gate;
+      entry.ts = ts;
+      entry.count = count;
+      entry.cycle = cycle;
+      history[ch].push_back(entry);
     endfunction
 
     function void add(srec_t rec);

@@ -12,6 +12,8 @@ package kt_tb_pkg;
   import kt_ref_pkg::SREC_OVERFLOW;
   import kt_ref_pkg::mode_values_t;
   import kt_ref_pkg::kt_ref_modes;
+  import kt_ref_pkg::kt_ref_replay;
+  import kt_ref_pkg::kt_ref_gate_sums;
   import kt_ref_arith_pkg::BINARY64_NAN;
 
   typedef longint unsigned uint64_t;

@@ -45,6 +45,65 @@ class kt_mode_check;
     return paired;
   endfunction
 
+  // Time interval and pulse width results against a replay of the sequencing
+  // rules over the records the model saw. The holdoff may change between
+  // epochs, the partner and the edge may not. The standard deviation is a
+  // square root, so it is held to 1e-12.
+  function int unsigned check_replay(int ch, string what);
+    kt_ref_replay replay = new();
+    kt_ch_settings used = env.settings[ch];
+    int unsigned compared = 0;
+    int unsigned holdoffs[bit [31:0]];
+    foreach (env.epoch_settings[ch][epoch]) holdoffs[epoch] = env.epoch_settings[ch][epoch].holdoff;
+    if (used.mode == 3'd3)
+      replay.interval(env.model.stream.history[ch], env.model.stream.history[used.partner], holdoffs);
+    else
+      replay.pulse(env.model.stream.history[ch], used.fall_edge);
+    foreach (env.results[ch][i]) begin
+      kt_result_t record = env.results[ch][i].record;
+      kt_result_flags_t flags = record.header.flags;
+      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      kt_ch_settings epoch_settings = env.settings_of(ch, record.epoch);
+      mode_values_t values;
+      real spread = 0.0;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
+      if (epoch_settings == null || epoch_settings.mode != used.mode) continue;
+      if (flags.partial || flags.no_signal || flags.short_gate || flags.gap) continue;
+      if (sums == null) begin
+        env.check(flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
+        continue;
+      end
+      if (used.mode == 3'd3) begin
+        values = sums.interval_result(env.epoch_ftb[ch][record.epoch], spread);
+        env.check(flags.no_data == (sums.used == 0) && flags.ambiguous == (sums.ambiguous != 0),
+                  $sformatf("%s: no-data %0d ambiguous %0d, replay used %0d left out %0d", where, flags.no_data,
+                            flags.ambiguous, sums.used, sums.ambiguous));
+        if (sums.used != 0) begin
+          env.check(record.value0 == values.value0 && record.delta_count[47:0] == values.delta_count
+                    && record.samples == values.samples && record.delta_time == values.delta_time
+                    && record.open_ts == values.open_ts,
+                    $sformatf("%s: mean 0x%016h n %0d ambiguous %0d min %0d max %0d, replay 0x%016h %0d %0d %0d %0d",
+                              where, record.value0, record.delta_count, record.samples, record.delta_time,
+                              record.open_ts, values.value0, values.delta_count, values.samples,
+                              values.delta_time, values.open_ts));
+          env.check(sums.used == 1 ? record.value1 == 64'h0
+                                   : near($bitstoreal(record.value1), spread, 1.0e-12 * spread + 1.0e-300),
+                    $sformatf("%s: spread %0.15g s, replay %0.15g s", where, $bitstoreal(record.value1), spread));
+        end
+      end else begin
+        values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
+        env.check(flags.no_data == (sums.used == 0), $sformatf("%s: no-data %0d, replay n %0d", where,
+                                                               flags.no_data, sums.used));
+        if (sums.used != 0)
+          env.check(record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == 0,
+                    $sformatf("%s: width 0x%016h duty 0x%016h, replay 0x%016h 0x%016h", where, record.value0,
+                              record.value1, values.value0, values.value1));
+      end
+      compared++;
+    end
+    return compared;
+  endfunction
+
   // the skew between A and B that a time interval test set up
   bit  expected_skew_known;
   real expected_skew_s;
@@ -631,6 +690,7 @@ class kt_test_mode extends kt_stream_test;
   endfunction
 
   task body();
+    env.model.stream.keep_history = 1'b1;
     collect(4'b1111);
     case (scenario)
       "ratio": begin
@@ -664,6 +724,7 @@ class kt_test_mode extends kt_stream_test;
         env.wait_results(0, 6, 200_000, "time interval at 30 ns");
         expect_mode_checked(3, "time interval at 30 ns");
         expect_clean(0, 1, env.results[0].size(), "time interval at 30 ns");
+        env.check(mode_check.check_replay(0, "time interval at 30 ns") >= 4, "time interval results replayed");
       end
       "interval_holdoff": begin
         // B leads A by 200 ns; the holdoff of 20 cycles pushes the pair to B's next edge
@@ -672,6 +733,30 @@ class kt_test_mode extends kt_stream_test;
         start_pair(3, 960, 20, 1.0e6, 20);
         env.wait_results(0, 6, 200_000, "time interval, B before A plus holdoff");
         expect_mode_checked(3, "time interval with holdoff");
+        env.check(mode_check.check_replay(0, "time interval with holdoff") >= 4, "time interval results replayed");
+      end
+      "interval_zero": begin
+        // identical edges on A and B; a B stamp a hair before A's is early
+        skewed(1.0e6, 0.0);
+        env.mode_check.expected_skew_known = 1'b0;
+        start_pair(3, 960, 20, 1.0e6);
+        env.wait_results(0, 6, 200_000, "time interval at 0 ns");
+        env.check(mode_check.check_replay(0, "time interval at 0 ns") >= 4, "time interval results replayed");
+      end
+      "partner_commit": begin
+        // commits that change B's edge and the holdoff while the pair runs
+        skewed(1.0e6, 120_000.0);
+        env.mode_check.expected_skew_known = 1'b0;
+        start_pair(3, 960, 10, 1.0e6);
+        env.wait_results(0, 4, 200_000, "time interval before the commits");
+        for (int round = 0; round < 4; round++) begin
+          env.settings[0].holdoff = 4 * round;
+          env.settings[1].fall_edge = round[0];
+          env.settings[1].holdoff = env.settings[0].holdoff;
+          start_channels(4'b0011, 20_000);
+          env.wait_results(0, env.results[0].size() + 3, 200_000, "time interval after a partner commit");
+        end
+        env.check(mode_check.check_replay(0, "partner commits") >= 10, "time interval results replayed");
       end
       "interval_fast_b": begin
         // B edges every 4 cycles, faster than the re-arm time, so pairs are ambiguous
@@ -681,6 +766,7 @@ class kt_test_mode extends kt_stream_test;
         start_pair(3, 960, 20, 1.0e6, 40);
         env.wait_results(0, 6, 200_000, "time interval with a fast B");
         env.check(count_flag(0, 0, FLAG_AMBIGUOUS) > 0, "a fast B flags results ambiguous");
+        env.check(mode_check.check_replay(0, "time interval with a fast B") >= 4, "time interval results replayed");
       end
       "pulse_shortest": begin
         // 2 MHz at 3 % duty: a 15 ns pulse, under two clock periods
@@ -692,23 +778,29 @@ class kt_test_mode extends kt_stream_test;
         start_channels(4'b0001);
         env.wait_results(0, 8, 200_000, "pulse width at the shortest pulse");
         expect_mode_checked(4, "pulse width");
+        env.check(mode_check.check_replay(0, "pulse width") >= 6, "pulse width results replayed");
         stop_and_drain(4'b0001, "pulse width streaming");
       end
       "pulse_stream_budget": begin
         // S = 288 is the smallest that streams three captures per tick
+        bit accepted;
+        bit [3:0] code;
+        longint unsigned w;
         signal(0, 3.0e6, 0.0, 3.0, 0.0, 0.4);
         env.settings[0] = recip(0, 287, 20, 3.0e6);
         env.settings[0].mode = 3'd4;
         env.settings[0].stream = 1'b1;
-        begin
-          bit accepted;
-          bit [3:0] code;
-          longint unsigned w;
-          env.set_channel(0, env.settings[0]);
-          env.commit(4'b0001, 1'b0, accepted, code, w);
-          env.check(!accepted && code == REFUSE_STREAM,
-                    $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
-        end
+        env.set_channel(0, env.settings[0]);
+        env.commit(4'b0001, 1'b0, accepted, code, w);
+        env.check(!accepted && code == REFUSE_STREAM,
+                  $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
+        setup_rings();
+        env.settings[0].sample = 288;
+        start_channels(4'b0001);
+        env.wait_cycles(60_000);
+        env.check(mode_check.check_replay(0, "pulse width streaming at the budget") >= 2,
+                  "pulse width results replayed");
+        stop_and_drain(4'b0001, "pulse width streaming at the budget");
       end
       "total": begin
         signal(0, 12.5e6, 7.0e-6, 10.0, 1.0e-10);
