@@ -19,12 +19,12 @@ class kt_mode_check;
   function int unsigned check_ratios(string what);
     int unsigned paired = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      foreach (env.results[ch][i]) begin
+      for (int i = 0; i < env.results[ch].size(); i++) begin
         kt_result_t a = env.results[ch][i].record;
         kt_ch_settings used = env.settings_of(ch, a.epoch);
         kt_result_flags_t flags = a.header.flags;
         if (used == null || used.mode != 3'd2 || flags.no_data) continue;
-        foreach (env.results[used.partner][j]) begin
+        for (int j = 0; j < env.results[used.partner].size(); j++) begin
           kt_result_t b = env.results[used.partner][j].record;
           mode_values_t values;
           if (b.epoch != a.epoch || b.gate != a.gate || b.header.flags.no_data) continue;
@@ -54,12 +54,16 @@ class kt_mode_check;
     kt_ch_settings used = env.settings[ch];
     int unsigned compared = 0;
     int unsigned holdoffs[bit [31:0]];
-    foreach (env.epoch_settings[ch][epoch]) holdoffs[epoch] = env.epoch_settings[ch][epoch].holdoff;
+    int unsigned epoch;
+    if (env.epoch_settings[ch].first(epoch) != 0) begin
+      do holdoffs[epoch] = env.epoch_settings[ch][epoch].holdoff;
+      while (env.epoch_settings[ch].next(epoch) != 0);
+    end
     if (used.mode == 3'd3)
       replay.interval(env.model.stream.history[ch], env.model.stream.history[used.partner], holdoffs);
     else
       replay.pulse(env.model.stream.history[ch], used.fall_edge);
-    foreach (env.results[ch][i]) begin
+    for (int i = 0; i < env.results[ch].size(); i++) begin
       kt_result_t record = env.results[ch][i].record;
       kt_result_flags_t flags = record.header.flags;
       kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
@@ -572,9 +576,25 @@ class kt_test_reset_burst extends kt_stream_test;
       while (rings.busy) env.wait_cycles(1);
       env.memory.ready_after_reset = 1'b1;
       env.collecting = 1'b0;
-      env.reset(5);
-      env.read_reg(REG_STREAM_HEAD, data, err);
-      env.check(!err && data == 0, $sformatf("round %0d: first access after reset reads head 0x%08h", round, data));
+      while (env.host.busy) @(negedge env.sys.clk);
+      fork
+        env.reset(5, 2_500.0);
+        begin
+          // setup phase in the last cycle of reset, so the access completes in the first cycle after it
+          kt_apb_result_t result;
+          wait (env.sys.rst_ni === 1'b0);
+          env.host.next_gap = 0;
+          env.host.early_setup = 1'b1;
+          env.host.read(REG_STREAM_HEAD, result);
+          env.check(!result.aborted && !result.err && result.rdata == 0 && result.cycle == env.cfg.coarse_preset,
+                    $sformatf("round %0d: HEAD read in cycle %0d after reset gave 0x%08h", round, result.cycle,
+                              result.rdata));
+        end
+      join
+      env.read_reg(REG_STREAM_LOST, data, err);
+      env.check(!err && data == 0, $sformatf("round %0d: LOST 0x%08h after reset", round, data));
+      env.read_reg(REG_STREAM_OLD_HEAD, data, err);
+      env.check(!err && data == 0, $sformatf("round %0d: OLD_HEAD 0x%08h after reset", round, data));
       rings.after_reset();
       env.model.stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) env.settings[ch] = new(ch);
@@ -1156,6 +1176,25 @@ class kt_test_reconfig extends kt_stream_test;
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
     void'(mode_check.check_ratios("random commits"));
+
+    // across a switch the new epoch's gate 0 opens on the stamp that closed
+    // the old gate; checked where both epochs count events (modes 0 and 5)
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int i = 1; i < env.results[ch].size(); i++) begin
+        kt_result_t previous = env.results[ch][i-1].record;
+        kt_result_t record = env.results[ch][i].record;
+        kt_ch_settings earlier = env.settings_of(ch, previous.epoch);
+        kt_ch_settings later = env.settings_of(ch, record.epoch);
+        if (record.epoch == previous.epoch || earlier == null || later == null) continue;
+        if (!(earlier.mode inside {3'd0, 3'd5}) || !(later.mode inside {3'd0, 3'd5})) continue;
+        if (earlier.arm_source || later.arm_source) continue;
+        if ((previous.header.flags & 16'h001F) != 0 || (record.header.flags & 16'h001F) != 0) continue;
+        env.check(record.gate == 0 && record.open_ts == previous.open_ts + previous.delta_time,
+                  $sformatf("channel %0d: epoch %0d gate %0d opens at 0x%016h, epoch %0d closed at 0x%016h", ch,
+                            record.epoch, record.gate, record.open_ts, previous.epoch,
+                            previous.open_ts + previous.delta_time));
+      end
+    end
 
     // no gap between gates except where the edge changed
     gaps = 0;
