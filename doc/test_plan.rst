@@ -112,6 +112,7 @@ mode_pulse_*             pulse width at a 15 ns pulse, and streaming at S = 287 
 mode_total               gated totalize on the channel's own schedule
 mode_total_partner_gate  gated totalize gated by the partner's edges
 mode_raw                 raw streaming: stream records and no result
+mode_disabled_commit     commits that leave a disabled channel in each mode 1 to 6
 mode_pairs_load          pairs formed and broken by commits while four channels stream   DR-6
 mode_room                stops and starts under load until ROOM refuses a commit
 stats_epoch              a block cut by an epoch change                                  R2-2

@@ -290,6 +290,16 @@ virtual class kt_stream_test extends kt_test;
     env.memory.stall_max = 480;
   endfunction
 
+  // until a stream burst is in flight, for at most 20,000 cycles
+  task wait_for_burst(string what);
+    int unsigned waited = 0;
+    while (env.memory.addresses.size() == 0 && env.memory.outstanding[0] == 0 && waited < 20_000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.check(waited < 20_000, $sformatf("%s: a stream burst in flight", what));
+  endtask
+
   function void expect_mode_checked(int mode, string what);
     env.check(env.mode_check.checked[mode] > 0, $sformatf("%s: no result of mode %0d was checked", what, mode));
   endfunction
@@ -434,7 +444,7 @@ class kt_test_ring_change extends kt_stream_test;
     start_channels(4'b1111);
     for (int change = 0; change < 3; change++) begin
       env.wait_cycles(uint64_t'($urandom_range(20_000, 5_000)));
-      while (env.memory.outstanding[0] == 0) env.wait_cycles(1);
+      wait_for_burst($sformatf("ring change %0d", change));
 
       // drain what the old ring holds, then move it
       rings.running = 1'b0;
@@ -570,7 +580,7 @@ class kt_test_reset_burst extends kt_stream_test;
       end
       start_channels(4'b1111);
       env.wait_cycles(uint64_t'($urandom_range(8_000, 2_000)));
-      while (env.memory.addresses.size() == 0 && env.memory.outstanding[0] == 0) env.wait_cycles(1);
+      wait_for_burst($sformatf("reset %0d", round));
 
       rings.running = 1'b0;
       while (rings.busy) env.wait_cycles(1);
@@ -814,6 +824,8 @@ class kt_test_mode extends kt_stream_test;
         env.commit(4'b0001, 1'b0, accepted, code, w);
         env.check(!accepted && code == REFUSE_STREAM,
                   $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
+        env.read_expect(env.ch_reg(0, CH_CFG + CH_ACTIVE_OFFSET), 32'h0, 32'hFFFF_FFFF,
+                        "a refused commit leaves the active CFG");
         setup_rings();
         env.settings[0].sample = 288;
         start_channels(4'b0001);
@@ -821,6 +833,17 @@ class kt_test_mode extends kt_stream_test;
         env.check(mode_check.check_replay(0, "pulse width streaming at the budget") >= 2,
                   "pulse width results replayed");
         stop_and_drain(4'b0001, "pulse width streaming at the budget");
+      end
+      "disabled_commit": begin
+        // a disabled channel may hold any mode; the commit is accepted and nothing runs
+        for (int mode = 1; mode <= 6; mode++) begin
+          env.settings[0] = recip(0, 960, 10, 1.0e6);
+          env.settings[0].enable = 1'b0;
+          env.settings[0].mode = 3'(mode);
+          start_channels(4'b0001);
+          env.wait_cycles(3_000);
+        end
+        env.check(env.monitor.arms[0] == 0, $sformatf("%0d arms on a disabled channel", env.monitor.arms[0]));
       end
       "total": begin
         signal(0, 12.5e6, 7.0e-6, 10.0, 1.0e-10);
