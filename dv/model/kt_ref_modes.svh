@@ -30,6 +30,11 @@
     // Ratio needs B's gate and ORs B's flags into the header, and time
     // interval and pulse width need the triggered captures, so only epoch and
     // gate (and for the ratio A's own counts and times) are predicted there.
+    // time interval, pulse width and raw streaming give no statistics
+    static function bit has_stats(int mode);
+      return !(mode inside {MODE_TI, MODE_PULSE, MODE_RAW});
+    endfunction
+
     static function bit [15:0] known_words(int mode);
       case (mode)
         MODE_RATIO: return 16'b1111_1100_0000_1110;

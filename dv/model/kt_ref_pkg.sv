@@ -915,9 +915,10 @@ package kt_ref_pkg;
     kt_ref_stream stream;
     kt_ref_stats stats[NUM_CH];
 
-    // kt_stats exists in the design; a test checks the STATS windows and bits
-    bit stats_live;
     int unsigned triggered_arms_seen;
+
+    // STATS[c] sets, one per block of two or more gates
+    kt_ref_event stats_sets[NUM_CH][$];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -967,7 +968,6 @@ package kt_ref_pkg;
       trace = $test$plusargs("kt_ref_trace");
       calib = new(this);
       stream = new();
-      stats_live = 1'b0;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         channels[ch] = new(ch, this);
         stats[ch] = new(ch);
@@ -1008,6 +1008,7 @@ package kt_ref_pkg;
       stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         stats[ch].clear();
+        stats_sets[ch].delete();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -1157,6 +1158,8 @@ package kt_ref_pkg;
         foreach (list[i]) sets.push_back(list[i].written);
       end else if (b >= ST_NO_SIGNAL && b < ST_NO_SIGNAL + NUM_CH) begin
         sets = channels[b-ST_NO_SIGNAL].no_signal_sets;
+      end else if (b >= ST_STATS && b < ST_STATS + NUM_CH) begin
+        sets = stats_sets[b-ST_STATS];
       end else if (b == ST_CAL_DONE) sets = calib.done_sets;
       else if (b == ST_CAL_FAIL) sets = calib.fail_sets;
     endfunction
@@ -1254,6 +1257,17 @@ package kt_ref_pkg;
     endfunction
 
     // results
+    // Every closed block, no-data ones included, reaches the STATS window after
+    // the gate result that closed it.
+    function void stats_block_closed(int ch, int index, longint unsigned cycle);
+      kt_ref_block block = stats[ch].closed[index];
+      kt_ref_event written;
+      written = new(cycle + 1, cycle + 2 * RESULT_LATENCY_MAX,
+                    $sformatf("ch%0d STATS of epoch %0d gate %0d", ch, block.epoch, block.first_gate));
+      stats_sets[ch].push_back(written);
+      add_check_window(written.lo, written.hi);
+    endfunction
+
     function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
@@ -1266,11 +1280,15 @@ package kt_ref_pkg;
       result.origin = origin;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
       result.known = kt_ref_modes::known_words(cfg_mode(regs));
-      if (result.known == 16'hFFFF)
+      begin
+        int unsigned closed_before = stats[ch].closed.size();
         stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16],
                        cfg_mode(regs) == MODE_TOTAL ? longint'({result.words[11], result.words[10]})
                                                     : longint'({result.words[9], result.words[8]}),
-                       int'(regs[S_BLOCK]));
+                       int'(regs[S_BLOCK]), kt_ref_modes::has_stats(cfg_mode(regs)),
+                       result.known == 16'hFFFF, {result.words[15], result.words[14]});
+        for (int i = int'(closed_before); i < stats[ch].closed.size(); i++) stats_block_closed(ch, i, cycle);
+      end
 
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
@@ -1726,7 +1744,7 @@ package kt_ref_pkg;
           compare32($sformatf("ch%0d FTB_ACTIVE", ch), data, ftb_active_read(ch, cycle));
         else if (offset == CH_STATE) read_state(ch, cycle, data);
         else if (offset >= CH_RESULT && offset < CH_STATS) read_window(ch, int'(offset[5:2]), cycle, data);
-        else if (offset >= CH_STATS && stats_live) count_check();
+        else if (offset >= CH_STATS) count_check();
         else if (offset >= CH_STATS) compare32($sformatf("ch%0d STATS", ch), data, 0);
         else begin
           expected_err = 1'b1;
@@ -1794,7 +1812,6 @@ package kt_ref_pkg;
         int expected = STATUS_MASK[b] ? status_bit(b, cycle) : 0;
         checks++;
         if (stream.live && b >= ST_STREAM_WM && b <= ST_DMA_ERR) continue;
-        if (stats_live && b >= ST_STATS && b < ST_STATS + NUM_CH) continue;
         if (expected == 2) begin
           pin_status(b, cycle, data[b]);
         end else if (data[b] != expected[0]) begin

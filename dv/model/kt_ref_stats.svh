@@ -2,6 +2,7 @@
 
   localparam int ST_STATS = 24;
 
+  localparam bit [15:0] STATS_CARRIED = (16'd1 << F_UNCAL) | (16'd1 << F_CLAMP) | (16'd1 << F_SATURATED);
   localparam bit [15:0] STATS_BREAKING = (16'd1 << F_PARTIAL) | (16'd1 << F_NO_SIGNAL) | (16'd1 << F_SHORT)
                                          | (16'd1 << F_GAP) | (16'd1 << F_NO_DATA) | (16'd1 << F_SPACING);
 
@@ -15,10 +16,22 @@
     longint signed low;
     longint signed high;
     longint signed values[$];
+    bit values_known = 1'b1;
+    bit [15:0] carried;
+    bit [63:0] open_ts;
 
     function string describe();
-      return $sformatf("ch%0d block of epoch %0d from gate %0d: %0d gates%s%s min %0d max %0d", channel, epoch,
-                       first_gate, gates, partial ? ", partial" : "", no_data ? ", no-data" : "", low, high);
+      return $sformatf("ch%0d block of epoch %0d from gate %0d (open 0x%016h): %0d gates%s%s, min %0d max %0d%s",
+                       channel, epoch, first_gate, open_ts, gates, partial ? ", partial" : "",
+                       no_data ? ", no-data" : "", low, high, values_known ? "" : ", values unknown");
+    endfunction
+
+    // the header flags of the block's result
+    function bit [15:0] flags();
+      bit [15:0] value = carried;
+      value[F_PARTIAL] = partial;
+      value[F_NO_DATA] = no_data;
+      return value;
     endfunction
   endclass
 
@@ -46,11 +59,14 @@
     endfunction
 
     // One gate result of the channel. `value` is the mode's statistic as a
-    // signed integer (the deviation, the mean interval in T/65536, or dn).
+    // signed integer (the deviation, or dn in totalize). A result of a mode
+    // without statistics, or one that is not clean, enters no block and closes
+    // the open one early; so does the first result of another epoch.
     function void gate(bit [31:0] epoch, bit [31:0] gate_index, bit [15:0] flags, longint signed value,
-                       int unsigned block_length);
+                       int unsigned block_length, bit has_stats = 1'b1, bit value_known = 1'b1,
+                       bit [63:0] gate_open_ts = '0);
       if (open && epoch != block.epoch) close(1'b1);
-      if ((flags & STATS_BREAKING) != 0) begin
+      if ((flags & STATS_BREAKING) != 0 || !has_stats) begin
         close(1'b1);
         return;
       end
@@ -60,10 +76,13 @@
         block.channel = channel;
         block.epoch = epoch;
         block.first_gate = gate_index;
+        block.open_ts = gate_open_ts;
         block.low = value;
         block.high = value;
       end
       block.values.push_back(value);
+      block.values_known &= value_known;
+      block.carried |= flags & STATS_CARRIED;
       block.gates++;
       if (value < block.low) block.low = value;
       if (value > block.high) block.high = value;

@@ -262,8 +262,9 @@ class kt_ring_check;
   endtask
 
   function string summary();
-    return $sformatf("ring %0d (stream): %0d records, %0d overflow records for %0d lost, LOST %0d, highest fill %0d of %0d bytes; ring %0d (result): %0d records (%0d statistics), highest fill %0d of %0d bytes",
-                     rings[0].ring, rings[0].records, rings[0].overflow_records, rings[0].overflow_lost, rings[0].lost,
+    return $sformatf("%0d bursts, %0d beats; ring %0d (stream): %0d records, %0d overflow records for %0d lost, LOST %0d, highest fill %0d of %0d bytes; ring %0d (result): %0d records (%0d statistics), highest fill %0d of %0d bytes",
+                     env.memory.burst_count, env.memory.beat_count, rings[0].ring, rings[0].records,
+                     rings[0].overflow_records, rings[0].overflow_lost, rings[0].lost,
                      rings[0].fill_max, rings[0].size, rings[1].ring, rings[1].records, stats_records, rings[1].fill_max,
                      rings[1].size);
   endfunction

@@ -258,6 +258,10 @@ virtual class kt_stream_test extends kt_test;
     rings.configure(0, STREAM_RING_BASE, stream_log2, stream_wm, stream_on);
     rings.configure(1, RESULT_RING_BASE, result_log2, result_wm, result_on);
     env.commit_ok(4'b0000, 1'b1);
+    env.read_expect(REG_DMA_CTRL + GLOBAL_ACTIVE_OFFSET, {30'd0, result_on, stream_on}, 32'hFFFF_FFFF,
+                    "active DMA_CTRL after the global commit");
+    env.read_expect(REG_STREAM_SIZE + GLOBAL_ACTIVE_OFFSET, stream_log2, 32'hFFFF_FFFF,
+                    "active STREAM_SIZE after the global commit");
     rings.start();
   endtask
 
@@ -962,9 +966,10 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // The STATS window holds the last block of two or more gates: k, the mean
-  // exactly, minimum and maximum exactly, and the two deviations, which are
-  // square roots, within a relative 1e-9 of the model's.
+  // After the channel stopped, the STATS window holds its last closed block:
+  // header, epoch, first gate, k and open_ts, the mean, minimum and maximum
+  // exactly, and the two deviations, which are square roots, within a
+  // relative 1e-9 of the model's. A no-data block carries zero values.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
@@ -975,25 +980,30 @@ class kt_test_stats extends kt_stream_test;
     real allan;
     real seen_spread;
     real seen_allan;
-    last = null;
-    foreach (env.model.stats[ch].closed[i]) begin
-      if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
-    end
-    if (last == null) begin
-      env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
+    stop_channels(4'(1 << ch), 20_000);
+    env.wait_cycles(5_000);
+    if (env.model.stats[ch].closed.size() == 0) begin
+      env.fail($sformatf("%s: no block closed on channel %0d", what, ch));
       return;
     end
-    env.wait_cycles(3_000);
+    last = env.model.stats[ch].closed[$];
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
     env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch)
-              && record.header.mode == env.settings_of(ch, last.epoch).mode,
-              $sformatf("%s: STATS window header 0x%08h", what, record.header));
-    env.check(record.epoch == last.epoch && record.samples == last.gates
-              && record.header.flags.partial == last.partial,
-              $sformatf("%s: STATS window epoch %0d k %0d partial %0d, expected %s", what, record.epoch,
-                        record.samples, record.header.flags.partial, last.describe()));
+              && record.header.mode == env.settings_of(ch, last.epoch).mode
+              && record.header.flags == last.flags(),
+              $sformatf("%s: STATS window header 0x%08h, expected flags 0x%03h", what, record.header, last.flags()));
+    env.check(record.epoch == last.epoch && record.gate == last.first_gate && record.samples == last.gates
+              && record.open_ts == last.open_ts,
+              $sformatf("%s: STATS window epoch %0d gate %0d k %0d open 0x%016h, expected %s open 0x%016h", what,
+                        record.epoch, record.gate, record.samples, record.open_ts, last.describe(), last.open_ts));
+    if (last.no_data) begin
+      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0 && record.delta_count == 0
+                && record.delta_time == 0, $sformatf("%s: a no-data block with nonzero values", what));
+      return;
+    end
+    if (!last.values_known) return;
     env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
               $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
                         kt_ref_stats::mean_bits(last.values)));
@@ -1020,7 +1030,6 @@ class kt_test_stats extends kt_stream_test;
 
   task body();
     kt_ch_settings value;
-    env.model.stats_live = 1'b1;
     collect(4'b1111);
     for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 5.0e6 + 1.0e5 * real'(ch), 2.0e-6, 8.0, 1.0e-10);
     case (scenario)
@@ -1039,6 +1048,9 @@ class kt_test_stats extends kt_stream_test;
         expect_last_block(0, "epoch change mid-block");
       end
       "no_signal": begin
+        // ticks that merge while the arm waits for its timeout can cross two
+        // boundaries, so the gate after the gap may skip an index
+        env.continuity_strict = 1'b0;
         value = recip(1, 96, 10, 5.1e6, 3_000);
         value.block = 16;
         env.settings[1] = value;
@@ -1069,14 +1081,15 @@ class kt_test_stats extends kt_stream_test;
         expect_last_block(3, "large block");
       end
       "one_gate": begin
-        // a block of one gate, cut by a commit, reports no-data and no job
+        // Two full blocks of four, then a commit whose switch closes gate 8,
+        // the first of the third block, which the new epoch then cuts at one gate.
         value = recip(0, 96, 10, 5.0e6);
-        value.block = 8;
+        value.block = 4;
         env.settings[0] = value;
         start_channels(4'b0001);
-        env.wait_results(0, 9, 200_000, "one gate into the second block");
+        env.wait_results(0, 8, 200_000, "two blocks of four gates");
         start_channels(4'b0001);
-        env.wait_results(0, 20, 200_000, "after the cut");
+        env.wait_results(0, 14, 200_000, "after the cut");
         env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of fewer than two gates closed as no-data");
         expect_last_block(0, "block of one gate");
       end

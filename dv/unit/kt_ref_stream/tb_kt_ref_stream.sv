@@ -240,6 +240,16 @@ module tb_kt_ref_stream;
       check(near(mean, 2.5) && near(spread, 1.2909944487358056) && near(allan, 0.7071067811865476),
             $sformatf("1..4: mean %0.17g spread %0.17g Allan %0.17g", mean, spread, allan));
     end
+    // a result of a mode without statistics closes the open block; flags carry over
+    stats.gate(32'd3, 32'd0, 16'd1 << F_UNCAL, 64'sd1, 4);
+    stats.gate(32'd3, 32'd1, 16'd1 << F_SATURATED, 64'sd2, 4);
+    stats.gate(32'd3, 32'd2, 16'h0, 64'sd0, 4, 1'b0);
+    check(stats.closed.size() == 5 && stats.closed[4].gates == 2
+          && stats.closed[4].flags() == ((16'd1 << F_PARTIAL) | (16'd1 << F_UNCAL) | (16'd1 << F_SATURATED)),
+          $sformatf("block cut by a mode without statistics: %0d blocks", stats.closed.size()));
+    if (stats.closed.size() >= 4)
+      check(stats.closed[3].flags() == ((16'd1 << F_PARTIAL) | (16'd1 << F_NO_DATA)),
+            $sformatf("flags of a block of one gate 0x%03h", stats.closed[3].flags()));
     list = '{64'sh8000_0000_0000_0000, 64'sh8000_0000_0000_0000};
     check_bits("mean of two -2^63", kt_ref_stats::mean_bits(list), 64'hC3E0_0000_0000_0000);
   endtask
@@ -247,8 +257,7 @@ module tb_kt_ref_stream;
   initial begin
     kt_ref_model model;
     model = new(4, 0, 0, 960_000_000);
-    check(model.stream != null && !model.stream.live && !model.stats_live,
-          "a new model has its stream and statistics, neither live");
+    check(model.stream != null && !model.stream.live, "a new model has its stream, not live");
     layout_case();
     merge_case();
     wrap_case();
