@@ -44,6 +44,7 @@ class kt_ring_check;
   bit             busy;
   int unsigned    result_index[NUM_CH];
   int unsigned    stats_records;
+  int unsigned    stats_index[NUM_CH];
   longint unsigned result_lost;
   longint unsigned result_skipped;
   longint unsigned result_skip_allowed;
@@ -68,7 +69,10 @@ class kt_ring_check;
     rings[ring].head = 0;
     rings[ring].clear_valid = 1'b0;
     if (ring == 1 && !restart) begin
-      for (int ch = 0; ch < NUM_CH; ch++) result_index[ch] = env.model.channels[ch].results.size();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        result_index[ch] = env.model.channels[ch].results.size();
+        stats_index[ch] = env.model.stats[ch].closed.size();
+      end
     end
     env.memory.add_region(ring, base, rings[ring].size);
     env.memory.set_unread(ring, base, base);
@@ -215,8 +219,7 @@ class kt_ring_check;
     end
     if (record.header.kind == RESULT_STATS) begin
       stats_records++;
-      env.check(record.header.spare_low == 0 && record.header.spare_high == 0,
-                $sformatf("result ring record %0d: statistics header 0x%08h", ring_index, record.header));
+      check_stats_record(record, ring_index);
       return;
     end
     if (result_index[ch] >= env.model.channels[ch].results.size()) begin
@@ -235,6 +238,34 @@ class kt_ring_check;
       env.check(bits[32*w +: 32] == expected.words[w] || !expected.known[w],
                 $sformatf("result ring record %0d word %0d: 0x%08h, expected 0x%08h (%s)", ring_index, w,
                           bits[32*w +: 32], expected.words[w], expected.describe()));
+    end
+  endfunction
+
+  // a statistics record must be its channel's next closed block
+  function void check_stats_record(kt_result_t record, longint unsigned ring_index);
+    int ch = int'(record.header.channel);
+    kt_ref_block block;
+    string where;
+    if (stats_index[ch] >= env.model.stats[ch].closed.size()) begin
+      env.fail($sformatf("result ring record %0d: channel %0d statistics that the model does not expect", ring_index,
+                         ch));
+      return;
+    end
+    block = env.model.stats[ch].closed[stats_index[ch]++];
+    where = $sformatf("result ring record %0d, %s", ring_index, block.describe());
+    env.check(record.header.spare_low == 0 && record.header.spare_high == 0
+              && record.header.flags == block.flags() && record.epoch == block.epoch
+              && record.gate == block.first_gate && record.samples == block.gates && record.open_ts == block.open_ts,
+              $sformatf("%s: header 0x%08h epoch %0d gate %0d k %0d open 0x%016h", where, record.header,
+                        record.epoch, record.gate, record.samples, record.open_ts));
+    if (block.no_data) begin
+      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0,
+                $sformatf("%s: no-data block with nonzero values", where));
+    end else if (block.values_known) begin
+      env.check(record.value0 == kt_ref_stats::mean_bits(block.values)
+                && $signed(record.delta_count) == block.low && $signed(record.delta_time) == block.high,
+                $sformatf("%s: mean 0x%016h min %0d max %0d", where, record.value0, $signed(record.delta_count),
+                          $signed(record.delta_time)));
     end
   endfunction
 

@@ -590,7 +590,7 @@ class kt_test_reset_burst extends kt_stream_test;
       while (rings.busy) env.wait_cycles(1);
       env.memory.ready_after_reset = 1'b1;
       env.collecting = 1'b0;
-      while (env.host.busy) @(negedge env.sys.clk);
+      while (env.servicing || env.host.busy) @(negedge env.sys.clk);
       fork
         env.reset(5, 2_500.0);
         begin
