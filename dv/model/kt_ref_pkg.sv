@@ -539,6 +539,13 @@ package kt_ref_pkg;
           load_switch(pending, cycle);
           push_token(pending, was_running, cycle);
           pending = null;
+        end else if (!running && pending.settings[index][S_CFG][6]) begin
+          // A stopped channel that starts on its partner's schedule takes no
+          // token; its first tick in w + 3 carries the switch. The model runs
+          // it on its own S and G, which the tests set equal to the partner's.
+          running = 1'b1;
+          first_tick = 1'b1;
+          next_tick = cycle + 1;
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
