@@ -923,6 +923,11 @@ class kt_test_mode extends kt_stream_test;
         refused_room = 1'b0;
         for (int round = 0; round < 200 && !refused_room; round++) begin
           for (int ch = 0; ch < NUM_CH; ch++) begin
+            bit [31:0] pending;
+            bit err;
+            // shadows of a pending channel are locked
+            env.read_reg(REG_PENDING, pending, err);
+            if (err || pending[ch]) continue;
             env.settings[ch].sample = 96 + 96 * ($urandom_range(3, 0));
             env.set_channel(ch, env.settings[ch]);
             env.commit(4'(1 << ch), 1'b0, accepted, code, w);
