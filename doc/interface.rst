@@ -313,11 +313,13 @@ and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
 in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
 set to measurement and the stop flag clear. Epoch, switch flag, gate index,
 boundary flag, edge and stream bit all come from the trigger (DR-5), and
-``fe_fall_o`` follows the tag's edge. A trigger never waits for a
-calibration arm. When a trigger and a deferred tick wait together, the
+``fe_fall_o`` follows the tag's edge. A channel that takes triggers gets no
+calibration arms while it runs (below), so a trigger never waits for one.
+When a trigger and a deferred tick wait together, the
 trigger's arm goes first and the tick stays deferred, merging later ticks as
 usual. kt_seq sends at most one trigger per channel until its arm has gone
-out, and a stop drops a waiting trigger. The modes use them as follows:
+out. A stop drops a waiting trigger, and a trigger for a channel that is not
+running is ignored. The modes use them as follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
   before A's stamp plus the holdoff.
@@ -351,10 +353,10 @@ Calibration arms
 One channel is calibrated at a time, the one whose ``cal_want`` bit kt_calib
 sets. A calibration arm has ``fe_cal_o`` high and ``fe_fall_o`` low, and its
 tag has kind calibration and the channel's epoch, with gate index zero and
-every flag and the stream bit clear. An arm in cycle a is disarmed in cycle a + 1. The
-macro then returns the capture only when its sample cycle is a + 2, the first
-sample cycle that an arm in cycle a can have, and an empty response
-otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
+every flag and the stream bit clear. An arm in cycle a is disarmed in cycle
+a + 1. The macro then returns the capture only when its sample cycle is
+a + 2, the first sample cycle that an arm in cycle a can have, and an empty
+response otherwise. Either way the response arrives in cycle a + 2 + FE_LATENCY, and
 the channel is free again from cycle a + 4 + FE_LATENCY. We call cycles a to
 a + 3 + FE_LATENCY the arm's *span*. ``cal_armed[c]`` is high in cycle a.
 
@@ -379,8 +381,9 @@ is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
 conditions above hold for cycle f (the deferred tick aside, and f need not
 be a slot), the deferred tick is neither a boundary nor a switch, and the
-channel's previous arm was not a calibration arm. The deferred arm then goes out in f + 4 + FE_LATENCY,
-exactly FE_LATENCY + 4 cycles late, and no other tick has merged into it.
+channel's previous arm was not a calibration arm. The deferred arm then goes
+out in f + 4 + FE_LATENCY, exactly FE_LATENCY + 4 cycles late, and no other
+tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
@@ -466,8 +469,7 @@ Shadow (active)  Name          Reset        Meaning
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
-Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built):
+Live ring and calibration registers:
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -536,12 +538,12 @@ Bit    Name              Set when
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
 12     CAL_DONE          a calibration run swapped in a new table
 13     CAL_FAIL          a calibration run failed its checks or timed out
-16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
-17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
-18     STREAM_OVF        a stream record was dropped (*not built yet*)
-19     RESULT_OVF        a result record was dropped (*not built yet*)
-20     DMA_ERR           a write response was not OKAY (*not built yet*)
-27:24  STATS[c]          channel c's statistics window is written (*not built yet*)
+16     STREAM_WM         the stream ring's fill reached its watermark
+17     RESULT_WM         the result ring's fill reached its watermark
+18     STREAM_OVF        a stream record was dropped
+19     RESULT_OVF        a result record was dropped
+20     DMA_ERR           a write response was not OKAY
+27:24  STATS[c]          channel c's statistics window is written
 =====  ================  ====================================================================
 
 STATUS bits are sticky and cleared by writing 1. When hardware sets a bit in
@@ -1519,8 +1521,9 @@ bytes).
 
 Each ring has a FIFO in SRAM in front of it. The stream FIFO holds 256
 records. The result FIFO holds 64 results, and because a result arrives
-whole in one cycle but enters the SRAM a quarter per cycle, up to four
-results wait in an input stage in front of it. For the result ring, *full*
+whole in one cycle but enters the SRAM a quarter per cycle, up to eight
+results wait in an input stage in front of it. A burst of up to ten results
+in consecutive cycles therefore fits when the FIFO has room. For the result ring, *full*
 means that this input stage is full.
 
 Records are lost at the FIFO input only. A record that finds its ring's FIFO
