@@ -11,6 +11,7 @@ class kt_ring_state;
   bit [31:0] watermark;
   bit [31:0] tail;
   bit [31:0] head;
+  bit [31:0] read_to;
   bit [31:0] lost;
   int unsigned record_bytes;
   longint unsigned records;
@@ -67,6 +68,7 @@ class kt_ring_check;
     rings[ring].enabled = enabled;
     rings[ring].tail = 0;
     rings[ring].head = 0;
+    rings[ring].read_to = 0;
     rings[ring].clear_valid = 1'b0;
     if (ring == 1 && !restart) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -83,6 +85,7 @@ class kt_ring_check;
     for (int r = 0; r < 2; r++) begin
       rings[r].tail = 0;
       rings[r].head = 0;
+      rings[r].read_to = 0;
       rings[r].lost = 0;
       rings[r].enabled = 1'b0;
       rings[r].clear_valid = 1'b0;
@@ -109,12 +112,12 @@ class kt_ring_check;
     busy = 1'b0;
   endtask
 
-  // records from the tail up to `head`; a head moves only over bytes whose
-  // write response was OKAY
+  // records from the last one read up to `head`; a head moves only over bytes
+  // whose write response was OKAY
   function void consume_to(int r, bit [31:0] head);
     kt_ring_state state = rings[r];
     bit [31:0] offset;
-    offset = state.tail;
+    offset = state.read_to;
     while (offset != head) begin
       bit [127:0] rec16;
       bit [511:0] rec64;
@@ -136,6 +139,7 @@ class kt_ring_check;
       state.records++;
       offset = (offset + state.record_bytes) & (state.size - 1);
     end
+    state.read_to = head;
   endfunction
 
   // the last records of a ring that a commit replaced, up to its OLD_HEAD
@@ -143,6 +147,7 @@ class kt_ring_check;
     consume_to(0, old_head);
     rings[0].head = old_head;
     rings[0].tail = old_head;
+    rings[0].read_to = old_head;
   endfunction
 
   // one pass: head, the new records, lost count, watermark, then the tail

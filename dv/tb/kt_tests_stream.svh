@@ -458,9 +458,8 @@ class kt_test_ring_change extends kt_stream_test;
       env.write_reg(REG_STREAM_BASE, new_base, err);
       env.write_reg(REG_STREAM_SIZE, 13 + change, err);
       env.memory.add_region(0, new_base, 32'd1 << (13 + change));
+      wait_for_burst($sformatf("ring change %0d, right before the commit", change));
       env.commit_ok(4'b0000, 1'b1);
-      env.check(env.memory.outstanding[0] != 0 || env.memory.addresses.size() != 0,
-                $sformatf("change %0d: bursts were in flight at the commit", change));
 
       // the old ring's last records, up to OLD_HEAD
       env.wait_cycles(6_000);
