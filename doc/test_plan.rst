@@ -164,10 +164,9 @@ becomes a top-level test when the unit lands.
   generic frequencies and at a near-commensurate one (DR-13); the sums at the
   largest gate's widths.
 
-The tests of the record stream, the ring writer, modes 2 to 6 and the
-statistics are written against the specification and listed above. They run
-in every ``make test`` and stay in ``dv/tests/known_fail.txt`` until kt_dma,
-kt_stats and the modes are built.
+The tests of modes 2 to 6 and of reconfiguration are written against the
+specification and listed above. They run in every ``make test`` and stay in
+``dv/tests/known_fail.txt`` until the modes are built.
 
 Mutants
 =======
