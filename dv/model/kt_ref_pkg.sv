@@ -1264,11 +1264,12 @@ package kt_ref_pkg;
     endfunction
 
     // results
-    // Every closed block, no-data ones included, reaches the STATS window after
-    // the gate result that closed it.
+    // A closed block of two or more gates reaches the STATS window after the
+    // gate result that closed it; a shorter block is dropped.
     function void stats_block_closed(int ch, int index, longint unsigned cycle);
       kt_ref_block block = stats[ch].closed[index];
       kt_ref_event written;
+      if (block.no_data) return;
       written = new(cycle + 1, cycle + 2 * RESULT_LATENCY_MAX,
                     $sformatf("ch%0d STATS of epoch %0d gate %0d", ch, block.epoch, block.first_gate));
       stats_sets[ch].push_back(written);

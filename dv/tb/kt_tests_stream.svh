@@ -970,10 +970,10 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // After the channel stopped, the STATS window holds its last closed block:
-  // header, epoch, first gate, k and open_ts, the mean, minimum and maximum
-  // exactly, and the two deviations, which are square roots, within a
-  // relative 1e-9 of the model's. A no-data block carries zero values.
+  // After the channel stopped, the STATS window holds its last closed block of
+  // two or more gates: header, epoch, first gate, k and open_ts, the mean,
+  // minimum and maximum exactly, and the two deviations, which are square
+  // roots, within a relative 1e-9 of the model's.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
@@ -986,11 +986,14 @@ class kt_test_stats extends kt_stream_test;
     real seen_allan;
     stop_channels(4'(1 << ch), 20_000);
     env.wait_cycles(5_000);
-    if (env.model.stats[ch].closed.size() == 0) begin
-      env.fail($sformatf("%s: no block closed on channel %0d", what, ch));
+    last = null;
+    foreach (env.model.stats[ch].closed[i]) begin
+      if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
+    end
+    if (last == null) begin
+      env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
       return;
     end
-    last = env.model.stats[ch].closed[$];
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
@@ -1002,11 +1005,6 @@ class kt_test_stats extends kt_stream_test;
               && record.open_ts == last.open_ts,
               $sformatf("%s: STATS window epoch %0d gate %0d k %0d open 0x%016h, expected %s open 0x%016h", what,
                         record.epoch, record.gate, record.samples, record.open_ts, last.describe(), last.open_ts));
-    if (last.no_data) begin
-      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0 && record.delta_count == 0
-                && record.delta_time == 0, $sformatf("%s: a no-data block with nonzero values", what));
-      return;
-    end
     if (!last.values_known) return;
     env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
               $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
@@ -1086,7 +1084,8 @@ class kt_test_stats extends kt_stream_test;
       end
       "one_gate": begin
         // Two full blocks of four, then a commit whose switch closes gate 8,
-        // the first of the third block, which the new epoch then cuts at one gate.
+        // the first of the third block, which the new epoch then cuts at one
+        // gate. That block is dropped, so the window keeps the second block.
         value = recip(0, 96, 10, 5.0e6);
         value.block = 4;
         env.settings[0] = value;
@@ -1094,7 +1093,7 @@ class kt_test_stats extends kt_stream_test;
         env.wait_results(0, 8, 200_000, "two blocks of four gates");
         start_channels(4'b0001);
         env.wait_results(0, 14, 200_000, "after the cut");
-        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of fewer than two gates closed as no-data");
+        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
         expect_last_block(0, "block of one gate");
       end
       "wrap": begin

@@ -211,7 +211,7 @@ module tb_kt_ref_model;
     write(2980, 12'h010, 1);
     model.irq(3020, 1'b1);
 
-    model.apb_read(5000, 12'h020, 32'h0100_0111, 1'b0);
+    model.apb_read(5000, 12'h020, 32'h111, 1'b0);
     model.apb_read(5001, 12'h018, 2, 1'b0);
     model.apb_read(5002, 12'h014, 0, 1'b0);
     model.apb_read(5003, 12'h164, 0, 1'b0);
@@ -303,7 +303,7 @@ module tb_kt_ref_model;
     model.fe_arm(1, 4807, 1, 0);
     respond(1, 4816, 20, 8);
 
-    model.apb_read(5000, 12'h020, 32'h0200_0221, 1'b0);
+    model.apb_read(5000, 12'h020, 32'h221, 1'b0);
     fill_result(words, 1, 16'h0026, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(2896) * 65536 - 5660);
     read_result(1, 5010, words);
     model.expect_all_results(1);
@@ -353,7 +353,7 @@ module tb_kt_ref_model;
     model.fe_disarm(2, 5772);
     model.fe_response(2, 5777, 1'b1, '0, '0);
 
-    model.apb_read(9000, 12'h020, 32'h0400_0441, 1'b0);
+    model.apb_read(9000, 12'h020, 32'h441, 1'b0);
     model.apb_read(9001, 12'h018, 3, 1'b0);
     model.apb_read(9002, 12'h014, 0, 1'b0);
     fill_result(words, 2, 16'h0035, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(3856) * 65536 - 8490);
