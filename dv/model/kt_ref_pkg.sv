@@ -241,6 +241,7 @@ package kt_ref_pkg;
     bit stop_follows;
     bit cal;
     bit stream;
+    bit trig;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -269,6 +270,7 @@ package kt_ref_pkg;
     int channel;
     int index;
     bit [31:0] words[16];
+    bit [15:0] known = 16'hFFFF;
     kt_ref_event written;
     bit read_seen;
     string origin;
@@ -537,6 +539,13 @@ package kt_ref_pkg;
           load_switch(pending, cycle);
           push_token(pending, was_running, cycle);
           pending = null;
+        end else if (!running && pending.settings[index][S_CFG][6]) begin
+          // A stopped channel that starts on its partner's schedule takes no
+          // token; its first tick in w + 3 carries the switch. The model runs
+          // it on its own S and G, which the tests set equal to the partner's.
+          running = 1'b1;
+          first_tick = 1'b1;
+          next_tick = cycle + 1;
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
@@ -646,6 +655,11 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
+      if ((!arm_expected || arm_seen || arm_cycle != cycle) && running && triggered_arms(active) && !cal
+          && free_at(cycle)) begin
+        triggered_arm(cycle, fall);
+        return;
+      end
       if (!arm_expected || arm_seen || arm_cycle != cycle) begin
         string why = "no arm due";
         if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
@@ -660,6 +674,28 @@ package kt_ref_pkg;
       if (fall !== arm_tag.fall || cal !== arm_tag.cal)
         model.fail($sformatf("ch%0d: %s: expected fall %0d cal %0d, seen fall %0d cal %0d", index,
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
+    endfunction
+
+    // Time interval, pulse width and a partner-armed channel can be armed on
+    // behalf of a capture. The model does not predict when; it takes such an
+    // arm as it comes, so that its response pairs and its schedule defers.
+    function void triggered_arm(longint unsigned cycle, bit fall);
+      kt_ref_tag tag = new();
+      tag.trig = 1'b1;
+      tag.fall = fall;
+      tag.epoch = epoch;
+      tag.gate = gate_index;
+      tag.arm_cycle = cycle;
+      tag.timeout = longint'(active[S_TIMEOUT]);
+      tag.stream = cfg_stream(active);
+      armed_ever = 1'b1;
+      last_arm = cycle;
+      last_arm_cal = 1'b0;
+      response_seen = 1'b0;
+      timeout_done = 1'b0;
+      outstanding = tag;
+      tags.push_back(tag);
+      model.triggered_arms_seen++;
     endfunction
 
     function void observe_disarm(longint unsigned cycle);
@@ -787,6 +823,9 @@ package kt_ref_pkg;
       if (tag.stream)
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
                            tag.epoch, stamp.cycle);
+      model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
+                            stamp.ts, stamp.count, stamp.cycle);
+      if (tag.trig) return;
       if (tag.epoch_switch) begin
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
         if (gate_open && edge_change) begin
@@ -820,6 +859,8 @@ package kt_ref_pkg;
       if (tag.stream)
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
+      model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
+                            last_count, cycle);
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -834,6 +875,8 @@ package kt_ref_pkg;
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
+      model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count,
+                            cycle + 1);
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit);
@@ -878,6 +921,11 @@ package kt_ref_pkg;
     kt_ref_calib calib;
     kt_ref_stream stream;
     kt_ref_stats stats[NUM_CH];
+
+    int unsigned triggered_arms_seen;
+
+    // STATS[c] sets, one per block of two or more gates
+    kt_ref_event stats_sets[NUM_CH][$];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -967,6 +1015,7 @@ package kt_ref_pkg;
       stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         stats[ch].clear();
+        stats_sets[ch].delete();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -1116,6 +1165,8 @@ package kt_ref_pkg;
         foreach (list[i]) sets.push_back(list[i].written);
       end else if (b >= ST_NO_SIGNAL && b < ST_NO_SIGNAL + NUM_CH) begin
         sets = channels[b-ST_NO_SIGNAL].no_signal_sets;
+      end else if (b >= ST_STATS && b < ST_STATS + NUM_CH) begin
+        sets = stats_sets[b-ST_STATS];
       end else if (b == ST_CAL_DONE) sets = calib.done_sets;
       else if (b == ST_CAL_FAIL) sets = calib.fail_sets;
     endfunction
@@ -1213,16 +1264,39 @@ package kt_ref_pkg;
     endfunction
 
     // results
+    // A closed block of two or more gates reaches the STATS window after the
+    // gate result that closed it; a shorter block is dropped.
+    function void stats_block_closed(int ch, int index, longint unsigned cycle);
+      kt_ref_block block = stats[ch].closed[index];
+      kt_ref_event written;
+      if (block.no_data) return;
+      written = new(cycle + 1, cycle + 2 * RESULT_LATENCY_MAX,
+                    $sformatf("ch%0d STATS of epoch %0d gate %0d", ch, block.epoch, block.first_gate));
+      stats_sets[ch].push_back(written);
+      add_check_window(written.lo, written.hi);
+    endfunction
+
     function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
+
+      // raw streaming keeps no gate
+      if (cfg_mode(regs) == MODE_RAW) return;
 
       result.channel = ch;
       result.index = channels[ch].results.size();
       result.origin = origin;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
-      stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16], longint'({result.words[9], result.words[8]}),
-                     int'(regs[S_BLOCK]));
+      result.known = kt_ref_modes::known_words(cfg_mode(regs));
+      begin
+        int unsigned closed_before = stats[ch].closed.size();
+        stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16],
+                       cfg_mode(regs) == MODE_TOTAL ? longint'({result.words[11], result.words[10]})
+                                                    : longint'({result.words[9], result.words[8]}),
+                       int'(regs[S_BLOCK]), kt_ref_modes::has_stats(cfg_mode(regs)),
+                       result.known == 16'hFFFF, {result.words[15], result.words[14]});
+        for (int i = int'(closed_before); i < stats[ch].closed.size(); i++) stats_block_closed(ch, i, cycle);
+      end
 
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
@@ -1283,6 +1357,13 @@ package kt_ref_pkg;
         signed_difference(p << 16, nominal_dt, negative, magnitude);
         deviation = fixed_round_saturate(negative, magnitude << 48, nominal_dt, saturated);
         flags[F_SATURATED] = saturated;
+        if (cfg_mode(regs) == MODE_TOTAL) begin
+          mode_values_t total = kt_ref_modes::total_values(delta_count, delta_time, ftb);
+          value0 = total.value0;
+          value1 = total.value1;
+          deviation = 64'h0;
+          flags[F_SATURATED] = 1'b0;
+        end
       end
 
       words[0] = {flags, 5'b0, 3'(cfg_mode(regs)), 2'b0, 2'(ch), 4'h1};
@@ -1319,6 +1400,10 @@ package kt_ref_pkg;
       return channels[ch].results[j].words[word];
     endfunction
 
+    function bit window_known(int ch, int j, int word);
+      if (j < 0) return 1'b1;
+      return channels[ch].results[j].known[word];
+    endfunction
 
     function void read_window(int ch, int word, longint unsigned cycle, bit [31:0] data);
       int kept[$];
@@ -1343,7 +1428,8 @@ package kt_ref_pkg;
       end
       choices_now = window_choices[ch];
       foreach (choices_now[i])
-        if (window_word(ch, choices_now[i], word) === data) kept.push_back(choices_now[i]);
+        if (window_word(ch, choices_now[i], word) === data || !window_known(ch, choices_now[i], word))
+          kept.push_back(choices_now[i]);
       if (kept.size() == 0) begin
         string choices = "";
         foreach (choices_now[i]) begin
@@ -1666,6 +1752,7 @@ package kt_ref_pkg;
           compare32($sformatf("ch%0d FTB_ACTIVE", ch), data, ftb_active_read(ch, cycle));
         else if (offset == CH_STATE) read_state(ch, cycle, data);
         else if (offset >= CH_RESULT && offset < CH_STATS) read_window(ch, int'(offset[5:2]), cycle, data);
+        else if (offset >= CH_STATS) count_check();
         else if (offset >= CH_STATS) compare32($sformatf("ch%0d STATS", ch), data, 0);
         else begin
           expected_err = 1'b1;

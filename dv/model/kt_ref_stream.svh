@@ -1,9 +1,9 @@
 // Record stream in merge order, and the contents of both rings as software reads them
 
-  localparam int SREC_STAMP = 0;
-  localparam int SREC_MARKER = 1;
-  localparam int SREC_STATUS = 2;
-  localparam int SREC_OVERFLOW = 3;
+  localparam bit [1:0] SREC_STAMP = 2'd0;
+  localparam bit [1:0] SREC_MARKER = 2'd1;
+  localparam bit [1:0] SREC_STATUS = 2'd2;
+  localparam bit [1:0] SREC_OVERFLOW = 2'd3;
 
   // stamp flags sit in header bits 7:4 in this order
   localparam int SFLAG_UNCAL = 0;
@@ -48,6 +48,23 @@
                      rec.channel, rec.time_stamp, rec.count, rec.flags, rec.epoch);
   endfunction
 
+  // every record of a channel as the sequencer takes it, for the paired modes
+  localparam int REC_KIND_STAMP = 0;
+  localparam int REC_KIND_EMPTY = 1;
+  localparam int REC_KIND_TOKEN = 2;
+
+  typedef struct {
+    int kind;
+    bit trig;
+    bit boundary;
+    bit fall;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    bit [63:0] ts;
+    bit [47:0] count;
+    longint unsigned cycle;
+  } hist_t;
+
   // Merge key (timestamp, channel, position). Timestamps compare by the sign
   // of their wrapped difference, so the order holds across the 2^64 wrap.
   function automatic bit srec_before(srec_t a, srec_t b);
@@ -76,18 +93,28 @@
     // the ring checker instead of being expected to read 0
     bit live;
 
+    // the model's self-test feeds faulty rings on purpose
+    bit faults_expected;
+
+    // records of every channel, kept only while a test asks for them
+    bit keep_history;
+    hist_t history[NUM_CH][$];
+
     // what the checker holds against a ring record
     int unsigned checks;
     int unsigned errors;
 
     function new();
       live = 1'b0;
+      faults_expected = 1'b0;
+      keep_history = 1'b0;
       clear();
     endfunction
 
     function void clear();
       for (int ch = 0; ch < NUM_CH; ch++) begin
         pending[ch].delete();
+        history[ch].delete();
         positions[ch] = 0;
       end
       produced = 0;
@@ -95,6 +122,22 @@
       lost = 0;
       skip_allowed = 0;
       skipped = 0;
+    endfunction
+
+    function void remember(int ch, int kind, bit trig, bit boundary, bit fall, bit [31:0] epoch, bit [31:0] gate,
+                           bit [63:0] ts, bit [47:0] count, longint unsigned cycle);
+      hist_t entry;
+      if (!keep_history) return;
+      entry.kind = kind;
+      entry.trig = trig;
+      entry.boundary = boundary;
+      entry.fall = fall;
+      entry.epoch = epoch;
+      entry.gate = gate;
+      entry.ts = ts;
+      entry.count = count;
+      entry.cycle = cycle;
+      history[ch].push_back(entry);
     endfunction
 
     function void add(srec_t rec);
@@ -110,7 +153,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = count;
-      rec.kind = 2'(SREC_STAMP);
+      rec.kind = SREC_STAMP;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_UNCAL] = uncal;
@@ -127,7 +170,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = count;
-      rec.kind = 2'(SREC_STATUS);
+      rec.kind = SREC_STATUS;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_EMPTY] = 1'b1;
@@ -141,7 +184,7 @@
       srec_t rec;
       rec.time_stamp = ts;
       rec.count = 48'(epoch);
-      rec.kind = 2'(SREC_MARKER);
+      rec.kind = SREC_MARKER;
       rec.channel = 2'(ch);
       rec.flags = '0;
       rec.flags[SFLAG_STOP] = stop;
@@ -176,7 +219,8 @@
 
     function void fail(string what);
       errors++;
-      if (errors <= 20) $error("kt_ref_stream: %s", what);
+      if (faults_expected) $display("kt_ref_stream: caught as intended: %s", what);
+      else if (errors <= 20) $error("kt_ref_stream: %s", what);
     endfunction
 
     // One record read from the stream ring. An overflow record stands for
@@ -188,7 +232,7 @@
       srec_t last_lost;
       longint unsigned count;
       checks++;
-      if (int'(seen.kind) == SREC_OVERFLOW) begin
+      if (seen.kind == SREC_OVERFLOW) begin
         count = longint'(seen.count);
         if (count == 0) begin
           fail($sformatf("ring record %0d: overflow record counts no lost record", ring_index));

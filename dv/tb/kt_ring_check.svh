@@ -11,6 +11,7 @@ class kt_ring_state;
   bit [31:0] watermark;
   bit [31:0] tail;
   bit [31:0] head;
+  bit [31:0] read_to;
   bit [31:0] lost;
   int unsigned record_bytes;
   longint unsigned records;
@@ -44,6 +45,7 @@ class kt_ring_check;
   bit             busy;
   int unsigned    result_index[NUM_CH];
   int unsigned    stats_records;
+  int unsigned    stats_index[NUM_CH];
   longint unsigned result_lost;
   longint unsigned result_skipped;
   longint unsigned result_skip_allowed;
@@ -66,9 +68,13 @@ class kt_ring_check;
     rings[ring].enabled = enabled;
     rings[ring].tail = 0;
     rings[ring].head = 0;
+    rings[ring].read_to = 0;
     rings[ring].clear_valid = 1'b0;
     if (ring == 1 && !restart) begin
-      for (int ch = 0; ch < NUM_CH; ch++) result_index[ch] = env.model.channels[ch].results.size();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        result_index[ch] = env.model.channels[ch].results.size();
+        stats_index[ch] = env.model.stats[ch].closed.size();
+      end
     end
     env.memory.add_region(ring, base, rings[ring].size);
     env.memory.set_unread(ring, base, base);
@@ -79,6 +85,7 @@ class kt_ring_check;
     for (int r = 0; r < 2; r++) begin
       rings[r].tail = 0;
       rings[r].head = 0;
+      rings[r].read_to = 0;
       rings[r].lost = 0;
       rings[r].enabled = 1'b0;
       rings[r].clear_valid = 1'b0;
@@ -105,12 +112,12 @@ class kt_ring_check;
     busy = 1'b0;
   endtask
 
-  // records from the tail up to `head`; a head moves only over bytes whose
-  // write response was OKAY
+  // records from the last one read up to `head`; a head moves only over bytes
+  // whose write response was OKAY
   function void consume_to(int r, bit [31:0] head);
     kt_ring_state state = rings[r];
     bit [31:0] offset;
-    offset = state.tail;
+    offset = state.read_to;
     while (offset != head) begin
       bit [127:0] rec16;
       bit [511:0] rec64;
@@ -132,6 +139,7 @@ class kt_ring_check;
       state.records++;
       offset = (offset + state.record_bytes) & (state.size - 1);
     end
+    state.read_to = head;
   endfunction
 
   // the last records of a ring that a commit replaced, up to its OLD_HEAD
@@ -139,6 +147,7 @@ class kt_ring_check;
     consume_to(0, old_head);
     rings[0].head = old_head;
     rings[0].tail = old_head;
+    rings[0].read_to = old_head;
   endfunction
 
   // one pass: head, the new records, lost count, watermark, then the tail
@@ -215,8 +224,7 @@ class kt_ring_check;
     end
     if (record.header.kind == RESULT_STATS) begin
       stats_records++;
-      env.check(record.header.spare_low == 0 && record.header.spare_high == 0,
-                $sformatf("result ring record %0d: statistics header 0x%08h", ring_index, record.header));
+      check_stats_record(record, ring_index);
       return;
     end
     if (result_index[ch] >= env.model.channels[ch].results.size()) begin
@@ -226,16 +234,50 @@ class kt_ring_check;
     end
     // after an overflow record, a channel's next results may be among the lost ones
     while (result_lost + result_skip_allowed > result_skipped && result_index[ch] + 1 < env.model.channels[ch].results.size()
-           && env.model.channels[ch].results[result_index[ch]].words != words) begin
+           && !same_result(env.model.channels[ch].results[result_index[ch]], words)) begin
       result_index[ch]++;
       result_skipped++;
     end
     expected = env.model.channels[ch].results[result_index[ch]++];
     for (int w = 0; w < RESULT_WORDS; w++) begin
-      env.check(bits[32*w +: 32] == expected.words[w],
+      env.check(bits[32*w +: 32] == expected.words[w] || !expected.known[w],
                 $sformatf("result ring record %0d word %0d: 0x%08h, expected 0x%08h (%s)", ring_index, w,
                           bits[32*w +: 32], expected.words[w], expected.describe()));
     end
+  endfunction
+
+  // a statistics record must be its channel's next closed block
+  function void check_stats_record(kt_result_t record, longint unsigned ring_index);
+    int ch = int'(record.header.channel);
+    kt_ref_block block;
+    string where;
+    // blocks of fewer than two gates are dropped
+    while (stats_index[ch] < env.model.stats[ch].closed.size()
+           && env.model.stats[ch].closed[stats_index[ch]].no_data)
+      stats_index[ch]++;
+    if (stats_index[ch] >= env.model.stats[ch].closed.size()) begin
+      env.fail($sformatf("result ring record %0d: channel %0d statistics that the model does not expect", ring_index,
+                         ch));
+      return;
+    end
+    block = env.model.stats[ch].closed[stats_index[ch]++];
+    where = $sformatf("result ring record %0d, %s", ring_index, block.describe());
+    env.check(record.header.spare_low == 0 && record.header.spare_high == 0
+              && record.header.flags == block.flags() && record.epoch == block.epoch
+              && record.gate == block.first_gate && record.samples == block.gates && record.open_ts == block.open_ts,
+              $sformatf("%s: header 0x%08h epoch %0d gate %0d k %0d open 0x%016h", where, record.header,
+                        record.epoch, record.gate, record.samples, record.open_ts));
+    if (block.values_known) begin
+      env.check(record.value0 == kt_ref_stats::mean_bits(block.values)
+                && $signed(record.delta_count) == block.low && $signed(record.delta_time) == block.high,
+                $sformatf("%s: mean 0x%016h min %0d max %0d", where, record.value0, $signed(record.delta_count),
+                          $signed(record.delta_time)));
+    end
+  endfunction
+
+  function bit same_result(kt_ref_result expected, bit [31:0] words[RESULT_WORDS]);
+    for (int w = 0; w < RESULT_WORDS; w++) if (expected.known[w] && expected.words[w] != words[w]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // every stream record the model expects has been read
@@ -257,8 +299,9 @@ class kt_ring_check;
   endtask
 
   function string summary();
-    return $sformatf("ring %0d (stream): %0d records, %0d overflow records for %0d lost, LOST %0d, highest fill %0d of %0d bytes; ring %0d (result): %0d records (%0d statistics), highest fill %0d of %0d bytes",
-                     rings[0].ring, rings[0].records, rings[0].overflow_records, rings[0].overflow_lost, rings[0].lost,
+    return $sformatf("%0d bursts, %0d beats; ring %0d (stream): %0d records, %0d overflow records for %0d lost, LOST %0d, highest fill %0d of %0d bytes; ring %0d (result): %0d records (%0d statistics), highest fill %0d of %0d bytes",
+                     env.memory.burst_count, env.memory.beat_count, rings[0].ring, rings[0].records,
+                     rings[0].overflow_records, rings[0].overflow_lost, rings[0].lost,
                      rings[0].fill_max, rings[0].size, rings[1].ring, rings[1].records, stats_records, rings[1].fill_max,
                      rings[1].size);
   endfunction
