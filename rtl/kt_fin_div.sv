@@ -1,7 +1,8 @@
 `include "kt_assert.svh"
 
 // Digit-recurrence divider with a carry-save partial remainder.
-// Both operands arrive normalized (top bit set), and two cascaded radix-2 SRT
+// Both operands are loaded normalized (top bit set) while the divider is idle,
+// each in a cycle of its own, and after the start two cascaded radix-2 SRT
 // stages per cycle retire two quotient digits of {-1, 0, 1}, each chosen from
 // four leading bits of the remainder. On-the-fly conversion keeps the quotient
 // and the quotient minus one. Afterwards the remainder's sign and zero tests
@@ -14,9 +15,11 @@ module kt_fin_div #(
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
-  input  logic                 start_i,
+  input  logic                 load_numer_i,
   input  logic [OPERAND_W-1:0] numer_i,
+  input  logic                 load_denom_i,
   input  logic [OPERAND_W-1:0] denom_i,
+  input  logic                 start_i,
   input  logic [   STEP_W-1:0] steps_i,
   output logic                 idle_o,
   output logic                 done_o,
@@ -226,10 +229,12 @@ module kt_fin_div #(
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       DIV_IDLE: begin
+        if (load_numer_i) begin
+          rem_sum_q   <= REM_W'(numer_i);
+          rem_carry_q <= '0;
+        end
+        if (load_denom_i) divisor_q <= {3'b000, denom_i, 1'b0};
         if (start_i) begin
-          rem_sum_q    <= REM_W'(numer_i);
-          rem_carry_q  <= '0;
-          divisor_q    <= {3'b000, denom_i, 1'b0};
           quot_q       <= '0;
           quot_minus_q <= '1;
         end
@@ -271,7 +276,9 @@ module kt_fin_div #(
 `endif
 
   `KT_ASSERT(start_when_idle, start_i |-> (state_q == DIV_IDLE))
-  `KT_ASSERT(normalized_divisor, (start_i && state_q == DIV_IDLE) |-> denom_i[OPERAND_W-1])
+  `KT_ASSERT(load_when_idle, (load_numer_i || load_denom_i) |-> (state_q == DIV_IDLE))
+  `KT_ASSERT(normalized_divisor, start_i |-> divisor_q[OPERAND_W])
+  `KT_ASSERT(operands_before_start, start_i |-> !(load_numer_i || load_denom_i))
   `KT_ASSERT(carries_exact, state_q == DIV_RESOLVE |-> carries_match)
   `KT_ASSERT(steps_in_range, start_i |-> (steps_i != '0 && 32'(steps_i) * STAGES <= QUOT_W))
 

@@ -100,10 +100,8 @@ module kt_fin_unit
   logic                            piece_carry_q;
 
   // quotient
-  logic          [     WIDE_W-1:0] numer_q;
   logic          [    INDEX_W-1:0] numer_msb_q;
   logic                            numer_zero_q;
-  logic          [     WIDE_W-1:0] denom_q;
   logic          [    INDEX_W-1:0] denom_msb_q;
   logic                            denom_zero_q;
   logic signed   [    SCALE_W-1:0] scale_q;
@@ -339,16 +337,18 @@ module kt_fin_unit
     .QUOT_W   (QUOT_W),
     .STEP_W   (6)
   ) u_div (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .start_i  (div_start),
-    .numer_i  (numer_q),
-    .denom_i  (denom_q),
-    .steps_i  (div_steps),
-    .idle_o   (div_idle),
-    .done_o   (div_done),
-    .quot_o   (div_quot),
-    .inexact_o(div_inexact)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .load_numer_i(norm_out_valid && !norm_out_sel),
+    .numer_i     (norm_out_value),
+    .load_denom_i(norm_out_valid && norm_out_sel),
+    .denom_i     (norm_out_value),
+    .start_i     (div_start),
+    .steps_i     (div_steps),
+    .idle_o      (div_idle),
+    .done_o      (div_done),
+    .quot_o      (div_quot),
+    .inexact_o   (div_inexact)
   );
 
   // square root
@@ -584,11 +584,9 @@ module kt_fin_unit
     end
     if (norm_out_valid) begin
       if (norm_out_sel) begin
-        denom_q      <= norm_out_value;
         denom_msb_q  <= norm_out_msb;
         denom_zero_q <= norm_out_zero;
       end else begin
-        numer_q      <= norm_out_value;
         numer_msb_q  <= norm_out_msb;
         numer_zero_q <= norm_out_zero;
       end
