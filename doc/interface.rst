@@ -999,8 +999,10 @@ Statistics results
 A statistics job (kind 3) carries kt_stats_ops_t: the number of gates k in
 the block, Sv = the sum of v (signed, two's complement in 80 bits), Svv = the
 sum of v^2, Sdd = the sum of (v_i+1 - v_i)^2 over the k - 1 adjacent pairs,
-and the minimum and maximum v (signed 64-bit). kt_stats sends no job for
-k < 2. The record has the same 16 words as a gate result:
+and the minimum and maximum v (signed 64-bit). A block of fewer than two
+gates comes flagged no-data with zero operands, and its record carries zero
+values, minimum and maximum. The record has the same 16 words as a gate
+result:
 
 =====  ================  ======================================================================
 Word   Field             Meaning
@@ -1008,7 +1010,7 @@ Word   Field             Meaning
 0      header            type 2, channel, mode and flags from the job
 1      epoch             from the job
 2      gate              from the job
-3      samples           k
+3      samples           from the job (k, the gates in the block)
 4, 5   value0            mean, Sv / k, binary64 with its sign
 6, 7   value1            standard deviation, sqrt((k Svv - Sv^2) / (k (k - 1))), binary64
 8, 9   deviation         Allan deviation, sqrt(Sdd / (2 (k - 1))), binary64 bits

@@ -56,6 +56,7 @@ module kt_fin
     logic [EPOCH_W-1:0]    epoch;
     logic [GATE_IDX_W-1:0] gate;
     kt_result_flags_t      flags;
+    logic [BLOCK_W-1:0]    samples;
     logic [TS_W-1:0]       open_ts;
     logic [BLOCK_W-1:0]    block;
   } stats_meta_t;
@@ -134,12 +135,13 @@ module kt_fin
           epoch: stats_job_i.meta.epoch,
           gate: stats_job_i.meta.gate,
           flags: stats_job_i.meta.flags,
+          samples: stats_job_i.meta.samples[BLOCK_W-1:0],
           open_ts: stats_job_i.meta.open_ts,
           block: stats_job_i.meta.block
       };
   assign unused_stats_meta = ^{
       stats_job_i.meta.reserved,
-      stats_job_i.meta.samples,
+      stats_job_i.meta.samples[SAMPLES_W-1:BLOCK_W],
       stats_job_i.meta.delta_count,
       stats_job_i.meta.delta_time,
       stats_job_i.meta.ftb,
@@ -228,6 +230,7 @@ module kt_fin
         loaded.meta.epoch   = stats_loaded_meta.epoch;
         loaded.meta.gate    = stats_loaded_meta.gate;
         loaded.meta.flags   = stats_loaded_meta.flags;
+        loaded.meta.samples = SAMPLES_W'(stats_loaded_meta.samples);
         loaded.meta.open_ts = stats_loaded_meta.open_ts;
         loaded.meta.block   = stats_loaded_meta.block;
         loaded.operands     = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
@@ -346,6 +349,10 @@ module kt_fin
   logic [BLOCK_W-1:0] stats_arriving_k;
   assign stats_arriving_k = stats_job_i.operands[BLOCK_W-1:0];
 
+  // a block's gate count fits the bank's field
+  logic stats_samples_fit;
+  assign stats_samples_fit = (stats_job_i.meta.samples[SAMPLES_W-1:BLOCK_W] == '0);
+
   logic [PTR_W-1:0] stored;
   assign stored = tail_q - head_q;
 
@@ -435,8 +442,11 @@ module kt_fin
   `KT_ASSERT(
       recip_time_nonzero,
       (job_valid_i && job_i.meta.kind == JOB_RECIP && job_i.meta.mode == MODE_RECIP && !job_i.meta.flags.no_data) |-> (job_i.meta.delta_time != '0))
-  `KT_ASSERT(stats_two_gates, stats_job_valid_i |-> (32'(stats_arriving_k) >= 2))
-  `KT_ASSERT(stats_with_data, stats_job_valid_i |-> !stats_job_i.meta.flags.no_data)
+  // A block of fewer than two gates comes flagged no-data and is not computed.
+  `KT_ASSERT(
+      stats_two_gates,
+      (stats_job_valid_i && !stats_job_i.meta.flags.no_data) |-> (32'(stats_arriving_k) >= 2))
+  `KT_ASSERT(stats_samples_in_bank, stats_job_valid_i |-> stats_samples_fit)
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)

@@ -547,7 +547,6 @@ module kt_fin_unit
       if (job_i.meta.kind == JOB_STATS) begin
         field_count_q <= stats_ops.min;
         field_time_q  <= stats_ops.max;
-        samples_q     <= SAMPLES_W'(stats_ops.k);
       end
     end
 

@@ -199,6 +199,13 @@ package kt_fin_tb_pkg;
       result.delta_count    = 64'(meta.delta_count);
       result.delta_time     = meta.delta_time;
       result.open_ts        = meta.open_ts;
+      // a block result copies its gate count and takes min and max from the operands, which
+      // are zero for a block of fewer than two gates
+      if (meta.kind == JOB_STATS) begin
+        result.header.kind = RESULT_STATS;
+        result.delta_count = stats.min;
+        result.delta_time  = stats.max;
+      end
       if (meta.kind == JOB_PASS || meta.flags.no_data) return result;
 
       frequency = 1'b0;
@@ -259,7 +266,6 @@ package kt_fin_tb_pkg;
           magnitude          = signed_wide(stats.sv);
           if (negative) magnitude = -magnitude;
           magnitude          = magnitude & ((wide_t'(1) << STATS_SV_W) - 1);
-          result.samples     = SAMPLES_W'(stats.k);
           result.value0      = binary64_of(magnitude, k);
           if (negative && magnitude != '0) result.value0[63] = 1'b1;
           result.value1      = root64_of(k * wide_t'(stats.svv) - magnitude * magnitude,
@@ -703,10 +709,25 @@ package kt_fin_tb_pkg;
       return ops;
     endfunction
 
+    // a block job as kt_stats builds it: samples = k, the unused fields zero
     function kt_fin_job_t stats_job(kt_stats_ops_t ops);
       kt_fin_job_t job;
       job = base(JOB_STATS, kt_mode_e'($urandom_range(5, 0)));
-      job.operands = OPERAND_W'(ops);
+      job.meta.samples     = SAMPLES_W'(ops.k);
+      job.meta.delta_count = '0;
+      job.meta.delta_time  = '0;
+      job.meta.ftb         = '0;
+      job.meta.nominal     = '0;
+      job.operands         = OPERAND_W'(ops);
+      return job;
+    endfunction
+
+    // a block closed with fewer than two gates: flagged no-data, operands zero
+    function kt_fin_job_t stats_no_data();
+      kt_fin_job_t job;
+      job = stats_job('0);
+      job.meta.samples       = SAMPLES_W'($urandom_range(1, 0));
+      job.meta.flags.no_data = 1'b1;
       return job;
     endfunction
 
@@ -889,6 +910,7 @@ package kt_fin_tb_pkg;
     function kt_fin_job_t stats_mixed();
       int pick;
       pick = $urandom_range(99, 0);
+      if (pick < 5) return stats_no_data();
       if (pick < 90) return stats_random();
       if (pick < 95) return stats_largest($urandom_range(2, 0));
       return stats_largest_alternating();

@@ -238,6 +238,7 @@ module tb_kt_fin;
       pending[SOURCE_SEQ].push_back(generator.total_tie(i % 2 == 0));
       pending[SOURCE_SEQ].push_back(generator.pulse_tie(i % 2 == 0));
       pending[SOURCE_STATS].push_back(generator.stats_root_exact_tie(i % 2 == 0));
+      pending[SOURCE_STATS].push_back(generator.stats_no_data());
       begin
         kt_fin_job_t line;
         line = generator.regression_exact_line();
