@@ -206,8 +206,39 @@ module kt_fin
     end
   end
 
-  assign issue_source = source_q[issue_slot];
-  assign issue        = (issue_q != tail_q) && !read_valid_q && unit_free && !arrive[issue_source];
+  // Whether a job waits to issue, and its source, are registered from the
+  // next pointers, which keeps the source mux off the path to the SRAM
+  // enables that fan out to every macro of a bank.
+  logic [   PTR_W-1:0] issue_next;
+  logic [   PTR_W-1:0] tail_next;
+  logic [SOURCE_W-1:0] issue_source_next;
+  logic                issue_waiting_q;
+  logic [SOURCE_W-1:0] issue_source_q;
+
+  assign issue_next = issue_q + PTR_W'(issue);
+  assign tail_next  = tail_q + arrive_count;
+
+  always_comb begin
+    issue_source_next = source_q[issue_next[SLOT_W-1:0]];
+    for (int source = 0; source < SOURCES; source++) begin
+      if (arrive[source] && SLOT_W'(tail_q + arrive_offset[source]) == issue_next[SLOT_W-1:0]) begin
+        issue_source_next = SOURCE_W'(source);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_waiting_q <= 1'b0;
+      issue_source_q  <= '0;
+    end else begin
+      issue_waiting_q <= (issue_next != tail_next);
+      issue_source_q  <= issue_source_next;
+    end
+  end
+
+  assign issue_source = issue_source_q;
+  assign issue        = issue_waiting_q && !read_valid_q && unit_free && !arrive[issue_source];
 
   always_comb begin
     bank_read = '0;
@@ -322,14 +353,14 @@ module kt_fin
         read_ptr_q[source]  <= '0;
       end
     end else begin
-      tail_q <= tail_q + arrive_count;
+      tail_q <= tail_next;
       for (int source = 0; source < SOURCES; source++) begin
         if (arrive[source]) write_ptr_q[source] <= write_ptr_q[source] + 1'b1;
         if (bank_read[source]) read_ptr_q[source] <= read_ptr_q[source] + 1'b1;
       end
       read_valid_q <= issue;
       if (issue) begin
-        issue_q       <= issue_q + 1'b1;
+        issue_q       <= issue_next;
         read_source_q <= issue_source;
         read_unit_q   <= unit_pick;
         read_tag_q    <= issue_slot;
@@ -447,6 +478,10 @@ module kt_fin
       stats_two_gates,
       (stats_job_valid_i && !stats_job_i.meta.flags.no_data) |-> (32'(stats_arriving_k) >= 2))
   `KT_ASSERT(stats_samples_in_bank, stats_job_valid_i |-> stats_samples_fit)
+
+  `KT_ASSERT(
+      issue_state_registered,
+      issue_waiting_q == (issue_q != tail_q) && (!issue_waiting_q || issue_source_q == source_q[issue_slot]))
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)
