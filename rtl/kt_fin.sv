@@ -468,7 +468,9 @@ module kt_fin
   `KT_ASSERT(pointers_ordered, (PTR_W'(issue_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
   `KT_ASSERT(seq_job_kind,
              job_valid_i |-> (job_i.meta.kind == JOB_PASS || job_i.meta.kind == JOB_RECIP))
-  `KT_ASSERT(lsq_job_kind, lsq_job_valid_i |-> (lsq_job_i.meta.kind == JOB_LSQ))
+  `KT_ASSERT(
+      lsq_job_kind,
+      lsq_job_valid_i |-> (lsq_job_i.meta.kind == JOB_LSQ || lsq_job_i.meta.kind == JOB_PASS))
   `KT_ASSERT(stats_job_kind, stats_job_valid_i |-> (stats_job_i.meta.kind == JOB_STATS))
   `KT_ASSERT(
       recip_time_nonzero,

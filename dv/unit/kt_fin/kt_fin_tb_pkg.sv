@@ -903,7 +903,9 @@ package kt_fin_tb_pkg;
       if (pick < 55) return regression_exact_line();
       if (pick < 60) return regression_largest();
       if (pick < 63) return regression_no_events();
-      if (pick < 97) return interval_random();
+      if (pick < 95) return interval_random();
+      // kt_lsq passes a no-data gate on as a PASS job
+      if (pick < 97) return pass();
       return no_data(SOURCE_LSQ);
     endfunction
 
