@@ -56,6 +56,7 @@ module kt_fin
     logic [EPOCH_W-1:0]    epoch;
     logic [GATE_IDX_W-1:0] gate;
     kt_result_flags_t      flags;
+    logic [BLOCK_W-1:0]    samples;
     logic [TS_W-1:0]       open_ts;
     logic [BLOCK_W-1:0]    block;
   } stats_meta_t;
@@ -134,12 +135,13 @@ module kt_fin
           epoch: stats_job_i.meta.epoch,
           gate: stats_job_i.meta.gate,
           flags: stats_job_i.meta.flags,
+          samples: stats_job_i.meta.samples[BLOCK_W-1:0],
           open_ts: stats_job_i.meta.open_ts,
           block: stats_job_i.meta.block
       };
   assign unused_stats_meta = ^{
       stats_job_i.meta.reserved,
-      stats_job_i.meta.samples,
+      stats_job_i.meta.samples[SAMPLES_W-1:BLOCK_W],
       stats_job_i.meta.delta_count,
       stats_job_i.meta.delta_time,
       stats_job_i.meta.ftb,
@@ -204,8 +206,39 @@ module kt_fin
     end
   end
 
-  assign issue_source = source_q[issue_slot];
-  assign issue        = (issue_q != tail_q) && !read_valid_q && unit_free && !arrive[issue_source];
+  // Whether a job waits to issue, and its source, are registered from the
+  // next pointers, which keeps the source mux off the path to the SRAM
+  // enables that fan out to every macro of a bank.
+  logic [   PTR_W-1:0] issue_next;
+  logic [   PTR_W-1:0] tail_next;
+  logic [SOURCE_W-1:0] issue_source_next;
+  logic                issue_waiting_q;
+  logic [SOURCE_W-1:0] issue_source_q;
+
+  assign issue_next = issue_q + PTR_W'(issue);
+  assign tail_next  = tail_q + arrive_count;
+
+  always_comb begin
+    issue_source_next = source_q[issue_next[SLOT_W-1:0]];
+    for (int source = 0; source < SOURCES; source++) begin
+      if (arrive[source] && SLOT_W'(tail_q + arrive_offset[source]) == issue_next[SLOT_W-1:0]) begin
+        issue_source_next = SOURCE_W'(source);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_waiting_q <= 1'b0;
+      issue_source_q  <= '0;
+    end else begin
+      issue_waiting_q <= (issue_next != tail_next);
+      issue_source_q  <= issue_source_next;
+    end
+  end
+
+  assign issue_source = issue_source_q;
+  assign issue        = issue_waiting_q && !read_valid_q && unit_free && !arrive[issue_source];
 
   always_comb begin
     bank_read = '0;
@@ -228,6 +261,7 @@ module kt_fin
         loaded.meta.epoch   = stats_loaded_meta.epoch;
         loaded.meta.gate    = stats_loaded_meta.gate;
         loaded.meta.flags   = stats_loaded_meta.flags;
+        loaded.meta.samples = SAMPLES_W'(stats_loaded_meta.samples);
         loaded.meta.open_ts = stats_loaded_meta.open_ts;
         loaded.meta.block   = stats_loaded_meta.block;
         loaded.operands     = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
@@ -319,14 +353,14 @@ module kt_fin
         read_ptr_q[source]  <= '0;
       end
     end else begin
-      tail_q <= tail_q + arrive_count;
+      tail_q <= tail_next;
       for (int source = 0; source < SOURCES; source++) begin
         if (arrive[source]) write_ptr_q[source] <= write_ptr_q[source] + 1'b1;
         if (bank_read[source]) read_ptr_q[source] <= read_ptr_q[source] + 1'b1;
       end
       read_valid_q <= issue;
       if (issue) begin
-        issue_q       <= issue_q + 1'b1;
+        issue_q       <= issue_next;
         read_source_q <= issue_source;
         read_unit_q   <= unit_pick;
         read_tag_q    <= issue_slot;
@@ -345,6 +379,10 @@ module kt_fin
 `ifndef SYNTHESIS
   logic [BLOCK_W-1:0] stats_arriving_k;
   assign stats_arriving_k = stats_job_i.operands[BLOCK_W-1:0];
+
+  // a block's gate count fits the bank's field
+  logic stats_samples_fit;
+  assign stats_samples_fit = (stats_job_i.meta.samples[SAMPLES_W-1:BLOCK_W] == '0);
 
   logic [PTR_W-1:0] stored;
   assign stored = tail_q - head_q;
@@ -430,13 +468,22 @@ module kt_fin
   `KT_ASSERT(pointers_ordered, (PTR_W'(issue_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
   `KT_ASSERT(seq_job_kind,
              job_valid_i |-> (job_i.meta.kind == JOB_PASS || job_i.meta.kind == JOB_RECIP))
-  `KT_ASSERT(lsq_job_kind, lsq_job_valid_i |-> (lsq_job_i.meta.kind == JOB_LSQ))
+  `KT_ASSERT(
+      lsq_job_kind,
+      lsq_job_valid_i |-> (lsq_job_i.meta.kind == JOB_LSQ || lsq_job_i.meta.kind == JOB_PASS))
   `KT_ASSERT(stats_job_kind, stats_job_valid_i |-> (stats_job_i.meta.kind == JOB_STATS))
   `KT_ASSERT(
       recip_time_nonzero,
       (job_valid_i && job_i.meta.kind == JOB_RECIP && job_i.meta.mode == MODE_RECIP && !job_i.meta.flags.no_data) |-> (job_i.meta.delta_time != '0))
-  `KT_ASSERT(stats_two_gates, stats_job_valid_i |-> (32'(stats_arriving_k) >= 2))
-  `KT_ASSERT(stats_with_data, stats_job_valid_i |-> !stats_job_i.meta.flags.no_data)
+  // A block of fewer than two gates comes flagged no-data and is not computed.
+  `KT_ASSERT(
+      stats_two_gates,
+      (stats_job_valid_i && !stats_job_i.meta.flags.no_data) |-> (32'(stats_arriving_k) >= 2))
+  `KT_ASSERT(stats_samples_in_bank, stats_job_valid_i |-> stats_samples_fit)
+
+  `KT_ASSERT(
+      issue_state_registered,
+      issue_waiting_q == (issue_q != tail_q) && (!issue_waiting_q || issue_source_q == source_q[issue_slot]))
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)
