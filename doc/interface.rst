@@ -310,10 +310,12 @@ enabled channel is still armed on every tick of the schedule it follows
 
 Triggered arms. kt_seq asks for an arm of channel c with ``trig_valid[c]``
 and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
-in which the channel is free, and its tag is ``trig_tag[c]`` with the kind
-set to measurement and the stop flag clear. Epoch, switch flag, gate index,
-boundary flag, edge and stream bit all come from the trigger (DR-5), and
-``fe_fall_o`` follows the tag's edge. A channel that takes triggers gets no
+in which the channel is free, and its tag is ``trig_tag[c]`` exactly as
+kt_seq sent it: kind TRIG with the boundary, switch and stop flags clear
+(see "Triggered arms" under "Measurement sequencing"). Epoch, gate index,
+edge and stream bit all come from the triggering capture (DR-5), and
+``fe_fall_o`` follows the tag's edge. kt_capture pairs the response of a TRIG
+arm like that of a measurement arm, and its record keeps the kind TRIG. A channel that takes triggers gets no
 calibration arms while it runs (below), so a trigger never waits for one.
 When a trigger and a deferred tick wait together, the
 trigger's arm goes first and the tick stays deferred, merging later ticks as

@@ -128,7 +128,7 @@ module kt_capture
     .next_stop_o (next_stop)
   );
 
-  assign head_is_arm   = head_valid && (head.kind == TAG_MEAS || head.kind == TAG_CAL);
+  assign head_is_arm   = head_valid && head.kind != TAG_SWITCH;
   assign head_is_token = head_valid && head.kind == TAG_SWITCH;
 
   // A stop token pushed in the response's own cycle still counts as following the arm.
@@ -376,7 +376,7 @@ module kt_capture
   `KT_ASSERT(cal_hit_valid, cal_hit_o |-> cal_valid_o)
   `KT_ASSERT(
       stamp_leaves_on_time,
-      accept && head.kind == TAG_MEAS |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)
+      accept && head.kind inside {TAG_MEAS, TAG_TRIG} |-> ##CAP_LATENCY cap_valid_o && cap_o.kind != REC_TOKEN)
   `KT_ASSERT(token_leaves_on_time,
              token_pop |-> ##CAP_LATENCY cap_valid_o && cap_o.kind == REC_TOKEN)
   `KT_ASSERT(tally_in_step, tally_valid == (decode_valid_q && is_stamp))

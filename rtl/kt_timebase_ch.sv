@@ -337,9 +337,7 @@ module kt_timebase_ch
       tag_d.fall_edge    = shadow_cfg_i.fall_edge;
       tag_d.stream       = shadow_cfg_i.stream || shadow_cfg_i.mode == MODE_RAW;
     end else if (trig_go) begin
-      tag_d      = trig_tag;
-      tag_d.kind = TAG_MEAS;
-      tag_d.stop = 1'b0;
+      tag_d = trig_tag;
     end else if (cal_go) begin
       tag_d.kind  = TAG_CAL;
       tag_d.epoch = epoch_q;
@@ -533,6 +531,11 @@ module kt_timebase_ch
   `KT_ASSERT(response_outstanding, response_i |-> outstanding_q)
   `KT_ASSERT(one_disarm_per_arm, disarm |-> !disarmed_q)
   `KT_ASSERT(cal_disarm_next, arm_q && cal_q |=> disarm)
+
+  // trigger tags as kt_seq builds them
+  `KT_ASSERT(trig_kind, trig_valid_i |-> trig_tag_i.kind == TAG_TRIG)
+  `KT_ASSERT(trig_plain,
+             trig_valid_i |-> !trig_tag_i.stop && !trig_tag_i.epoch_switch && !trig_tag_i.boundary)
   `KT_ASSERT(one_arm_source, $onehot0({arm_go, trig_go, cal_go}))
 
   // triggers

@@ -87,6 +87,7 @@ package tb_kt_capture_pkg;
     bit                                boundary;
     bit                                epoch_switch;
     bit                                fall_edge;
+    bit                                trig;
 
     // directed only: place the response this many cycles after the previous
     // non-empty response (0 leaves the random delay)
@@ -166,6 +167,14 @@ package tb_kt_capture_pkg;
       boundary      = 1'($urandom());
       epoch_switch  = 1'($urandom());
       fall_edge     = 1'($urandom());
+
+      // a triggered arm carries kind TRIG with boundary and switch clear, as kt_seq sends it
+      trig = !cal && $urandom_range(4, 0) == 0;
+      if (trig) begin
+        boundary     = 1'b0;
+        epoch_switch = 1'b0;
+      end
+
       // half the calibration captures land in the one sample cycle that counts
       if (cal && $urandom_range(1, 0) == 1) delay = 1;
     endfunction
@@ -215,6 +224,7 @@ package tb_kt_capture_pkg;
   class capture_tally;
     int unsigned stamps;
     int unsigned empties;
+    int unsigned trig_records;
     int unsigned tokens;
     int unsigned by_stop;
     int unsigned by_stop_same_cycle;
@@ -533,6 +543,7 @@ package tb_kt_capture_pkg;
     endfunction
 
     function void tally_record(kt_cap_t rec);
+      if (rec.kind != REC_TOKEN && rec.tag.kind == TAG_TRIG) tally.trig_records++;
       case (rec.kind)
         REC_STAMP: begin
           tally.stamps++;
@@ -717,7 +728,7 @@ package tb_kt_capture_pkg;
 
     function kt_tag_t arm_tag(capture_item item);
       kt_tag_t tag;
-      tag.kind         = item.cal ? TAG_CAL : TAG_MEAS;
+      tag.kind         = item.cal ? TAG_CAL : item.trig ? TAG_TRIG : TAG_MEAS;
       tag.epoch        = item.epoch;
       tag.gate         = item.gate;
       tag.boundary     = item.boundary;
@@ -1107,6 +1118,7 @@ package tb_kt_capture_pkg;
     function void coverage_check();
       need(tally.stamps, "stamp records");
       need(tally.empties, "empty records");
+      need(tally.trig_records, "records of triggered arms");
       need(tally.tokens, "token records");
       need(tally.by_stop, "empty records marked by stop");
       need(tally.by_stop_same_cycle, "stop token pushed in the empty response's cycle");

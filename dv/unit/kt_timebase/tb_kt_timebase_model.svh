@@ -366,8 +366,6 @@ class tb_model_ch;
       out.fall             = trig_tag.fall_edge;
       out.tag_valid        = 1;
       out.tag              = trig_tag;
-      out.tag.kind         = TAG_MEAS;
-      out.tag.stop         = 0;
       arm(k, timeout, 0);
       trig_wait = 0;
       tally.trig_arms++;

@@ -491,37 +491,32 @@ class tb_program;
     tick = env.first_arm(2, env.now() - 480);
     t    = tick + 200;
     env.wait_until(t - 1);
-    trig              = '0;
-    trig.kind         = TAG_SWITCH;
-    trig.epoch        = epoch - 3;
-    trig.gate         = 32'h0001_0203;
-    trig.boundary     = 1;
-    trig.epoch_switch = 0;
-    trig.stop         = 1;
-    trig.fall_edge    = 1;
-    trig.stream       = 1;
+    trig           = '0;
+    trig.kind      = TAG_TRIG;
+    trig.epoch     = epoch - 3;
+    trig.gate      = 32'h0001_0203;
+    trig.fall_edge = 1;
+    trig.stream    = 1;
     env.trigger(2, trig);
     env.wait_cycles(10);
     tag = env.arm_tag(2, t + 1);
     expect_that(env.first_arm(2, t) == t + 1 && env.arm_fall(2, t + 1),
                 $sformatf("triggered arm in %0d, expected %0d", env.first_arm(2, t), t + 1));
-    expect_that(tag.kind == TAG_MEAS && !tag.stop && tag.epoch == trig.epoch &&
-                tag.gate == trig.gate && tag.boundary && tag.fall_edge && tag.stream,
-                $sformatf("triggered arm tag %s", tag_text(tag)));
+    expect_that(tag == trig, $sformatf("triggered arm tag %s, expected %s", tag_text(tag),
+                                       tag_text(trig)));
 
     // a trigger while the tick's arm is outstanding waits for the response, and goes ahead
     // of the next tick, which is deferred behind it
     tick = next_on(tick, 480, env.now() + 2);
     env.macro[2].forced_gap.push_back(480 - 3 - latency);
     env.wait_until(tick + 5);
-    trig.epoch_switch = 1;
-    trig.boundary     = 0;
-    trig.fall_edge    = 0;
+    trig.gate      = 32'h0004_0506;
+    trig.fall_edge = 0;
     env.trigger(2, trig);
     env.wait_until(tick + 600);
     tag = env.arm_tag(2, env.first_arm(2, tick + 1));
-    expect_that(tag.epoch_switch && !tag.boundary && tag.epoch == trig.epoch,
-                $sformatf("trigger after the late response %s", tag_text(tag)));
+    expect_that(tag == trig, $sformatf("trigger after the late response %s, expected %s",
+                                       tag_text(tag), tag_text(trig)));
     expect_that(env.first_arm(2, tick + 1) < tick + 480 + 5 &&
                 env.first_arm(2, env.first_arm(2, tick + 1) + 1) > tick + 480,
                 "deferred tick did not follow the triggered arm");
@@ -747,9 +742,9 @@ class tb_program;
         c = $urandom_range(NUM_CH - 1, 0);
         if (env.model[c].running && !env.model[c].trig_wait) begin
           trig              = '0;
+          trig.kind         = TAG_TRIG;
           trig.epoch        = $urandom();
           trig.gate         = $urandom();
-          trig.boundary     = 1'($urandom_range(1, 0));
           trig.fall_edge    = 1'($urandom_range(1, 0));
           trig.stream       = 1'($urandom_range(1, 0));
           env.trigger(c, trig);
