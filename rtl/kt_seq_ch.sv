@@ -123,6 +123,7 @@ module kt_seq_ch
   logic                              no_signal_d;
   logic                              load;
   kt_mode_e                          new_mode;
+  kt_mode_e                          active_mode;
   kt_result_flags_t                  close_cause;
   kt_result_flags_t                  close_flags;
   logic             [ SAMPLES_W-1:0] samples_added;
@@ -319,7 +320,10 @@ module kt_seq_ch
     end
   end
 
-  assign new_mode = load ? active_cfg_i.mode : loaded_q.mode;
+  // A disabled channel keeps its mode setting but measures nothing, so it is loaded as
+  // reciprocal. Otherwise a disabled channel left in time interval would re-arm its partner.
+  assign active_mode = active_cfg_i.enable ? active_cfg_i.mode : MODE_RECIP;
+  assign new_mode    = load ? active_mode : loaded_q.mode;
 
   // gate counters and flags
   always_comb begin
@@ -339,7 +343,7 @@ module kt_seq_ch
 
     if (load) begin
       loaded_d = '{
-          mode: active_cfg_i.mode,
+          mode: active_mode,
           fall_edge: active_cfg_i.fall_edge,
           partner: active_cfg_i.partner,
           holdoff: active_cfg_i.holdoff,
@@ -527,7 +531,7 @@ module kt_seq_ch
     .start_ts_i  (record_q.ts),
     .epoch_i     (loaded_d.epoch),
     .mode_ti_i   (new_mode == MODE_TI),
-    .active_ti_i (active_cfg_i.mode == MODE_TI),
+    .active_ti_i (active_mode == MODE_TI),
     .gate_open_i (open_new),
     .trig_valid_o(trig_valid_o),
     .trig_tag_o  (trig_tag_o),
@@ -564,7 +568,6 @@ module kt_seq_ch
   // settings the sequencer does not use
   logic unused_cfg;
   assign unused_cfg = ^{
-      active_cfg_i.enable,
       active_cfg_i.stream,
       active_cfg_i.arm_source,
       active_cfg_i.sample,
