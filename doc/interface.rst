@@ -514,9 +514,10 @@ Offset (active)    Name            Reset             Meaning
 =================  ==============  ================  =============================================
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
-4 pulse width and duty, 5 gated totalize, 6 raw streaming. Modes 0 and 1 are
-accepted. A commit that enables a channel in another mode, or with the
-partner as its arm source, is refused.
+4 pulse width and duty, 5 gated totalize, 6 raw streaming. A commit accepts
+modes 0, 1, 2, 3, 5 and 6. It refuses pulse width (mode 4), mode 7 and gated
+totalize with the partner as its arm source, because kt_seq does not build
+them yet. The partner arm source is accepted in every other built mode.
 
 A result record whose header type is 1 (gate) is written to its channel's
 RESULT window and sets RESULT[c]. One of type 2 (statistics) is written to
@@ -578,8 +579,8 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in a mode other than 0 and 1, or with
-                the partner as its arm source (cross-channel arming is not built)
+3     MODE      a named channel is enabled in pulse width mode or mode 7, or in gated
+                totalize mode with the partner as its arm source (neither is built)
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
@@ -587,7 +588,9 @@ Code  Name      Refused when
 5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s)
 6     STREAM    a named enabled channel streams with S below k * 96, where k is the
                 captures per tick of its mode (3 for pulse width, 1 otherwise)
-7     PAIRING   the mask is not closed under pairing (below)
+7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
+                with the partner as its arm source and its partner is not enabled
+                with arm source own (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
@@ -599,6 +602,13 @@ interval or its arm source is the partner, whether or not it is enabled. For eve
 its active and its shadow settings, a paired channel's partner must be
 named, and every channel that is paired with a named channel must be named.
 A pair is therefore always named, switched and stopped together.
+
+A channel armed from its partner only ticks when the partner ticks, so its
+commit could never complete if the partner did not run on its own schedule.
+For that reason the partner's shadow settings must have the enable bit set
+and arm source own. For example, with channel 1 enabled in mode 0, arm
+source partner and partner 2, a commit of M = 0110b is refused with PAIRING
+unless channel 2 is enabled with arm source own in the same shadows.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue

@@ -18,10 +18,11 @@ module kt_regs_check
   output logic       stream_bad_o
 );
 
-  // Modes a commit accepts, one bit per kt_mode_e value, and whether a channel may be armed from
-  // its partner. Everything else is refused with MODE.
-  localparam logic [2**$bits(kt_mode_e)-1:0] MODES_BUILT = (1 << MODE_RECIP) | (1 << MODE_LSQ);
-  localparam logic PARTNER_BUILT = 1'b0;
+  // Modes a commit accepts, one bit per kt_mode_e value. Pulse width and mode 7 are refused with
+  // MODE, and so is gated totalize armed from the partner because its triggered arms are not built.
+  localparam int unsigned MODE_COUNT = 2 ** $bits(kt_mode_e);
+  localparam logic [MODE_COUNT-1:0] MODES_BUILT = (1 << MODE_RECIP) | (1 << MODE_LSQ)
+      | (1 << MODE_RATIO) | (1 << MODE_TI) | (1 << MODE_TOTAL) | (1 << MODE_RAW);
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned BYTE_W = 8;
@@ -85,7 +86,7 @@ module kt_regs_check
   always_comb begin
     flags_1_d.enable = shadow_i.enable;
     flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode]
-                       || (!PARTNER_BUILT && (shadow_i.arm_source == ARM_PARTNER));
+                       || (shadow_i.mode == MODE_TOTAL && shadow_i.arm_source == ARM_PARTNER);
     flags_1_d.field_bad = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
     flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
   end

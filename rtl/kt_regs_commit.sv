@@ -114,13 +114,26 @@ module kt_regs_commit
 
   logic [NUM_CH-1:0] paired_active;
   logic [NUM_CH-1:0] paired_shadow;
+  logic [NUM_CH-1:0] own_schedule;
   logic              pairing_bad;
+
+  // A channel armed from its partner never switches unless the partner ticks, so the partner
+  // must be enabled on its own schedule in the same commit.
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      own_schedule[ch] = shadow_cfg_i[ch].enable && (shadow_cfg_i[ch].arm_source == ARM_OWN);
+    end
+  end
 
   always_comb begin
     pairing_bad = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       paired_active[ch] = is_paired(active_cfg_i[ch].mode, active_cfg_i[ch].arm_source);
       paired_shadow[ch] = is_paired(shadow_cfg_i[ch].mode, shadow_cfg_i[ch].arm_source);
+      if (mask_i[ch] && shadow_cfg_i[ch].enable && (shadow_cfg_i[ch].arm_source == ARM_PARTNER)
+          && !own_schedule[shadow_cfg_i[ch].partner]) begin
+        pairing_bad = 1'b1;
+      end
       if (paired_active[ch] && (mask_i[ch] != mask_i[active_cfg_i[ch].partner])) begin
         pairing_bad = 1'b1;
       end

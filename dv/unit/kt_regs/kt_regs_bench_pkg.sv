@@ -552,14 +552,16 @@ package kt_regs_bench_pkg;
       write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 0, mask, CODE_OK, "HOLDOFF 0");
 
       // MODE through the mode field and the arm source
-      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1), mask, CODE_MODE,
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd4 << 1), mask, CODE_MODE,
+                        "pulse width mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1), mask, CODE_OK,
                         "totalize mode just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd1 << 1), mask, CODE_OK,
                         "regression mode just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
                         "reciprocal mode just before COMMIT");
-      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | 32'h40, mask, CODE_MODE,
-                        "arming from the partner just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1) | 32'h40, mask,
+                        CODE_MODE, "totalize armed from the partner just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
                         "own arming just before COMMIT");
 
@@ -590,10 +592,16 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0001, 1'b0, CODE_OK, "enable channel 0");
       wait_no_pending("enable channel 0");
 
-      // MODE: regression is built, pulse width is not
+      // MODE: every mode but pulse width and mode 7 is built
       set_channel(1, 1'b1, 3'd1, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_OK, "regression mode");
       wait_no_pending("regression mode");
+      set_channel(1, 1'b1, 3'd5, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "gated totalize on the own schedule");
+      wait_no_pending("gated totalize");
+      set_channel(1, 1'b1, 3'd6, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "raw streaming mode");
+      wait_no_pending("raw streaming mode");
       set_channel(1, 1'b1, 3'd4, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_MODE, "pulse width mode");
       set_channel(1, 1'b1, 3'd7, 960, 10, 0, 1000, 1, 4);
@@ -602,13 +610,25 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0010, 1'b0, CODE_OK, "disabled channel in an unbuilt mode");
       wait_no_pending("disabled channel in an unbuilt mode");
 
-      // MODE, arming from the partner
+      // Arming from the partner: gated totalize is refused with MODE, and the partner must be
+      // named and enabled on its own schedule
       set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
-      expect_commit(4'b0110, 1'b0, CODE_MODE, "enabled channel armed by its partner");
-      expect_commit(4'b0010, 1'b0, CODE_MODE, "arming from the partner before pairing");
+      expect_commit(4'b0110, 1'b0, CODE_PAIRING, "partner not enabled");
+      expect_commit(4'b0010, 1'b0, CODE_PAIRING, "arming from the partner without naming it");
+      set_channel(1, 1'b1, 3'd5, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
+      expect_commit(4'b0110, 1'b0, CODE_MODE, "totalize gated by the partner");
       set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
-      expect_commit(4'b0010, 1'b0, CODE_MODE, "enabled channel armed by itself as partner");
-      set_valid(1, 1'b0);
+      expect_commit(4'b0010, 1'b0, CODE_PAIRING, "enabled channel armed by itself as partner");
+      set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b0110, 1'b0, CODE_PAIRING, "partner armed from its own partner");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0110, 1'b0, CODE_OK, "armed on the enabled partner's schedule");
+      wait_no_pending("armed from the partner");
+      set_channel(1, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4);
+      set_valid(2, 1'b0);
+      expect_commit(4'b0110, 1'b0, CODE_OK, "partner pair off");
+      wait_no_pending("partner pair off");
 
       // RANGE, channel settings
       set_channel(2, 1'b1, 3'd0, 95, 1000, 0, 1000, 1, 4);
@@ -692,8 +712,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0110, 1'b0, CODE_OK, "channels 1 and 2 off");
       wait_no_pending("stream");
 
-      // PAIRING through the arm source, shadow then active; an enabled channel armed by its
-      // partner is refused for its mode, so the pairs here are disabled
+      // PAIRING through the arm source, shadow then active, with disabled pairs
       set_channel(0, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b0001, 1'b0, CODE_PAIRING, "shadow partner not named");
       expect_commit(4'b0011, 1'b0, CODE_OK, "pair named");
@@ -752,7 +771,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone need no room");
 
       // first failing rule wins
-      set_channel(2, 1'b1, 3'd5, 0, 0, 0, 0, 0, 0);
+      set_channel(2, 1'b1, 3'd4, 0, 0, 0, 0, 0, 0);
       expect_commit(4'b0101, 1'b0, CODE_OVERLAP, "overlap before mode");
       set_channel(3, 1'b1, 3'd0, 95, 10, 0, 1000, 1, 4);
       expect_commit(4'b1100, 1'b0, CODE_MODE, "mode before range");

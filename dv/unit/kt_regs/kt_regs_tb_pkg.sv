@@ -75,7 +75,8 @@ package kt_regs_tb_pkg;
 
   // commit rules
   localparam int COMMIT_WAIT = 4;
-  localparam bit [7:0] MODES_BUILT = 8'b0000_0011;
+  localparam bit [7:0] MODES_BUILT = 8'b0110_1111;
+  localparam bit [2:0] MODE_TOTAL_VALUE = 3'd5;
   localparam bit [2:0] MODE_RATIO_VALUE = 3'd2;
   localparam bit [2:0] MODE_TI_VALUE = 3'd3;
   localparam bit [2:0] MODE_PULSE_VALUE = 3'd4;
@@ -531,7 +532,8 @@ package kt_regs_tb_pkg;
       if ((mask & pending()) != 0) return CODE_OVERLAP;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (mask[ch] && shadow[ch].enable
-            && (!MODES_BUILT[shadow[ch].mode] || shadow[ch].arm_partner)) begin
+            && (!MODES_BUILT[shadow[ch].mode]
+                || (shadow[ch].arm_partner && shadow[ch].mode == MODE_TOTAL_VALUE))) begin
           return CODE_MODE;
         end
       end
@@ -570,6 +572,10 @@ package kt_regs_tb_pkg;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (is_paired(active[ch]) && mask[ch] != mask[active[ch].partner]) return CODE_PAIRING;
         if (is_paired(shadow[ch]) && mask[ch] != mask[shadow[ch].partner]) return CODE_PAIRING;
+        if (mask[ch] && shadow[ch].enable && shadow[ch].arm_partner
+            && !(shadow[shadow[ch].partner].enable && !shadow[shadow[ch].partner].arm_partner)) begin
+          return CODE_PAIRING;
+        end
       end
       if (globals && global_shadow.ftb != global_active.ftb) begin
         for (int ch = 0; ch < CHANNELS; ch++) begin
