@@ -53,6 +53,7 @@ package kt_seq_tb_pkg;
     CASE_TI_LOST,
     CASE_TI_GATE_RESULT,
     CASE_TI_NO_INTERVAL,
+    CASE_TI_DISABLED,
     CASE_COUNT
   } case_e;
 
@@ -81,6 +82,9 @@ package kt_seq_tb_pkg;
     kt_ch_cfg_t cfg;
     cfg.enable     = enable;
     cfg.mode       = random_mode();
+
+    // a disabled channel may hold any mode, pulse width and time interval included
+    if (!enable) cfg.mode = kt_mode_e'($urandom_range(0, 6));
     cfg.fall_edge  = fall_edge;
     cfg.stream     = 1'($urandom);
     cfg.arm_source = kt_arm_source_e'(1'($urandom));
@@ -593,6 +597,7 @@ package kt_seq_tb_pkg;
     kt_stamp_t             gate_stamps[$];
     bit                    gate_gap;
     kt_mode_e              mode;
+    bit                    enabled;
     bit                    fall_edge;
     logic [CH_W-1:0]       partner;
     logic [HOLDOFF_W-1:0]  holdoff;
@@ -863,7 +868,13 @@ package kt_seq_tb_pkg;
       if (stamp.kind != REC_STAMP) begin
         return;
       end
-      if (epoch_ahead == 0 && mode == MODE_TI) begin
+
+      // a disabled channel left in time interval measures nothing and re-arms nobody
+      if (!enabled && mode == MODE_TI && !epoch_ahead[EPOCH_W-1]) begin
+        seen[CASE_TI_DISABLED]++;
+      end
+
+      if (epoch_ahead == 0 && mode == MODE_TI && enabled) begin
         past = stamp.ts - threshold;
         if (waiting && !past[TS_W-1]) begin
           lsq_expect_t sample;
@@ -917,6 +928,7 @@ package kt_seq_tb_pkg;
         seen[CASE_MODE_CHANGE]++;
       end
       mode      = cfg.mode;
+      enabled   = cfg.enable;
       fall_edge = cfg.fall_edge;
       partner   = cfg.partner;
       holdoff   = cfg.holdoff;

@@ -366,7 +366,8 @@ module tb_kt_seq;
       source = active_cfg[ch].partner;
       if (driven_now[source]) begin
         models[ch].take_partner(driven_record[source], source,
-                                active_cfg[ch].mode == MODE_TI, departure);
+                                active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
+                                departure);
       end
     end
 
