@@ -57,8 +57,9 @@ what would need them:
   ring writer (the AXI port is held idle), the four-way merge and the record stream.
 - The calibration engine of kt_calib (histogram, table builder, checks, swap and background
   recalibration; the fine tables are written by nothing yet) and calibration arms.
-- The ratio, time interval, pulse width, gated totalize and raw streaming modes, and
-  cross-channel arming.
+- The pulse width mode, and gated totalize gated by the partner's edges. Ratio, time
+  interval, gated totalize on the own schedule, raw streaming and arming from the partner
+  are accepted by commit validation.
 - The RMS residual and the statistics jobs of kt_fin.
 
 ## Measured results
@@ -94,7 +95,7 @@ kt_lsq, kt_dma and the stream, and have not been measured.
   simulation has been run (`make pnr` does not exist yet).
 - Coverage and formal targets are not set up yet; they join once every unit runs at the top
   level.
-- The STREAM refusal code cannot be reached while only mode 0 is built (a stream of one
+- The STREAM refusal code cannot be reached while pulse width is not built (a stream of one
   capture per tick always meets the budget), so no test covers it yet. ROOM is not reached at
   the top level, where reservations never came above 3 of 8; kt_regs' unit testbench covers
   it.
