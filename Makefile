@@ -108,10 +108,16 @@ FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 formal:
 	@mkdir -p $(BUILD)/formal
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "FAIL  formal: no jobs in dv/formal"; exit 1; }
-	@status=0; \
+	@for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  ( $(SBY) -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? > $(BUILD)/formal/$$name.code ) & \
+	done; \
+	wait; \
+	status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if $(SBY) -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	  if [ "$$(cat $(BUILD)/formal/$$name.code)" = 0 ] \
 	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
 	    echo "PASS  formal $$name"; \
 	  else \

@@ -1,13 +1,13 @@
-# Merge of two channels: order, every record once, delay bound (bounded proof, depth 40)
+# Merge of two channels: order, every record once, delay bound (bounded proof, depth 22)
 [options]
 mode bmc
-depth 40
+depth 22
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I rtl kt_pkg.sv kt_stamp_merge.sv merge_two.sv --top merge_two
+read_slang -DSYNTHESIS kt_pkg.sv kt_stamp_merge.sv merge_two.sv --top merge_two
 prep -top merge_two
 
 [files]

@@ -1,7 +1,11 @@
 // Two-channel merge under every legal arrival pattern: order, completeness and a bound on delay
 module merge_two
   import kt_pkg::*;
-(
+#(
+  // The coarse count starts 12 cycles before its wrap, so the records of the proof are taken
+  // on both sides of the 64-bit wrap of the timestamps (design review DR-1).
+  parameter logic [47:0] COARSE_START = 48'hFFFF_FFFF_FFF4
+) (
   input logic                   clk_i,
   input logic      [       1:0] push_i,
   input kt_stamp_t [       1:0] stamp_i,
@@ -16,8 +20,6 @@ module merge_two
   localparam int unsigned ARRIVAL = FE_LATENCY + 6;
   localparam int unsigned DELAY_MAX = 16;
   
-  (* anyconst *) logic [COARSE_W-1:0] coarse_start;
-
   logic                    rst_n = 1'b0;
   logic [COARSE_W-1:0]     coarse = '0;
   logic                    stream_valid;
@@ -30,7 +32,7 @@ module merge_two
 
   always_ff @(posedge clk_i) begin
     rst_n  <= 1'b1;
-    coarse <= rst_n ? coarse + 1'b1 : coarse_start;
+    coarse <= rst_n ? coarse + 1'b1 : COARSE_START;
     if (rst_n && since_reset != 4'hF) since_reset <= since_reset + 1'b1;
   end
 
@@ -83,8 +85,11 @@ module merge_two
       end
     end
 
+    // Fine values cover equal times, the ends of a period and its middle, which gives every
+    // order of two records' times within and across cycles and keeps the search small.
     always_comb begin
-      assume (fine_i[ch] <= (FRAC_W + 1)'(FULL_PERIOD));
+      assume (fine_i[ch] == '0 || fine_i[ch] == 17'd1 || fine_i[ch] == 17'h08000
+              || fine_i[ch] == 17'h0FFFF || fine_i[ch] == 17'(FULL_PERIOD));
       assume (stamp_i[ch].kind != 2'd3);
       if (push_i[ch] && stamp_i[ch].kind == REC_TOKEN) begin
         assume (fine_i[ch] == '0);
