@@ -14,6 +14,10 @@ module kt_merge_props
   input kt_srec_t                 stream_rec_o
 );
 
+  logic unused_record;
+  assign unused_record = ^{stream_rec_o.time_stamp, stream_rec_o.count, stream_rec_o.kind,
+                           stream_rec_o.flags, stream_rec_o.epoch};
+
   localparam int unsigned DELAY_MAX = 64;
 
   int unsigned owed[CHANNELS];
@@ -28,8 +32,8 @@ module kt_merge_props
     end else begin
       for (int ch = 0; ch < CHANNELS; ch++) begin
         automatic int unsigned added = push[ch] ? (then_marker[ch] ? 2 : 1) : 0;
-        automatic int unsigned taken = (stream_valid_o && stream_rec_o.channel == CH_W'(ch));
-        owed[ch]   <= owed[ch] + added - taken;
+        automatic bit taken = stream_valid_o && stream_rec_o.channel == CH_W'(ch);
+        owed[ch]   <= owed[ch] + added - (taken ? 1 : 0);
         waited[ch] <= (taken || owed[ch] == 0) ? 0 : waited[ch] + 1;
       end
     end
