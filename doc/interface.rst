@@ -11,9 +11,9 @@ crossing.
 
 This page is what the ports and registers show. It is written so that the
 block can be verified from it without reading RTL. Where a rule below is
-marked *not built yet*, the unit that carries it is still missing from
-``kt_top``; the rule is fixed here so that the rest of the design and the
-testbench are built against it. The README lists which units are missing.
+marked *not built yet*, the design refuses the settings that would need it,
+and the rule is fixed here so that the design and the testbench are built
+against it.
 
 Units
 =====
@@ -22,22 +22,23 @@ Units
 Unit                      Job
 ========================  ==================================================================
 kt_regs                   APB4 slave, shadow and active settings, commit protocol, epochs,
-                          status and interrupt, result windows
+                          status and interrupt, result and statistics windows, ring and
+                          calibration registers
 kt_timebase               48-bit coarse counter, sample and gate scheduler, arms and tags,
-                          no-signal timeout, switch at the gate boundary
+                          calibration arms, triggered arms and paired schedules, no-signal
+                          timeout, switch at the gate boundary
 kt_capture (x4)           tap count, Gray decode, 48-bit count extension, pairing of every
-                          response with its arm tag
-kt_calib                  fine tables (two banks per channel), nominal fine value;
-                          histogram, table builder and recalibration *not built yet*
-kt_stamp                  fine lookup and timestamp assembly, markers; four-way merge into the
-                          record stream *not built yet*
-kt_seq                    per-channel gate sequencer; reciprocal mode built, other modes
-                          *not built yet*
-kt_lsq                    exact regression sums (*not built yet*)
-kt_fin                    exact rational to binary64, fixed-point deviation (RMS residual
-                          *not built yet*)
-kt_stats                  block statistics (*not built yet*)
-kt_dma                    AXI4 ring writer (*not built yet*)
+                          response with its arm tag, calibration responses
+kt_calib                  code-density histogram, table builder with checks, two table banks
+                          per channel and their swap, background recalibration
+kt_stamp                  fine lookup and timestamp assembly, markers
+kt_stamp_merge            four-way time-ordered merge into the record stream
+kt_seq                    per-channel gate sequencer for every mode
+kt_lsq                    exact regression sums of the four channels
+kt_fin                    exact jobs to correctly rounded binary64, fixed-point deviation,
+                          RMS residual and the statistics results
+kt_stats                  block statistics over successive gates
+kt_dma                    stream FIFO, result FIFO and the AXI4 ring writer
 ========================  ==================================================================
 
 Ports
