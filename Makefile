@@ -12,7 +12,8 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
-OPEN_TOOLS := $(PYTHON) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) cc
+OPEN_TOOLS := $(PYTHON) $(VERILATOR) verilator_coverage $(SLANG) $(VERIBLE_FORMAT) cc sby yosys \
+  yices-smt2
 
 # design
 DESIGN_TOP := kt_top
