@@ -237,12 +237,23 @@ module kt_fin
     end
   end
 
+  logic issue_bank_busy;
+
+  always_comb begin
+    issue_bank_busy = 1'b0;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (issue_source_q == SOURCE_W'(source) && arrive[source]) issue_bank_busy = 1'b1;
+    end
+  end
+
   assign issue_source = issue_source_q;
-  assign issue        = issue_waiting_q && !read_valid_q && unit_free && !arrive[issue_source];
+  assign issue        = issue_waiting_q && !read_valid_q && unit_free && !issue_bank_busy;
 
   always_comb begin
     bank_read = '0;
-    if (issue) bank_read[issue_source] = 1'b1;
+    for (int source = 0; source < SOURCES; source++) begin
+      if (issue && issue_source == SOURCE_W'(source)) bank_read[source] = 1'b1;
+    end
   end
 
   assign stats_loaded_meta = stats_meta_t'(stats_rdata[STATS_OPS_W+:STATS_META_W]);
