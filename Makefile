@@ -12,7 +12,8 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
-OPEN_TOOLS := $(PYTHON) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) cc
+OPEN_TOOLS := $(PYTHON) $(VERILATOR) verilator_coverage $(SLANG) $(VERIBLE_FORMAT) cc sby yosys \
+  yices-smt2
 
 # design
 DESIGN_TOP := kt_top
@@ -108,10 +109,16 @@ FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 formal:
 	@mkdir -p $(BUILD)/formal
 	@[ -n "$(FORMAL_JOBS)" ] || { echo "FAIL  formal: no jobs in dv/formal"; exit 1; }
-	@status=0; \
+	@for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  ( $(SBY) -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; \
+	    echo $$? > $(BUILD)/formal/$$name.code ) & \
+	done; \
+	wait; \
+	status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  if $(SBY) -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	  if [ "$$(cat $(BUILD)/formal/$$name.code)" = 0 ] \
 	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then \
 	    echo "PASS  formal $$name"; \
 	  else \
