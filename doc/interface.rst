@@ -315,14 +315,15 @@ in which the channel is free, and its tag is ``trig_tag[c]`` exactly as
 kt_seq sent it: kind TRIG with the boundary, switch and stop flags clear
 (see "Triggered arms" under "Measurement sequencing"). Epoch, gate index,
 edge and stream bit all come from the triggering capture (DR-5), and
-``fe_fall_o`` follows the tag's edge. kt_capture pairs the response of a TRIG
-arm like that of a measurement arm, and its record keeps the kind TRIG. A channel that takes triggers gets no
-calibration arms while it runs (below), so a trigger never waits for one.
-When a trigger and a deferred tick wait together, the
-trigger's arm goes first and the tick stays deferred, merging later ticks as
-usual. kt_seq sends at most one trigger per channel until its arm has gone
-out. A stop drops a waiting trigger, and a trigger for a channel that is not
-running is ignored. The modes use them as follows:
+``fe_fall_o`` follows the tag's edge. kt_capture pairs the response of a
+TRIG arm like that of a measurement arm, and its record keeps the kind TRIG.
+A channel that takes triggers gets no calibration arms while it runs
+(below), so a trigger never waits for one. When a trigger and a deferred
+tick wait together, the trigger's arm goes first and the tick stays
+deferred, merging later ticks as usual. kt_seq sends at most one trigger per
+channel until its arm has gone out. A stop drops a waiting trigger, and a
+trigger for a channel that is not running is ignored. The modes use them as
+follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
   before A's stamp plus the holdoff.
@@ -581,7 +582,7 @@ Code  Name      Refused when
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
 3     MODE      a named channel is enabled in pulse width mode or mode 7, or in gated
-                totalize mode with the partner as its arm source (neither is built)
+                totalize mode with the partner as its arm source
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
