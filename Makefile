@@ -156,6 +156,30 @@ streaming reconfig:
 	echo "$${result:-no RESULT line} (exit code $$status, $$log)"; \
 	[[ $$status -eq 0 && "$$result" =~ checks=([0-9]+)\ errors=0$$ && $${BASH_REMATCH[1]} -gt 0 ]]
 
+# Resolution and precision targets of the requirements, also outside CI. Each runs one top-level
+# test under the simulator with dumps and scores them with NumPy against the macro model's true
+# edge times. The precision score takes sigma_t from the last resolution run.
+RESOLUTION_DIR := $(BUILD)/resolution
+PRECISION_DIR := $(BUILD)/precision
+SCORE_SEED ?= 61
+score_run = $(subst {plusargs},+TEST=$(1) +SEED=$(SCORE_SEED) $(2),$(subst {options},,$(subst {seed},$(SCORE_SEED),\
+  $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
+
+.PHONY: resolution precision
+resolution:
+	@mkdir -p $(RESOLUTION_DIR)
+	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,resolution,+STAMP_DUMP=$(RESOLUTION_DIR)/stamps.csv \
+	  +FE_DUMP=$(RESOLUTION_DIR)/captures.csv +RESULT_DUMP=$(RESOLUTION_DIR)/results.csv) \
+	  > $(RESOLUTION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(RESOLUTION_DIR)/sim.exit
+	$(PYTHON) dv/scripts/score_resolution.py --dir $(RESOLUTION_DIR)
+
+precision:
+	@mkdir -p $(PRECISION_DIR)
+	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,precision,+RESULT_DUMP=$(PRECISION_DIR)/results.csv) \
+	  > $(PRECISION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(PRECISION_DIR)/sim.exit
+	$(PYTHON) dv/scripts/score_precision.py --dir $(PRECISION_DIR) --resolution $(RESOLUTION_DIR)/summary.json \
+	  --limitation 3
+
 # tools that lint, test and elab need
 check-tools:
 	@missing=0; \

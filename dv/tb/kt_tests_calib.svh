@@ -684,22 +684,23 @@ class kt_test_resolution extends kt_calib_test;
     return 64'd16 * (64'd1 << log2_hits) + 64'd1000 * gates + 2_000_000;
   endfunction
 
+  // Runs go only to running channels, so channel 0 measures throughout and
+  // is the one calibrated. Its stamps count from the swap on.
   task body();
     string path;
-    int ch;
+    int unsigned first;
     oscillators();
     env.model.calib.log_stamps = 1'b1;
+    run_gates(4'b0001, 960, 1);
     calibration(1'b1, log2_hits, 1_000);
     wait_swaps(1, budget() - 64'd1000 * gates - 1_000_000, "the first table", ok);
     if (!ok) return;
     calibration(1'b0, log2_hits, 1_000);
-    ch = 0;
-    while (ch < NUM_CH - 1 && !env.model.calib.calibrated(ch)) ch++;
-    expect_table(ch, log2_hits, "resolution run");
-    env.model.calib.stamps[ch].delete();
-    run_gates(4'b1 << ch, 960, 1);
-    env.wait_results(ch, gates, 64'd1000 * gates + 100_000, "calibrated stamps");
-    stop_channels(4'b1 << ch);
+    expect_table(0, log2_hits, "resolution run");
+    first = env.results[0].size();
+    env.wait_results(0, first + gates, 64'd1000 * gates + 100_000, "calibrated stamps");
+    stop_channels(4'b0001);
+    print_cycles();
     if ($value$plusargs("STAMP_DUMP=%s", path)) env.model.calib.dump_stamps(path);
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
     if ($value$plusargs("TABLE_DUMP=%s", path)) env.model.calib.dump_tables(path);
@@ -731,10 +732,13 @@ endclass
 class kt_test_precision extends kt_calib_test;
   int log2_hits = 16;
   int unsigned gates = 100;
-  real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.000001e6};
+  real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
 
   function new(kt_env env);
     super.new(env);
+
+    // 10 MHz plus 0.1 ppm on the testbench clock: ten edges per 96 cycles
+    input_hz[3] = 1.0e12 / (9.6 * env.cfg.period_ps) * (1.0 + 1.0e-7);
     void'($value$plusargs("HITS=%d", log2_hits));
     void'($value$plusargs("GATES=%d", gates));
   endfunction
@@ -743,9 +747,13 @@ class kt_test_precision extends kt_calib_test;
     return 64'd4 * 12 * (64'd1 << log2_hits) + 64'd19_300 * gates + 2_000_000;
   endfunction
 
+  // Calibration needs running channels, so the channels measure in
+  // reciprocal mode until every one has its table, and then switch to
+  // regression on the precision inputs.
   task body();
     string path;
     oscillators();
+    run_gates(4'b1111, 960, 1);
     calibration(1'b1, log2_hits, 1_000);
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
     if (!ok) return;
@@ -754,18 +762,21 @@ class kt_test_precision extends kt_calib_test;
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
     end
-    collect(4'b1111);
     start_checked(4'b1111, ok);
     if (!ok) return;
-    for (int ch = 0; ch < NUM_CH; ch++)
-      env.wait_results(ch, gates + 1, 64'd19_300 * gates + 100_000, "regression gates");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      first[ch] = env.results[ch].size();
+      env.wait_results(ch, first[ch] + gates + 2, 64'd19_300 * gates + 100_000, "regression gates");
+    end
     stop_channels(4'b1111);
-    for (int ch = 0; ch < NUM_CH; ch++) expect_clean(ch, 1, gates + 1, "calibrated regression");
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+    print_cycles();
   endtask
 
-  // Gate 0 opens on the first stamp after the start and is left out. The
-  // input rate is written on the testbench's own clock.
+  int unsigned first[NUM_CH];
+
+  // Regression gates only, without the epoch's gate 0. The input rate is
+  // the true one, and the scoring takes value0 back to the testbench clock.
   function void dump_results(string path);
     int file;
     file = $fopen(path, "w");
@@ -775,12 +786,14 @@ class kt_test_precision extends kt_calib_test;
     end
     $fdisplay(file, "channel,gate,flags,samples,sample_cycles,ftb,period_ps,input_hz,value0");
     for (int ch = 0; ch < NUM_CH; ch++)
-      for (int i = 1; i < env.results[ch].size() && i <= gates; i++)
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        if (env.results[ch][i].record.header.mode != MODE_REGRESSION || env.results[ch][i].record.gate == 0) continue;
         $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.9f,%0d", ch, env.results[ch][i].record.gate,
                   env.results[ch][i].record.header.flags, env.results[ch][i].record.samples,
                   env.settings[ch].sample, env.ftb, env.cfg.period_ps,
                   env.fe[ch].input_signal.freq_hz * (1.0 + env.fe[ch].input_signal.offset),
                   env.results[ch][i].record.value0);
+      end
     $fclose(file);
   endfunction
 endclass
