@@ -94,11 +94,16 @@
       return seen.size() == (1 << log2_hits);
     endfunction
 
-    // hits that kt_calib has counted by the end of this cycle
+    // hits that kt_calib has counted by the end of this cycle; seen rises
     function int unsigned counted_by(longint unsigned cycle);
-      int unsigned count = 0;
-      foreach (seen[i]) if (seen[i] <= cycle) count++;
-      return count;
+      int low = 0;
+      int high = seen.size();
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (seen[middle] <= cycle) low = middle + 1;
+        else high = middle;
+      end
+      return low;
     endfunction
   endclass
 

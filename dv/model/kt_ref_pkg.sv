@@ -431,12 +431,16 @@ package kt_ref_pkg;
       return cycle;
     endfunction
 
-    // Channel may take a calibration arm in slot a: cal_want in a - 1, free,
-    // no token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and
-    // a mode without triggered arms.
+    // A calibration arm in cycle a needs cal_want in a - 1, a free channel, no
+    // token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and a
+    // mode without triggered arms. Outside a deferred tick, a must be a slot.
     function bit cal_slot(longint unsigned cycle);
+      return (cycle % COARSE_MOD) % 8 == 0 && cal_ready(cycle);
+    endfunction
+
+    function bit cal_ready(longint unsigned cycle);
       int mode = cfg_mode(active);
-      if ((cycle % COARSE_MOD) % 8 != 0 || !model.calib.want(index, cycle - 1)) return 1'b0;
+      if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
       if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
@@ -593,9 +597,10 @@ package kt_ref_pkg;
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
-      // arm, when that tick opens no gate and the previous arm measured.
+      // arm, when that tick opens no gate and the previous arm measured. That
+      // cycle is timed by the response and need not be a slot.
       if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
-          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_slot(cycle)) begin
+          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin
         cal_arm(cycle);
@@ -1419,7 +1424,8 @@ package kt_ref_pkg;
 
       for (int ch = 0; ch < NUM_CH; ch++)
         if (mask[ch] && cfg_enable(shadow[ch]) &&
-            (cfg_mode(shadow[ch]) != MODE_RECIP || shadow[ch][S_CFG][6])) return ERR_MODE;
+            ((cfg_mode(shadow[ch]) != MODE_RECIP && cfg_mode(shadow[ch]) != MODE_LSQ) || shadow[ch][S_CFG][6]))
+          return ERR_MODE;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;

@@ -144,13 +144,13 @@ virtual class kt_calib_test extends kt_test;
   endtask
 
   // a start that the design refuses ends the test instead of waiting for gates
-  task start_checked(bit [3:0] mask, output bit ok);
+  task start_checked(bit [3:0] mask, output bit ok, input longint unsigned max_cycles = 5_000);
     bit [3:0] code;
     longint unsigned cycle;
     for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
     env.commit(mask, 1'b0, ok, code, cycle);
     env.check(ok, $sformatf("commit of mask 0x%0h accepted (refused with code %0d)", mask, code));
-    if (ok) env.wait_not_pending(mask, 5_000, "start");
+    if (ok) env.wait_not_pending(mask, max_cycles, "start");
   endtask
 
   // center of a code's bin on the macro's true taps, in T/65536
@@ -216,6 +216,9 @@ virtual class kt_calib_test extends kt_test;
       if (!mask[ch]) continue;
       signal(ch, hz[ch], env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 3.0);
       env.settings[ch] = recip(ch, sample, gate, hz[ch]);
+
+      // statistics blocks are left to their own tests
+      env.settings[ch].block = 65_536;
     end
     collect(mask);
     start_channels(mask);
@@ -533,6 +536,35 @@ class kt_test_cal_background extends kt_calib_test;
   endtask
 endclass
 
+// A 500 kHz input at 1 us sampling keeps channel 0's arm outstanding nearly
+// all the time, so it offers no slot. Its calibration arms go first on
+// deferred ticks instead, each delaying that arm by FE_LATENCY + 4 cycles,
+// and its run still completes.
+class kt_test_cal_never_idle extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 1_600_000;
+  endfunction
+
+  task body();
+    oscillators();
+    signal(0, 500.0e3);
+    env.settings[0] = recip(0, 96, 10, 500.0e3);
+    env.settings[0].block = 65_536;
+    collect(4'b0001);
+    start_channels(4'b0001);
+    calibration(1'b1, 12, 1_000, 1_400_000);
+    wait_swaps(1, 1_500_000, "channel 0's run", ok);
+    if (!ok) return;
+    env.check(env.model.calib.calibrated(0), "channel 0 calibrated");
+    env.note($sformatf("%0d calibration arms on channel 0", env.monitor.cal_arms[0]));
+    stop_channels(4'b0001);
+  endtask
+endclass
+
 // Regression on four channels at 1 MS/s with offset, drift and jitter
 class kt_test_lsq_four extends kt_calib_test;
   function new(kt_env env);
@@ -691,12 +723,18 @@ class kt_test_resolution extends kt_calib_test;
     int unsigned first;
     oscillators();
     env.model.calib.log_stamps = 1'b1;
-    run_gates(4'b0001, 960, 1);
+
+    // one tick per millisecond while the hits are collected, which keeps the
+    // run short, then one result per tick
+    run_gates(4'b0001, 96_000, 1);
     calibration(1'b1, log2_hits, 1_000);
     wait_swaps(1, budget() - 64'd1000 * gates - 1_000_000, "the first table", ok);
     if (!ok) return;
     calibration(1'b0, log2_hits, 1_000);
     expect_table(0, log2_hits, "resolution run");
+    env.settings[0].sample = 960;
+    start_checked(4'b0001, ok, 100_000);
+    if (!ok) return;
     first = env.results[0].size();
     env.wait_results(0, first + gates, 64'd1000 * gates + 100_000, "calibrated stamps");
     stop_channels(4'b0001);
@@ -818,6 +856,7 @@ class kt_test_list_calib;
     kt_test_cal_timeout     cal_timeout;
     kt_test_cal_dead_taps   cal_dead_taps;
     kt_test_cal_background  cal_background;
+    kt_test_cal_never_idle  cal_never_idle;
     kt_test_lsq_four        lsq_four;
     kt_test_lsq_count_wrap  lsq_count_wrap;
     kt_test_lsq_input_stop  lsq_input_stop;
@@ -834,6 +873,7 @@ class kt_test_list_calib;
       "cal_timeout": begin cal_timeout = new(env); return cal_timeout; end
       "cal_dead_taps": begin cal_dead_taps = new(env); return cal_dead_taps; end
       "cal_background": begin cal_background = new(env); return cal_background; end
+      "cal_never_idle": begin cal_never_idle = new(env); return cal_never_idle; end
       "lsq_four": begin lsq_four = new(env); return lsq_four; end
       "lsq_count_wrap": begin lsq_count_wrap = new(env); return lsq_count_wrap; end
       "lsq_input_stop": begin lsq_input_stop = new(env); return lsq_input_stop; end
