@@ -85,7 +85,65 @@ stop_four           back-to-back stops on four channels                         
 ftb_commit          F changed by a global commit naming every running channel       R2-5
 reserve_storm       stop and start commits back to back on every channel            DR-4, R2-6
 commit_random       random commits on four channels under load
+cal_table           2^12 hits on four channels; every later stamp against the
+                    model's table, bit for bit
+cal_swap_race       captures whose lookups fall in the swap's own cycle and in the
+                    cycle after it
+cal_stop            stops stepped through the eight phases of a slot, some with a     DR-7
+                    calibration arm outstanding
+cal_busy            four channels at S = 96 complete their runs
+cal_osc_10p5        oscillator at 10.5 T: only first-sample-cycle hits count          R2-1
+cal_timeout         runs that cannot collect their hits before CAL_TIMEOUT
+cal_dead_taps       dead taps fail GAP and keep the old table; a small CAL_MAXBIN
+                    fails WIDE
+cal_background      background runs on four live channels, one result per stamp
+cal_never_idle      500 kHz at 1 us sampling: calibration arms go first on deferred   DR-9
+                    ticks and the run completes
+lsq_four            regression on four channels at 1 MS/s with offset, drift and
+                    jitter
+lsq_count_wrap      the 32-bit event counter wraps inside a regression gate
+lsq_input_stop      the input stops mid-gate in regression mode
+lsq_full_load       regression on every channel at 10 us gates, a commit at every
+                    boundary, no job lost
+precision_short     four tables of 2^12 hits, then ten regression gates of 200 us     DR-13
 ==================  ==============================================================  ==========
+
+In the calibration tests the reference model predicts every calibration arm
+and its disarm, the histogram of every run, its outcome, the cycle of the
+swap and CAL_STATUS, so a stamp looked up in the wrong bank shows as a wrong
+result word. Calibration arms fall on slots 8 cycles apart. An oscillator
+without drift whose period is close to a simple fraction of 8 T would then be
+sampled at a few phases only (at exactly 10.5 T, at 21), and the histogram
+would fail GAP. The tests therefore move the oscillator's phase by a random
+amount every 53 cycles, as a free-running ring oscillator drifts against the
+clock.
+
+Resolution and precision
+========================
+
+Two requirements are measured by long runs outside CI, each scored by a
+NumPy script in ``dv/scripts``.
+
+``make resolution`` calibrates channel 0 with 2^20 hits on taps drawn from 27
+to 63 ps and then takes 2,000 gates of one stamp each. Every calibrated stamp
+that the design reported as the opening or closing stamp of a result is
+compared with the macro model's true edge time. The target is 20 ps RMS and
+70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
+fewer than 1,000 stamps are scored, or when the run itself failed. It writes
+the measured RMS error to ``build/resolution/summary.json``.
+
+``make precision`` calibrates all four channels with 2^16 hits and then runs
+100 regression gates of 200 us at 1 us sampling on jitter-free inputs. For
+each channel, ``score_precision.py`` takes value0 back to the testbench clock
+(10.417 ns, while FTB is 96,000,000 Hz) and requires the spread of the
+fractional frequency error to stay within 1.25 sigma_t sqrt(12 / N) / tau,
+with sigma_t from the last resolution run, N the samples of a gate and tau
+its length. Channels 0 to 2 take generic frequencies. Channel 3 takes 10 MHz
+plus 0.1 ppm on the testbench clock, an input that is nearly commensurate with
+the sampling (DR-13). Its edges keep almost the same phase to the clock over a
+gate, so its errors do not average, and it is reported apart as a stated
+limitation without easing the target.
+
 
 Cases for units that are not built
 ==================================
@@ -93,14 +151,7 @@ Cases for units that are not built
 These cases are fixed in the specification and wait for their units. Each
 becomes a top-level test when the unit lands.
 
-* Calibration: a table swap in the same cycle as a capture; a busy channel at
-  10.5 T oscillator period whose histogram must stay uniform (R2-1); a run
-  that times out; a stop while a calibration arm is outstanding (DR-7); a
-  500 kHz input at 1 us sampling (DR-9); single-shot resolution with 2^20 hits
-  scored against true edge times.
-* Regression: precision over 100 gates of 200 us at 1 us sampling, scored at
-  generic frequencies and at a near-commensurate one (DR-13); the sums at the
-  largest gate's widths.
+* Regression: the sums at the largest gate's widths.
 * Statistics: a gate cut short by signal loss inside a block (R2-2); a block
   of one gate; an epoch change mid-block.
 * Ring writer: four channels at 1 MS/s with memory at one beat in four and

@@ -14,8 +14,7 @@
   localparam longint unsigned CAL_SWAP_DELAY = 264;
   localparam longint unsigned CAL_END_DELAY = 266;
 
-  // outcomes as CAL_STATUS bits 14:12 give them
-  localparam int CAL_NONE = 0;
+  // outcomes as CAL_STATUS bits 14:12 give them; 0 is no run since reset
   localparam int CAL_SWAPPED = 1;
   localparam int CAL_TIMED_OUT = 2;
   localparam int CAL_ABANDONED = 3;
@@ -287,8 +286,9 @@
       end
       status_changes.push_back('{from: cycle + 1, value: status_now});
       if (set != null) model.add_check_window(set.lo, set.hi);
-      $display("kt_ref_model: cycle %0d: ch%0d calibration run from cycle %0d ends with outcome %0d, %0d of %0d hits, %0d arms (%0d empty)",
-               cycle, ch, run.start, run.outcome, run.seen.size(), 1 << run.log2_hits, run.arms, run.empties);
+      $display("kt_ref_model: cycle %0d: ch%0d calibration run from cycle %0d ends with outcome %0d%s, %0d of %0d hits, %0d arms (%0d empty)",
+               cycle, ch, run.start, run.outcome, run.aborted ? " by cal_abort" : "", run.seen.size(),
+               1 << run.log2_hits, run.arms, run.empties);
       finished_runs.push_back(run);
       run = null;
       checked = cycle;

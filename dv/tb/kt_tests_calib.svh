@@ -302,7 +302,7 @@ class kt_test_cal_swap_race extends kt_calib_test;
     longint unsigned latency;
     int unsigned runs_seen;
     int unsigned met;
-    kt_ref_pkg::kt_ref_cal_run run;
+    kt_ref_pkg::kt_ref_cal_run current;
     env.model.calib.log_stamps = 1'b1;
     latency = longint'(env.cfg.fe_latency);
     oscillators();
@@ -313,13 +313,14 @@ class kt_test_cal_swap_race extends kt_calib_test;
       runs_seen = env.model.calib.finished_runs.size();
       do begin
         @(negedge env.sys.clk);
-        run = env.model.calib.run;
-      end while ((run == null || !run.complete()) && env.sys.cycle < budget() - 100_000);
-      if (run == null || !run.complete()) break;
-      target = run.last_hit + 263 + longint'(met);
+        current = env.model.calib.run;
+      end while ((current == null || !current.complete()) && env.sys.cycle < budget() - 100_000);
+      if (current == null || !current.complete()) break;
+      target = current.last_hit + 263 + longint'(met);
       if (env.model.channels[0].next_tick + 2 <= target - latency) begin
         edge_in_cycle(0, target - latency, 960);
-        env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", run.last_hit, target));
+        env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", current.last_hit,
+                           target));
       end else begin
         target = 0;
       end
@@ -367,10 +368,10 @@ class kt_test_cal_stop extends kt_calib_test;
       start_cycle = env.sys.cycle;
       do @(negedge env.sys.clk);
       while (!env.model.calib.want(0, env.sys.cycle) && env.sys.cycle - start_cycle < 20_000);
-      env.wait_cycles(64 + attempt % 8);
+      env.wait_cycles(64'd64 + longint'(attempt) % 64'd8);
       env.commit_ok(4'b0001);
       env.wait_not_pending(4'b0001, 5_000, "stop");
-      env.wait_cycles(attempt * 3);
+      env.wait_cycles(longint'(attempt) * 64'd3);
     end
     env.note($sformatf("%0d runs abandoned, %0d of them with a calibration arm outstanding",
                        env.model.calib.runs_with(kt_ref_pkg::CAL_ABANDONED), aborted()));
@@ -770,6 +771,7 @@ endclass
 class kt_test_precision extends kt_calib_test;
   int log2_hits = 16;
   int unsigned gates = 100;
+  int unsigned first[NUM_CH];
   real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
 
   function new(kt_env env);
@@ -810,8 +812,6 @@ class kt_test_precision extends kt_calib_test;
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
     print_cycles();
   endtask
-
-  int unsigned first[NUM_CH];
 
   // Regression gates only, without the epoch's gate 0. The input rate is
   // the true one, and the scoring takes value0 back to the testbench clock.
