@@ -321,6 +321,7 @@ package kt_ref_pkg;
     bit timeout_done;
     bit last_arm_cal;
     longint unsigned deferred_tick;
+    longint unsigned last_tick;
     longint unsigned token_cycle;
     bit spacing_carry;
 
@@ -383,6 +384,7 @@ package kt_ref_pkg;
       timeout_done = 1'b0;
       last_arm_cal = 1'b0;
       token_cycle = NEVER;
+      last_tick = NEVER;
       spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
@@ -585,6 +587,7 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
+        last_tick = cycle;
         if (!deferred) begin
           deferred_tick = cycle;
           deferred = 1'b1;
@@ -598,8 +601,10 @@ package kt_ref_pkg;
 
       // A calibration arm goes first in the first cycle a deferred tick could
       // arm, when that tick opens no gate and the previous arm measured. That
-      // cycle is timed by the response and need not be a slot.
+      // cycle is timed by the response and need not be a slot, but a tick of
+      // its own falls in the span.
       if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
+          last_tick != cycle &&
           !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin

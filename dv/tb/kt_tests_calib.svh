@@ -93,6 +93,12 @@ virtual class kt_calib_test extends kt_test;
                        background, log2_hits, interval, timeout, max_bin));
   endtask
 
+  // The reset CAL_MAXBIN of 4,096 is below the average bin at 2^20 hits, so
+  // long runs allow 64 times the average share of 256 bins.
+  function int unsigned widest_bin(int log2_hits);
+    return 32'd1 << (log2_hits - 2);
+  endfunction
+
   function kt_ch_settings regression(int ch, int unsigned sample, int unsigned gate, real nominal_hz,
                                      int unsigned timeout = 20_000);
     kt_ch_settings value;
@@ -507,6 +513,45 @@ class kt_test_cal_dead_taps extends kt_calib_test;
   endtask
 endclass
 
+// One tap of channel 0 spans half a period, so its bin takes about half of
+// the 2^14 hits, near 8,000 and above the reset CAL_MAXBIN of 4,096. The run
+// must fail WIDE and swap nothing.
+class kt_test_cal_wide_bin extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    int log2_hits = 14;
+    void'($value$plusargs("WIDE_HITS=%d", log2_hits));
+    return 64'd10 * (64'd1 << log2_hits) + 400_000;
+  endfunction
+
+  // +WIDE_HITS, +WIDE_MAXBIN and +WIDE_TAP=0 (no wide tap) probe other cases
+  task body();
+    int log2_hits = 14;
+    int unsigned max_bin = 32'h1000;
+    int wide_tap = 1;
+    void'($value$plusargs("WIDE_HITS=%d", log2_hits));
+    void'($value$plusargs("WIDE_MAXBIN=%d", max_bin));
+    void'($value$plusargs("WIDE_TAP=%d", wide_tap));
+
+    // the nominal table misses such a tap by up to half a period
+    env.stamp_tolerance_ps = env.cfg.period_ps * 0.6;
+    if (wide_tap != 0) env.fe[0].tap_ps[10] = env.cfg.period_ps / 2.0;
+    for (int tap = 0; tap < 256; tap++)
+      env.fe[0].reach_ps[tap] = env.fe[0].tap_ps[tap] + (tap == 0 ? 0.0 : env.fe[0].reach_ps[tap-1]);
+    oscillators();
+    run_gates(4'b0001, 960, 1);
+    calibration(1'b1, log2_hits, 1_000_000, 960_000_000, max_bin);
+    wait_failures(1, budget() - 100_000, "the run over the wide tap", ok);
+    if (!ok) return;
+    env.check(env.model.calib.runs_with(kt_ref_pkg::CAL_WIDE) == 1, "the run failed WIDE");
+    env.check(!env.model.calib.calibrated(0), "no table swapped in");
+    stop_channels(4'b0001);
+  endtask
+endclass
+
 // Background recalibration on four live channels: every tick gives a result,
 // so a lost stamp or one from a half-written table shows in a result
 class kt_test_cal_background extends kt_calib_test;
@@ -728,10 +773,10 @@ class kt_test_resolution extends kt_calib_test;
     // one tick per millisecond while the hits are collected, which keeps the
     // run short, then one result per tick
     run_gates(4'b0001, 96_000, 1);
-    calibration(1'b1, log2_hits, 1_000);
+    calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(1, budget() - 64'd1000 * gates - 1_000_000, "the first table", ok);
     if (!ok) return;
-    calibration(1'b0, log2_hits, 1_000);
+    calibration(1'b0, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     expect_table(0, log2_hits, "resolution run");
     env.settings[0].sample = 960;
     start_checked(4'b0001, ok, 100_000);
@@ -794,10 +839,10 @@ class kt_test_precision extends kt_calib_test;
     string path;
     oscillators();
     run_gates(4'b1111, 960, 1);
-    calibration(1'b1, log2_hits, 1_000);
+    calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
     if (!ok) return;
-    calibration(1'b0, log2_hits, 1_000);
+    calibration(1'b0, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
@@ -857,6 +902,7 @@ class kt_test_list_calib;
     kt_test_cal_dead_taps   cal_dead_taps;
     kt_test_cal_background  cal_background;
     kt_test_cal_never_idle  cal_never_idle;
+    kt_test_cal_wide_bin    cal_wide_bin;
     kt_test_lsq_four        lsq_four;
     kt_test_lsq_count_wrap  lsq_count_wrap;
     kt_test_lsq_input_stop  lsq_input_stop;
@@ -874,6 +920,7 @@ class kt_test_list_calib;
       "cal_dead_taps": begin cal_dead_taps = new(env); return cal_dead_taps; end
       "cal_background": begin cal_background = new(env); return cal_background; end
       "cal_never_idle": begin cal_never_idle = new(env); return cal_never_idle; end
+      "cal_wide_bin": begin cal_wide_bin = new(env); return cal_wide_bin; end
       "lsq_four": begin lsq_four = new(env); return lsq_four; end
       "lsq_count_wrap": begin lsq_count_wrap = new(env); return lsq_count_wrap; end
       "lsq_input_stop": begin lsq_input_stop = new(env); return lsq_input_stop; end
