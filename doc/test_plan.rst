@@ -130,9 +130,9 @@ that the design reported as the opening or closing stamp of a result is
 compared with the macro model's true edge time. The target is 20 ps RMS and
 70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
 fewer than 1,000 stamps are scored, or when the run itself failed. It writes
-the measured RMS error to ``build/resolution/summary.json``. The run takes
-about 16 minutes under the simulator, most of it for the 8.7 million cycles
-of the calibration run. Long runs set CAL_MAXBIN to a quarter of the hits,
+the measured RMS error to ``build/resolution/summary.json``. The run took 14
+minutes under the simulator for 10.7 million cycles, 8.7 million of them in
+the calibration run. Long runs set CAL_MAXBIN to a quarter of the hits,
 because the reset value of 4,096 is below the average bin at 2^20 hits and
 such a run fails WIDE.
 
@@ -147,8 +147,9 @@ Single-shot error, worst case (target 70)   35.04 ps         ``make resolution``
 That run did not pass as a whole. The commit that moves channel 0 to
 S = 960 after its swap closes a statistics block, and the reference model
 does not yet predict statistics results, so the STATS[0] bit that the design
-sets was reported 17,983 times as a mismatch. Every other check of the run
-held, including all stamps and the calibration run's outcome and swap.
+sets is reported as a mismatch at every STATUS read. The run ended with
+17,983 errors. The 200 that were printed are all this bit, and the rest were
+counted but not printed. No stamp of a result differed from the model.
 
 ``make precision`` calibrates all four channels with 2^16 hits and then runs
 100 regression gates of 200 us at 1 us sampling on jitter-free inputs. For
