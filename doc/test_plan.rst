@@ -149,7 +149,8 @@ S = 960 after its swap closes a statistics block, and the reference model
 does not yet predict statistics results, so the STATS[0] bit that the design
 sets is reported as a mismatch at every STATUS read. The run ended with
 17,983 errors. The 200 that were printed are all this bit, and the rest were
-counted but not printed. No stamp of a result differed from the model.
+counted but not printed, so a stamp that differed from the model after them
+would not show in the log.
 
 ``make precision`` calibrates all four channels with 2^16 hits and then runs
 100 regression gates of 200 us at 1 us sampling on jitter-free inputs. For
