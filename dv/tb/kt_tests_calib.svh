@@ -563,19 +563,24 @@ class kt_test_cal_background extends kt_calib_test;
     return 3_000_000;
   endfunction
 
+  // The channels keep running at the end, because a stop would close a
+  // statistics block, which is not what this test is about.
   task body();
     int unsigned captures;
+    longint unsigned cutoff;
     oscillators();
     for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
     run_gates(4'b1111, 960, 1);
     calibration(1'b1, 12, 3_000);
     wait_swaps(8, 2_600_000, "two swaps per channel", ok);
     if (!ok) return;
-    stop_channels(4'b1111);
+    cutoff = env.sys.cycle;
     env.wait_cycles(3_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       captures = 0;
-      foreach (env.fe[ch].captures[i]) if (!env.fe[ch].captures[i].cal && !env.fe[ch].captures[i].in_reset) captures++;
+      foreach (env.fe[ch].captures[i])
+        if (!env.fe[ch].captures[i].cal && !env.fe[ch].captures[i].in_reset &&
+            env.fe[ch].captures[i].sample_cycle < cutoff) captures++;
       env.check(env.results[ch].size() + 1 >= captures,
                 $sformatf("channel %0d: %0d results for %0d measurement captures", ch, env.results[ch].size(), captures));
     end
