@@ -601,8 +601,8 @@ package kt_ref_pkg;
 
       // A calibration arm goes first in the first cycle a deferred tick could
       // arm, when that tick opens no gate and the previous arm measured. That
-      // cycle is timed by the response and need not be a slot, but a tick of
-      // its own falls in the span.
+      // cycle is timed by the response and need not be a slot, but no new
+      // tick may fall in it.
       if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
           last_tick != cycle &&
           !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_ready(cycle)) begin
