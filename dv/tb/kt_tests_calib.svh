@@ -603,7 +603,9 @@ class kt_test_cal_never_idle extends kt_calib_test;
   task body();
     oscillators();
     signal(0, 500.0e3);
-    env.settings[0] = recip(0, 96, 10, 500.0e3);
+
+    // long gates keep the result reads few, so the run fits the test time
+    env.settings[0] = recip(0, 96, 100, 500.0e3);
     env.settings[0].block = 65_536;
     collect(4'b0001);
     start_channels(4'b0001);
