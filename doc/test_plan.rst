@@ -136,8 +136,8 @@ the calibration run. Long runs set CAL_MAXBIN to a quarter of the hits,
 because the reset value of 4,096 is below the average bin at 2^20 hits and
 such a run must fail WIDE. The design swaps that table in instead: with
 ``+WIDE_HITS=20 +WIDE_TAP=0`` (seed 55), ``cal_wide_bin`` ends its run with
-CAL_DONE where the model expects CAL_FAIL and outcome WIDE. The same check
-holds at 2^14, 2^16 and 2^17 hits. That probe takes about 14 minutes, so it
+CAL_DONE where the model expects CAL_FAIL and outcome WIDE. At 2^14, 2^16
+and 2^17 hits the design does fail WIDE. The probe takes about 14 minutes, so it
 is not in the test list.
 
 ==========================================  ===============  ====================
