@@ -21,7 +21,7 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - After the 48-bit coarse wrap a stamp borrows to near 2^64, never passes the merge horizon and blocks its channel; the event count wraps after 8.1 days at 400 MHz.
      - high
      - Timestamps modulo 2^64 and counts modulo 2^48, compared by the sign of the difference everywhere; parameters preset the coarse count and the count extension.
-     - top tests ts_wrap64 (coarse count from just below 2^48) and count_wrap48; the merge across the wrap is not built yet
+     - top tests ts_wrap64, count_wrap48, stream_wrap and stats_wrap; the formal proof merge_two, which starts just before the coarse wrap
    * - DR-2
      - A channel armed only by another channel goes over 10.74 s without a capture, so the 32-bit extension misses a wrap.
      - high
@@ -31,27 +31,27 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - Time interval with B 30 ns behind A: B armed after A's capture misses B and pairs the next B edge.
      - high
      - A and B both armed on A's tick; the first B at or after A plus holdoff pairs; B re-armed after early captures; skipped B edges flag the measurement ambiguous.
-     - not built yet (time interval mode)
+     - top tests mode_interval_30ns, mode_interval_zero, mode_interval_holdoff and mode_interval_fast_b; kt_seq unit testbench (B 30 ns behind A, B before A plus holdoff, fast B)
    * - DR-4
      - A commit at every 10 us boundary gives eight or more kt_fin jobs per 960 cycles, more than one radix-4 unit can do; blocks of one gate divide by zero.
      - high
      - Budget of 8 jobs per 960 cycles with two recurrence units; commits refused without room in kt_fin's queue; a block of fewer than two gates is no-data.
-     - top test reserve_storm and the kt_fin queue assertion; kt_fin unit testbench measures 52.3 cycles per reciprocal job; the regression run with a commit at every boundary waits for kt_lsq
+     - top tests lsq_full_load (regression at 10 us gates with a commit at every boundary) and reserve_storm, with the kt_fin queue assertions; kt_fin unit testbench (full-load windows, worst occupancy 8 of 16); top test stats_one_gate
    * - DR-5
      - An arm triggered by a capture after the switch reads the new settings, mixing two epochs in one measurement.
      - high
      - A triggered arm takes epoch, switch and settings from the triggering capture's tag.
-     - not built yet (cross-channel arming)
+     - top test mode_partner_commit; kt_timebase unit testbench (triggered arms carry the trigger's tag)
    * - DR-6
      - A pair broken by disabling one side leaves the partner on a stopped schedule or divides by a zero count.
      - high
      - The commit mask must be closed under pairing in active and shadow settings.
-     - top test commit_rules (PAIRING refusals with the partner unnamed in active or shadow settings); forming and breaking pairs under load waits for the paired modes
+     - top tests commit_rules and mode_pairs_load; kt_regs unit testbench (PAIRING refusals, including a partner-armed channel whose partner is not on its own schedule)
    * - DR-7
      - A stop while the outstanding arm is a calibration arm loses the switch, so the commit never completes.
      - high
      - The stop travels as a token of its own behind any outstanding arm; a calibration arm at a stop is disarmed.
-     - stop token behind an outstanding arm: top tests stop_mid_gate and stop_after_timeout, kt_timebase and kt_capture unit testbenches; the calibration-arm case waits for calibration arms
+     - top tests stop_mid_gate, stop_after_timeout and cal_stop (stops stepped through a calibration slot); kt_timebase and kt_capture unit testbenches
    * - DR-8
      - Reset in mid-traffic leaves a macro armed; its late response misaligns every later tag.
      - high
@@ -61,12 +61,12 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - A channel that is never idle never offers a calibration slot, so recalibration stalls for every channel.
      - medium
      - After a deferred tick one calibration arm may go first; a run that takes too long is abandoned.
-     - not built yet (calibration arms)
+     - top tests cal_never_idle (500 kHz at 1 us sampling), cal_busy and cal_timeout; kt_timebase unit testbench
    * - DR-10
      - Pulse width streams three records per tick and overloads memory at four channels and 1 us.
      - medium
      - Stream budget per record: k captures per tick stream only with S of at least k us, enforced at commit.
-     - commit validation in kt_regs (STREAM rule); not reachable from the ports while only mode 0 is built
+     - kt_regs unit testbench (STREAM rule); top test mode_pulse_stream_budget waits for the pulse width mode, which is not built
    * - DR-11
      - One pending commit on a 1,000 s gate blocks every other commit for up to 1,000 s.
      - medium
@@ -81,22 +81,22 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - Regression precision on a near-commensurate input is 5.8 to 6.7 times the bound.
      - medium
      - None possible in the design: the samples hold no more information. The precision run scores generic frequencies and reports this case as a limitation.
-     - not built yet (regression mode and the precision run)
+     - make precision, which scores generic frequencies and the near-commensurate input apart; top test precision_short
    * - R2-1
      - Calibration arms on clock edges wait a uniform time over a non-integer number of periods, so the folded histogram is biased by 248 ps at 10.5 T.
      - high
      - Calibration arms on the engine's own interval, and only hits sampled in the cycle after the arm are counted.
-     - not built yet (calibration engine); rule in the specification
+     - top test cal_osc_10p5; kt_calib unit testbench. Hits are counted when sampled in the first cycle the macro can sample after the arm, which is a + 2 under the macro contract (the plan said a + 1)
    * - R2-2
      - A gate cut short by signal loss enters the statistics and dominates the block's Allan deviation without a flag.
      - high
      - Only clean full gates enter a block; a flagged gate or an epoch change closes the block early, flagged partial.
-     - not built yet (kt_stats); rule in the specification
+     - top tests stats_no_signal and stats_epoch; kt_stats unit testbench
    * - R2-3
      - Changing a ring's settings with bursts in flight moves the new head over unwritten bytes and loses the old records.
      - high
      - The ring is drained before the change; its final head is kept in OLD_HEAD.
-     - not built yet (kt_dma); rule in the specification
+     - top tests ring_change and stream_four; kt_dma unit testbench (ring change with bursts in flight)
    * - R2-4
      - A commit on a channel without a signal never completes, because its boundary arm returns empty.
      - high
