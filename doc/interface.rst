@@ -1200,10 +1200,11 @@ change only in the results, so a block that a switch of a running channel
 interrupts closes when the first result of the new epoch arrives. A stop or
 an edge change closes it with the old epoch's last gate, which is flagged.
 
-Every closed block of two or more gates leaves as one job of kind JOB_STATS.
-A block closed with fewer than two gates has nothing to report, so kt_stats
-drops it and sends no job, and no statistics result is written for it. The
-job's meta holds the block's own fields:
+Every closed block leaves as one job of kind JOB_STATS. A block of one gate
+has no spread to report, so its job is flagged no-data and carries zero
+operands, and kt_fin writes a statistics record with zero values for it. A
+block always holds at least one gate, because only a clean gate opens one.
+The job's meta holds the block's own fields:
 
 =============  ==================================================================
 Meta field     Value
@@ -1211,8 +1212,8 @@ Meta field     Value
 channel, mode  those of the block's gates
 epoch          the block's epoch
 gate           gate index of the block's first gate
-flags          partial when closed early, and uncal, clamp and saturated when any gate
-               of the block carried them
+flags          partial when closed early, no-data for a block of one gate, and uncal,
+               clamp and saturated when any gate of the block carried them
 samples        k, the number of gates in the block
 open_ts        open_ts of the block's first gate
 block          the block length setting of its gates

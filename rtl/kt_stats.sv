@@ -95,6 +95,7 @@ module kt_stats
   logic                                                   adding;
   logic                                                   close_full;
   logic                                                   emit;
+  logic                                                   single_gate;
   logic          [             CH_W-1:0]                  channel;
   logic          [           WIDE_W-1:0]                  wide_value;
   logic          [           WIDE_W-1:0]                  wide_value_square;
@@ -159,8 +160,8 @@ module kt_stats
   assign start_block = step_q == STEP_DECIDE && enter && (!block_open_q[channel] || close_early);
   assign adding = step_q == STEP_ACC;
   assign close_full = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
-  // a block of fewer than two gates has nothing to report and is dropped
-  assign emit = (close_early || close_full) && count_q[channel] >= BLOCK_W'(2);
+  assign emit = close_early || close_full;
+  assign single_gate = count_q[channel] == BLOCK_W'(1);
 
   // engine steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,6 +334,7 @@ module kt_stats
   end
 
   // job of a closing block
+  // One gate gives no spread, so that block goes to kt_fin flagged no-data with zero operands.
   always_comb begin
     ops = '{
         max: max_q[channel],
@@ -342,6 +344,7 @@ module kt_stats
         sv: sum_v[channel],
         k: count_q[channel]
     };
+    if (single_gate) ops = '0;
     meta = '0;
     meta.kind = JOB_STATS;
     meta.channel = channel;
@@ -349,6 +352,7 @@ module kt_stats
     meta.epoch = info_q[channel].epoch;
     meta.gate = info_q[channel].gate;
     meta.flags.partial = close_early;
+    meta.flags.no_data = single_gate;
     meta.flags.uncal = info_q[channel].uncal;
     meta.flags.clamp = info_q[channel].clamp;
     meta.flags.saturated = info_q[channel].saturated;
@@ -389,6 +393,7 @@ module kt_stats
   assign release_o = release_q;
 
   `KT_ASSERT_NEVER(two_closes, close_early && close_full)
+  `KT_ASSERT(no_empty_block, emit |-> count_q[channel] != '0)
   `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
   `KT_ASSERT(
       block_setting_in_range,

@@ -67,7 +67,7 @@ module tb_kt_stats;
   logic [NUM_CH-1:0] marker_before;
   int          jobs_checked;
   int          partial_jobs;
-  int          dropped_blocks;
+  int          single_jobs;
   int          full_jobs;
 
   // per-channel stimulus state
@@ -100,15 +100,11 @@ module tb_kt_stats;
   endfunction
 
   // the model
-  // a block of fewer than two gates is dropped without a job
+  // a block of one gate leaves flagged no-data with zero operands
   function automatic void emit(logic [CH_W-1:0] ch, bit partial);
     kt_fin_job_t   j;
     kt_stats_ops_t ops;
     blocks[ch].open = 1'b0;
-    if (blocks[ch].count < 2) begin
-      dropped_blocks++;
-      return;
-    end
     j = '0;
     j.meta.kind            = JOB_STATS;
     j.meta.channel         = ch;
@@ -128,6 +124,10 @@ module tb_kt_stats;
     ops.sdd = STATS_SDD_W'(blocks[ch].sdd);
     ops.min = blocks[ch].min;
     ops.max = blocks[ch].max;
+    if (blocks[ch].count == 1) begin
+      j.meta.flags.no_data = 1'b1;
+      ops = '0;
+    end
     j.operands = OPERAND_W'(ops);
     expected.push_back(j);
     expected_cycle.push_back(cycle);
@@ -245,7 +245,8 @@ module tb_kt_stats;
                 $sformatf("channel %0d operands %h, expected %h", head.meta.channel,
                           job.operands, head.operands));
           jobs_checked++;
-          if (head.meta.flags.partial) partial_jobs++;
+          if (head.meta.flags.no_data) single_jobs++;
+          else if (head.meta.flags.partial) partial_jobs++;
           else full_jobs++;
         end
       end
@@ -346,7 +347,7 @@ module tb_kt_stats;
     cycle = 0;
     jobs_checked = 0;
     partial_jobs = 0;
-    dropped_blocks = 0;
+    single_jobs = 0;
     full_jobs = 0;
     track_idle = 1'b0;
     flag_percent = 5;
@@ -402,9 +403,9 @@ module tb_kt_stats;
     long_block(2, 1'b1);
 
     check(expected.size() == 0, $sformatf("%0d jobs never left", expected.size()));
-    check(full_jobs > 100 && partial_jobs > 100 && dropped_blocks > 20, "too few blocks of a kind");
-    $display("jobs checked %0d: %0d full, %0d partial; %0d blocks dropped; %0d cycles",
-             jobs_checked, full_jobs, partial_jobs, dropped_blocks, cycle);
+    check(full_jobs > 100 && partial_jobs > 100 && single_jobs > 20, "too few blocks of a kind");
+    $display("jobs checked %0d: %0d full, %0d partial, %0d of one gate; %0d cycles",
+             jobs_checked, full_jobs, partial_jobs, single_jobs, cycle);
     $display("RESULT kt_stats checks=%0d errors=%0d", checks, errors);
     $finish;
   end
