@@ -569,6 +569,18 @@ module kt_regs
     .commit_o          (commit_o)
   );
 
+  // A global commit changes a ring when its base, size or enable differs from the active copy,
+  // which is what kt_dma has loaded unless an earlier change is still draining there.
+  logic stream_change;
+  logic result_change;
+
+  assign stream_change = global_shadow_q.stream_base != global_active_q.stream_base
+      || global_shadow_q.stream_size != global_active_q.stream_size
+      || global_shadow_q.dma_ctrl[RING_STREAM] != global_active_q.dma_ctrl[RING_STREAM];
+  assign result_change = global_shadow_q.result_base != global_active_q.result_base
+      || global_shadow_q.result_size != global_active_q.result_size
+      || global_shadow_q.dma_ctrl[RING_RESULT] != global_active_q.dma_ctrl[RING_RESULT];
+
   // next state
   logic [APB_DATA_W-1:0] write_data;
   logic [APB_DATA_W-1:0] write_ones;
@@ -623,6 +635,12 @@ module kt_regs
         REG_RESULT_TAIL: result_tail_d = write_data;
         default:         ;
       endcase
+    end
+
+    // ring change
+    if (commit_accept && commit_globals_q) begin
+      if (stream_change) stream_tail_d = '0;
+      if (result_change) result_tail_d = '0;
     end
 
     time_hi_d = time_hi_q;

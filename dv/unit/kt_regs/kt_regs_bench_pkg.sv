@@ -982,6 +982,77 @@ package kt_regs_bench_pkg;
       expect_read(ADDR_STREAM_TAIL, 32'h0000_1200, 1'b0, "STREAM_TAIL after a byte write");
     endtask
 
+    // a global commit that changes a ring's base, size or enable clears that ring's tail only
+    task test_ring_change();
+      bit [31:0] ftb;
+      bit err;
+      quiet_env();
+      // the running channels keep FTB as it is active, so FTB cannot refuse these commits
+      read_reg(ADDR_FTB + GLOBALS_ACTIVE, ftb, err);
+      check(!err, "active FTB read");
+      set_global(ADDR_FTB, ftb);
+      set_global(ADDR_STREAM_BASE, 32'h0010_0000);
+      set_global(ADDR_STREAM_SIZE, 32'd12);
+      set_global(ADDR_RESULT_BASE, 32'h0020_0000);
+      set_global(ADDR_RESULT_SIZE, 32'd12);
+      set_global(ADDR_DMA_CTRL, 32'd3);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "rings enabled");
+      expect_read(ADDR_STREAM_TAIL, 32'd0, 1'b0, "STREAM_TAIL after the rings move");
+      expect_read(ADDR_RESULT_TAIL, 32'd0, 1'b0, "RESULT_TAIL after the rings move");
+
+      // no change
+      expect_write(ADDR_STREAM_TAIL, 32'h0000_0340, 1'b0, "STREAM_TAIL");
+      expect_write(ADDR_RESULT_TAIL, 32'h0000_07C0, 1'b0, "RESULT_TAIL");
+      set_global(ADDR_STREAM_WM, 32'd1024);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "watermark only");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0340, 1'b0, "STREAM_TAIL kept by a watermark change");
+      expect_read(ADDR_RESULT_TAIL, 32'h0000_07C0, 1'b0, "RESULT_TAIL kept by a watermark change");
+      set_global(ADDR_STREAM_BASE, 32'h0030_0000);
+      expect_commit(4'b0001, 1'b0, CODE_OK, "new ring base without the global bit");
+      wait_no_pending("ring change");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0340, 1'b0, "STREAM_TAIL kept without the global bit");
+      set_global(ADDR_FTB, 32'd0);
+      expect_commit(4'b0000, 1'b1, CODE_RANGE, "refused global commit");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0340, 1'b0, "STREAM_TAIL kept by a refused commit");
+      set_global(ADDR_FTB, ftb);
+
+      // base, size and enable, one ring at a time
+      expect_commit(4'b0000, 1'b1, CODE_OK, "stream base");
+      check(vif.ring_tail[0] == 32'd0 && vif.ring_tail[1] == 32'h0000_07C0,
+            $sformatf("ring_tail_o 0x%0h after a stream base change", vif.ring_tail));
+      expect_read(ADDR_STREAM_TAIL, 32'd0, 1'b0, "STREAM_TAIL after a base change");
+      expect_read(ADDR_RESULT_TAIL, 32'h0000_07C0, 1'b0, "RESULT_TAIL kept by a stream change");
+      expect_write(ADDR_STREAM_TAIL, 32'h0000_0100, 1'b0, "STREAM_TAIL");
+      set_global(ADDR_RESULT_SIZE, 32'd13);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "result size");
+      expect_read(ADDR_RESULT_TAIL, 32'd0, 1'b0, "RESULT_TAIL after a size change");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0100, 1'b0, "STREAM_TAIL kept by a result change");
+      expect_write(ADDR_RESULT_TAIL, 32'h0000_0040, 1'b0, "RESULT_TAIL");
+      set_global(ADDR_DMA_CTRL, 32'd1);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "result ring disabled");
+      expect_read(ADDR_RESULT_TAIL, 32'd0, 1'b0, "RESULT_TAIL after the enable bit drops");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0100, 1'b0, "STREAM_TAIL kept by the result enable");
+      expect_write(ADDR_RESULT_TAIL, 32'h0000_0080, 1'b0, "RESULT_TAIL");
+      set_global(ADDR_DMA_CTRL, 32'd2);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "both enable bits flip");
+      expect_read(ADDR_STREAM_TAIL, 32'd0, 1'b0, "STREAM_TAIL after its enable bit drops");
+      expect_read(ADDR_RESULT_TAIL, 32'd0, 1'b0, "RESULT_TAIL after its enable bit rises");
+
+      // a shadow change undone before the commit is no change
+      expect_write(ADDR_STREAM_TAIL, 32'h0000_0200, 1'b0, "STREAM_TAIL");
+      set_global(ADDR_STREAM_SIZE, 32'd14);
+      set_global(ADDR_STREAM_SIZE, 32'd12);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "stream size written back");
+      expect_read(ADDR_STREAM_TAIL, 32'h0000_0200, 1'b0, "STREAM_TAIL kept");
+
+      set_global(ADDR_STREAM_BASE, 32'h0);
+      set_global(ADDR_RESULT_BASE, 32'h0);
+      set_global(ADDR_RESULT_SIZE, 32'd12);
+      set_global(ADDR_STREAM_WM, 32'd2048);
+      set_global(ADDR_DMA_CTRL, 32'd0);
+      expect_commit(4'b0000, 1'b1, CODE_OK, "rings back to their reset values");
+    endtask
+
     // each status pulse sets its own bit, and a set wins over a clear in the same cycle
     task test_new_status();
       // pulse bits as the driver packs them: CAL_DONE, CAL_FAIL, ring_wm[1:0], ring_ovf[1:0],
@@ -1151,6 +1222,8 @@ package kt_regs_bench_pkg;
 
     task test_random(int requests);
       int resets;
+      int changes_before;
+      changes_before = model.ring_changes;
       env.switch_delay_max = 40;
       env.marker_delay_max = 60;
       env.no_signal_per_mille = 4;
@@ -1177,6 +1250,7 @@ package kt_regs_bench_pkg;
                model.verdicts[CODE_SPAN], model.verdicts[CODE_STREAM], model.verdicts[CODE_PAIRING],
                model.verdicts[CODE_FTB], model.verdicts[CODE_ROOM]);
       check(model.verdicts[CODE_OK] > 0 && model.completions > 0, "random run accepted and completed commits");
+      check(model.ring_changes > changes_before, "random run changed a ring");
     endtask
 
     task run_tests();
@@ -1198,6 +1272,7 @@ package kt_regs_bench_pkg;
       test_irq();
       test_windows();
       test_live_registers();
+      test_ring_change();
       test_new_status();
       test_stats_window();
       test_reset();

@@ -19,6 +19,7 @@ package kt_regs_tb_pkg;
   localparam int ADDR_CAL_INTERVAL = 'h048;
   localparam int ADDR_STREAM_BASE = 'h054;
   localparam int ADDR_STREAM_SIZE = 'h058;
+  localparam int ADDR_STREAM_WM = 'h05C;
   localparam int ADDR_RESULT_BASE = 'h060;
   localparam int ADDR_RESULT_SIZE = 'h064;
   localparam int ADDR_DMA_CTRL = 'h06C;
@@ -375,6 +376,7 @@ package kt_regs_tb_pkg;
     bit [31:0] commit_epoch;
     int verdicts[16];
     int completions;
+    int ring_changes;
     string trouble[$];
 
     function new();
@@ -707,7 +709,22 @@ package kt_regs_tb_pkg;
           status_set[STATUS_COMMIT_DONE] = 1'b1;
           completions++;
         end
-        if (in.pwdata[COMMIT_GLOBAL_BIT]) next_global_active = global_shadow;
+        if (in.pwdata[COMMIT_GLOBAL_BIT]) begin
+          next_global_active = global_shadow;
+          // a ring change starts software's tail of that ring at zero
+          if (global_shadow.stream_base != global_active.stream_base
+              || global_shadow.stream_size != global_active.stream_size
+              || global_shadow.dma_ctrl[0] != global_active.dma_ctrl[0]) begin
+            stream_tail = '0;
+            ring_changes++;
+          end
+          if (global_shadow.result_base != global_active.result_base
+              || global_shadow.result_size != global_active.result_size
+              || global_shadow.dma_ctrl[1] != global_active.dma_ctrl[1]) begin
+            result_tail = '0;
+            ring_changes++;
+          end
+        end
       end else if (complete && commit_access) begin
         commit_err = verdict;
       end
