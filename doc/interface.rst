@@ -653,11 +653,28 @@ a commit closes each produce a job for kt_fin, and nothing upstream of kt_fin
 can wait. So an accepted commit reserves two queue entries per named channel,
 and ROOM refuses a commit for which free entries minus reservations are too
 few. A reservation is returned when a job marked reserved enters the queue,
-or when the unit that would have produced it knows it will not (a switch that
-closes no gate, a block with nothing to report). Both reservations of a
-channel are back within 16 cycles after its commit completes. kt_fin's queue has 16
-entries, reservations never exceed 8, and ordinary gate and block jobs at the
-budget below never hold more than the other 8.
+or when the unit that would have produced it knows it will not. The two
+reservations of a channel come back at different times, counted from the
+cycle of its marker (the switch stamp reaches kt_seq in the same cycle):
+
+=========================  ==========================================  ============
+Reservation                Returned by                                 Cycle
+=========================  ==========================================  ============
+statistics block           ``stats_release[c]``, always                m + 1
+gate, no gate closed       ``seq_release[c]``                          m + 3
+gate, kt_seq job           the reserved job entering kt_fin            m + 5 to 12
+gate, regression job       the reserved job from kt_lsq                m + 9 to 319
+=========================  ==========================================  ============
+
+A ratio job waits for B's stamp on top of its row. The regression row is the
+sample's 4 cycles plus the 5 to 315 cycles of Regression sums, and a time
+interval job takes one cycle more. kt_stats sends the job of the block that a commit closes unreserved
+(see Block statistics), so only the gate reservation rides on a job. A
+channel's commit therefore completes, and software can commit the channel
+again, while its gate reservation is still out. ROOM counts that reservation
+until it comes back, so every commit is checked against the entries still
+promised. kt_fin's queue has 16 entries, and ordinary gate and block jobs at
+the budget below never hold more than 8 of them.
 
 Edge change. A commit that changes the captured edge cannot reuse the
 boundary stamp, because it was taken on the new edge. The old gate closes on
@@ -1251,9 +1268,10 @@ and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel
 (``stats_release[c]``) in the cycle after that channel's marker, and sends
-its block jobs unreserved. The block that a commit closes waits for a gate
-result that kt_fin writes up to 1,000 cycles after the commit completes, so
-it cannot be sent within 16 cycles of completion.
+every block job unreserved. We do this because the block that a commit closes
+waits for the gate result of the switch, which kt_fin writes up to 1,000
+cycles after the marker. Its job is then an ordinary job of the budget below.
+The unit testbench checks the release cycle (``make test TESTS=kt_stats``).
 
 Calibration
 -----------
