@@ -596,7 +596,8 @@ Code  Name      Refused when
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
-                2 * (channels named)
+                2 * (channels named), or the reserved entries plus 2 * (channels named)
+                exceed 8
 ====  ========  ==============================================================================
 
 A channel is *paired* with its partner when its mode is ratio or time

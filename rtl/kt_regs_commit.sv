@@ -179,7 +179,11 @@ module kt_regs_commit
 
   assign ftb_bad = globals_i && (global_shadow_i.ftb != active_ftb_i)
                 && ((running & ~mask_i) != '0);
-  assign room_bad = SUM_W'(fin_free_i) < SUM_W'(reserved_q) + request;
+  // A reserved job can come back hundreds of cycles after its marker (a regression gate), so a
+  // channel's next commit may find its last reservation still out. Capping the total at
+  // RESERVE_LIMIT keeps reserved and ordinary jobs together within kt_fin's queue.
+  assign room_bad = (SUM_W'(fin_free_i) < SUM_W'(reserved_q) + request)
+                 || (SUM_W'(reserved_q) + request > SUM_W'(RESERVE_LIMIT));
 
   // first failing rule
   kt_commit_err_e verdict;

@@ -585,6 +585,8 @@ package kt_regs_tb_pkg;
         end
       end
       if (int'(fin_free) - reserved < RESERVE_PER_CHANNEL * count_ones(mask)) return CODE_ROOM;
+      if (reserved + RESERVE_PER_CHANNEL * count_ones(mask) > RESERVE_PER_CHANNEL * CHANNELS)
+        return CODE_ROOM;
       return CODE_OK;
     endfunction
 
