@@ -156,10 +156,12 @@ synth: $(SYNTH_LIBS) $(SYNTH_LEFS)
 	@$(SYNTH_ESTIMATE)
 
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/
+MUTANT_JOBS ?= $(TEST_JOBS)
+
 mutants:
 	$(PYTHON) dv/mutants/run --sim '$(SIM_RUN)' --sim-param='$(SIM_PARAM)' \
 	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
-	  --timeout $(TEST_TIMEOUT)
+	  --timeout $(TEST_TIMEOUT) --jobs $(MUTANT_JOBS)
 
 # Streaming and reconfiguration targets, the long forms of the CI tests stream_four and
 # reconfig. Each runs one test under the simulator and passes only on its RESULT line with

@@ -153,10 +153,11 @@ and is reported, but it does not fail `make test`.
 Mutation testing uses two scripts. `dv/mutants/draw UNIT COUNT CONTROL [TEST]` draws COUNT
 lines of logic of a unit, CONTROL of them control logic, with `shuf` from a fixed seed and
 appends one fault per line to `dv/mutants/mutants.tsv`. `make mutants` applies each row to a
-copy of `rtl/` below `build/mutants/` and runs the row's test. A row is killed when the test
-fails. A row whose line has changed or that does not build is reported and not counted, and
-leaves the table. A survivor fails the run unless its waiver column gives the reason (two rows
-at most) or names a miter in `dv/mutants/equiv/` that the formal tool proves.
+copy of `rtl/` below `build/mutants/` and runs the row's test, `MUTANT_JOBS` rows at once
+(`TEST_JOBS` by default). A row is killed when the test fails. A row whose line has changed
+or that does not build is reported and not counted, and leaves the table. A survivor fails
+the run unless its waiver column gives the reason (two rows at most) or names a miter in
+`dv/mutants/equiv/` that the formal tool proves.
 
 ## Layout
 
