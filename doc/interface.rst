@@ -595,9 +595,8 @@ Code  Name      Refused when
                 with arm source own (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
-9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
-                2 * (channels named), or the reserved entries plus 2 * (channels named)
-                exceed 8
+9     ROOM      M names a channel, and kt_fin's entries in use plus the reserved entries
+                plus 2 * (channels named) exceed 8
 ====  ========  ==============================================================================
 
 A channel is *paired* with its partner when its mode is ratio or time
@@ -666,8 +665,8 @@ new epoch opens its gate 0.
 kt_fin reservations. A gate that a commit closes and a statistics block that
 a commit closes each produce a job for kt_fin, and nothing upstream of kt_fin
 can wait. So an accepted commit reserves two queue entries per named channel,
-and ROOM refuses a commit for which free entries minus reservations are too
-few. A reservation is returned when a job marked reserved enters the queue,
+and ROOM refuses a commit that would leave too little of the queue for the
+jobs already promised (see the refusal table). A reservation is returned when a job marked reserved enters the queue,
 or when the unit that would have produced it knows it will not. The two
 reservations of a channel come back at different times, counted from the
 cycle of its marker (the switch stamp reaches kt_seq in the same cycle):
@@ -687,9 +686,14 @@ interval job takes one cycle more. kt_stats sends the job of the block that a co
 (see Block statistics), so only the gate reservation rides on a job. A
 channel's commit therefore completes, and software can commit the channel
 again, while its gate reservation is still out. ROOM counts that reservation
-until it comes back, so every commit is checked against the entries still
-promised. kt_fin's queue has 16 entries, and ordinary gate and block jobs at
-the budget below never hold more than 8 of them.
+until it comes back, and after that the job's entry, which it holds until its
+result leaves. kt_fin's queue has 16 entries. ROOM keeps the entries in use,
+the reservations and the request within 8, and ordinary gate and block jobs
+at the budget below never hold more than the other 8. We count the entries in
+use rather than only the reservations because a stop and start storm on one
+channel in regression mode can otherwise fill the queue: each stop's partial
+gate job returns its reservation when it enters, and then holds an entry for
+up to 324 cycles while more stops are accepted.
 
 Edge change. A commit that changes the captured edge cannot reuse the
 boundary stamp, because it was taken on the new edge. The old gate closes on
