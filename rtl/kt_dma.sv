@@ -226,7 +226,7 @@ module kt_dma
     end else begin
       for (int ring = 0; ring < RINGS; ring++) begin
         if (flush[ring]) begin
-          unclaimed_q[ring] <= '0;
+          unclaimed_q[ring] <= FIFO_COUNT_W'(complete[ring]);
         end else begin
           unclaimed_q[ring] <= unclaimed_q[ring] + FIFO_COUNT_W'(complete[ring])
               - (grant[ring] ? FIFO_COUNT_W'(records[ring]) : '0);

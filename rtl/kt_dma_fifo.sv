@@ -46,7 +46,7 @@ module kt_dma_fifo #(
     .clk_i    (clk_i),
     .a_en_i   (push_i),
     .a_we_i   (1'b1),
-    .a_addr_i (write_q),
+    .a_addr_i (flush_i ? '0 : write_q),
     .a_wdata_i(data_i),
     .a_rdata_o(port_a_data),
     .b_en_i   (read),
@@ -68,10 +68,10 @@ module kt_dma_fifo #(
       reading_q  <= 1'b0;
       buffered_q <= '0;
     end else if (flush_i) begin
-      write_q    <= '0;
+      write_q    <= ADDR_W'(push_i);
       read_q     <= '0;
-      stored_q   <= '0;
-      fill_q     <= '0;
+      stored_q   <= FILL_W'(push_i);
+      fill_q     <= FILL_W'(push_i);
       reading_q  <= 1'b0;
       buffered_q <= '0;
     end else begin

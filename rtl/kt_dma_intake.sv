@@ -50,7 +50,9 @@ module kt_dma_intake
   lost_info_t                  arrival_info;
   logic       [     WIDTH-1:0] overflow_record;
 
-  assign arrive = valid_i && enable_i && !flush_i;
+  // A record that meets a flush still goes in: the FIFO starts again with it, because a ring
+  // that a commit switched off can already be switched on again in the flush cycle.
+  assign arrive = valid_i && enable_i;
   assign room   = fill_i != FILL_W'(DEPTH);
 
   // write port: the arrival, or a due overflow record in a cycle without one
