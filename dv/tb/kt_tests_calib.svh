@@ -856,10 +856,10 @@ class kt_test_precision extends kt_calib_test;
     end
     start_checked(4'b1111, ok);
     if (!ok) return;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      first[ch] = env.results[ch].size();
+    // The gates of the four channels run side by side, so every count is taken first.
+    for (int ch = 0; ch < NUM_CH; ch++) first[ch] = env.results[ch].size();
+    for (int ch = 0; ch < NUM_CH; ch++)
       env.wait_results(ch, first[ch] + gates + 2, 64'd19_300 * gates + 100_000, "regression gates");
-    end
     stop_channels(4'b1111);
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
     print_cycles();
