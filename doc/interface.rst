@@ -595,8 +595,9 @@ Code  Name      Refused when
                 with arm source own (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
-9     ROOM      M names a channel, and kt_fin's entries in use plus the reserved entries
-                plus 2 * (channels named) exceed 8
+9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
+                2 * (channels named), or the reserved entries plus 2 * (channels named)
+                exceed 8
 ====  ========  ==============================================================================
 
 A channel is *paired* with its partner when its mode is ratio or time
@@ -686,14 +687,11 @@ interval job takes one cycle more. kt_stats sends the job of the block that a co
 (see Block statistics), so only the gate reservation rides on a job. A
 channel's commit therefore completes, and software can commit the channel
 again, while its gate reservation is still out. ROOM counts that reservation
-until it comes back, and after that the job's entry, which it holds until its
-result leaves. kt_fin's queue has 16 entries. ROOM keeps the entries in use,
-the reservations and the request within 8, and ordinary gate and block jobs
-at the budget below never hold more than the other 8. We count the entries in
-use rather than only the reservations because a stop and start storm on one
-channel in regression mode can otherwise fill the queue: each stop's partial
-gate job returns its reservation when it enters, and then holds an entry for
-up to 324 cycles while more stops are accepted.
+until it comes back and keeps the reservations within 8 of kt_fin's 16
+entries, and ordinary gate and block jobs at the budget below never hold more
+than the other 8. Note that a reserved job keeps its entry after its
+reservation has come back, until its result leaves, and this rule does not
+count that entry (see the known issues of the README).
 
 Edge change. A commit that changes the captured edge cannot reuse the
 boundary stamp, because it was taken on the new edge. The old gate closes on

@@ -179,13 +179,11 @@ module kt_regs_commit
 
   assign ftb_bad = globals_i && (global_shadow_i.ftb != active_ftb_i)
                 && ((running & ~mask_i) != '0);
-  // A reservation goes back when its job enters kt_fin's queue, but the job holds its entry
-  // until its result leaves, hundreds of cycles later for a regression gate. So the entries in
-  // use count as well: with them, the reservations and the request kept within half the queue,
-  // the ordinary gate and block jobs of the budget always find the other half free.
-  assign room_bad = (mask_i != '0)
-                 && (SUM_W'(FIN_QUEUE_DEPTH) - SUM_W'(fin_free_i) + SUM_W'(reserved_q) + request
-                     > SUM_W'(RESERVE_LIMIT));
+  // A reserved job can come back hundreds of cycles after its marker (a regression gate), so a
+  // channel's next commit may find its last reservation still out. The total is capped at
+  // RESERVE_LIMIT, the half of kt_fin's queue that the reservations may hold.
+  assign room_bad = (SUM_W'(fin_free_i) < SUM_W'(reserved_q) + request)
+                 || (SUM_W'(reserved_q) + request > SUM_W'(RESERVE_LIMIT));
 
   // first failing rule
   kt_commit_err_e verdict;

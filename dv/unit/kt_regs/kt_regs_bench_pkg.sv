@@ -757,17 +757,17 @@ package kt_regs_bench_pkg;
 
       // ROOM
       env.hold_marker[0] = 1'b1;
-      env.fin_free = 5'd11;
-      expect_commit(4'b0011, 1'b0, CODE_ROOM, "five in use and four wanted");
-      expect_commit(4'b0001, 1'b0, CODE_OK, "five in use and two wanted");
+      env.fin_free = 5'd3;
+      expect_commit(4'b0011, 1'b0, CODE_ROOM, "four entries wanted, three free");
+      expect_commit(4'b0001, 1'b0, CODE_OK, "two entries wanted, three free");
       wait_cycles(20);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_020B, 1'b0, "FIN_ROOM with two reserved");
-      expect_commit(4'b0010, 1'b0, CODE_ROOM, "five in use, two reserved, two wanted");
-      env.fin_free = 5'd12;
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0203, 1'b0, "FIN_ROOM with two reserved");
+      expect_commit(4'b0010, 1'b0, CODE_ROOM, "two entries wanted, one left");
+      env.fin_free = 5'd4;
       env.hold_marker[1] = 1'b1;
-      expect_commit(4'b0010, 1'b0, CODE_OK, "four in use, two reserved, two wanted");
+      expect_commit(4'b0010, 1'b0, CODE_OK, "two entries wanted, two left");
       wait_cycles(20);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_040C, 1'b0, "FIN_ROOM with four reserved");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0404, 1'b0, "FIN_ROOM with four reserved");
       expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone need no room");
 
       // first failing rule wins

@@ -584,8 +584,8 @@ package kt_regs_tb_pkg;
           if (active[ch].enable && !mask[ch]) return CODE_FTB;
         end
       end
-      if (mask != '0 && 16 - int'(fin_free) + reserved + RESERVE_PER_CHANNEL * count_ones(mask)
-          > RESERVE_PER_CHANNEL * CHANNELS)
+      if (int'(fin_free) - reserved < RESERVE_PER_CHANNEL * count_ones(mask)) return CODE_ROOM;
+      if (reserved + RESERVE_PER_CHANNEL * count_ones(mask) > RESERVE_PER_CHANNEL * CHANNELS)
         return CODE_ROOM;
       return CODE_OK;
     endfunction
