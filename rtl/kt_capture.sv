@@ -43,10 +43,16 @@ module kt_capture
   localparam int unsigned COARSE_HIGH_W = COARSE_W - CHUNK_W;
   // A calibration capture counts when its sample cycle is the arm cycle plus 2, that is when
   // it is taken FE_LATENCY + 2 cycles after its tag was pushed.
-  localparam logic [COARSE_W-1:0] CAL_DUE_OFFSET = COARSE_W'(FE_LATENCY + 2);
+  localparam int unsigned CAL_DUE_OFFSET = FE_LATENCY + 2;
+  localparam int unsigned CAL_WAIT_W = $clog2(CAL_DUE_OFFSET);
+  localparam int unsigned ELAPSED_LOW_W = ELAPSED_W / 2;
 
   if (COARSE_W % CHUNK_W != 0 || FE_LATENCY >= 2 ** CHUNK_W) begin : g_chunk_check
     $error("kt_capture: the sample cycle subtraction needs whole 16-bit chunks");
+  end
+
+  if (ELAPSED_W < 2) begin : g_elapsed_check
+    $error("kt_capture: the spacing counter needs two chunks");
   end
 
   if (GRAY_W % GRAY_CHUNK_W != 0) begin : g_gray_check
@@ -82,7 +88,8 @@ module kt_capture
 
   logic                        response_q;
 
-  logic    [     COARSE_W-1:0] cal_due_q;
+  logic    [   CAL_WAIT_W-1:0] cal_wait_q;
+  logic                        cal_waiting_q;
   logic                        spacing_held_q;
   logic                        cal_hit;
   logic                        stamp_spacing;
@@ -163,7 +170,10 @@ module kt_capture
       elapsed_q <= ELAPSED_W'(1);
       seen_q    <= 1'b1;
     end else if (elapsed_q != ELAPSED_LATE) begin
-      elapsed_q <= elapsed_q + 1'b1;
+      elapsed_q[ELAPSED_LOW_W-1:0] <= elapsed_q[ELAPSED_LOW_W-1:0] + 1'b1;
+      if (&elapsed_q[ELAPSED_LOW_W-1:0]) begin
+        elapsed_q[ELAPSED_W-1:ELAPSED_LOW_W] <= elapsed_q[ELAPSED_W-1:ELAPSED_LOW_W] + 1'b1;
+      end
     end
   end
 
@@ -179,12 +189,18 @@ module kt_capture
 
   assign response_o = response_q;
 
-  // cycle in which a calibration capture must be taken to count
+  // Cycle in which a calibration capture must be taken to count. The coarse count steps by one
+  // every cycle, so we count the offset down instead of adding it to the 48-bit count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cal_due_q <= '0;
+      cal_wait_q    <= '0;
+      cal_waiting_q <= 1'b0;
     end else if (tag_valid_i && tag_i.kind == TAG_CAL) begin
-      cal_due_q <= coarse_i + CAL_DUE_OFFSET;
+      cal_wait_q    <= CAL_WAIT_W'(CAL_DUE_OFFSET - 1);
+      cal_waiting_q <= 1'b1;
+    end else if (cal_waiting_q) begin
+      cal_wait_q    <= cal_wait_q - 1'b1;
+      cal_waiting_q <= cal_wait_q != '0;
     end
   end
 
@@ -194,7 +210,7 @@ module kt_capture
     slot.tag         = head;
     slot.by_stop     = accept && fe_empty_i && behind_is_stop;
     slot.stop_behind = accept && behind_is_stop;
-    slot.on_time     = coarse_i == cal_due_q;
+    slot.on_time     = cal_waiting_q && cal_wait_q == '0;
     slot.spacing     = accept && !fe_empty_i && late;
   end
 
@@ -350,6 +366,20 @@ module kt_capture
   end
 
 `ifndef SYNTHESIS
+  // the countdown against the due cycle of the last calibration arm
+  logic                cal_due_seen_q;
+  logic [COARSE_W-1:0] cal_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cal_due_seen_q <= 1'b0;
+      cal_due_q      <= '0;
+    end else if (tag_valid_i && tag_i.kind == TAG_CAL) begin
+      cal_due_seen_q <= 1'b1;
+      cal_due_q      <= coarse_i + COARSE_W'(CAL_DUE_OFFSET);
+    end
+  end
+
   // the chunked sample cycle against a plain subtraction
   logic [COARSE_W-1:0] pop_coarse_q;
 
@@ -385,6 +415,8 @@ module kt_capture
 
   // counts never decrease, modulo 2^48
   `KT_ASSERT(count_forward, extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
+
+  `KT_ASSERT(cal_due_exact, cal_due_seen_q |-> slot.on_time == (coarse_i == cal_due_q))
 
   `KT_ASSERT(sample_cycle_exact, load_valid_q |-> sample == pop_coarse_q - COARSE_W'(FE_LATENCY))
 

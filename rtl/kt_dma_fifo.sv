@@ -36,8 +36,10 @@ module kt_dma_fifo #(
   logic [ WIDTH-1:0]            port_a_data;
   logic                         unused_port_a;
 
-  // Read ahead while the buffer has room for what is already on its way.
-  assign read = stored_q != '0 && (2'(buffered_q) + 2'(reading_q) - 2'(pop_i)) < 2'd2;
+  // Read ahead while the buffer has room for what is already on its way. The buffer and the read
+  // in flight never hold more than two entries, so a pop always makes room, and the pop (late
+  // from the write channel) only enters the last gate.
+  assign read = stored_q != '0 && (2'(buffered_q) + 2'(reading_q) < 2'd2 || pop_i);
 
   kt_ram_2p #(
     .DEPTH(DEPTH),
@@ -109,6 +111,7 @@ module kt_dma_fifo #(
   `KT_ASSERT_NEVER(push_when_full, push_i && fill_q == FILL_W'(DEPTH) && !flush_i)
   `KT_ASSERT_NEVER(pop_when_empty, pop_i && buffered_q == 2'd0)
   `KT_ASSERT(buffer_bound, buffered_q <= 2'd2)
+  `KT_ASSERT(read_ahead_bound, 3'(buffered_q) + 3'(reading_q) <= 3'd2)
   `KT_ASSERT(fill_adds_up, 32'(fill_q) == 32'(stored_q) + 32'(reading_q) + 32'(buffered_q))
 
 endmodule

@@ -26,6 +26,8 @@ module kt_dma_intake
 
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned LOST_RUN_W = 48;
+  localparam int unsigned LOST_CHUNK_W = 16;
+  localparam int unsigned LOST_CHUNKS = LOST_RUN_W / LOST_CHUNK_W;
 
   // header type of an overflow record in the result ring, next to the gate and statistics types
   localparam logic [3:0] RESULT_OVERFLOW = 4'h3;
@@ -37,18 +39,19 @@ module kt_dma_intake
     logic [EPOCH_W-1:0] epoch;
   } lost_info_t;
 
-  logic       [LOST_RUN_W-1:0] lost_run_q;
-  lost_info_t                  lost_info_q;
-  logic       [          31:0] lost_total_q;
-  logic                        lost_q;
+  logic       [ LOST_RUN_W-1:0] lost_run_q;
+  logic       [LOST_CHUNKS-1:0] lost_step;
+  lost_info_t                   lost_info_q;
+  logic       [           31:0] lost_total_q;
+  logic                         lost_q;
 
-  logic                        arrive;
-  logic                        room;
-  logic                        write_overflow;
-  logic                        write_arrival;
-  logic                        drop;
-  lost_info_t                  arrival_info;
-  logic       [     WIDTH-1:0] overflow_record;
+  logic                         arrive;
+  logic                         room;
+  logic                         write_overflow;
+  logic                         write_arrival;
+  logic                         drop;
+  lost_info_t                   arrival_info;
+  logic       [      WIDTH-1:0] overflow_record;
 
   assign arrive = valid_i && enable_i && !flush_i;
   assign room   = fill_i != FILL_W'(DEPTH);
@@ -119,6 +122,17 @@ module kt_dma_intake
     assign overflow_record = WIDTH'(overflow);
   end
 
+  // Each 16-bit chunk of the lost run steps when the chunks below it are all ones, to avoid a
+  // 48-bit carry chain.
+  always_comb begin
+    logic carry;
+    carry = 1'b1;
+    for (int chunk = 0; chunk < LOST_CHUNKS; chunk++) begin
+      lost_step[chunk] = carry;
+      carry            = carry && &lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W];
+    end
+  end
+
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +143,12 @@ module kt_dma_intake
       if (write_overflow || flush_i) begin
         lost_run_q <= '0;
       end else if (drop && lost_run_q != '1) begin
-        lost_run_q <= lost_run_q + LOST_RUN_W'(1);
+        for (int chunk = 0; chunk < LOST_CHUNKS; chunk++) begin
+          if (lost_step[chunk]) begin
+            lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] <=
+                lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] + 1'b1;
+          end
+        end
       end
       if (drop && lost_total_q != '1) begin
         lost_total_q <= lost_total_q + 32'd1;

@@ -36,6 +36,7 @@ module kt_dma_ring
   localparam int unsigned SIZE_MAX = 24;
   localparam int unsigned OUTSTANDING = 4;
   localparam int unsigned BOUNDARY = 128;
+  localparam int unsigned BOUNDARY_W = $clog2(BOUNDARY);
   localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
   localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
@@ -67,6 +68,8 @@ module kt_dma_ring
   logic                        drained;
   logic [   OFFSET_W-1:0]      fill;
   logic [   OFFSET_W-1:0]      burst_bytes;
+  logic [   OFFSET_W-1:0]      next_block;
+  logic [   OFFSET_W-1:0]      issue_next;
   logic [   OFFSET_W-1:0]      acked_bytes;
 
   // ring size, clamped to the legal range
@@ -84,7 +87,7 @@ module kt_dma_ring
   // next burst: records not yet claimed, up to the room and the next 128-byte boundary
   assign free_bytes  = (OFFSET_W'(tail_i) - issue_q - OFFSET_W'(1)) & mask;
   assign room        = free_bytes >> RECORD_SHIFT;
-  assign to_boundary = 4'((BOUNDARY - 32'(issue_q[$clog2(BOUNDARY)-1:0])) >> RECORD_SHIFT);
+  assign to_boundary = 4'((BOUNDARY - 32'(issue_q[BOUNDARY_W-1:0])) >> RECORD_SHIFT);
 
   always_comb begin
     records = to_boundary;
@@ -98,12 +101,21 @@ module kt_dma_ring
 
   assign change = base_i != base_q || size_i != size_q || enable_i != enable_q;
   assign drained = pending_q == '0;
+  // The burst is the least of three counts, and the one to the boundary is never zero, so the
+  // request tests the other two directly and stays off the minimum's compares.
   assign request_o = enable_q && !change && !stopped_q && !settle_q
-      && pending_q < PENDING_W'(OUTSTANDING) && records != '0;
+      && pending_q < PENDING_W'(OUTSTANDING) && unclaimed_i != '0 && room_q != '0;
   assign records_o = records;
   assign address_o = (base_q & ~AXI_ADDR_W'(mask)) | AXI_ADDR_W'(issue_q);
 
   assign burst_bytes = OFFSET_W'(records) << RECORD_SHIFT;
+
+  // A burst never crosses a 128-byte boundary, so it either stays inside the block or ends on
+  // the boundary. The start of the next block does not depend on the burst, which keeps the
+  // 24-bit carry off the path from the burst size.
+  assign next_block = {issue_q[OFFSET_W-1:BOUNDARY_W] + 1'b1, BOUNDARY_W'(0)} & mask;
+  assign issue_next = records == to_boundary ? next_block
+      : {issue_q[OFFSET_W-1:BOUNDARY_W], issue_q[BOUNDARY_W-1:0] + BOUNDARY_W'(burst_bytes)};
   assign acked_bytes = OFFSET_W'(slot_records_q[slot_read_q]) << RECORD_SHIFT;
 
   // settings, pointers and outstanding bursts
@@ -134,7 +146,7 @@ module kt_dma_ring
       flush_q  <= 1'b0;
 
       if (grant_i) begin
-        issue_q                      <= (issue_q + burst_bytes) & mask;
+        issue_q                      <= issue_next;
         slot_records_q[slot_write_q] <= records;
         slot_write_q                 <= slot_write_q + SLOT_W'(1);
       end
@@ -191,8 +203,11 @@ module kt_dma_ring
   `KT_ASSERT(outstanding_bound, pending_q <= PENDING_W'(OUTSTANDING))
   `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))
 
+  `KT_ASSERT(request_has_records, request_o |-> records != '0)
+  `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
+
   // a burst never runs past the ring's end or a 128-byte boundary
-  `KT_ASSERT(burst_inside, request_o |-> 32'(issue_q[$clog2(BOUNDARY)
-                           -1:0]) + 32'(burst_bytes) <= BOUNDARY)
+  `KT_ASSERT(burst_inside,
+             request_o |-> 32'(issue_q[BOUNDARY_W-1:0]) + 32'(burst_bytes) <= BOUNDARY)
 
 endmodule
