@@ -89,13 +89,19 @@ module kt_dma_ring
   assign room        = free_bytes >> RECORD_SHIFT;
   assign to_boundary = 4'((BOUNDARY - 32'(issue_q[BOUNDARY_W-1:0])) >> RECORD_SHIFT);
 
+  // The least of the three counts, from compares that all start at flops
   always_comb begin
-    records = to_boundary;
-    if (OFFSET_W'(unclaimed_i) < OFFSET_W'(records)) begin
-      records = 4'(unclaimed_i);
-    end
-    if (room_q < OFFSET_W'(records)) begin
+    logic unclaimed_least;
+    logic room_least;
+    unclaimed_least = OFFSET_W'(unclaimed_i) < OFFSET_W'(to_boundary);
+    room_least = unclaimed_least ? room_q < OFFSET_W'(unclaimed_i)
+        : room_q < OFFSET_W'(to_boundary);
+    if (room_least) begin
       records = 4'(room_q);
+    end else if (unclaimed_least) begin
+      records = 4'(unclaimed_i);
+    end else begin
+      records = to_boundary;
     end
   end
 
@@ -204,6 +210,9 @@ module kt_dma_ring
   `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))
 
   `KT_ASSERT(request_has_records, request_o |-> records != '0)
+  `KT_ASSERT(
+      records_least,
+      32'(records) <= 32'(to_boundary) && 32'(records) <= 32'(unclaimed_i) && 32'(records) <= 32'(room_q) && (records == to_boundary || OFFSET_W'(records) == OFFSET_W'(unclaimed_i) || OFFSET_W'(records) == room_q))
   `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
 
   // a burst never runs past the ring's end or a 128-byte boundary

@@ -29,8 +29,35 @@ module kt_stamp_merge
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
 
+  localparam int unsigned COMPARE_CHUNK_W = 8;
+  localparam int unsigned COMPARE_CHUNKS = FRAC_W / COMPARE_CHUNK_W;
+
   // Records with a sample cycle up to k - FE_LATENCY - 7 are in the queues in cycle k.
   localparam int unsigned HORIZON_LAG = FE_LATENCY + 7;
+
+  if (FRAC_W % COMPARE_CHUNK_W != 0) begin : g_compare_check
+    $error("kt_stamp_merge: the fraction must split into whole 8-bit chunks");
+  end
+
+  // Sign of a - b modulo 2^WINDOW_W. The borrow out of the fraction comes from 8-bit compares,
+  // and the cycle part is subtracted with and without it in parallel, so no borrow ripples
+  // through all 28 bits.
+  function automatic logic time_before(input logic [WINDOW_W-1:0] a, input logic [WINDOW_W-1:0] b);
+    logic                       borrow;
+    logic [COMPARE_CHUNK_W-1:0] a_chunk;
+    logic [COMPARE_CHUNK_W-1:0] b_chunk;
+    logic [        CYCLE_W-1:0] high;
+    logic [        CYCLE_W-1:0] high_borrowed;
+    borrow = 1'b0;
+    for (int chunk = 0; chunk < COMPARE_CHUNKS; chunk++) begin
+      a_chunk = a[chunk*COMPARE_CHUNK_W+:COMPARE_CHUNK_W];
+      b_chunk = b[chunk*COMPARE_CHUNK_W+:COMPARE_CHUNK_W];
+      borrow  = a_chunk < b_chunk || (a_chunk == b_chunk && borrow);
+    end
+    high          = a[WINDOW_W-1:FRAC_W] - b[WINDOW_W-1:FRAC_W];
+    high_borrowed = a[WINDOW_W-1:FRAC_W] + ~b[WINDOW_W-1:FRAC_W];
+    return borrow ? high_borrowed[CYCLE_W-1] : high[CYCLE_W-1];
+  endfunction
 
   typedef struct packed {
     kt_srec_t record;
@@ -118,16 +145,18 @@ module kt_stamp_merge
     // A lower channel goes first on equal times.
     for (int a = 0; a < CHANNELS; a++) begin
       for (int b = 0; b < CHANNELS; b++) begin
-        logic [WINDOW_W-1:0] difference;
+        logic earlier;
+        logic same;
 
-        difference = head[a].record.time_stamp[WINDOW_W-1:0]
-            - head[b].record.time_stamp[WINDOW_W-1:0];
+        earlier = time_before(head[a].record.time_stamp[WINDOW_W-1:0],
+                              head[b].record.time_stamp[WINDOW_W-1:0]);
+        same = head[a].record.time_stamp[WINDOW_W-1:0] == head[b].record.time_stamp[WINDOW_W-1:0];
         if (a == b) begin
           sorts_first[a][b] = 1'b1;
         end else if (a < b) begin
-          sorts_first[a][b] = difference[WINDOW_W-1] || difference == '0;
+          sorts_first[a][b] = earlier || same;
         end else begin
-          sorts_first[a][b] = difference[WINDOW_W-1];
+          sorts_first[a][b] = earlier;
         end
       end
     end
@@ -223,6 +252,22 @@ module kt_stamp_merge
     end
   end
 
+  // the chunked order of valid heads against a plain subtraction
+  logic [CHANNELS-1:0][CHANNELS-1:0] order_wrong;
+
+  always_comb begin
+    for (int a = 0; a < CHANNELS; a++) begin
+      for (int b = 0; b < CHANNELS; b++) begin
+        logic [WINDOW_W-1:0] difference;
+
+        difference = head[a].record.time_stamp[WINDOW_W-1:0]
+            - head[b].record.time_stamp[WINDOW_W-1:0];
+        order_wrong[a][b] = head_valid[a] && head_valid[b] && sorts_first[a][b] !=
+            (a == b || difference[WINDOW_W-1] || (a < b && difference == '0));
+      end
+    end
+  end
+
   assign step     = stream_rec_o.time_stamp - last_time_q;
   assign in_order = !step[TS_W-1] && (step != '0 || stream_rec_o.channel >= last_channel_q);
 
@@ -245,6 +290,8 @@ module kt_stamp_merge
 
   // A marker leaves right after its switch record.
   `KT_ASSERT(marker_follows, |to_marker |=> (|select && chosen.kind == SREC_MARKER))
+
+  `KT_ASSERT(order_exact, order_wrong == '0)
 
   // at most one head qualifies
   `KT_ASSERT(one_selected, $onehot0(select))

@@ -164,6 +164,8 @@ module kt_timebase_ch
   logic                            tag_valid_q;
   kt_tag_t                         tag_q;
   kt_tag_t                         tag_d;
+  logic           [GATE_IDX_W-1:0] gate_loaded;
+  logic           [GATE_IDX_W-1:0] gate_kept;
 
   // commit and switch decisions for the next cycle
   assign want = wait_q || commit_i;
@@ -326,6 +328,12 @@ module kt_timebase_ch
     end
   end
 
+  // A follower's gate index comes from its partner's schedule in the same cycle. Both choices
+  // are made before the switch decision, which comes late from the partner, and it only picks
+  // between them at the end.
+  assign gate_loaded = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
+  assign gate_kept   = follow ? sched_gate_i[partner_q] : gate_idx_d;
+
   // tag of the next push
   always_comb begin
     tag_d = '0;
@@ -346,7 +354,7 @@ module kt_timebase_ch
     end else begin
       tag_d.kind         = TAG_MEAS;
       tag_d.epoch        = epoch_d;
-      tag_d.gate         = follow_d ? sched_gate_i[partner_d] : gate_idx_d;
+      tag_d.gate         = load_now ? gate_loaded : gate_kept;
       tag_d.boundary     = defer_boundary_q || tick_boundary;
       tag_d.epoch_switch = defer_switch_q || switch_tick || join_now;
       tag_d.fall_edge    = edge_fall_d;
@@ -525,6 +533,9 @@ module kt_timebase_ch
   // arming
   `KT_ASSERT(arm_not_outstanding, arm_q |-> !outstanding_q)
   `KT_ASSERT(arm_spacing, arm_q |=> !arm_q [* REARM_MIN - 1])
+  `KT_ASSERT(
+      gate_pick,
+      tag_d.kind != TAG_MEAS || trig_go || tag_d.gate == (follow_d ? sched_gate_i[partner_d] : gate_idx_d))
   `KT_ASSERT(arm_has_tag, arm_q |-> tag_valid_q && tag_q.kind != TAG_SWITCH)
   `KT_ASSERT(tag_has_arm, tag_valid_q && tag_q.kind != TAG_SWITCH |-> arm_q)
   `KT_ASSERT(cal_tag, arm_q |-> cal_q == (tag_q.kind == TAG_CAL))
