@@ -37,10 +37,15 @@ module kt_dma_ring
   localparam int unsigned OUTSTANDING = 4;
   localparam int unsigned BOUNDARY = 128;
   localparam int unsigned BOUNDARY_W = $clog2(BOUNDARY);
+  localparam int unsigned HALF_W = OFFSET_W / 2;
   localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
   localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
   localparam logic [4:0] SIZE_RESET = 5'd12;
+
+  if (HALF_W > SIZE_MIN) begin : g_half_check
+    $error("kt_dma_ring: the lower half of the offset must lie inside the smallest ring");
+  end
 
   logic [ AXI_ADDR_W-1:0]      base_q;
   logic [            4:0]      size_q;
@@ -60,13 +65,12 @@ module kt_dma_ring
   logic [   OFFSET_W-1:0]      mask;
   logic [   OFFSET_W-1:0]      free_bytes;
   logic [   OFFSET_W-1:0]      room;
-  logic [   OFFSET_W-1:0]      room_q;
+  logic [            3:0]      room_q;
   logic                        settle_q;
   logic [            3:0]      to_boundary;
   logic [            3:0]      records;
   logic                        change;
   logic                        drained;
-  logic [   OFFSET_W-1:0]      fill;
   logic [   OFFSET_W-1:0]      burst_bytes;
   logic [   OFFSET_W-1:0]      next_block;
   logic [   OFFSET_W-1:0]      issue_next;
@@ -94,10 +98,10 @@ module kt_dma_ring
     logic unclaimed_least;
     logic room_least;
     unclaimed_least = OFFSET_W'(unclaimed_i) < OFFSET_W'(to_boundary);
-    room_least = unclaimed_least ? room_q < OFFSET_W'(unclaimed_i)
-        : room_q < OFFSET_W'(to_boundary);
+    room_least = unclaimed_least ? OFFSET_W'(room_q) < OFFSET_W'(unclaimed_i)
+        : room_q < to_boundary;
     if (room_least) begin
-      records = 4'(room_q);
+      records = room_q;
     end else if (unclaimed_least) begin
       records = 4'(unclaimed_i);
     end else begin
@@ -144,7 +148,8 @@ module kt_dma_ring
       room_q         <= '0;
       settle_q       <= 1'b0;
     end else begin
-      room_q   <= room;
+      // A burst never takes more than BURST_RECORDS, so the room is kept only up to that.
+      room_q   <= room > OFFSET_W'(BURST_RECORDS) ? 4'(BURST_RECORDS) : 4'(room);
       settle_q <= 1'b0;
 
       moved_q  <= 1'b0;
@@ -185,9 +190,35 @@ module kt_dma_ring
     end
   end
 
-  // watermark on the head just moved
-  assign fill        = (head_q - OFFSET_W'(tail_i)) & mask;
-  assign watermark_o = moved_q && 32'(fill) >= watermark_i;
+  // Watermark on the head just moved, from the fill in two halves. The upper half is subtracted
+  // and compared with and without the borrow of the lower one, so no carry runs through the whole
+  // subtraction and then through the whole compare. The mask never clears the lower half.
+  always_comb begin
+    logic [HALF_W-1:0] tail_low;
+    logic [HALF_W-1:0] tail_high;
+    logic [HALF_W-1:0] mask_high;
+    logic [HALF_W-1:0] mark_low;
+    logic [HALF_W-1:0] mark_high;
+    logic [  HALF_W:0] fill_low;
+    logic [HALF_W-1:0] high_plain;
+    logic [HALF_W-1:0] high_borrowed;
+    logic              low_reaches;
+    logic              reaches_plain;
+    logic              reaches_borrowed;
+    tail_low = tail_i[HALF_W-1:0];
+    tail_high = tail_i[OFFSET_W-1:HALF_W];
+    mask_high = mask[OFFSET_W-1:HALF_W];
+    mark_low = watermark_i[HALF_W-1:0];
+    mark_high = watermark_i[OFFSET_W-1:HALF_W];
+    fill_low = {1'b0, head_q[HALF_W-1:0]} - {1'b0, tail_low};
+    high_plain = (head_q[OFFSET_W-1:HALF_W] - tail_high) & mask_high;
+    high_borrowed = (head_q[OFFSET_W-1:HALF_W] + ~tail_high) & mask_high;
+    low_reaches = fill_low[HALF_W-1:0] >= mark_low;
+    reaches_plain = high_plain > mark_high || (high_plain == mark_high && low_reaches);
+    reaches_borrowed = high_borrowed > mark_high || (high_borrowed == mark_high && low_reaches);
+    watermark_o      = moved_q && watermark_i[31:OFFSET_W] == '0
+        && (fill_low[HALF_W] ? reaches_borrowed : reaches_plain);
+  end
 
   logic unused_tail;
 
@@ -197,6 +228,29 @@ module kt_dma_ring
   assign head_o      = 32'(head_q);
   assign old_head_o  = 32'(old_head_q);
   assign error_o     = error_q;
+
+`ifndef SYNTHESIS
+  // the burst size as the plain minimum of the uncapped counts
+  logic [OFFSET_W-1:0] room_full_q;
+  logic [OFFSET_W-1:0] least_ref;
+  logic [OFFSET_W-1:0] fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_full_q <= '0;
+    end else begin
+      room_full_q <= room;
+    end
+  end
+
+  assign fill = (head_q - OFFSET_W'(tail_i)) & mask;
+
+  always_comb begin
+    least_ref = OFFSET_W'(to_boundary);
+    if (OFFSET_W'(unclaimed_i) < least_ref) least_ref = OFFSET_W'(unclaimed_i);
+    if (room_full_q < least_ref) least_ref = room_full_q;
+  end
+`endif
 
   `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
 
@@ -210,9 +264,8 @@ module kt_dma_ring
   `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))
 
   `KT_ASSERT(request_has_records, request_o |-> records != '0)
-  `KT_ASSERT(
-      records_least,
-      32'(records) <= 32'(to_boundary) && 32'(records) <= 32'(unclaimed_i) && 32'(records) <= 32'(room_q) && (records == to_boundary || OFFSET_W'(records) == OFFSET_W'(unclaimed_i) || OFFSET_W'(records) == room_q))
+  `KT_ASSERT(watermark_exact, watermark_o == (moved_q && 32'(fill) >= watermark_i))
+  `KT_ASSERT(records_least, OFFSET_W'(records) == least_ref)
   `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
 
   // a burst never runs past the ring's end or a 128-byte boundary
