@@ -469,8 +469,7 @@ Shadow (active)  Name          Reset        Meaning
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
-Live ring and calibration registers (the ring registers read 0 until kt_dma
-is built):
+Live ring and calibration registers:
 
 ======  ===============  ======  =====  ====================================================
 Offset  Name             Access  Reset  Meaning
@@ -539,12 +538,12 @@ Bit    Name              Set when
 11:8   NO_SIGNAL[c]      channel c's arm timed out (an empty response not caused by a stop)
 12     CAL_DONE          a calibration run swapped in a new table
 13     CAL_FAIL          a calibration run failed its checks or timed out
-16     STREAM_WM         the stream ring's fill reached its watermark (*not built yet*)
-17     RESULT_WM         the result ring's fill reached its watermark (*not built yet*)
-18     STREAM_OVF        a stream record was dropped (*not built yet*)
-19     RESULT_OVF        a result record was dropped (*not built yet*)
-20     DMA_ERR           a write response was not OKAY (*not built yet*)
-27:24  STATS[c]          channel c's statistics window is written (*not built yet*)
+16     STREAM_WM         the stream ring's fill reached its watermark
+17     RESULT_WM         the result ring's fill reached its watermark
+18     STREAM_OVF        a stream record was dropped
+19     RESULT_OVF        a result record was dropped
+20     DMA_ERR           a write response was not OKAY
+27:24  STATS[c]          channel c's statistics window is written
 =====  ================  ====================================================================
 
 STATUS bits are sticky and cleared by writing 1. When hardware sets a bit in
@@ -670,8 +669,8 @@ Measurement sequencing
 
 Every tick captures in every mode. Each channel's sequencer keeps the
 settings and epoch loaded at its last switch, and follows its records in
-order. The gate rules below are the same in every mode but raw streaming.
-Records of triggered arms (below) take no part in them, except that their
+order. The gate rules below are the same in every mode. Records of triggered
+arms (below) take no part in them, except that their
 empty records are no-signal events like any other.
 
 * A stamp opens a gate when none is open. A boundary stamp closes the open
@@ -763,17 +762,23 @@ previous sample in the next cycle.
 Ratio A/B (mode 2)
 ------------------
 
-A's gate rules give A's gates, and the same rules applied to B's records
-give B's gates; each closed gate has an epoch, a gate index, dn, dt, stamps
-and flags. A's sequencer keeps the two most recent closed B gates that no A
-gate has used. When A's gate closes, its job waits for the B gate of the same
-epoch and gate index, then carries B's dn and dt as ``kt_ratio_ops_t``, the
-flags of both gates ORed, and A's samples. B gates that closed before it with
-another epoch or a lower gate index are dropped. The waiting job leaves
-without B, flagged no-signal and no-data with B's operands zero, when the
-next closed B gate has a higher gate index or another epoch, or when A closes
-its next gate first. A ratio job has kind RECIP when both gates hold two or
-more stamps, and kind PASS flagged no-data otherwise.
+B's own sequencer closes B's gates by the gate rules, whatever B's mode, and
+offers each closed gate (epoch, gate index, dn, dt, stamps and flags) to A's
+sequencer. A switch of B that closes no gate is offered as well, as a gate of
+B's new epoch that comes before every gate of that epoch. A's sequencer keeps
+the two most recent B gates that no A gate has used, dropping the oldest when
+a third arrives. When A's gate closes, its job waits for the B gate of the
+same epoch and gate index, and then carries B's dn and dt as
+``kt_ratio_ops_t``, the flags of both gates ORed, and A's samples. Epochs and
+gate indices are compared by the sign of their wrapped difference. While A's
+job waits, B gates of an older epoch, or of the same epoch and a lower gate
+index, are dropped. The waiting job leaves without B, flagged no-signal and
+no-data with B's operands zero, when the next B gate has a newer epoch or a
+higher gate index, or when A closes its next gate (in any mode) first. A
+switch of B that closed no gate is dropped once it has sent a job away. A
+ratio job has kind RECIP when both gates hold two or more stamps, and kind
+PASS flagged no-data otherwise. A PASS job carries delta_count and
+delta_time zero.
 
 For example, when B's input stops, B's boundary arm times out and B's gate
 closes flagged no-signal. The ratio result of that gate is flagged no-signal
@@ -784,29 +789,37 @@ Time interval A to B (mode 3)
 -----------------------------
 
 A and B are both armed on A's tick. Each stamp of A from a tick arm starts a
-measurement, and a new one replaces a measurement that is still waiting.
-Each B stamp is then taken as follows, where H is A's HOLDOFF setting:
+measurement, and a new one replaces a measurement that is still waiting. Any
+other record of A (empty or token) ends the waiting measurement, and so does
+a switch out of time interval. B is the channel named by A's active partner
+setting. Each B stamp is then taken as follows, where H is the HOLDOFF
+setting loaded with A's stamp:
 
-* If a measurement waits and ts_B - ts_A >= H * 2^16 (sign of the wrapped
-  difference), B pairs with A and the interval is ts_B - ts_A.
-* Otherwise B is early: kt_seq re-arms B through ``trig_valid[B]`` with
-  B's tag, and the next B capture is compared in turn. A B stamp that
-  arrives before A's stamp of the same tick is early as well.
+* If B's epoch is A's and a measurement waits with ts_B - ts_A >= H * 2^16
+  (sign of the wrapped difference), B pairs with A and the interval is
+  ts_B - ts_A.
+* Otherwise, if B's epoch is A's, B is early: kt_seq re-arms B through
+  ``trig_valid[B]`` with B's tag, and the next B capture is compared in
+  turn. A B stamp that arrives before A's stamp of the same tick is early as
+  well, and so is a B stamp of a newer epoch than A's while A's active mode
+  is time interval (B switched first).
+* A B stamp of an older epoch than A's is ignored.
 * A pairing B stamp from a triggered arm whose event count is more than one
-  above that of the B capture that triggered it shows skipped B edges. The
+  above that of the B stamp before it shows skipped B edges. The
   measurement is ambiguous: it is counted and left out.
-* An empty record of B, and any record of A that closes the gate without a
-  stamp, drops the waiting measurement without counting it.
+* An empty record of B of A's epoch drops the waiting measurement without
+  counting it.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
 paired or been replaced by then. Used intervals go to kt_lsq as samples with
 x = 0 and t = the interval. The opening stamp of every gate is sent with
 open, so kt_lsq's sample 0 is a zero placeholder and its N is one more than
-the intervals used. Closes follow the regression table above, with add = 0
-at every A record, and a measurement that pairs in the cycle of a boundary
-goes to kt_lsq in the cycle after it, into the new gate. kt_seq keeps the
-count of used intervals (delta_count), the count of ambiguous ones
+the intervals used. Opens and closes follow the regression table above, with
+add = 0 at every A record. An interval reaches kt_lsq five cycles after its
+B record, in one sample with any open or close of A in that cycle, and the
+add comes first, so it joins the gate that was open when it paired. kt_seq
+keeps the count of used intervals (delta_count), the count of ambiguous ones
 (samples), and the minimum and maximum interval (delta_time and open_ts) in
 ``lsq_meta``. A gate that used no interval is flagged no-data and has kind
 PASS, and a gate that left one or more out is flagged ambiguous.
@@ -814,8 +827,9 @@ PASS, and a gate that left one or more out is flagged ambiguous.
 Pulse width and duty (mode 4)
 -----------------------------
 
-Let E be the channel's configured edge and E' the other one. Each stamp of a
-tick arm starts a measurement r1 and triggers an arm of E'. The first TRIG
+This mode is *not built yet*. Let E be the channel's configured edge and E'
+the other one. Each stamp of a tick arm starts a measurement r1 and triggers
+an arm of E'. The first TRIG
 stamp of E' after it (f) triggers an arm of E, and the first TRIG stamp of E
 after f (r2) completes the measurement. A new tick stamp abandons a
 measurement that has not completed, an empty record abandons it, and any
@@ -833,9 +847,11 @@ and the measurement adds, in units of T/65536::
     n          += p
 
 so that sum_width / n is the mean width and sum_width / sum_period the mean
-duty, with the skipped periods removed. The sums of ``kt_pulse_ops_t`` are
-88 bits wide and signed (sum_width can go below zero on a jittered input),
-and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
+duty, with the skipped periods removed. At the largest gate a measurement
+spans fewer than 2^32 periods and the gate lasts less than 2^53 units, so
+every sum stays below 2^85. The sums of ``kt_pulse_ops_t`` are therefore 88
+bits wide, sum_width in two's complement because it can go below zero on a
+jittered input, and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
 at the tick stamps as in reciprocal mode, and a gate with n = 0 is flagged
 no-data with kind PASS.
 
@@ -851,8 +867,9 @@ is a boundary. Gate-by-partner totalize is *not built yet*.
 Raw streaming (mode 6)
 ----------------------
 
-No gate is kept and no job is made. Every switch gives a release, and an
-empty record not caused by a stop still sets NO_SIGNAL[c].
+Gates are kept by the gate rules, so that a ratio partner can use them, but
+no job and no sample is made. Every switch gives a release, and an empty
+record not caused by a stop still sets NO_SIGNAL[c].
 
 Result flags
 ------------
@@ -1002,8 +1019,10 @@ Statistics results
 A statistics job (kind 3) carries kt_stats_ops_t: the number of gates k in
 the block, Sv = the sum of v (signed, two's complement in 80 bits), Svv = the
 sum of v^2, Sdd = the sum of (v_i+1 - v_i)^2 over the k - 1 adjacent pairs,
-and the minimum and maximum v (signed 64-bit). kt_stats sends no job for
-k < 2. The record has the same 16 words as a gate result:
+and the minimum and maximum v (signed 64-bit). A block of fewer than two
+gates comes flagged no-data with zero operands, and its record carries zero
+values, minimum and maximum. The record has the same 16 words as a gate
+result:
 
 =====  ================  ======================================================================
 Word   Field             Meaning
@@ -1011,7 +1030,7 @@ Word   Field             Meaning
 0      header            type 2, channel, mode and flags from the job
 1      epoch             from the job
 2      gate              from the job
-3      samples           k
+3      samples           from the job (k, the gates in the block)
 4, 5   value0            mean, Sv / k, binary64 with its sign
 6, 7   value1            standard deviation, sqrt((k Svv - Sv^2) / (k (k - 1))), binary64
 8, 9   deviation         Allan deviation, sqrt(Sdd / (2 (k - 1))), binary64 bits
@@ -1045,10 +1064,10 @@ open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
 A boundary stamp carries all three, so it is the last sample of one gate and
 the first of the next, and gates follow one another without dead time. A stop
 or a no-signal event closes without an add, and an edge change closes and
-opens without one. A sample with no action is ignored, and an add or a close
-before the channel's first open is an upstream error that an assertion
-catches. Time interval mode uses the same unit with x = 0 and t the measured
-interval, so its job carries N, St and Stt.
+opens without one. Every sample must carry at least one action, and a channel
+can add or close only after an open. Assertions check both. Time interval
+mode uses the same unit with x = 0 and t the measured interval, so its job
+carries N, St and Stt.
 
 At the largest gate (1,000 s at 400 MHz events, 2^30 samples, so at most
 2^30 + 1 stamps), x is below 4 * 10^11 < 2^39 and t below
@@ -1057,8 +1076,8 @@ Sx: 39 + 30 = 69, St: 53 + 30 = 83, Sxx: 78 + 30 = 108, Sxt: 92 + 30 = 122
 and Stt: 106 + 30 = 136 bits, and these are the widths of the accumulators.
 
 The job is a ``kt_fin_job_t`` whose meta is the closing sample's
-``lsq_meta`` with kind JOB_LSQ, and whose operands hold ``kt_lsq_sums_t`` in
-the low bits:
+``lsq_meta`` as kt_seq gave it (kind LSQ, or PASS for a no-data gate, and its
+reserved mark), and whose operands hold ``kt_lsq_sums_t`` in the low bits:
 
 ==========  ========  =====
 Field       Bits      Width
@@ -1080,16 +1099,21 @@ registered carry while the multipliers already work on the next sample. A
 sample with an add occupies the multipliers for 18 cycles, so the unit takes
 5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
 
-The queue cannot overflow while each channel sends at most 3 + floor(W / 96)
-samples in any window of W cycles, which is one sample per 96 cycles with
-bursts of three. The arbiter serves a waiting channel at least once every 72
-cycles, so at most three samples wait, and an assertion guards the queue.
+The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
+samples in any window of W cycles. That covers one stamp per 96 cycles with
+late arms and a stop token, and in time interval mode the boundary samples
+on top of one interval per tick. The arbiter serves a waiting channel at
+least once every 72 cycles, so at most four samples wait, and an assertion
+guards the queue.
 
 A job leaves 27 cycles after the valid of its closing sample when the unit
 is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
 above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
-waiting, then 27 cycles). Jobs of one channel leave in the order of their
+waiting, then 27 cycles). The unit testbench checks all three figures
+(``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
+Note that a reservation carried by a closing sample therefore comes back 27
+to 315 cycles after that sample, when its job enters kt_fin.
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1176,10 +1200,10 @@ change only in the results, so a block that a switch of a running channel
 interrupts closes when the first result of the new epoch arrives. A stop or
 an edge change closes it with the old epoch's last gate, which is flagged.
 
-Every closed block leaves as one job of kind JOB_STATS. A block of fewer than
-two gates is flagged no-data and its operands are zero, so kt_fin does no
-arithmetic on it but still writes the statistics result. The job's meta holds
-the block's own fields:
+Every closed block of two or more gates leaves as one job of kind JOB_STATS.
+A block closed with fewer than two gates has nothing to report, so kt_stats
+drops it and sends no job, and no statistics result is written for it. The
+job's meta holds the block's own fields:
 
 =============  ==================================================================
 Meta field     Value
@@ -1187,8 +1211,8 @@ Meta field     Value
 channel, mode  those of the block's gates
 epoch          the block's epoch
 gate           gate index of the block's first gate
-flags          partial when closed early, no-data below two gates, and uncal, clamp
-               and saturated when any gate of the block carried them
+flags          partial when closed early, and uncal, clamp and saturated when any gate
+               of the block carried them
 samples        k, the number of gates in the block
 open_ts        open_ts of the block's first gate
 block          the block length setting of its gates
@@ -1218,10 +1242,11 @@ enters a block takes 27, because v^2 and the square of the step are formed
 from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
 job of a block closed early leaves 3 cycles after the valid of the result
 that closes it, and that of a full block 28 cycles after its last gate's
-result, when the queue is empty. kt_fin delivers at most one result per
-cycle, and flagged results are taken at that rate. Clean gates come from
-kt_fin's arithmetic, which sustains far less than one gate job per 27
-cycles, so the queue drains between bursts, and an assertion guards it.
+result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
+kt_fin delivers at most one result per cycle, and flagged results are taken
+at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
+less than one gate job per 27 cycles, so the queue drains between bursts,
+and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel
 (``stats_release[c]``) in the cycle after that channel's marker, and sends
@@ -1605,8 +1630,8 @@ Commit accepted in the reset window                its arms wait until the windo
 Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
                                                    kt_fin, each channel's jobs in order
 Records of A and B of a pair in one cycle          A's record is taken first
-Boundary stamp of A and a pairing B stamp in one   the interval goes to the new gate and to
-cycle (time interval)                              kt_lsq one cycle after the close
+Boundary stamp of A and a pairing B stamp in one   the interval belongs to the new gate
+cycle (time interval)
 TAIL write and HEAD advance in one cycle           the room seen in that cycle uses the old
                                                    TAIL
 Record arrives as a FIFO entry is read             the entry read does not make room in that
@@ -1623,14 +1648,17 @@ Latencies
 These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
-the marker is emitted. kt_seq hands a gate job to kt_fin 3 to 10 cycles after
+the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that), sends a sample
-to kt_lsq 2 cycles after its record (3 for an interval that pairs at a
-boundary), and drives a triggered arm 2 cycles after the triggering
-record. From the response cycle (or token pop) to the sequencer, every record takes the same number of cycles. A result reaches its
-window at most 1,000 cycles after the record that closed its gate, when
-kt_fin's queue holds no other job. kt_fin's part of that is the job time in
-the table of the arithmetic budget, from the job's arrival to its result.
+to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
+record), and drives a triggered arm 4 cycles after the triggering record.
+kt_seq needs the stamps of a channel at least three cycles apart, which the
+re-arm time of the macros gives. From the response cycle (or token pop) to
+the sequencer, every record takes the same number of cycles. A result
+reaches its window at most 1,000 cycles after the record that closed its
+gate, when kt_fin's queue holds no other job. kt_fin's part of that is the
+job time in the table of the arithmetic budget, from the job's arrival to its
+result.
 
 A stream record enters kt_dma's FIFO in the cycle after the merge releases
 it, and a result in the cycle after kt_fin presents it. A ring's HEAD, LOST

@@ -110,7 +110,8 @@ package kt_pkg;
   typedef enum logic [1:0] {
     TAG_MEAS   = 2'd0,
     TAG_CAL    = 2'd1,
-    TAG_SWITCH = 2'd2
+    TAG_SWITCH = 2'd2,
+    TAG_TRIG   = 2'd3
   } kt_tag_kind_e;
 
   typedef struct packed {
@@ -242,7 +243,7 @@ package kt_pkg;
   } kt_lsq_sums_t;
 
   // operands of the other job kinds, in the low bits of kt_fin_job_t.operands
-  localparam int unsigned PULSE_SUM_W = 80;
+  localparam int unsigned PULSE_SUM_W = 88;
   localparam int unsigned STATS_SV_W = 80;
   localparam int unsigned STATS_SVV_W = 144;
   localparam int unsigned STATS_SDD_W = 146;
@@ -252,10 +253,11 @@ package kt_pkg;
     logic [TS_W-1:0]    delta_time_b;
   } kt_ratio_ops_t;
 
+  // sum_width is signed; n counts input periods, up to 4 * 10^11 in a 1,000 s gate
   typedef struct packed {
     logic [PULSE_SUM_W-1:0] sum_period;
     logic [PULSE_SUM_W-1:0] sum_width;
-    logic [LSQ_N_W-1:0]     n;
+    logic [COUNT_W-1:0]     n;
   } kt_pulse_ops_t;
 
   typedef struct packed {
@@ -273,6 +275,18 @@ package kt_pkg;
     kt_job_t              meta;
     logic [OPERAND_W-1:0] operands;
   } kt_fin_job_t;
+
+  // A gate as the sequencer closed it, offered to the partner channel's sequencer. none marks a
+  // switch that closed no gate.
+  typedef struct packed {
+    logic                  none;
+    logic                  several;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+    kt_result_flags_t      flags;
+    logic [COUNT_W-1:0]    delta_count;
+    logic [TS_W-1:0]       delta_time;
+  } kt_seq_close_t;
 
   // result record, word 0 in the low bits
   typedef enum logic [3:0] {

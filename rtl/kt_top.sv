@@ -87,7 +87,7 @@ module kt_top
   logic [NUM_CH-1:0]                 marker;
 
   logic                              job_valid;
-  kt_job_t                           job;
+  kt_fin_job_t                       job;
   logic [NUM_CH-1:0]                 seq_release;
   logic [NUM_CH-1:0]                 no_signal;
 
@@ -203,13 +203,6 @@ module kt_top
     .trig_tag_i     (trig_tag)
   );
 
-  // Until the sequencer drives them, no arm is triggered and no regression sample is sent.
-  assign trig_valid = '0;
-  assign lsq_valid  = '0;
-  assign lsq_sample = '0;
-  assign lsq_meta   = '0;
-  assign trig_tag   = '0;
-
   // capture, one per channel
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_capture
     kt_capture #(
@@ -291,6 +284,11 @@ module kt_top
     .active_cfg_i  (active_cfg),
     .job_valid_o   (job_valid),
     .job_o         (job),
+    .lsq_valid_o   (lsq_valid),
+    .lsq_sample_o  (lsq_sample),
+    .lsq_meta_o    (lsq_meta),
+    .trig_valid_o  (trig_valid),
+    .trig_tag_o    (trig_tag),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
   );
@@ -306,16 +304,13 @@ module kt_top
     .job_o        (lsq_job)
   );
 
-  // Stand-in until kt_seq sends kt_fin_job_t: its jobs are widened with zero operands.
-  kt_fin_job_t                       seq_fin_job;
-  assign seq_fin_job = '{meta: job, operands: '0};
 
   // final arithmetic
   kt_fin u_fin (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .job_valid_i       (job_valid),
-    .job_i             (seq_fin_job),
+    .job_i             (job),
     .lsq_job_valid_i   (lsq_job_valid),
     .lsq_job_i         (lsq_job),
     .stats_job_valid_i (stats_job_valid),

@@ -1,5 +1,8 @@
 // Results of the paired and counting modes, exact from the gate's integers
 
+  localparam int MODE_TOTAL = 5;
+  localparam int MODE_RAW = 6;
+
   // One result's fields. value1_known and deviation_known mark the fields that
   // the specification fixes exactly for the mode.
   typedef struct {
@@ -15,7 +18,30 @@
     bit deviation_known;
   } mode_values_t;
 
+  // a channel that may be armed on behalf of a capture: pulse width, and a
+  // channel whose arm source is its partner (B of a time interval, totalize)
+  function automatic bit triggered_arms(ch_regs_t regs);
+    return cfg_mode(regs) == MODE_PULSE || regs[S_CFG][6];
+  endfunction
+
   class kt_ref_modes;
+
+    // Result words the model predicts exactly from one channel's own records.
+    // Ratio needs B's gate and ORs B's flags into the header, and time
+    // interval and pulse width need the triggered captures, so only epoch and
+    // gate (and for the ratio A's own counts and times) are predicted there.
+    // time interval, pulse width and raw streaming give no statistics
+    static function bit has_stats(int mode);
+      return !(mode inside {MODE_TI, MODE_PULSE, MODE_RAW});
+    endfunction
+
+    static function bit [15:0] known_words(int mode);
+      case (mode)
+        MODE_RATIO: return 16'b1111_1100_0000_1110;
+        MODE_TI, MODE_PULSE: return 16'b0000_0000_0000_0110;
+        default: return 16'hFFFF;
+      endcase
+    endfunction
 
     // deviation of num / den from nom / 2^16, in units of 2^-48
     static function bit [63:0] deviation_of(wide_t num, wide_t den, bit [63:0] nom, output bit saturated);
@@ -39,6 +65,8 @@
         return values;
       end
       values.value0 = rational_to_binary64(num, den);
+      values.value1 = num == 0 ? BINARY64_INF : rational_to_binary64(den, num);
+      values.value1_known = 1'b1;
       values.deviation = deviation_of(num, den, nom, values.saturated);
       values.deviation_known = 1'b1;
       return values;
@@ -90,24 +118,180 @@
       return $sqrt(acc / real'(intervals.size() - 1)) * unit;
     endfunction
 
-    // Pulse width and duty. Each width and period has had its whole input
-    // periods removed already; sums are in T/65536.
-    static function mode_values_t pulse_values(wide_t sum_width, wide_t sum_period, int unsigned n,
-                                                  bit [31:0] ftb);
+    // Pulse width and duty from the sums of pulse_terms, in T/65536. The width
+    // sum is given as its magnitude and sign.
+    static function mode_values_t pulse_values(wide_t width_magnitude, bit width_negative, wide_t sum_period,
+                                               longint unsigned n, bit [31:0] ftb);
       mode_values_t values = '{default: '0};
       if (n == 0 || sum_period == 0) return values;
-      values.value0 = rational_to_binary64(sum_width, wide_t'(n) * (wide_t'(ftb) << 16));
-      values.value1 = rational_to_binary64(sum_width, sum_period);
+      values.value0 = rational_to_binary64(width_magnitude, wide_t'(n) * (wide_t'(ftb) << 16));
+      values.value1 = rational_to_binary64(width_magnitude, sum_period);
+      if (width_magnitude != 0) begin
+        values.value0[63] = width_negative;
+        values.value1[63] = width_negative;
+      end
       values.value1_known = 1'b1;
       return values;
     endfunction
 
-    // Whole periods between a rising capture and the falling capture after it,
-    // from the event counts (rising edges). The counter counts the rising edge
-    // of the capture too, so m edges passed after it means m whole periods.
-    static function bit [63:0] pulse_width_of(bit [63:0] ts_rise, bit [47:0] n_rise, bit [63:0] ts_fall,
-                                                 bit [47:0] n_fall, bit [63:0] period);
-      bit [47:0] whole = n_fall - n_rise;
-      return ts_fall - ts_rise - 64'(whole) * period;
+    // One pulse measurement from r1 (configured edge E), f (the other edge) and
+    // r2 (E again), with rising edges counted: p whole periods from r1 to r2,
+    // pw of them before f. Width and period are in T/65536 and the width term
+    // can go below zero on a jittered input.
+    static function void pulse_terms(bit [63:0] ts_r1, bit [47:0] n_r1, bit [63:0] ts_f, bit [47:0] n_f,
+                                     bit [63:0] ts_r2, bit [47:0] n_r2, bit falling,
+                                     output longint signed width, output longint unsigned period,
+                                     output longint unsigned periods);
+      bit [47:0] whole = n_r2 - n_r1;
+      bit [47:0] before_f = n_f - n_r1;
+      longint unsigned pw;
+      periods = 64'(whole);
+      pw = 64'(before_f) - (falling ? 64'd1 : 64'd0);
+      period = ts_r2 - ts_r1;
+      width = longint'(periods * (ts_f - ts_r1) - pw * period);
+    endfunction
+  endclass
+
+  // sums of one gate of a time interval or pulse width replay
+  class kt_ref_gate_sums;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    longint unsigned used;
+    longint unsigned ambiguous;
+    wide_t sum;
+    wide_t sum_squares;
+    bit [63:0] low = '1;
+    bit [63:0] high = '0;
+    wide_t width_up;
+    wide_t width_down;
+
+    function void add_interval(bit [63:0] interval);
+      used++;
+      sum += wide_t'(interval);
+      sum_squares += wide_t'(interval) * wide_t'(interval);
+      if (interval < low) low = interval;
+      if (interval > high) high = interval;
+    endfunction
+
+    function void add_pulse(longint signed width, longint unsigned period, longint unsigned periods);
+      longint unsigned size = width < 0 ? longint'(-width) : longint'(width);
+      used += periods;
+      sum += wide_t'(period);
+      if (width < 0) width_down += wide_t'(size);
+      else width_up += wide_t'(size);
+    endfunction
+
+    // time interval: mean exactly, the sample standard deviation as a real
+    function mode_values_t interval_result(bit [31:0] ftb, output real spread);
+      mode_values_t values = '{default: '0};
+      real n = real'(used);
+      real mean;
+      spread = 0.0;
+      values.delta_count = 48'(used);
+      values.samples = 32'(ambiguous);
+      if (used == 0) return values;
+      values.value0 = rational_to_binary64(sum, wide_t'(used) * (wide_t'(ftb) << 16));
+      values.delta_time = low;
+      values.open_ts = high;
+      if (used > 1) begin
+        mean = real'(sum) / n;
+        spread = $sqrt((real'(sum_squares) - n * mean * mean) / (n - 1.0)) / (real'(ftb) * 65536.0);
+      end
+      return values;
+    endfunction
+
+    function mode_values_t pulse_result(bit [31:0] ftb);
+      bit negative = width_down > width_up;
+      wide_t magnitude = negative ? width_down - width_up : width_up - width_down;
+      return kt_ref_modes::pulse_values(magnitude, negative, sum, used, ftb);
+    endfunction
+  endclass
+
+  // Time interval and pulse width gates replayed from the records of the
+  // channels as the sequencer takes them (by response cycle, A before B).
+  class kt_ref_replay;
+    kt_ref_gate_sums gates[$];
+
+    function kt_ref_gate_sums gate_of(bit [31:0] epoch, bit [31:0] gate);
+      kt_ref_gate_sums sums;
+      foreach (gates[i]) if (gates[i].epoch == epoch && gates[i].gate == gate) return gates[i];
+      sums = new();
+      sums.epoch = epoch;
+      sums.gate = gate;
+      gates.push_back(sums);
+      return sums;
+    endfunction
+
+    function kt_ref_gate_sums find(bit [31:0] epoch, bit [31:0] gate);
+      foreach (gates[i]) if (gates[i].epoch == epoch && gates[i].gate == gate) return gates[i];
+      return null;
+    endfunction
+
+    // A's tick stamps start measurements, and B pairs with the waiting one at or
+    // after the holdoff of the A stamp's epoch. A pairing stamp of a triggered B arm whose count is more
+    // than one above the early B capture that triggered it is ambiguous.
+    function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
+      int ia = 0;
+      int ib = 0;
+      bit waiting = 1'b0;
+      bit early = 1'b0;
+      bit [47:0] early_count = '0;
+      hist_t start;
+      hist_t record;
+      while (ia < a.size() || ib < b.size()) begin
+        if (ib >= b.size() || (ia < a.size() && a[ia].cycle <= b[ib].cycle)) begin
+          record = a[ia++];
+          if (record.kind == REC_KIND_STAMP && !record.trig) begin
+            waiting = 1'b1;
+            start = record;
+          end else if (record.kind != REC_KIND_STAMP) begin
+            waiting = 1'b0;
+          end
+        end else begin
+          record = b[ib++];
+          if (record.kind != REC_KIND_STAMP) begin
+            waiting = 1'b0;
+            early = 1'b0;
+          end else if (waiting && holdoffs.exists(start.epoch)
+                       && longint'(record.ts - start.ts) >= longint'(holdoffs[start.epoch]) * 65536) begin
+            kt_ref_gate_sums sums = gate_of(start.epoch, start.gate);
+            if (record.trig && early && record.count - early_count > 48'd1) sums.ambiguous++;
+            else sums.add_interval(record.ts - start.ts);
+            waiting = 1'b0;
+            early = 1'b0;
+          end else begin
+            early = 1'b1;
+            early_count = record.count;
+          end
+        end
+      end
+    endfunction
+
+    // r1 from a tick stamp of edge E, f the first triggered stamp of the other
+    // edge after it, r2 the first triggered stamp of E after f
+    function void pulse(hist_t records[$], bit falling);
+      int state = 0;
+      hist_t r1;
+      hist_t f;
+      longint signed width;
+      longint unsigned period;
+      longint unsigned periods;
+      foreach (records[i]) begin
+        hist_t record = records[i];
+        if (record.kind != REC_KIND_STAMP) begin
+          state = 0;
+        end else if (!record.trig) begin
+          r1 = record;
+          state = 1;
+        end else if (state == 1 && record.fall != falling) begin
+          f = record;
+          state = 2;
+        end else if (state == 2 && record.fall == falling) begin
+          kt_ref_modes::pulse_terms(r1.ts, r1.count, f.ts, f.count, record.ts, record.count, falling, width,
+                                    period, periods);
+          gate_of(r1.epoch, r1.gate).add_pulse(width, period, periods);
+          state = 0;
+        end
+      end
     endfunction
   endclass

@@ -14,6 +14,100 @@ class kt_mode_check;
   kt_env env;
   int unsigned checked[8];
 
+  // Ratio results against the partner's own gate of the same epoch and index,
+  // exactly, once both have arrived; returns how many could be paired
+  function int unsigned check_ratios(string what);
+    int unsigned paired = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        kt_result_t a = env.results[ch][i].record;
+        kt_ch_settings used = env.settings_of(ch, a.epoch);
+        kt_result_flags_t flags = a.header.flags;
+        if (used == null || used.mode != 3'd2 || flags.no_data) continue;
+        for (int j = 0; j < env.results[used.partner].size(); j++) begin
+          kt_result_t b = env.results[used.partner][j].record;
+          mode_values_t values;
+          if (b.epoch != a.epoch || b.gate != a.gate || b.header.flags.no_data) continue;
+          values = kt_ref_modes::ratio_values(a.delta_count[47:0], a.delta_time, b.delta_count[47:0],
+                                              b.delta_time, used.nominal);
+          env.check(a.value0 == values.value0 && a.value1 == values.value1 && a.deviation == values.deviation,
+                    $sformatf("%s: ratio of channel %0d epoch %0d gate %0d: 0x%016h 0x%016h %0d, expected 0x%016h 0x%016h %0d from B's gate",
+                              what, ch, a.epoch, a.gate, a.value0, a.value1, $signed(a.deviation),
+                              values.value0, values.value1, $signed(values.deviation)));
+          env.check((a.header.flags & b.header.flags) == b.header.flags,
+                    $sformatf("%s: ratio flags 0x%03h do not hold B's 0x%03h", what, a.header.flags,
+                              b.header.flags));
+          paired++;
+          break;
+        end
+      end
+    end
+    return paired;
+  endfunction
+
+  // Time interval and pulse width results against a replay of the sequencing
+  // rules over the records the model saw. The holdoff may change between
+  // epochs, the partner and the edge may not. The standard deviation is a
+  // square root, so it is held to 1e-12.
+  function int unsigned check_replay(int ch, string what);
+    kt_ref_replay replay = new();
+    kt_ch_settings used = env.settings[ch];
+    int unsigned compared = 0;
+    int unsigned holdoffs[bit [31:0]];
+    int unsigned epoch;
+    if (env.epoch_settings[ch].first(epoch) != 0) begin
+      do holdoffs[epoch] = env.epoch_settings[ch][epoch].holdoff;
+      while (env.epoch_settings[ch].next(epoch) != 0);
+    end
+    if (used.mode == 3'd3)
+      replay.interval(env.model.stream.history[ch], env.model.stream.history[used.partner], holdoffs);
+    else
+      replay.pulse(env.model.stream.history[ch], used.fall_edge);
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      kt_result_t record = env.results[ch][i].record;
+      kt_result_flags_t flags = record.header.flags;
+      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      kt_ch_settings epoch_settings = env.settings_of(ch, record.epoch);
+      mode_values_t values;
+      real spread = 0.0;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
+      if (epoch_settings == null || epoch_settings.mode != used.mode) continue;
+      if (flags.partial || flags.no_signal || flags.short_gate || flags.gap) continue;
+      if (sums == null) begin
+        env.check(flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
+        continue;
+      end
+      if (used.mode == 3'd3) begin
+        values = sums.interval_result(env.epoch_ftb[ch][record.epoch], spread);
+        env.check(flags.no_data == (sums.used == 0) && flags.ambiguous == (sums.ambiguous != 0),
+                  $sformatf("%s: no-data %0d ambiguous %0d, replay used %0d left out %0d", where, flags.no_data,
+                            flags.ambiguous, sums.used, sums.ambiguous));
+        if (sums.used != 0) begin
+          env.check(record.value0 == values.value0 && record.delta_count[47:0] == values.delta_count
+                    && record.samples == values.samples && record.delta_time == values.delta_time
+                    && record.open_ts == values.open_ts,
+                    $sformatf("%s: mean 0x%016h n %0d ambiguous %0d min %0d max %0d, replay 0x%016h %0d %0d %0d %0d",
+                              where, record.value0, record.delta_count, record.samples, record.delta_time,
+                              record.open_ts, values.value0, values.delta_count, values.samples,
+                              values.delta_time, values.open_ts));
+          env.check(sums.used == 1 ? record.value1 == 64'h0
+                                   : near($bitstoreal(record.value1), spread, 1.0e-12 * spread + 1.0e-300),
+                    $sformatf("%s: spread %0.15g s, replay %0.15g s", where, $bitstoreal(record.value1), spread));
+        end
+      end else begin
+        values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
+        env.check(flags.no_data == (sums.used == 0), $sformatf("%s: no-data %0d, replay n %0d", where,
+                                                               flags.no_data, sums.used));
+        if (sums.used != 0)
+          env.check(record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == 0,
+                    $sformatf("%s: width 0x%016h duty 0x%016h, replay 0x%016h 0x%016h", where, record.value0,
+                              record.value1, values.value0, values.value1));
+      end
+      compared++;
+    end
+    return compared;
+  endfunction
+
   // the skew between A and B that a time interval test set up
   bit  expected_skew_known;
   real expected_skew_s;
@@ -105,6 +199,12 @@ class kt_mode_check;
                     && value0 <= real'(record.open_ts) / (real'(ftb) * 65536.0) + 1.0e-15,
                     $sformatf("%s: mean %0.6g s outside [min, max]", where, value0));
           env.check(value1 >= 0.0, $sformatf("%s: negative spread %0.6g", where, value1));
+          env.check(record.delta_count != 1 || record.value1 == 64'h0,
+                    $sformatf("%s: one measurement with spread 0x%016h", where, record.value1));
+          env.check(record.deviation == 0, $sformatf("%s: deviation %0d", where, $signed(record.deviation)));
+          env.check(record.delta_count != 1 || record.delta_time == record.open_ts,
+                    $sformatf("%s: one measurement with minimum %0d and maximum %0d", where,
+                              record.delta_time, record.open_ts));
           env.check(real'(record.delta_time) >= real'(used.holdoff) * 65536.0,
                     $sformatf("%s: minimum interval %0d inside the holdoff of %0d cycles", where,
                               record.delta_time, used.holdoff));
@@ -132,12 +232,14 @@ endclass
 virtual class kt_stream_test extends kt_test;
 
   kt_ring_check rings;
+  kt_mode_check mode_check;
   int unsigned  stream_log2 = 16;
   int unsigned  result_log2 = 14;
 
   function new(kt_env env);
     super.new(env);
     rings = env.rings;
+    mode_check = env.mode_check;
   endfunction
 
   // globals of both rings, committed with the global bit alone
@@ -156,6 +258,10 @@ virtual class kt_stream_test extends kt_test;
     rings.configure(0, STREAM_RING_BASE, stream_log2, stream_wm, stream_on);
     rings.configure(1, RESULT_RING_BASE, result_log2, result_wm, result_on);
     env.commit_ok(4'b0000, 1'b1);
+    env.read_expect(REG_DMA_CTRL + GLOBAL_ACTIVE_OFFSET, {30'd0, result_on, stream_on}, 32'hFFFF_FFFF,
+                    "active DMA_CTRL after the global commit");
+    env.read_expect(REG_STREAM_SIZE + GLOBAL_ACTIVE_OFFSET, stream_log2, 32'hFFFF_FFFF,
+                    "active STREAM_SIZE after the global commit");
     rings.start();
   endtask
 
@@ -187,6 +293,16 @@ virtual class kt_stream_test extends kt_test;
     env.memory.stall_chance = 0.0005;
     env.memory.stall_max = 480;
   endfunction
+
+  // until a stream burst is in flight, for at most 20,000 cycles
+  task wait_for_burst(string what);
+    int unsigned waited = 0;
+    while (env.memory.addresses.size() == 0 && env.memory.outstanding[0] == 0 && waited < 20_000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.check(waited < 20_000, $sformatf("%s: a stream burst in flight", what));
+  endtask
 
   function void expect_mode_checked(int mode, string what);
     env.check(env.mode_check.checked[mode] > 0, $sformatf("%s: no result of mode %0d was checked", what, mode));
@@ -332,7 +448,7 @@ class kt_test_ring_change extends kt_stream_test;
     start_channels(4'b1111);
     for (int change = 0; change < 3; change++) begin
       env.wait_cycles(uint64_t'($urandom_range(20_000, 5_000)));
-      while (env.memory.outstanding[0] == 0) env.wait_cycles(1);
+      wait_for_burst($sformatf("ring change %0d", change));
 
       // drain what the old ring holds, then move it
       rings.running = 1'b0;
@@ -342,9 +458,8 @@ class kt_test_ring_change extends kt_stream_test;
       env.write_reg(REG_STREAM_BASE, new_base, err);
       env.write_reg(REG_STREAM_SIZE, 13 + change, err);
       env.memory.add_region(0, new_base, 32'd1 << (13 + change));
+      wait_for_burst($sformatf("ring change %0d, right before the commit", change));
       env.commit_ok(4'b0000, 1'b1);
-      env.check(env.memory.outstanding[0] != 0 || env.memory.addresses.size() != 0,
-                $sformatf("change %0d: bursts were in flight at the commit", change));
 
       // the old ring's last records, up to OLD_HEAD
       env.wait_cycles(6_000);
@@ -468,15 +583,31 @@ class kt_test_reset_burst extends kt_stream_test;
       end
       start_channels(4'b1111);
       env.wait_cycles(uint64_t'($urandom_range(8_000, 2_000)));
-      while (env.memory.addresses.size() == 0 && env.memory.outstanding[0] == 0) env.wait_cycles(1);
+      wait_for_burst($sformatf("reset %0d", round));
 
       rings.running = 1'b0;
       while (rings.busy) env.wait_cycles(1);
       env.memory.ready_after_reset = 1'b1;
       env.collecting = 1'b0;
-      env.reset(5);
-      env.read_reg(REG_STREAM_HEAD, data, err);
-      env.check(!err && data == 0, $sformatf("round %0d: first access after reset reads head 0x%08h", round, data));
+      while (env.servicing || env.host.busy) @(negedge env.sys.clk);
+      fork
+        env.reset(5, 2_500.0);
+        begin
+          // setup phase in the last cycle of reset, so the access completes in the first cycle after it
+          kt_apb_result_t result;
+          wait (env.sys.rst_ni === 1'b0);
+          env.host.next_gap = 0;
+          env.host.early_setup = 1'b1;
+          env.host.read(REG_STREAM_HEAD, result);
+          env.check(!result.aborted && !result.err && result.rdata == 0 && result.cycle == env.cfg.coarse_preset,
+                    $sformatf("round %0d: HEAD read in cycle %0d after reset gave 0x%08h", round, result.cycle,
+                              result.rdata));
+        end
+      join
+      env.read_reg(REG_STREAM_LOST, data, err);
+      env.check(!err && data == 0, $sformatf("round %0d: LOST 0x%08h after reset", round, data));
+      env.read_reg(REG_STREAM_OLD_HEAD, data, err);
+      env.check(!err && data == 0, $sformatf("round %0d: OLD_HEAD 0x%08h after reset", round, data));
       rings.after_reset();
       env.model.stream.clear();
       for (int ch = 0; ch < NUM_CH; ch++) env.settings[ch] = new(ch);
@@ -592,6 +723,7 @@ class kt_test_mode extends kt_stream_test;
   endfunction
 
   task body();
+    env.model.stream.keep_history = 1'b1;
     collect(4'b1111);
     case (scenario)
       "ratio": begin
@@ -600,6 +732,8 @@ class kt_test_mode extends kt_stream_test;
         start_pair(2, 960, 50, 7.3e6 / 2.1e6);
         env.wait_results(0, 10, 200_000, "ratio");
         expect_mode_checked(2, "ratio");
+        env.wait_cycles(2_000);
+        env.check(mode_check.check_ratios("ratio") >= 8, "ratio results paired with B's own gates");
       end
       "ratio_stopped": begin
         signal(0, 5.0e6, 0.0, 5.0);
@@ -623,6 +757,7 @@ class kt_test_mode extends kt_stream_test;
         env.wait_results(0, 6, 200_000, "time interval at 30 ns");
         expect_mode_checked(3, "time interval at 30 ns");
         expect_clean(0, 1, env.results[0].size(), "time interval at 30 ns");
+        env.check(mode_check.check_replay(0, "time interval at 30 ns") >= 4, "time interval results replayed");
       end
       "interval_holdoff": begin
         // B leads A by 200 ns; the holdoff of 20 cycles pushes the pair to B's next edge
@@ -631,6 +766,30 @@ class kt_test_mode extends kt_stream_test;
         start_pair(3, 960, 20, 1.0e6, 20);
         env.wait_results(0, 6, 200_000, "time interval, B before A plus holdoff");
         expect_mode_checked(3, "time interval with holdoff");
+        env.check(mode_check.check_replay(0, "time interval with holdoff") >= 4, "time interval results replayed");
+      end
+      "interval_zero": begin
+        // identical edges on A and B; a B stamp a hair before A's is early
+        skewed(1.0e6, 0.0);
+        env.mode_check.expected_skew_known = 1'b0;
+        start_pair(3, 960, 20, 1.0e6);
+        env.wait_results(0, 6, 200_000, "time interval at 0 ns");
+        env.check(mode_check.check_replay(0, "time interval at 0 ns") >= 4, "time interval results replayed");
+      end
+      "partner_commit": begin
+        // commits that change B's edge and the holdoff while the pair runs
+        skewed(1.0e6, 120_000.0);
+        env.mode_check.expected_skew_known = 1'b0;
+        start_pair(3, 960, 10, 1.0e6);
+        env.wait_results(0, 4, 200_000, "time interval before the commits");
+        for (int round = 0; round < 4; round++) begin
+          env.settings[0].holdoff = 4 * round;
+          env.settings[1].fall_edge = round[0];
+          env.settings[1].holdoff = env.settings[0].holdoff;
+          start_channels(4'b0011, 20_000);
+          env.wait_results(0, env.results[0].size() + 3, 200_000, "time interval after a partner commit");
+        end
+        env.check(mode_check.check_replay(0, "partner commits") >= 10, "time interval results replayed");
       end
       "interval_fast_b": begin
         // B edges every 4 cycles, faster than the re-arm time, so pairs are ambiguous
@@ -640,6 +799,7 @@ class kt_test_mode extends kt_stream_test;
         start_pair(3, 960, 20, 1.0e6, 40);
         env.wait_results(0, 6, 200_000, "time interval with a fast B");
         env.check(count_flag(0, 0, FLAG_AMBIGUOUS) > 0, "a fast B flags results ambiguous");
+        env.check(mode_check.check_replay(0, "time interval with a fast B") >= 4, "time interval results replayed");
       end
       "pulse_shortest": begin
         // 2 MHz at 3 % duty: a 15 ns pulse, under two clock periods
@@ -651,23 +811,42 @@ class kt_test_mode extends kt_stream_test;
         start_channels(4'b0001);
         env.wait_results(0, 8, 200_000, "pulse width at the shortest pulse");
         expect_mode_checked(4, "pulse width");
+        env.check(mode_check.check_replay(0, "pulse width") >= 6, "pulse width results replayed");
         stop_and_drain(4'b0001, "pulse width streaming");
       end
       "pulse_stream_budget": begin
         // S = 288 is the smallest that streams three captures per tick
+        bit accepted;
+        bit [3:0] code;
+        longint unsigned w;
         signal(0, 3.0e6, 0.0, 3.0, 0.0, 0.4);
         env.settings[0] = recip(0, 287, 20, 3.0e6);
         env.settings[0].mode = 3'd4;
         env.settings[0].stream = 1'b1;
-        begin
-          bit accepted;
-          bit [3:0] code;
-          longint unsigned w;
-          env.set_channel(0, env.settings[0]);
-          env.commit(4'b0001, 1'b0, accepted, code, w);
-          env.check(!accepted && code == REFUSE_STREAM,
-                    $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
+        env.set_channel(0, env.settings[0]);
+        env.commit(4'b0001, 1'b0, accepted, code, w);
+        env.check(!accepted && code == REFUSE_STREAM,
+                  $sformatf("pulse width streaming at S = 287: accepted %0d code %0d, expected STREAM", accepted, code));
+        env.read_expect(env.ch_reg(0, CH_CFG + CH_ACTIVE_OFFSET), 32'h0, 32'hFFFF_FFFF,
+                        "a refused commit leaves the active CFG");
+        setup_rings();
+        env.settings[0].sample = 288;
+        start_channels(4'b0001);
+        env.wait_cycles(60_000);
+        env.check(mode_check.check_replay(0, "pulse width streaming at the budget") >= 2,
+                  "pulse width results replayed");
+        stop_and_drain(4'b0001, "pulse width streaming at the budget");
+      end
+      "disabled_commit": begin
+        // a disabled channel may hold any mode; the commit is accepted and nothing runs
+        for (int mode = 1; mode <= 6; mode++) begin
+          env.settings[0] = recip(0, 960, 10, 1.0e6);
+          env.settings[0].enable = 1'b0;
+          env.settings[0].mode = 3'(mode);
+          start_channels(4'b0001);
+          env.wait_cycles(3_000);
         end
+        env.check(env.monitor.arms[0] == 0, $sformatf("%0d arms on a disabled channel", env.monitor.arms[0]));
       end
       "total": begin
         signal(0, 12.5e6, 7.0e-6, 10.0, 1.0e-10);
@@ -723,6 +902,7 @@ class kt_test_mode extends kt_stream_test;
           start_channels(4'b1111, 20_000);
         end
         stop_and_drain(4'b1111, "pairs formed and broken under load");
+        void'(mode_check.check_ratios("pairs under load"));
         expect_mode_checked(2, "pairs under load");
         expect_mode_checked(3, "pairs under load");
       end
@@ -742,6 +922,11 @@ class kt_test_mode extends kt_stream_test;
         refused_room = 1'b0;
         for (int round = 0; round < 200 && !refused_room; round++) begin
           for (int ch = 0; ch < NUM_CH; ch++) begin
+            bit [31:0] pending;
+            bit err;
+            // shadows of a pending channel are locked
+            env.read_reg(REG_PENDING, pending, err);
+            if (err || pending[ch]) continue;
             env.settings[ch].sample = 96 + 96 * ($urandom_range(3, 0));
             env.set_channel(ch, env.settings[ch]);
             env.commit(4'(1 << ch), 1'b0, accepted, code, w);
@@ -785,12 +970,22 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // the STATS window holds the last block with at least two gates
+  // After the channel stopped, the STATS window holds its last closed block of
+  // two or more gates: header, epoch, first gate, k and open_ts, the mean,
+  // minimum and maximum exactly, and the two deviations, which are square
+  // roots, within a relative 1e-9 of the model's.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
     bit err;
     bit [31:0] status;
+    real mean;
+    real spread;
+    real allan;
+    real seen_spread;
+    real seen_allan;
+    stop_channels(4'(1 << ch), 20_000);
+    env.wait_cycles(5_000);
     last = null;
     foreach (env.model.stats[ch].closed[i]) begin
       if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
@@ -802,12 +997,28 @@ class kt_test_stats extends kt_stream_test;
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
-    env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch),
-              $sformatf("%s: STATS window header 0x%08h", what, record.header));
-    env.check(record.epoch == last.epoch && record.gate == last.first_gate
-              && record.header.flags.partial == last.partial,
-              $sformatf("%s: STATS window epoch %0d gate %0d partial %0d, expected %s", what, record.epoch,
-                        record.gate, record.header.flags.partial, last.describe()));
+    env.check(!err && record.header.kind == RESULT_STATS && record.header.channel == 2'(ch)
+              && record.header.mode == env.settings_of(ch, last.epoch).mode
+              && record.header.flags == last.flags(),
+              $sformatf("%s: STATS window header 0x%08h, expected flags 0x%03h", what, record.header, last.flags()));
+    env.check(record.epoch == last.epoch && record.gate == last.first_gate && record.samples == last.gates
+              && record.open_ts == last.open_ts,
+              $sformatf("%s: STATS window epoch %0d gate %0d k %0d open 0x%016h, expected %s open 0x%016h", what,
+                        record.epoch, record.gate, record.samples, record.open_ts, last.describe(), last.open_ts));
+    if (!last.values_known) return;
+    env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
+              $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
+                        kt_ref_stats::mean_bits(last.values)));
+    env.check($signed(record.delta_count) == last.low && $signed(record.delta_time) == last.high,
+              $sformatf("%s: minimum %0d maximum %0d, expected %0d and %0d", what, $signed(record.delta_count),
+                        $signed(record.delta_time), last.low, last.high));
+    kt_ref_stats::finish(last.values, mean, spread, allan);
+    seen_spread = $bitstoreal(record.value1);
+    seen_allan = $bitstoreal(record.deviation);
+    env.check(mode_check.near(seen_spread, spread, 1.0e-9 * spread + 1.0e-300)
+              && mode_check.near(seen_allan, allan, 1.0e-9 * allan + 1.0e-300),
+              $sformatf("%s: standard deviation %0.12g and Allan deviation %0.12g, expected %0.12g and %0.12g",
+                        what, seen_spread, seen_allan, spread, allan));
   endtask
 
   function int unsigned blocks(int ch, bit partial, bit no_data);
@@ -839,6 +1050,9 @@ class kt_test_stats extends kt_stream_test;
         expect_last_block(0, "epoch change mid-block");
       end
       "no_signal": begin
+        // ticks that merge while the arm waits for its timeout can cross two
+        // boundaries, so the gate after the gap may skip an index
+        env.continuity_strict = 1'b0;
         value = recip(1, 96, 10, 5.1e6, 3_000);
         value.block = 16;
         env.settings[1] = value;
@@ -869,15 +1083,17 @@ class kt_test_stats extends kt_stream_test;
         expect_last_block(3, "large block");
       end
       "one_gate": begin
-        // a block of one gate, cut by a commit, reports no-data and no job
+        // Two full blocks of four, then a commit whose switch closes gate 8,
+        // the first of the third block, which the new epoch then cuts at one
+        // gate. That block is dropped, so the window keeps the second block.
         value = recip(0, 96, 10, 5.0e6);
-        value.block = 8;
+        value.block = 4;
         env.settings[0] = value;
         start_channels(4'b0001);
-        env.wait_results(0, 9, 200_000, "one gate into the second block");
+        env.wait_results(0, 8, 200_000, "two blocks of four gates");
         start_channels(4'b0001);
-        env.wait_results(0, 20, 200_000, "after the cut");
-        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of fewer than two gates closed as no-data");
+        env.wait_results(0, 14, 200_000, "after the cut");
+        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
         expect_last_block(0, "block of one gate");
       end
       "wrap": begin
@@ -998,6 +1214,26 @@ class kt_test_reconfig extends kt_stream_test;
     end
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
+    void'(mode_check.check_ratios("random commits"));
+
+    // across a switch the new epoch's gate 0 opens on the stamp that closed
+    // the old gate; checked where both epochs count events (modes 0 and 5)
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int i = 1; i < env.results[ch].size(); i++) begin
+        kt_result_t previous = env.results[ch][i-1].record;
+        kt_result_t record = env.results[ch][i].record;
+        kt_ch_settings earlier = env.settings_of(ch, previous.epoch);
+        kt_ch_settings later = env.settings_of(ch, record.epoch);
+        if (record.epoch == previous.epoch || earlier == null || later == null) continue;
+        if (!(earlier.mode inside {3'd0, 3'd5}) || !(later.mode inside {3'd0, 3'd5})) continue;
+        if (earlier.arm_source || later.arm_source) continue;
+        if ((previous.header.flags & 16'h001F) != 0 || (record.header.flags & 16'h001F) != 0) continue;
+        env.check(record.gate == 0 && record.open_ts == previous.open_ts + previous.delta_time,
+                  $sformatf("channel %0d: epoch %0d gate %0d opens at 0x%016h, epoch %0d closed at 0x%016h", ch,
+                            record.epoch, record.gate, record.open_ts, previous.epoch,
+                            previous.open_ts + previous.delta_time));
+      end
+    end
 
     // no gap between gates except where the edge changed
     gaps = 0;
