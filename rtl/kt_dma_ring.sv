@@ -65,7 +65,8 @@ module kt_dma_ring
   logic [   OFFSET_W-1:0]      mask;
   logic [   OFFSET_W-1:0]      free_bytes;
   logic [   OFFSET_W-1:0]      room;
-  logic [            3:0]      room_q;
+  logic [   OFFSET_W-1:0]      room_q;
+  logic [            3:0]      room_capped;
   logic                        settle_q;
   logic [            3:0]      to_boundary;
   logic [            3:0]      records;
@@ -93,15 +94,18 @@ module kt_dma_ring
   assign room        = free_bytes >> RECORD_SHIFT;
   assign to_boundary = 4'((BOUNDARY - 32'(issue_q[BOUNDARY_W-1:0])) >> RECORD_SHIFT);
 
-  // The least of the three counts, from compares that all start at flops
+  // The least of the three counts. A burst never takes more than BURST_RECORDS, so the room is
+  // capped there and every compare is on four bits.
+  assign room_capped = room_q > OFFSET_W'(BURST_RECORDS) ? 4'(BURST_RECORDS) : 4'(room_q);
+
   always_comb begin
     logic unclaimed_least;
     logic room_least;
     unclaimed_least = OFFSET_W'(unclaimed_i) < OFFSET_W'(to_boundary);
-    room_least = unclaimed_least ? OFFSET_W'(room_q) < OFFSET_W'(unclaimed_i)
-        : room_q < to_boundary;
+    room_least = unclaimed_least ? OFFSET_W'(room_capped) < OFFSET_W'(unclaimed_i)
+        : room_capped < to_boundary;
     if (room_least) begin
-      records = room_q;
+      records = room_capped;
     end else if (unclaimed_least) begin
       records = 4'(unclaimed_i);
     end else begin
@@ -148,8 +152,7 @@ module kt_dma_ring
       room_q         <= '0;
       settle_q       <= 1'b0;
     end else begin
-      // A burst never takes more than BURST_RECORDS, so the room is kept only up to that.
-      room_q   <= room > OFFSET_W'(BURST_RECORDS) ? 4'(BURST_RECORDS) : 4'(room);
+      room_q   <= room;
       settle_q <= 1'b0;
 
       moved_q  <= 1'b0;
@@ -231,24 +234,15 @@ module kt_dma_ring
 
 `ifndef SYNTHESIS
   // the burst size as the plain minimum of the uncapped counts
-  logic [OFFSET_W-1:0] room_full_q;
   logic [OFFSET_W-1:0] least_ref;
   logic [OFFSET_W-1:0] fill;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_full_q <= '0;
-    end else begin
-      room_full_q <= room;
-    end
-  end
 
   assign fill = (head_q - OFFSET_W'(tail_i)) & mask;
 
   always_comb begin
     least_ref = OFFSET_W'(to_boundary);
     if (OFFSET_W'(unclaimed_i) < least_ref) least_ref = OFFSET_W'(unclaimed_i);
-    if (room_full_q < least_ref) least_ref = room_full_q;
+    if (room_q < least_ref) least_ref = room_q;
   end
 `endif
 
