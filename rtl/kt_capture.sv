@@ -32,10 +32,10 @@ module kt_capture
   localparam int unsigned CAP_LATENCY = 3;
   localparam int unsigned DISCARD_W = $clog2(FE_LATENCY + 2);
   localparam logic [DISCARD_W-1:0] DISCARD_END = DISCARD_W'(FE_LATENCY + 1);
-  localparam int unsigned ELAPSED_CHUNKS = 3;
-  localparam int unsigned ELAPSED_CHUNK_W = ($clog2(SPACING_CYCLES + 2) + 2) / ELAPSED_CHUNKS;
-  localparam int unsigned ELAPSED_W = ELAPSED_CHUNKS * ELAPSED_CHUNK_W;
+  localparam int unsigned ELAPSED_W = $clog2(SPACING_CYCLES + 2);
+  localparam int unsigned ELAPSED_LOW_W = ELAPSED_W / 2;
   localparam logic [ELAPSED_W-1:0] ELAPSED_LATE = ELAPSED_W'(SPACING_CYCLES + 1);
+  localparam logic [ELAPSED_LOW_W-1:0] ELAPSED_LOW_ALMOST = {{(ELAPSED_LOW_W - 1) {1'b1}}, 1'b0};
   localparam logic [COUNT_W-1:0] COUNT_PRESET = {COUNT_TOP_PRESET, {GRAY_W{1'b0}}};
   localparam logic [COUNT_W-1:0] COUNT_STEP_LIMIT = COUNT_W'(1) << (COUNT_W - 1);
   localparam int unsigned GRAY_CHUNK_W = 8;
@@ -52,6 +52,10 @@ module kt_capture
     $error("kt_capture: the sample cycle subtraction needs whole 16-bit chunks");
   end
 
+  if (ELAPSED_W < 2) begin : g_elapsed_check
+    $error("kt_capture: the spacing counter needs two halves");
+  end
+
   if (GRAY_W % GRAY_CHUNK_W != 0) begin : g_gray_check
     $error("kt_capture: the Gray count must split into whole 8-bit chunks");
   end
@@ -65,61 +69,61 @@ module kt_capture
     logic    spacing;
   } slot_t;
 
-  logic                         head_valid;
-  kt_tag_t                      head;
-  logic                         next_valid;
-  logic                         next_stop;
-  logic                         head_is_arm;
-  logic                         head_is_token;
-  logic                         behind_is_stop;
+  logic                        head_valid;
+  kt_tag_t                     head;
+  logic                        next_valid;
+  logic                        next_stop;
+  logic                        head_is_arm;
+  logic                        head_is_token;
+  logic                        behind_is_stop;
 
-  logic    [     DISCARD_W-1:0] discard_q;
-  logic                         discarding;
-  logic                         accept;
-  logic                         token_pop;
-  logic                         pop;
+  logic    [    DISCARD_W-1:0] discard_q;
+  logic                        discarding;
+  logic                        accept;
+  logic                        token_pop;
+  logic                        pop;
 
-  logic    [     ELAPSED_W-1:0] elapsed_q;
-  logic    [ELAPSED_CHUNKS-1:0] elapsed_step;
-  logic                         elapsed_late_q;
-  logic                         seen_q;
-  logic                         late;
+  logic    [    ELAPSED_W-1:0] elapsed_q;
+  logic                        elapsed_low_full_q;
+  logic                        elapsed_late_q;
+  logic                        seen_q;
+  logic                        late;
 
-  logic                         response_q;
+  logic                        response_q;
 
-  logic    [    CAL_WAIT_W-1:0] cal_wait_q;
-  logic                         cal_waiting_q;
-  logic                         spacing_held_q;
-  logic                         cal_hit;
-  logic                         stamp_spacing;
+  logic    [   CAL_WAIT_W-1:0] cal_wait_q;
+  logic                        cal_waiting_q;
+  logic                        spacing_held_q;
+  logic                        cal_hit;
+  logic                        stamp_spacing;
 
-  slot_t                        slot;
-  logic                         load_valid_q;
-  slot_t                        load_q;
-  logic    [         CHUNK_W:0] sample_low_q;
-  logic    [ COARSE_HIGH_W-1:0] coarse_high_q;
-  logic    [        CHUNKS-1:1] chunk_zero_q;
-  logic    [        GRAY_W-1:0] gray_q;
+  slot_t                       slot;
+  logic                        load_valid_q;
+  slot_t                       load_q;
+  logic    [        CHUNK_W:0] sample_low_q;
+  logic    [COARSE_HIGH_W-1:0] coarse_high_q;
+  logic    [       CHUNKS-1:1] chunk_zero_q;
+  logic    [       GRAY_W-1:0] gray_q;
 
-  logic    [   GRAY_CHUNKS-1:0] gray_parity_q;
-  logic    [        GRAY_W-1:0] binary;
-  logic                         decode_valid_q;
-  slot_t                        decode_q;
-  logic    [      COARSE_W-1:0] sample;
-  logic    [      COARSE_W-1:0] sample_q;
-  logic    [        GRAY_W-1:0] binary_q;
+  logic    [  GRAY_CHUNKS-1:0] gray_parity_q;
+  logic    [       GRAY_W-1:0] binary;
+  logic                        decode_valid_q;
+  slot_t                       decode_q;
+  logic    [     COARSE_W-1:0] sample;
+  logic    [     COARSE_W-1:0] sample_q;
+  logic    [       GRAY_W-1:0] binary_q;
 
-  logic                         count_wrap;
-  logic    [       COUNT_W-1:0] extended;
-  logic                         extend;
-  logic    [       COUNT_W-1:0] count_q;
+  logic                        count_wrap;
+  logic    [      COUNT_W-1:0] extended;
+  logic                        extend;
+  logic    [      COUNT_W-1:0] count_q;
 
-  logic                         tally_valid;
-  logic    [        CODE_W-1:0] code;
-  logic                         is_token;
-  logic                         is_cal;
-  logic                         is_stamp;
-  kt_cap_t                      record;
+  logic                        tally_valid;
+  logic    [       CODE_W-1:0] code;
+  logic                        is_token;
+  logic                        is_cal;
+  logic                        is_stamp;
+  kt_cap_t                     record;
 
   // tag queue
   kt_capture_tag_queue u_tag_queue (
@@ -160,35 +164,27 @@ module kt_capture
   assign token_pop  = head_is_token && !accept;
   assign pop        = accept || token_pop;
 
-  // Response spacing. The counter steps in chunks, each when the chunks below it are all ones,
-  // and a flag marks it as stopped at ELAPSED_LATE, so neither a full carry nor the full compare
-  // sits in front of the counter's enable.
-  always_comb begin
-    logic carry;
-    carry = 1'b1;
-    for (int chunk = 0; chunk < ELAPSED_CHUNKS; chunk++) begin
-      elapsed_step[chunk] = carry;
-      carry               = carry && &elapsed_q[chunk*ELAPSED_CHUNK_W+:ELAPSED_CHUNK_W];
-    end
-  end
-
+  // Response spacing. The counter steps in two halves, and both the carry into the upper half and
+  // the stop at ELAPSED_LATE come from flops set a cycle ahead. Synthesis rebuilds a split
+  // written only as expressions into one 30-bit chain, so the carry must be registered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      elapsed_q      <= '0;
-      elapsed_late_q <= 1'b0;
-      seen_q         <= 1'b0;
+      elapsed_q          <= '0;
+      elapsed_low_full_q <= 1'b0;
+      elapsed_late_q     <= 1'b0;
+      seen_q             <= 1'b0;
     end else if (accept && !fe_empty_i) begin
-      elapsed_q      <= ELAPSED_W'(1);
-      elapsed_late_q <= ELAPSED_LATE == ELAPSED_W'(1);
-      seen_q         <= 1'b1;
+      elapsed_q          <= ELAPSED_W'(1);
+      elapsed_low_full_q <= ELAPSED_LOW_W == 1;
+      elapsed_late_q     <= ELAPSED_LATE == ELAPSED_W'(1);
+      seen_q             <= 1'b1;
     end else if (!elapsed_late_q) begin
-      for (int chunk = 0; chunk < ELAPSED_CHUNKS; chunk++) begin
-        if (elapsed_step[chunk]) begin
-          elapsed_q[chunk*ELAPSED_CHUNK_W+:ELAPSED_CHUNK_W] <=
-              elapsed_q[chunk*ELAPSED_CHUNK_W+:ELAPSED_CHUNK_W] + 1'b1;
-        end
+      elapsed_q[ELAPSED_LOW_W-1:0] <= elapsed_q[ELAPSED_LOW_W-1:0] + 1'b1;
+      if (elapsed_low_full_q) begin
+        elapsed_q[ELAPSED_W-1:ELAPSED_LOW_W] <= elapsed_q[ELAPSED_W-1:ELAPSED_LOW_W] + 1'b1;
       end
-      elapsed_late_q <= elapsed_q == ELAPSED_LATE - 1'b1;
+      elapsed_low_full_q <= elapsed_q[ELAPSED_LOW_W-1:0] == ELAPSED_LOW_ALMOST;
+      elapsed_late_q     <= elapsed_q == ELAPSED_LATE - 1'b1;
     end
   end
 
@@ -431,6 +427,7 @@ module kt_capture
   // counts never decrease, modulo 2^48
   `KT_ASSERT(count_forward, extend |-> COUNT_W'(extended - count_q) < COUNT_STEP_LIMIT)
 
+  `KT_ASSERT(elapsed_carry_exact, elapsed_low_full_q == &elapsed_q[ELAPSED_LOW_W-1:0])
   `KT_ASSERT(elapsed_late_exact, elapsed_late_q == (elapsed_q == ELAPSED_LATE))
   `KT_ASSERT(cal_due_exact, cal_due_seen_q |-> slot.on_time == (coarse_i == cal_due_q))
 
