@@ -36,10 +36,16 @@ module kt_dma_ring
   localparam int unsigned SIZE_MAX = 24;
   localparam int unsigned OUTSTANDING = 4;
   localparam int unsigned BOUNDARY = 128;
+  localparam int unsigned BOUNDARY_W = $clog2(BOUNDARY);
+  localparam int unsigned HALF_W = OFFSET_W / 2;
   localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
   localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
   localparam logic [4:0] SIZE_RESET = 5'd12;
+
+  if (HALF_W > SIZE_MIN) begin : g_half_check
+    $error("kt_dma_ring: the lower half of the offset must lie inside the smallest ring");
+  end
 
   logic [ AXI_ADDR_W-1:0]      base_q;
   logic [            4:0]      size_q;
@@ -60,13 +66,15 @@ module kt_dma_ring
   logic [   OFFSET_W-1:0]      free_bytes;
   logic [   OFFSET_W-1:0]      room;
   logic [   OFFSET_W-1:0]      room_q;
+  logic [            3:0]      room_capped;
   logic                        settle_q;
   logic [            3:0]      to_boundary;
   logic [            3:0]      records;
   logic                        change;
   logic                        drained;
-  logic [   OFFSET_W-1:0]      fill;
   logic [   OFFSET_W-1:0]      burst_bytes;
+  logic [   OFFSET_W-1:0]      next_block;
+  logic [   OFFSET_W-1:0]      issue_next;
   logic [   OFFSET_W-1:0]      acked_bytes;
 
   // ring size, clamped to the legal range
@@ -84,26 +92,44 @@ module kt_dma_ring
   // next burst: records not yet claimed, up to the room and the next 128-byte boundary
   assign free_bytes  = (OFFSET_W'(tail_i) - issue_q - OFFSET_W'(1)) & mask;
   assign room        = free_bytes >> RECORD_SHIFT;
-  assign to_boundary = 4'((BOUNDARY - 32'(issue_q[$clog2(BOUNDARY)-1:0])) >> RECORD_SHIFT);
+  assign to_boundary = 4'((BOUNDARY - 32'(issue_q[BOUNDARY_W-1:0])) >> RECORD_SHIFT);
+
+  // The least of the three counts. A burst never takes more than BURST_RECORDS, so the room is
+  // capped there and every compare is on four bits.
+  assign room_capped = room_q > OFFSET_W'(BURST_RECORDS) ? 4'(BURST_RECORDS) : 4'(room_q);
 
   always_comb begin
-    records = to_boundary;
-    if (OFFSET_W'(unclaimed_i) < OFFSET_W'(records)) begin
+    logic unclaimed_least;
+    logic room_least;
+    unclaimed_least = OFFSET_W'(unclaimed_i) < OFFSET_W'(to_boundary);
+    room_least = unclaimed_least ? OFFSET_W'(room_capped) < OFFSET_W'(unclaimed_i)
+        : room_capped < to_boundary;
+    if (room_least) begin
+      records = room_capped;
+    end else if (unclaimed_least) begin
       records = 4'(unclaimed_i);
-    end
-    if (room_q < OFFSET_W'(records)) begin
-      records = 4'(room_q);
+    end else begin
+      records = to_boundary;
     end
   end
 
   assign change = base_i != base_q || size_i != size_q || enable_i != enable_q;
   assign drained = pending_q == '0;
+  // The burst is the least of three counts, and the one to the boundary is never zero, so the
+  // request tests the other two directly and stays off the minimum's compares.
   assign request_o = enable_q && !change && !stopped_q && !settle_q
-      && pending_q < PENDING_W'(OUTSTANDING) && records != '0;
+      && pending_q < PENDING_W'(OUTSTANDING) && unclaimed_i != '0 && room_q != '0;
   assign records_o = records;
   assign address_o = (base_q & ~AXI_ADDR_W'(mask)) | AXI_ADDR_W'(issue_q);
 
   assign burst_bytes = OFFSET_W'(records) << RECORD_SHIFT;
+
+  // A burst never crosses a 128-byte boundary, so it either stays inside the block or ends on
+  // the boundary. The start of the next block does not depend on the burst, which keeps the
+  // 24-bit carry off the path from the burst size.
+  assign next_block = {issue_q[OFFSET_W-1:BOUNDARY_W] + 1'b1, BOUNDARY_W'(0)} & mask;
+  assign issue_next = records == to_boundary ? next_block
+      : {issue_q[OFFSET_W-1:BOUNDARY_W], issue_q[BOUNDARY_W-1:0] + BOUNDARY_W'(burst_bytes)};
   assign acked_bytes = OFFSET_W'(slot_records_q[slot_read_q]) << RECORD_SHIFT;
 
   // settings, pointers and outstanding bursts
@@ -134,7 +160,7 @@ module kt_dma_ring
       flush_q  <= 1'b0;
 
       if (grant_i) begin
-        issue_q                      <= (issue_q + burst_bytes) & mask;
+        issue_q                      <= issue_next;
         slot_records_q[slot_write_q] <= records;
         slot_write_q                 <= slot_write_q + SLOT_W'(1);
       end
@@ -167,9 +193,35 @@ module kt_dma_ring
     end
   end
 
-  // watermark on the head just moved
-  assign fill        = (head_q - OFFSET_W'(tail_i)) & mask;
-  assign watermark_o = moved_q && 32'(fill) >= watermark_i;
+  // Watermark on the head just moved, from the fill in two halves. The upper half is subtracted
+  // and compared with and without the borrow of the lower one, so no carry runs through the whole
+  // subtraction and then through the whole compare. The mask never clears the lower half.
+  always_comb begin
+    logic [HALF_W-1:0] tail_low;
+    logic [HALF_W-1:0] tail_high;
+    logic [HALF_W-1:0] mask_high;
+    logic [HALF_W-1:0] mark_low;
+    logic [HALF_W-1:0] mark_high;
+    logic [  HALF_W:0] fill_low;
+    logic [HALF_W-1:0] high_plain;
+    logic [HALF_W-1:0] high_borrowed;
+    logic              low_reaches;
+    logic              reaches_plain;
+    logic              reaches_borrowed;
+    tail_low = tail_i[HALF_W-1:0];
+    tail_high = tail_i[OFFSET_W-1:HALF_W];
+    mask_high = mask[OFFSET_W-1:HALF_W];
+    mark_low = watermark_i[HALF_W-1:0];
+    mark_high = watermark_i[OFFSET_W-1:HALF_W];
+    fill_low = {1'b0, head_q[HALF_W-1:0]} - {1'b0, tail_low};
+    high_plain = (head_q[OFFSET_W-1:HALF_W] - tail_high) & mask_high;
+    high_borrowed = (head_q[OFFSET_W-1:HALF_W] + ~tail_high) & mask_high;
+    low_reaches = fill_low[HALF_W-1:0] >= mark_low;
+    reaches_plain = high_plain > mark_high || (high_plain == mark_high && low_reaches);
+    reaches_borrowed = high_borrowed > mark_high || (high_borrowed == mark_high && low_reaches);
+    watermark_o      = moved_q && watermark_i[31:OFFSET_W] == '0
+        && (fill_low[HALF_W] ? reaches_borrowed : reaches_plain);
+  end
 
   logic unused_tail;
 
@@ -179,6 +231,20 @@ module kt_dma_ring
   assign head_o      = 32'(head_q);
   assign old_head_o  = 32'(old_head_q);
   assign error_o     = error_q;
+
+`ifndef SYNTHESIS
+  // the burst size as the plain minimum of the uncapped counts
+  logic [OFFSET_W-1:0] least_ref;
+  logic [OFFSET_W-1:0] fill;
+
+  assign fill = (head_q - OFFSET_W'(tail_i)) & mask;
+
+  always_comb begin
+    least_ref = OFFSET_W'(to_boundary);
+    if (OFFSET_W'(unclaimed_i) < least_ref) least_ref = OFFSET_W'(unclaimed_i);
+    if (room_q < least_ref) least_ref = room_q;
+  end
+`endif
 
   `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
 
@@ -191,8 +257,13 @@ module kt_dma_ring
   `KT_ASSERT(outstanding_bound, pending_q <= PENDING_W'(OUTSTANDING))
   `KT_ASSERT(burst_fits, request_o |-> records <= 4'(BURST_RECORDS))
 
+  `KT_ASSERT(request_has_records, request_o |-> records != '0)
+  `KT_ASSERT(watermark_exact, watermark_o == (moved_q && 32'(fill) >= watermark_i))
+  `KT_ASSERT(records_least, OFFSET_W'(records) == least_ref)
+  `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
+
   // a burst never runs past the ring's end or a 128-byte boundary
-  `KT_ASSERT(burst_inside, request_o |-> 32'(issue_q[$clog2(BOUNDARY)
-                           -1:0]) + 32'(burst_bytes) <= BOUNDARY)
+  `KT_ASSERT(burst_inside,
+             request_o |-> 32'(issue_q[BOUNDARY_W-1:0]) + 32'(burst_bytes) <= BOUNDARY)
 
 endmodule
