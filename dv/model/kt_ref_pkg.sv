@@ -98,7 +98,6 @@ package kt_ref_pkg;
   localparam int ERR_ROOM = 9;
 
   // modes
-  localparam int MODE_RECIP = 0;
   localparam int MODE_LSQ = 1;
   localparam int MODE_RATIO = 2;
   localparam int MODE_TI = 3;
@@ -1505,7 +1504,8 @@ package kt_ref_pkg;
 
       for (int ch = 0; ch < NUM_CH; ch++)
         if (mask[ch] && cfg_enable(shadow[ch]) &&
-            (cfg_mode(shadow[ch]) != MODE_RECIP || shadow[ch][S_CFG][6])) return ERR_MODE;
+            (cfg_mode(shadow[ch]) == MODE_PULSE || cfg_mode(shadow[ch]) == 7 ||
+             (cfg_mode(shadow[ch]) == MODE_TOTAL && shadow[ch][S_CFG][6]))) return ERR_MODE;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
@@ -1545,6 +1545,13 @@ package kt_ref_pkg;
           if (mask[ch] && !mask[cfg_partner(copies[k])]) return ERR_PAIRING;
           if (!mask[ch] && mask[cfg_partner(copies[k])]) return ERR_PAIRING;
         end
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        ch_regs_t partner;
+        if (!mask[ch] || !cfg_enable(shadow[ch]) || !shadow[ch][S_CFG][6]) continue;
+        partner = shadow[cfg_partner(shadow[ch])];
+        if (!cfg_enable(partner) || partner[S_CFG][6]) return ERR_PAIRING;
       end
 
       if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin

@@ -611,6 +611,7 @@ class kt_test_commit_rules extends kt_test;
   task body();
     kt_ch_settings bad;
     int unsigned from;
+    bit [2:0] refused_modes[2] = '{3'd4, 3'd7};
 
     // two channels running with 9,600-cycle gates
     signal(0, 2.0e6, 1.0e-6, 5.0);
@@ -641,7 +642,7 @@ class kt_test_commit_rules extends kt_test;
     env.read_expect(env.ch_reg(0, CH_SAMPLE), 32'd96, 32'hFFFF_FFFF, "refused shadow write changed nothing");
     // a code later in the order is hidden behind OVERLAP
     bad = recip(2, 96, 10, 1.0e6);
-    bad.mode = 3'd1;
+    bad.mode = 3'd4;
     env.set_channel(2, bad);
     refuse(4'b0101, 1'b0, REFUSE_OVERLAP, "overlap before mode");
     env.set_channel(2, disabled(recip(2, 96, 10, 1.0e6)));
@@ -649,16 +650,23 @@ class kt_test_commit_rules extends kt_test;
 
     refuse(4'b0000, 1'b0, REFUSE_EMPTY, "empty");
 
-    for (int mode = 1; mode <= 6; mode++) begin
+    foreach (refused_modes[i]) begin
       bad = recip(2, 960, 10, 1.0e6);
-      bad.mode = 3'(mode);
-      refuse_setting(2, bad, 4'b0100, REFUSE_MODE, $sformatf("mode %0d", mode));
+      bad.mode = refused_modes[i];
+      refuse_setting(2, bad, 4'b0100, REFUSE_MODE, $sformatf("mode %0d", refused_modes[i]));
     end
-    // cross-channel arming is not built: the partner as arm source is refused like a mode
+    bad = recip(2, 960, 10, 1.0e6);
+    bad.mode = 3'd5;
+    bad.arm_source = 1'b1;
+    bad.partner = 2'd3;
+    refuse_setting(2, bad, 4'b1100, REFUSE_MODE, "gated totalize armed by the partner");
+
+    // partner arming needs the partner enabled on its own schedule
     bad = recip(2, 960, 10, 1.0e6);
     bad.arm_source = 1'b1;
     bad.partner = 2'd3;
-    refuse_setting(2, bad, 4'b1100, REFUSE_MODE, "arm source partner");
+    refuse_setting(2, bad, 4'b1100, REFUSE_PAIRING, "arm source partner, partner disabled");
+    refuse_setting(2, bad, 4'b0100, REFUSE_PAIRING, "arm source partner, partner not named");
 
     bad = recip(2, 95, 100, 1.0e6);
     refuse_setting(2, bad, 4'b0100, REFUSE_RANGE, "S = 95");
