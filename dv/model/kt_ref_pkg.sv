@@ -315,6 +315,7 @@ package kt_ref_pkg;
 
     // arm and response
     bit armed_ever;
+    bit triggered_arm_cycles[longint unsigned];
     longint unsigned last_arm;
     bit response_seen;
     longint unsigned last_response;
@@ -694,6 +695,7 @@ package kt_ref_pkg;
       timeout_done = 1'b0;
       outstanding = tag;
       tags.push_back(tag);
+      triggered_arm_cycles[cycle] = 1'b1;
       model.triggered_arms_seen++;
     endfunction
 

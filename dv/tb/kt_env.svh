@@ -461,8 +461,11 @@ class kt_env;
       check(record.delta_count == true_count,
             $sformatf("%s: delta_count %0d, true events %0d", where, record.delta_count, true_count));
       stamps = 0;
+      // captures of triggered arms take no part in the channel's own gates
       for (int i = open_index; i <= close_index; i++) begin
-        if (!fe[ch].captures[i].cal) stamps++;
+        if (fe[ch].captures[i].cal) continue;
+        if (model.channels[ch].triggered_arm_cycles.exists(fe[ch].captures[i].arm_cycle)) continue;
+        stamps++;
       end
       check(record.samples == stamps, $sformatf("%s: samples %0d, true captures in the gate %0d", where, record.samples, stamps));
       true_span_ps = fe[ch].captures[close_index].edge_ps - fe[ch].captures[open_index].edge_ps;
