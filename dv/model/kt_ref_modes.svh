@@ -181,21 +181,22 @@
       else width_up += wide_t'(size);
     endfunction
 
-    // time interval: mean exactly, the sample standard deviation as a real
-    function mode_values_t interval_result(bit [31:0] ftb, output real spread);
+    // time interval: mean and sample standard deviation, each rounded once
+    function mode_values_t interval_result(bit [31:0] ftb);
       mode_values_t values = '{default: '0};
-      real n = real'(used);
-      real mean;
-      spread = 0.0;
+      wide_t spread_num;
+      wide_t spread_den;
       values.delta_count = 48'(used);
       values.samples = 32'(ambiguous);
       if (used == 0) return values;
       values.value0 = rational_to_binary64(sum, wide_t'(used) * (wide_t'(ftb) << 16));
       values.delta_time = low;
       values.open_ts = high;
+      values.value1_known = 1'b1;
       if (used > 1) begin
-        mean = real'(sum) / n;
-        spread = $sqrt((real'(sum_squares) - n * mean * mean) / (n - 1.0)) / (real'(ftb) * 65536.0);
+        spread_num = wide_t'(used) * sum_squares - sum * sum;
+        spread_den = (wide_t'(used) * wide_t'(used - 64'd1) * wide_t'(ftb) * wide_t'(ftb)) << 32;
+        values.value1 = sqrt_rational_to_binary64(spread_num, spread_den);
       end
       return values;
     endfunction

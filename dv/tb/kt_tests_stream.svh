@@ -47,8 +47,7 @@ class kt_mode_check;
 
   // Time interval and pulse width results against a replay of the sequencing
   // rules over the records the model saw. The holdoff may change between
-  // epochs, the partner and the edge may not. The standard deviation is a
-  // square root, so it is held to 1e-12.
+  // epochs, the partner and the edge may not.
   function int unsigned check_replay(int ch, string what);
     kt_ref_replay replay = new();
     kt_ch_settings used = env.settings[ch];
@@ -69,7 +68,6 @@ class kt_mode_check;
       kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
       kt_ch_settings epoch_settings = env.settings_of(ch, record.epoch);
       mode_values_t values;
-      real spread = 0.0;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
       if (epoch_settings == null || epoch_settings.mode != used.mode) continue;
       if (flags.partial || flags.no_signal || flags.short_gate || flags.gap) continue;
@@ -78,7 +76,7 @@ class kt_mode_check;
         continue;
       end
       if (used.mode == 3'd3) begin
-        values = sums.interval_result(env.epoch_ftb[ch][record.epoch], spread);
+        values = sums.interval_result(env.epoch_ftb[ch][record.epoch]);
         env.check(flags.no_data == (sums.used == 0) && flags.ambiguous == (sums.ambiguous != 0),
                   $sformatf("%s: no-data %0d ambiguous %0d, replay used %0d left out %0d", where, flags.no_data,
                             flags.ambiguous, sums.used, sums.ambiguous));
@@ -90,9 +88,9 @@ class kt_mode_check;
                               where, record.value0, record.delta_count, record.samples, record.delta_time,
                               record.open_ts, values.value0, values.delta_count, values.samples,
                               values.delta_time, values.open_ts));
-          env.check(sums.used == 1 ? record.value1 == 64'h0
-                                   : near($bitstoreal(record.value1), spread, 1.0e-12 * spread + 1.0e-300),
-                    $sformatf("%s: spread %0.15g s, replay %0.15g s", where, $bitstoreal(record.value1), spread));
+          env.check(record.value1 == values.value1,
+                    $sformatf("%s: spread 0x%016h (%0.15g s), replay 0x%016h (%0.15g s)", where, record.value1,
+                              $bitstoreal(record.value1), values.value1, $bitstoreal(values.value1)));
         end
       end else begin
         values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
