@@ -1302,6 +1302,12 @@ package kt_ref_pkg;
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
       result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
+
+      // A ratio job waits in kt_seq for B's gate of the same index, or at
+      // most until A closes its next gate, so it holds up no other job.
+      if (cfg_mode(regs) == MODE_RATIO)
+        result.written.hi += longint'(regs[S_SAMPLE]) * longint'(regs[S_GATE]) + longint'(regs[S_TIMEOUT])
+                             + RECORD_LATENCY_MAX;
       if (result.index > 0)
         result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
       channels[ch].results.push_back(result);
