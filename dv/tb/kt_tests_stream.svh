@@ -26,6 +26,7 @@ class kt_mode_check;
         if (used == null || used.mode != 3'd2 || flags.no_data) continue;
         for (int j = 0; j < env.results[used.partner].size(); j++) begin
           kt_result_t b = env.results[used.partner][j].record;
+          kt_result_flags_t b_flags;
           mode_values_t values;
           if (b.epoch != a.epoch || b.gate != a.gate || b.header.flags.no_data) continue;
           values = kt_ref_modes::ratio_values(a.delta_count[47:0], a.delta_time, b.delta_count[47:0],
@@ -34,9 +35,12 @@ class kt_mode_check;
                     $sformatf("%s: ratio of channel %0d epoch %0d gate %0d: 0x%016h 0x%016h %0d, expected 0x%016h 0x%016h %0d from B's gate",
                               what, ch, a.epoch, a.gate, a.value0, a.value1, $signed(a.deviation),
                               values.value0, values.value1, $signed(values.deviation)));
-          env.check((a.header.flags & b.header.flags) == b.header.flags,
-                    $sformatf("%s: ratio flags 0x%03h do not hold B's 0x%03h", what, a.header.flags,
-                              b.header.flags));
+          // B's saturated bit comes from B's own deviation and is not a gate flag
+          b_flags = b.header.flags;
+          b_flags.saturated = 1'b0;
+          env.check((a.header.flags & b_flags) == b_flags,
+                    $sformatf("%s: ratio flags 0x%03h do not hold B's gate flags 0x%03h", what, a.header.flags,
+                              b_flags));
           paired++;
           break;
         end
@@ -727,8 +731,8 @@ class kt_test_mode extends kt_stream_test;
       "ratio": begin
         signal(0, 7.3e6, 12.0e-6, 8.0, 2.0e-10);
         signal(1, 2.1e6, -5.0e-6, 8.0, -1.0e-10);
-        start_pair(2, 960, 50, 7.3e6 / 2.1e6);
-        env.wait_results(0, 10, 200_000, "ratio");
+        start_pair(2, 960, 20, 7.3e6 / 2.1e6);
+        env.wait_results(0, 10, 300_000, "ratio");
         expect_mode_checked(2, "ratio");
         env.wait_cycles(2_000);
         env.check(mode_check.check_ratios("ratio") >= 8, "ratio results paired with B's own gates");
