@@ -697,8 +697,19 @@ class kt_test_mode extends kt_stream_test;
   endfunction
 
   function longint unsigned budget();
-    return 500_000;
+    return scenario == "room" ? 800_000 : 500_000;
   endfunction
+
+  // PENDING polled back to back, where wait_not_pending's spacing is too coarse
+  task wait_pending_clear(bit [3:0] mask);
+    bit [31:0] data;
+    bit err;
+    for (int poll = 0; poll < 2_000; poll++) begin
+      env.read_reg(REG_PENDING, data, err);
+      if (!err && (data[3:0] & mask) == 0) return;
+    end
+    env.fail($sformatf("PENDING 0x%0h did not clear", data[3:0]));
+  endtask
 
   // A in the given mode with B as partner; B armed on A's schedule
   task start_pair(int mode, int unsigned sample, int unsigned gate, real nominal_hz, int unsigned holdoff = 0,
@@ -909,36 +920,58 @@ class kt_test_mode extends kt_stream_test;
         expect_mode_checked(3, "pairs under load");
       end
       "room": begin
-        // stops and starts on every channel until a commit finds too few free
-        // entries; each start on a busy queue reserves two more
+        // Four reciprocal channels on one schedule close a gate and a block
+        // each at the same boundary, eight ordinary jobs at once. ch0 is
+        // stopped close to that boundary, which queues its partial gate, and
+        // a commit naming all four then needs 8 free entries with 9 taken.
+        // The boundary's exact cycle is not known to the testbench, so the
+        // stop is swept across it round by round.
         bit accepted;
         bit [3:0] code;
         longint unsigned w;
+        longint unsigned boundary;
         bit refused_room;
+        int unsigned rounds;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           signal(ch, 10.0e6, 0.0, 5.0);
           env.settings[ch] = recip(ch, 96, 10, 10.0e6);
-          env.settings[ch].mode = 3'(ch == 0 ? 5 : 0);
+          env.settings[ch].block = 4;
+          env.set_channel(ch, disabled(env.settings[ch]));
         end
-        start_channels(4'b1111);
         refused_room = 1'b0;
-        for (int round = 0; round < 200 && !refused_room; round++) begin
+        rounds = 0;
+        for (int offset = -40; offset <= 400 && !refused_room; offset += 12) begin
+          bit err;
+          rounds++;
           for (int ch = 0; ch < NUM_CH; ch++) begin
-            bit [31:0] pending;
-            bit err;
-            // shadows of a pending channel are locked
-            env.read_reg(REG_PENDING, pending, err);
-            if (err || pending[ch]) continue;
-            env.settings[ch].sample = 96 + 96 * ($urandom_range(3, 0));
+            env.settings[ch].enable = 1'b1;
             env.set_channel(ch, env.settings[ch]);
-            env.commit(4'(1 << ch), 1'b0, accepted, code, w);
-            if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
-            env.check(accepted || code == REFUSE_ROOM || code == REFUSE_OVERLAP,
-                      $sformatf("commit under load refused with code %0d", code));
           end
+          env.commit(4'b1111, 1'b0, accepted, code, w);
+          env.check(accepted, $sformatf("start of all four channels refused with code %0d", code));
+          env.wait_not_pending(4'b1111, 5_000, "start of all four");
+          boundary = w + 3 + 4 * 960;
+          env.wait_until_cycle(64'(longint'(boundary) + longint'(offset)));
+
+          // stop ch0, then restart it with the others named; only CFG is
+          // written to keep the sequence short against the queue's drain
+          env.settings[0].enable = 1'b0;
+          env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
+          env.commit(4'b0001, 1'b0, accepted, code, w);
+          env.check(accepted, $sformatf("stop of ch0 refused with code %0d", code));
+          wait_pending_clear(4'b0001);
+          env.settings[0].enable = 1'b1;
+          env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
+          env.commit(4'b1111, 1'b0, accepted, code, w);
+          if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
+          env.check(accepted || code == REFUSE_ROOM,
+                    $sformatf("commit of all four near a full boundary refused with code %0d", code));
+          if (accepted) env.wait_not_pending(4'b1111, 5_000, "restart of all four");
+          stop_channels(4'b1111, 20_000);
+          env.wait_cycles(500);
         end
+        env.note($sformatf("ROOM %s after %0d rounds", refused_room ? "reached" : "not reached", rounds));
         env.check(refused_room, "ROOM refused a commit at the top level");
-        env.wait_not_pending(4'b1111, 30_000, "room storm");
       end
       default: env.fail($sformatf("no mode scenario %s", scenario));
     endcase
