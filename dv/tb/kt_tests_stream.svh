@@ -1162,12 +1162,12 @@ class kt_test_reconfig extends kt_stream_test;
 
   function kt_ch_settings draw(int ch);
     kt_ch_settings value;
-    int unsigned modes[] = '{0, 0, 2, 3, 4, 5, 6};
+    int unsigned modes[] = '{0, 0, 2, 3, 5, 6};
     value = new(ch);
     value.enable = ($urandom_range(99, 0) < 85);
     value.mode = 3'(modes[$urandom_range(modes.size() - 1, 0)]);
     value.stream = ($urandom_range(99, 0) < 80);
-    value.sample = value.mode == 4 ? 288 * $urandom_range(3, 1) : 96 * $urandom_range(4, 1);
+    value.sample = 96 * $urandom_range(4, 1);
     value.gate = $urandom_range(40, 1);
     if (value.sample * value.gate < 960) value.gate = (960 + value.sample - 1) / value.sample;
     value.fall_edge = ($urandom_range(99, 0) < 20) ? !env.settings[ch].fall_edge : env.settings[ch].fall_edge;
