@@ -713,8 +713,7 @@ class kt_test_commit_rules extends kt_test;
     bad.holdoff = 60_000_000;
     refuse_setting(2, bad, 4'b0100, REFUSE_SPAN, "S + TIMEOUT + HOLDOFF above 10 s");
 
-    // pairing holds whether or not a channel is enabled; an enabled channel
-    // with the partner as arm source is refused as MODE first
+    // pairing holds whether or not a channel is enabled
     bad = disabled(recip(2, 96, 10, 1.0e6));
     bad.arm_source = 1'b1;
     bad.partner = 2'd3;
