@@ -123,6 +123,27 @@ stats_one_gate           a block of one gate, reported as no-data
 stats_wrap               blocks across the coarse count wrap                             DR-1
 reconfig                 50 random commits under full streaming load: modes, intervals,
                          gates, edges, enables, stream settings and F
+cal_table                2^12 hits on four channels; every later stamp against the
+                         model's table, bit for bit
+cal_swap_race            captures whose lookups fall in the swap's own cycle and in the
+                         cycle after it
+cal_stop                 stops stepped through the eight phases of a slot, some with a   DR-7
+                         calibration arm outstanding
+cal_busy                 four channels at S = 96 complete their runs
+cal_osc_10p5             oscillator at 10.5 T: only first-sample-cycle hits count        R2-1
+cal_timeout              runs that cannot collect their hits before CAL_TIMEOUT
+cal_dead_taps            dead taps fail GAP and keep the old table; a small CAL_MAXBIN
+                         fails WIDE
+cal_background           background runs on four live channels, one result per stamp
+cal_never_idle           500 kHz at 1 us sampling: calibration arms go first on              DR-9
+                         deferred ticks and the run completes
+lsq_four                 regression on four channels at 1 MS/s with offset, drift and
+                         jitter
+lsq_count_wrap           the 32-bit event counter wraps inside a regression gate
+lsq_input_stop           the input stops mid-gate in regression mode
+lsq_full_load            regression on every channel at 10 us gates, a commit at every
+                         boundary, no job lost
+precision_short          four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
 =======================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
@@ -148,6 +169,67 @@ commits. Each passes only on its RESULT line with no errors. In its last run
 lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
 reading every 400 cycles. ``make reconfig`` cannot pass while modes 2 to 6
 are refused at commit.
+
+In the calibration tests the reference model predicts every calibration arm
+and its disarm, the histogram of every run, its outcome, the cycle of the
+swap and CAL_STATUS, so a stamp looked up in the wrong bank shows as a wrong
+result word. Calibration arms fall on slots 8 cycles apart. An oscillator
+without drift whose period is close to a simple fraction of 8 T would then be
+sampled at a few phases only (at exactly 10.5 T, at 21), and the histogram
+would fail GAP. The tests therefore move the oscillator's phase by a random
+amount every 53 cycles, as a free-running ring oscillator drifts against the
+clock.
+
+Resolution and precision
+========================
+
+Two requirements are measured by long runs outside CI, each scored by a
+NumPy script in ``dv/scripts``.
+
+``make resolution`` calibrates channel 0 with 2^20 hits on taps drawn from 27
+to 63 ps and then takes 2,000 gates of one stamp each. Every calibrated stamp
+that the design reported as the opening or closing stamp of a result is
+compared with the macro model's true edge time. The target is 20 ps RMS and
+70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
+fewer than 1,000 stamps are scored, or when the run itself failed. It writes
+the measured RMS error to ``build/resolution/summary.json``. The run took 14
+minutes under the simulator for 10.7 million cycles, 8.7 million of them in
+the calibration run. Long runs set CAL_MAXBIN to a quarter of the hits,
+because the reset value of 4,096 is below the average bin at 2^20 hits and
+such a run must fail WIDE. The design swaps that table in instead: with
+``+WIDE_HITS=20 +WIDE_TAP=0`` (seed 55), ``cal_wide_bin`` ends its run with
+CAL_DONE where the model expects CAL_FAIL and outcome WIDE. At 2^14, 2^16
+and 2^17 hits the design does fail WIDE. The probe takes about 14 minutes, so it
+is not in the test list.
+
+==========================================  ===============  ====================
+Figure                                      Value            Measured by
+==========================================  ===============  ====================
+Stamps scored                               2,000            ``make resolution``
+Single-shot error, RMS (target 20 ps)       14.68 ps         ``make resolution``
+Single-shot error, worst case (target 70)   35.04 ps         ``make resolution``
+==========================================  ===============  ====================
+
+That run did not pass as a whole. The commit that moves channel 0 to
+S = 960 after its swap closes a statistics block, and the reference model
+does not yet predict statistics results, so the STATS[0] bit that the design
+sets is reported as a mismatch at every STATUS read. The run ended with
+17,983 errors. The 200 that were printed are all this bit, and the rest were
+counted but not printed, so a stamp that differed from the model after them
+would not show in the log.
+
+``make precision`` calibrates all four channels with 2^16 hits and then runs
+100 regression gates of 200 us at 1 us sampling on jitter-free inputs. For
+each channel, ``score_precision.py`` takes value0 back to the testbench clock
+(10.417 ns, while FTB is 96,000,000 Hz) and requires the spread of the
+fractional frequency error to stay within 1.25 sigma_t sqrt(12 / N) / tau,
+with sigma_t from the last resolution run, N the samples of a gate and tau
+its length. Channels 0 to 2 take generic frequencies. Channel 3 takes 10 MHz
+plus 0.1 ppm on the testbench clock, an input that is nearly commensurate with
+the sampling (DR-13). Its edges keep almost the same phase to the clock over a
+gate, so its errors do not average, and it is reported apart as a stated
+limitation without easing the target.
+
 
 Cases for units that are not built
 ==================================

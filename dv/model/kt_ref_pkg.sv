@@ -323,6 +323,7 @@ package kt_ref_pkg;
     bit timeout_done;
     bit last_arm_cal;
     longint unsigned deferred_tick;
+    longint unsigned last_tick;
     longint unsigned token_cycle;
     bit spacing_carry;
 
@@ -385,6 +386,7 @@ package kt_ref_pkg;
       timeout_done = 1'b0;
       last_arm_cal = 1'b0;
       token_cycle = NEVER;
+      last_tick = NEVER;
       spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
@@ -433,12 +435,16 @@ package kt_ref_pkg;
       return cycle;
     endfunction
 
-    // Channel may take a calibration arm in slot a: cal_want in a - 1, free,
-    // no token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and
-    // a mode without triggered arms.
+    // A calibration arm in cycle a needs cal_want in a - 1, a free channel, no
+    // token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and a
+    // mode without triggered arms. Outside a deferred tick, a must be a slot.
     function bit cal_slot(longint unsigned cycle);
+      return (cycle % COARSE_MOD) % 8 == 0 && cal_ready(cycle);
+    endfunction
+
+    function bit cal_ready(longint unsigned cycle);
       int mode = cfg_mode(active);
-      if ((cycle % COARSE_MOD) % 8 != 0 || !model.calib.want(index, cycle - 1)) return 1'b0;
+      if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
       if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
@@ -590,6 +596,7 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
+        last_tick = cycle;
         if (!deferred) begin
           deferred_tick = cycle;
           deferred = 1'b1;
@@ -602,9 +609,12 @@ package kt_ref_pkg;
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
-      // arm, when that tick opens no gate and the previous arm measured.
+      // arm, when that tick opens no gate and the previous arm measured. That
+      // cycle is timed by the response and need not be a slot, but no new
+      // tick may fall in it.
       if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
-          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_slot(cycle)) begin
+          last_tick != cycle &&
+          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin
         cal_arm(cycle);

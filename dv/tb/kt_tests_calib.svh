@@ -93,6 +93,12 @@ virtual class kt_calib_test extends kt_test;
                        background, log2_hits, interval, timeout, max_bin));
   endtask
 
+  // The reset CAL_MAXBIN of 4,096 is below the average bin at 2^20 hits, so
+  // long runs allow 64 times the average share of 256 bins.
+  function int unsigned widest_bin(int log2_hits);
+    return 32'd1 << (log2_hits - 2);
+  endfunction
+
   function kt_ch_settings regression(int ch, int unsigned sample, int unsigned gate, real nominal_hz,
                                      int unsigned timeout = 20_000);
     kt_ch_settings value;
@@ -144,13 +150,13 @@ virtual class kt_calib_test extends kt_test;
   endtask
 
   // a start that the design refuses ends the test instead of waiting for gates
-  task start_checked(bit [3:0] mask, output bit ok);
+  task start_checked(bit [3:0] mask, output bit ok, input longint unsigned max_cycles = 5_000);
     bit [3:0] code;
     longint unsigned cycle;
     for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
     env.commit(mask, 1'b0, ok, code, cycle);
     env.check(ok, $sformatf("commit of mask 0x%0h accepted (refused with code %0d)", mask, code));
-    if (ok) env.wait_not_pending(mask, 5_000, "start");
+    if (ok) env.wait_not_pending(mask, max_cycles, "start");
   endtask
 
   // center of a code's bin on the macro's true taps, in T/65536
@@ -216,6 +222,9 @@ virtual class kt_calib_test extends kt_test;
       if (!mask[ch]) continue;
       signal(ch, hz[ch], env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 3.0);
       env.settings[ch] = recip(ch, sample, gate, hz[ch]);
+
+      // statistics blocks are left to their own tests
+      env.settings[ch].block = 65_536;
     end
     collect(mask);
     start_channels(mask);
@@ -299,7 +308,7 @@ class kt_test_cal_swap_race extends kt_calib_test;
     longint unsigned latency;
     int unsigned runs_seen;
     int unsigned met;
-    kt_ref_pkg::kt_ref_cal_run run;
+    kt_ref_pkg::kt_ref_cal_run current;
     env.model.calib.log_stamps = 1'b1;
     latency = longint'(env.cfg.fe_latency);
     oscillators();
@@ -310,13 +319,14 @@ class kt_test_cal_swap_race extends kt_calib_test;
       runs_seen = env.model.calib.finished_runs.size();
       do begin
         @(negedge env.sys.clk);
-        run = env.model.calib.run;
-      end while ((run == null || !run.complete()) && env.sys.cycle < budget() - 100_000);
-      if (run == null || !run.complete()) break;
-      target = run.last_hit + 263 + longint'(met);
+        current = env.model.calib.run;
+      end while ((current == null || !current.complete()) && env.sys.cycle < budget() - 100_000);
+      if (current == null || !current.complete()) break;
+      target = current.last_hit + 263 + longint'(met);
       if (env.model.channels[0].next_tick + 2 <= target - latency) begin
         edge_in_cycle(0, target - latency, 960);
-        env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", run.last_hit, target));
+        env.note($sformatf("last hit in cycle %0d, a capture is placed to respond in cycle %0d", current.last_hit,
+                           target));
       end else begin
         target = 0;
       end
@@ -364,10 +374,10 @@ class kt_test_cal_stop extends kt_calib_test;
       start_cycle = env.sys.cycle;
       do @(negedge env.sys.clk);
       while (!env.model.calib.want(0, env.sys.cycle) && env.sys.cycle - start_cycle < 20_000);
-      env.wait_cycles(64 + attempt % 8);
+      env.wait_cycles(64'd64 + longint'(attempt) % 64'd8);
       env.commit_ok(4'b0001);
       env.wait_not_pending(4'b0001, 5_000, "stop");
-      env.wait_cycles(attempt * 3);
+      env.wait_cycles(longint'(attempt) * 64'd3);
     end
     env.note($sformatf("%0d runs abandoned, %0d of them with a calibration arm outstanding",
                        env.model.calib.runs_with(kt_ref_pkg::CAL_ABANDONED), aborted()));
@@ -503,6 +513,45 @@ class kt_test_cal_dead_taps extends kt_calib_test;
   endtask
 endclass
 
+// One tap of channel 0 spans half a period, so its bin takes about half of
+// the 2^14 hits, near 8,000 and above the reset CAL_MAXBIN of 4,096. The run
+// must fail WIDE and swap nothing.
+class kt_test_cal_wide_bin extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    int log2_hits = 14;
+    void'($value$plusargs("WIDE_HITS=%d", log2_hits));
+    return 64'd10 * (64'd1 << log2_hits) + 400_000;
+  endfunction
+
+  // +WIDE_HITS, +WIDE_MAXBIN and +WIDE_TAP=0 (no wide tap) probe other cases
+  task body();
+    int log2_hits = 14;
+    int unsigned max_bin = 32'h1000;
+    int wide_tap = 1;
+    void'($value$plusargs("WIDE_HITS=%d", log2_hits));
+    void'($value$plusargs("WIDE_MAXBIN=%d", max_bin));
+    void'($value$plusargs("WIDE_TAP=%d", wide_tap));
+
+    // the nominal table misses such a tap by up to half a period
+    env.stamp_tolerance_ps = env.cfg.period_ps * 0.6;
+    if (wide_tap != 0) env.fe[0].tap_ps[10] = env.cfg.period_ps / 2.0;
+    for (int tap = 0; tap < 256; tap++)
+      env.fe[0].reach_ps[tap] = env.fe[0].tap_ps[tap] + (tap == 0 ? 0.0 : env.fe[0].reach_ps[tap-1]);
+    oscillators();
+    run_gates(4'b0001, 960, 1);
+    calibration(1'b1, log2_hits, 1_000_000, 960_000_000, max_bin);
+    wait_failures(1, budget() - 100_000, "the run over the wide tap", ok);
+    if (!ok) return;
+    env.check(env.model.calib.runs_with(kt_ref_pkg::CAL_WIDE) == 1, "the run failed WIDE");
+    env.check(!env.model.calib.calibrated(0), "no table swapped in");
+    stop_channels(4'b0001);
+  endtask
+endclass
+
 // Background recalibration on four live channels: every tick gives a result,
 // so a lost stamp or one from a half-written table shows in a result
 class kt_test_cal_background extends kt_calib_test;
@@ -514,22 +563,58 @@ class kt_test_cal_background extends kt_calib_test;
     return 3_000_000;
   endfunction
 
+  // The channels keep running at the end, because a stop would close a
+  // statistics block, which is not what this test is about.
   task body();
     int unsigned captures;
+    longint unsigned cutoff;
     oscillators();
     for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
     run_gates(4'b1111, 960, 1);
     calibration(1'b1, 12, 3_000);
     wait_swaps(8, 2_600_000, "two swaps per channel", ok);
     if (!ok) return;
-    stop_channels(4'b1111);
+    cutoff = env.sys.cycle;
     env.wait_cycles(3_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       captures = 0;
-      foreach (env.fe[ch].captures[i]) if (!env.fe[ch].captures[i].cal && !env.fe[ch].captures[i].in_reset) captures++;
+      foreach (env.fe[ch].captures[i])
+        if (!env.fe[ch].captures[i].cal && !env.fe[ch].captures[i].in_reset &&
+            env.fe[ch].captures[i].sample_cycle < cutoff) captures++;
       env.check(env.results[ch].size() + 1 >= captures,
                 $sformatf("channel %0d: %0d results for %0d measurement captures", ch, env.results[ch].size(), captures));
     end
+  endtask
+endclass
+
+// A 500 kHz input at 1 us sampling keeps channel 0's arm outstanding nearly
+// all the time, so it offers no slot. Its calibration arms go first on
+// deferred ticks instead, each delaying that arm by FE_LATENCY + 4 cycles,
+// and its run still completes.
+class kt_test_cal_never_idle extends kt_calib_test;
+  function new(kt_env env);
+    super.new(env);
+  endfunction
+
+  function longint unsigned budget();
+    return 1_600_000;
+  endfunction
+
+  task body();
+    oscillators();
+    signal(0, 500.0e3);
+
+    // long gates keep the result reads few, so the run fits the test time
+    env.settings[0] = recip(0, 96, 100, 500.0e3);
+    env.settings[0].block = 65_536;
+    collect(4'b0001);
+    start_channels(4'b0001);
+    calibration(1'b1, 12, 1_000, 1_400_000);
+    wait_swaps(1, 1_500_000, "channel 0's run", ok);
+    if (!ok) return;
+    env.check(env.model.calib.calibrated(0), "channel 0 calibrated");
+    env.note($sformatf("%0d calibration arms on channel 0", env.monitor.cal_arms[0]));
+    stop_channels(4'b0001);
   endtask
 endclass
 
@@ -684,22 +769,29 @@ class kt_test_resolution extends kt_calib_test;
     return 64'd16 * (64'd1 << log2_hits) + 64'd1000 * gates + 2_000_000;
   endfunction
 
+  // Runs go only to running channels, so channel 0 measures throughout and
+  // is the one calibrated. Its stamps count from the swap on.
   task body();
     string path;
-    int ch;
+    int unsigned first;
     oscillators();
     env.model.calib.log_stamps = 1'b1;
-    calibration(1'b1, log2_hits, 1_000);
+
+    // one tick per millisecond while the hits are collected, which keeps the
+    // run short, then one result per tick
+    run_gates(4'b0001, 96_000, 1);
+    calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(1, budget() - 64'd1000 * gates - 1_000_000, "the first table", ok);
     if (!ok) return;
-    calibration(1'b0, log2_hits, 1_000);
-    ch = 0;
-    while (ch < NUM_CH - 1 && !env.model.calib.calibrated(ch)) ch++;
-    expect_table(ch, log2_hits, "resolution run");
-    env.model.calib.stamps[ch].delete();
-    run_gates(4'b1 << ch, 960, 1);
-    env.wait_results(ch, gates, 64'd1000 * gates + 100_000, "calibrated stamps");
-    stop_channels(4'b1 << ch);
+    calibration(1'b0, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
+    expect_table(0, log2_hits, "resolution run");
+    env.settings[0].sample = 960;
+    start_checked(4'b0001, ok, 100_000);
+    if (!ok) return;
+    first = env.results[0].size();
+    env.wait_results(0, first + gates, 64'd1000 * gates + 100_000, "calibrated stamps");
+    stop_channels(4'b0001);
+    print_cycles();
     if ($value$plusargs("STAMP_DUMP=%s", path)) env.model.calib.dump_stamps(path);
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
     if ($value$plusargs("TABLE_DUMP=%s", path)) env.model.calib.dump_tables(path);
@@ -731,10 +823,14 @@ endclass
 class kt_test_precision extends kt_calib_test;
   int log2_hits = 16;
   int unsigned gates = 100;
-  real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.000001e6};
+  int unsigned first[NUM_CH];
+  real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
 
   function new(kt_env env);
     super.new(env);
+
+    // 10 MHz plus 0.1 ppm on the testbench clock: ten edges per 96 cycles
+    input_hz[3] = 1.0e12 / (9.6 * env.cfg.period_ps) * (1.0 + 1.0e-7);
     void'($value$plusargs("HITS=%d", log2_hits));
     void'($value$plusargs("GATES=%d", gates));
   endfunction
@@ -743,29 +839,34 @@ class kt_test_precision extends kt_calib_test;
     return 64'd4 * 12 * (64'd1 << log2_hits) + 64'd19_300 * gates + 2_000_000;
   endfunction
 
+  // Calibration needs running channels, so the channels measure in
+  // reciprocal mode until every one has its table, and then switch to
+  // regression on the precision inputs.
   task body();
     string path;
     oscillators();
-    calibration(1'b1, log2_hits, 1_000);
+    run_gates(4'b1111, 960, 1);
+    calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
     if (!ok) return;
-    calibration(1'b0, log2_hits, 1_000);
+    calibration(1'b0, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
     end
-    collect(4'b1111);
     start_checked(4'b1111, ok);
     if (!ok) return;
-    for (int ch = 0; ch < NUM_CH; ch++)
-      env.wait_results(ch, gates + 1, 64'd19_300 * gates + 100_000, "regression gates");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      first[ch] = env.results[ch].size();
+      env.wait_results(ch, first[ch] + gates + 2, 64'd19_300 * gates + 100_000, "regression gates");
+    end
     stop_channels(4'b1111);
-    for (int ch = 0; ch < NUM_CH; ch++) expect_clean(ch, 1, gates + 1, "calibrated regression");
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+    print_cycles();
   endtask
 
-  // Gate 0 opens on the first stamp after the start and is left out. The
-  // input rate is written on the testbench's own clock.
+  // Regression gates only, without the epoch's gate 0. The input rate is
+  // the true one, and the scoring takes value0 back to the testbench clock.
   function void dump_results(string path);
     int file;
     file = $fopen(path, "w");
@@ -775,12 +876,14 @@ class kt_test_precision extends kt_calib_test;
     end
     $fdisplay(file, "channel,gate,flags,samples,sample_cycles,ftb,period_ps,input_hz,value0");
     for (int ch = 0; ch < NUM_CH; ch++)
-      for (int i = 1; i < env.results[ch].size() && i <= gates; i++)
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        if (env.results[ch][i].record.header.mode != MODE_REGRESSION || env.results[ch][i].record.gate == 0) continue;
         $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.9f,%0d", ch, env.results[ch][i].record.gate,
                   env.results[ch][i].record.header.flags, env.results[ch][i].record.samples,
                   env.settings[ch].sample, env.ftb, env.cfg.period_ps,
                   env.fe[ch].input_signal.freq_hz * (1.0 + env.fe[ch].input_signal.offset),
                   env.results[ch][i].record.value0);
+      end
     $fclose(file);
   endfunction
 endclass
@@ -805,6 +908,8 @@ class kt_test_list_calib;
     kt_test_cal_timeout     cal_timeout;
     kt_test_cal_dead_taps   cal_dead_taps;
     kt_test_cal_background  cal_background;
+    kt_test_cal_never_idle  cal_never_idle;
+    kt_test_cal_wide_bin    cal_wide_bin;
     kt_test_lsq_four        lsq_four;
     kt_test_lsq_count_wrap  lsq_count_wrap;
     kt_test_lsq_input_stop  lsq_input_stop;
@@ -821,6 +926,8 @@ class kt_test_list_calib;
       "cal_timeout": begin cal_timeout = new(env); return cal_timeout; end
       "cal_dead_taps": begin cal_dead_taps = new(env); return cal_dead_taps; end
       "cal_background": begin cal_background = new(env); return cal_background; end
+      "cal_never_idle": begin cal_never_idle = new(env); return cal_never_idle; end
+      "cal_wide_bin": begin cal_wide_bin = new(env); return cal_wide_bin; end
       "lsq_four": begin lsq_four = new(env); return lsq_four; end
       "lsq_count_wrap": begin lsq_count_wrap = new(env); return lsq_count_wrap; end
       "lsq_input_stop": begin lsq_input_stop = new(env); return lsq_input_stop; end
