@@ -186,6 +186,7 @@
       mode_values_t values = '{default: '0};
       wide_t spread_num;
       wide_t spread_den;
+      longint unsigned divisor = used - 1;
       values.delta_count = 48'(used);
       values.samples = 32'(ambiguous);
       if (used == 0) return values;
@@ -195,7 +196,7 @@
       values.value1_known = 1'b1;
       if (used > 1) begin
         spread_num = wide_t'(used) * sum_squares - sum * sum;
-        spread_den = (wide_t'(used) * wide_t'(used - 64'd1) * wide_t'(ftb) * wide_t'(ftb)) << 32;
+        spread_den = (wide_t'(used) * wide_t'(divisor) * wide_t'(ftb) * wide_t'(ftb)) << 32;
         values.value1 = sqrt_rational_to_binary64(spread_num, spread_den);
       end
       return values;

@@ -686,6 +686,10 @@ package kt_ref_pkg;
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
+    function bit triggered_arm_at(longint unsigned cycle);
+      return triggered_arm_cycles.exists(cycle);
+    endfunction
+
     // Time interval, pulse width and a partner-armed channel can be armed on
     // behalf of a capture. The model does not predict when; it takes such an
     // arm as it comes, so that its response pairs and its schedule defers.

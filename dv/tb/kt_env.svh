@@ -464,7 +464,7 @@ class kt_env;
       // captures of triggered arms take no part in the channel's own gates
       for (int i = open_index; i <= close_index; i++) begin
         if (fe[ch].captures[i].cal) continue;
-        if (model.channels[ch].triggered_arm_cycles.exists(fe[ch].captures[i].arm_cycle)) continue;
+        if (model.channels[ch].triggered_arm_at(fe[ch].captures[i].arm_cycle)) continue;
         stamps++;
       end
       check(record.samples == stamps, $sformatf("%s: samples %0d, true captures in the gate %0d", where, record.samples, stamps));
