@@ -27,9 +27,10 @@
   class kt_ref_modes;
 
     // Result words the model predicts exactly from one channel's own records.
-    // Ratio needs B's gate and ORs B's flags into the header, and time
-    // interval and pulse width need the triggered captures, so only epoch and
-    // gate (and for the ratio A's own counts and times) are predicted there.
+    // Ratio needs B's gate and ORs B's flags into the header, and a ratio job
+    // that leaves without B carries dn and dt zero. Time interval and pulse
+    // width need the triggered captures. So only epoch and gate (and for the
+    // ratio samples and open_ts) are predicted there.
     // time interval, pulse width and raw streaming give no statistics
     static function bit has_stats(int mode);
       return !(mode inside {MODE_TI, MODE_PULSE, MODE_RAW});
@@ -37,7 +38,7 @@
 
     static function bit [15:0] known_words(int mode);
       case (mode)
-        MODE_RATIO: return 16'b1111_1100_0000_1110;
+        MODE_RATIO: return 16'b1100_0000_0000_1110;
         MODE_TI, MODE_PULSE: return 16'b0000_0000_0000_0110;
         default: return 16'hFFFF;
       endcase

@@ -23,7 +23,13 @@ class kt_mode_check;
         kt_result_t a = env.results[ch][i].record;
         kt_ch_settings used = env.settings_of(ch, a.epoch);
         kt_result_flags_t flags = a.header.flags;
-        if (used == null || used.mode != 3'd2 || flags.no_data) continue;
+        if (used == null || used.mode != 3'd2) continue;
+        if (flags.no_data) begin
+          env.check(a.delta_count == 0 && a.delta_time == 0,
+                    $sformatf("%s: no-data ratio of channel %0d epoch %0d gate %0d with dn %0d dt %0d", what, ch,
+                              a.epoch, a.gate, a.delta_count, a.delta_time));
+          continue;
+        end
         for (int j = 0; j < env.results[used.partner].size(); j++) begin
           kt_result_t b = env.results[used.partner][j].record;
           kt_result_flags_t b_flags;
