@@ -926,58 +926,63 @@ class kt_test_mode extends kt_stream_test;
         expect_mode_checked(3, "pairs under load");
       end
       "room": begin
-        // Four reciprocal channels on one schedule close a gate and a block
-        // each at the same boundary, eight ordinary jobs at once. ch0 is
-        // stopped close to that boundary, which queues its partial gate, and
-        // a commit naming all four then needs 8 free entries with 9 taken.
-        // The boundary's exact cycle is not known to the testbench, so the
-        // stop is swept across it round by round.
+        // All four channels are started and stopped together, each stop
+        // about 100 cycles after the start so that every partial gate holds
+        // two stamps and costs a reciprocal job of 152 cycles. A round then
+        // brings four jobs faster than three units finish them, and the
+        // backlog grows until a start naming four channels finds fewer than
+        // 8 free entries.
         bit accepted;
         bit [3:0] code;
         longint unsigned w;
-        longint unsigned boundary;
         bit refused_room;
         int unsigned rounds;
+        bit err;
+        // The collector's window reads would slow the rounds below the
+        // units' rate, so results are left unread until the storm ends.
+        env.collecting = 1'b0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           signal(ch, 10.0e6, 0.0, 5.0);
           env.settings[ch] = recip(ch, 96, 10, 10.0e6);
-          env.settings[ch].block = 4;
-          env.set_channel(ch, disabled(env.settings[ch]));
+          env.settings[ch].enable = 1'b0;
+          env.set_channel(ch, env.settings[ch]);
         end
         refused_room = 1'b0;
         rounds = 0;
-        for (int offset = -40; offset <= 400 && !refused_room; offset += 12) begin
-          bit err;
+        while (rounds < 200 && !refused_room) begin
           rounds++;
           for (int ch = 0; ch < NUM_CH; ch++) begin
             env.settings[ch].enable = 1'b1;
-            env.set_channel(ch, env.settings[ch]);
+            env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
           end
           env.commit(4'b1111, 1'b0, accepted, code, w);
-          env.check(accepted, $sformatf("start of all four channels refused with code %0d", code));
-          env.wait_not_pending(4'b1111, 5_000, "start of all four");
-          boundary = w + 3 + 4 * 960;
-          env.wait_until_cycle(64'(longint'(boundary) + longint'(offset)));
+          if (!accepted && code == REFUSE_ROOM) begin
+            refused_room = 1'b1;
+            break;
+          end
+          env.check(accepted, $sformatf("start of all four refused with code %0d", code));
+          wait_pending_clear(4'b1111);
+          env.wait_until_cycle(w + 100);
 
-          // stop ch0, then restart it with the others named; only CFG is
-          // written to keep the sequence short against the queue's drain
-          env.settings[0].enable = 1'b0;
-          env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
-          env.commit(4'b0001, 1'b0, accepted, code, w);
-          env.check(accepted, $sformatf("stop of ch0 refused with code %0d", code));
-          wait_pending_clear(4'b0001);
-          env.settings[0].enable = 1'b1;
-          env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            env.settings[ch].enable = 1'b0;
+            env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+          end
           env.commit(4'b1111, 1'b0, accepted, code, w);
           if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
-          env.check(accepted || code == REFUSE_ROOM,
-                    $sformatf("commit of all four near a full boundary refused with code %0d", code));
-          if (accepted) env.wait_not_pending(4'b1111, 5_000, "restart of all four");
-          stop_channels(4'b1111, 20_000);
-          env.wait_cycles(500);
+          env.check(accepted || code == REFUSE_ROOM, $sformatf("stop of all four refused with code %0d", code));
+          wait_pending_clear(4'b1111);
         end
         env.note($sformatf("ROOM %s after %0d rounds", refused_room ? "reached" : "not reached", rounds));
         env.check(refused_room, "ROOM refused a commit at the top level");
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          env.settings[ch].enable = 1'b0;
+          env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+        end
+        wait_pending_clear(4'b1111);
+        env.commit(4'b1111, 1'b0, accepted, code, w);
+        env.collecting = 1'b1;
+        env.wait_cycles(8_000);
       end
       default: env.fail($sformatf("no mode scenario %s", scenario));
     endcase
