@@ -27,9 +27,10 @@
   class kt_ref_modes;
 
     // Result words the model predicts exactly from one channel's own records.
-    // Ratio needs B's gate and ORs B's flags into the header, and time
-    // interval and pulse width need the triggered captures, so only epoch and
-    // gate (and for the ratio A's own counts and times) are predicted there.
+    // Ratio needs B's gate and ORs B's flags into the header, and a ratio job
+    // that leaves without B carries dn and dt zero. Time interval and pulse
+    // width need the triggered captures. So only epoch and gate (and for the
+    // ratio samples and open_ts) are predicted there.
     // time interval, pulse width and raw streaming give no statistics
     static function bit has_stats(int mode);
       return !(mode inside {MODE_TI, MODE_PULSE, MODE_RAW});
@@ -37,7 +38,7 @@
 
     static function bit [15:0] known_words(int mode);
       case (mode)
-        MODE_RATIO: return 16'b1111_1100_0000_1110;
+        MODE_RATIO: return 16'b1100_0000_0000_1110;
         MODE_TI, MODE_PULSE: return 16'b0000_0000_0000_0110;
         default: return 16'hFFFF;
       endcase
@@ -181,21 +182,23 @@
       else width_up += wide_t'(size);
     endfunction
 
-    // time interval: mean exactly, the sample standard deviation as a real
-    function mode_values_t interval_result(bit [31:0] ftb, output real spread);
+    // time interval: mean and sample standard deviation, each rounded once
+    function mode_values_t interval_result(bit [31:0] ftb);
       mode_values_t values = '{default: '0};
-      real n = real'(used);
-      real mean;
-      spread = 0.0;
+      wide_t spread_num;
+      wide_t spread_den;
+      longint unsigned divisor = used - 1;
       values.delta_count = 48'(used);
       values.samples = 32'(ambiguous);
       if (used == 0) return values;
       values.value0 = rational_to_binary64(sum, wide_t'(used) * (wide_t'(ftb) << 16));
       values.delta_time = low;
       values.open_ts = high;
+      values.value1_known = 1'b1;
       if (used > 1) begin
-        mean = real'(sum) / n;
-        spread = $sqrt((real'(sum_squares) - n * mean * mean) / (n - 1.0)) / (real'(ftb) * 65536.0);
+        spread_num = wide_t'(used) * sum_squares - sum * sum;
+        spread_den = (wide_t'(used) * wide_t'(divisor) * wide_t'(ftb) * wide_t'(ftb)) << 32;
+        values.value1 = sqrt_rational_to_binary64(spread_num, spread_den);
       end
       return values;
     endfunction

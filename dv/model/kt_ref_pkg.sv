@@ -98,7 +98,6 @@ package kt_ref_pkg;
   localparam int ERR_ROOM = 9;
 
   // modes
-  localparam int MODE_RECIP = 0;
   localparam int MODE_LSQ = 1;
   localparam int MODE_RATIO = 2;
   localparam int MODE_TI = 3;
@@ -316,6 +315,7 @@ package kt_ref_pkg;
 
     // arm and response
     bit armed_ever;
+    bit triggered_arm_cycles[longint unsigned];
     longint unsigned last_arm;
     bit response_seen;
     longint unsigned last_response;
@@ -686,6 +686,10 @@ package kt_ref_pkg;
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
+    function bit triggered_arm_at(longint unsigned cycle);
+      return triggered_arm_cycles.exists(cycle);
+    endfunction
+
     // Time interval, pulse width and a partner-armed channel can be armed on
     // behalf of a capture. The model does not predict when; it takes such an
     // arm as it comes, so that its response pairs and its schedule defers.
@@ -705,6 +709,7 @@ package kt_ref_pkg;
       timeout_done = 1'b0;
       outstanding = tag;
       tags.push_back(tag);
+      triggered_arm_cycles[cycle] = 1'b1;
       model.triggered_arms_seen++;
     endfunction
 
@@ -1311,6 +1316,12 @@ package kt_ref_pkg;
       // one job ahead of another in the arithmetic queue delays it
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
       result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
+
+      // A ratio job waits in kt_seq for B's gate of the same index, or at
+      // most until A closes its next gate, so it holds up no other job.
+      if (cfg_mode(regs) == MODE_RATIO)
+        result.written.hi += longint'(regs[S_SAMPLE]) * longint'(regs[S_GATE]) + longint'(regs[S_TIMEOUT])
+                             + RECORD_LATENCY_MAX;
       if (result.index > 0)
         result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
       channels[ch].results.push_back(result);
@@ -1515,8 +1526,8 @@ package kt_ref_pkg;
 
       for (int ch = 0; ch < NUM_CH; ch++)
         if (mask[ch] && cfg_enable(shadow[ch]) &&
-            ((cfg_mode(shadow[ch]) != MODE_RECIP && cfg_mode(shadow[ch]) != MODE_LSQ) || shadow[ch][S_CFG][6]))
-          return ERR_MODE;
+            (cfg_mode(shadow[ch]) == MODE_PULSE || cfg_mode(shadow[ch]) == 7 ||
+             (cfg_mode(shadow[ch]) == MODE_TOTAL && shadow[ch][S_CFG][6]))) return ERR_MODE;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
@@ -1556,6 +1567,13 @@ package kt_ref_pkg;
           if (mask[ch] && !mask[cfg_partner(copies[k])]) return ERR_PAIRING;
           if (!mask[ch] && mask[cfg_partner(copies[k])]) return ERR_PAIRING;
         end
+      end
+
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        ch_regs_t partner;
+        if (!mask[ch] || !cfg_enable(shadow[ch]) || !shadow[ch][S_CFG][6]) continue;
+        partner = shadow[cfg_partner(shadow[ch])];
+        if (!cfg_enable(partner) || partner[S_CFG][6]) return ERR_PAIRING;
       end
 
       if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin

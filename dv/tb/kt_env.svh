@@ -461,8 +461,11 @@ class kt_env;
       check(record.delta_count == true_count,
             $sformatf("%s: delta_count %0d, true events %0d", where, record.delta_count, true_count));
       stamps = 0;
+      // captures of triggered arms take no part in the channel's own gates
       for (int i = open_index; i <= close_index; i++) begin
-        if (!fe[ch].captures[i].cal) stamps++;
+        if (fe[ch].captures[i].cal) continue;
+        if (model.channels[ch].triggered_arm_at(fe[ch].captures[i].arm_cycle)) continue;
+        stamps++;
       end
       check(record.samples == stamps, $sformatf("%s: samples %0d, true captures in the gate %0d", where, record.samples, stamps));
       true_span_ps = fe[ch].captures[close_index].edge_ps - fe[ch].captures[open_index].edge_ps;
@@ -479,8 +482,9 @@ class kt_env;
     if (check_continuity && index > 0 && results[ch][index-1].reset_gen == results[ch][index].reset_gen) begin
       previous = results[ch][index-1].record;
       previous_flags = previous.header.flags;
+      // time interval results hold the extreme intervals in open_ts and delta_time
       if (!previous_flags.partial && !previous_flags.no_signal && !previous_flags.short_gate
-          && !previous_flags.no_data && !flags.gap
+          && !previous_flags.no_data && !flags.gap && previous.header.mode != 3'd3 && previous.header.mode != 3'd4
           && (continuity_strict || (record.epoch == previous.epoch && record.gate == previous.gate + 1))) begin
         check(record.open_ts == previous.open_ts + previous.delta_time,
               $sformatf("%s: opens at 0x%016h, previous gate closed at 0x%016h", where, record.open_ts,

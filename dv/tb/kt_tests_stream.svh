@@ -23,9 +23,16 @@ class kt_mode_check;
         kt_result_t a = env.results[ch][i].record;
         kt_ch_settings used = env.settings_of(ch, a.epoch);
         kt_result_flags_t flags = a.header.flags;
-        if (used == null || used.mode != 3'd2 || flags.no_data) continue;
+        if (used == null || used.mode != 3'd2) continue;
+        if (flags.no_data) begin
+          env.check(a.delta_count == 0 && a.delta_time == 0,
+                    $sformatf("%s: no-data ratio of channel %0d epoch %0d gate %0d with dn %0d dt %0d", what, ch,
+                              a.epoch, a.gate, a.delta_count, a.delta_time));
+          continue;
+        end
         for (int j = 0; j < env.results[used.partner].size(); j++) begin
           kt_result_t b = env.results[used.partner][j].record;
+          kt_result_flags_t b_flags;
           mode_values_t values;
           if (b.epoch != a.epoch || b.gate != a.gate || b.header.flags.no_data) continue;
           values = kt_ref_modes::ratio_values(a.delta_count[47:0], a.delta_time, b.delta_count[47:0],
@@ -34,9 +41,12 @@ class kt_mode_check;
                     $sformatf("%s: ratio of channel %0d epoch %0d gate %0d: 0x%016h 0x%016h %0d, expected 0x%016h 0x%016h %0d from B's gate",
                               what, ch, a.epoch, a.gate, a.value0, a.value1, $signed(a.deviation),
                               values.value0, values.value1, $signed(values.deviation)));
-          env.check((a.header.flags & b.header.flags) == b.header.flags,
-                    $sformatf("%s: ratio flags 0x%03h do not hold B's 0x%03h", what, a.header.flags,
-                              b.header.flags));
+          // B's saturated bit comes from B's own deviation and is not a gate flag
+          b_flags = b.header.flags;
+          b_flags.saturated = 1'b0;
+          env.check((a.header.flags & b_flags) == b_flags,
+                    $sformatf("%s: ratio flags 0x%03h do not hold B's gate flags 0x%03h", what, a.header.flags,
+                              b_flags));
           paired++;
           break;
         end
@@ -47,8 +57,7 @@ class kt_mode_check;
 
   // Time interval and pulse width results against a replay of the sequencing
   // rules over the records the model saw. The holdoff may change between
-  // epochs, the partner and the edge may not. The standard deviation is a
-  // square root, so it is held to 1e-12.
+  // epochs, the partner and the edge may not.
   function int unsigned check_replay(int ch, string what);
     kt_ref_replay replay = new();
     kt_ch_settings used = env.settings[ch];
@@ -69,7 +78,6 @@ class kt_mode_check;
       kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
       kt_ch_settings epoch_settings = env.settings_of(ch, record.epoch);
       mode_values_t values;
-      real spread = 0.0;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
       if (epoch_settings == null || epoch_settings.mode != used.mode) continue;
       if (flags.partial || flags.no_signal || flags.short_gate || flags.gap) continue;
@@ -78,7 +86,7 @@ class kt_mode_check;
         continue;
       end
       if (used.mode == 3'd3) begin
-        values = sums.interval_result(env.epoch_ftb[ch][record.epoch], spread);
+        values = sums.interval_result(env.epoch_ftb[ch][record.epoch]);
         env.check(flags.no_data == (sums.used == 0) && flags.ambiguous == (sums.ambiguous != 0),
                   $sformatf("%s: no-data %0d ambiguous %0d, replay used %0d left out %0d", where, flags.no_data,
                             flags.ambiguous, sums.used, sums.ambiguous));
@@ -90,9 +98,9 @@ class kt_mode_check;
                               where, record.value0, record.delta_count, record.samples, record.delta_time,
                               record.open_ts, values.value0, values.delta_count, values.samples,
                               values.delta_time, values.open_ts));
-          env.check(sums.used == 1 ? record.value1 == 64'h0
-                                   : near($bitstoreal(record.value1), spread, 1.0e-12 * spread + 1.0e-300),
-                    $sformatf("%s: spread %0.15g s, replay %0.15g s", where, $bitstoreal(record.value1), spread));
+          env.check(record.value1 == values.value1,
+                    $sformatf("%s: spread 0x%016h (%0.15g s), replay 0x%016h (%0.15g s)", where, record.value1,
+                              $bitstoreal(record.value1), values.value1, $bitstoreal(values.value1)));
         end
       end else begin
         values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
@@ -695,8 +703,19 @@ class kt_test_mode extends kt_stream_test;
   endfunction
 
   function longint unsigned budget();
-    return 500_000;
+    return scenario == "room" ? 800_000 : 500_000;
   endfunction
+
+  // PENDING polled back to back, where wait_not_pending's spacing is too coarse
+  task wait_pending_clear(bit [3:0] mask);
+    bit [31:0] data;
+    bit err;
+    for (int poll = 0; poll < 2_000; poll++) begin
+      env.read_reg(REG_PENDING, data, err);
+      if (!err && (data[3:0] & mask) == 0) return;
+    end
+    env.fail($sformatf("PENDING 0x%0h did not clear", data[3:0]));
+  endtask
 
   // A in the given mode with B as partner; B armed on A's schedule
   task start_pair(int mode, int unsigned sample, int unsigned gate, real nominal_hz, int unsigned holdoff = 0,
@@ -729,8 +748,8 @@ class kt_test_mode extends kt_stream_test;
       "ratio": begin
         signal(0, 7.3e6, 12.0e-6, 8.0, 2.0e-10);
         signal(1, 2.1e6, -5.0e-6, 8.0, -1.0e-10);
-        start_pair(2, 960, 50, 7.3e6 / 2.1e6);
-        env.wait_results(0, 10, 200_000, "ratio");
+        start_pair(2, 960, 20, 7.3e6 / 2.1e6);
+        env.wait_results(0, 10, 300_000, "ratio");
         expect_mode_checked(2, "ratio");
         env.wait_cycles(2_000);
         env.check(mode_check.check_ratios("ratio") >= 8, "ratio results paired with B's own gates");
@@ -907,36 +926,63 @@ class kt_test_mode extends kt_stream_test;
         expect_mode_checked(3, "pairs under load");
       end
       "room": begin
-        // stops and starts on every channel until a commit finds too few free
-        // entries; each start on a busy queue reserves two more
+        // All four channels are started and stopped together, each stop
+        // about 100 cycles after the start so that every partial gate holds
+        // two stamps and costs a reciprocal job of 152 cycles. A round then
+        // brings four jobs faster than three units finish them, and the
+        // backlog grows until a start naming four channels finds fewer than
+        // 8 free entries.
         bit accepted;
         bit [3:0] code;
         longint unsigned w;
         bit refused_room;
+        int unsigned rounds;
+        bit err;
+        // The collector's window reads would slow the rounds below the
+        // units' rate, so results are left unread until the storm ends.
+        env.collecting = 1'b0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           signal(ch, 10.0e6, 0.0, 5.0);
           env.settings[ch] = recip(ch, 96, 10, 10.0e6);
-          env.settings[ch].mode = 3'(ch == 0 ? 5 : 0);
+          env.settings[ch].enable = 1'b0;
+          env.set_channel(ch, env.settings[ch]);
         end
-        start_channels(4'b1111);
         refused_room = 1'b0;
-        for (int round = 0; round < 200 && !refused_room; round++) begin
+        rounds = 0;
+        while (rounds < 200 && !refused_room) begin
+          rounds++;
           for (int ch = 0; ch < NUM_CH; ch++) begin
-            bit [31:0] pending;
-            bit err;
-            // shadows of a pending channel are locked
-            env.read_reg(REG_PENDING, pending, err);
-            if (err || pending[ch]) continue;
-            env.settings[ch].sample = 96 + 96 * ($urandom_range(3, 0));
-            env.set_channel(ch, env.settings[ch]);
-            env.commit(4'(1 << ch), 1'b0, accepted, code, w);
-            if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
-            env.check(accepted || code == REFUSE_ROOM || code == REFUSE_OVERLAP,
-                      $sformatf("commit under load refused with code %0d", code));
+            env.settings[ch].enable = 1'b1;
+            env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
           end
+          env.commit(4'b1111, 1'b0, accepted, code, w);
+          if (!accepted && code == REFUSE_ROOM) begin
+            refused_room = 1'b1;
+            break;
+          end
+          env.check(accepted, $sformatf("start of all four refused with code %0d", code));
+          wait_pending_clear(4'b1111);
+          env.wait_until_cycle(w + 100);
+
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            env.settings[ch].enable = 1'b0;
+            env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+          end
+          env.commit(4'b1111, 1'b0, accepted, code, w);
+          if (!accepted && code == REFUSE_ROOM) refused_room = 1'b1;
+          env.check(accepted || code == REFUSE_ROOM, $sformatf("stop of all four refused with code %0d", code));
+          wait_pending_clear(4'b1111);
         end
+        env.note($sformatf("ROOM %s after %0d rounds", refused_room ? "reached" : "not reached", rounds));
         env.check(refused_room, "ROOM refused a commit at the top level");
-        env.wait_not_pending(4'b1111, 30_000, "room storm");
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          env.settings[ch].enable = 1'b0;
+          env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
+        end
+        wait_pending_clear(4'b1111);
+        env.commit(4'b1111, 1'b0, accepted, code, w);
+        env.collecting = 1'b1;
+        env.wait_cycles(8_000);
       end
       default: env.fail($sformatf("no mode scenario %s", scenario));
     endcase
@@ -1127,12 +1173,12 @@ class kt_test_reconfig extends kt_stream_test;
 
   function kt_ch_settings draw(int ch);
     kt_ch_settings value;
-    int unsigned modes[] = '{0, 0, 2, 3, 4, 5, 6};
+    int unsigned modes[] = '{0, 0, 2, 3, 5, 6};
     value = new(ch);
     value.enable = ($urandom_range(99, 0) < 85);
     value.mode = 3'(modes[$urandom_range(modes.size() - 1, 0)]);
     value.stream = ($urandom_range(99, 0) < 80);
-    value.sample = value.mode == 4 ? 288 * $urandom_range(3, 1) : 96 * $urandom_range(4, 1);
+    value.sample = 96 * $urandom_range(4, 1);
     value.gate = $urandom_range(40, 1);
     if (value.sample * value.gate < 960) value.gate = (960 + value.sample - 1) / value.sample;
     value.fall_edge = ($urandom_range(99, 0) < 20) ? !env.settings[ch].fall_edge : env.settings[ch].fall_edge;
