@@ -4,9 +4,13 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second reading of the plan
-against the requirements added the R2 rows. Each row is a fault that was
-shown with a failing case, the fix that went into the specification, and the
-test or run that covers it. Where no test covers a row yet, the row says so.
+against the requirements added the R2 rows. Where the design departed from
+the plan (calibration hits in the second cycle after the arm, reservations
+returned before their jobs leave kt_fin, three arithmetic units, triggered-arm
+tags, the merge horizon), a reviewer who had no part in the design worked
+cases through the changed parts, which added the R3 rows. Each row is a fault
+that was shown with a failing case, the fix, and the test or run that covers
+it. Where no fix or test exists yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -112,3 +116,23 @@ test or run that covers it. Where no test covers a row yet, the row says so.
      - high
      - Accepted commits reserve queue entries, returned when their jobs enter the queue or are known not to be needed.
      - top tests stop_four and reserve_storm; kt_regs unit testbench (ROOM against reservations)
+   * - R3-1
+     - A stop and start storm on one channel in regression mode, with three other channels at 10 us gates: each stop's partial gate job returns its reservation when it enters kt_fin but holds its entry for up to 324 cycles, so ROOM keeps accepting stops until the queue holds 14 jobs, and the next gate jobs find it full.
+     - high
+     - Not fixed. ROOM now also caps the reservations at eight, which does not close this case. The fix is to return a reservation when its job's result leaves kt_fin, not when the job enters; counting the entries in use at commit instead was tried and refused four-channel commits whenever kt_fin held a job.
+     - no test yet (worked by the reviewer on the specification's latencies)
+   * - R3-2
+     - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
+     - medium
+     - Not fixed. A channel whose partner runs in time interval should get no calibration arms, in the design and in the specification's list.
+     - no test yet
+   * - R3-3
+     - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
+     - low
+     - Not fixed. Let an old-epoch re-arm stamp sampled after A's switch stamp pair when the edge is unchanged, or flag gate 0.
+     - no test yet
+   * - R3-4
+     - A holdoff of S or more in time interval is accepted, but every A tick replaces the waiting measurement before a B at or after A plus holdoff can arrive, so every gate is no-data.
+     - low
+     - Not fixed. Refuse such a holdoff at commit, or state the limit.
+     - no test yet

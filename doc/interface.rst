@@ -556,8 +556,7 @@ the same cycle that software clears it, the bit stays set. ``irq_o`` is the
 OR of STATUS AND IRQ_EN, registered: it rises in the cycle after a bit and
 its enable are both set and falls in the cycle after no such bit remains.
 IRQ_EN and the ring tails are live registers, not committed. IRQ_EN stores
-every bit position named in the table (mask 0x0F1F3FF1), and STATUS bits of
-units that are not built read 0. NO_SIGNAL[c] is set in every cycle in which
+every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in every cycle in which
 a timeout's empty response reaches the sequencer, and RESULT[c] with the
 window write.
 

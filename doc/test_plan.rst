@@ -231,24 +231,25 @@ gate, so its errors do not average, and it is reported apart as a stated
 limitation without easing the target.
 
 
-Cases for units that are not built
-==================================
+Cases still open
+================
 
-These cases are fixed in the specification and wait for their units. Each
-becomes a top-level test when the unit lands.
+These cases are fixed in the specification and have no passing test yet.
 
-* Calibration: a table swap in the same cycle as a capture; a busy channel at
-  10.5 T oscillator period whose histogram must stay uniform (R2-1); a run
-  that times out; a stop while a calibration arm is outstanding (DR-7); a
-  500 kHz input at 1 us sampling (DR-9); single-shot resolution with 2^20 hits
-  scored against true edge times.
-* Regression: precision over 100 gates of 200 us at 1 us sampling, scored at
-  generic frequencies and at a near-commensurate one (DR-13); the sums at the
-  largest gate's widths.
-
-The tests of modes 2 to 6 and of reconfiguration are written against the
-specification and listed above. They run in every ``make test`` and stay in
-``dv/tests/known_fail.txt`` until the modes are built.
+* Pulse width and duty (mode 4) and gated totalize from the partner's edges
+  are not built, so commit validation refuses them. The tests mode_pulse_shortest,
+  mode_pulse_stream_budget and mode_total_partner_gate are written against the
+  specification and stay in ``dv/tests/known_fail.txt`` until the modes are
+  built. The STREAM refusal of DR-10 is reached only with pulse width.
+* The regression sums at the largest gate's widths are checked in the kt_lsq
+  unit testbench (accumulators driven to their top values), not at the top
+  level, where a gate of 2^30 samples would take 1,000 s of simulated time.
+* A stop and start storm on one channel in regression mode with statistics,
+  which a design review shows can fill kt_fin's queue (see the design
+  review), has no test yet.
+* The reference model follows a channel that a commit arms from its partner
+  only on that channel's own schedule, so ``reconfig`` and ``make reconfig``
+  fail on the model before they measure the design.
 
 Mutants
 =======
