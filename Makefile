@@ -196,6 +196,8 @@ streaming reconfig:
 # edge times. The precision score takes sigma_t from the last resolution run.
 RESOLUTION_DIR := $(BUILD)/resolution
 PRECISION_DIR := $(BUILD)/precision
+# calibration hits of the precision run, as log2; 2^20 as in the resolution run takes too long
+PRECISION_HITS ?= 18
 SCORE_SEED ?= 61
 score_run = $(subst {plusargs},+TEST=$(1) +SEED=$(SCORE_SEED) $(2),$(subst {options},,$(subst {seed},$(SCORE_SEED),\
   $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
@@ -210,7 +212,8 @@ resolution:
 
 precision:
 	@mkdir -p $(PRECISION_DIR)
-	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,precision,+RESULT_DUMP=$(PRECISION_DIR)/results.csv) \
+	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,precision,+HITS=$(PRECISION_HITS) \
+	  +RESULT_DUMP=$(PRECISION_DIR)/results.csv) \
 	  > $(PRECISION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(PRECISION_DIR)/sim.exit
 	$(PYTHON) dv/scripts/score_precision.py --dir $(PRECISION_DIR) --resolution $(RESOLUTION_DIR)/summary.json \
 	  --limitation 3

@@ -2,135 +2,162 @@
 
 Korat-TIC is the digital core of a four-channel timer/counter for IHP SG13G2 at 96 MHz. It arms
 four front-end macros (comparator, prescaler, Gray event counter and a 256-tap delay line),
-turns their tap snapshots and event counts into 64-bit timestamps, runs a measurement on every
-gate of every channel without dead time, and reports to a host over APB4. Settings change only
-through atomic, epoch-numbered commits at gate boundaries.
+turns their tap snapshots and event counts into 64-bit timestamps with calibrated fine time,
+runs a measurement on every gate of every channel without dead time, merges the stamps into one
+time-ordered record stream, and reports to a host over APB4 and an AXI4 write master. Settings
+change only through atomic, epoch-numbered commits at gate boundaries.
 
 The specification is [doc/interface.rst](doc/interface.rst); the design review with its
 failing cases is [doc/design_review.rst](doc/design_review.rst), and the test plan is
-[doc/test_plan.rst](doc/test_plan.rst).
+[doc/test_plan.rst](doc/test_plan.rst). The tools and the step each one runs are in
+[tools/README.rst](tools/README.rst).
 
 ```
             +-----------+  commit, epoch           +--------------------+
- APB4 ----->|  kt_regs  |------------------------->|    kt_timebase     |----> fe_arm/disarm[4]
- irq  <-----|  shadow,  |<---- switch -------------| coarse count, ticks|
-            |  active   |                          | arms and tags      |
+ APB4 ----->|  kt_regs  |------------------------->|    kt_timebase     |----> fe_arm/disarm/cal[4]
+ irq  <-----|  shadow,  |<---- switch -------------| ticks, cal arms,   |<---- triggered arms (kt_seq)
+            |  active   |                          | paired schedules   |
             +-----------+                          +--------------------+
-              ^      ^  markers                              | tags
-              |      |                                        v
-              |      |      fe_valid/taps/count[c] -----> kt_capture x4 ----> (kt_calib histogram,
-              |      |                                        |                 not built)
-              |      |                                        v
-              |      +------------------------------- kt_stamp: fine lookup <--- kt_calib tables
-              |                                               | stamps
-              |                                               v
-              |  results                                    kt_seq ---- jobs ----> kt_fin
-              +---------------------------------------------------------------------+
+              ^   ^   ^                                     | tags
+              |   |   |     fe_valid/taps/count[c] ---> kt_capture x4 ---- cal hits ---> kt_calib
+              |   |   |                                     |                 histogram, tables,
+              |   |   |                                     v                 swap, recalibration
+              |   |   +----- markers -------------- kt_stamp: fine lookup <---------+
+              |   |                                         | stamps
+              |   |                       +-----------------+------------------+
+              |   |                       v                                    v
+              |   |                    kt_seq ---- samples ---> kt_lsq    kt_stamp_merge
+              |   |                       | jobs                  | sums        | records
+              |   |                       v                       v             v
+              |   +------ results ---- kt_fin <---- block jobs -- kt_stats    kt_dma ----> AXI4
+              |                           +------ results -------------------->  rings
+              +-- ring heads, lost, status ---------------------------------------+
 ```
 
 ## What works
 
-- Four channels, each armed on every tick of its own schedule (S from 1 us to 1 s, G up to
-  2^30 samples, gates from 10 us to 1,000 s), with deferral and merging of late ticks, a
-  no-signal timeout and the reset rules towards the macros.
-- Capture: a pipelined 256-tap count that absorbs bubbles, overrange detection, Gray decode,
-  48-bit event-count extension with the spacing flag, and in-order pairing of every response
-  with its arm's tag.
-- Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam, from the nominal
-  linear fine table (every stamp is flagged uncalibrated until calibration is built).
-- Reciprocal frequency and period per gate, with the closing stamp of one gate opening the
-  next. kt_fin returns f and 1/f as correctly rounded binary64 and the fractional deviation
-  from the nominal frequency as signed fixed point, with partial, no-signal, no-data, short,
-  gap, uncalibrated, clamp, spacing and saturation flags.
-- The register bank: shadow and active copies of every setting, commits validated against
-  every rule of the specification (PSLVERR with a refusal code), several commits pending on
-  disjoint channels, epochs, shadow locks, kt_fin queue reservations, sticky W1C status, the
-  interrupt line and tear-free result windows. The C register header is
-  [sw/kt_regs.h](sw/kt_regs.h).
+- Four channels armed on every tick of their own schedule (S from 1 us to 1 s, G up to 2^30
+  samples, gates from 10 us to 1,000 s), deferral and merging of late ticks, the no-signal
+  timeout, and the reset rules towards the macros.
+- Capture: a pipelined 256-tap count that absorbs bubbles, Gray decode, 48-bit event-count
+  extension with the spacing flag (carried across calibration responses), and in-order pairing
+  of every response with its arm's tag.
+- Calibration: calibration arms in free slots (and one after a deferred tick, so a never-idle
+  channel still calibrates), a code-density histogram of 2^12 to 2^20 hits in SRAM, the
+  bin-center table built into the idle bank, the checks (range, total, empty code, bin width),
+  the bank swap between two stamps, background recalibration round robin, run timeout and
+  abandonment, CAL_STATUS and its interrupts.
+- Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam.
+- Modes: reciprocal frequency and period (0), regression (1) with exact sums in kt_lsq and the
+  RMS residual, ratio (2), time interval with holdoff and ambiguity (3), gated totalize on the
+  channel's own schedule (5) and raw streaming (6), with triggered arms and paired schedules.
+  kt_fin returns correctly rounded binary64 values and the fixed-point deviation.
+- Statistics: mean, standard deviation, minimum, maximum and non-overlapping Allan deviation
+  over blocks of 4 to 65,536 clean gates, closed early by a flagged gate or an epoch change.
+- The record stream: a four-way time-ordered merge with epoch markers, status and overflow
+  records, correct across the 64-bit timestamp wrap.
+- kt_dma: 256-record stream FIFO in SRAM, the stream ring and the result ring over AXI4 with
+  INCR bursts, at most four outstanding, heads after OKAY, watermarks, loss counts, error stop
+  per ring and ring changes that drain first and keep OLD_HEAD.
+- The register bank: shadow and active copies, commits checked against every rule of the
+  specification, disjoint commits pending together, epochs, shadow locks, kt_fin reservations,
+  sticky W1C status, the interrupt line and tear-free result and statistics windows, with the
+  APB response taken from flops. The C register header is [sw/kt_regs.h](sw/kt_regs.h).
 
-## Not built yet
-
-These units and modes are specified but not in `kt_top` yet, and commit validation refuses
-what would need them:
-
-- kt_lsq and the regression mode, kt_stats and the statistics window, kt_dma and the AXI4
-  ring writer (the AXI port is held idle), the four-way merge and the record stream.
-- The calibration engine of kt_calib (histogram, table builder, checks, swap and background
-  recalibration; the fine tables are written by nothing yet) and calibration arms.
-- The pulse width mode, and gated totalize gated by the partner's edges. Ratio, time
-  interval, gated totalize on the own schedule, raw streaming and arming from the partner
-  are accepted by commit validation.
-- The RMS residual and the statistics jobs of kt_fin.
+Pulse width and duty (mode 4) and gated totalize from the partner's edges are not built;
+commit validation refuses them with MODE.
 
 ## Measured results
 
-Figures from the last full runs; each names the make target that measured it.
+Figures from the last runs; each names the make target that measured it.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 66 passed, 0 failed (8 unit testbenches and 25 top-level runs of 21 tests, each under both simulators) | `make test` |
-| Lint checks (Verilator `-Wall` and slang, design and testbenches) | 20 of 20 checks pass | `make lint` |
+| Tests, unit and top level, under the simulator and Verilator | RESULTS_TESTS | `make test` |
+| Lint checks (Verilator `-Wall` and slang, design and testbenches) | RESULTS_LINT | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
-| Mutants of the landed units | 21 rows: 19 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| Worst setup slack at 96 MHz, slow corner (1.08 V, 125 C), synthesis report | +0.601 ns | `make synth` |
-| Same, the synthesis tool's layout estimate | +0.31 ns | `make synth` |
-| Cells, registers, area after synthesis | 175,224 cells, 33,995 registers, 2.97 mm² | `make synth` |
-| kt_fin reciprocal job, latency from acceptance to result | 142 cycles | kt_fin unit testbench |
-| kt_fin sustained rate, two recurrence units | 52.3 cycles per reciprocal job | kt_fin unit testbench |
+| Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
+| Mutants, 30 rows | RESULTS_MUTANTS | `make mutants` |
+| Line and branch coverage of `rtl/` | RESULTS_COVERAGE | `make coverage` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | RESULTS_RESOLUTION | `make resolution` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau) | RESULTS_PRECISION | `make precision` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
+| Reconfiguration, 1,000 random commits under full streaming load | not met: the run ends with errors because the reference model loses a channel armed from its partner (see known issues) | `make reconfig` |
+| kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
+| kt_fin load at the budget (8 jobs per 960 cycles) | 2,360 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.788 ns (total -9.1 ns), paths in kt_seq, kt_fin and kt_stats | `make synth` |
+| Same, the synthesis tool's layout estimate | +2.06 ns | `make synth` |
+| Cells, registers, area after synthesis | 551,267 cells, 94,699 registers, 13.54 mm² | `make synth` |
 
-Synthesis builds the netlist for 80 % of the clock period and times it at the full period;
-[tools/README.rst](tools/README.rst) gives the reason. The netlist holds no SRAM macro yet:
-nothing writes the fine tables until the calibration engine is built, so synthesis removes
-them. No layout has been run, so no slack
-after place and route, no hold figure at the fast corner and no equivalence check of a routed
-netlist exist yet. The requirements' precision targets (20 ps RMS and 70 ps worst-case
-single-shot error, regression precision, reconfiguration and streaming) need calibration,
-kt_lsq, kt_dma and the stream, and have not been measured.
+The synthesis figures come from one run on the design before its last kt_regs and kt_dma
+fixes; [tools/README.rst](tools/README.rst) names the commit and gives the figures without the
+synthesis margin. No layout, fast-corner hold check, equivalence check of a netlist or
+gate-level simulation has been run.
 
 ## Known issues
 
-- Synthesis meets 96 MHz only with its 80 % margin. Without it, kt_seq's difference from the
-  gate's opening stamp into its job queue misses by 0.60 ns, and a few paths of kt_regs miss.
-- No place and route, fast-corner hold check, equivalence check of a netlist or gate-level
-  simulation has been run (`make pnr` does not exist yet).
-- Coverage and formal targets are not set up yet; they join once every unit runs at the top
-  level.
-- The STREAM refusal code cannot be reached while pulse width is not built (a stream of one
-  capture per tick always meets the budget), so no test covers it yet. ROOM is not reached at
-  the top level, where reservations never came above 3 of 8; kt_regs' unit testbench covers
-  it.
-- Mutant M011 (a table read for a code above the highest calibrated code) is waived as
-  equivalent at the ports without a proof; the clamp discards that read.
-- When the calibration engine is built, a spacing flag that ends on a calibration response
-  must be carried to the next stamp; kt_capture does not do that yet.
-- The testbench clock is 10.417 ns while FTB is 96,000,000 Hz, so measured frequencies read
-  3.2e-5 high against the true input; the result checks use the model, which is exact, but a
-  precision script must use the testbench period.
-- The edge-near-clock tests rest on the macro model's 3 ps metastability window.
-- The full setting ranges (S to 96,000,000 cycles, G to 2^30, timeouts to 2^32 - 1) are
-  accepted and every counter is sized for them, but simulation has run only short intervals
-  and gates (S and G each up to about a thousand in the listed tests).
+- Pulse width and duty (mode 4) and gated totalize from the partner's edges are not built;
+  their top tests (mode_pulse_shortest, mode_pulse_stream_budget, mode_total_partner_gate) stay
+  in `dv/tests/known_fail.txt`. The STREAM refusal is reachable only with pulse width.
+- Synthesis misses 96 MHz: -0.788 ns on the synthesis report with its 80 % aim, and -4.35 ns
+  without it, in kt_fin's square root and multiplier, kt_stats and kt_lsq's limb selects before
+  the 16x16 multiply, kt_seq's sample and interval counters, kt_calib's run counter and sum, and
+  a few paths of kt_capture, kt_stamp_merge and kt_dma. tools/README.rst lists the paths.
+- kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
+  which 16 words are used: 72 macros and about 3.6 mm² of the 13.5 mm².
+- A stop and start storm on one channel in regression mode can fill kt_fin's queue, because a
+  reservation comes back when its job enters the queue, not when it leaves (design review
+  R3-1). No test covers it yet.
+- A time interval partner still takes calibration arms, which can delay its re-arm and make
+  measurements ambiguous during a run (R3-2); an unchanged-edge commit with a re-arm outstanding
+  loses the first interval of the new epoch without a flag (R3-3); a holdoff of S or more is
+  accepted but measures nothing (R3-4).
+- The reference model predicts a channel that a commit arms from its partner on the channel's
+  own schedule, so `reconfig` (CI) and `make reconfig` (1,000 commits) fail on the model before
+  they measure the reconfiguration target. mode_ratio_stopped fails because the model does not
+  carry B's gate flags into A's statistics blocks, and its gate 0 ratio reads 4.975 against 5
+  from the macro model's count.
+- stats_one_gate, stats_epoch and commit_random fail because the model and the tests still
+  expect a statistics block of one gate to be dropped, while the specification now gives it a
+  no-data result.
+- Coverage: RESULTS_COVERAGE_ISSUE
+- Mutants M011 and M021 are waived as equivalent without a proof (reasons in the table).
+- The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
+  before its wrap, and both proofs are bounded at the depths above.
+- The edge-near-clock tests rest on the macro model's 3 ps metastability window, and a
+  drift-free calibration oscillator near a simple fraction of 8 T is sampled at few phases, so
+  the calibration tests move its phase randomly.
+- The full setting ranges are accepted and every counter is sized for them, but simulation has
+  run only short intervals and gates; the regression sums at their largest widths are checked
+  in the kt_lsq unit testbench only.
 
 ## Build and test
 
-The flow needs GNU make, Python 3, a C compiler, Verilator 5.052, slang, Verible, and the
-team's simulator and synthesis tool; [tools/README.rst](tools/README.rst) names the tools,
-their versions and the step each one runs. `make check-tools` tells what is missing. Synthesis
-also needs the IHP SG13G2 PDK below `$PDK_ROOT`.
+The flow needs GNU make, Python 3 with NumPy, a C compiler, Verilator 5.052, slang, Verible,
+SymbiYosys with Yosys and Yices, and the team's simulator and synthesis tool;
+[tools/README.rst](tools/README.rst) names the tools, their versions and the step each one runs.
+`make check-tools` tells what is missing. Synthesis also needs the IHP SG13G2 PDK below
+`$PDK_ROOT`.
 
-CI runs the test command below from a clean clone (`.ci/run`):
+CI runs the test commands below from a clean clone (`.ci/run`). A coverage figure below its goal
+is reported as the known issue it is; coverage that cannot be measured fails the run.
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
+make coverage
 ```
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design (`rtl/kt_top.f`, read with the behavioral SRAM models) and on every testbench file list. Waivers and their reasons are in `lint/`. |
-| `make test` | Every unit testbench (`dv/unit/<unit>/`) and every top-level test of `dv/tests/top_tests.txt` under the simulator, then the same testbenches built and run by Verilator. It ends with a line `N passed, N failed`. |
+| `make test` | Every unit testbench (`dv/unit/<unit>/`) and every top-level test of `dv/tests/top_tests.txt` under the simulator, then the same testbenches built and run by Verilator with line and branch coverage. It ends with a line `N passed, N failed`. |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets. |
-| `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. The netlist and the timing, area and memory reports go to `build/synth/`, and a summary of worst slack, cell count and area is printed at the end. Not part of CI. |
+| `make formal` | The SymbiYosys proofs of `dv/formal/`: commit bookkeeping and the two-channel merge. The same properties run as concurrent assertions bound into the design in every top-level test. |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`, each on its own copy of `rtl/`. |
+| `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`. |
+| `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI; precision takes sigma_t from the last resolution run. |
+| `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. |
+| `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. Not part of CI. |
 | `make format FILES=...` | Formats RTL files with Verible. |
 
 Every output goes below `build/`, which git ignores.
@@ -152,13 +179,12 @@ its name (or a prefix of names that ends before a `:`) followed by the reason. I
 and is reported, but it does not fail `make test`.
 
 Mutation testing uses two scripts. `dv/mutants/draw UNIT COUNT CONTROL [TEST]` draws COUNT
-lines of logic of a unit, CONTROL of them control logic, with `shuf` from a fixed seed and
+lines of logic of a unit with `shuf` from a fixed seed, CONTROL of them control lines, and
 appends one fault per line to `dv/mutants/mutants.tsv`. `make mutants` applies each row to a
 copy of `rtl/` below `build/mutants/` and runs the row's test, `MUTANT_JOBS` rows at once
-(`TEST_JOBS` by default). A row is killed when the test fails. A row whose line has changed
-or that does not build is reported and not counted, and leaves the table. A survivor fails
-the run unless its waiver column gives the reason (two rows at most) or names a miter in
-`dv/mutants/equiv/` that the formal tool proves.
+(the number of cores by default). A row is killed when the test fails. A row whose line is
+gone leaves the table and a new draw replaces it. A survivor fails the run unless its waiver
+column gives the reason, or names a miter in `dv/mutants/equiv/` that the formal tool proves.
 
 ## Layout
 
@@ -167,5 +193,5 @@ The layout starts from the synthesized netlist and the constraints in `syn/kt_to
 as an asynchronous input. The SRAM macros are IHP's `RM_IHPSG13_1P_*` and `RM_IHPSG13_2P_*`
 from `$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram`. The RAM wrappers `kt_ram_1p` and
 `kt_ram_2p` pick them by depth and width, and `build/synth/area.rpt` lists those a netlist
-uses. The place-and-route configuration is not in the repository yet, so there is no
-`make pnr`.
+uses (the last run: 73 single-port 256x32, 8 two-port 256x32 and 4 two-port 512x16). The
+place-and-route configuration is not in the repository yet, so there is no `make pnr`.
