@@ -196,8 +196,8 @@ streaming reconfig:
 # edge times. The precision score takes sigma_t from the last resolution run.
 RESOLUTION_DIR := $(BUILD)/resolution
 PRECISION_DIR := $(BUILD)/precision
-# calibration hits of the precision run, as log2; 2^20 as in the resolution run takes too long
-PRECISION_HITS ?= 18
+# calibration hits of the precision run, as log2; 2^20 as in the resolution run takes hours
+PRECISION_HITS ?= 16
 SCORE_SEED ?= 61
 score_run = $(subst {plusargs},+TEST=$(1) +SEED=$(SCORE_SEED) $(2),$(subst {options},,$(subst {seed},$(SCORE_SEED),\
   $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))

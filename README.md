@@ -73,14 +73,14 @@ Figures from the last runs; each names the make target that measured it.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | RESULTS_TESTS | `make test` |
-| Lint checks (Verilator `-Wall` and slang, design and testbenches) | RESULTS_LINT | `make lint` |
+| Tests, unit and top level, under the simulator and Verilator | 152 passed, 22 failed; the failures are 11 tests under both simulators, each in `dv/tests/known_fail.txt` with its reason | `make test` |
+| Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
 | Mutants, 30 rows | RESULTS_MUTANTS | `make mutants` |
-| Line and branch coverage of `rtl/` | RESULTS_COVERAGE | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | RESULTS_RESOLUTION | `make resolution` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau) | RESULTS_PRECISION | `make precision` |
+| Line and branch coverage of `rtl/` | 99.7 % of 3,038 line points and 99.6 % of 3,550 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
 | Reconfiguration, 1,000 random commits under full streaming load | not met: the run ends with errors because the reference model loses a channel armed from its partner (see known issues) | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
@@ -90,8 +90,8 @@ Figures from the last runs; each names the make target that measured it.
 | Cells, registers, area after synthesis | 551,267 cells, 94,699 registers, 13.54 mm² | `make synth` |
 
 The synthesis figures come from one run on the design before its last kt_regs and kt_dma
-fixes; [tools/README.rst](tools/README.rst) names the commit and gives the figures without the
-synthesis margin. No layout, fast-corner hold check, equivalence check of a netlist or
+fixes; [tools/README.rst](tools/README.rst) gives each unit's worst endpoint and the figures
+without the synthesis margin. No layout, fast-corner hold check, equivalence check of a netlist or
 gate-level simulation has been run.
 
 ## Known issues
@@ -101,8 +101,8 @@ gate-level simulation has been run.
   in `dv/tests/known_fail.txt`. The STREAM refusal is reachable only with pulse width.
 - Synthesis misses 96 MHz: -0.788 ns on the synthesis report with its 80 % aim, and -4.35 ns
   without it, in kt_fin's square root and multiplier, kt_stats and kt_lsq's limb selects before
-  the 16x16 multiply, kt_seq's sample and interval counters, kt_calib's run counter and sum, and
-  a few paths of kt_capture, kt_stamp_merge and kt_dma. tools/README.rst lists the paths.
+  the 16x16 multiply, kt_seq's sample and interval counters, kt_calib's run counter, and one
+  path each in kt_capture and kt_stamp_merge. tools/README.rst lists the paths.
 - kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
   which 16 words are used: 72 macros and about 3.6 mm² of the 13.5 mm².
 - A stop and start storm on one channel in regression mode can fill kt_fin's queue, because a
@@ -120,7 +120,12 @@ gate-level simulation has been run.
 - stats_one_gate, stats_epoch and commit_random fail because the model and the tests still
   expect a statistics block of one gate to be dropped, while the specification now gives it a
   no-data result.
-- Coverage: RESULTS_COVERAGE_ISSUE
+- Regression precision misses its target at one of three generic inputs (2.72 MHz, 1.12 times
+  the bound) in the one complete `make precision` run, whose tables came from 2^16 hits while
+  sigma_t came from the 2^20-hit resolution run. A run with 2^18 hits was started and not
+  finished.
+- Coverage counts Verilator's line and branch points; the test plan's cover points are not yet
+  read from the coverage data or checked.
 - Mutants M011 and M021 are waived as equivalent without a proof (reasons in the table).
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above.
