@@ -77,7 +77,7 @@ Figures from the last runs; each names the make target that measured it.
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 30 rows | RESULTS_MUTANTS | `make mutants` |
+| Mutants, 30 rows | 27 killed, 1 proved equivalent (M030), 2 waived as equivalent without a proof (M011, M021) | `make mutants` |
 | Line and branch coverage of `rtl/` | 99.7 % of 3,038 line points and 99.6 % of 3,550 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
