@@ -144,12 +144,10 @@ SymbiYosys with Yosys and Yices, and the team's simulator and synthesis tool;
 `make check-tools` tells what is missing. Synthesis also needs the IHP SG13G2 PDK below
 `$PDK_ROOT`.
 
-CI runs the test commands below from a clean clone (`.ci/run`). A coverage figure below its goal
-is reported as the known issue it is; coverage that cannot be measured fails the run.
+CI runs the test command below from a clean clone (`.ci/run`):
 
 ```
-make lint test elab formal mutants
-make coverage
+make lint test elab formal mutants coverage
 ```
 
 | Target | What it does |
