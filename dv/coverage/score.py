@@ -49,7 +49,6 @@ def main():
         return 2
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    (out / "verdict").unlink(missing_ok=True)
     info = out / "coverage.info"
     try:
         subprocess.run(["verilator_coverage", "--write-info", str(info)] + data, check=True)
@@ -93,7 +92,6 @@ def main():
         (out / f"missed_{label}.txt").write_text("\n".join(missed) + "\n")
 
     status = 0
-    (out / "verdict").write_text("below\n" if any(f[3] < args.goal for f in figures) else "met\n")
     for label, hit, total, percent in figures:
         word = "PASS" if percent >= args.goal else "FAIL"
         print(f"{word}  coverage {label}: {hit} of {total} hit, {percent:.1f} % (goal {args.goal:.0f} %)")
