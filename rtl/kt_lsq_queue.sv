@@ -1,6 +1,6 @@
 `include "kt_assert.svh"
 
-// Sample queue of one regression channel, in flops
+// Queue of one channel in flops: regression samples, statistics results and sequencer jobs
 module kt_lsq_queue #(
   parameter int unsigned DEPTH = 4,
   parameter int unsigned WIDTH = 8

@@ -100,7 +100,7 @@ module kt_seq
             operands: closed_job[ch].operands[QUEUED_OPERAND_W-1:0]
         };
 
-    kt_seq_queue #(
+    kt_lsq_queue #(
       .DEPTH(JOB_QUEUE_DEPTH),
       .WIDTH($bits(entry_t))
     ) u_queue (

@@ -37,7 +37,6 @@ rtl/kt_seq_sub.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
 rtl/kt_seq_ch.sv
-rtl/kt_seq_queue.sv
 rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
 

@@ -6,7 +6,7 @@ rtl/kt_seq_sub.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
 rtl/kt_seq_ch.sv
-rtl/kt_seq_queue.sv
+rtl/kt_lsq_queue.sv
 rtl/kt_seq_arb.sv
 rtl/kt_seq.sv
 dv/unit/kt_seq/kt_seq_tb_pkg.sv
