@@ -165,6 +165,9 @@
     bit [63:0] high = '0;
     wide_t width_up;
     wide_t width_down;
+    bit [63:0] open_ts;
+    bit [63:0] delta_time;
+    bit [47:0] delta_count;
 
     function void add_interval(bit [63:0] interval);
       used++;
@@ -214,6 +217,9 @@
   // channels as the sequencer takes them (by response cycle, A before B).
   class kt_ref_replay;
     kt_ref_gate_sums gates[$];
+    kt_ref_gate_sums totals[$];
+    int unsigned old_rearm_pairs;
+    bit b_falls[bit [31:0]];
 
     function kt_ref_gate_sums gate_of(bit [31:0] epoch, bit [31:0] gate);
       kt_ref_gate_sums sums;
@@ -231,32 +237,52 @@
     endfunction
 
     // A's tick stamps start measurements, and B pairs with the waiting one at or
-    // after the holdoff of the A stamp's epoch. A pairing stamp of a triggered B arm whose count is more
-    // than one above the early B capture that triggered it is ambiguous.
+    // after the holdoff of the A stamp's epoch. A B stamp of an older epoch than
+    // A's last record is ignored, and one of a newer epoch is early, except that
+    // an older TRIG stamp of B's new edge counts as A's epoch while the waiting
+    // measurement is the one of A's switch stamp. A pairing stamp of a triggered
+    // B arm whose count is more than one above the early B capture that
+    // triggered it is ambiguous. b_falls holds B's edge of each epoch; without
+    // it the old re-arm is ignored.
     function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
       int ia = 0;
       int ib = 0;
       bit waiting = 1'b0;
+      bit switch_start = 1'b0;
       bit early = 1'b0;
       bit [47:0] early_count = '0;
+      bit [31:0] a_epoch = '0;
+      bit a_seen = 1'b0;
       hist_t start;
       hist_t record;
+      old_rearm_pairs = 0;
       while (ia < a.size() || ib < b.size()) begin
         if (ib >= b.size() || (ia < a.size() && a[ia].cycle <= b[ib].cycle)) begin
           record = a[ia++];
           if (record.kind == REC_KIND_STAMP && !record.trig) begin
+            switch_start = a_seen && record.epoch != a_epoch && record.boundary;
             waiting = 1'b1;
             start = record;
           end else if (record.kind != REC_KIND_STAMP) begin
             waiting = 1'b0;
           end
+          a_epoch = record.epoch;
+          a_seen = 1'b1;
         end else begin
+          int age;
           record = b[ib++];
+          age = $signed(record.epoch - a_epoch);
+          if (age < 0 && waiting && switch_start && record.kind == REC_KIND_STAMP && record.trig
+              && b_falls.exists(a_epoch) && b_falls[a_epoch] == record.fall) begin
+            age = 0;
+            old_rearm_pairs++;
+          end
+          if (age < 0) continue;
           if (record.kind != REC_KIND_STAMP) begin
-            waiting = 1'b0;
+            if (age == 0) waiting = 1'b0;
             early = 1'b0;
-          end else if (waiting && holdoffs.exists(start.epoch)
-                       && longint'(record.ts - start.ts) >= longint'(holdoffs[start.epoch]) * 65536) begin
+          end else if (waiting && age == 0
+                       && longint'(record.ts - start.ts) >= longint'(holdoff_of(holdoffs, start.epoch)) * 65536) begin
             kt_ref_gate_sums sums = gate_of(start.epoch, start.gate);
             if (record.trig && early && record.count - early_count > 48'd1) sums.ambiguous++;
             else sums.add_interval(record.ts - start.ts);
@@ -270,10 +296,25 @@
       end
     endfunction
 
+    static function int unsigned holdoff_of(int unsigned holdoffs[bit [31:0]], bit [31:0] epoch);
+      return holdoffs.exists(epoch) ? holdoffs[epoch] : 0;
+    endfunction
+
     // r1 from a tick stamp of edge E, f the first triggered stamp of the other
     // edge after it, r2 the first triggered stamp of E after f
     function void pulse(hist_t records[$], bit falling);
+      bit falls[bit [31:0]];
+      foreach (records[i]) falls[records[i].epoch] = falling;
+      pulse_epochs(records, falls);
+    endfunction
+
+    // Triggers are matched to TRIG records by counting: only the record that
+    // answers the latest trigger moves the measurement. A tick stamp starts a
+    // new one, and an empty record or a token abandons it.
+    function void pulse_epochs(hist_t records[$], bit falls[bit [31:0]]);
       int state = 0;
+      int unsigned unanswered = 0;
+      bit falling = 1'b0;
       hist_t r1;
       hist_t f;
       longint signed width;
@@ -281,20 +322,64 @@
       longint unsigned periods;
       foreach (records[i]) begin
         hist_t record = records[i];
+        bit latest = 1'b0;
+        if (record.kind == REC_KIND_TOKEN) begin
+          state = 0;
+          unanswered = 0;
+          continue;
+        end
+        if (record.trig && unanswered > 0) begin
+          unanswered--;
+          latest = unanswered == 0;
+        end
         if (record.kind != REC_KIND_STAMP) begin
           state = 0;
         end else if (!record.trig) begin
           r1 = record;
+          falling = falls.exists(record.epoch) ? falls[record.epoch] : 1'b0;
           state = 1;
-        end else if (state == 1 && record.fall != falling) begin
+          unanswered++;
+        end else if (latest && state == 1) begin
           f = record;
           state = 2;
-        end else if (state == 2 && record.fall == falling) begin
+          unanswered++;
+        end else if (latest && state == 2) begin
           kt_ref_modes::pulse_terms(r1.ts, r1.count, f.ts, f.count, record.ts, record.count, falling, width,
                                     period, periods);
           gate_of(r1.epoch, r1.gate).add_pulse(width, period, periods);
           state = 0;
         end
       end
+    endfunction
+
+    // Gated totalize by the partner: every triggered stamp of the counted
+    // channel closes the gate opened by the one before it.
+    function void total_partner(hist_t records[$]);
+      bit open = 1'b0;
+      hist_t first;
+      foreach (records[i]) begin
+        hist_t record = records[i];
+        if (record.kind != REC_KIND_STAMP) begin
+          open = 1'b0;
+          continue;
+        end
+        if (!record.trig) continue;
+        if (open && record.epoch == first.epoch) begin
+          kt_ref_gate_sums sums = new();
+          sums.epoch = first.epoch;
+          sums.gate = first.gate;
+          sums.open_ts = first.ts;
+          sums.delta_time = record.ts - first.ts;
+          sums.delta_count = record.count - first.count;
+          totals.push_back(sums);
+        end
+        first = record;
+        open = 1'b1;
+      end
+    endfunction
+
+    function kt_ref_gate_sums total_at(bit [63:0] open_ts);
+      foreach (totals[i]) if (totals[i].open_ts == open_ts) return totals[i];
+      return null;
     endfunction
   endclass

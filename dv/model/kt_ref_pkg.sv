@@ -448,7 +448,15 @@ package kt_ref_pkg;
       if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
       if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
+      if (running && interval_partner()) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // B of a time interval pair takes re-arms whatever its own mode
+    function bit interval_partner();
+      ch_regs_t primary = model.channels[cfg_partner(active)].active;
+      return active[S_CFG][6] && cfg_mode(primary) == MODE_TI && !primary[S_CFG][6]
+             && cfg_partner(primary) == index;
     endfunction
 
     // a calibration arm in cycle a, disarmed in a + 1

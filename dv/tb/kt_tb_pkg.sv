@@ -43,5 +43,6 @@ package kt_tb_pkg;
   `include "kt_ring_check.svh"
   `include "kt_tests_stream.svh"
   `include "kt_tests_calib.svh"
+  `include "kt_tests_modes.svh"
 
 endpackage

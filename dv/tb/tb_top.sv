@@ -132,7 +132,8 @@ module tb_top;
     env.build(fe_if[0], fe_if[1], fe_if[2], fe_if[3]);
     env.monitor.log_apb = $test$plusargs("APB_LOG");
     env.monitor.log_fe = $test$plusargs("FE_LOG");
-    test = kt_test_list::create(cfg.test_name, env);
+    test = kt_test_list_modes::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list::create(cfg.test_name, env);
     if (test == null) begin
       env.fail($sformatf("no test named %s", cfg.test_name));
       env.finish();

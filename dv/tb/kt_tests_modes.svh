@@ -1,0 +1,726 @@
+// Top-level tests of pulse width, gated totalize by the partner, and the
+// design review's cases R3-1 to R3-4
+
+localparam bit [2:0] MODE_PULSE_WIDTH = 3'd4;
+localparam bit [2:0] MODE_TOTALIZE = 3'd5;
+localparam bit [2:0] MODE_INTERVAL = 3'd3;
+localparam bit [15:0] FLAGS_GATE_EVENTS = 16'h001F | (16'd1 << FLAG_SPACING) | (16'd1 << FLAG_AMBIGUOUS);
+
+class kt_test_modes extends kt_stream_test;
+  string scenario;
+
+  function new(kt_env env, string scenario);
+    super.new(env);
+    this.scenario = scenario;
+  endfunction
+
+  function longint unsigned budget();
+    case (scenario)
+      "fin_storm", "calib_ti_partner": return 1_500_000;
+      "pulse_duty", "pulse_stop", "epoch_purity", "interval_rearm_commit": return 1_000_000;
+      default: return 600_000;
+    endcase
+  endfunction
+
+  // settings
+
+  function kt_ch_settings pulse(int ch, int unsigned sample, int unsigned gate, real hz, bit fall = 1'b0);
+    kt_ch_settings value;
+    value = recip(ch, sample, gate, hz, sample + 20_000, fall);
+    value.mode = MODE_PULSE_WIDTH;
+    return value;
+  endfunction
+
+  // A in time interval with B as its partner, B armed on A's schedule
+  function void interval_pair(int a, int b, int unsigned sample, int unsigned gate, real hz, int unsigned holdoff);
+    env.settings[a] = recip(a, sample, gate, hz, sample + 20_000);
+    env.settings[a].mode = MODE_INTERVAL;
+    env.settings[a].partner = 2'(b);
+    env.settings[a].holdoff = holdoff;
+    env.settings[b] = recip(b, sample, gate, hz, sample + 20_000);
+    env.settings[b].arm_source = 1'b1;
+    env.settings[b].partner = 2'(a);
+  endfunction
+
+  // a commit that the test means to be accepted, with the settings it names
+  task commit_named(bit [3:0] mask, output bit accepted, output longint unsigned cycle);
+    bit [3:0] code;
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
+    env.commit(mask, 1'b0, accepted, code, cycle);
+    env.check(accepted, $sformatf("%s: commit of mask 0x%0h accepted (refused with code %0d)", scenario, mask,
+                                  code));
+  endtask
+
+  task start_named(bit [3:0] mask, output bit accepted);
+    longint unsigned cycle;
+    commit_named(mask, accepted, cycle);
+    if (accepted) env.wait_not_pending(mask, 40_000, scenario);
+  endtask
+
+  task refuse_expect(bit [3:0] mask, bit [3:0] expected, string what);
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
+    env.commit(mask, 1'b0, accepted, code, cycle);
+    env.check(!accepted && code == expected,
+              $sformatf("%s: accepted %0d code %0d, expected refusal with code %0d", what, accepted, code, expected));
+    if (accepted) begin
+      env.wait_not_pending(mask, 40_000, what);
+      stop_channels(mask, 40_000);
+    end
+  endtask
+
+  // history of one channel's records, in the order the sequencer took them
+  function void history(int ch, output kt_ref_pkg::hist_t records[$]);
+    records = env.model.stream.history[ch];
+  endfunction
+
+  function bit [15:0] event_flags(kt_result_t record);
+    return record.header.flags & FLAGS_GATE_EVENTS;
+  endfunction
+
+  // Pulse width results of one channel against a replay of its records with
+  // each epoch's own edge; returns the results compared
+  function int unsigned check_pulse(int ch, string what);
+    kt_ref_replay replay = new();
+    kt_ref_pkg::hist_t records[$];
+    bit falls[bit [31:0]];
+    int unsigned compared = 0;
+    int unsigned epoch;
+    history(ch, records);
+    if (env.epoch_settings[ch].first(epoch) != 0) begin
+      do falls[epoch] = env.epoch_settings[ch][epoch].fall_edge;
+      while (env.epoch_settings[ch].next(epoch) != 0);
+    end
+    replay.pulse_epochs(records, falls);
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      kt_result_t record = env.results[ch][i].record;
+      kt_ch_settings used = env.settings_of(ch, record.epoch);
+      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      mode_values_t values;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
+      if (used == null || used.mode != MODE_PULSE_WIDTH || event_flags(record) & ~(16'd1 << FLAG_NO_DATA)) continue;
+      if (sums == null || sums.used == 0) begin
+        env.check(record.header.flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
+        compared++;
+        continue;
+      end
+      values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
+      env.check(!record.header.flags.no_data && record.value0 == values.value0 && record.value1 == values.value1
+                && record.deviation == 0,
+                $sformatf("%s: width 0x%016h duty 0x%016h flags 0x%03h, replay 0x%016h 0x%016h over %0d periods",
+                          where, record.value0, record.value1, record.header.flags, values.value0, values.value1,
+                          sums.used));
+      compared++;
+    end
+    return compared;
+  endfunction
+
+  // Time interval results of A against a replay of the records of A and B;
+  // returns the results compared, and the old-epoch B re-arms that paired
+  function int unsigned check_interval(int a, int b, string what, output int unsigned old_rearm_pairs);
+    kt_ref_replay replay = new();
+    kt_ref_pkg::hist_t records_a[$];
+    kt_ref_pkg::hist_t records_b[$];
+    int unsigned holdoffs[bit [31:0]];
+    int unsigned compared = 0;
+    int unsigned epoch;
+    history(a, records_a);
+    history(b, records_b);
+    if (env.epoch_settings[a].first(epoch) != 0) begin
+      do holdoffs[epoch] = env.epoch_settings[a][epoch].holdoff;
+      while (env.epoch_settings[a].next(epoch) != 0);
+    end
+    if (env.epoch_settings[b].first(epoch) != 0) begin
+      do replay.b_falls[epoch] = env.epoch_settings[b][epoch].fall_edge;
+      while (env.epoch_settings[b].next(epoch) != 0);
+    end
+    replay.interval(records_a, records_b, holdoffs);
+    old_rearm_pairs = replay.old_rearm_pairs;
+    for (int i = 0; i < env.results[a].size(); i++) begin
+      kt_result_t record = env.results[a][i].record;
+      kt_ch_settings used = env.settings_of(a, record.epoch);
+      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      mode_values_t values;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, a, record.epoch, record.gate);
+      if (used == null || used.mode != MODE_INTERVAL) continue;
+      if (event_flags(record) & ~((16'd1 << FLAG_NO_DATA) | (16'd1 << FLAG_AMBIGUOUS))) continue;
+      if (sums == null) begin
+        env.check(record.header.flags.no_data && record.delta_count == 0,
+                  $sformatf("%s: %0d intervals where the replay has none", where, record.delta_count));
+        compared++;
+        continue;
+      end
+      values = sums.interval_result(env.epoch_ftb[a][record.epoch]);
+      env.check(record.header.flags.no_data == (sums.used == 0)
+                && record.header.flags.ambiguous == (sums.ambiguous != 0)
+                && record.delta_count[47:0] == values.delta_count && record.samples == values.samples,
+                $sformatf("%s: %0d used, %0d ambiguous, flags 0x%03h; replay %0d used, %0d ambiguous", where,
+                          record.delta_count, record.samples, record.header.flags, sums.used, sums.ambiguous));
+      if (sums.used != 0)
+        env.check(record.value0 == values.value0 && record.value1 == values.value1
+                  && record.delta_time == values.delta_time && record.open_ts == values.open_ts,
+                  $sformatf("%s: mean 0x%016h spread 0x%016h min %0d max %0d, replay 0x%016h 0x%016h %0d %0d", where,
+                            record.value0, record.value1, record.delta_time, record.open_ts, values.value0,
+                            values.value1, values.delta_time, values.open_ts));
+      compared++;
+    end
+    return compared;
+  endfunction
+
+  // Gated totalize by the partner: each clean gate runs from one triggered
+  // stamp of the counted channel to the next
+  function int unsigned check_total_partner(int ch, string what);
+    kt_ref_replay replay = new();
+    kt_ref_pkg::hist_t records[$];
+    int unsigned compared = 0;
+    history(ch, records);
+    replay.total_partner(records);
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      kt_result_t record = env.results[ch][i].record;
+      kt_ch_settings used = env.settings_of(ch, record.epoch);
+      kt_ref_gate_sums gate;
+      mode_values_t values;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
+      if (used == null || used.mode != MODE_TOTALIZE || !used.arm_source || event_flags(record) != 0) continue;
+      gate = replay.total_at(record.open_ts);
+      if (gate == null) begin
+        env.fail($sformatf("%s: opens at 0x%016h, which is no triggered stamp of the channel", where,
+                           record.open_ts));
+        continue;
+      end
+      values = kt_ref_modes::total_values(gate.delta_count, gate.delta_time, env.epoch_ftb[ch][record.epoch]);
+      env.check(record.delta_count[47:0] == gate.delta_count && record.delta_time == gate.delta_time
+                && record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == 0,
+                $sformatf("%s: dn %0d dt %0d value0 0x%016h value1 0x%016h, expected %0d %0d 0x%016h 0x%016h", where,
+                          record.delta_count, record.delta_time, record.value0, record.value1, gate.delta_count,
+                          gate.delta_time, values.value0, values.value1));
+      compared++;
+    end
+    return compared;
+  endfunction
+
+  // Re-arms of B: each triggered B arm captures B's edge of the epoch of the
+  // B stamp that asked for it, which is one of the two B stamps before it
+  function int unsigned check_rearm_edges(int b, string what);
+    kt_ref_pkg::hist_t records[$];
+    int unsigned checked = 0;
+    history(b, records);
+    for (int i = 1; i < records.size(); i++) begin
+      bit ok = 1'b0;
+      int found = 0;
+      if (records[i].kind != kt_ref_pkg::REC_KIND_STAMP || !records[i].trig) continue;
+      for (int j = i - 1; j >= 0 && found < 2; j--) begin
+        kt_ch_settings used;
+        if (records[j].kind != kt_ref_pkg::REC_KIND_STAMP) continue;
+        found++;
+        used = env.settings_of(b, records[j].epoch);
+        if (used != null && used.fall_edge == records[i].fall) ok = 1'b1;
+      end
+      env.check(ok, $sformatf("%s: B re-arm answered in cycle %0d captured the %s edge, which no epoch of its trigger uses",
+                              what, records[i].cycle, records[i].fall ? "falling" : "rising"));
+      checked++;
+    end
+    return checked;
+  endfunction
+
+  // results of one epoch, in order
+  function void epoch_results(int ch, int unsigned epoch, output kt_result_t list[$]);
+    list.delete();
+    for (int i = 0; i < env.results[ch].size(); i++)
+      if (env.results[ch][i].record.epoch == epoch) list.push_back(env.results[ch][i].record);
+  endfunction
+
+  // calibration in the background, oscillators a little above T
+  task background_calibration(int log2_hits, int unsigned interval, int unsigned timeout);
+    bit err;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.fe[ch].oscillator.freq_hz = 1.0e12 / ((1.04 + 0.037 * real'(ch)) * env.cfg.period_ps);
+    fork
+      forever begin
+        env.wait_cycles(53);
+        for (int ch = 0; ch < NUM_CH; ch++)
+          env.fe[ch].oscillator.start_ps += env.fe[ch].rng.range(0.0, 1.0e12 / env.fe[ch].oscillator.freq_hz);
+      end
+    join_none
+    env.write_reg(REG_CAL_CTRL, {19'd0, 5'(log2_hits), 7'd0, 1'b1}, err);
+    env.write_reg(REG_CAL_INTERVAL, interval, err);
+    env.write_reg(REG_CAL_TIMEOUT, timeout, err);
+    env.commit_ok(4'b0000, 1'b1);
+  endtask
+
+  task body();
+    env.model.stream.keep_history = 1'b1;
+    collect(4'b1111);
+    case (scenario)
+      "mode_pulse_duty": pulse_duty();
+      "mode_pulse_stop": pulse_stop();
+      "mode_pulse_disable": pulse_disable();
+      "mode_pulse_edge_change": pulse_edge_change();
+      "mode_pulse_stream_refuse": pulse_stream_refuse();
+      "mode_epoch_purity": epoch_purity();
+      "mode_fin_storm": fin_storm();
+      "mode_room_cap": room_cap();
+      "mode_interval_rearm_commit": interval_rearm_commit();
+      "calib_ti_partner": calib_ti_partner();
+      "commit_rules_holdoff": commit_rules_holdoff();
+      default: env.fail($sformatf("no scenario %s", scenario));
+    endcase
+  endtask
+
+  // Four channels at duties from 20 to 72 %, each with its own offset, drift
+  // and jitter; channels 1 and 3 measure from the falling edge
+  task pulse_duty();
+    real hz[NUM_CH] = '{1.3e6, 2.2e6, 0.8e6, 3.1e6};
+    real duty[NUM_CH] = '{0.2, 0.35, 0.5, 0.72};
+    bit ok;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz[ch], (ch % 2 == 0 ? 1.0 : -1.0) * 2.0e-6 * real'(ch + 1), 4.0, 1.0e-10 * real'(ch - 1), duty[ch]);
+      env.settings[ch] = pulse(ch, 960, 10, hz[ch], ch[0]);
+    end
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    for (int ch = 0; ch < NUM_CH; ch++) env.wait_results(ch, 6, 200_000, "pulse width at four duties");
+    expect_mode_checked(4, "pulse width at four duties");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expect_clean(ch, 0, env.results[ch].size(), "pulse width at four duties");
+      env.check(check_pulse(ch, "pulse width at four duties") >= 5,
+                $sformatf("channel %0d: pulse width results replayed", ch));
+    end
+  endtask
+
+  // The input stops twice for longer than the timeout, once at a random point
+  // of a gate and once right after a tick, when a measurement is under way
+  task pulse_stop();
+    bit ok;
+    int unsigned from;
+    signal(0, 120.0e3, 3.0e-6, 5.0, 0.0, 0.4);
+    env.settings[0] = pulse(0, 1920, 10, 120.0e3);
+    env.settings[0].timeout = 6_000;
+    start_named(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 300_000, "pulse width before the input stops");
+    for (int round = 0; round < 2; round++) begin
+      from = env.results[0].size();
+      if (round == 0) begin
+        env.wait_cycles(uint64_t'($urandom_range(17_000, 2_000)));
+      end else begin
+        int unsigned seen = env.model.stream.history[0].size();
+        while (env.model.stream.history[0].size() == seen || env.model.stream.history[0][$].trig)
+          env.wait_cycles(1);
+        env.wait_cycles(30);
+      end
+      env.fe[0].input_signal.stop_ps = $realtime;
+      env.fe[0].input_signal.resume_ps = $realtime + 300.0e6;
+      env.fe[0].retarget($realtime);
+      env.note($sformatf("pulse input stopped for 300 us (round %0d)", round));
+      env.wait_results(0, from + 4, 300_000, "pulse width after the input comes back");
+      env.check(count_flag(0, from, FLAG_NO_SIGNAL) >= 1,
+                $sformatf("round %0d: a gate closed flagged no-signal", round));
+      env.check(count_flag(0, from, FLAG_GAP) >= 1, $sformatf("round %0d: the gate after the stop is flagged gap",
+                                                                round));
+    end
+    env.check(env.no_signal_seen[0] > 0, "NO_SIGNAL[0] set while the input was stopped");
+    env.check(check_pulse(0, "pulse input stopped") >= 4, "pulse width results replayed");
+  endtask
+
+  // a stop in the middle of a long gate gives exactly one partial result
+  task pulse_disable();
+    bit ok;
+    int unsigned from;
+    signal(0, 1.0e6, -4.0e-6, 3.0, 0.0, 0.3);
+    env.settings[0] = pulse(0, 960, 50, 1.0e6);
+    start_named(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 2, 200_000, "pulse width before the stop");
+    env.wait_cycles(uint64_t'($urandom_range(40_000, 5_000)));
+    from = env.results[0].size();
+    stop_channels(4'b0001);
+    expect_one_partial(0, from, "pulse width stopped mid-gate");
+    if (env.results[0].size() > from) begin
+      kt_result_t last = env.results[0][$].record;
+      env.check(last.header.mode == MODE_PULSE_WIDTH && (event_flags(last) & ~(16'd1 << FLAG_NO_DATA)) == 1,
+                $sformatf("partial pulse width result: mode %0d flags 0x%03h", last.header.mode,
+                          last.header.flags));
+    end
+    env.check(check_pulse(0, "pulse width stopped mid-gate") >= 2, "pulse width results replayed");
+  endtask
+
+  // Commits that change the edge close the old gate flagged short and open
+  // gate 0 of the new epoch flagged gap (DR-12)
+  task pulse_edge_change();
+    bit ok;
+    signal(0, 1.5e6, 6.0e-6, 4.0, 0.0, 0.25);
+    env.settings[0] = pulse(0, 960, 10, 1.5e6);
+    start_named(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 200_000, "pulse width before the edge changes");
+    for (int round = 0; round < 3; round++) begin
+      int unsigned old_epoch = env.epoch;
+      kt_result_t old_list[$];
+      kt_result_t new_list[$];
+      env.settings[0].fall_edge = !env.settings[0].fall_edge;
+      env.wait_cycles(uint64_t'($urandom_range(9_000, 100)));
+      start_named(4'b0001, ok);
+      if (!ok) return;
+      env.wait_results(0, env.results[0].size() + 3, 200_000, "pulse width after an edge change");
+      epoch_results(0, old_epoch, old_list);
+      epoch_results(0, env.epoch, new_list);
+      if (old_list.size() == 0 || new_list.size() == 0) begin
+        env.fail($sformatf("edge change %0d: results of epochs %0d and %0d missing", round, old_epoch, env.epoch));
+        continue;
+      end
+      env.check(old_list[$].header.flags.short_gate && !old_list[$].header.flags.gap,
+                $sformatf("edge change %0d: last gate of epoch %0d has flags 0x%03h, expected short", round,
+                          old_epoch, old_list[$].header.flags));
+      env.check(new_list[0].gate == 0 && new_list[0].header.flags.gap && !new_list[0].header.flags.short_gate,
+                $sformatf("edge change %0d: first gate %0d of epoch %0d has flags 0x%03h, expected gate 0 with gap",
+                          round, new_list[0].gate, env.epoch, new_list[0].header.flags));
+      for (int i = 1; i < new_list.size(); i++)
+        env.check(event_flags(new_list[i]) == 0, $sformatf("edge change %0d: gate %0d of the new epoch flags 0x%03h",
+                                                           round, new_list[i].gate, new_list[i].header.flags));
+    end
+    env.check(check_pulse(0, "pulse width edge changes") >= 6, "pulse width results replayed");
+  endtask
+
+  // Streaming pulse width needs S of at least 3 us (DR-10)
+  task pulse_stream_refuse();
+    int unsigned refused[3] = '{96, 192, 287};
+    bit ok;
+    foreach (refused[i]) begin
+      env.settings[0] = pulse(0, refused[i], 20, 1.0e6);
+      env.settings[0].stream = 1'b1;
+      refuse_expect(4'b0001, REFUSE_STREAM, $sformatf("pulse width streaming at S = %0d", refused[i]));
+    end
+
+    // SPAN comes before STREAM, PAIRING after it
+    env.settings[0] = pulse(0, 200, 20, 1.0e6);
+    env.settings[0].stream = 1'b1;
+    env.settings[0].timeout = 960_000_000;
+    refuse_expect(4'b0001, REFUSE_SPAN, "pulse width streaming at S = 200 with too long a span");
+    env.settings[0] = pulse(0, 200, 20, 1.0e6);
+    env.settings[0].stream = 1'b1;
+    env.settings[1] = recip(1, 200, 20, 1.0e6);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.set_channel(1, env.settings[1]);
+    refuse_expect(4'b0001, REFUSE_STREAM, "pulse width streaming at S = 200 with its partner left out");
+
+    // accepted: without the stream bit, at the budget, and one capture per tick
+    for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 1.2e6 + 0.1e6 * real'(ch), 2.0e-6, 3.0, 0.0, 0.45);
+    env.settings[1] = disabled(recip(1, 960, 10, 1.0e6));
+    env.set_channel(1, env.settings[1]);
+    env.settings[0] = pulse(0, 287, 20, 1.2e6);
+    start_named(4'b0001, ok);
+    if (ok) stop_channels(4'b0001);
+    env.settings[2] = streaming(2, 96, 20, 1.4e6);
+    start_named(4'b0100, ok);
+    if (ok) stop_channels(4'b0100);
+
+    // four channels streaming pulse width at S = 288 lose nothing
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.settings[ch] = pulse(ch, 288, 20, 1.2e6 + 0.1e6 * real'(ch), ch[1]);
+      env.settings[ch].stream = 1'b1;
+    end
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    env.wait_cycles(40_000);
+    stop_and_drain(4'b1111, "pulse width streaming on four channels at S = 288");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.check(check_pulse(ch, "pulse width streaming at the budget") >= 4,
+                $sformatf("channel %0d: pulse width results replayed", ch));
+  endtask
+
+  // Commits that change the partner's edge and the holdoff while time
+  // interval, pulse width and gated totalize by the partner run (DR-5).
+  // Every result must come from the records of its own epoch.
+  task epoch_purity();
+    bit ok;
+    int unsigned drops;
+    int unsigned compared;
+    signal(0, 1.0e6, 3.0e-6, 4.0, 1.0e-10);
+    signal(1, 1.0e6, 3.0e-6, 4.0, 1.0e-10);
+    env.fe[1].input_signal.start_ps = env.fe[0].input_signal.start_ps + 140_000.0;
+    env.fe[1].retarget($realtime);
+    signal(2, 1.7e6, -5.0e-6, 4.0, 0.0, 0.3);
+    signal(3, 4.0e6, 2.0e-6, 4.0);
+
+    // time interval, A on channel 0 and B on channel 1
+    interval_pair(0, 1, 960, 10, 1.0e6, 0);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 200_000, "time interval before the commits");
+    for (int round = 0; round < 5; round++) begin
+      env.settings[0].holdoff = 3 * round;
+      env.settings[1].fall_edge = round[0];
+      env.wait_cycles(uint64_t'($urandom_range(9_000, 50)));
+      start_named(4'b0011, ok);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after a commit");
+    end
+    compared = check_interval(0, 1, "time interval commits", drops);
+    env.check(compared >= 10, $sformatf("%0d time interval results replayed", compared));
+    env.check(check_rearm_edges(1, "time interval commits") > 0 || compared > 0, "B re-arms looked at");
+    stop_channels(4'b0011);
+
+    // pulse width on channel 2, its edge and holdoff changed by commits
+    env.settings[2] = pulse(2, 960, 10, 1.7e6);
+    start_named(4'b0100, ok);
+    if (!ok) return;
+    env.wait_results(2, 3, 200_000, "pulse width before the commits");
+    for (int round = 0; round < 5; round++) begin
+      env.settings[2].fall_edge = round[0];
+      env.settings[2].holdoff = 5 * round;
+      env.wait_cycles(uint64_t'($urandom_range(9_000, 50)));
+      start_named(4'b0100, ok);
+      env.wait_results(2, env.results[2].size() + 2, 200_000, "pulse width after a commit");
+    end
+    env.check(check_pulse(2, "pulse width commits") >= 8, "pulse width results replayed");
+    stop_channels(4'b0100);
+
+    // gated totalize on channel 3 by the edges of channel 2
+    env.settings[2] = recip(2, 960, 10, 1.7e6);
+    env.settings[3] = recip(3, 960, 10, 4.0e6);
+    env.settings[3].mode = MODE_TOTALIZE;
+    env.settings[3].arm_source = 1'b1;
+    env.settings[3].partner = 2'd2;
+    start_named(4'b1100, ok);
+    if (!ok) return;
+    env.wait_results(3, 4, 200_000, "gated totalize before the commits");
+    for (int round = 0; round < 5; round++) begin
+      env.settings[2].fall_edge = round[0];
+      env.settings[3].holdoff = 7 * round;
+      env.wait_cycles(uint64_t'($urandom_range(900, 20)));
+      start_named(4'b1100, ok);
+      env.wait_results(3, env.results[3].size() + 4, 200_000, "gated totalize after a commit");
+    end
+    env.check(check_total_partner(3, "gated totalize commits") >= 10, "gated totalize results replayed");
+    stop_channels(4'b1100);
+  endtask
+
+  // R3-1: channel 0 in regression mode is stopped and started again and
+  // again while channels 1 to 3 run regression at 10 us gates with a commit
+  // at every boundary. Every result must reach the result ring, and ROOM may
+  // refuse only where the model's reservations allow it.
+  task fin_storm();
+    real hz[NUM_CH] = '{8.0e6, 10.0e6, 25.0e6, 5.0e6};
+    bit [31:0] pending;
+    bit err;
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    longint unsigned started_at;
+    int unsigned storms = 0;
+    longint unsigned finish_at;
+    int unsigned gate_commits = 0;
+    int unsigned room_refusals = 0;
+    setup_rings();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz[ch], 1.0e-6 * real'(ch + 1), 4.0);
+      env.settings[ch] = recip(ch, 96, 10, hz[ch]);
+      env.settings[ch].mode = 3'd1;
+    end
+    start_named(4'b1111, accepted);
+    if (!accepted) return;
+    started_at = env.sys.cycle;
+    finish_at = env.sys.cycle + 100_000;
+    while (env.sys.cycle < finish_at) begin
+      env.read_reg(REG_PENDING, pending, err);
+      if (!err && pending[3:1] == 0) begin
+        for (int ch = 1; ch < NUM_CH; ch++) begin
+          env.settings[ch].nominal ^= 64'h1;
+          env.write_reg(env.ch_reg(ch, CH_NOMINAL_LO), env.settings[ch].nominal[31:0], err);
+        end
+        env.commit(4'b1110, 1'b0, accepted, code, cycle);
+        env.check(accepted || code == REFUSE_ROOM, $sformatf("gate commit refused with code %0d", code));
+        if (accepted) gate_commits++;
+        else room_refusals++;
+      end
+      if (!err && !pending[0] && env.sys.cycle >= started_at + 110) begin
+        env.settings[0].enable = !env.settings[0].enable;
+        env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
+        env.commit(4'b0001, 1'b0, accepted, code, cycle);
+        env.check(accepted || code == REFUSE_ROOM, $sformatf("storm commit refused with code %0d", code));
+        if (accepted) begin
+          storms++;
+          if (env.settings[0].enable) started_at = cycle;
+        end else begin
+          room_refusals++;
+          env.settings[0].enable = !env.settings[0].enable;
+          env.write_reg(env.ch_reg(0, CH_CFG), env.settings[0].cfg_word(), err);
+        end
+      end
+    end
+    env.note($sformatf("storm: %0d stop and start commits, %0d gate commits, %0d ROOM refusals", storms,
+                       gate_commits, room_refusals));
+    env.wait_not_pending(4'b1111, 20_000, "end of the storm");
+    stop_channels(4'b1111, 20_000);
+    env.wait_cycles(5_000);
+    rings.drain(200_000, "stop and start storm");
+    env.check(rings.rings[1].lost == 0 && rings.rings[1].overflow_records == 0,
+              $sformatf("storm: %0d results lost from the result ring", rings.rings[1].lost));
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.check(rings.result_index[ch] == env.model.predicted_results(ch),
+                $sformatf("storm: channel %0d has %0d results in the ring of %0d gates the model closed", ch,
+                          rings.result_index[ch], env.model.predicted_results(ch)));
+    env.check(gate_commits >= 20 && storms >= 200,
+              $sformatf("storm: %0d gate commits and %0d stops and starts", gate_commits, storms));
+    env.note(rings.summary());
+  endtask
+
+  // ROOM at the top level: right after a commit on four regression channels
+  // completes, their four gate reservations are still out, so naming four
+  // channels again goes over the cap of eight while naming two does not
+  task room_cap();
+    real hz[NUM_CH] = '{6.0e6, 9.0e6, 12.0e6, 15.0e6};
+    bit [31:0] data;
+    bit err;
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    int unsigned refused = 0;
+    int unsigned accepted_two = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz[ch], 0.0, 4.0);
+      env.settings[ch] = recip(ch, 96, 20, hz[ch]);
+      env.settings[ch].mode = 3'd1;
+    end
+    start_named(4'b1111, accepted);
+    if (!accepted) return;
+    for (int round = 0; round < 10; round++) begin
+      env.wait_cycles(uint64_t'($urandom_range(3_000, 500)));
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        env.settings[ch].nominal ^= 64'h1;
+        env.write_reg(env.ch_reg(ch, CH_NOMINAL_LO), env.settings[ch].nominal[31:0], err);
+      end
+      commit_named(4'b1111, accepted, cycle);
+      if (!accepted) continue;
+      do env.read_reg(REG_PENDING, data, err); while (err || data[3:0] != 0);
+      if (round % 2 == 0) begin
+        env.commit(4'b1111, 1'b0, accepted, code, cycle);
+        env.check(!accepted && code == REFUSE_ROOM,
+                  $sformatf("round %0d: four channels named with four gate reservations out: accepted %0d code %0d, expected ROOM",
+                            round, accepted, code));
+        if (!accepted && code == REFUSE_ROOM) refused++;
+        if (accepted) env.wait_not_pending(4'b1111, 5_000, "unexpected commit");
+      end else begin
+        env.commit(4'b0011, 1'b0, accepted, code, cycle);
+        env.check(accepted, $sformatf("round %0d: two channels named with four gate reservations out: code %0d",
+                                      round, code));
+        if (accepted) accepted_two++;
+        env.wait_not_pending(4'b0011, 5_000, "two-channel commit");
+      end
+      env.read_reg(REG_FIN_ROOM, data, err);
+      env.check(!err && data[12:8] <= 8, $sformatf("FIN_ROOM 0x%08h: more than eight entries reserved", data));
+    end
+    env.check(refused >= 4 && accepted_two >= 4,
+              $sformatf("%0d ROOM refusals and %0d two-channel commits of five each", refused, accepted_two));
+    stop_channels(4'b1111);
+  endtask
+
+  // R3-3: commits that keep B's edge while B's re-arm is often outstanding.
+  // A at 1 MHz is captured within 1 us of every 2 us tick, and a B edge of
+  // the 300 kHz input that comes within the holdoff of about 1 us is early,
+  // so its re-arm waits 3.3 us and spans the next tick. Such a re-arm that
+  // is sampled after A's switch stamp gives the new epoch's first interval.
+  task interval_rearm_commit();
+    bit ok;
+    int unsigned drops;
+    int unsigned compared;
+    signal(0, 1.0e6, 2.0e-6, 4.0);
+    signal(1, 300.0e3, -3.0e-6, 4.0);
+    interval_pair(0, 1, 192, 10, 1.0e6, 100);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 200_000, "time interval before the commits");
+    for (int round = 0; round < 16; round++) begin
+      env.settings[0].holdoff = 100 + round % 2;
+      env.wait_cycles(uint64_t'($urandom_range(1_900, 10)));
+      start_named(4'b0011, ok);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after a commit");
+    end
+    env.wait_cycles(3_000);
+
+    compared = check_interval(0, 1, "unchanged-edge commits", drops);
+    env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
+    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
+    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+  endtask
+
+  // R3-2: no calibration arm reaches B of a time interval pair while its run
+  // is due, and no measurement on the clean input is ambiguous. A and B see
+  // the same 4.36 MHz input (22 cycles), B 30 ns behind A, and the holdoff of
+  // 5 cycles makes every B tick stamp early. Its re-arm catches the next B
+  // edge unless something delays it by a few cycles.
+  task calib_ti_partner();
+    bit ok;
+    int unsigned drops;
+    int unsigned compared;
+    int unsigned cal_arms_b;
+    int unsigned waited = 0;
+    real hz = 1.0e12 / (22.0 * env.cfg.period_ps);
+    signal(0, hz, 0.0, 3.0);
+    signal(1, hz, 0.0, 3.0);
+    env.fe[1].input_signal.start_ps = env.fe[0].input_signal.start_ps + 30_000.0;
+    env.fe[1].retarget($realtime);
+    interval_pair(0, 1, 192, 20, hz, 5);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, 4, 100_000, "time interval before calibration");
+    env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0 && env.results[0].size() > 0,
+              $sformatf("%0d of %0d results ambiguous before calibration", count_flag(0, 0, FLAG_AMBIGUOUS),
+                        env.results[0].size()));
+    cal_arms_b = env.monitor.cal_arms[1];
+    background_calibration(12, 150_000, 400_000);
+
+    // the second run is the one on B, after A's
+    while (waited < 1_200_000 && !(env.model.calib.finished_runs.size() >= 2)) begin
+      env.wait_cycles(5_000);
+      waited += 5_000;
+    end
+    env.check(env.model.calib.finished_runs.size() >= 2, "runs on A and B ended");
+    env.check(env.monitor.cal_arms[1] == cal_arms_b,
+              $sformatf("%0d calibration arms on B of a time interval pair", env.monitor.cal_arms[1] - cal_arms_b));
+    env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0,
+              $sformatf("%0d time interval results ambiguous on a clean input", count_flag(0, 0, FLAG_AMBIGUOUS)));
+    compared = check_interval(0, 1, "time interval during calibration", drops);
+    env.check(compared >= 20, $sformatf("%0d time interval results replayed", compared));
+    stop_channels(4'b0011);
+  endtask
+
+  // R3-4: a time interval holdoff of S or more is refused at commit
+  task commit_rules_holdoff();
+    bit ok;
+    interval_pair(0, 1, 960, 10, 1.0e6, 960);
+    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff of S");
+    env.settings[0].holdoff = 5_000;
+    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff above S");
+
+    // just below S, and the same holdoff outside time interval, are accepted
+    signal(0, 1.0e6, 0.0, 3.0);
+    signal(1, 1.0e6, 0.0, 3.0);
+    env.settings[0].holdoff = 959;
+    start_named(4'b0011, ok);
+    if (ok) stop_channels(4'b0011);
+    env.settings[2] = recip(2, 960, 10, 1.0e6);
+    env.settings[2].holdoff = 960;
+    start_named(4'b0100, ok);
+    if (ok) stop_channels(4'b0100);
+  endtask
+endclass
+
+class kt_test_list_modes;
+  static function kt_test create(string name, kt_env env);
+    kt_test_modes test;
+    case (name)
+      "mode_pulse_duty", "mode_pulse_stop", "mode_pulse_disable", "mode_pulse_edge_change",
+      "mode_pulse_stream_refuse", "mode_epoch_purity", "mode_fin_storm", "mode_room_cap",
+      "mode_interval_rearm_commit", "calib_ti_partner", "commit_rules_holdoff": begin
+        test = new(env, name);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
