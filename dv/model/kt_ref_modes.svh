@@ -206,6 +206,10 @@
       return values;
     endfunction
 
+    function mode_values_t total_result(bit [31:0] ftb);
+      return kt_ref_modes::total_values(delta_count, delta_time, ftb);
+    endfunction
+
     function mode_values_t pulse_result(bit [31:0] ftb);
       bit negative = width_down > width_up;
       wide_t magnitude = negative ? width_down - width_up : width_up - width_down;
@@ -229,6 +233,10 @@
       sums.gate = gate;
       gates.push_back(sums);
       return sums;
+    endfunction
+
+    function void b_edge(bit [31:0] epoch, bit fall);
+      b_falls[epoch] = fall;
     endfunction
 
     function kt_ref_gate_sums find(bit [31:0] epoch, bit [31:0] gate);

@@ -5,6 +5,7 @@ localparam bit [2:0] MODE_PULSE_WIDTH = 3'd4;
 localparam bit [2:0] MODE_TOTALIZE = 3'd5;
 localparam bit [2:0] MODE_INTERVAL = 3'd3;
 localparam bit [15:0] FLAGS_GATE_EVENTS = 16'h001F | (16'd1 << FLAG_SPACING) | (16'd1 << FLAG_AMBIGUOUS);
+localparam bit [15:0] PULSE_SKIP = (16'd1 << FLAG_NO_SIGNAL) | (16'd1 << FLAG_GAP) | (16'd1 << FLAG_SPACING);
 
 class kt_test_modes extends kt_stream_test;
   string scenario;
@@ -81,7 +82,8 @@ class kt_test_modes extends kt_stream_test;
   endfunction
 
   // Pulse width results of one channel against a replay of its records with
-  // each epoch's own edge; returns the results compared
+  // each epoch's own edge; returns the results compared. A gate closed by a
+  // timeout shares its index with the gap gate after it, so both are skipped.
   function int unsigned check_pulse(int ch, string what);
     kt_ref_replay replay = new();
     kt_ref_pkg::hist_t records[$];
@@ -100,7 +102,7 @@ class kt_test_modes extends kt_stream_test;
       kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
       mode_values_t values;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
-      if (used == null || used.mode != MODE_PULSE_WIDTH || event_flags(record) & ~(16'd1 << FLAG_NO_DATA)) continue;
+      if (used == null || used.mode != MODE_PULSE_WIDTH || (event_flags(record) & PULSE_SKIP) != 0) continue;
       if (sums == null || sums.used == 0) begin
         env.check(record.header.flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
         compared++;
@@ -133,7 +135,7 @@ class kt_test_modes extends kt_stream_test;
       while (env.epoch_settings[a].next(epoch) != 0);
     end
     if (env.epoch_settings[b].first(epoch) != 0) begin
-      do replay.b_falls[epoch] = env.epoch_settings[b][epoch].fall_edge;
+      do replay.b_edge(epoch, env.epoch_settings[b][epoch].fall_edge);
       while (env.epoch_settings[b].next(epoch) != 0);
     end
     replay.interval(records_a, records_b, holdoffs);
@@ -145,7 +147,7 @@ class kt_test_modes extends kt_stream_test;
       mode_values_t values;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, a, record.epoch, record.gate);
       if (used == null || used.mode != MODE_INTERVAL) continue;
-      if (event_flags(record) & ~((16'd1 << FLAG_NO_DATA) | (16'd1 << FLAG_AMBIGUOUS))) continue;
+      if ((event_flags(record) & ~((16'd1 << FLAG_NO_DATA) | (16'd1 << FLAG_AMBIGUOUS))) != 0) continue;
       if (sums == null) begin
         env.check(record.header.flags.no_data && record.delta_count == 0,
                   $sformatf("%s: %0d intervals where the replay has none", where, record.delta_count));
@@ -190,12 +192,12 @@ class kt_test_modes extends kt_stream_test;
                            record.open_ts));
         continue;
       end
-      values = kt_ref_modes::total_values(gate.delta_count, gate.delta_time, env.epoch_ftb[ch][record.epoch]);
-      env.check(record.delta_count[47:0] == gate.delta_count && record.delta_time == gate.delta_time
+      values = gate.total_result(env.epoch_ftb[ch][record.epoch]);
+      env.check(record.delta_count[47:0] == values.delta_count && record.delta_time == values.delta_time
                 && record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == 0,
                 $sformatf("%s: dn %0d dt %0d value0 0x%016h value1 0x%016h, expected %0d %0d 0x%016h 0x%016h", where,
-                          record.delta_count, record.delta_time, record.value0, record.value1, gate.delta_count,
-                          gate.delta_time, values.value0, values.value1));
+                          record.delta_count, record.delta_time, record.value0, record.value1, values.delta_count,
+                          values.delta_time, values.value0, values.value1));
       compared++;
     end
     return compared;
@@ -619,26 +621,29 @@ class kt_test_modes extends kt_stream_test;
     stop_channels(4'b1111);
   endtask
 
-  // R3-3: commits that keep B's edge while B's re-arm is often outstanding.
-  // A at 1 MHz is captured within 1 us of every 2 us tick, and a B edge of
-  // the 300 kHz input that comes within the holdoff of about 1 us is early,
-  // so its re-arm waits 3.3 us and spans the next tick. Such a re-arm that
-  // is sampled after A's switch stamp gives the new epoch's first interval.
+  // R3-3: commits that keep B's edge while B's re-arm is outstanding. With
+  // S = 2 us, A at 667 kHz is captured 0 to 1.5 us after each tick, and B at
+  // 526 kHz is early when it beats A's stamp of its tick. Its re-arm then
+  // waits 1.9 us and often spans the next tick. Each commit is written when a
+  // re-arm is out shortly before A's boundary tick, and a re-arm stamp that
+  // comes after A's switch stamp gives the new epoch's first interval. B runs
+  // raw streaming, so it makes no results of its own.
   task interval_rearm_commit();
     bit ok;
     int unsigned drops;
     int unsigned compared;
-    signal(0, 1.0e6, 2.0e-6, 4.0);
-    signal(1, 300.0e3, -3.0e-6, 4.0);
-    interval_pair(0, 1, 192, 10, 1.0e6, 100);
+    signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
+    signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0);
+    interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
+    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 3, 200_000, "time interval before the commits");
-    for (int round = 0; round < 16; round++) begin
-      env.settings[0].holdoff = 100 + round % 2;
-      env.wait_cycles(uint64_t'($urandom_range(1_900, 10)));
+    for (int round = 0; round < 24; round++) begin
+      env.settings[0].holdoff = round % 2;
+      wait_rearm_before_boundary(0, 1, 50_000);
       start_named(4'b0011, ok);
-      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after a commit");
+      env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval after a commit");
     end
     env.wait_cycles(3_000);
 
@@ -646,6 +651,22 @@ class kt_test_modes extends kt_stream_test;
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
     env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
     env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+  endtask
+
+  // Until B has a re-arm outstanding and A's next boundary tick is 15 to 150
+  // cycles away, so that a commit written now switches while the re-arm waits
+  task wait_rearm_before_boundary(int a, int b, int unsigned max_cycles);
+    for (int unsigned waited = 0; waited < max_cycles; waited++) begin
+      kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
+      kt_ref_pkg::kt_ref_channel partner = env.model.channels[b];
+      longint unsigned boundary = primary.next_tick
+                                  + (longint'(primary.active[kt_ref_pkg::S_GATE]) - longint'(primary.since_boundary) - 1)
+                                    * longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
+      if (partner.outstanding != null && partner.outstanding.trig && !partner.response_seen
+          && boundary >= env.sys.cycle + 15 && boundary <= env.sys.cycle + 150)
+        return;
+      env.wait_cycles(1);
+    end
   endtask
 
   // R3-2: no calibration arm reaches B of a time interval pair while its run
