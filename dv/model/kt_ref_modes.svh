@@ -223,6 +223,7 @@
     kt_ref_gate_sums gates[$];
     kt_ref_gate_sums totals[$];
     int unsigned old_rearm_pairs;
+    int unsigned edge_errors;
     bit b_falls[bit [31:0]];
 
     function kt_ref_gate_sums gate_of(bit [31:0] epoch, bit [31:0] gate);
@@ -318,27 +319,31 @@
 
     // Triggers are matched to TRIG records by counting: only the record that
     // answers the latest trigger moves the measurement. A tick stamp starts a
-    // new one, and an empty record or a token abandons it.
+    // new one, and an empty record or a token abandons it. Each trigger's edge
+    // is that of its measurement's epoch, and a TRIG record of another edge
+    // counts in edge_errors.
     function void pulse_epochs(hist_t records[$], bit falls[bit [31:0]]);
       int state = 0;
-      int unsigned unanswered = 0;
+      bit sent[$];
       bit falling = 1'b0;
       hist_t r1;
       hist_t f;
       longint signed width;
       longint unsigned period;
       longint unsigned periods;
+      edge_errors = 0;
       foreach (records[i]) begin
         hist_t record = records[i];
         bit latest = 1'b0;
         if (record.kind == REC_KIND_TOKEN) begin
           state = 0;
-          unanswered = 0;
+          sent.delete();
           continue;
         end
-        if (record.trig && unanswered > 0) begin
-          unanswered--;
-          latest = unanswered == 0;
+        if (record.trig && sent.size() > 0) begin
+          bit expected = sent.pop_front();
+          if (record.kind == REC_KIND_STAMP && record.fall != expected) edge_errors++;
+          latest = sent.size() == 0;
         end
         if (record.kind != REC_KIND_STAMP) begin
           state = 0;
@@ -346,11 +351,11 @@
           r1 = record;
           falling = falls.exists(record.epoch) ? falls[record.epoch] : 1'b0;
           state = 1;
-          unanswered++;
+          sent.push_back(!falling);
         end else if (latest && state == 1) begin
           f = record;
           state = 2;
-          unanswered++;
+          sent.push_back(falling);
         end else if (latest && state == 2) begin
           kt_ref_modes::pulse_terms(r1.ts, r1.count, f.ts, f.count, record.ts, record.count, falling, width,
                                     period, periods);

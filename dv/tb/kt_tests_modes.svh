@@ -96,6 +96,9 @@ class kt_test_modes extends kt_stream_test;
       while (env.epoch_settings[ch].next(epoch) != 0);
     end
     replay.pulse_epochs(records, falls);
+    env.check(replay.edge_errors == 0,
+              $sformatf("%s: %0d triggered captures of channel %0d took another edge than their measurement's epoch",
+                        what, replay.edge_errors, ch));
     for (int i = 0; i < env.results[ch].size(); i++) begin
       kt_result_t record = env.results[ch][i].record;
       kt_ch_settings used = env.settings_of(ch, record.epoch);
@@ -442,28 +445,31 @@ class kt_test_modes extends kt_stream_test;
     bit ok;
     int unsigned drops;
     int unsigned compared;
-    signal(0, 1.0e6, 3.0e-6, 4.0, 1.0e-10);
-    signal(1, 1.0e6, 3.0e-6, 4.0, 1.0e-10);
-    env.fe[1].input_signal.start_ps = env.fe[0].input_signal.start_ps + 140_000.0;
-    env.fe[1].retarget($realtime);
+    int unsigned rearms;
+    signal(0, 1.0e6 / 1.5, 3.0e-6, 4.0, 1.0e-10);
+    signal(1, 1.0e6 / 1.9, -2.0e-6, 4.0, 1.0e-10, 0.35);
     signal(2, 1.7e6, -5.0e-6, 4.0, 0.0, 0.3);
     signal(3, 4.0e6, 2.0e-6, 4.0);
 
-    // time interval, A on channel 0 and B on channel 1
-    interval_pair(0, 1, 960, 10, 1.0e6, 0);
+    // Time interval, A on channel 0 and B on channel 1 in raw streaming. Each
+    // commit flips B's edge or the holdoff while a B re-arm is out just
+    // before A's boundary, so that triggers of the old epoch meet the switch.
+    interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
+    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 3, 200_000, "time interval before the commits");
-    for (int round = 0; round < 5; round++) begin
-      env.settings[0].holdoff = 3 * round;
-      env.settings[1].fall_edge = round[0];
-      env.wait_cycles(uint64_t'($urandom_range(9_000, 50)));
+    for (int round = 0; round < 16; round++) begin
+      if (round % 2 == 0) env.settings[1].fall_edge = !env.settings[1].fall_edge;
+      else env.settings[0].holdoff = env.settings[0].holdoff == 0 ? 40 : 0;
+      wait_rearm_before_boundary(0, 1, 50_000);
       start_named(4'b0011, ok);
-      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after a commit");
+      env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval after a commit");
     end
     compared = check_interval(0, 1, "time interval commits", drops);
-    env.check(compared >= 10, $sformatf("%0d time interval results replayed", compared));
-    env.check(check_rearm_edges(1, "time interval commits") > 0 || compared > 0, "B re-arms looked at");
+    env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
+    rearms = check_rearm_edges(1, "time interval commits");
+    env.check(rearms >= 20, $sformatf("%0d B re-arms checked for their epoch's edge", rearms));
     stop_channels(4'b0011);
 
     // pulse width on channel 2, its edge and holdoff changed by commits
