@@ -1,5 +1,27 @@
 `include "kt_assert.svh"
 
+// One macro of the kit with BIST off. The kit requires the *_DLY inputs tied high.
+`define KT_RAM_1P_MACRO(macro_name) \
+  macro_name u_macro ( \
+    .A_CLK      (clk_i),  \
+    .A_MEN      (select), \
+    .A_WEN      (write),  \
+    .A_REN      (read),   \
+    .A_ADDR     (word),   \
+    .A_DIN      (din),    \
+    .A_DLY      (1'b1),   \
+    .A_DOUT     (dout),   \
+    .A_BM       ('1),     \
+    .A_BIST_CLK (1'b0),   \
+    .A_BIST_EN  (1'b0),   \
+    .A_BIST_MEN (1'b0),   \
+    .A_BIST_WEN (1'b0),   \
+    .A_BIST_REN (1'b0),   \
+    .A_BIST_ADDR('0),     \
+    .A_BIST_DIN ('0),     \
+    .A_BIST_BM  ('0)      \
+  );
+
 // Single-port RAM with one read or write per cycle. Arrays above FLOP_BITS_MAX bits are tiled
 // from the PDK's single-port SRAM macros, smaller ones are flops. A read gives its data in the
 // next cycle and holds it until the next access.
@@ -79,107 +101,16 @@ module kt_ram_1p #(
 
         assign tiled_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH] = dout;
 
-        // The kit requires A_DLY tied high. BIST is off and every bit is written.
         if (MACRO_DEPTH == 256) begin : g_256x32
-          RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (select),
-            .A_WEN      (write),
-            .A_REN      (read),
-            .A_ADDR     (word),
-            .A_DIN      (din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-          );
+          `KT_RAM_1P_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
         end else if (MACRO_DEPTH == 512 && MACRO_WIDTH == 16) begin : g_512x16
-          RM_IHPSG13_1P_512x16_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (select),
-            .A_WEN      (write),
-            .A_REN      (read),
-            .A_ADDR     (word),
-            .A_DIN      (din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-          );
+          `KT_RAM_1P_MACRO(RM_IHPSG13_1P_512x16_c2_bm_bist)
         end else if (MACRO_DEPTH == 512) begin : g_512x32
-          RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (select),
-            .A_WEN      (write),
-            .A_REN      (read),
-            .A_ADDR     (word),
-            .A_DIN      (din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-          );
+          `KT_RAM_1P_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist)
         end else if (MACRO_WIDTH == 16) begin : g_1024x16
-          RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (select),
-            .A_WEN      (write),
-            .A_REN      (read),
-            .A_ADDR     (word),
-            .A_DIN      (din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-          );
+          `KT_RAM_1P_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist)
         end else begin : g_1024x32
-          RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (select),
-            .A_WEN      (write),
-            .A_REN      (read),
-            .A_ADDR     (word),
-            .A_DIN      (din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-          );
+          `KT_RAM_1P_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist)
         end
       end
     end
@@ -212,3 +143,5 @@ module kt_ram_1p #(
   `KT_ASSERT(access_known, en_i === 1'b1 |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 
 endmodule
+
+`undef KT_RAM_1P_MACRO

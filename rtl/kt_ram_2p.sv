@@ -1,5 +1,44 @@
 `include "kt_assert.svh"
 
+// One macro of the kit with BIST off. The kit requires the *_DLY inputs tied high.
+`define KT_RAM_2P_MACRO(macro_name) \
+  macro_name u_macro ( \
+    .A_CLK      (clk_i),    \
+    .A_MEN      (a_select), \
+    .A_WEN      (a_write),  \
+    .A_REN      (a_read),   \
+    .A_ADDR     (a_word),   \
+    .A_DIN      (a_din),    \
+    .A_DLY      (1'b1),     \
+    .A_DOUT     (a_dout),   \
+    .A_BM       ('1),       \
+    .A_BIST_CLK (1'b0),     \
+    .A_BIST_EN  (1'b0),     \
+    .A_BIST_MEN (1'b0),     \
+    .A_BIST_WEN (1'b0),     \
+    .A_BIST_REN (1'b0),     \
+    .A_BIST_ADDR('0),       \
+    .A_BIST_DIN ('0),       \
+    .A_BIST_BM  ('0),       \
+    .B_CLK      (clk_i),    \
+    .B_MEN      (b_select), \
+    .B_WEN      (b_write),  \
+    .B_REN      (b_read),   \
+    .B_ADDR     (b_word),   \
+    .B_DIN      (b_din),    \
+    .B_DLY      (1'b1),     \
+    .B_DOUT     (b_dout),   \
+    .B_BM       ('1),       \
+    .B_BIST_CLK (1'b0),     \
+    .B_BIST_EN  (1'b0),     \
+    .B_BIST_MEN (1'b0),     \
+    .B_BIST_WEN (1'b0),     \
+    .B_BIST_REN (1'b0),     \
+    .B_BIST_ADDR('0),       \
+    .B_BIST_DIN ('0),       \
+    .B_BIST_BM  ('0)        \
+  );
+
 // Two-port RAM with one read or write per port and cycle. Arrays above FLOP_BITS_MAX bits are
 // tiled from the PDK's two-port SRAM macros, smaller ones are flops. A read gives its data in the
 // next cycle and holds it until that port's next access. A write on one port with an access of
@@ -112,192 +151,16 @@ module kt_ram_2p #(
         assign a_tiled_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = a_dout;
         assign b_tiled_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = b_dout;
 
-        // The kit requires *_DLY tied high. BIST is off and every bit is written.
         if (MACRO_DEPTH == 256) begin : g_256x32
-          RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (a_select),
-            .A_WEN      (a_write),
-            .A_REN      (a_read),
-            .A_ADDR     (a_word),
-            .A_DIN      (a_din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (clk_i),
-            .B_MEN      (b_select),
-            .B_WEN      (b_write),
-            .B_REN      (b_read),
-            .B_ADDR     (b_word),
-            .B_DIN      (b_din),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_dout),
-            .B_BM       ('1),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-          );
+          `KT_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist)
         end else if (MACRO_DEPTH == 512 && MACRO_WIDTH == 16) begin : g_512x16
-          RM_IHPSG13_2P_512x16_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (a_select),
-            .A_WEN      (a_write),
-            .A_REN      (a_read),
-            .A_ADDR     (a_word),
-            .A_DIN      (a_din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (clk_i),
-            .B_MEN      (b_select),
-            .B_WEN      (b_write),
-            .B_REN      (b_read),
-            .B_ADDR     (b_word),
-            .B_DIN      (b_din),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_dout),
-            .B_BM       ('1),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-          );
+          `KT_RAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist)
         end else if (MACRO_DEPTH == 512) begin : g_512x32
-          RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (a_select),
-            .A_WEN      (a_write),
-            .A_REN      (a_read),
-            .A_ADDR     (a_word),
-            .A_DIN      (a_din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (clk_i),
-            .B_MEN      (b_select),
-            .B_WEN      (b_write),
-            .B_REN      (b_read),
-            .B_ADDR     (b_word),
-            .B_DIN      (b_din),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_dout),
-            .B_BM       ('1),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-          );
+          `KT_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist)
         end else if (MACRO_WIDTH == 16) begin : g_1024x16
-          RM_IHPSG13_2P_1024x16_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (a_select),
-            .A_WEN      (a_write),
-            .A_REN      (a_read),
-            .A_ADDR     (a_word),
-            .A_DIN      (a_din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (clk_i),
-            .B_MEN      (b_select),
-            .B_WEN      (b_write),
-            .B_REN      (b_read),
-            .B_ADDR     (b_word),
-            .B_DIN      (b_din),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_dout),
-            .B_BM       ('1),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-          );
+          `KT_RAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist)
         end else begin : g_1024x32
-          RM_IHPSG13_2P_1024x32_c2_bm_bist u_macro (
-            .A_CLK      (clk_i),
-            .A_MEN      (a_select),
-            .A_WEN      (a_write),
-            .A_REN      (a_read),
-            .A_ADDR     (a_word),
-            .A_DIN      (a_din),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_dout),
-            .A_BM       ('1),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (clk_i),
-            .B_MEN      (b_select),
-            .B_WEN      (b_write),
-            .B_REN      (b_read),
-            .B_ADDR     (b_word),
-            .B_DIN      (b_din),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_dout),
-            .B_BM       ('1),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-          );
+          `KT_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist)
         end
       end
     end
@@ -344,3 +207,5 @@ module kt_ram_2p #(
              (a_en_i && b_en_i && (a_we_i || b_we_i) && a_addr_i == b_addr_i) !== 1'b1, clk_i, 1'b1)
 
 endmodule
+
+`undef KT_RAM_2P_MACRO
