@@ -296,16 +296,17 @@ class kt_test_modes extends kt_stream_test;
   endtask
 
   // The input stops twice for longer than the timeout, once at a random point
-  // of a gate and once right after a tick, when a measurement is under way
+  // of a gate and once right after a tick stamp, when a measurement is under
+  // way. S of 50 us keeps each measurement of up to 17 us clear of the next tick.
   task pulse_stop();
     bit ok;
     int unsigned from;
     signal(0, 120.0e3, 3.0e-6, 5.0, 0.0, 0.4);
-    env.settings[0] = pulse(0, 1920, 10, 120.0e3);
+    env.settings[0] = pulse(0, 4800, 4, 120.0e3);
     env.settings[0].timeout = 6_000;
     start_named(4'b0001, ok);
     if (!ok) return;
-    env.wait_results(0, 3, 300_000, "pulse width before the input stops");
+    env.wait_results(0, 3, 400_000, "pulse width before the input stops");
     for (int round = 0; round < 2; round++) begin
       from = env.results[0].size();
       if (round == 0) begin
@@ -320,7 +321,7 @@ class kt_test_modes extends kt_stream_test;
       env.fe[0].input_signal.resume_ps = $realtime + 300.0e6;
       env.fe[0].retarget($realtime);
       env.note($sformatf("pulse input stopped for 300 us (round %0d)", round));
-      env.wait_results(0, from + 4, 300_000, "pulse width after the input comes back");
+      env.wait_results(0, from + 4, 400_000, "pulse width after the input comes back");
       env.check(count_flag(0, from, FLAG_NO_SIGNAL) >= 1,
                 $sformatf("round %0d: a gate closed flagged no-signal", round));
       env.check(count_flag(0, from, FLAG_GAP) >= 1, $sformatf("round %0d: the gate after the stop is flagged gap",
@@ -472,15 +473,16 @@ class kt_test_modes extends kt_stream_test;
     env.check(rearms >= 20, $sformatf("%0d B re-arms checked for their epoch's edge", rearms));
     stop_channels(4'b0011);
 
-    // pulse width on channel 2, its edge and holdoff changed by commits
-    env.settings[2] = pulse(2, 960, 10, 1.7e6);
+    // pulse width on channel 2, its edge and holdoff changed by commits that
+    // switch while a measurement's trigger is out
+    env.settings[2] = pulse(2, 960, 2, 1.7e6);
     start_named(4'b0100, ok);
     if (!ok) return;
     env.wait_results(2, 3, 200_000, "pulse width before the commits");
-    for (int round = 0; round < 5; round++) begin
+    for (int round = 0; round < 8; round++) begin
       env.settings[2].fall_edge = round[0];
       env.settings[2].holdoff = 5 * round;
-      env.wait_cycles(uint64_t'($urandom_range(9_000, 50)));
+      wait_rearm_before_boundary(2, 2, 50_000);
       start_named(4'b0100, ok);
       env.wait_results(2, env.results[2].size() + 2, 200_000, "pulse width after a commit");
     end
@@ -659,8 +661,9 @@ class kt_test_modes extends kt_stream_test;
     env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
   endtask
 
-  // Until B has a re-arm outstanding and A's next boundary tick is 15 to 150
-  // cycles away, so that a commit written now switches while the re-arm waits
+  // Until channel b has a triggered arm outstanding and channel a's next
+  // boundary tick is 15 to 150 cycles away, so that a commit written now
+  // switches while the arm waits
   task wait_rearm_before_boundary(int a, int b, int unsigned max_cycles);
     for (int unsigned waited = 0; waited < max_cycles; waited++) begin
       kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
