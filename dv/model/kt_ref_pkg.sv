@@ -452,11 +452,14 @@ package kt_ref_pkg;
       return 1'b1;
     endfunction
 
-    // B of a time interval pair takes re-arms whatever its own mode
+    // B of a time interval pair takes re-arms whatever its own mode and arm source
     function bit interval_partner();
-      ch_regs_t primary = model.channels[cfg_partner(active)].active;
-      return active[S_CFG][6] && cfg_mode(primary) == MODE_TI && !primary[S_CFG][6]
-             && cfg_partner(primary) == index;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        kt_ref_channel other = model.channels[ch];
+        if (ch != index && other.running && cfg_mode(other.active) == MODE_TI && cfg_partner(other.active) == index)
+          return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // a calibration arm in cycle a, disarmed in a + 1
@@ -1559,6 +1562,8 @@ package kt_ref_pkg;
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
         span = 64'(shadow[ch][S_SAMPLE]) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
         if (span > 960_000_000) return ERR_SPAN;
+        if (cfg_mode(shadow[ch]) == MODE_TI && !shadow[ch][S_CFG][6] && shadow[ch][S_HOLDOFF] >= shadow[ch][S_SAMPLE])
+          return ERR_SPAN;
       end
 
       for (int ch = 0; ch < NUM_CH; ch++) begin

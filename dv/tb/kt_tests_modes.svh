@@ -719,17 +719,26 @@ class kt_test_modes extends kt_stream_test;
     stop_channels(4'b0011);
   endtask
 
-  // R3-4: a time interval holdoff of S or more is refused at commit
+  // R3-4: a time interval channel on its own schedule with a holdoff of S or
+  // more is refused with SPAN, after RANGE and before PAIRING
   task commit_rules_holdoff();
     bit ok;
     interval_pair(0, 1, 960, 10, 1.0e6, 960);
-    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff of S");
+    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff of S");
     env.settings[0].holdoff = 5_000;
-    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff above S");
+    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff above S");
+    env.settings[0].gate = 0;
+    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff above S and G = 0");
+    env.settings[0].gate = 10;
+    refuse_expect(4'b0001, REFUSE_SPAN, "time interval with a holdoff above S, its partner left out");
 
-    // just below S, and the same holdoff outside time interval, are accepted
+    // One below S, the same holdoff outside time interval and a disabled
+    // channel are accepted. A on its partner's schedule is left out because
+    // the model runs a partner-armed channel on its own S.
     signal(0, 1.0e6, 0.0, 3.0);
     signal(1, 1.0e6, 0.0, 3.0);
+    signal(2, 1.0e6, 0.0, 3.0);
+    signal(3, 1.0e6, 0.0, 3.0);
     env.settings[0].holdoff = 959;
     start_named(4'b0011, ok);
     if (ok) stop_channels(4'b0011);
@@ -737,6 +746,11 @@ class kt_test_modes extends kt_stream_test;
     env.settings[2].holdoff = 960;
     start_named(4'b0100, ok);
     if (ok) stop_channels(4'b0100);
+    env.settings[2] = recip(2, 960, 10, 1.0e6);
+    env.settings[2].mode = MODE_INTERVAL;
+    env.settings[2].holdoff = 2_000;
+    env.settings[2].enable = 1'b0;
+    start_named(4'b0100, ok);
   endtask
 endclass
 
