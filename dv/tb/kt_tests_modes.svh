@@ -536,6 +536,8 @@ class kt_test_modes extends kt_stream_test;
     started_at = env.sys.cycle;
     finish_at = env.sys.cycle + 100_000;
     while (env.sys.cycle < finish_at) begin
+      // leave the APB port free often enough for the ring reader
+      env.wait_cycles(24);
       env.read_reg(REG_PENDING, pending, err);
       if (!err && pending[3:1] == 0) begin
         for (int ch = 1; ch < NUM_CH; ch++) begin
