@@ -36,10 +36,13 @@
       return !(mode inside {MODE_TI, MODE_PULSE, MODE_RAW});
     endfunction
 
+    // Pulse width keeps samples, delta_count, delta_time and open_ts of its
+    // tick stamps, as reciprocal mode does.
     static function bit [15:0] known_words(int mode);
       case (mode)
         MODE_RATIO: return 16'b1100_0000_0000_1110;
-        MODE_TI, MODE_PULSE: return 16'b0000_0000_0000_0110;
+        MODE_TI: return 16'b0000_0000_0000_0110;
+        MODE_PULSE: return 16'b1111_1100_0000_1110;
         default: return 16'hFFFF;
       endcase
     endfunction

@@ -174,8 +174,8 @@ class kt_test_modes extends kt_stream_test;
     return compared;
   endfunction
 
-  // Gated totalize by the partner: each clean gate runs from one triggered
-  // stamp of the counted channel to the next
+  // Gated totalize by the partner: each clean gate holds two triggered stamps
+  // of the counted channel, one after the other
   function int unsigned check_total_partner(int ch, string what);
     kt_ref_replay replay = new();
     kt_ref_pkg::hist_t records[$];
@@ -196,11 +196,13 @@ class kt_test_modes extends kt_stream_test;
         continue;
       end
       values = gate.total_result(env.epoch_ftb[ch][record.epoch]);
-      env.check(record.delta_count[47:0] == values.delta_count && record.delta_time == values.delta_time
-                && record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == 0,
-                $sformatf("%s: dn %0d dt %0d value0 0x%016h value1 0x%016h, expected %0d %0d 0x%016h 0x%016h", where,
-                          record.delta_count, record.delta_time, record.value0, record.value1, values.delta_count,
-                          values.delta_time, values.value0, values.value1));
+      env.check(record.samples == 2 && record.delta_count[47:0] == values.delta_count
+                && record.delta_time == values.delta_time && record.value0 == values.value0
+                && record.value1 == values.value1 && record.deviation == 0,
+                $sformatf({"%s: samples %0d dn %0d dt %0d value0 0x%016h value1 0x%016h, ",
+                           "expected 2 %0d %0d 0x%016h 0x%016h"},
+                          where, record.samples, record.delta_count, record.delta_time, record.value0, record.value1,
+                          values.delta_count, values.delta_time, values.value0, values.value1));
       compared++;
     end
     return compared;
@@ -223,7 +225,7 @@ class kt_test_modes extends kt_stream_test;
         used = env.settings_of(b, records[j].epoch);
         if (used != null && used.fall_edge == records[i].fall) ok = 1'b1;
       end
-      env.check(ok, $sformatf("%s: B re-arm answered in cycle %0d captured the %s edge, which no epoch of its trigger uses",
+      env.check(ok, $sformatf("%s: B re-arm answered in cycle %0d took the %s edge of no epoch of its trigger",
                               what, records[i].cycle, records[i].fall ? "falling" : "rising"));
       checked++;
     end
@@ -612,7 +614,7 @@ class kt_test_modes extends kt_stream_test;
       if (round % 2 == 0) begin
         env.commit(4'b1111, 1'b0, accepted, code, cycle);
         env.check(!accepted && code == REFUSE_ROOM,
-                  $sformatf("round %0d: four channels named with four gate reservations out: accepted %0d code %0d, expected ROOM",
+                  $sformatf("round %0d: four channels named with four gate reservations out: accepted %0d code %0d",
                             round, accepted, code));
         if (!accepted && code == REFUSE_ROOM) refused++;
         if (accepted) env.wait_not_pending(4'b1111, 5_000, "unexpected commit");
@@ -670,9 +672,9 @@ class kt_test_modes extends kt_stream_test;
     for (int unsigned waited = 0; waited < max_cycles; waited++) begin
       kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
       kt_ref_pkg::kt_ref_channel partner = env.model.channels[b];
-      longint unsigned boundary = primary.next_tick
-                                  + (longint'(primary.active[kt_ref_pkg::S_GATE]) - longint'(primary.since_boundary) - 1)
-                                    * longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
+      longint gate = longint'(primary.active[kt_ref_pkg::S_GATE]);
+      longint unsigned boundary = primary.next_tick + (gate - longint'(primary.since_boundary) - 1)
+                                  * longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
       if (partner.outstanding != null && partner.outstanding.trig && !partner.response_seen
           && boundary >= env.sys.cycle + 15 && boundary <= env.sys.cycle + 150)
         return;
