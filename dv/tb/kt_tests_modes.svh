@@ -583,18 +583,20 @@ class kt_test_modes extends kt_stream_test;
     env.note(rings.summary());
   endtask
 
-  // ROOM at the top level: right after a commit on four regression channels
-  // completes, their four gate reservations are still out, so naming four
-  // channels again goes over the cap of eight while naming two does not
+  // ROOM at the top level. Right after a commit on regression channels
+  // completes, their gate reservations are still out until their jobs finish,
+  // so naming the same channels again is refused, while a channel that holds
+  // no reservation of its own can still be named.
   task room_cap();
     real hz[NUM_CH] = '{6.0e6, 9.0e6, 12.0e6, 15.0e6};
     bit [31:0] data;
     bit err;
     bit accepted;
     bit [3:0] code;
+    bit [3:0] first;
     longint unsigned cycle;
     int unsigned refused = 0;
-    int unsigned accepted_two = 0;
+    int unsigned accepted_other = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       signal(ch, hz[ch], 0.0, 4.0);
       env.settings[ch] = recip(ch, 96, 20, hz[ch]);
@@ -603,33 +605,35 @@ class kt_test_modes extends kt_stream_test;
     start_named(4'b1111, accepted);
     if (!accepted) return;
     for (int round = 0; round < 10; round++) begin
-      env.wait_cycles(uint64_t'($urandom_range(3_000, 500)));
+      first = round % 2 == 0 ? 4'b1111 : 4'b0111;
+      env.wait_cycles(uint64_t'($urandom_range(4_000, 2_000)));
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!first[ch]) continue;
         env.settings[ch].nominal ^= 64'h1;
         env.write_reg(env.ch_reg(ch, CH_NOMINAL_LO), env.settings[ch].nominal[31:0], err);
       end
-      commit_named(4'b1111, accepted, cycle);
+      commit_named(first, accepted, cycle);
       if (!accepted) continue;
       do env.read_reg(REG_PENDING, data, err); while (err || data[3:0] != 0);
-      if (round % 2 == 0) begin
+      if (first == 4'b1111) begin
         env.commit(4'b1111, 1'b0, accepted, code, cycle);
         env.check(!accepted && code == REFUSE_ROOM,
-                  $sformatf("round %0d: four channels named with four gate reservations out: accepted %0d code %0d",
+                  $sformatf("round %0d: four channels named again at once: accepted %0d code %0d, expected ROOM",
                             round, accepted, code));
         if (!accepted && code == REFUSE_ROOM) refused++;
         if (accepted) env.wait_not_pending(4'b1111, 5_000, "unexpected commit");
       end else begin
-        env.commit(4'b0011, 1'b0, accepted, code, cycle);
-        env.check(accepted, $sformatf("round %0d: two channels named with four gate reservations out: code %0d",
-                                      round, code));
-        if (accepted) accepted_two++;
-        env.wait_not_pending(4'b0011, 5_000, "two-channel commit");
+        env.commit(4'b1000, 1'b0, accepted, code, cycle);
+        env.check(accepted, $sformatf("round %0d: channel 3 named beside three reservations: code %0d", round, code));
+        if (accepted) accepted_other++;
+        env.wait_not_pending(4'b1000, 5_000, "channel 3 commit");
       end
       env.read_reg(REG_FIN_ROOM, data, err);
       env.check(!err && data[12:8] <= 8, $sformatf("FIN_ROOM 0x%08h: more than eight entries reserved", data));
     end
-    env.check(refused >= 4 && accepted_two >= 4,
-              $sformatf("%0d ROOM refusals and %0d two-channel commits of five each", refused, accepted_two));
+    env.check(refused >= 4 && accepted_other >= 4,
+              $sformatf("%0d ROOM refusals and %0d commits beside reservations, of five each", refused, accepted_other));
+    env.wait_cycles(1_000);
     stop_channels(4'b1111);
   endtask
 
