@@ -569,7 +569,7 @@ class kt_test_modes extends kt_stream_test;
     env.note($sformatf("storm: %0d stop and start commits, %0d gate commits, %0d ROOM refusals", storms,
                        gate_commits, room_refusals));
     env.wait_not_pending(4'b1111, 20_000, "end of the storm");
-    stop_channels(4'b1111, 20_000);
+    stop_with_retry(4'b1111);
     env.wait_cycles(5_000);
     rings.drain(200_000, "stop and start storm");
     env.check(rings.rings[1].lost == 0 && rings.rings[1].overflow_records == 0,
@@ -581,6 +581,22 @@ class kt_test_modes extends kt_stream_test;
     env.check(gate_commits >= 20 && storms >= 200,
               $sformatf("storm: %0d gate commits and %0d stops and starts", gate_commits, storms));
     env.note(rings.summary());
+  endtask
+
+  // A stop that ROOM refuses while gate reservations are still out is
+  // written again, as software would
+  task stop_with_retry(bit [3:0] mask);
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, disabled(env.settings[ch]));
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      env.commit(mask, 1'b0, accepted, code, cycle);
+      if (accepted || code != REFUSE_ROOM) break;
+      env.wait_cycles(100);
+    end
+    env.check(accepted, $sformatf("stop of mask 0x%0h accepted (last refusal code %0d)", mask, code));
+    if (accepted) env.wait_not_pending(mask, 20_000, "stop");
   endtask
 
   // ROOM at the top level. Right after a commit on regression channels
