@@ -17,8 +17,8 @@ class kt_test_modes extends kt_stream_test;
 
   function longint unsigned budget();
     case (scenario)
-      "fin_storm", "calib_ti_partner": return 1_500_000;
-      "pulse_duty", "pulse_stop", "epoch_purity", "interval_rearm_commit": return 1_000_000;
+      "mode_fin_storm", "calib_ti_partner": return 1_500_000;
+      "mode_pulse_duty", "mode_pulse_stop", "mode_epoch_purity", "mode_interval_rearm_commit": return 1_000_000;
       default: return 600_000;
     endcase
   endfunction
