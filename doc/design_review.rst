@@ -124,8 +124,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R3-2
      - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
      - medium
-     - Not fixed. A channel whose partner runs in time interval should get no calibration arms, in the design and in the specification's list.
-     - no test yet
+     - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. Such a channel is calibrated only while stopped.
+     - kt_timebase unit testbench (each triggered channel asks for calibration for 1,500 cycles and gets no arm, A of the pair still gets them, a stopped B gets them again; the reference model holds the rule in every cycle of the random commits, which form time interval pairs)
    * - R3-3
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
      - low
@@ -134,5 +134,5 @@ it. Where no fix or test exists yet, the row says so.
    * - R3-4
      - A holdoff of S or more in time interval is accepted, but every A tick replaces the waiting measurement before a B at or after A plus holdoff can arrive, so every gate is no-data.
      - low
-     - Not fixed. Refuse such a holdoff at commit, or state the limit.
-     - no test yet
+     - Commit validation refuses a time interval channel on its own schedule with a holdoff of S or more, with SPAN. When A follows its partner's schedule the refusal is not made, and the specification states the limit instead.
+     - kt_regs unit testbench (holdoff one below S accepted, equal to S and far above refused, the rule's order against RANGE and PAIRING, other modes, disabled channels and A on its partner's schedule accepted)

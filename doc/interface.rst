@@ -326,7 +326,10 @@ trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
-  before A's stamp plus the holdoff.
+  before A's stamp plus the holdoff. A holdoff of S or more could never pair,
+  because A's next tick stamp replaces the waiting measurement first, so
+  commit validation refuses it (SPAN). When A follows its partner's schedule
+  the refusal is not made, and the holdoff must stay below the partner's S.
 * Pulse width: the tick arms the rising edge, and triggers arm the falling
   edge and then the next rising edge.
 * Gated totalize with arm source partner: the counted channel follows the
@@ -376,8 +379,16 @@ calibration arm in slot a when all of these hold:
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * the channel does not take triggered arms while it runs: it is not in pulse
-  width mode, nor in time interval or gated totalize mode with arm source
-  partner.
+  width mode or in gated totalize mode with arm source partner, and no
+  channel that runs in time interval mode in cycle a - 1 names it as its
+  partner (B of a pair, whatever its own mode and arm source).
+
+We keep calibration arms off a triggered channel because a calibration arm
+that goes out just before a trigger delays the triggered arm by up to
+FE_LATENCY + 4 cycles. In time interval mode that made about half of the
+early-B measurements ambiguous while B was being calibrated (R3-2). Such a channel is therefore
+calibrated only while it is stopped. A run that kt_calib starts on it while
+it runs collects no hits and ends by its timeout.
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
@@ -586,7 +597,8 @@ Code  Name      Refused when
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
-5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s)
+5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s),
+                or is in time interval mode with arm source own and HOLDOFF of S or more
 6     STREAM    a named enabled channel streams with S below k * 96, where k is the
                 captures per tick of its mode (3 for pulse width, 1 otherwise)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled

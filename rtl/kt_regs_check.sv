@@ -47,6 +47,7 @@ module kt_regs_check
     logic enable;
     logic mode_bad;
     logic field_bad;
+    logic holdoff_bad;
     logic stream_bad;
   } flags_t;
 
@@ -88,6 +89,11 @@ module kt_regs_check
     flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode]
                        || (shadow_i.mode == MODE_TOTAL && shadow_i.arm_source == ARM_PARTNER);
     flags_1_d.field_bad = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
+    // A time interval holdoff of S or more never pairs, because the next tick stamp of A
+    // replaces the measurement first. The check needs the S of the schedule A follows, which
+    // is its own only with arm source own.
+    flags_1_d.holdoff_bad = shadow_i.mode == MODE_TI && shadow_i.arm_source == ARM_OWN
+                         && shadow_i.holdoff >= HOLDOFF_W'(shadow_i.sample);
     flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
   end
 
@@ -189,7 +195,7 @@ module kt_regs_check
       span_bad_4_q <= span_bad_3_q;
       mode_bad_o   <= flags_4_q.enable && flags_4_q.mode_bad;
       range_bad_o  <= flags_4_q.enable && (flags_4_q.field_bad || gate_span_bad);
-      span_bad_o   <= flags_4_q.enable && span_bad_4_q;
+      span_bad_o   <= flags_4_q.enable && (span_bad_4_q || flags_4_q.holdoff_bad);
       stream_bad_o <= flags_4_q.enable && flags_4_q.stream_bad;
     end
   end

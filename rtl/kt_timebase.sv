@@ -56,6 +56,11 @@ module kt_timebase
   logic [       NUM_CH-1:0]                 sched_new;
   logic [       NUM_CH-1:0]                 sched_stop;
 
+  // time interval primaries and the channels they trigger
+  logic [       NUM_CH-1:0]                 ti_primary;
+  logic [       NUM_CH-1:0][      CH_W-1:0] partner;
+  logic [       NUM_CH-1:0]                 ti_partner;
+
   // Coarse count in two halves. The carry into the upper half is registered a cycle ahead,
   // when the lower half is one below all ones, so no carry chain spans all 48 bits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,6 +96,15 @@ module kt_timebase
   // the next cycle is a calibration slot
   assign slot_next   = coarse_low_q[CAL_SLOT_W-1:0] == '1;
 
+  always_comb begin
+    ti_partner = '0;
+    for (int primary = 0; primary < NUM_CH; primary++) begin
+      if (ti_primary[primary]) begin
+        ti_partner[partner[primary]] = 1'b1;
+      end
+    end
+  end
+
   // channels
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_timebase_ch #(
@@ -113,12 +127,15 @@ module kt_timebase
       .sched_span_i    (sched_span),
       .sched_new_i     (sched_new),
       .sched_stop_i    (sched_stop),
+      .ti_partner_i    (ti_partner[ch]),
       .sched_tick_o    (sched_tick[ch]),
       .sched_boundary_o(sched_boundary[ch]),
       .sched_gate_o    (sched_gate[ch]),
       .sched_span_o    (sched_span[ch]),
       .sched_new_o     (sched_new[ch]),
       .sched_stop_o    (sched_stop[ch]),
+      .ti_primary_o    (ti_primary[ch]),
+      .partner_o       (partner[ch]),
       .switch_o        (switch_o[ch]),
       .arm_o           (fe_arm_o[ch]),
       .fall_o          (fe_fall_o[ch]),

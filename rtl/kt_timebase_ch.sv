@@ -29,12 +29,15 @@ module kt_timebase_ch
   input  logic       [    NUM_CH-1:0]                 sched_span_i,
   input  logic       [    NUM_CH-1:0]                 sched_new_i,
   input  logic       [    NUM_CH-1:0]                 sched_stop_i,
+  input  logic                                        ti_partner_i,
   output logic                                        sched_tick_o,
   output logic                                        sched_boundary_o,
   output logic       [GATE_IDX_W-1:0]                 sched_gate_o,
   output logic                                        sched_span_o,
   output logic                                        sched_new_o,
   output logic                                        sched_stop_o,
+  output logic                                        ti_primary_o,
+  output logic       [      CH_W-1:0]                 partner_o,
   output logic                                        switch_o,
   output logic                                        arm_o,
   output logic                                        fall_o,
@@ -50,6 +53,8 @@ module kt_timebase_ch
   localparam logic [REARM_W-1:0] REARM_DONE = REARM_W'(REARM_MIN - 1);
   localparam int unsigned GATE_LOW_W = GATE_IDX_W / 2;
   localparam int unsigned GATE_HIGH_W = GATE_IDX_W - GATE_LOW_W;
+  localparam int unsigned TIMEOUT_LOW_W = TIMEOUT_W / 2;
+  localparam int unsigned TIMEOUT_HIGH_W = TIMEOUT_W - TIMEOUT_LOW_W;
   // A calibration arm in cycle a leaves the channel free from a + FE_LATENCY + 4, so the next
   // tick, seen from the cycle before the arm, must be at least FE_LATENCY + 5 cycles away.
   localparam logic [SAMPLE_W-1:0] SPAN_TICKS = SAMPLE_W'(FE_LATENCY + 5);
@@ -151,6 +156,12 @@ module kt_timebase_ch
 
   // timeout and disarm
   logic           [ TIMEOUT_W-1:0] timeout_left_q;
+  logic           [ TIMEOUT_W-1:0] timeout_left_d;
+  logic                            timeout_low_zero_q;
+  logic                            timeout_low_zero_d;
+  logic                            timeout_high_zero_q;
+  logic                            timeout_high_zero_d;
+  logic                            timeout_running;
   logic                            timeout_due;
   logic                            disarm_req_q;
   logic                            disarmed_q;
@@ -287,6 +298,8 @@ module kt_timebase_ch
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
   assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
   assign sched_stop_o = stop_now;
+  assign ti_primary_o = run_q && mode_q == MODE_TI;
+  assign partner_o = partner_q;
 
   assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
 
@@ -302,9 +315,12 @@ module kt_timebase_ch
   assign sched_req = (defer_q || tick_now) && !stop_now;
   assign trig_go = trig_req && slot_free && !stop_now;
 
-  // calibration arms
-  assign cal_ok = !run_q || (mode_q != MODE_PULSE &&
-                  !(arm_source_q == ARM_PARTNER && (mode_q == MODE_TI || mode_q == MODE_TOTAL)));
+  // Calibration arms. A channel that kt_seq can trigger while it runs takes none, because a
+  // calibration arm in front of a trigger delays it by a whole span. That is a pulse width
+  // channel, the counted channel of gate-by-partner totalize, and the B of a time interval
+  // pair, which only its A knows about.
+  assign cal_ok = !run_q || !(mode_q == MODE_PULSE || ti_partner_i ||
+                              (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
   assign cal_free = cal_want_i && cal_ok && slot_free && !trig_req && !tick_now && span_clear &&
                     !(want && new_follow);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
@@ -364,8 +380,9 @@ module kt_timebase_ch
   // answered in the cycle before, so the disarm is withheld. Note that this puts a
   // combinational path from response_i to disarm_o. A calibration arm is disarmed in the
   // cycle after it and never times out.
-  assign timeout_due = busy && timeout_left_q == TIMEOUT_W'(1);
-  assign disarm      = disarm_req_q && outstanding && !disarmed_q;
+  assign timeout_due = busy && timeout_high_zero_q &&
+                       timeout_left_q[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
+  assign disarm = disarm_req_q && outstanding && !disarmed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,15 +454,46 @@ module kt_timebase_ch
     end
   end
 
+  // The timeout counter steps in two halves, with a flop for each half being zero, so the
+  // borrow into the upper half and the stop at zero come from flops. Synthesis merges a split
+  // chain back into one unless its carry comes from a flop.
+  assign timeout_running = !(timeout_low_zero_q && timeout_high_zero_q);
+
+  always_comb begin
+    timeout_left_d      = timeout_left_q;
+    timeout_low_zero_d  = timeout_low_zero_q;
+    timeout_high_zero_d = timeout_high_zero_q;
+
+    if (arm_go || trig_go) begin
+      timeout_left_d      = timeout_d;
+      timeout_low_zero_d  = timeout_d[TIMEOUT_LOW_W-1:0] == '0;
+      timeout_high_zero_d = timeout_d[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0;
+    end else if (cal_go) begin
+      timeout_left_d      = '0;
+      timeout_low_zero_d  = 1'b1;
+      timeout_high_zero_d = 1'b1;
+    end else if (timeout_running) begin
+      timeout_left_d = {
+        timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] - TIMEOUT_HIGH_W'(timeout_low_zero_q),
+        timeout_left_q[TIMEOUT_LOW_W-1:0] - 1'b1
+      };
+      timeout_low_zero_d = timeout_left_q[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
+      timeout_high_zero_d = timeout_high_zero_q
+          || (timeout_low_zero_q && timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] == TIMEOUT_HIGH_W'(1));
+    end
+  end
+
   // A timeout of 0 never reaches the due count, so it disables the timeout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outstanding_q  <= 1'b0;
-      since_arm_q    <= REARM_DONE;
-      timeout_left_q <= '0;
-      disarm_req_q   <= 1'b0;
-      disarmed_q     <= 1'b0;
-      last_cal_q     <= 1'b0;
+      outstanding_q       <= 1'b0;
+      since_arm_q         <= REARM_DONE;
+      timeout_left_q      <= '0;
+      timeout_low_zero_q  <= 1'b1;
+      timeout_high_zero_q <= 1'b1;
+      disarm_req_q        <= 1'b0;
+      disarmed_q          <= 1'b0;
+      last_cal_q          <= 1'b0;
     end else begin
       outstanding_q <= busy;
 
@@ -456,15 +504,11 @@ module kt_timebase_ch
         since_arm_q <= since_arm_q + 1'b1;
       end
 
-      if (arm_go || trig_go) begin
-        timeout_left_q <= timeout_d;
-      end else if (cal_go) begin
-        timeout_left_q <= '0;
-      end else if (timeout_left_q != '0) begin
-        timeout_left_q <= timeout_left_q - 1'b1;
-      end
+      timeout_left_q      <= timeout_left_d;
+      timeout_low_zero_q  <= timeout_low_zero_d;
+      timeout_high_zero_q <= timeout_high_zero_d;
 
-      disarm_req_q <= stop_now || timeout_due || (arm_q && cal_q);
+      disarm_req_q        <= stop_now || timeout_due || (arm_q && cal_q);
 
       if (arm_q) begin
         disarmed_q <= 1'b0;
@@ -558,6 +602,13 @@ module kt_timebase_ch
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
   `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
+  `KT_ASSERT(timeout_low_zero_tracks,
+             timeout_low_zero_q == (timeout_left_q[TIMEOUT_LOW_W-1:0] == '0))
+  `KT_ASSERT(timeout_high_zero_tracks,
+             timeout_high_zero_q == (timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0))
+  `KT_ASSERT(
+      timeout_step,
+      timeout_running && !arm_go && !trig_go && !cal_go |-> timeout_left_d == timeout_left_q - 1'b1)
   `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits

@@ -796,6 +796,40 @@ package kt_regs_bench_pkg;
       expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every release");
     endtask
 
+    // Shadow checks of kt_regs_check beyond the plain ranges: the holdoff of a time interval
+    // channel against its own S, which SPAN refuses
+    task test_check_rules();
+      quiet_env();
+
+      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      set_channel(2, 1'b1, 3'd3, 960, 10, 959, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, HOLDOFF one below S");
+      wait_no_pending("holdoff below S");
+      set_channel(2, 1'b1, 3'd3, 960, 10, 960, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF equal to S");
+      set_channel(2, 1'b1, 3'd3, 96_000, 10, 5_000_000, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF far above S");
+      expect_commit(4'b0100, 1'b0, CODE_SPAN, "holdoff refused before the unnamed partner");
+      set_channel(2, 1'b1, 3'd3, 95, 10, 960, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_RANGE, "range before the holdoff");
+
+      // not checked: another mode, a disabled channel, and A on its partner's schedule
+      set_channel(2, 1'b1, 3'd0, 960, 10, 5000, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "reciprocal mode, HOLDOFF above S");
+      wait_no_pending("holdoff in reciprocal mode");
+      set_channel(2, 1'b0, 3'd3, 960, 10, 5000, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "disabled time interval channel");
+      wait_no_pending("disabled time interval channel");
+      set_channel(2, 1'b1, 3'd3, 960, 10, 5000, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval on the partner's schedule");
+      wait_no_pending("time interval on the partner's schedule");
+
+      set_valid(2, 1'b0);
+      set_valid(3, 1'b0);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "channels 2 and 3 off");
+      wait_no_pending("check rules");
+    endtask
+
     task test_lock_and_disjoint();
       quiet_env();
       for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b1;
@@ -1286,6 +1320,7 @@ package kt_regs_bench_pkg;
       test_time();
       test_commit_after_write();
       test_refusals();
+      test_check_rules();
       test_lock_and_disjoint();
       test_status();
       test_irq();

@@ -559,8 +559,10 @@ package kt_regs_tb_pkg;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         settings = shadow[ch];
         if (mask[ch] && settings.enable
-            && longint'(settings.sample) + longint'(settings.timeout) + longint'(settings.holdoff)
-               > ARM_SPAN_HIGH) begin
+            && (longint'(settings.sample) + longint'(settings.timeout) + longint'(settings.holdoff)
+                > ARM_SPAN_HIGH
+                || (settings.mode == MODE_TI_VALUE && !settings.arm_partner
+                    && longint'(settings.holdoff) >= longint'(settings.sample)))) begin
           return CODE_SPAN;
         end
       end

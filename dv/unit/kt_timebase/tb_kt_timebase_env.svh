@@ -47,6 +47,11 @@ class tb_env;
   longint      abort_log[NUM_CH][$];
   longint      tick_log[NUM_CH][$];
 
+  // records as kt_seq sees them: response cycle, tag, and whether the response was empty
+  longint      record_log[NUM_CH][$];
+  kt_tag_t     record_tag_log[NUM_CH][$];
+  bit          record_empty_log[NUM_CH][$];
+
   function new(string name, virtual tb_kt_timebase_if vif, longint latency,
                longint unsigned preset);
     this.vif     = vif;
@@ -257,6 +262,7 @@ class tb_env;
     ch_out_t expected;
     ch_out_t outs[NUM_CH];
     bit slot;
+    bit ti_partner[NUM_CH];
     bit window;
     bit commit;
     bit drop;
@@ -278,6 +284,10 @@ class tb_env;
 
     // the reference, in phases over all channels
     slot = ((coarse_expected & 64'(CAL_SLOT - 1)) == 0);
+    ti_partner = '{default: 0};
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (model[c].running && model[c].mode == MODE_TI) ti_partner[model[c].partner] = 1;
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       if (in_reset) begin
         model[c].reset();
@@ -296,7 +306,8 @@ class tb_env;
         outs[c].disarm = 1;
       end else begin
         outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c], vif.trig_valid[c],
-                                    vif.trig_tag[c], vif.shadow_cfg[c], model);
+                                    vif.trig_tag[c], vif.shadow_cfg[c], ti_partner[c],
+                                    model);
         if (cycle == release_cycle) outs[c].disarm = 1;
         if (model[c].ticked) tick_log[c].push_back(cycle);
       end
@@ -350,6 +361,9 @@ class tb_env;
           tally.check(0, $sformatf("cycle %0d channel %0d: response with no tag", cycle, c));
         end else begin
           head = macro[c].queue.pop_front();
+          record_log[c].push_back(cycle + 1);
+          record_tag_log[c].push_back(head);
+          record_empty_log[c].push_back(macro[c].cancelled);
           if (head.epoch_switch) complete_at[c] = cycle + longint'($urandom_range(8, 2));
         end
       end

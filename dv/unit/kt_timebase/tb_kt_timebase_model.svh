@@ -320,16 +320,19 @@ class tb_model_ch;
     return source_model.next_tick >= k + latency + 4;
   endfunction
 
-  function bit takes_cal();
+  // No calibration arm for a channel that takes triggers while it runs: pulse width, the
+  // counted channel of gate-by-partner totalize, and the partner of a channel that ran in time
+  // interval mode in the cycle before.
+  function bit takes_cal(bit ti_partner);
     if (!running) return 1;
-    if (mode == MODE_PULSE) return 0;
-    return !(source == ARM_PARTNER && (mode == MODE_TI || mode == MODE_TOTAL));
+    if (mode == MODE_PULSE || ti_partner) return 0;
+    return !(source == ARM_PARTNER && mode == MODE_TOTAL);
   endfunction
 
   // phase 4: disarms and the arm of this cycle
   function ch_out_t step_arm(longint k, bit window, bit slot, bit cal_want_before,
                              bit trig_valid, kt_tag_t trig_tag_in, kt_ch_cfg_t shadow,
-                             tb_model_ch models[NUM_CH]);
+                             bit ti_partner, tb_model_ch models[NUM_CH]);
     bit timeout_disarm;
     bit cal_disarm;
     bit free;
@@ -358,7 +361,7 @@ class tb_model_ch;
     end
     if (held && window) held_by_window = 1;
 
-    cal_common = free && cal_want_before && takes_cal() && !trig_wait && !tick_here &&
+    cal_common = free && cal_want_before && takes_cal(ti_partner) && !trig_wait && !tick_here &&
                  span_clear(k, models) && !(pending_before && new_follow);
 
     if (free && trig_wait) begin

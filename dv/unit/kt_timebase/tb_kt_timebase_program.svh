@@ -642,13 +642,439 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // kt_seq stand-in for the triggered modes, run once per cycle. Pulse width: a tick stamp
+  // triggers the other edge, its stamp triggers the configured edge, and that stamp completes
+  // the measurement. Gate-by-partner totalize: every tick stamp of the partner triggers the
+  // counted channel on its own edge with the partner's tag.
+  int unsigned seq_read[NUM_CH];
+  bit          pulse_on[NUM_CH];
+  bit          pulse_fall[NUM_CH];
+  int unsigned pulse_state[NUM_CH];
+  int unsigned pulse_done[NUM_CH];
+  int          total_target[NUM_CH];
+  bit          total_fall;
+  int unsigned total_sent;
+  int unsigned total_skipped;
+
+  localparam longint SEQ_DELAY = 3;
+  localparam int unsigned PULSE_IDLE = 0;
+  localparam int unsigned PULSE_WAIT_OTHER = 1;
+  localparam int unsigned PULSE_WAIT_SAME = 2;
+
+  function void seq_reset();
+    for (int c = 0; c < NUM_CH; c++) begin
+      seq_read[c]     = env.record_log[c].size();
+      pulse_on[c]     = 0;
+      pulse_state[c]  = PULSE_IDLE;
+      total_target[c] = -1;
+    end
+  endfunction
+
+  function bit can_trigger(int unsigned channel);
+    return !env.trig_plan[channel] && !env.model[channel].trig_wait;
+  endfunction
+
+  function kt_tag_t trigger_tag(kt_tag_t from, bit fall);
+    kt_tag_t tag;
+    tag              = from;
+    tag.kind         = TAG_TRIG;
+    tag.boundary     = 0;
+    tag.epoch_switch = 0;
+    tag.stop         = 0;
+    tag.fall_edge    = fall;
+    return tag;
+  endfunction
+
+  function void seq_record(int unsigned c, kt_tag_t tag, bit empty);
+    if (empty) begin
+      pulse_state[c] = PULSE_IDLE;
+      return;
+    end
+    if (pulse_on[c]) begin
+      if (tag.kind == TAG_MEAS) begin
+        pulse_state[c] = PULSE_IDLE;
+        if (can_trigger(c)) begin
+          env.trigger(c, trigger_tag(tag, !pulse_fall[c]));
+          pulse_state[c] = PULSE_WAIT_OTHER;
+        end
+      end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_OTHER &&
+                   tag.fall_edge != pulse_fall[c] && can_trigger(c)) begin
+        env.trigger(c, trigger_tag(tag, pulse_fall[c]));
+        pulse_state[c] = PULSE_WAIT_SAME;
+      end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_SAME &&
+                   tag.fall_edge == pulse_fall[c]) begin
+        pulse_state[c] = PULSE_IDLE;
+        pulse_done[c]++;
+      end
+    end
+    if (total_target[c] >= 0 && tag.kind == TAG_MEAS) begin
+      if (can_trigger(total_target[c]) && env.model[total_target[c]].running) begin
+        env.trigger(total_target[c], trigger_tag(tag, total_fall));
+        total_sent++;
+      end else begin
+        total_skipped++;
+      end
+    end
+  endfunction
+
+  task seq_cycles(longint count);
+    for (longint i = 0; i < count; i++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        while (seq_read[c] < env.record_log[c].size() &&
+               env.record_log[c][seq_read[c]] + SEQ_DELAY <= env.now()) begin
+          seq_record(c, env.record_tag_log[c][seq_read[c]], env.record_empty_log[c][seq_read[c]]);
+          seq_read[c]++;
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // arms of a channel in a window, in order
+  function void arms_in(int unsigned channel, longint from, longint upto, ref longint at[$],
+                        ref kt_tag_t tags[$]);
+    at.delete();
+    tags.delete();
+    foreach (env.arm_log[channel][i]) begin
+      if (env.arm_log[channel][i] >= from && env.arm_log[channel][i] <= upto) begin
+        at.push_back(env.arm_log[channel][i]);
+        tags.push_back(env.arm_tag_log[channel][i]);
+      end
+    end
+  endfunction
+
+  // Channels that kt_seq triggers take no calibration arms while they run: B of a time
+  // interval pair (on its partner's schedule, and on its own), pulse width, and the counted
+  // channel of gate-by-partner totalize. A of the time interval pair still takes them.
+  task cal_triggered_channels();
+    kt_ch_cfg_t cfg;
+    longint     w;
+    longint     from;
+    int         made[NUM_CH];
+
+    wait_all_idle();
+    seq_reset();
+    for (int c = 0; c < NUM_CH; c++) env.set_signal(c, SIGNAL_FAST, 96);
+    cfg         = make_cfg(0, 1, 240, 5, 2000, 0);
+    cfg.mode    = MODE_TI;
+    cfg.partner = 1;
+    env.set_shadow(0, cfg);
+    cfg            = make_cfg(1, 1, 240, 5, 2000, 1);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 0;
+    env.set_shadow(1, cfg);
+    cfg      = make_cfg(2, 1, 400, 4, 2000, 0);
+    cfg.mode = MODE_PULSE;
+    env.set_shadow(2, cfg);
+    cfg            = make_cfg(3, 1, 960, 1, 2000, 1);
+    cfg.mode       = MODE_TOTAL;
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 2;
+    env.set_shadow(3, cfg);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    pulse_on[2]     = 1;
+    pulse_fall[2]   = 0;
+    total_target[2] = 3;
+    total_fall      = 1;
+    seq_cycles(300);
+
+    for (int c = 0; c < NUM_CH; c++) begin
+      from            = env.now();
+      env.cal_want[c] = 1;
+      seq_cycles(1500);
+      env.cal_want[c] = 0;
+      made[c]         = count_in(env.cal_log[c], from, env.now() + 1);
+    end
+    expect_that(made[0] >= 20, $sformatf("time interval A made %0d calibration arms", made[0]));
+    for (int c = 1; c < NUM_CH; c++) begin
+      expect_that(made[c] == 0, $sformatf("triggered channel %0d made %0d calibration arms", c,
+                                          made[c]));
+    end
+    expect_that(pulse_done[2] >= 10, $sformatf("only %0d pulse measurements on channel 2",
+                                               pulse_done[2]));
+
+    // B of a time interval pair that runs on its own schedule is triggered as well
+    cfg         = make_cfg(0, 1, 300, 4, 2000, 0);
+    cfg.mode    = MODE_TI;
+    cfg.partner = 1;
+    env.set_shadow(0, cfg);
+    env.set_shadow(1, make_cfg(1, 1, 480, 2, 2000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    seq_cycles(600);
+    from            = env.now();
+    env.cal_want[1] = 1;
+    seq_cycles(1500);
+    env.cal_want[1] = 0;
+    expect_that(count_in(env.cal_log[1], from, env.now() + 1) == 0,
+                "B on its own schedule took calibration arms");
+
+    // stopped, B calibrates again
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    seq_cycles(100);
+    wait_all_idle();
+    seq_reset();
+    from            = env.now();
+    env.cal_want[1] = 1;
+    env.wait_cycles(400);
+    env.cal_want[1] = 0;
+    expect_that(count_in(env.cal_log[1], from, env.now() + 1) >= 20,
+                "stopped B took too few calibration arms");
+  endtask
+
+  // Pulse width: the tick arms the configured edge E, triggers arm the other edge and then E,
+  // each with the edge of its trigger, starting with the first tick after a start. A stop drops
+  // a waiting trigger.
+  task pulse_cases();
+    kt_ch_cfg_t cfg;
+    longint     w;
+    longint     tick;
+    longint     at[$];
+    kt_tag_t    tags[$];
+    kt_tag_t    trig;
+    int         bad;
+
+    wait_all_idle();
+    seq_reset();
+    for (int fall = 0; fall < 2; fall++) begin
+      cfg      = make_cfg(2, 1, 400, 4, 2000, fall[0], 1);
+      cfg.mode = MODE_PULSE;
+      env.set_shadow(2, cfg);
+      env.set_signal(2, SIGNAL_FAST, 96);
+      pulse_on[2]   = 1;
+      pulse_fall[2] = fall[0];
+      pulse_done[2] = 0;
+      w             = env.now() + 2;
+      env.commit_at(w, 4'b0100);
+      epoch++;
+      seq_cycles(3 + 400 * 12);
+
+      arms_in(2, w + 3, w + 400 - 1, at, tags);
+      expect_that(at.size() == 3 && at[0] == w + 3,
+                  $sformatf("pulse width, E falling %0d: %0d arms in the first sample", fall,
+                            at.size()));
+      if (at.size() == 3) begin
+        expect_that(tags[0].kind == TAG_MEAS && tags[0].boundary && tags[0].gate == 0 &&
+                    tags[0].fall_edge == fall[0] && env.arm_fall(2, at[0]) == fall[0],
+                    $sformatf("first tick after the start %s", tag_text(tags[0])));
+        expect_that(tags[1].kind == TAG_TRIG && tags[1].fall_edge != fall[0] &&
+                    env.arm_fall(2, at[1]) != fall[0] && !tags[1].boundary &&
+                    tags[1].epoch == epoch && tags[1].gate == 0 && tags[1].stream,
+                    $sformatf("first triggered arm %s", tag_text(tags[1])));
+        expect_that(tags[2].kind == TAG_TRIG && tags[2].fall_edge == fall[0] &&
+                    env.arm_fall(2, at[2]) == fall[0],
+                    $sformatf("second triggered arm %s", tag_text(tags[2])));
+      end
+
+      // every arm's edge select follows its tag, and triggered arms keep their gate index
+      arms_in(2, w + 3, env.now(), at, tags);
+      bad = 0;
+      foreach (at[i]) begin
+        if (env.arm_fall(2, at[i]) != tags[i].fall_edge) bad++;
+        if (tags[i].kind == TAG_TRIG && longint'(tags[i].gate) != (at[i] - w - 3) / 1600 &&
+            longint'(tags[i].gate) + 1 != (at[i] - w - 3) / 1600) begin
+          bad++;
+        end
+      end
+      expect_that(bad == 0, $sformatf("%0d pulse width arms with a wrong edge or gate", bad));
+      expect_that(pulse_done[2] >= 10, $sformatf("only %0d pulse measurements", pulse_done[2]));
+
+      pulse_on[2] = 0;
+      env.set_shadow(2, make_cfg(2, 0, 400, 4, 2000, 0));
+      env.commit_at(env.now() + 2, 4'b0100);
+      epoch++;
+      seq_cycles(50);
+      wait_idle(2);
+    end
+
+    // stop while a trigger waits behind a tick arm that has not been answered
+    env.set_shadow(2, cfg);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0100);
+    epoch++;
+    seq_cycles(600);
+    tick = next_on(w + 3, 400, env.now() + 20);
+    env.macro[2].forced_gap.push_back(300);
+    seq_cycles(tick + 5 - env.now());
+    trig           = '0;
+    trig.kind      = TAG_TRIG;
+    trig.epoch     = epoch;
+    trig.gate      = 32'h0000_0077;
+    trig.fall_edge = 0;
+    env.trigger(2, trig);
+    cfg      = make_cfg(2, 0, 400, 4, 2000, 1);
+    cfg.mode = MODE_PULSE;
+    env.set_shadow(2, cfg);
+    w = tick + 20;
+    env.commit_at(w, 4'b0100);
+    epoch++;
+    seq_cycles(w + 400 - env.now());
+    expect_that(env.first_arm(2, tick) == tick, "pulse width tick arm before the stop");
+    expect_that(env.first_switch(2, w) == w + 2 && env.first_disarm(2, tick) == w + 2,
+                "pulse width stop with a trigger waiting: switch or disarm not in w + 2");
+    expect_that(env.first_arm(2, tick + 1) == NEVER, "waiting trigger armed after the stop");
+
+    // a restart does not bring the dropped trigger back
+    cfg      = make_cfg(2, 1, 400, 4, 2000, 1);
+    cfg.mode = MODE_PULSE;
+    env.set_shadow(2, cfg);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0100);
+    epoch++;
+    seq_cycles(200);
+    expect_that(env.first_arm(2, w) == w + 3 && env.arm_tag(2, w + 3).kind == TAG_MEAS,
+                "first arm after the restart is not the boundary tick");
+    env.set_shadow(2, make_cfg(2, 0, 400, 4, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b0100);
+    epoch++;
+    wait_idle(2);
+  endtask
+
+  // Gate-by-partner totalize: the counted channel follows its partner's ticks and every tick
+  // stamp of the partner triggers it on its own edge with the partner's tag. Pairs are formed
+  // from stopped channels, joined while the partner runs, and broken with a trigger waiting.
+  task total_partner_cases();
+    kt_ch_cfg_t cfg;
+    longint     w;
+    longint     x;
+    longint     at[$];
+    kt_tag_t    tags[$];
+    int         triggered;
+    int         bad;
+    int unsigned sent_before;
+
+    wait_all_idle();
+    seq_reset();
+    env.set_signal(0, SIGNAL_FAST, 96);
+    env.set_signal(3, SIGNAL_FAST, 96);
+    env.set_shadow(0, make_cfg(0, 1, 240, 4, 2000, 0));
+    cfg            = make_cfg(3, 1, 960, 1, 2000, 1);
+    cfg.mode       = MODE_TOTAL;
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = 0;
+    env.set_shadow(3, cfg);
+    total_target[0] = 3;
+    total_fall      = 1;
+    sent_before     = total_sent;
+    w               = env.now() + 2;
+    env.commit_at(w, 4'b1001);
+    epoch++;
+    seq_cycles(3 + 240 * 16);
+
+    // both start together: the counted channel's first arm is its boundary arm in w + 3
+    expect_that(env.first_switch(0, w) == w + 2 && env.first_switch(3, w) == w + 3,
+                $sformatf("partner and counted channel switched in %0d and %0d",
+                          env.first_switch(0, w), env.first_switch(3, w)));
+    arms_in(3, w + 3, env.now() - 40, at, tags);
+    expect_that(at.size() > 0 && at[0] == w + 3 && tags[0].kind == TAG_MEAS &&
+                tags[0].boundary && tags[0].epoch_switch && tags[0].fall_edge,
+                "counted channel did not start with its boundary arm in w + 3");
+    triggered = 0;
+    bad       = 0;
+    foreach (at[i]) begin
+      if (tags[i].kind == TAG_TRIG) begin
+        triggered++;
+        if (!tags[i].fall_edge || !env.arm_fall(3, at[i]) || tags[i].epoch != epoch ||
+            longint'(tags[i].gate) > (at[i] - w - 3) / 960) begin
+          bad++;
+        end
+      end
+    end
+    expect_that(triggered >= 12 && bad == 0,
+                $sformatf("counted channel: %0d triggered arms, %0d wrong", triggered, bad));
+    expect_that(total_sent - sent_before >= 12, "partner stamps sent too few triggers");
+
+    // the counted channel runs alone on its own schedule, then joins the running partner at
+    // the partner's switching boundary
+    env.set_shadow(0, make_cfg(0, 1, 240, 4, 2000, 0));
+    env.set_shadow(3, make_cfg(3, 1, 300, 4, 2000, 1));
+    env.commit_at(env.now() + 2, 4'b1001);
+    epoch++;
+    seq_cycles(100);
+    wait_idle(3);
+    total_target[0] = -1;
+    seq_cycles(600);
+    env.set_shadow(0, make_cfg(0, 1, 200, 5, 2000, 0));
+    env.set_shadow(3, cfg);
+    total_target[0] = 3;
+    w               = env.now() + 2;
+    env.commit_at(w, 4'b1001);
+    epoch++;
+    seq_cycles(1200);
+    x = env.first_switch(0, w);
+    expect_that(x > w + 2 && env.first_switch(3, w) == x,
+                $sformatf("join at %0d, partner switch at %0d", env.first_switch(3, w), x));
+    expect_that(env.arm_tag(3, env.first_arm(3, x)).epoch_switch, "join arm without the switch");
+
+    // break the pair with a trigger waiting: the counted channel's arm hangs, the partner stops,
+    // and the trigger goes out ahead of the deferred switch arm, which carries the gate index of
+    // the latest tick merged into it
+    env.macro[3].forced_gap.push_back(NEVER);
+    x = next_on(x, 200, env.now() + 10);
+    seq_cycles(x + 40 - env.now());
+    expect_that(env.model[3].trig_wait, "no trigger waiting on the counted channel");
+    env.set_shadow(0, make_cfg(0, 0, 200, 5, 2000, 0));
+    env.set_shadow(3, make_cfg(3, 1, 480, 2, 2000, 0));
+    w = env.now() + 1;
+    env.commit_at(w, 4'b1001);
+    epoch++;
+    seq_cycles(2400);
+    arms_in(3, w + 2, env.now(), at, tags);
+    expect_that(env.first_switch(3, w) == w + 2, "counted channel did not switch in w + 2");
+    expect_that(at.size() >= 2 && tags[0].kind == TAG_TRIG && tags[1].kind == TAG_MEAS &&
+                tags[1].boundary && tags[1].epoch_switch &&
+                longint'(tags[1].gate) == (at[1] - w - 2) / 960 && tags[1].epoch == epoch &&
+                !tags[1].fall_edge,
+                "after the break, the trigger and then the switch arm");
+    total_target[0] = -1;
+    env.set_shadow(3, make_cfg(3, 0, 480, 2, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1000);
+    epoch++;
+    wait_all_idle();
+  endtask
+
+  // Timeouts past the lower half of the counter, one with that half zero when it loads: the
+  // dead channels are disarmed exactly TIMEOUT cycles after their arms.
+  task long_timeouts();
+    longint w;
+    longint first;
+
+    wait_all_idle();
+    env.set_signal(1, SIGNAL_DEAD, 96);
+    env.set_signal(2, SIGNAL_DEAD, 96);
+    env.set_shadow(1, make_cfg(1, 1, 96_000, 1, 65_576, 0));
+    env.set_shadow(2, make_cfg(2, 1, 96_000, 1, 65_536, 1));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0110);
+    epoch++;
+    first = w + 3;
+    env.wait_until(first + 65_576 + 20);
+    expect_that(env.first_arm(1, w) == first && env.first_disarm(1, first) == first + 65_576,
+                $sformatf("TIMEOUT 65,576: disarm in %0d, expected %0d",
+                          env.first_disarm(1, first), first + 65_576));
+    expect_that(env.first_arm(2, w) == first && env.first_disarm(2, first) == first + 65_536,
+                $sformatf("TIMEOUT 65,536: disarm in %0d, expected %0d",
+                          env.first_disarm(2, first), first + 65_536));
+    env.set_shadow(1, make_cfg(1, 0, 96_000, 1, 65_576, 0));
+    env.set_shadow(2, make_cfg(2, 0, 96_000, 1, 65_536, 1));
+    env.commit_at(env.now() + 2, 4'b0110);
+    epoch++;
+    wait_all_idle();
+  endtask
+
   // A commit names every channel paired with a named one, as commit validation requires.
   function logic [NUM_CH-1:0] close_mask(logic [NUM_CH-1:0] mask);
     logic [NUM_CH-1:0] closed;
     closed = mask;
     for (int round = 0; round < NUM_CH; round++) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        if (env.active[c].enable && env.active[c].arm_source == ARM_PARTNER) begin
+        if (env.active[c].arm_source == ARM_PARTNER || env.active[c].mode == MODE_RATIO ||
+            env.active[c].mode == MODE_TI) begin
           if (closed[c] || closed[env.active[c].partner]) begin
             closed[c]                     = 1'b1;
             closed[env.active[c].partner] = 1'b1;
@@ -703,8 +1129,8 @@ class tb_program;
           env.set_signal(c, signal_e'(item.signal), longint'(item.sample));
         end
       end
-      // now and then two of the named channels form a pair
-      if ($countones(mask) >= 2 && $urandom_range(1, 0) == 0) begin
+      // mostly, two of the named channels form a pair
+      if ($countones(mask) >= 2 && $urandom_range(2, 0) != 0) begin
         int unsigned primary;
         int unsigned follower;
         kt_ch_cfg_t  cfg;
@@ -712,12 +1138,20 @@ class tb_program;
         do follower = $urandom_range(NUM_CH - 1, 0); while (!mask[follower] || follower == primary);
         cfg        = env.shadow[primary];
         cfg.enable = 1;
+        if ($urandom_range(1, 0) == 0) begin
+          cfg.mode    = MODE_TI;
+          cfg.partner = CH_W'(follower);
+        end
         env.set_shadow(primary, cfg);
         cfg            = env.shadow[follower];
         cfg.enable     = 1;
         cfg.arm_source = ARM_PARTNER;
         cfg.partner    = CH_W'(primary);
         cfg.mode       = kt_mode_e'($urandom_range(5, 2));
+        // now and then B of a time interval pair keeps its own schedule
+        if (env.shadow[primary].mode == MODE_TI && $urandom_range(3, 0) == 0) begin
+          cfg.arm_source = ARM_OWN;
+        end
         env.set_shadow(follower, cfg);
       end
       w      = later(env.now() + 2 + longint'($urandom_range(3, 0)), last_w + 2);
@@ -804,6 +1238,10 @@ class tb_program;
     cal_start_deferred();
     trigger_cases();
     pair_cases();
+    cal_triggered_channels();
+    pulse_cases();
+    total_partner_cases();
+    long_timeouts();
     directed_joins = env.tally.joins;
     random_phase(commits);
     drain();
