@@ -18,11 +18,13 @@ module kt_regs_check
   output logic       stream_bad_o
 );
 
-  // Modes a commit accepts, one bit per kt_mode_e value. Pulse width and mode 7 are refused with
-  // MODE, and so is gated totalize armed from the partner because its triggered arms are not built.
+  // Modes a commit accepts, one bit per kt_mode_e value, and those it accepts with the partner
+  // as arm source. Pulse width, mode 7 and gated totalize armed from the partner are refused
+  // with MODE, because kt_seq does not build them yet.
   localparam int unsigned MODE_COUNT = 2 ** $bits(kt_mode_e);
   localparam logic [MODE_COUNT-1:0] MODES_BUILT = (1 << MODE_RECIP) | (1 << MODE_LSQ)
       | (1 << MODE_RATIO) | (1 << MODE_TI) | (1 << MODE_TOTAL) | (1 << MODE_RAW);
+  localparam logic [MODE_COUNT-1:0] PARTNER_BUILT = MODES_BUILT & ~(MODE_COUNT'(1) << MODE_TOTAL);
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned BYTE_W = 8;
@@ -87,7 +89,7 @@ module kt_regs_check
   always_comb begin
     flags_1_d.enable = shadow_i.enable;
     flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode]
-                       || (shadow_i.mode == MODE_TOTAL && shadow_i.arm_source == ARM_PARTNER);
+                       || (shadow_i.arm_source == ARM_PARTNER && !PARTNER_BUILT[shadow_i.mode]);
     flags_1_d.field_bad = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
     // A time interval holdoff of S or more never pairs, because the next tick stamp of A
     // replaces the measurement first. The check needs the S of the schedule A follows, which

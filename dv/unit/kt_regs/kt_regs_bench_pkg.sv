@@ -515,9 +515,9 @@ package kt_regs_bench_pkg;
       if (code == CODE_OK) wait_no_pending(what);
     endtask
 
-    // Each check turned over by the write just before the COMMIT, both ways. STREAM cannot be
-    // reached this way while only modes 0 and 1 are built, because their floor of 96 equals
-    // the lowest S that passes RANGE.
+    // Each check turned over by the write just before the COMMIT, both ways. STREAM is reached
+    // this way only through pulse width, because every other mode's floor of 96 equals the
+    // lowest S that passes RANGE.
     task test_commit_after_write();
       int ch;
       bit [3:0] mask;
@@ -552,8 +552,13 @@ package kt_regs_bench_pkg;
       write_then_commit(channel_address(ch, OFFSET_HOLDOFF), 0, mask, CODE_OK, "HOLDOFF 0");
 
       // MODE through the mode field and the arm source
-      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd4 << 1), mask, CODE_MODE,
-                        "pulse width mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd7 << 1), mask, CODE_MODE,
+                        "mode 7 just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd4 << 1), mask,
+                        MODES_BUILT[4] ? CODE_OK : CODE_MODE, "pulse width mode just before COMMIT");
+      write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd4 << 1) | 32'h20, mask,
+                        MODES_BUILT[4] ? CODE_STREAM : CODE_MODE,
+                        "pulse width streaming at S = 96 just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1), mask, CODE_OK,
                         "totalize mode just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd1 << 1), mask, CODE_OK,
@@ -561,7 +566,8 @@ package kt_regs_bench_pkg;
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
                         "reciprocal mode just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on | (32'd5 << 1) | 32'h40, mask,
-                        CODE_MODE, "totalize armed from the partner just before COMMIT");
+                        PARTNER_BUILT[5] ? CODE_PAIRING : CODE_MODE,
+                        "totalize armed from itself as partner just before COMMIT");
       write_then_commit(channel_address(ch, OFFSET_CFG), cfg_on, mask, CODE_OK,
                         "own arming just before COMMIT");
 
@@ -592,7 +598,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0001, 1'b0, CODE_OK, "enable channel 0");
       wait_no_pending("enable channel 0");
 
-      // MODE: every mode but pulse width and mode 7 is built
+      // MODE: mode 7 is always refused, pulse width until kt_seq builds it
       set_channel(1, 1'b1, 3'd1, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_OK, "regression mode");
       wait_no_pending("regression mode");
@@ -603,20 +609,22 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0010, 1'b0, CODE_OK, "raw streaming mode");
       wait_no_pending("raw streaming mode");
       set_channel(1, 1'b1, 3'd4, 960, 10, 0, 1000, 1, 4);
-      expect_commit(4'b0010, 1'b0, CODE_MODE, "pulse width mode");
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_OK : CODE_MODE, "pulse width mode");
+      wait_no_pending("pulse width mode");
       set_channel(1, 1'b1, 3'd7, 960, 10, 0, 1000, 1, 4);
       expect_commit(4'b0010, 1'b0, CODE_MODE, "mode 7");
-      set_channel(1, 1'b0, 3'd5, 960, 10, 0, 1000, 1, 4);
-      expect_commit(4'b0010, 1'b0, CODE_OK, "disabled channel in an unbuilt mode");
-      wait_no_pending("disabled channel in an unbuilt mode");
+      set_channel(1, 1'b0, 3'd7, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "disabled channel in mode 7");
+      wait_no_pending("disabled channel in mode 7");
 
-      // Arming from the partner: gated totalize is refused with MODE, and the partner must be
-      // named and enabled on its own schedule
+      // Arming from the partner: gated totalize is refused with MODE until it is built, and the
+      // partner must be named and enabled on its own schedule
       set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
       expect_commit(4'b0110, 1'b0, CODE_PAIRING, "partner not enabled");
       expect_commit(4'b0010, 1'b0, CODE_PAIRING, "arming from the partner without naming it");
       set_channel(1, 1'b1, 3'd5, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
-      expect_commit(4'b0110, 1'b0, CODE_MODE, "totalize gated by the partner");
+      expect_commit(4'b0110, 1'b0, PARTNER_BUILT[5] ? CODE_PAIRING : CODE_MODE,
+                    "totalize gated by a partner that is not enabled");
       set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b0010, 1'b0, CODE_PAIRING, "enabled channel armed by itself as partner");
       set_channel(1, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
@@ -771,7 +779,7 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0000, 1'b1, CODE_OK, "globals alone need no room");
 
       // first failing rule wins
-      set_channel(2, 1'b1, 3'd4, 0, 0, 0, 0, 0, 0);
+      set_channel(2, 1'b1, 3'd7, 0, 0, 0, 0, 0, 0);
       expect_commit(4'b0101, 1'b0, CODE_OVERLAP, "overlap before mode");
       set_channel(3, 1'b1, 3'd0, 95, 10, 0, 1000, 1, 4);
       expect_commit(4'b1100, 1'b0, CODE_MODE, "mode before range");
@@ -827,6 +835,32 @@ package kt_regs_bench_pkg;
       set_valid(2, 1'b0);
       set_valid(3, 1'b0);
       expect_commit(4'b1100, 1'b0, CODE_OK, "channels 2 and 3 off");
+      wait_no_pending("check rules");
+
+      // STREAM: pulse width makes three captures per tick, so it streams only from S = 288.
+      // MODE comes first while pulse width is not built.
+      set_channel(1, 1'b1, 3'd4, 287, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_STREAM : CODE_MODE,
+                    "pulse width streaming at S = 287");
+      set_channel(1, 1'b1, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_STREAM : CODE_MODE,
+                    "pulse width streaming at S = 96");
+      set_channel(1, 1'b1, 3'd4, 96, 9, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_RANGE : CODE_MODE,
+                    "pulse width with a gate span below 960, range before stream");
+      set_channel(1, 1'b1, 3'd4, 100, 10, 959_999_901, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_SPAN : CODE_MODE,
+                    "pulse width streaming over the span, span before stream");
+      set_channel(1, 1'b1, 3'd4, 288, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_OK : CODE_MODE,
+                    "pulse width streaming at S = 288");
+      wait_no_pending("pulse width streaming");
+      set_channel(1, 1'b1, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b0);
+      expect_commit(4'b0010, 1'b0, MODES_BUILT[4] ? CODE_OK : CODE_MODE,
+                    "pulse width at S = 96 without streaming");
+      wait_no_pending("pulse width without streaming");
+      set_channel(1, 1'b0, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "disabled pulse width channel streaming at S = 96");
       wait_no_pending("check rules");
     endtask
 

@@ -77,7 +77,7 @@ package kt_regs_tb_pkg;
   // commit rules
   localparam int COMMIT_WAIT = 4;
   localparam bit [7:0] MODES_BUILT = 8'b0110_1111;
-  localparam bit [2:0] MODE_TOTAL_VALUE = 3'd5;
+  localparam bit [7:0] PARTNER_BUILT = 8'b0100_1111;
   localparam bit [2:0] MODE_RATIO_VALUE = 3'd2;
   localparam bit [2:0] MODE_TI_VALUE = 3'd3;
   localparam bit [2:0] MODE_PULSE_VALUE = 3'd4;
@@ -535,7 +535,7 @@ package kt_regs_tb_pkg;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (mask[ch] && shadow[ch].enable
             && (!MODES_BUILT[shadow[ch].mode]
-                || (shadow[ch].arm_partner && shadow[ch].mode == MODE_TOTAL_VALUE))) begin
+                || (shadow[ch].arm_partner && !PARTNER_BUILT[shadow[ch].mode]))) begin
           return CODE_MODE;
         end
       end
