@@ -124,7 +124,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R3-2
      - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
      - medium
-     - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. Such a channel is calibrated only while stopped.
+     - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. A calibration run that kt_calib starts on such a channel while it runs now times out with CAL_FAIL, because kt_calib does not yet skip these channels.
      - kt_timebase unit testbench (each triggered channel asks for calibration for 1,500 cycles and gets no arm, A of the pair still gets them, a stopped B gets them again; the reference model holds the rule in every cycle of the random commits, which form time interval pairs)
    * - R3-3
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.

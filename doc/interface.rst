@@ -330,8 +330,8 @@ follows:
   because A's next tick stamp replaces the waiting measurement first, so
   commit validation refuses it (SPAN). When A follows its partner's schedule
   the refusal is not made, and the holdoff must stay below the partner's S.
-* Pulse width: the tick arms the rising edge, and triggers arm the falling
-  edge and then the next rising edge.
+* Pulse width: the tick arms the configured edge E, and triggers arm the
+  other edge and then E again, each with the edge of its trigger's tag.
 * Gated totalize with arm source partner: the counted channel follows the
   partner's schedule, and triggers from the partner's edges give it the arms
   that carry its gate boundaries.
@@ -386,9 +386,10 @@ calibration arm in slot a when all of these hold:
 We keep calibration arms off a triggered channel because a calibration arm
 that goes out just before a trigger delays the triggered arm by up to
 FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). Such a channel is therefore
-calibrated only while it is stopped. A run that kt_calib starts on it while
-it runs collects no hits and ends by its timeout.
+early-B measurements ambiguous while B was being calibrated (R3-2). Note
+that a run that kt_calib starts on such a channel while it runs collects no
+hits and ends by its timeout with CAL_FAIL, and the channel keeps the table
+it had.
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
