@@ -4,8 +4,9 @@
 // The pipeline runs freely on the shadow copy, so its flags describe the shadow of five cycles
 // ago. A COMMIT write waits four cycles in its access phase, and the shadows already hold still
 // in its setup phase because the transfer before it has completed, so the flags are current
-// when the write completes. The 27x31-bit gate span is built from 8x8 partial products, 16x16
-// products, 16-bit column sums and one carry resolution, so no stage holds a long carry chain.
+// when the write completes. The 27x31-bit gate span is built from 8x4 partial products, 8x8
+// and 16x16 products and 16-bit column sums, and the last stage resolves the column carries and
+// compares, so no stage holds more than a short multiply or one carry chain.
 module kt_regs_check
   import kt_pkg::*;
 (
@@ -30,6 +31,9 @@ module kt_regs_check
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned HALVES = 2;
   localparam int unsigned BYTES = 4;
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned NIBBLES = 2 * BYTES;
+  localparam int unsigned NIBBLE_PRODUCT_W = BYTE_W + NIBBLE_W;
   localparam int unsigned PARTIAL_W = 2 * BYTE_W;
   localparam int unsigned PRODUCT_W = 2 * HALF_W;
   localparam int unsigned COLUMN_W = HALF_W + 2;
@@ -56,25 +60,22 @@ module kt_regs_check
   logic unused_settings;
   assign unused_settings = ^{shadow_i.fall_edge, shadow_i.partner, shadow_i.ftb};
 
-  // stage 1: 8x8 partial products, low span sum, field checks
-  logic   [ BYTES*BYTE_W-1:0]                           sample_wide;
-  logic   [ BYTES*BYTE_W-1:0]                           gate_wide;
-  logic   [        BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
-  logic   [     COLUMN_W-1:0]                           span_low_q;
-  logic   [SAMPLE_HIGH_W-1:0]                           sample_high_q;
-  logic   [       HALF_W-1:0]                           timeout_high_q;
-  logic   [       HALF_W-1:0]                           holdoff_high_q;
-  flags_t                                               flags_1_d;
-  flags_t                                               flags_1_q;
-  logic                                                 sample_bad;
-  logic                                                 gate_bad;
-  logic                                                 timeout_bad;
-  logic                                                 nominal_bad;
-  logic                                                 block_bad;
-  logic   [     SAMPLE_W-1:0]                           stream_floor;
-
-  assign sample_wide = (BYTES * BYTE_W)'(shadow_i.sample);
-  assign gate_wide = (BYTES * BYTE_W)'(shadow_i.gate);
+  // stage 1: 8x4 partial products, low span sum, field checks
+  logic   [ BYTES*BYTE_W-1:0]                                    sample_wide;
+  logic   [ BYTES*BYTE_W-1:0]                                    gate_wide;
+  logic   [        BYTES-1:0][NIBBLES-1:0][NIBBLE_PRODUCT_W-1:0] nibble_q;
+  logic   [     COLUMN_W-1:0]                                    span_low_q;
+  logic   [SAMPLE_HIGH_W-1:0]                                    sample_high_q;
+  logic   [       HALF_W-1:0]                                    timeout_high_q;
+  logic   [       HALF_W-1:0]                                    holdoff_high_q;
+  flags_t                                                        flags_1_d;
+  flags_t                                                        flags_1_q;
+  logic                                                          sample_bad;
+  logic                                                          gate_bad;
+  logic                                                          timeout_bad;
+  logic                                                          nominal_bad;
+  logic                                                          block_bad;
+  logic   [     SAMPLE_W-1:0]                                    stream_floor;
 
   assign sample_bad = (shadow_i.sample < SAMPLE_W'(SAMPLE_MIN))
                     || (shadow_i.sample > SAMPLE_W'(SAMPLE_MAX));
@@ -99,11 +100,16 @@ module kt_regs_check
     flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
   end
 
+  // The first stage multiplies by 4-bit digits of G only, because full 8x8 products straight
+  // from the shadow registers and their fan-out came close to the clock.
+  assign sample_wide = (BYTES * BYTE_W)'(shadow_i.sample);
+  assign gate_wide   = (BYTES * BYTE_W)'(shadow_i.gate);
+
   always_ff @(posedge clk_i) begin
     for (int sample_index = 0; sample_index < BYTES; sample_index++) begin
-      for (int gate_index = 0; gate_index < BYTES; gate_index++) begin
-        partial_q[sample_index][gate_index] <= sample_wide[sample_index*BYTE_W+:BYTE_W]
-                                             * gate_wide[gate_index*BYTE_W+:BYTE_W];
+      for (int nibble_index = 0; nibble_index < NIBBLES; nibble_index++) begin
+        nibble_q[sample_index][nibble_index] <= sample_wide[sample_index*BYTE_W+:BYTE_W]
+                                              * gate_wide[nibble_index*NIBBLE_W+:NIBBLE_W];
       end
     end
     span_low_q <= COLUMN_W'(shadow_i.sample[HALF_W-1:0]) + COLUMN_W'(shadow_i.timeout[HALF_W-1:0])
@@ -113,11 +119,30 @@ module kt_regs_check
     holdoff_high_q <= shadow_i.holdoff[HOLDOFF_W-1:HALF_W];
   end
 
-  // stage 2: 16x16 products, full span sum
+  // stage 2: 8x8 partial products, full span sum
+  logic   [ BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
+  logic   [SPAN_W-1:0]                           span_q;
+  flags_t                                        flags_2_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int sample_index = 0; sample_index < BYTES; sample_index++) begin
+      for (int gate_index = 0; gate_index < BYTES; gate_index++) begin
+        partial_q[sample_index][gate_index] <= PARTIAL_W'(nibble_q[sample_index][2*gate_index])
+            + (PARTIAL_W'(nibble_q[sample_index][2*gate_index+1]) << NIBBLE_W);
+      end
+    end
+    span_q <= {
+      SPAN_HIGH_W'(sample_high_q) + SPAN_HIGH_W'(timeout_high_q) + SPAN_HIGH_W'(holdoff_high_q)
+          + SPAN_HIGH_W'(span_low_q[COLUMN_W-1:HALF_W]),
+      span_low_q[HALF_W-1:0]
+    };
+  end
+
+  // stage 3: 16x16 products, span limit
   // product_q[h][g] is sample half h times gate half g.
   logic   [HALVES-1:0][HALVES-1:0][PRODUCT_W-1:0] product_q;
-  logic   [SPAN_W-1:0]                            span_q;
-  flags_t                                         flags_2_q;
+  logic                                           span_bad_3_q;
+  flags_t                                         flags_3_q;
 
   always_ff @(posedge clk_i) begin
     for (int half = 0; half < HALVES; half++) begin
@@ -128,20 +153,15 @@ module kt_regs_check
             + (PRODUCT_W'(partial_q[2*half+1][2*gate_half+1]) << HALF_W);
       end
     end
-    span_q <= {
-      SPAN_HIGH_W'(sample_high_q) + SPAN_HIGH_W'(timeout_high_q) + SPAN_HIGH_W'(holdoff_high_q)
-          + SPAN_HIGH_W'(span_low_q[COLUMN_W-1:HALF_W]),
-      span_low_q[HALF_W-1:0]
-    };
   end
 
-  // stage 3: 16-bit column sums of the gate span, span limit
+  // stage 4: 16-bit column sums of the gate span
   logic   [  HALF_W-1:0] column_0_q;
   logic   [COLUMN_W-1:0] column_1_q;
   logic   [COLUMN_W-1:0] column_2_q;
   logic   [   TOP_W-1:0] column_3_q;
-  logic                  span_bad_3_q;
-  flags_t                flags_3_q;
+  logic                  span_bad_4_q;
+  flags_t                flags_4_q;
 
   always_ff @(posedge clk_i) begin
     column_0_q <= product_q[0][0][HALF_W-1:0];
@@ -154,27 +174,20 @@ module kt_regs_check
     column_3_q <= product_q[1][1][HALF_W+:TOP_W];
   end
 
-  // stage 4: carries between the columns
-  logic   [SPAN_PRODUCT_W-1:0] gate_span_q;
-  logic   [      COLUMN_W-1:0] column_2_carried;
-  logic   [         TOP_W-1:0] column_3_carried;
-  logic                        span_bad_4_q;
-  flags_t                      flags_4_q;
+  // stage 5: carries between the columns, gate span limits, flags out
+  logic [SPAN_PRODUCT_W-1:0] gate_span;
+  logic [      COLUMN_W-1:0] column_2_carried;
+  logic [         TOP_W-1:0] column_3_carried;
+  logic                      gate_span_bad;
 
   assign column_2_carried = column_2_q + COLUMN_W'(column_1_q[COLUMN_W-1:HALF_W]);
   assign column_3_carried = column_3_q + TOP_W'(column_2_carried[COLUMN_W-1:HALF_W]);
+  assign gate_span = {
+    column_3_carried, column_2_carried[HALF_W-1:0], column_1_q[HALF_W-1:0], column_0_q
+  };
 
-  always_ff @(posedge clk_i) begin
-    gate_span_q <= {
-      column_3_carried, column_2_carried[HALF_W-1:0], column_1_q[HALF_W-1:0], column_0_q
-    };
-  end
-
-  // stage 5: gate span limits, flags out
-  logic gate_span_bad;
-
-  assign gate_span_bad = (gate_span_q < SPAN_PRODUCT_W'(GATE_SPAN_MIN))
-                       || (gate_span_q > SPAN_PRODUCT_W'(GATE_SPAN_MAX));
+  assign gate_span_bad = (gate_span < SPAN_PRODUCT_W'(GATE_SPAN_MIN))
+                       || (gate_span > SPAN_PRODUCT_W'(GATE_SPAN_MAX));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,6 +239,6 @@ module kt_regs_check
 `endif
 
   `KT_ASSERT(gate_span_exact,
-             filled_q == 3'(SPAN_STAGES) |-> gate_span_q == plain_span_q[SPAN_STAGES-1])
+             filled_q == 3'(SPAN_STAGES) |-> gate_span == plain_span_q[SPAN_STAGES-1])
 
 endmodule
