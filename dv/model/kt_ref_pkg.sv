@@ -939,7 +939,7 @@ package kt_ref_pkg;
 
     int unsigned triggered_arms_seen;
 
-    // STATS[c] sets, one per block of two or more gates
+    // STATS[c] sets, one per closed block
     kt_ref_event stats_sets[NUM_CH][$];
 
     // registers
@@ -1279,12 +1279,11 @@ package kt_ref_pkg;
     endfunction
 
     // results
-    // A closed block of two or more gates reaches the STATS window after the
-    // gate result that closed it; a shorter block is dropped.
+    // Every closed block reaches the STATS window after the gate result that
+    // closed it, a block of one gate as a no-data record.
     function void stats_block_closed(int ch, int index, longint unsigned cycle);
       kt_ref_block block = stats[ch].closed[index];
       kt_ref_event written;
-      if (block.no_data) return;
       written = new(cycle + 1, cycle + 2 * RESULT_LATENCY_MAX,
                     $sformatf("ch%0d STATS of epoch %0d gate %0d", ch, block.epoch, block.first_gate));
       stats_sets[ch].push_back(written);

@@ -251,10 +251,6 @@ class kt_ring_check;
     int ch = int'(record.header.channel);
     kt_ref_block block;
     string where;
-    // blocks of fewer than two gates are dropped
-    while (stats_index[ch] < env.model.stats[ch].closed.size()
-           && env.model.stats[ch].closed[stats_index[ch]].no_data)
-      stats_index[ch]++;
     if (stats_index[ch] >= env.model.stats[ch].closed.size()) begin
       env.fail($sformatf("result ring record %0d: channel %0d statistics that the model does not expect", ring_index,
                          ch));
@@ -267,7 +263,13 @@ class kt_ring_check;
               && record.gate == block.first_gate && record.samples == block.gates && record.open_ts == block.open_ts,
               $sformatf("%s: header 0x%08h epoch %0d gate %0d k %0d open 0x%016h", where, record.header,
                         record.epoch, record.gate, record.samples, record.open_ts));
-    if (block.values_known) begin
+    if (block.no_data) begin
+      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0 && record.delta_count == 0
+                && record.delta_time == 0,
+                $sformatf("%s: no-data record with mean 0x%016h, deviations 0x%016h 0x%016h, min %0d max %0d", where,
+                          record.value0, record.value1, record.deviation, $signed(record.delta_count),
+                          $signed(record.delta_time)));
+    end else if (block.values_known) begin
       env.check(record.value0 == kt_ref_stats::mean_bits(block.values)
                 && $signed(record.delta_count) == block.low && $signed(record.delta_time) == block.high,
                 $sformatf("%s: mean 0x%016h min %0d max %0d", where, record.value0, $signed(record.delta_count),

@@ -989,8 +989,8 @@ class kt_test_mode extends kt_stream_test;
   endtask
 endclass
 
-// Statistics blocks. Every closed block that has at least two gates must reach
-// the channel's STATS window; blocks are predicted from the gate results.
+// Statistics blocks. Every closed block must reach the channel's STATS window,
+// a block of one gate as a no-data record; blocks are predicted from the gate results.
 class kt_test_stats extends kt_stream_test;
   string scenario;
 
@@ -1016,10 +1016,10 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // After the channel stopped, the STATS window holds its last closed block of
-  // two or more gates: header, epoch, first gate, k and open_ts, the mean,
-  // minimum and maximum exactly, and the two deviations, which are square
-  // roots, within a relative 1e-9 of the model's.
+  // After the channel stopped, the STATS window holds its last closed block:
+  // header, epoch, first gate, k and open_ts, the mean, minimum and maximum
+  // exactly, and the two deviations, which are square roots, within a relative
+  // 1e-9 of the model's. A block of one gate holds zero in all five values.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
@@ -1032,14 +1032,11 @@ class kt_test_stats extends kt_stream_test;
     real seen_allan;
     stop_channels(4'(1 << ch), 20_000);
     env.wait_cycles(5_000);
-    last = null;
-    foreach (env.model.stats[ch].closed[i]) begin
-      if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
-    end
-    if (last == null) begin
-      env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
+    if (env.model.stats[ch].closed.size() == 0) begin
+      env.fail($sformatf("%s: no block closed on channel %0d", what, ch));
       return;
     end
+    last = env.model.stats[ch].closed[$];
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
@@ -1051,6 +1048,14 @@ class kt_test_stats extends kt_stream_test;
               && record.open_ts == last.open_ts,
               $sformatf("%s: STATS window epoch %0d gate %0d k %0d open 0x%016h, expected %s open 0x%016h", what,
                         record.epoch, record.gate, record.samples, record.open_ts, last.describe(), last.open_ts));
+    if (last.no_data) begin
+      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0 && record.delta_count == 0
+                && record.delta_time == 0,
+                $sformatf("%s: no-data block with mean 0x%016h, deviations 0x%016h 0x%016h, min %0d max %0d", what,
+                          record.value0, record.value1, record.deviation, $signed(record.delta_count),
+                          $signed(record.delta_time)));
+      return;
+    end
     if (!last.values_known) return;
     env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
               $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
@@ -1130,17 +1135,19 @@ class kt_test_stats extends kt_stream_test;
       end
       "one_gate": begin
         // Two full blocks of four, then a commit whose switch closes gate 8,
-        // the first of the third block, which the new epoch then cuts at one
-        // gate. That block is dropped, so the window keeps the second block.
+        // the first of the third block. The stop right after it cuts gate 0
+        // of the new epoch, and that result closes the third block at one
+        // gate, so the STATS window ends with its no-data record.
         value = recip(0, 96, 10, 5.0e6);
         value.block = 4;
         env.settings[0] = value;
         start_channels(4'b0001);
         env.wait_results(0, 8, 200_000, "two blocks of four gates");
         start_channels(4'b0001);
-        env.wait_results(0, 14, 200_000, "after the cut");
-        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
         expect_last_block(0, "block of one gate");
+        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
+        env.check(env.model.stats[0].closed.size() > 0 && env.model.stats[0].closed[$].no_data
+                  && env.model.stats[0].closed[$].gates == 1, "the last block is the one of one gate");
       end
       "wrap": begin
         if (!needs(env.cfg.coarse_preset >= 64'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
