@@ -128,8 +128,9 @@ package kt_ref_pkg;
     return regs[S_CFG][4];
   endfunction
 
+  // CFG bit 5, or raw streaming (mode 6)
   function automatic bit cfg_stream(ch_regs_t regs);
-    return regs[S_CFG][5];
+    return regs[S_CFG][5] || regs[S_CFG][3:1] == 3'd6;
   endfunction
 
   function automatic int cfg_partner(ch_regs_t regs);
@@ -241,6 +242,7 @@ package kt_ref_pkg;
     bit cal;
     bit stream;
     bit trig;
+    bit switch_short;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -281,6 +283,38 @@ package kt_ref_pkg;
     endfunction
   endclass
 
+  // A closed gate as its channel offers it to a ratio partner, or a switch
+  // that closed no gate, which comes before every gate of its new epoch.
+  class kt_ref_offer;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    bit switch_only;
+    bit [15:0] flags;
+    bit [47:0] delta_count;
+    bit [63:0] delta_time;
+    bit enough;
+  endclass
+
+  // a gate result on its way into the statistics; a ratio waits for B's gate
+  class kt_ref_stats_entry;
+    kt_ref_result result;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+    bit [15:0] flags;
+    longint signed value;
+    int unsigned block_length;
+    bit has_stats;
+    bit value_known;
+    bit [63:0] open_ts;
+    longint unsigned cycle;
+    bit waiting;
+    int partner;
+    bit [47:0] delta_count;
+    bit [63:0] delta_time;
+    bit [63:0] nominal;
+    bit enough;
+  endclass
+
   typedef class kt_ref_model;
 
   `include "kt_ref_lsq.svh"
@@ -307,11 +341,20 @@ package kt_ref_pkg;
     bit deferred;
     bit deferred_boundary;
     bit deferred_switch;
+    bit deferred_short;
     bit [31:0] deferred_gate;
     kt_ref_commit deferred_commit;
     kt_ref_commit pending;
     bit pending_acted;
     longint unsigned stepped;
+
+    // a tick of the partner's schedule, handed over by the partner's own step
+    bit follow_due;
+    longint unsigned follow_cycle;
+    bit follow_boundary;
+    bit follow_switch;
+    bit follow_short;
+    bit [31:0] follow_gate;
 
     // arm and response
     bit armed_ever;
@@ -355,6 +398,9 @@ package kt_ref_pkg;
     bit gate_spacing;
     bit gate_gap;
     bit gap_pending;
+    bit closed_by_switch;
+    bit ti_seen;
+    longint unsigned ti_left;
 
     // results and status
     kt_ref_result results[$];
@@ -377,6 +423,7 @@ package kt_ref_pkg;
       gate_index = 0;
       deferred = 1'b0;
       deferred_commit = null;
+      follow_due = 1'b0;
       pending = null;
       pending_acted = 1'b0;
       stepped = cycle;
@@ -400,6 +447,8 @@ package kt_ref_pkg;
       seq_ftb = GLOBAL_RESET[G_FTB];
       gate_open = 1'b0;
       gap_pending = 1'b0;
+      closed_by_switch = 1'b0;
+      ti_seen = 1'b0;
       results.delete();
       no_signal_sets.delete();
     endfunction
@@ -422,9 +471,56 @@ package kt_ref_pkg;
       return cycle;
     endfunction
 
+    // the channel ticks on its partner's schedule now
+    function bit follows_partner();
+      return running && active[S_CFG][6];
+    endfunction
+
+    // a commit that moves the channel onto its partner's schedule has reached it
+    function bit joining(longint unsigned cycle);
+      return pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
+             cfg_enable(pending.settings[index]) && pending.settings[index][S_CFG][6];
+    endfunction
+
+    // Ticks handed over from another channel must be taken in the same
+    // cycle, so such a channel steps after the others in each cycle.
+    function bit steps_late();
+      return follows_partner() || (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
+                                   pending.settings[index][S_CFG][6]);
+    endfunction
+
+    // the next tick of the schedule the channel follows
+    function longint unsigned schedule_next();
+      kt_ref_channel partner;
+      if (!running) return NEVER;
+      if (!follows_partner()) return next_tick;
+      partner = model.channels[cfg_partner(active)];
+      return partner.running ? partner.next_tick : NEVER;
+    endfunction
+
+    // A tick of channel `from` in this cycle, called from its step after its
+    // own switch. A channel on that schedule takes it as its own tick. The
+    // partner's first tick under a commit is also the switch of a channel
+    // that the same commit moves onto that schedule or off it.
+    function void partner_ticked(int from, longint unsigned cycle, bit boundary, bit [31:0] gate, bit [31:0] epoch);
+      bit on_schedule = follows_partner() && cfg_partner(active) == from;
+      bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
+                      epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
+                      ((pending.settings[index][S_CFG][6] && cfg_partner(pending.settings[index]) == from) ||
+                       on_schedule);
+      if (!on_schedule && !switching) return;
+      follow_due = 1'b1;
+      follow_cycle = cycle;
+      follow_boundary = boundary || switching;
+      follow_switch = switching;
+      follow_short = switching && running && !on_schedule;
+      follow_gate = switching ? 32'h0 : gate;
+    endfunction
+
     // the next cycle after the last stepped one in which something can happen
     function longint unsigned next_step();
       longint unsigned cycle = NEVER;
+      if (follow_due) cycle = min_cycle(cycle, follow_cycle);
       if (pending != null && !pending_acted && pending.write_cycle + 2 > stepped)
         cycle = min_cycle(cycle, pending.write_cycle + 2);
       if (running) cycle = min_cycle(cycle, next_tick);
@@ -446,7 +542,8 @@ package kt_ref_pkg;
       int mode = cfg_mode(active);
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
-      if (running && next_tick <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
+      if (joining(cycle)) return 1'b0;
+      if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
       if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
       return 1'b1;
     endfunction
@@ -492,6 +589,7 @@ package kt_ref_pkg;
       longint unsigned boundary_tick;
       longint unsigned gate_span;
       if (!running || !cfg_enable(settings)) return w + 2;
+      if (settings[S_CFG][6] || follows_partner()) return w + 2;
       gate_span = longint'(active[S_GATE]) * longint'(active[S_SAMPLE]);
       if (first_tick) boundary_tick = next_tick;
       else boundary_tick = next_tick + (longint'(active[S_GATE]) - longint'(since_boundary) - 1) *
@@ -502,6 +600,7 @@ package kt_ref_pkg;
 
     // copy a commit's settings into the schedule
     function void load_switch(kt_ref_commit commit, longint unsigned cycle);
+      left_interval(active, commit.settings[index], cycle);
       active = commit.settings[index];
       epoch  = commit.epoch;
       model.set_active(index, active, cycle + 1);
@@ -522,10 +621,27 @@ package kt_ref_pkg;
       if (tags.size() == 1) pop_tokens(cycle);
     endfunction
 
+    // a tick defers until the channel is free and merges into a deferred one
+    function void take_tick(longint unsigned cycle, bit boundary, bit switching, bit short_close);
+      last_tick = cycle;
+      if (!deferred) begin
+        deferred_tick = cycle;
+        deferred = 1'b1;
+        deferred_boundary = 1'b0;
+        deferred_switch = 1'b0;
+        deferred_short = 1'b0;
+      end
+      deferred_boundary |= boundary;
+      deferred_switch |= switching;
+      deferred_short |= short_close;
+      deferred_gate = gate_index;
+    endfunction
+
     // everything that happens in one cycle, in the order the schedule acts
     function void step(longint unsigned cycle);
       bit boundary;
       bit switching;
+      bit ticked = 1'b0;
 
       // commit actions two cycles after the write
       if (pending != null && !pending_acted && cycle == pending.write_cycle + 2) begin
@@ -541,17 +657,27 @@ package kt_ref_pkg;
             expect_disarm(cycle, 1'b1);
           running = 1'b0;
           deferred = 1'b0;
+          follow_due = 1'b0;
           next_tick = NEVER;
           load_switch(pending, cycle);
           push_token(pending, was_running, cycle);
           pending = null;
-        end else if (!running && pending.settings[index][S_CFG][6]) begin
-          // A stopped channel that starts on its partner's schedule takes no
-          // token; its first tick in w + 3 carries the switch. The model runs
-          // it on its own S and G, which the tests set equal to the partner's.
-          running = 1'b1;
-          first_tick = 1'b1;
-          next_tick = cycle + 1;
+        end else if (pending.settings[index][S_CFG][6]) begin
+          // switches on the partner's first tick under the new settings
+        end else if (follows_partner() && !cfg_enable(pending.settings[cfg_partner(active)])) begin
+          // The partner stops now, so the channel switches in this cycle
+          // onto its own schedule, which counts from here.
+          pending_acted = 1'b1;
+          deferred_commit = pending;
+          load_switch(pending, cycle);
+          pending = null;
+          follow_due = 1'b0;
+          first_tick = 1'b0;
+          since_boundary = 0;
+          gate_index = 0;
+          next_tick = cycle + longint'(active[S_SAMPLE]);
+          take_tick(cycle, 1'b1, 1'b1, 1'b1);
+          ticked = 1'b1;
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
@@ -570,8 +696,31 @@ package kt_ref_pkg;
         expect_disarm(cycle, 1'b0);
       end
 
-      // tick
-      if (running && cycle == next_tick) begin
+      // tick of the partner's schedule
+      if (follow_due && follow_cycle == cycle) begin
+        follow_due = 1'b0;
+        if (follow_switch) begin
+          pending_acted = 1'b1;
+          deferred_commit = pending;
+          load_switch(pending, cycle);
+          pending = null;
+          running = 1'b1;
+          gate_index = 0;
+          since_boundary = 0;
+          first_tick = 1'b0;
+          next_tick = active[S_CFG][6] ? NEVER : cycle + longint'(active[S_SAMPLE]);
+        end else begin
+          gate_index = follow_gate;
+        end
+        take_tick(cycle, follow_boundary, follow_switch, follow_short);
+        ticked = 1'b1;
+      end else if (follow_due && follow_cycle < cycle) begin
+        model.fail($sformatf("ch%0d: partner's tick of cycle %0d taken late", index, follow_cycle));
+        follow_due = 1'b0;
+      end
+
+      // tick of the own schedule
+      if (running && cycle == next_tick && !ticked) begin
         switching = 1'b0;
         if (first_tick) begin
           boundary = 1'b1;
@@ -586,7 +735,8 @@ package kt_ref_pkg;
             gate_index++;
           end
         end
-        if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2) begin
+        if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
+            !pending.settings[index][S_CFG][6]) begin
           switching = 1'b1;
           pending_acted = 1'b1;
           deferred_commit = pending;
@@ -596,16 +746,9 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
-        last_tick = cycle;
-        if (!deferred) begin
-          deferred_tick = cycle;
-          deferred = 1'b1;
-          deferred_boundary = 1'b0;
-          deferred_switch = 1'b0;
-        end
-        deferred_boundary |= boundary;
-        deferred_switch |= switching;
-        deferred_gate = gate_index;
+        take_tick(cycle, boundary, switching, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++)
+          if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch);
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
@@ -625,6 +768,7 @@ package kt_ref_pkg;
         kt_ref_tag tag = new();
         tag.boundary = deferred_boundary;
         tag.epoch_switch = deferred_switch;
+        tag.switch_short = deferred_short;
         tag.commit = deferred_switch ? deferred_commit : null;
         tag.fall = cfg_fall(active);
         tag.epoch = epoch;
@@ -665,8 +809,8 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
-      if ((!arm_expected || arm_seen || arm_cycle != cycle) && running && triggered_arms(active) && !cal
-          && free_at(cycle)) begin
+      if ((!arm_expected || arm_seen || arm_cycle != cycle) && running && triggered_arms(active) &&
+          trigger_source(cycle) && !cal && free_at(cycle)) begin
         triggered_arm(cycle, fall);
         return;
       end
@@ -674,7 +818,7 @@ package kt_ref_pkg;
         string why = "no arm due";
         if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
                                       last_arm, response_seen ? $sformatf("%0d", last_response) : "none");
-        else if (running) why = $sformatf("next tick in cycle %0d", next_tick);
+        else if (running) why = $sformatf("next tick in cycle %0d", schedule_next());
         else why = "channel stopped";
         model.fail($sformatf("ch%0d: arm in cycle %0d not expected: %s", index, cycle, why));
         return;
@@ -684,6 +828,25 @@ package kt_ref_pkg;
       if (fall !== arm_tag.fall || cal !== arm_tag.cal)
         model.fail($sformatf("ch%0d: %s: expected fall %0d cal %0d, seen fall %0d cal %0d", index,
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
+    endfunction
+
+    function void left_interval(ch_regs_t old_regs, ch_regs_t new_regs, longint unsigned cycle);
+      if (cfg_mode(old_regs) != MODE_TI || cfg_mode(new_regs) == MODE_TI) return;
+      ti_seen = 1'b1;
+      ti_left = cycle;
+    endfunction
+
+    // Only a channel in pulse width, gated totalize from the partner or B of
+    // a time interval takes triggered arms. Triggers of the old epoch may
+    // still come for a while after A leaves time interval.
+    function bit trigger_source(longint unsigned cycle);
+      kt_ref_channel partner;
+      if (cfg_mode(active) == MODE_PULSE) return 1'b1;
+      if (!active[S_CFG][6]) return 1'b0;
+      if (cfg_mode(active) == 5) return 1'b1;
+      partner = model.channels[cfg_partner(active)];
+      return cfg_mode(partner.active) == MODE_TI || cfg_mode(partner.seq_regs) == MODE_TI ||
+             (partner.ti_seen && cycle <= partner.ti_left + RECORD_LATENCY_MAX);
     endfunction
 
     function bit triggered_arm_at(longint unsigned cycle);
@@ -822,11 +985,17 @@ package kt_ref_pkg;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
       flags[F_SPACING] = gate_spacing;
+      closed_by_switch = 1'b1;
+      model.gate_closed(index, seq_epoch, gate_stamps, flags, cycle);
       model.predict_result(index, seq_regs, seq_epoch, seq_ftb, gate_stamps, flags, cycle, origin);
       gate_open = 1'b0;
     endfunction
 
-    function void seq_load(kt_ref_commit commit);
+    // a switch that closed no gate is offered to a ratio partner as well
+    function void seq_load(kt_ref_commit commit, longint unsigned cycle);
+      if (!closed_by_switch) model.switch_offered(index, commit.epoch, cycle);
+      closed_by_switch = 1'b0;
+      left_interval(seq_regs, commit.settings[index], cycle);
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
       seq_ftb = model.ftb_at_switch(index);
@@ -834,6 +1003,7 @@ package kt_ref_pkg;
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
+      closed_by_switch = 1'b0;
       switch_ts = stamp.ts;
       if (tag.stream)
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
@@ -846,11 +1016,14 @@ package kt_ref_pkg;
         if (gate_open && edge_change) begin
           close_gate(F_SHORT, stamp.cycle, "edge change");
           gap_pending = 1'b1;
+        end else if (gate_open && tag.switch_short) begin
+          join_gate(stamp);
+          close_gate(F_SHORT, stamp.cycle, "switch onto another schedule");
         end else if (gate_open) begin
           join_gate(stamp);
           close_gate(-1, stamp.cycle, "switch boundary");
         end
-        seq_load(tag.commit);
+        seq_load(tag.commit, stamp.cycle);
         marker(tag, stamp.cycle);
         open_gate(stamp, gap_pending);
         gap_pending = 1'b0;
@@ -870,6 +1043,7 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
+      closed_by_switch = 1'b0;
       switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stream)
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
@@ -883,18 +1057,19 @@ package kt_ref_pkg;
       no_signal_sets.push_back(no_signal);
       model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
       if (tag.epoch_switch) begin
-        seq_load(tag.commit);
+        seq_load(tag.commit, cycle);
         marker(tag, cycle);
       end
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      closed_by_switch = 1'b0;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count,
                             cycle + 1);
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
-      seq_load(tag.commit);
+      seq_load(tag.commit, cycle);
       marker(tag, cycle);
     endfunction
 
@@ -941,6 +1116,11 @@ package kt_ref_pkg;
 
     // STATS[c] sets, one per closed block
     kt_ref_event stats_sets[NUM_CH][$];
+
+    // gate results in order on their way into the blocks, and the last two
+    // gates of each channel that no ratio has used
+    kt_ref_stats_entry stats_queue[NUM_CH][$];
+    kt_ref_offer offers[NUM_CH][$];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -1031,6 +1211,8 @@ package kt_ref_pkg;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         stats[ch].clear();
         stats_sets[ch].delete();
+        stats_queue[ch].delete();
+        offers[ch].delete();
         channels[ch].clear(cycle);
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
@@ -1088,19 +1270,23 @@ package kt_ref_pkg;
     // Predict every cycle up to and including this one, the channels and the
     // calibration engine in cycle order, and report the expected arms and
     // disarms of earlier cycles that never came. In one cycle the engine acts
-    // first, because it reads only what earlier cycles set.
+    // first, because it reads only what earlier cycles set, and a channel on
+    // its partner's schedule acts after the partner has ticked.
     function void predict_through(longint unsigned cycle);
       for (int ch = 0; ch < NUM_CH; ch++) channels[ch].check_missing(cycle);
       forever begin
         longint unsigned next = NEVER;
         longint unsigned engine;
         int who = -1;
+        bit who_late = 1'b0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           longint unsigned step_at = channels[ch].next_step();
+          bit late = channels[ch].steps_late();
           if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
-          if (step_at < next) begin
+          if (step_at < next || (step_at == next && step_at != NEVER && who_late && !late)) begin
             next = step_at;
             who = ch;
+            who_late = late;
           end
         end
         engine = calib.next_event(next);
@@ -1290,6 +1476,101 @@ package kt_ref_pkg;
       add_check_window(written.lo, written.hi);
     endfunction
 
+    // gate results enter the blocks in order once no ratio waits at the head
+    function void stats_drain(int ch);
+      while (stats_queue[ch].size() > 0 && !stats_queue[ch][0].waiting) begin
+        kt_ref_stats_entry entry = stats_queue[ch].pop_front();
+        int unsigned closed_before = stats[ch].closed.size();
+        stats[ch].gate(entry.epoch, entry.gate, entry.flags, entry.value, entry.block_length, entry.has_stats,
+                       entry.value_known, entry.open_ts);
+        for (int i = int'(closed_before); i < stats[ch].closed.size(); i++) stats_block_closed(ch, i, entry.cycle);
+      end
+    endfunction
+
+    // A ratio job leaves with B's gate, ORing B's flags into its own, or
+    // without B, flagged no-signal and no-data.
+    function void ratio_leave(kt_ref_stats_entry entry, kt_ref_offer offer, longint unsigned cycle);
+      entry.waiting = 1'b0;
+      entry.flags[F_SATURATED] = 1'b0;
+      entry.cycle = max_cycle(entry.cycle, cycle);
+      entry.value_known = 1'b1;
+      entry.value = 0;
+      if (offer == null) begin
+        entry.flags[F_NO_SIGNAL] = 1'b1;
+        entry.flags[F_NO_DATA] = 1'b1;
+      end else begin
+        entry.flags |= offer.flags;
+        if (entry.enough && offer.enough) begin
+          mode_values_t values = kt_ref_modes::ratio_values(entry.delta_count, entry.delta_time, offer.delta_count,
+                                                             offer.delta_time, entry.nominal);
+          entry.value = longint'(values.deviation);
+          entry.flags[F_SATURATED] = values.saturated;
+        end else begin
+          entry.flags[F_NO_DATA] = 1'b1;
+        end
+      end
+      entry.result.words[0][31:16] = entry.flags;
+      entry.result.known[0] = 1'b1;
+    endfunction
+
+    // Match a waiting ratio job against the partner's offered gates: older
+    // ones are dropped, the same epoch and gate index pairs, and a newer one
+    // sends the job away without B.
+    function void ratio_match(kt_ref_stats_entry entry, longint unsigned cycle);
+      int b = entry.partner;
+      while (entry.waiting && offers[b].size() > 0) begin
+        kt_ref_offer offer = offers[b][0];
+        int epoch_order = $signed(offer.epoch - entry.epoch);
+        if (epoch_order < 0 || (epoch_order == 0 && (offer.switch_only || $signed(offer.gate - entry.gate) < 0))) begin
+          void'(offers[b].pop_front());
+        end else if (epoch_order == 0 && offer.gate == entry.gate) begin
+          void'(offers[b].pop_front());
+          ratio_leave(entry, offer, cycle);
+        end else begin
+          if (offer.switch_only) void'(offers[b].pop_front());
+          ratio_leave(entry, null, cycle);
+        end
+      end
+    endfunction
+
+    // keep the two latest offers of a channel and try every waiting ratio
+    function void add_offer(int ch, kt_ref_offer gate_offer, longint unsigned cycle);
+      offers[ch].push_back(gate_offer);
+      if (offers[ch].size() > 2) void'(offers[ch].pop_front());
+      for (int a = 0; a < NUM_CH; a++) begin
+        if (stats_queue[a].size() == 0 || !stats_queue[a][$].waiting || stats_queue[a][$].partner != ch) continue;
+        ratio_match(stats_queue[a][$], cycle);
+        stats_drain(a);
+      end
+    endfunction
+
+    // A gate closed by the sequencer, in any mode: it sends a ratio job of
+    // the channel that still waits away without B, and is offered to a partner.
+    function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags, longint unsigned cycle);
+      kt_ref_offer gate_offer = new();
+      if (stats_queue[ch].size() > 0 && stats_queue[ch][$].waiting) begin
+        ratio_leave(stats_queue[ch][$], null, cycle);
+        stats_drain(ch);
+      end
+      gate_offer.epoch = epoch;
+      gate_offer.gate = stamps[0].gate;
+      gate_offer.flags = flags;
+      gate_offer.enough = stamps.size() >= 2;
+      gate_offer.flags[F_NO_DATA] = !gate_offer.enough;
+      if (gate_offer.enough) begin
+        gate_offer.delta_count = stamps[$].count - stamps[0].count;
+        gate_offer.delta_time = stamps[$].ts - stamps[0].ts;
+      end
+      add_offer(ch, gate_offer, cycle);
+    endfunction
+
+    function void switch_offered(int ch, bit [31:0] epoch, longint unsigned cycle);
+      kt_ref_offer gate_offer = new();
+      gate_offer.epoch = epoch;
+      gate_offer.switch_only = 1'b1;
+      add_offer(ch, gate_offer, cycle);
+    endfunction
+
     function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
                                  bit [15:0] flags, longint unsigned cycle, string origin);
       kt_ref_result result = new();
@@ -1303,13 +1584,29 @@ package kt_ref_pkg;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
       result.known = kt_ref_modes::known_words(cfg_mode(regs));
       begin
-        int unsigned closed_before = stats[ch].closed.size();
-        stats[ch].gate(epoch, stamps[0].gate, result.words[0][31:16],
-                       cfg_mode(regs) == MODE_TOTAL ? longint'({result.words[11], result.words[10]})
-                                                    : longint'({result.words[9], result.words[8]}),
-                       int'(regs[S_BLOCK]), kt_ref_modes::has_stats(cfg_mode(regs)),
-                       result.known == 16'hFFFF, {result.words[15], result.words[14]});
-        for (int i = int'(closed_before); i < stats[ch].closed.size(); i++) stats_block_closed(ch, i, cycle);
+        kt_ref_stats_entry entry = new();
+        entry.result = result;
+        entry.epoch = epoch;
+        entry.gate = stamps[0].gate;
+        entry.flags = result.words[0][31:16];
+        entry.value = cfg_mode(regs) == MODE_TOTAL ? longint'({result.words[11], result.words[10]})
+                                                   : longint'({result.words[9], result.words[8]});
+        entry.block_length = int'(regs[S_BLOCK]);
+        entry.has_stats = kt_ref_modes::has_stats(cfg_mode(regs));
+        entry.value_known = result.known == 16'hFFFF;
+        entry.open_ts = {result.words[15], result.words[14]};
+        entry.cycle = cycle;
+        if (cfg_mode(regs) == MODE_RATIO) begin
+          entry.waiting = 1'b1;
+          entry.partner = cfg_partner(regs);
+          entry.delta_count = stamps[$].count - stamps[0].count;
+          entry.delta_time = stamps[$].ts - stamps[0].ts;
+          entry.nominal = cfg_nominal(regs);
+          entry.enough = stamps.size() >= 2;
+        end
+        stats_queue[ch].push_back(entry);
+        if (entry.waiting) ratio_match(entry, cycle);
+        stats_drain(ch);
       end
 
       // one job ahead of another in the arithmetic queue delays it

@@ -89,13 +89,13 @@ class kt_signal;
     return n;
   endfunction
 
-  // rising edges at or before t
+  // Rising edges at or before t. Jitter can move edge 0 before start_ps, so
+  // an early t is counted edge by edge like any other.
   function longint count_upto(real t_ps);
     longint n;
     longint first_quiet;
     longint first_back;
     longint quiet;
-    if (t_ps < start_ps) return 0;
     n = raw_next(t_ps, 1'b0);
     quiet = 0;
     if (stop_ps < NEVER) begin

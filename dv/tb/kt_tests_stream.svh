@@ -1208,6 +1208,7 @@ class kt_test_reconfig extends kt_stream_test;
     bit globals;
     int unsigned done;
     int unsigned gaps;
+    int unsigned breaks;
     int unsigned edge_changes[NUM_CH];
 
     env.continuity_strict = 1'b0;
@@ -1262,25 +1263,39 @@ class kt_test_reconfig extends kt_stream_test;
       end
       env.commit(mask, globals, accepted, code, w);
       env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", done, mask, code));
-      if (accepted) done++;
+      if (accepted) begin
+        done++;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (!mask[ch]) continue;
+          env.note($sformatf("commit of epoch %0d written in cycle %0d: channel %0d %s, arm source %0d, partner %0d, stream %0d",
+                             env.epoch, w, ch, env.settings[ch].describe(), env.settings[ch].arm_source,
+                             env.settings[ch].partner, env.settings[ch].stream));
+        end
+      end
       env.wait_cycles(uint64_t'($urandom_range(3_000, 200)));
     end
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
     void'(mode_check.check_ratios("random commits"));
 
-    // across a switch the new epoch's gate 0 opens on the stamp that closed
-    // the old gate; checked where both epochs count events (modes 0 and 5)
+    // Across a switch the new epoch's gate 0 opens on the stamp that closed
+    // the old gate. This is checked where both epochs count events on their
+    // own schedule (modes 0 and 5) and follow each other directly, because an
+    // epoch in raw streaming or a stop in between leaves no result to compare.
+    breaks = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int i = 1; i < env.results[ch].size(); i++) begin
         kt_result_t previous = env.results[ch][i-1].record;
         kt_result_t record = env.results[ch][i].record;
         kt_ch_settings earlier = env.settings_of(ch, previous.epoch);
         kt_ch_settings later = env.settings_of(ch, record.epoch);
+        int unsigned next_epoch = previous.epoch;
         if (record.epoch == previous.epoch || earlier == null || later == null) continue;
+        if (env.epoch_settings[ch].next(next_epoch) == 0 || next_epoch != record.epoch) continue;
         if (!(earlier.mode inside {3'd0, 3'd5}) || !(later.mode inside {3'd0, 3'd5})) continue;
         if (earlier.arm_source || later.arm_source) continue;
         if ((previous.header.flags & 16'h001F) != 0 || (record.header.flags & 16'h001F) != 0) continue;
+        if (record.gate != 0 || record.open_ts != previous.open_ts + previous.delta_time) breaks++;
         env.check(record.gate == 0 && record.open_ts == previous.open_ts + previous.delta_time,
                   $sformatf("channel %0d: epoch %0d gate %0d opens at 0x%016h, epoch %0d closed at 0x%016h", ch,
                             record.epoch, record.gate, record.open_ts, previous.epoch,
@@ -1297,8 +1312,10 @@ class kt_test_reconfig extends kt_stream_test;
                           edge_changes[ch]));
       gaps += channel_gaps;
     end
-    $display("RECONFIG %0d commits, %0d stream records, %0d lost, %0d overflow records, %0d gap flags",
-             done, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records, gaps);
+    $display("RECONFIG %0d commits, %0d stream records checked, %0d lost, %0d overflow records", done,
+             rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
+    $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
+    $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
   endtask
 endclass

@@ -211,7 +211,7 @@ module tb_kt_ref_model;
     write(2980, 12'h010, 1);
     model.irq(3020, 1'b1);
 
-    model.apb_read(5000, 12'h020, 32'h111, 1'b0);
+    model.apb_read(5000, 12'h020, 32'h0100_0111, 1'b0);
     model.apb_read(5001, 12'h018, 2, 1'b0);
     model.apb_read(5002, 12'h014, 0, 1'b0);
     model.apb_read(5003, 12'h164, 0, 1'b0);
@@ -303,7 +303,7 @@ module tb_kt_ref_model;
     model.fe_arm(1, 4807, 1, 0);
     respond(1, 4816, 20, 8);
 
-    model.apb_read(5000, 12'h020, 32'h221, 1'b0);
+    model.apb_read(5000, 12'h020, 32'h0200_0221, 1'b0);
     fill_result(words, 1, 16'h0026, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(2896) * 65536 - 5660);
     read_result(1, 5010, words);
     model.expect_all_results(1);
@@ -353,7 +353,7 @@ module tb_kt_ref_model;
     model.fe_disarm(2, 5772);
     model.fe_response(2, 5777, 1'b1, '0, '0);
 
-    model.apb_read(9000, 12'h020, 32'h441, 1'b0);
+    model.apb_read(9000, 12'h020, 32'h0400_0441, 1'b0);
     model.apb_read(9001, 12'h018, 3, 1'b0);
     model.apb_read(9002, 12'h014, 0, 1'b0);
     fill_result(words, 2, 16'h0035, 2, 1, 1, 0.0, 0.0, 0, 0, 0, 64'(3856) * 65536 - 8490);
@@ -364,10 +364,88 @@ module tb_kt_ref_model;
     expect_model_clean("scenario 3");
   endtask
 
+  // event counts of channels 0 and 1 at their next captures
+  bit [31:0] tick_counts[2];
+
+  // Channel 1 starts on channel 0's schedule, leaves it at channel 0's
+  // switching boundary and joins it again from its own schedule.
+  task automatic scenario_partner_schedule();
+    bit [15:0] switch_flags[$];
+    tick_counts = '{10, 7};
+    model = new(4, 0, 0, 960_000_000);
+    model.reset_begin();
+    model.reset_end(0);
+    write(1, 12'h104, 320);
+    write(2, 12'h108, 3);
+    write(3, 12'h100, 1);
+    write(4, 12'h204, 400);
+    write(5, 12'h208, 3);
+    write(6, 12'h200, 32'h41);
+    write(10, 12'h010, 3);
+    for (longint unsigned tick = 13; tick <= 653; tick += 320) tick_both(tick);
+
+    // back to its own schedule at channel 0's switching boundary of 973
+    write(680, 12'h200, 1);
+    write(700, 12'h010, 3);
+    tick_both(973);
+    tick_one(0, 1293);
+    tick_one(1, 1373);
+    tick_one(0, 1613);
+    tick_one(1, 1773);
+    tick_one(0, 1933);
+
+    // joins again at channel 0's boundary of 2893, not at its own of 2173
+    write(1990, 12'h200, 32'h41);
+    write(2000, 12'h010, 3);
+    tick_one(1, 2173);
+    tick_one(0, 2253);
+    tick_both(2573);
+    tick_both(2893);
+    model.apb_read(2940, 12'h014, 0, 1'b0);
+    model.time_passes(2950);
+    model.final_check();
+    expect_model_clean("scenario 4");
+
+    foreach (model.channels[1].results[i])
+      if (model.channels[1].results[i].origin.substr(0, 5) == "switch")
+        switch_flags.push_back(model.channels[1].results[i].words[0][31:16]);
+    checks++;
+    if (switch_flags.size() != 2 || switch_flags[0][F_SHORT] || !switch_flags[1][F_SHORT]) begin
+      errors++;
+      $error("scenario 4: flags of the gates that the two switches close: %p, expected short on the second only",
+             switch_flags);
+    end
+
+    // an arm on channel 1's own S after it joined channel 0 again
+    model.faults_expected = 1'b1;
+    model.fe_arm(1, 2973, 0, 0);
+    checks++;
+    if (model.errors != 1) begin
+      errors++;
+      $error("scenario 4 faults: expected the model to catch 1, it caught %0d", model.errors);
+    end
+  endtask
+
+  task automatic tick_one(int ch, longint unsigned tick);
+    model.fe_arm(ch, tick, 0, 0);
+    respond(ch, tick + 7 + 2 * ch, 100, tick_counts[ch]);
+    tick_counts[ch] += 30;
+  endtask
+
+  task automatic tick_both(longint unsigned tick);
+    model.fe_arm(0, tick, 0, 0);
+    model.fe_arm(1, tick, 0, 0);
+    respond(0, tick + 7, 100, tick_counts[0]);
+    respond(1, tick + 9, 100, tick_counts[1]);
+    tick_counts[0] += 30;
+    tick_counts[1] += 30;
+  endtask
+
   initial begin
     scenario_start_timeout_stop();
     scenario_switch();
     scenario_timed_out_switch_and_stop();
+    scenario_partner_schedule();
     binary64_cases();
     fixed_cases();
     other_cases();
