@@ -1168,11 +1168,27 @@ endclass
 // wrong epoch, and gates follow each other without a gap except at an edge change.
 class kt_test_reconfig extends kt_stream_test;
   int unsigned commits;
+  bit calibrate;
 
-  function new(kt_env env, int unsigned commits);
+  function new(kt_env env, int unsigned commits, bit calibrate = 1'b0);
     super.new(env);
     this.commits = commits;
+    this.calibrate = calibrate;
   endfunction
+
+  // Background runs of 2^12 hits, so calibration arms fall between the ticks
+  // of channels that join and leave their partner's schedule. The outcome of
+  // a run does not matter here, only that the model predicts it.
+  task background_calibration();
+    bit err;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.fe[ch].oscillator.freq_hz = 1.0e12 / ((1.03 + 0.04 * real'(ch)) * env.cfg.period_ps);
+    env.write_reg(REG_CAL_CTRL, 32'h0C01, err);
+    env.check(!err, "CAL_CTRL write accepted");
+    env.write_reg(REG_CAL_INTERVAL, 20_000, err);
+    env.check(!err, "CAL_INTERVAL write accepted");
+    env.commit_ok(4'b0000, 1'b1);
+  endtask
 
   function longint unsigned budget();
     return 200_000 + 12_000 * longint'(commits);
@@ -1221,6 +1237,7 @@ class kt_test_reconfig extends kt_stream_test;
       edge_changes[ch] = 0;
     end
     start_channels(4'b1111);
+    if (calibrate) background_calibration();
 
     done = 0;
     for (int round = 0; done < commits && round < 20 * commits; round++) begin
@@ -1346,6 +1363,7 @@ class kt_stream_test_list;
       "stream_overflow": begin stream_overflow = new(env); return stream_overflow; end
       "reconfig": begin reconfig = new(env, 50); return reconfig; end
       "reconfig_full": begin reconfig = new(env, 1_000); return reconfig; end
+      "reconfig_cal": begin reconfig = new(env, 50, 1'b1); return reconfig; end
       default: ;
     endcase
     if (name.len() > 5 && name.substr(0, 4) == "mode_") begin
