@@ -396,6 +396,7 @@ class kt_test_modes extends kt_stream_test;
   task pulse_stream_refuse();
     int unsigned refused[3] = '{96, 192, 287};
     bit ok;
+    setup_rings();
     foreach (refused[i]) begin
       env.settings[0] = pulse(0, refused[i], 20, 1.0e6);
       env.settings[0].stream = 1'b1;
@@ -427,7 +428,6 @@ class kt_test_modes extends kt_stream_test;
     if (ok) stop_channels(4'b0100);
 
     // four channels streaming pulse width at S = 288 lose nothing
-    setup_rings();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       env.settings[ch] = pulse(ch, 288, 20, 1.2e6 + 0.1e6 * real'(ch), ch[1]);
       env.settings[ch].stream = 1'b1;
