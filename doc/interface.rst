@@ -703,8 +703,10 @@ Measurement sequencing
 Every tick captures in every mode. Each channel's sequencer keeps the
 settings and epoch loaded at its last switch, and follows its records in
 order. The gate rules below are the same in every mode. Records of triggered
-arms (below) take no part in them, except that their
-empty records are no-signal events like any other.
+arms (below) take no part in them, except that their empty records are
+no-signal events like any other. Gated totalize with the partner as arm
+source is the one exception: there the triggered stamps are the gate's
+stamps and the tick stamps take no part (see Gated totalize).
 
 * A stamp opens a gate when none is open. A boundary stamp closes the open
   gate and opens the next one, so the closing stamp of one gate is the
@@ -736,16 +738,29 @@ closes) or, when it closes no gate, one pulse on ``seq_release[c]``.
 Triggered arms
 --------------
 
-Time interval and pulse width arm a channel again on behalf of a capture.
-kt_seq then drives ``trig_valid[c]`` for one cycle with ``trig_tag[c]``, and
-kt_timebase arms channel c as soon as it is free. The tag is the triggering
-capture's tag with kind TRIG (3), boundary, switch and stop cleared, and the
-edge set to the edge that is to be captured. Epoch, gate index and stream bit
+Time interval, pulse width and gate-by-partner totalize arm a channel
+again on behalf of a capture. kt_seq then drives ``trig_valid[c]`` for one
+cycle with ``trig_tag[c]``, and kt_timebase arms channel c as soon as it is
+free. The tag is the triggering capture's tag with kind TRIG (3), boundary,
+switch and stop cleared, and the edge set to the edge that is to be
+captured. Epoch, gate index and stream bit
 stay those of the triggering capture, so an arm triggered after a switch by
 a capture of the old epoch still belongs to the old epoch. We clear the
 switch flag because a second record carrying it would emit a second marker.
 A record whose tag kind is TRIG is never a boundary or a switch, and only the
 mode that asked for it uses it.
+
+=========================  ==============================  ===================================
+Mode                       Triggering record               Channel armed, edge
+=========================  ==============================  ===================================
+time interval (A)          early B stamp                   B, the B stamp's edge
+pulse width                tick stamp, then f              the channel itself, E' then E
+gated totalize, partner    tick stamp of the partner P     the channel itself, its own edge
+=========================  ==============================  ===================================
+
+A channel sends at most one trigger per record, and the trigger's arm has
+gone out before the channel's next record can reach kt_seq, so kt_timebase
+never holds two triggers of one channel.
 
 Paired channels
 ---------------
@@ -836,7 +851,15 @@ setting loaded with A's stamp:
   turn. A B stamp that arrives before A's stamp of the same tick is early as
   well, and so is a B stamp of a newer epoch than A's while A's active mode
   is time interval (B switched first).
-* A B stamp of an older epoch than A's is ignored.
+* A B stamp of kind TRIG of an older epoch than A's is taken as if it had
+  A's epoch, by the two rules above, when the waiting measurement was
+  started by A's switch stamp and B's edge in B's active settings is the
+  edge in the stamp's tag. This is B's re-arm from before a commit that
+  kept B's edge, sampled after A's switch stamp, so it is the first B edge
+  of the new epoch's first measurement (design review R3-3). Without the
+  rule that measurement would be lost, because B's switch arm waits for the
+  re-arm's response and captures a later B edge.
+* Any other B stamp of an older epoch than A's is ignored.
 * A pairing B stamp from a triggered arm whose event count is more than one
   above that of the B stamp before it shows skipped B edges. The
   measurement is ambiguous: it is counted and left out.
@@ -860,14 +883,14 @@ PASS, and a gate that left one or more out is flagged ambiguous.
 Pulse width and duty (mode 4)
 -----------------------------
 
-This mode is *not built yet*. Let E be the channel's configured edge and E'
-the other one. Each stamp of a tick arm starts a measurement r1 and triggers
-an arm of E'. The first TRIG
-stamp of E' after it (f) triggers an arm of E, and the first TRIG stamp of E
-after f (r2) completes the measurement. A new tick stamp abandons a
-measurement that has not completed, an empty record abandons it, and any
-other TRIG stamp is ignored. With rising edges counted, the whole periods
-between the captures are::
+Let E be the channel's configured edge and E' the other one. Each tick
+stamp (a stamp whose tag kind is not TRIG, the switch stamp included) starts
+a measurement with r1 = that stamp and triggers an arm of E'. The trigger's
+tag is the stamp's tag with kind TRIG, the boundary, switch and stop flags
+cleared, and the edge set to E'. The stamp that answers this trigger (f)
+triggers an arm of E with f's tag and the edge set back to E, and the stamp
+that answers that second trigger (r2) completes the measurement. With rising
+edges counted, the whole periods between the captures are::
 
     p  = n_r2 - n_r1
     pw = n_f - n_r1       (E rising)
@@ -880,22 +903,95 @@ and the measurement adds, in units of T/65536::
     n          += p
 
 so that sum_width / n is the mean width and sum_width / sum_period the mean
-duty, with the skipped periods removed. At the largest gate a measurement
-spans fewer than 2^32 periods and the gate lasts less than 2^53 units, so
-every sum stays below 2^85. The sums of ``kt_pulse_ops_t`` are therefore 88
-bits wide, sum_width in two's complement because it can go below zero on a
-jittered input, and n is 48 bits. A measurement belongs to the gate of r1. The gate closes
-at the tick stamps as in reciprocal mode, and a gate with n = 0 is flagged
-no-data with kind PASS.
+duty, with the skipped periods removed. For example, a 25 % duty input whose
+f capture missed one falling edge gives pw = 1 and p = 2, and the products
+take the extra period out of the width again. p and pw enter the products
+as their low 32 bits and the time differences as 64-bit unsigned values,
+and the sums are kept modulo 2^88.
+
+At the largest gate a measurement spans fewer than 2^32 periods and the gate
+lasts less than 2^53 units, so every sum stays below 2^85. The sums of
+``kt_pulse_ops_t`` are therefore 88 bits wide, sum_width in two's complement
+because it can go below zero on a jittered input, and n is 48 bits.
+
+Records are matched to triggers by counting. Every trigger the channel sends
+is answered by exactly one record of kind TRIG (a stamp, or an empty record
+if the arm times out or a stop disarms it), in the order the triggers were
+sent, except that a stop drops a trigger whose arm has not gone out. The
+sequencer counts the triggers sent and not yet answered, and a TRIG record
+moves the measurement only when it answers the latest trigger. Records that
+answer an earlier trigger are ignored. So when a deferred tick arms the
+channel before a waiting trigger does, the capture of that trigger, although
+it is of E', is not taken as the new measurement's f. A token sets the count
+to zero.
+
+A measurement is abandoned, and adds nothing, when a new tick stamp arrives
+before its r2, when any empty record or token arrives, or when a switch
+loads a mode other than pulse width. The answer to its last trigger is then
+ignored when it comes. Records of other channels take no part.
+
+A measurement belongs to the gate of r1. The gate rules apply to the tick
+stamps as in reciprocal mode, so a boundary stamp closes the gate and starts
+the first measurement of the next one, and the gate's last measurement has
+either completed or been abandoned by then. The job of a closed gate has
+mode 4 and carries ``kt_pulse_ops_t``. It has kind RECIP when n > 0, and
+kind PASS flagged no-data with zero operands when n = 0. In this mode the
+no-data flag depends only on n, so a gate of one tick stamp that holds a
+completed measurement (a stop right after r2) still gives a value.
+delta_count, delta_time, samples and open_ts are those of the tick stamps,
+as in reciprocal mode.
+
+Every other rule of the gate rules holds as in reciprocal mode: an empty
+record not caused by a stop, a TRIG record included, closes the gate
+flagged no-signal, a stop token closes it flagged partial, and a switch
+closes it by the rules of the old mode. A switch that changes the edge
+closes the old gate on its last tick stamp flagged short and opens the new
+one on the switch stamp flagged gap, and the switch stamp starts the first
+measurement on the new edge.
+
+The products are formed from 16x16 partial products over four cycles, in
+a pipeline that takes a new measurement every four cycles. The sequencer
+relies on this rule: a channel's stamps reach it at least three cycles
+apart (see Latencies), so two measurements of a channel complete at least
+nine cycles apart, r1 and f of the second one lying between them. The
+trigger loop makes the real distance far larger (each triggered capture
+comes at least 14 cycles after the record that asked for it), and kt_seq
+asserts the rule.
 
 Gated totalize (mode 5)
 -----------------------
 
 With its own schedule as arm source the channel follows reciprocal mode
 exactly, and the job of a gate of two or more stamps has kind RECIP and
-mode 5. With the partner P as arm source, each tick stamp of P triggers an
-arm of the channel's edge with P's tag, and every TRIG stamp of the channel
-is a boundary. Gate-by-partner totalize is *not built yet*.
+mode 5.
+
+With the partner P as arm source, the channel C counts its events between
+P's tick captures. C still follows P's schedule and takes its ticks, but its
+tick stamps take no part in the gates. Each tick stamp of P (a stamp of P
+whose tag kind is not TRIG) triggers an arm of C's configured edge, with
+P's tag, kind TRIG, the boundary, switch and stop flags cleared and C's
+edge. The trigger is sent when C's active settings are enabled gated
+totalize with the partner as arm source. Every TRIG stamp of C that carries
+C's loaded epoch is a boundary: it closes the open gate on itself and opens
+the next one, or opens a gate when none is open. A TRIG stamp of any other
+epoch is ignored. So C gets one gate per tick of P, and the gate index of a
+result is P's gate index at the opening tick. A gate of two or more stamps
+gives a RECIP job of mode 5 with dn and dt between its TRIG stamps.
+
+Empty records of C, tick or TRIG, are no-signal events as in every mode,
+and a stop token closes the gate flagged partial. A switch stamp of C
+closes the open gate on its last TRIG stamp flagged short, because the TRIG
+stamp that would have closed it belongs to the new epoch. A switch that
+loads gate-by-partner totalize opens no gate on the switch stamp: it closes
+the old gate by the old mode's rules, and gate 0 of the new epoch opens on
+the first TRIG stamp of the new epoch. In both cases that first gate is
+flagged gap when a gate was open at the switch, because the events between
+the old gate's last stamp and the new gate's first are in neither. A
+channel that starts from stopped opens gate 0 without the flag.
+
+A channel in pulse width mode or in gate-by-partner totalize triggers its
+own arms, so it must not also be the partner B of a time interval channel,
+whose sequencer re-arms B. Commit validation does not check this yet.
 
 Raw streaming (mode 6)
 ----------------------
@@ -913,8 +1009,10 @@ Bit  Name         Set when
 0    partial      the gate was closed by a stop
 1    no-signal    the gate was closed by a timeout (also a timed-out switch arm)
 2    no-data      the gate holds fewer than two stamps; values are zero
-3    short        the gate was closed on its last stamp before its boundary (edge change)
-4    gap          the gate opened after a gap (after no-signal, or an edge change)
+3    short        the gate was closed on its last stamp before its boundary (edge change,
+                  or a switch of gate-by-partner totalize)
+4    gap          the gate opened after a gap (after no-signal, an edge change, or a switch
+                  into or out of gate-by-partner totalize)
 5    uncal        the opening or closing stamp was uncalibrated
 6    clamp        the opening or closing stamp was clamped or overrange
 7    spacing      a stamp after the opening one, up to the closing one, carried spacing
@@ -1667,6 +1765,10 @@ Jobs from several channels in one cycle            queued in kt_seq, one job per
 Records of A and B of a pair in one cycle          A's record is taken first
 Boundary stamp of A and a pairing B stamp in one   the interval belongs to the new gate
 cycle (time interval)
+r2 of a pulse width measurement and the record     the measurement is in the sums of the
+that closes its gate, one cycle or more apart      gate of its r1
+Tick stamp of P and a TRIG stamp of C in one       each is taken by its own rule; the
+cycle (gate-by-partner totalize)                   trigger leaves 4 cycles later
 TAIL write and HEAD advance in one cycle           the room seen in that cycle uses the old
                                                    TAIL
 Record arrives as a FIFO entry is read             the entry read does not make room in that
@@ -1684,7 +1786,9 @@ These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
-the closing record (a ratio job waits for B on top of that), sends a sample
+the closing record (a ratio job waits for B on top of that, and a pulse
+width job leaves 14 to 18 cycles after it, once the sums of the gate's last
+measurement are complete), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
 record), and drives a triggered arm 4 cycles after the triggering record.
 kt_seq needs the stamps of a channel at least three cycles apart, which the
