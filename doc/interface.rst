@@ -1786,9 +1786,10 @@ These latencies are fixed by the design and are not part of any rule above
 except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
-the closing record (a ratio job waits for B on top of that, and a pulse
-width job leaves 14 to 18 cycles after it, once the sums of the gate's last
-measurement are complete), sends a sample
+the closing record (a ratio job waits for B on top of that, a pulse width
+job leaves 14 to 17 cycles after it, once the sums of the gate's last
+measurement are complete, and a job behind it in its channel's order leaves
+after it), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
 record), and drives a triggered arm 4 cycles after the triggering record.
 kt_seq needs the stamps of a channel at least three cycles apart, which the

@@ -29,7 +29,8 @@ module kt_seq
   // channel within NUM_CH cycles.
   localparam int unsigned JOB_QUEUE_DEPTH = 4;
 
-  // Only the ratio operands are made here so far, so the queue keeps just those bits.
+  // The queue keeps the ratio operands. Pulse width sums come out of the channel's own queue
+  // when the job reaches the head, because they are complete only some cycles after the close.
   localparam int unsigned QUEUED_OPERAND_W = $bits(kt_ratio_ops_t);
 
   typedef struct packed {
@@ -51,6 +52,14 @@ module kt_seq
   logic          [NUM_CH-1:0]           trig_request;
   kt_tag_t       [NUM_CH-1:0]           trig_request_tag;
   logic          [NUM_CH-1:0][CH_W-1:0] trig_target;
+  logic          [NUM_CH-1:0]           self_trig;
+  kt_tag_t       [NUM_CH-1:0]           self_trig_tag;
+  logic          [NUM_CH-1:0]           partner_fall_q;
+  logic          [NUM_CH-1:0]           pulse_ops_valid;
+  kt_pulse_ops_t [NUM_CH-1:0]           pulse_ops;
+  logic          [NUM_CH-1:0]           pulse_head;
+  logic          [NUM_CH-1:0]           pulse_empty;
+  logic          [NUM_CH-1:0]           ready;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -70,29 +79,42 @@ module kt_seq
     end
   end
 
+  // the edge of each channel's partner, for a time interval re-arm carried over a commit
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      partner_fall_q[ch] <= active_cfg_i[active_cfg_i[ch].partner].fall_edge;
+    end
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_seq_ch #(
       .CHANNEL(ch)
     ) u_channel (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .stamp_valid_i (stamp_valid_q),
-      .stamp_i       (stamp_q),
-      .active_cfg_i  (active_cfg_i[ch]),
-      .close_valid_i (close_valid),
-      .close_i       (close),
-      .close_valid_o (close_valid[ch]),
-      .close_o       (close[ch]),
-      .job_valid_o   (closed_valid[ch]),
-      .job_o         (closed_job[ch]),
-      .lsq_valid_o   (lsq_valid_o[ch]),
-      .lsq_sample_o  (lsq_sample_o[ch]),
-      .lsq_meta_o    (lsq_meta_o[ch]),
-      .trig_valid_o  (trig_request[ch]),
-      .trig_tag_o    (trig_request_tag[ch]),
-      .trig_channel_o(trig_target[ch]),
-      .release_o     (release_o[ch]),
-      .no_signal_o   (no_signal_o[ch])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .stamp_valid_i    (stamp_valid_q),
+      .stamp_i          (stamp_q),
+      .active_cfg_i     (active_cfg_i[ch]),
+      .partner_fall_i   (partner_fall_q[ch]),
+      .close_valid_i    (close_valid),
+      .close_i          (close),
+      .close_valid_o    (close_valid[ch]),
+      .close_o          (close[ch]),
+      .job_valid_o      (closed_valid[ch]),
+      .job_o            (closed_job[ch]),
+      .lsq_valid_o      (lsq_valid_o[ch]),
+      .lsq_sample_o     (lsq_sample_o[ch]),
+      .lsq_meta_o       (lsq_meta_o[ch]),
+      .trig_valid_o     (trig_request[ch]),
+      .trig_tag_o       (trig_request_tag[ch]),
+      .trig_channel_o   (trig_target[ch]),
+      .self_trig_valid_o(self_trig[ch]),
+      .self_trig_tag_o  (self_trig_tag[ch]),
+      .pulse_ops_valid_o(pulse_ops_valid[ch]),
+      .pulse_ops_o      (pulse_ops[ch]),
+      .pulse_ops_pop_i  (grant[ch] && pulse_head[ch]),
+      .release_o        (release_o[ch]),
+      .no_signal_o      (no_signal_o[ch])
     );
 
     assign closed_entry[ch] = '{
@@ -113,10 +135,23 @@ module kt_seq
       .entry_o(queued_entry[ch])
     );
 
-    assign queued_job[ch] = '{
-            meta: queued_entry[ch].meta,
-            operands: OPERAND_W'(queued_entry[ch].operands)
-        };
+    // A pulse width job waits at the head for its sums, and a gate without a whole period is
+    // sent as no-data.
+    assign pulse_head[ch]  = queued[ch] && queued_entry[ch].meta.mode == MODE_PULSE;
+    assign pulse_empty[ch] = pulse_ops[ch].n == '0;
+    assign ready[ch]       = queued[ch] && (!pulse_head[ch] || pulse_ops_valid[ch]);
+
+    always_comb begin
+      queued_job[ch] = '{
+          meta: queued_entry[ch].meta,
+          operands: OPERAND_W'(queued_entry[ch].operands)
+      };
+      if (pulse_head[ch]) begin
+        queued_job[ch].meta.kind          = pulse_empty[ch] ? JOB_PASS : JOB_RECIP;
+        queued_job[ch].meta.flags.no_data = pulse_empty[ch];
+        queued_job[ch].operands           = pulse_empty[ch] ? '0 : OPERAND_W'(pulse_ops[ch]);
+      end
+    end
 
     `KT_ASSERT(operands_fit,
                closed_valid[ch] |-> (closed_job[ch].operands >> QUEUED_OPERAND_W) == '0)
@@ -125,18 +160,18 @@ module kt_seq
   kt_seq_arb u_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .request_i  (queued),
+    .request_i  (ready),
     .job_i      (queued_job),
     .grant_o    (grant),
     .job_valid_o(job_valid_o),
     .job_o      (job_o)
   );
 
-  // A channel re-arms its partner, and the pairing rules give each channel one partner that can
-  // ask for it.
+  // A channel re-arms its partner in time interval mode and itself in pulse width mode and in
+  // totalize gated by the partner. The pairing rules leave one source of triggers per channel.
   always_comb begin
-    trig_valid_o = '0;
-    trig_tag_o   = '0;
+    trig_valid_o = self_trig;
+    trig_tag_o   = self_trig_tag;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (trig_request[ch]) begin
         trig_valid_o[trig_target[ch]] = 1'b1;
@@ -149,7 +184,9 @@ module kt_seq
   logic [NUM_CH-1:0][CH_W:0] requests_per_target;
 
   always_comb begin
-    requests_per_target = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      requests_per_target[ch] = (CH_W + 1)'(self_trig[ch]);
+    end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (trig_request[ch]) begin
         requests_per_target[trig_target[ch]] += 1'b1;
@@ -168,7 +205,8 @@ module kt_seq
 `endif
 
   `KT_ASSERT(gate_length_positive,
-             (job_valid_o && job_o.meta.kind == JOB_RECIP) |-> delta_time_positive)
+             (job_valid_o && job_o.meta.kind == JOB_RECIP && job_o.meta.mode != MODE_PULSE)
+             |-> delta_time_positive)
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
   `KT_ASSERT_KNOWN(channel_flags_known, {release_o, no_signal_o, lsq_valid_o})
 

@@ -16,6 +16,7 @@ module kt_seq_ch
   input  logic           [NUM_CH-1:0] stamp_valid_i,
   input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
   input  kt_ch_cfg_t                  active_cfg_i,
+  input  logic                        partner_fall_i,
   input  logic           [NUM_CH-1:0] close_valid_i,
   input  kt_seq_close_t  [NUM_CH-1:0] close_i,
   output logic                        close_valid_o,
@@ -28,6 +29,11 @@ module kt_seq_ch
   output logic                        trig_valid_o,
   output kt_tag_t                     trig_tag_o,
   output logic           [  CH_W-1:0] trig_channel_o,
+  output logic                        self_trig_valid_o,
+  output kt_tag_t                     self_trig_tag_o,
+  output logic                        pulse_ops_valid_o,
+  output kt_pulse_ops_t               pulse_ops_o,
+  input  logic                        pulse_ops_pop_i,
   output logic                        release_o,
   output logic                        no_signal_o
 );
@@ -57,6 +63,7 @@ module kt_seq_ch
   // settings and epoch of the last switch
   typedef struct packed {
     kt_mode_e             mode;
+    kt_arm_source_e       arm_source;
     logic                 fall_edge;
     logic [CH_W-1:0]      partner;
     logic [HOLDOFF_W-1:0] holdoff;
@@ -68,6 +75,7 @@ module kt_seq_ch
 
   localparam loaded_t LOADED_RESET = '{
       mode: MODE_RECIP,
+      arm_source: ARM_OWN,
       fall_edge: 1'b0,
       partner: CH_W'(CHANNEL),
       holdoff: '0,
@@ -99,8 +107,6 @@ module kt_seq_ch
   logic                              gap_d;
   latest_t                           latest_q;
   logic             [ SAMPLES_W-1:0] samples_q;
-  logic             [ SAMPLES_W-1:0] samples_plus_q;
-  logic             [ SAMPLES_W-1:0] samples_d;
   logic                              spacing_q;
   logic                              spacing_d;
 
@@ -122,6 +128,8 @@ module kt_seq_ch
   logic                              switch_alone;
   logic                              no_signal_d;
   logic                              load;
+  logic                              by_partner;
+  logic                              to_by_partner;
   kt_mode_e                          new_mode;
   kt_mode_e                          active_mode;
   kt_result_flags_t                  close_cause;
@@ -156,6 +164,18 @@ module kt_seq_ch
 
   // jobs through the partner matching
   kt_fin_job_t                       new_job;
+
+  // pulse width, and totalize gated by the partner's ticks
+  logic                              pulse_trig_valid;
+  kt_tag_t                           pulse_trig_tag;
+  logic                              partner_tick;
+  logic                              partner_tick_entry_q;
+  logic                              partner_tick_q;
+  kt_tag_t                           partner_tag_entry_q;
+  kt_tag_t                           partner_tag_q;
+  logic                              total_trig_d;
+  logic                              total_trig_q;
+  kt_tag_t                           total_trig_tag_q;
 
   // stage 0
   assign own_valid = stamp_valid_i[CHANNEL];
@@ -223,7 +243,10 @@ module kt_seq_ch
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
   assign gate_open = state_q == GATE_OPEN;
-  assign samples_added = samples_plus_q;
+
+  // totalize gated by the partner, before and after this record's switch
+  assign by_partner = loaded_q.mode == MODE_TOTAL && loaded_q.arm_source == ARM_PARTNER;
+  assign to_by_partner = active_mode == MODE_TOTAL && active_cfg_i.arm_source == ARM_PARTNER;
 
   // record decision
   always_comb begin
@@ -244,23 +267,43 @@ module kt_seq_ch
         // records of triggered arms serve only the mode that asked for them
         REC_STAMP: begin
           if (record_q.tag.kind == TAG_TRIG) begin
-            // no gate rule
+            // only gated totalize by the partner takes them, each as a boundary
+            if (by_partner && record_q.tag.epoch == loaded_q.epoch) begin
+              open_new = 1'b1;
+              unique case (state_q)
+                GATE_IDLE: ;
+                GATE_WAIT: open_with_gap = 1'b1;
+                default: begin
+                  close            = 1'b1;
+                  close_on_current = 1'b1;
+                end
+              endcase
+            end
           end else if (is_switch) begin
-            load     = 1'b1;
-            open_new = 1'b1;
+            load          = 1'b1;
+            open_new      = !to_by_partner;
+            open_with_gap = state_q == GATE_WAIT;
             if (gate_open) begin
               close   = 1'b1;
               reserve = 1'b1;
-              if (active_cfg_i.fall_edge == loaded_q.fall_edge) begin
+              if (!by_partner && active_cfg_i.fall_edge == loaded_q.fall_edge) begin
                 close_on_current = 1'b1;
+                open_with_gap    = to_by_partner;
               end else begin
                 close_cause.short_gate = 1'b1;
                 open_with_gap          = 1'b1;
               end
             end else begin
-              switch_alone  = 1'b1;
-              open_with_gap = state_q == GATE_WAIT;
+              switch_alone = 1'b1;
             end
+
+            // A switch into totalize by the partner opens no gate, and the first triggered stamp
+            // opens gate 0, flagged gap if a gate was open or waiting.
+            if (to_by_partner) begin
+              state_d = open_with_gap ? GATE_WAIT : GATE_IDLE;
+            end
+          end else if (by_partner) begin
+            // tick stamps take no part
           end else begin
             unique case (state_q)
               GATE_IDLE: open_new = 1'b1;
@@ -326,24 +369,34 @@ module kt_seq_ch
   assign new_mode    = load ? active_mode : loaded_q.mode;
 
   // gate counters and flags
+  kt_seq_count #(
+    .WIDTH(SAMPLES_W),
+    .START(SAMPLES_W'(1))
+  ) u_samples (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .restart_i(open_new),
+    .step_i   (add),
+    .value_o  (samples_q),
+    .next_o   (samples_added)
+  );
+
   always_comb begin
     gap_d     = gap_q;
-    samples_d = samples_q;
     spacing_d = spacing_q;
     loaded_d  = loaded_q;
 
     if (open_new) begin
       gap_d     = open_with_gap;
-      samples_d = SAMPLES_W'(1);
       spacing_d = 1'b0;
     end else if (add) begin
-      samples_d = samples_added;
       spacing_d = spacing_q | record_q.flags.spacing;
     end
 
     if (load) begin
       loaded_d = '{
           mode: active_mode,
+          arm_source: active_cfg_i.arm_source,
           fall_edge: active_cfg_i.fall_edge,
           partner: active_cfg_i.partner,
           holdoff: active_cfg_i.holdoff,
@@ -358,21 +411,13 @@ module kt_seq_ch
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= GATE_IDLE;
-      loaded_q       <= LOADED_RESET;
-      samples_q      <= '0;
-      samples_plus_q <= SAMPLES_W'(1);
-      spacing_q      <= 1'b0;
-      gap_q          <= 1'b0;
+      state_q   <= GATE_IDLE;
+      loaded_q  <= LOADED_RESET;
+      spacing_q <= 1'b0;
+      gap_q     <= 1'b0;
     end else begin
       state_q   <= state_d;
       loaded_q  <= loaded_d;
-      samples_q <= samples_d;
-      if (open_new) begin
-        samples_plus_q <= SAMPLES_W'(2);
-      end else if (add) begin
-        samples_plus_q <= samples_plus_q + 1'b1;
-      end
       spacing_q <= spacing_d;
       gap_q     <= gap_d;
     end
@@ -509,6 +554,7 @@ module kt_seq_ch
   assign interval_holdoff = own.tag.epoch_switch ? holdoff_active_q : loaded_q.holdoff;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
+
   assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
 
   // the partner that a re-arm goes to, as it was when its B record came in
@@ -519,35 +565,107 @@ module kt_seq_ch
   end
 
   kt_seq_ti u_interval (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .a_valid_i   (own_valid && own.kind == REC_STAMP),
-    .a_ts_i      (own.ts),
-    .a_holdoff_i (interval_holdoff),
-    .b_valid_i   (partner_valid),
-    .b_stamp_i   (stamp_i[partner_active_q]),
-    .start_i     (interval_start),
-    .keep_i      (interval_keep),
-    .start_ts_i  (record_q.ts),
-    .epoch_i     (loaded_d.epoch),
-    .mode_ti_i   (new_mode == MODE_TI),
-    .active_ti_i (active_mode == MODE_TI),
-    .gate_open_i (open_new),
-    .trig_valid_o(trig_valid_o),
-    .trig_tag_o  (trig_tag_o),
-    .add_o       (interval_add),
-    .add_t_o     (interval_t),
-    .used_o      (interval_used),
-    .any_used_o  (interval_any),
-    .ambiguous_o (interval_ambiguous),
-    .minimum_o   (interval_minimum),
-    .maximum_o   (interval_maximum)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .a_valid_i      (own_valid && own.kind == REC_STAMP),
+    .a_ts_i         (own.ts),
+    .a_holdoff_i    (interval_holdoff),
+    .b_valid_i      (partner_valid),
+    .b_stamp_i      (stamp_i[partner_active_q]),
+    .b_active_fall_i(partner_fall_i),
+    .start_i        (interval_start),
+    .start_switch_i (is_switch),
+    .keep_i         (interval_keep),
+    .start_ts_i     (record_q.ts),
+    .epoch_i        (loaded_d.epoch),
+    .mode_ti_i      (new_mode == MODE_TI),
+    .active_ti_i    (active_mode == MODE_TI),
+    .gate_open_i    (open_new),
+    .trig_valid_o   (trig_valid_o),
+    .trig_tag_o     (trig_tag_o),
+    .add_o          (interval_add),
+    .add_t_o        (interval_t),
+    .used_o         (interval_used),
+    .any_used_o     (interval_any),
+    .ambiguous_o    (interval_ambiguous),
+    .minimum_o      (interval_minimum),
+    .maximum_o      (interval_maximum)
   );
 
+  // pulse width
+  kt_seq_pulse u_pulse (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .record_valid_i(record_valid_q),
+    .record_i      (record_q),
+    .pulse_mode_i  (new_mode == MODE_PULSE),
+    .close_i       (close && loaded_q.mode == MODE_PULSE),
+    .trig_valid_o  (pulse_trig_valid),
+    .trig_tag_o    (pulse_trig_tag),
+    .ops_valid_o   (pulse_ops_valid_o),
+    .ops_o         (pulse_ops_o),
+    .ops_pop_i     (pulse_ops_pop_i)
+  );
+
+  // Totalize gated by the partner: each tick stamp of the partner arms this channel's edge. The
+  // partner's record is taken two cycles after it arrives, after this channel's own record of
+  // that cycle, as for a time interval partner.
+  assign partner_tick = stamp_valid_i[partner_active_q]
+      && stamp_i[partner_active_q].kind == REC_STAMP
+      && stamp_i[partner_active_q].tag.kind != TAG_TRIG;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_tick_entry_q <= 1'b0;
+      partner_tick_q       <= 1'b0;
+      total_trig_q         <= 1'b0;
+    end else begin
+      partner_tick_entry_q <= partner_tick;
+      partner_tick_q       <= partner_tick_entry_q;
+      total_trig_q         <= total_trig_d;
+    end
+  end
+
+  assign total_trig_d = partner_tick_q && loaded_d.mode == MODE_TOTAL
+      && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
+
+  always_ff @(posedge clk_i) begin
+    if (partner_tick) begin
+      partner_tag_entry_q <= stamp_i[partner_active_q].tag;
+    end
+    if (partner_tick_entry_q) begin
+      partner_tag_q <= partner_tag_entry_q;
+    end
+    if (total_trig_d) begin
+      total_trig_tag_q <= '{
+          kind: TAG_TRIG,
+          epoch: partner_tag_q.epoch,
+          gate: partner_tag_q.gate,
+          boundary: 1'b0,
+          epoch_switch: 1'b0,
+          stop: 1'b0,
+          fall_edge: loaded_d.fall_edge,
+          stream: partner_tag_q.stream
+      };
+    end
+  end
+
+  logic unused_partner_tag;
+  assign unused_partner_tag = ^{
+      partner_tag_q.kind,
+      partner_tag_q.boundary,
+      partner_tag_q.epoch_switch,
+      partner_tag_q.stop,
+      partner_tag_q.fall_edge
+  };
+
+  assign self_trig_valid_o = pulse_trig_valid || total_trig_q;
+  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag_q;
+
   // gate jobs of the modes that give one
-  assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_TOTAL};
-  assign new_wait  = loaded_q.mode == MODE_RATIO;
-  assign new_job   = '{meta: closed_meta, operands: '0};
+  assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_PULSE, MODE_TOTAL};
+  assign new_wait = loaded_q.mode == MODE_RATIO;
+  assign new_job = '{meta: closed_meta, operands: '0};
 
   kt_seq_ratio u_ratio (
     .clk_i         (clk_i),
@@ -569,7 +687,6 @@ module kt_seq_ch
   logic unused_cfg;
   assign unused_cfg = ^{
       active_cfg_i.stream,
-      active_cfg_i.arm_source,
       active_cfg_i.sample,
       active_cfg_i.gate,
       active_cfg_i.timeout
@@ -595,8 +712,7 @@ module kt_seq_ch
       (record_valid_q && !is_switch && record_q.tag.kind != TAG_TRIG) |-> record_q.tag.epoch == loaded_q.epoch)
 
   // modes that are built
-  `KT_ASSERT(mode_built,
-             loaded_q.mode inside {MODE_RECIP, MODE_LSQ, MODE_RATIO, MODE_TI, MODE_TOTAL, MODE_RAW})
+  `KT_ASSERT(mode_built, loaded_q.mode != 3'd7)
 
   // every switch gives one reserved job or one release, and nothing else does
   `KT_ASSERT(
@@ -604,8 +720,7 @@ module kt_seq_ch
       (release_d || (close && reserve && loaded_q.mode != MODE_RAW)) == (record_valid_q && is_switch))
   `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
 
-  `KT_ASSERT(samples_successor, samples_plus_q == samples_q + 1'b1)
-  `KT_ASSERT(samples_no_overflow, (gate_open && add) |-> (samples_q != '1))
+  `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
 
   // the holding register never drops a gate
 

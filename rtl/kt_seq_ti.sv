@@ -21,9 +21,11 @@ module kt_seq_ti
   // B's record entering stage 0
   input logic      b_valid_i,
   input kt_stamp_t b_stamp_i,
+  input logic      b_active_fall_i,
 
   // A's decision in stage 1, as the state after A's record
   input logic               start_i,
+  input logic               start_switch_i,
   input logic               keep_i,
   input logic [   TS_W-1:0] start_ts_i,
   input logic [EPOCH_W-1:0] epoch_i,
@@ -65,11 +67,14 @@ module kt_seq_ti
   logic      [     TS_W-1:0] threshold_q;
   logic      [     TS_W-1:0] threshold_d;
   logic                      waiting_now;
+  logic                      waiting_switch_q;
+  logic                      waiting_switch_d;
 
   // B's decision
   logic      [  EPOCH_W-1:0] epoch_ahead;
   logic                      epoch_same;
   logic                      epoch_newer;
+  logic                      carried_over;
   logic      [     TS_W-1:0] past_threshold;
   logic      [     TS_W-1:0] past_waiting;
   logic      [     TS_W-1:0] past_started;
@@ -89,8 +94,8 @@ module kt_seq_ti
 
   // gate figures
   logic      [  COUNT_W-1:0] used_q;
-  logic      [  COUNT_W-1:0] used_plus_q;
-  logic      [SAMPLES_W-1:0] ambiguous_plus_q;
+  logic      [  COUNT_W-1:0] used_plus;
+  logic      [SAMPLES_W-1:0] ambiguous_plus;
   logic      [SAMPLES_W-1:0] ambiguous_q;
   logic      [     TS_W-1:0] minimum_q;
   logic      [     TS_W-1:0] maximum_q;
@@ -148,44 +153,50 @@ module kt_seq_ti
 
   // the measurement as A's record of this cycle leaves it
   always_comb begin
-    waiting_now  = waiting_q && keep_i && mode_ti_i;
-    waiting_ts_d = waiting_ts_q;
-    threshold_d  = threshold_q;
+    waiting_now      = waiting_q && keep_i && mode_ti_i;
+    waiting_ts_d     = waiting_ts_q;
+    threshold_d      = threshold_q;
+    waiting_switch_d = waiting_switch_q;
     if (start_i) begin
-      waiting_now  = 1'b1;
-      waiting_ts_d = start_ts_i;
-      threshold_d  = a_threshold;
+      waiting_now      = 1'b1;
+      waiting_ts_d     = start_ts_i;
+      threshold_d      = a_threshold;
+      waiting_switch_d = start_switch_i;
     end
   end
 
   // B against it
-  assign epoch_ahead      = b_q.tag.epoch - epoch_i;
-  assign epoch_same       = epoch_ahead == '0;
-  assign epoch_newer      = !epoch_same && !epoch_ahead[EPOCH_W-1];
-  assign skipped          = b_q.tag.kind == TAG_TRIG && count_step_q > COUNT_W'(1);
+  assign epoch_ahead = b_q.tag.epoch - epoch_i;
+  assign epoch_same = epoch_ahead == '0;
+  assign epoch_newer = !epoch_same && !epoch_ahead[EPOCH_W-1];
+  assign skipped = b_q.tag.kind == TAG_TRIG && count_step_q > COUNT_W'(1);
+
+  // B's re-arm from before a commit that kept B's edge, sampled after A's switch stamp
+  assign carried_over     = b_q.tag.kind == TAG_TRIG && !epoch_same && epoch_ahead[EPOCH_W-1]
+      && waiting_now && waiting_switch_d && b_q.tag.fall_edge == b_active_fall_i;
 
   // Both candidates are subtracted, and A's decision only picks one, so that it does not run
   // ahead of the carry chains.
-  assign past_waiting     = b_q.ts - threshold_q;
+  assign past_waiting = b_q.ts - threshold_q;
 
-  assign past_started     = b_q.ts - a_threshold;
+  assign past_started = b_q.ts - a_threshold;
 
   assign interval_waiting = b_q.ts - waiting_ts_q;
 
   assign interval_started = b_q.ts - start_ts_i;
 
-  assign past_threshold   = start_i ? past_started : past_waiting;
-  assign interval         = start_i ? interval_started : interval_waiting;
-  assign b_stamp          = b_valid_q && b_q.kind == REC_STAMP;
+  assign past_threshold = start_i ? past_started : past_waiting;
+  assign interval = start_i ? interval_started : interval_waiting;
+  assign b_stamp = b_valid_q && b_q.kind == REC_STAMP;
 
   // an empty record of B loses the measurement of its own epoch
-  assign b_lost           = b_valid_q && b_q.kind == REC_EMPTY && epoch_same;
+  assign b_lost = b_valid_q && b_q.kind == REC_EMPTY && epoch_same;
 
   always_comb begin
     pair  = 1'b0;
     early = 1'b0;
     if (b_stamp) begin
-      if (epoch_same && mode_ti_i) begin
+      if ((epoch_same || carried_over) && mode_ti_i) begin
         if (waiting_now && !past_threshold[TS_W-1]) begin
           pair = 1'b1;
         end else begin
@@ -212,8 +223,9 @@ module kt_seq_ti
   end
 
   always_ff @(posedge clk_i) begin
-    waiting_ts_q <= waiting_ts_d;
-    threshold_q  <= threshold_d;
+    waiting_ts_q     <= waiting_ts_d;
+    threshold_q      <= threshold_d;
+    waiting_switch_q <= waiting_switch_d;
     if (b_stamp) begin
       b_previous_count_q <= b_q.count;
     end
@@ -249,7 +261,7 @@ module kt_seq_ti
     minimum_o   = minimum_q;
     maximum_o   = maximum_q;
     if (use_pending) begin
-      used_o = used_plus_q;
+      used_o = used_plus;
       if (used_q == '0 || below_minimum[TS_W-1]) begin
         minimum_o = pending_interval_q;
       end
@@ -257,34 +269,33 @@ module kt_seq_ti
         maximum_o = pending_interval_q;
       end
     end else if (pending_q) begin
-      ambiguous_o = ambiguous_plus_q;
+      ambiguous_o = ambiguous_plus;
     end
   end
 
   // A gate opening in this cycle starts from nothing, because an interval that waits here
   // belongs to the gate that closes in the same cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q           <= '0;
-      used_plus_q      <= COUNT_W'(1);
-      ambiguous_q      <= '0;
-      ambiguous_plus_q <= SAMPLES_W'(1);
-    end else if (gate_open_i) begin
-      used_q           <= '0;
-      used_plus_q      <= COUNT_W'(1);
-      ambiguous_q      <= '0;
-      ambiguous_plus_q <= SAMPLES_W'(1);
-    end else begin
-      used_q      <= used_o;
-      ambiguous_q <= ambiguous_o;
-      if (use_pending) begin
-        used_plus_q <= used_plus_q + 1'b1;
-      end
-      if (pending_q && !use_pending) begin
-        ambiguous_plus_q <= ambiguous_plus_q + 1'b1;
-      end
-    end
-  end
+  kt_seq_count #(
+    .WIDTH(COUNT_W)
+  ) u_used (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .restart_i(gate_open_i),
+    .step_i   (use_pending),
+    .value_o  (used_q),
+    .next_o   (used_plus)
+  );
+
+  kt_seq_count #(
+    .WIDTH(SAMPLES_W)
+  ) u_ambiguous (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .restart_i(gate_open_i),
+    .step_i   (pending_q && !use_pending),
+    .value_o  (ambiguous_q),
+    .next_o   (ambiguous_plus)
+  );
 
   always_ff @(posedge clk_i) begin
     if (gate_open_i) begin
@@ -306,7 +317,5 @@ module kt_seq_ti
   `KT_ASSERT_NEVER(pair_and_early, pair && early)
   `KT_ASSERT(interval_not_negative, pair |-> !interval[TS_W-1])
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
-  `KT_ASSERT(successors_match,
-             used_plus_q == used_q + 1'b1 && ambiguous_plus_q == ambiguous_q + 1'b1)
 
 endmodule

@@ -34,6 +34,8 @@ rtl/kt_stamp.sv
 
 // measurement sequencing
 rtl/kt_seq_sub.sv
+rtl/kt_seq_count.sv
+rtl/kt_seq_pulse.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
 rtl/kt_seq_ch.sv

@@ -3,6 +3,8 @@ rtl/kt_pkg.sv
 rtl/kt_stamp_ch.sv
 rtl/kt_stamp.sv
 rtl/kt_seq_sub.sv
+rtl/kt_seq_count.sv
+rtl/kt_seq_pulse.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
 rtl/kt_seq_ch.sv

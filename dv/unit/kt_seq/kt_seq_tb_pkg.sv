@@ -54,6 +54,18 @@ package kt_seq_tb_pkg;
     CASE_TI_GATE_RESULT,
     CASE_TI_NO_INTERVAL,
     CASE_TI_DISABLED,
+    CASE_TI_CARRIED_OVER,
+    CASE_PULSE_DONE,
+    CASE_PULSE_SKIPPED,
+    CASE_PULSE_NEW_TICK,
+    CASE_PULSE_EMPTY,
+    CASE_PULSE_STALE,
+    CASE_PULSE_NO_DATA,
+    CASE_PULSE_EDGE_CHANGE,
+    CASE_PULSE_STOP,
+    CASE_TOTAL_PARTNER_TRIGGER,
+    CASE_TOTAL_PARTNER_GATE,
+    CASE_TOTAL_PARTNER_SWITCH,
     CASE_COUNT
   } case_e;
 
@@ -88,6 +100,10 @@ package kt_seq_tb_pkg;
     cfg.fall_edge  = fall_edge;
     cfg.stream     = 1'($urandom);
     cfg.arm_source = kt_arm_source_e'(1'($urandom));
+
+    // Totalize gated by the partner needs the partner's ticks and answers to its triggers, which
+    // only the closed-loop phase drives.
+    if (enable && cfg.mode == MODE_TOTAL) cfg.arm_source = ARM_OWN;
     cfg.partner    = CH_W'($urandom);
     cfg.sample     = SAMPLE_W'($urandom);
     cfg.gate       = GATE_W'($urandom);
@@ -557,6 +573,347 @@ package kt_seq_tb_pkg;
     endfunction
   endclass
 
+  // Closed-loop records for pulse width and totalize gated by the partner. Each channel has an
+  // input signal, a schedule (its own, or its partner's ticks) and a macro that holds one arm at
+  // a time, and the testbench hands it every trigger the model expects, so that triggered arms
+  // are answered as the core would see them. Channel 0 and 3 run pulse width, channel 2 counts
+  // in totalize gated by channel 1, and commits change edges and modes, stop and restart.
+  class loop_source;
+    localparam int unsigned CHANNELS = NUM_CH;
+    localparam real FINE_UNITS = 65536.0;
+
+    stimulus               items[CHANNELS][$];
+    kt_ch_cfg_t            cfg[CHANNELS];
+    logic [EPOCH_W-1:0]    epoch[CHANNELS];
+    bit                    running[CHANNELS];
+    bit                    start_pending[CHANNELS];
+    bit                    stop_pending[CHANNELS];
+    bit                    change_pending[CHANNELS];
+    kt_ch_cfg_t            next_cfg[CHANNELS];
+    logic [EPOCH_W-1:0]    next_epoch[CHANNELS];
+
+    // schedule of a channel on its own ticks
+    int                    next_tick[CHANNELS];
+    int unsigned           ticks[CHANNELS];
+    bit                    first_arm[CHANNELS];
+    logic [GATE_IDX_W-1:0] gate[CHANNELS];
+
+    // macro: the cycle from which it can be armed again, and what waits for it
+    int                    free_at[CHANNELS];
+    bit                    tick_waiting[CHANNELS];
+    kt_tag_t               tick_tag[CHANNELS];
+    kt_tag_t               trig_tag[CHANNELS][$];
+    int                    trig_from[CHANNELS][$];
+
+    // input signal: rising edges every period from phase, falling edges width later, with a
+    // jitter of up to a tenth of a cycle, and a stretch without edges now and then
+    real                   period[CHANNELS];
+    real                   width[CHANNELS];
+    real                   phase[CHANNELS];
+    real                   dead_from[CHANNELS];
+    real                   dead_to[CHANNELS];
+    logic [COUNT_W-1:0]    count_base[CHANNELS];
+    int                    now;
+
+    function new(int start);
+      now = start;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        running[ch]        = 1'b0;
+        start_pending[ch]  = 1'b1;
+        stop_pending[ch]   = 1'b0;
+        change_pending[ch] = 1'b0;
+        free_at[ch]        = start;
+        tick_waiting[ch]   = 1'b0;
+        dead_from[ch]      = 0.0;
+        dead_to[ch]        = 0.0;
+        count_base[ch]     = COUNT_W'({$urandom, $urandom});
+        period[ch]         = 20.0;
+        phase[ch]          = real'(start);
+        new_signal(ch);
+        cfg[ch] = draw_cfg(ch, 1'b1, 1'($urandom));
+        epoch[ch] = '0;
+      end
+    endfunction
+
+    // A new signal keeps the event count rising: its first edge counts one above the old count.
+    local function void new_signal(int ch);
+      count_base[ch] = count_base[ch] + COUNT_W'(longint'((real'(now) - phase[ch]) / period[ch]) + 2);
+      period[ch] = real'($urandom_range(120, 600)) / 10.0;
+      width[ch]  = period[ch] * real'($urandom_range(15, 85)) / 100.0;
+      phase[ch]  = real'(now) + real'($urandom_range(0, 1000)) / 100.0;
+    endfunction
+
+    local function kt_ch_cfg_t draw_cfg(int ch, bit enable, bit fall_edge);
+      kt_ch_cfg_t result;
+      result            = random_cfg(enable, fall_edge);
+      result.arm_source = ARM_OWN;
+      result.partner    = CH_W'(ch);
+      result.sample     = SAMPLE_W'($urandom_range(100, 260));
+      result.gate       = GATE_W'($urandom_range(1, 4));
+      result.timeout    = TIMEOUT_W'($urandom_range(90, 200));
+      unique case (ch)
+        0, 3: result.mode = ($urandom_range(0, 5) == 0) ? MODE_RECIP : MODE_PULSE;
+        1: result.mode = MODE_RECIP;
+        default: begin
+          result.mode = MODE_TOTAL;
+          if ($urandom_range(0, 5) != 0) begin
+            result.arm_source = ARM_PARTNER;
+            result.partner    = CH_W'(1);
+          end
+        end
+      endcase
+      return result;
+    endfunction
+
+    local function bit follows(int ch);
+      return cfg[ch].arm_source == ARM_PARTNER;
+    endfunction
+
+    // edge k of a kind: rising edge k, or the falling edge after it
+    local function real edge_time(int ch, longint k, bit fall);
+      real jitter;
+      jitter = real'($urandom_range(0, 200)) / 1000.0 - 0.1;
+      return phase[ch] + real'(k) * period[ch] + (fall ? width[ch] : 0.0) + jitter;
+    endfunction
+
+    // the first edge of a kind after a time, or the second when the macro misses one
+    local function bit find_edge(int ch, real after, bit fall, output real at,
+                                 output logic [COUNT_W-1:0] count);
+      longint k;
+      int misses;
+      misses = ($urandom_range(0, 9) == 0) ? 1 : 0;
+      k = longint'((after - phase[ch]) / period[ch]) - 2;
+      forever begin
+        at = edge_time(ch, k, fall);
+        if (at > after && !(at >= dead_from[ch] && at < dead_to[ch])) begin
+          if (misses == 0) break;
+          misses--;
+        end
+        k++;
+      end
+      count = count_base[ch] + COUNT_W'(k + 1);
+      return 1'b1;
+    endfunction
+
+    local function stimulus blank(int ch, int at);
+      stimulus item = new();
+      item.cap  = '0;
+      item.fine = '0;
+      item.gap  = 0;
+      item.at   = at;
+      item.cfg  = cfg[ch];
+      item.cap.count = (items[ch].size() != 0) ? items[ch][$].cap.count : count_base[ch];
+      return item;
+    endfunction
+
+    // an arm in cycle a, answered by a stamp or, after the timeout, an empty record
+    local function void arm(int ch, kt_tag_t tag);
+      stimulus item;
+      real at;
+      logic [COUNT_W-1:0] count;
+      int sample;
+      void'(find_edge(ch, real'(now) + 1.0, tag.fall_edge, at, count));
+      sample = int'($floor(at)) + 1;
+      item = blank(ch, sample + FE_LATENCY_DEFAULT);
+      item.cap.tag = tag;
+      if (sample > now + int'(cfg[ch].timeout)) begin
+        item.at = now + int'(cfg[ch].timeout) + 1 + FE_LATENCY_DEFAULT;
+        item.cap.kind = REC_EMPTY;
+      end else begin
+        item.cap.kind  = REC_STAMP;
+        item.cap.count = count;
+        item.cap.code  = CODE_W'($urandom_range(0, 200));
+        item.fine.fine = FINE_W'(int'((real'(sample) - at) * FINE_UNITS));
+        item.fine.uncal = $urandom_range(0, 9) == 0;
+      end
+      items[ch].push_back(item);
+      free_at[ch] = item.at + 2;
+    endfunction
+
+    local function void push_token(int ch, bit stop);
+      stimulus item;
+      item = blank(ch, now + 1);
+      item.cap.kind = REC_TOKEN;
+      item.cap.tag.kind = TAG_SWITCH;
+      item.cap.tag.epoch = epoch[ch];
+      item.cap.tag.epoch_switch = 1'b1;
+      item.cap.tag.stop = stop;
+      item.cap.tag.fall_edge = cfg[ch].fall_edge;
+      item.cap.tag.stream = cfg[ch].stream;
+      items[ch].push_back(item);
+      free_at[ch] = now + 2;
+    endfunction
+
+    // a tick of the schedule the channel follows, merged into a waiting one
+    local function void tick(int ch, bit boundary, bit switch_arm, logic [GATE_IDX_W-1:0] index);
+      kt_tag_t tag;
+      tag = '0;
+      tag.kind = TAG_MEAS;
+      tag.epoch = epoch[ch];
+      tag.gate = index;
+      tag.boundary = boundary || (tick_waiting[ch] && tick_tag[ch].boundary);
+      tag.epoch_switch = switch_arm || (tick_waiting[ch] && tick_tag[ch].epoch_switch);
+      tag.fall_edge = cfg[ch].fall_edge;
+      tag.stream = cfg[ch].stream;
+      tick_waiting[ch] = 1'b1;
+      tick_tag[ch] = tag;
+    endfunction
+
+    // Triggers are known when their record is driven, before they reach the timebase, so they
+    // are kept in order with the cycle from which each may arm.
+    function void trigger(int ch, kt_tag_t tag, int due);
+      if (!running[ch]) return;
+      trig_tag[ch].push_back(tag);
+      trig_from[ch].push_back(due + 1);
+    endfunction
+
+    local function bit idle(int ch);
+      return now >= free_at[ch] && trig_tag[ch].size() == 0 && !tick_waiting[ch];
+    endfunction
+
+    // one cycle of every channel; pairs 1 and 2 start, switch and stop together
+    function void step(int cycle);
+      bit boundary[CHANNELS];
+      bit switching[CHANNELS];
+      now = cycle;
+
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        boundary[ch]  = 1'b0;
+        switching[ch] = 1'b0;
+        if (!running[ch] || follows(ch) || now != next_tick[ch]) continue;
+        next_tick[ch] = now + int'(cfg[ch].sample);
+        if (first_arm[ch] || ticks[ch] >= int'(cfg[ch].gate)) begin
+          boundary[ch] = 1'b1;
+          ticks[ch] = 1;
+          if (first_arm[ch]) begin
+            gate[ch] = '0;
+          end else if (change_pending[ch]) begin
+            switching[ch] = 1'b1;
+          end else begin
+            gate[ch] = gate[ch] + 1'b1;
+          end
+          first_arm[ch] = 1'b0;
+        end else begin
+          ticks[ch]++;
+        end
+      end
+
+      // commits at a boundary; a channel that follows switches with its partner
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int owner;
+        owner = follows(ch) ? int'(cfg[ch].partner) : ch;
+        if (!running[ch] || now != next_tick[owner] - int'(cfg[owner].sample)) continue;
+        if (owner != ch) begin
+          boundary[ch] = boundary[owner];
+          switching[ch] = switching[owner] && change_pending[ch];
+          gate[ch] = gate[owner];
+        end
+        if (switching[ch]) begin
+          cfg[ch] = next_cfg[ch];
+          epoch[ch] = next_epoch[ch];
+          change_pending[ch] = 1'b0;
+          gate[ch] = '0;
+          next_tick[ch] = now + int'(cfg[ch].sample);
+        end
+      end
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int owner;
+        owner = (running[ch] && follows(ch)) ? int'(cfg[ch].partner) : ch;
+        if (running[ch] && now == next_tick[owner] - int'(cfg[owner].sample)) begin
+          tick(ch, boundary[owner] || boundary[ch], switching[ch], gate[owner]);
+        end
+      end
+
+      // arms: a waiting trigger first, then the tick
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (!running[ch] || now < free_at[ch]) continue;
+        if (trig_tag[ch].size() != 0 && now >= trig_from[ch][0]) begin
+          void'(trig_from[ch].pop_front());
+          arm(ch, trig_tag[ch].pop_front());
+        end else if (tick_waiting[ch]) begin
+          tick_waiting[ch] = 1'b0;
+          arm(ch, tick_tag[ch]);
+        end
+      end
+
+      // stops, when nothing is outstanding, and restarts
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int other;
+        other = (ch == 1) ? 2 : (ch == 2) ? 1 : ch;
+        if (running[ch] && stop_pending[ch] && idle(ch) && idle(other)) begin
+          logic [EPOCH_W-1:0] stop_epoch;
+          stop_epoch = channel_source::take_shared_epoch();
+          for (int side = 0; side < CHANNELS; side++) begin
+            if (side != ch && side != other) continue;
+            stop_pending[side] = 1'b0;
+            change_pending[side] = 1'b0;
+            running[side] = 1'b0;
+            tick_waiting[side] = 1'b0;
+            epoch[side] = stop_epoch;
+            cfg[side].enable = 1'b0;
+            push_token(side, 1'b1);
+          end
+          start_pending[ch] = 1'b1;
+          start_pending[other] = 1'b1;
+        end else if (!running[ch] && start_pending[ch] && now >= free_at[ch] + 40
+                     && (ch == other || (!running[other] && now >= free_at[other] + 40))
+                     && ch <= other) begin
+          logic [EPOCH_W-1:0] start_epoch;
+          start_epoch = channel_source::take_shared_epoch();
+          for (int side = 0; side < CHANNELS; side++) begin
+            if (side != ch && side != other) continue;
+            start_pending[side] = 1'b0;
+            running[side] = 1'b1;
+            epoch[side] = start_epoch;
+            cfg[side] = draw_cfg(side, 1'b1, 1'($urandom));
+            push_token(side, 1'b0);
+            first_arm[side] = 1'b1;
+            ticks[side] = 0;
+            next_tick[side] = now + 2;
+          end
+          if (ch == 1 && cfg[2].arm_source == ARM_PARTNER) begin
+            next_tick[2] = now + 2;
+          end
+        end
+      end
+
+      // new commits, signal changes and dropouts
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int other;
+        other = (ch == 1) ? 2 : (ch == 2) ? 1 : ch;
+        if (!running[ch] || change_pending[ch] || stop_pending[ch] || ch > other) continue;
+        if ($urandom_range(0, 2999) == 0) begin
+          stop_pending[ch] = 1'b1;
+          stop_pending[other] = 1'b1;
+        end else if ($urandom_range(0, 1499) == 0) begin
+          logic [EPOCH_W-1:0] change_epoch;
+          change_epoch = channel_source::take_shared_epoch();
+          for (int side = 0; side < CHANNELS; side++) begin
+            if (side != ch && side != other) continue;
+            change_pending[side] = 1'b1;
+            next_epoch[side] = change_epoch;
+            next_cfg[side] = draw_cfg(side, 1'b1, ($urandom_range(0, 1) == 0) ?
+                                      !cfg[side].fall_edge : cfg[side].fall_edge);
+          end
+
+          // the counted channel keeps its arm source until it restarts
+          if (ch == 1) begin
+            next_cfg[2].arm_source = cfg[2].arm_source;
+            next_cfg[2].partner = cfg[2].partner;
+          end
+        end
+      end
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if ($urandom_range(0, 3999) == 0) begin
+          new_signal(ch);
+        end else if ($urandom_range(0, 2999) == 0) begin
+          dead_from[ch] = real'(now);
+          dead_to[ch] = real'(now + $urandom_range(150, 600));
+        end
+      end
+    endfunction
+  endclass
+
   typedef enum int {
     GATE_IDLE,
     GATE_WAIT,
@@ -600,6 +957,7 @@ package kt_seq_tb_pkg;
     bit                    enabled;
     bit                    fall_edge;
     logic [CH_W-1:0]       partner;
+    kt_arm_source_e        arm_source;
     logic [HOLDOFF_W-1:0]  holdoff;
     logic [EPOCH_W-1:0]    epoch;
     logic [FTB_W-1:0]      ftb;
@@ -631,7 +989,17 @@ package kt_seq_tb_pkg;
     logic [SAMPLES_W-1:0]  ambiguous;
     logic [TS_W-1:0]       minimum;
     logic [TS_W-1:0]       maximum;
+    bit                    waiting_switch;
     trig_expect_t          triggers[$];
+
+    // pulse width: the measurement, the triggers not yet answered and the open gate's sums
+    int unsigned           pulse_phase;
+    int unsigned           pulse_pending;
+    kt_stamp_t             pulse_r1;
+    kt_stamp_t             pulse_f;
+    logic [PULSE_SUM_W-1:0] sum_width;
+    logic [PULSE_SUM_W-1:0] sum_period;
+    logic [COUNT_W-1:0]    pulse_n;
 
     function new(int unsigned channel);
       this.channel    = CH_W'(channel);
@@ -640,6 +1008,7 @@ package kt_seq_tb_pkg;
       mode            = MODE_RECIP;
       fall_edge       = 1'b0;
       partner         = CH_W'(channel);
+      arm_source      = ARM_OWN;
       epoch           = '0;
       ftb             = FTB_RESET;
       nominal         = NOMINAL_RESET;
@@ -653,7 +1022,90 @@ package kt_seq_tb_pkg;
       ambiguous       = '0;
       minimum         = '0;
       maximum         = '0;
+      waiting_switch  = 1'b0;
+      pulse_phase     = 0;
+      pulse_pending   = 0;
+      sum_width       = '0;
+      sum_period      = '0;
+      pulse_n         = '0;
       foreach (seen[i]) seen[i] = 0;
+    endfunction
+
+    function bit by_partner();
+      return enabled && mode == MODE_TOTAL && arm_source == ARM_PARTNER;
+    endfunction
+
+    local function void expect_trigger(kt_tag_t from, bit fall, logic [CH_W-1:0] target,
+                                       int record_cycle);
+      kt_tag_t tag;
+      tag = from;
+      tag.kind = TAG_TRIG;
+      tag.boundary = 1'b0;
+      tag.epoch_switch = 1'b0;
+      tag.stop = 1'b0;
+      tag.fall_edge = fall;
+      triggers.push_back('{tag: tag, target: target, due: record_cycle + TRIGGER_LATENCY});
+    endfunction
+
+    // One record against the pulse width measurement, after the gate rules and any switch.
+    // The products are written out here in full width and taken modulo 2^88.
+    local function void take_pulse(kt_stamp_t stamp, int record_cycle);
+      bit trig;
+      bit last;
+      bit pulse_on;
+      trig = stamp.tag.kind == TAG_TRIG;
+      last = trig && pulse_pending == 1;
+      pulse_on = enabled && mode == MODE_PULSE;
+      if (trig && pulse_pending != 0) begin
+        pulse_pending--;
+      end
+      if (stamp.kind == REC_STAMP && trig && !last && pulse_on) begin
+        seen[CASE_PULSE_STALE]++;
+      end
+
+      if (stamp.kind == REC_STAMP && !trig && pulse_on) begin
+        if (pulse_phase != 0) begin
+          seen[CASE_PULSE_NEW_TICK]++;
+        end
+        pulse_r1 = stamp;
+        pulse_phase = 1;
+        pulse_pending++;
+        expect_trigger(stamp.tag, !stamp.tag.fall_edge, channel, record_cycle);
+      end else if (last && stamp.kind == REC_STAMP && pulse_on && pulse_phase == 1) begin
+        pulse_f = stamp;
+        pulse_phase = 2;
+        pulse_pending++;
+        expect_trigger(stamp.tag, pulse_r1.tag.fall_edge, channel, record_cycle);
+      end else if (last && stamp.kind == REC_STAMP && pulse_on && pulse_phase == 2) begin
+        logic [31:0] periods;
+        logic [31:0] width_periods;
+        logic [TS_W-1:0] width_span;
+        logic [TS_W-1:0] period_span;
+        logic [127:0] product;
+        periods = 32'(stamp.count - pulse_r1.count);
+        width_periods = 32'(pulse_f.count - pulse_r1.count - COUNT_W'(pulse_r1.tag.fall_edge));
+        width_span = pulse_f.ts - pulse_r1.ts;
+        period_span = stamp.ts - pulse_r1.ts;
+        product = 128'(periods) * 128'(width_span) - 128'(width_periods) * 128'(period_span);
+        sum_width = sum_width + PULSE_SUM_W'(product);
+        sum_period = sum_period + PULSE_SUM_W'(period_span);
+        pulse_n = pulse_n + COUNT_W'(periods);
+        seen[CASE_PULSE_DONE]++;
+        if (periods != 1 || width_periods != 0) begin
+          seen[CASE_PULSE_SKIPPED]++;
+        end
+        pulse_phase = 0;
+      end else if (!pulse_on) begin
+        pulse_phase = 0;
+      end else if (stamp.kind != REC_STAMP) begin
+        if (pulse_phase != 0) begin
+          seen[CASE_PULSE_EMPTY]++;
+        end
+        pulse_phase = 0;
+      end
+      if (stamp.kind == REC_TOKEN) begin
+        pulse_pending = 0;
+      end
     endfunction
 
     // what timestamp assembly must make of a record
@@ -738,7 +1190,7 @@ package kt_seq_tb_pkg;
       job.block = block;
       job.flags = cause;
       job.flags.gap = gate_gap;
-      job.flags.no_data = size < 2;
+      job.flags.no_data = (mode == MODE_PULSE) ? pulse_n == 0 : size < 2;
       job.flags.uncal = gate_stamps[0].flags.uncal || gate_stamps[last].flags.uncal;
       job.flags.clamp = gate_stamps[0].flags.clamp || gate_stamps[0].flags.overrange
                      || gate_stamps[last].flags.clamp || gate_stamps[last].flags.overrange;
@@ -775,8 +1227,27 @@ package kt_seq_tb_pkg;
         MODE_RECIP, MODE_TOTAL: begin
           push_job('{meta: job, operands: '0});
           if (mode == MODE_TOTAL && size >= 2) begin
-            seen[CASE_TOTAL_JOB]++;
+            seen[by_partner() ? CASE_TOTAL_PARTNER_GATE : CASE_TOTAL_JOB]++;
           end
+        end
+        MODE_PULSE: begin
+          kt_pulse_ops_t ops;
+          ops = '{sum_period: sum_period, sum_width: sum_width, n: pulse_n};
+          job.kind = (pulse_n != 0) ? JOB_RECIP : JOB_PASS;
+          if (pulse_n == 0) begin
+            ops = '0;
+            seen[CASE_PULSE_NO_DATA]++;
+          end
+          if (cause.partial) begin
+            seen[CASE_PULSE_STOP]++;
+          end
+          if (cause.short_gate) begin
+            seen[CASE_PULSE_EDGE_CHANGE]++;
+          end
+          push_job('{meta: job, operands: OPERAND_W'(ops)});
+          sum_width = '0;
+          sum_period = '0;
+          pulse_n = '0;
         end
         MODE_RATIO: begin
           pending         = 1'b1;
@@ -850,12 +1321,25 @@ package kt_seq_tb_pkg;
 
     // a record of the partner B, after A's own record of the same cycle
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               int record_cycle);
+                               bit partner_fall, int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TS_W-1:0]    past;
       bit                 early;
+      bit                 carried;
       epoch_ahead = stamp.tag.epoch - epoch;
       early = 1'b0;
+
+      // totalize gated by the partner: each tick stamp of the partner arms this channel
+      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && by_partner()
+          && stamp.tag.epoch == epoch) begin
+        expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
+        seen[CASE_TOTAL_PARTNER_TRIGGER]++;
+      end
+
+      // B's re-arm from before a commit that kept its edge, after A's switch stamp
+      carried = stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG && epoch_ahead != 0
+             && epoch_ahead[EPOCH_W-1] && waiting && waiting_switch
+             && stamp.tag.fall_edge == partner_fall;
       if (stamp.kind == REC_EMPTY) begin
         if (epoch_ahead == 0 && waiting) begin
           seen[CASE_TI_LOST]++;
@@ -874,7 +1358,10 @@ package kt_seq_tb_pkg;
         seen[CASE_TI_DISABLED]++;
       end
 
-      if (epoch_ahead == 0 && mode == MODE_TI && enabled) begin
+      if ((epoch_ahead == 0 || carried) && mode == MODE_TI && enabled) begin
+        if (carried) begin
+          seen[CASE_TI_CARRIED_OVER]++;
+        end
         past = stamp.ts - threshold;
         if (waiting && !past[TS_W-1]) begin
           lsq_expect_t sample;
@@ -931,6 +1418,7 @@ package kt_seq_tb_pkg;
       enabled   = cfg.enable;
       fall_edge = cfg.fall_edge;
       partner   = cfg.partner;
+      arm_source = cfg.arm_source;
       holdoff   = cfg.holdoff;
       ftb       = cfg.ftb;
       nominal   = cfg.nominal;
@@ -970,7 +1458,21 @@ package kt_seq_tb_pkg;
       end
 
       if (stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG) begin
-        // records of triggered arms take no part in the gate rules
+        // Records of triggered arms take no part in the gate rules, except in totalize gated by
+        // the partner, where each one of the loaded epoch is a boundary.
+        if (by_partner() && stamp.tag.epoch == epoch) begin
+          if (state == GATE_OPEN) begin
+            gate_stamps.push_back(stamp);
+            closed = close_gate(cause, 1'b0);
+            did_close = 1'b1;
+            open_gate(stamp, 1'b0);
+          end else begin
+            open_gate(stamp, state == GATE_WAIT);
+          end
+          did_open = 1'b1;
+        end
+      end else if (stamp.kind == REC_STAMP && !stamp.tag.epoch_switch && by_partner()) begin
+        // tick stamps of totalize gated by the partner take no part either
       end else if (stamp.kind == REC_STAMP && !stamp.tag.epoch_switch) begin
         if (state == GATE_OPEN && stamp.tag.boundary) begin
           gate_stamps.push_back(stamp);
@@ -994,17 +1496,26 @@ package kt_seq_tb_pkg;
           did_open = 1'b1;
         end
       end else if (stamp.kind == REC_STAMP) begin
+        bit old_by_partner;
+        bit new_by_partner;
+        bit gap;
+        old_by_partner = by_partner();
+        new_by_partner = cfg.enable && cfg.mode == MODE_TOTAL && cfg.arm_source == ARM_PARTNER;
+        if (old_by_partner || new_by_partner) begin
+          seen[CASE_TOTAL_PARTNER_SWITCH]++;
+        end
+        gap = state == GATE_WAIT;
         if (state == GATE_OPEN) begin
-          if (cfg.fall_edge == fall_edge) begin
+          if (!old_by_partner && cfg.fall_edge == fall_edge) begin
             gate_stamps.push_back(stamp);
             add = 1'b1;
             closed = close_gate(cause, 1'b1);
-            open_gate(stamp, 1'b0);
+            gap = new_by_partner;
             seen[CASE_SWITCH_SAME_EDGE]++;
           end else begin
             cause.short_gate = 1'b1;
             closed = close_gate(cause, 1'b1);
-            open_gate(stamp, 1'b1);
+            gap = 1'b1;
             seen[CASE_SWITCH_EDGE_CHANGE]++;
             if (old_mode == MODE_LSQ) begin
               seen[CASE_LSQ_EDGE_CHANGE]++;
@@ -1017,9 +1528,15 @@ package kt_seq_tb_pkg;
           if (state == GATE_WAIT) begin
             seen[CASE_SWITCH_STAMP_WAIT]++;
           end
-          open_gate(stamp, state == GATE_WAIT);
         end
-        did_open = 1'b1;
+
+        // a switch into totalize gated by the partner opens no gate
+        if (new_by_partner) begin
+          state = gap ? GATE_WAIT : GATE_IDLE;
+        end else begin
+          open_gate(stamp, gap);
+          did_open = 1'b1;
+        end
         load(cfg, stamp.tag.epoch);
       end else if (stamp.kind == REC_EMPTY) begin
         if (!stamp.flags.by_stop) begin
@@ -1082,11 +1599,14 @@ package kt_seq_tb_pkg;
       // a tick stamp of A starts a measurement, any other record of A ends it
       if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && mode == MODE_TI) begin
         waiting    = 1'b1;
+        waiting_switch = stamp.tag.epoch_switch;
         waiting_ts = stamp.ts;
         threshold  = stamp.ts + TS_W'({holdoff, 16'h0000});
       end else if (stamp.kind != REC_STAMP || mode != MODE_TI) begin
         waiting = 1'b0;
       end
+
+      take_pulse(stamp, record_cycle);
 
       // regression samples: the old mode adds and closes, the new one opens
       if (old_mode == MODE_LSQ) begin

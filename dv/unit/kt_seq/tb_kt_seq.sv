@@ -12,7 +12,10 @@ module tb_kt_seq;
   localparam int PULSE_WINDOW = 4;
   localparam int JOB_LATENCY_MIN = 5;
   localparam int JOB_WINDOW = 12;
+  localparam int PULSE_JOB_LATENCY_MIN = 14;
+  localparam int PULSE_JOB_WINDOW = 17;
   localparam int DRAIN_CYCLES = 80;
+  localparam int LOOP_CYCLES = 60000;
 
   typedef struct {
     kt_stamp_t stamp;
@@ -27,6 +30,8 @@ module tb_kt_seq;
   typedef struct {
     kt_fin_job_t job;
     int          record;
+    int          earliest;
+    int          window;
   } job_expect_t;
 
   logic                                clk;
@@ -112,6 +117,10 @@ module tb_kt_seq;
   int                  regression_boundaries;
   int                  regression_closes;
   pair_source          pair;
+  loop_source          loop;
+  int                  pulse_jobs;
+  int                  max_pulse_latency;
+  int                  min_pulse_latency;
   int                  samples_seen;
   bit                  driven_stamp[NUM_CH];
   logic [CODE_W-1:0]   driven_code[NUM_CH];
@@ -162,6 +171,7 @@ module tb_kt_seq;
       trig_queue[ch].delete();
     end
     pair = null;
+    loop = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -258,7 +268,7 @@ module tb_kt_seq;
         check(trig_valid[ch] === 1'b0, $sformatf("channel %0d: re-arm out of turn", ch));
       end
 
-      if (job_queue[ch].size() != 0 && now > job_queue[ch][0].record + JOB_WINDOW) begin
+      if (job_queue[ch].size() != 0 && now > job_queue[ch][0].record + job_queue[ch][0].window) begin
         check(1'b0, $sformatf("channel %0d: job of record at %0d missing", ch,
                               job_queue[ch][0].record));
         void'(job_queue[ch].pop_front());
@@ -274,9 +284,18 @@ module tb_kt_seq;
         job_expect_t expected = job_queue[ch].pop_front();
         check(job === expected.job, $sformatf("job %s, expected %s", job_text(job),
                                               job_text(expected.job)));
-        check(now >= expected.record + JOB_LATENCY_MIN && now <= expected.record + JOB_WINDOW,
+        check(now >= expected.record + expected.earliest
+              && now <= expected.record + expected.window,
               $sformatf("job %0d cycles after its record", now - expected.record));
-        if (now - expected.record > max_job_latency) begin
+        if (expected.job.meta.mode == MODE_PULSE) begin
+          pulse_jobs++;
+          if (now - expected.record < min_pulse_latency) begin
+            min_pulse_latency = now - expected.record;
+          end
+          if (now - expected.record > max_pulse_latency) begin
+            max_pulse_latency = now - expected.record;
+          end
+        end else if (now - expected.record > max_job_latency) begin
           max_job_latency = now - expected.record;
         end
       end
@@ -289,6 +308,12 @@ module tb_kt_seq;
   function automatic stimulus due_item(int ch, bit generate_records);
     stimulus item;
     if (!generate_records) begin
+      return null;
+    end
+    if (loop != null) begin
+      if (loop.items[ch].size() != 0 && loop.items[ch][0].at == now) begin
+        return loop.items[ch].pop_front();
+      end
       return null;
     end
     if (pair != null && ch < 2) begin
@@ -313,6 +338,9 @@ module tb_kt_seq;
   task automatic drive(bit generate_records);
     int departure;
     departure = now + STAMP_LATENCY;
+    if (loop != null && generate_records) begin
+      loop.step(now);
+    end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       kt_cap_t junk;
@@ -367,7 +395,7 @@ module tb_kt_seq;
       if (driven_now[source]) begin
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
-                                departure);
+                                active_cfg[source].fall_edge, departure);
       end
     end
 
@@ -384,12 +412,20 @@ module tb_kt_seq;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       models[ch].closes.delete();
       while (models[ch].jobs.size() != 0) begin
+        kt_fin_job_t next_job;
         for (int other = 0; other < ch; other++) begin
           if (job_queue[other].size() != 0 && job_queue[other][$].record == departure) begin
             meeting_jobs++;
           end
         end
-        job_queue[ch].push_back('{job: models[ch].jobs.pop_front(), record: departure});
+        next_job = models[ch].jobs.pop_front();
+        if (next_job.meta.mode == MODE_PULSE) begin
+          job_queue[ch].push_back('{job: next_job, record: departure,
+                                    earliest: PULSE_JOB_LATENCY_MIN, window: PULSE_JOB_WINDOW});
+        end else begin
+          job_queue[ch].push_back('{job: next_job, record: departure, earliest: JOB_LATENCY_MIN,
+                                    window: JOB_WINDOW});
+        end
       end
       while (models[ch].releases.size() != 0) begin
         void'(models[ch].releases.pop_front());
@@ -426,6 +462,9 @@ module tb_kt_seq;
         if (pair != null && trigger.target == 1) begin
           pair.insert_triggered(trigger.tag, now + $urandom_range(14, 40));
         end
+        if (loop != null) begin
+          loop.trigger(int'(trigger.target), trigger.tag, trigger.due);
+        end
       end
     end
   endtask
@@ -452,8 +491,10 @@ module tb_kt_seq;
     int reset_at;
     int regression_at;
     int reset_length;
+    int end_at;
     bit reset_done;
     bit regression_done;
+    bit loop_done;
 
     if (!$value$plusargs("cycles=%d", run_cycles)) begin
       run_cycles = 60000;
@@ -470,6 +511,9 @@ module tb_kt_seq;
     regression_boundaries = 0;
     regression_closes     = 0;
     now             = 0;
+    pulse_jobs        = 0;
+    max_pulse_latency = 0;
+    min_pulse_latency = 1000;
     foreach (case_total[i]) case_total[i] = 0;
 
     // start a few thousand cycles before the coarse count wraps
@@ -479,6 +523,8 @@ module tb_kt_seq;
     reset_length = $urandom_range(1, 5);
     reset_done = 1'b0;
     regression_done = 1'b0;
+    loop_done = 1'b0;
+    end_at = run_cycles + LOOP_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -489,13 +535,27 @@ module tb_kt_seq;
     @(negedge clk);
     rst_n = 1'b1;
 
-    while (now < run_cycles + DRAIN_CYCLES) begin
+    while (now < end_at + DRAIN_CYCLES) begin
       bit records_on;
-      records_on = now < run_cycles;
+      records_on = now < end_at;
 
       // reset in mid-traffic, then a record in the first cycle after it
       // Second reset: four channels in regression mode with arms S = 96 cycles apart.
-      if (!regression_done && now == regression_at) begin
+      // Third reset: pulse width and totalize gated by the partner in a closed loop.
+      if (!loop_done && now == run_cycles) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        loop = new(now + 20);
+        rst_n = 1'b1;
+        loop_done = 1'b1;
+        regression_phase = 1'b0;
+      end else if (!regression_done && now == regression_at) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
         cap_valid = '0;
@@ -544,7 +604,10 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done && regression_done, "reset in mid-traffic did not happen");
+    check(reset_done && regression_done && loop_done, "reset in mid-traffic did not happen");
+    $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
+             max_pulse_latency);
+    check(pulse_jobs != 0, "no pulse width job");
     $display("regression at S = 96: %0d boundary samples, %0d closes without a stamp",
              regression_boundaries, regression_closes);
     check(regression_boundaries != 0 && regression_closes != 0,
