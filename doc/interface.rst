@@ -758,9 +758,11 @@ pulse width                tick stamp, then f              the channel itself, E
 gated totalize, partner    tick stamp of the partner P     the channel itself, its own edge
 =========================  ==============================  ===================================
 
-A channel sends at most one trigger per record, and the trigger's arm has
-gone out before the channel's next record can reach kt_seq, so kt_timebase
-never holds two triggers of one channel.
+In time interval and pulse width a channel sends at most one trigger per
+record of the channel it arms, and the trigger's arm has gone out before
+that channel's next record can reach kt_seq, so kt_timebase never holds two
+triggers of one channel. Gate-by-partner totalize waits for each trigger's
+answer instead (see Gated totalize).
 
 Paired channels
 ---------------
@@ -970,8 +972,15 @@ P's tick captures. C still follows P's schedule and takes its ticks, but its
 tick stamps take no part in the gates. Each tick stamp of P (a stamp of P
 whose tag kind is not TRIG) triggers an arm of C's configured edge, with
 P's tag, kind TRIG, the boundary, switch and stop flags cleared and C's
-edge. The trigger is sent when C's active settings are enabled gated
-totalize with the partner as arm source. Every TRIG stamp of C that carries
+edge. The trigger is sent when C's loaded settings, after C's own record of
+the same cycle, are gated totalize with the partner as arm source and P's
+stamp carries C's loaded epoch. So when P's switch stamp reaches kt_seq
+before C's, no trigger is sent for that tick, and C's gate 0 opens on the
+TRIG stamp of P's next tick. A trigger also waits for its answer (a record
+of C of kind TRIG, or a token): while one is unanswered, P's tick stamps
+send none, so that kt_timebase never holds two. This happens only when C's
+arm waits for its edge longer than S, and the gate then spans more than one
+tick of P. Every TRIG stamp of C that carries
 C's loaded epoch is a boundary: it closes the open gate on itself and opens
 the next one, or opens a gate when none is open. A TRIG stamp of any other
 epoch is ignored. So C gets one gate per tick of P, and the gate index of a

@@ -175,6 +175,8 @@ module kt_seq_ch
   kt_tag_t                           partner_tag_q;
   logic                              total_trig_d;
   logic                              total_trig_q;
+  logic                              total_waiting_q;
+  logic                              total_waiting;
   kt_tag_t                           total_trig_tag_q;
 
   // stage 0
@@ -619,14 +621,21 @@ module kt_seq_ch
       partner_tick_entry_q <= 1'b0;
       partner_tick_q       <= 1'b0;
       total_trig_q         <= 1'b0;
+      total_waiting_q      <= 1'b0;
     end else begin
       partner_tick_entry_q <= partner_tick;
       partner_tick_q       <= partner_tick_entry_q;
       total_trig_q         <= total_trig_d;
+      total_waiting_q      <= total_waiting || total_trig_d;
     end
   end
 
-  assign total_trig_d = partner_tick_q && loaded_d.mode == MODE_TOTAL
+  // A trigger waits for its answer, a record of kind TRIG, before the next one goes out, so that
+  // the timebase never holds two when this channel's arms are slower than the partner's ticks.
+  assign total_waiting = total_waiting_q
+      && !(record_valid_q && (record_q.tag.kind == TAG_TRIG || record_q.kind == REC_TOKEN));
+
+  assign total_trig_d = partner_tick_q && !total_waiting && loaded_d.mode == MODE_TOTAL
       && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
 
   always_ff @(posedge clk_i) begin

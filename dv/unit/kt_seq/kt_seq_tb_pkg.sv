@@ -66,6 +66,7 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_TRIGGER,
     CASE_TOTAL_PARTNER_GATE,
     CASE_TOTAL_PARTNER_SWITCH,
+    CASE_TOTAL_PARTNER_UNANSWERED,
     CASE_COUNT
   } case_e;
 
@@ -596,10 +597,12 @@ package kt_seq_tb_pkg;
     int                    next_tick[CHANNELS];
     int unsigned           ticks[CHANNELS];
     bit                    first_arm[CHANNELS];
+    bit                    start_switch[CHANNELS];
     logic [GATE_IDX_W-1:0] gate[CHANNELS];
 
     // macro: the cycle from which it can be armed again, and what waits for it
     int                    free_at[CHANNELS];
+    int                    last_switch[CHANNELS];
     bit                    tick_waiting[CHANNELS];
     kt_tag_t               tick_tag[CHANNELS];
     kt_tag_t               trig_tag[CHANNELS][$];
@@ -623,7 +626,9 @@ package kt_seq_tb_pkg;
         stop_pending[ch]   = 1'b0;
         change_pending[ch] = 1'b0;
         free_at[ch]        = start;
+        last_switch[ch]    = start;
         tick_waiting[ch]   = 1'b0;
+        start_switch[ch]   = 1'b0;
         dead_from[ch]      = 0.0;
         dead_to[ch]        = 0.0;
         count_base[ch]     = COUNT_W'({$urandom, $urandom});
@@ -728,6 +733,9 @@ package kt_seq_tb_pkg;
       end
       items[ch].push_back(item);
       free_at[ch] = item.at + 2;
+      if (tag.epoch_switch) begin
+        last_switch[ch] = item.at;
+      end
     endfunction
 
     local function void push_token(int ch, bit stop);
@@ -742,6 +750,7 @@ package kt_seq_tb_pkg;
       item.cap.tag.stream = cfg[ch].stream;
       items[ch].push_back(item);
       free_at[ch] = now + 2;
+      last_switch[ch] = now + 1;
     endfunction
 
     // a tick of the schedule the channel follows, merged into a waiting one
@@ -820,7 +829,9 @@ package kt_seq_tb_pkg;
         int owner;
         owner = (running[ch] && follows(ch)) ? int'(cfg[ch].partner) : ch;
         if (running[ch] && now == next_tick[owner] - int'(cfg[owner].sample)) begin
-          tick(ch, boundary[owner] || boundary[ch], switching[ch], gate[owner]);
+          tick(ch, boundary[owner] || boundary[ch], switching[ch] || start_switch[ch],
+               gate[owner]);
+          start_switch[ch] = 1'b0;
         end
       end
 
@@ -840,7 +851,10 @@ package kt_seq_tb_pkg;
       for (int ch = 0; ch < CHANNELS; ch++) begin
         int other;
         other = (ch == 1) ? 2 : (ch == 2) ? 1 : ch;
-        if (running[ch] && stop_pending[ch] && idle(ch) && idle(other)) begin
+        // A commit is accepted only after the marker of the last one, so a stop never follows a
+        // switch record before the sequencer has loaded its settings.
+        if (running[ch] && stop_pending[ch] && idle(ch) && idle(other)
+            && now >= last_switch[ch] + 12 && now >= last_switch[other] + 12) begin
           logic [EPOCH_W-1:0] stop_epoch;
           stop_epoch = channel_source::take_shared_epoch();
           for (int side = 0; side < CHANNELS; side++) begin
@@ -866,7 +880,14 @@ package kt_seq_tb_pkg;
             running[side] = 1'b1;
             epoch[side] = start_epoch;
             cfg[side] = draw_cfg(side, 1'b1, 1'($urandom));
-            push_token(side, 1'b0);
+
+            // a channel that follows its partner starts with the partner's first tick, which
+            // carries its switch, and no token
+            if (follows(side)) begin
+              start_switch[side] = 1'b1;
+            end else begin
+              push_token(side, 1'b0);
+            end
             first_arm[side] = 1'b1;
             ticks[side] = 0;
             next_tick[side] = now + 2;
@@ -990,6 +1011,7 @@ package kt_seq_tb_pkg;
     logic [TS_W-1:0]       minimum;
     logic [TS_W-1:0]       maximum;
     bit                    waiting_switch;
+    bit                    total_waiting;
     trig_expect_t          triggers[$];
 
     // pulse width: the measurement, the triggers not yet answered and the open gate's sums
@@ -1023,6 +1045,7 @@ package kt_seq_tb_pkg;
       minimum         = '0;
       maximum         = '0;
       waiting_switch  = 1'b0;
+      total_waiting   = 1'b0;
       pulse_phase     = 0;
       pulse_pending   = 0;
       sum_width       = '0;
@@ -1332,8 +1355,13 @@ package kt_seq_tb_pkg;
       // totalize gated by the partner: each tick stamp of the partner arms this channel
       if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && by_partner()
           && stamp.tag.epoch == epoch) begin
-        expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
-        seen[CASE_TOTAL_PARTNER_TRIGGER]++;
+        if (total_waiting) begin
+          seen[CASE_TOTAL_PARTNER_UNANSWERED]++;
+        end else begin
+          expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
+          total_waiting = 1'b1;
+          seen[CASE_TOTAL_PARTNER_TRIGGER]++;
+        end
       end
 
       // B's re-arm from before a commit that kept its edge, after A's switch stamp
@@ -1607,6 +1635,9 @@ package kt_seq_tb_pkg;
       end
 
       take_pulse(stamp, record_cycle);
+      if (stamp.tag.kind == TAG_TRIG || stamp.kind == REC_TOKEN) begin
+        total_waiting = 1'b0;
+      end
 
       // regression samples: the old mode adds and closes, the new one opens
       if (old_mode == MODE_LSQ) begin
