@@ -66,7 +66,7 @@ module kt_seq_ch
     kt_arm_source_e       arm_source;
     logic                 fall_edge;
     logic [CH_W-1:0]      partner;
-    logic [HOLDOFF_W-1:0] holdoff;
+    logic [COARSE_W-1:0]  holdoff_negated;
     logic [EPOCH_W-1:0]   epoch;
     logic [FTB_W-1:0]     ftb;
     logic [NOMINAL_W-1:0] nominal;
@@ -78,7 +78,7 @@ module kt_seq_ch
       arm_source: ARM_OWN,
       fall_edge: 1'b0,
       partner: CH_W'(CHANNEL),
-      holdoff: '0,
+      holdoff_negated: '0,
       epoch: '0,
       ftb: FTB_RESET,
       nominal: NOMINAL_RESET,
@@ -148,10 +148,10 @@ module kt_seq_ch
   // time interval
   logic                              partner_valid;
   logic             [      CH_W-1:0] partner_active_q;
-  logic             [ HOLDOFF_W-1:0] holdoff_active_q;
+  logic             [  COARSE_W-1:0] holdoff_negated_active_q;
   logic             [      CH_W-1:0] partner_stage1_q;
   logic             [      CH_W-1:0] partner_entry_q;
-  logic             [ HOLDOFF_W-1:0] interval_holdoff;
+  logic             [  COARSE_W-1:0] interval_holdoff_negated;
   logic                              interval_start;
   logic                              interval_keep;
   logic                              interval_add;
@@ -401,7 +401,7 @@ module kt_seq_ch
           arm_source: active_cfg_i.arm_source,
           fall_edge: active_cfg_i.fall_edge,
           partner: active_cfg_i.partner,
-          holdoff: active_cfg_i.holdoff,
+          holdoff_negated: -COARSE_W'(active_cfg_i.holdoff),
           epoch: record_q.tag.epoch,
           ftb: active_cfg_i.ftb,
           nominal: active_cfg_i.nominal,
@@ -547,13 +547,14 @@ module kt_seq_ch
   // Partner and holdoff only change at a switch, long before the records they apply to, so local
   // copies a cycle late keep the settings bank off the stage 0 paths.
   always_ff @(posedge clk_i) begin
-    partner_active_q <= active_cfg_i.partner;
-    holdoff_active_q <= active_cfg_i.holdoff;
+    partner_active_q         <= active_cfg_i.partner;
+    holdoff_negated_active_q <= -COARSE_W'(active_cfg_i.holdoff);
   end
 
   assign partner_valid = stamp_valid_i[partner_active_q]
       && stamp_i[partner_active_q].kind != REC_TOKEN;
-  assign interval_holdoff = own.tag.epoch_switch ? holdoff_active_q : loaded_q.holdoff;
+  assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
+      : loaded_q.holdoff_negated;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
@@ -567,31 +568,31 @@ module kt_seq_ch
   end
 
   kt_seq_ti u_interval (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .a_valid_i      (own_valid && own.kind == REC_STAMP),
-    .a_ts_i         (own.ts),
-    .a_holdoff_i    (interval_holdoff),
-    .b_valid_i      (partner_valid),
-    .b_stamp_i      (stamp_i[partner_active_q]),
-    .b_active_fall_i(partner_fall_i),
-    .start_i        (interval_start),
-    .start_switch_i (is_switch),
-    .keep_i         (interval_keep),
-    .start_ts_i     (record_q.ts),
-    .epoch_i        (loaded_d.epoch),
-    .mode_ti_i      (new_mode == MODE_TI),
-    .active_ti_i    (active_mode == MODE_TI),
-    .gate_open_i    (open_new),
-    .trig_valid_o   (trig_valid_o),
-    .trig_tag_o     (trig_tag_o),
-    .add_o          (interval_add),
-    .add_t_o        (interval_t),
-    .used_o         (interval_used),
-    .any_used_o     (interval_any),
-    .ambiguous_o    (interval_ambiguous),
-    .minimum_o      (interval_minimum),
-    .maximum_o      (interval_maximum)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .a_valid_i          (own_valid && own.kind == REC_STAMP),
+    .a_ts_i             (own.ts),
+    .a_holdoff_negated_i(interval_holdoff_negated),
+    .b_valid_i          (partner_valid),
+    .b_stamp_i          (stamp_i[partner_active_q]),
+    .b_active_fall_i    (partner_fall_i),
+    .start_i            (interval_start),
+    .start_switch_i     (is_switch),
+    .keep_i             (interval_keep),
+    .start_ts_i         (record_q.ts),
+    .epoch_i            (loaded_d.epoch),
+    .mode_ti_i          (new_mode == MODE_TI),
+    .active_ti_i        (active_mode == MODE_TI),
+    .gate_open_i        (open_new),
+    .trig_valid_o       (trig_valid_o),
+    .trig_tag_o         (trig_tag_o),
+    .add_o              (interval_add),
+    .add_t_o            (interval_t),
+    .used_o             (interval_used),
+    .any_used_o         (interval_any),
+    .ambiguous_o        (interval_ambiguous),
+    .minimum_o          (interval_minimum),
+    .maximum_o          (interval_maximum)
   );
 
   // pulse width

@@ -14,9 +14,9 @@ module kt_seq_ti
   input logic rst_ni,
 
   // A's record entering stage 0, and the holdoff that applies to it
-  input logic                 a_valid_i,
-  input logic [     TS_W-1:0] a_ts_i,
-  input logic [HOLDOFF_W-1:0] a_holdoff_i,
+  input logic                a_valid_i,
+  input logic [    TS_W-1:0] a_ts_i,
+  input logic [COARSE_W-1:0] a_holdoff_negated_i,
 
   // B's record entering stage 0
   input logic      b_valid_i,
@@ -105,14 +105,15 @@ module kt_seq_ti
 
   // stage 0
   // The holdoff only reaches the whole-cycle bits, so the sum is taken on those, as a difference
-  // with the negated holdoff. Like B's count step it takes two stages, as A's and B's records do.
+  // with the negated holdoff, which comes negated from a flop. Like B's count step it takes two
+  // stages, as A's and B's records do.
   kt_seq_sub #(
     .WIDTH(COARSE_W)
   ) u_threshold (
     .clk_i  (clk_i),
     .valid_i(a_valid_i),
     .a_i    (a_ts_i[TS_W-1:FRAC_W]),
-    .b_i    (-COARSE_W'(a_holdoff_i)),
+    .b_i    (a_holdoff_negated_i),
     .diff_o (a_threshold_whole)
   );
 
