@@ -922,9 +922,9 @@ if the arm times out or a stop disarms it), in the order the triggers were
 sent, except that a stop drops a trigger whose arm has not gone out. The
 sequencer counts the triggers sent and not yet answered, and a TRIG record
 moves the measurement only when it answers the latest trigger. Records that
-answer an earlier trigger are ignored. So when a deferred tick arms the
-channel before a waiting trigger does, the capture of that trigger, although
-it is of E', is not taken as the new measurement's f. A token sets the count
+answer an earlier trigger are ignored. So when a tick arms the channel
+before an earlier trigger has gone out, the capture of that trigger,
+although it is of E', is not taken as the new tick's f. A token sets the count
 to zero.
 
 A measurement is abandoned, and adds nothing, when a new tick stamp arrives
@@ -956,9 +956,9 @@ a pipeline that takes a new measurement every four cycles. The sequencer
 relies on this rule: a channel's stamps reach it at least three cycles
 apart (see Latencies), so two measurements of a channel complete at least
 nine cycles apart, r1 and f of the second one lying between them. The
-trigger loop makes the real distance far larger (each triggered capture
-comes at least 14 cycles after the record that asked for it), and kt_seq
-asserts the rule.
+trigger loop makes the real distance far larger (a triggered record
+reaches kt_seq more than ten cycles after the record that asked for it),
+and kt_seq asserts the rule.
 
 Gated totalize (mode 5)
 -----------------------
