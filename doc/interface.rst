@@ -951,14 +951,16 @@ closes the old gate on its last tick stamp flagged short and opens the new
 one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
 
-The products are formed from 16x16 partial products over four cycles, in
-a pipeline that takes a new measurement every four cycles. The sequencer
-relies on this rule: a channel's stamps reach it at least three cycles
-apart (see Latencies), so two measurements of a channel complete at least
-nine cycles apart, r1 and f of the second one lying between them. The
-trigger loop makes the real distance far larger (a triggered record
-reaches kt_seq more than ten cycles after the record that asked for it),
-and kt_seq asserts the rule.
+The products are formed from 16x16 partial products over eight cycles, and
+the sums take 88-bit additions in four chunks, so the last write of a
+measurement comes 16 cycles after its r2 reaches the sequencer. A closed
+gate therefore takes its sums 16 cycles after its closing record, and the
+sequencer relies on this rule: an r2 reaches it more than ten cycles after
+the record that closed the previous gate. The trigger loop gives it,
+because a triggered record reaches kt_seq at least 12 cycles after the
+record that asked for it, a measurement in flight is abandoned by every
+record that closes a gate, and an r2 is two triggered records after its
+r1. kt_seq asserts the rule.
 
 Gated totalize (mode 5)
 -----------------------
@@ -1796,7 +1798,7 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
-job leaves 14 to 17 cycles after it, once the sums of the gate's last
+job leaves 21 to 24 cycles after it, once the sums of the gate's last
 measurement are complete, and a job behind it in its channel's order leaves
 after it), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B

@@ -3,8 +3,8 @@
 // Pulse width measurements of one channel.
 // A tick stamp starts a measurement and triggers the other edge, and the answers to that trigger
 // (f) and to the one f sends (r2) complete it; only the answer to the latest trigger counts. The
-// products are built from 16x16 partial products, one row per cycle, into 88-bit sums with a
-// registered carry, and a closed gate takes its sums a fixed number of cycles after its record.
+// products are built from 16x16 partial products, one pair per cycle, into 88-bit sums added in
+// chunks, and a closed gate takes its sums a fixed number of cycles after its closing record.
 module kt_seq_pulse
   import kt_pkg::*;
 (
@@ -34,16 +34,22 @@ module kt_seq_pulse
 
   localparam int unsigned PERIOD_W = 32;
   localparam int unsigned LIMB_W = 16;
-  localparam int unsigned ROWS = TS_W / LIMB_W;
-  localparam int unsigned ROW_INDEX_W = $clog2(ROWS);
-  localparam int unsigned HALF_PRODUCT_W = PERIOD_W + LIMB_W;
-  localparam int unsigned ROW_W = HALF_PRODUCT_W + 1;
-  localparam int unsigned HALF_W = PULSE_SUM_W / 2;
+  localparam int unsigned PRODUCT_W = 2 * LIMB_W;
+  localparam int unsigned DIFFERENCE_W = PRODUCT_W + 1;
+  localparam int unsigned STEPS = (PERIOD_W / LIMB_W) * (TS_W / LIMB_W);
+  localparam int unsigned STEP_W = $clog2(STEPS);
+  localparam int unsigned OFFSET_W = $clog2(PERIOD_W / LIMB_W + TS_W / LIMB_W);
   localparam int unsigned PENDING_W = 2;
+  localparam int unsigned SUM_CHUNKS = 4;
+  localparam int unsigned COUNT_CHUNKS = 2;
 
-  // A closed gate takes its sums this many cycles after its closing record: the last write of a
-  // measurement completed in the cycle before comes 9 cycles after that completion.
-  localparam int unsigned SNAPSHOT_DELAY = 9;
+  // A closed gate takes its sums this many cycles after its closing record, when every write of
+  // a measurement completed before that record is done: the last comes 16 cycles after r2.
+  localparam int unsigned SNAPSHOT_DELAY = 16;
+
+  // A measurement completed within this many cycles after a close could reach the closed gate's
+  // sums before they are taken. The trigger loop keeps r2 at least 24 cycles behind the close.
+  localparam int unsigned LAUNCH_GUARD = 10;
   localparam int unsigned OPS_DEPTH = 2;
 
   // measurement
@@ -61,56 +67,56 @@ module kt_seq_pulse
   kt_tag_t                            trig_tag_d;
   logic                               fall_q;
   logic          [          TS_W-1:0] ts_r1_q;
-  logic          [          TS_W-1:0] ts_f_q;
-  logic          [          TS_W-1:0] ts_r2_q;
   logic          [      PERIOD_W-1:0] n_r1_q;
-  logic          [      PERIOD_W-1:0] n_f_q;
-  logic          [      PERIOD_W-1:0] n_r2_q;
+  logic          [      PERIOD_W-1:0] n_r1_fall_q;
 
-  // differences
+  // spans and whole periods, each in two stages
+  logic          [          TS_W-1:0] width_span;
+  logic          [          TS_W-1:0] period_span;
+  logic          [      PERIOD_W-1:0] periods;
+  logic          [      PERIOD_W-1:0] width_periods;
   logic                               launch_q;
+  logic                               spans_ready_q;
+
+  // partial products, one limb of p and pw against one limb of the spans per step
+  logic                               multiply_q;
+  logic          [        STEP_W-1:0] step_q;
   logic          [          TS_W-1:0] width_span_q;
   logic          [          TS_W-1:0] period_span_q;
+  logic          [          TS_W-1:0] period_total_q;
   logic          [      PERIOD_W-1:0] periods_q;
   logic          [      PERIOD_W-1:0] width_periods_q;
-
-  // partial products, one row per cycle
-  logic          [   ROW_INDEX_W-1:0] row_q;
-  logic                               multiply_q;
-  logic          [      2*LIMB_W-1:0] width_low_q;
-  logic          [      2*LIMB_W-1:0] width_high_q;
-  logic          [      2*LIMB_W-1:0] period_low_q;
-  logic          [      2*LIMB_W-1:0] period_high_q;
-  logic                               partial_valid_q;
-  logic          [   ROW_INDEX_W-1:0] partial_row_q;
-  logic          [HALF_PRODUCT_W-1:0] width_row_q;
-  logic          [HALF_PRODUCT_W-1:0] period_row_q;
+  logic          [        LIMB_W-1:0] periods_limb;
+  logic          [        LIMB_W-1:0] width_periods_limb;
   logic                               product_valid_q;
-  logic          [   ROW_INDEX_W-1:0] product_row_q;
-  logic          [         ROW_W-1:0] row_difference_q;
-  logic                               difference_valid_q;
-  logic          [   ROW_INDEX_W-1:0] difference_row_q;
-  logic                               first_row;
-  logic          [          TS_W-1:0] period_span;
-  logic          [          TS_W-1:0] period_total_q;
+  logic                               product_first_q;
+  logic          [      OFFSET_W-1:0] product_offset_q;
+  logic          [     PRODUCT_W-1:0] width_product_q;
+  logic          [     PRODUCT_W-1:0] period_product_q;
 
-  // accumulators, low halves then high halves
+  // difference of the two products, low half first
+  logic                               low_valid_q;
+  logic                               low_first_q;
+  logic          [      OFFSET_W-1:0] low_offset_q;
+  logic                               low_borrow;
+  logic          [        LIMB_W-1:0] low_difference;
+  logic                               low_borrow_q;
+  logic          [        LIMB_W-1:0] low_difference_q;
+  logic          [        LIMB_W-1:0] width_high_q;
+  logic          [        LIMB_W-1:0] period_high_q;
+  logic                               difference_valid_q;
+  logic                               difference_first_q;
+  logic          [      OFFSET_W-1:0] difference_offset_q;
+  logic          [  DIFFERENCE_W-1:0] difference_q;
+
+  // sums
   logic          [   PULSE_SUM_W-1:0] width_addend;
-  logic          [   PULSE_SUM_W-1:0] period_addend;
-  logic          [        HALF_W-1:0] width_sum_low_q;
-  logic          [        HALF_W-1:0] width_sum_high_q;
-  logic          [        HALF_W-1:0] period_sum_low_q;
-  logic          [        HALF_W-1:0] period_sum_high_q;
-  logic          [       COUNT_W-1:0] periods_sum_q;
-  logic                               width_carry;
-  logic                               period_carry;
-  logic                               width_carry_q;
-  logic                               period_carry_q;
-  logic          [        HALF_W-1:0] width_high_addend_q;
-  logic          [        HALF_W-1:0] period_high_addend_q;
-  logic          [        HALF_W-1:0] width_low_next;
-  logic          [        HALF_W-1:0] period_low_next;
-  logic                               high_valid_q;
+  logic          [   PULSE_SUM_W-1:0] sum_width;
+  logic          [   PULSE_SUM_W-1:0] sum_period;
+  logic          [       COUNT_W-1:0] sum_periods;
+  logic                               width_busy;
+  logic                               period_busy;
+  logic                               periods_busy;
 
   // closed gates
   logic          [SNAPSHOT_DELAY-1:0] close_delay_q;
@@ -190,136 +196,179 @@ module kt_seq_pulse
       ts_r1_q <= record_i.ts;
       n_r1_q  <= record_i.count[PERIOD_W-1:0];
     end
-    if (take_f) begin
-      ts_f_q <= record_i.ts;
-      n_f_q  <= record_i.count[PERIOD_W-1:0];
-    end
-    if (take_r2) begin
-      ts_r2_q <= record_i.ts;
-      n_r2_q  <= record_i.count[PERIOD_W-1:0];
-    end
   end
 
   // spans and whole periods
-  assign period_span = ts_r2_q - ts_r1_q;
+  always_ff @(posedge clk_i) begin
+    if (take_r1) begin
+      n_r1_fall_q <= record_i.count[PERIOD_W-1:0] + PERIOD_W'(record_i.tag.fall_edge);
+    end
+  end
+
+  kt_seq_sub #(
+    .WIDTH(TS_W)
+  ) u_width_span (
+    .clk_i  (clk_i),
+    .valid_i(take_f),
+    .a_i    (record_i.ts),
+    .b_i    (ts_r1_q),
+    .diff_o (width_span)
+  );
+
+  kt_seq_sub #(
+    .WIDTH(PERIOD_W)
+  ) u_width_periods (
+    .clk_i  (clk_i),
+    .valid_i(take_f),
+    .a_i    (record_i.count[PERIOD_W-1:0]),
+    .b_i    (n_r1_fall_q),
+    .diff_o (width_periods)
+  );
+
+  kt_seq_sub #(
+    .WIDTH(TS_W)
+  ) u_period_span (
+    .clk_i  (clk_i),
+    .valid_i(take_r2),
+    .a_i    (record_i.ts),
+    .b_i    (ts_r1_q),
+    .diff_o (period_span)
+  );
+
+  kt_seq_sub #(
+    .WIDTH(PERIOD_W)
+  ) u_periods (
+    .clk_i  (clk_i),
+    .valid_i(take_r2),
+    .a_i    (record_i.count[PERIOD_W-1:0]),
+    .b_i    (n_r1_q),
+    .diff_o (periods)
+  );
+
+  // eight steps: limb i of p and pw against limb j of the spans, i changing fastest
+  assign periods_limb = step_q[0] ? periods_q[PERIOD_W-1:LIMB_W] : periods_q[LIMB_W-1:0];
+  assign width_periods_limb = step_q[0] ? width_periods_q[PERIOD_W-1:LIMB_W]
+      : width_periods_q[LIMB_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spans_ready_q      <= 1'b0;
+      multiply_q         <= 1'b0;
+      step_q             <= '0;
+      product_valid_q    <= 1'b0;
+      low_valid_q        <= 1'b0;
+      difference_valid_q <= 1'b0;
+    end else begin
+      spans_ready_q <= launch_q;
+      if (spans_ready_q) begin
+        multiply_q <= 1'b1;
+        step_q     <= '0;
+      end else if (multiply_q) begin
+        step_q     <= step_q + 1'b1;
+        multiply_q <= step_q != STEP_W'(STEPS - 1);
+      end
+      product_valid_q    <= multiply_q;
+      low_valid_q        <= product_valid_q;
+      difference_valid_q <= low_valid_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (launch_q) begin
-      width_span_q    <= ts_f_q - ts_r1_q;
+    if (spans_ready_q) begin
+      width_span_q    <= width_span;
       period_span_q   <= period_span;
       period_total_q  <= period_span;
-      periods_q       <= n_r2_q - n_r1_q;
-      width_periods_q <= n_f_q - n_r1_q - PERIOD_W'(fall_q);
-    end else if (multiply_q) begin
+      periods_q       <= periods;
+      width_periods_q <= width_periods;
+    end else if (multiply_q && step_q[0]) begin
       width_span_q  <= width_span_q >> LIMB_W;
       period_span_q <= period_span_q >> LIMB_W;
     end
-  end
-
-  // p * width span and pw * period span, one 16-bit limb of the span per cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      multiply_q         <= 1'b0;
-      row_q              <= '0;
-      partial_valid_q    <= 1'b0;
-      product_valid_q    <= 1'b0;
-      difference_valid_q <= 1'b0;
-    end else begin
-      if (launch_q) begin
-        multiply_q <= 1'b1;
-        row_q      <= '0;
-      end else if (multiply_q) begin
-        row_q      <= row_q + 1'b1;
-        multiply_q <= row_q != ROW_INDEX_W'(ROWS - 1);
-      end
-      partial_valid_q    <= multiply_q;
-      product_valid_q    <= partial_valid_q;
-      difference_valid_q <= product_valid_q;
+    if (multiply_q) begin
+      width_product_q  <= periods_limb * width_span_q[LIMB_W-1:0];
+      period_product_q <= width_periods_limb * period_span_q[LIMB_W-1:0];
+      product_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
+      product_first_q  <= step_q == '0;
     end
   end
+
+  // p * width span - pw * period span, one step at a time
+  assign {low_borrow, low_difference} = {1'b0, width_product_q[LIMB_W-1:0]}
+      - {1'b0, period_product_q[LIMB_W-1:0]};
 
   always_ff @(posedge clk_i) begin
-    if (multiply_q) begin
-      width_low_q   <= periods_q[LIMB_W-1:0] * width_span_q[LIMB_W-1:0];
-      width_high_q  <= periods_q[PERIOD_W-1:LIMB_W] * width_span_q[LIMB_W-1:0];
-      period_low_q  <= width_periods_q[LIMB_W-1:0] * period_span_q[LIMB_W-1:0];
-      period_high_q <= width_periods_q[PERIOD_W-1:LIMB_W] * period_span_q[LIMB_W-1:0];
-      partial_row_q <= row_q;
-    end
-    if (partial_valid_q) begin
-      width_row_q   <= HALF_PRODUCT_W'(width_low_q) + {width_high_q, LIMB_W'(0)};
-      period_row_q  <= HALF_PRODUCT_W'(period_low_q) + {period_high_q, LIMB_W'(0)};
-      product_row_q <= partial_row_q;
-    end
     if (product_valid_q) begin
-      row_difference_q <= {1'b0, width_row_q} - {1'b0, period_row_q};
-      difference_row_q <= product_row_q;
+      low_borrow_q     <= low_borrow;
+      low_difference_q <= low_difference;
+      width_high_q     <= width_product_q[PRODUCT_W-1:LIMB_W];
+      period_high_q    <= period_product_q[PRODUCT_W-1:LIMB_W];
+      low_offset_q     <= product_offset_q;
+      low_first_q      <= product_first_q;
+    end
+    if (low_valid_q) begin
+      difference_q <= {
+        {1'b0, width_high_q} - {1'b0, period_high_q} - (LIMB_W + 1)'(low_borrow_q), low_difference_q
+      };
+      difference_offset_q <= low_offset_q;
+      difference_first_q <= low_first_q;
     end
   end
 
-  // The first row also brings the period span and the period count, so that every sum of a
-  // measurement is written within the same five cycles.
-  assign first_row = difference_valid_q && difference_row_q == '0;
-  assign width_addend = difference_valid_q ?
-      {{(PULSE_SUM_W - ROW_W) {row_difference_q[ROW_W-1]}}, row_difference_q}
-      << (LIMB_W * difference_row_q) : '0;
-  assign period_addend = first_row ? PULSE_SUM_W'(period_total_q) : '0;
+  assign width_addend = {{(PULSE_SUM_W - DIFFERENCE_W) {difference_q[DIFFERENCE_W-1]}}, difference_q}
+      << (LIMB_W * difference_offset_q);
 
-  assign {width_carry, width_low_next} = {1'b0, width_sum_low_q} + {1'b0, width_addend[HALF_W-1:0]};
-  assign {period_carry, period_low_next} =
-      {1'b0, period_sum_low_q} + {1'b0, period_addend[HALF_W-1:0]};
+  // the sums; the first step also brings the period span and the period count
+  kt_seq_acc #(
+    .WIDTH (PULSE_SUM_W),
+    .CHUNKS(SUM_CHUNKS)
+  ) u_sum_width (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (difference_valid_q),
+    .addend_i(width_addend),
+    .clear_i (snapshot),
+    .sum_o   (sum_width),
+    .busy_o  (width_busy)
+  );
+
+  kt_seq_acc #(
+    .WIDTH (PULSE_SUM_W),
+    .CHUNKS(SUM_CHUNKS)
+  ) u_sum_period (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (difference_valid_q && difference_first_q),
+    .addend_i(PULSE_SUM_W'(period_total_q)),
+    .clear_i (snapshot),
+    .sum_o   (sum_period),
+    .busy_o  (period_busy)
+  );
+
+  kt_seq_acc #(
+    .WIDTH (COUNT_W),
+    .CHUNKS(COUNT_CHUNKS)
+  ) u_sum_periods (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (difference_valid_q && difference_first_q),
+    .addend_i(COUNT_W'(periods_q)),
+    .clear_i (snapshot),
+    .sum_o   (sum_periods),
+    .busy_o  (periods_busy)
+  );
 
   // closed gates take their sums after SNAPSHOT_DELAY cycles and start the next gate from zero
-  assign snapshot = close_delay_q[SNAPSHOT_DELAY-1];
-  assign snapshot_ops = '{
-          sum_period: {period_sum_high_q, period_sum_low_q},
-          sum_width: {width_sum_high_q, width_sum_low_q},
-          n: periods_sum_q
-      };
+  assign snapshot     = close_delay_q[SNAPSHOT_DELAY-1];
+  assign snapshot_ops = '{sum_period: sum_period, sum_width: sum_width, n: sum_periods};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_delay_q        <= '0;
-      high_valid_q         <= 1'b0;
-      width_sum_low_q      <= '0;
-      width_sum_high_q     <= '0;
-      period_sum_low_q     <= '0;
-      period_sum_high_q    <= '0;
-      periods_sum_q        <= '0;
-      width_carry_q        <= 1'b0;
-      period_carry_q       <= 1'b0;
-      width_high_addend_q  <= '0;
-      period_high_addend_q <= '0;
+      close_delay_q <= '0;
     end else begin
       close_delay_q <= {close_delay_q[SNAPSHOT_DELAY-2:0], close_i};
-      high_valid_q  <= difference_valid_q;
-      if (snapshot) begin
-        width_sum_low_q   <= '0;
-        width_sum_high_q  <= '0;
-        period_sum_low_q  <= '0;
-        period_sum_high_q <= '0;
-        periods_sum_q     <= '0;
-      end else begin
-        if (difference_valid_q) begin
-          width_sum_low_q  <= width_low_next;
-          period_sum_low_q <= period_low_next;
-        end
-        if (first_row) begin
-          periods_sum_q <= periods_sum_q + COUNT_W'(periods_q);
-        end
-        if (high_valid_q) begin
-          width_sum_high_q  <= width_sum_high_q + width_high_addend_q + HALF_W'(width_carry_q);
-          period_sum_high_q <= period_sum_high_q + period_high_addend_q + HALF_W'(period_carry_q);
-        end
-      end
-      width_carry_q        <= width_carry;
-      period_carry_q       <= period_carry;
-      width_high_addend_q  <= width_addend[PULSE_SUM_W-1:HALF_W];
-      period_high_addend_q <= period_addend[PULSE_SUM_W-1:HALF_W];
     end
   end
 
-  // sums of closed gates
   kt_lsq_queue #(
     .DEPTH(OPS_DEPTH),
     .WIDTH($bits(kt_pulse_ops_t))
@@ -333,13 +382,15 @@ module kt_seq_pulse
     .entry_o(ops_o)
   );
 
-  // No write of a measurement is in flight when a closed gate takes its sums, so one completed
-  // after the closing record cannot reach it.
-  `KT_ASSERT_NEVER(snapshot_mid_measurement, snapshot && (difference_valid_q || high_valid_q))
-  `KT_ASSERT_NEVER(launch_while_multiplying, launch_q && multiply_q)
-  `KT_ASSERT_NEVER(pending_overflow, trig_d && pending_q == '1 && !is_trig)
-
   logic unused_record;
   assign unused_record = ^{record_i.flags, record_i.count[COUNT_W-1:PERIOD_W]};
+
+  // Every write of a measurement completed before a close is done when the closed gate takes its
+  // sums, and none completed after the close has started.
+  `KT_ASSERT_NEVER(snapshot_mid_measurement,
+                   snapshot && (width_busy || period_busy || periods_busy || difference_valid_q))
+  `KT_ASSERT_NEVER(launch_before_snapshot, take_r2 && (|close_delay_q[LAUNCH_GUARD-1:0]))
+  `KT_ASSERT_NEVER(launch_while_multiplying, launch_q && (multiply_q || spans_ready_q))
+  `KT_ASSERT_NEVER(pending_overflow, trig_d && pending_q == '1 && !is_trig)
 
 endmodule

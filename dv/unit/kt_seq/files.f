@@ -4,6 +4,7 @@ rtl/kt_stamp_ch.sv
 rtl/kt_stamp.sv
 rtl/kt_seq_sub.sv
 rtl/kt_seq_count.sv
+rtl/kt_seq_acc.sv
 rtl/kt_seq_pulse.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv

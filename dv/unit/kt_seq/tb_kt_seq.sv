@@ -12,8 +12,8 @@ module tb_kt_seq;
   localparam int PULSE_WINDOW = 4;
   localparam int JOB_LATENCY_MIN = 5;
   localparam int JOB_WINDOW = 12;
-  localparam int PULSE_JOB_LATENCY_MIN = 14;
-  localparam int PULSE_JOB_WINDOW = 17;
+  localparam int PULSE_JOB_LATENCY_MIN = 21;
+  localparam int PULSE_JOB_WINDOW = 24;
   localparam int DRAIN_CYCLES = 80;
   localparam int LOOP_CYCLES = 60000;
 
