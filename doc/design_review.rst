@@ -129,7 +129,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R3-3
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
      - low
-     - An old-epoch re-arm stamp of B is taken as one of the new epoch when A's waiting measurement was started by A's switch stamp and B's active edge is the stamp's edge, so it pairs (or re-arms B again) by the usual holdoff test.
+     - An old-epoch re-arm stamp of B is taken as one of the new epoch when A's waiting measurement was started by A's switch stamp and B's active edge is the stamp's edge, so it pairs (or re-arms B again) by the usual holdoff test. Still open: when the commit changes B's edge, the re-arm is ignored, and B's switch arm, which waits for the re-arm's response, can miss the first new-edge B edge after A's stamp plus the holdoff and pair with a later one, unflagged.
      - kt_seq unit testbench (a commit that keeps B's edge while B's re-arm is outstanding, with the first interval of the new epoch checked)
    * - R3-4
      - A holdoff of S or more in time interval is accepted, but every A tick replaces the waiting measurement before a B at or after A plus holdoff can arrive, so every gate is no-data.
