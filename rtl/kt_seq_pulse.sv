@@ -68,7 +68,6 @@ module kt_seq_pulse
   logic                               fall_q;
   logic          [          TS_W-1:0] ts_r1_q;
   logic          [      PERIOD_W-1:0] n_r1_q;
-  logic          [      PERIOD_W-1:0] n_r1_fall_q;
 
   // spans and whole periods, each in two stages
   logic          [          TS_W-1:0] width_span;
@@ -199,12 +198,6 @@ module kt_seq_pulse
   end
 
   // spans and whole periods
-  always_ff @(posedge clk_i) begin
-    if (take_r1) begin
-      n_r1_fall_q <= record_i.count[PERIOD_W-1:0] + PERIOD_W'(record_i.tag.fall_edge);
-    end
-  end
-
   kt_seq_sub #(
     .WIDTH(TS_W)
   ) u_width_span (
@@ -221,7 +214,7 @@ module kt_seq_pulse
     .clk_i  (clk_i),
     .valid_i(take_f),
     .a_i    (record_i.count[PERIOD_W-1:0]),
-    .b_i    (n_r1_fall_q),
+    .b_i    (n_r1_q),
     .diff_o (width_periods)
   );
 
@@ -279,17 +272,19 @@ module kt_seq_pulse
       period_span_q   <= period_span;
       period_total_q  <= period_span;
       periods_q       <= periods;
-      width_periods_q <= width_periods;
+      width_periods_q <= width_periods - PERIOD_W'(fall_q);
     end else if (multiply_q && step_q[0]) begin
       width_span_q  <= width_span_q >> LIMB_W;
       period_span_q <= period_span_q >> LIMB_W;
     end
-    if (multiply_q) begin
-      width_product_q  <= periods_limb * width_span_q[LIMB_W-1:0];
-      period_product_q <= width_periods_limb * period_span_q[LIMB_W-1:0];
-      product_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
-      product_first_q  <= step_q == '0;
-    end
+  end
+
+  // The products are taken in every cycle, without an enable in front of the multiplier flops.
+  always_ff @(posedge clk_i) begin
+    width_product_q  <= periods_limb * width_span_q[LIMB_W-1:0];
+    period_product_q <= width_periods_limb * period_span_q[LIMB_W-1:0];
+    product_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
+    product_first_q  <= step_q == '0;
   end
 
   // p * width span - pw * period span, one step at a time
