@@ -17,13 +17,13 @@ module kt_seq_acc #(
 
   localparam int unsigned CHUNK_W = WIDTH / CHUNKS;
 
-  logic [CHUNKS-1:0][CHUNK_W-1:0] sum_q;
-  logic [CHUNKS-2:0][  WIDTH-1:0] addend_q;
-  logic [CHUNKS-1:0]              valid_q;
-  logic [CHUNKS-1:0]              carry_q;
-  logic [CHUNKS-1:0][  WIDTH-1:0] addend;
-  logic [CHUNKS-1:0]              valid;
-  logic [CHUNKS-1:0]              carry_in;
+  logic [ WIDTH-1:0]            sum_q;
+  logic [CHUNKS-2:0][WIDTH-1:0] addend_q;
+  logic [CHUNKS-1:0]            valid_q;
+  logic [CHUNKS-1:0]            carry_q;
+  logic [CHUNKS-1:0][WIDTH-1:0] addend;
+  logic [CHUNKS-1:0]            valid;
+  logic [CHUNKS-1:0]            carry_in;
 
   assign sum_o  = sum_q;
   assign busy_o = |valid_q;
@@ -54,9 +54,9 @@ module kt_seq_acc #(
         valid_q[chunk] <= valid[chunk];
         carry_q[chunk] <= 1'b0;
         if (clear_i) begin
-          sum_q[chunk] <= '0;
+          sum_q[chunk*CHUNK_W+:CHUNK_W] <= '0;
         end else if (valid[chunk]) begin
-          {carry_q[chunk], sum_q[chunk]} <= {1'b0, sum_q[chunk]}
+          {carry_q[chunk], sum_q[chunk*CHUNK_W+:CHUNK_W]} <= {1'b0, sum_q[chunk*CHUNK_W+:CHUNK_W]}
               + {1'b0, addend[chunk][chunk*CHUNK_W+:CHUNK_W]} + (CHUNK_W + 1)'(carry_in[chunk]);
         end
       end
