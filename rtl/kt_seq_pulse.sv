@@ -84,9 +84,8 @@ module kt_seq_pulse
   logic          [          TS_W-1:0] period_span_q;
   logic          [          TS_W-1:0] period_total_q;
   logic          [      PERIOD_W-1:0] periods_q;
-  logic          [      PERIOD_W-1:0] width_periods_q;
-  logic          [        LIMB_W-1:0] periods_limb;
-  logic          [        LIMB_W-1:0] width_periods_limb;
+  logic          [      PERIOD_W-1:0] periods_turn_q;
+  logic          [      PERIOD_W-1:0] width_periods_turn_q;
   logic                               product_valid_q;
   logic                               product_first_q;
   logic          [      OFFSET_W-1:0] product_offset_q;
@@ -238,10 +237,9 @@ module kt_seq_pulse
     .diff_o (periods)
   );
 
-  // eight steps: limb i of p and pw against limb j of the spans, i changing fastest
-  assign periods_limb = step_q[0] ? periods_q[PERIOD_W-1:LIMB_W] : periods_q[LIMB_W-1:0];
-  assign width_periods_limb = step_q[0] ? width_periods_q[PERIOD_W-1:LIMB_W]
-      : width_periods_q[LIMB_W-1:0];
+  // Eight steps: limb i of p and pw against limb j of the spans, i changing fastest. p and pw
+  // turn by a limb each step and the spans shift by one every second step, so that no select
+  // sits in front of the multipliers.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,21 +266,28 @@ module kt_seq_pulse
 
   always_ff @(posedge clk_i) begin
     if (spans_ready_q) begin
-      width_span_q    <= width_span;
-      period_span_q   <= period_span;
-      period_total_q  <= period_span;
-      periods_q       <= periods;
-      width_periods_q <= width_periods - PERIOD_W'(fall_q);
-    end else if (multiply_q && step_q[0]) begin
-      width_span_q  <= width_span_q >> LIMB_W;
-      period_span_q <= period_span_q >> LIMB_W;
+      width_span_q         <= width_span;
+      period_span_q        <= period_span;
+      period_total_q       <= period_span;
+      periods_q            <= periods;
+      periods_turn_q       <= periods;
+      width_periods_turn_q <= width_periods - PERIOD_W'(fall_q);
+    end else if (multiply_q) begin
+      periods_turn_q <= {periods_turn_q[LIMB_W-1:0], periods_turn_q[PERIOD_W-1:LIMB_W]};
+      width_periods_turn_q <= {
+        width_periods_turn_q[LIMB_W-1:0], width_periods_turn_q[PERIOD_W-1:LIMB_W]
+      };
+      if (step_q[0]) begin
+        width_span_q  <= width_span_q >> LIMB_W;
+        period_span_q <= period_span_q >> LIMB_W;
+      end
     end
   end
 
   // The products are taken in every cycle, without an enable in front of the multiplier flops.
   always_ff @(posedge clk_i) begin
-    width_product_q  <= periods_limb * width_span_q[LIMB_W-1:0];
-    period_product_q <= width_periods_limb * period_span_q[LIMB_W-1:0];
+    width_product_q  <= periods_turn_q[LIMB_W-1:0] * width_span_q[LIMB_W-1:0];
+    period_product_q <= width_periods_turn_q[LIMB_W-1:0] * period_span_q[LIMB_W-1:0];
     product_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
     product_first_q  <= step_q == '0;
   end
