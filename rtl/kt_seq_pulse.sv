@@ -2,7 +2,7 @@
 
 // Pulse width measurements of one channel.
 // A tick stamp starts a measurement and triggers the other edge, and the answers to that trigger
-// (f) and to the one f sends (r2) complete it; only the answer to the latest trigger counts. The
+// (f) and to the one f sends (r2) complete it. Only the answer to the latest trigger counts. The
 // products are built from 16x16 partial products, one pair per cycle, into 88-bit sums added in
 // chunks, and a closed gate takes its sums a fixed number of cycles after its closing record.
 module kt_seq_pulse
@@ -240,7 +240,6 @@ module kt_seq_pulse
   // Eight steps: limb i of p and pw against limb j of the spans, i changing fastest. p and pw
   // turn by a limb each step and the spans shift by one every second step, so that no select
   // sits in front of the multipliers.
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spans_ready_q      <= 1'b0;
@@ -284,7 +283,7 @@ module kt_seq_pulse
     end
   end
 
-  // The products are taken in every cycle, without an enable in front of the multiplier flops.
+  // products, without an enable in front of their flops
   always_ff @(posedge clk_i) begin
     width_product_q  <= periods_turn_q[LIMB_W-1:0] * width_span_q[LIMB_W-1:0];
     period_product_q <= width_periods_turn_q[LIMB_W-1:0] * period_span_q[LIMB_W-1:0];
