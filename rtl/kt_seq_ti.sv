@@ -57,7 +57,9 @@ module kt_seq_ti
   logic      [   FRAC_W-1:0] a_fraction_late_q;
   logic                      b_entry_valid_q;
   kt_stamp_t                 b_entry_q;
-  logic      [  COUNT_W-1:0] count_step_q;
+  logic      [  COUNT_W-1:0] b_previous_next_q;
+  logic                      step_small_entry_q;
+  logic                      step_small_q;
 
   // measurement waiting for B
   logic                      waiting_q;
@@ -105,8 +107,8 @@ module kt_seq_ti
 
   // stage 0
   // The holdoff only reaches the whole-cycle bits, so the sum is taken on those, as a difference
-  // with the negated holdoff, which comes negated from a flop. Like B's count step it takes two
-  // stages, as A's and B's records do.
+  // with the negated holdoff, which comes negated from a flop. It takes two stages, as A's and
+  // B's records do.
   kt_seq_sub #(
     .WIDTH(COARSE_W)
   ) u_threshold (
@@ -115,16 +117,6 @@ module kt_seq_ti
     .a_i    (a_ts_i[TS_W-1:FRAC_W]),
     .b_i    (a_holdoff_negated_i),
     .diff_o (a_threshold_whole)
-  );
-
-  kt_seq_sub #(
-    .WIDTH(COUNT_W)
-  ) u_count_step (
-    .clk_i  (clk_i),
-    .valid_i(b_valid_i),
-    .a_i    (b_stamp_i.count),
-    .b_i    (b_previous_count_q),
-    .diff_o (count_step_q)
   );
 
   always_ff @(posedge clk_i) begin
@@ -137,6 +129,16 @@ module kt_seq_ti
     end
     if (b_entry_valid_q) begin
       b_q <= b_entry_q;
+    end
+
+    // B's count is the previous stamp's or one above it, compared on entry so that the decision
+    // stage only reads a flag
+    if (b_valid_i) begin
+      step_small_entry_q <= b_stamp_i.count == b_previous_count_q
+          || b_stamp_i.count == b_previous_next_q;
+    end
+    if (b_entry_valid_q) begin
+      step_small_q <= step_small_entry_q;
     end
   end
 
@@ -170,7 +172,7 @@ module kt_seq_ti
   assign epoch_ahead = b_q.tag.epoch - epoch_i;
   assign epoch_same = epoch_ahead == '0;
   assign epoch_newer = !epoch_same && !epoch_ahead[EPOCH_W-1];
-  assign skipped = b_q.tag.kind == TAG_TRIG && count_step_q > COUNT_W'(1);
+  assign skipped = b_q.tag.kind == TAG_TRIG && !step_small_q;
 
   // B's re-arm from before a commit that kept B's edge, sampled after A's switch stamp
   assign carried_over     = b_q.tag.kind == TAG_TRIG && !epoch_same && epoch_ahead[EPOCH_W-1]
@@ -229,6 +231,7 @@ module kt_seq_ti
     waiting_switch_q <= waiting_switch_d;
     if (b_stamp) begin
       b_previous_count_q <= b_q.count;
+      b_previous_next_q  <= b_q.count + 1'b1;
     end
     if (early) begin
       trig_tag_o <= '{
