@@ -10,4 +10,5 @@ dv/tb/kt_apb_if.sv
 dv/tb/kt_fe_if.sv
 dv/tb/kt_axi_if.sv
 dv/tb/kt_formal_props.sv
+dv/tb/kt_cover.sv
 dv/tb/tb_top.sv
