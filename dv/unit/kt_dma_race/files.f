@@ -7,4 +7,5 @@ rtl/kt_dma_intake.sv
 rtl/kt_dma_pack.sv
 rtl/kt_dma_ring.sv
 rtl/kt_dma.sv
++incdir+dv/unit/kt_dma/
 dv/unit/kt_dma_race/tb_kt_dma_race.sv

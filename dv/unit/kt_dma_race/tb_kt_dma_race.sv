@@ -13,66 +13,14 @@ module tb_kt_dma_race;
     int        seen;
   } burst_t;
 
-  logic                                    clk;
-  logic                                    rst_n;
-  kt_global_cfg_t                          global_cfg;
-  logic                                    stream_valid;
-  kt_srec_t                                stream_rec;
-  logic           [             1:0][31:0] ring_tail;
-  kt_ring_regs_t  [             1:0]       ring_regs;
-  logic           [             1:0]       ring_wm;
-  logic           [             1:0]       ring_ovf;
-  logic                                    dma_err;
-  logic                                    awvalid;
-  logic           [    AXI_ID_W-1:0]       awid;
-  logic           [  AXI_ADDR_W-1:0]       awaddr;
-  logic           [             7:0]       awlen;
-  logic           [             2:0]       awsize;
-  logic           [             1:0]       awburst;
-  logic                                    awlock;
-  logic           [             3:0]       awcache;
-  logic           [             2:0]       awprot;
-  logic                                    wvalid;
-  logic           [  AXI_DATA_W-1:0]       wdata;
-  logic           [AXI_DATA_W/8-1:0]       wstrb;
-  logic                                    wlast;
-  logic                                    bvalid;
-  logic                                    bready;
-  logic           [    AXI_ID_W-1:0]       bid;
+  `include "kt_dma_dut.svh"
 
-  kt_dma u_dma (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .global_cfg_i  (global_cfg),
-    .stream_valid_i(stream_valid),
-    .stream_rec_i  (stream_rec),
-    .result_valid_i(1'b0),
-    .result_i      ('0),
-    .ring_tail_i   (ring_tail),
-    .ring_regs_o   (ring_regs),
-    .ring_wm_o     (ring_wm),
-    .ring_ovf_o    (ring_ovf),
-    .dma_err_o     (dma_err),
-    .awvalid_o     (awvalid),
-    .awready_i     (1'b1),
-    .awid_o        (awid),
-    .awaddr_o      (awaddr),
-    .awlen_o       (awlen),
-    .awsize_o      (awsize),
-    .awburst_o     (awburst),
-    .awlock_o      (awlock),
-    .awcache_o     (awcache),
-    .awprot_o      (awprot),
-    .wvalid_o      (wvalid),
-    .wready_i      (1'b1),
-    .wdata_o       (wdata),
-    .wstrb_o       (wstrb),
-    .wlast_o       (wlast),
-    .bvalid_i      (bvalid),
-    .bready_o      (bready),
-    .bid_i         (bid),
-    .bresp_i       (2'b00)
-  );
+  // results stay idle, and the memory takes every address and beat at once and answers OKAY
+  assign result_valid = 1'b0;
+  assign result       = '0;
+  assign awready      = 1'b1;
+  assign wready       = 1'b1;
+  assign bresp        = 2'b00;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
