@@ -30,59 +30,39 @@ module equiv_M030
   ring_out_t fault[2];
   logic      started = 1'b0;
 
+// one copy of the unit, u_gold or u_fault
+`define KT_RING_COPY(MODULE, OUT) \
+  MODULE #( \
+    .RECORD_SHIFT(SHIFT), \
+    .UNCLAIMED_W (9) \
+  ) u_``OUT ( \
+    .clk_i      (clk_i), \
+    .rst_ni     (rst_ni), \
+    .base_i     (base_i), \
+    .size_i     (size_i), \
+    .enable_i   (enable_i), \
+    .watermark_i(watermark_i), \
+    .tail_i     (tail_i), \
+    .unclaimed_i(unclaimed_i), \
+    .request_o  (OUT[ring].request), \
+    .records_o  (OUT[ring].records), \
+    .address_o  (OUT[ring].address), \
+    .grant_i    (grant_i[ring]), \
+    .response_i (response_i[ring]), \
+    .okay_i     (okay_i), \
+    .flush_o    (OUT[ring].flush), \
+    .head_o     (OUT[ring].head), \
+    .old_head_o (OUT[ring].old_head), \
+    .watermark_o(OUT[ring].watermark), \
+    .error_o    (OUT[ring].error) \
+  );
+
   // both record sizes of kt_dma: 16-byte stream records and 64-byte results
   for (genvar ring = 0; ring < 2; ring++) begin : g_ring
     localparam int unsigned SHIFT = ring == 0 ? 4 : 6;
 
-    kt_dma_ring #(
-      .RECORD_SHIFT(SHIFT),
-      .UNCLAIMED_W (9)
-    ) u_gold (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .base_i     (base_i),
-      .size_i     (size_i),
-      .enable_i   (enable_i),
-      .watermark_i(watermark_i),
-      .tail_i     (tail_i),
-      .unclaimed_i(unclaimed_i),
-      .request_o  (gold[ring].request),
-      .records_o  (gold[ring].records),
-      .address_o  (gold[ring].address),
-      .grant_i    (grant_i[ring]),
-      .response_i (response_i[ring]),
-      .okay_i     (okay_i),
-      .flush_o    (gold[ring].flush),
-      .head_o     (gold[ring].head),
-      .old_head_o (gold[ring].old_head),
-      .watermark_o(gold[ring].watermark),
-      .error_o    (gold[ring].error)
-    );
-
-    kt_dma_ring_mutant #(
-      .RECORD_SHIFT(SHIFT),
-      .UNCLAIMED_W (9)
-    ) u_fault (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .base_i     (base_i),
-      .size_i     (size_i),
-      .enable_i   (enable_i),
-      .watermark_i(watermark_i),
-      .tail_i     (tail_i),
-      .unclaimed_i(unclaimed_i),
-      .request_o  (fault[ring].request),
-      .records_o  (fault[ring].records),
-      .address_o  (fault[ring].address),
-      .grant_i    (grant_i[ring]),
-      .response_i (response_i[ring]),
-      .okay_i     (okay_i),
-      .flush_o    (fault[ring].flush),
-      .head_o     (fault[ring].head),
-      .old_head_o (fault[ring].old_head),
-      .watermark_o(fault[ring].watermark),
-      .error_o    (fault[ring].error)
-    );
+    `KT_RING_COPY(kt_dma_ring, gold)
+    `KT_RING_COPY(kt_dma_ring_mutant, fault)
   end
 
   // both copies start in reset, then see any input sequence
