@@ -3,7 +3,6 @@ module kt_cover
   import kt_pkg::*;
 (
   input logic                          clk_i,
-  input logic                          rst_ni,
   input logic                          rst_n,
 
   input logic                          psel_i,
@@ -83,16 +82,16 @@ module kt_cover
     for (int ch = 0; ch < NUM_CH; ch++) begin
       automatic logic [COUNT_TOP_W-1:0] top = cap[ch].count[COUNT_W-1:GRAY_W];
       automatic logic stamp = cap_valid[ch] && cap[ch].kind == REC_STAMP;
-      count_carry[ch]    = stamp && counted_q[ch] && top != count_top_q[ch];
-      count_wrap[ch]     = count_carry[ch] && top == '0 && count_top_q[ch] == '1;
-      arms_out[ch]       = arms_q[ch] != '0;
-      cal_disarm[ch]     = fe_disarm_o[ch] && cal_arm_q[ch];
+      count_carry[ch]     = stamp && counted_q[ch] && top != count_top_q[ch];
+      count_wrap[ch]      = count_carry[ch] && top == '0 && count_top_q[ch] == '1;
+      arms_out[ch]        = arms_q[ch] != '0;
+      cal_disarm[ch]      = fe_disarm_o[ch] && cal_arm_q[ch];
       empty_responses[ch] = fe_valid_i[ch] && fe_empty_i[ch];
-      spacing[ch]        = cap_valid[ch] && cap[ch].spacing;
-      by_stop[ch]        = cap_valid[ch] && cap[ch].by_stop;
+      spacing[ch]         = cap_valid[ch] && cap[ch].spacing;
+      by_stop[ch]         = cap_valid[ch] && cap[ch].by_stop;
       raw_stamps[ch]      = stamp_valid[ch] && active_cfg[ch].enable
-                        && active_cfg[ch].mode == MODE_RAW;
-      bank_flip[ch]      = cal_status.bank[ch] != bank_q[ch];
+                         && active_cfg[ch].mode == MODE_RAW;
+      bank_flip[ch]       = cal_status.bank[ch] != bank_q[ch];
     end
   end
 
@@ -133,10 +132,10 @@ module kt_cover
     end
   end
 
-  // Reset cover points sample the raw reset and the history of the cycle before it, so
-  // they carry no disable.
-  reset_with_arms_out : cover property (@(posedge clk_i) !rst_ni && rst_n_q && |arms_out);
-  reset_with_bursts_out : cover property (@(posedge clk_i) !rst_ni && rst_n_q && bursts_q != '0);
+  // The reset points look at the first cycle of the internal reset, which also catches a pulse
+  // on rst_ni shorter than a cycle, and at the history from before it, so they carry no disable.
+  reset_with_arms_out : cover property (@(posedge clk_i) !rst_n && rst_n_q && |arms_out);
+  reset_with_bursts_out : cover property (@(posedge clk_i) !rst_n && rst_n_q && bursts_q != '0);
   apb_first_cycle_after_reset : cover property (@(posedge clk_i) rst_n && !rst_n_q && psel_i);
 
   // capture and counts
