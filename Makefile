@@ -162,13 +162,15 @@ synth: $(SYNTH_LIBS) $(SYNTH_LEFS)
 	@cat $(SYNTH_DIR)/summary.txt
 	@$(SYNTH_ESTIMATE)
 
-# Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/
+# Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/.
+# ROWS=M011.. runs only those rows.
 MUTANT_JOBS ?= $(TEST_JOBS)
+PROOF_TIMEOUT ?= 1800
 
 mutants:
 	$(PYTHON) dv/mutants/run --sim '$(SIM_RUN)' --sim-param='$(SIM_PARAM)' \
 	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
-	  --timeout $(TEST_TIMEOUT) --jobs $(MUTANT_JOBS)
+	  --timeout $(TEST_TIMEOUT) --proof-timeout $(PROOF_TIMEOUT) --jobs $(MUTANT_JOBS) $(ROWS)
 
 # Streaming and reconfiguration targets, the long forms of the CI tests stream_four and
 # reconfig. Each runs one test under the simulator and passes only on its RESULT line with
