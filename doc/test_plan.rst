@@ -180,6 +180,90 @@ would fail GAP. The tests therefore move the oscillator's phase by a random
 amount every 53 cycles, as a free-running ring oscillator drifts against the
 clock.
 
+Cover points
+============
+
+The top-level testbench binds ``kt_cover`` (``dv/tb/kt_cover.sv``) into
+``kt_top``. Its cover properties watch the ports of ``kt_top`` and the nets
+between its units, and drive nothing. Verilator counts their hits in the
+coverage data of every run. The testbench cannot read them itself, because
+Verilator's ``get_coverage()`` returns 0. ``make coverage`` adds up the hits of
+all runs and fails when a point of this table has none and is not excluded
+below, when the coverage data has no cover points, or when the data and this
+table name different points. It reads both tables of this section. The runs of
+tests in ``dv/tests/known_fail.txt`` count as well, since a point records what
+the design did and not what the model predicted. Verilator merges the copies of
+a cover property in a generate loop into one point, so a point that can fall
+on any channel is written once, as the OR over the channels. The test named
+with a point is the one meant to hit it.
+
+============================  ==========================================================  ====================
+Cover point                   Hit when                                                    Test
+============================  ==========================================================  ====================
+reset_with_arms_out           a reset starts while a macro holds an arm                   reset_traffic
+reset_with_bursts_out         a reset starts while a burst waits for its response         reset_burst
+apb_first_cycle_after_reset   an APB access starts in the first cycle after the internal  reset_traffic
+                              reset ends
+count_carry_32                a stamp's count moves to a new value of its top 16 bits     count_wrap32
+count_wrap_48                 a stamp's count wraps at 2^48                               count_wrap48
+coarse_wrap                   the coarse count reaches 2^48 - 1                           ts_wrap64
+spacing_flag                  a capture carries the spacing flag                          spacing
+empty_response                a macro answers an arm with an empty response               no_signal
+capture_by_stop               a capture is marked as closed by a stop                     stop_after_timeout
+stamps_same_cycle             two or more channels deliver a stamp in one cycle           recip_four
+no_signal_raised              a sequencer reports a lost signal                           no_signal
+triggered_arm                 a capture triggers an arm of another channel                mode_interval_holdoff
+commit_all_channels           a commit takes effect on all four channels at once          ftb_commit
+commit_globals                a commit carries the global settings                        ftb_commit
+apb_error                     an APB transfer completes with PSLVERR                      commit_rules
+irq_raised                    ``irq_o`` rises                                             recip_one
+cal_run_done                  a calibration run ends with a swap                          cal_table
+cal_fail_gap                  a run fails GAP                                             cal_dead_taps
+cal_fail_wide                 a run fails WIDE                                            cal_dead_taps
+cal_fail_timeout              a run fails on CAL_TIMEOUT                                  cal_timeout
+cal_abandoned                 a run is abandoned                                          cal_stop
+cal_arm_disarmed              a calibration arm is cancelled while outstanding            cal_stop
+lookup_in_swap_cycle          a fine lookup falls in the cycle of its channel's swap      cal_swap_race
+lookup_after_swap             a fine lookup falls in the cycle after the swap             cal_swap_race
+result_recip                  a reciprocal result                                         recip_one
+result_lsq                    a regression result                                         lsq_four
+result_ratio                  a ratio result                                              mode_ratio
+result_interval               a time interval result                                      mode_interval_30ns
+result_pulse                  a pulse width result                                        mode_pulse_shortest
+result_total                  a gated totalize result                                     mode_total
+result_stats                  a statistics result                                         stats_smallest
+raw_stamp                     a stamp of a channel in raw streaming                       mode_raw
+result_partial                a result flagged partial                                    stop_mid_gate
+result_no_signal              a result flagged no-signal                                  no_signal
+result_no_data                a result flagged no-data                                    stats_one_gate
+result_gap                    a result flagged gap                                        commit_change
+result_ambiguous              a result flagged ambiguous                                  mode_interval_fast_b
+stream_marker                 an epoch marker enters the record stream                    commit_change
+stream_status                 a status record enters the record stream                    none
+stream_across_wrap            a stream record follows one from before the 2^64 wrap       stream_wrap
+aw_stalled                    ``awvalid_o`` waits for ``awready_i``                       stream_four
+w_stalled                     ``wvalid_o`` waits for ``wready_i``                         stream_four
+burst_16                      a burst of 16 beats is accepted                             stream_four
+bursts_4_out                  four bursts wait for their responses at once                stream_four
+response_slverr               a burst is answered SLVERR                                  ring_slverr
+response_decerr               a burst is answered DECERR                                  ring_decerr
+ring_error                    a ring stops on an error response                           ring_slverr
+ring_watermark                a ring crosses its watermark                                ring_full
+ring_overflow                 a ring loses records                                        stream_overflow
+ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
+============================  ==========================================================  ====================
+
+Excluded cover points
+---------------------
+
+============================  ==========================================================================
+Cover point                   Reason
+============================  ==========================================================================
+result_pulse                  pulse width (mode 4) is not built, and commit validation refuses it with
+                              MODE
+stream_status                 no test makes a status record yet (see Cases still open)
+============================  ==========================================================================
+
 Resolution and precision
 ========================
 
@@ -250,6 +334,10 @@ These cases are fixed in the specification and have no passing test yet.
 * The reference model follows a channel that a commit arms from its partner
   only on that channel's own schedule, so ``reconfig`` and ``make reconfig``
   fail on the model before they measure the design.
+* No test streams a channel whose arm ends in an empty response (a streaming
+  channel whose input stops, or a stop with a streaming arm outstanding), so
+  no test makes a status record of the record stream. The cover point
+  stream_status stays excluded until such a test is written.
 
 Mutants
 =======
