@@ -195,7 +195,7 @@ tests in ``dv/tests/known_fail.txt`` count as well, since a point records what
 the design did and not what the model predicted. Verilator merges the copies of
 a cover property in a generate loop into one point, so a point that can fall
 on any channel is written once, as the OR over the channels. The test named
-with a point is the one meant to hit it.
+with a point is one that hit it in the last run of ``make coverage``.
 
 ============================  ==========================================================  ====================
 Cover point                   Hit when                                                    Test
