@@ -2,8 +2,9 @@
 
 // Limb-serial multiplier of the regression sums. One 16x16 partial product is formed per
 // cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. The operands are read from the
-// cycle after start_i until busy_o falls, and must hold still meanwhile.
+// finished column leaves one 16-bit digit of the product. The limbs of the next partial product
+// are selected and registered while the current one is multiplied. The operands are read from
+// the cycle after start_i until busy_o falls, and must hold still meanwhile.
 module kt_lsq_mul
   import kt_pkg::*;
 #(
@@ -32,15 +33,20 @@ module kt_lsq_mul
   localparam logic [INDEX_W-1:0] COLUMN_LAST = INDEX_W'(COLUMNS - 1);
 
   logic                 issue_q;
+  logic                 first_q;
   logic [  INDEX_W-1:0] column_q;
+  logic [  INDEX_W-1:0] column_d;
   logic [  INDEX_W-1:0] a_index_q;
-  logic [  INDEX_W-1:0] b_index;
+  logic [  INDEX_W-1:0] a_index_d;
+  logic [  INDEX_W-1:0] b_index_d;
   logic [  INDEX_W-1:0] a_first_next;
   logic [  INDEX_W-1:0] a_last;
   logic                 column_end;
   logic                 product_end;
-  logic [   LIMB_W-1:0] a_limb;
-  logic [   LIMB_W-1:0] b_limb;
+  logic [   LIMB_W-1:0] a_limb_q;
+  logic [   LIMB_W-1:0] b_limb_q;
+  logic [   LIMB_W-1:0] a_operand;
+  logic [   LIMB_W-1:0] b_operand;
 
   logic                 partial_valid_q;
   logic                 partial_column_end_q;
@@ -53,42 +59,62 @@ module kt_lsq_mul
   logic [PRODUCT_W-1:0] product_q;
 
   // partial product order
-  assign b_index      = column_q - a_index_q;
   assign a_last       = (column_q < A_LAST) ? column_q : A_LAST;
   assign a_first_next = (column_q + 1'b1 > B_LAST) ? column_q + 1'b1 - B_LAST : '0;
   assign column_end   = a_index_q == a_last;
   assign product_end  = column_end && column_q == COLUMN_LAST;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q   <= 1'b0;
-      column_q  <= '0;
-      a_index_q <= '0;
-    end else if (start_i) begin
-      issue_q   <= 1'b1;
-      column_q  <= '0;
-      a_index_q <= '0;
-    end else if (issue_q) begin
-      if (product_end) begin
-        issue_q <= 1'b0;
-      end else if (column_end) begin
-        column_q  <= column_q + 1'b1;
-        a_index_q <= a_first_next;
+  always_comb begin
+    column_d  = column_q;
+    a_index_d = a_index_q;
+    if (start_i) begin
+      column_d  = '0;
+      a_index_d = '0;
+    end else if (issue_q && !product_end) begin
+      if (column_end) begin
+        column_d  = column_q + 1'b1;
+        a_index_d = a_first_next;
       end else begin
-        a_index_q <= a_index_q + 1'b1;
+        a_index_d = a_index_q + 1'b1;
       end
     end
   end
 
-  // 16x16 multiply; the limb selects are padded so that every index stays in range
+  assign b_index_d = column_d - a_index_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q   <= 1'b0;
+      first_q   <= 1'b0;
+      column_q  <= '0;
+      a_index_q <= '0;
+    end else begin
+      issue_q   <= start_i || (issue_q && !product_end);
+      first_q   <= start_i;
+      column_q  <= column_d;
+      a_index_q <= a_index_d;
+    end
+  end
+
+  // limb selects
+  // The limbs for the next partial product are registered here, so the multiply starts from a
+  // flop. The first partial product always takes limb 0 of both operands, which are only valid
+  // from the cycle after start_i, so it bypasses these flops.
   logic [SELECT_W-1:0] a_padded;
   logic [SELECT_W-1:0] b_padded;
 
   assign a_padded = SELECT_W'(a_i);
   assign b_padded = SELECT_W'(b_i);
-  assign a_limb   = a_padded[a_index_q*LIMB_W+:LIMB_W];
-  assign b_limb   = b_padded[b_index*LIMB_W+:LIMB_W];
 
+  always_ff @(posedge clk_i) begin
+    a_limb_q <= a_padded[a_index_d*LIMB_W+:LIMB_W];
+    b_limb_q <= b_padded[b_index_d*LIMB_W+:LIMB_W];
+  end
+
+  assign a_operand = first_q ? a_i[LIMB_W-1:0] : a_limb_q;
+  assign b_operand = first_q ? b_i[LIMB_W-1:0] : b_limb_q;
+
+  // 16x16 multiply
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       partial_valid_q <= 1'b0;
@@ -99,7 +125,7 @@ module kt_lsq_mul
 
   // qualified by partial_valid_q, so no reset
   always_ff @(posedge clk_i) begin
-    partial_q            <= a_limb * b_limb;
+    partial_q            <= a_operand * b_operand;
     partial_column_end_q <= column_end;
     partial_end_q        <= product_end;
     partial_column_q     <= column_q;
@@ -131,6 +157,7 @@ module kt_lsq_mul
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
+  `KT_ASSERT(first_from_limb_zero, first_q |-> issue_q && column_q == '0 && a_index_q == '0)
   `KT_ASSERT(top_digit_fits,
              (partial_valid_q && partial_end_q) |-> column_sum[COLUMN_W-1:2*LIMB_W] == '0)
   `KT_ASSERT_KNOWN(busy_known, busy_o)
