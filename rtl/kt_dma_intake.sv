@@ -28,6 +28,7 @@ module kt_dma_intake
   localparam int unsigned LOST_RUN_W = 48;
   localparam int unsigned LOST_CHUNK_W = 16;
   localparam int unsigned LOST_CHUNKS = LOST_RUN_W / LOST_CHUNK_W;
+  localparam logic [LOST_CHUNK_W-1:0] CHUNK_LAST_STEP = {{(LOST_CHUNK_W - 1) {1'b1}}, 1'b0};
 
   // header type of an overflow record in the result ring, next to the gate and statistics types
   localparam logic [3:0] RESULT_OVERFLOW = 4'h3;
@@ -41,6 +42,9 @@ module kt_dma_intake
 
   logic       [ LOST_RUN_W-1:0] lost_run_q;
   logic       [LOST_CHUNKS-1:0] lost_step;
+  logic       [LOST_CHUNKS-1:0] chunk_full_q;
+  logic                         lost_any_q;
+  logic                         lost_saturated;
   lost_info_t                   lost_info_q;
   logic       [           31:0] lost_total_q;
   logic                         lost_q;
@@ -63,7 +67,7 @@ module kt_dma_intake
     write_overflow = 1'b0;
     write_arrival  = 1'b0;
     drop           = 1'b0;
-    if (lost_run_q != '0) begin
+    if (lost_any_q) begin
       write_overflow = room && !arrive && !flush_i;
       drop           = arrive;
     end else begin
@@ -124,31 +128,43 @@ module kt_dma_intake
     assign overflow_record = WIDTH'(overflow);
   end
 
-  // Each 16-bit chunk of the lost run steps when the chunks below it are all ones, to avoid a
-  // 48-bit carry chain.
+  // Each 16-bit chunk of the lost run steps when the chunks below it are all ones. Those flags
+  // and the nonzero flag are kept in flops, because synthesis merges chunked increments whose
+  // carries are formed from the count itself back into one 48-bit chain.
   always_comb begin
     logic carry;
     carry = 1'b1;
     for (int chunk = 0; chunk < LOST_CHUNKS; chunk++) begin
       lost_step[chunk] = carry;
-      carry            = carry && &lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W];
+      carry            = carry && chunk_full_q[chunk];
     end
   end
+
+  assign lost_saturated = &chunk_full_q;
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_run_q   <= '0;
+      chunk_full_q <= '0;
+      lost_any_q   <= 1'b0;
       lost_total_q <= '0;
       lost_q       <= 1'b0;
     end else begin
       if (write_overflow || flush_i) begin
-        lost_run_q <= '0;
-      end else if (drop && lost_run_q != '1) begin
-        for (int chunk = 0; chunk < LOST_CHUNKS; chunk++) begin
-          if (lost_step[chunk]) begin
-            lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] <=
-                lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] + 1'b1;
+        lost_run_q   <= '0;
+        chunk_full_q <= '0;
+        lost_any_q   <= 1'b0;
+      end else if (drop) begin
+        lost_any_q <= 1'b1;
+        if (!lost_saturated) begin
+          for (int chunk = 0; chunk < LOST_CHUNKS; chunk++) begin
+            if (lost_step[chunk]) begin
+              lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] <=
+                  lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] + 1'b1;
+              chunk_full_q[chunk] <=
+                  lost_run_q[chunk*LOST_CHUNK_W+:LOST_CHUNK_W] == CHUNK_LAST_STEP;
+            end
           end
         end
       end
@@ -174,5 +190,7 @@ module kt_dma_intake
   `KT_ASSERT(arrival_accounted, arrive |-> $onehot({write_arrival, drop}))
   `KT_ASSERT_NEVER(write_without_room, push_o && !room)
   `KT_ASSERT(overflow_first, write_arrival |-> lost_run_q == '0)
+  `KT_ASSERT(lost_flags_match,
+             lost_any_q == (lost_run_q != '0) && lost_saturated == (lost_run_q == '1))
 
 endmodule

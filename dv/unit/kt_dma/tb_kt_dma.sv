@@ -287,6 +287,7 @@ module tb_kt_dma;
   int unsigned       overflow_records[RINGS];
   longint unsigned   lost_since_reset[RINGS];
   longint unsigned   overflow_lost[RINGS];
+  longint unsigned   longest_overflow[RINGS];
   int unsigned       error_skipped[RINGS];
   int                stream_chance_ppm;
   int                result_chance_ppm;
@@ -326,6 +327,7 @@ module tb_kt_dma;
     count = ring == 1'b0 ? longint'(bits[111:64]) : longint'(bits[10*32+:64]);
     overflow_records[ring]++;
     overflow_lost[ring] += count;
+    if (count > longest_overflow[ring]) longest_overflow[ring] = count;
     lost_since_reset[ring] += count;
     check(count >= 1 && count <= longint'(expected[ring].size()),
           $sformatf("ring %0d: overflow record of %0d with %0d records outstanding", ring, count,
@@ -633,6 +635,16 @@ module tb_kt_dma;
     tail_chance = 30;
     drain();
     check(overflow_records[0] != 0 && overflow_records[1] != 0, "no overflow record read");
+
+    // A run of more than 2^16 lost records carries between the 16-bit chunks of the loss count.
+    stream_chance_ppm = 1_000_000;
+    result_chance_ppm = 0;
+    traffic = 1'b1;
+    host_paused = 1'b1;
+    repeat (70_000) @(posedge clk);
+    drain();
+    check(longest_overflow[0] > 64'd65_536,
+          $sformatf("longest stream overflow record %0d, not past 2^16", longest_overflow[0]));
 
     // error responses: the stream ring stops with its head where it was, the result ring goes on
     traffic = 1'b1;
