@@ -57,6 +57,8 @@ module kt_lsq
   logic                                                item_done;
   logic                                                handoff;
 
+  logic         [           LIMB_W-1:0]                next_x_low;
+  logic         [           LIMB_W-1:0]                next_t_low;
   logic         [   X_LIMBS*LIMB_W-1:0]                x_limbs;
   logic         [   T_LIMBS*LIMB_W-1:0]                t_limbs;
   logic         [             XX_W-1:0]                xx;
@@ -163,8 +165,10 @@ module kt_lsq
   end
 
   // products
-  assign x_limbs = (X_LIMBS * LIMB_W)'(item_q.sample.x);
-  assign t_limbs = (T_LIMBS * LIMB_W)'(item_q.sample.t);
+  assign next_x_low = queued_entry[pick].sample.x[LIMB_W-1:0];
+  assign next_t_low = queued_entry[pick].sample.t[LIMB_W-1:0];
+  assign x_limbs    = (X_LIMBS * LIMB_W)'(item_q.sample.x);
+  assign t_limbs    = (T_LIMBS * LIMB_W)'(item_q.sample.t);
 
   kt_lsq_mul #(
     .A_LIMBS(X_LIMBS),
@@ -175,6 +179,8 @@ module kt_lsq
     .start_i  (load && queued_entry[pick].sample.add),
     .a_i      (x_limbs),
     .b_i      (x_limbs),
+    .a_low_i  (next_x_low),
+    .b_low_i  (next_x_low),
     .busy_o   (mul_busy[0]),
     .product_o(xx)
   );
@@ -188,6 +194,8 @@ module kt_lsq
     .start_i  (load && queued_entry[pick].sample.add),
     .a_i      (x_limbs),
     .b_i      (t_limbs),
+    .a_low_i  (next_x_low),
+    .b_low_i  (next_t_low),
     .busy_o   (mul_busy[1]),
     .product_o(xt)
   );
@@ -201,6 +209,8 @@ module kt_lsq
     .start_i  (load && queued_entry[pick].sample.add),
     .a_i      (t_limbs),
     .b_i      (t_limbs),
+    .a_low_i  (next_t_low),
+    .b_low_i  (next_t_low),
     .busy_o   (mul_busy[2]),
     .product_o(tt)
   );

@@ -2,9 +2,10 @@
 
 // Limb-serial multiplier of the regression sums. One 16x16 partial product is formed per
 // cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. The limbs of the next partial product
-// are selected and registered while the current one is multiplied. The operands are read from
-// the cycle after start_i until busy_o falls, and must hold still meanwhile.
+// finished column leaves one 16-bit digit of the product. The limbs of each partial product are
+// selected into flops one cycle ahead of its multiply. The operands are read from the cycle
+// after start_i until busy_o falls and must hold still meanwhile, and their low limbs come
+// with start_i.
 module kt_lsq_mul
   import kt_pkg::*;
 #(
@@ -16,6 +17,8 @@ module kt_lsq_mul
   input  logic                                    start_i,
   input  logic [          A_LIMBS*LSQ_LIMB_W-1:0] a_i,
   input  logic [          B_LIMBS*LSQ_LIMB_W-1:0] b_i,
+  input  logic [                  LSQ_LIMB_W-1:0] a_low_i,
+  input  logic [                  LSQ_LIMB_W-1:0] b_low_i,
   output logic                                    busy_o,
   output logic [(A_LIMBS+B_LIMBS)*LSQ_LIMB_W-1:0] product_o
 );
@@ -33,11 +36,11 @@ module kt_lsq_mul
   localparam logic [INDEX_W-1:0] COLUMN_LAST = INDEX_W'(COLUMNS - 1);
 
   logic                 issue_q;
-  logic                 first_q;
   logic [  INDEX_W-1:0] column_q;
   logic [  INDEX_W-1:0] column_d;
   logic [  INDEX_W-1:0] a_index_q;
   logic [  INDEX_W-1:0] a_index_d;
+  logic [  INDEX_W-1:0] b_index;
   logic [  INDEX_W-1:0] b_index_d;
   logic [  INDEX_W-1:0] a_first_next;
   logic [  INDEX_W-1:0] a_last;
@@ -45,8 +48,6 @@ module kt_lsq_mul
   logic                 product_end;
   logic [   LIMB_W-1:0] a_limb_q;
   logic [   LIMB_W-1:0] b_limb_q;
-  logic [   LIMB_W-1:0] a_operand;
-  logic [   LIMB_W-1:0] b_operand;
 
   logic                 partial_valid_q;
   logic                 partial_column_end_q;
@@ -80,26 +81,24 @@ module kt_lsq_mul
     end
   end
 
+  assign b_index   = column_q - a_index_q;
   assign b_index_d = column_d - a_index_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q   <= 1'b0;
-      first_q   <= 1'b0;
       column_q  <= '0;
       a_index_q <= '0;
     end else begin
       issue_q   <= start_i || (issue_q && !product_end);
-      first_q   <= start_i;
       column_q  <= column_d;
       a_index_q <= a_index_d;
     end
   end
 
   // limb selects
-  // The limbs for the next partial product are registered here, so the multiply starts from a
-  // flop. The first partial product always takes limb 0 of both operands, which are only valid
-  // from the cycle after start_i, so it bypasses these flops.
+  // The first partial product takes the low limbs given with start_i, because the operands
+  // themselves are only valid from the next cycle.
   logic [SELECT_W-1:0] a_padded;
   logic [SELECT_W-1:0] b_padded;
 
@@ -107,12 +106,9 @@ module kt_lsq_mul
   assign b_padded = SELECT_W'(b_i);
 
   always_ff @(posedge clk_i) begin
-    a_limb_q <= a_padded[a_index_d*LIMB_W+:LIMB_W];
-    b_limb_q <= b_padded[b_index_d*LIMB_W+:LIMB_W];
+    a_limb_q <= start_i ? a_low_i : a_padded[a_index_d*LIMB_W+:LIMB_W];
+    b_limb_q <= start_i ? b_low_i : b_padded[b_index_d*LIMB_W+:LIMB_W];
   end
-
-  assign a_operand = first_q ? a_i[LIMB_W-1:0] : a_limb_q;
-  assign b_operand = first_q ? b_i[LIMB_W-1:0] : b_limb_q;
 
   // 16x16 multiply
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,7 +121,7 @@ module kt_lsq_mul
 
   // qualified by partial_valid_q, so no reset
   always_ff @(posedge clk_i) begin
-    partial_q            <= a_operand * b_operand;
+    partial_q            <= a_limb_q * b_limb_q;
     partial_column_end_q <= column_end;
     partial_end_q        <= product_end;
     partial_column_q     <= column_q;
@@ -157,7 +153,8 @@ module kt_lsq_mul
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
-  `KT_ASSERT(first_from_limb_zero, first_q |-> issue_q && column_q == '0 && a_index_q == '0)
+  `KT_ASSERT(a_limb_selected, issue_q |-> a_limb_q == a_padded[a_index_q*LIMB_W+:LIMB_W])
+  `KT_ASSERT(b_limb_selected, issue_q |-> b_limb_q == b_padded[b_index*LIMB_W+:LIMB_W])
   `KT_ASSERT(top_digit_fits,
              (partial_valid_q && partial_end_q) |-> column_sum[COLUMN_W-1:2*LIMB_W] == '0)
   `KT_ASSERT_KNOWN(busy_known, busy_o)

@@ -71,6 +71,7 @@ module kt_stats
   logic          [              DEV_W:0]                  step_value_q;
   logic          [            DEV_W-1:0]                  abs_value_q;
   logic          [            DEV_W-1:0]                  abs_step_q;
+  logic          [            DEV_W-1:0]                  abs_step;
   logic          [LSQ_CHUNK_INDEX_W-1:0]                  chunk_q;
   logic          [                  1:0]                  mul_busy;
   logic          [         SQUARE_W-1:0]                  value_square;
@@ -203,11 +204,13 @@ module kt_stats
       abs_value_q <= work_q.value[DEV_W-1] ? -work_q.value : work_q.value;
     end
     if (step_q == STEP_ABS) begin
-      abs_step_q <= step_value_q[DEV_W] ? DEV_W'(-step_value_q) : DEV_W'(step_value_q);
+      abs_step_q <= abs_step;
     end
   end
 
   // squares of |v| and of |v - v_prev|, which fit 64 bits
+  assign abs_step = step_value_q[DEV_W] ? DEV_W'(-step_value_q) : DEV_W'(step_value_q);
+
   kt_lsq_mul #(
     .A_LIMBS(LIMBS),
     .B_LIMBS(LIMBS)
@@ -217,6 +220,8 @@ module kt_stats
     .start_i  (step_q == STEP_ABS),
     .a_i      (abs_value_q),
     .b_i      (abs_value_q),
+    .a_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
+    .b_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[0]),
     .product_o(value_square)
   );
@@ -230,6 +235,8 @@ module kt_stats
     .start_i  (step_q == STEP_ABS),
     .a_i      (abs_step_q),
     .b_i      (abs_step_q),
+    .a_low_i  (abs_step[LSQ_LIMB_W-1:0]),
+    .b_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[1]),
     .product_o(step_square)
   );
@@ -345,20 +352,20 @@ module kt_stats
         k: count_q[channel]
     };
     if (single_gate) ops = '0;
-    meta = '0;
-    meta.kind = JOB_STATS;
-    meta.channel = channel;
-    meta.mode = info_q[channel].mode;
-    meta.epoch = info_q[channel].epoch;
-    meta.gate = info_q[channel].gate;
-    meta.flags.partial = close_early;
-    meta.flags.no_data = single_gate;
-    meta.flags.uncal = info_q[channel].uncal;
-    meta.flags.clamp = info_q[channel].clamp;
+    meta                 = '0;
+    meta.kind            = JOB_STATS;
+    meta.channel         = channel;
+    meta.mode            = info_q[channel].mode;
+    meta.epoch           = info_q[channel].epoch;
+    meta.gate            = info_q[channel].gate;
+    meta.flags.partial   = close_early;
+    meta.flags.no_data   = single_gate;
+    meta.flags.uncal     = info_q[channel].uncal;
+    meta.flags.clamp     = info_q[channel].clamp;
     meta.flags.saturated = info_q[channel].saturated;
-    meta.samples = SAMPLES_W'(count_q[channel]);
-    meta.open_ts = info_q[channel].open_ts;
-    meta.block = info_q[channel].block;
+    meta.samples         = SAMPLES_W'(count_q[channel]);
+    meta.open_ts         = info_q[channel].open_ts;
+    meta.block           = info_q[channel].block;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
