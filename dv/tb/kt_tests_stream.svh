@@ -989,8 +989,8 @@ class kt_test_mode extends kt_stream_test;
   endtask
 endclass
 
-// Statistics blocks. Every closed block that has at least two gates must reach
-// the channel's STATS window; blocks are predicted from the gate results.
+// Statistics blocks. Every closed block must reach the channel's STATS window,
+// a block of one gate as a no-data record; blocks are predicted from the gate results.
 class kt_test_stats extends kt_stream_test;
   string scenario;
 
@@ -1016,10 +1016,10 @@ class kt_test_stats extends kt_stream_test;
     record = bits;
   endtask
 
-  // After the channel stopped, the STATS window holds its last closed block of
-  // two or more gates: header, epoch, first gate, k and open_ts, the mean,
-  // minimum and maximum exactly, and the two deviations, which are square
-  // roots, within a relative 1e-9 of the model's.
+  // After the channel stopped, the STATS window holds its last closed block:
+  // header, epoch, first gate, k and open_ts, the mean, minimum and maximum
+  // exactly, and the two deviations, which are square roots, within a relative
+  // 1e-9 of the model's. A block of one gate holds zero in all five values.
   task expect_last_block(int ch, string what);
     kt_result_t record;
     kt_ref_block last;
@@ -1032,14 +1032,11 @@ class kt_test_stats extends kt_stream_test;
     real seen_allan;
     stop_channels(4'(1 << ch), 20_000);
     env.wait_cycles(5_000);
-    last = null;
-    foreach (env.model.stats[ch].closed[i]) begin
-      if (!env.model.stats[ch].closed[i].no_data) last = env.model.stats[ch].closed[i];
-    end
-    if (last == null) begin
-      env.fail($sformatf("%s: no block of two or more gates closed on channel %0d", what, ch));
+    if (env.model.stats[ch].closed.size() == 0) begin
+      env.fail($sformatf("%s: no block closed on channel %0d", what, ch));
       return;
     end
+    last = env.model.stats[ch].closed[$];
     env.read_reg(REG_STATUS, status, err);
     env.check(status[ST_STATS_LSB + ch], $sformatf("%s: STATS[%0d] set", what, ch));
     read_stats(ch, record, err);
@@ -1051,6 +1048,14 @@ class kt_test_stats extends kt_stream_test;
               && record.open_ts == last.open_ts,
               $sformatf("%s: STATS window epoch %0d gate %0d k %0d open 0x%016h, expected %s open 0x%016h", what,
                         record.epoch, record.gate, record.samples, record.open_ts, last.describe(), last.open_ts));
+    if (last.no_data) begin
+      env.check(record.value0 == 0 && record.value1 == 0 && record.deviation == 0 && record.delta_count == 0
+                && record.delta_time == 0,
+                $sformatf("%s: no-data block with mean 0x%016h, deviations 0x%016h 0x%016h, min %0d max %0d", what,
+                          record.value0, record.value1, record.deviation, $signed(record.delta_count),
+                          $signed(record.delta_time)));
+      return;
+    end
     if (!last.values_known) return;
     env.check(record.value0 == kt_ref_stats::mean_bits(last.values),
               $sformatf("%s: mean 0x%016h, expected 0x%016h", what, record.value0,
@@ -1130,17 +1135,19 @@ class kt_test_stats extends kt_stream_test;
       end
       "one_gate": begin
         // Two full blocks of four, then a commit whose switch closes gate 8,
-        // the first of the third block, which the new epoch then cuts at one
-        // gate. That block is dropped, so the window keeps the second block.
+        // the first of the third block. The stop right after it cuts gate 0
+        // of the new epoch, and that result closes the third block at one
+        // gate, so the STATS window ends with its no-data record.
         value = recip(0, 96, 10, 5.0e6);
         value.block = 4;
         env.settings[0] = value;
         start_channels(4'b0001);
         env.wait_results(0, 8, 200_000, "two blocks of four gates");
         start_channels(4'b0001);
-        env.wait_results(0, 14, 200_000, "after the cut");
-        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
         expect_last_block(0, "block of one gate");
+        env.check(blocks(0, 1'b1, 1'b1) >= 1, "a block of one gate was cut");
+        env.check(env.model.stats[0].closed.size() > 0 && env.model.stats[0].closed[$].no_data
+                  && env.model.stats[0].closed[$].gates == 1, "the last block is the one of one gate");
       end
       "wrap": begin
         if (!needs(env.cfg.coarse_preset >= 64'hFFFF_FFFF_0000, "COARSE_PRESET just below 2^48")) return;
@@ -1161,11 +1168,27 @@ endclass
 // wrong epoch, and gates follow each other without a gap except at an edge change.
 class kt_test_reconfig extends kt_stream_test;
   int unsigned commits;
+  bit calibrate;
 
-  function new(kt_env env, int unsigned commits);
+  function new(kt_env env, int unsigned commits, bit calibrate = 1'b0);
     super.new(env);
     this.commits = commits;
+    this.calibrate = calibrate;
   endfunction
+
+  // Background runs of 2^12 hits, so calibration arms fall between the ticks
+  // of channels that join and leave their partner's schedule. The outcome of
+  // a run does not matter here, only that the model predicts it.
+  task background_calibration();
+    bit err;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.fe[ch].oscillator.freq_hz = 1.0e12 / ((1.03 + 0.04 * real'(ch)) * env.cfg.period_ps);
+    env.write_reg(REG_CAL_CTRL, 32'h0C01, err);
+    env.check(!err, "CAL_CTRL write accepted");
+    env.write_reg(REG_CAL_INTERVAL, 20_000, err);
+    env.check(!err, "CAL_INTERVAL write accepted");
+    env.commit_ok(4'b0000, 1'b1);
+  endtask
 
   function longint unsigned budget();
     return 200_000 + 12_000 * longint'(commits);
@@ -1201,6 +1224,7 @@ class kt_test_reconfig extends kt_stream_test;
     bit globals;
     int unsigned done;
     int unsigned gaps;
+    int unsigned breaks;
     int unsigned edge_changes[NUM_CH];
 
     env.continuity_strict = 1'b0;
@@ -1213,6 +1237,7 @@ class kt_test_reconfig extends kt_stream_test;
       edge_changes[ch] = 0;
     end
     start_channels(4'b1111);
+    if (calibrate) background_calibration();
 
     done = 0;
     for (int round = 0; done < commits && round < 20 * commits; round++) begin
@@ -1255,25 +1280,39 @@ class kt_test_reconfig extends kt_stream_test;
       end
       env.commit(mask, globals, accepted, code, w);
       env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", done, mask, code));
-      if (accepted) done++;
+      if (accepted) begin
+        done++;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (!mask[ch]) continue;
+          env.note($sformatf("commit of epoch %0d written in cycle %0d: channel %0d %s, arm source %0d, partner %0d, stream %0d",
+                             env.epoch, w, ch, env.settings[ch].describe(), env.settings[ch].arm_source,
+                             env.settings[ch].partner, env.settings[ch].stream));
+        end
+      end
       env.wait_cycles(uint64_t'($urandom_range(3_000, 200)));
     end
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
     void'(mode_check.check_ratios("random commits"));
 
-    // across a switch the new epoch's gate 0 opens on the stamp that closed
-    // the old gate; checked where both epochs count events (modes 0 and 5)
+    // Across a switch the new epoch's gate 0 opens on the stamp that closed
+    // the old gate. This is checked where both epochs count events on their
+    // own schedule (modes 0 and 5) and follow each other directly, because an
+    // epoch in raw streaming or a stop in between leaves no result to compare.
+    breaks = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int i = 1; i < env.results[ch].size(); i++) begin
         kt_result_t previous = env.results[ch][i-1].record;
         kt_result_t record = env.results[ch][i].record;
         kt_ch_settings earlier = env.settings_of(ch, previous.epoch);
         kt_ch_settings later = env.settings_of(ch, record.epoch);
+        int unsigned next_epoch = previous.epoch;
         if (record.epoch == previous.epoch || earlier == null || later == null) continue;
+        if (env.epoch_settings[ch].next(next_epoch) == 0 || next_epoch != record.epoch) continue;
         if (!(earlier.mode inside {3'd0, 3'd5}) || !(later.mode inside {3'd0, 3'd5})) continue;
         if (earlier.arm_source || later.arm_source) continue;
         if ((previous.header.flags & 16'h001F) != 0 || (record.header.flags & 16'h001F) != 0) continue;
+        if (record.gate != 0 || record.open_ts != previous.open_ts + previous.delta_time) breaks++;
         env.check(record.gate == 0 && record.open_ts == previous.open_ts + previous.delta_time,
                   $sformatf("channel %0d: epoch %0d gate %0d opens at 0x%016h, epoch %0d closed at 0x%016h", ch,
                             record.epoch, record.gate, record.open_ts, previous.epoch,
@@ -1290,8 +1329,10 @@ class kt_test_reconfig extends kt_stream_test;
                           edge_changes[ch]));
       gaps += channel_gaps;
     end
-    $display("RECONFIG %0d commits, %0d stream records, %0d lost, %0d overflow records, %0d gap flags",
-             done, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records, gaps);
+    $display("RECONFIG %0d commits, %0d stream records checked, %0d lost, %0d overflow records", done,
+             rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
+    $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
+    $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
   endtask
 endclass
@@ -1322,6 +1363,7 @@ class kt_stream_test_list;
       "stream_overflow": begin stream_overflow = new(env); return stream_overflow; end
       "reconfig": begin reconfig = new(env, 50); return reconfig; end
       "reconfig_full": begin reconfig = new(env, 1_000); return reconfig; end
+      "reconfig_cal": begin reconfig = new(env, 50, 1'b1); return reconfig; end
       default: ;
     endcase
     if (name.len() > 5 && name.substr(0, 4) == "mode_") begin
