@@ -32,6 +32,8 @@ module kt_dma_fifo #(
   logic [       1:0]            buffered_q;
   logic [       1:0][WIDTH-1:0] buffer_q;
   logic                         read;
+  logic [FILL_W-1:0]            stored_next;
+  logic [FILL_W-1:0]            fill_next;
   logic [ WIDTH-1:0]            read_data;
   logic [ WIDTH-1:0]            port_a_data;
   logic                         unused_port_a;
@@ -60,6 +62,24 @@ module kt_dma_fifo #(
 
   assign unused_port_a = ^port_a_data;
 
+  // Both counts step from increments and decrements of the flops alone, and the late push, read
+  // and pop only pick one, because the pop comes straight from WREADY.
+  always_comb begin
+    stored_next = stored_q;
+    if (push_i && !read) begin
+      stored_next = stored_q + FILL_W'(1);
+    end else if (read && !push_i) begin
+      stored_next = stored_q - FILL_W'(1);
+    end
+
+    fill_next = fill_q;
+    if (push_i && !pop_i) begin
+      fill_next = fill_q + FILL_W'(1);
+    end else if (pop_i && !push_i) begin
+      fill_next = fill_q - FILL_W'(1);
+    end
+  end
+
   // pointers and counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,8 +103,8 @@ module kt_dma_fifo #(
       if (read) begin
         read_q <= read_q + ADDR_W'(1);
       end
-      stored_q   <= stored_q + FILL_W'(push_i) - FILL_W'(read);
-      fill_q     <= fill_q + FILL_W'(push_i) - FILL_W'(pop_i);
+      stored_q   <= stored_next;
+      fill_q     <= fill_next;
       reading_q  <= read;
       buffered_q <= buffered_q + 2'(reading_q) - 2'(pop_i);
     end
