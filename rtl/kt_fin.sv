@@ -20,7 +20,8 @@ module kt_fin
   input  logic                         stats_job_valid_i,
   input  kt_fin_job_t                  stats_job_i,
   output logic        [FIN_FREE_W-1:0] free_o,
-  output logic        [           1:0] reserved_enq_o,
+  output logic        [FIN_FREE_W-1:0] unreserved_o,
+  output logic                         reserved_retire_o,
   output logic                         result_valid_o,
   output kt_result_t                   result_o,
   output logic        [   BLOCK_W-1:0] result_block_o
@@ -100,17 +101,24 @@ module kt_fin
     end
   end
 
+  // A reserved job keeps its commit's reservation until its result leaves, so each entry is
+  // counted once by the commit room rule. The mark is kept per slot to return it then.
+  logic [DEPTH-1:0] slot_reserved_q;
+  logic [PTR_W-1:0] unreserved_arrivals;
+
   always_comb begin
-    reserved_enq_o = '0;
+    unreserved_arrivals = '0;
     for (int source = 0; source < SOURCES; source++) begin
-      reserved_enq_o = reserved_enq_o + 2'(arrive[source] && arriving[source].meta.reserved);
+      unreserved_arrivals = unreserved_arrivals
+          + PTR_W'(arrive[source] && !arriving[source].meta.reserved);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int source = 0; source < SOURCES; source++) begin
       if (arrive[source]) begin
-        source_q[SLOT_W'(tail_q+arrive_offset[source])] <= SOURCE_W'(source);
+        source_q[SLOT_W'(tail_q+arrive_offset[source])]        <= SOURCE_W'(source);
+        slot_reserved_q[SLOT_W'(tail_q+arrive_offset[source])] <= arriving[source].meta.reserved;
       end
     end
   end
@@ -345,20 +353,25 @@ module kt_fin
     end
   end
 
-  // pointers and free count
+  // pointers and entry counts
   // An entry counts as held from the cycle after its job arrives until the
-  // cycle its result leaves, so free_o is a register.
+  // cycle its result leaves, so free_o and unreserved_o are registers.
+  logic                  result_reserved_q;
+  logic [FIN_FREE_W-1:0] unreserved_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q         <= '0;
-      issue_q        <= '0;
-      head_q         <= '0;
-      free_q         <= FIN_FREE_W'(DEPTH);
-      result_valid_q <= 1'b0;
-      read_valid_q   <= 1'b0;
-      read_source_q  <= '0;
-      read_unit_q    <= '0;
-      read_tag_q     <= '0;
+      tail_q            <= '0;
+      issue_q           <= '0;
+      head_q            <= '0;
+      free_q            <= FIN_FREE_W'(DEPTH);
+      unreserved_q      <= '0;
+      result_valid_q    <= 1'b0;
+      result_reserved_q <= 1'b0;
+      read_valid_q      <= 1'b0;
+      read_source_q     <= '0;
+      read_unit_q       <= '0;
+      read_tag_q        <= '0;
       for (int source = 0; source < SOURCES; source++) begin
         write_ptr_q[source] <= '0;
         read_ptr_q[source]  <= '0;
@@ -377,15 +390,20 @@ module kt_fin
         read_tag_q    <= issue_slot;
       end
       if (retire) head_q <= head_q + 1'b1;
-      free_q         <= free_q - FIN_FREE_W'(arrive_count) + FIN_FREE_W'(result_valid_q);
+      free_q <= free_q - FIN_FREE_W'(arrive_count) + FIN_FREE_W'(result_valid_q);
+      unreserved_q <= unreserved_q + FIN_FREE_W'(unreserved_arrivals)
+          - FIN_FREE_W'(result_valid_q && !result_reserved_q);
       result_valid_q <= retire;
+      result_reserved_q <= retire && slot_reserved_q[head_slot];
     end
   end
 
-  assign free_o         = free_q;
-  assign result_valid_o = result_valid_q;
-  assign result_o       = result_q;
-  assign result_block_o = block_q;
+  assign free_o            = free_q;
+  assign unreserved_o      = unreserved_q;
+  assign reserved_retire_o = result_valid_q && result_reserved_q;
+  assign result_valid_o    = result_valid_q;
+  assign result_o          = result_q;
+  assign result_block_o    = block_q;
 
 `ifndef SYNTHESIS
   logic [BLOCK_W-1:0] stats_arriving_k;
@@ -451,6 +469,16 @@ module kt_fin
     end
   end
 
+  // entries held by unreserved jobs, counted from the occupancy bits
+  logic [PTR_W-1:0] unreserved_held;
+
+  always_comb begin
+    unreserved_held = PTR_W'(result_valid_q && !result_reserved_q);
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      unreserved_held = unreserved_held + PTR_W'(occupied_q[slot] && !slot_reserved_q[slot]);
+    end
+  end
+
   logic [UNITS-1:0] holder_in_flight;
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_holder
     assign holder_in_flight[unit] = !unit_out_valid[unit] ||
@@ -476,6 +504,7 @@ module kt_fin
   // lost. Commit reservations keep that from happening.
   `KT_ASSERT(no_job_when_full, 32'(arrive_count) <= 32'(free_q))
   `KT_ASSERT(free_matches_held, (32'(free_q) + 32'(stored) + 32'(result_valid_q)) == DEPTH)
+  `KT_ASSERT(unreserved_matches_held, 32'(unreserved_q) == 32'(unreserved_held))
   `KT_ASSERT(pointers_ordered, (PTR_W'(issue_q - head_q) <= stored) && (stored <= PTR_W'(DEPTH)))
   `KT_ASSERT(seq_job_kind,
              job_valid_i |-> (job_i.meta.kind == JOB_PASS || job_i.meta.kind == JOB_RECIP))

@@ -41,7 +41,8 @@ module kt_regs
   // status, kt_fin room and results
   input logic       [    NUM_CH-1:0] no_signal_i,
   input logic       [FIN_FREE_W-1:0] fin_free_i,
-  input logic       [           1:0] fin_reserved_enq_i,
+  input logic       [FIN_FREE_W-1:0] fin_unreserved_i,
+  input logic                        fin_reserved_retire_i,
   input logic       [    NUM_CH-1:0] seq_release_i,
   input logic       [    NUM_CH-1:0] stats_release_i,
   input logic                        result_valid_i,
@@ -544,29 +545,30 @@ module kt_regs
 
   // commit validation and bookkeeping
   kt_regs_commit u_commit (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .access_i          (commit_write),
-    .mask_i            (commit_mask_q),
-    .globals_i         (commit_globals_q),
-    .ready_o           (commit_ready),
-    .accept_o          (commit_accept),
-    .shadow_cfg_i      (shadow_cfg_o),
-    .active_cfg_i      (active_q),
-    .global_shadow_i   (global_shadow_q),
-    .active_ftb_i      (global_active_q.ftb),
-    .marker_i          (marker_i),
-    .fin_free_i        (fin_free_i),
-    .fin_reserved_enq_i(fin_reserved_enq_i),
-    .seq_release_i     (seq_release_i),
-    .stats_release_i   (stats_release_i),
-    .pending_o         (pending),
-    .epoch_o           (epoch),
-    .error_o           (commit_error),
-    .reserved_o        (reserved),
-    .done_o            (commit_done),
-    .commit_valid_o    (commit_valid_o),
-    .commit_o          (commit_o)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .access_i             (commit_write),
+    .mask_i               (commit_mask_q),
+    .globals_i            (commit_globals_q),
+    .ready_o              (commit_ready),
+    .accept_o             (commit_accept),
+    .shadow_cfg_i         (shadow_cfg_o),
+    .active_cfg_i         (active_q),
+    .global_shadow_i      (global_shadow_q),
+    .active_ftb_i         (global_active_q.ftb),
+    .marker_i             (marker_i),
+    .fin_unreserved_i     (fin_unreserved_i),
+    .fin_reserved_retire_i(fin_reserved_retire_i),
+    .fin_retire_channel_i (result_i.header.channel),
+    .seq_release_i        (seq_release_i),
+    .stats_release_i      (stats_release_i),
+    .pending_o            (pending),
+    .epoch_o              (epoch),
+    .error_o              (commit_error),
+    .reserved_o           (reserved),
+    .done_o               (commit_done),
+    .commit_valid_o       (commit_valid_o),
+    .commit_o             (commit_o)
   );
 
   // A global commit changes a ring when its base, size or enable differs from the active copy,
@@ -712,6 +714,11 @@ module kt_regs
   // status and interrupt
   `KT_ASSERT(irq_level, ##1 irq_o == $past((status_q & irq_en_q) != '0))
   `KT_ASSERT(status_built, (status_q & ~STATUS_BITS) == '0)
+
+  // every reserved job held by kt_fin still has its reservation
+  `KT_ASSERT(reserved_jobs_covered,
+             32'(FIN_QUEUE_DEPTH) <= 32'(fin_free_i) + 32'(fin_unreserved_i) + 32'(reserved))
+  `KT_ASSERT(retire_with_result, fin_reserved_retire_i |-> result_valid_i)
 
   // switches and the shadow lock
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_ch

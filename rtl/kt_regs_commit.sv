@@ -27,8 +27,9 @@ module kt_regs_commit
 
   // progress of accepted commits
   input logic [    NUM_CH-1:0] marker_i,
-  input logic [FIN_FREE_W-1:0] fin_free_i,
-  input logic [           1:0] fin_reserved_enq_i,
+  input logic [FIN_FREE_W-1:0] fin_unreserved_i,
+  input logic                  fin_reserved_retire_i,
+  input logic [      CH_W-1:0] fin_retire_channel_i,
   input logic [    NUM_CH-1:0] seq_release_i,
   input logic [    NUM_CH-1:0] stats_release_i,
 
@@ -165,6 +166,7 @@ module kt_regs_commit
   logic [   NUM_CH-1:0] running;
   logic                 ftb_bad;
   logic                 room_bad;
+  logic [   NUM_CH-1:0] gate_out_q;
 
   always_comb begin
     request = '0;
@@ -179,11 +181,16 @@ module kt_regs_commit
 
   assign ftb_bad = globals_i && (global_shadow_i.ftb != active_ftb_i)
                 && ((running & ~mask_i) != '0);
-  // A reserved job can come back hundreds of cycles after its marker (a regression gate), so a
-  // channel's next commit may find its last reservation still out. The total is capped at
-  // RESERVE_LIMIT, the half of kt_fin's queue that the reservations may hold.
-  assign room_bad = (SUM_W'(fin_free_i) < SUM_W'(reserved_q) + request)
-                 || (SUM_W'(reserved_q) + request > SUM_W'(RESERVE_LIMIT));
+  // A reservation is held until its job's result leaves kt_fin, hundreds of cycles after the
+  // marker for a regression gate. Each queue entry is counted once, as an unreserved entry in
+  // use or as a reservation. The reservations are capped at RESERVE_LIMIT, because ordinary jobs
+  // at the budget may take the other half. A channel is not committed again until the gate
+  // reservation of its last commit is back, so stops on one channel cannot add jobs faster than
+  // the units finish them and push the ordinary jobs past their half.
+  assign room_bad = (SUM_W'(fin_unreserved_i) + SUM_W'(reserved_q) + request
+                     > SUM_W'(FIN_QUEUE_DEPTH))
+                 || (SUM_W'(reserved_q) + request > SUM_W'(RESERVE_LIMIT))
+                 || ((mask_i & gate_out_q) != '0);
 
   // first failing rule
   kt_commit_err_e verdict;
@@ -248,13 +255,25 @@ module kt_regs_commit
   logic [RESERVE_W-1:0] reserved_d;
 
   always_comb begin
-    released = SUM_W'(fin_reserved_enq_i);
+    released = SUM_W'(fin_reserved_retire_i);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       released += SUM_W'(seq_release_i[ch]) + SUM_W'(stats_release_i[ch]);
     end
     reserved_sum = SUM_W'(reserved_q) + (accept_o ? request : '0);
     // Clamp rather than wrap, so a stray release cannot lock out every later commit.
     reserved_d   = (reserved_sum > released) ? RESERVE_W'(reserved_sum - released) : '0;
+  end
+
+  // gate reservation of each channel's last commit
+  logic [NUM_CH-1:0] gate_back;
+  logic [NUM_CH-1:0] gate_out_d;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      gate_back[ch] = seq_release_i[ch]
+          || (fin_reserved_retire_i && fin_retire_channel_i == CH_W'(ch));
+      gate_out_d[ch] = (accept_o && mask_i[ch]) || (gate_out_q[ch] && !gate_back[ch]);
+    end
   end
 
   // state
@@ -280,6 +299,7 @@ module kt_regs_commit
       entry_mask_q     <= '0;
       entry_left_q     <= '0;
       reserved_q       <= '0;
+      gate_out_q       <= '0;
       epoch_q          <= '0;
       epoch_low_ones_q <= 1'b0;
       error_q          <= COMMIT_OK;
@@ -291,6 +311,7 @@ module kt_regs_commit
       entry_mask_q     <= entry_mask_d;
       entry_left_q     <= entry_left_d;
       reserved_q       <= reserved_d;
+      gate_out_q       <= gate_out_d;
       commit_valid_q   <= accept_o;
       epoch_low_ones_q <= &epoch_q[EPOCH_HALF_W-1:0];
       if (ready_o && !accept_o) begin
@@ -331,6 +352,10 @@ module kt_regs_commit
   // reservations
   `KT_ASSERT(reserve_underflow, reserved_sum >= released)
   `KT_ASSERT(reserve_limit, reserved_q <= RESERVE_W'(RESERVE_LIMIT))
+  `KT_ASSERT(queue_room_kept, 32'(reserved_q) + 32'(fin_unreserved_i) <= FIN_QUEUE_DEPTH)
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_assert_gate
+    `KT_ASSERT(gate_returned_once, gate_back[ch] |-> gate_out_q[ch])
+  end
 
   // epoch
   // verilog_format: off

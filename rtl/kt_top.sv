@@ -92,7 +92,8 @@ module kt_top
   logic [NUM_CH-1:0]                 no_signal;
 
   logic [FIN_FREE_W-1:0]             fin_free;
-  logic [1:0]                        fin_reserved_enq;
+  logic [FIN_FREE_W-1:0]             fin_unreserved;
+  logic                              fin_reserved_retire;
   logic                              result_valid;
   kt_result_t                        result;
 
@@ -138,42 +139,43 @@ module kt_top
 
   // registers and commit
   kt_regs u_regs (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .psel_i             (psel_i),
-    .penable_i          (penable_i),
-    .pwrite_i           (pwrite_i),
-    .paddr_i            (paddr_i),
-    .pwdata_i           (pwdata_i),
-    .pstrb_i            (pstrb_i),
-    .pprot_i            (pprot_i),
-    .pready_o           (pready_o),
-    .prdata_o           (prdata_o),
-    .pslverr_o          (pslverr_o),
-    .irq_o              (irq_o),
-    .coarse_i           (coarse),
-    .shadow_cfg_o       (shadow_cfg),
-    .active_cfg_o       (active_cfg),
-    .global_cfg_o       (global_cfg),
-    .commit_valid_o     (commit_valid),
-    .commit_o           (commit),
-    .switch_i           (switch_now),
-    .marker_i           (marker),
-    .no_signal_i        (no_signal),
-    .fin_free_i         (fin_free),
-    .fin_reserved_enq_i (fin_reserved_enq),
-    .seq_release_i      (seq_release),
-    .stats_release_i    (stats_release),
-    .result_valid_i     (result_valid),
-    .result_i           (result),
-    .cal_status_i       (cal_status),
-    .cal_done_i         (cal_done),
-    .cal_fail_i         (cal_fail),
-    .ring_regs_i        (ring_regs),
-    .ring_tail_o        (ring_tail),
-    .ring_wm_i          (ring_wm),
-    .ring_ovf_i         (ring_ovf),
-    .dma_err_i          (dma_err)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .psel_i                (psel_i),
+    .penable_i             (penable_i),
+    .pwrite_i              (pwrite_i),
+    .paddr_i               (paddr_i),
+    .pwdata_i              (pwdata_i),
+    .pstrb_i               (pstrb_i),
+    .pprot_i               (pprot_i),
+    .pready_o              (pready_o),
+    .prdata_o              (prdata_o),
+    .pslverr_o             (pslverr_o),
+    .irq_o                 (irq_o),
+    .coarse_i              (coarse),
+    .shadow_cfg_o          (shadow_cfg),
+    .active_cfg_o          (active_cfg),
+    .global_cfg_o          (global_cfg),
+    .commit_valid_o        (commit_valid),
+    .commit_o              (commit),
+    .switch_i              (switch_now),
+    .marker_i              (marker),
+    .no_signal_i           (no_signal),
+    .fin_free_i            (fin_free),
+    .fin_unreserved_i      (fin_unreserved),
+    .fin_reserved_retire_i (fin_reserved_retire),
+    .seq_release_i         (seq_release),
+    .stats_release_i       (stats_release),
+    .result_valid_i        (result_valid),
+    .result_i              (result),
+    .cal_status_i          (cal_status),
+    .cal_done_i            (cal_done),
+    .cal_fail_i            (cal_fail),
+    .ring_regs_i           (ring_regs),
+    .ring_tail_o           (ring_tail),
+    .ring_wm_i             (ring_wm),
+    .ring_ovf_i            (ring_ovf),
+    .dma_err_i             (dma_err)
   );
 
   // schedule and arming
@@ -316,7 +318,8 @@ module kt_top
     .stats_job_valid_i (stats_job_valid),
     .stats_job_i       (stats_job),
     .free_o            (fin_free),
-    .reserved_enq_o    (fin_reserved_enq),
+    .unreserved_o      (fin_unreserved),
+    .reserved_retire_o (fin_reserved_retire),
     .result_valid_o    (result_valid),
     .result_o          (result),
     .result_block_o    (result_block)

@@ -12,8 +12,9 @@ module commit_atomic
   input kt_global_cfg_t                 global_shadow_i,
   input logic           [FTB_W-1:0]     active_ftb_i,
   input logic           [NUM_CH-1:0]    marker_i,
-  input logic           [FIN_FREE_W-1:0] fin_free_i,
-  input logic           [1:0]           fin_reserved_enq_i,
+  input logic           [FIN_FREE_W-1:0] fin_unreserved_i,
+  input logic                           fin_reserved_retire_i,
+  input logic           [CH_W-1:0]      fin_retire_channel_i,
   input logic           [NUM_CH-1:0]    seq_release_i,
   input logic           [NUM_CH-1:0]    stats_release_i
 );
@@ -45,8 +46,9 @@ module commit_atomic
     .global_shadow_i   (global_shadow_i),
     .active_ftb_i      (active_ftb_i),
     .marker_i          (marker_i),
-    .fin_free_i        (fin_free_i),
-    .fin_reserved_enq_i(fin_reserved_enq_i),
+    .fin_unreserved_i     (fin_unreserved_i),
+    .fin_reserved_retire_i(fin_reserved_retire_i),
+    .fin_retire_channel_i (fin_retire_channel_i),
     .seq_release_i     (seq_release_i),
     .stats_release_i   (stats_release_i),
     .pending_o         (pending),

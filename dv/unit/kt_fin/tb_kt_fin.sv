@@ -16,7 +16,8 @@ module tb_kt_fin;
     PACE_RANDOM,
     PACE_SINGLE,
     PACE_BUDGET,
-    PACE_TRIPLE
+    PACE_TRIPLE,
+    PACE_STORM
   } pace_e;
 
   logic                  clk;
@@ -24,7 +25,8 @@ module tb_kt_fin;
   logic                  job_valid     [SOURCES];
   kt_fin_job_t           job           [SOURCES];
   logic [FIN_FREE_W-1:0] free;
-  logic [           1:0] reserved_enq;
+  logic [FIN_FREE_W-1:0] unreserved;
+  logic                  reserved_retire;
   logic                  result_valid;
   kt_result_t            result;
   logic [   BLOCK_W-1:0] result_block;
@@ -39,7 +41,8 @@ module tb_kt_fin;
     .stats_job_valid_i(job_valid[SOURCE_STATS]),
     .stats_job_i      (job[SOURCE_STATS]),
     .free_o           (free),
-    .reserved_enq_o   (reserved_enq),
+    .unreserved_o     (unreserved),
+    .reserved_retire_o(reserved_retire),
     .result_valid_o   (result_valid),
     .result_o         (result),
     .result_block_o   (result_block)
@@ -58,6 +61,8 @@ module tb_kt_fin;
   int unsigned random_percent;
   longint      cycle;
   int          predicted_free;
+  int          predicted_unreserved;
+  bit          reserved_order [$];
   int          max_held;
   bit          track_held;
   bit          track_latency;
@@ -73,36 +78,51 @@ module tb_kt_fin;
   task automatic clock_step();
     int room;
     int sent;
-    int reserved;
+    int unreserved_sent;
+    bit retired_reserved;
     bit send;
     bit triple;
 
     if (!rst_n) begin
       foreach (job_valid[source]) job_valid[source] <= 1'b0;
-      predicted_free = DEPTH;
+      predicted_free       = DEPTH;
+      predicted_unreserved = 0;
+      reserved_order.delete();
       scoreboard.flush();
-      scoreboard.check(!result_valid && free == FIN_FREE_W'(DEPTH), "outputs idle in reset");
+      scoreboard.check(!result_valid && !reserved_retire && free == FIN_FREE_W'(DEPTH)
+                       && unreserved == '0, "outputs idle in reset");
     end else begin
       // the cycle that ends here
       scoreboard.check(free == FIN_FREE_W'(predicted_free),
                        $sformatf("free_o %0d, expected %0d", free, predicted_free));
-      reserved = 0;
-      sent     = 0;
+      scoreboard.check(unreserved == FIN_FREE_W'(predicted_unreserved),
+                       $sformatf("unreserved_o %0d, expected %0d", unreserved,
+                                 predicted_unreserved));
+      sent            = 0;
+      unreserved_sent = 0;
       foreach (job_valid[source]) begin
         if (job_valid[source]) begin
           sent++;
-          if (job[source].meta.reserved) reserved++;
+          reserved_order.push_back(job[source].meta.reserved);
+          if (!job[source].meta.reserved) unreserved_sent++;
         end
       end
       if (sent == SOURCES) three_at_once++;
-      scoreboard.check(reserved_enq == 2'(reserved), "reserved_enq_o");
+      retired_reserved = 1'b0;
       if (result_valid) begin
         scoreboard.compare(result, result_block, cycle, track_latency);
         last_result_cycle = cycle;
+        if (reserved_order.size() != 0) retired_reserved = reserved_order.pop_front();
       end
+      scoreboard.check(reserved_retire == retired_reserved,
+                       $sformatf("reserved_retire_o %b, expected %b", reserved_retire,
+                                 retired_reserved));
+      if (pace == PACE_STORM) storm_step();
       if (track_held && DEPTH - predicted_free > max_held) max_held = DEPTH - predicted_free;
       if (predicted_free == 0) full_cycles++;
-      predicted_free = predicted_free - sent + int'(result_valid);
+      predicted_free       = predicted_free - sent + int'(result_valid);
+      predicted_unreserved = predicted_unreserved + unreserved_sent
+                           - int'(result_valid && !retired_reserved);
 
       if (result_valid || scoreboard.expected.size() == 0) stall_cycles = 0;
       else stall_cycles++;
@@ -125,6 +145,13 @@ module tb_kt_fin;
           PACE_RANDOM: send = send && ($urandom_range(99, 0) < random_percent);
           PACE_BUDGET: send = send && (budget_left[source] > 0);
           PACE_TRIPLE: send = send && triple;
+          PACE_STORM: begin
+            // Upstream units never wait, so a job due at a full queue is lost.
+            if (pending[source].size() != 0 && room == 0) begin
+              scoreboard.check(1'b0, $sformatf("job of source %0d due at a full queue", source));
+              void'(pending[source].pop_front());
+            end
+          end
           default: begin
             send = send && (scoreboard.expected.size() == 0) && (sent == 0) && (room == DEPTH);
           end
@@ -145,6 +172,117 @@ module tb_kt_fin;
     end
     cycle++;
   endtask
+
+  // Stop and start storm on one regression channel (design review R3-1)
+  // The testbench stands in for the commit room rule of the register bank and
+  // for the channel's commits. The other three channels close a regression
+  // gate and a statistics block every 960 cycles, the budget's rate.
+  localparam int STORM_WINDOWS = 40;
+  localparam int OTHER_CHANNELS = 3;
+  localparam int RESERVE_LIMIT = 8;
+  localparam int RETRY_CYCLES = 8;
+
+  bit          storm_active;
+  bit          storm_stop_next;
+  longint      storm_start_cycle;
+  longint      storm_ready_cycle;
+  longint      storm_release_due [$];
+  longint      storm_gate_due    [$];
+  longint      storm_stats_due   [$];
+  longint      storm_gate_release_due [$];
+  bit          storm_gate_out;
+  int          reservations;
+  int          max_reservations;
+  int unsigned storm_stops;
+  int unsigned storm_starts;
+  int unsigned storm_refusals;
+
+  function automatic int take_due(ref longint due[$]);
+    int count;
+    count = 0;
+    for (int index = due.size() - 1; index >= 0; index--) begin
+      if (due[index] <= cycle) begin
+        due.delete(index);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void storm_step();
+    int held_reserved;
+    int arrivals;
+    int unsigned gate_latency;
+    kt_fin_job_t gate_job;
+    kt_fin_job_t block_job;
+    longint marker;
+
+    // reservations as the register bank holds them in this cycle, then those returned in it
+    held_reserved = DEPTH - int'(free) - int'(unreserved);
+    scoreboard.check(reservations + int'(unreserved) <= DEPTH,
+                     $sformatf("%0d reservations with %0d unreserved entries in use", reservations,
+                               unreserved));
+    scoreboard.check(held_reserved <= reservations,
+                     $sformatf("%0d reserved jobs held with %0d reservations", held_reserved,
+                               reservations));
+    if (reserved_retire) storm_gate_out = 1'b0;
+    if (take_due(storm_gate_release_due) != 0) storm_gate_out = 1'b0;
+    reservations = reservations - int'(reserved_retire) - take_due(storm_release_due);
+    scoreboard.check(reservations >= 0, "reservations returned that were never made");
+
+    // jobs due from the other channels and the storm channel
+    if (storm_active && (cycle - storm_start_cycle) % BUDGET_WINDOW == 0) begin
+      for (int ch = 0; ch < OTHER_CHANNELS; ch++) begin
+        gate_job = generator.regression_largest();
+        gate_job.meta.reserved = 1'b0;
+        pending[SOURCE_LSQ].push_back(gate_job);
+        block_job = generator.stats_largest_alternating();
+        block_job.meta.reserved = 1'b0;
+        pending[SOURCE_STATS].push_back(block_job);
+      end
+    end
+    arrivals = take_due(storm_gate_due);
+    for (int i = 0; i < arrivals; i++) begin
+      gate_job = generator.regression_largest();
+      gate_job.meta.reserved = 1'b1;
+      pending[SOURCE_LSQ].push_back(gate_job);
+    end
+    arrivals = take_due(storm_stats_due);
+    for (int i = 0; i < arrivals; i++) begin
+      block_job = generator.stats_no_data();
+      block_job.meta.reserved = 1'b0;
+      pending[SOURCE_STATS].push_back(block_job);
+    end
+
+    // the next commit of the storm channel, with the room rule of the register bank, which
+    // also waits for the gate reservation of the channel's last commit
+    if (storm_active && cycle >= storm_ready_cycle) begin
+      if (int'(unreserved) + reservations + 2 <= DEPTH && reservations + 2 <= RESERVE_LIMIT
+          && !storm_gate_out) begin
+        storm_gate_out = 1'b1;
+        reservations += 2;
+        marker = cycle + longint'($urandom_range(12, 4));
+        storm_release_due.push_back(marker + 1);
+        if (storm_stop_next) begin
+          // a partial regression gate, its job from kt_lsq 9 to 319 cycles after the marker
+          gate_latency = ($urandom_range(1, 0) == 1) ? $urandom_range(20, 9) : $urandom_range(319, 9);
+          storm_gate_due.push_back(marker + longint'(gate_latency));
+          storm_stats_due.push_back(marker + longint'($urandom_range(400, 20)));
+          storm_stops++;
+        end else begin
+          storm_release_due.push_back(marker + 3);
+          storm_gate_release_due.push_back(marker + 3);
+          storm_starts++;
+        end
+        storm_stop_next   = !storm_stop_next;
+        storm_ready_cycle = marker + 2 + longint'(RETRY_CYCLES);
+      end else begin
+        storm_refusals++;
+        storm_ready_cycle = cycle + longint'(RETRY_CYCLES);
+      end
+    end
+    if (reservations > max_reservations) max_reservations = reservations;
+  endfunction
 
   initial begin
     forever begin
@@ -192,6 +330,7 @@ module tb_kt_fin;
     jobs_sent     = 0;
     three_at_once = 0;
     full_cycles   = 0;
+    storm_active  = 1'b0;
     foreach (job_valid[source]) begin
       job_valid[source]   = 1'b0;
       job[source]         = '0;
@@ -315,6 +454,39 @@ module tb_kt_fin;
       scoreboard.check(last_result_cycle - first_cycle
                        <= longint'(windows) * BUDGET_WINDOW + BUDGET_WINDOW,
                        "full load keeps up with 8 jobs per 960 cycles");
+    end
+
+    // stop and start storm: no job may find the queue full
+    begin
+      int unsigned full_before;
+      repeat (int'(BUDGET_WINDOW - (cycle % BUDGET_WINDOW))) @(posedge clk);
+      full_before       = full_cycles;
+      reservations      = 0;
+      max_reservations  = 0;
+      storm_stops       = 0;
+      storm_starts      = 0;
+      storm_refusals    = 0;
+      storm_stop_next   = 1'b1;
+      storm_gate_out    = 1'b0;
+      storm_start_cycle = cycle + 1;
+      storm_ready_cycle = cycle + 1;
+      max_held          = 0;
+      track_held        = 1'b1;
+      storm_active      = 1'b1;
+      pace              = PACE_STORM;
+      repeat (STORM_WINDOWS * int'(BUDGET_WINDOW)) @(posedge clk);
+      storm_active = 1'b0;
+      while (storm_gate_due.size() != 0 || storm_stats_due.size() != 0) @(posedge clk);
+      drain();
+      repeat (20) @(posedge clk);
+      track_held = 1'b0;
+      $display("storm: %0d stops and %0d starts accepted, %0d refused for room, worst occupancy %0d, most reservations %0d, %0d cycles full",
+               storm_stops, storm_starts, storm_refusals, max_held, max_reservations,
+               full_cycles - full_before);
+      scoreboard.check(reservations == 0, $sformatf("%0d reservations left after the storm",
+                                                    reservations));
+      scoreboard.check(storm_stops >= STORM_WINDOWS && storm_refusals != 0,
+                       "storm stops at least once per window and meets the room rule");
     end
 
     // reset in mid-traffic, then jobs in the first cycle after it

@@ -309,7 +309,10 @@ package kt_regs_bench_pkg;
       env.fin_change_per_mille = 0;
       env.pulse_per_mille = 0;
       env.live_change_per_mille = 0;
-      env.fin_free = 5'd16;
+      env.fin_unreserved = 5'd0;
+      env.job_percent = 0;
+      env.hold_retire = 1'b0;
+      env.let_retire(-1, cycle + 1);
       env.switch_delay_max = 6;
       env.marker_delay_max = 10;
       for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b0;
@@ -757,13 +760,13 @@ package kt_regs_bench_pkg;
 
       // ROOM
       env.hold_marker[0] = 1'b1;
-      env.fin_free = 5'd3;
+      env.fin_unreserved = 5'd13;
       expect_commit(4'b0011, 1'b0, CODE_ROOM, "four entries wanted, three free");
       expect_commit(4'b0001, 1'b0, CODE_OK, "two entries wanted, three free");
       wait_cycles(20);
       expect_read(ADDR_FIN_ROOM, 32'h0000_0203, 1'b0, "FIN_ROOM with two reserved");
       expect_commit(4'b0010, 1'b0, CODE_ROOM, "two entries wanted, one left");
-      env.fin_free = 5'd4;
+      env.fin_unreserved = 5'd12;
       env.hold_marker[1] = 1'b1;
       expect_commit(4'b0010, 1'b0, CODE_OK, "two entries wanted, two left");
       wait_cycles(20);
@@ -782,18 +785,71 @@ package kt_regs_bench_pkg;
       set_channel(3, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
       expect_commit(4'b1100, 1'b0, CODE_SPAN, "span before pairing");
       set_global(ADDR_FTB, 32'd96_000_002);
-      env.fin_free = 5'd0;
       expect_commit(4'b1000, 1'b1, CODE_PAIRING, "pairing before FTB");
       set_valid(3, 1'b0);
       set_valid(2, 1'b0);
       expect_commit(4'b1100, 1'b1, CODE_FTB, "FTB before room");
       expect_commit(4'b1100, 1'b0, CODE_ROOM, "room");
       set_global(ADDR_FTB, 32'd96_000_001);
-      env.fin_free = 5'd16;
+      env.fin_unreserved = 5'd0;
       env.let_marker(0, cycle + 3);
       env.let_marker(1, cycle + 3);
       wait_no_pending("priority");
       expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every release");
+    endtask
+
+    // Reservations come back when the reserved job's result leaves kt_fin, each queue entry is
+    // counted once, and a channel waits for the gate reservation of its last commit.
+    task test_room_at_retirement();
+      quiet_env();
+      env.job_percent = 100;
+      env.hold_retire = 1'b1;
+      for (int ch = 0; ch < NUM_CH; ch++) set_valid(ch, 1'b0);
+      expect_commit(4'b1111, 1'b0, CODE_OK, "four channels stopped");
+      wait_no_pending("four channels stopped");
+      wait_cycles(20);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_040C, 1'b0, "four reserved jobs held, reservations kept");
+      expect_commit(4'b0001, 1'b0, CODE_ROOM, "channel 0 while its reserved job is held");
+      env.let_retire(0, cycle + 1);
+      wait_cycles(10);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_030D, 1'b0, "one reserved job retired");
+      env.let_retire(1, cycle + 1);
+      wait_cycles(10);
+
+      // Entries of reserved jobs count once: 10 + 2 + 4 fits although only 4 entries are free.
+      env.fin_unreserved = 5'd10;
+      wait_cycles(2);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0204, 1'b0, "ten unreserved and two reserved jobs");
+      expect_commit(4'b0011, 1'b0, CODE_OK, "two channels beside two held reserved jobs");
+      wait_no_pending("two channels");
+      wait_cycles(20);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0402, 1'b0, "four reserved jobs held again");
+      expect_commit(4'b0100, 1'b0, CODE_ROOM, "channel 2 while its reserved job is held");
+      env.fin_unreserved = 5'd8;
+      env.let_retire(-1, cycle + 1);
+      wait_cycles(20);
+
+      // four channels at full load
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0008, 1'b0, "eight unreserved jobs in flight");
+      expect_commit(4'b1111, 1'b0, CODE_OK, "four channels with eight unreserved jobs in flight");
+      wait_no_pending("four channels at full load");
+      env.let_retire(-1, cycle + 30);
+      wait_cycles(60);
+      env.fin_unreserved = 5'd9;
+      wait_cycles(2);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0007, 1'b0, "nine unreserved jobs in flight");
+      expect_commit(4'b1111, 1'b0, CODE_ROOM, "four channels with nine unreserved jobs in flight");
+      expect_commit(4'b0111, 1'b0, CODE_OK, "three channels with nine unreserved jobs in flight");
+      wait_no_pending("three channels");
+      env.let_retire(-1, cycle + 1);
+      env.hold_retire = 1'b0;
+      env.fin_unreserved = 5'd0;
+      wait_cycles(20);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every retirement");
+      env.job_percent = 0;
+      set_valid(0, 1'b1);
+      expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 running again");
+      wait_no_pending("channel 0 running again");
     endtask
 
     task test_lock_and_disjoint();
@@ -1248,6 +1304,7 @@ package kt_regs_bench_pkg;
       env.no_signal_per_mille = 4;
       env.result_per_mille = 8;
       env.fin_change_per_mille = 20;
+      env.job_percent = 50;
       env.pulse_per_mille = 5;
       env.live_change_per_mille = 10;
       for (int ch = 0; ch < NUM_CH; ch++) env.hold_marker[ch] = 1'b0;
@@ -1286,6 +1343,7 @@ package kt_regs_bench_pkg;
       test_time();
       test_commit_after_write();
       test_refusals();
+      test_room_at_retirement();
       test_lock_and_disjoint();
       test_status();
       test_irq();

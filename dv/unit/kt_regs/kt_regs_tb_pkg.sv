@@ -92,6 +92,7 @@ package kt_regs_tb_pkg;
   localparam longint BLOCK_HIGH = 65_536;
   localparam longint SLOT = 96;
   localparam int RESERVE_PER_CHANNEL = 2;
+  localparam int FIN_DEPTH = 16;
 
   localparam bit [3:0] CODE_OK = 4'd0;
   localparam bit [3:0] CODE_EMPTY = 4'd1;
@@ -158,7 +159,8 @@ package kt_regs_tb_pkg;
     bit [3:0]   marker;
     bit [3:0]   no_signal;
     bit [4:0]   fin_free;
-    bit [1:0]   fin_enq;
+    bit [4:0]   fin_unreserved;
+    bit         fin_retire;
     bit [3:0]   seq_release;
     bit [3:0]   stats_release;
     bit         result_valid;
@@ -366,6 +368,7 @@ package kt_regs_tb_pkg;
     bit [31:0] epoch;
     bit [3:0] commit_err;
     int reserved;
+    bit [3:0] gate_out;
     bit [31:0] window[CHANNELS][WINDOW_WORDS];
     bit [31:0] buffer[CHANNELS][WINDOW_WORDS];
     bit [31:0] stats_window[CHANNELS][WINDOW_WORDS];
@@ -408,6 +411,7 @@ package kt_regs_tb_pkg;
       epoch = '0;
       commit_err = CODE_OK;
       reserved = 0;
+      gate_out = '0;
       waited = 0;
       commit_valid = 1'b0;
       commit_mask = '0;
@@ -526,7 +530,7 @@ package kt_regs_tb_pkg;
     endfunction
 
     // the commit rules in their order
-    function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [4:0] fin_free);
+    function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [4:0] fin_unreserved);
       longint unsigned sample;
       longint unsigned gate;
       settings_t settings;
@@ -584,9 +588,11 @@ package kt_regs_tb_pkg;
           if (active[ch].enable && !mask[ch]) return CODE_FTB;
         end
       end
-      if (int'(fin_free) - reserved < RESERVE_PER_CHANNEL * count_ones(mask)) return CODE_ROOM;
+      if (int'(fin_unreserved) + reserved + RESERVE_PER_CHANNEL * count_ones(mask) > FIN_DEPTH)
+        return CODE_ROOM;
       if (reserved + RESERVE_PER_CHANNEL * count_ones(mask) > RESERVE_PER_CHANNEL * CHANNELS)
         return CODE_ROOM;
+      if ((mask & gate_out) != 0) return CODE_ROOM;
       return CODE_OK;
     endfunction
 
@@ -659,7 +665,7 @@ package kt_regs_tb_pkg;
       if (complete) begin
         kind = decode(address, in, value);
         if (commit_access) begin
-          verdict = evaluate(in.pwdata[3:0], in.pwdata[COMMIT_GLOBAL_BIT], in.fin_free);
+          verdict = evaluate(in.pwdata[3:0], in.pwdata[COMMIT_GLOBAL_BIT], in.fin_unreserved);
           verdicts[verdict]++;
           accept = verdict == CODE_OK;
           out.pslverr = !accept;
@@ -767,14 +773,21 @@ package kt_regs_tb_pkg;
         end
       end
 
-      // reservations
+      // reservations, the gate reservation of a retiring job by its result's channel
       next_reserved = reserved + (accept ? RESERVE_PER_CHANNEL * count_ones(in.pwdata[3:0]) : 0)
-                    - int'(in.fin_enq) - count_ones(in.seq_release) - count_ones(in.stats_release);
+                    - int'(in.fin_retire) - count_ones(in.seq_release) - count_ones(in.stats_release);
       if (next_reserved < 0) begin
         trouble.push_back("reservations released that were never made");
         next_reserved = 0;
       end
       reserved = next_reserved;
+      for (int gate_ch = 0; gate_ch < CHANNELS; gate_ch++) begin
+        if (in.seq_release[gate_ch] || (in.fin_retire && int'(in.result[5:4]) == gate_ch)) begin
+          if (!gate_out[gate_ch]) trouble.push_back("gate reservation returned twice");
+          gate_out[gate_ch] = 1'b0;
+        end
+        if (accept && in.pwdata[gate_ch]) gate_out[gate_ch] = 1'b1;
+      end
 
       // results and status
       // a gate result goes to the result window, a statistics result to the statistics window
@@ -840,7 +853,11 @@ package kt_regs_tb_pkg;
     bit [1:0][31:0] ring_head;
     bit [1:0][31:0] ring_lost;
     bit [1:0][31:0] ring_old_head;
-    bit [4:0] fin_free = 5'd16;
+    bit [4:0] fin_unreserved = 5'd0;
+    int job_percent = 50;
+    bit hold_retire;
+    longint held_retire[$];
+    int held_channel[$];
     bit [47:0] coarse;
 
     function new();
@@ -852,6 +869,15 @@ package kt_regs_tb_pkg;
         switch_at[ch] = -1;
         marker_at[ch] = -1;
         release_at[ch] = -1;
+      end
+      held_retire.delete();
+      held_channel.delete();
+    endfunction
+
+    // let the held reserved job of a channel retire, or every one with ch < 0
+    function void let_retire(int ch, longint cycle);
+      foreach (held_channel[index]) begin
+        if ((ch < 0 || held_channel[index] == ch) && held_retire[index] < 0) held_retire[index] = cycle;
       end
     endfunction
 
@@ -895,11 +921,12 @@ package kt_regs_tb_pkg;
     endfunction
 
     function void drive(longint cycle, inout cycle_in_t in);
+      int retiring;
       coarse++;
       in.coarse = coarse;
-      in.fin_free = fin_free;
       if (!in.rst_n) begin
         clear();
+        in.fin_free = 5'd16;
         return;
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -910,9 +937,11 @@ package kt_regs_tb_pkg;
           switch_at[ch] = -1;
           marker_at[ch] = -1;
         end
+        // the gate reservation comes back at once, or rides on a job that kt_fin holds
         if (release_at[ch] == cycle) begin
-          if (in.fin_enq < 3 && $urandom_range(1, 0) == 1) begin
-            in.fin_enq++;
+          if ($urandom_range(99, 0) < job_percent) begin
+            held_retire.push_back(hold_retire ? -1 : cycle + 1 + pick(0, 60));
+            held_channel.push_back(ch);
           end else begin
             in.seq_release[ch] = 1'b1;
           end
@@ -920,7 +949,17 @@ package kt_regs_tb_pkg;
         end
         if ($urandom_range(999, 0) < no_signal_per_mille) in.no_signal[ch] = 1'b1;
       end
-      if ($urandom_range(999, 0) < result_per_mille) begin
+      retiring = -1;
+      foreach (held_retire[index]) begin
+        if (retiring < 0 && held_retire[index] >= 0 && held_retire[index] <= cycle) retiring = index;
+      end
+      if (retiring >= 0) begin
+        in.fin_retire = 1'b1;
+        in.result_valid = 1'b1;
+        random_result(2'(held_channel[retiring]), in.result);
+        held_retire.delete(retiring);
+        held_channel.delete(retiring);
+      end else if ($urandom_range(999, 0) < result_per_mille) begin
         in.result_valid = 1'b1;
         random_result(2'($urandom_range(3, 0)), in.result);
       end
@@ -949,9 +988,12 @@ package kt_regs_tb_pkg;
       if ($urandom_range(999, 0) < pulse_per_mille) begin
         {in.cal_done, in.cal_fail, in.ring_wm, in.ring_ovf, in.dma_err} = 7'(1 << $urandom_range(6, 0));
       end
+      // Unreserved jobs stay within the half of the queue that the budget gives them.
       if ($urandom_range(999, 0) < fin_change_per_mille) begin
-        fin_free = ($urandom_range(3, 0) == 0) ? 5'($urandom_range(16, 0)) : 5'($urandom_range(16, 8));
+        fin_unreserved = 5'($urandom_range(8, 0));
       end
+      in.fin_unreserved = fin_unreserved;
+      in.fin_free = 5'(16 - int'(fin_unreserved) - held_channel.size());
     endfunction
   endclass
 
