@@ -32,13 +32,10 @@ module kt_fin_sqrt #(
   logic [RADICAND_W-1:0] radicand_q;
   logic [    ROOT_W-1:0] root_q;
   logic [     REM_W-1:0] rem_q;
-  // three times the root plus one, so that 24s + 9 is 8 * (3s + 1) + 1
-  logic [     REM_W-1:0] thrice_q;
 
   logic [     REM_W-1:0] brought;
-  logic [     REM_W-1:0] trial      [4];
+  logic [     REM_W-1:0] trial      [3];
   logic [       REM_W:0] difference [4];
-  logic [     REM_W-1:0] thrice_next[4];
   logic [           1:0] digit;
 
   // one step: s' = 4s + d and r' = 16r + b - d * (8s + d)
@@ -46,13 +43,17 @@ module kt_fin_sqrt #(
   assign trial[0] = '0;
   assign trial[1] = REM_W'({root_q, 3'b001});
   assign trial[2] = REM_W'({root_q, 4'b0100});
-  assign trial[3] = {thrice_q[REM_W-4:0], 3'b001};
 
+  // We form the digit 3 trial 24s + 9 as (8s + 1) + (16s + 8) inside one three-operand
+  // subtraction instead of keeping 3s + 1 in a register. That register needed a 60-bit
+  // increment every step, which synthesis built as a ripple chain that missed the clock.
   always_comb begin
     digit = '0;
+    for (int candidate = 0; candidate < 3; candidate++) begin
+      difference[candidate] = {1'b0, brought} - {1'b0, trial[candidate]};
+    end
+    difference[3] = {1'b0, brought} - {1'b0, trial[1]} - (REM_W + 1)'({root_q, 4'b1000});
     for (int candidate = 0; candidate < 4; candidate++) begin
-      difference[candidate]  = {1'b0, brought} - {1'b0, trial[candidate]};
-      thrice_next[candidate] = {thrice_q[REM_W-3:0], 2'b00} + REM_W'(3 * candidate) - REM_W'(3);
       if (!difference[candidate][REM_W]) digit = 2'(candidate);
     end
   end
@@ -79,12 +80,10 @@ module kt_fin_sqrt #(
       radicand_q <= radicand_i;
       root_q     <= '0;
       rem_q      <= '0;
-      thrice_q   <= REM_W'(1);
     end else if (busy_q) begin
       radicand_q <= radicand_q << 4;
       root_q     <= {root_q[ROOT_W-3:0], digit};
       rem_q      <= difference[digit][REM_W-1:0];
-      thrice_q   <= thrice_next[digit];
     end
   end
 
@@ -95,6 +94,5 @@ module kt_fin_sqrt #(
   `KT_ASSERT(start_when_idle, start_i |-> !busy_q)
   // The remainder stays at most 2s, so its top bits never carry anything.
   `KT_ASSERT(remainder_bounded, busy_q |-> rem_q <= REM_W'({root_q, 1'b0}))
-  `KT_ASSERT(thrice_tracks_root, busy_q |-> thrice_q == REM_W'(3) * REM_W'(root_q) + REM_W'(1))
 
 endmodule
