@@ -571,8 +571,8 @@ refusal. COMMIT bits 31:5 are ignored. The checks on the written settings
 (EMPTY, MODE, RANGE, SPAN, STREAM) use the shadows as they are when the write
 completes, which cannot change during its wait states. OVERLAP, PAIRING, FTB
 and ROOM use PENDING, the active settings and the reservations as they stand
-at the start of the completing cycle, and kt_fin's free entries in that
-cycle. The rules are checked in this order, and the first one that fails
+at the start of the completing cycle, and kt_fin's count of entries held by
+unreserved jobs in that cycle. The rules are checked in this order, and the first one that fails
 gives the code:
 
 ====  ========  ==============================================================================
@@ -594,9 +594,10 @@ Code  Name      Refused when
                 with arm source own (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
-9     ROOM      kt_fin's free entries are fewer than the reserved entries plus
-                2 * (channels named), or the reserved entries plus 2 * (channels named)
-                exceed 8
+9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
+                reservations plus 2 * (channels named) exceed 16, the reservations plus
+                2 * (channels named) exceed 8, or a named channel still holds the gate
+                reservation of its previous commit
 ====  ========  ==============================================================================
 
 A channel is *paired* with its partner when its mode is ratio or time
@@ -666,31 +667,48 @@ kt_fin reservations. A gate that a commit closes and a statistics block that
 a commit closes each produce a job for kt_fin, and nothing upstream of kt_fin
 can wait. So an accepted commit reserves two queue entries per named channel,
 and ROOM refuses a commit that would leave too little of the queue for the
-jobs already promised (see the refusal table). A reservation is returned when a job marked reserved enters the queue,
-or when the unit that would have produced it knows it will not. The two
-reservations of a channel come back at different times, counted from the
-cycle of its marker (the switch stamp reaches kt_seq in the same cycle):
+jobs already promised (see the refusal table). A reservation is held until
+the reserved job's result leaves kt_fin, or until the unit that would have
+produced the job knows it will not. The two reservations of a channel come
+back at different times, counted from the cycle of its marker (the switch
+stamp reaches kt_seq in the same cycle):
 
-=========================  ==========================================  ============
+=========================  ==========================================  ==============
 Reservation                Returned by                                 Cycle
-=========================  ==========================================  ============
+=========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
 gate, no gate closed       ``seq_release[c]``                          m + 3
-gate, kt_seq job           the reserved job entering kt_fin            m + 5 to 12
-gate, regression job       the reserved job from kt_lsq                m + 9 to 319
-=========================  ==========================================  ============
+gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
+=========================  ==========================================  ==============
 
-A ratio job waits for B's stamp on top of its row. The regression row is the
-sample's 4 cycles plus the 5 to 315 cycles of Regression sums, and a time
-interval job takes one cycle more. kt_stats sends the job of the block that a commit closes unreserved
-(see Block statistics), so only the gate reservation rides on a job. A
-channel's commit therefore completes, and software can commit the channel
-again, while its gate reservation is still out. ROOM counts that reservation
-until it comes back and keeps the reservations within 8 of kt_fin's 16
-entries, and ordinary gate and block jobs at the budget below never hold more
-than the other 8. Note that a reserved job keeps its entry after its
-reservation has come back, until its result leaves, and this rule does not
-count that entry (see the known issues of the README).
+A job enters kt_fin at m + 5 to 12 from kt_seq and at m + 9 to 319 from
+kt_lsq (the sample's 4 cycles plus the 5 to 315 cycles of Regression sums,
+one cycle more for time interval), and its result leaves after the job time
+of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
+also waits for B's stamp. kt_stats sends the job of the block that a commit
+closes unreserved (see Block statistics), so only the gate reservation rides
+on a job. kt_fin marks each queue entry whose job came reserved, and in the
+cycle that such a job's result leaves it reports the return together with the
+result, whose header names the channel.
+
+ROOM counts every queue entry once. An entry that holds an unreserved job
+counts as in use, and an entry that holds or awaits a reserved job counts as
+a reservation. The reservations stay within 8 of the 16 entries, because
+ordinary gate and block jobs at the budget (Arithmetic budget) hold at most
+the other 8. For example, with 8 ordinary jobs in flight and no reservation
+out, a commit that names all four channels is accepted (8 + 0 + 8 = 16). With
+10 ordinary jobs in flight and two reserved jobs queued, a commit naming two
+channels is accepted as well (10 + 2 + 4 = 16), although only 4 entries are
+free.
+
+A channel's commit completes, and software can write the next one, while its
+gate reservation is still out. ROOM refuses a commit that names such a
+channel until the reservation comes back. We do this because a stop and start
+storm on one channel would otherwise add a partial gate job every few dozen
+cycles, each running up to 324 cycles, so the units fall behind and the
+ordinary jobs of the other channels grow past their 8 entries. Software
+retries a commit refused with ROOM.
 
 Edge change. A commit that changes the captured edge cannot reuse the
 boundary stamp, because it was taken on the new edge. The old gate closes on
@@ -1199,6 +1217,15 @@ leaves the other 8 entries for reservations. The kt_fin unit testbench runs
 window, and measures a worst occupancy of 8 with every window finished
 before the next one starts. A job arriving at a full queue would be an
 upstream design error, and an assertion in kt_fin guards it.
+
+kt_fin gives kt_regs two registered counts, the free entries (for FIN_ROOM)
+and the entries held by unreserved jobs (for ROOM). Each counts an entry from
+the cycle after its job arrives until the cycle its result leaves. The unit
+testbench also runs a stop and start storm on one regression channel for 40
+windows, with the other three channels closing a regression gate and a block
+every 960 cycles and the room rule of kt_regs deciding every stop and start.
+It measures a worst occupancy of 9 entries, and no job finds the queue full
+(``make test TESTS=kt_fin``).
 
 Block statistics
 ----------------
