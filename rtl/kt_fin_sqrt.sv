@@ -32,10 +32,14 @@ module kt_fin_sqrt #(
   logic [RADICAND_W-1:0] radicand_q;
   logic [    ROOT_W-1:0] root_q;
   logic [     REM_W-1:0] rem_q;
+  // three times the root plus one, so that 24s + 9 is 8 * (3s + 1) + 1, and its neighbours
+  logic [     REM_W-1:0] thrice_q;
+  logic [     REM_W-1:0] thrice_plus_q;
+  logic [     REM_W-1:0] thrice_minus_q;
 
   logic [     REM_W-1:0] brought;
-  logic [     REM_W-1:0] trial      [3];
-  logic [       REM_W:0] difference [4];
+  logic [     REM_W-1:0] trial          [4];
+  logic [       REM_W:0] difference     [4];
   logic [           1:0] digit;
 
   // one step: s' = 4s + d and r' = 16r + b - d * (8s + d)
@@ -43,19 +47,54 @@ module kt_fin_sqrt #(
   assign trial[0] = '0;
   assign trial[1] = REM_W'({root_q, 3'b001});
   assign trial[2] = REM_W'({root_q, 4'b0100});
+  assign trial[3] = {thrice_q[REM_W-4:0], 3'b001};
 
-  // We form the digit 3 trial 24s + 9 as (8s + 1) + (16s + 8) inside one three-operand
-  // subtraction instead of keeping 3s + 1 in a register. That register needed a 60-bit
-  // increment every step, which synthesis built as a ripple chain that missed the clock.
   always_comb begin
     digit = '0;
-    for (int candidate = 0; candidate < 3; candidate++) begin
-      difference[candidate] = {1'b0, brought} - {1'b0, trial[candidate]};
-    end
-    difference[3] = {1'b0, brought} - {1'b0, trial[1]} - (REM_W + 1)'({root_q, 4'b1000});
     for (int candidate = 0; candidate < 4; candidate++) begin
+      difference[candidate] = {1'b0, brought} - {1'b0, trial[candidate]};
       if (!difference[candidate][REM_W]) digit = 2'(candidate);
     end
+  end
+
+  // next 3s + 1 and its neighbours
+  // The new value is 4t + 3d - 3 for t = 3s + 1. Since 4t + j is 4(t - 1), 4t or 4(t + 1) plus
+  // j mod 4 for every j from -4 to 7, we keep t - 1 and t + 1 in registers too and update all
+  // three by selection. An increment of t here became a 60-bit ripple chain in synthesis.
+  logic [REM_W-1:0] thrice_next;
+  logic [REM_W-1:0] thrice_plus_next;
+  logic [REM_W-1:0] thrice_minus_next;
+  logic [REM_W-3:0] below;
+  logic [REM_W-3:0] same;
+  logic [REM_W-3:0] above;
+
+  assign below = thrice_minus_q[REM_W-3:0];
+  assign same  = thrice_q[REM_W-3:0];
+  assign above = thrice_plus_q[REM_W-3:0];
+
+  always_comb begin
+    unique case (digit)
+      2'd0: begin
+        thrice_next       = {below, 2'd1};
+        thrice_plus_next  = {below, 2'd2};
+        thrice_minus_next = {below, 2'd0};
+      end
+      2'd1: begin
+        thrice_next       = {same, 2'd0};
+        thrice_plus_next  = {same, 2'd1};
+        thrice_minus_next = {below, 2'd3};
+      end
+      2'd2: begin
+        thrice_next       = {same, 2'd3};
+        thrice_plus_next  = {above, 2'd0};
+        thrice_minus_next = {same, 2'd2};
+      end
+      default: begin
+        thrice_next       = {above, 2'd2};
+        thrice_plus_next  = {above, 2'd3};
+        thrice_minus_next = {above, 2'd1};
+      end
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,13 +116,19 @@ module kt_fin_sqrt #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      radicand_q <= radicand_i;
-      root_q     <= '0;
-      rem_q      <= '0;
+      radicand_q     <= radicand_i;
+      root_q         <= '0;
+      rem_q          <= '0;
+      thrice_q       <= REM_W'(1);
+      thrice_plus_q  <= REM_W'(2);
+      thrice_minus_q <= '0;
     end else if (busy_q) begin
-      radicand_q <= radicand_q << 4;
-      root_q     <= {root_q[ROOT_W-3:0], digit};
-      rem_q      <= difference[digit][REM_W-1:0];
+      radicand_q     <= radicand_q << 4;
+      root_q         <= {root_q[ROOT_W-3:0], digit};
+      rem_q          <= difference[digit][REM_W-1:0];
+      thrice_q       <= thrice_next;
+      thrice_plus_q  <= thrice_plus_next;
+      thrice_minus_q <= thrice_minus_next;
     end
   end
 
@@ -94,5 +139,8 @@ module kt_fin_sqrt #(
   `KT_ASSERT(start_when_idle, start_i |-> !busy_q)
   // The remainder stays at most 2s, so its top bits never carry anything.
   `KT_ASSERT(remainder_bounded, busy_q |-> rem_q <= REM_W'({root_q, 1'b0}))
+  `KT_ASSERT(thrice_tracks_root, busy_q |-> thrice_q == REM_W'(3) * REM_W'(root_q) + REM_W'(1))
+  `KT_ASSERT(thrice_neighbours,
+             busy_q |-> thrice_plus_q == thrice_q + 1'b1 && thrice_minus_q == thrice_q - 1'b1)
 
 endmodule
