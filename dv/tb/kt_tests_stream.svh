@@ -154,6 +154,7 @@ class kt_mode_check;
     real span_ps;
     real tolerance;
     real expected;
+    real duty;
     kt_signal partner_signal;
     kt_signal own_signal;
 
@@ -222,13 +223,14 @@ class kt_mode_check;
           end
         end
       end
-      // pulse width and duty against the input's duty cycle
+      // pulse width and duty against the input's duty cycle; on the falling edge the width is the low time
       4: begin
-        expected = own_signal.duty / (own_signal.freq_hz * (1.0 + own_signal.offset));
+        duty = used.fall_edge ? 1.0 - own_signal.duty : own_signal.duty;
+        expected = duty / (own_signal.freq_hz * (1.0 + own_signal.offset));
         env.check(near(value0, expected, 2.0 * env.stamp_tolerance_ps * 1.0e-12),
                   $sformatf("%s: width %0.6g s, true %0.6g s", where, value0, expected));
-        env.check(near(value1, own_signal.duty, 2.0 * env.stamp_tolerance_ps * 1.0e-12 * own_signal.freq_hz + 1.0e-6),
-                  $sformatf("%s: duty %0.6g, true %0.6g", where, value1, own_signal.duty));
+        env.check(near(value1, duty, 2.0 * env.stamp_tolerance_ps * 1.0e-12 * own_signal.freq_hz + 1.0e-6),
+                  $sformatf("%s: duty %0.6g, true %0.6g", where, value1, duty));
       end
       default: begin
       end
@@ -879,7 +881,7 @@ class kt_test_mode extends kt_stream_test;
         // the gate comes from channel 1's edges
         signal(0, 12.5e6, 0.0, 10.0);
         signal(1, 50.0e3, 0.0, 10.0);
-        env.settings[0] = recip(0, 480, 1, 12.5e6);
+        env.settings[0] = recip(0, 480, 2, 12.5e6);
         env.settings[0].mode = 3'd5;
         env.settings[0].arm_source = 1'b1;
         env.settings[0].partner = 2'd1;
