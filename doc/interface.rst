@@ -1034,7 +1034,8 @@ Bit  Name         Set when
 1    no-signal    the gate was closed by a timeout (also a timed-out switch arm)
 2    no-data      the gate holds fewer than two stamps; values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
-                  or a switch of gate-by-partner totalize)
+                  or a switch of gate-by-partner totalize), or on a switch stamp that moved
+                  the channel onto another schedule (see Switches of paired channels)
 4    gap          the gate opened after a gap (after no-signal, an edge change, or a switch
                   into or out of gate-by-partner totalize)
 5    uncal        the opening or closing stamp was uncalibrated

@@ -55,6 +55,7 @@ module kt_seq
   logic          [NUM_CH-1:0]           self_trig;
   kt_tag_t       [NUM_CH-1:0]           self_trig_tag;
   logic          [NUM_CH-1:0]           partner_fall_q;
+  logic          [NUM_CH-1:0]           enable;
   logic          [NUM_CH-1:0]           pulse_ops_valid;
   kt_pulse_ops_t [NUM_CH-1:0]           pulse_ops;
   logic          [NUM_CH-1:0]           pulse_head;
@@ -86,6 +87,10 @@ module kt_seq
     end
   end
 
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_enable
+    assign enable[ch] = active_cfg_i[ch].enable;
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_seq_ch #(
       .CHANNEL(ch)
@@ -96,6 +101,7 @@ module kt_seq
       .stamp_i          (stamp_q),
       .active_cfg_i     (active_cfg_i[ch]),
       .partner_fall_i   (partner_fall_q[ch]),
+      .enable_i         (enable),
       .close_valid_i    (close_valid),
       .close_i          (close),
       .close_valid_o    (close_valid[ch]),

@@ -17,6 +17,7 @@ module kt_seq_ch
   input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
   input  kt_ch_cfg_t                  active_cfg_i,
   input  logic                        partner_fall_i,
+  input  logic           [NUM_CH-1:0] enable_i,
   input  logic           [NUM_CH-1:0] close_valid_i,
   input  kt_seq_close_t  [NUM_CH-1:0] close_i,
   output logic                        close_valid_o,
@@ -130,6 +131,8 @@ module kt_seq_ch
   logic                              load;
   logic                              by_partner;
   logic                              to_by_partner;
+  logic                              joins_schedule;
+  logic                              leaves_stopped;
   kt_mode_e                          new_mode;
   kt_mode_e                          active_mode;
   kt_result_flags_t                  close_cause;
@@ -250,6 +253,13 @@ module kt_seq_ch
   assign by_partner = loaded_q.mode == MODE_TOTAL && loaded_q.arm_source == ARM_PARTNER;
   assign to_by_partner = active_mode == MODE_TOTAL && active_cfg_i.arm_source == ARM_PARTNER;
 
+  // A switch onto a partner's schedule, or off it while the partner stops, comes between the
+  // old schedule's boundaries, so the old gate it closes is flagged short.
+  assign joins_schedule = active_cfg_i.arm_source == ARM_PARTNER &&
+      (loaded_q.arm_source == ARM_OWN || loaded_q.partner != active_cfg_i.partner);
+  assign leaves_stopped = loaded_q.arm_source == ARM_PARTNER &&
+      active_cfg_i.arm_source == ARM_OWN && !enable_i[loaded_q.partner];
+
   // record decision
   always_comb begin
     close            = 1'b0;
@@ -289,8 +299,9 @@ module kt_seq_ch
               close   = 1'b1;
               reserve = 1'b1;
               if (!by_partner && active_cfg_i.fall_edge == loaded_q.fall_edge) begin
-                close_on_current = 1'b1;
-                open_with_gap    = to_by_partner;
+                close_on_current       = 1'b1;
+                open_with_gap          = to_by_partner;
+                close_cause.short_gate = joins_schedule || leaves_stopped;
               end else begin
                 close_cause.short_gate = 1'b1;
                 open_with_gap          = 1'b1;

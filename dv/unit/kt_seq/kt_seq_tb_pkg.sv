@@ -22,6 +22,9 @@ package kt_seq_tb_pkg;
     CASE_STOP_EMPTY,
     CASE_SWITCH_SAME_EDGE,
     CASE_SWITCH_EDGE_CHANGE,
+    CASE_SWITCH_JOIN_SHORT,
+    CASE_SWITCH_LEAVE_SHORT,
+    CASE_SWITCH_LEAVE_RUNNING,
     CASE_SWITCH_STAMP_WAIT,
     CASE_SWITCH_EMPTY_OPEN,
     CASE_SWITCH_EMPTY_NO_GATE,
@@ -130,6 +133,8 @@ package kt_seq_tb_pkg;
     bit                    change_pending;
     bit                    stop_pending;
     bit                    signal_lost;
+    int unsigned           stop_draws;
+    int unsigned           stopped_turns;
     kt_ch_cfg_t            cfg;
     kt_ch_cfg_t            next_cfg;
     logic [EPOCH_W-1:0]    epoch;
@@ -150,6 +155,13 @@ package kt_seq_tb_pkg;
     local function kt_ch_cfg_t draw_cfg(bit enable, bit fall_edge);
       kt_ch_cfg_t result;
       result = random_cfg(enable, fall_edge);
+
+      // Every third stop leaves the channel in time interval, which must re-arm nobody. The turn
+      // is counted rather than drawn, to keep the random sequence of the other draws.
+      if (!enable) begin
+        stop_draws++;
+        if (stop_draws % 3 == 0) result.mode = MODE_TI;
+      end
       if (regression_only) begin
         result.mode = MODE_LSQ;
       end
@@ -165,6 +177,8 @@ package kt_seq_tb_pkg;
       change_pending = 1'b0;
       stop_pending   = 1'b0;
       signal_lost    = 1'b0;
+      stop_draws     = 0;
+      stopped_turns  = 0;
       cfg            = '0;
       epoch          = '0;
       gate           = '0;
@@ -311,8 +325,12 @@ package kt_seq_tb_pkg;
       end
 
       // stopped: the next commit switches at once with a token
+      // Every fourth stop lasts long enough for another channel to follow this one and leave it
+      // again.
       if (!running) begin
         item.gap = $urandom_range(8, 60);
+        stopped_turns++;
+        if (stopped_turns % 4 == 0) item.gap = 25 * item.gap;
         make_token(item, draw_cfg($urandom_range(0, 4) != 0, 1'($urandom)), take_epoch(), 1'b0);
         if (running) begin
           start_schedule($urandom_range(1, 6));
@@ -1461,8 +1479,10 @@ package kt_seq_tb_pkg;
                          delta_count: '0, delta_time: '0});
     endfunction
 
-    // one record in arrival order; cfg is the active setting at that time
-    function void take(kt_stamp_t stamp, kt_ch_cfg_t cfg, int record_cycle);
+    // one record in arrival order; cfg is the active setting at that time, enables those of
+    // every channel
+    function void take(kt_stamp_t stamp, kt_ch_cfg_t cfg, logic [NUM_CH-1:0] enables,
+                       int record_cycle);
       kt_result_flags_t cause;
       kt_mode_e         old_mode;
       kt_job_t          closed;
@@ -1535,11 +1555,20 @@ package kt_seq_tb_pkg;
         gap = state == GATE_WAIT;
         if (state == GATE_OPEN) begin
           if (!old_by_partner && cfg.fall_edge == fall_edge) begin
+            bit joins;
+            bit leaves;
+            joins = cfg.arm_source == ARM_PARTNER &&
+                (arm_source == ARM_OWN || partner != cfg.partner);
+            leaves = arm_source == ARM_PARTNER && cfg.arm_source == ARM_OWN;
+            cause.short_gate = joins || (leaves && !enables[partner]);
             gate_stamps.push_back(stamp);
             add = 1'b1;
             closed = close_gate(cause, 1'b1);
             gap = new_by_partner;
             seen[CASE_SWITCH_SAME_EDGE]++;
+            if (joins) seen[CASE_SWITCH_JOIN_SHORT]++;
+            if (leaves && !enables[partner]) seen[CASE_SWITCH_LEAVE_SHORT]++;
+            if (leaves && enables[partner]) seen[CASE_SWITCH_LEAVE_RUNNING]++;
           end else begin
             cause.short_gate = 1'b1;
             closed = close_gate(cause, 1'b1);

@@ -15,6 +15,7 @@ module tb_kt_seq;
   localparam int PULSE_JOB_LATENCY_MIN = 21;
   localparam int PULSE_JOB_WINDOW = 24;
   localparam int DRAIN_CYCLES = 80;
+  localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
 
   typedef struct {
@@ -103,6 +104,7 @@ module tb_kt_seq;
   channel_model        models[NUM_CH];
   stimulus             upcoming[NUM_CH];
   int                  countdown[NUM_CH];
+  int                  last_switch_driven;
   stamp_expect_t       stamp_queue[NUM_CH][$];
   lookup_answer_t      lookup_queue[NUM_CH][$];
   job_expect_t         job_queue[NUM_CH][$];
@@ -328,10 +330,43 @@ module tb_kt_seq;
     if (countdown[ch] != 0) begin
       return null;
     end
+
+    // A switch that leaves a partner's schedule is flagged short by the partner's enable when
+    // the record is decided, some cycles after it is driven. Starts and stops wait until every
+    // switch record driven before them has been decided, so that the model sees the same enable.
+    if (upcoming[ch].cap.tag.epoch_switch && upcoming[ch].cfg.enable != active_cfg[ch].enable
+        && now - last_switch_driven < SWITCH_SETTLE) begin
+      return null;
+    end
     item = upcoming[ch];
     upcoming[ch]  = sources[ch].next();
     countdown[ch] = int'(upcoming[ch].gap);
     return item;
+  endfunction
+
+  // A random channel follows a stopped partner now and then, so that some later switch leaves
+  // that partner while it is still stopped. While channels 0 and 1 run as a pair, whose stops the
+  // settle rule cannot hold back, the other channels pick their partners among themselves.
+  function automatic void pick_partner(int ch, stimulus item);
+    int stopped[$];
+    if (!item.cfg.enable || item.cfg.arm_source != ARM_PARTNER) return;
+    if (pair != null && ch >= 2) begin
+      if (item.cfg.partner < 2) item.cfg.partner = CH_W'(2 + now % 2);
+      return;
+    end
+    if (pair != null || now % 2 == 0) return;
+    for (int other = 0; other < NUM_CH; other++) begin
+      if (other != ch && !active_cfg[other].enable) stopped.push_back(other);
+    end
+    if (stopped.size() != 0) begin
+      item.cfg.partner = CH_W'(stopped[(now / 2) % stopped.size()]);
+    end
+  endfunction
+
+  function automatic logic [NUM_CH-1:0] enables();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      enables[ch] = active_cfg[ch].enable;
+    end
   endfunction
 
   // records and lookup answers of this cycle
@@ -360,7 +395,11 @@ module tb_kt_seq;
         cap[ch] = item.cap;
         records_driven++;
         if (item.cap.tag.epoch_switch) begin
+          if (loop == null) begin
+            pick_partner(ch, item);
+          end
           active_cfg[ch] = item.cfg;
+          last_switch_driven = now;
         end
         if (item.cap.kind == REC_STAMP) begin
           driven_stamp[ch] = 1'b1;
@@ -374,7 +413,7 @@ module tb_kt_seq;
           pair.driven_count = item.cap.count;
         end
         stamp_queue[ch].push_back('{stamp: expected, due: departure});
-        models[ch].take(expected, active_cfg[ch], departure);
+        models[ch].take(expected, active_cfg[ch], enables(), departure);
       end
       if (countdown[ch] > 0) begin
         countdown[ch]--;
@@ -511,6 +550,7 @@ module tb_kt_seq;
     regression_boundaries = 0;
     regression_closes     = 0;
     now             = 0;
+    last_switch_driven = -SWITCH_SETTLE;
     pulse_jobs        = 0;
     max_pulse_latency = 0;
     min_pulse_latency = 1000;
