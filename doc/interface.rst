@@ -529,9 +529,7 @@ Offset (active)    Name            Reset             Meaning
 
 Modes (CFG bits 3:1): 0 reciprocal, 1 regression, 2 ratio, 3 time interval,
 4 pulse width and duty, 5 gated totalize, 6 raw streaming. A commit accepts
-modes 0, 1, 2, 3, 5 and 6. It refuses pulse width (mode 4), mode 7 and gated
-totalize with the partner as its arm source, because kt_seq does not build
-them yet. The partner arm source is accepted in every other built mode.
+modes 0 to 6 with either arm source and refuses mode 7.
 
 A result record whose header type is 1 (gate) is written to its channel's
 RESULT window and sets RESULT[c]. One of type 2 (statistics) is written to
@@ -592,8 +590,7 @@ Code  Name      Refused when
 ====  ========  ==============================================================================
 1     EMPTY     M = 0 and G = 0
 2     OVERLAP   M names a channel whose commit is still pending
-3     MODE      a named channel is enabled in pulse width mode or mode 7, or in gated
-                totalize mode with the partner as its arm source
+3     MODE      a named channel is enabled in mode 7
 4     RANGE     a named enabled channel has S outside 96 to 96,000,000, G outside 1 to 2^30,
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside

@@ -20,12 +20,12 @@ module kt_regs_check
 );
 
   // Modes a commit accepts, one bit per kt_mode_e value, and those it accepts with the partner
-  // as arm source. Pulse width, mode 7 and gated totalize armed from the partner are refused
-  // with MODE, because kt_seq does not build them yet.
+  // as arm source. Only mode 7 is refused.
   localparam int unsigned MODE_COUNT = 2 ** $bits(kt_mode_e);
   localparam logic [MODE_COUNT-1:0] MODES_BUILT = (1 << MODE_RECIP) | (1 << MODE_LSQ)
-      | (1 << MODE_RATIO) | (1 << MODE_TI) | (1 << MODE_TOTAL) | (1 << MODE_RAW);
-  localparam logic [MODE_COUNT-1:0] PARTNER_BUILT = MODES_BUILT & ~(MODE_COUNT'(1) << MODE_TOTAL);
+      | (1 << MODE_RATIO) | (1 << MODE_TI) | (1 << MODE_PULSE) | (1 << MODE_TOTAL)
+      | (1 << MODE_RAW);
+  localparam logic [MODE_COUNT-1:0] PARTNER_BUILT = MODES_BUILT;
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned BYTE_W = 8;

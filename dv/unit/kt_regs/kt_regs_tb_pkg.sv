@@ -76,8 +76,8 @@ package kt_regs_tb_pkg;
 
   // commit rules
   localparam int COMMIT_WAIT = 4;
-  localparam bit [7:0] MODES_BUILT = 8'b0110_1111;
-  localparam bit [7:0] PARTNER_BUILT = 8'b0100_1111;
+  localparam bit [7:0] MODES_BUILT = 8'b0111_1111;
+  localparam bit [7:0] PARTNER_BUILT = 8'b0111_1111;
   localparam bit [2:0] MODE_RATIO_VALUE = 3'd2;
   localparam bit [2:0] MODE_TI_VALUE = 3'd3;
   localparam bit [2:0] MODE_PULSE_VALUE = 3'd4;
