@@ -832,6 +832,20 @@ package kt_regs_bench_pkg;
       expect_commit(4'b1100, 1'b0, CODE_OK, "time interval on the partner's schedule");
       wait_no_pending("time interval on the partner's schedule");
 
+      // a channel armed from its partner still needs its own S and G in range
+      set_channel(2, 1'b1, 3'd4, 95, 11, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_RANGE, "pulse width on the partner's schedule, S = 95");
+      set_channel(2, 1'b1, 3'd5, 96, 9, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_RANGE, "totalize gated by the partner, gate span 864");
+      set_channel(2, 1'b1, 3'd5, 100, 10, 959_999_901, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "totalize gated by the partner over the arm span");
+      set_channel(2, 1'b1, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "pulse width on the partner's schedule");
+      wait_no_pending("pulse width on the partner's schedule");
+      set_channel(2, 1'b1, 3'd5, 96, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "totalize gated by the partner");
+      wait_no_pending("totalize gated by the partner");
+
       set_valid(2, 1'b0);
       set_valid(3, 1'b0);
       expect_commit(4'b1100, 1'b0, CODE_OK, "channels 2 and 3 off");
