@@ -68,6 +68,7 @@ module kt_seq_pulse
   logic                               fall_q;
   logic          [          TS_W-1:0] ts_r1_q;
   logic          [      PERIOD_W-1:0] n_r1_q;
+  logic          [      PERIOD_W-1:0] n_r1_fall_q;
 
   // spans and whole periods, each in two stages
   logic          [          TS_W-1:0] width_span;
@@ -193,6 +194,10 @@ module kt_seq_pulse
       fall_q  <= record_i.tag.fall_edge;
       ts_r1_q <= record_i.ts;
       n_r1_q  <= record_i.count[PERIOD_W-1:0];
+
+      // The falling-edge correction of pw is taken here, so that no subtraction sits in front
+      // of the turning register.
+      n_r1_fall_q <= record_i.count[PERIOD_W-1:0] + PERIOD_W'(record_i.tag.fall_edge);
     end
   end
 
@@ -213,7 +218,7 @@ module kt_seq_pulse
     .clk_i  (clk_i),
     .valid_i(take_f),
     .a_i    (record_i.count[PERIOD_W-1:0]),
-    .b_i    (n_r1_q),
+    .b_i    (n_r1_fall_q),
     .diff_o (width_periods)
   );
 
@@ -270,7 +275,7 @@ module kt_seq_pulse
       period_total_q       <= period_span;
       periods_q            <= periods;
       periods_turn_q       <= periods;
-      width_periods_turn_q <= width_periods - PERIOD_W'(fall_q);
+      width_periods_turn_q <= width_periods;
     end else if (multiply_q) begin
       periods_turn_q <= {periods_turn_q[LIMB_W-1:0], periods_turn_q[PERIOD_W-1:LIMB_W]};
       width_periods_turn_q <= {
