@@ -41,7 +41,7 @@ module kt_seq_pulse
   localparam int unsigned OFFSET_W = $clog2(PERIOD_W / LIMB_W + TS_W / LIMB_W);
   localparam int unsigned PENDING_W = 2;
   localparam int unsigned SUM_CHUNKS = 4;
-  localparam int unsigned COUNT_CHUNKS = 2;
+  localparam int unsigned COUNT_CHUNKS = 3;
 
   // A closed gate takes its sums this many cycles after its closing record, when every write of
   // a measurement completed before that record is done: the last comes 16 cycles after r2.
