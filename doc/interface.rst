@@ -601,7 +601,10 @@ Code  Name      Refused when
                 captures per tick of its mode (3 for pulse width, 1 otherwise)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
-                with arm source own (below)
+                with arm source own, or a named enabled time interval or ratio
+                channel has an enabled partner in pulse width or gate-by-partner
+                totalize, or a named channel is enabled in gate-by-partner totalize
+                and its partner's S is below 960 (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
@@ -1030,7 +1033,11 @@ channel that starts from stopped opens gate 0 without the flag.
 
 A channel in pulse width mode or in gate-by-partner totalize triggers its
 own arms, so it must not also be the partner B of a time interval channel,
-whose sequencer re-arms B. Commit validation does not check this yet.
+whose sequencer re-arms B, nor of a ratio channel, which takes one B gate
+per gate index. Commit validation refuses both with PAIRING. It also refuses
+gate-by-partner totalize when the partner's S is below 960, because the
+counted channel closes a gate on every tick of the partner and shorter gates
+would send kt_fin more jobs than its budget holds.
 
 Raw streaming (mode 6)
 ----------------------

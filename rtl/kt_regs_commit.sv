@@ -116,6 +116,7 @@ module kt_regs_commit
   logic [NUM_CH-1:0] paired_active;
   logic [NUM_CH-1:0] paired_shadow;
   logic [NUM_CH-1:0] own_schedule;
+  logic [NUM_CH-1:0] self_triggered;
   logic              pairing_bad;
 
   // A channel armed from its partner never switches unless the partner ticks, so the partner
@@ -123,6 +124,8 @@ module kt_regs_commit
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       own_schedule[ch] = shadow_cfg_i[ch].enable && (shadow_cfg_i[ch].arm_source == ARM_OWN);
+      self_triggered[ch] = shadow_cfg_i[ch].enable && ((shadow_cfg_i[ch].mode == MODE_PULSE)
+          || (shadow_cfg_i[ch].mode == MODE_TOTAL && shadow_cfg_i[ch].arm_source == ARM_PARTNER));
     end
   end
 
@@ -133,6 +136,18 @@ module kt_regs_commit
       paired_shadow[ch] = is_paired(shadow_cfg_i[ch].mode, shadow_cfg_i[ch].arm_source);
       if (mask_i[ch] && shadow_cfg_i[ch].enable && (shadow_cfg_i[ch].arm_source == ARM_PARTNER)
           && !own_schedule[shadow_cfg_i[ch].partner]) begin
+        pairing_bad = 1'b1;
+      end
+      // A channel that triggers its own arms cannot also be re-armed by a partner's sequencer, and
+      // gates counted on a partner's ticks must last the 10 us that kt_fin's budget assumes.
+      if (mask_i[ch] && shadow_cfg_i[ch].enable
+          && (shadow_cfg_i[ch].mode == MODE_TI || shadow_cfg_i[ch].mode == MODE_RATIO)
+          && self_triggered[shadow_cfg_i[ch].partner]) begin
+        pairing_bad = 1'b1;
+      end
+      if (mask_i[ch] && shadow_cfg_i[ch].enable && shadow_cfg_i[ch].mode == MODE_TOTAL
+          && shadow_cfg_i[ch].arm_source == ARM_PARTNER
+          && shadow_cfg_i[shadow_cfg_i[ch].partner].sample < SAMPLE_W'(GATE_SPAN_MIN)) begin
         pairing_bad = 1'b1;
       end
       if (paired_active[ch] && (mask_i[ch] != mask_i[active_cfg_i[ch].partner])) begin

@@ -1832,9 +1832,7 @@ package kt_ref_pkg;
       longint unsigned g;
 
       for (int ch = 0; ch < NUM_CH; ch++)
-        if (mask[ch] && cfg_enable(shadow[ch]) &&
-            (cfg_mode(shadow[ch]) == MODE_PULSE || cfg_mode(shadow[ch]) == 7 ||
-             (cfg_mode(shadow[ch]) == MODE_TOTAL && shadow[ch][S_CFG][6]))) return ERR_MODE;
+        if (mask[ch] && cfg_enable(shadow[ch]) && cfg_mode(shadow[ch]) == 7) return ERR_MODE;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
@@ -1883,6 +1881,18 @@ package kt_ref_pkg;
         if (!mask[ch] || !cfg_enable(shadow[ch]) || !shadow[ch][S_CFG][6]) continue;
         partner = shadow[cfg_partner(shadow[ch])];
         if (!cfg_enable(partner) || partner[S_CFG][6]) return ERR_PAIRING;
+      end
+
+      // a self-triggered partner of a time interval or ratio channel, and totalize gates on a
+      // partner's ticks shorter than 960 cycles
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        ch_regs_t partner;
+        if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
+        partner = shadow[cfg_partner(shadow[ch])];
+        if ((cfg_mode(shadow[ch]) == MODE_TI || cfg_mode(shadow[ch]) == MODE_RATIO) && cfg_enable(partner) &&
+            (cfg_mode(partner) == MODE_PULSE || (cfg_mode(partner) == 5 && partner[S_CFG][6])))
+          return ERR_PAIRING;
+        if (cfg_mode(shadow[ch]) == 5 && shadow[ch][S_CFG][6] && partner[S_SAMPLE] < 960) return ERR_PAIRING;
       end
 
       if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin

@@ -611,7 +611,7 @@ class kt_test_commit_rules extends kt_test;
   task body();
     kt_ch_settings bad;
     int unsigned from;
-    bit [2:0] refused_modes[2] = '{3'd4, 3'd7};
+    bit [2:0] refused_modes[1] = '{3'd7};
 
     // two channels running with 9,600-cycle gates
     signal(0, 2.0e6, 1.0e-6, 5.0);
@@ -659,7 +659,7 @@ class kt_test_commit_rules extends kt_test;
     bad.mode = 3'd5;
     bad.arm_source = 1'b1;
     bad.partner = 2'd3;
-    refuse_setting(2, bad, 4'b1100, REFUSE_MODE, "gated totalize armed by the partner");
+    refuse_setting(2, bad, 4'b1100, REFUSE_PAIRING, "gated totalize armed by a disabled partner");
 
     // partner arming needs the partner enabled on its own schedule
     bad = recip(2, 960, 10, 1.0e6);

@@ -885,7 +885,7 @@ class kt_test_mode extends kt_stream_test;
         env.settings[0].mode = 3'd5;
         env.settings[0].arm_source = 1'b1;
         env.settings[0].partner = 2'd1;
-        env.settings[1] = recip(1, 480, 25, 50.0e3);
+        env.settings[1] = recip(1, 960, 25, 50.0e3);
         start_channels(4'b0011);
         env.wait_results(0, 10, 200_000, "gated totalize on partner edges");
         expect_mode_checked(5, "gated totalize on partner edges");
