@@ -8,7 +8,9 @@ against the requirements added the R2 rows. Where the design departed from
 the plan (calibration hits in the second cycle after the arm, reservations
 returned before their jobs leave kt_fin, three arithmetic units, triggered-arm
 tags, the merge horizon), a reviewer who had no part in the design worked
-cases through the changed parts, which added the R3 rows. Each row is a fault
+cases through the changed parts, which added the R3 rows. The R4 rows come
+from the same kind of review of pulse width, gate-by-partner totalize, the
+fixes of the R3 rows and kt_fin's reservations returned at retirement. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -120,19 +122,69 @@ it. Where no fix or test exists yet, the row says so.
      - A stop and start storm on one channel in regression mode, with three other channels at 10 us gates: each stop's partial gate job returns its reservation when it enters kt_fin but holds its entry for up to 324 cycles, so ROOM keeps accepting stops until the queue holds 14 jobs, and the next gate jobs find it full.
      - high
      - A reservation now comes back when its job's result leaves kt_fin, and ROOM counts each queue entry once (unreserved entries in use, plus reservations, plus two per named channel, within 16, with the reservations within 8). That alone still let the storm overflow the queue in the unit testbench, because the units fell behind the partial jobs and the other channels' jobs piled up. ROOM therefore also refuses a channel whose gate reservation from its previous commit is still out.
-     - kt_fin unit testbench (storm on one regression channel with the other three at the budget's rate, worst occupancy 9); kt_regs unit testbench (return at retirement, entries counted once, four channels at full load)
+     - kt_fin unit testbench (storm on one regression channel with the other three at the budget's rate, worst occupancy 9); kt_regs unit testbench (return at retirement, entries counted once, four channels at full load); top tests mode_fin_storm and mode_room_cap
    * - R3-2
      - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
      - medium
      - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. A calibration run that kt_calib starts on such a channel while it runs now times out with CAL_FAIL, because kt_calib does not yet skip these channels.
-     - kt_timebase unit testbench (each triggered channel asks for calibration for 1,500 cycles and gets no arm, A of the pair still gets them, a stopped B gets them again; the reference model holds the rule in every cycle of the random commits, which form time interval pairs)
+     - kt_timebase unit testbench (each triggered channel asks for calibration for 1,500 cycles and gets no arm, A of the pair still gets them, a stopped B gets them again; the reference model holds the rule in every cycle of the random commits, which form time interval pairs); top test calib_ti_partner
    * - R3-3
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
      - low
      - An old-epoch re-arm stamp of B is taken as one of the new epoch when A's waiting measurement was started by A's switch stamp and B's active edge is the stamp's edge, so it pairs (or re-arms B again) by the usual holdoff test. Still open: when the commit changes B's edge, the re-arm is ignored, and B's switch arm, which waits for the re-arm's response, can miss the first new-edge B edge after A's stamp plus the holdoff and pair with a later one, unflagged.
-     - kt_seq unit testbench (a commit that keeps B's edge while B's re-arm is outstanding, with the first interval of the new epoch checked)
+     - kt_seq unit testbench (a commit that keeps B's edge while B's re-arm is outstanding, with the first interval of the new epoch checked); top test mode_interval_rearm_commit
    * - R3-4
      - A holdoff of S or more in time interval is accepted, but every A tick replaces the waiting measurement before a B at or after A plus holdoff can arrive, so every gate is no-data.
      - low
      - Commit validation refuses a time interval channel on its own schedule with a holdoff of S or more, with SPAN. When A follows its partner's schedule the refusal is not made, and the specification states the limit instead.
-     - kt_regs unit testbench (holdoff one below S accepted, equal to S and far above refused, the rule's order against RANGE and PAIRING, other modes, disabled channels and A on its partner's schedule accepted)
+     - kt_regs unit testbench (holdoff one below S accepted, equal to S and far above refused, the rule's order against RANGE and PAIRING, other modes, disabled channels and A on its partner's schedule accepted); top test commit_rules_holdoff
+   * - R4-1
+     - Pulse width at S = 96 on a 100 kHz square wave: the tick's deferred successor arms in the cycles between f's response and the trigger for r2, and its stamp abandons the measurement. Every gate is no-data whenever S is shorter than the time from E to E' plus about 16 cycles, and a deferred switch tick lets an old-epoch r2 arm follow the new epoch's marker.
+     - high
+     - Not fixed. The fix is to hold a pulse width channel's ticks for the cycles between a non-empty response and the trigger it causes, so the trigger always arms first.
+     - no test yet
+   * - R4-2
+     - Gate-by-partner totalize gives the counted channel one gate per tick of its partner. Two such pairs at a partner S of 96 send about 27 jobs per 960 cycles against kt_fin's budget of 8, and RANGE checks only the counted channel's own S and G, which it does not use.
+     - high
+     - Commit validation refuses gate-by-partner totalize with PAIRING when the partner's S is below 960 cycles, so each counted gate lasts at least 10 us and the pair sends at most one gate job per 960 cycles.
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; no directed test yet
+   * - R4-3
+     - After the R3-3 rule pairs B's old-epoch re-arm with A's switch stamp, B's deferred switch stamp finds no waiting measurement, counts as early and re-arms B, and each later tick adds an arm, so B is re-armed every few dozen cycles until an empty record. A timeout of A while B runs starts the same chain.
+     - high
+     - Not fixed. The fix is to re-arm B only while A waits for B's capture of the current tick.
+     - no test yet
+   * - R4-4
+     - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
+     - high
+     - Partly fixed. Commit validation refuses with PAIRING a time interval or ratio channel whose enabled partner is in pulse width or gate-by-partner totalize. Still open: a commit that turns a time interval pair into mode 0 and pulse width while B's re-arm is outstanding; the proposed fix is that pulse width ignores TRIG records of another epoch.
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; no directed test yet
+   * - R4-5
+     - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
+     - high
+     - Not fixed. The fix is to calibrate such a channel only while kt_seq marks it idle, or to let kt_calib skip it, and to OR B's stamp flags into the time interval result.
+     - no test yet
+   * - R4-6
+     - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
+     - medium
+     - Not fixed. The rule is stated in the specification as the one exception; the alternative is to ignore the stamp and flag the first gate gap.
+     - kt_seq unit testbench and top test mode_interval_rearm_commit check the rule as stated
+   * - R4-7
+     - In gate-by-partner totalize a partner tick that sends no trigger (its arm timed out, or the previous trigger is unanswered) leaves the counted channel's gate open over two or more partner intervals with no flag, and it enters the statistics.
+     - medium
+     - Not fixed. The fix is to close the open gate flagged no-signal on such a tick and flag the next gate gap.
+     - no test yet
+   * - R4-8
+     - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
+     - medium
+     - Not fixed. The fix is to take the followed schedule's S and the mode's true record count per tick.
+     - no test yet
+   * - R4-9
+     - The holdoff refusal (R3-4) refuses some settings that can pair (A's edge late in S, B close behind) and accepts some that never pair; the real limit is that A's interval must end before A's next tick capture.
+     - medium
+     - Not fixed. The specification states the refusal as it is.
+     - kt_regs unit testbench, top test commit_rules_holdoff (the refusal as stated)
+   * - R4-10
+     - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
+     - low
+     - Not fixed. The reference model accepts ROOM wherever the rule can give it.
+     - top tests mode_room, mode_room_cap, reserve_storm
