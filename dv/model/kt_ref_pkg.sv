@@ -1808,7 +1808,11 @@ package kt_ref_pkg;
         end
       end
 
-      room_maybe = 16 - int'(jobs_possible(cycle)) - int'(reserved_possible(cycle)) < 2 * named;
+      // Jobs and reservations are upper bounds, and a reserved job is
+      // counted in both, so ROOM is only ever allowed here, never required.
+      room_maybe = int'(jobs_possible(cycle)) + int'(reserved_possible(cycle)) + 2 * named > 16 ||
+                   int'(reserved_possible(cycle)) + 2 * named > 8;
+      for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch] && gate_reserved_possible(ch, cycle)) room_maybe = 1'b1;
       if (room_maybe) codes.push_back(ERR_ROOM);
       codes.push_back(0);
     endfunction
@@ -1894,15 +1898,39 @@ package kt_ref_pkg;
       return count;
     endfunction
 
-    // Entries a commit may still hold: two per named channel until a while
-    // after its marker, when the closing job has surely entered the queue.
+    // Reservations that may still be out. The statistics entry comes back
+    // one cycle after the marker, the gate entry when the result of the gate
+    // that the switch closed leaves kt_fin, or soon after the marker when no
+    // gate closed.
     function int unsigned reserved_possible(longint unsigned cycle);
       int unsigned count = 0;
       foreach (commits[i])
-        for (int ch = 0; ch < NUM_CH; ch++)
-          if (commits[i].mask[ch] && (commits[i].marker[ch].hi == NEVER ||
-                                      commits[i].marker[ch].hi + RECORD_LATENCY_MAX >= cycle)) count += 2;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (!commits[i].mask[ch]) continue;
+          if (commits[i].marker[ch].hi == NEVER || commits[i].marker[ch].hi + RECORD_LATENCY_MAX >= cycle) count += 2;
+          else if (closed_gate_possible(commits[i], ch, cycle)) count++;
+        end
       return count;
+    endfunction
+
+    // A result of an older epoch not surely written yet may be the job that
+    // carries this commit's gate reservation. The model creates the result of
+    // the gate a switch closes before it learns of the marker, so once the
+    // marker is known no such result is still to come.
+    function bit closed_gate_possible(kt_ref_commit commit, int ch, longint unsigned cycle);
+      kt_ref_result list[$] = channels[ch].results;
+      foreach (list[i]) if (list[i].words[1] < commit.epoch && list[i].written.hi >= cycle) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // the gate reservation of the channel's last commit may still be out
+    function bit gate_reserved_possible(int ch, longint unsigned cycle);
+      for (int i = commits.size() - 1; i >= 0; i--) begin
+        if (!commits[i].mask[ch]) continue;
+        if (commits[i].marker[ch].hi == NEVER || commits[i].marker[ch].hi + RECORD_LATENCY_MAX >= cycle) return 1'b1;
+        return closed_gate_possible(commits[i], ch, cycle);
+      end
+      return 1'b0;
     endfunction
 
     function void accept_commit(longint unsigned cycle, bit [3:0] mask, bit globals);
@@ -2178,14 +2206,14 @@ package kt_ref_pkg;
       int free_entries = int'(data[4:0]);
       int reserved = int'(data[12:8]);
       int free_min = 16 - int'(jobs_possible(cycle));
+      int reserved_max = int'(reserved_possible(cycle)) < 8 ? int'(reserved_possible(cycle)) : 8;
       checks++;
       // A reservation may be returned as soon as the design knows its job
       // will not come, which the specification does not time, so only the
       // upper bound of the reserved entries is checked.
       if ((data & ~32'h0000_1F1F) != 0 || free_entries > 16 ||
-          free_entries < free_min || reserved > int'(reserved_possible(cycle)))
-        fail($sformatf("FIN_ROOM %h: expected free %0d..16 and reserved 0..%0d", data,
-                       free_min, reserved_possible(cycle)));
+          free_entries < free_min || reserved > reserved_max)
+        fail($sformatf("FIN_ROOM %h: expected free %0d..16 and reserved 0..%0d", data, free_min, reserved_max));
     endfunction
 
     // queries for the testbench

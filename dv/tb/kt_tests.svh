@@ -142,11 +142,39 @@ virtual class kt_test;
     env.collecting = 1'b1;
   endtask
 
+  // A commit refused with ROOM changes nothing, so software writes it again
+  // once kt_fin has returned the reservations. A commit still refused after
+  // `max_retries` writes fails the test.
+  task commit_retry(bit [3:0] mask, bit globals, output bit accepted, output bit [3:0] code,
+                    output longint unsigned cycle, output int unsigned retries,
+                    input int unsigned max_retries = 200, input longint unsigned spacing = 20);
+    retries = 0;
+    env.commit(mask, globals, accepted, code, cycle);
+    while (!accepted && code == REFUSE_ROOM) begin
+      if (retries == max_retries) begin
+        env.fail($sformatf("commit of mask 0x%0h still refused with ROOM after %0d retries", mask, retries));
+        break;
+      end
+      retries++;
+      env.wait_cycles(spacing);
+      env.commit(mask, globals, accepted, code, cycle);
+    end
+  endtask
+
+  task commit_ok_retry(bit [3:0] mask, bit globals = 1'b0);
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    int unsigned retries;
+    commit_retry(mask, globals, accepted, code, cycle, retries);
+    env.check(accepted, $sformatf("commit of mask 0x%0h accepted (refused with code %0d)", mask, code));
+  endtask
+
   task start_channels(bit [3:0] mask, longint unsigned max_cycles = 5_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (mask[ch]) env.set_channel(ch, env.settings[ch]);
     end
-    env.commit_ok(mask);
+    commit_ok_retry(mask);
     env.wait_not_pending(mask, max_cycles, "start");
   endtask
 
@@ -154,7 +182,7 @@ virtual class kt_test;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (mask[ch]) env.set_channel(ch, disabled(env.settings[ch]));
     end
-    env.commit_ok(mask);
+    commit_ok_retry(mask);
     env.wait_not_pending(mask, max_cycles, "stop");
   endtask
 
@@ -1014,6 +1042,8 @@ class kt_test_commit_random extends kt_test;
     longint unsigned w;
     int unsigned stops[NUM_CH];
     int unsigned commits;
+    int unsigned retries;
+    int unsigned room_retries;
     kt_ch_settings value;
     bit running[NUM_CH];
 
@@ -1029,6 +1059,7 @@ class kt_test_commit_random extends kt_test;
     collect(4'b1111);
 
     commits = 0;
+    room_retries = 0;
     for (int round = 0; round < 200 && commits < 40; round++) begin
       env.read_reg(REG_PENDING, pending, err);
       mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
@@ -1046,7 +1077,8 @@ class kt_test_commit_random extends kt_test;
         value.timeout = value.sample + 20_000;
         env.set_channel(ch, value);
       end
-      env.commit(mask, 1'b0, accepted, code, w);
+      commit_retry(mask, 1'b0, accepted, code, w, retries);
+      room_retries += retries;
       env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", round, mask, code));
       if (accepted) begin
         commits++;
@@ -1066,14 +1098,14 @@ class kt_test_commit_random extends kt_test;
         stops[ch]++;
       end
     end
-    env.commit_ok(4'b1111);
+    commit_ok_retry(4'b1111);
     env.wait_not_pending(4'b1111, 20_000, "final stop");
     env.wait_cycles(3_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       env.check(count_flag(ch, 0, FLAG_PARTIAL) <= stops[ch],
                 $sformatf("channel %0d: %0d partial results for %0d stops", ch, count_flag(ch, 0, FLAG_PARTIAL), stops[ch]));
     end
-    env.note($sformatf("%0d commits accepted", commits));
+    env.note($sformatf("%0d commits accepted after %0d retries on ROOM", commits, room_retries));
   endtask
 endclass
 
@@ -1175,6 +1207,7 @@ class kt_test_ftb_commit extends kt_test;
     longint unsigned w;
     int unsigned first_switch;
     int unsigned second_switch;
+    int unsigned retries;
 
     old_ftb = FTB_RESET;
     new_ftb = FTB_RESET + 32'd960;
@@ -1202,12 +1235,12 @@ class kt_test_ftb_commit extends kt_test;
     expect_register(REG_FTB + GLOBAL_ACTIVE_OFFSET, old_ftb, "active FTB after the refusals");
 
     // without the global bit the new shadow is not used
-    env.commit_ok(4'b0001);
+    commit_ok_retry(4'b0001);
     env.wait_not_pending(4'b0001, 5_000, "commit without the global bit");
     expect_register(env.ch_reg(0, CH_FTB_ACTIVE), old_ftb, "FTB_ACTIVE after a commit without the global bit");
 
     // every running channel named: the active F changes at once, each channel's F at its switch
-    env.commit(4'b0111, 1'b1, accepted, code, w);
+    commit_retry(4'b0111, 1'b1, accepted, code, w, retries);
     env.check(accepted, $sformatf("FTB commit naming every running channel accepted (code %0d)", code));
     first_switch = env.epoch;
     expect_register(REG_FTB + GLOBAL_ACTIVE_OFFSET, new_ftb, "active FTB after the accepted commit");
@@ -1235,7 +1268,7 @@ class kt_test_ftb_commit extends kt_test;
     env.shadow_ftb = old_ftb;
     env.write_expect(REG_FTB, old_ftb, 1'b0, "FTB shadow");
     refuse_ftb(4'b0111, "channel 3 left out");
-    env.commit_ok(4'b1111, 1'b1);
+    commit_ok_retry(4'b1111, 1'b1);
     second_switch = env.epoch;
     env.wait_not_pending(4'b1111, 20_000, "second FTB commit");
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1268,11 +1301,12 @@ class kt_test_reserve_storm extends kt_test;
     return 300_000;
   endfunction
 
-  // A reservation of a completed commit is returned when its job enters
-  // kt_fin, at most 9 cycles after the closing record and 3 more behind the
-  // jobs of the other channels, so it may still be held this many cycles
-  // after PENDING clears.
+  // Both reservations of a commit that closed no gate come back by 3 cycles
+  // after its marker, so they may still be held this many cycles after
+  // PENDING clears. The gate reservation of a stop is held until its partial
+  // result leaves kt_fin, which is before the test reads it.
   localparam longint unsigned IN_FLIGHT_CYCLES = 16;
+  localparam int unsigned ROOM_RETRIES = 200;
   localparam int unsigned BACK_TO_BACK = 320;
   localparam int unsigned HELD_STOPS = 80;
 
@@ -1284,15 +1318,18 @@ class kt_test_reserve_storm extends kt_test;
   int unsigned     stops[NUM_CH];
   int unsigned     commits;
   int unsigned     room_refusals;
+  int unsigned     refusal_streak[NUM_CH];
+  int unsigned     longest_streak;
   int unsigned     held_starts;
   int unsigned     room_reads;
   int unsigned     reserved_reads[9];
 
   // Reserved entries: two for each channel whose commit was accepted and
-  // not yet seen complete by a PENDING read, or seen complete too recently
-  // for its job to have entered kt_fin. Right after a stop of a channel with
-  // an open gate, at least that commit's two entries are held, because its
-  // partial job and its marker are both still to come.
+  // not yet seen complete by a PENDING read or seen complete too recently,
+  // and one for a stopped channel whose partial result has not been read.
+  // Right after a stop of a channel with an open gate, at least that
+  // commit's two entries are held, because its partial job and its marker
+  // are both still to come.
   task check_room(int unsigned at_least = 0);
     bit [31:0] room;
     bit err;
@@ -1305,6 +1342,7 @@ class kt_test_reserve_storm extends kt_test;
     bound = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!settled[ch] || settled_cycle[ch] + IN_FLIGHT_CYCLES >= env.sys.cycle) bound += 2;
+      else if (!running[ch] && count_flag(ch, 0, FLAG_PARTIAL) < stops[ch]) bound += 1;
     end
     room_reads++;
     if (reserved <= 8) reserved_reads[reserved]++;
@@ -1363,12 +1401,20 @@ class kt_test_reserve_storm extends kt_test;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!free[ch] || commits >= target) continue;
         env.commit(4'(1 << ch), 1'b0, accepted, code, w);
+        // A refused commit is written again at the next poll, while the
+        // partial job of the channel's stop is still in kt_fin.
         if (!accepted) begin
-          // the queue may be short of room while earlier jobs are computed
           env.check(code == REFUSE_ROOM, $sformatf("storm commit of channel %0d refused with code %0d", ch, code));
           room_refusals++;
+          refusal_streak[ch]++;
+          if (refusal_streak[ch] > longest_streak) longest_streak = refusal_streak[ch];
+          env.check(refusal_streak[ch] <= ROOM_RETRIES,
+                    $sformatf("storm commit of channel %0d refused with ROOM %0d times in a row", ch,
+                              refusal_streak[ch]));
+          if (refusal_streak[ch] > ROOM_RETRIES) break;
           continue;
         end
+        refusal_streak[ch] = 0;
         commits++;
         settled[ch] = 1'b0;
         if (running[ch]) stops[ch]++;
@@ -1401,10 +1447,12 @@ class kt_test_reserve_storm extends kt_test;
       settled[ch] = 1'b1;
       settled_cycle[ch] = 0;
       stops[ch] = 0;
+      refusal_streak[ch] = 0;
       env.model.expect_all_results(ch);
     end
     commits = 0;
     room_refusals = 0;
+    longest_streak = 0;
     held_starts = 0;
     room_reads = 0;
     foreach (reserved_reads[i]) reserved_reads[i] = 0;
@@ -1423,7 +1471,7 @@ class kt_test_reserve_storm extends kt_test;
       if (!running[ch]) continue;
       env.settings[ch].enable = 1'b0;
       env.write_reg(env.ch_reg(ch, CH_CFG), env.settings[ch].cfg_word(), err);
-      env.commit_ok(4'(1 << ch));
+      commit_ok_retry(4'(1 << ch));
       stops[ch]++;
       running[ch] = 1'b0;
     end
@@ -1453,6 +1501,7 @@ class kt_test_reserve_storm extends kt_test;
     foreach (reserved_reads[i]) spread = {spread, $sformatf(" %0d", reserved_reads[i])};
     env.note($sformatf("storm: %0d commits, %0d partial results (%0d of one stamp), %0d ROOM refusals",
                        commits, partials, no_data, room_refusals));
+    env.note($sformatf("storm: at most %0d ROOM refusals of one channel in a row", longest_streak));
     env.note($sformatf("storm: %0d FIN_ROOM reads, by entries reserved 0 to 8:%s", room_reads, spread));
   endtask
 endclass

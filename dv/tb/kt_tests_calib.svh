@@ -719,6 +719,12 @@ class kt_test_lsq_full_load extends kt_calib_test;
     bit accepted;
     bit [3:0] code;
     longint unsigned cycle;
+    int unsigned retries;
+    int unsigned room_retries;
+    int unsigned most_retries;
+    int unsigned first_epoch;
+    int unsigned last_epoch;
+    int unsigned missed;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       signal(ch, hz[ch], 1.0e-6 * real'(ch + 1), 4.0);
       env.settings[ch] = regression(ch, 96, 10, hz[ch]);
@@ -729,18 +735,38 @@ class kt_test_lsq_full_load extends kt_calib_test;
 
     // commit again as soon as the previous one completes, alternating the nominal value
     commits = 0;
+    room_retries = 0;
+    most_retries = 0;
+    first_epoch = env.epoch + 1;
     while (commits < 150) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         env.settings[ch].nominal = env.settings[ch].nominal ^ 64'h1;
         env.set_channel(ch, env.settings[ch]);
       end
-      env.commit(4'b1111, 1'b0, accepted, code, cycle);
-      env.check(accepted || code == REFUSE_OVERLAP || code == REFUSE_ROOM,
-                $sformatf("commit at full load refused with code %0d", code));
+      commit_retry(4'b1111, 1'b0, accepted, code, cycle, retries, 100, 8);
+      room_retries += retries;
+      if (retries > most_retries) most_retries = retries;
+      env.check(accepted || code == REFUSE_OVERLAP, $sformatf("commit at full load refused with code %0d", code));
       if (accepted) commits++;
       env.wait_not_pending(4'b1111, 5_000, "full-load commit");
     end
+    last_epoch = env.epoch;
     env.wait_cycles(3_000);
+
+    // A commit landed at every boundary when each epoch of the run but the
+    // last closed exactly its gate 0. A later gate of such an epoch is a
+    // boundary that passed without a switch.
+    missed = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        if (env.results[ch][i].record.epoch >= first_epoch && env.results[ch][i].record.epoch < last_epoch &&
+            env.results[ch][i].record.gate != 0) missed++;
+      end
+    end
+    $display("FULL_LOAD commits %0d, ROOM retries %0d, at most %0d for one commit, boundaries without a switch %0d",
+             commits, room_retries, most_retries, missed);
+    env.check(missed == 0, $sformatf("a commit at every boundary: %0d gates of the run closed without a switch",
+                                     missed));
     for (int ch = 0; ch < NUM_CH; ch++) begin
       env.check(count_flag(ch, 0, FLAG_PARTIAL) == 0 && count_flag(ch, 0, FLAG_NO_SIGNAL) == 0,
                 $sformatf("channel %0d: no partial or no-signal gate under load", ch));
