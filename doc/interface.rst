@@ -1250,25 +1250,27 @@ The four channels share one engine. Each sample waits in its channel's queue
 of four entries, and a round-robin arbiter starts one sample at a time. Three
 16x16 multipliers form x^2, x t and t^2 from 16-bit limbs, one partial
 product per cycle, and the accumulators then add 32 bits per cycle with a
-registered carry while the multipliers already work on the next sample. A
-sample with an add occupies the multipliers for 18 cycles, so the unit takes
-5.3 M samples/s against the 4 M samples/s of four channels at S = 96 cycles.
+registered carry while the multipliers already work on the next sample. Each
+partial product is formed as two 16x8 halves, which are registered and added
+in the next cycle to meet the clock. A sample with an add occupies the
+multipliers for 19 cycles, so the unit takes 5.05 M samples/s against the
+4 M samples/s of four channels at S = 96 cycles.
 
 The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
 samples in any window of W cycles. That covers one stamp per 96 cycles with
 late arms and a stop token, and in time interval mode the boundary samples
 on top of one interval per tick. The arbiter serves a waiting channel at
-least once every 72 cycles, so at most four samples wait, and an assertion
+least once every 76 cycles, so at most four samples wait, and an assertion
 guards the queue.
 
-A job leaves 27 cycles after the valid of its closing sample when the unit
+A job leaves 28 cycles after the valid of its closing sample when the unit
 is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
-above it leaves at most 315 cycles after it (sixteen 18-cycle slots of
-waiting, then 27 cycles). The unit testbench checks all three figures
+above it leaves at most 332 cycles after it (sixteen 19-cycle slots of
+waiting, then 28 cycles). The unit testbench checks all three figures
 (``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
-Note that a reservation carried by a closing sample therefore comes back 27
-to 315 cycles after that sample, when its job enters kt_fin.
+Note that a reservation carried by a closing sample therefore comes back 28
+to 332 cycles after that sample, when its job enters kt_fin.
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1394,14 +1396,14 @@ For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
 
 The four channels share one engine behind a queue of eight gate results. A
 result that only closes a block takes one cycle of the engine, and one that
-enters a block takes 27, because v^2 and the square of the step are formed
+enters a block takes 28, because v^2 and the square of the step are formed
 from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
 job of a block closed early leaves 3 cycles after the valid of the result
-that closes it, and that of a full block 28 cycles after its last gate's
+that closes it, and that of a full block 29 cycles after its last gate's
 result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
 kt_fin delivers at most one result per cycle, and flagged results are taken
 at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
-less than one gate job per 27 cycles, so the queue drains between bursts,
+less than one gate job per 28 cycles, so the queue drains between bursts,
 and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel

@@ -22,7 +22,7 @@ module kt_lsq
 );
 
   // A channel sends at most 4 + W/80 samples in any W cycles, and the arbiter serves it at
-  // least once in every 72 cycles, so four entries never overflow.
+  // least once in every 76 cycles, so four entries never overflow.
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned LIMB_W = LSQ_LIMB_W;
   localparam int unsigned X_LIMBS = (LSQ_X_W + LIMB_W - 1) / LIMB_W;

@@ -1,11 +1,11 @@
 `include "kt_assert.svh"
 
-// Limb-serial multiplier of the regression sums. One 16x16 partial product is formed per
+// Limb-serial multiplier of the regression sums. One 16x16 partial product is started per
 // cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. The limbs of each partial product are
-// selected into flops one cycle ahead of its multiply. The operands are read from the cycle
-// after start_i until busy_o falls and must hold still meanwhile, and their low limbs come
-// with start_i.
+// finished column leaves one 16-bit digit of the product. A partial product is formed as two
+// 16x8 halves, which are registered and summed in the next cycle. The operands are read from
+// the cycle after start_i until busy_o falls and must hold still meanwhile, and their low limbs
+// come with start_i.
 module kt_lsq_mul
   import kt_pkg::*;
 #(
@@ -110,21 +110,44 @@ module kt_lsq_mul
     b_limb_q <= start_i ? b_low_i : b_padded[b_index_d*LIMB_W+:LIMB_W];
   end
 
-  // 16x16 multiply
+  // 16x16 multiply in two 16x8 halves
+  // A whole 16x16 multiply between flops came out slower than the clock at the slow corner in
+  // synthesis. The halves are therefore registered and added in the next cycle, at the cost of
+  // one cycle per product.
+  localparam int unsigned HALF_W = LIMB_W / 2;
+
+  logic                     half_valid_q;
+  logic                     half_column_end_q;
+  logic                     half_end_q;
+  logic [      INDEX_W-1:0] half_column_q;
+  logic [LIMB_W+HALF_W-1:0] half_low_q;
+  logic [LIMB_W+HALF_W-1:0] half_high_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      half_valid_q    <= 1'b0;
       partial_valid_q <= 1'b0;
     end else begin
-      partial_valid_q <= issue_q;
+      half_valid_q    <= issue_q;
+      partial_valid_q <= half_valid_q;
     end
   end
 
-  // qualified by partial_valid_q, so no reset
+  // qualified by the valid flags, so no reset
   always_ff @(posedge clk_i) begin
-    partial_q            <= a_limb_q * b_limb_q;
-    partial_column_end_q <= column_end;
-    partial_end_q        <= product_end;
-    partial_column_q     <= column_q;
+    half_low_q        <= a_limb_q * b_limb_q[HALF_W-1:0];
+    half_high_q       <= a_limb_q * b_limb_q[LIMB_W-1:HALF_W];
+    half_column_end_q <= column_end;
+    half_end_q        <= product_end;
+    half_column_q     <= column_q;
+  end
+
+  // sum of the halves
+  always_ff @(posedge clk_i) begin
+    partial_q            <= (2 * LIMB_W)'(half_low_q) + {half_high_q, HALF_W'(0)};
+    partial_column_end_q <= half_column_end_q;
+    partial_end_q        <= half_end_q;
+    partial_column_q     <= half_column_q;
   end
 
   // column sums and digits
@@ -149,7 +172,7 @@ module kt_lsq_mul
     end
   end
 
-  assign busy_o    = issue_q || partial_valid_q;
+  assign busy_o    = issue_q || half_valid_q || partial_valid_q;
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)

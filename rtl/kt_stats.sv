@@ -20,7 +20,7 @@ module kt_stats
 );
 
   // Results come from kt_fin one a cycle at most. A result that enters no block takes one
-  // cycle here and a clean one 27, far below kt_fin's sustained rate of gate jobs.
+  // cycle here and a clean one 28, far below kt_fin's sustained rate of gate jobs.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned LIMBS = DEV_W / LSQ_LIMB_W;
   localparam int unsigned SQUARE_W = 2 * DEV_W;

@@ -15,12 +15,12 @@ module kt_lsq_bench
 
   // latency from the closing sample's valid to the job's, as the specification states it, for
   // an idle unit with and without an add in the closing sample
-  localparam int LATENCY_IDLE_ADD = 27;
+  localparam int LATENCY_IDLE_ADD = 28;
   localparam int LATENCY_IDLE_CLOSE = 5;
   localparam int WIDE_W = 192;
   localparam longint REARM_CYCLES = 4;
   localparam longint SLOT_CYCLES = 96;
-  localparam longint LATENCY_MAX = 315;
+  localparam longint LATENCY_MAX = 332;
   // the specification's input bound: 4 + floor(W / 80) samples in any W cycles
   localparam int SLOT = 80;
   localparam int BURST = 4;
