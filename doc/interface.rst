@@ -1251,8 +1251,8 @@ of four entries, and a round-robin arbiter starts one sample at a time. Three
 16x16 multipliers form x^2, x t and t^2 from 16-bit limbs, one partial
 product per cycle, and the accumulators then add 32 bits per cycle with a
 registered carry while the multipliers already work on the next sample. Each
-partial product is formed as two 16x8 halves, which are registered and added
-in the next cycle to meet the clock. A sample with an add occupies the
+partial product is formed as four 8x8 quarters, which are registered and
+added in the next cycle to meet the clock. A sample with an add occupies the
 multipliers for 19 cycles, so the unit takes 5.05 M samples/s against the
 4 M samples/s of four channels at S = 96 cycles.
 

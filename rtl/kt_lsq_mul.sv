@@ -2,8 +2,8 @@
 
 // Limb-serial multiplier of the regression sums. One 16x16 partial product is started per
 // cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. A partial product is formed as two
-// 16x8 halves, which are registered and summed in the next cycle. The operands are read from
+// finished column leaves one 16-bit digit of the product. A partial product is formed as four
+// 8x8 quarters, which are registered and summed in the next cycle. The operands are read from
 // the cycle after start_i until busy_o falls and must hold still meanwhile, and their low limbs
 // come with start_i.
 module kt_lsq_mul
@@ -110,44 +110,49 @@ module kt_lsq_mul
     b_limb_q <= start_i ? b_low_i : b_padded[b_index_d*LIMB_W+:LIMB_W];
   end
 
-  // 16x16 multiply in two 16x8 halves
-  // A whole 16x16 multiply between flops came out slower than the clock at the slow corner in
-  // synthesis. The halves are therefore registered and added in the next cycle, at the cost of
-  // one cycle per product.
+  // 16x16 multiply in four 8x8 quarters
+  // A 16x16 multiply between flops, and also a 16x8 one, came out slower than the clock at the
+  // slow corner in synthesis. The four 8x8 quarters are therefore registered and added in the
+  // next cycle, at the cost of one cycle per product.
   localparam int unsigned HALF_W = LIMB_W / 2;
 
-  logic                     half_valid_q;
-  logic                     half_column_end_q;
-  logic                     half_end_q;
-  logic [      INDEX_W-1:0] half_column_q;
-  logic [LIMB_W+HALF_W-1:0] half_low_q;
-  logic [LIMB_W+HALF_W-1:0] half_high_q;
+  logic               quarter_valid_q;
+  logic               quarter_column_end_q;
+  logic               quarter_end_q;
+  logic [INDEX_W-1:0] quarter_column_q;
+  logic [ LIMB_W-1:0] low_low_q;
+  logic [ LIMB_W-1:0] low_high_q;
+  logic [ LIMB_W-1:0] high_low_q;
+  logic [ LIMB_W-1:0] high_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_valid_q    <= 1'b0;
+      quarter_valid_q <= 1'b0;
       partial_valid_q <= 1'b0;
     end else begin
-      half_valid_q    <= issue_q;
-      partial_valid_q <= half_valid_q;
+      quarter_valid_q <= issue_q;
+      partial_valid_q <= quarter_valid_q;
     end
   end
 
   // qualified by the valid flags, so no reset
   always_ff @(posedge clk_i) begin
-    half_low_q        <= a_limb_q * b_limb_q[HALF_W-1:0];
-    half_high_q       <= a_limb_q * b_limb_q[LIMB_W-1:HALF_W];
-    half_column_end_q <= column_end;
-    half_end_q        <= product_end;
-    half_column_q     <= column_q;
+    low_low_q            <= a_limb_q[HALF_W-1:0] * b_limb_q[HALF_W-1:0];
+    low_high_q           <= a_limb_q[HALF_W-1:0] * b_limb_q[LIMB_W-1:HALF_W];
+    high_low_q           <= a_limb_q[LIMB_W-1:HALF_W] * b_limb_q[HALF_W-1:0];
+    high_high_q          <= a_limb_q[LIMB_W-1:HALF_W] * b_limb_q[LIMB_W-1:HALF_W];
+    quarter_column_end_q <= column_end;
+    quarter_end_q        <= product_end;
+    quarter_column_q     <= column_q;
   end
 
-  // sum of the halves
+  // sum of the quarters
   always_ff @(posedge clk_i) begin
-    partial_q            <= (2 * LIMB_W)'(half_low_q) + {half_high_q, HALF_W'(0)};
-    partial_column_end_q <= half_column_end_q;
-    partial_end_q        <= half_end_q;
-    partial_column_q     <= half_column_q;
+    partial_q <= {high_high_q, low_low_q} + {HALF_W'(0), low_high_q, HALF_W'(0)}
+        + {HALF_W'(0), high_low_q, HALF_W'(0)};
+    partial_column_end_q <= quarter_column_end_q;
+    partial_end_q <= quarter_end_q;
+    partial_column_q <= quarter_column_q;
   end
 
   // column sums and digits
@@ -172,7 +177,7 @@ module kt_lsq_mul
     end
   end
 
-  assign busy_o    = issue_q || half_valid_q || partial_valid_q;
+  assign busy_o    = issue_q || quarter_valid_q || partial_valid_q;
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
