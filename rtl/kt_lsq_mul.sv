@@ -1,11 +1,11 @@
 `include "kt_assert.svh"
 
-// Limb-serial multiplier of the regression sums. One 16x16 partial product is formed per
+// Limb-serial multiplier of the regression sums. One 16x16 partial product is started per
 // cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. The limbs of each partial product are
-// selected into flops one cycle ahead of its multiply. The operands are read from the cycle
-// after start_i until busy_o falls and must hold still meanwhile, and their low limbs come
-// with start_i.
+// finished column leaves one 16-bit digit of the product. A partial product is formed as four
+// 8x8 quarters, which are registered and summed in the next cycle. The operands are read from
+// the cycle after start_i until busy_o falls and must hold still meanwhile, and their low limbs
+// come with start_i.
 module kt_lsq_mul
   import kt_pkg::*;
 #(
@@ -110,21 +110,49 @@ module kt_lsq_mul
     b_limb_q <= start_i ? b_low_i : b_padded[b_index_d*LIMB_W+:LIMB_W];
   end
 
-  // 16x16 multiply
+  // 16x16 multiply in four 8x8 quarters
+  // A 16x16 multiply between flops, and also a 16x8 one, came out slower than the clock at the
+  // slow corner in synthesis. The four 8x8 quarters are therefore registered and added in the
+  // next cycle, at the cost of one cycle per product.
+  localparam int unsigned HALF_W = LIMB_W / 2;
+
+  logic               quarter_valid_q;
+  logic               quarter_column_end_q;
+  logic               quarter_end_q;
+  logic [INDEX_W-1:0] quarter_column_q;
+  logic [ LIMB_W-1:0] low_low_q;
+  logic [ LIMB_W-1:0] low_high_q;
+  logic [ LIMB_W-1:0] high_low_q;
+  logic [ LIMB_W-1:0] high_high_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      quarter_valid_q <= 1'b0;
       partial_valid_q <= 1'b0;
     end else begin
-      partial_valid_q <= issue_q;
+      quarter_valid_q <= issue_q;
+      partial_valid_q <= quarter_valid_q;
     end
   end
 
-  // qualified by partial_valid_q, so no reset
+  // qualified by the valid flags, so no reset
   always_ff @(posedge clk_i) begin
-    partial_q            <= a_limb_q * b_limb_q;
-    partial_column_end_q <= column_end;
-    partial_end_q        <= product_end;
-    partial_column_q     <= column_q;
+    low_low_q            <= a_limb_q[HALF_W-1:0] * b_limb_q[HALF_W-1:0];
+    low_high_q           <= a_limb_q[HALF_W-1:0] * b_limb_q[LIMB_W-1:HALF_W];
+    high_low_q           <= a_limb_q[LIMB_W-1:HALF_W] * b_limb_q[HALF_W-1:0];
+    high_high_q          <= a_limb_q[LIMB_W-1:HALF_W] * b_limb_q[LIMB_W-1:HALF_W];
+    quarter_column_end_q <= column_end;
+    quarter_end_q        <= product_end;
+    quarter_column_q     <= column_q;
+  end
+
+  // sum of the quarters
+  always_ff @(posedge clk_i) begin
+    partial_q <= {high_high_q, low_low_q} + {HALF_W'(0), low_high_q, HALF_W'(0)}
+        + {HALF_W'(0), high_low_q, HALF_W'(0)};
+    partial_column_end_q <= quarter_column_end_q;
+    partial_end_q <= quarter_end_q;
+    partial_column_q <= quarter_column_q;
   end
 
   // column sums and digits
@@ -149,7 +177,7 @@ module kt_lsq_mul
     end
   end
 
-  assign busy_o    = issue_q || partial_valid_q;
+  assign busy_o    = issue_q || quarter_valid_q || partial_valid_q;
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
