@@ -695,8 +695,9 @@ gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or
 gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
 =========================  ==========================================  ==============
 
-A job enters kt_fin at m + 5 to 12 from kt_seq and at m + 9 to 319 from
-kt_lsq (the sample's 4 cycles plus the 5 to 315 cycles of Regression sums,
+A job enters kt_fin at m + 5 to 12 from kt_seq (21 to 24 cycles after the
+closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
+kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
 of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
 also waits for B's stamp. kt_stats sends the job of the block that a commit
@@ -1292,8 +1293,9 @@ above it leaves at most 332 cycles after it (sixteen 19-cycle slots of
 waiting, then 28 cycles). The unit testbench checks all three figures
 (``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
 closing samples. A reset abandons every open gate and every queued sample.
-Note that a reservation carried by a closing sample therefore comes back 28
-to 332 cycles after that sample, when its job enters kt_fin.
+Note that a job that carries a reservation therefore enters kt_fin 28 to
+332 cycles after its closing sample, and the reservation comes back when
+its result leaves kt_fin (see kt_fin reservations).
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
