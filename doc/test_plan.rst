@@ -259,8 +259,6 @@ Excluded cover points
 ============================  ==========================================================================
 Cover point                   Reason
 ============================  ==========================================================================
-result_pulse                  pulse width (mode 4) is not built, and commit validation refuses it with
-                              MODE
 stream_status                 no test makes a status record yet (see Cases still open)
 ============================  ==========================================================================
 

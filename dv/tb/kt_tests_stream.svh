@@ -1225,6 +1225,8 @@ class kt_test_reconfig extends kt_stream_test;
     bit [3:0] mask;
     bit globals;
     int unsigned done;
+    int unsigned retries;
+    int unsigned room_retries;
     int unsigned gaps;
     int unsigned breaks;
     int unsigned edge_changes[NUM_CH];
@@ -1242,6 +1244,7 @@ class kt_test_reconfig extends kt_stream_test;
     if (calibrate) background_calibration();
 
     done = 0;
+    room_retries = 0;
     for (int round = 0; done < commits && round < 20 * commits; round++) begin
       env.read_reg(REG_PENDING, pending, err);
       mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
@@ -1280,7 +1283,10 @@ class kt_test_reconfig extends kt_stream_test;
         env.shadow_ftb = 32'(96_000_000 + int'($urandom_range(2_000, 0)) - 1_000);
         env.write_reg(REG_FTB, env.shadow_ftb, err);
       end
-      env.commit(mask, globals, accepted, code, w);
+      // ROOM is a legal answer while a named channel's last gate job is still in kt_fin, so the
+      // commit is written again as a driver would
+      commit_retry(mask, globals, accepted, code, w, retries);
+      room_retries += retries;
       env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", done, mask, code));
       if (accepted) begin
         done++;
@@ -1331,8 +1337,8 @@ class kt_test_reconfig extends kt_stream_test;
                           edge_changes[ch]));
       gaps += channel_gaps;
     end
-    $display("RECONFIG %0d commits, %0d stream records checked, %0d lost, %0d overflow records", done,
-             rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
+    $display("RECONFIG %0d commits (%0d ROOM refusals written again), %0d stream records checked, %0d lost, %0d overflow records",
+             done, room_retries, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
     $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
     $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
