@@ -856,7 +856,11 @@ gate indices are compared by the sign of their wrapped difference. While A's
 job waits, B gates of an older epoch, or of the same epoch and a lower gate
 index, are dropped. The waiting job leaves without B, flagged no-signal and
 no-data with B's operands zero, when the next B gate has a newer epoch or a
-higher gate index, or when A closes its next gate (in any mode) first. A
+higher gate index, when it is a gate of the same epoch and a lower gate index
+that B's stop closed (flagged partial), or when A closes its next gate (in
+any mode) first. B closes no further gate of an epoch after its stop, so
+without that rule a stopped pair whose B lagged A by one gate would keep A's
+partial job waiting until the pair's next start. A
 switch of B that closed no gate is dropped once it has sent a job away. A
 ratio job has kind RECIP when both gates hold two or more stamps, and kind
 PASS flagged no-data otherwise. A PASS job carries delta_count and

@@ -52,6 +52,7 @@ module kt_seq_ratio
   logic                              head_match;
   logic                              head_older;
   logic                              head_newer;
+  logic                              head_final;
   logic                              held_waiting;
   logic                              held_leaves;
   logic                              held_forced;
@@ -109,6 +110,7 @@ module kt_seq_ratio
     head_match = 1'b0;
     head_older = 1'b0;
     head_newer = 1'b0;
+    head_final = 1'b0;
     if (held_waiting && head_valid) begin
       if (epoch_ahead == '0) begin
         if (head.none) begin
@@ -117,6 +119,7 @@ module kt_seq_ratio
           head_match = 1'b1;
         end else if (gate_ahead[GATE_IDX_W-1]) begin
           head_older = 1'b1;
+          head_final = head.flags.partial;
         end else begin
           head_newer = 1'b1;
         end
@@ -134,8 +137,10 @@ module kt_seq_ratio
 
   // holding register
   assign held_forced = held_waiting && gate_close_i && !head_match;
+  // A partner gate closed by a stop is the partner's last of its epoch, so a later gate of A
+  // cannot be matched any more and leaves without it.
   assign held_leaves = held_valid_q && (!held_q.wait_partner || head_match || head_newer
-                                        || held_forced);
+                                        || head_final || held_forced);
 
   assign ratio_ops = '{delta_count_b: head.delta_count, delta_time_b: head.delta_time};
 

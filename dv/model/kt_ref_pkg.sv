@@ -1532,7 +1532,11 @@ package kt_ref_pkg;
       while (entry.waiting && offers[b].size() > 0) begin
         kt_ref_offer offer = offers[b][0];
         int epoch_order = $signed(offer.epoch - entry.epoch);
-        if (epoch_order < 0 || (epoch_order == 0 && (offer.switch_only || $signed(offer.gate - entry.gate) < 0))) begin
+        if (epoch_order == 0 && !offer.switch_only && $signed(offer.gate - entry.gate) < 0 && offer.flags[F_PARTIAL]) begin
+          // B's gate closed by a stop is its last of the epoch
+          void'(offers[b].pop_front());
+          ratio_leave(entry, null, cycle);
+        end else if (epoch_order < 0 || (epoch_order == 0 && (offer.switch_only || $signed(offer.gate - entry.gate) < 0))) begin
           void'(offers[b].pop_front());
         end else if (epoch_order == 0 && offer.gate == entry.gate) begin
           void'(offers[b].pop_front());
