@@ -64,87 +64,100 @@ Top-level tests
 
 The list is ``dv/tests/top_tests.txt``.
 
-=======================  ==============================================================  ==========
-Test                     Scenario                                                        Review row
-=======================  ==============================================================  ==========
-recip_one                one channel in reciprocal mode, read over APB
-recip_four               four channels at once with random settings
-freq_range               inputs from 10 kHz to 400 MHz events
-limits                   S = 96 cycles and 10 us gates
-edge_sweep               an edge swept across a clock edge in 1 ps steps
-edge_near_clock          edges within one tap of a clock edge, both sides
-count_wrap32             the 32-bit event counter wraps mid-gate                         DR-2
-count_wrap48             the extended count wraps at 2^48                                DR-1
-ts_wrap64                the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
-no_signal                the input stops mid-gate and comes back
-stop_mid_gate            a stop commit mid-gate gives exactly one partial result
-commit_change            commits change S, G and the edge at boundaries                  DR-12
-commit_rules             every reachable refusal code, disjoint pending commits          DR-6, DR-11
-spacing                  a response gap beyond the spacing limit                         DR-2
-reset_traffic            resets with arms outstanding, access and commit after each      DR-8
-random_init              traffic after a start from random register contents
-stop_after_timeout       a commit whose switch arm times out, then a stop                R2-4
-stop_four                back-to-back stops on four channels                             R2-6
-ftb_commit               F changed by a global commit naming every running channel       R2-5
-reserve_storm            stop and start commits back to back on every channel            DR-4, R2-6
-commit_random            random commits on four channels under load
-stream_four              four channels at 1 MS/s, memory at one beat in four with 5 us   R2-3
-                         stalls; every record of both rings checked, nothing lost
-stream_wrap              the stream across the 2^64 timestamp wrap with commits          DR-1
-ring_full                software stops reading, a commit while the ring is full, then
-                         the overflow record accounts for every dropped record
-ring_change              the stream ring moved three times with bursts in flight;        R2-3
-                         OLD_HEAD and the old ring's last records
-ring_slverr              SLVERR on the stream ring: HEAD, DMA_ERR, the other ring goes
-                         on, a ring change restarts it
-ring_decerr              the same with DECERR on the result ring
-reset_burst              resets with bursts in flight, an APB access and an AXI          DR-8
-                         handshake in the first cycle after each
-tail_race                tail writes at random moments against head updates
-stream_overflow          a one-page ring and a slow memory: loss, LOST and overflow
-                         records
-mode_ratio               ratio with offset, drift and jitter, exact against B's gates
-mode_ratio_stopped       ratio with B's input stopped
-mode_interval_30ns       time interval with B 30 ns behind A                             DR-3
-mode_interval_*          B before A plus holdoff, 0 ns, and a fast B flagged ambiguous   DR-3
-mode_partner_commit      commits that change B's edge and the holdoff under a pair       DR-5
-mode_pulse_*             pulse width at a 15 ns pulse, and streaming at S = 287 and 288  DR-10
-mode_total               gated totalize on the channel's own schedule
-mode_total_partner_gate  gated totalize gated by the partner's edges
-mode_raw                 raw streaming: stream records and no result
-mode_disabled_commit     commits that leave a disabled channel in each mode 1 to 6
-mode_pairs_load          pairs formed and broken by commits while four channels stream   DR-6
-mode_room                stops and starts under load until ROOM refuses a commit
-stats_epoch              a block cut by an epoch change                                  R2-2
-stats_no_signal          a block cut by a gate that lost its signal                      R2-2
-stats_smallest           blocks of four gates
-stats_large              a block of 300 gates
-stats_one_gate           a block of one gate, reported as no-data
-stats_wrap               blocks across the coarse count wrap                             DR-1
-reconfig                 50 random commits under full streaming load: modes, intervals,
-                         gates, edges, enables, stream settings and F
-cal_table                2^12 hits on four channels; every later stamp against the
-                         model's table, bit for bit
-cal_swap_race            captures whose lookups fall in the swap's own cycle and in the
-                         cycle after it
-cal_stop                 stops stepped through the eight phases of a slot, some with a   DR-7
-                         calibration arm outstanding
-cal_busy                 four channels at S = 96 complete their runs
-cal_osc_10p5             oscillator at 10.5 T: only first-sample-cycle hits count        R2-1
-cal_timeout              runs that cannot collect their hits before CAL_TIMEOUT
-cal_dead_taps            dead taps fail GAP and keep the old table; a small CAL_MAXBIN
-                         fails WIDE
-cal_background           background runs on four live channels, one result per stamp
-cal_never_idle           500 kHz at 1 us sampling: calibration arms go first on              DR-9
-                         deferred ticks and the run completes
-lsq_four                 regression on four channels at 1 MS/s with offset, drift and
-                         jitter
-lsq_count_wrap           the 32-bit event counter wraps inside a regression gate
-lsq_input_stop           the input stops mid-gate in regression mode
-lsq_full_load            regression on every channel at 10 us gates, a commit at every
-                         boundary, no job lost
-precision_short          four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
-=======================  ==============================================================  ==========
+===========================  ==============================================================  ==========
+Test                         Scenario                                                        Review row
+===========================  ==============================================================  ==========
+recip_one                    one channel in reciprocal mode, read over APB
+recip_four                   four channels at once with random settings
+freq_range                   inputs from 10 kHz to 400 MHz events
+limits                       S = 96 cycles and 10 us gates
+edge_sweep                   an edge swept across a clock edge in 1 ps steps
+edge_near_clock              edges within one tap of a clock edge, both sides
+count_wrap32                 the 32-bit event counter wraps mid-gate                         DR-2
+count_wrap48                 the extended count wraps at 2^48                                DR-1
+ts_wrap64                    the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
+no_signal                    the input stops mid-gate and comes back
+stop_mid_gate                a stop commit mid-gate gives exactly one partial result
+commit_change                commits change S, G and the edge at boundaries                  DR-12
+commit_rules                 every reachable refusal code, disjoint pending commits          DR-6, DR-11
+spacing                      a response gap beyond the spacing limit                         DR-2
+reset_traffic                resets with arms outstanding, access and commit after each      DR-8
+random_init                  traffic after a start from random register contents
+stop_after_timeout           a commit whose switch arm times out, then a stop                R2-4
+stop_four                    back-to-back stops on four channels                             R2-6
+ftb_commit                   F changed by a global commit naming every running channel       R2-5
+reserve_storm                stop and start commits back to back on every channel            DR-4, R2-6
+commit_random                random commits on four channels under load
+stream_four                  four channels at 1 MS/s, memory at one beat in four with 5 us   R2-3
+                             stalls; every record of both rings checked, nothing lost
+stream_wrap                  the stream across the 2^64 timestamp wrap with commits          DR-1
+ring_full                    software stops reading, a commit while the ring is full, then
+                             the overflow record accounts for every dropped record
+ring_change                  the stream ring moved three times with bursts in flight;        R2-3
+                             OLD_HEAD and the old ring's last records
+ring_slverr                  SLVERR on the stream ring: HEAD, DMA_ERR, the other ring goes
+                             on, a ring change restarts it
+ring_decerr                  the same with DECERR on the result ring
+reset_burst                  resets with bursts in flight, an APB access and an AXI          DR-8
+                             handshake in the first cycle after each
+tail_race                    tail writes at random moments against head updates
+stream_overflow              a one-page ring and a slow memory: loss, LOST and overflow
+                             records
+mode_ratio                   ratio with offset, drift and jitter, exact against B's gates
+mode_ratio_stopped           ratio with B's input stopped
+mode_interval_30ns           time interval with B 30 ns behind A                             DR-3
+mode_interval_*              B before A plus holdoff, 0 ns, and a fast B flagged ambiguous   DR-3
+mode_partner_commit          commits that change B's edge and the holdoff under a pair       DR-5
+mode_pulse_*                 pulse width at a 15 ns pulse, at several duties on four         DR-10
+                             channels, an input that stops, a disable mid-gate, an edge
+                             change, and streaming at S = 287 and 288
+mode_epoch_purity            commits that change the partner's edge and holdoff in time      DR-5
+                             interval, pulse width and gated totalize
+mode_interval_rearm_commit   a commit that keeps B's edge with B's re-arm outstanding        R3-3
+calib_ti_partner             a calibration run on B of a time interval pair gives B no       R3-2
+                             calibration arm while it runs
+commit_rules_holdoff         a time interval holdoff of S or more is refused                 R3-4
+mode_fin_storm               stop and start storm in regression mode, three channels at      R3-1
+                             10 us gates and a commit at every boundary
+mode_room_cap                ROOM's cap of eight reservations
+mode_total                   gated totalize on the channel's own schedule
+mode_total_partner_gate      gated totalize gated by the partner's edges
+mode_raw                     raw streaming: stream records and no result
+mode_disabled_commit         commits that leave a disabled channel in each mode 1 to 6
+mode_pairs_load              pairs formed and broken by commits while four channels stream   DR-6
+mode_room                    stops and starts under load until ROOM refuses a commit
+stats_epoch                  a block cut by an epoch change                                  R2-2
+stats_no_signal              a block cut by a gate that lost its signal                      R2-2
+stats_smallest               blocks of four gates
+stats_large                  a block of 300 gates
+stats_one_gate               a block of one gate, reported as no-data
+stats_wrap                   blocks across the coarse count wrap                             DR-1
+reconfig                     50 random commits under full streaming load: modes, intervals,
+                             gates, edges, enables, stream settings and F; a commit refused
+                             with ROOM is written again
+reconfig_cal                 reconfig with background calibration running
+cal_table                    2^12 hits on four channels; every later stamp against the
+                             model's table, bit for bit
+cal_swap_race                captures whose lookups fall in the swap's own cycle and in the
+                             cycle after it
+cal_stop                     stops stepped through the eight phases of a slot, some with a   DR-7
+                             calibration arm outstanding
+cal_busy                     four channels at S = 96 complete their runs
+cal_osc_10p5                 oscillator at 10.5 T: only first-sample-cycle hits count        R2-1
+cal_timeout                  runs that cannot collect their hits before CAL_TIMEOUT
+cal_dead_taps                dead taps fail GAP and keep the old table; a small CAL_MAXBIN
+                             fails WIDE
+cal_background               background runs on four live channels, one result per stamp
+cal_never_idle               500 kHz at 1 us sampling: calibration arms go first on              DR-9
+                             deferred ticks and the run completes
+lsq_four                     regression on four channels at 1 MS/s with offset, drift and
+                             jitter
+lsq_count_wrap               the 32-bit event counter wraps inside a regression gate
+lsq_input_stop               the input stops mid-gate in regression mode
+lsq_full_load                regression on every channel at 10 us gates, a commit at every
+                             boundary, no job lost
+precision_short              four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
+===========================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
 holds every record against the model. A stream ring record must be the next
@@ -167,8 +180,8 @@ mark is not visible at the ports. ``make reconfig`` runs reconfig with 1,000
 commits. Each passes only on its RESULT line with no errors. In its last run
 ``make streaming`` wrote 416,684 stream records in 10 million cycles with none
 lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
-reading every 400 cycles. ``make reconfig`` cannot pass while modes 2 to 6
-are refused at commit.
+reading every 400 cycles. ``make reconfig`` draws modes 0, 2, 3, 5 (on the
+own schedule) and 6, not pulse width or gate-by-partner totalize.
 
 In the calibration tests the reference model predicts every calibration arm
 and its disarm, the histogram of every run, its outcome, the cycle of the
@@ -318,20 +331,15 @@ Cases still open
 
 These cases are fixed in the specification and have no passing test yet.
 
-* Pulse width and duty (mode 4) and gated totalize from the partner's edges
-  are not built, so commit validation refuses them. The tests mode_pulse_shortest,
-  mode_pulse_stream_budget and mode_total_partner_gate are written against the
-  specification and stay in ``dv/tests/known_fail.txt`` until the modes are
-  built. The STREAM refusal of DR-10 is reached only with pulse width.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* A stop and start storm on one channel in regression mode with statistics,
-  which a design review shows can fill kt_fin's queue (see the design
-  review), has no test yet.
-* The reference model follows a channel that a commit arms from its partner
-  only on that channel's own schedule, so ``reconfig`` and ``make reconfig``
-  fail on the model before they measure the design.
+* The design review's R4 rows have no directed test yet (see the design
+  review), except where a row names one.
+* The reference model cannot tell a triggered arm from a deferred tick arm
+  when both wait (mode_epoch_purity) and does not build the gates of
+  gate-by-partner totalize from the triggered stamps
+  (mode_total_partner_gate), so both tests stay in ``dv/tests/known_fail.txt``.
 * No test streams a channel whose arm ends in an empty response (a streaming
   channel whose input stops, or a stop with a streaming arm outstanding), so
   no test makes a status record of the record stream. The cover point
