@@ -10,7 +10,7 @@ returned before their jobs leave kt_fin, three arithmetic units, triggered-arm
 tags, the merge horizon), a reviewer who had no part in the design worked
 cases through the changed parts, which added the R3 rows. The R4 rows come
 from the same kind of review of pulse width, gate-by-partner totalize, the
-fixes of the R3 rows and kt_fin's reservations returned at retirement. Each row is a fault
+fixes of the R3 rows and kt_fin's reservations returned at retirement, and R4-11 from the long reconfiguration run. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -188,3 +188,8 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - Not fixed. The reference model accepts ROOM wherever the rule can give it.
      - top tests mode_room, mode_room_cap, reserve_storm
+   * - R4-11
+     - A ratio pair stopped while B lagged A by one gate: A closes its gate at the boundary and its next one at the stop, while B's stop closes B's older gate. A's partial job then waits for a B gate that never comes, keeps its reservation, and ROOM refuses every later commit naming the pair. The long reconfiguration run showed it, with every commit naming channels 0 or 1 refused after a stop of such a pair.
+     - high
+     - A B gate closed by a stop (flagged partial) of the same epoch and a lower gate index sends A's waiting job away without B, because B closes no further gate of that epoch.
+     - make reconfig; top tests reconfig, reconfig_cal and mode_pairs_load
