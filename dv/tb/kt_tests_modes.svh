@@ -46,8 +46,10 @@ class kt_test_modes extends kt_stream_test;
   // a commit that the test means to be accepted, with the settings it names
   task commit_named(bit [3:0] mask, output bit accepted, output longint unsigned cycle);
     bit [3:0] code;
+    int unsigned retries;
     for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, env.settings[ch]);
-    env.commit(mask, 1'b0, accepted, code, cycle);
+    // ROOM is a legal answer while a named channel's last gate job is still in kt_fin
+    commit_retry(mask, 1'b0, accepted, code, cycle, retries);
     env.check(accepted, $sformatf("%s: commit of mask 0x%0h accepted (refused with code %0d)", scenario, mask,
                                   code));
   endtask

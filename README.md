@@ -49,9 +49,11 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   abandonment, CAL_STATUS and its interrupts.
 - Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam.
 - Modes: reciprocal frequency and period (0), regression (1) with exact sums in kt_lsq and the
-  RMS residual, ratio (2), time interval with holdoff and ambiguity (3), gated totalize on the
-  channel's own schedule (5) and raw streaming (6), with triggered arms and paired schedules.
-  kt_fin returns correctly rounded binary64 values and the fixed-point deviation.
+  RMS residual, ratio (2), time interval with holdoff and ambiguity (3), pulse width and duty
+  with whole skipped periods removed by the event counts (4), gated totalize on the channel's
+  own schedule or on its partner's ticks (5) and raw streaming (6), with triggered arms and
+  paired schedules. kt_fin returns correctly rounded binary64 values and the fixed-point
+  deviation.
 - Statistics: mean, standard deviation, minimum, maximum and non-overlapping Allan deviation
   over blocks of 4 to 65,536 clean gates, closed early by a flagged gate or an epoch change.
 - The record stream: a four-way time-ordered merge with epoch markers, status and overflow
@@ -62,10 +64,9 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 - The register bank: shadow and active copies, commits checked against every rule of the
   specification, disjoint commits pending together, epochs, shadow locks, kt_fin reservations,
   sticky W1C status, the interrupt line and tear-free result and statistics windows, with the
-  APB response taken from flops. The C register header is [sw/kt_regs.h](sw/kt_regs.h).
-
-Pulse width and duty (mode 4) and gated totalize from the partner's edges are not built;
-commit validation refuses them with MODE.
+  APB response taken from flops. A commit reserves kt_fin queue entries for the jobs it causes,
+  and each reservation comes back when its job's result leaves kt_fin. The C register header
+  is [sw/kt_regs.h](sw/kt_regs.h).
 
 ## Measured results
 
@@ -73,62 +74,60 @@ Figures from the last runs; each names the make target that measured it.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 152 passed, 22 failed; the failures are 11 tests under both simulators, each in `dv/tests/known_fail.txt` with its reason | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 194 passed, 4 failed; the failures are mode_epoch_purity and mode_total_partner_gate under both simulators, reference-model gaps listed in `dv/tests/known_fail.txt` | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 30 rows | 27 killed, 1 proved equivalent (M030), 2 waived as equivalent without a proof (M011, M021) | `make mutants` |
+| Mutants, 30 rows | MUTANTS_ROW | `make mutants` |
 | Line and branch coverage of `rtl/` | 99.7 % of 3,038 line points and 99.6 % of 3,550 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
-| Reconfiguration, 1,000 random commits under full streaming load | not met: the run ends with errors because the reference model loses a channel armed from its partner (see known issues) | `make reconfig` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
+| Reconfiguration, 1,000 random commits under full streaming load (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit df531c0: 1,000 commits accepted (461 ROOM refusals written again), 48,220 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp, and each channel had no more gap flags (353 in all) than edge changes and lost-signal events, which the specification makes gaps (DR-12) | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
 | kt_fin load at the budget (8 jobs per 960 cycles) | 2,360 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.788 ns (total -9.1 ns), paths in kt_seq, kt_fin and kt_stats | `make synth` |
-| Same, the synthesis tool's layout estimate | +2.06 ns | `make synth` |
-| Cells, registers, area after synthesis | 551,267 cells, 94,699 registers, 13.54 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.570 ns (total -4.59 ns, 26 endpoints), paths in kt_seq and kt_fin | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.72 ns | `make synth` |
+| Cells, registers, area after synthesis | 605,202 cells, 105,915 registers, 14.51 mm² | `make synth` |
+| SRAM macros in the netlist | 73 single-port 256x32, 8 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
-The synthesis figures come from one run on the design before its last kt_regs and kt_dma
-fixes; [tools/README.rst](tools/README.rst) gives each unit's worst endpoint and the figures
-without the synthesis margin. No layout, fast-corner hold check, equivalence check of a netlist or
-gate-level simulation has been run.
+The synthesis figures come from one run on commit 3b976b9;
+[tools/README.rst](tools/README.rst) gives each unit's worst endpoint. No layout, fast-corner
+hold check, equivalence check of a netlist or gate-level simulation has been run.
 
 ## Known issues
 
-- Pulse width and duty (mode 4) and gated totalize from the partner's edges are not built;
-  their top tests (mode_pulse_shortest, mode_pulse_stream_budget, mode_total_partner_gate) stay
-  in `dv/tests/known_fail.txt`. The STREAM refusal is reachable only with pulse width.
-- Synthesis misses 96 MHz: -0.788 ns on the synthesis report with its 80 % aim, and -4.35 ns
-  without it, in kt_fin's square root and multiplier, kt_stats and kt_lsq's limb selects before
-  the 16x16 multiply, kt_seq's sample and interval counters, kt_calib's run counter, and one
-  path each in kt_capture and kt_stamp_merge. tools/README.rst lists the paths.
-- kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
-  which 16 words are used: 72 macros and about 3.6 mm² of the 13.5 mm².
-- A stop and start storm on one channel in regression mode can fill kt_fin's queue, because a
-  reservation comes back when its job enters the queue, not when it leaves (design review
-  R3-1). No test covers it yet.
-- A time interval partner still takes calibration arms, which can delay its re-arm and make
-  measurements ambiguous during a run (R3-2); an unchanged-edge commit with a re-arm outstanding
-  loses the first interval of the new epoch without a flag (R3-3); a holdoff of S or more is
-  accepted but measures nothing (R3-4).
-- The reference model predicts a channel that a commit arms from its partner on the channel's
-  own schedule, so `reconfig` (CI) and `make reconfig` (1,000 commits) fail on the model before
-  they measure the reconfiguration target. mode_ratio_stopped fails because the model does not
-  carry B's gate flags into A's statistics blocks, and its gate 0 ratio reads 4.975 against 5
-  from the macro model's count.
-- stats_one_gate, stats_epoch and commit_random fail because the model and the tests still
-  expect a statistics block of one gate to be dropped, while the specification now gives it a
-  no-data result.
+- Synthesis misses 96 MHz by 0.570 ns on the synthesis report (26 endpoints, total -4.59 ns),
+  in the pulse width products of kt_seq and the 16x16 products of kt_fin's multiplier. The
+  shared limb multiplier of kt_lsq and kt_stats now meets the clock with 8x8 products. This is
+  the best figure after two rounds of RTL fixes.
+- Design review rows still open (doc/design_review.rst): a pulse width measurement is abandoned
+  when the next tick arms before its r2 trigger, so at S close to the input's period every gate
+  is no-data (R4-1); after the R3-3 rule, or a timeout of A, B of a time interval can be re-armed
+  in a chain until an empty record (R4-3); a commit that turns a time interval pair into mode 0
+  and pulse width with B's re-arm outstanding (R4-4); channels that take triggered arms are
+  never recalibrated and their runs end with CAL_FAIL (R4-5); the R3-3 rule pairs an old-epoch
+  stamp (R4-6); a gate-by-partner gate that spans several partner ticks is not flagged (R4-7);
+  STREAM undercounts records of partner-armed channels (R4-8); the holdoff refusal does not state
+  the real limit (R4-9); the ROOM rule depends on a retirement cycle that is only bounded (R4-10).
+  R3-3 with a change of B's edge is still open.
+- The reference model cannot tell a triggered arm from a deferred tick arm when both wait
+  (mode_epoch_purity), does not build the gates of gate-by-partner totalize from the triggered
+  stamps (mode_total_partner_gate), and only ever allows ROOM, never requires it.
+- The reconfiguration run draws modes 0, 2, 3, 5 on the own schedule and 6; it does not draw
+  pulse width or gate-by-partner totalize.
 - Regression precision misses its target at one of three generic inputs (2.72 MHz, 1.12 times
   the bound) in the one complete `make precision` run, whose tables came from 2^16 hits while
-  sigma_t came from the 2^20-hit resolution run. A run with 2^18 hits was started and not
-  finished.
-- Coverage counts Verilator's line and branch points; the test plan's cover points are not yet
-  read from the coverage data or checked.
-- Mutants M011 and M021 are waived as equivalent without a proof (reasons in the table).
+  sigma_t came from the 2^20-hit resolution run. Runs with 2^18 hits did not finish: the four
+  calibration runs alone take about 9 million cycles, and the simulator slowed to about 20,000
+  cycles a minute on a loaded machine. A run of the same test under Verilator was stopped at
+  2 million cycles for lack of time.
+- kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
+  which 16 words are used: 72 macros and about 3.6 mm² of the 14.5 mm².
+- The cover point stream_status (a status record in the stream) is excluded: no test makes one.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
-  before its wrap, and both proofs are bounded at the depths above.
+  before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
+  operand load order that kt_fin_unit keeps, which no assertion checks.
 - The edge-near-clock tests rest on the macro model's 3 ps metastability window, and a
   drift-free calibration oscillator near a simple fraction of 8 T is sampled at few phases, so
   the calibration tests move its phase randomly.
@@ -157,7 +156,7 @@ make lint test elab formal mutants coverage
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets. |
 | `make formal` | The SymbiYosys proofs of `dv/formal/`: commit bookkeeping and the two-channel merge. The same properties run as concurrent assertions bound into the design in every top-level test. |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`, each on its own copy of `rtl/`. |
-| `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`. |
+| `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`, and the hit counts of the test plan's cover points (`dv/tb/kt_cover.sv`), each of which must be hit unless the test plan excludes it with a reason. |
 | `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI; precision takes sigma_t from the last resolution run. |
 | `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. |
 | `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. Not part of CI. |
