@@ -78,8 +78,9 @@ Figures from the last runs; each names the make target that measured it.
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 30 rows | MUTANTS_ROW | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.7 % of 3,038 line points and 99.6 % of 3,550 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Mutants, 30 rows | 27 killed, 3 proved equivalent by miters (M011, M021, M030), none waived | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.7 % of 3,330 line points and 99.6 % of 3,880 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Test plan cover points | 49 of 49 hit, 1 excluded (stream_status, which the same run hit 7 times) | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
@@ -124,7 +125,8 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   2 million cycles for lack of time.
 - kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
   which 16 words are used: 72 macros and about 3.6 mm² of the 14.5 mm².
-- The cover point stream_status (a status record in the stream) is excluded: no test makes one.
+- The cover point stream_status stays excluded in the test plan, written when no test made a status
+  record; the last CI run hit it 7 times, and which test makes one has not been traced.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
