@@ -116,10 +116,26 @@ mode_epoch_purity            commits that change the partner's edge and holdoff 
 mode_interval_rearm_commit   a commit that keeps B's edge with B's re-arm outstanding        R3-3
 calib_ti_partner             a calibration run on B of a time interval pair gives B no       R3-2
                              calibration arm while it runs
-commit_rules_holdoff         a time interval holdoff of S or more is refused                 R3-4
+commit_rules_holdoff         a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
 mode_fin_storm               stop and start storm in regression mode, three channels at      R3-1
                              10 us gates and a commit at every boundary
 mode_room_cap                ROOM's cap of eight reservations
+mode_pulse_fast_tick         pulse width at S = 96 and S = 520 on a 100 kHz square wave,     R4-1
+                             every gate holds measurements
+mode_interval_rearm_chain    B's re-arms counted per tick of A after R3-3 switches and       R4-3
+                             while A times out
+mode_interval_rearm_edge     R3-3 with B's edge changed, the first measurement pairs B's     R3-3
+                             first new-edge edge or gate 0 is ambiguous
+mode_interval_to_pulse       a time interval pair turned into reciprocal and pulse width     R4-4
+                             while B's re-arm is out
+calib_triggered_channels     background calibration beside a time interval pair and pulse    R4-5
+                             width, runs on eligible channels only and B's uncal in A
+mode_total_partner_pause     gate-by-partner totalize while the partner's input stops for    R4-7
+                             three to five ticks
+commit_rules_partner         PAIRING at partner S = 959 and 960, STREAM at the limits of     R4-2, R4-8
+                             partner-armed channels and of B of a time interval pair
+stream_status                a streaming channel whose input stops, then a stop with its
+                             arm out, status records in the stream ring
 mode_total                   gated totalize on the channel's own schedule
 mode_total_partner_gate      gated totalize gated by the partner's edges
 mode_raw                     raw streaming: stream records and no result
@@ -252,7 +268,7 @@ result_no_data                a result flagged no-data                          
 result_gap                    a result flagged gap                                        commit_change
 result_ambiguous              a result flagged ambiguous                                  mode_interval_fast_b
 stream_marker                 an epoch marker enters the record stream                    commit_change
-stream_status                 a status record enters the record stream                    none
+stream_status                 a status record enters the record stream                    stream_status
 stream_across_wrap            a stream record follows one from before the 2^64 wrap       stream_wrap
 aw_stalled                    ``awvalid_o`` waits for ``awready_i``                       stream_four
 w_stalled                     ``wvalid_o`` waits for ``wready_i``                         stream_four
@@ -264,6 +280,14 @@ ring_error                    a ring stops on an error response                 
 ring_watermark                a ring crosses its watermark                                ring_full
 ring_overflow                 a ring loses records                                        stream_overflow
 ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
+trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_edge
+                              its channel or its partner has recorded
+trig_stamp_streamed           a triggered capture streams                                 commit_rules_partner
+result_pulse_fast_tick        a pulse width result with a measurement at S of 192 or      mode_pulse_fast_tick
+                              less
+total_partner_no_signal       a gate-by-partner totalize result flagged no-signal         mode_total_partner_pause
+cal_run_beside_triggered      a calibration run swaps while a channel takes triggered     calib_triggered_channels
+                              arms
 ============================  ==========================================================  ====================
 
 Excluded cover points
@@ -272,7 +296,9 @@ Excluded cover points
 ============================  ==========================================================================
 Cover point                   Reason
 ============================  ==========================================================================
-stream_status                 no test makes a status record yet (see Cases still open)
+result_pulse_fast_tick        every gate is no-data while the design abandons the measurement (R4-1)
+total_partner_no_signal       the design does not yet close the gate on a partner tick without a
+                              trigger (R4-7)
 ============================  ==========================================================================
 
 Resolution and precision
@@ -334,16 +360,14 @@ These cases are fixed in the specification and have no passing test yet.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* The design review's R4 rows have no directed test yet (see the design
-  review), except where a row names one.
+* The design review's R4 rows R4-1 to R4-5, R4-7 and R4-8 and the R3-3 case
+  with an edge change have directed tests, listed in
+  ``dv/tests/known_fail.txt`` while the design or the reference model does
+  not yet follow the rules that the specification gives for them.
 * The reference model cannot tell a triggered arm from a deferred tick arm
   when both wait (mode_epoch_purity) and does not build the gates of
   gate-by-partner totalize from the triggered stamps
   (mode_total_partner_gate), so both tests stay in ``dv/tests/known_fail.txt``.
-* No test streams a channel whose arm ends in an empty response (a streaming
-  channel whose input stops, or a stop with a streaming arm outstanding), so
-  no test makes a status record of the record stream. The cover point
-  stream_status stays excluded until such a test is written.
 
 Mutants
 =======

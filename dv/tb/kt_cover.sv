@@ -63,6 +63,7 @@ module kt_cover
   logic                               rst_n_q;
   logic [BURSTS_W-1:0]                bursts_q;
   logic [31:0]                        old_head_q;
+  logic [NUM_CH-1:0][EPOCH_W-1:0]     switch_epoch_q;
 
   logic [NUM_CH-1:0]                  count_carry;
   logic [NUM_CH-1:0]                  count_wrap;
@@ -73,6 +74,12 @@ module kt_cover
   logic [NUM_CH-1:0]                  by_stop;
   logic [NUM_CH-1:0]                  raw_stamps;
   logic [NUM_CH-1:0]                  bank_flip;
+  logic [NUM_CH-1:0]                  triggered;
+  logic [NUM_CH-1:0]                  trig_older;
+  logic [NUM_CH-1:0]                  trig_streamed;
+  logic [NUM_CH-1:0]                  pulse_fast;
+  logic                               pulse_fast_result;
+  logic                               total_partner_result;
   logic                               aw_taken;
   logic                               b_taken;
   logic                               apb_done;
@@ -95,6 +102,33 @@ module kt_cover
     end
   end
 
+  // channels that take triggered arms, and triggered captures
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      automatic logic trig_stamp = cap_valid[ch] && cap[ch].kind == REC_STAMP && cap[ch].tag.kind == TAG_TRIG;
+      automatic logic [EPOCH_W-1:0] own_age = cap[ch].tag.epoch - switch_epoch_q[ch];
+      automatic logic [EPOCH_W-1:0] partner_age = cap[ch].tag.epoch - switch_epoch_q[active_cfg[ch].partner];
+      triggered[ch] = active_cfg[ch].enable
+                   && (active_cfg[ch].mode == MODE_PULSE
+                       || (active_cfg[ch].mode == MODE_TOTAL && active_cfg[ch].arm_source == ARM_PARTNER));
+      for (int other = 0; other < NUM_CH; other++) begin
+        if (other != ch && active_cfg[other].enable && active_cfg[other].mode == MODE_TI
+            && active_cfg[other].partner == CH_W'(ch))
+          triggered[ch] = 1'b1;
+      end
+      trig_older[ch]    = trig_stamp && (own_age[EPOCH_W-1] || partner_age[EPOCH_W-1]);
+      trig_streamed[ch] = trig_stamp && cap[ch].tag.stream;
+      pulse_fast[ch]    = active_cfg[ch].mode == MODE_PULSE && active_cfg[ch].sample <= SAMPLE_W'(192);
+    end
+  end
+
+  assign pulse_fast_result    = result_valid && result.header.kind == RESULT_GATE
+                             && result.header.mode == MODE_PULSE && !result.header.flags.no_data
+                             && pulse_fast[result.header.channel];
+  assign total_partner_result = result_valid && result.header.kind == RESULT_GATE
+                             && result.header.mode == MODE_TOTAL && result.header.flags.no_signal
+                             && active_cfg[result.header.channel].arm_source == ARM_PARTNER;
+
   assign aw_taken    = awvalid_o && awready_i;
   assign b_taken     = bvalid_i && bready_o;
   assign apb_done    = psel_i && penable_i && pready_o;
@@ -114,6 +148,7 @@ module kt_cover
       stream_high_q <= 1'b0;
       bursts_q      <= '0;
       old_head_q    <= '0;
+      switch_epoch_q <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (cap_valid[ch] && cap[ch].kind == REC_STAMP) begin
@@ -221,6 +256,14 @@ module kt_cover
   ring_overflow : cover property (@(posedge clk_i) disable iff (!rst_n) |ring_ovf);
   ring_changed : cover property (@(posedge clk_i) disable iff (!rst_n)
       rst_n_q && ring_regs[RING_STREAM].old_head != old_head_q);
+
+  // triggered arms and the design review's R4 cases
+  trig_older_epoch : cover property (@(posedge clk_i) disable iff (!rst_n) |trig_older);
+  trig_stamp_streamed : cover property (@(posedge clk_i) disable iff (!rst_n) |trig_streamed);
+  result_pulse_fast_tick : cover property (@(posedge clk_i) disable iff (!rst_n) pulse_fast_result);
+  total_partner_no_signal : cover property (@(posedge clk_i) disable iff (!rst_n)
+      total_partner_result);
+  cal_run_beside_triggered : cover property (@(posedge clk_i) disable iff (!rst_n) cal_done && |triggered);
 
 endmodule
 

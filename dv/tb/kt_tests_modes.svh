@@ -745,38 +745,656 @@ class kt_test_modes extends kt_stream_test;
     stop_channels(4'b0011);
   endtask
 
-  // R3-4: a time interval channel on its own schedule with a holdoff of S or
-  // more is refused with SPAN, after RANGE and before PAIRING
+  // R3-4 and R4-9: SPAN refuses a time interval holdoff above S_f + TIMEOUT,
+  // beyond which no measurement can pair, after RANGE and before PAIRING.
+  // S_f is the S of the schedule the channel follows.
   task commit_rules_holdoff();
     bit ok;
-    interval_pair(0, 1, 960, 10, 1.0e6, 960);
-    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff of S");
-    env.settings[0].holdoff = 5_000;
-    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff above S");
+    int unsigned limit;
+    interval_pair(0, 1, 960, 10, 1.0e6, 0);
+    limit = 960 + env.settings[0].timeout;
+    env.settings[0].holdoff = limit + 1;
+    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff one above S + TIMEOUT");
+    env.settings[0].holdoff = 5_000_000;
+    refuse_expect(4'b0011, REFUSE_SPAN, "time interval with a holdoff far above S + TIMEOUT");
     env.settings[0].gate = 0;
-    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff above S and G = 0");
+    refuse_expect(4'b0011, REFUSE_RANGE, "time interval with a holdoff above the limit and G = 0");
     env.settings[0].gate = 10;
-    refuse_expect(4'b0001, REFUSE_SPAN, "time interval with a holdoff above S, its partner left out");
+    refuse_expect(4'b0001, REFUSE_SPAN, "time interval with a holdoff above the limit, its partner left out");
 
-    // One below S, the same holdoff outside time interval and a disabled
-    // channel are accepted. A on its partner's schedule is left out because
-    // the model runs a partner-armed channel on its own S.
+    // A on its partner's schedule takes the partner's S as S_f
+    env.settings[2] = recip(2, 96_000, 10, 1.0e6, 20_000);
+    env.settings[2].mode = MODE_INTERVAL;
+    env.settings[2].arm_source = 1'b1;
+    env.settings[2].partner = 2'd3;
+    env.settings[2].holdoff = 1920 + 20_000 + 1;
+    env.settings[3] = recip(3, 1920, 10, 1.0e6);
+    refuse_expect(4'b1100, REFUSE_SPAN, "time interval on the partner's schedule, holdoff one above S_f + TIMEOUT");
+
+    // At the limit, the old limit of S, the same holdoff outside time
+    // interval and a disabled channel are accepted. The run at the limit
+    // waits for its gates, whose measurements cannot pair, so every gate
+    // is no-data. The accepted A on its partner's schedule is not run
+    // because the model runs a partner-armed channel on its own S.
     signal(0, 1.0e6, 0.0, 3.0);
     signal(1, 1.0e6, 0.0, 3.0);
     signal(2, 1.0e6, 0.0, 3.0);
     signal(3, 1.0e6, 0.0, 3.0);
-    env.settings[0].holdoff = 959;
+    env.settings[0].holdoff = limit;
     start_named(4'b0011, ok);
-    if (ok) stop_channels(4'b0011);
+    if (ok) begin
+      env.wait_results(0, 2, 100_000, "time interval with a holdoff at the limit");
+      stop_channels(4'b0011);
+    end
+    env.settings[0].holdoff = 960;
+    start_named(4'b0011, ok);
+    if (ok) begin
+      env.wait_results(0, env.results[0].size() + 2, 100_000, "time interval with a holdoff of S");
+      stop_channels(4'b0011);
+    end
     env.settings[2] = recip(2, 960, 10, 1.0e6);
-    env.settings[2].holdoff = 960;
-    start_named(4'b0100, ok);
-    if (ok) stop_channels(4'b0100);
+    env.settings[2].holdoff = 5_000_000;
+    env.settings[3] = disabled(env.settings[3]);
+    start_named(4'b1100, ok);
+    if (ok) stop_channels(4'b1100);
     env.settings[2] = recip(2, 960, 10, 1.0e6);
     env.settings[2].mode = MODE_INTERVAL;
-    env.settings[2].holdoff = 2_000;
+    env.settings[2].partner = 2'd3;
+    env.settings[2].holdoff = 5_000_000;
     env.settings[2].enable = 1'b0;
-    start_named(4'b0100, ok);
+    start_named(4'b1100, ok);
+  endtask
+endclass
+
+// Directed tests of the design review's R4 rows, and the status record of the
+// record stream
+class kt_test_review extends kt_test_modes;
+
+  function new(kt_env env, string scenario);
+    super.new(env, scenario);
+  endfunction
+
+  function longint unsigned budget();
+    case (scenario)
+      "mode_interval_rearm_chain", "calib_triggered_channels": return 2_000_000;
+      "mode_pulse_fast_tick", "mode_interval_rearm_edge", "mode_interval_to_pulse", "mode_total_partner_pause":
+      return 1_000_000;
+      default: return 600_000;
+    endcase
+  endfunction
+
+  function real cycles_of(real hz);
+    return 1.0e12 / (hz * env.cfg.period_ps);
+  endfunction
+
+  task body();
+    env.model.stream.keep_history = 1'b1;
+    collect(4'b1111);
+    case (scenario)
+      "mode_pulse_fast_tick": pulse_fast_tick();
+      "mode_interval_rearm_chain": interval_rearm_chain();
+      "mode_interval_rearm_edge": interval_rearm_edge();
+      "mode_interval_to_pulse": interval_to_pulse();
+      "calib_triggered_channels": calib_triggered_channels();
+      "mode_total_partner_pause": total_partner_pause();
+      "commit_rules_partner": commit_rules_partner();
+      "stream_status": stream_status();
+      default: env.fail($sformatf("no scenario %s", scenario));
+    endcase
+  endtask
+
+  // pulse width results of one channel and epoch that hold a measurement
+  function int unsigned pulse_data(int ch, int unsigned epoch, output int unsigned total);
+    int unsigned with_data = 0;
+    total = 0;
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      kt_result_t record = env.results[ch][i].record;
+      if (record.epoch != epoch || record.header.mode != MODE_PULSE_WIDTH) continue;
+      total++;
+      if (!record.header.flags.no_data) with_data++;
+    end
+    return with_data;
+  endfunction
+
+  // R4-1: ticks much faster than the input (S = 96 on a 100 kHz square wave,
+  // whose E to E' time is 480 cycles), then S = 520, a few dozen cycles
+  // longer than E to E'. Every gate holds several whole measurements.
+  task pulse_fast_tick();
+    int unsigned samples[2] = '{96, 520};
+    int unsigned gates[2] = '{200, 40};
+    bit ok;
+    signal(0, 100.0e3, 2.0e-6, 4.0);
+    signal(1, 100.0e3, -3.0e-6, 4.0);
+    for (int setting = 0; setting < 2; setting++) begin
+      int unsigned epoch;
+      for (int ch = 0; ch < 2; ch++) env.settings[ch] = pulse(ch, samples[setting], gates[setting], 100.0e3, ch[0]);
+      start_named(4'b0011, ok);
+      if (!ok) return;
+      epoch = env.epoch;
+      for (int ch = 0; ch < 2; ch++) env.wait_results(ch, env.results[ch].size() + 5, 400_000, "pulse width");
+      for (int ch = 0; ch < 2; ch++) begin
+        int unsigned total;
+        int unsigned with_data = pulse_data(ch, epoch, total);
+        env.check(total >= 4 && with_data == total,
+                  $sformatf("S = %0d: channel %0d has %0d of %0d gates of epoch %0d with a measurement",
+                            samples[setting], ch, with_data, total, epoch));
+      end
+    end
+    stop_channels(4'b0011);
+    for (int ch = 0; ch < 2; ch++) begin
+      expect_clean(ch, 0, env.results[ch].size() - 1, "pulse width at fast ticks");
+      env.check(check_pulse(ch, "pulse width at fast ticks") >= 10,
+                $sformatf("channel %0d: pulse width results replayed", ch));
+    end
+  endtask
+
+  // The most triggered arms of channel b between two of its tick arms, over
+  // the ticks of the given epochs whose records fall in cycles from to to
+  function int unsigned worst_rearms(int b, bit epochs[int unsigned], longint unsigned from, longint unsigned to,
+                                     output int unsigned ticks);
+    kt_ref_pkg::hist_t records[$];
+    int unsigned count = 0;
+    int unsigned worst = 0;
+    bit counting = 1'b0;
+    history(b, records);
+    ticks = 0;
+    foreach (records[i]) begin
+      if (records[i].trig) begin
+        count++;
+        continue;
+      end
+      if (counting && count > worst) worst = count;
+      counting = epochs.exists(records[i].epoch) && records[i].cycle >= from && records[i].cycle < to;
+      if (counting) ticks++;
+      count = 0;
+    end
+    return worst;
+  endfunction
+
+  // R4-3: B is re-armed only while A waits for B's capture of the current
+  // tick. S = 3840 with A near 1 MHz and B at 1.03 MHz, so a re-arm chain
+  // would give about 40 arms per tick. Epochs with a holdoff of 3,830 keep B
+  // early past most boundaries, so a re-arm is out at the switch of the
+  // commit into a holdoff of 0 (the R3-3 case). Last, A's input stops for
+  // six ticks with a timeout of 600 while B runs.
+  task interval_rearm_chain();
+    real a_hz = 0.97e6;
+    real b_hz = 1.03e6;
+    bit ok;
+    bit short_epochs[int unsigned];
+    bit stop_epoch[int unsigned];
+    int unsigned ticks;
+    int unsigned worst;
+    int unsigned bound;
+    int unsigned drops;
+    longint unsigned stop_cycle;
+    longint unsigned resume_cycle;
+    signal(0, a_hz, 2.0e-6, 4.0);
+    signal(1, b_hz, -3.0e-6, 4.0);
+    interval_pair(0, 1, 3840, 4, a_hz, 3830);
+    env.settings[0].timeout = 600;
+    env.settings[1].mode = 3'd6;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, 2, 200_000, "time interval before the commits");
+
+    for (int round = 0; round < 10; round++) begin
+      env.settings[0].holdoff = 0;
+      wait_rearm_before_boundary(0, 1, 100_000);
+      start_named(4'b0011, ok);
+      short_epochs[env.epoch] = 1'b1;
+      env.wait_results(0, env.results[0].size() + 3, 200_000, "time interval without holdoff");
+      env.settings[0].holdoff = 3830;
+      start_named(4'b0011, ok);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval with a long holdoff");
+    end
+
+    // A's input stops while B runs
+    env.settings[0].holdoff = 0;
+    start_named(4'b0011, ok);
+    stop_epoch[env.epoch] = 1'b1;
+    env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval before A's input stops");
+    stop_cycle = env.sys.cycle;
+    resume_cycle = stop_cycle + 6 * 3840;
+    env.fe[0].input_signal.stop_ps = $realtime;
+    env.fe[0].input_signal.resume_ps = $realtime + 6.0 * 3840.0 * env.cfg.period_ps;
+    env.fe[0].retarget($realtime);
+    env.wait_cycles(10 * 3840);
+    stop_channels(4'b0011);
+
+    // Two re-arms beyond those that B edges before A's record can take
+    bound = 2 + int'($ceil((cycles_of(a_hz) + 60.0) / cycles_of(b_hz)));
+    worst = worst_rearms(1, short_epochs, 0, env.sys.cycle, ticks);
+    env.check(ticks >= 30 && worst <= bound,
+              $sformatf("holdoff 0 after an R3-3 switch: up to %0d re-arms of B per tick over %0d ticks, bound %0d",
+                        worst, ticks, bound));
+    bound = 2 + int'($ceil((600.0 + 60.0) / cycles_of(b_hz)));
+    worst = worst_rearms(1, stop_epoch, stop_cycle + 3840, resume_cycle, ticks);
+    env.check(ticks >= 4 && worst <= bound,
+              $sformatf("A timed out: up to %0d re-arms of B per tick over %0d ticks, bound %0d", worst, ticks,
+                        bound));
+    env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1, "a gate of A closed flagged no-signal while its input stopped");
+    env.check(check_interval(0, 1, "re-arm chain", drops) >= 20, "time interval results replayed");
+    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
+    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+  endtask
+
+  // A's switch stamp of an epoch, and B's first edge of that epoch's edge at
+  // or after it plus the holdoff, from the macro models' true edges. Returns
+  // 1 when B's macro captured that edge.
+  function bit first_edge_taken(int a, int b, int unsigned epoch, output bit found);
+    kt_ref_pkg::hist_t records[$];
+    kt_ch_settings used_a = env.settings_of(a, epoch);
+    kt_ch_settings used_b = env.settings_of(b, epoch);
+    real distance;
+    real t_a;
+    real t_b;
+    longint n;
+    int index;
+    found = 1'b0;
+    if (used_a == null || used_b == null) return 1'b0;
+    history(a, records);
+    foreach (records[i]) begin
+      if (records[i].epoch != epoch || records[i].kind != kt_ref_pkg::REC_KIND_STAMP || records[i].trig) continue;
+      index = env.find_capture(a, records[i].ts, env.sys.reset_count, distance);
+      if (index < 0 || distance > env.stamp_tolerance_ps) return 1'b0;
+      found = 1'b1;
+      t_a = env.fe[a].captures[index].edge_ps;
+      break;
+    end
+    if (!found) return 1'b0;
+    n = env.fe[b].input_signal.next_edge(t_a + real'(used_a.holdoff) * env.cfg.period_ps - 0.5, used_b.fall_edge);
+    if (n < 0) begin
+      found = 1'b0;
+      return 1'b0;
+    end
+    t_b = env.fe[b].input_signal.edge_time(n, used_b.fall_edge);
+    for (int i = 0; i < env.fe[b].captures.size(); i++) begin
+      kt_fe_capture_t capture = env.fe[b].captures[i];
+      if (capture.cal || capture.fall != used_b.fall_edge) continue;
+      if (capture.edge_ps > t_b - 1.0 && capture.edge_ps < t_b + 1.0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Whether a record of b older than the epoch came while the measurement of
+  // a's switch stamp of that epoch waited, before any B stamp of the epoch
+  function bit old_record_ignored(int a, int b, int unsigned epoch);
+    kt_ref_pkg::hist_t records_a[$];
+    kt_ref_pkg::hist_t records_b[$];
+    longint unsigned from = 0;
+    longint unsigned to = 0;
+    bit found = 1'b0;
+    history(a, records_a);
+    history(b, records_b);
+    foreach (records_a[i]) begin
+      if (found) begin
+        to = records_a[i].cycle;
+        break;
+      end
+      if (records_a[i].epoch == epoch && records_a[i].kind == kt_ref_pkg::REC_KIND_STAMP && !records_a[i].trig) begin
+        found = 1'b1;
+        from = records_a[i].cycle;
+        to = 64'hFFFF_FFFF_FFFF_FFFF;
+      end
+    end
+    if (!found) return 1'b0;
+    foreach (records_b[i]) begin
+      if (records_b[i].cycle < from || records_b[i].cycle >= to) continue;
+      if (records_b[i].epoch == epoch) return 1'b0;
+      if ($signed(records_b[i].epoch - epoch) < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // R3-3 with B's edge changed by the commit. Set up as the unchanged-edge
+  // case, but every commit flips B's edge while B's re-arm of the old edge is
+  // out. That re-arm's record is ignored, so the pairing after it is
+  // ambiguous, and B's first new-edge edge at or after A's switch stamp plus
+  // the holdoff is either paired or gate 0 is flagged ambiguous.
+  task interval_rearm_edge();
+    bit ok;
+    int unsigned drops;
+    int unsigned missed = 0;
+    int unsigned taken = 0;
+    int unsigned ignored = 0;
+    int unsigned epochs[$];
+    signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
+    signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0, 0.0, 0.4);
+    interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
+    env.settings[1].mode = 3'd6;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 200_000, "time interval before the commits");
+    for (int round = 0; round < 24; round++) begin
+      env.settings[1].fall_edge = !env.settings[1].fall_edge;
+      env.settings[0].holdoff = round % 3;
+      wait_rearm_before_boundary(0, 1, 50_000);
+      start_named(4'b0011, ok);
+      epochs.push_back(env.epoch);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after an edge change");
+    end
+    env.wait_cycles(3_000);
+
+    foreach (epochs[i]) begin
+      bit found;
+      kt_result_t list[$];
+      bit taken_here = first_edge_taken(0, 1, epochs[i], found);
+      epoch_results(0, epochs[i], list);
+      if (list.size() == 0 || list[0].gate != 0) begin
+        env.fail($sformatf("edge change into epoch %0d: no result of gate 0", epochs[i]));
+        continue;
+      end
+      if (old_record_ignored(0, 1, epochs[i]) && (list[0].delta_count != 0 || list[0].samples != 0)) begin
+        ignored++;
+        env.check(list[0].header.flags.ambiguous,
+                  $sformatf("edge change into epoch %0d: an old-epoch B record was ignored, and gate 0 has flags 0x%03h",
+                            epochs[i], list[0].header.flags));
+      end
+      if (!found) continue;
+      if (taken_here) begin
+        taken++;
+        continue;
+      end
+      missed++;
+      env.check(list[0].header.flags.ambiguous,
+                $sformatf({"edge change into epoch %0d: B's first new-edge edge after A's switch stamp was not ",
+                           "captured, and gate 0 has flags 0x%03h"}, epochs[i], list[0].header.flags));
+    end
+    env.note($sformatf("edge changes: first B edge captured %0d times, missed %0d times, old B record ignored %0d times",
+                       taken, missed, ignored));
+    env.check(taken + missed >= 20, $sformatf("%0d of 24 edge changes traced to their first B edge", taken + missed));
+    env.check(ignored > 0, "an old-epoch B record ignored while the switch measurement waited");
+    env.check(check_interval(0, 1, "edge-change commits", drops) >= 30, "time interval results replayed");
+    env.check(check_rearm_edges(1, "edge-change commits") >= 20, "B re-arms checked for their epoch's edge");
+  endtask
+
+  // Old-epoch TRIG stamps of channel b that came after its switch into pulse
+  // width, where pulse width must ignore them
+  function int unsigned late_old_triggers(int b);
+    kt_ref_pkg::hist_t records[$];
+    bit [31:0] loaded = 0;
+    int unsigned count = 0;
+    history(b, records);
+    foreach (records[i]) begin
+      kt_ch_settings used;
+      if (!records[i].trig) begin
+        loaded = records[i].epoch;
+        continue;
+      end
+      used = env.settings_of(b, loaded);
+      if (records[i].kind == kt_ref_pkg::REC_KIND_STAMP && $signed(records[i].epoch - loaded) < 0 && used != null
+          && used.mode == MODE_PULSE_WIDTH)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // Moves channel ch's edges to `offset` cycles after each tick of channel
+  // ticker, for an input whose period is the ticker's S
+  function void align_input(int ch, int ticker, real offset);
+    kt_signal input_signal = env.fe[ch].input_signal;
+    longint unsigned tick = env.model.channels[ticker].next_tick;
+    env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
+    input_signal.start_ps = $realtime + (real'(tick - env.sys.cycle) + offset) * env.cfg.period_ps;
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  // R4-4: a commit that turns a time interval pair into reciprocal on A and
+  // pulse width on B's own schedule while B is re-armed, and back again. A's
+  // edges come 150 cycles after its ticks at S = 192, and with a holdoff of
+  // 150 every B capture up to about 108 cycles after the switch tick is
+  // early. The re-arm it asks for then goes out after B's switch arm.
+  task interval_to_pulse();
+    real a_hz = 1.0e12 / (192.0 * env.cfg.period_ps);
+    bit ok;
+    int unsigned drops;
+    int unsigned late;
+    signal(0, a_hz, 0.0, 4.0);
+    signal(1, 1.0e6, -3.0e-6, 4.0, 0.0, 0.35);
+    for (int round = 0; round < 8; round++) begin
+      interval_pair(0, 1, 192, 5, a_hz, 150);
+      env.settings[1].mode = 3'd6;
+      start_named(4'b0011, ok);
+      if (!ok) return;
+      align_input(0, 0, 150.0);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the commit");
+      env.settings[0] = recip(0, 192, 5, a_hz);
+      env.settings[1] = pulse(1, 960, 2, 1.0e6, round[1]);
+      wait_rearm_before_boundary(0, 1, 50_000);
+      start_named(4'b0011, ok);
+      if (!ok) return;
+      env.wait_results(1, env.results[1].size() + 3, 200_000, "pulse width on the former B");
+    end
+    stop_channels(4'b0011);
+    late = late_old_triggers(1);
+    env.note($sformatf("%0d re-arms of the pair answered after B's switch into pulse width", late));
+    env.check(late > 0, "a re-arm of the pair's epoch answered after B's switch into pulse width");
+    env.check(check_pulse(1, "pulse width after a time interval pair") >= 16, "pulse width results replayed");
+    env.check(check_interval(0, 1, "time interval before the commits", drops) >= 16,
+              "time interval results replayed");
+    env.check(env.mode_check.checked[4] >= 16, $sformatf("%0d pulse width results checked against the input",
+                                                        env.mode_check.checked[4]));
+  endtask
+
+  // R4-5: background calibration with a time interval pair (0, 1), pulse
+  // width on 2 and reciprocal on 3. Runs go to channels 0 and 3 only, none
+  // fails, and once A is calibrated its results still carry uncal from B.
+  task calib_triggered_channels();
+    bit ok;
+    bit err;
+    bit [31:0] status;
+    bit [31:0] cal_status;
+    bit busy = 1'b0;
+    int unsigned runs = 0;
+    int unsigned run_channels[4] = '{0, 0, 0, 0};
+    int unsigned failed_polls = 0;
+    bit [31:0] failed_status = 0;
+    longint unsigned swap_cycle = 0;
+    longint unsigned started;
+    int unsigned after_swap = 0;
+    int unsigned without_uncal = 0;
+    int unsigned drops;
+    signal(0, 1.2e6, 2.0e-6, 4.0);
+    signal(1, 0.9e6, -1.0e-6, 4.0);
+    signal(2, 1.7e6, 3.0e-6, 4.0, 0.0, 0.3);
+    signal(3, 2.5e6, -2.0e-6, 4.0);
+    interval_pair(0, 1, 960, 10, 1.2e6, 0);
+    env.settings[2] = pulse(2, 960, 10, 1.7e6);
+    env.settings[3] = recip(3, 960, 10, 2.5e6);
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    env.wait_results(0, 2, 100_000, "time interval before calibration");
+    background_calibration(12, 150_000, 400_000);
+
+    started = env.sys.cycle;
+    while (runs < 5 && env.sys.cycle < started + 1_500_000) begin
+      env.wait_cycles(2_000);
+      env.read_reg(REG_CAL_STATUS, cal_status, err);
+      if (err) continue;
+      if (cal_status[20]) run_channels[cal_status[17:16]]++;
+      if (busy && !cal_status[20]) runs++;
+      busy = cal_status[20];
+      if (cal_status[0] && swap_cycle == 0) swap_cycle = env.sys.cycle;
+      if (cal_status[11:8] != 0 || cal_status[14:12] inside {3'd2, 3'd4, 3'd5, 3'd6, 3'd7}) begin
+        if (failed_polls == 0) failed_status = cal_status;
+        failed_polls++;
+      end
+    end
+    env.check(failed_polls == 0, $sformatf("CAL_STATUS showed a failed run in %0d polls, first 0x%08h", failed_polls,
+                                           failed_status));
+    env.read_reg(REG_STATUS, status, err);
+    env.check(!err && !status[ST_CAL_FAIL], $sformatf("STATUS 0x%08h: CAL_FAIL set", status));
+    env.read_reg(REG_CAL_STATUS, cal_status, err);
+    env.check(runs >= 4, $sformatf("%0d calibration runs ended", runs));
+    env.check(run_channels[1] == 0 && run_channels[2] == 0 && run_channels[0] > 0 && run_channels[3] > 0,
+              $sformatf("runs seen on channels 0 to 3: %0d %0d %0d %0d polls", run_channels[0], run_channels[1],
+                        run_channels[2], run_channels[3]));
+    env.check(cal_status[3:0] == 4'b1001, $sformatf("CAL_STATUS 0x%08h: calibrated channels 0x%0h, expected 0x9",
+                                                   cal_status, cal_status[3:0]));
+
+    // B's stamps stay uncalibrated, so every later A result with an interval carries uncal
+    for (int i = 0; i < env.results[0].size(); i++) begin
+      kt_result_t record = env.results[0][i].record;
+      if (swap_cycle == 0 || env.results[0][i].cycle < swap_cycle + 3 * 9600 || record.delta_count == 0) continue;
+      after_swap++;
+      if (!record.header.flags.uncal) without_uncal++;
+    end
+    env.check(after_swap >= 5 && without_uncal == 0,
+              $sformatf("%0d of %0d time interval results after A's swap lack uncal while B is uncalibrated",
+                        without_uncal, after_swap));
+    env.check(check_interval(0, 1, "time interval during calibration", drops) >= 20,
+              "time interval results replayed");
+    env.check(check_pulse(2, "pulse width during calibration") >= 20, "pulse width results replayed");
+    stop_channels(4'b1111);
+  endtask
+
+  // R4-7: gated totalize on channel 3 by channel 2's edges while channel 2's
+  // input stops for three to five ticks. A gate may span one partner
+  // interval only: a tick of the partner without a trigger closes it
+  // flagged no-signal, and the next gate is flagged gap.
+  task total_partner_pause();
+    real partner_hz = 1.7e6;
+    bit ok;
+    longint unsigned bound;
+    signal(2, partner_hz, 2.0e-6, 4.0);
+    signal(3, 4.0e6, -1.0e-6, 4.0);
+    env.settings[2] = recip(2, 960, 10, partner_hz);
+    env.settings[2].timeout = 600;
+    env.settings[3] = recip(3, 960, 10, 4.0e6);
+    env.settings[3].mode = MODE_TOTALIZE;
+    env.settings[3].arm_source = 1'b1;
+    env.settings[3].partner = 2'd2;
+    start_named(4'b1100, ok);
+    if (!ok) return;
+    env.wait_results(3, 4, 200_000, "gated totalize before the partner stops");
+    for (int round = 0; round < 3; round++) begin
+      int unsigned from = env.results[3].size();
+      env.wait_cycles(uint64_t'($urandom_range(5_000, 500)));
+      env.fe[2].input_signal.stop_ps = $realtime;
+      env.fe[2].input_signal.resume_ps = $realtime + real'(3 + round) * 960.0 * env.cfg.period_ps;
+      env.fe[2].retarget($realtime);
+      env.note($sformatf("partner input stopped for %0d ticks", 3 + round));
+      for (int tick = 0; tick < 13 + round; tick++) env.wait_cycles(960);
+      env.wait_results(3, from + 4, 200_000, "gated totalize after the partner resumes");
+      env.check(count_flag(3, from, FLAG_NO_SIGNAL) >= 1,
+                $sformatf("round %0d: a counted gate closed flagged no-signal", round));
+      env.check(count_flag(3, from, FLAG_GAP) >= 1, $sformatf("round %0d: the gate after it flagged gap", round));
+    end
+    stop_channels(4'b1100);
+
+    // a clean gate lies between the triggered stamps of two adjacent partner ticks
+    bound = longint'(960.0 + 2.0 * cycles_of(partner_hz) + 100.0) << 16;
+    for (int i = 0; i < env.results[3].size(); i++) begin
+      kt_result_t record = env.results[3][i].record;
+      if (record.header.mode != MODE_TOTALIZE || event_flags(record) != 0) continue;
+      env.check(record.delta_time <= bound,
+                $sformatf("epoch %0d gate %0d: a clean gate of %0d cycles spans more than one partner interval",
+                          record.epoch, record.gate, record.delta_time >> 16));
+    end
+    env.check(env.no_signal_seen[2] > 0, "NO_SIGNAL[2] set while the partner's input stopped");
+    env.check(env.no_signal_seen[3] == 0, "NO_SIGNAL[3] left clear, since the counted channel never timed out");
+    env.check(check_total_partner(3, "partner pauses") >= 10, "gated totalize results replayed");
+  endtask
+
+  // R4-2 and R4-8: gate-by-partner totalize needs a partner S of 960, STREAM
+  // counts the records per tick of the schedule a channel follows, and B of a
+  // time interval pair never streams
+  task commit_rules_partner();
+    bit ok;
+    for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 1.0e6 + 0.3e6 * real'(ch), 1.0e-6 * real'(ch), 3.0, 0.0, 0.4);
+
+    // gate-by-partner totalize, partner S at 959 and 960
+    env.settings[0] = recip(0, 959, 10, 1.0e6);
+    env.settings[1] = recip(1, 96_000, 10, 1.3e6);
+    env.settings[1].mode = MODE_TOTALIZE;
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    refuse_expect(4'b0011, REFUSE_PAIRING, "gate-by-partner totalize with the partner at S = 959");
+    env.settings[0].sample = 960;
+    start_named(4'b0011, ok);
+    if (ok) begin
+      env.wait_results(1, 3, 100_000, "gate-by-partner totalize at S = 960");
+      stop_channels(4'b0011);
+    end
+
+    setup_rings();
+
+    // pulse width on the partner's schedule: three captures per partner tick
+    env.settings[0] = recip(0, 287, 20, 1.0e6);
+    env.settings[1] = pulse(1, 96_000, 10, 1.3e6);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.settings[1].stream = 1'b1;
+    refuse_expect(4'b0011, REFUSE_STREAM, "partner-armed pulse width streaming at partner S = 287");
+    env.settings[0].sample = 288;
+    start_named(4'b0011, ok);
+    if (ok) begin
+      env.wait_cycles(30_000);
+      stop_and_drain(4'b0011, "partner-armed pulse width streaming at partner S = 288");
+    end
+
+    // gate-by-partner totalize: its tick capture and its triggered one
+    env.settings[2] = recip(2, 191, 20, 1.6e6);
+    env.settings[2].stream = 1'b1;
+    env.settings[3] = recip(3, 96_000, 10, 1.9e6);
+    env.settings[3].mode = MODE_TOTALIZE;
+    env.settings[3].arm_source = 1'b1;
+    env.settings[3].partner = 2'd2;
+    env.settings[3].stream = 1'b1;
+    refuse_expect(4'b1100, REFUSE_STREAM, "gate-by-partner totalize streaming at partner S = 191");
+    env.settings[2].sample = 192;
+    refuse_expect(4'b1100, REFUSE_PAIRING, "gate-by-partner totalize streaming at partner S = 192");
+    env.settings[2].sample = 960;
+    start_named(4'b1100, ok);
+    if (ok) begin
+      env.wait_cycles(30_000);
+      stop_and_drain(4'b1100, "gate-by-partner totalize streaming at partner S = 960");
+    end
+
+    // B of a time interval pair never streams, whatever its S; A may
+    interval_pair(0, 1, 960, 10, 1.0e6, 0);
+    env.settings[1].stream = 1'b1;
+    refuse_expect(4'b0011, REFUSE_STREAM, "B of a time interval pair streaming at S = 960");
+    env.settings[1].stream = 1'b0;
+    env.settings[0].stream = 1'b1;
+    start_named(4'b0011, ok);
+    if (ok) begin
+      env.wait_cycles(30_000);
+      stop_and_drain(4'b0011, "A of a time interval pair streaming at S = 960");
+    end
+  endtask
+
+  // Status records: a streaming channel whose input stops longer than its
+  // timeout, then a stop while its arm waits for an edge that never comes
+  task stream_status();
+    bit ok;
+    int unsigned empties = 0;
+    kt_ref_pkg::hist_t records[$];
+    setup_rings();
+    signal(0, 1.0e6, 1.0e-6, 4.0);
+    env.settings[0] = streaming(0, 960, 10, 1.0e6);
+    env.settings[0].timeout = 2_000;
+    start_named(4'b0001, ok);
+    if (!ok) return;
+    env.wait_results(0, 2, 100_000, "streaming before the input stops");
+    env.fe[0].input_signal.stop_ps = $realtime;
+    env.fe[0].input_signal.resume_ps = $realtime + 12_000.0 * env.cfg.period_ps;
+    env.fe[0].retarget($realtime);
+    env.wait_cycles(30_000);
+    env.fe[0].input_signal.stop_ps = $realtime;
+    env.fe[0].input_signal.resume_ps = 1.0e30;
+    env.fe[0].retarget($realtime);
+    while (!(env.model.channels[0].outstanding != null && !env.model.channels[0].response_seen
+             && env.model.channels[0].last_arm + 200 < env.sys.cycle))
+      env.wait_cycles(1);
+    stop_and_drain(4'b0001, "streaming channel stopped with its arm out");
+    history(0, records);
+    foreach (records[i]) if (records[i].kind == kt_ref_pkg::REC_KIND_EMPTY) empties++;
+    env.check(empties >= 4, $sformatf("%0d empty records of the streaming channel", empties));
+    env.check(env.no_signal_seen[0] > 0, "NO_SIGNAL[0] set while the input stopped");
+    env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1 && count_flag(0, 0, FLAG_PARTIAL) == 1,
+              "a gate closed flagged no-signal and the stop's partial gate");
   endtask
 endclass
 
@@ -789,6 +1407,11 @@ class kt_test_list_modes;
       "mode_interval_rearm_commit", "calib_ti_partner", "commit_rules_holdoff": begin
         test = new(env, name);
         return test;
+      end
+      "mode_pulse_fast_tick", "mode_interval_rearm_chain", "mode_interval_rearm_edge", "mode_interval_to_pulse",
+      "calib_triggered_channels", "mode_total_partner_pause", "commit_rules_partner", "stream_status": begin
+        kt_test_review review = new(env, name);
+        return review;
       end
       default: return null;
     endcase
