@@ -1131,14 +1131,21 @@ class kt_test_review extends kt_test_modes;
   endfunction
 
   // Moves channel ch's edges to `offset` cycles after each tick of channel
-  // ticker, for an input whose period is the ticker's S
-  function void align_input(int ch, int ticker, real offset);
+  // ticker, for an input whose period is the ticker's S. The first edge comes
+  // one period before that, so that an arm already out takes it and the
+  // ticker's next tick finds the macro free.
+  task align_input(int ch, int ticker, int unsigned offset);
     kt_signal input_signal = env.fe[ch].input_signal;
-    longint unsigned tick = env.model.channels[ticker].next_tick;
+    longint unsigned sample = longint'(env.model.channels[ticker].active[kt_ref_pkg::S_SAMPLE]);
+    longint unsigned tick;
+    do begin
+      env.wait_cycles(1);
+      tick = env.model.channels[ticker].next_tick;
+    end while (tick + offset < env.sys.cycle + sample + 20);
     env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
-    input_signal.start_ps = $realtime + (real'(tick - env.sys.cycle) + offset) * env.cfg.period_ps;
+    input_signal.start_ps = $realtime + real'(tick + offset - sample - env.sys.cycle) * env.cfg.period_ps;
     env.fe[ch].retarget($realtime);
-  endfunction
+  endtask
 
   // R4-4: a commit that turns a time interval pair into reciprocal on A and
   // pulse width on B's own schedule while B is re-armed, and back again. A's
@@ -1157,7 +1164,7 @@ class kt_test_review extends kt_test_modes;
       env.settings[1].mode = 3'd6;
       start_named(4'b0011, ok);
       if (!ok) return;
-      align_input(0, 0, 150.0);
+      align_input(0, 0, 150);
       env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the commit");
       env.settings[0] = recip(0, 192, 5, a_hz);
       env.settings[1] = pulse(1, 960, 2, 1.0e6, round[1]);
