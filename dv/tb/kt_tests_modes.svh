@@ -1134,7 +1134,7 @@ class kt_test_review extends kt_test_modes;
   // ticker, for an input whose period is the ticker's S. The first edge comes
   // one period before that, so that an arm already out takes it and the
   // ticker's next tick finds the macro free.
-  task align_input(int ch, int ticker, int unsigned offset);
+  task align_input(int ch, int ticker, longint unsigned offset);
     kt_signal input_signal = env.fe[ch].input_signal;
     longint unsigned sample = longint'(env.model.channels[ticker].active[kt_ref_pkg::S_SAMPLE]);
     longint unsigned tick;
