@@ -263,9 +263,10 @@ Every G-th tick after a boundary is again a boundary (G is the GATE
 setting), and the gate index increments at each boundary.
 
 A tick in cycle k arms the channel in cycle k when the channel is *free*: no
-arm outstanding, at least four cycles since its last arm, and the response to
-its last arm received by cycle k - 2 (a response in cycle r lets the next arm
-go out from cycle r + 2). Otherwise the tick is *deferred*: its arm goes out
+arm outstanding, at least four cycles since its last arm, the response to its
+last arm received by cycle k - 2 (a response in cycle r lets the next arm go
+out from cycle r + 2), and no pulse width hold in cycle k (see Triggered arms
+under Cross-channel arming). Otherwise the tick is *deferred*: its arm goes out
 in the first cycle that allows it, and ticks that fall meanwhile merge into
 it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
@@ -332,9 +333,38 @@ follows:
   the refusal is not made, and the holdoff must stay below the partner's S.
 * Pulse width: the tick arms the configured edge E, and triggers arm the
   other edge and then E again, each with the edge of its trigger's tag.
+  The channel is held between a response and the trigger it causes (below).
 * Gated totalize with arm source partner: the counted channel follows the
   partner's schedule, and triggers from the partner's edges give it the arms
   that carry its gate boundaries.
+
+Pulse width hold. kt_seq drives a pulse width trigger in cycle r + 10 when
+the response that causes it came in cycle r, because every record takes the
+same path through capture, timestamp assembly and the sequencer. A tick arm
+in between would put its stamp ahead of the trigger's answer and abandon the
+measurement (design review R4-1). So a response in cycle r to either of these
+arms starts a *hold*, and the channel is not free in cycles r + 2 to r + 10:
+
+* a measurement arm issued while the channel's mode is pulse width (a tick
+  arm, whose stamp is r1). A switching arm counts by its new mode;
+* a TRIG arm whose edge differs from the edge of the channel's latest
+  measurement arm, when that measurement arm was of the first kind (the arm
+  of f).
+
+The response can be empty, and it starts the hold all the same. Ticks that
+fall in a hold are deferred and merge as usual, calibration arms wait, and so
+does any trigger, so the trigger that the response causes arms in cycle
+r + 11, ahead of a deferred tick. The answer to the E arm that completes a
+measurement (r2) starts no hold, and a deferred tick arms from its response
+plus two. The arms of one measurement therefore follow one another as tick,
+E', E, and the next tick arm comes after them. Switching ticks are held like
+any other, so every TRIG arm of an old epoch's measurement goes out before
+the switch arm of the new epoch and its record comes before the marker. For
+example, with S = 96 on a 100 kHz square wave and E rising, r1 arms on a
+tick, f arms in r1's response cycle plus 11 and captures the falling edge
+about 480 cycles after r1, r2 captures the next rising edge, and the ticks
+in between merge into one deferred arm that goes out two cycles after r2's
+response and starts the next measurement.
 
 Switches of paired channels. A pair is always named in one commit. A channel
 whose new arm source is the partner switches in the cycle of the partner's
@@ -958,15 +988,27 @@ if the arm times out or a stop disarms it), in the order the triggers were
 sent, except that a stop drops a trigger whose arm has not gone out. The
 sequencer counts the triggers sent and not yet answered, and a TRIG record
 moves the measurement only when it answers the latest trigger. Records that
-answer an earlier trigger are ignored. So when a tick arms the channel
-before an earlier trigger has gone out, the capture of that trigger,
-although it is of E', is not taken as the new tick's f. A token sets the count
-to zero.
+answer an earlier trigger are ignored. A token or a switch record (stamp or
+empty) sets the count to zero.
+
+Only TRIG records of the channel's loaded epoch answer its triggers. A TRIG
+record of any other epoch does not change the count, and as a stamp it
+neither starts, continues nor completes a measurement. Such a record comes
+from B's re-arm of a time interval pair when a commit turns the pair into
+mode 0 and pulse width while the re-arm is outstanding (design review R4-4):
+the re-arm's stamp would otherwise be taken as the f of the switch stamp's
+measurement.
 
 A measurement is abandoned, and adds nothing, when a new tick stamp arrives
-before its r2, when any empty record or token arrives, or when a switch
-loads a mode other than pulse width. The answer to its last trigger is then
-ignored when it comes. Records of other channels take no part.
+before its r2, when any empty record (of any kind and epoch) or token
+arrives, or when a switch loads a mode other than pulse width. The answer
+to its last trigger is then ignored when it comes. Records of other
+channels take no part. kt_timebase holds the channel's ticks between a
+response and the trigger it causes (Pulse width hold under Cross-channel
+arming), so no tick stamp comes between a measurement's r1 and its r2,
+and ticks that fall during a measurement merge into one deferred arm. S can
+therefore be shorter than the measurement: the next measurement then starts
+on the first tick stamp after r2.
 
 A measurement belongs to the gate of r1. The gate rules apply to the tick
 stamps as in reciprocal mode, so a boundary stamp closes the gate and starts
