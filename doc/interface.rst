@@ -884,11 +884,11 @@ setting loaded with A's stamp:
 * If B's epoch is A's and a measurement waits with ts_B - ts_A >= H * 2^16
   (sign of the wrapped difference), B pairs with A and the interval is
   ts_B - ts_A.
-* Otherwise, if B's epoch is A's, B is early: kt_seq re-arms B through
-  ``trig_valid[B]`` with B's tag, and the next B capture is compared in
-  turn. A B stamp that arrives before A's stamp of the same tick is early as
-  well, and so is a B stamp of a newer epoch than A's while A's active mode
-  is time interval (B switched first).
+* Otherwise, if B's epoch is A's, B is early. An early B stamp re-arms B
+  through ``trig_valid[B]`` with B's tag when the rule of B's ticks below
+  allows it, and the next B capture is compared in turn. A B stamp of a
+  newer epoch than A's while A's active mode is time interval (B switched
+  first) is early as well.
 * A B stamp of kind TRIG of an older epoch than A's is taken as if it had
   A's epoch, by the two rules above, when the waiting measurement was
   started by A's switch stamp and B's edge in B's active settings is the
@@ -897,12 +897,55 @@ setting loaded with A's stamp:
   of the new epoch's first measurement (design review R3-3). Without the
   rule that measurement would be lost, because B's switch arm waits for the
   re-arm's response and captures a later B edge.
-* Any other B stamp of an older epoch than A's is ignored.
-* A pairing B stamp from a triggered arm whose event count is more than one
-  above that of the B stamp before it shows skipped B edges. The
-  measurement is ambiguous: it is counted and left out.
+* Any other B record of an older epoch than A's is ignored. When one is
+  ignored while the measurement of A's switch stamp waits, the next B stamp
+  taken by the rules above is ambiguous if it pairs. B's switch arm waited
+  for the ignored record's arm, typically a re-arm on B's old edge before a
+  commit that changed it, so it can have missed the first B edge after
+  A's stamp plus the holdoff.
+* A pairing B stamp from a triggered arm, or one that is ahead (below), whose
+  event count is more than one above that of the B stamp before it shows
+  skipped B edges. The measurement is ambiguous as well.
 * An empty record of B of A's epoch drops the waiting measurement without
   counting it.
+
+An ambiguous measurement is counted and left out of the gate's intervals.
+
+B's ticks. A re-arms B only for the tick it is measuring, so that B gets one
+series of captures per tick of A (design review R4-3). The *tick records*
+of a channel are its stamps and empty records whose tag kind is not TRIG.
+A's sequencer matches B's tick records to A's in order, with a count D of
+the tick records of B still to come for A's ticks so far:
+
+* each tick record of A adds one to D, which stops at 2;
+* each tick record of B takes one from D, which stops at -1;
+* a TRIG record of B that arrives while D is 2 sets D to 1, because B's
+  tick arm of the older tick then waited behind that re-arm until A's
+  latest tick had passed, and the two ticks share one arm of B;
+* a token of A sets D to 0, and while A's loaded mode (after A's own record
+  of the cycle) is not time interval D stays 0, except that tick records of
+  B with a newer epoch than A's take one from it.
+
+A tick record of B that arrives with D at 1 is of A's *current tick*, one
+with D at 2 is of an older tick, and one with D at 0 or -1 is *ahead*: it
+is B's capture of A's next tick, taken before A's stamp of that tick. A
+re-arm belongs to the tick of the record that asked for it, the current
+tick or, for an ahead record, the next one, which becomes the current tick
+at A's next tick record. B answers its re-arms in order, and each TRIG
+record of B belongs to the tick of the re-arm it answers. A TRIG record for
+which A has no re-arm outstanding is of an older tick. A token of A, and a
+record of A that leaves A in another mode, forget the re-arms that are
+still outstanding.
+
+An early B stamp re-arms B when it is ahead, or when it is of the current
+tick and a measurement waits. Any other early B stamp sends no trigger,
+whether it is of an older tick or of the current tick after that tick's
+measurement has paired or ended. For example, when a re-arm of B that was
+outstanding at A's switch tick pairs with A's switch stamp, B's switch arm,
+which waited behind the re-arm, captures later and its stamp is of the
+current tick with no measurement waiting, so B is not armed again until
+A's next tick. In the same way a timeout of A's tick arm ends B's captures
+for that tick.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
@@ -916,7 +959,9 @@ add comes first, so it joins the gate that was open when it paired. kt_seq
 keeps the count of used intervals (delta_count), the count of ambiguous ones
 (samples), and the minimum and maximum interval (delta_time and open_ts) in
 ``lsq_meta``. A gate that used no interval is flagged no-data and has kind
-PASS, and a gate that left one or more out is flagged ambiguous.
+PASS, and a gate that left one or more out is flagged ambiguous. The uncal
+and clamp flags of a time interval result also cover the A and B stamps of
+every interval the gate used (design review R4-5).
 
 Pulse width and duty (mode 4)
 -----------------------------
@@ -1017,13 +1062,24 @@ before C's, no trigger is sent for that tick, and C's gate 0 opens on the
 TRIG stamp of P's next tick. A trigger also waits for its answer (a record
 of C of kind TRIG, or a token): while one is unanswered, P's tick stamps
 send none, so that kt_timebase never holds two. This happens only when C's
-arm waits for its edge longer than S, and the gate then spans more than one
-tick of P. Every TRIG stamp of C that carries
+arm waits for its edge longer than S. Every TRIG stamp of C that carries
 C's loaded epoch is a boundary: it closes the open gate on itself and opens
 the next one, or opens a gate when none is open. A TRIG stamp of any other
 epoch is ignored. So C gets one gate per tick of P, and the gate index of a
 result is P's gate index at the opening tick. A gate of two or more stamps
 gives a RECIP job of mode 5 with dn and dt between its TRIG stamps.
+
+A tick of P that sends no trigger would leave C's gate open across two or
+more intervals of P. So a tick record of P of C's loaded epoch that sends
+no trigger, while C's loaded settings are gated totalize by the partner,
+closes C's open gate on its last stamp flagged no-signal, and the next TRIG
+stamp opens a gate flagged gap (design review R4-7). Such a tick record is a
+stamp of P while C's trigger is unanswered, or an empty record of P that a
+stop did not cause. It is taken after C's own record of the same cycle, and
+it does not set NO_SIGNAL[c], which only C's own timeouts set. When no gate
+is open it changes nothing. For example, when P's tick arm times out, C's
+gate that opened on the previous tick closes flagged no-signal and no-data,
+and C's next gate opens on the TRIG stamp of P's next tick, flagged gap.
 
 Empty records of C, tick or TRIG, are no-signal events as in every mode,
 and a stop token closes the gate flagged partial. A switch stamp of C
@@ -1058,15 +1114,18 @@ Result flags
 Bit  Name         Set when
 ===  ===========  ===========================================================================
 0    partial      the gate was closed by a stop
-1    no-signal    the gate was closed by a timeout (also a timed-out switch arm)
+1    no-signal    the gate was closed by a timeout (also a timed-out switch arm), or in
+                  gate-by-partner totalize by a tick of the partner that sent no trigger
 2    no-data      the gate holds fewer than two stamps; values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
 4    gap          the gate opened after a gap (after no-signal, an edge change, or a switch
                   into or out of gate-by-partner totalize)
-5    uncal        the opening or closing stamp was uncalibrated
-6    clamp        the opening or closing stamp was clamped or overrange
+5    uncal        the opening or closing stamp was uncalibrated, or in time interval a
+                  stamp of a used interval
+6    clamp        the opening or closing stamp was clamped or overrange, or in time
+                  interval a stamp of a used interval
 7    spacing      a stamp after the opening one, up to the closing one, carried spacing
 8    ambiguous    time interval only: measurements were left out as ambiguous
 9    saturated    the fixed-point deviation saturated
