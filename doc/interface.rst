@@ -326,10 +326,10 @@ trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
-  before A's stamp plus the holdoff. A holdoff of S or more could never pair,
-  because A's next tick stamp replaces the waiting measurement first, so
-  commit validation refuses it (SPAN). When A follows its partner's schedule
-  the refusal is not made, and the holdoff must stay below the partner's S.
+  before A's stamp plus the holdoff. A measurement pairs only when a B stamp
+  at or after A's stamp plus the holdoff reaches kt_seq before A's next
+  record, and a holdoff above S + TIMEOUT never does, so commit validation
+  refuses it (SPAN, see Commit protocol).
 * Pulse width: the tick arms the configured edge E, and triggers arm the
   other edge and then E again, each with the edge of its trigger's tag.
 * Gated totalize with arm source partner: the counted channel follows the
@@ -386,10 +386,9 @@ calibration arm in slot a when all of these hold:
 We keep calibration arms off a triggered channel because a calibration arm
 that goes out just before a trigger delays the triggered arm by up to
 FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). Note
-that a run that kt_calib starts on such a channel while it runs collects no
-hits and ends by its timeout with CAL_FAIL, and the channel keeps the table
-it had.
+early-B measurements ambiguous while B was being calibrated (R3-2). For the
+same reason kt_calib starts no run on such a channel, and it abandons a run
+whose channel takes on this role (see Run schedule under Calibration).
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
@@ -596,9 +595,9 @@ Code  Name      Refused when
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
 5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s),
-                or is in time interval mode with arm source own and HOLDOFF of S or more
-6     STREAM    a named enabled channel streams with S below k * 96, where k is the
-                captures per tick of its mode (3 for pulse width, 1 otherwise)
+                or is in time interval mode with HOLDOFF above S_f + TIMEOUT (below)
+6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
+                and an enabled time interval channel names it as partner (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -625,6 +624,49 @@ For that reason the partner's shadow settings must have the enable bit set
 and arm source own. For example, with channel 1 enabled in mode 0, arm
 source partner and partner 2, a commit of M = 0110b is refused with PAIRING
 unless channel 2 is enabled with arm source own in the same shadows.
+
+SPAN and STREAM take S_f, the S of the schedule the channel follows: its own
+SAMPLE with arm source own, and its partner's SAMPLE with arm source partner,
+both from the shadow settings. A channel streams when CFG bit 5 is set or it
+is in raw streaming mode.
+
+The holdoff limit of SPAN is the point above which a time interval
+measurement can never pair. A's next arm goes out at most S_f - 1 cycles
+after the sample cycle of A's stamp, because the next tick falls within S_f
+cycles of A's arm and a deferred arm waits at most FE_LATENCY + 6 cycles
+after the response. The record of that arm has a sample cycle (d + 1 for an
+empty response) at most TIMEOUT + 1 cycles after the arm, and it ends or
+replaces the waiting measurement. A B stamp that reaches kt_seq before it
+therefore has a sample cycle at most S_f + TIMEOUT - 1 after A's, so ts_B -
+ts_A stays at or below (S_f + TIMEOUT) * 2^16. At or below the limit,
+whether a measurement pairs depends on where the edges of A and B fall,
+which the settings do not tell. For example, with S = 96,000 (1 ms),
+TIMEOUT = 96,000,000 and 1 PPS on A, A's arms wait for A's edges and its
+ticks merge, so a holdoff of 0.5 s (48,000,000) is accepted, and a B edge
+0.6 s after each A edge pairs.
+
+STREAM keeps each channel's stream to one record per 96 cycles (1 MS/s),
+which is the stream budget. k is the number of records the channel can make
+per tick of the schedule it follows:
+
+=============================================  ===  ==================================
+Mode                                           k    Records per tick
+=============================================  ===  ==================================
+pulse width (4)                                3    r1, f and r2
+gated totalize with arm source partner (5)     2    the tick capture and the capture
+                                                    triggered by the partner's tick
+every other mode                               1    the tick capture
+=============================================  ===  ==================================
+
+The triggered record of gated totalize carries the partner's stream bit, so
+it streams when the partner streams. PAIRING asks for a partner S of at least
+960 in that mode, which keeps the partner within the budget with up to three
+such channels counting on it. B of a time interval pair makes one record
+more for every early capture, and its re-arms can go on over a whole tick
+when A's edge comes late, at up to one record every 12 cycles. No S keeps
+that within the budget, so B of a time interval pair never streams. For
+example, with channel 0 in time interval mode and partner 1, a commit of
+M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
@@ -1471,17 +1513,27 @@ the first cycle in which the active bit reads 1 after having read 0 (the
 cycle after a global commit that sets it is accepted), and again from
 CAL_INTERVAL cycles after the start of the previous run. A due run starts in
 the first cycle s in which the bit is still set, no run is in progress and at
-least one channel is running (its active enable is set). So a run whose
-interval has passed while the previous run was still busy starts in the
-cycle after that run ends. Clearing bit 0 starts no further runs and lets a
-run in progress finish.
+least one channel is eligible. So a run whose interval has passed while the
+previous run was still busy starts in the cycle after that run ends. Clearing
+bit 0 starts no further runs and lets a run in progress finish.
 
-The channel of a run is the first running channel in cyclic order after the
-channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because recalibration is there to follow the drift of the
-lines whose stamps are in use, and every run spent on a stopped channel would
-delay the next run of a running one. A stopped channel keeps its table and
-takes its turn again once it runs.
+A channel is *eligible* in a cycle when, by the active settings of that
+cycle, it runs (its enable is set) and takes no triggered arms: it is in
+neither pulse width mode nor gated totalize with arm source partner, and no
+enabled channel in time interval mode names it as partner. The channel of a
+run is the first eligible channel in cyclic order after the channel of the
+previous run (after reset, channel 0 comes first). For example, with
+channel 0 in time interval mode with partner 1, channel 2 in pulse width and
+channel 3 in reciprocal mode, all running, every run goes to channel 0 or 3.
+
+We skip stopped channels because recalibration is there to follow the drift
+of the lines whose stamps are in use, and every run spent on a stopped
+channel would delay the next run of a running one. We skip channels that
+take triggered arms because kt_timebase gives them no calibration arms while
+they run (see Calibration arms), so a run on one could only time out. Either
+kind of channel keeps the table it has, and it takes its turn again once it
+is eligible, that is, once a commit starts it or takes it out of the
+triggered role.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1560,8 +1612,13 @@ A run ends in one of three ways besides its checks.
   A CAL_TIMEOUT of 257 or less therefore always times out.
 * Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
   is set for its channel (a stop disarmed its calibration arm) or its
-  channel's active enable reads 0. An abandoned run neither swaps nor sets
-  CAL_DONE or CAL_FAIL, and it leaves the channel's failed bit as it was.
+  channel's active enable reads 0. It is also abandoned in the first cycle
+  from s + 1 on in which its channel runs but is not eligible (a commit made
+  it take triggered arms), up to and including the cycle in which the H-th
+  hit reaches kt_calib. That hit is then not counted. A channel that takes
+  on the role after its H-th hit still gets the run's table. An abandoned run
+  neither swaps nor sets CAL_DONE or CAL_FAIL, and it leaves the channel's
+  failed bit as it was.
 * Reset ends any run. The histogram is cleared at the start of every run, so
   its contents are never used before they are written after a reset.
 
