@@ -888,25 +888,24 @@ class kt_test_review extends kt_test_modes;
     end
   endtask
 
-  // The most triggered arms of channel b between two of its tick arms, over
-  // the ticks of the given epochs whose records fall in cycles from to to
-  function int unsigned worst_rearms(int b, bit epochs[int unsigned], longint unsigned from, longint unsigned to,
-                                     output int unsigned ticks);
-    kt_ref_pkg::hist_t records[$];
-    int unsigned count = 0;
+  // The most records of channel b between two records of channel a, over
+  // the records of a of the given epochs in cycles from to to. A takes no
+  // triggered arms, so its records mark its ticks.
+  function int unsigned worst_rearms(int a, int b, bit epochs[int unsigned], longint unsigned from,
+                                     longint unsigned to, output int unsigned ticks);
+    kt_ref_pkg::hist_t records_a[$];
+    kt_ref_pkg::hist_t records_b[$];
     int unsigned worst = 0;
-    bit counting = 1'b0;
-    history(b, records);
+    history(a, records_a);
+    history(b, records_b);
     ticks = 0;
-    foreach (records[i]) begin
-      if (records[i].trig) begin
-        count++;
-        continue;
-      end
-      if (counting && count > worst) worst = count;
-      counting = epochs.exists(records[i].epoch) && records[i].cycle >= from && records[i].cycle < to;
-      if (counting) ticks++;
-      count = 0;
+    for (int i = 0; i + 1 < records_a.size(); i++) begin
+      int unsigned count = 0;
+      if (!epochs.exists(records_a[i].epoch) || records_a[i].cycle < from || records_a[i + 1].cycle >= to) continue;
+      ticks++;
+      foreach (records_b[j])
+        if (records_b[j].cycle >= records_a[i].cycle && records_b[j].cycle < records_a[i + 1].cycle) count++;
+      if (count > worst) worst = count;
     end
     return worst;
   endfunction
@@ -962,16 +961,16 @@ class kt_test_review extends kt_test_modes;
     env.wait_cycles(10 * 3840);
     stop_channels(4'b0011);
 
-    // Two re-arms beyond those that B edges before A's record can take
-    bound = 2 + int'($ceil((cycles_of(a_hz) + 60.0) / cycles_of(b_hz)));
-    worst = worst_rearms(1, short_epochs, 0, env.sys.cycle, ticks);
+    // B's tick record, the B edges until A's record and the pairing one after it
+    bound = 3 + int'($ceil((cycles_of(a_hz) + 60.0) / cycles_of(b_hz)));
+    worst = worst_rearms(0, 1, short_epochs, 0, env.sys.cycle, ticks);
     env.check(ticks >= 30 && worst <= bound,
-              $sformatf("holdoff 0 after an R3-3 switch: up to %0d re-arms of B per tick over %0d ticks, bound %0d",
+              $sformatf("holdoff 0 after an R3-3 switch: up to %0d records of B per tick of A over %0d ticks, bound %0d",
                         worst, ticks, bound));
-    bound = 2 + int'($ceil((600.0 + 60.0) / cycles_of(b_hz)));
-    worst = worst_rearms(1, stop_epoch, stop_cycle + 3840, resume_cycle, ticks);
+    bound = 3 + int'($ceil((600.0 + 60.0) / cycles_of(b_hz)));
+    worst = worst_rearms(0, 1, stop_epoch, stop_cycle + 3840, resume_cycle, ticks);
     env.check(ticks >= 4 && worst <= bound,
-              $sformatf("A timed out: up to %0d re-arms of B per tick over %0d ticks, bound %0d", worst, ticks,
+              $sformatf("A timed out: up to %0d records of B per tick of A over %0d ticks, bound %0d", worst, ticks,
                         bound));
     env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1, "a gate of A closed flagged no-signal while its input stopped");
     env.check(check_interval(0, 1, "re-arm chain", drops) >= 20, "time interval results replayed");
