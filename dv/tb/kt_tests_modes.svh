@@ -1308,6 +1308,7 @@ class kt_test_review extends kt_test_modes;
   // time interval pair never streams
   task commit_rules_partner();
     bit ok;
+    setup_rings();
     for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 1.0e6 + 0.3e6 * real'(ch), 1.0e-6 * real'(ch), 3.0, 0.0, 0.4);
 
     // gate-by-partner totalize, partner S at 959 and 960
@@ -1323,8 +1324,6 @@ class kt_test_review extends kt_test_modes;
       env.wait_results(1, 3, 100_000, "gate-by-partner totalize at S = 960");
       stop_channels(4'b0011);
     end
-
-    setup_rings();
 
     // pulse width on the partner's schedule: three captures per partner tick
     env.settings[0] = recip(0, 287, 20, 1.0e6);
