@@ -159,6 +159,7 @@ module kt_cover
         else if (fe_valid_i[ch] && !fe_arm_o[ch] && arms_out[ch]) arms_q[ch] <= arms_q[ch] - 1'b1;
         if (fe_arm_o[ch] && fe_cal_o[ch]) cal_arm_q[ch] <= 1'b1;
         else if (fe_valid_i[ch]) cal_arm_q[ch] <= 1'b0;
+        if (cap_valid[ch] && cap[ch].tag.epoch_switch) switch_epoch_q[ch] <= cap[ch].tag.epoch;
       end
       if (stream_valid) stream_high_q <= stream_rec.time_stamp[TS_W-1];
       if (aw_taken && !b_taken) bursts_q <= bursts_q + 1'b1;
