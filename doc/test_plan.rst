@@ -282,7 +282,7 @@ ring_overflow                 a ring loses records                              
 ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
 trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_edge
                               its channel or its partner has recorded
-trig_stamp_streamed           a triggered capture streams                                 commit_rules_partner
+trig_stamp_streamed           a triggered capture streams                                 mode_interval_rearm_edge
 result_pulse_fast_tick        a pulse width result with a measurement at S of 192 or      mode_pulse_fast_tick
                               less
 total_partner_no_signal       a gate-by-partner totalize result flagged no-signal         mode_total_partner_pause
