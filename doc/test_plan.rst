@@ -280,13 +280,13 @@ ring_error                    a ring stops on an error response                 
 ring_watermark                a ring crosses its watermark                                ring_full
 ring_overflow                 a ring loses records                                        stream_overflow
 ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
-trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_edge
+trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_commit
                               its channel or its partner has recorded
-trig_stamp_streamed           a triggered capture streams                                 mode_interval_rearm_edge
+trig_stamp_streamed           a triggered capture streams                                 mode_pulse_stream_refuse
 result_pulse_fast_tick        a pulse width result with a measurement at S of 192 or      mode_pulse_fast_tick
                               less
 total_partner_no_signal       a gate-by-partner totalize result flagged no-signal         mode_total_partner_pause
-cal_run_beside_triggered      a calibration run swaps while a channel takes triggered     calib_triggered_channels
+cal_run_beside_triggered      a calibration run swaps while a channel takes triggered     calib_ti_partner
                               arms
 ============================  ==========================================================  ====================
 
