@@ -52,6 +52,9 @@ module tb_kt_calib;
   tb_delay_line    line[NUM_CH];
   longint unsigned cycle;
   bit [NUM_CH-1:0] running;
+  kt_mode_e        mode_setting[NUM_CH];
+  kt_arm_source_e  source_setting[NUM_CH];
+  int unsigned     partner_setting[NUM_CH];
   int unsigned     hit_percent[NUM_CH];
   int unsigned     arm_gap_max[NUM_CH];
   int unsigned     stray_percent;
@@ -137,6 +140,9 @@ module tb_kt_calib;
         next_abort[ch] = abort_request[ch];
         abort_request[ch] = 0;
         next_cfg[ch].enable = running[ch];
+        next_cfg[ch].mode = mode_setting[ch];
+        next_cfg[ch].arm_source = source_setting[ch];
+        next_cfg[ch].partner = CH_W'(partner_setting[ch]);
 
         // a sweep over every code after a swap, else random lookups, and a lookup in every
         // cycle around a predicted swap
@@ -170,6 +176,20 @@ module tb_kt_calib;
     end
   end
 
+  // Channels that kt_seq triggers: pulse width, gated totalize on the partner's ticks, and
+  // any channel that an enabled time interval channel names as partner
+  function automatic bit [NUM_CH-1:0] eligible_channels(kt_ch_cfg_t [NUM_CH-1:0] cfg);
+    bit [NUM_CH-1:0] result;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      result[ch] = cfg[ch].enable && cfg[ch].mode != MODE_PULSE
+                && !(cfg[ch].mode == MODE_TOTAL && cfg[ch].arm_source == ARM_PARTNER);
+    end
+    for (int primary = 0; primary < NUM_CH; primary++) begin
+      if (cfg[primary].enable && cfg[primary].mode == MODE_TI) result[cfg[primary].partner] = 0;
+    end
+    return result;
+  endfunction
+
   initial forever begin
     @(negedge clk);
     if (!rst_n) begin
@@ -183,6 +203,7 @@ module tb_kt_calib;
       in.cal_interval = global_cfg.cal_interval;
       in.cal_timeout  = global_cfg.cal_timeout;
       in.cal_maxbin   = global_cfg.cal_maxbin;
+      in.eligible     = eligible_channels(active_cfg);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         in.running[ch]      = active_cfg[ch].enable;
         in.cal_valid[ch]    = cal_valid[ch];
@@ -295,6 +316,9 @@ module tb_kt_calib;
       pattern[ch]          = 0;
       pattern_count[ch]    = 0;
       active_cfg[ch]       = '0;
+      mode_setting[ch]     = MODE_RECIP;
+      source_setting[ch]   = ARM_OWN;
+      partner_setting[ch]  = ch;
     end
     stray_percent           = 5;
     lookup_percent          = 40;
@@ -365,6 +389,111 @@ module tb_kt_calib;
     running = '1;
     expect_outcomes('{OUTCOME_ABANDONED, OUTCOME_ABANDONED, OUTCOME_ABANDONED}, "abandonment");
     wait_cycles(300);
+
+    // Channels that take triggered arms get no run: B of a time interval pair, pulse width and
+    // gated totalize on the partner's ticks. Channel 0 times channel 1 and channel 2 is in pulse
+    // width, so runs alternate between channels 0 and 3.
+    $display("--- triggered channels skipped");
+    global_cfg.cal_interval = 32'd0;
+    mode_setting[0] = MODE_TI;
+    partner_setting[0] = 1;
+    mode_setting[2] = MODE_PULSE;
+    wait_cycles(2);
+    begin
+      int unsigned earlier_runs[NUM_CH];
+      foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
+      runs(4, 12, 600_000);
+      model.check(model.channel_runs[0] == earlier_runs[0] + 2
+                  && model.channel_runs[3] == earlier_runs[3] + 2
+                  && model.channel_runs[1] == earlier_runs[1]
+                  && model.channel_runs[2] == earlier_runs[2], "runs not only on channels 0 and 3");
+      expect_outcomes('{OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED},
+                      "runs around triggered channels");
+
+      // channel 3 counts on channel 0's ticks, which leaves channel 0 alone
+      mode_setting[3] = MODE_TOTAL;
+      source_setting[3] = ARM_PARTNER;
+      partner_setting[3] = 0;
+      wait_cycles(2);
+      foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
+      runs(2, 12, 600_000);
+      model.check(model.channel_runs[0] == earlier_runs[0] + 2, "runs not all on channel 0");
+
+      // with every running channel triggered no run starts, and a stopped time interval channel
+      // no longer holds its partner back
+      mode_setting[0] = MODE_PULSE;
+      mode_setting[1] = MODE_PULSE;
+      wait_cycles(2);
+      set_ctrl(1, 12);
+      wait_cycles(3_000);
+      model.check(!model.active && !cal_status.busy, "a run started on a triggered channel");
+      mode_setting[0] = MODE_TI;
+      mode_setting[1] = MODE_RECIP;
+      running[0] = 0;
+      foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
+      wait_runs(2, 600_000);
+      set_ctrl(0, 12);
+      wait_cycles(300);
+      model.check(model.channel_runs[1] == earlier_runs[1] + 2, "freed partner not recalibrated");
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      mode_setting[ch] = MODE_RECIP;
+      source_setting[ch] = ARM_OWN;
+      partner_setting[ch] = ch;
+    end
+    running = '1;
+    wait_cycles(2);
+
+    // A channel that takes on triggered arms while its run collects or clears abandons the run
+    // without a failure. After the last hit the run goes on and swaps.
+    $display("--- triggered in mid-run");
+    begin
+      int unsigned first_run;
+      logic [CH_W-1:0] second_run;
+      int unsigned third_run;
+      int unsigned before_abandons;
+      int unsigned first_runs;
+
+      before_abandons = model.triggered_abandons;
+      set_ctrl(1, 12);
+      wait_collecting(100);
+      first_run = model.channel;
+      first_runs = model.channel_runs[first_run];
+      mode_setting[(first_run+1)%NUM_CH] = MODE_TI;
+      partner_setting[(first_run+1)%NUM_CH] = first_run;
+      wait_runs(1, 400_000);
+      mode_setting[(first_run+1)%NUM_CH] = MODE_RECIP;
+      partner_setting[(first_run+1)%NUM_CH] = (first_run + 1) % NUM_CH;
+
+      while (!(model.active && cycle >= model.start_cycle + 20 && cycle < model.start_cycle + 200))
+        next_cycle();
+      second_run = CH_W'(model.channel);
+      mode_setting[second_run] = MODE_PULSE;
+      wait_runs(1, 400_000);
+      mode_setting[second_run] = MODE_RECIP;
+
+      while (!(model.active && !model.collecting && model.predicted_end != 0)) next_cycle();
+      wait_cycles(10);
+      third_run = model.channel;
+      mode_setting[third_run] = MODE_TOTAL;
+      source_setting[third_run] = ARM_PARTNER;
+      partner_setting[third_run] = (third_run + 1) % NUM_CH;
+      wait_runs(1, 400_000);
+      mode_setting[third_run] = MODE_RECIP;
+      source_setting[third_run] = ARM_OWN;
+      partner_setting[third_run] = third_run;
+      expect_outcomes('{OUTCOME_ABANDONED, OUTCOME_ABANDONED, OUTCOME_SWAPPED},
+                      "triggered in mid-run");
+      model.check(model.triggered_abandons == before_abandons + 2,
+                  "abandonments not caused by the triggered role");
+
+      // the channel whose run was abandoned takes its turn again
+      wait_runs(NUM_CH, 1_200_000);
+      set_ctrl(0, 12);
+      wait_cycles(300);
+      model.check(model.channel_runs[first_run] > first_runs,
+                  "abandoned channel not recalibrated");
+    end
 
     // failing checks: a dead tap region, a too-wide bin and codes past the line, back to back
     $display("--- failing checks");
