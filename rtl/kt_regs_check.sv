@@ -4,19 +4,25 @@
 // The pipeline runs freely on the shadow copy, so its flags describe the shadow of five cycles
 // ago. A COMMIT write waits four cycles in its access phase, and the shadows already hold still
 // in its setup phase because the transfer before it has completed, so the flags are current
-// when the write completes. The 27x31-bit gate span is built from 8x4 partial products, 8x8
-// and 16x16 products and 16-bit column sums, and the last stage resolves the column carries and
-// compares, so no stage holds more than a short multiply or one carry chain.
+// when the write completes. The followed S and the time interval partner flag come from the
+// other channels' shadows, which hold still in the same way. The 27x31-bit gate span is built
+// from 8x4 partial products, 8x8 and 16x16 products and 16-bit column sums, and the last stage
+// resolves the column carries and compares, so no stage holds more than a short multiply or one
+// carry chain.
 module kt_regs_check
   import kt_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  kt_ch_cfg_t shadow_i,
-  output logic       mode_bad_o,
-  output logic       range_bad_o,
-  output logic       span_bad_o,
-  output logic       stream_bad_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  kt_ch_cfg_t                shadow_i,
+  // S of the schedule the channel follows, and whether an enabled time interval channel names
+  // it as partner
+  input  logic       [SAMPLE_W-1:0] follow_sample_i,
+  input  logic                      interval_partner_i,
+  output logic                      mode_bad_o,
+  output logic                      range_bad_o,
+  output logic                      span_bad_o,
+  output logic                      stream_bad_o
 );
 
   // Modes a commit accepts, one bit per kt_mode_e value, and those it accepts with the partner
@@ -42,7 +48,9 @@ module kt_regs_check
   localparam int unsigned SPAN_W = TIMEOUT_W + 2;
   localparam int unsigned SPAN_HIGH_W = SPAN_W - HALF_W;
   localparam int unsigned SAMPLE_HIGH_W = SAMPLE_W - HALF_W;
-  localparam int unsigned CAPTURES_PULSE = 3;
+  localparam int unsigned RECORDS_PULSE = 3;
+  localparam int unsigned RECORDS_PARTNER_TOTAL = 2;
+  localparam int unsigned LIMIT_W = TIMEOUT_W + 1;
 
   if (SAMPLE_W > HALVES * HALF_W || GATE_W > BYTES * BYTE_W || TOP_W > HALF_W
       || TIMEOUT_W != 2 * HALF_W || HOLDOFF_W != 2 * HALF_W) begin : g_width_check
@@ -53,7 +61,7 @@ module kt_regs_check
     logic enable;
     logic mode_bad;
     logic field_bad;
-    logic holdoff_bad;
+    logic interval;
     logic stream_bad;
   } flags_t;
 
@@ -84,20 +92,37 @@ module kt_regs_check
   assign nominal_bad = shadow_i.nominal == '0;
   assign block_bad = (shadow_i.block < BLOCK_W'(BLOCK_MIN))
                    || (shadow_i.block > BLOCK_W'(BLOCK_MAX));
-  assign stream_floor = (shadow_i.mode == MODE_PULSE) ? SAMPLE_W'(CAPTURES_PULSE * STREAM_SLOT)
-                                                      : SAMPLE_W'(STREAM_SLOT);
+  logic                 streams;
+  logic [  LIMIT_W-1:0] holdoff_limit_q;
+  logic [HOLDOFF_W-1:0] holdoff_q;
+
+  always_comb begin
+    if (shadow_i.mode == MODE_PULSE) begin
+      stream_floor = SAMPLE_W'(RECORDS_PULSE * STREAM_SLOT);
+    end else if (shadow_i.mode == MODE_TOTAL && shadow_i.arm_source == ARM_PARTNER) begin
+      stream_floor = SAMPLE_W'(RECORDS_PARTNER_TOTAL * STREAM_SLOT);
+    end else begin
+      stream_floor = SAMPLE_W'(STREAM_SLOT);
+    end
+  end
+
+  assign streams = shadow_i.stream || shadow_i.mode == MODE_RAW;
 
   always_comb begin
     flags_1_d.enable = shadow_i.enable;
     flags_1_d.mode_bad   = !MODES_BUILT[shadow_i.mode]
                        || (shadow_i.arm_source == ARM_PARTNER && !PARTNER_BUILT[shadow_i.mode]);
     flags_1_d.field_bad = sample_bad || gate_bad || timeout_bad || nominal_bad || block_bad;
-    // A time interval holdoff of S or more never pairs, because the next tick stamp of A
-    // replaces the measurement first. The check needs the S of the schedule A follows, which
-    // is its own only with arm source own.
-    flags_1_d.holdoff_bad = shadow_i.mode == MODE_TI && shadow_i.arm_source == ARM_OWN
-                         && shadow_i.holdoff >= HOLDOFF_W'(shadow_i.sample);
-    flags_1_d.stream_bad = shadow_i.stream && (shadow_i.sample < stream_floor);
+    flags_1_d.interval = shadow_i.mode == MODE_TI;
+    // The early captures of B of a time interval pair are bounded by no setting.
+    flags_1_d.stream_bad = streams && ((follow_sample_i < stream_floor) || interval_partner_i);
+  end
+
+  // A holdoff above the followed S plus TIMEOUT can never pair, because A's next record ends
+  // the measurement first. The sum is formed here and compared in the next stage.
+  always_ff @(posedge clk_i) begin
+    holdoff_limit_q <= LIMIT_W'(follow_sample_i) + LIMIT_W'(shadow_i.timeout);
+    holdoff_q       <= shadow_i.holdoff;
   end
 
   // The first stage multiplies by 4-bit digits of G only, because full 8x8 products straight
@@ -119,10 +144,13 @@ module kt_regs_check
     holdoff_high_q <= shadow_i.holdoff[HOLDOFF_W-1:HALF_W];
   end
 
-  // stage 2: 8x8 partial products, full span sum
+  // stage 2: 8x8 partial products, full span sum, holdoff limit
   logic   [ BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
   logic   [SPAN_W-1:0]                           span_q;
   flags_t                                        flags_2_q;
+  logic                                          holdoff_over_2_q;
+  logic                                          holdoff_over_3_q;
+  logic                                          holdoff_over_4_q;
 
   always_ff @(posedge clk_i) begin
     for (int sample_index = 0; sample_index < BYTES; sample_index++) begin
@@ -191,26 +219,32 @@ module kt_regs_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_1_q    <= '0;
-      flags_2_q    <= '0;
-      flags_3_q    <= '0;
-      flags_4_q    <= '0;
-      span_bad_3_q <= 1'b0;
-      span_bad_4_q <= 1'b0;
-      mode_bad_o   <= 1'b0;
-      range_bad_o  <= 1'b0;
-      span_bad_o   <= 1'b0;
-      stream_bad_o <= 1'b0;
+      flags_1_q        <= '0;
+      flags_2_q        <= '0;
+      holdoff_over_2_q <= 1'b0;
+      holdoff_over_3_q <= 1'b0;
+      holdoff_over_4_q <= 1'b0;
+      flags_3_q        <= '0;
+      flags_4_q        <= '0;
+      span_bad_3_q     <= 1'b0;
+      span_bad_4_q     <= 1'b0;
+      mode_bad_o       <= 1'b0;
+      range_bad_o      <= 1'b0;
+      span_bad_o       <= 1'b0;
+      stream_bad_o     <= 1'b0;
     end else begin
-      flags_1_q    <= flags_1_d;
-      flags_2_q    <= flags_1_q;
-      flags_3_q    <= flags_2_q;
-      flags_4_q    <= flags_3_q;
+      flags_1_q <= flags_1_d;
+      flags_2_q <= flags_1_q;
+      holdoff_over_2_q <= LIMIT_W'(holdoff_q) > holdoff_limit_q;
+      holdoff_over_3_q <= holdoff_over_2_q;
+      holdoff_over_4_q <= holdoff_over_3_q;
+      flags_3_q <= flags_2_q;
+      flags_4_q <= flags_3_q;
       span_bad_3_q <= span_q > SPAN_W'(ARM_SPAN_MAX);
       span_bad_4_q <= span_bad_3_q;
-      mode_bad_o   <= flags_4_q.enable && flags_4_q.mode_bad;
-      range_bad_o  <= flags_4_q.enable && (flags_4_q.field_bad || gate_span_bad);
-      span_bad_o   <= flags_4_q.enable && (span_bad_4_q || flags_4_q.holdoff_bad);
+      mode_bad_o <= flags_4_q.enable && flags_4_q.mode_bad;
+      range_bad_o <= flags_4_q.enable && (flags_4_q.field_bad || gate_span_bad);
+      span_bad_o <= flags_4_q.enable && (span_bad_4_q || (flags_4_q.interval && holdoff_over_4_q));
       stream_bad_o <= flags_4_q.enable && flags_4_q.stream_bad;
     end
   end

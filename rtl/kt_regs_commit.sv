@@ -56,20 +56,37 @@ module kt_regs_commit
   localparam int unsigned EPOCH_HALF_W = EPOCH_W / 2;
 
   // shadow checks
-  logic [NUM_CH-1:0] mode_bad;
-  logic [NUM_CH-1:0] range_bad;
-  logic [NUM_CH-1:0] span_bad;
-  logic [NUM_CH-1:0] stream_bad;
+  logic [NUM_CH-1:0]               mode_bad;
+  logic [NUM_CH-1:0]               range_bad;
+  logic [NUM_CH-1:0]               span_bad;
+  logic [NUM_CH-1:0]               stream_bad;
+
+  // the schedule each channel follows, and the B channels of time interval pairs
+  logic [NUM_CH-1:0][SAMPLE_W-1:0] follow_sample;
+  logic [NUM_CH-1:0]               interval_partner;
+
+  always_comb begin
+    interval_partner = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      follow_sample[ch] = (shadow_cfg_i[ch].arm_source == ARM_PARTNER)
+          ? shadow_cfg_i[shadow_cfg_i[ch].partner].sample : shadow_cfg_i[ch].sample;
+      if (shadow_cfg_i[ch].enable && shadow_cfg_i[ch].mode == MODE_TI) begin
+        interval_partner[shadow_cfg_i[ch].partner] = 1'b1;
+      end
+    end
+  end
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_check
     kt_regs_check u_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .shadow_i    (shadow_cfg_i[ch]),
-      .mode_bad_o  (mode_bad[ch]),
-      .range_bad_o (range_bad[ch]),
-      .span_bad_o  (span_bad[ch]),
-      .stream_bad_o(stream_bad[ch])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .shadow_i          (shadow_cfg_i[ch]),
+      .follow_sample_i   (follow_sample[ch]),
+      .interval_partner_i(interval_partner[ch]),
+      .mode_bad_o        (mode_bad[ch]),
+      .range_bad_o       (range_bad[ch]),
+      .span_bad_o        (span_bad[ch]),
+      .stream_bad_o      (stream_bad[ch])
     );
   end
 

@@ -860,8 +860,9 @@ package kt_regs_bench_pkg;
       wait_no_pending("channel 0 running again");
     endtask
 
-    // Shadow checks of kt_regs_check beyond the plain ranges: the holdoff of a time interval
-    // channel against its own S, which SPAN refuses
+    // Shadow checks of kt_regs_check beyond the plain ranges. SPAN refuses a time interval
+    // holdoff above S + TIMEOUT of the schedule the channel follows, because such a measurement
+    // can never pair.
     task test_check_rules();
       quiet_env();
 
@@ -870,23 +871,39 @@ package kt_regs_bench_pkg;
       expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, HOLDOFF one below S");
       wait_no_pending("holdoff below S");
       set_channel(2, 1'b1, 3'd3, 960, 10, 960, 1000, 1, 4, 1'b0, 1'b0, 3);
-      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF equal to S");
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, HOLDOFF equal to S");
+      wait_no_pending("holdoff equal to S");
+      set_channel(2, 1'b1, 3'd3, 960, 10, 1960, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, HOLDOFF equal to S + TIMEOUT");
+      wait_no_pending("holdoff at the limit");
+      set_channel(2, 1'b1, 3'd3, 960, 10, 1961, 1000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF one above S + TIMEOUT");
+      set_channel(2, 1'b1, 3'd3, 96_000, 10, 48_000_000, 96_000_000, 1, 4, 1'b0, 1'b0, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, 0.5 s holdoff at S = 1 ms");
+      wait_no_pending("long holdoff");
       set_channel(2, 1'b1, 3'd3, 96_000, 10, 5_000_000, 1000, 1, 4, 1'b0, 1'b0, 3);
-      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF far above S");
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "time interval, HOLDOFF far above S + TIMEOUT");
       expect_commit(4'b0100, 1'b0, CODE_SPAN, "holdoff refused before the unnamed partner");
-      set_channel(2, 1'b1, 3'd3, 95, 10, 960, 1000, 1, 4, 1'b0, 1'b0, 3);
+      set_channel(2, 1'b1, 3'd3, 95, 10, 5000, 1000, 1, 4, 1'b0, 1'b0, 3);
       expect_commit(4'b1100, 1'b0, CODE_RANGE, "range before the holdoff");
 
-      // not checked: another mode, a disabled channel, and A on its partner's schedule
+      // On its partner's schedule the limit takes the partner's S (2,000 here, own S 960).
+      set_channel(3, 1'b1, 3'd0, 2000, 10, 0, 1000, 1, 4);
+      set_channel(2, 1'b1, 3'd3, 960, 10, 3000, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval on the partner's schedule, at the limit");
+      wait_no_pending("holdoff at the partner's limit");
+      set_channel(2, 1'b1, 3'd3, 960, 10, 3001, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN,
+                    "time interval on the partner's schedule, one above the limit");
+      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+
+      // not checked: another mode and a disabled channel
       set_channel(2, 1'b1, 3'd0, 960, 10, 5000, 1000, 1, 4);
-      expect_commit(4'b1100, 1'b0, CODE_OK, "reciprocal mode, HOLDOFF above S");
+      expect_commit(4'b1100, 1'b0, CODE_OK, "reciprocal mode, HOLDOFF above S + TIMEOUT");
       wait_no_pending("holdoff in reciprocal mode");
       set_channel(2, 1'b0, 3'd3, 960, 10, 5000, 1000, 1, 4, 1'b0, 1'b0, 3);
       expect_commit(4'b1100, 1'b0, CODE_OK, "disabled time interval channel");
       wait_no_pending("disabled time interval channel");
-      set_channel(2, 1'b1, 3'd3, 960, 10, 5000, 1000, 1, 4, 1'b0, 1'b1, 3);
-      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval on the partner's schedule");
-      wait_no_pending("time interval on the partner's schedule");
 
       // a channel armed from its partner still needs its own S and G in range
       set_channel(2, 1'b1, 3'd4, 95, 11, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
@@ -932,6 +949,46 @@ package kt_regs_bench_pkg;
       set_channel(1, 1'b0, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b1);
       expect_commit(4'b0010, 1'b0, CODE_OK, "disabled pulse width channel streaming at S = 96");
       wait_no_pending("check rules");
+
+      // STREAM on the partner's schedule takes the partner's S: gated totalize makes two
+      // records per tick and pulse width three. Channel 2 follows channel 3, and its own S of 96
+      // would fail both.
+      set_channel(3, 1'b1, 3'd0, 191, 10, 0, 1000, 1, 4);
+      set_channel(2, 1'b1, 3'd5, 96, 10, 0, 1000, 1, 4, 1'b1, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_STREAM, "partner-gated totalize streaming, partner S = 191");
+      set_channel(3, 1'b1, 3'd0, 192, 10, 0, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_PAIRING,
+                    "partner-gated totalize streaming, partner S = 192, pairing after stream");
+      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "partner-gated totalize streaming, partner S = 960");
+      wait_no_pending("partner-gated totalize streaming");
+      set_channel(3, 1'b1, 3'd0, 287, 10, 0, 1000, 1, 4);
+      set_channel(2, 1'b1, 3'd4, 96, 10, 0, 1000, 1, 4, 1'b1, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_STREAM, "partner-armed pulse width streaming, partner S = 287");
+      set_channel(3, 1'b1, 3'd0, 288, 10, 0, 1000, 1, 4);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "partner-armed pulse width streaming, partner S = 288");
+      wait_no_pending("partner-armed pulse width streaming");
+
+      // B of a time interval pair never streams, in raw mode either, and the time interval
+      // channel's shadow counts even when it is not named
+      set_channel(3, 1'b1, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 2);
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b1, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_STREAM, "time interval B streaming");
+      expect_commit(4'b0100, 1'b0, CODE_STREAM, "time interval B streaming, A not named");
+      set_channel(2, 1'b1, 3'd6, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_STREAM, "time interval B in raw streaming mode");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval B without streaming");
+      wait_no_pending("time interval B");
+      set_channel(3, 1'b0, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 2);
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b1);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "streaming partner of a disabled time interval channel");
+      wait_no_pending("partner of a disabled time interval channel");
+
+      set_valid(2, 1'b0);
+      set_valid(3, 1'b0);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "channels 2 and 3 off after the stream rules");
+      wait_no_pending("stream rules");
     endtask
 
     task test_lock_and_disjoint();

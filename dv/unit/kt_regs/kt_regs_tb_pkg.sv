@@ -81,6 +81,8 @@ package kt_regs_tb_pkg;
   localparam bit [2:0] MODE_RATIO_VALUE = 3'd2;
   localparam bit [2:0] MODE_TI_VALUE = 3'd3;
   localparam bit [2:0] MODE_PULSE_VALUE = 3'd4;
+  localparam bit [2:0] MODE_TOTAL_VALUE = 3'd5;
+  localparam bit [2:0] MODE_RAW_VALUE = 3'd6;
   localparam longint SAMPLE_LOW = 96;
   localparam longint SAMPLE_HIGH = 96_000_000;
   localparam longint GATE_HIGH = 1 << 30;
@@ -533,6 +535,7 @@ package kt_regs_tb_pkg;
     function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [4:0] fin_unreserved);
       longint unsigned sample;
       longint unsigned gate;
+      longint followed[CHANNELS];
       settings_t settings;
       if (mask == 0 && !globals) return CODE_EMPTY;
       if ((mask & pending()) != 0) return CODE_OVERLAP;
@@ -560,20 +563,38 @@ package kt_regs_tb_pkg;
                       || ring_bad(global_shadow.result_base, global_shadow.result_size))) begin
         return CODE_RANGE;
       end
+      // S of the schedule each channel follows
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        settings = shadow[ch];
+        followed[ch] = settings.arm_partner ? longint'(shadow[settings.partner].sample)
+                                            : longint'(settings.sample);
+      end
       for (int ch = 0; ch < CHANNELS; ch++) begin
         settings = shadow[ch];
         if (mask[ch] && settings.enable
             && (longint'(settings.sample) + longint'(settings.timeout) + longint'(settings.holdoff)
                 > ARM_SPAN_HIGH
-                || (settings.mode == MODE_TI_VALUE && !settings.arm_partner
-                    && longint'(settings.holdoff) >= longint'(settings.sample)))) begin
+                || (settings.mode == MODE_TI_VALUE
+                    && longint'(settings.holdoff) > followed[ch] + longint'(settings.timeout)))) begin
           return CODE_SPAN;
         end
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
+        longint records;
+        bit interval_b;
         settings = shadow[ch];
-        if (mask[ch] && settings.enable && settings.stream
-            && longint'(settings.sample) < (settings.mode == MODE_PULSE_VALUE ? 3 : 1) * SLOT) begin
+        records = 1;
+        if (settings.mode == MODE_PULSE_VALUE) records = 3;
+        if (settings.mode == MODE_TOTAL_VALUE && settings.arm_partner) records = 2;
+        interval_b = 0;
+        for (int primary = 0; primary < CHANNELS; primary++) begin
+          if (shadow[primary].enable && shadow[primary].mode == MODE_TI_VALUE
+              && shadow[primary].partner == 2'(ch)) begin
+            interval_b = 1;
+          end
+        end
+        if (mask[ch] && settings.enable && (settings.stream || settings.mode == MODE_RAW_VALUE)
+            && (followed[ch] < records * SLOT || interval_b)) begin
           return CODE_STREAM;
         end
       end
@@ -582,6 +603,19 @@ package kt_regs_tb_pkg;
         if (is_paired(shadow[ch]) && mask[ch] != mask[shadow[ch].partner]) return CODE_PAIRING;
         if (mask[ch] && shadow[ch].enable && shadow[ch].arm_partner
             && !(shadow[shadow[ch].partner].enable && !shadow[shadow[ch].partner].arm_partner)) begin
+          return CODE_PAIRING;
+        end
+        // a partner that triggers its own arms, and gates counted on partner ticks under 10 us
+        if (mask[ch] && shadow[ch].enable
+            && (shadow[ch].mode == MODE_TI_VALUE || shadow[ch].mode == MODE_RATIO_VALUE)
+            && shadow[shadow[ch].partner].enable
+            && (shadow[shadow[ch].partner].mode == MODE_PULSE_VALUE
+                || (shadow[shadow[ch].partner].mode == MODE_TOTAL_VALUE
+                    && shadow[shadow[ch].partner].arm_partner))) begin
+          return CODE_PAIRING;
+        end
+        if (mask[ch] && shadow[ch].enable && shadow[ch].mode == MODE_TOTAL_VALUE
+            && shadow[ch].arm_partner && longint'(shadow[shadow[ch].partner].sample) < SPAN_LOW) begin
           return CODE_PAIRING;
         end
       end
