@@ -161,8 +161,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-5
      - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
      - high
-     - Not fixed. The fix is to calibrate such a channel only while kt_seq marks it idle, or to let kt_calib skip it, and to OR B's stamp flags into the time interval result.
-     - no test yet
+     - Fixed in kt_calib. A run goes to the next running channel in turn that takes no triggered arms by the active settings, and a run whose channel takes on that role before its H-th hit is abandoned, with no swap and no CAL_FAIL. Such a channel keeps its table while it takes triggered arms and is recalibrated in its turn once a commit takes it out of the role. ORing B's stamp flags into the time interval result is a kt_seq change and not part of this fix.
+     - kt_calib unit testbench (runs skip B of a time interval pair, pulse width and gate-by-partner totalize channels, no run while every running channel is triggered, a freed partner recalibrated, a run abandoned when its channel becomes B of a pair while collecting or turns to pulse width while clearing, a run that swaps when its channel turns to gate-by-partner totalize after its last hit); no top test yet
    * - R4-6
      - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
      - medium
@@ -176,13 +176,13 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-8
      - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
      - medium
-     - Not fixed. The fix is to take the followed schedule's S and the mode's true record count per tick.
-     - no test yet
+     - STREAM takes the S of the schedule the channel follows and k records per tick: 3 for pulse width, 2 for gate-by-partner totalize, 1 otherwise. B of a time interval pair is refused whenever it streams, because each early capture adds a record and the re-arms can go on over a whole tick at up to one record every 12 cycles, which no S bounds.
+     - kt_regs unit testbench (partner-gated totalize at partner S of 191 and 192, partner-armed pulse width at 287 and 288 with an own S of 96, a streaming B with and without A named, B in raw streaming mode, B without streaming and the partner of a disabled time interval channel accepted); no top test yet
    * - R4-9
      - The holdoff refusal (R3-4) refuses some settings that can pair (A's edge late in S, B close behind) and accepts some that never pair; the real limit is that A's interval must end before A's next tick capture.
      - medium
-     - Not fixed. The specification states the refusal as it is.
-     - kt_regs unit testbench, top test commit_rules_holdoff (the refusal as stated)
+     - SPAN now refuses a time interval holdoff only above S + TIMEOUT of the schedule A follows. A's next arm goes out within S - 1 cycles of its stamp's sample cycle and its record within TIMEOUT + 1 cycles of that arm, so above this bound no B stamp can pair. At or below it, pairing depends on where the edges of A and B fall, which no setting gives, so no tighter rule can be checked at commit. The old rule refused every holdoff of S or more, which pairs when A's edges are further apart than S (1 PPS on A with S = 1 ms and a 0.5 s holdoff).
+     - kt_regs unit testbench (holdoff at S, at S + TIMEOUT and one above, on the own and the partner's schedule, a 0.5 s holdoff at S = 1 ms, the order against RANGE and PAIRING); top test commit_rules_holdoff still expects the old rule
    * - R4-10
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
