@@ -532,6 +532,9 @@ module kt_calib_run
              swap_o |-> (top_num_q + NUM_W'(top_bin_q)) == (NUM_W'(2) << log_q))
   // verilog_format: on
   `KT_ASSERT(want_one_channel, $onehot0(cal_want_o))
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_want_check
+    `KT_ASSERT(want_eligible, cal_want_o[ch] |-> $past(eligible_i[ch]))
+  end
   `KT_ASSERT_KNOWN(state_known, state_q)
 
 endmodule
