@@ -386,9 +386,10 @@ calibration arm in slot a when all of these hold:
 We keep calibration arms off a triggered channel because a calibration arm
 that goes out just before a trigger delays the triggered arm by up to
 FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). For the
-same reason kt_calib starts no run on such a channel, and it abandons a run
-whose channel takes on this role (see Run schedule under Calibration).
+early-B measurements ambiguous while B was being calibrated (R3-2). A run on
+such a channel would collect no hits, so kt_calib starts none, and it
+abandons a run whose channel takes on this role (see Run schedule under
+Calibration).
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
