@@ -263,10 +263,11 @@ Every G-th tick after a boundary is again a boundary (G is the GATE
 setting), and the gate index increments at each boundary.
 
 A tick in cycle k arms the channel in cycle k when the channel is *free*: no
-arm outstanding, at least four cycles since its last arm, the response to its
-last arm received by cycle k - 2 (a response in cycle r lets the next arm go
-out from cycle r + 2), and no pulse width hold in cycle k (see Triggered arms
-under Cross-channel arming). Otherwise the tick is *deferred*: its arm goes out
+arm outstanding, at least four cycles since its last arm, and the response to
+its last arm received by cycle k - 2 (a response in cycle r lets the next arm
+go out from cycle r + 2). A tick also waits while a pulse width hold covers
+cycle k (Pulse width hold, under Cross-channel arming). Otherwise the tick is
+*deferred*: its arm goes out
 in the first cycle that allows it, and ticks that fall meanwhile merge into
 it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
@@ -343,7 +344,8 @@ the response that causes it came in cycle r, because every record takes the
 same path through capture, timestamp assembly and the sequencer. A tick arm
 in between would put its stamp ahead of the trigger's answer and abandon the
 measurement (design review R4-1). So a response in cycle r to either of these
-arms starts a *hold*, and the channel is not free in cycles r + 2 to r + 10:
+arms starts a *hold*, which keeps tick arms and calibration arms out of cycles
+r + 2 to r + 10:
 
 * a measurement arm issued while the channel's mode is pulse width (a tick
   arm, whose stamp is r1). A switching arm counts by its new mode;
@@ -352,19 +354,20 @@ arms starts a *hold*, and the channel is not free in cycles r + 2 to r + 10:
   of f).
 
 The response can be empty, and it starts the hold all the same. Ticks that
-fall in a hold are deferred and merge as usual, calibration arms wait, and so
-does any trigger, so the trigger that the response causes arms in cycle
-r + 11, ahead of a deferred tick. The answer to the E arm that completes a
-measurement (r2) starts no hold, and a deferred tick arms from its response
-plus two. The arms of one measurement therefore follow one another as tick,
-E', E, and the next tick arm comes after them. Switching ticks are held like
-any other, so every TRIG arm of an old epoch's measurement goes out before
-the switch arm of the new epoch and its record comes before the marker. For
-example, with S = 96 on a 100 kHz square wave and E rising, r1 arms on a
-tick, f arms in r1's response cycle plus 11 and captures the falling edge
-about 480 cycles after r1, r2 captures the next rising edge, and the ticks
-in between merge into one deferred arm that goes out two cycles after r2's
-response and starts the next measurement.
+fall in a hold are deferred and merge as usual, and the trigger that the
+response causes arms in cycle r + 11, ahead of a deferred tick. Triggers are
+not held: a trigger from another channel that waited through the hold would
+still be waiting when the channel's own trigger came. The answer to the E
+arm that completes a measurement (r2) starts no hold, and a deferred tick
+arms from its response plus two. The arms of one measurement therefore
+follow one another as tick, E', E, and the next tick arm comes after them.
+Switching ticks are held like any other, so every TRIG arm of an old epoch's
+measurement goes out before the switch arm of the new epoch and its record
+comes before the marker. For example, with S = 96 on a 100 kHz square wave
+and E rising, r1 arms on a tick, f arms in r1's response cycle plus 11 and
+captures the falling edge about 480 cycles after r1, r2 captures the next
+rising edge, and the ticks in between merge into one deferred arm that goes
+out two cycles after r2's response and starts the next measurement.
 
 Switches of paired channels. A pair is always named in one commit. A channel
 whose new arm source is the partner switches in the cycle of the partner's
@@ -402,8 +405,8 @@ calibration arm in slot a when all of these hold:
 
 * ``cal_want[c]`` is high in cycle a - 1;
 * the channel is free in cycle a, with no deferred tick, no token pushed in
-  cycle a and no trigger waiting (a trigger in cycle a - 1 counts as
-  waiting);
+  cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
+  and no pulse width hold covering cycle a;
 * no commit that makes the channel follow a partner has reached it and is
   waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
@@ -725,7 +728,7 @@ gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or
 gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
 =========================  ==========================================  ==============
 
-A job enters kt_fin at m + 5 to 12 from kt_seq (21 to 24 cycles after the
+A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
 closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
@@ -1029,11 +1032,12 @@ closes the old gate on its last tick stamp flagged short and opens the new
 one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
 
-The products are formed from 16x16 partial products over eight cycles, and
-the sums take 88-bit additions in four chunks, so the last write of a
-measurement comes 16 cycles after its r2 reaches the sequencer. A closed
-gate therefore takes its sums 16 cycles after its closing record, and the
-sequencer relies on this rule: an r2 reaches it more than ten cycles after
+The products are formed from 16x16 partial products over eight cycles, each
+from four 8x8 quarters added a cycle later, and the sums take 88-bit
+additions in four chunks, so the last write of a measurement comes 17 cycles
+after its r2 reaches the sequencer. A stop token can close the gate in the
+next cycle, so a closed gate takes its sums 17 cycles after its closing
+record, and the sequencer relies on this rule: an r2 reaches it more than ten cycles after
 the record that closed the previous gate. The trigger loop gives it,
 because a triggered record reaches kt_seq at least 12 cycles after the
 record that asked for it, a measurement in flight is abandoned by every
@@ -1893,7 +1897,7 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
-job leaves 21 to 24 cycles after it, once the sums of the gate's last
+job leaves 22 to 25 cycles after it, once the sums of the gate's last
 measurement are complete, and a job behind it in its channel's order leaves
 after it), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B

@@ -3,8 +3,9 @@
 // Pulse width measurements of one channel.
 // A tick stamp starts a measurement and triggers the other edge, and the answers to that trigger
 // (f) and to the one f sends (r2) complete it. Only the answer to the latest trigger counts. The
-// products are built from 16x16 partial products, one pair per cycle, into 88-bit sums added in
-// chunks, and a closed gate takes its sums a fixed number of cycles after its closing record.
+// products are built from 16x16 partial products, one pair per cycle and each from four 8x8
+// quarters, into 88-bit sums added in chunks, and a closed gate takes its sums a fixed number of
+// cycles after its closing record.
 module kt_seq_pulse
   import kt_pkg::*;
 (
@@ -34,6 +35,7 @@ module kt_seq_pulse
 
   localparam int unsigned PERIOD_W = 32;
   localparam int unsigned LIMB_W = 16;
+  localparam int unsigned HALF_W = LIMB_W / 2;
   localparam int unsigned PRODUCT_W = 2 * LIMB_W;
   localparam int unsigned DIFFERENCE_W = PRODUCT_W + 1;
   localparam int unsigned STEPS = (PERIOD_W / LIMB_W) * (TS_W / LIMB_W);
@@ -44,21 +46,28 @@ module kt_seq_pulse
   localparam int unsigned COUNT_CHUNKS = 3;
 
   // A closed gate takes its sums this many cycles after its closing record, when every write of
-  // a measurement completed before that record is done: the last comes 16 cycles after r2.
-  localparam int unsigned SNAPSHOT_DELAY = 16;
+  // a measurement completed before that record is done. The last write comes 17 cycles after
+  // r2, and a stop token can close the gate in the cycle after r2.
+  localparam int unsigned SNAPSHOT_DELAY = 17;
 
   // A measurement completed within this many cycles after a close could reach the closed gate's
   // sums before they are taken. The trigger loop keeps r2 at least 24 cycles behind the close.
   localparam int unsigned LAUNCH_GUARD = 10;
   localparam int unsigned OPS_DEPTH = 2;
 
+  // low by low, low by high, high by low and high by high
+  typedef logic [3:0][LIMB_W-1:0] quarters_t;
+
   // measurement
   phase_e                             phase_q;
   phase_e                             phase_d;
   logic          [     PENDING_W-1:0] pending_q;
   logic          [     PENDING_W-1:0] pending_d;
+  logic          [       EPOCH_W-1:0] epoch_q;
+  logic                               own_trig;
   logic                               is_trig;
   logic                               is_tick;
+  logic                               restart;
   logic                               last_answer;
   logic                               take_r1;
   logic                               take_f;
@@ -69,6 +78,14 @@ module kt_seq_pulse
   logic          [          TS_W-1:0] ts_r1_q;
   logic          [      PERIOD_W-1:0] n_r1_q;
   logic          [      PERIOD_W-1:0] n_r1_fall_q;
+
+  // The record and the decisions on it, registered, so that r1 and f are taken from flops. The
+  // differences to r2 are formed every cycle and used only after an r2.
+  logic                               take_r1_q;
+  logic                               take_f_q;
+  logic          [          TS_W-1:0] stage_ts_q;
+  logic          [      PERIOD_W-1:0] stage_count_q;
+  logic                               stage_fall_q;
 
   // spans and whole periods, each in two stages
   logic          [          TS_W-1:0] width_span;
@@ -87,6 +104,11 @@ module kt_seq_pulse
   logic          [      PERIOD_W-1:0] periods_q;
   logic          [      PERIOD_W-1:0] periods_turn_q;
   logic          [      PERIOD_W-1:0] width_periods_turn_q;
+  logic                               quarter_valid_q;
+  logic                               quarter_first_q;
+  logic          [      OFFSET_W-1:0] quarter_offset_q;
+  quarters_t                          width_quarters_q;
+  quarters_t                          period_quarters_q;
   logic                               product_valid_q;
   logic                               product_first_q;
   logic          [      OFFSET_W-1:0] product_offset_q;
@@ -122,9 +144,20 @@ module kt_seq_pulse
   logic                               snapshot;
   kt_pulse_ops_t                      snapshot_ops;
 
-  // record decision
-  assign is_trig = record_valid_i && record_i.tag.kind == TAG_TRIG;
+  function automatic quarters_t quarters(logic [LIMB_W-1:0] a, logic [LIMB_W-1:0] b);
+    quarters[0] = a[HALF_W-1:0] * b[HALF_W-1:0];
+    quarters[1] = a[HALF_W-1:0] * b[LIMB_W-1:HALF_W];
+    quarters[2] = a[LIMB_W-1:HALF_W] * b[HALF_W-1:0];
+    quarters[3] = a[LIMB_W-1:HALF_W] * b[LIMB_W-1:HALF_W];
+  endfunction
+
+  // Record decision. Records other than TRIG carry the loaded epoch, and only TRIG records of
+  // that epoch answer this channel's triggers. Another epoch's TRIG record can be a re-arm that
+  // a time interval channel sent before a commit made this channel pulse width.
+  assign own_trig = record_i.tag.kind == TAG_TRIG && record_i.tag.epoch == epoch_q;
+  assign is_trig = record_valid_i && own_trig;
   assign is_tick = record_valid_i && record_i.kind == REC_STAMP && record_i.tag.kind != TAG_TRIG;
+  assign restart = record_valid_i && (record_i.kind == REC_TOKEN || record_i.tag.epoch_switch);
   assign last_answer = is_trig && pending_q == PENDING_W'(1);
 
   assign take_r1 = is_tick && pulse_mode_i;
@@ -149,17 +182,24 @@ module kt_seq_pulse
     end
   end
 
-  // triggers sent and not answered; a token drops them all
+  // triggers sent and not answered; a token or a switch record drops them all
   always_comb begin
     pending_d = pending_q;
-    if (is_trig && pending_q != '0) begin
+    if (restart) begin
+      pending_d = '0;
+    end else if (is_trig && pending_q != '0) begin
       pending_d = pending_d - 1'b1;
     end
     if (trig_d) begin
       pending_d = pending_d + 1'b1;
     end
-    if (record_valid_i && record_i.kind == REC_TOKEN) begin
-      pending_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (record_valid_i && record_i.tag.kind != TAG_TRIG) begin
+      epoch_q <= record_i.tag.epoch;
     end
   end
 
@@ -178,26 +218,37 @@ module kt_seq_pulse
       pending_q    <= '0;
       trig_valid_o <= 1'b0;
       launch_q     <= 1'b0;
+      take_r1_q    <= 1'b0;
+      take_f_q     <= 1'b0;
     end else begin
       phase_q      <= phase_d;
       pending_q    <= pending_d;
       trig_valid_o <= trig_d;
       launch_q     <= take_r2;
+      take_r1_q    <= take_r1;
+      take_f_q     <= take_f;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    stage_ts_q    <= record_i.ts;
+    stage_count_q <= record_i.count[PERIOD_W-1:0];
+    stage_fall_q  <= record_i.tag.fall_edge;
+  end
+
+  // r1 is taken a cycle after its decision, at least two records before f needs it
+  always_ff @(posedge clk_i) begin
     if (trig_d) begin
       trig_tag_o <= trig_tag_d;
     end
-    if (take_r1) begin
-      fall_q  <= record_i.tag.fall_edge;
-      ts_r1_q <= record_i.ts;
-      n_r1_q  <= record_i.count[PERIOD_W-1:0];
+    if (take_r1_q) begin
+      fall_q      <= stage_fall_q;
+      ts_r1_q     <= stage_ts_q;
+      n_r1_q      <= stage_count_q;
 
       // The falling-edge correction of pw is taken here, so that no subtraction sits in front
       // of the turning register.
-      n_r1_fall_q <= record_i.count[PERIOD_W-1:0] + PERIOD_W'(record_i.tag.fall_edge);
+      n_r1_fall_q <= stage_count_q + PERIOD_W'(stage_fall_q);
     end
   end
 
@@ -206,8 +257,8 @@ module kt_seq_pulse
     .WIDTH(TS_W)
   ) u_width_span (
     .clk_i  (clk_i),
-    .valid_i(take_f),
-    .a_i    (record_i.ts),
+    .valid_i(take_f_q),
+    .a_i    (stage_ts_q),
     .b_i    (ts_r1_q),
     .diff_o (width_span)
   );
@@ -216,17 +267,19 @@ module kt_seq_pulse
     .WIDTH(PERIOD_W)
   ) u_width_periods (
     .clk_i  (clk_i),
-    .valid_i(take_f),
-    .a_i    (record_i.count[PERIOD_W-1:0]),
+    .valid_i(take_f_q),
+    .a_i    (stage_count_q),
     .b_i    (n_r1_fall_q),
     .diff_o (width_periods)
   );
 
+  // These run in every cycle, which keeps the r2 decision off their enables. Their results are
+  // read two cycles after an r2 only.
   kt_seq_sub #(
     .WIDTH(TS_W)
   ) u_period_span (
     .clk_i  (clk_i),
-    .valid_i(take_r2),
+    .valid_i(1'b1),
     .a_i    (record_i.ts),
     .b_i    (ts_r1_q),
     .diff_o (period_span)
@@ -236,7 +289,7 @@ module kt_seq_pulse
     .WIDTH(PERIOD_W)
   ) u_periods (
     .clk_i  (clk_i),
-    .valid_i(take_r2),
+    .valid_i(1'b1),
     .a_i    (record_i.count[PERIOD_W-1:0]),
     .b_i    (n_r1_q),
     .diff_o (periods)
@@ -250,6 +303,7 @@ module kt_seq_pulse
       spans_ready_q      <= 1'b0;
       multiply_q         <= 1'b0;
       step_q             <= '0;
+      quarter_valid_q    <= 1'b0;
       product_valid_q    <= 1'b0;
       low_valid_q        <= 1'b0;
       difference_valid_q <= 1'b0;
@@ -262,7 +316,8 @@ module kt_seq_pulse
         step_q     <= step_q + 1'b1;
         multiply_q <= step_q != STEP_W'(STEPS - 1);
       end
-      product_valid_q    <= multiply_q;
+      quarter_valid_q    <= multiply_q;
+      product_valid_q    <= quarter_valid_q;
       low_valid_q        <= product_valid_q;
       difference_valid_q <= low_valid_q;
     end
@@ -288,12 +343,23 @@ module kt_seq_pulse
     end
   end
 
-  // products, without an enable in front of their flops
+  // Products, without an enable in front of their flops. A 16x16 multiply between flops misses
+  // the clock at the slow corner in synthesis, so each product is formed from four registered
+  // 8x8 quarters, which are added in the next cycle.
   always_ff @(posedge clk_i) begin
-    width_product_q  <= periods_turn_q[LIMB_W-1:0] * width_span_q[LIMB_W-1:0];
-    period_product_q <= width_periods_turn_q[LIMB_W-1:0] * period_span_q[LIMB_W-1:0];
-    product_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
-    product_first_q  <= step_q == '0;
+    width_quarters_q <= quarters(periods_turn_q[LIMB_W-1:0], width_span_q[LIMB_W-1:0]);
+    period_quarters_q <= quarters(width_periods_turn_q[LIMB_W-1:0], period_span_q[LIMB_W-1:0]);
+    quarter_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
+    quarter_first_q <= step_q == '0;
+
+    width_product_q <= {width_quarters_q[3], width_quarters_q[0]}
+        + {HALF_W'(0), width_quarters_q[1], HALF_W'(0)}
+        + {HALF_W'(0), width_quarters_q[2], HALF_W'(0)};
+    period_product_q <= {period_quarters_q[3], period_quarters_q[0]}
+        + {HALF_W'(0), period_quarters_q[1], HALF_W'(0)}
+        + {HALF_W'(0), period_quarters_q[2], HALF_W'(0)};
+    product_offset_q <= quarter_offset_q;
+    product_first_q <= quarter_first_q;
   end
 
   // p * width span - pw * period span, one step at a time
@@ -395,6 +461,6 @@ module kt_seq_pulse
                    snapshot && (width_busy || period_busy || periods_busy || difference_valid_q))
   `KT_ASSERT_NEVER(launch_before_snapshot, take_r2 && (|close_delay_q[LAUNCH_GUARD-1:0]))
   `KT_ASSERT_NEVER(launch_while_multiplying, launch_q && (multiply_q || spans_ready_q))
-  `KT_ASSERT_NEVER(pending_overflow, trig_d && pending_q == '1 && !is_trig)
+  `KT_ASSERT_NEVER(pending_overflow, trig_d && pending_q == '1 && !is_trig && !restart)
 
 endmodule

@@ -58,6 +58,10 @@ module kt_timebase_ch
   // A calibration arm in cycle a leaves the channel free from a + FE_LATENCY + 4, so the next
   // tick, seen from the cycle before the arm, must be at least FE_LATENCY + 5 cycles away.
   localparam logic [SAMPLE_W-1:0] SPAN_TICKS = SAMPLE_W'(FE_LATENCY + 5);
+  // kt_seq's pulse width trigger comes 9 cycles after response_i: 2 more in capture, 3 in
+  // timestamp assembly and 4 in the sequencer. The hold covers the decisions in between.
+  localparam int unsigned HOLD_CYCLES = 9;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
 
   // settings copy
   logic                            run_q;
@@ -137,6 +141,14 @@ module kt_timebase_ch
   kt_tag_t                         trig_tag_q;
   logic                            trig_req;
   kt_tag_t                         trig_tag;
+
+  // pulse width hold
+  logic                            meas_pulse_q;
+  logic                            meas_fall_q;
+  logic                            arm_holds_q;
+  logic                            arm_holds_d;
+  logic           [    HOLD_W-1:0] hold_left_q;
+  logic                            hold;
 
   // arm slot
   logic                            outstanding_q;
@@ -315,18 +327,55 @@ module kt_timebase_ch
   assign sched_req = (defer_q || tick_now) && !stop_now;
   assign trig_go = trig_req && slot_free && !stop_now;
 
+  // Pulse width hold. The response to a pulse width tick arm (r1) or to the arm of the other
+  // edge that follows it (f) makes kt_seq trigger the next arm, and no tick or calibration arm
+  // may go out before that trigger. A switching arm is judged by its new mode. Triggers are not
+  // held, because a trigger that waited through the hold would meet kt_seq's own.
+  assign hold = (response_i && arm_holds_q) || hold_left_q != '0;
+
+  always_comb begin
+    arm_holds_d = arm_holds_q;
+    if (arm_go) begin
+      arm_holds_d = mode_d == MODE_PULSE;
+    end else if (trig_go) begin
+      arm_holds_d = meas_pulse_q && trig_tag.fall_edge != meas_fall_q;
+    end else if (cal_go) begin
+      arm_holds_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meas_pulse_q <= 1'b0;
+      meas_fall_q  <= 1'b0;
+      arm_holds_q  <= 1'b0;
+      hold_left_q  <= '0;
+    end else begin
+      if (arm_go) begin
+        meas_pulse_q <= mode_d == MODE_PULSE;
+        meas_fall_q  <= edge_fall_d;
+      end
+      arm_holds_q <= arm_holds_d;
+      if (response_i && arm_holds_q) begin
+        hold_left_q <= HOLD_W'(HOLD_CYCLES - 1);
+      end else if (hold_left_q != '0) begin
+        hold_left_q <= hold_left_q - 1'b1;
+      end
+    end
+  end
+
   // Calibration arms. A channel that kt_seq can trigger while it runs takes none, because a
   // calibration arm in front of a trigger delays it by a whole span. That is a pulse width
   // channel, the counted channel of gate-by-partner totalize, and the B of a time interval
   // pair, which only its A knows about.
   assign cal_ok = !run_q || !(mode_q == MODE_PULSE || ti_partner_i ||
                               (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
-  assign cal_free = cal_want_i && cal_ok && slot_free && !trig_req && !tick_now && span_clear &&
-                    !(want && new_follow);
+  assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
+                    span_clear && !(want && new_follow);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
   assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
   assign cal_go = cal_slot_go || cal_defer_go;
-  assign arm_go = sched_req && slot_free && !trig_req && !cal_defer_go;
+  assign arm_go = sched_req && slot_free && !hold && !trig_req && !cal_defer_go;
 
   always_comb begin
     defer_d          = defer_q;
@@ -595,6 +644,7 @@ module kt_timebase_ch
 
   // triggers
   `KT_ASSERT(trigger_not_waiting, trig_valid_i |-> !trig_wait_q)
+  `KT_ASSERT(no_tick_in_hold, hold |=> !arm_q || tag_q.kind == TAG_TRIG)
 
   // schedule
   `KT_ASSERT(tick_running, tick_next_q |-> own_run)

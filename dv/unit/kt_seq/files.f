@@ -1,4 +1,5 @@
 +incdir+rtl/
++incdir+dv/unit/kt_seq
 rtl/kt_pkg.sv
 rtl/kt_stamp_ch.sv
 rtl/kt_stamp.sv

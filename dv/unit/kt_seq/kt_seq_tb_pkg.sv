@@ -66,6 +66,7 @@ package kt_seq_tb_pkg;
     CASE_PULSE_NO_DATA,
     CASE_PULSE_EDGE_CHANGE,
     CASE_PULSE_STOP,
+    CASE_PULSE_OTHER_EPOCH,
     CASE_TOTAL_PARTNER_TRIGGER,
     CASE_TOTAL_PARTNER_GATE,
     CASE_TOTAL_PARTNER_SWITCH,
@@ -626,6 +627,10 @@ package kt_seq_tb_pkg;
     kt_tag_t               trig_tag[CHANNELS][$];
     int                    trig_from[CHANNELS][$];
 
+    // With the hold on, a tick waits while a trigger is on its way, as in the core. With it
+    // off, ticks race the triggers, which the sequencer must still survive.
+    bit                    hold[CHANNELS];
+
     // input signal: rising edges every period from phase, falling edges width later, with a
     // jitter of up to a tenth of a cycle, and a stretch without edges now and then
     real                   period[CHANNELS];
@@ -859,7 +864,7 @@ package kt_seq_tb_pkg;
         if (trig_tag[ch].size() != 0 && now >= trig_from[ch][0]) begin
           void'(trig_from[ch].pop_front());
           arm(ch, trig_tag[ch].pop_front());
-        end else if (tick_waiting[ch]) begin
+        end else if (tick_waiting[ch] && !(hold[ch] && trig_tag[ch].size() != 0)) begin
           tick_waiting[ch] = 1'b0;
           arm(ch, tick_tag[ch]);
         end
@@ -896,6 +901,7 @@ package kt_seq_tb_pkg;
             if (side != ch && side != other) continue;
             start_pending[side] = 1'b0;
             running[side] = 1'b1;
+            hold[side] = 1'($urandom);
             epoch[side] = start_epoch;
             cfg[side] = draw_cfg(side, 1'b1, 1'($urandom));
 
@@ -1094,9 +1100,14 @@ package kt_seq_tb_pkg;
       bit trig;
       bit last;
       bit pulse_on;
-      trig = stamp.tag.kind == TAG_TRIG;
+      // only TRIG records of the loaded epoch answer this channel's triggers
+      trig = stamp.tag.kind == TAG_TRIG && stamp.tag.epoch == epoch;
       last = trig && pulse_pending == 1;
       pulse_on = enabled && mode == MODE_PULSE;
+      if (stamp.tag.epoch_switch) pulse_pending = 0;
+      if (stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG && !trig && pulse_on) begin
+        seen[CASE_PULSE_OTHER_EPOCH]++;
+      end
       if (trig && pulse_pending != 0) begin
         pulse_pending--;
       end
@@ -1104,7 +1115,7 @@ package kt_seq_tb_pkg;
         seen[CASE_PULSE_STALE]++;
       end
 
-      if (stamp.kind == REC_STAMP && !trig && pulse_on) begin
+      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && pulse_on) begin
         if (pulse_phase != 0) begin
           seen[CASE_PULSE_NEW_TICK]++;
         end
@@ -1701,5 +1712,7 @@ package kt_seq_tb_pkg;
       end
     endfunction
   endclass
+
+  `include "kt_seq_pulse_cases.svh"
 
 endpackage

@@ -12,11 +12,12 @@ module tb_kt_seq;
   localparam int PULSE_WINDOW = 4;
   localparam int JOB_LATENCY_MIN = 5;
   localparam int JOB_WINDOW = 12;
-  localparam int PULSE_JOB_LATENCY_MIN = 21;
-  localparam int PULSE_JOB_WINDOW = 24;
+  localparam int PULSE_JOB_LATENCY_MIN = 22;
+  localparam int PULSE_JOB_WINDOW = 25;
   localparam int DRAIN_CYCLES = 80;
   localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
+  localparam int PULSE_CASE_CYCLES = 40000;
 
   typedef struct {
     kt_stamp_t stamp;
@@ -120,6 +121,7 @@ module tb_kt_seq;
   int                  regression_closes;
   pair_source          pair;
   loop_source          loop;
+  pulse_case_source    cases;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -174,6 +176,7 @@ module tb_kt_seq;
     end
     pair = null;
     loop = null;
+    cases = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -318,6 +321,12 @@ module tb_kt_seq;
       end
       return null;
     end
+    if (cases != null) begin
+      if (cases.items[ch].size() != 0 && cases.items[ch][0].at == now) begin
+        return cases.items[ch].pop_front();
+      end
+      return null;
+    end
     if (pair != null && ch < 2) begin
       while (pair.items[0].size() < 2 || pair.items[1].size() < 2) begin
         pair.next_tick();
@@ -375,6 +384,9 @@ module tb_kt_seq;
     departure = now + STAMP_LATENCY;
     if (loop != null && generate_records) begin
       loop.step(now);
+    end
+    if (cases != null && generate_records) begin
+      cases.step(now);
     end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -504,6 +516,9 @@ module tb_kt_seq;
         if (loop != null) begin
           loop.trigger(int'(trigger.target), trigger.tag, trigger.due);
         end
+        if (cases != null) begin
+          cases.trigger(int'(trigger.target), trigger.tag, trigger.due);
+        end
       end
     end
   endtask
@@ -518,6 +533,8 @@ module tb_kt_seq;
       end
     end
   endtask
+
+  `include "tb_kt_seq_pulse_checks.svh"
 
   task automatic check_quiet();
     check(stamp_valid === '0 && marker === '0 && job_valid === 1'b0 && seq_release === '0
@@ -534,6 +551,7 @@ module tb_kt_seq;
     bit reset_done;
     bit regression_done;
     bit loop_done;
+    bit cases_done;
 
     if (!$value$plusargs("cycles=%d", run_cycles)) begin
       run_cycles = 60000;
@@ -564,7 +582,8 @@ module tb_kt_seq;
     reset_done = 1'b0;
     regression_done = 1'b0;
     loop_done = 1'b0;
-    end_at = run_cycles + LOOP_CYCLES;
+    cases_done = 1'b0;
+    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -582,7 +601,17 @@ module tb_kt_seq;
       // reset in mid-traffic, then a record in the first cycle after it
       // Second reset: four channels in regression mode with arms S = 96 cycles apart.
       // Third reset: pulse width and totalize gated by the partner in a closed loop.
-      if (!loop_done && now == run_cycles) begin
+      // Fourth reset: the directed pulse width cases.
+      if (!cases_done && now == run_cycles + LOOP_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        cases = new(now + 20);
+        rst_n = 1'b1;
+        cases_done = 1'b1;
+      end else if (!loop_done && now == run_cycles) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
         cap_valid = '0;
@@ -644,7 +673,9 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done && regression_done && loop_done, "reset in mid-traffic did not happen");
+    check(reset_done && regression_done && loop_done && cases_done,
+          "reset in mid-traffic did not happen");
+    check_pulse_cases();
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
     check(pulse_jobs != 0, "no pulse width job");

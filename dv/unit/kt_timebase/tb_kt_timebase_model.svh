@@ -59,6 +59,12 @@ class tb_model_ch;
   longint      last_arm;
   bit          last_cal;
 
+  // pulse width hold: the arm in flight holds, the last measurement arm's mode and edge
+  bit          arm_holds;
+  bit          meas_pulse;
+  bit          meas_fall;
+  longint      hold_until;
+
   // this cycle
   ch_out_t     out;
   bit          token;
@@ -113,6 +119,10 @@ class tb_model_ch;
     disarmed        = 0;
     last_arm        = -NEVER;
     last_cal        = 0;
+    arm_holds       = 0;
+    meas_pulse      = 0;
+    meas_fall       = 0;
+    hold_until      = -NEVER;
   endfunction
 
   function void load(kt_ch_cfg_t cfg);
@@ -190,6 +200,10 @@ class tb_model_ch;
     if (response) begin
       tally.check(in_flight, $sformatf("channel %0d: response with no arm in flight", channel));
       if (in_flight && k == arm_cycle + arm_timeout) tally.response_at_timeout++;
+      if (in_flight && arm_holds) begin
+        hold_until = k + HOLD_ARMS;
+        tally.holds++;
+      end
       in_flight = 0;
     end
     outstanding = was_in_flight && !response;
@@ -356,12 +370,13 @@ class tb_model_ch;
     end
 
     free = !window && !was_in_flight && !token && k - last_arm >= REARM_CYCLES;
+    if (held && free && k <= hold_until) tally.hold_deferred++;
     if (held && !window && !was_in_flight && !token && k - last_arm < REARM_CYCLES) begin
       tally.rearm_held++;
     end
     if (held && window) held_by_window = 1;
 
-    cal_common = free && cal_want_before && takes_cal(ti_partner) && !trig_wait && !tick_here &&
+    cal_common = free && k > hold_until && cal_want_before && takes_cal(ti_partner) && !trig_wait && !tick_here &&
                  span_clear(k, models) && !(pending_before && new_follow);
 
     if (free && trig_wait) begin
@@ -370,6 +385,7 @@ class tb_model_ch;
       out.tag_valid        = 1;
       out.tag              = trig_tag;
       arm(k, timeout, 0);
+      arm_holds = meas_pulse && trig_tag.fall_edge != meas_fall;
       trig_wait = 0;
       tally.trig_arms++;
       if (held) tally.trig_ahead++;
@@ -388,7 +404,7 @@ class tb_model_ch;
       end else begin
         tally.cal_slot_arms++;
       end
-    end else if (held && free) begin
+    end else if (held && free && k > hold_until) begin
       out.arm              = 1;
       out.fall             = fall;
       out.tag_valid        = 1;
@@ -401,6 +417,9 @@ class tb_model_ch;
       out.tag.fall_edge    = fall;
       out.tag.stream       = stream;
       arm(k, timeout, 0);
+      arm_holds  = mode == MODE_PULSE;
+      meas_pulse = mode == MODE_PULSE;
+      meas_fall  = fall;
       tally.arms++;
       if (k != held_since) tally.deferred_arms++;
       if (held_since == -NEVER) tally.late_after_cal++;
@@ -430,5 +449,6 @@ class tb_model_ch;
     disarmed    = 0;
     last_arm    = k;
     last_cal    = cal;
+    arm_holds   = 0;
   endfunction
 endclass

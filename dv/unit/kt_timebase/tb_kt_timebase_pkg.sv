@@ -8,6 +8,10 @@ package tb_kt_timebase_pkg;
   localparam int unsigned REPORT_LIMIT = 40;
   localparam longint CAL_SLOT = 64'd1 << CAL_SLOT_W;
 
+  // A pulse width hold started by the response seen in cycle k keeps arms out of k + 1 to
+  // k + HOLD_ARMS, and kt_seq's trigger comes in k + HOLD_ARMS.
+  localparam longint HOLD_ARMS = 9;
+
   // what one channel shows in one cycle
   typedef struct packed {
     logic    arm;
@@ -119,6 +123,8 @@ package tb_kt_timebase_pkg;
     int unsigned trig_ahead;
     int unsigned joins;
     int unsigned orphans;
+    int unsigned holds;
+    int unsigned hold_deferred;
 
     function new(string name);
       this.name = name;
@@ -150,6 +156,8 @@ package tb_kt_timebase_pkg;
                cal_slot_arms, cal_defer_arms, cal_aborts);
       $display("[%s] triggered arms %0d ahead of a tick %0d joins %0d switches off a stopped partner %0d",
                name, trig_arms, trig_ahead, joins, orphans);
+      $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,
+               hold_deferred);
     endfunction
   endclass
 

@@ -648,7 +648,7 @@ class tb_program;
   // counted channel on its own edge with the partner's tag.
   int unsigned seq_read[NUM_CH];
   bit          pulse_on[NUM_CH];
-  bit          pulse_fall[NUM_CH];
+  bit          pulse_edge[NUM_CH];
   int unsigned pulse_state[NUM_CH];
   int unsigned pulse_done[NUM_CH];
   int          total_target[NUM_CH];
@@ -656,7 +656,8 @@ class tb_program;
   int unsigned total_sent;
   int unsigned total_skipped;
 
-  localparam longint SEQ_DELAY = 3;
+  // a record seen in cycle k triggers in k + HOLD_ARMS, as kt_seq does
+  localparam longint SEQ_DELAY = HOLD_ARMS - 1;
   localparam int unsigned PULSE_IDLE = 0;
   localparam int unsigned PULSE_WAIT_OTHER = 1;
   localparam int unsigned PULSE_WAIT_SAME = 2;
@@ -693,16 +694,17 @@ class tb_program;
     if (pulse_on[c]) begin
       if (tag.kind == TAG_MEAS) begin
         pulse_state[c] = PULSE_IDLE;
+        pulse_edge[c]  = tag.fall_edge;
         if (can_trigger(c)) begin
-          env.trigger(c, trigger_tag(tag, !pulse_fall[c]));
+          env.trigger(c, trigger_tag(tag, !tag.fall_edge));
           pulse_state[c] = PULSE_WAIT_OTHER;
         end
       end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_OTHER &&
-                   tag.fall_edge != pulse_fall[c] && can_trigger(c)) begin
-        env.trigger(c, trigger_tag(tag, pulse_fall[c]));
+                   tag.fall_edge != pulse_edge[c] && can_trigger(c)) begin
+        env.trigger(c, trigger_tag(tag, pulse_edge[c]));
         pulse_state[c] = PULSE_WAIT_SAME;
       end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_SAME &&
-                   tag.fall_edge == pulse_fall[c]) begin
+                   tag.fall_edge == pulse_edge[c]) begin
         pulse_state[c] = PULSE_IDLE;
         pulse_done[c]++;
       end
@@ -775,7 +777,6 @@ class tb_program;
     env.commit_at(w, 4'b1111);
     epoch++;
     pulse_on[2]     = 1;
-    pulse_fall[2]   = 0;
     total_target[2] = 3;
     total_fall      = 1;
     seq_cycles(300);
@@ -847,7 +848,6 @@ class tb_program;
       env.set_shadow(2, cfg);
       env.set_signal(2, SIGNAL_FAST, 96);
       pulse_on[2]   = 1;
-      pulse_fall[2] = fall[0];
       pulse_done[2] = 0;
       w             = env.now() + 2;
       env.commit_at(w, 4'b0100);
@@ -934,6 +934,113 @@ class tb_program;
     epoch++;
     wait_idle(2);
   endtask
+
+  // Pulse width hold. At S = 96 with edges 75 to 450 cycles apart, every measurement spans
+  // several ticks: each triggered arm goes out in the cycle after its trigger, ten cycles after
+  // the response that caused it, and the ticks in between wait and merge. A commit that
+  // changes the edge while a measurement runs switches in the boundary's cycle, and its
+  // deferred switch arm goes out after the old epoch's last triggered arm.
+  task pulse_hold_cases();
+    kt_ch_cfg_t cfg;
+    longint     w;
+    longint     x;
+    longint     from;
+    longint     at[$];
+    kt_tag_t    tags[$];
+    int         bad_order;
+    int         bad_time;
+    int         measured;
+    int         held_before;
+    int         switch_at;
+    int unsigned old_epoch;
+
+    wait_all_idle();
+    seq_reset();
+    cfg      = make_cfg(1, 1, 96, 10, 2000, 0, 1);
+    cfg.mode = MODE_PULSE;
+    env.set_shadow(1, cfg);
+    env.set_signal(1, SIGNAL_SLOW, 150);
+    pulse_on[1]   = 1;
+    pulse_done[1] = 0;
+    held_before   = env.tally.hold_deferred;
+    w             = env.now() + 2;
+    env.commit_at(w, 4'b0010);
+    epoch++;
+    seq_cycles(3 + 96 * 120);
+
+    // arms follow one another as tick, other edge, own edge; triggered arms ten cycles after
+    // the response before them
+    from = w + 3;
+    arms_in(1, from, env.now() - 20, at, tags);
+    bad_order = 0;
+    bad_time  = 0;
+    foreach (at[i]) begin
+      if (i % 3 == 0 && tags[i].kind != TAG_MEAS) bad_order++;
+      if (i % 3 == 1 && !(tags[i].kind == TAG_TRIG && tags[i].fall_edge)) bad_order++;
+      if (i % 3 == 2 && !(tags[i].kind == TAG_TRIG && !tags[i].fall_edge)) bad_order++;
+      if (i > 0 && tags[i].kind == TAG_TRIG && at[i] != response_after(1, at[i - 1]) + 10) begin
+        bad_time++;
+      end
+    end
+    expect_that(at.size() >= 30 && bad_order == 0 && bad_time == 0,
+                $sformatf("pulse width at S = 96: %0d arms, %0d out of order, %0d late triggers",
+                          at.size(), bad_order, bad_time));
+    expect_that(pulse_done[1] >= 10, $sformatf("only %0d measurements at S = 96",
+                                                pulse_done[1]));
+    expect_that(env.tally.hold_deferred > held_before, "no tick held at S = 96");
+
+    // edge change while f waits for its edge: f's response comes after the boundary
+    old_epoch = epoch;
+    x         = env.now();
+    measured  = pulse_done[1];
+    cfg.fall_edge = 1;
+    env.set_shadow(1, cfg);
+    env.macro[1].forced_gap.delete();
+    while (!(env.model[1].in_flight && env.arm_tag_log[1][$].kind == TAG_MEAS)) begin
+      seq_cycles(1);
+    end
+    env.macro[1].forced_gap.push_back(1500);
+    env.macro[1].forced_gap.push_back(40);
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0010);
+    epoch++;
+    seq_cycles(6000);
+    switch_at = env.index_at(env.switch_log[1], w);
+    arms_in(1, x, env.now(), at, tags);
+    bad_order = 0;
+    foreach (at[i]) begin
+      if (tags[i].epoch == epoch && tags[i].kind == TAG_MEAS && tags[i].epoch_switch) begin
+        expect_that(i >= 2 && tags[i - 1].kind == TAG_TRIG && tags[i - 1].epoch == old_epoch &&
+                    !tags[i - 1].fall_edge && tags[i - 2].kind == TAG_TRIG &&
+                    tags[i - 2].fall_edge,
+                    "the switch arm did not follow the old epoch's r2 arm");
+        expect_that(switch_at >= 0 && at[i] > env.switch_log[1][switch_at],
+                    "the switch arm was not deferred");
+        expect_that(tags[i].fall_edge && env.arm_fall(1, at[i]), "switch arm on the old edge");
+        for (int j = i + 1; j < at.size(); j++) begin
+          if (tags[j].epoch != epoch) bad_order++;
+        end
+      end
+    end
+    expect_that(bad_order == 0, $sformatf("%0d old-epoch arms after the switch arm", bad_order));
+    expect_that(pulse_done[1] > measured + 3,
+                $sformatf("%0d measurements around the edge change", pulse_done[1] - measured));
+
+    pulse_on[1] = 0;
+    env.set_shadow(1, make_cfg(1, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b0010);
+    epoch++;
+    seq_cycles(50);
+    wait_idle(1);
+  endtask
+
+  // cycle in which the response to the arm of cycle 'at' reached the DUT
+  function longint response_after(int unsigned channel, longint at);
+    foreach (env.record_log[channel][i]) begin
+      if (env.record_log[channel][i] > at) return env.record_log[channel][i];
+    end
+    return NEVER;
+  endfunction
 
   // Gate-by-partner totalize: the counted channel follows its partner's ticks and every tick
   // stamp of the partner triggers it on its own edge with the partner's tag. Pairs are formed
@@ -1227,6 +1334,7 @@ class tb_program;
     expect_that(t.trig_ahead > 0, "no triggered arm ahead of a deferred tick");
     expect_that(t.joins > 0, "no channel joined a partner");
     expect_that(t.orphans > 0, "no channel switched off a stopped partner");
+    expect_that(t.holds > 0 && t.hold_deferred > 0, "no pulse width hold deferred a tick");
     expect_that(t.joins > directed_joins, "no join under the random commits");
   endfunction
 
@@ -1240,6 +1348,7 @@ class tb_program;
     pair_cases();
     cal_triggered_channels();
     pulse_cases();
+    pulse_hold_cases();
     total_partner_cases();
     long_timeouts();
     directed_joins = env.tally.joins;

@@ -1,0 +1,47 @@
+// Checks of the directed pulse width cases, included in the testbench module
+
+// pulse width jobs of the directed cases with a value, and without
+int unsigned pulse_valued[NUM_CH];
+int unsigned pulse_empty[NUM_CH];
+
+always @(posedge clk) begin
+  if (cases != null && job_valid === 1'b1 && job.meta.mode == MODE_PULSE) begin
+    if (job.meta.kind == JOB_RECIP) begin
+      pulse_valued[job.meta.channel] <= pulse_valued[job.meta.channel] + 1;
+    end else begin
+      pulse_empty[job.meta.channel] <= pulse_empty[job.meta.channel] + 1;
+    end
+  end
+end
+
+// Every job was compared with the model's as it left. Here the cases must have happened, and the
+// ticks that fell between f and r2 must have left the measurements whole.
+task automatic check_pulse_cases();
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    $display("pulse width case channel %0d: %0d measurements, %0d jobs with a value, %0d without,",
+             ch, models[ch].seen[CASE_PULSE_DONE], pulse_valued[ch], pulse_empty[ch]);
+    $display("  %0d cycles a tick was held, %0d TRIG stamps of another epoch", cases.held_ticks[ch],
+             models[ch].seen[CASE_PULSE_OTHER_EPOCH]);
+  end
+  $display("pulse width cases: %0d deferred switch arms, %0d re-arms of another epoch (%0d empty)",
+           cases.deferred_switches, cases.foreign_arms, cases.foreign_empty);
+
+  // S = 96 on 100 kHz, and S 40 cycles longer than the pulse
+  for (int ch = 0; ch < 2; ch++) begin
+    check(models[ch].seen[CASE_PULSE_DONE] >= 15 && pulse_valued[ch] >= 10,
+          $sformatf("channel %0d: %0d measurements, %0d jobs with a value", ch,
+                    models[ch].seen[CASE_PULSE_DONE], pulse_valued[ch]));
+    check(cases.held_ticks[ch] != 0, $sformatf("channel %0d: no tick held", ch));
+  end
+  check(pulse_empty[0] <= 2, $sformatf("channel 0: %0d gates without a measurement",
+                                       pulse_empty[0]));
+
+  // switch ticks behind the old epoch's triggered arms
+  check(cases.deferred_switches >= 3 && models[2].seen[CASE_PULSE_DONE] >= 20 &&
+        pulse_valued[2] >= 10, "channel 2: too few deferred switches or measurements");
+
+  // re-arms of the old epoch after the switch into pulse width
+  check(cases.foreign_arms >= 3 && cases.foreign_empty != 0 &&
+        models[3].seen[CASE_PULSE_OTHER_EPOCH] != 0 && pulse_valued[3] != 0,
+        "channel 3: no measurement after a switch with an old-epoch re-arm");
+endtask
