@@ -343,9 +343,9 @@ Pulse width hold. kt_seq drives a pulse width trigger in cycle r + 10 when
 the response that causes it came in cycle r, because every record takes the
 same path through capture, timestamp assembly and the sequencer. A tick arm
 in between would put its stamp ahead of the trigger's answer and abandon the
-measurement (design review R4-1). So a response in cycle r to either of these
-arms starts a *hold*, which keeps tick arms and calibration arms out of cycles
-r + 2 to r + 10:
+measurement (design review R4-1). So a non-empty response in cycle r to
+either of these arms starts a *hold*, which keeps tick arms and calibration
+arms out of cycles r + 2 to r + 10:
 
 * a measurement arm issued while the channel's mode is pulse width (a tick
   arm, whose stamp is r1). A switching arm counts by its new mode;
@@ -353,7 +353,7 @@ r + 2 to r + 10:
   measurement arm, when that measurement arm was of the first kind (the arm
   of f).
 
-The response can be empty, and it starts the hold all the same. Ticks that
+An empty response starts no hold, because it causes no trigger. Ticks that
 fall in a hold are deferred and merge as usual, and the trigger that the
 response causes arms in cycle r + 11, ahead of a deferred tick. Triggers are
 not held: a trigger from another channel that waited through the hold would

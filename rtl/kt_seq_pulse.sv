@@ -86,6 +86,7 @@ module kt_seq_pulse
   logic          [          TS_W-1:0] stage_ts_q;
   logic          [      PERIOD_W-1:0] stage_count_q;
   logic                               stage_fall_q;
+  logic                               fall_carry_q;
 
   // spans and whole periods, each in two stages
   logic          [          TS_W-1:0] width_span;
@@ -220,6 +221,7 @@ module kt_seq_pulse
       launch_q     <= 1'b0;
       take_r1_q    <= 1'b0;
       take_f_q     <= 1'b0;
+      fall_carry_q <= 1'b0;
     end else begin
       phase_q      <= phase_d;
       pending_q    <= pending_d;
@@ -227,6 +229,7 @@ module kt_seq_pulse
       launch_q     <= take_r2;
       take_r1_q    <= take_r1;
       take_f_q     <= take_f;
+      fall_carry_q <= take_r1_q && stage_fall_q && stage_count_q[LIMB_W-1:0] == '1;
     end
   end
 
@@ -242,13 +245,22 @@ module kt_seq_pulse
       trig_tag_o <= trig_tag_d;
     end
     if (take_r1_q) begin
-      fall_q      <= stage_fall_q;
-      ts_r1_q     <= stage_ts_q;
-      n_r1_q      <= stage_count_q;
+      fall_q  <= stage_fall_q;
+      ts_r1_q <= stage_ts_q;
+      n_r1_q  <= stage_count_q;
+    end
+  end
 
-      // The falling-edge correction of pw is taken here, so that no subtraction sits in front
-      // of the turning register.
-      n_r1_fall_q <= stage_count_q + PERIOD_W'(stage_fall_q);
+  // The falling-edge correction of pw is taken into n_r1 here, so that no subtraction sits in
+  // front of the turning register. Synthesis built the 32-bit increment as one slow chain, so
+  // the upper half takes its carry from a flop a cycle later.
+  always_ff @(posedge clk_i) begin
+    if (take_r1_q) begin
+      n_r1_fall_q <= {
+        stage_count_q[PERIOD_W-1:LIMB_W], stage_count_q[LIMB_W-1:0] + LIMB_W'(stage_fall_q)
+      };
+    end else if (fall_carry_q) begin
+      n_r1_fall_q[PERIOD_W-1:LIMB_W] <= n_r1_fall_q[PERIOD_W-1:LIMB_W] + 1'b1;
     end
   end
 
@@ -461,6 +473,7 @@ module kt_seq_pulse
                    snapshot && (width_busy || period_busy || periods_busy || difference_valid_q))
   `KT_ASSERT_NEVER(launch_before_snapshot, take_r2 && (|close_delay_q[LAUNCH_GUARD-1:0]))
   `KT_ASSERT_NEVER(launch_while_multiplying, launch_q && (multiply_q || spans_ready_q))
+  `KT_ASSERT(fall_count_ready, take_f_q |-> n_r1_fall_q == n_r1_q + PERIOD_W'(fall_q))
   `KT_ASSERT_NEVER(pending_overflow, trig_d && pending_q == '1 && !is_trig && !restart)
 
 endmodule

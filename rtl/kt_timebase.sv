@@ -24,6 +24,7 @@ module kt_timebase
   output logic       [  NUM_CH-1:0] tag_valid_o,
   output kt_tag_t    [  NUM_CH-1:0] tag_o,
   input  logic       [  NUM_CH-1:0] response_i,
+  input  logic       [  NUM_CH-1:0] fe_empty_i,
   input  logic       [  NUM_CH-1:0] cal_want_i,
   output logic       [  NUM_CH-1:0] cal_armed_o,
   output logic       [  NUM_CH-1:0] cal_abort_o,
@@ -55,6 +56,9 @@ module kt_timebase
   logic [       NUM_CH-1:0]                 sched_span;
   logic [       NUM_CH-1:0]                 sched_new;
   logic [       NUM_CH-1:0]                 sched_stop;
+
+  // the macros' empty flags, in step with kt_capture's response
+  logic [       NUM_CH-1:0]                 response_empty_q;
 
   // time interval primaries and the channels they trigger
   logic [       NUM_CH-1:0]                 ti_primary;
@@ -93,8 +97,16 @@ module kt_timebase
 
   assign window_next = window_q > WINDOW_W'(1);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_empty_q <= '0;
+    end else begin
+      response_empty_q <= fe_empty_i;
+    end
+  end
+
   // the next cycle is a calibration slot
-  assign slot_next   = coarse_low_q[CAL_SLOT_W-1:0] == '1;
+  assign slot_next = coarse_low_q[CAL_SLOT_W-1:0] == '1;
 
   always_comb begin
     ti_partner = '0;
@@ -118,6 +130,7 @@ module kt_timebase
       .commit_i        (commit_valid_i && commit_i.mask[ch]),
       .commit_epoch_i  (commit_i.epoch),
       .response_i      (response_i[ch]),
+      .response_empty_i(response_empty_q[ch]),
       .cal_want_i      (cal_want_i[ch]),
       .trig_valid_i    (trig_valid_i[ch]),
       .trig_tag_i      (trig_tag_i[ch]),

@@ -19,6 +19,7 @@ module kt_timebase_ch
   input  logic                                        commit_i,
   input  logic       [   EPOCH_W-1:0]                 commit_epoch_i,
   input  logic                                        response_i,
+  input  logic                                        response_empty_i,
   input  logic                                        cal_want_i,
   input  logic                                        trig_valid_i,
   input  kt_tag_t                                     trig_tag_i,
@@ -148,6 +149,7 @@ module kt_timebase_ch
   logic                            arm_holds_q;
   logic                            arm_holds_d;
   logic           [    HOLD_W-1:0] hold_left_q;
+  logic                            hold_start;
   logic                            hold;
 
   // arm slot
@@ -304,34 +306,35 @@ module kt_timebase_ch
   end
 
   // own schedule, for followers
-  assign sched_tick_o = tick_next_q;
+  assign sched_tick_o     = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
-  assign sched_gate_o = gate_idx_d;
-  assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
-  assign sched_stop_o = stop_now;
-  assign ti_primary_o = run_q && mode_q == MODE_TI;
-  assign partner_o = partner_q;
+  assign sched_gate_o     = gate_idx_d;
+  assign sched_span_o     = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
+  assign sched_new_o      = (switch_tick && !orphan_now) || (first_q && tick_next_q);
+  assign sched_stop_o     = stop_now;
+  assign ti_primary_o     = run_q && mode_q == MODE_TI;
+  assign partner_o        = partner_q;
 
-  assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
+  assign span_clear       = follow ? sched_span_i[partner_q] : sched_span_o;
 
   // triggers
-  assign trig_req = trig_wait_q || (trig_valid_i && run_q);
-  assign trig_tag = trig_wait_q ? trig_tag_q : trig_tag_i;
+  assign trig_req         = trig_wait_q || (trig_valid_i && run_q);
+  assign trig_tag         = trig_wait_q ? trig_tag_q : trig_tag_i;
 
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
   // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
-  assign outstanding = outstanding_q && !response_i;
-  assign busy = arm_q || outstanding;
-  assign slot_free = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
-  assign sched_req = (defer_q || tick_now) && !stop_now;
-  assign trig_go = trig_req && slot_free && !stop_now;
+  assign outstanding      = outstanding_q && !response_i;
+  assign busy             = arm_q || outstanding;
+  assign slot_free        = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
+  assign sched_req        = (defer_q || tick_now) && !stop_now;
+  assign trig_go          = trig_req && slot_free && !stop_now;
 
-  // Pulse width hold. The response to a pulse width tick arm (r1) or to the arm of the other
+  // Pulse width hold. A stamp answering a pulse width tick arm (r1) or the arm of the other
   // edge that follows it (f) makes kt_seq trigger the next arm, and no tick or calibration arm
   // may go out before that trigger. A switching arm is judged by its new mode. Triggers are not
   // held, because a trigger that waited through the hold would meet kt_seq's own.
-  assign hold = (response_i && arm_holds_q) || hold_left_q != '0;
+  assign hold_start       = response_i && !response_empty_i && arm_holds_q;
+  assign hold             = hold_start || hold_left_q != '0;
 
   always_comb begin
     arm_holds_d = arm_holds_q;
@@ -356,7 +359,7 @@ module kt_timebase_ch
         meas_fall_q  <= edge_fall_d;
       end
       arm_holds_q <= arm_holds_d;
-      if (response_i && arm_holds_q) begin
+      if (hold_start) begin
         hold_left_q <= HOLD_W'(HOLD_CYCLES - 1);
       end else if (hold_left_q != '0) begin
         hold_left_q <= hold_left_q - 1'b1;

@@ -198,6 +198,7 @@ module kt_top
     .tag_valid_o    (tag_valid),
     .tag_o          (tag),
     .response_i     (response),
+    .fe_empty_i     (fe_empty_i),
     .cal_want_i     (cal_want),
     .cal_armed_o    (cal_armed),
     .cal_abort_o    (cal_abort),

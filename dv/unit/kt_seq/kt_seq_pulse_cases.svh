@@ -133,7 +133,7 @@ class pulse_case_source;
   endfunction
 
   // An arm in this cycle, answered by a stamp, or by an empty record when it must time out.
-  // The response of a pulse width tick arm, or of an arm of the other edge after one, holds the
+  // A stamp answering a pulse width tick arm, or an arm of the other edge after one, holds the
   // ticks.
   local function void arm(int ch, kt_tag_t tag, bit empty);
     stimulus item;
@@ -165,7 +165,7 @@ class pulse_case_source;
     end else begin
       holds = meas_pulse[ch] && tag.fall_edge != meas_fall[ch];
     end
-    if (holds) begin
+    if (holds && item.cap.kind == REC_STAMP) begin
       hold_until[ch] = item.at + HOLD_END;
     end
   endfunction

@@ -41,6 +41,7 @@ module tb_kt_timebase;
     .tag_valid_o    (if_a.tag_valid),
     .tag_o          (if_a.tag),
     .response_i     (if_a.response),
+    .fe_empty_i     (if_a.fe_empty),
     .cal_want_i     (if_a.cal_want),
     .cal_armed_o    (if_a.cal_armed),
     .cal_abort_o    (if_a.cal_abort),
@@ -67,6 +68,7 @@ module tb_kt_timebase;
     .tag_valid_o    (if_b.tag_valid),
     .tag_o          (if_b.tag),
     .response_i     (if_b.response),
+    .fe_empty_i     (if_b.fe_empty),
     .cal_want_i     (if_b.cal_want),
     .cal_armed_o    (if_b.cal_armed),
     .cal_abort_o    (if_b.cal_abort),
@@ -93,6 +95,7 @@ module tb_kt_timebase;
     .tag_valid_o    (if_c.tag_valid),
     .tag_o          (if_c.tag),
     .response_i     (if_c.response),
+    .fe_empty_i     (if_c.fe_empty),
     .cal_want_i     (if_c.cal_want),
     .cal_armed_o    (if_c.cal_armed),
     .cal_abort_o    (if_c.cal_abort),
@@ -105,6 +108,7 @@ module tb_kt_timebase;
     vif.commit_valid = 1'b0;
     vif.commit       = '0;
     vif.response     = '0;
+    vif.fe_empty     = '0;
     vif.cal_want     = '0;
     vif.trig_valid   = '0;
     vif.trig_tag     = '0;

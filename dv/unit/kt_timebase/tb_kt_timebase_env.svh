@@ -28,6 +28,7 @@ class tb_env;
 
   // inputs of the next cycle that depend on this one
   bit          response_next[NUM_CH];
+  bit          response_empty[NUM_CH];
 
   // calibration requests and triggers, as the tests set them
   bit          cal_want[NUM_CH];
@@ -82,6 +83,7 @@ class tb_env;
       pending[c]       = 0;
       complete_at[c]   = NEVER;
       response_next[c] = 0;
+      response_empty[c] = 0;
       cal_want[c]      = 0;
       cal_want_before[c] = 0;
       trig_plan[c]     = 0;
@@ -292,8 +294,8 @@ class tb_env;
       if (in_reset) begin
         model[c].reset();
       end else begin
-        model[c].step_own(cycle, vif.response[c], commit && vif.commit.mask[c], vif.commit.epoch,
-                          vif.shadow_cfg[c]);
+        model[c].step_own(cycle, vif.response[c], response_empty[c],
+                          commit && vif.commit.mask[c], vif.commit.epoch, vif.shadow_cfg[c]);
       end
     end
     if (!in_reset) begin
@@ -353,8 +355,11 @@ class tb_env;
       end
 
       // macro and capture stand-in
-      valid            = macro[c].step(cycle, seen.arm, seen.cal, seen.disarm);
-      response_next[c] = valid && !drop;
+      // The macro's empty flag comes with its response, a cycle ahead of kt_capture's.
+      valid             = macro[c].step(cycle, seen.arm, seen.cal, seen.disarm);
+      response_next[c]  = valid && !drop;
+      response_empty[c] = valid && macro[c].cancelled;
+      vif.fe_empty[c]   = valid ? macro[c].cancelled : 1'($urandom_range(1, 0));
       if (in_reset) macro[c].queue.delete();
       if (valid && !drop) begin
         if (macro[c].queue.size() == 0) begin

@@ -18,6 +18,7 @@ interface tb_kt_timebase_if (
   logic [NUM_CH-1:0]       tag_valid;
   kt_tag_t [NUM_CH-1:0]    tag;
   logic [NUM_CH-1:0]       response;
+  logic [NUM_CH-1:0]       fe_empty;
   logic [NUM_CH-1:0]       cal_want;
   logic [NUM_CH-1:0]       cal_armed;
   logic [NUM_CH-1:0]       cal_abort;

@@ -59,7 +59,8 @@ class tb_model_ch;
   longint      last_arm;
   bit          last_cal;
 
-  // pulse width hold: the arm in flight holds, the last measurement arm's mode and edge
+  // pulse width hold: a stamp answering the arm in flight holds, the last measurement arm's
+  // mode and edge
   bit          arm_holds;
   bit          meas_pulse;
   bit          meas_fall;
@@ -180,8 +181,8 @@ class tb_model_ch;
   endfunction
 
   // phase 1: response, commit, tokens and the own schedule
-  function void step_own(longint k, bit response, bit commit, int unsigned commit_epoch,
-                         kt_ch_cfg_t shadow);
+  function void step_own(longint k, bit response, bit response_empty, bit commit,
+                         int unsigned commit_epoch, kt_ch_cfg_t shadow);
     bit boundary;
     bit new_follow;
     out            = '0;
@@ -200,7 +201,7 @@ class tb_model_ch;
     if (response) begin
       tally.check(in_flight, $sformatf("channel %0d: response with no arm in flight", channel));
       if (in_flight && k == arm_cycle + arm_timeout) tally.response_at_timeout++;
-      if (in_flight && arm_holds) begin
+      if (in_flight && arm_holds && !response_empty) begin
         hold_until = k + HOLD_ARMS;
         tally.holds++;
       end
