@@ -306,35 +306,48 @@ module kt_timebase_ch
   end
 
   // own schedule, for followers
-  assign sched_tick_o     = tick_next_q;
+  assign sched_tick_o = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
-  assign sched_gate_o     = gate_idx_d;
-  assign sched_span_o     = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o      = (switch_tick && !orphan_now) || (first_q && tick_next_q);
-  assign sched_stop_o     = stop_now;
-  assign ti_primary_o     = run_q && mode_q == MODE_TI;
-  assign partner_o        = partner_q;
+  assign sched_gate_o = gate_idx_d;
+  assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
+  assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
+  assign sched_stop_o = stop_now;
+  assign ti_primary_o = run_q && mode_q == MODE_TI;
+  assign partner_o = partner_q;
 
-  assign span_clear       = follow ? sched_span_i[partner_q] : sched_span_o;
+  assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
 
   // triggers
-  assign trig_req         = trig_wait_q || (trig_valid_i && run_q);
-  assign trig_tag         = trig_wait_q ? trig_tag_q : trig_tag_i;
+  assign trig_req = trig_wait_q || (trig_valid_i && run_q);
+  assign trig_tag = trig_wait_q ? trig_tag_q : trig_tag_i;
 
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
   // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
-  assign outstanding      = outstanding_q && !response_i;
-  assign busy             = arm_q || outstanding;
-  assign slot_free        = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
-  assign sched_req        = (defer_q || tick_now) && !stop_now;
-  assign trig_go          = trig_req && slot_free && !stop_now;
+  assign outstanding = outstanding_q && !response_i;
+  assign busy = arm_q || outstanding;
+  assign slot_free = !busy && since_arm_q == REARM_DONE && !window_next_i && !token_now;
+  assign sched_req = (defer_q || tick_now) && !stop_now;
+  assign trig_go = trig_req && slot_free && !stop_now;
+
+  // Calibration arms. A channel that kt_seq can trigger while it runs takes none, because a
+  // calibration arm in front of a trigger delays it by a whole span. That is a pulse width
+  // channel, the counted channel of gate-by-partner totalize, and the B of a time interval
+  // pair, which only its A knows about.
+  assign cal_ok = !run_q || !(mode_q == MODE_PULSE || ti_partner_i ||
+                              (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
+  assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
+                    span_clear && !(want && new_follow);
+  assign cal_slot_go = cal_free && slot_next_i && !defer_q;
+  assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
+  assign cal_go = cal_slot_go || cal_defer_go;
+  assign arm_go = sched_req && slot_free && !hold && !trig_req && !cal_defer_go;
 
   // Pulse width hold. A stamp answering a pulse width tick arm (r1) or the arm of the other
   // edge that follows it (f) makes kt_seq trigger the next arm, and no tick or calibration arm
   // may go out before that trigger. A switching arm is judged by its new mode. Triggers are not
   // held, because a trigger that waited through the hold would meet kt_seq's own.
-  assign hold_start       = response_i && !response_empty_i && arm_holds_q;
-  assign hold             = hold_start || hold_left_q != '0;
+  assign hold_start = response_i && !response_empty_i && arm_holds_q;
+  assign hold = hold_start || hold_left_q != '0;
 
   always_comb begin
     arm_holds_d = arm_holds_q;
@@ -366,19 +379,6 @@ module kt_timebase_ch
       end
     end
   end
-
-  // Calibration arms. A channel that kt_seq can trigger while it runs takes none, because a
-  // calibration arm in front of a trigger delays it by a whole span. That is a pulse width
-  // channel, the counted channel of gate-by-partner totalize, and the B of a time interval
-  // pair, which only its A knows about.
-  assign cal_ok = !run_q || !(mode_q == MODE_PULSE || ti_partner_i ||
-                              (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
-  assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
-                    span_clear && !(want && new_follow);
-  assign cal_slot_go = cal_free && slot_next_i && !defer_q;
-  assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
-  assign cal_go = cal_slot_go || cal_defer_go;
-  assign arm_go = sched_req && slot_free && !hold && !trig_req && !cal_defer_go;
 
   always_comb begin
     defer_d          = defer_q;
