@@ -174,6 +174,13 @@ module kt_seq_ch
   logic                              partner_tick;
   logic                              partner_tick_entry_q;
   logic                              partner_tick_q;
+  logic                              partner_record;
+  logic                              partner_record_entry_q;
+  logic                              partner_record_q;
+  logic                              partner_miss;
+  logic                              partner_miss_late_d;
+  logic                              partner_miss_late_q;
+  logic                              partner_miss_now;
   kt_tag_t                           partner_tag_entry_q;
   kt_tag_t                           partner_tag_q;
   logic                              total_trig_d;
@@ -369,6 +376,10 @@ module kt_seq_ch
 
         default: ;
       endcase
+    end else if (partner_miss_now && gate_open) begin
+      close                 = 1'b1;
+      close_cause.no_signal = 1'b1;
+      state_d               = GATE_WAIT;
     end
 
     if (open_new) begin
@@ -624,21 +635,29 @@ module kt_seq_ch
   // Totalize gated by the partner: each tick stamp of the partner arms this channel's edge. The
   // partner's record is taken two cycles after it arrives, after this channel's own record of
   // that cycle, as for a time interval partner.
-  assign partner_tick = stamp_valid_i[partner_active_q]
-      && stamp_i[partner_active_q].kind == REC_STAMP
-      && stamp_i[partner_active_q].tag.kind != TAG_TRIG;
+  assign partner_record = stamp_valid_i[partner_active_q]
+      && stamp_i[partner_active_q].kind != REC_TOKEN
+      && stamp_i[partner_active_q].tag.kind != TAG_TRIG
+      && !(stamp_i[partner_active_q].kind == REC_EMPTY && stamp_i[partner_active_q].flags.by_stop);
+  assign partner_tick = partner_record && stamp_i[partner_active_q].kind == REC_STAMP;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      partner_tick_entry_q <= 1'b0;
-      partner_tick_q       <= 1'b0;
-      total_trig_q         <= 1'b0;
-      total_waiting_q      <= 1'b0;
+      partner_tick_entry_q   <= 1'b0;
+      partner_tick_q         <= 1'b0;
+      partner_record_entry_q <= 1'b0;
+      partner_record_q       <= 1'b0;
+      partner_miss_late_q    <= 1'b0;
+      total_trig_q           <= 1'b0;
+      total_waiting_q        <= 1'b0;
     end else begin
-      partner_tick_entry_q <= partner_tick;
-      partner_tick_q       <= partner_tick_entry_q;
-      total_trig_q         <= total_trig_d;
-      total_waiting_q      <= total_waiting || total_trig_d;
+      partner_tick_entry_q   <= partner_tick;
+      partner_tick_q         <= partner_tick_entry_q;
+      partner_record_entry_q <= partner_record;
+      partner_record_q       <= partner_record_entry_q;
+      partner_miss_late_q    <= partner_miss_late_d;
+      total_trig_q           <= total_trig_d;
+      total_waiting_q        <= total_waiting || total_trig_d;
     end
   end
 
@@ -650,11 +669,22 @@ module kt_seq_ch
   assign total_trig_d = partner_tick_q && !total_waiting && loaded_d.mode == MODE_TOTAL
       && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
 
+  // A tick of the partner that sends no trigger closes the open gate. It comes after this
+  // channel's own record, so when that record is decided in the same cycle the close waits one
+  // cycle, which is free because records are at least three cycles apart. Without a record in the
+  // cycle the registered settings are the loaded ones.
+  assign partner_miss = partner_record_q && !record_valid_q && (!partner_tick_q || total_waiting_q)
+      && by_partner && partner_tag_q.epoch == loaded_q.epoch;
+  assign partner_miss_late_d = partner_record_q && record_valid_q && !total_trig_d
+      && loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER
+      && partner_tag_q.epoch == loaded_d.epoch;
+  assign partner_miss_now = partner_miss || partner_miss_late_q;
+
   always_ff @(posedge clk_i) begin
-    if (partner_tick) begin
+    if (partner_record) begin
       partner_tag_entry_q <= stamp_i[partner_active_q].tag;
     end
-    if (partner_tick_entry_q) begin
+    if (partner_record_entry_q) begin
       partner_tag_q <= partner_tag_entry_q;
     end
     if (total_trig_d) begin
@@ -742,6 +772,7 @@ module kt_seq_ch
   `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
 
   `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
+  `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_q)
 
   // the holding register never drops a gate
 

@@ -70,6 +70,8 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_GATE,
     CASE_TOTAL_PARTNER_SWITCH,
     CASE_TOTAL_PARTNER_UNANSWERED,
+    CASE_TOTAL_PARTNER_MISS_CLOSE,
+    CASE_TOTAL_PARTNER_MISS_EMPTY,
     CASE_COUNT
   } case_e;
 
@@ -1370,15 +1372,27 @@ package kt_seq_tb_pkg;
       epoch_ahead = stamp.tag.epoch - epoch;
       early = 1'b0;
 
-      // totalize gated by the partner: each tick stamp of the partner arms this channel
-      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && by_partner()
-          && stamp.tag.epoch == epoch) begin
-        if (total_waiting) begin
-          seen[CASE_TOTAL_PARTNER_UNANSWERED]++;
-        end else begin
+      // Totalize gated by the partner: each tick stamp of the partner arms this channel, and a
+      // tick record that arms nothing closes the open gate flagged no-signal.
+      if (stamp.kind != REC_TOKEN && stamp.tag.kind != TAG_TRIG && by_partner()
+          && stamp.tag.epoch == epoch && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
+        if (stamp.kind == REC_STAMP && !total_waiting) begin
           expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
           total_waiting = 1'b1;
           seen[CASE_TOTAL_PARTNER_TRIGGER]++;
+        end else begin
+          if (stamp.kind == REC_STAMP) begin
+            seen[CASE_TOTAL_PARTNER_UNANSWERED]++;
+          end
+          if (state == GATE_OPEN) begin
+            kt_result_flags_t cause;
+            cause = '0;
+            cause.no_signal = 1'b1;
+            void'(close_gate(cause, 1'b0));
+            state = GATE_WAIT;
+            seen[(stamp.kind == REC_EMPTY) ? CASE_TOTAL_PARTNER_MISS_EMPTY
+                                           : CASE_TOTAL_PARTNER_MISS_CLOSE]++;
+          end
         end
       end
 
