@@ -2,9 +2,10 @@
 
 // Limb multiplier of a recurrence unit, producing x * y in carry-save form.
 // One row per cycle multiplies every 16-bit limb of x by one limb of y, from
-// the top limb of y down, and the next stage folds the row into the
-// accumulator as acc * 2^16 + row with two levels of carry-save adders. The
-// product must fit the accumulator, so no intermediate value wraps.
+// the top limb of y down, as four 8x8 products per limb. The next stage folds
+// the row's four vectors into the accumulator as acc * 2^16 + row with three
+// levels of carry-save adders. The product must fit the accumulator, so no
+// intermediate value wraps.
 module kt_fin_mul #(
   parameter int unsigned X_W    = 192,
   parameter int unsigned ACC_W  = 320,
@@ -37,20 +38,27 @@ module kt_fin_mul #(
 
   logic [   LIMB_W-1:0] x_limb_q      [LIMBS];
   logic [   LIMB_W-1:0] y_limb_q      [LIMBS];
-  logic [    ACC_W-1:0] low_q;
-  logic [    ACC_W-1:0] high_q;
+  logic [    ACC_W-1:0] even_q;
+  logic [    ACC_W-1:0] odd_q;
+  logic [    ACC_W-1:0] cross_low_q;
+  logic [    ACC_W-1:0] cross_high_q;
   logic [    ACC_W-1:0] sum_q;
   logic [    ACC_W-1:0] carry_q;
 
   logic [   LIMB_W-1:0] y_factor;
   logic [      X_W-1:0] y_aligned;
-  logic [ 2*LIMB_W-1:0] product       [LIMBS];
-  logic [    ACC_W-1:0] low;
-  logic [    ACC_W-1:0] high;
-  logic [    ACC_W-1:0] level_sum;
-  logic [    ACC_W-1:0] level_carry;
+  logic [    ACC_W-1:0] even;
+  logic [    ACC_W-1:0] odd;
+  logic [    ACC_W-1:0] cross_low;
+  logic [    ACC_W-1:0] cross_high;
   logic [    ACC_W-1:0] shifted_sum;
   logic [    ACC_W-1:0] shifted_carry;
+  logic [    ACC_W-1:0] first_sum;
+  logic [    ACC_W-1:0] first_carry;
+  logic [    ACC_W-1:0] second_sum;
+  logic [    ACC_W-1:0] second_carry;
+  logic [    ACC_W-1:0] third_sum;
+  logic [    ACC_W-1:0] third_carry;
 
   // control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,41 +99,67 @@ module kt_fin_mul #(
   end
 
   // one row of partial products
-  // The low halves of the products sit at their limbs and the high halves one
-  // limb up, so a row is two vectors that need no adder.
+  // A 16x16 product in one stage missed the clock at the slow corner, so each
+  // limb forms four 8x8 products and the row stays as four vectors that need
+  // no adder. A limb's low and high products sit side by side at the limb,
+  // which puts even and odd limbs in separate vectors, and the two cross
+  // products sit half a limb up.
+  localparam int unsigned HALF_W = LIMB_W / 2;
+
   assign y_factor = y_limb_q[LIMBS-1];
 
   always_comb begin
-    low  = '0;
-    high = '0;
+    even       = '0;
+    odd        = '0;
+    cross_low  = '0;
+    cross_high = '0;
     for (int limb = 0; limb < LIMBS; limb++) begin
-      product[limb]                 = x_limb_q[limb] * y_factor;
-      low[limb*LIMB_W+:LIMB_W]      = product[limb][LIMB_W-1:0];
-      high[(limb+1)*LIMB_W+:LIMB_W] = product[limb][2*LIMB_W-1:LIMB_W];
+      if (limb % 2 == 0) begin
+        even[limb*LIMB_W+:LIMB_W] = x_limb_q[limb][HALF_W-1:0] * y_factor[HALF_W-1:0];
+        even[(limb+1)*LIMB_W+:LIMB_W] = x_limb_q[limb][LIMB_W-1:HALF_W] * y_factor[LIMB_W-1:HALF_W];
+      end else begin
+        odd[limb*LIMB_W+:LIMB_W]     = x_limb_q[limb][HALF_W-1:0] * y_factor[HALF_W-1:0];
+        odd[(limb+1)*LIMB_W+:LIMB_W] = x_limb_q[limb][LIMB_W-1:HALF_W] * y_factor[LIMB_W-1:HALF_W];
+      end
+      cross_low[limb*LIMB_W+HALF_W+:LIMB_W] = x_limb_q[limb][HALF_W-1:0]
+          * y_factor[LIMB_W-1:HALF_W];
+      cross_high[limb*LIMB_W+HALF_W+:LIMB_W] = x_limb_q[limb][LIMB_W-1:HALF_W]
+          * y_factor[HALF_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (busy_q) begin
-      low_q  <= low;
-      high_q <= high;
+      even_q       <= even;
+      odd_q        <= odd;
+      cross_low_q  <= cross_low;
+      cross_high_q <= cross_high;
     end
   end
 
-  // accumulation, acc * 2^16 + low + high
-  assign shifted_sum = sum_q << LIMB_W;
+  // accumulation, acc * 2^16 + row
+  function automatic logic [ACC_W-1:0] majority(logic [ACC_W-1:0] a, logic [ACC_W-1:0] b,
+                                                logic [ACC_W-1:0] c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  assign shifted_sum   = sum_q << LIMB_W;
   assign shifted_carry = carry_q << LIMB_W;
-  assign level_sum = shifted_sum ^ shifted_carry ^ low_q;
-  assign level_carry   = ((shifted_sum & shifted_carry) | (shifted_sum & low_q) |
-                          (shifted_carry & low_q)) << 1;
+
+  assign first_sum     = shifted_sum ^ shifted_carry ^ even_q;
+  assign first_carry   = majority(shifted_sum, shifted_carry, even_q) << 1;
+  assign second_sum    = odd_q ^ cross_low_q ^ cross_high_q;
+  assign second_carry  = majority(odd_q, cross_low_q, cross_high_q) << 1;
+  assign third_sum     = first_sum ^ first_carry ^ second_sum;
+  assign third_carry   = majority(first_sum, first_carry, second_sum) << 1;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       sum_q   <= '0;
       carry_q <= '0;
     end else if (row_valid_q) begin
-      sum_q   <= level_sum ^ level_carry ^ high_q;
-      carry_q <= ((level_sum & level_carry) | (level_sum & high_q) | (level_carry & high_q)) << 1;
+      sum_q   <= third_sum ^ third_carry ^ second_carry;
+      carry_q <= majority(third_sum, third_carry, second_carry) << 1;
     end
   end
 
