@@ -18,10 +18,9 @@
     bit deviation_known;
   } mode_values_t;
 
-  // a channel that may be armed on behalf of a capture: pulse width, and a
-  // channel whose arm source is its partner (B of a time interval, totalize)
-  function automatic bit triggered_arms(ch_regs_t regs);
-    return cfg_mode(regs) == MODE_PULSE || regs[S_CFG][6];
+  // gated totalize between the partner's tick captures
+  function automatic bit total_by_partner(ch_regs_t regs);
+    return cfg_enable(regs) && cfg_mode(regs) == MODE_TOTAL && regs[S_CFG][6];
   endfunction
 
   class kt_ref_modes;

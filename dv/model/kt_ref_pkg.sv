@@ -14,6 +14,11 @@ package kt_ref_pkg;
   localparam longint unsigned JOB_CYCLES_MAX = 400;
   localparam longint unsigned COMMIT_WAIT_MAX = 5;
 
+  // A record reaches the sequencer 6 cycles after its response or token pop,
+  // and the sequencer drives a trigger 4 cycles after the triggering record.
+  localparam longint unsigned RECORD_TO_SEQ = 6;
+  localparam longint unsigned SEQ_TO_TRIGGER = 4;
+
   // macro and fine values
   localparam longint unsigned REARM_MIN = 4;
   localparam int unsigned NOMINAL_STEP = 283;
@@ -243,10 +248,14 @@ package kt_ref_pkg;
     bit stream;
     bit trig;
     bit switch_short;
+    longint unsigned trig_valid;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
       if (cal) return $sformatf("calibration arm in cycle %0d", arm_cycle);
+      if (trig)
+        return $sformatf("triggered arm after cycle %0d (%s edge, epoch %0d, gate %0d)", trig_valid,
+                         fall ? "falling" : "rising", epoch, gate);
       return $sformatf("arm in cycle %0d (%s%s%s edge, epoch %0d, gate %0d)", arm_cycle,
                        boundary ? "boundary, " : "", epoch_switch ? "switch, " : "",
                        fall ? "falling" : "rising", epoch, gate);
@@ -265,6 +274,15 @@ package kt_ref_pkg;
   } stamp_t;
 
   typedef bit [31:0] words_t[16];
+
+  // a record that another channel's sequencer decides on
+  class kt_ref_crossing;
+    int channel;
+    kt_ref_tag tag;
+    bit stamp;
+    bit [63:0] ts;
+    longint unsigned cycle;
+  endclass
 
   // a predicted gate result
   class kt_ref_result;
@@ -399,8 +417,22 @@ package kt_ref_pkg;
     bit gate_gap;
     bit gap_pending;
     bit closed_by_switch;
-    bit ti_seen;
-    longint unsigned ti_left;
+
+    // triggers asked for this channel, oldest first, until their arms go out
+    kt_ref_tag triggers[$];
+
+    // pulse width measurement and the triggers it has not had answered
+    int pulse_state;
+    int unsigned pulse_unanswered;
+
+    // gate-by-partner totalize sends no trigger while one is unanswered
+    bit total_unanswered;
+
+    // time interval, the measurement that A's sequencer holds
+    bit ti_waiting;
+    bit ti_switch_start;
+    bit [63:0] ti_start_ts;
+    int unsigned ti_holdoff;
 
     // results and status
     kt_ref_result results[$];
@@ -448,7 +480,11 @@ package kt_ref_pkg;
       gate_open = 1'b0;
       gap_pending = 1'b0;
       closed_by_switch = 1'b0;
-      ti_seen = 1'b0;
+      triggers.delete();
+      pulse_state = 0;
+      pulse_unanswered = 0;
+      total_unanswered = 1'b0;
+      ti_waiting = 1'b0;
       results.delete();
       no_signal_sets.delete();
     endfunction
@@ -527,6 +563,10 @@ package kt_ref_pkg;
       if (outstanding != null && !response_seen && !timeout_done)
         cycle = min_cycle(cycle, last_arm + outstanding.timeout);
       if (deferred) cycle = min_cycle(cycle, next_free(stepped + 1));
+      if (triggers.size() > 0) begin
+        if (running) cycle = min_cycle(cycle, next_free(max_cycle(stepped + 1, triggers[0].trig_valid + 1)));
+        else cycle = min_cycle(cycle, max_cycle(stepped + 1, triggers[0].trig_valid + 1));
+      end
       if (model.calib.collecting(index)) cycle = min_cycle(cycle, (stepped + 8) & ~64'd7);
       return cycle;
     endfunction
@@ -542,6 +582,7 @@ package kt_ref_pkg;
       int mode = cfg_mode(active);
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
+      if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
       if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
@@ -611,7 +652,6 @@ package kt_ref_pkg;
 
     // copy a commit's settings into the schedule
     function void load_switch(kt_ref_commit commit, longint unsigned cycle);
-      left_interval(active, commit.settings[index], cycle);
       active = commit.settings[index];
       epoch  = commit.epoch;
       model.set_active(index, active, cycle + 1);
@@ -668,6 +708,7 @@ package kt_ref_pkg;
             expect_disarm(cycle, 1'b1);
           running = 1'b0;
           deferred = 1'b0;
+          triggers.delete();
           follow_due = 1'b0;
           next_tick = NEVER;
           load_switch(pending, cycle);
@@ -774,8 +815,13 @@ package kt_ref_pkg;
         cal_arm(cycle);
       end
 
-      // arm
-      if (deferred && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
+      // a trigger for a channel that is not running is ignored
+      while (triggers.size() > 0 && !running && triggers[0].trig_valid < cycle) void'(triggers.pop_front());
+
+      // a waiting trigger arms ahead of a deferred tick, which keeps merging
+      if (trigger_waiting(cycle) && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
+        triggered_arm(cycle);
+      end else if (deferred && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
         kt_ref_tag tag = new();
         tag.boundary = deferred_boundary;
         tag.epoch_switch = deferred_switch;
@@ -820,14 +866,12 @@ package kt_ref_pkg;
 
     function void observe_arm(longint unsigned cycle, bit fall, bit cal);
       model.count_check();
-      if ((!arm_expected || arm_seen || arm_cycle != cycle) && running && triggered_arms(active) &&
-          trigger_source(cycle) && !cal && free_at(cycle)) begin
-        triggered_arm(cycle, fall);
-        return;
-      end
       if (!arm_expected || arm_seen || arm_cycle != cycle) begin
         string why = "no arm due";
-        if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
+        if (triggers.size() > 0)
+          why = $sformatf("%s waiting, last arm %0d, response %s", triggers[0].describe(), last_arm,
+                          response_seen ? $sformatf("%0d", last_response) : "none");
+        else if (deferred) why = $sformatf("a deferred tick, channel not free (last arm %0d, response %s)",
                                       last_arm, response_seen ? $sformatf("%0d", last_response) : "none");
         else if (running) why = $sformatf("next tick in cycle %0d", schedule_next());
         else why = "channel stopped";
@@ -841,41 +885,35 @@ package kt_ref_pkg;
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
-    function void left_interval(ch_regs_t old_regs, ch_regs_t new_regs, longint unsigned cycle);
-      if (cfg_mode(old_regs) != MODE_TI || cfg_mode(new_regs) == MODE_TI) return;
-      ti_seen = 1'b1;
-      ti_left = cycle;
-    endfunction
-
-    // Only a channel in pulse width, gated totalize from the partner or B of
-    // a time interval takes triggered arms. Triggers of the old epoch may
-    // still come for a while after A leaves time interval.
-    function bit trigger_source(longint unsigned cycle);
-      kt_ref_channel partner;
-      if (cfg_mode(active) == MODE_PULSE) return 1'b1;
-      if (!active[S_CFG][6]) return 1'b0;
-      if (cfg_mode(active) == 5) return 1'b1;
-      partner = model.channels[cfg_partner(active)];
-      return cfg_mode(partner.active) == MODE_TI || cfg_mode(partner.seq_regs) == MODE_TI ||
-             (partner.ti_seen && cycle <= partner.ti_left + RECORD_LATENCY_MAX);
+    // a trigger driven before this cycle whose arm has not gone out
+    function bit trigger_waiting(longint unsigned cycle);
+      return running && triggers.size() > 0 && triggers[0].trig_valid < cycle;
     endfunction
 
     function bit triggered_arm_at(longint unsigned cycle);
       return triggered_arm_cycles.exists(cycle);
     endfunction
 
-    // Time interval, pulse width and a partner-armed channel can be armed on
-    // behalf of a capture. The model does not predict when; it takes such an
-    // arm as it comes, so that its response pairs and its schedule defers.
-    function void triggered_arm(longint unsigned cycle, bit fall);
+    // A trigger for this channel from the sequencer that took a record in
+    // cycle record_cycle (response or token pop). Its tag is the triggering
+    // record's, with kind TRIG, the flags cleared and the edge to capture.
+    function void request_trigger(kt_ref_tag cause, bit fall, longint unsigned record_cycle);
       kt_ref_tag tag = new();
       tag.trig = 1'b1;
       tag.fall = fall;
-      tag.epoch = epoch;
-      tag.gate = gate_index;
+      tag.epoch = cause.epoch;
+      tag.gate = cause.gate;
+      tag.stream = cause.stream;
+      tag.trig_valid = record_cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
+      if (model.trace) $display("kt_ref_model: ch%0d %s", index, tag.describe());
+      triggers.push_back(tag);
+    endfunction
+
+    // the oldest waiting trigger arms in this cycle
+    function void triggered_arm(longint unsigned cycle);
+      kt_ref_tag tag = triggers.pop_front();
       tag.arm_cycle = cycle;
       tag.timeout = longint'(active[S_TIMEOUT]);
-      tag.stream = cfg_stream(active);
       armed_ever = 1'b1;
       last_arm = cycle;
       last_arm_cal = 1'b0;
@@ -883,6 +921,10 @@ package kt_ref_pkg;
       timeout_done = 1'b0;
       outstanding = tag;
       tags.push_back(tag);
+      arm_expected = 1'b1;
+      arm_cycle = cycle;
+      arm_tag = tag;
+      arm_seen = 1'b0;
       triggered_arm_cycles[cycle] = 1'b1;
       model.triggered_arms_seen++;
     endfunction
@@ -1006,14 +1048,64 @@ package kt_ref_pkg;
     function void seq_load(kt_ref_commit commit, longint unsigned cycle);
       if (!closed_by_switch) model.switch_offered(index, commit.epoch, cycle);
       closed_by_switch = 1'b0;
-      left_interval(seq_regs, commit.settings[index], cycle);
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
       seq_ftb = model.ftb_at_switch(index);
     endfunction
 
+    // A tick stamp starts a time interval measurement of A, and a pulse
+    // width measurement with a trigger of the other edge.
+    function void tick_measurements(kt_ref_tag tag, stamp_t stamp);
+      ti_waiting = cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_TI;
+      ti_start_ts = stamp.ts;
+      ti_holdoff = seq_regs[S_HOLDOFF];
+      ti_switch_start = tag.epoch_switch;
+      if (cfg_mode(seq_regs) != MODE_PULSE) begin
+        pulse_state = 0;
+        return;
+      end
+      pulse_state = 1;
+      request_trigger(tag, !cfg_fall(seq_regs), stamp.cycle);
+      pulse_unanswered++;
+    endfunction
+
+    // A record of kind TRIG answers this channel's oldest trigger; only the
+    // answer to the latest one moves a pulse width measurement.
+    function bit trigger_answered();
+      total_unanswered = 1'b0;
+      if (pulse_unanswered == 0) return 1'b0;
+      pulse_unanswered--;
+      return pulse_unanswered == 0;
+    endfunction
+
+    function void pulse_answer(kt_ref_tag tag, stamp_t stamp, bit latest);
+      if (cfg_mode(seq_regs) != MODE_PULSE || !latest) return;
+      if (pulse_state == 1) begin
+        pulse_state = 2;
+        request_trigger(tag, cfg_fall(seq_regs), stamp.cycle);
+        pulse_unanswered++;
+      end else if (pulse_state == 2) begin
+        pulse_state = 0;
+      end
+    endfunction
+
+    // gate-by-partner totalize: a TRIG stamp of the loaded epoch is a boundary
+    function void total_stamp(kt_ref_tag tag, stamp_t stamp);
+      if (tag.epoch != seq_epoch) return;
+      if (gate_open) begin
+        join_gate(stamp);
+        close_gate(-1, stamp.cycle, "partner tick");
+        open_gate(stamp, 1'b0);
+      end else begin
+        open_gate(stamp, gap_pending);
+        gap_pending = 1'b0;
+      end
+    endfunction
+
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
+      bit was_open;
+      bit was_total;
       closed_by_switch = 1'b0;
       switch_ts = stamp.ts;
       if (tag.stream)
@@ -1021,10 +1113,21 @@ package kt_ref_pkg;
                            tag.epoch, stamp.cycle);
       model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
                             stamp.ts, stamp.count, stamp.cycle);
-      if (tag.trig) return;
+      model.cross_record(index, tag, 1'b1, stamp.ts, stamp.cycle);
+      if (tag.trig) begin
+        bit latest = trigger_answered();
+        if (total_by_partner(seq_regs)) total_stamp(tag, stamp);
+        else pulse_answer(tag, stamp, latest);
+        return;
+      end
+
       if (tag.epoch_switch) begin
+        was_open = gate_open;
+        was_total = total_by_partner(seq_regs);
         edge_change = cfg_fall(tag.commit.settings[index]) != cfg_fall(seq_regs);
-        if (gate_open && edge_change) begin
+        if (was_total) begin
+          close_gate(F_SHORT, stamp.cycle, "switch of gated totalize");
+        end else if (gate_open && edge_change) begin
           close_gate(F_SHORT, stamp.cycle, "edge change");
           gap_pending = 1'b1;
         end else if (gate_open && tag.switch_short) begin
@@ -1036,10 +1139,20 @@ package kt_ref_pkg;
         end
         seq_load(tag.commit, stamp.cycle);
         marker(tag, stamp.cycle);
-        open_gate(stamp, gap_pending);
-        gap_pending = 1'b0;
+
+        // Into or out of gate-by-partner totalize, the events between the
+        // old gate's last stamp and the new gate's first are in neither.
+        if (was_total || total_by_partner(seq_regs)) gap_pending |= was_open;
+        if (!total_by_partner(seq_regs)) begin
+          open_gate(stamp, gap_pending);
+          gap_pending = 1'b0;
+        end
+        tick_measurements(tag, stamp);
         return;
       end
+
+      // tick stamps of gate-by-partner totalize take no part in its gates
+      if (total_by_partner(seq_regs)) return;
       if (!gate_open) begin
         open_gate(stamp, gap_pending);
         gap_pending = 1'b0;
@@ -1050,6 +1163,7 @@ package kt_ref_pkg;
       end else begin
         join_gate(stamp);
       end
+      tick_measurements(tag, stamp);
     endfunction
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
@@ -1061,6 +1175,10 @@ package kt_ref_pkg;
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
                             last_count, cycle);
+      model.cross_record(index, tag, 1'b0, switch_ts, cycle);
+      if (tag.trig) void'(trigger_answered());
+      pulse_state = 0;
+      ti_waiting = 1'b0;
       if (tag.stop_follows && !tag.epoch_switch) return;
       close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
       gap_pending = 1'b1;
@@ -1078,6 +1196,10 @@ package kt_ref_pkg;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count,
                             cycle + 1);
+      pulse_state = 0;
+      pulse_unanswered = 0;
+      total_unanswered = 1'b0;
+      ti_waiting = 1'b0;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit, cycle);
@@ -1124,6 +1246,9 @@ package kt_ref_pkg;
     kt_ref_stats stats[NUM_CH];
 
     int unsigned triggered_arms_seen;
+
+    // records whose triggers depend on another channel's sequencer
+    kt_ref_crossing crossing[$];
 
     // STATS[c] sets, one per closed block
     kt_ref_event stats_sets[NUM_CH][$];
@@ -1254,6 +1379,7 @@ package kt_ref_pkg;
       irq_change_level.push_back(1'b0);
       irq_checks.delete();
       job_hi = 0;
+      crossing.delete();
       if (calib != null) calib.clear(cycle);
     endfunction
 
@@ -1274,6 +1400,7 @@ package kt_ref_pkg;
     function void advance(longint unsigned cycle);
       if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
       now = cycle;
+      settle_crossings(cycle);
       predict_through(cycle);
       run_irq_checks(cycle);
     endfunction
@@ -1308,6 +1435,75 @@ package kt_ref_pkg;
         if (next == NEVER || next > cycle) break;
         channels[who].step(next);
         channels[who].check_missing(cycle);
+      end
+    endfunction
+
+    // A record of one channel that may trigger another: a B record that A's
+    // time interval sequencer looks at, or a tick stamp of the partner of a
+    // gate-by-partner totalize channel. The sequencer takes records of one
+    // cycle in a fixed order (A before B, the counted channel's own record
+    // before the partner's tick), so they are decided once the cycle is over.
+    function void cross_record(int ch, kt_ref_tag tag, bit stamp, bit [63:0] ts, longint unsigned cycle);
+      kt_ref_crossing record = new();
+      record.channel = ch;
+      record.tag = tag;
+      record.stamp = stamp;
+      record.ts = ts;
+      record.cycle = cycle;
+      crossing.push_back(record);
+    endfunction
+
+    function void settle_crossings(longint unsigned cycle);
+      while (crossing.size() > 0 && crossing[0].cycle < cycle) begin
+        kt_ref_crossing record = crossing.pop_front();
+        interval_b_record(record);
+        if (record.stamp && !record.tag.trig) partner_tick_record(record);
+      end
+    endfunction
+
+    // Time interval, B's record as A's sequencer takes it. A looks at B while
+    // its loaded or its active settings are time interval on B, so a B stamp
+    // of a newer epoch (B switched first) is early. An early B stamp re-arms
+    // B with its own tag and edge.
+    function void interval_b_record(kt_ref_crossing record);
+      int b = record.channel;
+      for (int a = 0; a < NUM_CH; a++) begin
+        kt_ref_channel sequencer = channels[a];
+        bit loaded = cfg_enable(sequencer.seq_regs) && cfg_mode(sequencer.seq_regs) == MODE_TI &&
+                     cfg_partner(sequencer.seq_regs) == b;
+        bit active = sequencer.running && cfg_mode(sequencer.active) == MODE_TI && cfg_partner(sequencer.active) == b;
+        int age;
+        if (a == b || !(loaded || active)) continue;
+        age = $signed(record.tag.epoch - sequencer.seq_epoch);
+
+        // B's re-arm from before a commit that kept B's edge counts as A's epoch
+        if (age < 0 && loaded && sequencer.ti_waiting && sequencer.ti_switch_start && record.stamp &&
+            record.tag.trig && cfg_fall(channels[b].active) == record.tag.fall)
+          age = 0;
+        if (age < 0 || (age == 0 && !loaded) || (age > 0 && !active)) continue;
+        if (!record.stamp) begin
+          if (age == 0) sequencer.ti_waiting = 1'b0;
+        end else if (sequencer.ti_waiting && age == 0 &&
+                     longint'(record.ts - sequencer.ti_start_ts) >= longint'(sequencer.ti_holdoff) * 65536) begin
+          sequencer.ti_waiting = 1'b0;
+        end else begin
+          channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
+        end
+      end
+    endfunction
+
+    // A tick stamp of P triggers an arm of every gate-by-partner totalize
+    // channel on P whose loaded epoch it carries and whose last trigger
+    // has its answer.
+    function void partner_tick_record(kt_ref_crossing record);
+      for (int c = 0; c < NUM_CH; c++) begin
+        kt_ref_channel counted = channels[c];
+        if (c == record.channel || !total_by_partner(counted.seq_regs) ||
+            cfg_partner(counted.seq_regs) != record.channel)
+          continue;
+        if (record.tag.epoch != counted.seq_epoch || counted.total_unanswered) continue;
+        counted.request_trigger(record.tag, cfg_fall(counted.seq_regs), record.cycle);
+        counted.total_unanswered = 1'b1;
       end
     endfunction
 
