@@ -320,10 +320,11 @@
     endfunction
 
     // Triggers are matched to TRIG records by counting: only the record that
-    // answers the latest trigger moves the measurement. A tick stamp starts a
-    // new one, and an empty record or a token abandons it. Each trigger's edge
-    // is that of its measurement's epoch, and a TRIG record of another edge
-    // counts in edge_errors.
+    // answers the latest trigger moves the measurement. A tick stamp of an
+    // epoch in falls (the pulse width epochs) starts a new one, a tick stamp
+    // of any other epoch, an empty record or a token abandons it. Each
+    // trigger's edge is that of its measurement's epoch, and a TRIG record of
+    // another edge counts in edge_errors.
     function void pulse_epochs(hist_t records[$], bit falls[bit [31:0]]);
       int state = 0;
       bit sent[$];
@@ -349,9 +350,11 @@
         end
         if (record.kind != REC_KIND_STAMP) begin
           state = 0;
+        end else if (!record.trig && !falls.exists(record.epoch)) begin
+          state = 0;
         end else if (!record.trig) begin
           r1 = record;
-          falling = falls.exists(record.epoch) ? falls[record.epoch] : 1'b0;
+          falling = falls[record.epoch];
           state = 1;
           sent.push_back(!falling);
         end else if (latest && state == 1) begin

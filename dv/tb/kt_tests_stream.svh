@@ -116,6 +116,53 @@ class kt_mode_check;
     return compared;
   endfunction
 
+  // Pulse width results of a channel whose edge changes between epochs,
+  // against a replay with each epoch's own edge; returns the results
+  // compared. A gate closed by a timeout shares its index with the gap gate
+  // after it, so both are left out, and so are gates flagged spacing.
+  function int unsigned check_pulse_epochs(int ch, string what);
+    kt_ref_replay replay = new();
+    bit falls[bit [31:0]];
+    bit timed_out[string];
+    int unsigned compared = 0;
+    int unsigned epoch;
+    foreach (env.results[ch][i]) begin
+      kt_result_t record = env.results[ch][i].record;
+      if (record.header.flags.no_signal) timed_out[$sformatf("%0d.%0d", record.epoch, record.gate)] = 1'b1;
+    end
+    if (env.epoch_settings[ch].first(epoch) != 0) begin
+      do if (env.epoch_settings[ch][epoch].mode == 3'd4) falls[epoch] = env.epoch_settings[ch][epoch].fall_edge;
+      while (env.epoch_settings[ch].next(epoch) != 0);
+    end
+    replay.pulse_epochs(env.model.stream.history[ch], falls);
+    env.check(replay.edge_errors == 0,
+              $sformatf("%s: %0d triggered captures of channel %0d took another edge than their measurement's epoch",
+                        what, replay.edge_errors, ch));
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      kt_result_t record = env.results[ch][i].record;
+      kt_result_flags_t flags = record.header.flags;
+      kt_ch_settings used = env.settings_of(ch, record.epoch);
+      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      mode_values_t values;
+      string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
+      if (used == null || used.mode != 3'd4 || flags.spacing ||
+          timed_out.exists($sformatf("%0d.%0d", record.epoch, record.gate)))
+        continue;
+      compared++;
+      if (sums == null || sums.used == 0) begin
+        env.check(flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
+        continue;
+      end
+      values = sums.pulse_result(env.epoch_ftb[ch][record.epoch]);
+      env.check(!flags.no_data && record.value0 == values.value0 && record.value1 == values.value1
+                && record.deviation == 0,
+                $sformatf("%s: width 0x%016h duty 0x%016h flags 0x%03h, replay 0x%016h 0x%016h over %0d periods",
+                          where, record.value0, record.value1, record.header.flags, values.value0, values.value1,
+                          sums.used));
+    end
+    return compared;
+  endfunction
+
   // the skew between A and B that a time interval test set up
   bit  expected_skew_known;
   real expected_skew_s;
@@ -1196,14 +1243,20 @@ class kt_test_reconfig extends kt_stream_test;
     return 200_000 + 12_000 * longint'(commits);
   endfunction
 
+  function bit gated_by_partner(kt_ch_settings value);
+    return value.mode == 3'd5 && value.arm_source;
+  endfunction
+
   function kt_ch_settings draw(int ch);
     kt_ch_settings value;
-    int unsigned modes[] = '{0, 0, 2, 3, 5, 6};
+    int unsigned modes[] = '{0, 0, 2, 3, 4, 5, 6};
     value = new(ch);
     value.enable = ($urandom_range(99, 0) < 85);
     value.mode = 3'(modes[$urandom_range(modes.size() - 1, 0)]);
     value.stream = ($urandom_range(99, 0) < 80);
     value.sample = 96 * $urandom_range(4, 1);
+    // pulse width streams three captures per tick
+    if (value.mode == 3'd4 && value.stream) value.sample = 96 * $urandom_range(4, 3);
     value.gate = $urandom_range(40, 1);
     if (value.sample * value.gate < 960) value.gate = (960 + value.sample - 1) / value.sample;
     value.fall_edge = ($urandom_range(99, 0) < 20) ? !env.settings[ch].fall_edge : env.settings[ch].fall_edge;
@@ -1230,8 +1283,12 @@ class kt_test_reconfig extends kt_stream_test;
     int unsigned gaps;
     int unsigned breaks;
     int unsigned edge_changes[NUM_CH];
+    int unsigned partner_total_switches[NUM_CH];
+    int unsigned partner_totals = 0;
+    int unsigned pulse_checked;
 
     env.continuity_strict = 1'b0;
+    env.model.stream.keep_history = 1'b1;
     slow_memory();
     collect(4'b1111);
     setup_rings();
@@ -1239,6 +1296,7 @@ class kt_test_reconfig extends kt_stream_test;
       signal(ch, 3.0e6 + 0.7e6 * real'(ch), env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 10.0, 1.0e-10);
       env.settings[ch] = streaming(ch, 96, 20, 3.0e6 + 0.7e6 * real'(ch));
       edge_changes[ch] = 0;
+      partner_total_switches[ch] = 0;
     end
     start_channels(4'b1111);
     if (calibrate) background_calibration();
@@ -1268,12 +1326,33 @@ class kt_test_reconfig extends kt_stream_test;
           b.sample = a.sample;
           b.gate = a.gate;
           b.enable = a.enable;
-        end else if (b.mode == 2 || b.mode == 3) begin
-          b.mode = 3'd0;
-          b.partner = 2'(ch + 1);
+        end else begin
+          if (b.mode == 2 || b.mode == 3) begin
+            b.mode = 3'd0;
+            b.partner = 2'(ch + 1);
+          end
+          // B counts its events between A's tick captures, at an S of A of at least 960
+          if ($urandom_range(99, 0) < 25) begin
+            a.sample = 96 * $urandom_range(12, 10);
+            a.gate = $urandom_range(6, 1);
+            a.timeout = a.sample + 20_000;
+            b.mode = 3'd5;
+            b.arm_source = 1'b1;
+            b.partner = 2'(ch);
+            b.sample = a.sample;
+            b.gate = a.gate;
+            b.timeout = a.timeout;
+            b.enable = b.enable && a.enable;
+            if (b.enable) partner_totals++;
+          end
         end
         if (a.fall_edge != env.settings[ch].fall_edge && a.enable) edge_changes[ch]++;
         if (b.fall_edge != env.settings[ch+1].fall_edge && b.enable) edge_changes[ch+1]++;
+
+        // a switch into or out of gate-by-partner totalize opens its next gate after a gap
+        if (b.enable && env.settings[ch+1].enable &&
+            (gated_by_partner(b) || gated_by_partner(env.settings[ch+1])))
+          partner_total_switches[ch+1]++;
         env.set_channel(ch, a);
         env.set_channel(ch + 1, b);
       end
@@ -1302,6 +1381,8 @@ class kt_test_reconfig extends kt_stream_test;
     env.wait_not_pending(4'b1111, 40_000, "random commits");
     stop_and_drain(4'b1111, $sformatf("%0d commits under streaming load", done));
     void'(mode_check.check_ratios("random commits"));
+    pulse_checked = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) pulse_checked += mode_check.check_pulse_epochs(ch, "random commits");
 
     // Across a switch the new epoch's gate 0 opens on the stamp that closed
     // the old gate. This is checked where both epochs count events on their
@@ -1328,21 +1409,36 @@ class kt_test_reconfig extends kt_stream_test;
       end
     end
 
-    // no gap between gates except where the edge changed
+    // no gap between gates except where the edge changed or a switch went into or out of
+    // gate-by-partner totalize
     gaps = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       int unsigned channel_gaps = count_flag(ch, 0, FLAG_GAP);
-      env.check(channel_gaps <= edge_changes[ch] + count_flag(ch, 0, FLAG_NO_SIGNAL),
-                $sformatf("channel %0d: %0d gates opened after a gap, %0d edge changes", ch, channel_gaps,
-                          edge_changes[ch]));
+      env.check(channel_gaps <= edge_changes[ch] + partner_total_switches[ch] + count_flag(ch, 0, FLAG_NO_SIGNAL),
+                $sformatf("channel %0d: %0d gates opened after a gap, %0d edge changes, %0d switches of gated totalize",
+                          ch, channel_gaps, edge_changes[ch], partner_total_switches[ch]));
       gaps += channel_gaps;
     end
     $display("RECONFIG %0d commits (%0d ROOM refusals written again), %0d stream records checked, %0d lost, %0d overflow records",
              done, room_retries, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
     $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
     $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
+    $display("RECONFIG %0d commits of gate-by-partner totalize, %0d pulse width results (%0d replayed), %0d gate-by-partner results",
+             partner_totals, mode_results(3'd4, 1'b0), pulse_checked, mode_results(3'd5, 1'b1));
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
   endtask
+
+  // results of one mode over all channels, for gated totalize split by arm source
+  function int unsigned mode_results(bit [2:0] mode, bit by_partner);
+    int unsigned count = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      foreach (env.results[ch][i]) begin
+        kt_ch_settings used = env.settings_of(ch, env.results[ch][i].record.epoch);
+        if (used != null && used.mode == mode && (mode != 3'd5 || used.arm_source == by_partner)) count++;
+      end
+    end
+    return count;
+  endfunction
 endclass
 
 class kt_stream_test_list;
