@@ -263,9 +263,10 @@ Every G-th tick after a boundary is again a boundary (G is the GATE
 setting), and the gate index increments at each boundary.
 
 A tick in cycle k arms the channel in cycle k when the channel is *free*: no
-arm outstanding, at least four cycles since its last arm, and the response to
-its last arm received by cycle k - 2 (a response in cycle r lets the next arm
-go out from cycle r + 2). Otherwise the tick is *deferred*: its arm goes out
+arm outstanding, at least four cycles since its last arm, the response to its
+last arm received by cycle k - 2 (a response in cycle r lets the next arm go
+out from cycle r + 2), and no pulse width hold in cycle k (see Triggered arms
+under Cross-channel arming). Otherwise the tick is *deferred*: its arm goes out
 in the first cycle that allows it, and ticks that fall meanwhile merge into
 it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
@@ -326,15 +327,44 @@ trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
-  before A's stamp plus the holdoff. A holdoff of S or more could never pair,
-  because A's next tick stamp replaces the waiting measurement first, so
-  commit validation refuses it (SPAN). When A follows its partner's schedule
-  the refusal is not made, and the holdoff must stay below the partner's S.
+  before A's stamp plus the holdoff. A measurement pairs only when a B stamp
+  at or after A's stamp plus the holdoff reaches kt_seq before A's next
+  record, and a holdoff above S + TIMEOUT never does, so commit validation
+  refuses it (SPAN, see Commit protocol).
 * Pulse width: the tick arms the configured edge E, and triggers arm the
   other edge and then E again, each with the edge of its trigger's tag.
+  The channel is held between a response and the trigger it causes (below).
 * Gated totalize with arm source partner: the counted channel follows the
   partner's schedule, and triggers from the partner's edges give it the arms
   that carry its gate boundaries.
+
+Pulse width hold. kt_seq drives a pulse width trigger in cycle r + 10 when
+the response that causes it came in cycle r, because every record takes the
+same path through capture, timestamp assembly and the sequencer. A tick arm
+in between would put its stamp ahead of the trigger's answer and abandon the
+measurement (design review R4-1). So a response in cycle r to either of these
+arms starts a *hold*, and the channel is not free in cycles r + 2 to r + 10:
+
+* a measurement arm issued while the channel's mode is pulse width (a tick
+  arm, whose stamp is r1). A switching arm counts by its new mode;
+* a TRIG arm whose edge differs from the edge of the channel's latest
+  measurement arm, when that measurement arm was of the first kind (the arm
+  of f).
+
+The response can be empty, and it starts the hold all the same. Ticks that
+fall in a hold are deferred and merge as usual, calibration arms wait, and so
+does any trigger, so the trigger that the response causes arms in cycle
+r + 11, ahead of a deferred tick. The answer to the E arm that completes a
+measurement (r2) starts no hold, and a deferred tick arms from its response
+plus two. The arms of one measurement therefore follow one another as tick,
+E', E, and the next tick arm comes after them. Switching ticks are held like
+any other, so every TRIG arm of an old epoch's measurement goes out before
+the switch arm of the new epoch and its record comes before the marker. For
+example, with S = 96 on a 100 kHz square wave and E rising, r1 arms on a
+tick, f arms in r1's response cycle plus 11 and captures the falling edge
+about 480 cycles after r1, r2 captures the next rising edge, and the ticks
+in between merge into one deferred arm that goes out two cycles after r2's
+response and starts the next measurement.
 
 Switches of paired channels. A pair is always named in one commit. A channel
 whose new arm source is the partner switches in the cycle of the partner's
@@ -386,10 +416,9 @@ calibration arm in slot a when all of these hold:
 We keep calibration arms off a triggered channel because a calibration arm
 that goes out just before a trigger delays the triggered arm by up to
 FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). Note
-that a run that kt_calib starts on such a channel while it runs collects no
-hits and ends by its timeout with CAL_FAIL, and the channel keeps the table
-it had.
+early-B measurements ambiguous while B was being calibrated (R3-2). For the
+same reason kt_calib starts no run on such a channel, and it abandons a run
+whose channel takes on this role (see Run schedule under Calibration).
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
@@ -596,9 +625,9 @@ Code  Name      Refused when
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
 5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s),
-                or is in time interval mode with arm source own and HOLDOFF of S or more
-6     STREAM    a named enabled channel streams with S below k * 96, where k is the
-                captures per tick of its mode (3 for pulse width, 1 otherwise)
+                or is in time interval mode with HOLDOFF above S_f + TIMEOUT (below)
+6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
+                and an enabled time interval channel names it as partner (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -625,6 +654,49 @@ For that reason the partner's shadow settings must have the enable bit set
 and arm source own. For example, with channel 1 enabled in mode 0, arm
 source partner and partner 2, a commit of M = 0110b is refused with PAIRING
 unless channel 2 is enabled with arm source own in the same shadows.
+
+SPAN and STREAM take S_f, the S of the schedule the channel follows: its own
+SAMPLE with arm source own, and its partner's SAMPLE with arm source partner,
+both from the shadow settings. A channel streams when CFG bit 5 is set or it
+is in raw streaming mode.
+
+The holdoff limit of SPAN is the point above which a time interval
+measurement can never pair. A's next arm goes out at most S_f - 1 cycles
+after the sample cycle of A's stamp, because the next tick falls within S_f
+cycles of A's arm and a deferred arm waits at most FE_LATENCY + 6 cycles
+after the response. The record of that arm has a sample cycle (d + 1 for an
+empty response) at most TIMEOUT + 1 cycles after the arm, and it ends or
+replaces the waiting measurement. A B stamp that reaches kt_seq before it
+therefore has a sample cycle at most S_f + TIMEOUT - 1 after A's, so ts_B -
+ts_A stays at or below (S_f + TIMEOUT) * 2^16. At or below the limit,
+whether a measurement pairs depends on where the edges of A and B fall,
+which the settings do not tell. For example, with S = 96,000 (1 ms),
+TIMEOUT = 96,000,000 and 1 PPS on A, A's arms wait for A's edges and its
+ticks merge, so a holdoff of 0.5 s (48,000,000) is accepted, and a B edge
+0.6 s after each A edge pairs.
+
+STREAM keeps each channel's stream to one record per 96 cycles (1 MS/s),
+which is the stream budget. k is the number of records the channel can make
+per tick of the schedule it follows:
+
+=============================================  ===  ==================================
+Mode                                           k    Records per tick
+=============================================  ===  ==================================
+pulse width (4)                                3    r1, f and r2
+gated totalize with arm source partner (5)     2    the tick capture and the capture
+                                                    triggered by the partner's tick
+every other mode                               1    the tick capture
+=============================================  ===  ==================================
+
+The triggered record of gated totalize carries the partner's stream bit, so
+it streams when the partner streams. PAIRING asks for a partner S of at least
+960 in that mode, which keeps the partner within the budget with up to three
+such channels counting on it. B of a time interval pair makes one record
+more for every early capture, and its re-arms can go on over a whole tick
+when A's edge comes late, at up to one record every 12 cycles. No S keeps
+that within the budget, so B of a time interval pair never streams. For
+example, with channel 0 in time interval mode and partner 1, a commit of
+M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
@@ -884,11 +956,11 @@ setting loaded with A's stamp:
 * If B's epoch is A's and a measurement waits with ts_B - ts_A >= H * 2^16
   (sign of the wrapped difference), B pairs with A and the interval is
   ts_B - ts_A.
-* Otherwise, if B's epoch is A's, B is early: kt_seq re-arms B through
-  ``trig_valid[B]`` with B's tag, and the next B capture is compared in
-  turn. A B stamp that arrives before A's stamp of the same tick is early as
-  well, and so is a B stamp of a newer epoch than A's while A's active mode
-  is time interval (B switched first).
+* Otherwise, if B's epoch is A's, B is early. An early B stamp re-arms B
+  through ``trig_valid[B]`` with B's tag when the rule of B's ticks below
+  allows it, and the next B capture is compared in turn. A B stamp of a
+  newer epoch than A's while A's active mode is time interval (B switched
+  first) is early as well.
 * A B stamp of kind TRIG of an older epoch than A's is taken as if it had
   A's epoch, by the two rules above, when the waiting measurement was
   started by A's switch stamp and B's edge in B's active settings is the
@@ -897,12 +969,55 @@ setting loaded with A's stamp:
   of the new epoch's first measurement (design review R3-3). Without the
   rule that measurement would be lost, because B's switch arm waits for the
   re-arm's response and captures a later B edge.
-* Any other B stamp of an older epoch than A's is ignored.
-* A pairing B stamp from a triggered arm whose event count is more than one
-  above that of the B stamp before it shows skipped B edges. The
-  measurement is ambiguous: it is counted and left out.
+* Any other B record of an older epoch than A's is ignored. When one is
+  ignored while the measurement of A's switch stamp waits, the next B stamp
+  taken by the rules above is ambiguous if it pairs. B's switch arm waited
+  for the ignored record's arm, typically a re-arm on B's old edge before a
+  commit that changed it, so it can have missed the first B edge after
+  A's stamp plus the holdoff.
+* A pairing B stamp from a triggered arm, or one that is ahead (below), whose
+  event count is more than one above that of the B stamp before it shows
+  skipped B edges. The measurement is ambiguous as well.
 * An empty record of B of A's epoch drops the waiting measurement without
   counting it.
+
+An ambiguous measurement is counted and left out of the gate's intervals.
+
+B's ticks. A re-arms B only for the tick it is measuring, so that B gets one
+series of captures per tick of A (design review R4-3). The *tick records*
+of a channel are its stamps and empty records whose tag kind is not TRIG.
+A's sequencer matches B's tick records to A's in order, with a count D of
+the tick records of B still to come for A's ticks so far:
+
+* each tick record of A adds one to D, which stops at 2;
+* each tick record of B takes one from D, which stops at -1;
+* a TRIG record of B that arrives while D is 2 sets D to 1, because B's
+  tick arm of the older tick then waited behind that re-arm until A's
+  latest tick had passed, and the two ticks share one arm of B;
+* a token of A sets D to 0, and while A's loaded mode (after A's own record
+  of the cycle) is not time interval D stays 0, except that tick records of
+  B with a newer epoch than A's take one from it.
+
+A tick record of B that arrives with D at 1 is of A's *current tick*, one
+with D at 2 is of an older tick, and one with D at 0 or -1 is *ahead*: it
+is B's capture of A's next tick, taken before A's stamp of that tick. A
+re-arm belongs to the tick of the record that asked for it, the current
+tick or, for an ahead record, the next one, which becomes the current tick
+at A's next tick record. B answers its re-arms in order, and each TRIG
+record of B belongs to the tick of the re-arm it answers. A TRIG record for
+which A has no re-arm outstanding is of an older tick. A token of A, and a
+record of A that leaves A in another mode, forget the re-arms that are
+still outstanding.
+
+An early B stamp re-arms B when it is ahead, or when it is of the current
+tick and a measurement waits. Any other early B stamp sends no trigger,
+whether it is of an older tick or of the current tick after that tick's
+measurement has paired or ended. For example, when a re-arm of B that was
+outstanding at A's switch tick pairs with A's switch stamp, B's switch arm,
+which waited behind the re-arm, captures later and its stamp is of the
+current tick with no measurement waiting, so B is not armed again until
+A's next tick. In the same way a timeout of A's tick arm ends B's captures
+for that tick.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
@@ -916,7 +1031,9 @@ add comes first, so it joins the gate that was open when it paired. kt_seq
 keeps the count of used intervals (delta_count), the count of ambiguous ones
 (samples), and the minimum and maximum interval (delta_time and open_ts) in
 ``lsq_meta``. A gate that used no interval is flagged no-data and has kind
-PASS, and a gate that left one or more out is flagged ambiguous.
+PASS, and a gate that left one or more out is flagged ambiguous. The uncal
+and clamp flags of a time interval result also cover the A and B stamps of
+every interval the gate used (design review R4-5).
 
 Pulse width and duty (mode 4)
 -----------------------------
@@ -958,15 +1075,27 @@ if the arm times out or a stop disarms it), in the order the triggers were
 sent, except that a stop drops a trigger whose arm has not gone out. The
 sequencer counts the triggers sent and not yet answered, and a TRIG record
 moves the measurement only when it answers the latest trigger. Records that
-answer an earlier trigger are ignored. So when a tick arms the channel
-before an earlier trigger has gone out, the capture of that trigger,
-although it is of E', is not taken as the new tick's f. A token sets the count
-to zero.
+answer an earlier trigger are ignored. A token or a switch record (stamp or
+empty) sets the count to zero.
+
+Only TRIG records of the channel's loaded epoch answer its triggers. A TRIG
+record of any other epoch does not change the count, and as a stamp it
+neither starts, continues nor completes a measurement. Such a record comes
+from B's re-arm of a time interval pair when a commit turns the pair into
+mode 0 and pulse width while the re-arm is outstanding (design review R4-4):
+the re-arm's stamp would otherwise be taken as the f of the switch stamp's
+measurement.
 
 A measurement is abandoned, and adds nothing, when a new tick stamp arrives
-before its r2, when any empty record or token arrives, or when a switch
-loads a mode other than pulse width. The answer to its last trigger is then
-ignored when it comes. Records of other channels take no part.
+before its r2, when any empty record (of any kind and epoch) or token
+arrives, or when a switch loads a mode other than pulse width. The answer
+to its last trigger is then ignored when it comes. Records of other
+channels take no part. kt_timebase holds the channel's ticks between a
+response and the trigger it causes (Pulse width hold under Cross-channel
+arming), so no tick stamp comes between a measurement's r1 and its r2,
+and ticks that fall during a measurement merge into one deferred arm. S can
+therefore be shorter than the measurement: the next measurement then starts
+on the first tick stamp after r2.
 
 A measurement belongs to the gate of r1. The gate rules apply to the tick
 stamps as in reciprocal mode, so a boundary stamp closes the gate and starts
@@ -1017,13 +1146,24 @@ before C's, no trigger is sent for that tick, and C's gate 0 opens on the
 TRIG stamp of P's next tick. A trigger also waits for its answer (a record
 of C of kind TRIG, or a token): while one is unanswered, P's tick stamps
 send none, so that kt_timebase never holds two. This happens only when C's
-arm waits for its edge longer than S, and the gate then spans more than one
-tick of P. Every TRIG stamp of C that carries
+arm waits for its edge longer than S. Every TRIG stamp of C that carries
 C's loaded epoch is a boundary: it closes the open gate on itself and opens
 the next one, or opens a gate when none is open. A TRIG stamp of any other
 epoch is ignored. So C gets one gate per tick of P, and the gate index of a
 result is P's gate index at the opening tick. A gate of two or more stamps
 gives a RECIP job of mode 5 with dn and dt between its TRIG stamps.
+
+A tick of P that sends no trigger would leave C's gate open across two or
+more intervals of P. So a tick record of P of C's loaded epoch that sends
+no trigger, while C's loaded settings are gated totalize by the partner,
+closes C's open gate on its last stamp flagged no-signal, and the next TRIG
+stamp opens a gate flagged gap (design review R4-7). Such a tick record is a
+stamp of P while C's trigger is unanswered, or an empty record of P that a
+stop did not cause. It is taken after C's own record of the same cycle, and
+it does not set NO_SIGNAL[c], which only C's own timeouts set. When no gate
+is open it changes nothing. For example, when P's tick arm times out, C's
+gate that opened on the previous tick closes flagged no-signal and no-data,
+and C's next gate opens on the TRIG stamp of P's next tick, flagged gap.
 
 Empty records of C, tick or TRIG, are no-signal events as in every mode,
 and a stop token closes the gate flagged partial. A switch stamp of C
@@ -1058,15 +1198,18 @@ Result flags
 Bit  Name         Set when
 ===  ===========  ===========================================================================
 0    partial      the gate was closed by a stop
-1    no-signal    the gate was closed by a timeout (also a timed-out switch arm)
+1    no-signal    the gate was closed by a timeout (also a timed-out switch arm), or in
+                  gate-by-partner totalize by a tick of the partner that sent no trigger
 2    no-data      the gate holds fewer than two stamps; values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
 4    gap          the gate opened after a gap (after no-signal, an edge change, or a switch
                   into or out of gate-by-partner totalize)
-5    uncal        the opening or closing stamp was uncalibrated
-6    clamp        the opening or closing stamp was clamped or overrange
+5    uncal        the opening or closing stamp was uncalibrated, or in time interval a
+                  stamp of a used interval
+6    clamp        the opening or closing stamp was clamped or overrange, or in time
+                  interval a stamp of a used interval
 7    spacing      a stamp after the opening one, up to the closing one, carried spacing
 8    ambiguous    time interval only: measurements were left out as ambiguous
 9    saturated    the fixed-point deviation saturated
@@ -1471,17 +1614,27 @@ the first cycle in which the active bit reads 1 after having read 0 (the
 cycle after a global commit that sets it is accepted), and again from
 CAL_INTERVAL cycles after the start of the previous run. A due run starts in
 the first cycle s in which the bit is still set, no run is in progress and at
-least one channel is running (its active enable is set). So a run whose
-interval has passed while the previous run was still busy starts in the
-cycle after that run ends. Clearing bit 0 starts no further runs and lets a
-run in progress finish.
+least one channel is eligible. So a run whose interval has passed while the
+previous run was still busy starts in the cycle after that run ends. Clearing
+bit 0 starts no further runs and lets a run in progress finish.
 
-The channel of a run is the first running channel in cyclic order after the
-channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because recalibration is there to follow the drift of the
-lines whose stamps are in use, and every run spent on a stopped channel would
-delay the next run of a running one. A stopped channel keeps its table and
-takes its turn again once it runs.
+A channel is *eligible* in a cycle when, by the active settings of that
+cycle, it runs (its enable is set) and takes no triggered arms: it is in
+neither pulse width mode nor gated totalize with arm source partner, and no
+enabled channel in time interval mode names it as partner. The channel of a
+run is the first eligible channel in cyclic order after the channel of the
+previous run (after reset, channel 0 comes first). For example, with
+channel 0 in time interval mode with partner 1, channel 2 in pulse width and
+channel 3 in reciprocal mode, all running, every run goes to channel 0 or 3.
+
+We skip stopped channels because recalibration is there to follow the drift
+of the lines whose stamps are in use, and every run spent on a stopped
+channel would delay the next run of a running one. We skip channels that
+take triggered arms because kt_timebase gives them no calibration arms while
+they run (see Calibration arms), so a run on one could only time out. Either
+kind of channel keeps the table it has, and it takes its turn again once it
+is eligible, that is, once a commit starts it or takes it out of the
+triggered role.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1560,8 +1713,13 @@ A run ends in one of three ways besides its checks.
   A CAL_TIMEOUT of 257 or less therefore always times out.
 * Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
   is set for its channel (a stop disarmed its calibration arm) or its
-  channel's active enable reads 0. An abandoned run neither swaps nor sets
-  CAL_DONE or CAL_FAIL, and it leaves the channel's failed bit as it was.
+  channel's active enable reads 0. It is also abandoned in the first cycle
+  from s + 1 on in which its channel runs but is not eligible (a commit made
+  it take triggered arms), up to and including the cycle in which the H-th
+  hit reaches kt_calib. That hit is then not counted. A channel that takes
+  on the role after its H-th hit still gets the run's table. An abandoned run
+  neither swaps nor sets CAL_DONE or CAL_FAIL, and it leaves the channel's
+  failed bit as it was.
 * Reset ends any run. The histogram is cleared at the start of every run, so
   its contents are never used before they are written after a reset.
 
