@@ -83,6 +83,7 @@
     longint unsigned end_cycle = NEVER;
     int unsigned hist[CODES];
     longint unsigned seen[$];
+    int codes[$];
     bit overrange;
     int outcome;
     int unsigned arms;
@@ -195,7 +196,7 @@
     function int next_channel(longint unsigned cycle);
       for (int i = 1; i <= NUM_CH; i++) begin
         int ch = (last_channel + i) % NUM_CH;
-        if (model.running_at(ch, cycle)) return ch;
+        if (model.eligible_at(ch, cycle)) return ch;
       end
       return -1;
     endfunction
@@ -332,6 +333,30 @@
       run.aborted = arm_outstanding;
     endfunction
 
+    // A commit can make the run's channel take triggered arms. The run is
+    // abandoned from the first cycle in which the channel runs in that role,
+    // unless its last hit reached the engine before then. A hit counted in
+    // that cycle or later is taken back, and so is the table it completed.
+    function void roles_changed(longint unsigned from);
+      int ch;
+      if (run == null || run.abandon_at != NEVER || from <= run.start) return;
+      ch = run.channel;
+      if (!model.running_at(ch, from) || model.eligible_at(ch, from)) return;
+      if (run.complete() && run.seen[$] < from) return;
+      while (run.seen.size() > 0 && run.seen[$] >= from) begin
+        int code = run.codes.pop_back();
+        void'(run.seen.pop_back());
+        if (code < 256) run.hist[code]--;
+        else run.overrange = 256 inside {run.codes};
+        if (run.last_hit != NEVER) begin
+          if (run.outcome == CAL_SWAPPED) void'(swaps_of[ch].pop_back());
+          run.last_hit = NEVER;
+          run.outcome = 0;
+        end
+      end
+      run.abandon_at = from;
+    endfunction
+
     // the response to a calibration arm, in cycle a + 2 + FE_LATENCY
     function void response(int ch, longint unsigned cycle, bit empty, bit [255:0] taps);
       int code;
@@ -349,6 +374,7 @@
       if (code < 256) run.hist[code]++;
       else run.overrange = 1'b1;
       run.seen.push_back(seen_at);
+      run.codes.push_back(code);
       if (run.complete()) complete_run(cycle);
     endfunction
 

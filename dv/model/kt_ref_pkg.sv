@@ -1461,17 +1461,18 @@ package kt_ref_pkg;
       end
     endfunction
 
-    // Time interval, B's record as A's sequencer takes it. A looks at B while
-    // its loaded or its active settings are time interval on B, so a B stamp
+    // Time interval, B's record as A's sequencer takes it. B is the channel
+    // that A's active partner setting names, and A looks at it while its
+    // loaded or its active mode is time interval, so a B stamp
     // of a newer epoch (B switched first) is early. An early B stamp re-arms
     // B with its own tag and edge.
     function void interval_b_record(kt_ref_crossing record);
       int b = record.channel;
       for (int a = 0; a < NUM_CH; a++) begin
         kt_ref_channel sequencer = channels[a];
-        bit loaded = cfg_enable(sequencer.seq_regs) && cfg_mode(sequencer.seq_regs) == MODE_TI &&
-                     cfg_partner(sequencer.seq_regs) == b;
-        bit active = sequencer.running && cfg_mode(sequencer.active) == MODE_TI && cfg_partner(sequencer.active) == b;
+        bit named = cfg_partner(sequencer.active) == b;
+        bit loaded = named && cfg_enable(sequencer.seq_regs) && cfg_mode(sequencer.seq_regs) == MODE_TI;
+        bit active = named && cfg_mode(sequencer.active) == MODE_TI;
         int age;
         if (a == b || !(loaded || active)) continue;
         age = $signed(record.tag.epoch - sequencer.seq_epoch);
@@ -1514,6 +1515,7 @@ package kt_ref_pkg;
       active_now[ch] = regs;
       ftb_active_now[ch] = global_read_active(G_FTB, from - 1);
       active_from[ch] = from;
+      calib.roles_changed(from);
     endfunction
 
     function ch_regs_t active_read(int ch, longint unsigned cycle);
@@ -1534,6 +1536,19 @@ package kt_ref_pkg;
 
     function bit running_at(int ch, longint unsigned cycle);
       return cfg_enable(active_read(ch, cycle));
+    endfunction
+
+    // A channel takes calibration runs while it runs and takes no triggered
+    // arms by the active settings: neither pulse width nor gate-by-partner
+    // totalize, and no running time interval channel names it as partner.
+    function bit eligible_at(int ch, longint unsigned cycle);
+      ch_regs_t regs = active_read(ch, cycle);
+      if (!cfg_enable(regs) || cfg_mode(regs) == MODE_PULSE || total_by_partner(regs)) return 1'b0;
+      for (int a = 0; a < NUM_CH; a++) begin
+        ch_regs_t other = active_read(a, cycle);
+        if (a != ch && cfg_enable(other) && cfg_mode(other) == MODE_TI && cfg_partner(other) == ch) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     // interrupt enables in force during a cycle
@@ -2058,15 +2073,23 @@ package kt_ref_pkg;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
-        span = 64'(shadow[ch][S_SAMPLE]) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
+        span = followed_sample(ch) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
         if (span > 960_000_000) return ERR_SPAN;
-        if (cfg_mode(shadow[ch]) == MODE_TI && !shadow[ch][S_CFG][6] && shadow[ch][S_HOLDOFF] >= shadow[ch][S_SAMPLE])
+        if (cfg_mode(shadow[ch]) == MODE_TI &&
+            64'(shadow[ch][S_HOLDOFF]) > followed_sample(ch) + 64'(shadow[ch][S_TIMEOUT]))
           return ERR_SPAN;
       end
 
+      // one stream record per 96 cycles, and never a stream from B of a time interval pair
       for (int ch = 0; ch < NUM_CH; ch++) begin
+        longint unsigned per_tick = 1;
         if (!mask[ch] || !cfg_enable(shadow[ch]) || !cfg_stream(shadow[ch])) continue;
-        if (shadow[ch][S_SAMPLE] < (cfg_mode(shadow[ch]) == MODE_PULSE ? 3 : 1) * 96) return ERR_STREAM;
+        if (cfg_mode(shadow[ch]) == MODE_PULSE) per_tick = 3;
+        else if (total_by_partner(shadow[ch])) per_tick = 2;
+        if (followed_sample(ch) < per_tick * 96) return ERR_STREAM;
+        for (int a = 0; a < NUM_CH; a++)
+          if (a != ch && cfg_enable(shadow[a]) && cfg_mode(shadow[a]) == MODE_TI && cfg_partner(shadow[a]) == ch)
+            return ERR_STREAM;
       end
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -2104,6 +2127,12 @@ package kt_ref_pkg;
           if (running_at(ch, cycle) && !mask[ch]) return ERR_FTB;
       end
       return 0;
+    endfunction
+
+    // S of the schedule a channel follows, from the shadows
+    function longint unsigned followed_sample(int ch);
+      if (shadow[ch][S_CFG][6]) return longint'(shadow[cfg_partner(shadow[ch])][S_SAMPLE]);
+      return longint'(shadow[ch][S_SAMPLE]);
     endfunction
 
     function bit ring_ok(bit [31:0] base, bit [31:0] size);

@@ -126,7 +126,7 @@ class kt_mode_check;
     bit timed_out[string];
     int unsigned compared = 0;
     int unsigned epoch;
-    foreach (env.results[ch][i]) begin
+    for (int i = 0; i < env.results[ch].size(); i++) begin
       kt_result_t record = env.results[ch][i].record;
       if (record.header.flags.no_signal) timed_out[$sformatf("%0d.%0d", record.epoch, record.gate)] = 1'b1;
     end
@@ -966,6 +966,8 @@ class kt_test_mode extends kt_stream_test;
             env.settings[b] = streaming(b, 192, 25, 2.0e6 + 0.25e6 * real'(b));
             env.settings[b].arm_source = form;
             env.settings[b].partner = form ? 2'(a) : 2'(b);
+            // B of a time interval pair never streams
+            if (form && pair == 1) env.settings[b].stream = 1'b0;
           end
           start_channels(4'b1111, 20_000);
         end
@@ -1303,7 +1305,7 @@ class kt_test_reconfig extends kt_stream_test;
 
     done = 0;
     room_retries = 0;
-    for (int round = 0; done < commits && round < 20 * commits; round++) begin
+    for (int round = 0; done < commits && round < 200 * commits; round++) begin
       env.read_reg(REG_PENDING, pending, err);
       mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
       if (mask == 0) begin
@@ -1312,7 +1314,10 @@ class kt_test_reconfig extends kt_stream_test;
       end
       // pairs are named together
       for (int ch = 0; ch < NUM_CH; ch += 2) if (mask[ch] || mask[ch+1]) mask[ch +: 2] = 2'b11;
-      if ((mask & pending[3:0]) != 0) continue;
+      if ((mask & pending[3:0]) != 0) begin
+        env.wait_cycles(100);
+        continue;
+      end
       for (int ch = 0; ch < NUM_CH; ch += 2) begin
         kt_ch_settings a;
         kt_ch_settings b;
@@ -1326,6 +1331,8 @@ class kt_test_reconfig extends kt_stream_test;
           b.sample = a.sample;
           b.gate = a.gate;
           b.enable = a.enable;
+          // B of a time interval pair never streams
+          if (a.mode == 3) b.stream = 1'b0;
         end else begin
           if (b.mode == 2 || b.mode == 3) begin
             b.mode = 3'd0;
@@ -1432,7 +1439,7 @@ class kt_test_reconfig extends kt_stream_test;
   function int unsigned mode_results(bit [2:0] mode, bit by_partner);
     int unsigned count = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      foreach (env.results[ch][i]) begin
+      for (int i = 0; i < env.results[ch].size(); i++) begin
         kt_ch_settings used = env.settings_of(ch, env.results[ch][i].record.epoch);
         if (used != null && used.mode == mode && (mode != 3'd5 || used.arm_source == by_partner)) count++;
       end
