@@ -320,14 +320,18 @@
     endfunction
 
     // Triggers are matched to TRIG records by counting: only the record that
-    // answers the latest trigger moves the measurement. A tick stamp of an
-    // epoch in falls (the pulse width epochs) starts a new one, a tick stamp
-    // of any other epoch, an empty record or a token abandons it. Each
+    // answers the latest trigger moves the measurement, and only TRIG records
+    // of the loaded epoch (that of the last tick record or token) answer. A
+    // switch record or a token clears the count. A tick stamp of an epoch in
+    // falls (the pulse width epochs) starts a new measurement, and a tick
+    // stamp of any other epoch, an empty record or a token abandons it. Each
     // trigger's edge is that of its measurement's epoch, and a TRIG record of
     // another edge counts in edge_errors.
     function void pulse_epochs(hist_t records[$], bit falls[bit [31:0]]);
       int state = 0;
       bit sent[$];
+      bit loaded_known = 1'b0;
+      bit [31:0] loaded = '0;
       bit falling = 1'b0;
       hist_t r1;
       hist_t f;
@@ -341,9 +345,16 @@
         if (record.kind == REC_KIND_TOKEN) begin
           state = 0;
           sent.delete();
+          loaded = record.epoch;
+          loaded_known = 1'b1;
           continue;
         end
-        if (record.trig && sent.size() > 0) begin
+        if (!record.trig && (!loaded_known || record.epoch != loaded)) begin
+          sent.delete();
+          loaded = record.epoch;
+          loaded_known = 1'b1;
+        end
+        if (record.trig && record.epoch == loaded && sent.size() > 0) begin
           bit expected = sent.pop_front();
           if (record.kind == REC_KIND_STAMP && record.fall != expected) edge_errors++;
           latest = sent.size() == 0;

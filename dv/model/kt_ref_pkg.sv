@@ -249,6 +249,7 @@ package kt_ref_pkg;
     bit trig;
     bit switch_short;
     longint unsigned trig_valid;
+    bit holds;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -388,6 +389,11 @@ package kt_ref_pkg;
     longint unsigned token_cycle;
     bit spacing_carry;
 
+    // pulse width hold: the last measurement arm and the cycle a hold ends
+    bit last_measure_pulse;
+    bit last_measure_fall;
+    longint unsigned hold_end;
+
     // expected outputs
     bit arm_expected;
     longint unsigned arm_cycle;
@@ -466,6 +472,9 @@ package kt_ref_pkg;
       last_arm_cal = 1'b0;
       token_cycle = NEVER;
       last_tick = NEVER;
+      last_measure_pulse = 1'b0;
+      last_measure_fall = 1'b0;
+      hold_end = 0;
       spacing_carry = 1'b0;
       arm_expected = 1'b0;
       arm_tag = null;
@@ -494,7 +503,7 @@ package kt_ref_pkg;
       if (cycle <= model.window_end) return 1'b0;
       if (!armed_ever) return 1'b1;
       if (!response_seen) return 1'b0;
-      return cycle >= last_arm + REARM_MIN && cycle >= last_response + 2;
+      return cycle >= last_arm + REARM_MIN && cycle >= last_response + 2 && cycle > hold_end;
     endfunction
 
     function longint unsigned next_free(longint unsigned after);
@@ -503,6 +512,7 @@ package kt_ref_pkg;
         if (!response_seen) return NEVER;
         cycle = max_cycle(cycle, last_arm + REARM_MIN);
         cycle = max_cycle(cycle, last_response + 2);
+        cycle = max_cycle(cycle, hold_end + 1);
       end
       return cycle;
     endfunction
@@ -833,6 +843,9 @@ package kt_ref_pkg;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
         tag.stream = cfg_stream(active);
+        tag.holds = cfg_mode(active) == MODE_PULSE;
+        last_measure_pulse = tag.holds;
+        last_measure_fall = tag.fall;
         deferred = 1'b0;
         armed_ever = 1'b1;
         last_arm = cycle;
@@ -914,6 +927,7 @@ package kt_ref_pkg;
       kt_ref_tag tag = triggers.pop_front();
       tag.arm_cycle = cycle;
       tag.timeout = longint'(active[S_TIMEOUT]);
+      tag.holds = last_measure_pulse && tag.fall != last_measure_fall;
       armed_ever = 1'b1;
       last_arm = cycle;
       last_arm_cal = 1'b0;
@@ -962,6 +976,9 @@ package kt_ref_pkg;
       tag = tags.pop_front();
       response_seen = 1'b1;
       last_response = cycle;
+
+      // A pulse width response holds the channel until the trigger it causes can arm.
+      if (tag.holds) hold_end = cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
 
       if (tag.cal) begin
         if (cycle != tag.arm_cycle + 2 + longint'(model.fe_latency))
@@ -1070,10 +1087,11 @@ package kt_ref_pkg;
     endfunction
 
     // A record of kind TRIG answers this channel's oldest trigger; only the
-    // answer to the latest one moves a pulse width measurement.
-    function bit trigger_answered();
+    // answer to the latest one moves a pulse width measurement, and only a
+    // record of the loaded epoch answers a pulse width trigger.
+    function bit trigger_answered(kt_ref_tag tag);
       total_unanswered = 1'b0;
-      if (pulse_unanswered == 0) return 1'b0;
+      if (pulse_unanswered == 0 || tag.epoch != seq_epoch) return 1'b0;
       pulse_unanswered--;
       return pulse_unanswered == 0;
     endfunction
@@ -1115,7 +1133,7 @@ package kt_ref_pkg;
                             stamp.ts, stamp.count, stamp.cycle);
       model.cross_record(index, tag, 1'b1, stamp.ts, stamp.cycle);
       if (tag.trig) begin
-        bit latest = trigger_answered();
+        bit latest = trigger_answered(tag);
         if (total_by_partner(seq_regs)) total_stamp(tag, stamp);
         else pulse_answer(tag, stamp, latest);
         return;
@@ -1139,6 +1157,7 @@ package kt_ref_pkg;
         end
         seq_load(tag.commit, stamp.cycle);
         marker(tag, stamp.cycle);
+        pulse_unanswered = 0;
 
         // Into or out of gate-by-partner totalize, the events between the
         // old gate's last stamp and the new gate's first are in neither.
@@ -1176,7 +1195,8 @@ package kt_ref_pkg;
       model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
                             last_count, cycle);
       model.cross_record(index, tag, 1'b0, switch_ts, cycle);
-      if (tag.trig) void'(trigger_answered());
+      if (tag.trig) void'(trigger_answered(tag));
+      if (tag.epoch_switch) pulse_unanswered = 0;
       pulse_state = 0;
       ti_waiting = 1'b0;
       if (tag.stop_follows && !tag.epoch_switch) return;
