@@ -219,6 +219,144 @@
     endfunction
   endclass
 
+  // Time interval as A's sequencer runs it, fed with the records of A and B
+  // in the order the sequencer takes them. The model uses it for B's
+  // re-arms, the replay for the intervals. due counts the tick records of B
+  // still to come for A's ticks so far, and each outstanding re-arm holds
+  // the number of the tick it belongs to.
+  localparam int TICK_OLDER = 0;
+  localparam int TICK_CURRENT = 1;
+  localparam int TICK_AHEAD = 2;
+
+  class kt_ref_interval;
+    bit loaded;
+    bit [31:0] epoch;
+    bit waiting;
+    bit switch_start;
+    bit [63:0] start_ts;
+    bit [31:0] start_epoch;
+    bit [31:0] start_gate;
+    int unsigned holdoff;
+    int due;
+    longint unsigned tick;
+    longint unsigned rearms[$];
+    bit ambiguous_next;
+    bit have_b;
+    bit [47:0] b_count;
+
+    // what one B record did
+    bit paired;
+    bit ambiguous;
+    bit rearm;
+    bit [63:0] interval;
+
+    function void clear();
+      loaded = 1'b0;
+      epoch = '0;
+      waiting = 1'b0;
+      due = 0;
+      tick = 0;
+      rearms.delete();
+      ambiguous_next = 1'b0;
+      have_b = 1'b0;
+    endfunction
+
+    function new();
+      clear();
+    endfunction
+
+    // A's token
+    function void a_token(bit [31:0] new_epoch, bit interval_mode);
+      waiting = 1'b0;
+      due = 0;
+      rearms.delete();
+      loaded = interval_mode;
+      epoch = new_epoch;
+    endfunction
+
+    // A's tick record (stamp or empty, kind not TRIG), after any switch it
+    // carries has loaded interval_mode and new_epoch
+    function void a_tick(bit stamp, bit switch_record, bit [31:0] new_epoch, bit [31:0] gate, bit [63:0] ts,
+                         bit interval_mode, int unsigned new_holdoff);
+      loaded = interval_mode;
+      epoch = new_epoch;
+      if (!interval_mode) begin
+        waiting = 1'b0;
+        due = 0;
+        rearms.delete();
+        return;
+      end
+      if (due < 2) due++;
+      tick++;
+      waiting = stamp;
+      ambiguous_next = 1'b0;
+      if (!stamp) return;
+      switch_start = switch_record;
+      start_ts = ts;
+      start_epoch = new_epoch;
+      start_gate = gate;
+      holdoff = new_holdoff;
+    endfunction
+
+    // A B record. active_interval tells that A's active settings are time
+    // interval on B, and b_fall is B's edge in B's active settings.
+    function void b_record(bit stamp, bit trig, bit [31:0] b_epoch, bit fall, bit [63:0] ts, bit [47:0] count,
+                           bit active_interval, bit b_fall);
+      int age = $signed(b_epoch - epoch);
+      int position;
+      bit jump = have_b && stamp && count - b_count > 48'd1;
+      paired = 1'b0;
+      ambiguous = 1'b0;
+      rearm = 1'b0;
+      if (stamp) begin
+        have_b = 1'b1;
+        b_count = count;
+      end
+
+      // which tick of A the record belongs to
+      if (!trig) begin
+        position = due >= 2 ? TICK_OLDER : due == 1 ? TICK_CURRENT : TICK_AHEAD;
+        if ((loaded || age > 0) && due > -1) due--;
+      end else begin
+        if (loaded && due == 2) due = 1;
+        position = TICK_OLDER;
+        if (rearms.size() > 0) begin
+          longint unsigned owner = rearms.pop_front();
+          if (owner == tick) position = TICK_CURRENT;
+          else if (owner == tick + 1) position = TICK_AHEAD;
+        end
+      end
+
+      // B's re-arm from before a commit that kept B's edge counts as A's epoch
+      if (age < 0 && loaded && waiting && switch_start && stamp && trig && b_fall == fall) age = 0;
+      if (age < 0) begin
+        if (loaded && waiting && switch_start) ambiguous_next = 1'b1;
+        return;
+      end
+      if (age == 0 && !loaded) return;
+      if (age > 0 && !active_interval) return;
+
+      if (!stamp) begin
+        if (age == 0) waiting = 1'b0;
+      end else if (waiting && age == 0 && longint'(ts - start_ts) >= longint'(holdoff) * 65536) begin
+        paired = 1'b1;
+        interval = ts - start_ts;
+        ambiguous = ambiguous_next || ((trig || position == TICK_AHEAD) && jump);
+        waiting = 1'b0;
+        ambiguous_next = 1'b0;
+      end else if (ambiguous_next) begin
+        ambiguous_next = 1'b0;
+        if (position == TICK_AHEAD || (position == TICK_CURRENT && waiting)) begin
+          rearm = 1'b1;
+          rearms.push_back(position == TICK_AHEAD ? tick + 1 : tick);
+        end
+      end else if (position == TICK_AHEAD || (position == TICK_CURRENT && waiting)) begin
+        rearm = 1'b1;
+        rearms.push_back(position == TICK_AHEAD ? tick + 1 : tick);
+      end
+    endfunction
+  endclass
+
   // Time interval and pulse width gates replayed from the records of the
   // channels as the sequencer takes them (by response cycle, A before B).
   class kt_ref_replay;
@@ -247,62 +385,38 @@
       return null;
     endfunction
 
-    // A's tick stamps start measurements, and B pairs with the waiting one at or
-    // after the holdoff of the A stamp's epoch. A B stamp of an older epoch than
-    // A's last record is ignored, and one of a newer epoch is early, except that
-    // an older TRIG stamp of B's new edge counts as A's epoch while the waiting
-    // measurement is the one of A's switch stamp. A pairing stamp of a triggered
-    // B arm whose count is more than one above the early B capture that
-    // triggered it is ambiguous. b_falls holds B's edge of each epoch; without
-    // it the old re-arm is ignored.
+    // A's tick stamps start measurements and B pairs with the waiting one by
+    // the sequencer's rules (kt_ref_interval), A's records first in a cycle.
+    // A switch record is a tick record of a new epoch, and A is taken to be
+    // in time interval in every epoch. b_falls holds B's edge of each epoch;
+    // without it B's old re-arm is ignored.
     function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
+      kt_ref_interval sequencer = new();
       int ia = 0;
       int ib = 0;
-      bit waiting = 1'b0;
-      bit switch_start = 1'b0;
-      bit early = 1'b0;
-      bit [47:0] early_count = '0;
-      bit [31:0] a_epoch = '0;
       bit a_seen = 1'b0;
-      hist_t start;
       hist_t record;
       old_rearm_pairs = 0;
       while (ia < a.size() || ib < b.size()) begin
         if (ib >= b.size() || (ia < a.size() && a[ia].cycle <= b[ib].cycle)) begin
+          bit switch_record;
           record = a[ia++];
-          if (record.kind == REC_KIND_STAMP && !record.trig) begin
-            switch_start = a_seen && record.epoch != a_epoch && record.boundary;
-            waiting = 1'b1;
-            start = record;
-          end else if (record.kind != REC_KIND_STAMP) begin
-            waiting = 1'b0;
-          end
-          a_epoch = record.epoch;
+          switch_record = a_seen && record.epoch != sequencer.epoch;
+          if (record.kind == REC_KIND_TOKEN) sequencer.a_token(record.epoch, 1'b1);
+          else if (!record.trig)
+            sequencer.a_tick(record.kind == REC_KIND_STAMP, switch_record, record.epoch, record.gate, record.ts, 1'b1,
+                             holdoff_of(holdoffs, record.epoch));
           a_seen = 1'b1;
         end else begin
-          int age;
+          bit b_fall;
           record = b[ib++];
-          age = $signed(record.epoch - a_epoch);
-          if (age < 0 && waiting && switch_start && record.kind == REC_KIND_STAMP && record.trig
-              && b_falls.exists(a_epoch) && b_falls[a_epoch] == record.fall) begin
-            age = 0;
-            old_rearm_pairs++;
-          end
-          if (age < 0) continue;
-          if (record.kind != REC_KIND_STAMP) begin
-            if (age == 0) waiting = 1'b0;
-            early = 1'b0;
-          end else if (waiting && age == 0
-                       && longint'(record.ts - start.ts) >= longint'(holdoff_of(holdoffs, start.epoch)) * 65536) begin
-            kt_ref_gate_sums sums = gate_of(start.epoch, start.gate);
-            if (record.trig && early && record.count - early_count > 48'd1) sums.ambiguous++;
-            else sums.add_interval(record.ts - start.ts);
-            waiting = 1'b0;
-            early = 1'b0;
-          end else begin
-            early = 1'b1;
-            early_count = record.count;
-          end
+          b_fall = b_falls.exists(sequencer.epoch) ? b_falls[sequencer.epoch] : !record.fall;
+          sequencer.b_record(record.kind == REC_KIND_STAMP, record.trig, record.epoch, record.fall, record.ts,
+                             record.count, 1'b1, b_fall);
+          if (!sequencer.paired) continue;
+          if (record.epoch != sequencer.start_epoch) old_rearm_pairs++;
+          if (sequencer.ambiguous) gate_of(sequencer.start_epoch, sequencer.start_gate).ambiguous++;
+          else gate_of(sequencer.start_epoch, sequencer.start_gate).add_interval(sequencer.interval);
         end
       end
     endfunction

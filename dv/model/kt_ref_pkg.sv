@@ -282,6 +282,7 @@ package kt_ref_pkg;
     kt_ref_tag tag;
     bit stamp;
     bit [63:0] ts;
+    bit [47:0] count;
     longint unsigned cycle;
   endclass
 
@@ -434,11 +435,8 @@ package kt_ref_pkg;
     // gate-by-partner totalize sends no trigger while one is unanswered
     bit total_unanswered;
 
-    // time interval, the measurement that A's sequencer holds
-    bit ti_waiting;
-    bit ti_switch_start;
-    bit [63:0] ti_start_ts;
-    int unsigned ti_holdoff;
+    // time interval as A's sequencer runs it
+    kt_ref_interval interval_seq;
 
     // results and status
     kt_ref_result results[$];
@@ -493,7 +491,8 @@ package kt_ref_pkg;
       pulse_state = 0;
       pulse_unanswered = 0;
       total_unanswered = 1'b0;
-      ti_waiting = 1'b0;
+      if (interval_seq == null) interval_seq = new();
+      interval_seq.clear();
       results.delete();
       no_signal_sets.delete();
     endfunction
@@ -1073,10 +1072,8 @@ package kt_ref_pkg;
     // A tick stamp starts a time interval measurement of A, and a pulse
     // width measurement with a trigger of the other edge.
     function void tick_measurements(kt_ref_tag tag, stamp_t stamp);
-      ti_waiting = cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_TI;
-      ti_start_ts = stamp.ts;
-      ti_holdoff = seq_regs[S_HOLDOFF];
-      ti_switch_start = tag.epoch_switch;
+      interval_seq.a_tick(1'b1, tag.epoch_switch, seq_epoch, tag.gate, stamp.ts, interval_loaded(),
+                          seq_regs[S_HOLDOFF]);
       if (cfg_mode(seq_regs) != MODE_PULSE) begin
         pulse_state = 0;
         return;
@@ -1084,6 +1081,10 @@ package kt_ref_pkg;
       pulse_state = 1;
       request_trigger(tag, !cfg_fall(seq_regs), stamp.cycle);
       pulse_unanswered++;
+    endfunction
+
+    function bit interval_loaded();
+      return cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_TI;
     endfunction
 
     // A record of kind TRIG answers this channel's oldest trigger; only the
@@ -1105,6 +1106,13 @@ package kt_ref_pkg;
       end else if (pulse_state == 2) begin
         pulse_state = 0;
       end
+    endfunction
+
+    // gate-by-partner totalize: a partner tick that sent no trigger
+    function void total_tick_missed(longint unsigned cycle);
+      if (!gate_open) return;
+      close_gate(F_NO_SIGNAL, cycle, "partner tick without a trigger");
+      gap_pending = 1'b1;
     endfunction
 
     // gate-by-partner totalize: a TRIG stamp of the loaded epoch is a boundary
@@ -1131,7 +1139,7 @@ package kt_ref_pkg;
                            tag.epoch, stamp.cycle);
       model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
                             stamp.ts, stamp.count, stamp.cycle);
-      model.cross_record(index, tag, 1'b1, stamp.ts, stamp.cycle);
+      model.cross_record(index, tag, 1'b1, stamp.ts, stamp.count, stamp.cycle);
       if (tag.trig) begin
         bit latest = trigger_answered(tag);
         if (total_by_partner(seq_regs)) total_stamp(tag, stamp);
@@ -1194,21 +1202,24 @@ package kt_ref_pkg;
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
                             last_count, cycle);
-      model.cross_record(index, tag, 1'b0, switch_ts, cycle);
+      model.cross_record(index, tag, 1'b0, switch_ts, last_count, cycle);
       if (tag.trig) void'(trigger_answered(tag));
       if (tag.epoch_switch) pulse_unanswered = 0;
       pulse_state = 0;
-      ti_waiting = 1'b0;
-      if (tag.stop_follows && !tag.epoch_switch) return;
-      close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
-      gap_pending = 1'b1;
-      no_signal = new(cycle, cycle + RECORD_LATENCY_MAX, $sformatf("ch%0d no-signal", index));
-      no_signal_sets.push_back(no_signal);
-      model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
-      if (tag.epoch_switch) begin
-        seq_load(tag.commit, cycle);
-        marker(tag, cycle);
+      if (!(tag.stop_follows && !tag.epoch_switch)) begin
+        close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
+        gap_pending = 1'b1;
+        no_signal = new(cycle, cycle + RECORD_LATENCY_MAX, $sformatf("ch%0d no-signal", index));
+        no_signal_sets.push_back(no_signal);
+        model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
+        if (tag.epoch_switch) begin
+          seq_load(tag.commit, cycle);
+          marker(tag, cycle);
+        end
       end
+      if (!tag.trig)
+        interval_seq.a_tick(1'b0, tag.epoch_switch, seq_epoch, tag.gate, switch_ts, interval_loaded(),
+                            seq_regs[S_HOLDOFF]);
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
@@ -1219,11 +1230,11 @@ package kt_ref_pkg;
       pulse_state = 0;
       pulse_unanswered = 0;
       total_unanswered = 1'b0;
-      ti_waiting = 1'b0;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
       seq_load(tag.commit, cycle);
       marker(tag, cycle);
+      interval_seq.a_token(seq_epoch, interval_loaded());
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
@@ -1463,12 +1474,14 @@ package kt_ref_pkg;
     // gate-by-partner totalize channel. The sequencer takes records of one
     // cycle in a fixed order (A before B, the counted channel's own record
     // before the partner's tick), so they are decided once the cycle is over.
-    function void cross_record(int ch, kt_ref_tag tag, bit stamp, bit [63:0] ts, longint unsigned cycle);
+    function void cross_record(int ch, kt_ref_tag tag, bit stamp, bit [63:0] ts, bit [47:0] count,
+                               longint unsigned cycle);
       kt_ref_crossing record = new();
       record.channel = ch;
       record.tag = tag;
       record.stamp = stamp;
       record.ts = ts;
+      record.count = count;
       record.cycle = cycle;
       crossing.push_back(record);
     endfunction
@@ -1477,7 +1490,7 @@ package kt_ref_pkg;
       while (crossing.size() > 0 && crossing[0].cycle < cycle) begin
         kt_ref_crossing record = crossing.pop_front();
         interval_b_record(record);
-        if (record.stamp && !record.tag.trig) partner_tick_record(record);
+        if (!record.tag.trig) partner_tick_record(record);
       end
     endfunction
 
@@ -1485,46 +1498,38 @@ package kt_ref_pkg;
     // that A's active partner setting names, and A looks at it while its
     // loaded or its active mode is time interval, so a B stamp
     // of a newer epoch (B switched first) is early. An early B stamp re-arms
-    // B with its own tag and edge.
+    // B with its own tag and edge when it belongs to the tick A measures.
     function void interval_b_record(kt_ref_crossing record);
       int b = record.channel;
       for (int a = 0; a < NUM_CH; a++) begin
         kt_ref_channel sequencer = channels[a];
         bit named = cfg_partner(sequencer.active) == b;
-        bit loaded = named && cfg_enable(sequencer.seq_regs) && cfg_mode(sequencer.seq_regs) == MODE_TI;
+        bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_mode(sequencer.active) == MODE_TI;
-        int age;
         if (a == b || !(loaded || active)) continue;
-        age = $signed(record.tag.epoch - sequencer.seq_epoch);
-
-        // B's re-arm from before a commit that kept B's edge counts as A's epoch
-        if (age < 0 && loaded && sequencer.ti_waiting && sequencer.ti_switch_start && record.stamp &&
-            record.tag.trig && cfg_fall(channels[b].active) == record.tag.fall)
-          age = 0;
-        if (age < 0 || (age == 0 && !loaded) || (age > 0 && !active)) continue;
-        if (!record.stamp) begin
-          if (age == 0) sequencer.ti_waiting = 1'b0;
-        end else if (sequencer.ti_waiting && age == 0 &&
-                     longint'(record.ts - sequencer.ti_start_ts) >= longint'(sequencer.ti_holdoff) * 65536) begin
-          sequencer.ti_waiting = 1'b0;
-        end else begin
-          channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
-        end
+        sequencer.interval_seq.b_record(record.stamp, record.tag.trig, record.tag.epoch, record.tag.fall, record.ts,
+                                        record.count, active, cfg_fall(channels[b].active));
+        if (sequencer.interval_seq.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
       end
     endfunction
 
-    // A tick stamp of P triggers an arm of every gate-by-partner totalize
-    // channel on P whose loaded epoch it carries and whose last trigger
-    // has its answer.
+    // A tick record of P triggers an arm of every gate-by-partner totalize
+    // channel on P whose loaded epoch it carries and whose last trigger has
+    // its answer. A tick record that sends no trigger (a stamp while the
+    // trigger is unanswered, or an empty record that no stop caused) closes
+    // the counted channel's open gate flagged no-signal.
     function void partner_tick_record(kt_ref_crossing record);
       for (int c = 0; c < NUM_CH; c++) begin
         kt_ref_channel counted = channels[c];
         if (c == record.channel || !total_by_partner(counted.seq_regs) ||
-            cfg_partner(counted.seq_regs) != record.channel)
+            cfg_partner(counted.seq_regs) != record.channel || record.tag.epoch != counted.seq_epoch)
           continue;
-        if (record.tag.epoch != counted.seq_epoch || counted.total_unanswered) continue;
-        counted.request_trigger(record.tag, cfg_fall(counted.seq_regs), record.cycle);
-        counted.total_unanswered = 1'b1;
+        if (record.stamp && !counted.total_unanswered) begin
+          counted.request_trigger(record.tag, cfg_fall(counted.seq_regs), record.cycle);
+          counted.total_unanswered = 1'b1;
+        end else if (record.stamp || !record.tag.stop_follows || record.tag.epoch_switch) begin
+          counted.total_tick_missed(record.cycle);
+        end
       end
     endfunction
 
