@@ -502,7 +502,12 @@ package kt_ref_pkg;
       if (cycle <= model.window_end) return 1'b0;
       if (!armed_ever) return 1'b1;
       if (!response_seen) return 1'b0;
-      return cycle >= last_arm + REARM_MIN && cycle >= last_response + 2 && cycle > hold_end;
+      return cycle >= last_arm + REARM_MIN && cycle >= last_response + 2;
+    endfunction
+
+    // tick and calibration arms also wait for the end of a pulse width hold
+    function bit tick_free_at(longint unsigned cycle);
+      return free_at(cycle) && cycle > hold_end;
     endfunction
 
     function longint unsigned next_free(longint unsigned after);
@@ -511,7 +516,6 @@ package kt_ref_pkg;
         if (!response_seen) return NEVER;
         cycle = max_cycle(cycle, last_arm + REARM_MIN);
         cycle = max_cycle(cycle, last_response + 2);
-        cycle = max_cycle(cycle, hold_end + 1);
       end
       return cycle;
     endfunction
@@ -571,7 +575,7 @@ package kt_ref_pkg;
       if (running) cycle = min_cycle(cycle, next_tick);
       if (outstanding != null && !response_seen && !timeout_done)
         cycle = min_cycle(cycle, last_arm + outstanding.timeout);
-      if (deferred) cycle = min_cycle(cycle, next_free(stepped + 1));
+      if (deferred) cycle = min_cycle(cycle, next_free(max_cycle(stepped + 1, hold_end + 1)));
       if (triggers.size() > 0) begin
         if (running) cycle = min_cycle(cycle, next_free(max_cycle(stepped + 1, triggers[0].trig_valid + 1)));
         else cycle = min_cycle(cycle, max_cycle(stepped + 1, triggers[0].trig_valid + 1));
@@ -590,7 +594,7 @@ package kt_ref_pkg;
     function bit cal_ready(longint unsigned cycle);
       int mode = cfg_mode(active);
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
-      if (!free_at(cycle) || token_cycle == cycle) return 1'b0;
+      if (!tick_free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
@@ -816,9 +820,9 @@ package kt_ref_pkg;
       // arm, when that tick opens no gate and the previous arm measured. That
       // cycle is timed by the response and need not be a slot, but no new
       // tick may fall in it.
-      if (deferred && free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
+      if (deferred && tick_free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
           last_tick != cycle &&
-          !last_arm_cal && cycle == next_free(deferred_tick + 1) && cal_ready(cycle)) begin
+          !last_arm_cal && cycle == next_free(max_cycle(deferred_tick + 1, hold_end + 1)) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin
         cal_arm(cycle);
@@ -830,7 +834,7 @@ package kt_ref_pkg;
       // a waiting trigger arms ahead of a deferred tick, which keeps merging
       if (trigger_waiting(cycle) && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
         triggered_arm(cycle);
-      end else if (deferred && free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
+      end else if (deferred && tick_free_at(cycle) && !(arm_expected && arm_cycle == cycle)) begin
         kt_ref_tag tag = new();
         tag.boundary = deferred_boundary;
         tag.epoch_switch = deferred_switch;
@@ -976,8 +980,8 @@ package kt_ref_pkg;
       response_seen = 1'b1;
       last_response = cycle;
 
-      // A pulse width response holds the channel until the trigger it causes can arm.
-      if (tag.holds) hold_end = cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
+      // A pulse width stamp keeps tick arms away until the trigger it causes can arm.
+      if (tag.holds && !empty) hold_end = cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
 
       if (tag.cal) begin
         if (cycle != tag.arm_cycle + 2 + longint'(model.fe_latency))

@@ -1416,11 +1416,16 @@ class kt_test_reconfig extends kt_stream_test;
       end
     end
 
-    // no gap between gates except where the edge changed or a switch went into or out of
-    // gate-by-partner totalize
+    // No gap between gates except where the edge changed or a switch went into or out of
+    // gate-by-partner totalize. A ratio result carries its B gate's flags as well, so only
+    // B's own result is counted.
     gaps = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      int unsigned channel_gaps = count_flag(ch, 0, FLAG_GAP);
+      int unsigned channel_gaps = 0;
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        kt_ch_settings used = env.settings_of(ch, env.results[ch][i].record.epoch);
+        if (flags_of(ch, i)[FLAG_GAP] && (used == null || used.mode != 3'd2)) channel_gaps++;
+      end
       env.check(channel_gaps <= edge_changes[ch] + partner_total_switches[ch] + count_flag(ch, 0, FLAG_NO_SIGNAL),
                 $sformatf("channel %0d: %0d gates opened after a gap, %0d edge changes, %0d switches of gated totalize",
                           ch, channel_gaps, edge_changes[ch], partner_total_switches[ch]));
