@@ -171,6 +171,10 @@
     bit [63:0] delta_time;
     bit [47:0] delta_count;
 
+    // uncal and clamp of the A and B stamps of the intervals used
+    bit uncal;
+    bit clamp;
+
     function void add_interval(bit [63:0] interval);
       used++;
       sum += wide_t'(interval);
@@ -392,6 +396,8 @@
     // without it B's old re-arm is ignored.
     function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
       kt_ref_interval sequencer = new();
+      bit start_uncal = 1'b0;
+      bit start_clamp = 1'b0;
       int ia = 0;
       int ib = 0;
       bit a_seen = 1'b0;
@@ -406,6 +412,10 @@
           else if (!record.trig)
             sequencer.a_tick(record.kind == REC_KIND_STAMP, switch_record, record.epoch, record.gate, record.ts, 1'b1,
                              holdoff_of(holdoffs, record.epoch));
+          if (record.kind == REC_KIND_STAMP && !record.trig) begin
+            start_uncal = record.uncal;
+            start_clamp = record.clamp;
+          end
           a_seen = 1'b1;
         end else begin
           bit b_fall;
@@ -415,8 +425,14 @@
                              record.count, 1'b1, b_fall);
           if (!sequencer.paired) continue;
           if (record.epoch != sequencer.start_epoch) old_rearm_pairs++;
-          if (sequencer.ambiguous) gate_of(sequencer.start_epoch, sequencer.start_gate).ambiguous++;
-          else gate_of(sequencer.start_epoch, sequencer.start_gate).add_interval(sequencer.interval);
+          if (sequencer.ambiguous) begin
+            gate_of(sequencer.start_epoch, sequencer.start_gate).ambiguous++;
+          end else begin
+            kt_ref_gate_sums sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
+            sums.add_interval(sequencer.interval);
+            sums.uncal |= start_uncal || record.uncal;
+            sums.clamp |= start_clamp || record.clamp;
+          end
         end
       end
     endfunction

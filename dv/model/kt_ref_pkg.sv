@@ -1142,7 +1142,7 @@ package kt_ref_pkg;
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
                            tag.epoch, stamp.cycle);
       model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
-                            stamp.ts, stamp.count, stamp.cycle);
+                            stamp.ts, stamp.count, stamp.uncal, stamp.clamp, stamp.cycle);
       model.cross_record(index, tag, 1'b1, stamp.ts, stamp.count, stamp.cycle);
       if (tag.trig) begin
         bit latest = trigger_answered(tag);
@@ -1205,7 +1205,7 @@ package kt_ref_pkg;
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
-                            last_count, cycle);
+                            last_count, 1'b0, 1'b0, cycle);
       model.cross_record(index, tag, 1'b0, switch_ts, last_count, cycle);
       if (tag.trig) void'(trigger_answered(tag));
       if (tag.epoch_switch) pulse_unanswered = 0;
@@ -1229,8 +1229,8 @@ package kt_ref_pkg;
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
       closed_by_switch = 1'b0;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
-      model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count,
-                            cycle + 1);
+      model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count, 1'b0,
+                            1'b0, cycle + 1);
       pulse_state = 0;
       pulse_unanswered = 0;
       total_unanswered = 1'b0;

@@ -62,6 +62,8 @@
     bit [31:0] gate;
     bit [63:0] ts;
     bit [47:0] count;
+    bit uncal;
+    bit clamp;
     longint unsigned cycle;
   } hist_t;
 
@@ -125,7 +127,7 @@
     endfunction
 
     function void remember(int ch, int kind, bit trig, bit boundary, bit fall, bit [31:0] epoch, bit [31:0] gate,
-                           bit [63:0] ts, bit [47:0] count, longint unsigned cycle);
+                           bit [63:0] ts, bit [47:0] count, bit uncal, bit clamp, longint unsigned cycle);
       hist_t entry;
       if (!keep_history) return;
       entry.kind = kind;
@@ -136,6 +138,8 @@
       entry.gate = gate;
       entry.ts = ts;
       entry.count = count;
+      entry.uncal = uncal;
+      entry.clamp = clamp;
       entry.cycle = cycle;
       history[ch].push_back(entry);
     endfunction
