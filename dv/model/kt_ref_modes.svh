@@ -175,6 +175,11 @@
     bit uncal;
     bit clamp;
 
+    // a result's flags hold the uncal and clamp of the interval stamps
+    function bit flags_cover(bit [15:0] flags);
+      return (flags[F_UNCAL] || !uncal) && (flags[F_CLAMP] || !clamp);
+    endfunction
+
     function void add_interval(bit [63:0] interval);
       used++;
       sum += wide_t'(interval);
@@ -396,6 +401,7 @@
     // without it B's old re-arm is ignored.
     function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
       kt_ref_interval sequencer = new();
+      kt_ref_gate_sums sums;
       bit start_uncal = 1'b0;
       bit start_clamp = 1'b0;
       int ia = 0;
@@ -425,10 +431,10 @@
                              record.count, 1'b1, b_fall);
           if (!sequencer.paired) continue;
           if (record.epoch != sequencer.start_epoch) old_rearm_pairs++;
+          sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
           if (sequencer.ambiguous) begin
-            gate_of(sequencer.start_epoch, sequencer.start_gate).ambiguous++;
+            sums.ambiguous++;
           end else begin
-            kt_ref_gate_sums sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
             sums.add_interval(sequencer.interval);
             sums.uncal |= start_uncal || record.uncal;
             sums.clamp |= start_clamp || record.clamp;

@@ -101,7 +101,7 @@ class kt_mode_check;
           env.check(record.value1 == values.value1,
                     $sformatf("%s: spread 0x%016h (%0.15g s), replay 0x%016h (%0.15g s)", where, record.value1,
                               $bitstoreal(record.value1), values.value1, $bitstoreal(values.value1)));
-          env.check((flags.uncal || !sums.uncal) && (flags.clamp || !sums.clamp),
+          env.check(sums.flags_cover(record.header.flags),
                     $sformatf("%s: flags 0x%03h, the stamps of the intervals used carry uncal %0d clamp %0d", where,
                               record.header.flags, sums.uncal, sums.clamp));
         end
