@@ -441,11 +441,74 @@ module tb_kt_ref_model;
     tick_counts[1] += 30;
   endtask
 
+  // One B record into the time interval rules, then a check of what it did
+  task automatic b_step(kt_ref_interval sequencer, string what, bit stamp, bit trig,
+                        bit [31:0] epoch, bit fall, longint unsigned cycle, bit [47:0] count,
+                        bit paired, bit rearm, bit ambiguous = 1'b0);
+    sequencer.b_record(stamp, trig, epoch, fall, 64'(cycle) << 16, count, 1'b1, 1'b0);
+    checks++;
+    if (sequencer.paired !== paired || sequencer.rearm !== rearm || (paired && sequencer.ambiguous !== ambiguous)) begin
+      errors++;
+      $error("%s: paired %0d re-arm %0d ambiguous %0d, expected %0d %0d %0d", what,
+             sequencer.paired, sequencer.rearm, sequencer.ambiguous, paired, rearm, ambiguous);
+    end
+  endtask
+
+  // B's ticks: A re-arms B only for the tick it measures (design review R4-3).
+  // Times are in cycles, the holdoff is 20 cycles and B captures its rising edge.
+  task automatic interval_cases();
+    kt_ref_interval sequencer = new();
+
+    // B early on the current tick, then its re-arm pairs
+    sequencer.a_tick(1'b1, 1'b0, 32'd1, 32'd0, 64'd1000 << 16, 1'b1, 20);
+    b_step(sequencer, "early B of the current tick", 1'b1, 1'b0, 32'd1, 1'b0, 1005, 48'd10, 1'b0,
+           1'b1);
+    b_step(sequencer, "re-arm at the holdoff", 1'b1, 1'b1, 32'd1, 1'b0, 1030, 48'd11, 1'b1, 1'b0);
+
+    // B's capture of the next tick comes before A's stamp: ahead, and re-armed
+    b_step(sequencer, "B ahead of A's next stamp", 1'b1, 1'b0, 32'd1, 1'b0, 1090, 48'd13, 1'b0,
+           1'b1);
+    sequencer.a_tick(1'b1, 1'b0, 32'd1, 32'd0, 64'd1100 << 16, 1'b1, 20);
+    b_step(sequencer, "re-arm of the ahead record pairs", 1'b1, 1'b1, 32'd1, 1'b0, 1125, 48'd14,
+           1'b1, 1'b0);
+
+    // after the pairing, a late tick record of B is of the current tick with nothing waiting
+    sequencer.a_tick(1'b1, 1'b0, 32'd1, 32'd0, 64'd1200 << 16, 1'b1, 20);
+    b_step(sequencer, "B early on the tick before the switch", 1'b1, 1'b0, 32'd1, 1'b0, 1205,
+           48'd20, 1'b0, 1'b1);
+
+    // A's switch stamp; B's re-arm from before the commit (same edge) pairs
+    // with it, and B's switch stamp that waited behind the re-arm is not re-armed
+    sequencer.a_tick(1'b1, 1'b1, 32'd2, 32'd0, 64'd1300 << 16, 1'b1, 20);
+    b_step(sequencer, "old re-arm pairs with the switch stamp", 1'b1, 1'b1, 32'd1, 1'b0, 1330,
+           48'd21, 1'b1, 1'b0);
+    b_step(sequencer, "B's switch stamp after the pairing", 1'b1, 1'b0, 32'd2, 1'b0, 1340, 48'd22,
+           1'b0, 1'b0);
+
+    // a timeout of A's tick arm ends B's captures for that tick
+    sequencer.a_tick(1'b0, 1'b0, 32'd2, 32'd0, 64'd1400 << 16, 1'b1, 20);
+    b_step(sequencer, "B after A's timeout", 1'b1, 1'b0, 32'd2, 1'b0, 1405, 48'd23, 1'b0, 1'b0);
+
+    // an old-epoch record ignored while the switch measurement waits makes the next pairing ambiguous
+    sequencer.a_tick(1'b1, 1'b1, 32'd3, 32'd0, 64'd1500 << 16, 1'b1, 20);
+    b_step(sequencer, "old re-arm of the other edge is ignored", 1'b1, 1'b1, 32'd2, 1'b1, 1510,
+           48'd24, 1'b0, 1'b0);
+    b_step(sequencer, "B's switch stamp pairs", 1'b1, 1'b0, 32'd3, 1'b0, 1540, 48'd25, 1'b1, 1'b0,
+           1'b1);
+
+    // A's token forgets the outstanding re-arm; its answer is of an older tick
+    sequencer.a_tick(1'b1, 1'b0, 32'd3, 32'd0, 64'd1600 << 16, 1'b1, 20);
+    b_step(sequencer, "early B before the stop", 1'b1, 1'b0, 32'd3, 1'b0, 1605, 48'd26, 1'b0, 1'b1);
+    sequencer.a_token(32'd4, 1'b0);
+    b_step(sequencer, "answer after A's stop", 1'b1, 1'b1, 32'd3, 1'b0, 1610, 48'd27, 1'b0, 1'b0);
+  endtask
+
   initial begin
     scenario_start_timeout_stop();
     scenario_switch();
     scenario_timed_out_switch_and_stop();
     scenario_partner_schedule();
+    interval_cases();
     binary64_cases();
     fixed_cases();
     other_cases();
