@@ -598,7 +598,7 @@ package kt_ref_pkg;
       if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
-      if (running && (mode == MODE_PULSE || ((mode == MODE_TI || mode == 5) && active[S_CFG][6]))) return 1'b0;
+      if (running && (mode == MODE_PULSE || total_by_partner(active))) return 1'b0;
       if (running && interval_partner()) return 1'b0;
       return 1'b1;
     endfunction
