@@ -1290,6 +1290,7 @@ class kt_test_reconfig extends kt_stream_test;
     int unsigned edge_changes[NUM_CH];
     int unsigned partner_total_switches[NUM_CH];
     int unsigned partner_totals = 0;
+    int unsigned partner_pulses = 0;
     int unsigned pulse_checked;
 
     env.continuity_strict = 1'b0;
@@ -1354,6 +1355,13 @@ class kt_test_reconfig extends kt_stream_test;
             b.timeout = a.timeout;
             b.enable = b.enable && a.enable;
             if (b.enable) partner_totals++;
+          end else if (b.mode == 3'd4 && $urandom_range(99, 0) < 50) begin
+            // pulse width on A's schedule streams three records per tick of A
+            b.arm_source = 1'b1;
+            b.partner = 2'(ch);
+            b.enable = b.enable && a.enable;
+            if (a.sample < 288) b.stream = 1'b0;
+            if (b.enable) partner_pulses++;
           end
         end
         if (a.fall_edge != env.settings[ch].fall_edge && a.enable) edge_changes[ch]++;
@@ -1438,8 +1446,10 @@ class kt_test_reconfig extends kt_stream_test;
              done, room_retries, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
     $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
     $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
-    $display("RECONFIG %0d commits of gate-by-partner totalize, %0d pulse width results (%0d replayed), %0d gate-by-partner results",
-             partner_totals, mode_results(3'd4, 1'b0), pulse_checked, mode_results(3'd5, 1'b1));
+    $display("RECONFIG %0d commits of gate-by-partner totalize, %0d of pulse width on the partner's schedule",
+             partner_totals, partner_pulses);
+    $display("RECONFIG %0d pulse width results (%0d replayed), %0d gate-by-partner results", mode_results(3'd4, 1'b0),
+             pulse_checked, mode_results(3'd5, 1'b1));
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
   endtask
 
