@@ -1474,7 +1474,7 @@ package kt_ref_pkg;
     endfunction
 
     // A record of one channel that may trigger another: a B record that A's
-    // time interval sequencer looks at, or a tick stamp of the partner of a
+    // time interval sequencer looks at, or a tick record of the partner of a
     // gate-by-partner totalize channel. The sequencer takes records of one
     // cycle in a fixed order (A before B, the counted channel's own record
     // before the partner's tick), so they are decided once the cycle is over.
