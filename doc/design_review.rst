@@ -141,8 +141,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-1
      - Pulse width at S = 96 on a 100 kHz square wave: the tick's deferred successor arms in the cycles between f's response and the trigger for r2, and its stamp abandons the measurement. Every gate is no-data whenever S is shorter than the time from E to E' plus about 16 cycles, and a deferred switch tick lets an old-epoch r2 arm follow the new epoch's marker.
      - high
-     - Not fixed. The fix is to hold a pulse width channel's ticks for the cycles between a non-empty response and the trigger it causes, so the trigger always arms first.
-     - no test yet
+     - kt_timebase holds a pulse width channel's tick and calibration arms for the nine cycles between a stamp answering a pulse width tick arm, or the arm of the other edge that follows it, and the trigger that kt_seq sends for it, so that trigger arms first. Ticks that fall meanwhile merge into one deferred arm that goes out after r2, so S can be shorter than a measurement. Switching ticks are held too, so the old epoch's triggered arms go out before the new epoch's switch arm. Triggers themselves are not held, and an empty response starts no hold.
+     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums); top tests mode_pulse_shortest, mode_pulse_duty, mode_pulse_stop, mode_pulse_disable and mode_pulse_edge_change
    * - R4-2
      - Gate-by-partner totalize gives the counted channel one gate per tick of its partner. Two such pairs at a partner S of 96 send about 27 jobs per 960 cycles against kt_fin's budget of 8, and RANGE checks only the counted channel's own S and G, which it does not use.
      - high
@@ -156,13 +156,13 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-4
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
-     - Partly fixed. Commit validation refuses with PAIRING a time interval or ratio channel whose enabled partner is in pulse width or gate-by-partner totalize. Still open: a commit that turns a time interval pair into mode 0 and pulse width while B's re-arm is outstanding; the proposed fix is that pulse width ignores TRIG records of another epoch.
-     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; no directed test yet
+     - Commit validation refuses with PAIRING a time interval or ratio channel whose enabled partner is in pulse width or gate-by-partner totalize. For the commit that turns a pair into mode 0 and pulse width, pulse width takes only TRIG records of the channel's loaded epoch as answers to its triggers: a TRIG stamp of another epoch neither starts, continues nor completes a measurement, and a switch record sets the count of unanswered triggers to zero. An empty re-arm record of the old epoch still abandons the measurement and, as every empty record not caused by a stop, closes the gate flagged no-signal.
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; kt_seq unit testbench (a channel switched from reciprocal into pulse width while an old-epoch re-arm answers right after the switch stamp, a quarter of them empty, checked against the model's sums)
    * - R4-5
      - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
      - high
-     - Not fixed. The fix is to calibrate such a channel only while kt_seq marks it idle, or to let kt_calib skip it, and to OR B's stamp flags into the time interval result.
-     - no test yet
+     - Fixed in kt_calib. A run goes to the next running channel in turn that takes no triggered arms by the active settings, and a run whose channel takes on that role before its H-th hit is abandoned, with no swap and no CAL_FAIL. Such a channel keeps its table while it takes triggered arms and is recalibrated in its turn once a commit takes it out of the role. ORing B's stamp flags into the time interval result is a kt_seq change and not part of this fix.
+     - kt_calib unit testbench (runs skip B of a time interval pair, pulse width and gate-by-partner totalize channels, no run while every running channel is triggered, a freed partner recalibrated, a run abandoned when its channel becomes B of a pair while collecting or turns to pulse width while clearing, a run that swaps when its channel turns to gate-by-partner totalize after its last hit); no top test yet
    * - R4-6
      - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
      - medium
@@ -176,13 +176,13 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-8
      - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
      - medium
-     - Not fixed. The fix is to take the followed schedule's S and the mode's true record count per tick.
-     - no test yet
+     - STREAM takes the S of the schedule the channel follows and k records per tick: 3 for pulse width, 2 for gate-by-partner totalize, 1 otherwise. B of a time interval pair is refused whenever it streams, because each early capture adds a record and the re-arms can go on over a whole tick at up to one record every 12 cycles, which no S bounds.
+     - kt_regs unit testbench (partner-gated totalize at partner S of 191 and 192, partner-armed pulse width at 287 and 288 with an own S of 96, a streaming B with and without A named, B in raw streaming mode, B without streaming and the partner of a disabled time interval channel accepted); no top test yet
    * - R4-9
      - The holdoff refusal (R3-4) refuses some settings that can pair (A's edge late in S, B close behind) and accepts some that never pair; the real limit is that A's interval must end before A's next tick capture.
      - medium
-     - Not fixed. The specification states the refusal as it is.
-     - kt_regs unit testbench, top test commit_rules_holdoff (the refusal as stated)
+     - SPAN now refuses a time interval holdoff only above S + TIMEOUT of the schedule A follows. A's next arm goes out within S - 1 cycles of its stamp's sample cycle and its record within TIMEOUT + 1 cycles of that arm, so above this bound no B stamp can pair. At or below it, pairing depends on where the edges of A and B fall, which no setting gives, so no tighter rule can be checked at commit. The old rule refused every holdoff of S or more, which pairs when A's edges are further apart than S (1 PPS on A with S = 1 ms and a 0.5 s holdoff).
+     - kt_regs unit testbench (holdoff at S, at S + TIMEOUT and one above, on the own and the partner's schedule, a 0.5 s holdoff at S = 1 ms, the order against RANGE and PAIRING); top test commit_rules_holdoff still expects the old rule
    * - R4-10
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
