@@ -456,11 +456,10 @@ class kt_test_modes extends kt_stream_test;
     signal(2, 1.7e6, -5.0e-6, 4.0, 0.0, 0.3);
     signal(3, 4.0e6, 2.0e-6, 4.0);
 
-    // Time interval, A on channel 0 and B on channel 1 in raw streaming. Each
+    // Time interval, A on channel 0 and B on channel 1 in reciprocal mode. Each
     // commit flips B's edge or the holdoff while a B re-arm is out just
     // before A's boundary, so that triggers of the old epoch meet the switch.
     interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
-    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 3, 200_000, "time interval before the commits");
@@ -661,7 +660,8 @@ class kt_test_modes extends kt_stream_test;
   // waits 1.9 us and often spans the next tick. Each commit is written when a
   // re-arm is out shortly before A's boundary tick, and a re-arm stamp that
   // comes after A's switch stamp gives the new epoch's first interval. B runs
-  // raw streaming, so it makes no results of its own.
+  // reciprocal mode on A's ticks and does not stream, since STREAM refuses a
+  // streaming B.
   task interval_rearm_commit();
     bit ok;
     int unsigned drops;
@@ -669,7 +669,6 @@ class kt_test_modes extends kt_stream_test;
     signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
     signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0);
     interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
-    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 3, 200_000, "time interval before the commits");
@@ -932,7 +931,6 @@ class kt_test_review extends kt_test_modes;
     signal(1, b_hz, -3.0e-6, 4.0);
     interval_pair(0, 1, 3840, 4, a_hz, 3830);
     env.settings[0].timeout = 600;
-    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 2, 200_000, "time interval before the commits");
@@ -1061,7 +1059,6 @@ class kt_test_review extends kt_test_modes;
     signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
     signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0, 0.0, 0.4);
     interval_pair(0, 1, 192, 5, 1.0e6 / 1.5, 0);
-    env.settings[1].mode = 3'd6;
     start_named(4'b0011, ok);
     if (!ok) return;
     env.wait_results(0, 3, 200_000, "time interval before the commits");
@@ -1160,8 +1157,7 @@ class kt_test_review extends kt_test_modes;
     signal(1, 1.0e6, -3.0e-6, 4.0, 0.0, 0.35);
     for (int round = 0; round < 8; round++) begin
       interval_pair(0, 1, 192, 5, a_hz, 150);
-      env.settings[1].mode = 3'd6;
-      start_named(4'b0011, ok);
+        start_named(4'b0011, ok);
       if (!ok) return;
       align_input(0, 0, 150);
       env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the commit");
