@@ -142,7 +142,7 @@ it. Where no fix or test exists yet, the row says so.
      - Pulse width at S = 96 on a 100 kHz square wave: the tick's deferred successor arms in the cycles between f's response and the trigger for r2, and its stamp abandons the measurement. Every gate is no-data whenever S is shorter than the time from E to E' plus about 16 cycles, and a deferred switch tick lets an old-epoch r2 arm follow the new epoch's marker.
      - high
      - kt_timebase holds a pulse width channel's tick and calibration arms for the nine cycles between a stamp answering a pulse width tick arm, or the arm of the other edge that follows it, and the trigger that kt_seq sends for it, so that trigger arms first. Ticks that fall meanwhile merge into one deferred arm that goes out after r2, so S can be shorter than a measurement. Switching ticks are held too, so the old epoch's triggered arms go out before the new epoch's switch arm. Triggers themselves are not held, and an empty response starts no hold.
-     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums); top tests mode_pulse_shortest, mode_pulse_duty, mode_pulse_stop, mode_pulse_disable and mode_pulse_edge_change
+     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums). The pulse width top tests pass with the hold but do not reach the failing case, and mode_pulse_stop fails against the reference model, which does not hold ticks yet (known failure)
    * - R4-2
      - Gate-by-partner totalize gives the counted channel one gate per tick of its partner. Two such pairs at a partner S of 96 send about 27 jobs per 960 cycles against kt_fin's budget of 8, and RANGE checks only the counted channel's own S and G, which it does not use.
      - high
