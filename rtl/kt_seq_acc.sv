@@ -19,12 +19,14 @@ module kt_seq_acc #(
 
   logic [ WIDTH-1:0]            sum_q;
   logic [CHUNKS-2:0][WIDTH-1:0] addend_q;
-  logic [CHUNKS-1:0]            valid_q;
+  logic [CHUNKS-2:0]            valid_q;
   logic [CHUNKS-1:0]            carry_q;
   logic [CHUNKS-1:0][WIDTH-1:0] addend;
   logic [CHUNKS-1:0]            valid;
   logic [CHUNKS-1:0]            carry_in;
 
+  // Busy while a chunk of an addend is still to be added. The last chunk adds in the cycle its
+  // valid reaches it, so nothing is pending after it.
   assign sum_o  = sum_q;
   assign busy_o = |valid_q;
 
@@ -49,9 +51,9 @@ module kt_seq_acc #(
     end else begin
       for (int chunk = 0; chunk < CHUNKS - 1; chunk++) begin
         addend_q[chunk] <= addend[chunk];
+        valid_q[chunk]  <= valid[chunk];
       end
       for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        valid_q[chunk] <= valid[chunk];
         carry_q[chunk] <= 1'b0;
         if (clear_i) begin
           sum_q[chunk*CHUNK_W+:CHUNK_W] <= '0;

@@ -4,7 +4,8 @@
 // than S, so ticks fall between f and r2. Channel 2 changes its edge now and then, and its
 // switch tick waits behind the old epoch's triggered arms. Channel 3 goes from reciprocal into
 // pulse width while an old-epoch re-arm is still to come, and that re-arm answers right after
-// the switch stamp.
+// the switch stamp. Channel 1 is also stopped now and then with its stop token right behind r2,
+// the latest a closing record can follow a measurement.
 class pulse_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
@@ -29,6 +30,8 @@ class pulse_case_source;
   logic [GATE_IDX_W-1:0] rearm_gate;
   kt_ch_cfg_t            next_cfg[CHANNELS];
   int                    next_change[CHANNELS];
+  int                    next_stop;
+  int                    restart_at;
 
   // arming
   int                    free_at[CHANNELS];
@@ -54,6 +57,7 @@ class pulse_case_source;
   int unsigned           deferred_switches;
   int unsigned           foreign_arms;
   int unsigned           foreign_empty;
+  int unsigned           stops_after_r2;
 
   function new(int start);
     now = start;
@@ -61,7 +65,10 @@ class pulse_case_source;
     deferred_switches = 0;
     foreign_arms = 0;
     foreign_empty = 0;
+    stops_after_r2 = 0;
     rearm_due = 1'b0;
+    next_stop = start + int'($urandom_range(3000, 5000));
+    restart_at = 0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       running[ch]        = 1'b0;
       change_pending[ch] = 1'b0;
@@ -168,6 +175,35 @@ class pulse_case_source;
     if (holds && item.cap.kind == REC_STAMP) begin
       hold_until[ch] = item.at + HOLD_END;
     end
+
+    // stop token in the cycle after r2
+    if (ch == 1 && tag.kind == TAG_TRIG && tag.fall_edge == meas_fall[ch] && now >= next_stop) begin
+      stop_behind(ch, item.at + 1);
+    end
+  endfunction
+
+  local function void stop_behind(int ch, int at);
+    stimulus item;
+    epoch[ch] = channel_source::take_shared_epoch();
+    cfg[ch].enable = 1'b0;
+    item = blank(ch, at);
+    item.cap.kind = REC_TOKEN;
+    item.cap.tag.kind = TAG_SWITCH;
+    item.cap.tag.epoch = epoch[ch];
+    item.cap.tag.epoch_switch = 1'b1;
+    item.cap.tag.stop = 1'b1;
+    item.cap.tag.fall_edge = cfg[ch].fall_edge;
+    item.cap.tag.stream = cfg[ch].stream;
+    items[ch].push_back(item);
+    free_at[ch] = at + 1;
+    running[ch] = 1'b0;
+    tick_waiting[ch] = 1'b0;
+    trig_tag[ch].delete();
+    trig_from[ch].delete();
+    trig_foreign[ch].delete();
+    restart_at = at + int'($urandom_range(100, 300));
+    next_stop = at + int'($urandom_range(3000, 5000));
+    stops_after_r2++;
   endfunction
 
   local function void push_token(int ch);
@@ -231,8 +267,9 @@ class pulse_case_source;
       bit switching;
 
       // start: a token, then the first tick opens gate 0
-      if (now == start_at) begin
+      if (now == start_at || (ch == 1 && !running[ch] && now == restart_at)) begin
         running[ch] = 1'b1;
+        cfg[ch].enable = 1'b1;
         epoch[ch] = channel_source::take_shared_epoch();
         push_token(ch);
         next_tick[ch] = now + 2;

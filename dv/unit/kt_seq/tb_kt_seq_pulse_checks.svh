@@ -25,6 +25,7 @@ task automatic check_pulse_cases();
   end
   $display("pulse width cases: %0d deferred switch arms, %0d re-arms of another epoch (%0d empty)",
            cases.deferred_switches, cases.foreign_arms, cases.foreign_empty);
+  $display("pulse width cases: %0d stops right behind r2", cases.stops_after_r2);
 
   // S = 96 on 100 kHz, and S 40 cycles longer than the pulse
   for (int ch = 0; ch < 2; ch++) begin
@@ -35,6 +36,10 @@ task automatic check_pulse_cases();
   end
   check(pulse_empty[0] <= 2, $sformatf("channel 0: %0d gates without a measurement",
                                        pulse_empty[0]));
+
+  // stop tokens in the cycle after r2, whose gate must still take that measurement
+  check(cases.stops_after_r2 >= 3 && models[1].seen[CASE_PULSE_STOP] >= 3,
+        "channel 1: too few stops right behind r2");
 
   // switch ticks behind the old epoch's triggered arms
   check(cases.deferred_switches >= 3 && models[2].seen[CASE_PULSE_DONE] >= 20 &&
