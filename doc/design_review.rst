@@ -142,7 +142,7 @@ it. Where no fix or test exists yet, the row says so.
      - Pulse width at S = 96 on a 100 kHz square wave: the tick's deferred successor arms in the cycles between f's response and the trigger for r2, and its stamp abandons the measurement. Every gate is no-data whenever S is shorter than the time from E to E' plus about 16 cycles, and a deferred switch tick lets an old-epoch r2 arm follow the new epoch's marker.
      - high
      - kt_timebase holds a pulse width channel's tick and calibration arms for the nine cycles between a stamp answering a pulse width tick arm, or the arm of the other edge that follows it, and the trigger that kt_seq sends for it, so that trigger arms first. Ticks that fall meanwhile merge into one deferred arm that goes out after r2, so S can be shorter than a measurement. Switching ticks are held too, so the old epoch's triggered arms go out before the new epoch's switch arm. Triggers themselves are not held, and an empty response starts no hold.
-     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums). The pulse width top tests pass with the hold but do not reach the failing case, and mode_pulse_stop fails against the reference model, which does not hold ticks yet (known failure)
+     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums).; top test mode_pulse_fast_tick (S = 96 and S = 520 on a 100 kHz input, against the reference model's hold), and the other pulse width top tests and reconfig with the hold
    * - R4-2
      - Gate-by-partner totalize gives the counted channel one gate per tick of its partner. Two such pairs at a partner S of 96 send about 27 jobs per 960 cycles against kt_fin's budget of 8, and RANGE checks only the counted channel's own S and G, which it does not use.
      - high
@@ -157,7 +157,7 @@ it. Where no fix or test exists yet, the row says so.
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
      - Commit validation refuses with PAIRING a time interval or ratio channel whose enabled partner is in pulse width or gate-by-partner totalize. For the commit that turns a pair into mode 0 and pulse width, pulse width takes only TRIG records of the channel's loaded epoch as answers to its triggers: a TRIG stamp of another epoch neither starts, continues nor completes a measurement, and a switch record sets the count of unanswered triggers to zero. An empty re-arm record of the old epoch still abandons the measurement and, as every empty record not caused by a stop, closes the gate flagged no-signal.
-     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; kt_seq unit testbench (a channel switched from reciprocal into pulse width while an old-epoch re-arm answers right after the switch stamp, a quarter of them empty, checked against the model's sums)
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; kt_seq unit testbench (a channel switched from reciprocal into pulse width while an old-epoch re-arm answers right after the switch stamp, a quarter of them empty, checked against the model's sums). Top test mode_interval_to_pulse does not reach the case, because its first commit is refused (known failure)
    * - R4-5
      - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
      - high
