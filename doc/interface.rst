@@ -922,9 +922,9 @@ the tick records of B still to come for A's ticks so far:
 * a TRIG record of B that arrives while D is 2 sets D to 1, because B's
   tick arm of the older tick then waited behind that re-arm until A's
   latest tick had passed, and the two ticks share one arm of B;
-* a token of A sets D to 0, and while A's loaded mode (after A's own record
-  of the cycle) is not time interval D stays 0, except that tick records of
-  B with a newer epoch than A's take one from it.
+* a token of A sets D to 0. While A's loaded mode (after A's own record of
+  the cycle) is not time interval, a tick record of B with a newer epoch
+  than A's takes one from D, and any other record of A or B sets D to 0.
 
 A tick record of B that arrives with D at 1 is of A's *current tick*, one
 with D at 2 is of an older tick, and one with D at 0 or -1 is *ahead*: it

@@ -157,6 +157,7 @@ module kt_seq_ch
   logic             [  COARSE_W-1:0] interval_holdoff_negated;
   logic                              interval_start;
   logic                              interval_keep;
+  logic                              a_tick;
   logic                              interval_add;
   logic             [   LSQ_T_W-1:0] interval_t;
   logic             [   COUNT_W-1:0] interval_used;
@@ -164,6 +165,8 @@ module kt_seq_ch
   logic             [ SAMPLES_W-1:0] interval_ambiguous;
   logic             [      TS_W-1:0] interval_minimum;
   logic             [      TS_W-1:0] interval_maximum;
+  logic                              interval_uncal;
+  logic                              interval_clamp;
 
   // jobs through the partner matching
   kt_fin_job_t                       new_job;
@@ -477,6 +480,8 @@ module kt_seq_ch
       closed_meta.kind            = interval_any ? JOB_RECIP : JOB_PASS;
       closed_meta.flags.no_data   = !interval_any;
       closed_meta.flags.ambiguous = interval_ambiguous != '0;
+      closed_meta.flags.uncal     = close_flags.uncal | interval_uncal;
+      closed_meta.flags.clamp     = close_flags.clamp | interval_clamp;
       closed_meta.samples         = interval_ambiguous;
       closed_meta.delta_count     = interval_used;
       closed_meta.delta_time      = interval_minimum;
@@ -581,6 +586,7 @@ module kt_seq_ch
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
   assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
+  assign a_tick = record_valid_q && record_q.kind != REC_TOKEN && record_q.tag.kind != TAG_TRIG;
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
@@ -598,8 +604,13 @@ module kt_seq_ch
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
     .b_active_fall_i    (partner_fall_i),
+    .a_record_i         (record_valid_q),
+    .a_tick_i           (a_tick),
+    .a_token_i          (record_valid_q && record_q.kind == REC_TOKEN),
     .start_i            (interval_start),
     .start_switch_i     (is_switch),
+    .start_uncal_i      (current.uncal),
+    .start_clamp_i      (current.clamp),
     .keep_i             (interval_keep),
     .start_ts_i         (record_q.ts),
     .epoch_i            (loaded_d.epoch),
@@ -614,7 +625,9 @@ module kt_seq_ch
     .any_used_o         (interval_any),
     .ambiguous_o        (interval_ambiguous),
     .minimum_o          (interval_minimum),
-    .maximum_o          (interval_maximum)
+    .maximum_o          (interval_maximum),
+    .uncal_o            (interval_uncal),
+    .clamp_o            (interval_clamp)
   );
 
   // pulse width

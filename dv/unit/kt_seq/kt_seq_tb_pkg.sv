@@ -10,6 +10,9 @@ package kt_seq_tb_pkg;
   localparam int INTERVAL_LATENCY = 5;
   localparam int TRIGGER_LATENCY = 4;
 
+  // cycles between a switch record and the record before it in the pair stimulus
+  localparam int PAIR_SWITCH_SETTLE = 12;
+
   // cases the model has seen, each must occur in a run
   typedef enum int {
     CASE_OPEN_IDLE,
@@ -58,6 +61,14 @@ package kt_seq_tb_pkg;
     CASE_TI_NO_INTERVAL,
     CASE_TI_DISABLED,
     CASE_TI_CARRIED_OVER,
+    CASE_TI_AHEAD_REARM,
+    CASE_TI_ENDED_NO_REARM,
+    CASE_TI_OLDER_TICK,
+    CASE_TI_OLDER_REARM,
+    CASE_TI_MERGED_TICK,
+    CASE_TI_IGNORED_SWITCH,
+    CASE_TI_DOUBT_PAIR,
+    CASE_TI_INTERVAL_FLAGS,
     CASE_PULSE_DONE,
     CASE_PULSE_SKIPPED,
     CASE_PULSE_NEW_TICK,
@@ -440,8 +451,14 @@ package kt_seq_tb_pkg;
       return item;
     endfunction
 
+    // The model and the sequencer read the active settings some cycles apart, so a switch record
+    // keeps the settle time behind the record before it.
     local function void push_token(int unsigned side, int at, bit stop);
-      stimulus item = blank(at);
+      stimulus item;
+      if (items[side].size() != 0 && at < items[side][$].at + PAIR_SWITCH_SETTLE) begin
+        at = items[side][$].at + PAIR_SWITCH_SETTLE;
+      end
+      item = blank(at);
       item.cfg                  = cfg[side];
       item.cap.kind             = REC_TOKEN;
       item.cap.tag.kind         = TAG_SWITCH;
@@ -455,7 +472,14 @@ package kt_seq_tb_pkg;
 
     local function void push_arm(int unsigned side, int at, bit boundary, bit switch_arm,
                                  bit empty);
-      stimulus item = blank(at);
+      stimulus item;
+      if (items[side].size() != 0 && at <= items[side][$].at + 2) begin
+        at = items[side][$].at + 3;
+      end
+      if (switch_arm && items[side].size() != 0 && at < items[side][$].at + PAIR_SWITCH_SETTLE) begin
+        at = items[side][$].at + PAIR_SWITCH_SETTLE;
+      end
+      item = blank(at);
       item.cfg                  = cfg[side];
       item.cap.tag.kind         = TAG_MEAS;
       item.cap.tag.epoch        = epoch;
@@ -481,17 +505,32 @@ package kt_seq_tb_pkg;
     endfunction
 
     // The record of a re-arm of B, placed among B's queued records. Counts of the records behind
-    // it move up by its own step, and a step above one is a skipped edge.
-    function void insert_triggered(kt_tag_t tag, int at);
+    // it move up by its own step, and a step above one is a skipped edge. Now and then the re-arm
+    // goes out ahead of B's tick arms that fall while it waits, and their records come after it,
+    // as for a tick arm deferred behind the re-arm.
+    function void insert_triggered(kt_tag_t tag, int at, int sent);
       stimulus item = blank(at);
       int position;
+      bit deferring;
       logic [COUNT_W-1:0] step;
       step = ($urandom_range(0, 3) == 0) ? COUNT_W'($urandom_range(2, 4)) : COUNT_W'(1);
+      deferring = $urandom_range(0, 2) == 0;
+
+      // a re-arm of the old epoch often answers after A's switch stamp
+      for (int i = 0; i < items[0].size(); i++) begin
+        if (items[0][i].cap.tag.epoch_switch && items[0][i].cap.kind == REC_STAMP
+            && items[0][i].cap.tag.epoch != tag.epoch && $urandom_range(0, 1) == 0) begin
+          at = items[0][i].at + int'($urandom_range(1, 8));
+          item.at = at;
+          break;
+        end
+      end
       position = 0;
-      while (position < items[1].size() && items[1][position].at < at) begin
+      while (position < items[1].size() && items[1][position].at < (deferring ? sent + 6 : at))
+      begin
         position++;
       end
-      while (position < items[1].size() && items[1][position].at <= at + 2) begin
+      while (!deferring && position < items[1].size() && items[1][position].at <= at + 2) begin
         at = items[1][position].at + 3;
         position++;
       end
@@ -529,7 +568,7 @@ package kt_seq_tb_pkg;
 
       if (!running) begin
         epoch = channel_source::take_shared_epoch();
-        pair_mode = ($urandom_range(0, 1) == 0) ? MODE_RATIO : MODE_TI;
+        pair_mode = ($urandom_range(0, 2) == 0) ? MODE_RATIO : MODE_TI;
         cfg[0] = pair_cfg(0, 1'b1, 1'($urandom));
         cfg[1] = pair_cfg(1, 1'b1, 1'($urandom));
         push_token(0, tick_time, 1'b0);
@@ -563,7 +602,8 @@ package kt_seq_tb_pkg;
           epoch = channel_source::take_shared_epoch();
           cfg[0] = pair_cfg(0, 1'b1, ($urandom_range(0, 2) == 0) ? !cfg[0].fall_edge
                                                                  : cfg[0].fall_edge);
-          cfg[1] = pair_cfg(1, 1'b1, cfg[1].fall_edge);
+          cfg[1] = pair_cfg(1, 1'b1, ($urandom_range(0, 2) == 0) ? !cfg[1].fall_edge
+                                                                 : cfg[1].fall_edge);
           gate = '0;
           gate_length = $urandom_range(2, 5);
           switch_arm = 1'b1;
@@ -576,13 +616,24 @@ package kt_seq_tb_pkg;
       end
 
       a_at = tick_time + $urandom_range(0, 3);
-      // B in A's cycle, up to 3 cycles before it, 30 ns (3 cycles) after it, or later
-      unique case ($urandom_range(0, 5))
-        0: b_at = a_at;
-        1: b_at = a_at - int'($urandom_range(1, 3));
-        2: b_at = a_at + 3;
+      // B in A's cycle, up to 3 cycles before it, 30 ns (3 cycles) after it, later, or after A's
+      // next tick
+      unique case ($urandom_range(0, 19))
+        0, 1, 2: b_at = a_at;
+        3, 4, 5: b_at = a_at - int'($urandom_range(1, 3));
+        6, 7, 8: b_at = a_at + 3;
+        9, 10: b_at = a_at + int'($urandom_range(60, 120));
         default: b_at = a_at + int'($urandom_range(0, 20));
       endcase
+      // B's last record before a commit, a re-arm or a late tick record, often comes after A's
+      // switch stamp
+      if (switch_arm && items[1].size() != 0 && $urandom_range(0, 1) == 0) begin
+        int late;
+        late = a_at + int'($urandom_range(1, 10));
+        if (items[1][$].at < late) begin
+          items[1][$].at = late;
+        end
+      end
       push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0);
       push_arm(1, b_at, boundary, switch_arm, $urandom_range(0, 9) == 0);
 
@@ -1031,6 +1082,13 @@ package kt_seq_tb_pkg;
     logic [TS_W-1:0]       minimum;
     logic [TS_W-1:0]       maximum;
     bit                    waiting_switch;
+    bit                    waiting_uncal;
+    bit                    waiting_clamp;
+    bit                    interval_uncal;
+    bit                    interval_clamp;
+    bit                    doubt;
+    int                    due;
+    int                    rearm_ages[$];
     bit                    total_waiting;
     trig_expect_t          triggers[$];
 
@@ -1065,6 +1123,12 @@ package kt_seq_tb_pkg;
       minimum         = '0;
       maximum         = '0;
       waiting_switch  = 1'b0;
+      waiting_uncal   = 1'b0;
+      waiting_clamp   = 1'b0;
+      interval_uncal  = 1'b0;
+      interval_clamp  = 1'b0;
+      doubt           = 1'b0;
+      due             = 0;
       total_waiting   = 1'b0;
       pulse_phase     = 0;
       pulse_pending   = 0;
@@ -1181,6 +1245,8 @@ package kt_seq_tb_pkg;
       ambiguous = '0;
       minimum   = '0;
       maximum   = '0;
+      interval_uncal = 1'b0;
+      interval_clamp = 1'b0;
       gate_stamps.delete();
       gate_stamps.push_back(stamp);
       gate_gap = gap;
@@ -1248,6 +1314,11 @@ package kt_seq_tb_pkg;
         job.kind = (used != 0) ? JOB_RECIP : JOB_PASS;
         job.flags.no_data = used == 0;
         job.flags.ambiguous = ambiguous != 0;
+        if ((interval_uncal && !job.flags.uncal) || (interval_clamp && !job.flags.clamp)) begin
+          seen[CASE_TI_INTERVAL_FLAGS]++;
+        end
+        job.flags.uncal = job.flags.uncal || interval_uncal;
+        job.flags.clamp = job.flags.clamp || interval_clamp;
         job.samples = ambiguous;
         job.delta_count = used;
         job.delta_time = minimum;
@@ -1369,8 +1440,19 @@ package kt_seq_tb_pkg;
       logic [TS_W-1:0]    past;
       bit                 early;
       bit                 carried;
+      bit                 ti_on;
+      bit                 newer;
+      bit                 older;
+      bit                 tick;
+      bit                 current;
+      bit                 ahead;
+      bit                 paired;
       epoch_ahead = stamp.tag.epoch - epoch;
       early = 1'b0;
+      paired = 1'b0;
+      ti_on = enabled && mode == MODE_TI;
+      newer = epoch_ahead != 0 && !epoch_ahead[EPOCH_W-1];
+      older = epoch_ahead != 0 && epoch_ahead[EPOCH_W-1];
 
       // Totalize gated by the partner: each tick stamp of the partner arms this channel, and a
       // tick record that arms nothing closes the open gate flagged no-signal.
@@ -1395,11 +1477,49 @@ package kt_seq_tb_pkg;
           end
         end
       end
+      if (stamp.kind == REC_TOKEN) begin
+        return;
+      end
+
+      // B's record against A's ticks: a tick record by the count of B's tick records still
+      // due, a TRIG record by the tick of the re-arm it answers
+      tick = stamp.tag.kind != TAG_TRIG;
+      current = 1'b0;
+      ahead = 1'b0;
+      if (tick) begin
+        current = due == 1;
+        ahead = due <= 0;
+        if (due == 2) seen[CASE_TI_OLDER_TICK]++;
+        if (ti_on || newer) begin
+          if (due > -1) due--;
+        end else begin
+          due = 0;
+        end
+      end else begin
+        if (rearm_ages.size() != 0) begin
+          int age;
+          age = rearm_ages.pop_front();
+          current = age == 1;
+          ahead = age == 0;
+        end
+        if (!ti_on) begin
+          due = 0;
+        end else if (due == 2) begin
+          due = 1;
+          seen[CASE_TI_MERGED_TICK]++;
+        end
+      end
 
       // B's re-arm from before a commit that kept its edge, after A's switch stamp
-      carried = stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG && epoch_ahead != 0
-             && epoch_ahead[EPOCH_W-1] && waiting && waiting_switch
-             && stamp.tag.fall_edge == partner_fall;
+      carried = stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG && older
+             && waiting && waiting_switch && stamp.tag.fall_edge == partner_fall;
+
+      // an ignored older record may have held B's switch arm back past the threshold
+      if (older && !carried && waiting && waiting_switch && ti_on) begin
+        doubt = 1'b1;
+        seen[CASE_TI_IGNORED_SWITCH]++;
+      end
+
       if (stamp.kind == REC_EMPTY) begin
         if (epoch_ahead == 0 && waiting) begin
           seen[CASE_TI_LOST]++;
@@ -1409,16 +1529,13 @@ package kt_seq_tb_pkg;
         end
         return;
       end
-      if (stamp.kind != REC_STAMP) begin
-        return;
-      end
 
       // a disabled channel left in time interval measures nothing and re-arms nobody
       if (!enabled && mode == MODE_TI && !epoch_ahead[EPOCH_W-1]) begin
         seen[CASE_TI_DISABLED]++;
       end
 
-      if ((epoch_ahead == 0 || carried) && mode == MODE_TI && enabled) begin
+      if ((epoch_ahead == 0 || carried) && ti_on) begin
         if (carried) begin
           seen[CASE_TI_CARRIED_OVER]++;
         end
@@ -1428,18 +1545,25 @@ package kt_seq_tb_pkg;
           logic [TS_W-1:0] interval;
           bit skipped;
           interval = stamp.ts - waiting_ts;
-          skipped = stamp.tag.kind == TAG_TRIG && (stamp.count - b_previous_count) > 1;
+          skipped = (stamp.tag.kind == TAG_TRIG || ahead) && (stamp.count - b_previous_count) > 1;
           waiting = 1'b0;
+          paired = 1'b1;
           if (record_index == record_cycle) begin
             seen[CASE_TI_SAME_CYCLE]++;
           end
-          if (skipped) begin
+          if (doubt && !skipped) begin
+            seen[CASE_TI_DOUBT_PAIR]++;
+          end
+          if (skipped || doubt) begin
             ambiguous++;
             seen[CASE_TI_AMBIGUOUS]++;
           end else begin
             if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
             if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
             used++;
+            interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
+            interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
+                          || stamp.flags.overrange;
             seen[(stamp.tag.kind == TAG_TRIG) ? CASE_TI_PAIR_REARMED : CASE_TI_PAIR_TICK]++;
             sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
             sample.sample.add = 1'b1;
@@ -1448,13 +1572,28 @@ package kt_seq_tb_pkg;
           end
         end else begin
           early = 1'b1;
-          seen[waiting ? CASE_TI_EARLY : CASE_TI_EARLY_BEFORE_A]++;
         end
-      end else if (epoch_ahead != 0 && !epoch_ahead[EPOCH_W-1] && active_ti) begin
+      end else if (newer && active_ti) begin
         early = 1'b1;
-        seen[CASE_TI_EARLY_BEFORE_A]++;
       end
+      if (paired || early) begin
+        doubt = 1'b0;
+      end
+
+      // B is re-armed only for the tick A measures
       if (early) begin
+        if (ahead) begin
+          seen[(tick && waiting) ? CASE_TI_EARLY : CASE_TI_EARLY_BEFORE_A]++;
+          if (tick) seen[CASE_TI_AHEAD_REARM]++;
+        end else if (current && waiting) begin
+          seen[CASE_TI_EARLY]++;
+        end else if (current) begin
+          seen[CASE_TI_ENDED_NO_REARM]++;
+        end else begin
+          seen[CASE_TI_OLDER_REARM]++;
+        end
+      end
+      if (early && (ahead || (current && waiting))) begin
         kt_tag_t tag;
         tag = stamp.tag;
         tag.kind = TAG_TRIG;
@@ -1462,6 +1601,7 @@ package kt_seq_tb_pkg;
         tag.epoch_switch = 1'b0;
         tag.stop = 1'b0;
         triggers.push_back('{tag: tag, target: source, due: record_cycle + TRIGGER_LATENCY});
+        rearm_ages.push_back(ahead ? 0 : 1);
       end
       b_previous_count = stamp.count;
     endfunction
@@ -1672,9 +1812,22 @@ package kt_seq_tb_pkg;
         waiting    = 1'b1;
         waiting_switch = stamp.tag.epoch_switch;
         waiting_ts = stamp.ts;
+        waiting_uncal = stamp.flags.uncal;
+        waiting_clamp = stamp.flags.clamp || stamp.flags.overrange;
         threshold  = stamp.ts + TS_W'({holdoff, 16'h0000});
       end else if (stamp.kind != REC_STAMP || mode != MODE_TI) begin
         waiting = 1'b0;
+      end
+
+      // A's tick records against B's, and the ticks of the outstanding re-arms
+      if (stamp.kind == REC_TOKEN || !(enabled && mode == MODE_TI)) begin
+        due = 0;
+        rearm_ages.delete();
+      end else if (stamp.tag.kind != TAG_TRIG) begin
+        if (due < 2) due++;
+        foreach (rearm_ages[i]) begin
+          if (rearm_ages[i] < 2) rearm_ages[i]++;
+        end
       end
 
       take_pulse(stamp, record_cycle);

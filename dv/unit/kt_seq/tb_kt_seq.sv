@@ -499,7 +499,8 @@ module tb_kt_seq;
         trigger = models[ch].triggers.pop_front();
         trig_queue[trigger.target].push_back(trigger);
         if (pair != null && trigger.target == 1) begin
-          pair.insert_triggered(trigger.tag, now + $urandom_range(14, 40));
+          pair.insert_triggered(trigger.tag, now + (($urandom_range(0, 3) == 0) ?
+                               $urandom_range(40, 150) : $urandom_range(14, 40)), trigger.due);
         end
         if (loop != null) begin
           loop.trigger(int'(trigger.target), trigger.tag, trigger.due);
@@ -536,7 +537,7 @@ module tb_kt_seq;
     bit loop_done;
 
     if (!$value$plusargs("cycles=%d", run_cycles)) begin
-      run_cycles = 60000;
+      run_cycles = 150000;
     end
     checks          = 0;
     errors          = 0;
