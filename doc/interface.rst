@@ -265,7 +265,9 @@ setting), and the gate index increments at each boundary.
 A tick in cycle k arms the channel in cycle k when the channel is *free*: no
 arm outstanding, at least four cycles since its last arm, and the response to
 its last arm received by cycle k - 2 (a response in cycle r lets the next arm
-go out from cycle r + 2). Otherwise the tick is *deferred*: its arm goes out
+go out from cycle r + 2). A tick also waits while a pulse width hold covers
+cycle k (Pulse width hold, under Cross-channel arming). Otherwise the tick is
+*deferred*: its arm goes out
 in the first cycle that allows it, and ticks that fall meanwhile merge into
 it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
@@ -326,15 +328,46 @@ trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
 * Time interval: B is re-armed by a trigger after each B capture that lands
-  before A's stamp plus the holdoff. A holdoff of S or more could never pair,
-  because A's next tick stamp replaces the waiting measurement first, so
-  commit validation refuses it (SPAN). When A follows its partner's schedule
-  the refusal is not made, and the holdoff must stay below the partner's S.
+  before A's stamp plus the holdoff. A measurement pairs only when a B stamp
+  at or after A's stamp plus the holdoff reaches kt_seq before A's next
+  record, and a holdoff above S + TIMEOUT never does, so commit validation
+  refuses it (SPAN, see Commit protocol).
 * Pulse width: the tick arms the configured edge E, and triggers arm the
   other edge and then E again, each with the edge of its trigger's tag.
+  The channel is held between a response and the trigger it causes (below).
 * Gated totalize with arm source partner: the counted channel follows the
   partner's schedule, and triggers from the partner's edges give it the arms
   that carry its gate boundaries.
+
+Pulse width hold. kt_seq drives a pulse width trigger in cycle r + 10 when
+the response that causes it came in cycle r, because every record takes the
+same path through capture, timestamp assembly and the sequencer. A tick arm
+in between would put its stamp ahead of the trigger's answer and abandon the
+measurement (design review R4-1). So a non-empty response in cycle r to
+either of these arms starts a *hold*, which keeps tick arms and calibration
+arms out of cycles r + 2 to r + 10:
+
+* a measurement arm issued while the channel's mode is pulse width (a tick
+  arm, whose stamp is r1). A switching arm counts by its new mode;
+* a TRIG arm whose edge differs from the edge of the channel's latest
+  measurement arm, when that measurement arm was of the first kind (the arm
+  of f).
+
+An empty response starts no hold, because it causes no trigger. Ticks that
+fall in a hold are deferred and merge as usual, and the trigger that the
+response causes arms in cycle r + 11, ahead of a deferred tick. Triggers are
+not held: a trigger from another channel that waited through the hold would
+still be waiting when the channel's own trigger came. The answer to the E
+arm that completes a measurement (r2) starts no hold, and a deferred tick
+arms from its response plus two. The arms of one measurement therefore
+follow one another as tick, E', E, and the next tick arm comes after them.
+Switching ticks are held like any other, so every TRIG arm of an old epoch's
+measurement goes out before the switch arm of the new epoch and its record
+comes before the marker. For example, with S = 96 on a 100 kHz square wave
+and E rising, r1 arms on a tick, f arms in r1's response cycle plus 11 and
+captures the falling edge about 480 cycles after r1, r2 captures the next
+rising edge, and the ticks in between merge into one deferred arm that goes
+out two cycles after r2's response and starts the next measurement.
 
 Switches of paired channels. A pair is always named in one commit. A channel
 whose new arm source is the partner switches in the cycle of the partner's
@@ -372,8 +405,8 @@ calibration arm in slot a when all of these hold:
 
 * ``cal_want[c]`` is high in cycle a - 1;
 * the channel is free in cycle a, with no deferred tick, no token pushed in
-  cycle a and no trigger waiting (a trigger in cycle a - 1 counts as
-  waiting);
+  cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
+  and no pulse width hold covering cycle a;
 * no commit that makes the channel follow a partner has reached it and is
   waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
@@ -386,10 +419,10 @@ calibration arm in slot a when all of these hold:
 We keep calibration arms off a triggered channel because a calibration arm
 that goes out just before a trigger delays the triggered arm by up to
 FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). Note
-that a run that kt_calib starts on such a channel while it runs collects no
-hits and ends by its timeout with CAL_FAIL, and the channel keeps the table
-it had.
+early-B measurements ambiguous while B was being calibrated (R3-2). A run on
+such a channel would collect no hits, so kt_calib starts none, and it
+abandons a run whose channel takes on this role (see Run schedule under
+Calibration).
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
@@ -596,9 +629,9 @@ Code  Name      Refused when
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
 5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s),
-                or is in time interval mode with arm source own and HOLDOFF of S or more
-6     STREAM    a named enabled channel streams with S below k * 96, where k is the
-                captures per tick of its mode (3 for pulse width, 1 otherwise)
+                or is in time interval mode with HOLDOFF above S_f + TIMEOUT (below)
+6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
+                and an enabled time interval channel names it as partner (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -625,6 +658,49 @@ For that reason the partner's shadow settings must have the enable bit set
 and arm source own. For example, with channel 1 enabled in mode 0, arm
 source partner and partner 2, a commit of M = 0110b is refused with PAIRING
 unless channel 2 is enabled with arm source own in the same shadows.
+
+SPAN and STREAM take S_f, the S of the schedule the channel follows: its own
+SAMPLE with arm source own, and its partner's SAMPLE with arm source partner,
+both from the shadow settings. A channel streams when CFG bit 5 is set or it
+is in raw streaming mode.
+
+The holdoff limit of SPAN is the point above which a time interval
+measurement can never pair. A's next arm goes out at most S_f - 1 cycles
+after the sample cycle of A's stamp, because the next tick falls within S_f
+cycles of A's arm and a deferred arm waits at most FE_LATENCY + 6 cycles
+after the response. The record of that arm has a sample cycle (d + 1 for an
+empty response) at most TIMEOUT + 1 cycles after the arm, and it ends or
+replaces the waiting measurement. A B stamp that reaches kt_seq before it
+therefore has a sample cycle at most S_f + TIMEOUT - 1 after A's, so ts_B -
+ts_A stays at or below (S_f + TIMEOUT) * 2^16. At or below the limit,
+whether a measurement pairs depends on where the edges of A and B fall,
+which the settings do not tell. For example, with S = 96,000 (1 ms),
+TIMEOUT = 96,000,000 and 1 PPS on A, A's arms wait for A's edges and its
+ticks merge, so a holdoff of 0.5 s (48,000,000) is accepted, and a B edge
+0.6 s after each A edge pairs.
+
+STREAM keeps each channel's stream to one record per 96 cycles (1 MS/s),
+which is the stream budget. k is the number of records the channel can make
+per tick of the schedule it follows:
+
+=============================================  ===  ==================================
+Mode                                           k    Records per tick
+=============================================  ===  ==================================
+pulse width (4)                                3    r1, f and r2
+gated totalize with arm source partner (5)     2    the tick capture and the capture
+                                                    triggered by the partner's tick
+every other mode                               1    the tick capture
+=============================================  ===  ==================================
+
+The triggered record of gated totalize carries the partner's stream bit, so
+it streams when the partner streams. PAIRING asks for a partner S of at least
+960 in that mode, which keeps the partner within the budget with up to three
+such channels counting on it. B of a time interval pair makes one record
+more for every early capture, and its re-arms can go on over a whole tick
+when A's edge comes late, at up to one record every 12 cycles. No S keeps
+that within the budget, so B of a time interval pair never streams. For
+example, with channel 0 in time interval mode and partner 1, a commit of
+M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
@@ -695,7 +771,7 @@ gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or
 gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
 =========================  ==========================================  ==============
 
-A job enters kt_fin at m + 5 to 12 from kt_seq (21 to 24 cycles after the
+A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
 closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
@@ -1003,15 +1079,27 @@ if the arm times out or a stop disarms it), in the order the triggers were
 sent, except that a stop drops a trigger whose arm has not gone out. The
 sequencer counts the triggers sent and not yet answered, and a TRIG record
 moves the measurement only when it answers the latest trigger. Records that
-answer an earlier trigger are ignored. So when a tick arms the channel
-before an earlier trigger has gone out, the capture of that trigger,
-although it is of E', is not taken as the new tick's f. A token sets the count
-to zero.
+answer an earlier trigger are ignored. A token or a switch record (stamp or
+empty) sets the count to zero.
+
+Only TRIG records of the channel's loaded epoch answer its triggers. A TRIG
+record of any other epoch does not change the count, and as a stamp it
+neither starts, continues nor completes a measurement. Such a record comes
+from B's re-arm of a time interval pair when a commit turns the pair into
+mode 0 and pulse width while the re-arm is outstanding (design review R4-4):
+the re-arm's stamp would otherwise be taken as the f of the switch stamp's
+measurement.
 
 A measurement is abandoned, and adds nothing, when a new tick stamp arrives
-before its r2, when any empty record or token arrives, or when a switch
-loads a mode other than pulse width. The answer to its last trigger is then
-ignored when it comes. Records of other channels take no part.
+before its r2, when any empty record (of any kind and epoch) or token
+arrives, or when a switch loads a mode other than pulse width. The answer
+to its last trigger is then ignored when it comes. Records of other
+channels take no part. kt_timebase holds the channel's ticks between a
+response and the trigger it causes (Pulse width hold under Cross-channel
+arming), so no tick stamp comes between a measurement's r1 and its r2,
+and ticks that fall during a measurement merge into one deferred arm. S can
+therefore be shorter than the measurement: the next measurement then starts
+on the first tick stamp after r2.
 
 A measurement belongs to the gate of r1. The gate rules apply to the tick
 stamps as in reciprocal mode, so a boundary stamp closes the gate and starts
@@ -1032,11 +1120,12 @@ closes the old gate on its last tick stamp flagged short and opens the new
 one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
 
-The products are formed from 16x16 partial products over eight cycles, and
-the sums take 88-bit additions in four chunks, so the last write of a
-measurement comes 16 cycles after its r2 reaches the sequencer. A closed
-gate therefore takes its sums 16 cycles after its closing record, and the
-sequencer relies on this rule: an r2 reaches it more than ten cycles after
+The products are formed from 16x16 partial products over eight cycles, each
+from four 8x8 quarters added a cycle later, and the sums take 88-bit
+additions in four chunks, so the last write of a measurement comes 17 cycles
+after its r2 reaches the sequencer. A stop token can close the gate in the
+next cycle, so a closed gate takes its sums 17 cycles after its closing
+record, and the sequencer relies on this rule: an r2 reaches it more than ten cycles after
 the record that closed the previous gate. The trigger loop gives it,
 because a triggered record reaches kt_seq at least 12 cycles after the
 record that asked for it, a measurement in flight is abandoned by every
@@ -1530,17 +1619,27 @@ the first cycle in which the active bit reads 1 after having read 0 (the
 cycle after a global commit that sets it is accepted), and again from
 CAL_INTERVAL cycles after the start of the previous run. A due run starts in
 the first cycle s in which the bit is still set, no run is in progress and at
-least one channel is running (its active enable is set). So a run whose
-interval has passed while the previous run was still busy starts in the
-cycle after that run ends. Clearing bit 0 starts no further runs and lets a
-run in progress finish.
+least one channel is eligible. So a run whose interval has passed while the
+previous run was still busy starts in the cycle after that run ends. Clearing
+bit 0 starts no further runs and lets a run in progress finish.
 
-The channel of a run is the first running channel in cyclic order after the
-channel of the previous run (after reset, channel 0 comes first). We skip
-stopped channels because recalibration is there to follow the drift of the
-lines whose stamps are in use, and every run spent on a stopped channel would
-delay the next run of a running one. A stopped channel keeps its table and
-takes its turn again once it runs.
+A channel is *eligible* in a cycle when, by the active settings of that
+cycle, it runs (its enable is set) and takes no triggered arms: it is in
+neither pulse width mode nor gated totalize with arm source partner, and no
+enabled channel in time interval mode names it as partner. The channel of a
+run is the first eligible channel in cyclic order after the channel of the
+previous run (after reset, channel 0 comes first). For example, with
+channel 0 in time interval mode with partner 1, channel 2 in pulse width and
+channel 3 in reciprocal mode, all running, every run goes to channel 0 or 3.
+
+We skip stopped channels because recalibration is there to follow the drift
+of the lines whose stamps are in use, and every run spent on a stopped
+channel would delay the next run of a running one. We skip channels that
+take triggered arms because kt_timebase gives them no calibration arms while
+they run (see Calibration arms), so a run on one could only time out. Either
+kind of channel keeps the table it has, and it takes its turn again once it
+is eligible, that is, once a commit starts it or takes it out of the
+triggered role.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1619,8 +1718,13 @@ A run ends in one of three ways besides its checks.
   A CAL_TIMEOUT of 257 or less therefore always times out.
 * Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
   is set for its channel (a stop disarmed its calibration arm) or its
-  channel's active enable reads 0. An abandoned run neither swaps nor sets
-  CAL_DONE or CAL_FAIL, and it leaves the channel's failed bit as it was.
+  channel's active enable reads 0. It is also abandoned in the first cycle
+  from s + 1 on in which its channel runs but is not eligible (a commit made
+  it take triggered arms), up to and including the cycle in which the H-th
+  hit reaches kt_calib. That hit is then not counted. A channel that takes
+  on the role after its H-th hit still gets the run's table. An abandoned run
+  neither swaps nor sets CAL_DONE or CAL_FAIL, and it leaves the channel's
+  failed bit as it was.
 * Reset ends any run. The histogram is cleared at the start of every run, so
   its contents are never used before they are written after a reset.
 
@@ -1910,7 +2014,7 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
-job leaves 21 to 24 cycles after it, once the sums of the gate's last
+job leaves 22 to 25 cycles after it, once the sums of the gate's last
 measurement are complete, and a job behind it in its channel's order leaves
 after it), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
