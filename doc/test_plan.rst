@@ -360,14 +360,9 @@ These cases are fixed in the specification and have no passing test yet.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* The design review's R4 rows R4-1 to R4-5, R4-7 and R4-8 and the R3-3 case
-  with an edge change have directed tests, listed in
-  ``dv/tests/known_fail.txt`` while the design or the reference model does
-  not yet follow the rules that the specification gives for them.
-* The reference model cannot tell a triggered arm from a deferred tick arm
-  when both wait (mode_epoch_purity) and does not build the gates of
-  gate-by-partner totalize from the triggered stamps
-  (mode_total_partner_gate), so both tests stay in ``dv/tests/known_fail.txt``.
+* The test of design review R4-4 (mode_interval_to_pulse) does not yet reach
+  its case, a re-arm of the pair's epoch answered after B's switch into pulse
+  width, so it stays in ``dv/tests/known_fail.txt``.
 
 Mutants
 =======

@@ -93,8 +93,11 @@ class kt_test_modes extends kt_stream_test;
     int unsigned compared = 0;
     int unsigned epoch;
     history(ch, records);
+    // the replay takes the epochs it is given as the pulse width ones
     if (env.epoch_settings[ch].first(epoch) != 0) begin
-      do falls[epoch] = env.epoch_settings[ch][epoch].fall_edge;
+      do
+        if (env.epoch_settings[ch][epoch].mode == MODE_PULSE_WIDTH)
+          falls[epoch] = env.epoch_settings[ch][epoch].fall_edge;
       while (env.epoch_settings[ch].next(epoch) != 0);
     end
     replay.pulse_epochs(records, falls);
@@ -786,6 +789,8 @@ class kt_test_modes extends kt_stream_test;
       stop_channels(4'b0011);
     end
     env.settings[0].holdoff = 960;
+    env.settings[0].enable = 1'b1;
+    env.settings[1].enable = 1'b1;
     start_named(4'b0011, ok);
     if (ok) begin
       env.wait_results(0, env.results[0].size() + 2, 100_000, "time interval with a holdoff of S");
