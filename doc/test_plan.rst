@@ -363,6 +363,10 @@ These cases are fixed in the specification and have no passing test yet.
 * The test of design review R4-4 (mode_interval_to_pulse) does not yet reach
   its case, a re-arm of the pair's epoch answered after B's switch into pulse
   width, so it stays in ``dv/tests/known_fail.txt``.
+* The reference model cannot tell a triggered arm from a deferred tick arm
+  when both wait (mode_epoch_purity) and does not build the gates of
+  gate-by-partner totalize from the triggered stamps
+  (mode_total_partner_gate), so both tests stay in ``dv/tests/known_fail.txt``.
 
 Mutants
 =======
