@@ -280,7 +280,7 @@ ring_error                    a ring stops on an error response                 
 ring_watermark                a ring crosses its watermark                                ring_full
 ring_overflow                 a ring loses records                                        stream_overflow
 ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
-trig_older_epoch              a triggered capture of an older epoch than a switch that    none
+trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_commit
                               its channel or its partner has recorded
 trig_stamp_streamed           a triggered capture streams                                 mode_pulse_stream_refuse
 result_pulse_fast_tick        a pulse width result with a measurement at S of 192 or      mode_pulse_fast_tick
@@ -293,13 +293,7 @@ cal_run_beside_triggered      a calibration run swaps while a channel takes trig
 Excluded cover points
 ---------------------
 
-============================  ==========================================================================
-Cover point                   Reason
-============================  ==========================================================================
-trig_older_epoch              hit by the time interval re-arm tests, whose Verilator runs now stop at
-                              the error limit before they write coverage, because the design does not
-                              yet follow the rule of B's ticks (R4-3)
-============================  ==========================================================================
+No cover point is excluded.
 
 Resolution and precision
 ========================
