@@ -63,6 +63,8 @@ package kt_seq_tb_pkg;
     CASE_TI_CARRIED_OVER,
     CASE_TI_AHEAD_REARM,
     CASE_TI_ENDED_NO_REARM,
+    CASE_TI_ENDED_AFTER_TIMEOUT,
+    CASE_TI_ENDED_AFTER_CARRIED,
     CASE_TI_OLDER_TICK,
     CASE_TI_OLDER_REARM,
     CASE_TI_MERGED_TICK,
@@ -517,12 +519,14 @@ package kt_seq_tb_pkg;
       step = ($urandom_range(0, 3) == 0) ? COUNT_W'($urandom_range(2, 4)) : COUNT_W'(1);
       deferring = $urandom_range(0, 2) == 0;
 
-      // a re-arm of the old epoch often answers after A's switch stamp
+      // A re-arm of the old epoch often answers after A's switch stamp, and B's switch arm then
+      // waits behind it.
       for (int i = 0; i < items[0].size(); i++) begin
         if (items[0][i].cap.tag.epoch_switch && items[0][i].cap.kind == REC_STAMP
             && items[0][i].cap.tag.epoch != tag.epoch && $urandom_range(0, 1) == 0) begin
-          at = items[0][i].at + int'($urandom_range(1, 8));
+          at = items[0][i].at + int'($urandom_range(1, 30));
           item.at = at;
+          deferring = 1'b1;
           break;
         end
       end
@@ -534,6 +538,23 @@ package kt_seq_tb_pkg;
       while (!deferring && position < items[1].size() && items[1][position].at <= at + 2) begin
         at = items[1][position].at + 3;
         position++;
+      end
+
+      // B's tick arms that wait behind the re-arm merge into one, which keeps a boundary or a
+      // switch of any of them
+      while (deferring && position + 1 < items[1].size() && items[1][position + 1].at < at
+             && items[1][position].cap.kind != REC_TOKEN
+             && items[1][position].cap.tag.kind != TAG_TRIG
+             && items[1][position + 1].cap.kind != REC_TOKEN
+             && items[1][position + 1].cap.tag.kind != TAG_TRIG) begin
+        items[1][position + 1].cap.tag.boundary |= items[1][position].cap.tag.boundary;
+        if (items[1][position].cap.tag.epoch_switch) begin
+          items[1][position + 1].cap.tag.epoch_switch = 1'b1;
+          items[1][position + 1].cap.tag.epoch = items[1][position].cap.tag.epoch;
+          items[1][position + 1].cap.tag.gate = items[1][position].cap.tag.gate;
+          items[1][position + 1].cfg = items[1][position].cfg;
+        end
+        items[1].delete(position);
       end
       if (position > 0 && items[1][position - 1].at >= at - 2) begin
         at = items[1][position - 1].at + 3;
@@ -547,12 +568,12 @@ package kt_seq_tb_pkg;
       item.cap.code = CODE_W'($urandom_range(0, TAPS));
       item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
       for (int i = position; i < items[1].size(); i++) begin
+        int earliest;
+        earliest = ((i == position) ? at : items[1][i-1].at)
+                 + (items[1][i].cap.tag.epoch_switch ? PAIR_SWITCH_SETTLE : 3);
         items[1][i].cap.count = items[1][i].cap.count + step;
-        if (items[1][i].at <= at + 2) begin
-          items[1][i].at = at + 3;
-        end
-        if (i + 1 < items[1].size() && items[1][i + 1].at <= items[1][i].at + 2) begin
-          items[1][i + 1].at = items[1][i].at + 3;
+        if (items[1][i].at < earliest) begin
+          items[1][i].at = earliest;
         end
       end
       count[1] = count[1] + step;
@@ -638,7 +659,7 @@ package kt_seq_tb_pkg;
       push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0);
       push_arm(1, b_at, boundary, switch_arm, $urandom_range(0, 9) == 0);
 
-      if (!change_pending && $urandom_range(0, 11) == 0) begin
+      if (!change_pending && $urandom_range(0, 7) == 0) begin
         change_pending = 1'b1;
       end else if ($urandom_range(0, 29) == 0) begin
         stop_pending = 1'b1;
@@ -1093,6 +1114,8 @@ package kt_seq_tb_pkg;
     bit                    interval_uncal;
     bit                    interval_clamp;
     bit                    doubt;
+    bit                    a_tick_empty;
+    bit                    carried_paired;
     int                    due;
     int                    rearm_ages[$];
     bit                    total_waiting;
@@ -1134,6 +1157,8 @@ package kt_seq_tb_pkg;
       interval_uncal  = 1'b0;
       interval_clamp  = 1'b0;
       doubt           = 1'b0;
+      a_tick_empty    = 1'b0;
+      carried_paired  = 1'b0;
       due             = 0;
       total_waiting   = 1'b0;
       pulse_phase     = 0;
@@ -1559,6 +1584,7 @@ package kt_seq_tb_pkg;
           skipped = (stamp.tag.kind == TAG_TRIG || ahead) && (stamp.count - b_previous_count) > 1;
           waiting = 1'b0;
           paired = 1'b1;
+          carried_paired = carried;
           if (record_index == record_cycle) begin
             seen[CASE_TI_SAME_CYCLE]++;
           end
@@ -1600,6 +1626,8 @@ package kt_seq_tb_pkg;
           seen[CASE_TI_EARLY]++;
         end else if (current) begin
           seen[CASE_TI_ENDED_NO_REARM]++;
+          if (a_tick_empty) seen[CASE_TI_ENDED_AFTER_TIMEOUT]++;
+          if (carried_paired) seen[CASE_TI_ENDED_AFTER_CARRIED]++;
         end else begin
           seen[CASE_TI_OLDER_REARM]++;
         end
@@ -1835,6 +1863,8 @@ package kt_seq_tb_pkg;
         due = 0;
         rearm_ages.delete();
       end else if (stamp.tag.kind != TAG_TRIG) begin
+        a_tick_empty = stamp.kind == REC_EMPTY;
+        carried_paired = 1'b0;
         if (due < 2) due++;
         foreach (rearm_ages[i]) begin
           if (rearm_ages[i] < 2) rearm_ages[i]++;

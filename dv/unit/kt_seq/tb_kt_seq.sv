@@ -328,7 +328,7 @@ module tb_kt_seq;
       return null;
     end
     if (pair != null && ch < 2) begin
-      while (pair.items[0].size() < 2 || pair.items[1].size() < 2) begin
+      while (pair.items[0].size() < 3 || pair.items[1].size() < 3) begin
         pair.next_tick();
       end
       if (pair.items[ch][0].at == now) begin
@@ -545,6 +545,7 @@ module tb_kt_seq;
 
   initial begin
     int run_cycles;
+    int unsigned loop_seed;
     int reset_at;
     int regression_at;
     int reset_length;
@@ -554,6 +555,9 @@ module tb_kt_seq;
     bit loop_done;
     bit cases_done;
 
+    if (!$value$plusargs("SEED=%d", loop_seed)) begin
+      loop_seed = 1;
+    end
     if (!$value$plusargs("cycles=%d", run_cycles)) begin
       run_cycles = 150000;
     end
@@ -621,6 +625,10 @@ module tb_kt_seq;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           countdown[ch] = 1 << 30;
         end
+
+        // The closed loop draws from a seed of its own, so that its cases do not move with the
+        // draws of the phases before it.
+        process::self().srandom(loop_seed);
         loop = new(now + 20);
         rst_n = 1'b1;
         loop_done = 1'b1;
