@@ -132,7 +132,7 @@ it. Where no fix or test exists yet, the row says so.
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
      - low
      - An old-epoch re-arm stamp of B is taken as one of the new epoch when A's waiting measurement was started by A's switch stamp and B's active edge is the stamp's edge, so it pairs by the usual holdoff test (or is early, and since R4-3 re-arms nothing, because its re-arm belongs to the old tick). When the commit changes B's edge, the re-arm is ignored, and any older-epoch record of B that is ignored while that measurement waits makes the next B stamp ambiguous if it pairs, so B's switch arm that waited behind it can no longer give an unflagged interval to a later edge. The same rule covers B's old-epoch tick record that arrives after A's switch stamp.
-     - kt_seq unit testbench (commits that keep or change B's edge while B's re-arm or B's last tick record is still to come, re-arms answered after A's switch stamp; the model counts the carried-over re-arms, the ignored records under A's switch measurement and the pairings left out for them, and the testbench fails when one of them does not occur); top test mode_interval_rearm_commit (the edge kept). No top test changes B's edge with a re-arm outstanding yet.
+     - kt_seq unit testbench (commits that keep or change B's edge while B's re-arm or B's last tick record is still to come, re-arms answered after A's switch stamp; the model counts the carried-over re-arms, the ignored records under A's switch measurement and the pairings left out for them, and the testbench fails when one of them does not occur); top tests mode_interval_rearm_commit (the edge kept) and mode_interval_rearm_edge (the edge changed) stop at their first commit, which STREAM refuses because they stream B (known failures), so they do not cover the fix yet.
    * - R3-4
      - A holdoff of S or more in time interval is accepted, but every A tick replaces the waiting measurement before a B at or after A plus holdoff can arrive, so every gate is no-data.
      - low
@@ -152,7 +152,7 @@ it. Where no fix or test exists yet, the row says so.
      - After the R3-3 rule pairs B's old-epoch re-arm with A's switch stamp, B's deferred switch stamp finds no waiting measurement, counts as early and re-arms B, and each later tick adds an arm, so B is re-armed every few dozen cycles until an empty record. A timeout of A while B runs starts the same chain.
      - high
      - A's sequencer re-arms B only for the tick it measures. It matches B's tick records to A's with a count of B's tick records still due (from -1 to 2), and keeps the tick of each outstanding re-arm, so every B record is of the current tick, of an older tick, or ahead (B's capture of the next tick before A's stamp). An early B stamp re-arms B when it is ahead, or of the current tick while a measurement waits. B's switch arm that waited behind a carried-over re-arm, and B's captures after a timeout of A's tick arm, are then of the current tick with no measurement waiting and re-arm nothing. A pairing by an ahead tick record is checked by its event count like a re-armed one. Still open: when a measurement still waits at A's next tick with a re-arm outstanding, B's tick arm of the new tick waits behind that re-arm, and if the re-arm's stamp comes within a few cycles before the new threshold, that tick arm can miss a B edge after the threshold and pair with a later one, unflagged, because tick records of the current tick are not checked by their event count.
-     - kt_seq unit testbench: B's tick arms deferred behind re-arms, B's tick records late past A's next tick, re-arms that wait across A's ticks and after A's switch stamp, and A's timeouts; the model expects a re-arm only where the rule gives one, and counts ahead, older-tick and ended-measurement records and the merged-tick correction, and the testbench fails when one of them does not occur. The old rule planted in a copy of the design fails the testbench (157 errors). No top test yet.
+     - kt_seq unit testbench: B's tick arms deferred behind re-arms, B's tick records late past A's next tick, re-arms that wait across A's ticks and after A's switch stamp, and A's timeouts; the model expects a re-arm only where the rule gives one, and counts ahead, older-tick and ended-measurement records and the merged-tick correction, and the testbench fails when one of them does not occur. The old rule planted in a copy of the design fails the testbench (157 errors). Top test mode_interval_rearm_chain stops at its first commit, which STREAM refuses because the test streams B (known failure), so it does not cover the fix yet.
    * - R4-4
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
@@ -162,7 +162,7 @@ it. Where no fix or test exists yet, the row says so.
      - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
      - high
      - Fixed in kt_calib. A run goes to the next running channel in turn that takes no triggered arms by the active settings, and a run whose channel takes on that role before its H-th hit is abandoned, with no swap and no CAL_FAIL. Such a channel keeps its table while it takes triggered arms and is recalibrated in its turn once a commit takes it out of the role. In kt_seq, a time interval result's uncal and clamp flags also cover the A and B stamps of every interval the gate used.
-     - kt_calib unit testbench (runs skip B of a time interval pair, pulse width and gate-by-partner totalize channels, no run while every running channel is triggered, a freed partner recalibrated, a run abandoned when its channel becomes B of a pair while collecting or turns to pulse width while clearing, a run that swaps when its channel turns to gate-by-partner totalize after its last hit); kt_seq unit testbench (uncal and clamp on A and B stamps of used intervals, with results whose flags come only from those stamps counted and required; removing the OR in a copy of the design fails it); no top test yet
+     - kt_calib unit testbench (runs skip B of a time interval pair, pulse width and gate-by-partner totalize channels, no run while every running channel is triggered, a freed partner recalibrated, a run abandoned when its channel becomes B of a pair while collecting or turns to pulse width while clearing, a run that swaps when its channel turns to gate-by-partner totalize after its last hit); kt_seq unit testbench (uncal and clamp on A and B stamps of used intervals, with results whose flags come only from those stamps counted and required; removing the OR in a copy of the design fails it); top test calib_triggered_channels
    * - R4-6
      - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
      - medium
@@ -172,7 +172,7 @@ it. Where no fix or test exists yet, the row says so.
      - In gate-by-partner totalize a partner tick that sends no trigger (its arm timed out, or the previous trigger is unanswered) leaves the counted channel's gate open over two or more partner intervals with no flag, and it enters the statistics.
      - medium
      - A tick record of the partner of the counted channel's loaded epoch that sends no trigger (a stamp while the trigger is unanswered, or an empty record not caused by a stop) closes the open gate on its last stamp flagged no-signal, and the next TRIG stamp opens a gate flagged gap. It is taken after the counted channel's own record of the same cycle and does not set NO_SIGNAL.
-     - kt_seq unit testbench (closed loop with the partner's tick arms timing out and the counted channel's arms waiting longer than S; both kinds of close are counted and required, and removing the close in a copy of the design fails it). No top test yet.
+     - kt_seq unit testbench (closed loop with the partner's tick arms timing out and the counted channel's arms waiting longer than S; both kinds of close are counted and required, and removing the close in a copy of the design fails it); top test mode_total_partner_pause
    * - R4-8
      - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
      - medium
