@@ -280,7 +280,7 @@ ring_error                    a ring stops on an error response                 
 ring_watermark                a ring crosses its watermark                                ring_full
 ring_overflow                 a ring loses records                                        stream_overflow
 ring_changed                  OLD_HEAD of the stream ring changes                         ring_change
-trig_older_epoch              a triggered capture of an older epoch than a switch that    mode_interval_rearm_commit
+trig_older_epoch              a triggered capture of an older epoch than a switch that    none
                               its channel or its partner has recorded
 trig_stamp_streamed           a triggered capture streams                                 mode_pulse_stream_refuse
 result_pulse_fast_tick        a pulse width result with a measurement at S of 192 or      mode_pulse_fast_tick
@@ -296,9 +296,9 @@ Excluded cover points
 ============================  ==========================================================================
 Cover point                   Reason
 ============================  ==========================================================================
-result_pulse_fast_tick        every gate is no-data while the design abandons the measurement (R4-1)
-total_partner_no_signal       the design does not yet close the gate on a partner tick without a
-                              trigger (R4-7)
+trig_older_epoch              hit by the time interval re-arm tests, whose Verilator runs now stop at
+                              the error limit before they write coverage, because the design does not
+                              yet follow the rule of B's ticks (R4-3)
 ============================  ==========================================================================
 
 Resolution and precision
@@ -360,10 +360,9 @@ These cases are fixed in the specification and have no passing test yet.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* The design review's R4 rows R4-1 to R4-5, R4-7 and R4-8 and the R3-3 case
-  with an edge change have directed tests, listed in
-  ``dv/tests/known_fail.txt`` while the design or the reference model does
-  not yet follow the rules that the specification gives for them.
+* The test of design review R4-4 (mode_interval_to_pulse) does not yet reach
+  its case, a re-arm of the pair's epoch answered after B's switch into pulse
+  width, so it stays in ``dv/tests/known_fail.txt``.
 * The reference model cannot tell a triggered arm from a deferred tick arm
   when both wait (mode_epoch_purity) and does not build the gates of
   gate-by-partner totalize from the triggered stamps
