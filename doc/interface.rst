@@ -327,11 +327,12 @@ channel until its arm has gone out. A stop drops a waiting trigger, and a
 trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
-* Time interval: B is re-armed by a trigger after each B capture that lands
-  before A's stamp plus the holdoff. A measurement pairs only when a B stamp
-  at or after A's stamp plus the holdoff reaches kt_seq before A's next
-  record, and a holdoff above S + TIMEOUT never does, so commit validation
-  refuses it (SPAN, see Commit protocol).
+* Time interval: B is re-armed by a trigger after an early B capture of the
+  tick that A measures (see B's ticks under Time interval A to B). A
+  measurement pairs only when a B stamp at or after A's stamp plus the
+  holdoff reaches kt_seq before A's next record, and a holdoff above
+  S + TIMEOUT never does, so commit validation refuses it (SPAN, see Commit
+  protocol).
 * Pulse width: the tick arms the configured edge E, and triggers arm the
   other edge and then E again, each with the edge of its trigger's tag.
   The channel is held between a response and the trigger it causes (below).
