@@ -10,7 +10,8 @@ returned before their jobs leave kt_fin, three arithmetic units, triggered-arm
 tags, the merge horizon), a reviewer who had no part in the design worked
 cases through the changed parts, which added the R3 rows. The R4 rows come
 from the same kind of review of pulse width, gate-by-partner totalize, the
-fixes of the R3 rows and kt_fin's reservations returned at retirement, and R4-11 from the long reconfiguration run. Each row is a fault
+fixes of the R3 rows and kt_fin's reservations returned at retirement, and R4-11 from the long reconfiguration run. The R5 rows
+come from the same kind of review of the fixes of the R4 rows. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -126,7 +127,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R3-2
      - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
      - medium
-     - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. A calibration run that kt_calib starts on such a channel while it runs now times out with CAL_FAIL, because kt_calib does not yet skip these channels.
+     - No channel that kt_seq can trigger while it runs takes calibration arms: B of a time interval pair (whatever its own mode and arm source), a pulse width channel and the counted channel of gate-by-partner totalize. kt_timebase learns B from the running time interval channels' partner settings. kt_calib starts no run on such a channel (R4-5).
      - kt_timebase unit testbench (each triggered channel asks for calibration for 1,500 cycles and gets no arm, A of the pair still gets them, a stopped B gets them again; the reference model holds the rule in every cycle of the random commits, which form time interval pairs); top test calib_ti_partner
    * - R3-3
      - A commit that keeps B's edge while B's re-arm is outstanding: the re-arm's stamp carries the old epoch, arrives after A's switch stamp and is dropped, so the first interval of the new epoch is lost without a flag.
@@ -176,7 +177,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-8
      - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
      - medium
-     - STREAM takes the S of the schedule the channel follows and k records per tick: 3 for pulse width, 2 for gate-by-partner totalize, 1 otherwise. B of a time interval pair is refused whenever it streams, because each early capture adds a record and the re-arms can go on over a whole tick at up to one record every 12 cycles, which no S bounds.
+     - STREAM takes the S of the schedule the channel follows and k records per tick: 3 for pulse width, 2 for gate-by-partner totalize, 1 otherwise. B of a time interval pair is refused whenever it streams, because each early capture adds a record and the re-arms can go on over a whole tick as long as A's arm waits for its edge, at a record every 17 cycles for one chain and about every 9 for two, which no S bounds.
      - kt_regs unit testbench (partner-gated totalize at partner S of 191 and 192, partner-armed pulse width at 287 and 288 with an own S of 96, a streaming B with and without A named, B in raw streaming mode, B without streaming and the partner of a disabled time interval channel accepted); no top test yet
    * - R4-9
      - The holdoff refusal (R3-4) refuses some settings that can pair (A's edge late in S, B close behind) and accepts some that never pair; the real limit is that A's interval must end before A's next tick capture.
@@ -193,3 +194,33 @@ it. Where no fix or test exists yet, the row says so.
      - high
      - A B gate closed by a stop (flagged partial) of the same epoch and a lower gate index sends A's waiting job away without B, because B closes no further gate of that epoch.
      - make reconfig; top tests reconfig, reconfig_cal and mode_pairs_load
+   * - R5-1
+     - The count D of time interval A's sequencer goes wrong by one after B's tick arm stays out past two ticks of A (B's input pauses, the later ticks merge into one arm), or after a commit that keeps A in time interval and moves its partner to another channel (the old B's last tick record never arrives, its outstanding re-arm is never forgotten). From then on B's tick records are taken as of the current tick when they are ahead, pair with A's previous measurement and are not checked for skipped edges, or read as older and send no trigger, so every measurement is lost.
+     - high
+     - Not fixed. The proposed fix is a tick number in the arm tag, set by kt_timebase from the schedule's tick count (a merged arm carries its latest tick), so that A's sequencer classes each B record by the difference to A's latest tick record, with the outstanding re-arms forgotten at a switch of A that changes the partner.
+     - no test yet
+   * - R5-2
+     - A pairing B tick stamp whose arm was deferred (behind B's previous response, or behind an older-tick re-arm that now sends no trigger) is used without the check for skipped B edges, which covers only triggered and ahead stamps. With B at 24 MHz after a pause, B's deferred tick arm captures the second B edge after A plus the holdoff, and the interval is 4 cycles long, unflagged.
+     - high
+     - Not fixed. The proposed fix is a tag bit that kt_timebase sets on a tick arm that goes out after its tick cycle, so that A's sequencer checks such a stamp as it checks a triggered one.
+     - no test yet
+   * - R5-3
+     - Gate-by-partner totalize takes any TRIG record of the counted channel as the answer to its trigger. After a commit that turns a time interval pair into mode 0 and gate-by-partner totalize on the same two channels, a re-arm of the old epoch answered after the switch counts as the answer, the trigger count stays one ahead for the whole epoch, and gates span two partner intervals unflagged while the counted input is slower than the partner's ticks.
+     - medium
+     - Not fixed. The proposed fix is the rule of pulse width: only TRIG records of the loaded epoch answer, and the switch record clears the count.
+     - no test yet
+   * - R5-4
+     - Channels that take triggered arms (B of a time interval pair, pulse width, the counted channel of gate-by-partner totalize) are skipped by kt_calib while they run (R4-5), so they keep the table they had as long as the role lasts; a pair started from reset flags every result uncal.
+     - medium
+     - Not fixed. The specification states the limitation under Calibration. The proposed fix is calibration arms in slots where kt_seq marks such a channel quiet (after the current tick's measurement has ended, up to the next tick).
+     - top test calib_triggered_channels checks the stated rule
+   * - R5-5
+     - "Ahead" in the rule of B's ticks is defined for tick records only, so a TRIG record of B that belongs to A's next tick (a re-arm asked by an ahead record, answered before A's stamp of that tick) sends no trigger, and the next tick stamp of B pairs as ahead with skipped edges and is left out as ambiguous.
+     - low
+     - Not fixed. The proposed wording calls every B record of A's next tick ahead, tick or TRIG; the design and the reference model follow the rule as stated.
+     - no test yet
+   * - R5-6
+     - Rules a verifier needs are unstated: a trigger driven in the cycle of a stop (w + 2), which a pulse width trigger at r + 10 can meet; a time interval or ratio channel whose partner is itself, or whose B runs on its own schedule, is not refused; which mode of A (active or loaded) decides a newer-epoch B stamp; the legal range of FE_LATENCY that the SPAN bound assumes (2 FE_LATENCY + 7 at most S_f). The reference model takes S_f in the 10 s limit of SPAN where the design and the specification take the channel's own S.
+     - low
+     - Not fixed, except the SPAN wording, which now names the S each limit takes.
+     - no test yet

@@ -629,7 +629,7 @@ Code  Name      Refused when
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
-5     SPAN      a named enabled channel has S + TIMEOUT + HOLDOFF above 960,000,000 (10 s),
+5     SPAN      a named enabled channel has its own S + TIMEOUT + HOLDOFF above 960,000,000,
                 or is in time interval mode with HOLDOFF above S_f + TIMEOUT (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
                 and an enabled time interval channel names it as partner (below)
@@ -660,9 +660,10 @@ and arm source own. For example, with channel 1 enabled in mode 0, arm
 source partner and partner 2, a commit of M = 0110b is refused with PAIRING
 unless channel 2 is enabled with arm source own in the same shadows.
 
-SPAN and STREAM take S_f, the S of the schedule the channel follows: its own
-SAMPLE with arm source own, and its partner's SAMPLE with arm source partner,
-both from the shadow settings. A channel streams when CFG bit 5 is set or it
+The holdoff limit of SPAN and the STREAM rule take S_f, the S of the
+schedule the channel follows: its own SAMPLE with arm source own, and its
+partner's SAMPLE with arm source partner, both from the shadow settings. The
+10 s limit of SPAN takes the channel's own SAMPLE. A channel streams when CFG bit 5 is set or it
 is in raw streaming mode.
 
 The holdoff limit of SPAN is the point above which a time interval
@@ -676,9 +677,9 @@ therefore has a sample cycle at most S_f + TIMEOUT - 1 after A's, so ts_B -
 ts_A stays at or below (S_f + TIMEOUT) * 2^16. At or below the limit,
 whether a measurement pairs depends on where the edges of A and B fall,
 which the settings do not tell. For example, with S = 96,000 (1 ms),
-TIMEOUT = 96,000,000 and 1 PPS on A, A's arms wait for A's edges and its
-ticks merge, so a holdoff of 0.5 s (48,000,000) is accepted, and a B edge
-0.6 s after each A edge pairs.
+TIMEOUT = 192,000,000 (2 s, so a late pulse does not time out) and 1 PPS on
+A, A's arms wait for A's edges and its ticks merge, so a holdoff of 0.5 s
+(48,000,000) is accepted, and a B edge 0.6 s after each A edge pairs.
 
 STREAM keeps each channel's stream to one record per 96 cycles (1 MS/s),
 which is the stream budget. k is the number of records the channel can make
@@ -697,8 +698,10 @@ The triggered record of gated totalize carries the partner's stream bit, so
 it streams when the partner streams. PAIRING asks for a partner S of at least
 960 in that mode, which keeps the partner within the budget with up to three
 such channels counting on it. B of a time interval pair makes one record
-more for every early capture, and its re-arms can go on over a whole tick
-when A's edge comes late, at up to one record every 12 cycles. No S keeps
+more for every early capture, and its re-arms can go on as long as A's arm
+waits for its edge (up to TIMEOUT). One chain of re-arms gives a record every
+17 cycles, and a chain of the current tick and one of the next tick together
+about one every 9 cycles. No S keeps
 that within the budget, so B of a time interval pair never streams. For
 example, with channel 0 in time interval mode and partner 1, a commit of
 M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
@@ -1731,7 +1734,7 @@ A run ends in one of three ways besides its checks.
 
 An abandonment in the same cycle as a timeout, or as the run's last cycle,
 wins. In each case the engine is idle from the cycle after the run ends, and
-the next run goes to the next running channel in turn.
+the next run goes to the next eligible channel in turn.
 
 Results
 ~~~~~~~
