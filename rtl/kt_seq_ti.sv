@@ -292,14 +292,19 @@ module kt_seq_ti
     end
   end
 
+  // Before A's switch stamp arrives, B's newer records are counted as well. The re-arm of an
+  // ahead switch stamp of B can be answered in that window, and resetting the count on it would
+  // take B's next tick record for one of the current tick.
   always_comb begin
     due_d = due_after_a;
-    if (b_tick && (mode_ti_i || epoch_newer)) begin
-      due_d = (due_after_a == DUE_AHEAD) ? DUE_AHEAD : due_after_a - 1'b1;
-    end else if (b_valid_q && !mode_ti_i) begin
+    if (b_valid_q && (mode_ti_i || epoch_newer)) begin
+      if (b_tick) begin
+        due_d = (due_after_a == DUE_AHEAD) ? DUE_AHEAD : due_after_a - 1'b1;
+      end else if (due_after_a == DUE_TWO) begin
+        due_d = DUE_ONE;
+      end
+    end else if (b_valid_q) begin
       due_d = DUE_NONE;
-    end else if (b_trig && due_after_a == DUE_TWO) begin
-      due_d = DUE_ONE;
     end
   end
 

@@ -68,6 +68,7 @@ package kt_seq_tb_pkg;
     CASE_TI_OLDER_TICK,
     CASE_TI_OLDER_REARM,
     CASE_TI_MERGED_TICK,
+    CASE_TI_AHEAD_BEFORE_SWITCH,
     CASE_TI_IGNORED_SWITCH,
     CASE_TI_DOUBT_PAIR,
     CASE_TI_INTERVAL_FLAGS,
@@ -404,8 +405,8 @@ package kt_seq_tb_pkg;
   // Records of a ratio or time interval pair, channel A = 0 and its partner B = 1, both armed on
   // A's ticks. Each tick puts A's record a few cycles after the tick and B's up to 3 cycles before
   // or 20 after A's. Commits switch both at a boundary with one epoch, stops and restarts take
-  // both, and a restart picks ratio or time interval. Re-arms of B are inserted as the model asks
-  // for them.
+  // both, and a restart picks ratio or time interval. A commit also takes a ratio pair into time
+  // interval now and then. Re-arms of B are inserted as the model asks for them.
   class pair_source;
     localparam int unsigned CH_A = 0;
     localparam int unsigned CH_B = 1;
@@ -425,8 +426,14 @@ package kt_seq_tb_pkg;
     kt_mode_e              pair_mode;
     logic [COUNT_W-1:0]    driven_count;
 
+    // A's new settings taking effect at its switch tick, ahead of its switch record
+    int                    settings_at[$];
+    kt_ch_cfg_t            settings_cfg[$];
+    bit                    after_early_settings;
+
     function new(int start);
       running        = 1'b0;
+      after_early_settings = 1'b0;
       tick_time      = start;
       change_pending = 1'b0;
       stop_pending   = 1'b0;
@@ -586,7 +593,9 @@ package kt_seq_tb_pkg;
       int b_at;
       bit boundary;
       bit switch_arm;
+      bit into_ti;
       tick_time += $urandom_range(40, 90);
+      into_ti = 1'b0;
 
       if (!running) begin
         epoch = channel_source::take_shared_epoch();
@@ -622,6 +631,10 @@ package kt_seq_tb_pkg;
         end else if (change_pending) begin
           change_pending = 1'b0;
           epoch = channel_source::take_shared_epoch();
+          if (pair_mode == MODE_RATIO && $urandom_range(0, 1) == 0) begin
+            pair_mode = MODE_TI;
+            into_ti = 1'b1;
+          end
           cfg[0] = pair_cfg(0, 1'b1, ($urandom_range(0, 2) == 0) ? !cfg[0].fall_edge
                                                                  : cfg[0].fall_edge);
           cfg[1] = pair_cfg(1, 1'b1, ($urandom_range(0, 2) == 0) ? !cfg[1].fall_edge
@@ -647,6 +660,11 @@ package kt_seq_tb_pkg;
         9, 10: b_at = a_at + int'($urandom_range(60, 120));
         default: b_at = a_at + int'($urandom_range(0, 20));
       endcase
+      // B's capture of the tick after such a switch often comes ahead of A's
+      if (after_early_settings && !switch_arm && $urandom_range(0, 1) == 0) begin
+        b_at = a_at - int'($urandom_range(1, 3));
+      end
+      after_early_settings = 1'b0;
       // B's last record before a commit, a re-arm or a late tick record, often comes after A's
       // switch stamp
       if (switch_arm && items[1].size() != 0 && $urandom_range(0, 1) == 0) begin
@@ -654,6 +672,31 @@ package kt_seq_tb_pkg;
         late = a_at + int'($urandom_range(1, 10));
         if (items[1][$].at < late) begin
           items[1][$].at = late;
+        end
+      end
+
+      // On a switch from ratio into time interval A's arm often waits for its edge, so that B's
+      // switch stamp and the answer to its re-arm come in before A's switch stamp. A's active
+      // settings then change at the tick, as the core changes them, when no record of either
+      // channel falls within the settle time of it.
+      if (into_ti && $urandom_range(0, 1) == 0) begin
+        int change_at;
+        bit clear;
+        a_at += int'($urandom_range(40, 70));
+        change_at = (b_at < a_at) ? b_at : a_at;
+        clear = 1'b1;
+        for (int side = 0; side < 2; side++) begin
+          for (int i = 0; i < items[side].size(); i++) begin
+            if (items[side][i].at >= change_at - PAIR_SWITCH_SETTLE
+                && items[side][i].at <= change_at) begin
+              clear = 1'b0;
+            end
+          end
+        end
+        if (clear) begin
+          settings_at.push_back(change_at);
+          settings_cfg.push_back(cfg[0]);
+          after_early_settings = 1'b1;
         end
       end
       push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0);
@@ -1114,6 +1157,7 @@ package kt_seq_tb_pkg;
     bit                    interval_uncal;
     bit                    interval_clamp;
     bit                    doubt;
+    bit                    kept_ahead;
     bit                    a_tick_empty;
     bit                    carried_paired;
     int                    due;
@@ -1157,6 +1201,7 @@ package kt_seq_tb_pkg;
       interval_uncal  = 1'b0;
       interval_clamp  = 1'b0;
       doubt           = 1'b0;
+      kept_ahead      = 1'b0;
       a_tick_empty    = 1'b0;
       carried_paired  = 1'b0;
       due             = 0;
@@ -1526,6 +1571,8 @@ package kt_seq_tb_pkg;
         current = due == 1;
         ahead = due <= 0;
         if (due == 2) seen[CASE_TI_OLDER_TICK]++;
+        if (kept_ahead && ti_on) seen[CASE_TI_AHEAD_BEFORE_SWITCH]++;
+        kept_ahead = 1'b0;
         if (ti_on || newer) begin
           if (due > -1) due--;
         end else begin
@@ -1538,11 +1585,13 @@ package kt_seq_tb_pkg;
           current = age == 1;
           ahead = age == 0;
         end
-        if (!ti_on) begin
+        if (!ti_on && !newer) begin
           due = 0;
         end else if (due == 2) begin
           due = 1;
           seen[CASE_TI_MERGED_TICK]++;
+        end else if (!ti_on && due == -1) begin
+          kept_ahead = 1'b1;
         end
       end
 

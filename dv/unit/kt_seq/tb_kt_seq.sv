@@ -389,6 +389,13 @@ module tb_kt_seq;
       cases.step(now);
     end
 
+    if (pair != null && generate_records) begin
+      while (pair.settings_at.size() != 0 && pair.settings_at[0] <= now) begin
+        active_cfg[0] = pair.settings_cfg.pop_front();
+        void'(pair.settings_at.pop_front());
+      end
+    end
+
     for (int ch = 0; ch < NUM_CH; ch++) begin
       kt_cap_t junk;
       stimulus item;
