@@ -1000,8 +1000,8 @@ the tick records of B still to come for A's ticks so far:
   tick arm of the older tick then waited behind that re-arm until A's
   latest tick had passed, and the two ticks share one arm of B;
 * a token of A sets D to 0. While A's loaded mode (after A's own record of
-  the cycle) is not time interval, a tick record of B with a newer epoch
-  than A's takes one from D, and any other record of A or B sets D to 0.
+  the cycle) is not time interval, a record of B with a newer epoch than
+  A's counts by the rules above, and any other record of A or B sets D to 0.
 
 A tick record of B that arrives with D at 1 is of A's *current tick*, one
 with D at 2 is of an older tick, and one with D at 0 or -1 is *ahead*: it
@@ -1023,6 +1023,15 @@ which waited behind the re-arm, captures later and its stamp is of the
 current tick with no measurement waiting, so B is not armed again until
 A's next tick. In the same way a timeout of A's tick arm ends B's captures
 for that tick.
+
+B's newer records before A's switch stamp are those of B's switch arm and
+its re-arms, when B switched first. For example, when B's switch stamp
+arrives ahead, D goes to -1 and B is re-armed. The re-arm's record can come
+before A's switch stamp and leaves D at -1, so A's switch stamp brings D to
+0. B's capture of A's next tick that arrives before A's stamp of that tick
+is then ahead and re-arms B. If the re-arm's record set D to 0, that capture
+would be taken for one of the current tick, whose measurement has already
+paired, and A's measurement of its next tick would get no B capture.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
