@@ -224,3 +224,8 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - Not fixed, except the SPAN wording, which now names the S each limit takes.
      - no test yet
+   * - R5-7
+     - The rule of B's ticks set D to 0 on every record of B while A's loaded mode was not time interval, so when B switched first and its switch stamp and the answer to its re-arm came before A's switch stamp, D lost the -1 of B's ahead capture. B's later capture of A's next tick, taken before A's stamp, then counted as of the current tick after its measurement had paired and sent no re-arm. The long reconfiguration run showed it (cycle 274668 of seed 1).
+     - high
+     - While A's loaded mode is not time interval, a record of B with a newer epoch than A's counts by the usual rules of B's ticks, and only other records set D to 0.
+     - kt_seq unit testbench (a ratio pair taken into time interval with A's switch stamp delayed, B's switch stamp and re-arm answer first); make reconfig
