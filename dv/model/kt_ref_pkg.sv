@@ -1078,6 +1078,7 @@ package kt_ref_pkg;
     function void tick_measurements(kt_ref_tag tag, stamp_t stamp);
       interval_seq.a_tick(1'b1, tag.epoch_switch, seq_epoch, tag.gate, stamp.ts, interval_loaded(),
                           seq_regs[S_HOLDOFF]);
+      interval_report($sformatf("A stamp gate %0d", tag.gate), stamp.cycle);
       if (cfg_mode(seq_regs) != MODE_PULSE) begin
         pulse_state = 0;
         return;
@@ -1085,6 +1086,13 @@ package kt_ref_pkg;
       pulse_state = 1;
       request_trigger(tag, !cfg_fall(seq_regs), stamp.cycle);
       pulse_unanswered++;
+    endfunction
+
+    function void interval_report(string record, longint unsigned cycle);
+      if (model.interval_trace && (interval_seq.loaded || cfg_mode(active) == MODE_TI))
+        $display("kt_ref_interval: %0d ch%0d %s: epoch %0d due %0d tick %0d rearms %0d waiting %0d paired %0d rearm %0d",
+                 cycle, index, record, interval_seq.epoch, interval_seq.due, interval_seq.tick,
+                 interval_seq.rearms.size(), interval_seq.waiting, interval_seq.paired, interval_seq.rearm);
     endfunction
 
     function bit interval_loaded();
@@ -1221,9 +1229,11 @@ package kt_ref_pkg;
           marker(tag, cycle);
         end
       end
-      if (!tag.trig)
+      if (!tag.trig) begin
         interval_seq.a_tick(1'b0, tag.epoch_switch, seq_epoch, tag.gate, switch_ts, interval_loaded(),
                             seq_regs[S_HOLDOFF]);
+        interval_report($sformatf("A empty gate %0d", tag.gate), cycle);
+      end
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
@@ -1239,6 +1249,7 @@ package kt_ref_pkg;
       seq_load(tag.commit, cycle);
       marker(tag, cycle);
       interval_seq.a_token(seq_epoch, interval_loaded());
+      interval_report("A token", cycle);
     endfunction
 
     function void marker(kt_ref_tag tag, longint unsigned cycle);
@@ -1270,6 +1281,7 @@ package kt_ref_pkg;
 
     // +kt_ref_trace prints every event the model is given
     bit trace;
+    bit interval_trace;
 
     bit in_reset;
     longint unsigned now;
@@ -1339,6 +1351,7 @@ package kt_ref_pkg;
       errors_printed = 0;
       faults_expected = 1'b0;
       trace = $test$plusargs("kt_ref_trace");
+      interval_trace = $test$plusargs("kt_ref_interval_trace");
       calib = new(this);
       stream = new();
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1514,6 +1527,9 @@ package kt_ref_pkg;
         sequencer.interval_seq.b_record(record.stamp, record.tag.trig, record.tag.epoch, record.tag.fall, record.ts,
                                         record.count, active, cfg_fall(channels[b].active));
         if (sequencer.interval_seq.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
+        sequencer.interval_report($sformatf("B ch%0d %s %s epoch %0d gate %0d", b, record.stamp ? "stamp" : "empty",
+                                            record.tag.trig ? "trig" : "tick", record.tag.epoch, record.tag.gate),
+                                  record.cycle);
       end
     endfunction
 
