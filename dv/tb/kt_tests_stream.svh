@@ -1292,6 +1292,7 @@ class kt_test_reconfig extends kt_stream_test;
     int unsigned partner_totals = 0;
     int unsigned partner_pulses = 0;
     int unsigned pulse_checked;
+    int unsigned long_intervals;
 
     env.continuity_strict = 1'b0;
     env.model.stream.keep_history = 1'b1;
@@ -1442,6 +1443,7 @@ class kt_test_reconfig extends kt_stream_test;
                           ch, channel_gaps, edge_changes[ch], partner_total_switches[ch]));
       gaps += channel_gaps;
     end
+    long_intervals = interval_bound_misses();
     $display("RECONFIG %0d commits (%0d ROOM refusals written again), %0d stream records checked, %0d lost, %0d overflow records",
              done, room_retries, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
     $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
@@ -1450,8 +1452,40 @@ class kt_test_reconfig extends kt_stream_test;
              partner_totals, partner_pulses);
     $display("RECONFIG %0d pulse width results (%0d replayed), %0d gate-by-partner results", mode_results(3'd4, 1'b0),
              pulse_checked, mode_results(3'd5, 1'b1));
+    $display("RECONFIG %0d time interval results, %0d with an interval past the holdoff plus one period of B",
+             mode_results(3'd3, 1'b0), long_intervals);
     env.check(done == commits, $sformatf("%0d of %0d commits accepted", done, commits));
   endtask
+
+  // The largest used interval of a time interval gate ends on the first B edge
+  // at or after A's stamp plus the holdoff, so it stays below the holdoff plus
+  // one period of B. INTERVAL_SLACK covers a tick arm of B deferred by a few
+  // cycles. A longer interval paired B with the wrong tick of A.
+  function int unsigned interval_bound_misses();
+    localparam real INTERVAL_SLACK = 32.0;
+    int unsigned misses = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int i = 0; i < env.results[ch].size(); i++) begin
+        kt_result_t record = env.results[ch][i].record;
+        kt_ch_settings used = env.settings_of(ch, record.epoch);
+        kt_signal input_b;
+        real period_b;
+        real limit;
+        real longest;
+        if (used == null || used.mode != 3'd3 || !used.enable || record.delta_count == 0) continue;
+        input_b = env.fe[used.partner].input_signal;
+        period_b = 1.0e12 / (input_b.freq_hz * (1.0 + input_b.offset)) / env.cfg.period_ps;
+        limit = real'(used.holdoff) + period_b + INTERVAL_SLACK;
+        longest = real'(record.open_ts) / 65536.0;
+        if (longest <= limit) continue;
+        misses++;
+        env.check(1'b0, $sformatf("channel %0d epoch %0d gate %0d: longest interval %.1f cycles, bound %.1f", ch,
+                                  record.epoch, record.gate, longest, limit));
+      end
+    end
+    env.check(mode_results(3'd3, 1'b0) > 0, "time interval results were collected");
+    return misses;
+  endfunction
 
   // results of one mode over all channels, for gated totalize split by arm source
   function int unsigned mode_results(bit [2:0] mode, bit by_partner);
