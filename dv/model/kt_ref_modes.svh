@@ -323,15 +323,14 @@
       end
 
       // which tick of A the record belongs to
-      // While A is not loaded in time interval, only a tick record of B of a
-      // newer epoch counts down. Any other record of B sets due to 0, even a
-      // TRIG record that answers an ahead re-arm of that newer epoch.
+      // While A is not loaded in time interval, a record of B of a newer epoch
+      // counts as in time interval and any other record of B sets due to 0.
       if (!trig) begin
         position = due >= 2 ? TICK_OLDER : due == 1 ? TICK_CURRENT : TICK_AHEAD;
         if (!loaded && age <= 0) due = 0;
         else if (due > -1) due--;
       end else begin
-        if (!loaded) due = 0;
+        if (!loaded && age <= 0) due = 0;
         else if (due == 2) due = 1;
         position = TICK_OLDER;
         if (rearms.size() > 0) begin
