@@ -232,7 +232,9 @@
   // in the order the sequencer takes them. The model uses it for B's
   // re-arms, the replay for the intervals. due counts the tick records of B
   // still to come for A's ticks so far, and each outstanding re-arm holds
-  // the number of the tick it belongs to.
+  // the number of the tick it belongs to. ambiguous_next is kept until the
+  // next B stamp that pairs or is early, even when A's next tick stamp has
+  // replaced the switch stamp's measurement by then.
   localparam int TICK_OLDER = 0;
   localparam int TICK_CURRENT = 1;
   localparam int TICK_AHEAD = 2;
@@ -298,7 +300,6 @@
       if (due < 2) due++;
       tick++;
       waiting = stamp;
-      ambiguous_next = 1'b0;
       if (!stamp) return;
       switch_start = switch_record;
       start_ts = ts;

@@ -501,6 +501,19 @@ module tb_kt_ref_model;
     b_step(sequencer, "early B before the stop", 1'b1, 1'b0, 32'd3, 1'b0, 1605, 48'd26, 1'b0, 1'b1);
     sequencer.a_token(32'd4, 1'b0);
     b_step(sequencer, "answer after A's stop", 1'b1, 1'b1, 32'd3, 1'b0, 1610, 48'd27, 1'b0, 1'b0);
+
+    // the doubt from an ignored record outlasts the switch measurement and
+    // falls on the next pairing, here with A's next tick stamp
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1700 << 16, 1'b1, 20);
+    b_step(sequencer, "B pairs before the switch", 1'b1, 1'b0, 32'd5, 1'b0, 1730, 48'd30, 1'b1, 1'b0);
+    sequencer.a_tick(1'b1, 1'b1, 32'd6, 32'd0, 64'd1800 << 16, 1'b1, 20);
+    b_step(sequencer, "old tick record after the switch stamp is ignored", 1'b1, 1'b0, 32'd5, 1'b0, 1805,
+           48'd31, 1'b0, 1'b0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd6, 32'd0, 64'd1900 << 16, 1'b1, 20);
+    b_step(sequencer, "B's switch stamp pairs with A's next stamp", 1'b1, 1'b0, 32'd6, 1'b0, 1925, 48'd32,
+           1'b1, 1'b0, 1'b1);
+    sequencer.a_tick(1'b1, 1'b0, 32'd6, 32'd0, 64'd2000 << 16, 1'b1, 20);
+    b_step(sequencer, "the pairing after it is clean", 1'b1, 1'b0, 32'd6, 1'b0, 2030, 48'd33, 1'b1, 1'b0);
   endtask
 
   initial begin
