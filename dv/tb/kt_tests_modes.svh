@@ -821,7 +821,8 @@ class kt_test_review extends kt_test_modes;
   function longint unsigned budget();
     case (scenario)
       "mode_interval_rearm_chain", "calib_triggered_channels": return 2_000_000;
-      "mode_pulse_fast_tick", "mode_interval_rearm_edge", "mode_interval_to_pulse", "mode_total_partner_pause":
+      "mode_pulse_fast_tick", "mode_interval_rearm_edge", "mode_interval_to_pulse", "mode_total_partner_pause",
+      "mode_interval_to_pulse_drift":
       return 1_000_000;
       default: return 600_000;
     endcase
@@ -839,6 +840,7 @@ class kt_test_review extends kt_test_modes;
       "mode_interval_rearm_chain": interval_rearm_chain();
       "mode_interval_rearm_edge": interval_rearm_edge();
       "mode_interval_to_pulse": interval_to_pulse();
+      "mode_interval_to_pulse_drift": interval_to_pulse(1.004e6, 16);
       "calib_triggered_channels": calib_triggered_channels();
       "mode_total_partner_pause": total_partner_pause();
       "commit_rules_partner": commit_rules_partner();
@@ -1153,14 +1155,18 @@ class kt_test_review extends kt_test_modes;
   // edges come 150 cycles after its ticks at S = 192, and with a holdoff of
   // 150 every B capture up to about 108 cycles after the switch tick is
   // early. The re-arm it asks for then goes out after B's switch arm.
-  task interval_to_pulse();
+  //
+  // The drifting form runs B at 1.004 MHz for 16 rounds, so that B's edges
+  // move by about 0.8 cycles per tick of A and each commit meets another
+  // phase of B's re-arms.
+  task interval_to_pulse(real b_hz = 1.0e6, int rounds = 8);
     real a_hz = 1.0e12 / (192.0 * env.cfg.period_ps);
     bit ok;
     int unsigned drops;
     int unsigned late;
     signal(0, a_hz, 0.0, 4.0);
-    signal(1, 1.0e6, -3.0e-6, 4.0, 0.0, 0.35);
-    for (int round = 0; round < 8; round++) begin
+    signal(1, b_hz, -3.0e-6, 4.0, 0.0, 0.35);
+    for (int round = 0; round < rounds; round++) begin
       interval_pair(0, 1, 192, 5, a_hz, 150);
         start_named(4'b0011, ok);
       if (!ok) return;
@@ -1415,7 +1421,8 @@ class kt_test_list_modes;
         return test;
       end
       "mode_pulse_fast_tick", "mode_interval_rearm_chain", "mode_interval_rearm_edge", "mode_interval_to_pulse",
-      "calib_triggered_channels", "mode_total_partner_pause", "commit_rules_partner", "stream_status": begin
+      "mode_interval_to_pulse_drift", "calib_triggered_channels", "mode_total_partner_pause", "commit_rules_partner",
+      "stream_status": begin
         kt_test_review review = new(env, name);
         return review;
       end
