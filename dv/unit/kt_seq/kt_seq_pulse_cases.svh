@@ -57,6 +57,7 @@ class pulse_case_source;
   int unsigned           deferred_switches;
   int unsigned           foreign_arms;
   int unsigned           foreign_empty;
+  int unsigned           foreign_taken;
   int unsigned           stops_after_r2;
 
   function new(int start);
@@ -65,6 +66,7 @@ class pulse_case_source;
     deferred_switches = 0;
     foreign_arms = 0;
     foreign_empty = 0;
+    foreign_taken = 0;
     stops_after_r2 = 0;
     rearm_due = 1'b0;
     next_stop = start + int'($urandom_range(3000, 5000));
@@ -243,7 +245,8 @@ class pulse_case_source;
 
   // The commit of channel 3 into pulse width comes while an early B stamp of its time interval
   // partner is being handled, so the re-arm reaches the timebase just after the switch arm and
-  // goes out right after the switch stamp's response. A quarter of them time out.
+  // goes out right after the switch stamp's response. The second of every four times out, so a
+  // short run still has one.
   local function void foreign_rearm(kt_tag_t switch_tag, logic [EPOCH_W-1:0] old_epoch,
                                     logic [GATE_IDX_W-1:0] old_gate);
     kt_tag_t tag;
@@ -329,7 +332,11 @@ class pulse_case_source;
         bit empty;
         void'(trig_from[ch].pop_front());
         tag = trig_tag[ch].pop_front();
-        empty = trig_foreign[ch].pop_front() && $urandom_range(0, 3) == 0;
+        empty = 1'b0;
+        if (trig_foreign[ch].pop_front()) begin
+          empty = foreign_taken % 4 == 1;
+          foreign_taken++;
+        end
         if (empty) foreign_empty++;
         arm(ch, tag, empty);
       end else if (tick_waiting[ch]) begin

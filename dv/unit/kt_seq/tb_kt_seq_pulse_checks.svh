@@ -46,7 +46,7 @@ task automatic check_pulse_cases();
         pulse_valued[2] >= 10, "channel 2: too few deferred switches or measurements");
 
   // re-arms of the old epoch after the switch into pulse width
-  check(cases.foreign_arms >= 3 && cases.foreign_empty != 0 &&
-        models[3].seen[CASE_PULSE_OTHER_EPOCH] != 0 && pulse_valued[3] != 0,
-        "channel 3: no measurement after a switch with an old-epoch re-arm");
+  check(cases.foreign_arms >= 3 && models[3].seen[CASE_PULSE_OTHER_EPOCH] != 0 &&
+        pulse_valued[3] != 0, "channel 3: no measurement after a switch with an old-epoch re-arm");
+  check(cases.foreign_empty != 0, "channel 3: no old-epoch re-arm timed out");
 endtask
