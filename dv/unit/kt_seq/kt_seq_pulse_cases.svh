@@ -5,7 +5,8 @@
 // switch tick waits behind the old epoch's triggered arms. Channel 3 goes from reciprocal into
 // pulse width while an old-epoch re-arm is still to come, and that re-arm answers right after
 // the switch stamp. Channel 1 is also stopped now and then with its stop token right behind r2,
-// the latest a closing record can follow a measurement.
+// the latest a closing record can follow a measurement. The first r1 of channel 2's first two
+// epochs, one on each edge, lands on an event count whose low 16 bits are all ones.
 class pulse_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
@@ -60,6 +61,12 @@ class pulse_case_source;
   int unsigned           foreign_taken;
   int unsigned           stops_after_r2;
 
+  // r1 on a count ending in 16'hFFFF, and how far its measurement got
+  bit                    wrap_due[CHANNELS];
+  int                    wrap_stage[CHANNELS];
+  int unsigned           wrap_epochs[CHANNELS];
+  int unsigned           wrap_done[2];
+
   function new(int start);
     now = start;
     start_at = start;
@@ -68,6 +75,7 @@ class pulse_case_source;
     foreign_empty = 0;
     foreign_taken = 0;
     stops_after_r2 = 0;
+    wrap_done = '{0, 0};
     rearm_due = 1'b0;
     next_stop = start + int'($urandom_range(3000, 5000));
     restart_at = 0;
@@ -80,6 +88,9 @@ class pulse_case_source;
       meas_fall[ch]      = 1'b0;
       tick_waiting[ch]   = 1'b0;
       held_ticks[ch]     = 0;
+      wrap_due[ch]       = 1'b0;
+      wrap_stage[ch]     = 0;
+      wrap_epochs[ch]    = 0;
       count_base[ch]     = COUNT_W'({$urandom, $urandom});
       phase[ch]          = real'(start) + real'($urandom_range(0, 5000)) / 100.0;
       next_change[ch]    = start + int'($urandom_range(2500, 3500));
@@ -154,6 +165,20 @@ class pulse_case_source;
     sample = int'($floor(at)) + 1;
     item = blank(ch, sample + FE_LATENCY_DEFAULT);
     item.cap.tag = tag;
+
+    // Move the count base forward so that this r1 lands on a count ending in 16'hFFFF. The jump
+    // is seen by the model as by the design, and the counts stay rising.
+    if (tag.kind == TAG_MEAS && wrap_due[ch] && !empty) begin
+      logic [COUNT_W-1:0] shift;
+      shift = COUNT_W'(16'hFFFF - count[15:0]);
+      count_base[ch] += shift;
+      count += shift;
+      wrap_due[ch] = 1'b0;
+      wrap_stage[ch] = 1;
+    end else if (tag.kind == TAG_MEAS) begin
+      wrap_stage[ch] = 0;
+    end
+
     if (empty || sample > now + int'(cfg[ch].timeout)) begin
       item.at = now + int'(cfg[ch].timeout) + 1 + FE_LATENCY_DEFAULT;
       item.cap.kind = REC_EMPTY;
@@ -176,6 +201,20 @@ class pulse_case_source;
     end
     if (holds && item.cap.kind == REC_STAMP) begin
       hold_until[ch] = item.at + HOLD_END;
+    end
+
+    // the wrapped r1's f, then its r2
+    if (tag.kind == TAG_TRIG && item.cap.kind == REC_STAMP && tag.epoch == epoch[ch]) begin
+      if (wrap_stage[ch] == 1 && tag.fall_edge != meas_fall[ch]) begin
+        wrap_stage[ch] = 2;
+      end else if (wrap_stage[ch] == 2 && tag.fall_edge == meas_fall[ch]) begin
+        wrap_done[meas_fall[ch]]++;
+        wrap_stage[ch] = 0;
+      end else begin
+        wrap_stage[ch] = 0;
+      end
+    end else if (tag.kind == TAG_TRIG) begin
+      wrap_stage[ch] = 0;
     end
 
     // stop token in the cycle after r2
@@ -274,6 +313,10 @@ class pulse_case_source;
         running[ch] = 1'b1;
         cfg[ch].enable = 1'b1;
         epoch[ch] = channel_source::take_shared_epoch();
+        if (ch == 2 && wrap_epochs[ch] < 2) begin
+          wrap_due[ch] = 1'b1;
+          wrap_epochs[ch]++;
+        end
         push_token(ch);
         next_tick[ch] = now + 2;
         ticks[ch] = 0;
@@ -313,6 +356,10 @@ class pulse_case_source;
           epoch[ch] = channel_source::take_shared_epoch();
           change_pending[ch] = 1'b0;
           gate[ch] = '0;
+          if (ch == 2 && wrap_epochs[ch] < 2) begin
+            wrap_due[ch] = 1'b1;
+            wrap_epochs[ch]++;
+          end
           tick(ch, 1'b1, 1'b1);
           if (ch == 3 && cfg[ch].mode == MODE_PULSE) begin
             rearm_due = 1'b1;

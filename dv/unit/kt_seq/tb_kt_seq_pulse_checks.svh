@@ -26,6 +26,9 @@ task automatic check_pulse_cases();
   $display("pulse width cases: %0d deferred switch arms, %0d re-arms of another epoch (%0d empty)",
            cases.deferred_switches, cases.foreign_arms, cases.foreign_empty);
   $display("pulse width cases: %0d stops right behind r2", cases.stops_after_r2);
+  $display("pulse width cases: r1 on a count ending in 16'hFFFF measured %0d times on E rising,",
+           cases.wrap_done[0]);
+  $display("  %0d times on E falling", cases.wrap_done[1]);
 
   // S = 96 on 100 kHz, and S 40 cycles longer than the pulse
   for (int ch = 0; ch < 2; ch++) begin
@@ -49,4 +52,8 @@ task automatic check_pulse_cases();
   check(cases.foreign_arms >= 3 && models[3].seen[CASE_PULSE_OTHER_EPOCH] != 0 &&
         pulse_valued[3] != 0, "channel 3: no measurement after a switch with an old-epoch re-arm");
   check(cases.foreign_empty != 0, "channel 3: no old-epoch re-arm timed out");
+
+  // the falling-edge correction of pw carried into the upper half of n_r1, and not on E rising
+  check(cases.wrap_done[0] != 0 && cases.wrap_done[1] != 0,
+        "channel 2: no measurement from an r1 on a count ending in 16'hFFFF on each edge");
 endtask
