@@ -83,6 +83,7 @@ module kt_seq_ti
   logic                          b_entry_valid_q;
   kt_stamp_t                     b_entry_q;
   logic      [      COUNT_W-1:0] b_previous_next_q;
+  logic      [      COUNT_W-1:0] b_next_q;
   logic                          step_small_entry_q;
   logic                          step_small_q;
 
@@ -183,7 +184,8 @@ module kt_seq_ti
       b_entry_q <= b_stamp_i;
     end
     if (b_entry_valid_q) begin
-      b_q <= b_entry_q;
+      b_q      <= b_entry_q;
+      b_next_q <= b_entry_q.count + 1'b1;
     end
 
     // B's count is the previous stamp's or one above it, compared on entry so that the decision
@@ -390,7 +392,7 @@ module kt_seq_ti
     rearm_age_q      <= rearm_age_d;
     if (b_stamp) begin
       b_previous_count_q <= b_q.count;
-      b_previous_next_q  <= b_q.count + 1'b1;
+      b_previous_next_q  <= b_next_q;
     end
     if (rearm) begin
       trig_tag_o <= '{
