@@ -45,15 +45,17 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 - Calibration: calibration arms in free slots (and one after a deferred tick, so a never-idle
   channel still calibrates), a code-density histogram of 2^12 to 2^20 hits in SRAM, the
   bin-center table built into the idle bank, the checks (range, total, empty code, bin width),
-  the bank swap between two stamps, background recalibration round robin, run timeout and
-  abandonment, CAL_STATUS and its interrupts.
+  the bank swap between two stamps, background recalibration round robin over the running
+  channels that take no triggered arms, run timeout and abandonment, CAL_STATUS and its
+  interrupts.
 - Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam.
 - Modes: reciprocal frequency and period (0), regression (1) with exact sums in kt_lsq and the
   RMS residual, ratio (2), time interval with holdoff and ambiguity (3), pulse width and duty
   with whole skipped periods removed by the event counts (4), gated totalize on the channel's
   own schedule or on its partner's ticks (5) and raw streaming (6), with triggered arms and
-  paired schedules. kt_fin returns correctly rounded binary64 values and the fixed-point
-  deviation.
+  paired schedules. A pulse width channel's ticks wait while a trigger is on its way, and time
+  interval re-arms B only for the tick that A measures. kt_fin returns correctly rounded
+  binary64 values and the fixed-point deviation.
 - Statistics: mean, standard deviation, minimum, maximum and non-overlapping Allan deviation
   over blocks of 4 to 65,536 clean gates, closed early by a flagged gate or an epoch change.
 - The record stream: a four-way time-ordered merge with epoch markers, status and overflow
@@ -98,35 +100,32 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
 
 ## Known issues
 
-- Synthesis misses 96 MHz by 0.570 ns on the synthesis report (26 endpoints, total -4.59 ns),
-  in the pulse width products of kt_seq and the 16x16 products of kt_fin's multiplier. The
-  shared limb multiplier of kt_lsq and kt_stats now meets the clock with 8x8 products. This is
-  the best figure after two rounds of RTL fixes.
-- Design review rows still open (doc/design_review.rst): a pulse width measurement is abandoned
-  when the next tick arms before its r2 trigger, so at S close to the input's period every gate
-  is no-data (R4-1); after the R3-3 rule, or a timeout of A, B of a time interval can be re-armed
-  in a chain until an empty record (R4-3); a commit that turns a time interval pair into mode 0
-  and pulse width with B's re-arm outstanding (R4-4); channels that take triggered arms are
-  never recalibrated and their runs end with CAL_FAIL (R4-5); the R3-3 rule pairs an old-epoch
-  stamp (R4-6); a gate-by-partner gate that spans several partner ticks is not flagged (R4-7);
-  STREAM undercounts records of partner-armed channels (R4-8); the holdoff refusal does not state
-  the real limit (R4-9); the ROOM rule depends on a retirement cycle that is only bounded (R4-10).
-  R3-3 with a change of B's edge is still open.
-- The reference model cannot tell a triggered arm from a deferred tick arm when both wait
-  (mode_epoch_purity), does not build the gates of gate-by-partner totalize from the triggered
-  stamps (mode_total_partner_gate), and only ever allows ROOM, never requires it.
-- The reconfiguration run draws modes 0, 2, 3, 5 on the own schedule and 6; it does not draw
-  pulse width or gate-by-partner totalize.
+- Design review rows still open (doc/design_review.rst). High: the time interval count of B's
+  tick records goes wrong by one after B's tick arm stays out over two ticks of A or after a
+  commit that moves A's partner, and later measurements pair with the wrong tick or are lost
+  (R5-1); a pairing B stamp from a deferred tick arm is not checked for skipped B edges (R5-2).
+  Medium: gate-by-partner totalize takes an old-epoch TRIG record as the answer to its trigger
+  (R5-3); channels that take triggered arms keep their calibration table while in that role,
+  because calibration runs skip them (R5-4); the R3-3 rule pairs an old-epoch stamp (R4-6).
+  Low: R4-10, R5-5 and the unstated rules of R5-6. R4-3's row also lists a B tick arm that waits
+  behind a re-arm at A's next tick and can pair unflagged with a later B edge.
+- The top tests mode_interval_to_pulse and mode_interval_to_pulse_drift do not reach the case of
+  R4-4 (an old-epoch re-arm answered after B's switch into pulse width) and fail on that check;
+  the case is covered by the kt_seq unit testbench only. They are listed in
+  `dv/tests/known_fail.txt`.
+- The reference model only ever allows ROOM, never requires it (R4-10).
 - Regression precision misses its target at one of three generic inputs (2.72 MHz, 1.12 times
   the bound) in the one complete `make precision` run, whose tables came from 2^16 hits while
   sigma_t came from the 2^20-hit resolution run. Runs with 2^18 hits did not finish: the four
   calibration runs alone take about 9 million cycles, and the simulator slowed to about 20,000
-  cycles a minute on a loaded machine. A run of the same test under Verilator was stopped at
-  2 million cycles for lack of time.
-- kt_fin's job queue puts each source's payload in its own bank of single-port 256x32 macros, of
-  which 16 words are used: 72 macros and about 3.6 mm² of the 14.5 mm².
-- The cover point stream_status stays excluded in the test plan, written when no test made a status
-  record; the last CI run hit it 7 times, and which test makes one has not been traced.
+  cycles a minute on a loaded machine.
+- kt_fin's job queue keeps 72 single-port 256x32 macros (about 3.6 mm² of the 14.7 mm²), of which
+  16 words each are used. The count follows from the bits written per cycle: kt_seq, kt_lsq and
+  kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
+  store needs a minimum spacing between each source's jobs in the specification first
+  (tools/README.rst, "Synthesis results").
+- The synthesis slack of kt_fin's square root has moved between +0.48 ns and -0.53 ns over runs of
+  unchanged RTL, so the clock is met with little margin on that path.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
