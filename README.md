@@ -86,15 +86,15 @@ Figures from the last runs; each names the make target that measured it.
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
-| Reconfiguration, 1,000 random commits under full streaming load (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit df531c0: 1,000 commits accepted (461 ROOM refusals written again), 48,220 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp, and each channel had no more gap flags (353 in all) than edge changes and lost-signal events, which the specification makes gaps (DR-12) | `make reconfig` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
 | kt_fin load at the budget (8 jobs per 960 cycles) | 2,360 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.570 ns (total -4.59 ns, 26 endpoints), paths in kt_seq and kt_fin | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.72 ns | `make synth` |
-| Cells, registers, area after synthesis | 605,202 cells, 105,915 registers, 14.51 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.011 ns on commit e653e8d (one endpoint, pulse width's `width_quarters_q`); +0.053 ns with no failing endpoint on commit 8425afa, and -0.066 ns on cc33cbf | `make synth` |
+| Same, the synthesis tool's layout estimate | +2.11 ns | `make synth` |
+| Cells, registers, area after synthesis | 617,237 cells, 108,500 registers, 14.69 mm² | `make synth` |
 | SRAM macros in the netlist | 73 single-port 256x32, 8 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
-The synthesis figures come from one run on commit 3b976b9;
+The synthesis figures come from the run on commit e653e8d unless named;
 [tools/README.rst](tools/README.rst) gives each unit's worst endpoint. No layout, fast-corner
 hold check, equivalence check of a netlist or gate-level simulation has been run.
 
@@ -124,8 +124,11 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
   store needs a minimum spacing between each source's jobs in the specification first
   (tools/README.rst, "Synthesis results").
-- The synthesis slack of kt_fin's square root has moved between +0.48 ns and -0.53 ns over runs of
-  unchanged RTL, so the clock is met with little margin on that path.
+- Synthesis misses 96 MHz by 0.011 ns in the last run (commit e653e8d, one endpoint in pulse
+  width's 8x8 products, which start from flops). The run on 8425afa met the clock with +0.053 ns,
+  and the worst paths move by about 0.1 ns between runs of nearly the same RTL (kt_fin's square
+  root has ranged from +0.48 to -0.53 ns), so the clock has no margin. This is the best figure
+  after three rounds of RTL timing fixes.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
