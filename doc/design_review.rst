@@ -143,17 +143,17 @@ it. Where no fix or test exists yet, the row says so.
      - Pulse width at S = 96 on a 100 kHz square wave: the tick's deferred successor arms in the cycles between f's response and the trigger for r2, and its stamp abandons the measurement. Every gate is no-data whenever S is shorter than the time from E to E' plus about 16 cycles, and a deferred switch tick lets an old-epoch r2 arm follow the new epoch's marker.
      - high
      - kt_timebase holds a pulse width channel's tick and calibration arms for the nine cycles between a stamp answering a pulse width tick arm, or the arm of the other edge that follows it, and the trigger that kt_seq sends for it, so that trigger arms first. Ticks that fall meanwhile merge into one deferred arm that goes out after r2, so S can be shorter than a measurement. Switching ticks are held too, so the old epoch's triggered arms go out before the new epoch's switch arm. Triggers themselves are not held, and an empty response starts no hold.
-     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums).; top test mode_pulse_fast_tick (S = 96 and S = 520 on a 100 kHz input, against the reference model's hold), and the other pulse width top tests and reconfig with the hold
+     - kt_timebase unit testbench (the reference model holds the rule in every cycle, with random triggers on pulse width channels; directed: S = 96 with edges 75 to 450 cycles apart, every triggered arm ten cycles after the response before it, and an edge change whose switch arm waits behind the old epoch's r2 arm); kt_seq unit testbench (S = 96 on a 100 kHz square wave, a 200-cycle pulse at S = 240, and edge changes with deferred switch arms, all armed with the hold and checked against the model's sums); top test mode_pulse_fast_tick (S = 96 and S = 520 on a 100 kHz input, against the reference model's hold), and the other pulse width top tests and reconfig with the hold
    * - R4-2
      - Gate-by-partner totalize gives the counted channel one gate per tick of its partner. Two such pairs at a partner S of 96 send about 27 jobs per 960 cycles against kt_fin's budget of 8, and RANGE checks only the counted channel's own S and G, which it does not use.
      - high
      - Commit validation refuses gate-by-partner totalize with PAIRING when the partner's S is below 960 cycles, so each counted gate lasts at least 10 us and the pair sends at most one gate job per 960 cycles.
-     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; no directed test yet
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; top test commit_rules_partner (partner S of 959 refused, 960 accepted)
    * - R4-3
      - After the R3-3 rule pairs B's old-epoch re-arm with A's switch stamp, B's deferred switch stamp finds no waiting measurement, counts as early and re-arms B, and each later tick adds an arm, so B is re-armed every few dozen cycles until an empty record. A timeout of A while B runs starts the same chain.
      - high
      - A's sequencer re-arms B only for the tick it measures. It matches B's tick records to A's with a count of B's tick records still due (from -1 to 2), and keeps the tick of each outstanding re-arm, so every B record is of the current tick, of an older tick, or ahead (B's capture of the next tick before A's stamp). An early B stamp re-arms B when it is ahead, or of the current tick while a measurement waits. B's switch arm that waited behind a carried-over re-arm, and B's captures after a timeout of A's tick arm, are then of the current tick with no measurement waiting and re-arm nothing. A pairing by an ahead tick record is checked by its event count like a re-armed one. Still open: when a measurement still waits at A's next tick with a re-arm outstanding, B's tick arm of the new tick waits behind that re-arm, and if the re-arm's stamp comes within a few cycles before the new threshold, that tick arm can miss a B edge after the threshold and pair with a later one, unflagged, because tick records of the current tick are not checked by their event count.
-     - kt_seq unit testbench: B's tick arms deferred behind re-arms, B's tick records late past A's next tick, re-arms that wait across A's ticks and after A's switch stamp, and A's timeouts; the model expects a re-arm only where the rule gives one, and counts ahead, older-tick and ended-measurement records and the merged-tick correction, and the testbench fails when one of them does not occur. The old rule planted in a copy of the design fails the testbench (157 errors). Top test mode_interval_rearm_chain stops at its first commit, which STREAM refuses because the test streams B (known failure), so it does not cover the fix yet.
+     - kt_seq unit testbench: B's tick arms deferred behind re-arms, B's tick records late past A's next tick, re-arms that wait across A's ticks and after A's switch stamp, and A's timeouts; the model expects a re-arm only where the rule gives one, and counts ahead, older-tick and ended-measurement records and the merged-tick correction, and the testbench fails when one of them does not occur. The old rule planted in a copy of the design fails the testbench (157 errors). Top test mode_interval_rearm_chain (B's records per tick of A within the bound the rule gives, after R3-3 switches and A's timeouts).
    * - R4-4
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
@@ -178,12 +178,12 @@ it. Where no fix or test exists yet, the row says so.
      - STREAM counts one capture per tick for every mode but pulse width and uses the channel's own S, so a partner-armed pulse width channel, a gate-by-partner channel (two records per tick) and a time interval B (one record per early capture) can stream past the budget.
      - medium
      - STREAM takes the S of the schedule the channel follows and k records per tick: 3 for pulse width, 2 for gate-by-partner totalize, 1 otherwise. B of a time interval pair is refused whenever it streams, because each early capture adds a record and the re-arms can go on over a whole tick as long as A's arm waits for its edge, at a record every 17 cycles for one chain and about every 9 for two, which no S bounds.
-     - kt_regs unit testbench (partner-gated totalize at partner S of 191 and 192, partner-armed pulse width at 287 and 288 with an own S of 96, a streaming B with and without A named, B in raw streaming mode, B without streaming and the partner of a disabled time interval channel accepted); no top test yet
+     - kt_regs unit testbench (partner-gated totalize at partner S of 191 and 192, partner-armed pulse width at 287 and 288 with an own S of 96, a streaming B with and without A named, B in raw streaming mode, B without streaming and the partner of a disabled time interval channel accepted); top test commit_rules_partner (the same limits at the top)
    * - R4-9
      - The holdoff refusal (R3-4) refuses some settings that can pair (A's edge late in S, B close behind) and accepts some that never pair; the real limit is that A's interval must end before A's next tick capture.
      - medium
      - SPAN now refuses a time interval holdoff only above S + TIMEOUT of the schedule A follows. A's next arm goes out within S - 1 cycles of its stamp's sample cycle and its record within TIMEOUT + 1 cycles of that arm, so above this bound no B stamp can pair. At or below it, pairing depends on where the edges of A and B fall, which no setting gives, so no tighter rule can be checked at commit. The old rule refused every holdoff of S or more, which pairs when A's edges are further apart than S (1 PPS on A with S = 1 ms and a 0.5 s holdoff).
-     - kt_regs unit testbench (holdoff at S, at S + TIMEOUT and one above, on the own and the partner's schedule, a 0.5 s holdoff at S = 1 ms, the order against RANGE and PAIRING); top test commit_rules_holdoff still expects the old rule
+     - kt_regs unit testbench (holdoff at S, at S + TIMEOUT and one above, on the own and the partner's schedule, a 0.5 s holdoff at S = 1 ms, the order against RANGE and PAIRING); top test commit_rules_holdoff
    * - R4-10
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
