@@ -76,13 +76,13 @@ Figures from the last runs; each names the make target that measured it.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 194 passed, 4 failed; the failures are mode_epoch_purity and mode_total_partner_gate under both simulators, reference-model gaps listed in `dv/tests/known_fail.txt` | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 212 passed, 4 failed; the failures are mode_interval_to_pulse and mode_interval_to_pulse_drift under both simulators, which do not reach the case of R4-4 (listed in `dv/tests/known_fail.txt`) | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 30 rows | 27 killed, 3 proved equivalent by miters (M011, M021, M030), none waived | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.7 % of 3,330 line points and 99.6 % of 3,880 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
-| Test plan cover points | 49 of 49 hit, 1 excluded (stream_status, which the same run hit 7 times) | `make coverage` |
+| Mutants, 51 rows | 48 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
