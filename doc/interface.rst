@@ -273,13 +273,38 @@ it. A deferred or merged boundary tick keeps its boundary role and its gate
 index.
 
 Every arm carries a tag: kind (measurement, calibration or switch token),
-epoch, gate index, boundary, switch and stop flags, the captured edge and the
-stream bit. The stream bit is set when the channel streams (CFG bit 5) or
+epoch, gate index, boundary, switch and stop flags, the captured edge, the
+stream bit and the tick fields (below). The stream bit is set when the channel streams (CFG bit 5) or
 runs in raw streaming mode, as the settings stand at the arm, and a token
 takes it from the settings it loads.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
+
+Tick fields. Every channel counts the ticks of its own schedule modulo
+2^TICK_W (TICK_W = 26), from zero after reset, so the first tick is number 1.
+The count is never cleared, and it stands still while the channel is stopped
+or follows its partner. A tick arm carries the count of the schedule it
+follows as that count stands in the arm's cycle, which is the number of the
+latest tick merged into the arm:
+
+================  =====  =====================================================================
+Field             Width  Value
+================  =====  =====================================================================
+tick              26     the count of the schedule the arm follows (the partner's count with
+                         arm source partner), in the arm's cycle
+tick_channel      2      the channel whose count that is
+late              1      set when the arm goes out after the cycle of the latest tick it
+                         carries (a deferred tick arm, also one that waited for a trigger, a
+                         pulse width hold or a calibration arm)
+================  =====  =====================================================================
+
+A and B of a pair therefore number the ticks of A's schedule alike, and B's
+switch arm carries the number of A's switch tick. The switch arm of a
+channel whose partner stops carries the channel's own count. A triggered arm
+keeps the three fields of its trigger's tag, with late cleared by kt_seq.
+Calibration arms and tokens carry zero in all three. TICK_W follows from the
+comparison that time interval makes (TICK_W under Time interval A to B).
 
 No-signal timeout. An arm driven in cycle a whose response has not arrived
 by cycle a + TIMEOUT - 1 is disarmed in cycle a + TIMEOUT. The macro then
@@ -328,7 +353,8 @@ trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
 * Time interval: B is re-armed by a trigger after an early B capture of the
-  tick that A measures (see B's ticks under Time interval A to B). A
+  tick that A measures, or of a later tick of A whose A stamp has not
+  arrived yet (see B's ticks under Time interval A to B). A
   measurement pairs only when a B stamp at or after A's stamp plus the
   holdoff reaches kt_seq before A's next record, and a holdoff above
   S + TIMEOUT never does, so commit validation refuses it (SPAN, see Commit
@@ -855,8 +881,8 @@ again on behalf of a capture. kt_seq then drives ``trig_valid[c]`` for one
 cycle with ``trig_tag[c]``, and kt_timebase arms channel c as soon as it is
 free. The tag is the triggering capture's tag with kind TRIG (3), boundary,
 switch and stop cleared, and the edge set to the edge that is to be
-captured. Epoch, gate index and stream bit
-stay those of the triggering capture, so an arm triggered after a switch by
+captured. Epoch, gate index, stream bit, tick and tick_channel
+stay those of the triggering capture, late is cleared, so an arm triggered after a switch by
 a capture of the old epoch still belongs to the old epoch. We clear the
 switch flag because a second record carrying it would emit a second marker.
 A record whose tag kind is TRIG is never a boundary or a switch, and only the
@@ -954,87 +980,132 @@ opens late with a gap, gets the gap flag.
 Time interval A to B (mode 3)
 -----------------------------
 
-A and B are both armed on A's tick. Each stamp of A from a tick arm starts a
-measurement, and a new one replaces a measurement that is still waiting. Any
-other record of A (empty or token) ends the waiting measurement, and so does
-a switch out of time interval. B is the channel named by A's active partner
-setting. Each B stamp is then taken as follows, where H is the HOLDOFF
-setting loaded with A's stamp:
+A and B are both armed on A's tick, B being the channel named by A's active
+partner setting. Each stamp of A from a tick arm starts a measurement with
+the threshold ts_A + H * 2^16, where H is the HOLDOFF setting loaded with A's
+stamp, and a new one replaces a measurement that is still waiting. Any other
+record of A (empty or token) ends the waiting measurement, and so does a
+switch out of time interval. The measurement pairs with the first B stamp of
+its own tick and epoch that is at or past the threshold (by the sign of the
+wrapped difference), and the interval is ts_B - ts_A. Earlier B stamps of
+that tick re-arm B through ``trig_valid[B]`` with the B stamp's tag, so B
+keeps capturing until it passes the threshold or A's next record ends the
+measurement.
 
-* If B's epoch is A's and a measurement waits with ts_B - ts_A >= H * 2^16
-  (sign of the wrapped difference), B pairs with A and the interval is
-  ts_B - ts_A.
-* Otherwise, if B's epoch is A's, B is early. An early B stamp re-arms B
-  through ``trig_valid[B]`` with B's tag when the rule of B's ticks below
-  allows it, and the next B capture is compared in turn. A B stamp of a
-  newer epoch than A's while A's active mode is time interval (B switched
-  first) is early as well.
-* A B stamp of kind TRIG of an older epoch than A's is taken as if it had
-  A's epoch, by the two rules above, when the waiting measurement was
-  started by A's switch stamp and B's edge in B's active settings is the
-  edge in the stamp's tag. This is B's re-arm from before a commit that
-  kept B's edge, sampled after A's switch stamp, so it is the first B edge
-  of the new epoch's first measurement (design review R3-3). Without the
-  rule that measurement would be lost, because B's switch arm waits for the
-  re-arm's response and captures a later B edge.
-* Any other B record of an older epoch than A's is ignored. When one is
-  ignored while the measurement of A's switch stamp waits, the next B stamp
-  taken by the rules above is ambiguous if it pairs. B's switch arm waited
-  for the ignored record's arm, typically a re-arm on B's old edge before a
-  commit that changed it, so it can have missed the first B edge after
-  A's stamp plus the holdoff.
-* A pairing B stamp from a triggered arm, or one that is ahead (below), whose
-  event count is more than one above that of the B stamp before it shows
-  skipped B edges. The measurement is ambiguous as well.
-* An empty record of B of A's epoch drops the waiting measurement without
-  counting it.
+B's ticks. A's sequencer keeps L, the tick number of A's latest tick record
+(a stamp or empty record of A whose tag kind is not TRIG, taken in every
+mode). A token of A leaves L unchanged. Every record of B, tick or TRIG
+alike, is classed against L as it stands after A's record of the same cycle,
+by the sign of tick - L modulo 2^TICK_W:
 
-An ambiguous measurement is counted and left out of the gate's intervals.
+=========  ===================================================================================
+Class      Record of B
+=========  ===================================================================================
+current    epoch equal to A's loaded epoch, tick_channel A and tick equal to L
+ahead      tick_channel A and tick after L, with an epoch equal to A's loaded epoch, or newer
+           while A's active mode is time interval (B switched first)
+other      every other record: an older tick, another tick_channel, an older epoch, or a
+           newer epoch while A's active mode is not time interval
+=========  ===================================================================================
 
-B's ticks. A re-arms B only for the tick it is measuring, so that B gets one
-series of captures per tick of A (design review R4-3). The *tick records*
-of a channel are its stamps and empty records whose tag kind is not TRIG.
-A's sequencer matches B's tick records to A's in order, with a count D of
-the tick records of B still to come for A's ticks so far:
+A stamp of B then acts as follows. The left column applies while A's loaded
+mode, after A's record of the cycle, is time interval and a measurement
+waits:
 
-* each tick record of A adds one to D, which stops at 2;
-* each tick record of B takes one from D, which stops at -1;
-* a TRIG record of B that arrives while D is 2 sets D to 1, because B's
-  tick arm of the older tick then waited behind that re-arm until A's
-  latest tick had passed, and the two ticks share one arm of B;
-* a token of A sets D to 0. While A's loaded mode (after A's own record of
-  the cycle) is not time interval, a record of B with a newer epoch than
-  A's counts by the rules above, and any other record of A or B sets D to 0.
+=======================  ======================================  ============================
+Stamp of B               A measurement waits                     No measurement waits
+=======================  ======================================  ============================
+current, at or past the  pairs                                   nothing
+threshold
+current, before it       re-arms B                               nothing
+ahead                    re-arms B, and at or past the           re-arms B
+                         threshold also ends the measurement
+                         as ambiguous
+other                    at or past the threshold, ends the      nothing
+                         measurement as ambiguous
+=======================  ======================================  ============================
 
-A tick record of B that arrives with D at 1 is of A's *current tick*, one
-with D at 2 is of an older tick, and one with D at 0 or -1 is *ahead*: it
-is B's capture of A's next tick, taken before A's stamp of that tick. A
-re-arm belongs to the tick of the record that asked for it, the current
-tick or, for an ahead record, the next one, which becomes the current tick
-at A's next tick record. B answers its re-arms in order, and each TRIG
-record of B belongs to the tick of the re-arm it answers. A TRIG record for
-which A has no re-arm outstanding is of an older tick. A token of A, and a
-record of A that leaves A in another mode, forget the re-arms that are
-still outstanding.
+An ahead stamp is B's capture of a tick of A whose A stamp has not reached
+kt_seq yet, so it lies before that stamp. Its re-arm carries the ahead tick,
+and the answer is ahead again until A's stamp of that tick arrives and makes
+it current. A stamp that is not current never pairs. When it is at or past
+the threshold it may be B's first edge after the threshold, and the next B
+capture would then pair with a later edge, so the measurement ends as
+ambiguous.
 
-An early B stamp re-arms B when it is ahead, or when it is of the current
-tick and a measurement waits. Any other early B stamp sends no trigger,
-whether it is of an older tick or of the current tick after that tick's
-measurement has paired or ended. For example, when a re-arm of B that was
-outstanding at A's switch tick pairs with A's switch stamp, B's switch arm,
-which waited behind the re-arm, captures later and its stamp is of the
-current tick with no measurement waiting, so B is not armed again until
-A's next tick. In the same way a timeout of A's tick arm ends B's captures
-for that tick.
+Skipped edges. A pairing stamp of a TRIG record, or of a tick arm with late
+set, went out after B's previous capture rather than on its tick, so edges
+can lie between the threshold and it. The measurement is ambiguous when such
+a stamp's event count is more than one above that of B's previous stamp (of
+any class and epoch). A tick stamp with late clear went out in its tick's
+cycle, before A's stamp of that tick, and is not checked.
 
-B's newer records before A's switch stamp are those of B's switch arm and
-its re-arms, when B switched first. For example, when B's switch stamp
-arrives ahead, D goes to -1 and B is re-armed. The re-arm's record can come
-before A's switch stamp and leaves D at -1, so A's switch stamp brings D to
-0. B's capture of A's next tick that arrives before A's stamp of that tick
-is then ahead and re-arms B. If the re-arm's record set D to 0, that capture
-would be taken for one of the current tick, whose measurement has already
-paired, and A's measurement of its next tick would get no B capture.
+An empty record of B with A's loaded epoch ends the waiting measurement
+without counting it. An ambiguous measurement is counted and left out of the
+gate's intervals. Records of B never change L, and a re-arm is known only by
+the tick in its tag, so A's sequencer keeps no list of outstanding re-arms.
+When a switch of A moves the pair to another partner, the old partner's
+records are no longer B's and nothing waits for them.
+
+Epochs. A stamp of B pairs only with a measurement of its own epoch, so no
+interval mixes two epochs. When a commit keeps the pair while B's re-arm is
+outstanding, B's switch arm waits behind the re-arm, goes out late and
+carries A's switch tick. The re-arm's stamp keeps the old epoch and is of
+class other. When it comes after A's switch stamp and is at or past the
+threshold, the switch stamp's measurement ends as ambiguous, because B's
+switch stamp can no longer be the first B edge after the threshold.
+Otherwise it is ignored, and B's switch stamp is checked by its event count
+like any late stamp.
+
+TICK_W. The sign of tick - L is exact while the two are less than 2^25
+apart. A record of a tick arm, of A or of B, reaches kt_seq at most
+S + TIMEOUT + FE_LATENCY + 8 cycles after its tick. A trigger is sent only
+for a current or ahead tick, and its arm waits for at most one other arm of
+B before going out, each answered within TIMEOUT + 1 cycles. RANGE keeps
+S at or above 96 and SPAN keeps TIMEOUT below 960,000,000, so a record of B
+and L stay within 2 * 10^7 + 4 ticks of each other.
+
+The first example has B pausing over three ticks of A (S = 960 and B at
+100 kHz, so B has one edge per tick while it runs). Records are listed in
+the order they reach kt_seq:
+
+===  ==========================================  ===  =========  =====================================
+#    Record                                      L    Class      Result
+===  ==========================================  ===  =========  =====================================
+1    A stamp, tick 41                            41              measurement 41 waits
+2    B stamp, tick 41, past the threshold        41   current    pairs, late clear so not checked
+3    A stamp, tick 42                            42              measurement 42 waits, B's arm of
+                                                                 tick 42 waits for an edge
+4    A stamp, tick 43                            43              replaces measurement 42
+5    A stamp, tick 44                            44              replaces measurement 43
+6    B stamp, tick 42, before the threshold      44   other      ignored
+7    B stamp, tick 44, late, count one above #6  44   current    pairs, count checked, used
+===  ==========================================  ===  =========  =====================================
+
+B's ticks 43 and 44 merge into one deferred arm, which goes out after the
+response of #6 and carries tick 44 with late set. Had #6 been at or past the
+threshold of measurement 44, that measurement would have ended at #6 as
+ambiguous.
+
+The second example has a commit that moves A (channel 0) from partner 1 to
+partner 2 at A's tick 80, with epoch 5 before it and epoch 6 after it,
+while channel 1 has a re-arm of tick 79 outstanding:
+
+===  ==========================================  ===  =========  =====================================
+#    Record                                      L    Class      Result
+===  ==========================================  ===  =========  =====================================
+1    A stamp, tick 79, epoch 5                   79              measurement 79 waits
+2    channel 1 TRIG stamp, tick 79, epoch 5,     79   current    re-arms channel 1 (tick 79)
+     before the threshold
+3    channel 2 switch stamp, tick 80, epoch 6    79   ahead      re-arms channel 2 (tick 80)
+4    A switch stamp, tick 80, epoch 6            80              measurement 80 waits
+5    channel 2 TRIG stamp, tick 80, epoch 6,     80   current    pairs, count checked
+     past the threshold
+6    channel 1 TRIG stamp, tick 79, epoch 5                      not a record of B, not seen by A
+===  ==========================================  ===  =========  =====================================
+
+Record 3 is ahead because channel 2 switched first and A's active mode is
+already time interval. Nothing in A's sequencer waits for record 6.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
