@@ -302,7 +302,8 @@ late              1      set when the arm goes out after the cycle of the latest
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
 channel whose partner stops carries the channel's own count. A triggered arm
-keeps the three fields of its trigger's tag, with late cleared by kt_seq.
+keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
+its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
 comparison that time interval makes (TICK_W under Time interval A to B).
 
@@ -338,8 +339,8 @@ enabled channel is still armed on every tick of the schedule it follows
 
 Triggered arms. kt_seq asks for an arm of channel c with ``trig_valid[c]``
 and ``trig_tag[c]`` in cycle t. The arm goes out in the first cycle after t
-in which the channel is free, and its tag is ``trig_tag[c]`` exactly as
-kt_seq sent it: kind TRIG with the boundary, switch and stop flags clear
+in which the channel is free, and its tag is ``trig_tag[c]`` as kt_seq sent
+it, with late cleared: kind TRIG with the boundary, switch and stop flags clear
 (see "Triggered arms" under "Measurement sequencing"). Epoch, gate index,
 edge and stream bit all come from the triggering capture (DR-5), and
 ``fe_fall_o`` follows the tag's edge. kt_capture pairs the response of a
@@ -882,7 +883,7 @@ cycle with ``trig_tag[c]``, and kt_timebase arms channel c as soon as it is
 free. The tag is the triggering capture's tag with kind TRIG (3), boundary,
 switch and stop cleared, and the edge set to the edge that is to be
 captured. Epoch, gate index, stream bit, tick and tick_channel
-stay those of the triggering capture, late is cleared, so an arm triggered after a switch by
+stay those of the triggering capture, so an arm triggered after a switch by
 a capture of the old epoch still belongs to the old epoch. We clear the
 switch flag because a second record carrying it would emit a second marker.
 A record whose tag kind is TRIG is never a boundary or a switch, and only the
@@ -994,23 +995,27 @@ measurement.
 
 B's ticks. A's sequencer keeps L, the tick number of A's latest tick record
 (a stamp or empty record of A whose tag kind is not TRIG, taken in every
-mode). A token of A leaves L unchanged. Every record of B, tick or TRIG
-alike, is classed against L as it stands after A's record of the same cycle,
-by the sign of tick - L modulo 2^TICK_W:
+mode), with that record's tick_channel. A token of A leaves L unchanged.
+Every record of B, tick or TRIG alike, is classed against L as it stands
+after A's record of the same cycle, by the sign of tick - L modulo
+2^TICK_W. While L's tick_channel is not A (A followed another channel's
+schedule before its switch, or has had no tick record since reset), every
+tick of A's schedule counts as after L:
 
 =========  ===================================================================================
 Class      Record of B
 =========  ===================================================================================
 current    epoch equal to A's loaded epoch, tick_channel A and tick equal to L
-ahead      tick_channel A and tick after L, with an epoch equal to A's loaded epoch, or newer
-           while A's active mode is time interval (B switched first)
-other      every other record: an older tick, another tick_channel, an older epoch, or a
-           newer epoch while A's active mode is not time interval
+ahead      tick_channel A and tick after L, with an epoch equal to A's loaded epoch while A's
+           loaded mode is time interval, or newer while A's active mode is time interval (B
+           switched first)
+other      every other record: an older tick, another tick_channel, an older epoch, A's
+           loaded epoch while A's loaded mode is not time interval, or a newer epoch while
+           A's active mode is not time interval
 =========  ===================================================================================
 
-A stamp of B then acts as follows. The left column applies while A's loaded
-mode, after A's record of the cycle, is time interval and a measurement
-waits:
+A stamp of B then acts as follows. A measurement can only wait while A's
+loaded mode, after A's record of the cycle, is time interval:
 
 =======================  ======================================  ============================
 Stamp of B               A measurement waits                     No measurement waits
@@ -1035,17 +1040,25 @@ ambiguous.
 
 Skipped edges. A pairing stamp of a TRIG record, or of a tick arm with late
 set, went out after B's previous capture rather than on its tick, so edges
-can lie between the threshold and it. The measurement is ambiguous when such
-a stamp's event count is more than one above that of B's previous stamp (of
-any class and epoch). A tick stamp with late clear went out in its tick's
-cycle, before A's stamp of that tick, and is not checked.
+can lie between the threshold and it. Such a stamp makes the measurement
+ambiguous when its event count is more than one above that of B's previous
+stamp (of any class and epoch), or when that previous stamp captured the
+other edge (after a commit that changed B's edge), because counts of the two
+edges do not tell a skipped edge apart. A tick stamp with late clear went
+out in its tick's cycle, before A's stamp of that tick, and is not checked.
 
-An empty record of B with A's loaded epoch ends the waiting measurement
-without counting it. An ambiguous measurement is counted and left out of the
-gate's intervals. Records of B never change L, and a re-arm is known only by
-the tick in its tag, so A's sequencer keeps no list of outstanding re-arms.
-When a switch of A moves the pair to another partner, the old partner's
-records are no longer B's and nothing waits for them.
+An empty record of B of class current ends the waiting measurement without
+counting it, and other empty records of B change nothing. An ambiguous
+measurement is counted and left out of the gate's intervals. Records of B
+never change L, and a re-arm is known only by the tick in its tag, so A's
+sequencer keeps no list of outstanding re-arms.
+
+B is the channel named by A's active settings, which change in A's switch
+cycle. When a switch of A moves the pair to another partner, the old
+partner's records are no longer B's from that cycle on and nothing waits for
+them. A record of the old partner that reaches kt_seq after the switch cycle
+is therefore not seen, and the measurement waiting then ends at A's switch
+stamp without an interval, as one that B never answered does.
 
 Epochs. A stamp of B pairs only with a measurement of its own epoch, so no
 interval mixes two epochs. When a commit keeps the pair while B's re-arm is
@@ -1058,7 +1071,7 @@ Otherwise it is ignored, and B's switch stamp is checked by its event count
 like any late stamp.
 
 TICK_W. The sign of tick - L is exact while the two are less than 2^25
-apart. A record of a tick arm, of A or of B, reaches kt_seq at most
+apart, and it is only taken while L's tick_channel is A. A record of a tick arm, of A or of B, reaches kt_seq at most
 S + TIMEOUT + FE_LATENCY + 8 cycles after its tick. A trigger is sent only
 for a current or ahead tick, and its arm waits for at most one other arm of
 B before going out, each answered within TIMEOUT + 1 cycles. RANGE keeps
@@ -1089,7 +1102,8 @@ ambiguous.
 
 The second example has a commit that moves A (channel 0) from partner 1 to
 partner 2 at A's tick 80, with epoch 5 before it and epoch 6 after it,
-while channel 1 has a re-arm of tick 79 outstanding:
+while channel 1 has a re-arm of tick 79 outstanding. Records 1 and 2 reach
+kt_seq before A's switch cycle, the others after it:
 
 ===  ==========================================  ===  =========  =====================================
 #    Record                                      L    Class      Result
