@@ -114,6 +114,10 @@ package kt_pkg;
     TAG_TRIG   = 2'd3
   } kt_tag_kind_e;
 
+  // Tick numbers are compared by the sign of their wrapped difference, and a record of a time
+  // interval partner stays within 2 * 10^7 + 4 ticks of A's latest tick.
+  localparam int unsigned TICK_W = 26;
+
   typedef struct packed {
     kt_tag_kind_e          kind;
     logic [EPOCH_W-1:0]    epoch;
@@ -123,6 +127,9 @@ package kt_pkg;
     logic                  stop;
     logic                  fall_edge;
     logic                  stream;
+    logic [TICK_W-1:0]     tick;
+    logic [CH_W-1:0]       tick_channel;
+    logic                  late;
   } kt_tag_t;
 
   // a calibration slot is a cycle whose coarse count has these low bits clear

@@ -54,7 +54,6 @@ module kt_seq
   logic          [NUM_CH-1:0][CH_W-1:0] trig_target;
   logic          [NUM_CH-1:0]           self_trig;
   kt_tag_t       [NUM_CH-1:0]           self_trig_tag;
-  logic          [NUM_CH-1:0]           partner_fall_q;
   logic          [NUM_CH-1:0]           enable;
   logic          [NUM_CH-1:0]           pulse_ops_valid;
   kt_pulse_ops_t [NUM_CH-1:0]           pulse_ops;
@@ -80,13 +79,6 @@ module kt_seq
     end
   end
 
-  // the edge of each channel's partner, for a time interval re-arm carried over a commit
-  always_ff @(posedge clk_i) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      partner_fall_q[ch] <= active_cfg_i[active_cfg_i[ch].partner].fall_edge;
-    end
-  end
-
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_enable
     assign enable[ch] = active_cfg_i[ch].enable;
   end
@@ -100,7 +92,6 @@ module kt_seq
       .stamp_valid_i    (stamp_valid_q),
       .stamp_i          (stamp_q),
       .active_cfg_i     (active_cfg_i[ch]),
-      .partner_fall_i   (partner_fall_q[ch]),
       .enable_i         (enable),
       .close_valid_i    (close_valid),
       .close_i          (close),

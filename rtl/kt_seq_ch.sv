@@ -16,7 +16,6 @@ module kt_seq_ch
   input  logic           [NUM_CH-1:0] stamp_valid_i,
   input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
   input  kt_ch_cfg_t                  active_cfg_i,
-  input  logic                        partner_fall_i,
   input  logic           [NUM_CH-1:0] enable_i,
   input  logic           [NUM_CH-1:0] close_valid_i,
   input  kt_seq_close_t  [NUM_CH-1:0] close_i,
@@ -157,7 +156,6 @@ module kt_seq_ch
   logic             [  COARSE_W-1:0] interval_holdoff_negated;
   logic                              interval_start;
   logic                              interval_keep;
-  logic                              a_tick;
   logic                              interval_add;
   logic             [   LSQ_T_W-1:0] interval_t;
   logic             [   COUNT_W-1:0] interval_used;
@@ -586,7 +584,6 @@ module kt_seq_ch
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
   assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
-  assign a_tick = record_valid_q && record_q.kind != REC_TOKEN && record_q.tag.kind != TAG_TRIG;
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
@@ -595,24 +592,23 @@ module kt_seq_ch
     trig_channel_o   <= partner_stage1_q;
   end
 
-  kt_seq_ti u_interval (
+  kt_seq_ti #(
+    .CHANNEL(CHANNEL)
+  ) u_interval (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .a_valid_i          (own_valid && own.kind == REC_STAMP),
-    .a_ts_i             (own.ts),
+    .a_valid_i          (own_valid),
     .a_holdoff_negated_i(interval_holdoff_negated),
+    .a_entry_valid_i    (entry_valid_q),
+    .a_entry_i          (entry_q),
+    .a_record_valid_i   (record_valid_q),
+    .a_record_i         (record_q),
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
-    .b_active_fall_i    (partner_fall_i),
-    .a_record_i         (record_valid_q),
-    .a_tick_i           (a_tick),
-    .a_token_i          (record_valid_q && record_q.kind == REC_TOKEN),
     .start_i            (interval_start),
-    .start_switch_i     (is_switch),
     .start_uncal_i      (current.uncal),
     .start_clamp_i      (current.clamp),
     .keep_i             (interval_keep),
-    .start_ts_i         (record_q.ts),
     .epoch_i            (loaded_d.epoch),
     .mode_ti_i          (new_mode == MODE_TI),
     .active_ti_i        (active_mode == MODE_TI),
@@ -709,7 +705,10 @@ module kt_seq_ch
           epoch_switch: 1'b0,
           stop: 1'b0,
           fall_edge: loaded_d.fall_edge,
-          stream: partner_tag_q.stream
+          stream: partner_tag_q.stream,
+          tick: partner_tag_q.tick,
+          tick_channel: partner_tag_q.tick_channel,
+          late: 1'b0
       };
     end
   end
@@ -720,7 +719,8 @@ module kt_seq_ch
       partner_tag_q.boundary,
       partner_tag_q.epoch_switch,
       partner_tag_q.stop,
-      partner_tag_q.fall_edge
+      partner_tag_q.fall_edge,
+      partner_tag_q.late
   };
 
   assign self_trig_valid_o = pulse_trig_valid || total_trig_q;

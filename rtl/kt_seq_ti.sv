@@ -1,38 +1,38 @@
 `include "kt_assert.svh"
 
 // Time interval measurement of one channel A against its partner B.
-// Each tick stamp of A starts a measurement with its threshold ts_A + HOLDOFF * 2^16, and B's
-// records are compared in the same cycle as A's decision, so that an A and a B record of one cycle
-// are taken in that order. A B stamp at or past the threshold pairs, and an early one re-arms B
-// only for the tick A measures, which a count of B's tick records against A's and the tick kept
-// with each re-arm tell. Intervals wait one cycle in a register, where they join the gate's
-// count, minimum, maximum and flags and go to kt_lsq.
+// Each tick stamp of A starts a measurement with the threshold ts_A + HOLDOFF * 2^16. Every
+// record of B is classed by the tick number in its tag against A's latest tick: a stamp of A's
+// latest tick and epoch pairs at or past the threshold, and an early one of that tick or of a
+// later tick re-arms B. The compares are made a stage ahead of the decision against every
+// measurement that can be waiting then, so the decision only picks registered results.
 module kt_seq_ti
   import kt_pkg::*;
-(
+#(
+  parameter int unsigned CHANNEL = 0
+) (
   input logic clk_i,
   input logic rst_ni,
 
   // A's record entering stage 0, and the holdoff that applies to it
   input logic                a_valid_i,
-  input logic [    TS_W-1:0] a_ts_i,
   input logic [COARSE_W-1:0] a_holdoff_negated_i,
+
+  // A's record in stage 1 and in stage 2
+  input logic      a_entry_valid_i,
+  input kt_stamp_t a_entry_i,
+  input logic      a_record_valid_i,
+  input kt_stamp_t a_record_i,
 
   // B's record entering stage 0
   input logic      b_valid_i,
   input kt_stamp_t b_stamp_i,
-  input logic      b_active_fall_i,
 
-  // A's decision in stage 1, as the state after A's record
-  input logic               a_record_i,
-  input logic               a_tick_i,
-  input logic               a_token_i,
+  // A's decision in stage 2, as the state after A's record
   input logic               start_i,
-  input logic               start_switch_i,
   input logic               start_uncal_i,
   input logic               start_clamp_i,
   input logic               keep_i,
-  input logic [   TS_W-1:0] start_ts_i,
   input logic [EPOCH_W-1:0] epoch_i,
   input logic               mode_ti_i,
   input logic               active_ti_i,
@@ -54,153 +54,165 @@ module kt_seq_ti
   output logic                 clamp_o
 );
 
-  // tick records of B still due for A's ticks, plus one
-  localparam int unsigned DUE_W = 2;
-  localparam logic [DUE_W-1:0] DUE_AHEAD = 2'd0;
-  localparam logic [DUE_W-1:0] DUE_NONE = 2'd1;
-  localparam logic [DUE_W-1:0] DUE_ONE = 2'd2;
-  localparam logic [DUE_W-1:0] DUE_TWO = 2'd3;
+  localparam int unsigned WHOLE_W = TS_W - FRAC_W;
 
-  // tick of an outstanding re-arm against A's current one
-  localparam int unsigned AGE_W = 2;
-  localparam logic [AGE_W-1:0] AGE_NEXT = 2'd0;
-  localparam logic [AGE_W-1:0] AGE_CURRENT = 2'd1;
-  localparam logic [AGE_W-1:0] AGE_OLDER = 2'd2;
+  // one compare of B against a measurement: the interval, and whether B is before the threshold
+  typedef struct packed {
+    logic [TS_W-1:0] interval;
+    logic            early;
+  } against_t;
 
-  // B holds one arm and kt_timebase one waiting trigger, and at most two B records are between
-  // a response and this decision.
-  localparam int unsigned REARM_DEPTH = 4;
-  localparam int unsigned REARM_COUNT_W = $clog2(REARM_DEPTH + 1);
+  // B's epoch and tick against one of A's
+  typedef struct packed {
+    logic same;
+    logic newer;
+  } order_t;
 
-  // stage 0 registers
-  logic      [         TS_W-1:0] a_threshold;
-  logic                          b_valid_q;
-  kt_stamp_t                     b_q;
-  logic      [      COUNT_W-1:0] b_previous_count_q;
-  logic      [     COARSE_W-1:0] a_threshold_whole;
-  logic      [       FRAC_W-1:0] a_fraction_q;
-  logic      [       FRAC_W-1:0] a_fraction_late_q;
-  logic                          b_entry_valid_q;
-  kt_stamp_t                     b_entry_q;
-  logic      [      COUNT_W-1:0] b_previous_next_q;
-  logic      [      COUNT_W-1:0] b_next_q;
-  logic                          step_small_entry_q;
-  logic                          step_small_q;
+  // A's pipeline
+  logic      [ COARSE_W-1:0] entry_holdoff_q;
+  logic      [ COARSE_W-1:0] record_holdoff_q;
+  logic                      record_tick;
+  logic                      record_switch;
+  logic                      record_tick_q;
+  logic                      record_switch_q;
+  logic                      start_q;
+
+  // A's latest tick and loaded epoch, as they stand at the start of the cycle
+  logic      [   TICK_W-1:0] latest_q;
+  logic                      latest_ours_q;
+  logic      [  EPOCH_W-1:0] loaded_epoch_q;
+
+  // B's stages
+  logic                      b_entry_valid_q;
+  kt_stamp_t                 b_entry_q;
+  logic                      b_valid_q;
+  kt_stamp_t                 b_q;
+  logic      [  COUNT_W-1:0] b_previous_count_q;
+  logic      [  COUNT_W-1:0] b_previous_next_q;
+  logic                      b_previous_fall_q;
+  logic      [  COUNT_W-1:0] b_next_q;
+  logic                      step_small_entry_q;
+  logic                      step_small_q;
 
   // measurement waiting for B
-  logic                          waiting_q;
-  logic                          waiting_d;
-  logic      [         TS_W-1:0] waiting_ts_q;
-  logic      [         TS_W-1:0] waiting_ts_d;
-  logic      [         TS_W-1:0] threshold_q;
-  logic      [         TS_W-1:0] threshold_d;
-  logic                          waiting_now;
-  logic                          waiting_switch_q;
-  logic                          waiting_switch_d;
-  logic                          waiting_uncal_q;
-  logic                          waiting_uncal_d;
-  logic                          waiting_clamp_q;
-  logic                          waiting_clamp_d;
+  logic                      waiting_q;
+  logic                      waiting_d;
+  logic                      waiting_now;
+  logic      [     TS_W-1:0] waiting_ts_q;
+  logic      [ COARSE_W-1:0] waiting_holdoff_q;
+  logic                      waiting_uncal_q;
+  logic                      waiting_uncal_d;
+  logic                      waiting_clamp_q;
+  logic                      waiting_clamp_d;
 
-  // B's ticks against A's, and the ticks of the outstanding re-arms
-  logic      [        DUE_W-1:0] due_q;
-  logic      [        DUE_W-1:0] due_after_a;
-  logic      [        DUE_W-1:0] due_d;
-  logic      [        AGE_W-1:0] rearm_age_q         [REARM_DEPTH];
-  logic      [        AGE_W-1:0] rearm_age_a         [REARM_DEPTH];
-  logic      [        AGE_W-1:0] rearm_age_d         [REARM_DEPTH];
-  logic      [REARM_COUNT_W-1:0] rearm_count_q;
-  logic      [REARM_COUNT_W-1:0] rearm_count_d;
-  logic      [REARM_COUNT_W-1:0] rearm_count_a;
-  logic      [REARM_COUNT_W-1:0] rearm_count_popped;
-  logic                          forget;
-  logic                          b_tick;
-  logic                          b_trig;
-  logic                          b_current;
-  logic                          b_ahead;
-  logic                          rearm;
-  logic                          rearm_allowed;
-  logic                          doubt_q;
-  logic                          doubt_d;
-  logic                          ignored;
+  // compares of stage 1, against A's record of stage 1 (a start in stage 2), of stage 2 and the
+  // waiting measurement
+  against_t                  against_entry;
+  against_t                  against_record;
+  against_t                  against_waiting;
+  against_t                  against_entry_q;
+  against_t                  against_record_q;
+  against_t                  against_waiting_q;
+  order_t                    epoch_entry_q;
+  order_t                    epoch_record_q;
+  order_t                    epoch_loaded_q;
+  order_t                    tick_entry_q;
+  order_t                    tick_record_q;
+  order_t                    tick_latest_q;
+  logic                      entry_ours;
+  logic                      record_ours;
+  logic                      ours_q;
 
   // B's decision
-  logic      [      EPOCH_W-1:0] epoch_ahead;
-  logic                          epoch_same;
-  logic                          epoch_newer;
-  logic                          carried_over;
-  logic      [         TS_W-1:0] past_threshold;
-  logic      [         TS_W-1:0] past_waiting;
-  logic      [         TS_W-1:0] past_started;
-  logic      [         TS_W-1:0] interval_waiting;
-  logic      [         TS_W-1:0] interval_started;
-  logic      [         TS_W-1:0] interval;
-  logic                          pair;
-  logic                          early;
-  logic                          skipped;
-  logic                          b_stamp;
-  logic                          b_lost;
+  against_t                  against;
+  order_t                    epoch_order;
+  order_t                    tick_order;
+  logic                      taken;
+  logic                      current;
+  logic                      ahead;
+  logic                      b_stamp;
+  logic                      b_lost;
+  logic                      checked;
+  logic                      clean;
+  logic                      resolve;
+  logic                      rearm;
 
   // interval waiting one cycle
-  logic                          pending_q;
-  logic                          pending_ambiguous_q;
-  logic      [         TS_W-1:0] pending_interval_q;
-  logic                          pending_uncal_q;
-  logic                          pending_clamp_q;
-  logic                          uncal_q;
-  logic                          clamp_q;
+  logic                      pending_q;
+  logic                      pending_ambiguous_q;
+  logic      [     TS_W-1:0] pending_interval_q;
+  logic                      pending_uncal_q;
+  logic                      pending_clamp_q;
+  logic                      uncal_q;
+  logic                      clamp_q;
 
   // gate figures
-  logic      [      COUNT_W-1:0] used_q;
-  logic      [      COUNT_W-1:0] used_plus;
-  logic      [    SAMPLES_W-1:0] ambiguous_plus;
-  logic      [    SAMPLES_W-1:0] ambiguous_q;
-  logic      [         TS_W-1:0] minimum_q;
-  logic      [         TS_W-1:0] maximum_q;
-  logic      [         TS_W-1:0] below_minimum;
-  logic      [         TS_W-1:0] above_maximum;
-  logic                          use_pending;
+  logic      [  COUNT_W-1:0] used_q;
+  logic      [  COUNT_W-1:0] used_plus;
+  logic      [SAMPLES_W-1:0] ambiguous_plus;
+  logic      [SAMPLES_W-1:0] ambiguous_q;
+  logic      [     TS_W-1:0] minimum_q;
+  logic      [     TS_W-1:0] maximum_q;
+  logic      [     TS_W-1:0] below_minimum;
+  logic      [     TS_W-1:0] above_maximum;
+  logic                      use_pending;
 
-  // stage 0
-  // The holdoff only reaches the whole-cycle bits, so the sum is taken on those, as a difference
-  // with the negated holdoff, which comes negated from a flop. It takes two stages, as A's and
-  // B's records do.
-  kt_seq_sub #(
-    .WIDTH(COARSE_W)
-  ) u_threshold (
-    .clk_i  (clk_i),
-    .valid_i(a_valid_i),
-    .a_i    (a_ts_i[TS_W-1:FRAC_W]),
-    .b_i    (a_holdoff_negated_i),
-    .diff_o (a_threshold_whole)
-  );
+  // B against one measurement
+  function automatic against_t compare(logic [TS_W-1:0] b_ts, logic [TS_W-1:0] a_ts,
+                                       logic [COARSE_W-1:0] holdoff_negated);
+    logic [WHOLE_W-1:0] past;
+    compare.interval = b_ts - a_ts;
+    past             = compare.interval[TS_W-1:FRAC_W] + holdoff_negated;
+    compare.early    = past[WHOLE_W-1];
+  endfunction
+
+  // by the sign of the wrapped difference
+  function automatic order_t epoch_order_of(logic [EPOCH_W-1:0] difference);
+    epoch_order_of.same  = difference == '0;
+    epoch_order_of.newer = !epoch_order_of.same && !difference[EPOCH_W-1];
+  endfunction
+
+  // While A's latest tick is of another channel's schedule, every tick of A's own is newer.
+  function automatic order_t tick_order_of(logic [TICK_W-1:0] difference, logic ours);
+    tick_order_of.same  = ours && difference == '0;
+    tick_order_of.newer = !ours || (difference != '0 && !difference[TICK_W-1]);
+  endfunction
+
+  // A's pipeline
+  assign record_tick = a_record_valid_i && a_record_i.kind != REC_TOKEN
+      && a_record_i.tag.kind != TAG_TRIG;
+  assign record_switch = a_record_valid_i && a_record_i.tag.epoch_switch;
 
   always_ff @(posedge clk_i) begin
     if (a_valid_i) begin
-      a_fraction_q <= a_ts_i[FRAC_W-1:0];
+      entry_holdoff_q <= a_holdoff_negated_i;
     end
-    a_fraction_late_q <= a_fraction_q;
-    if (b_valid_i) begin
-      b_entry_q <= b_stamp_i;
-    end
-    if (b_entry_valid_q) begin
-      b_q      <= b_entry_q;
-      b_next_q <= b_entry_q.count + 1'b1;
-    end
-
-    // B's count is the previous stamp's or one above it, compared on entry so that the decision
-    // stage only reads a flag
-    if (b_valid_i) begin
-      step_small_entry_q <= b_stamp_i.count == b_previous_count_q
-          || b_stamp_i.count == b_previous_next_q;
-    end
-    if (b_entry_valid_q) begin
-      step_small_q <= step_small_entry_q;
+    if (a_entry_valid_i) begin
+      record_holdoff_q <= entry_holdoff_q;
     end
   end
 
-  assign a_threshold = {a_threshold_whole, a_fraction_late_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_tick_q   <= 1'b0;
+      record_switch_q <= 1'b0;
+      start_q         <= 1'b0;
+      latest_q        <= '0;
+      latest_ours_q   <= 1'b0;
+      loaded_epoch_q  <= '0;
+    end else begin
+      record_tick_q   <= record_tick;
+      record_switch_q <= record_switch;
+      start_q         <= start_i;
+      if (record_tick) begin
+        latest_q      <= a_record_i.tag.tick;
+        latest_ours_q <= record_ours;
+      end
+      loaded_epoch_q <= epoch_i;
+    end
+  end
 
+  // B's stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_entry_valid_q <= 1'b0;
@@ -211,188 +223,115 @@ module kt_seq_ti
     end
   end
 
-  // the measurement as A's record of this cycle leaves it
+  // B's count is the previous stamp's or one above it, on the same edge, compared on entry so
+  // that the decision only reads a flag
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) begin
+      b_entry_q <= b_stamp_i;
+      step_small_entry_q <= (b_stamp_i.count == b_previous_count_q
+          || b_stamp_i.count == b_previous_next_q) && b_stamp_i.tag.fall_edge == b_previous_fall_q;
+    end
+    if (b_entry_valid_q) begin
+      b_q          <= b_entry_q;
+      b_next_q     <= b_entry_q.count + 1'b1;
+      step_small_q <= step_small_entry_q;
+    end
+  end
+
+  // stage 1 compares
+  assign against_entry   = compare(b_entry_q.ts, a_entry_i.ts, entry_holdoff_q);
+  assign against_record  = compare(b_entry_q.ts, a_record_i.ts, record_holdoff_q);
+  assign against_waiting = compare(b_entry_q.ts, waiting_ts_q, waiting_holdoff_q);
+
+  assign entry_ours  = a_entry_i.tag.tick_channel == CH_W'(CHANNEL);
+  assign record_ours = a_record_i.tag.tick_channel == CH_W'(CHANNEL);
+
+  always_ff @(posedge clk_i) begin
+    if (b_entry_valid_q) begin
+      against_entry_q   <= against_entry;
+      against_record_q  <= against_record;
+      against_waiting_q <= against_waiting;
+      epoch_entry_q     <= epoch_order_of(b_entry_q.tag.epoch - a_entry_i.tag.epoch);
+      epoch_record_q    <= epoch_order_of(b_entry_q.tag.epoch - a_record_i.tag.epoch);
+      epoch_loaded_q    <= epoch_order_of(b_entry_q.tag.epoch - loaded_epoch_q);
+      tick_entry_q      <= tick_order_of(b_entry_q.tag.tick - a_entry_i.tag.tick, entry_ours);
+      tick_record_q     <= tick_order_of(b_entry_q.tag.tick - a_record_i.tag.tick, record_ours);
+      tick_latest_q     <= tick_order_of(b_entry_q.tag.tick - latest_q, latest_ours_q);
+      ours_q            <= b_entry_q.tag.tick_channel == CH_W'(CHANNEL);
+    end
+  end
+
+  // stage 2: the measurement, epoch and latest tick that A's records leave
   always_comb begin
-    waiting_now      = waiting_q && keep_i && mode_ti_i;
-    waiting_ts_d     = waiting_ts_q;
-    threshold_d      = threshold_q;
-    waiting_switch_d = waiting_switch_q;
-    waiting_uncal_d  = waiting_uncal_q;
-    waiting_clamp_d  = waiting_clamp_q;
+    against = start_q ? against_record_q : against_waiting_q;
     if (start_i) begin
-      waiting_now      = 1'b1;
-      waiting_ts_d     = start_ts_i;
-      threshold_d      = a_threshold;
-      waiting_switch_d = start_switch_i;
-      waiting_uncal_d  = start_uncal_i;
-      waiting_clamp_d  = start_clamp_i;
+      against = against_entry_q;
     end
-  end
 
-  // B against it
-  assign epoch_ahead = b_q.tag.epoch - epoch_i;
-  assign epoch_same = epoch_ahead == '0;
-  assign epoch_newer = !epoch_same && !epoch_ahead[EPOCH_W-1];
-  assign b_tick = b_valid_q && b_q.tag.kind != TAG_TRIG;
-  assign b_trig = b_valid_q && b_q.tag.kind == TAG_TRIG;
+    epoch_order = record_switch_q ? epoch_record_q : epoch_loaded_q;
+    if (record_switch) begin
+      epoch_order = epoch_entry_q;
+    end
 
-  // B's re-arm from before a commit that kept B's edge, sampled after A's switch stamp
-  assign carried_over     = b_q.kind == REC_STAMP && b_q.tag.kind == TAG_TRIG && !epoch_same
-      && epoch_ahead[EPOCH_W-1]
-      && waiting_now && waiting_switch_d && b_q.tag.fall_edge == b_active_fall_i;
-
-  // Both candidates are subtracted, and A's decision only picks one, so that it does not run
-  // ahead of the carry chains.
-  assign past_waiting = b_q.ts - threshold_q;
-
-  assign past_started = b_q.ts - a_threshold;
-
-  assign interval_waiting = b_q.ts - waiting_ts_q;
-
-  assign interval_started = b_q.ts - start_ts_i;
-
-  assign past_threshold = start_i ? past_started : past_waiting;
-  assign interval = start_i ? interval_started : interval_waiting;
-  assign b_stamp = b_valid_q && b_q.kind == REC_STAMP;
-
-  // an empty record of B loses the measurement of its own epoch
-  assign b_lost = b_valid_q && b_q.kind == REC_EMPTY && epoch_same;
-
-  // A's record of this cycle comes first: a tick record adds a due B tick record and ages the
-  // re-arms, and a token or a record that leaves time interval starts the count afresh
-  assign forget = a_token_i || (a_record_i && !mode_ti_i);
-  assign rearm_count_a = forget ? '0 : rearm_count_q;
-
-  always_comb begin
-    due_after_a = due_q;
-    if (forget) begin
-      due_after_a = DUE_NONE;
-    end else if (a_tick_i) begin
-      due_after_a = (due_q == DUE_TWO) ? DUE_TWO : due_q + 1'b1;
+    tick_order = record_tick_q ? tick_record_q : tick_latest_q;
+    if (record_tick) begin
+      tick_order = tick_entry_q;
     end
   end
 
   always_comb begin
-    for (int i = 0; i < REARM_DEPTH; i++) begin
-      rearm_age_a[i] = rearm_age_q[i];
-      if (a_tick_i && rearm_age_q[i] != AGE_OLDER) begin
-        rearm_age_a[i] = rearm_age_q[i] + 1'b1;
-      end
+    waiting_now     = waiting_q && keep_i && mode_ti_i;
+    waiting_uncal_d = waiting_uncal_q;
+    waiting_clamp_d = waiting_clamp_q;
+    if (start_i) begin
+      waiting_now     = 1'b1;
+      waiting_uncal_d = start_uncal_i;
+      waiting_clamp_d = start_clamp_i;
     end
   end
 
-  // B's record against A's ticks: a tick record by the count, a TRIG record by its re-arm
-  always_comb begin
-    b_current = 1'b0;
-    b_ahead   = 1'b0;
-    if (b_tick) begin
-      b_current = due_after_a == DUE_ONE;
-      b_ahead   = due_after_a inside {DUE_AHEAD, DUE_NONE};
-    end else if (b_trig && rearm_count_a != '0) begin
-      b_current = rearm_age_a[0] == AGE_CURRENT;
-      b_ahead   = rearm_age_a[0] == AGE_NEXT;
-    end
-  end
+  // B's stamp against it. Only a newer epoch is taken outside time interval, when B switched
+  // first.
+  assign b_stamp   = b_valid_q && b_q.kind == REC_STAMP;
+  assign taken     = (epoch_order.same && mode_ti_i) || (epoch_order.newer && active_ti_i);
+  assign current   = epoch_order.same && ours_q && tick_order.same;
+  assign ahead     = taken && ours_q && tick_order.newer;
 
-  // Before A's switch stamp arrives, B's newer records are counted as well. The re-arm of an
-  // ahead switch stamp of B can be answered in that window, and resetting the count on it would
-  // take B's next tick record for one of the current tick.
-  always_comb begin
-    due_d = due_after_a;
-    if (b_valid_q && (mode_ti_i || epoch_newer)) begin
-      if (b_tick) begin
-        due_d = (due_after_a == DUE_AHEAD) ? DUE_AHEAD : due_after_a - 1'b1;
-      end else if (due_after_a == DUE_TWO) begin
-        due_d = DUE_ONE;
-      end
-    end else if (b_valid_q) begin
-      due_d = DUE_NONE;
-    end
-  end
+  // A stamp at or past the threshold ends the measurement, and only a current one can be used.
+  // One from an arm that went out after B's previous capture must show no skipped edge.
+  assign resolve   = b_stamp && waiting_now && !against.early;
+  assign checked   = b_q.tag.kind == TAG_TRIG || b_q.tag.late;
+  assign clean     = current && (step_small_q || !checked);
+  assign rearm     = b_stamp && (ahead || (current && waiting_now && against.early));
 
-  // An older-epoch record of B that is not carried over is ignored. Ignored while the switch
-  // measurement waits, it may have held back B's switch arm past the threshold.
-  assign ignored = b_valid_q && !epoch_same && epoch_ahead[EPOCH_W-1] && !carried_over;
+  // an empty record of the measured tick loses the measurement
+  assign b_lost    = b_valid_q && b_q.kind == REC_EMPTY && current;
 
-  always_comb begin
-    doubt_d = doubt_q;
-    if (ignored && waiting_now && waiting_switch_d && mode_ti_i) begin
-      doubt_d = 1'b1;
-    end else if (pair || early) begin
-      doubt_d = 1'b0;
-    end
-  end
-
-  assign skipped = (b_q.tag.kind == TAG_TRIG || b_ahead) && !step_small_q;
-
-  always_comb begin
-    pair  = 1'b0;
-    early = 1'b0;
-    if (b_stamp) begin
-      if ((epoch_same || carried_over) && mode_ti_i) begin
-        if (waiting_now && !past_threshold[TS_W-1]) begin
-          pair = 1'b1;
-        end else begin
-          early = 1'b1;
-        end
-      end else if (epoch_newer && active_ti_i) begin
-        early = 1'b1;
-      end
-    end
-  end
-
-  assign rearm_allowed = b_ahead || (b_current && waiting_now);
-  assign rearm         = early && rearm_allowed;
-
-  // re-arm list: a TRIG record of B answers the oldest, and a new re-arm goes behind
-  always_comb begin
-    rearm_count_popped = rearm_count_a;
-    for (int i = 0; i < REARM_DEPTH; i++) begin
-      rearm_age_d[i] = rearm_age_a[i];
-    end
-    if (b_trig && rearm_count_a != '0) begin
-      rearm_count_popped = rearm_count_a - 1'b1;
-      for (int i = 0; i < REARM_DEPTH - 1; i++) begin
-        rearm_age_d[i] = rearm_age_a[i+1];
-      end
-    end
-    rearm_count_d = rearm_count_popped;
-    if (rearm) begin
-      rearm_age_d[rearm_count_popped[$clog2(REARM_DEPTH)-1:0]] = b_ahead ? AGE_NEXT : AGE_CURRENT;
-      rearm_count_d                                            = rearm_count_popped + 1'b1;
-    end
-  end
-
-  assign waiting_d = waiting_now && !pair && !b_lost;
+  assign waiting_d = waiting_now && !resolve && !b_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q     <= 1'b0;
-      trig_valid_o  <= 1'b0;
-      pending_q     <= 1'b0;
-      due_q         <= DUE_NONE;
-      rearm_count_q <= '0;
-      doubt_q       <= 1'b0;
+      waiting_q    <= 1'b0;
+      trig_valid_o <= 1'b0;
+      pending_q    <= 1'b0;
     end else begin
-      waiting_q     <= waiting_d;
-      trig_valid_o  <= rearm;
-      pending_q     <= pair;
-      due_q         <= due_d;
-      rearm_count_q <= rearm_count_d;
-      doubt_q       <= doubt_d;
+      waiting_q    <= waiting_d;
+      trig_valid_o <= rearm;
+      pending_q    <= resolve;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    waiting_ts_q     <= waiting_ts_d;
-    threshold_q      <= threshold_d;
-    waiting_switch_q <= waiting_switch_d;
-    waiting_uncal_q  <= waiting_uncal_d;
-    waiting_clamp_q  <= waiting_clamp_d;
-    rearm_age_q      <= rearm_age_d;
+    if (start_i) begin
+      waiting_ts_q      <= a_record_i.ts;
+      waiting_holdoff_q <= record_holdoff_q;
+    end
+    waiting_uncal_q <= waiting_uncal_d;
+    waiting_clamp_q <= waiting_clamp_d;
     if (b_stamp) begin
       b_previous_count_q <= b_q.count;
       b_previous_next_q  <= b_next_q;
+      b_previous_fall_q  <= b_q.tag.fall_edge;
     end
     if (rearm) begin
       trig_tag_o <= '{
@@ -403,12 +342,15 @@ module kt_seq_ti
           epoch_switch: 1'b0,
           stop: 1'b0,
           fall_edge: b_q.tag.fall_edge,
-          stream: b_q.tag.stream
+          stream: b_q.tag.stream,
+          tick: b_q.tag.tick,
+          tick_channel: b_q.tag.tick_channel,
+          late: 1'b0
       };
     end
-    if (pair) begin
-      pending_ambiguous_q <= skipped || doubt_q;
-      pending_interval_q  <= interval;
+    if (resolve) begin
+      pending_ambiguous_q <= !clean;
+      pending_interval_q  <= against.interval;
       pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
       pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
     end
@@ -485,21 +427,26 @@ module kt_seq_ti
   assign add_o   = use_pending;
   assign add_t_o = pending_interval_q[LSQ_T_W-1:0];
 
+  // A's records come whole from the sequencer's stages, and B's time is compared a stage early
   logic unused_stamp;
   assign unused_stamp = ^{
+      b_q.ts,
       b_q.flags.spacing,
       b_q.flags.by_stop,
       b_q.flags.bank,
       b_q.tag.boundary,
       b_q.tag.epoch_switch,
-      b_q.tag.stop
+      b_q.tag.stop,
+      a_entry_i,
+      a_record_i
   };
 
   `KT_ASSERT(b_is_record, b_valid_q |-> b_q.kind inside {REC_STAMP, REC_EMPTY})
-  `KT_ASSERT_NEVER(pair_and_early, pair && early)
-  `KT_ASSERT(interval_not_negative, pair |-> !interval[TS_W-1])
+  `KT_ASSERT(interval_not_negative, resolve && clean |-> !against.interval[TS_W-1])
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
-  `KT_ASSERT_NEVER(rearm_list_overflow, rearm && rearm_count_popped == REARM_COUNT_W'(REARM_DEPTH))
-  `KT_ASSERT(rearm_list_bound, rearm_count_q <= REARM_COUNT_W'(REARM_DEPTH))
+  // the epoch that A's records leave, as kt_seq_ch loads it
+  `KT_ASSERT(epoch_after_switch, record_switch |-> epoch_i == a_record_i.tag.epoch)
+  `KT_ASSERT(epoch_kept, !record_switch |-> epoch_i == loaded_epoch_q)
+  `KT_ASSERT(start_is_tick, start_i |-> record_tick && a_record_i.kind == REC_STAMP)
 
 endmodule

@@ -53,6 +53,7 @@ module kt_timebase
   logic [       NUM_CH-1:0]                 sched_tick;
   logic [       NUM_CH-1:0]                 sched_boundary;
   logic [       NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate;
+  logic [       NUM_CH-1:0][    TICK_W-1:0] sched_tick_count;
   logic [       NUM_CH-1:0]                 sched_span;
   logic [       NUM_CH-1:0]                 sched_new;
   logic [       NUM_CH-1:0]                 sched_stop;
@@ -120,44 +121,47 @@ module kt_timebase
   // channels
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     kt_timebase_ch #(
-      .FE_LATENCY(FE_LATENCY)
+      .FE_LATENCY(FE_LATENCY),
+      .CHANNEL   (CH_W'(ch))
     ) u_channel (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .window_next_i   (window_next),
-      .slot_next_i     (slot_next),
-      .shadow_cfg_i    (shadow_cfg_i[ch]),
-      .commit_i        (commit_valid_i && commit_i.mask[ch]),
-      .commit_epoch_i  (commit_i.epoch),
-      .response_i      (response_i[ch]),
-      .response_empty_i(response_empty_q[ch]),
-      .cal_want_i      (cal_want_i[ch]),
-      .trig_valid_i    (trig_valid_i[ch]),
-      .trig_tag_i      (trig_tag_i[ch]),
-      .sched_tick_i    (sched_tick),
-      .sched_boundary_i(sched_boundary),
-      .sched_gate_i    (sched_gate),
-      .sched_span_i    (sched_span),
-      .sched_new_i     (sched_new),
-      .sched_stop_i    (sched_stop),
-      .ti_partner_i    (ti_partner[ch]),
-      .sched_tick_o    (sched_tick[ch]),
-      .sched_boundary_o(sched_boundary[ch]),
-      .sched_gate_o    (sched_gate[ch]),
-      .sched_span_o    (sched_span[ch]),
-      .sched_new_o     (sched_new[ch]),
-      .sched_stop_o    (sched_stop[ch]),
-      .ti_primary_o    (ti_primary[ch]),
-      .partner_o       (partner[ch]),
-      .switch_o        (switch_o[ch]),
-      .arm_o           (fe_arm_o[ch]),
-      .fall_o          (fe_fall_o[ch]),
-      .cal_o           (fe_cal_o[ch]),
-      .disarm_o        (channel_disarm[ch]),
-      .cal_armed_o     (cal_armed_o[ch]),
-      .cal_abort_o     (cal_abort_o[ch]),
-      .tag_valid_o     (tag_valid_o[ch]),
-      .tag_o           (tag_o[ch])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .window_next_i     (window_next),
+      .slot_next_i       (slot_next),
+      .shadow_cfg_i      (shadow_cfg_i[ch]),
+      .commit_i          (commit_valid_i && commit_i.mask[ch]),
+      .commit_epoch_i    (commit_i.epoch),
+      .response_i        (response_i[ch]),
+      .response_empty_i  (response_empty_q[ch]),
+      .cal_want_i        (cal_want_i[ch]),
+      .trig_valid_i      (trig_valid_i[ch]),
+      .trig_tag_i        (trig_tag_i[ch]),
+      .sched_tick_i      (sched_tick),
+      .sched_boundary_i  (sched_boundary),
+      .sched_gate_i      (sched_gate),
+      .sched_tick_count_i(sched_tick_count),
+      .sched_span_i      (sched_span),
+      .sched_new_i       (sched_new),
+      .sched_stop_i      (sched_stop),
+      .ti_partner_i      (ti_partner[ch]),
+      .sched_tick_o      (sched_tick[ch]),
+      .sched_boundary_o  (sched_boundary[ch]),
+      .sched_gate_o      (sched_gate[ch]),
+      .sched_tick_count_o(sched_tick_count[ch]),
+      .sched_span_o      (sched_span[ch]),
+      .sched_new_o       (sched_new[ch]),
+      .sched_stop_o      (sched_stop[ch]),
+      .ti_primary_o      (ti_primary[ch]),
+      .partner_o         (partner[ch]),
+      .switch_o          (switch_o[ch]),
+      .arm_o             (fe_arm_o[ch]),
+      .fall_o            (fe_fall_o[ch]),
+      .cal_o             (fe_cal_o[ch]),
+      .disarm_o          (channel_disarm[ch]),
+      .cal_armed_o       (cal_armed_o[ch]),
+      .cal_abort_o       (cal_abort_o[ch]),
+      .tag_valid_o       (tag_valid_o[ch]),
+      .tag_o             (tag_o[ch])
     );
   end
 

@@ -9,7 +9,8 @@
 module kt_timebase_ch
   import kt_pkg::*;
 #(
-  parameter int unsigned FE_LATENCY = FE_LATENCY_DEFAULT
+  parameter int unsigned            FE_LATENCY = FE_LATENCY_DEFAULT,
+  parameter logic        [CH_W-1:0] CHANNEL    = '0
 ) (
   input  logic                                        clk_i,
   input  logic                                        rst_ni,
@@ -27,6 +28,7 @@ module kt_timebase_ch
   input  logic       [    NUM_CH-1:0]                 sched_tick_i,
   input  logic       [    NUM_CH-1:0]                 sched_boundary_i,
   input  logic       [    NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate_i,
+  input  logic       [    NUM_CH-1:0][    TICK_W-1:0] sched_tick_count_i,
   input  logic       [    NUM_CH-1:0]                 sched_span_i,
   input  logic       [    NUM_CH-1:0]                 sched_new_i,
   input  logic       [    NUM_CH-1:0]                 sched_stop_i,
@@ -34,6 +36,7 @@ module kt_timebase_ch
   output logic                                        sched_tick_o,
   output logic                                        sched_boundary_o,
   output logic       [GATE_IDX_W-1:0]                 sched_gate_o,
+  output logic       [    TICK_W-1:0]                 sched_tick_count_o,
   output logic                                        sched_span_o,
   output logic                                        sched_new_o,
   output logic                                        sched_stop_o,
@@ -128,6 +131,7 @@ module kt_timebase_ch
   logic                            tick_next_d;
   logic                            boundary_next_q;
   logic                            boundary_next_d;
+  logic           [    TICK_W-1:0] tick_count_q;
 
   // deferred tick
   logic                            defer_q;
@@ -191,6 +195,10 @@ module kt_timebase_ch
   kt_tag_t                         tag_d;
   logic           [GATE_IDX_W-1:0] gate_loaded;
   logic           [GATE_IDX_W-1:0] gate_kept;
+  logic           [    TICK_W-1:0] tick_loaded;
+  logic           [    TICK_W-1:0] tick_kept;
+  logic           [      CH_W-1:0] tick_channel_loaded;
+  logic           [      CH_W-1:0] tick_channel_kept;
 
   // commit and switch decisions for the next cycle
   assign want = wait_q || commit_i;
@@ -309,6 +317,7 @@ module kt_timebase_ch
   assign sched_tick_o = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
   assign sched_gate_o = gate_idx_d;
+  assign sched_tick_count_o = tick_count_q;
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
   assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
   assign sched_stop_o = stop_now;
@@ -399,8 +408,14 @@ module kt_timebase_ch
   // A follower's gate index comes from its partner's schedule in the same cycle. Both choices
   // are made before the switch decision, which comes late from the partner, and it only picks
   // between them at the end.
-  assign gate_loaded = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
-  assign gate_kept   = follow ? sched_gate_i[partner_q] : gate_idx_d;
+  assign gate_loaded         = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
+  assign gate_kept           = follow ? sched_gate_i[partner_q] : gate_idx_d;
+
+  // tick number, the same way
+  assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_count_q;
+  assign tick_kept           = follow ? sched_tick_count_i[partner_q] : tick_count_q;
+  assign tick_channel_loaded = new_follow ? shadow_cfg_i.partner : CHANNEL;
+  assign tick_channel_kept   = follow ? partner_q : CHANNEL;
 
   // tag of the next push
   always_comb begin
@@ -413,7 +428,8 @@ module kt_timebase_ch
       tag_d.fall_edge    = shadow_cfg_i.fall_edge;
       tag_d.stream       = shadow_cfg_i.stream || shadow_cfg_i.mode == MODE_RAW;
     end else if (trig_go) begin
-      tag_d = trig_tag;
+      tag_d      = trig_tag;
+      tag_d.late = 1'b0;
     end else if (cal_go) begin
       tag_d.kind  = TAG_CAL;
       tag_d.epoch = epoch_q;
@@ -425,6 +441,9 @@ module kt_timebase_ch
       tag_d.epoch_switch = defer_switch_q || switch_tick || join_now;
       tag_d.fall_edge    = edge_fall_d;
       tag_d.stream       = stream_d;
+      tag_d.tick         = load_now ? tick_loaded : tick_kept;
+      tag_d.tick_channel = load_now ? tick_channel_loaded : tick_channel_kept;
+      tag_d.late         = !tick_now;
     end
   end
 
@@ -482,18 +501,22 @@ module kt_timebase_ch
       boundary_next_q  <= 1'b0;
       gate_idx_q       <= '0;
       gate_low_full_q  <= 1'b0;
+      tick_count_q     <= '0;
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
       trig_wait_q      <= 1'b0;
       trig_tag_q       <= '0;
     end else begin
-      until_tick_q     <= until_tick_d;
-      ticks_left_q     <= ticks_left_d;
-      tick_next_q      <= tick_next_d;
-      boundary_next_q  <= boundary_next_d;
-      gate_idx_q       <= gate_idx_d;
-      gate_low_full_q  <= gate_idx_d[GATE_LOW_W-1:0] == '1;
+      until_tick_q    <= until_tick_d;
+      ticks_left_q    <= ticks_left_d;
+      tick_next_q     <= tick_next_d;
+      boundary_next_q <= boundary_next_d;
+      gate_idx_q      <= gate_idx_d;
+      gate_low_full_q <= gate_idx_d[GATE_LOW_W-1:0] == '1;
+      if (tick_next_d) begin
+        tick_count_q <= tick_count_q + 1'b1;
+      end
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;

@@ -60,17 +60,19 @@ package kt_seq_tb_pkg;
     CASE_TI_GATE_RESULT,
     CASE_TI_NO_INTERVAL,
     CASE_TI_DISABLED,
-    CASE_TI_CARRIED_OVER,
     CASE_TI_AHEAD_REARM,
+    CASE_TI_TRIG_AHEAD,
     CASE_TI_ENDED_NO_REARM,
     CASE_TI_ENDED_AFTER_TIMEOUT,
-    CASE_TI_ENDED_AFTER_CARRIED,
     CASE_TI_OLDER_TICK,
-    CASE_TI_OLDER_REARM,
-    CASE_TI_MERGED_TICK,
-    CASE_TI_AHEAD_BEFORE_SWITCH,
-    CASE_TI_IGNORED_SWITCH,
-    CASE_TI_DOUBT_PAIR,
+    CASE_TI_LATE_PAIR,
+    CASE_TI_LATE_SKIPPED,
+    CASE_TI_PAUSE_PAIR,
+    CASE_TI_NOT_CURRENT_PAST,
+    CASE_TI_OLD_EPOCH_PAST,
+    CASE_TI_OLD_EPOCH_IGNORED,
+    CASE_TI_EMPTY_OTHER,
+    CASE_TI_EDGE_CHECK,
     CASE_TI_INTERVAL_FLAGS,
     CASE_PULSE_DONE,
     CASE_PULSE_SKIPPED,
@@ -426,6 +428,12 @@ package kt_seq_tb_pkg;
     kt_mode_e              pair_mode;
     logic [COUNT_W-1:0]    driven_count;
 
+    // A's tick count, and B's arm held over a pause of its input
+    logic [TICK_W-1:0]     tick_number;
+    int                    pause_left;
+    stimulus               paused_item;
+    bit                    pause_boundary;
+
     // A's new settings taking effect at its switch tick, ahead of its switch record
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
@@ -440,6 +448,10 @@ package kt_seq_tb_pkg;
       count[0]       = COUNT_W'({$urandom, $urandom});
       count[1]       = COUNT_W'({$urandom, $urandom});
       driven_count   = count[1];
+      tick_number    = TICK_W'({$urandom, $urandom});
+      pause_left     = 0;
+      paused_item    = null;
+      pause_boundary = 1'b0;
     endfunction
 
     local function kt_ch_cfg_t pair_cfg(int unsigned side, bit enable, bit fall_edge);
@@ -480,11 +492,14 @@ package kt_seq_tb_pkg;
       items[side].push_back(item);
     endfunction
 
-    local function void push_arm(int unsigned side, int at, bit boundary, bit switch_arm,
-                                 bit empty);
+    local function stimulus push_arm(int unsigned side, int at, bit boundary, bit switch_arm,
+                                     bit empty);
       stimulus item;
+      bit late;
+      late = 1'b0;
       if (items[side].size() != 0 && at <= items[side][$].at + 2) begin
         at = items[side][$].at + 3;
+        late = items[side][$].cap.kind != REC_TOKEN;
       end
       if (switch_arm && items[side].size() != 0 && at < items[side][$].at + PAIR_SWITCH_SETTLE) begin
         at = items[side][$].at + PAIR_SWITCH_SETTLE;
@@ -497,6 +512,9 @@ package kt_seq_tb_pkg;
       item.cap.tag.boundary     = boundary;
       item.cap.tag.epoch_switch = switch_arm;
       item.cap.tag.fall_edge    = cfg[side].fall_edge;
+      item.cap.tag.tick         = tick_number;
+      item.cap.tag.tick_channel = CH_W'(CH_A);
+      item.cap.tag.late         = late;
       if (empty) begin
         item.cap.kind  = REC_EMPTY;
         item.cap.count = count[side];
@@ -512,6 +530,7 @@ package kt_seq_tb_pkg;
         item.fine.clamp      = $urandom_range(0, 29) == 0;
       end
       items[side].push_back(item);
+      return item;
     endfunction
 
     // The record of a re-arm of B, placed among B's queued records. Counts of the records behind
@@ -555,13 +574,18 @@ package kt_seq_tb_pkg;
              && items[1][position + 1].cap.kind != REC_TOKEN
              && items[1][position + 1].cap.tag.kind != TAG_TRIG) begin
         items[1][position + 1].cap.tag.boundary |= items[1][position].cap.tag.boundary;
-        if (items[1][position].cap.tag.epoch_switch) begin
+        if (items[1][position].cap.tag.epoch_switch
+            && !items[1][position + 1].cap.tag.epoch_switch) begin
           items[1][position + 1].cap.tag.epoch_switch = 1'b1;
           items[1][position + 1].cap.tag.epoch = items[1][position].cap.tag.epoch;
           items[1][position + 1].cap.tag.gate = items[1][position].cap.tag.gate;
           items[1][position + 1].cfg = items[1][position].cfg;
         end
         items[1].delete(position);
+      end
+      if (deferring && position < items[1].size() && items[1][position].cap.kind != REC_TOKEN
+          && items[1][position].cap.tag.kind != TAG_TRIG) begin
+        items[1][position].cap.tag.late = 1'b1;
       end
       if (position > 0 && items[1][position - 1].at >= at - 2) begin
         at = items[1][position - 1].at + 3;
@@ -622,6 +646,7 @@ package kt_seq_tb_pkg;
         return;
       end
 
+      tick_number = tick_number + 1'b1;
       boundary   = first_arm || ticks >= gate_length;
       switch_arm = 1'b0;
       if (boundary) begin
@@ -699,14 +724,62 @@ package kt_seq_tb_pkg;
           after_early_settings = 1'b1;
         end
       end
-      push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0);
-      push_arm(1, b_at, boundary, switch_arm, $urandom_range(0, 9) == 0);
+      // A's arm waits for its edge now and then, so that B's capture of the tick and the answer
+      // to its re-arm come before A's stamp
+      if (pair_mode == MODE_TI && !switch_arm && pause_left == 0 && $urandom_range(0, 9) == 0)
+      begin
+        b_at = a_at - int'($urandom_range(1, 3));
+        a_at += int'($urandom_range(20, 35));
+      end
 
-      if (!change_pending && $urandom_range(0, 7) == 0) begin
+      void'(push_arm(0, a_at, boundary, switch_arm, $urandom_range(0, 24) == 0));
+      if (pause_left > 0) begin
+        // B's input has paused and its arm of an earlier tick is out, so this tick merges
+        pause_left--;
+        pause_boundary |= boundary;
+        if (pause_left == 0) begin
+          resume(a_at);
+        end
+      end else if (pair_mode == MODE_TI && !switch_arm && !change_pending && !stop_pending
+                   && $urandom_range(0, 14) == 0) begin
+        paused_item = push_arm(1, b_at, boundary, 1'b0, 1'b0);
+        void'(items[1].pop_back());
+        pause_left = $urandom_range(1, 3);
+        pause_boundary = 1'b0;
+      end else begin
+        void'(push_arm(1, b_at, boundary, switch_arm, $urandom_range(0, 9) == 0));
+      end
+
+      if (pause_left != 0) begin
+        // no commit or stop while B pauses
+      end else if (!change_pending && $urandom_range(0, 7) == 0) begin
         change_pending = 1'b1;
       end else if ($urandom_range(0, 29) == 0) begin
         stop_pending = 1'b1;
       end
+    endfunction
+
+    // B's input resumes: the held capture comes near A's record of the latest tick, and the
+    // merged arm of the ticks since then follows it with the late bit, its count one edge or a
+    // few above
+    local function void resume(int a_at);
+      stimulus merged;
+      int held_at;
+      held_at = ($urandom_range(0, 3) == 0) ? a_at - int'($urandom_range(1, 3))
+                                            : a_at + int'($urandom_range(1, 20));
+      if (items[1].size() != 0 && held_at <= items[1][$].at + 2) begin
+        held_at = items[1][$].at + 3;
+      end
+      paused_item.at = held_at;
+      count[1] = count[1] + COUNT_W'($urandom_range(40, 160));
+      paused_item.cap.count = count[1];
+      items[1].push_back(paused_item);
+      paused_item = null;
+      merged = push_arm(1, held_at + int'($urandom_range(3, 15)), pause_boundary, 1'b0, 1'b0);
+      count[1] = items[1][$ - 1].cap.count
+               + (($urandom_range(0, 2) == 0) ? COUNT_W'($urandom_range(2, 4)) : COUNT_W'(1));
+      merged.cap.count = count[1];
+      merged.cap.tag.late = 1'b1;
     endfunction
   endclass
 
@@ -1151,17 +1224,15 @@ package kt_seq_tb_pkg;
     logic [SAMPLES_W-1:0]  ambiguous;
     logic [TS_W-1:0]       minimum;
     logic [TS_W-1:0]       maximum;
-    bit                    waiting_switch;
     bit                    waiting_uncal;
     bit                    waiting_clamp;
     bit                    interval_uncal;
     bit                    interval_clamp;
-    bit                    doubt;
-    bit                    kept_ahead;
     bit                    a_tick_empty;
-    bit                    carried_paired;
-    int                    due;
-    int                    rearm_ages[$];
+    logic [TICK_W-1:0]     latest;
+    bit                    latest_ours;
+    bit                    b_previous_fall;
+    bit                    paused;
     bit                    total_waiting;
     trig_expect_t          triggers[$];
 
@@ -1195,16 +1266,15 @@ package kt_seq_tb_pkg;
       ambiguous       = '0;
       minimum         = '0;
       maximum         = '0;
-      waiting_switch  = 1'b0;
       waiting_uncal   = 1'b0;
       waiting_clamp   = 1'b0;
       interval_uncal  = 1'b0;
       interval_clamp  = 1'b0;
-      doubt           = 1'b0;
-      kept_ahead      = 1'b0;
       a_tick_empty    = 1'b0;
-      carried_paired  = 1'b0;
-      due             = 0;
+      latest          = '0;
+      latest_ours     = 1'b0;
+      b_previous_fall = 1'b0;
+      paused          = 1'b0;
       total_waiting   = 1'b0;
       pulse_phase     = 0;
       pulse_pending   = 0;
@@ -1516,22 +1586,22 @@ package kt_seq_tb_pkg;
 
     // a record of the partner B, after A's own record of the same cycle
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               bit partner_fall, int record_cycle);
+                               int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
+      logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
-      bit                 early;
-      bit                 carried;
       bit                 ti_on;
+      bit                 same;
       bit                 newer;
       bit                 older;
-      bit                 tick;
+      bit                 taken;
+      bit                 ours;
       bit                 current;
       bit                 ahead;
-      bit                 paired;
+      bit                 was_waiting;
       epoch_ahead = stamp.tag.epoch - epoch;
-      early = 1'b0;
-      paired = 1'b0;
       ti_on = enabled && mode == MODE_TI;
+      same = epoch_ahead == 0;
       newer = epoch_ahead != 0 && !epoch_ahead[EPOCH_W-1];
       older = epoch_ahead != 0 && epoch_ahead[EPOCH_W-1];
 
@@ -1562,54 +1632,25 @@ package kt_seq_tb_pkg;
         return;
       end
 
-      // B's record against A's ticks: a tick record by the count of B's tick records still
-      // due, a TRIG record by the tick of the re-arm it answers
-      tick = stamp.tag.kind != TAG_TRIG;
-      current = 1'b0;
-      ahead = 1'b0;
-      if (tick) begin
-        current = due == 1;
-        ahead = due <= 0;
-        if (due == 2) seen[CASE_TI_OLDER_TICK]++;
-        if (kept_ahead && ti_on) seen[CASE_TI_AHEAD_BEFORE_SWITCH]++;
-        kept_ahead = 1'b0;
-        if (ti_on || newer) begin
-          if (due > -1) due--;
-        end else begin
-          due = 0;
-        end
-      end else begin
-        if (rearm_ages.size() != 0) begin
-          int age;
-          age = rearm_ages.pop_front();
-          current = age == 1;
-          ahead = age == 0;
-        end
-        if (!ti_on && !newer) begin
-          due = 0;
-        end else if (due == 2) begin
-          due = 1;
-          seen[CASE_TI_MERGED_TICK]++;
-        end else if (!ti_on && due == -1) begin
-          kept_ahead = 1'b1;
-        end
-      end
-
-      // B's re-arm from before a commit that kept its edge, after A's switch stamp
-      carried = stamp.kind == REC_STAMP && stamp.tag.kind == TAG_TRIG && older
-             && waiting && waiting_switch && stamp.tag.fall_edge == partner_fall;
-
-      // an ignored older record may have held B's switch arm back past the threshold
-      if (older && !carried && waiting && waiting_switch && ti_on) begin
-        doubt = 1'b1;
-        seen[CASE_TI_IGNORED_SWITCH]++;
+      // B's record against A's latest tick and loaded epoch
+      taken = (same && ti_on) || (newer && active_ti);
+      tick_step = stamp.tag.tick - latest;
+      ours = stamp.tag.tick_channel == channel;
+      current = same && ours && latest_ours && tick_step == 0;
+      ahead = taken && ours && (!latest_ours
+                                || (tick_step != 0 && !tick_step[TICK_W-1]));
+      if (same && ours && latest_ours && $signed(tick_step) <= -2) begin
+        paused = 1'b1;
+        seen[CASE_TI_OLDER_TICK]++;
       end
 
       if (stamp.kind == REC_EMPTY) begin
-        if (epoch_ahead == 0 && waiting) begin
+        if (current && waiting) begin
           seen[CASE_TI_LOST]++;
+        end else if (same && waiting) begin
+          seen[CASE_TI_EMPTY_OTHER]++;
         end
-        if (epoch_ahead == 0) begin
+        if (current) begin
           waiting = 1'b0;
         end
         return;
@@ -1620,78 +1661,84 @@ package kt_seq_tb_pkg;
         seen[CASE_TI_DISABLED]++;
       end
 
-      if ((epoch_ahead == 0 || carried) && ti_on) begin
-        if (carried) begin
-          seen[CASE_TI_CARRIED_OVER]++;
+      // A stamp at or past the threshold ends the waiting measurement, and only one of A's
+      // latest tick and epoch is used, when it cannot have skipped a B edge.
+      past = stamp.ts - threshold;
+      was_waiting = waiting;
+      if (waiting && !past[TS_W-1]) begin
+        bit checked;
+        bit skipped;
+        checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
+        skipped = checked && ((stamp.count - b_previous_count) > 1
+                              || stamp.tag.fall_edge != b_previous_fall);
+        if (checked && stamp.tag.fall_edge != b_previous_fall) seen[CASE_TI_EDGE_CHECK]++;
+        waiting = 1'b0;
+        if (record_index == record_cycle) begin
+          seen[CASE_TI_SAME_CYCLE]++;
         end
-        past = stamp.ts - threshold;
-        if (waiting && !past[TS_W-1]) begin
+        if (current && !skipped) begin
           lsq_expect_t sample;
           logic [TS_W-1:0] interval;
-          bit skipped;
           interval = stamp.ts - waiting_ts;
-          skipped = (stamp.tag.kind == TAG_TRIG || ahead) && (stamp.count - b_previous_count) > 1;
-          waiting = 1'b0;
-          paired = 1'b1;
-          carried_paired = carried;
-          if (record_index == record_cycle) begin
-            seen[CASE_TI_SAME_CYCLE]++;
+          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
+          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
+          used++;
+          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
+          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
+                        || stamp.flags.overrange;
+          if (stamp.tag.kind == TAG_TRIG) begin
+            seen[CASE_TI_PAIR_REARMED]++;
+          end else if (stamp.tag.late) begin
+            seen[CASE_TI_LATE_PAIR]++;
+            if (paused) seen[CASE_TI_PAUSE_PAIR]++;
+          end else begin
+            seen[CASE_TI_PAIR_TICK]++;
           end
-          if (doubt && !skipped) begin
-            seen[CASE_TI_DOUBT_PAIR]++;
-          end
-          if (skipped || doubt) begin
-            ambiguous++;
+          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
+          sample.sample.add = 1'b1;
+          sample.sample.t = LSQ_T_W'(interval);
+          samples.push_back(sample);
+        end else begin
+          ambiguous++;
+          if (!current) begin
+            seen[older ? CASE_TI_OLD_EPOCH_PAST : CASE_TI_NOT_CURRENT_PAST]++;
+          end else if (stamp.tag.kind == TAG_TRIG) begin
             seen[CASE_TI_AMBIGUOUS]++;
           end else begin
-            if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
-            if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
-            used++;
-            interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
-            interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
-                          || stamp.flags.overrange;
-            seen[(stamp.tag.kind == TAG_TRIG) ? CASE_TI_PAIR_REARMED : CASE_TI_PAIR_TICK]++;
-            sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
-            sample.sample.add = 1'b1;
-            sample.sample.t = LSQ_T_W'(interval);
-            samples.push_back(sample);
+            seen[CASE_TI_LATE_SKIPPED]++;
           end
-        end else begin
-          early = 1'b1;
         end
-      end else if (newer && active_ti) begin
-        early = 1'b1;
-      end
-      if (paired || early) begin
-        doubt = 1'b0;
+        paused = 1'b0;
+      end else if (waiting && older) begin
+        seen[CASE_TI_OLD_EPOCH_IGNORED]++;
       end
 
-      // B is re-armed only for the tick A measures
-      if (early) begin
-        if (ahead) begin
-          seen[(tick && waiting) ? CASE_TI_EARLY : CASE_TI_EARLY_BEFORE_A]++;
-          if (tick) seen[CASE_TI_AHEAD_REARM]++;
-        end else if (current && waiting) begin
-          seen[CASE_TI_EARLY]++;
-        end else if (current) begin
-          seen[CASE_TI_ENDED_NO_REARM]++;
-          if (a_tick_empty) seen[CASE_TI_ENDED_AFTER_TIMEOUT]++;
-          if (carried_paired) seen[CASE_TI_ENDED_AFTER_CARRIED]++;
-        end else begin
-          seen[CASE_TI_OLDER_REARM]++;
-        end
-      end
-      if (early && (ahead || (current && waiting))) begin
+      // B is re-armed for the tick A measures while it waits, and for a tick whose A stamp has
+      // not come yet
+      if (ahead || (current && was_waiting && past[TS_W-1])) begin
         kt_tag_t tag;
         tag = stamp.tag;
         tag.kind = TAG_TRIG;
         tag.boundary = 1'b0;
         tag.epoch_switch = 1'b0;
         tag.stop = 1'b0;
+        tag.late = 1'b0;
         triggers.push_back('{tag: tag, target: source, due: record_cycle + TRIGGER_LATENCY});
-        rearm_ages.push_back(ahead ? 0 : 1);
+        if (!ahead) begin
+          seen[CASE_TI_EARLY]++;
+        end else if (newer) begin
+          seen[CASE_TI_EARLY_BEFORE_A]++;
+        end else if (stamp.tag.kind == TAG_TRIG) begin
+          seen[CASE_TI_TRIG_AHEAD]++;
+        end else begin
+          seen[CASE_TI_AHEAD_REARM]++;
+        end
+      end else if (current && taken && !was_waiting) begin
+        seen[CASE_TI_ENDED_NO_REARM]++;
+        if (a_tick_empty) seen[CASE_TI_ENDED_AFTER_TIMEOUT]++;
       end
       b_previous_count = stamp.count;
+      b_previous_fall = stamp.tag.fall_edge;
     endfunction
 
     function logic [CH_W-1:0] partner_source();
@@ -1898,7 +1945,6 @@ package kt_seq_tb_pkg;
       // a tick stamp of A starts a measurement, any other record of A ends it
       if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && mode == MODE_TI) begin
         waiting    = 1'b1;
-        waiting_switch = stamp.tag.epoch_switch;
         waiting_ts = stamp.ts;
         waiting_uncal = stamp.flags.uncal;
         waiting_clamp = stamp.flags.clamp || stamp.flags.overrange;
@@ -1907,17 +1953,11 @@ package kt_seq_tb_pkg;
         waiting = 1'b0;
       end
 
-      // A's tick records against B's, and the ticks of the outstanding re-arms
-      if (stamp.kind == REC_TOKEN || !(enabled && mode == MODE_TI)) begin
-        due = 0;
-        rearm_ages.delete();
-      end else if (stamp.tag.kind != TAG_TRIG) begin
+      // A's latest tick, in every mode
+      if (stamp.kind != REC_TOKEN && stamp.tag.kind != TAG_TRIG) begin
+        latest = stamp.tag.tick;
+        latest_ours = stamp.tag.tick_channel == channel;
         a_tick_empty = stamp.kind == REC_EMPTY;
-        carried_paired = 1'b0;
-        if (due < 2) due++;
-        foreach (rearm_ages[i]) begin
-          if (rearm_ages[i] < 2) rearm_ages[i]++;
-        end
       end
 
       take_pulse(stamp, record_cycle);

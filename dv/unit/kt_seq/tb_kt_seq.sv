@@ -453,7 +453,7 @@ module tb_kt_seq;
       if (driven_now[source]) begin
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
-                                active_cfg[source].fall_edge, departure);
+                                departure);
       end
     end
 

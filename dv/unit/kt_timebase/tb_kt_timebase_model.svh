@@ -23,9 +23,11 @@ class tb_model_ch;
   longint      commit_seen;
   int unsigned pending_epoch;
 
-  // own schedule, with ticks counted from the one that opened gate 0
+  // own schedule, with ticks counted from the one that opened gate 0, and the tick number,
+  // counted from reset
   longint      next_tick;
   longint      tick_index;
+  logic [TICK_W-1:0] tick_count;
   int unsigned gate_now;
   bit          first_pending;
 
@@ -96,6 +98,7 @@ class tb_model_ch;
     pending_epoch   = 0;
     next_tick       = NEVER;
     tick_index      = 0;
+    tick_count      = '0;
     gate_now        = 0;
     first_pending   = 0;
     sched_tick      = 0;
@@ -185,6 +188,7 @@ class tb_model_ch;
                          int unsigned commit_epoch, kt_ch_cfg_t shadow);
     bit boundary;
     bit new_follow;
+    bit own_tick_due;
     out            = '0;
     token          = 0;
     stop_disarm    = 0;
@@ -208,6 +212,7 @@ class tb_model_ch;
       in_flight = 0;
     end
     outstanding = was_in_flight && !response;
+    own_tick_due = running && source == ARM_OWN && k == next_tick;
 
     if (commit) begin
       tally.check(!pending, $sformatf("channel %0d: testbench sent an overlapping commit",
@@ -235,6 +240,11 @@ class tb_model_ch;
           tally.starts_off++;
         end
       end else if (running && !shadow.enable) begin
+        // a tick of the own schedule in the stop's cycle is counted, though it arms nothing
+        if (own_tick_due) begin
+          tick_count = tick_count + 1'b1;
+          tally.stop_tick_counted++;
+        end
         token          = 1;
         out.switch_now = 1;
         epoch          = pending_epoch;
@@ -263,6 +273,7 @@ class tb_model_ch;
 
     // own tick, and the switch of a channel on its own schedule at its boundary
     if (running && source == ARM_OWN && k == next_tick) begin
+      tick_count     = tick_count + 1'b1;
       boundary       = (tick_index % gate_len) == 0;
       sched_tick     = 1;
       sched_boundary = boundary;
@@ -385,6 +396,7 @@ class tb_model_ch;
       out.fall             = trig_tag.fall_edge;
       out.tag_valid        = 1;
       out.tag              = trig_tag;
+      out.tag.late         = 0;
       arm(k, timeout, 0);
       arm_holds = meas_pulse && trig_tag.fall_edge != meas_fall;
       trig_wait = 0;
@@ -417,11 +429,16 @@ class tb_model_ch;
       out.tag.stop         = 0;
       out.tag.fall_edge    = fall;
       out.tag.stream       = stream;
+      out.tag.tick         = following() ? models[partner].tick_count : tick_count;
+      out.tag.tick_channel = following() ? CH_W'(partner) : CH_W'(channel);
+      out.tag.late         = !tick_here;
       arm(k, timeout, 0);
       arm_holds  = mode == MODE_PULSE;
       meas_pulse = mode == MODE_PULSE;
       meas_fall  = fall;
       tally.arms++;
+      if (!tick_here) tally.late_arms++;
+      if (!tick_here && following()) tally.late_follower_arms++;
       if (k != held_since) tally.deferred_arms++;
       if (held_since == -NEVER) tally.late_after_cal++;
       if (held_ticks > 1) tally.merged_arms++;

@@ -96,6 +96,9 @@ package tb_kt_timebase_pkg;
     int unsigned boundary_ticks;
     int unsigned arms;
     int unsigned deferred_arms;
+    int unsigned late_arms;
+    int unsigned late_follower_arms;
+    int unsigned stop_tick_counted;
     int unsigned merged_arms;
     int unsigned merged_boundaries;
     int unsigned multi_boundaries;
@@ -158,6 +161,8 @@ package tb_kt_timebase_pkg;
                name, trig_arms, trig_ahead, joins, orphans);
       $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,
                hold_deferred);
+      $display("[%s] late tick arms %0d of followers %0d ticks counted in a stop cycle %0d", name,
+               late_arms, late_follower_arms, stop_tick_counted);
     endfunction
   endclass
 

@@ -1309,6 +1309,7 @@ class tb_program;
     t = env.tally;
     expect_that(t.deferred_arms > 0, "no deferred arm");
     expect_that(t.merged_arms > 0, "no merged ticks");
+    expect_that(t.late_arms > 0, "no tick arm with the late bit");
     expect_that(t.merged_boundaries > 0, "no merged boundary tick");
     expect_that(t.multi_boundaries > 0, "no arm with two boundaries merged");
     expect_that(t.timeout_disarms > 0, "no timeout disarm");
