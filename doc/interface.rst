@@ -301,7 +301,10 @@ late              1      set when the arm goes out after the cycle of the latest
 
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
-channel whose partner stops carries the channel's own count. A triggered arm
+channel that leaves its partner's schedule (at the partner's boundary, or
+because the partner stops) carries the channel's own count. A tick of the
+own schedule that falls in the cycle of the channel's stop is counted,
+although it arms nothing. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
