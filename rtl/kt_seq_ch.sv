@@ -598,6 +598,7 @@ module kt_seq_ch
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .a_valid_i          (own_valid),
+    .a_ts_i             (own.ts),
     .a_holdoff_negated_i(interval_holdoff_negated),
     .a_entry_valid_i    (entry_valid_q),
     .a_entry_i          (entry_q),

@@ -16,6 +16,7 @@ module kt_seq_ti
 
   // A's record entering stage 0, and the holdoff that applies to it
   input logic                a_valid_i,
+  input logic [    TS_W-1:0] a_ts_i,
   input logic [COARSE_W-1:0] a_holdoff_negated_i,
 
   // A's record in stage 1 and in stage 2
@@ -54,7 +55,6 @@ module kt_seq_ti
   output logic                 clamp_o
 );
 
-  localparam int unsigned WHOLE_W = TS_W - FRAC_W;
 
   // one compare of B against a measurement: the interval, and whether B is before the threshold
   typedef struct packed {
@@ -69,8 +69,8 @@ module kt_seq_ti
   } order_t;
 
   // A's pipeline
-  logic      [ COARSE_W-1:0] entry_holdoff_q;
-  logic      [ COARSE_W-1:0] record_holdoff_q;
+  logic      [     TS_W-1:0] entry_threshold_q;
+  logic      [     TS_W-1:0] record_threshold_q;
   logic                      record_tick;
   logic                      record_switch;
   logic                      record_tick_q;
@@ -99,7 +99,7 @@ module kt_seq_ti
   logic                      waiting_d;
   logic                      waiting_now;
   logic      [     TS_W-1:0] waiting_ts_q;
-  logic      [ COARSE_W-1:0] waiting_holdoff_q;
+  logic      [     TS_W-1:0] waiting_threshold_q;
   logic                      waiting_uncal_q;
   logic                      waiting_uncal_d;
   logic                      waiting_clamp_q;
@@ -159,11 +159,11 @@ module kt_seq_ti
 
   // B against one measurement
   function automatic against_t compare(logic [TS_W-1:0] b_ts, logic [TS_W-1:0] a_ts,
-                                       logic [COARSE_W-1:0] holdoff_negated);
-    logic [WHOLE_W-1:0] past;
+                                       logic [TS_W-1:0] threshold);
+    logic [TS_W-1:0] past;
     compare.interval = b_ts - a_ts;
-    past             = compare.interval[TS_W-1:FRAC_W] + holdoff_negated;
-    compare.early    = past[WHOLE_W-1];
+    past             = b_ts - threshold;
+    compare.early    = past[TS_W-1];
   endfunction
 
   // by the sign of the wrapped difference
@@ -185,10 +185,10 @@ module kt_seq_ti
 
   always_ff @(posedge clk_i) begin
     if (a_valid_i) begin
-      entry_holdoff_q <= a_holdoff_negated_i;
+      entry_threshold_q <= {a_ts_i[TS_W-1:FRAC_W] - a_holdoff_negated_i, a_ts_i[FRAC_W-1:0]};
     end
     if (a_entry_valid_i) begin
-      record_holdoff_q <= entry_holdoff_q;
+      record_threshold_q <= entry_threshold_q;
     end
   end
 
@@ -239,9 +239,9 @@ module kt_seq_ti
   end
 
   // stage 1 compares
-  assign against_entry   = compare(b_entry_q.ts, a_entry_i.ts, entry_holdoff_q);
-  assign against_record  = compare(b_entry_q.ts, a_record_i.ts, record_holdoff_q);
-  assign against_waiting = compare(b_entry_q.ts, waiting_ts_q, waiting_holdoff_q);
+  assign against_entry   = compare(b_entry_q.ts, a_entry_i.ts, entry_threshold_q);
+  assign against_record  = compare(b_entry_q.ts, a_record_i.ts, record_threshold_q);
+  assign against_waiting = compare(b_entry_q.ts, waiting_ts_q, waiting_threshold_q);
 
   assign entry_ours  = a_entry_i.tag.tick_channel == CH_W'(CHANNEL);
   assign record_ours = a_record_i.tag.tick_channel == CH_W'(CHANNEL);
@@ -324,7 +324,7 @@ module kt_seq_ti
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       waiting_ts_q      <= a_record_i.ts;
-      waiting_holdoff_q <= record_holdoff_q;
+      waiting_threshold_q <= record_threshold_q;
     end
     waiting_uncal_q <= waiting_uncal_d;
     waiting_clamp_q <= waiting_clamp_d;
