@@ -152,8 +152,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-3
      - After the R3-3 rule pairs B's old-epoch re-arm with A's switch stamp, B's deferred switch stamp finds no waiting measurement, counts as early and re-arms B, and each later tick adds an arm, so B is re-armed every few dozen cycles until an empty record. A timeout of A while B runs starts the same chain.
      - high
-     - A's sequencer re-arms B only for the tick it measures. It matches B's tick records to A's with a count of B's tick records still due (from -1 to 2), and keeps the tick of each outstanding re-arm, so every B record is of the current tick, of an older tick, or ahead (B's capture of the next tick before A's stamp). An early B stamp re-arms B when it is ahead, or of the current tick while a measurement waits. B's switch arm that waited behind a carried-over re-arm, and B's captures after a timeout of A's tick arm, are then of the current tick with no measurement waiting and re-arm nothing. A pairing by an ahead tick record is checked by its event count like a re-armed one. Still open: when a measurement still waits at A's next tick with a re-arm outstanding, B's tick arm of the new tick waits behind that re-arm, and if the re-arm's stamp comes within a few cycles before the new threshold, that tick arm can miss a B edge after the threshold and pair with a later one, unflagged, because tick records of the current tick are not checked by their event count.
-     - kt_seq unit testbench: B's tick arms deferred behind re-arms, B's tick records late past A's next tick, re-arms that wait across A's ticks and after A's switch stamp, and A's timeouts; the model expects a re-arm only where the rule gives one, and counts ahead, older-tick and ended-measurement records and the merged-tick correction, and the testbench fails when one of them does not occur. The old rule planted in a copy of the design fails the testbench (157 errors). Top test mode_interval_rearm_chain (B's records per tick of A within the bound the rule gives, after R3-3 switches and A's timeouts).
+     - Fixed with R5-1 and R5-2. A re-arm goes out only for a B stamp of A's latest tick while its measurement waits, or for one of a later tick of A whose stamp has not come, so every chain ends once A's measurement has ended. The open part is closed by the late bit: B's tick arm that waited behind a re-arm carries late, and its stamp is checked by its event count like a triggered one.
+     - kt_seq unit testbench: B's tick arms deferred behind re-arms and merged, late tick stamps pairing with and without skipped edges, records of A's latest tick after the measurement ended or after A's timeout; the model expects a re-arm only where the rule gives one, and the testbench fails when one of these does not occur. A copy of the design that checks only triggered stamps fails it (68 errors). Top test mode_interval_rearm_chain fails on this branch because the reference model still follows the count of B's tick records.
    * - R4-4
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
@@ -167,8 +167,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-6
      - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
      - medium
-     - Not fixed. The rule is stated in the specification as the one exception; the alternative is to ignore the stamp and flag the first gate gap.
-     - kt_seq unit testbench and top test mode_interval_rearm_commit check the rule as stated
+     - Fixed. An old-epoch B stamp never pairs. When it comes while a measurement of A's new epoch waits and is at or past its threshold, the measurement ends as ambiguous, because B's switch arm waited behind it and can no longer take the first B edge after the threshold. Otherwise it is ignored, and B's switch stamp, which carries late, is checked by its event count and its edge against it.
+     - kt_seq unit testbench (old-epoch re-arms answered after A's switch stamp, before and past the threshold, and late stamps whose previous stamp captured the other edge, each counted and required); a copy of the design that lets old-epoch stamps past the threshold pass fails it (24 errors). Top tests mode_interval_rearm_commit and mode_interval_rearm_edge fail on this branch because the reference model still follows the old exception.
    * - R4-7
      - In gate-by-partner totalize a partner tick that sends no trigger (its arm timed out, or the previous trigger is unanswered) leaves the counted channel's gate open over two or more partner intervals with no flag, and it enters the statistics.
      - medium
@@ -197,13 +197,13 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-1
      - The count D of time interval A's sequencer goes wrong by one after B's tick arm stays out past two ticks of A (B's input pauses, the later ticks merge into one arm), or after a commit that keeps A in time interval and moves its partner to another channel (the old B's last tick record never arrives, its outstanding re-arm is never forgotten). From then on B's tick records are taken as of the current tick when they are ahead, pair with A's previous measurement and are not checked for skipped edges, or read as older and send no trigger, so every measurement is lost.
      - high
-     - Not fixed. The proposed fix is a tick number in the arm tag, set by kt_timebase from the schedule's tick count (a merged arm carries its latest tick), so that A's sequencer classes each B record by the difference to A's latest tick record, with the outstanding re-arms forgotten at a switch of A that changes the partner.
-     - no test yet
+     - Fixed. kt_timebase puts the tick number of the schedule an arm follows (26 bits, with its channel) in every tick arm's tag, a merged arm carrying its latest tick, and a re-arm keeps the tick of the record that asked for it. A's sequencer classes every B record, tick or TRIG, against A's latest tick: of that tick, of a later one (ahead) or other. The count of due records and the list of re-arm ages are gone, so nothing can drift, and a switch that moves the partner leaves no state behind.
+     - kt_seq unit testbench (B pausing over one to three ticks of A, its held capture arriving around A's stamp of the latest tick and the merged late arm after it, counted and required); a copy of the design that takes every tick up to L as current fails it (171 errors). kt_timebase unit testbench (tick and tick_channel of every arm, followers and switch arms included, against its model). A partner move with a re-arm out has no directed unit case; the specification's second example describes it.
    * - R5-2
      - A pairing B tick stamp whose arm was deferred (behind B's previous response, or behind an older-tick re-arm that now sends no trigger) is used without the check for skipped B edges, which covers only triggered and ahead stamps. With B at 24 MHz after a pause, B's deferred tick arm captures the second B edge after A plus the holdoff, and the interval is 4 cycles long, unflagged.
      - high
-     - Not fixed. The proposed fix is a tag bit that kt_timebase sets on a tick arm that goes out after its tick cycle, so that A's sequencer checks such a stamp as it checks a triggered one.
-     - no test yet
+     - Fixed. kt_timebase sets the late bit on a tick arm that goes out after the cycle of the latest tick it carries, and a pairing B stamp with late set is checked by its event count like a triggered one.
+     - kt_seq unit testbench (after a pause the merged late arm's count is one or two to four edges above the held capture, as a fast B gives, and both outcomes are counted and required); a copy of the design that checks only triggered stamps fails it (68 errors). kt_timebase unit testbench (late bit of every arm against its model, required to occur).
    * - R5-3
      - Gate-by-partner totalize takes any TRIG record of the counted channel as the answer to its trigger. After a commit that turns a time interval pair into mode 0 and gate-by-partner totalize on the same two channels, a re-arm of the old epoch answered after the switch counts as the answer, the trigger count stays one ahead for the whole epoch, and gates span two partner intervals unflagged while the counted input is slower than the partner's ticks.
      - medium
@@ -217,8 +217,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-5
      - "Ahead" in the rule of B's ticks is defined for tick records only, so a TRIG record of B that belongs to A's next tick (a re-arm asked by an ahead record, answered before A's stamp of that tick) sends no trigger, and the next tick stamp of B pairs as ahead with skipped edges and is left out as ambiguous.
      - low
-     - Not fixed. The proposed wording calls every B record of A's next tick ahead, tick or TRIG; the design and the reference model follow the rule as stated.
-     - no test yet
+     - Fixed. Every B record of a tick after A's latest is ahead, tick or TRIG, and re-arms B until A's stamp of that tick arrives.
+     - kt_seq unit testbench (A's stamp held back 20 to 35 cycles behind B's capture so that the re-arm answers first, counted and required); a copy of the design that does not count TRIG records as ahead fails it (40 errors).
    * - R5-6
      - Rules a verifier needs are unstated: a trigger driven in the cycle of a stop (w + 2), which a pulse width trigger at r + 10 can meet; a time interval or ratio channel whose partner is itself, or whose B runs on its own schedule, is not refused; which mode of A (active or loaded) decides a newer-epoch B stamp; the legal range of FE_LATENCY that the SPAN bound assumes (2 FE_LATENCY + 7 at most S_f). The reference model takes S_f in the 10 s limit of SPAN where the design and the specification take the channel's own S.
      - low

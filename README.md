@@ -100,15 +100,17 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
 
 ## Known issues
 
-- Design review rows still open (doc/design_review.rst). High: the time interval count of B's
-  tick records goes wrong by one after B's tick arm stays out over two ticks of A or after a
-  commit that moves A's partner, and later measurements pair with the wrong tick or are lost
-  (R5-1); a pairing B stamp from a deferred tick arm is not checked for skipped B edges (R5-2).
-  Medium: gate-by-partner totalize takes an old-epoch TRIG record as the answer to its trigger
-  (R5-3); channels that take triggered arms keep their calibration table while in that role,
-  because calibration runs skip them (R5-4); the R3-3 rule pairs an old-epoch stamp (R4-6).
-  Low: R4-10, R5-5 and the unstated rules of R5-6. R4-3's row also lists a B tick arm that waits
-  behind a re-arm at A's next tick and can pair unflagged with a later B edge.
+- Design review rows still open (doc/design_review.rst). Medium: gate-by-partner totalize takes
+  an old-epoch TRIG record as the answer to its trigger (R5-3); channels that take triggered
+  arms keep their calibration table while in that role, because calibration runs skip them
+  (R5-4). Low: R4-10 and the unstated rules of R5-6.
+- Time interval pairs B by the tick number in the arm tag (R5-1, R5-2, R5-5, R4-6). The top
+  tests mode_interval_rearm_commit, mode_interval_rearm_edge and mode_interval_rearm_chain fail
+  because the reference model still follows the count of B's tick records and the old-epoch
+  exception; they are listed in `dv/tests/known_fail.txt`. A record of A's old partner that
+  reaches the sequencer after A's switch cycle is not seen, so the measurement waiting then is
+  lost without a count (stated in the specification). The check for skipped B edges also
+  leaves out a late B stamp whose skipped edges all lie before A's stamp.
 - The top tests mode_interval_to_pulse and mode_interval_to_pulse_drift do not reach the case of
   R4-4 (an old-epoch re-arm answered after B's switch into pulse width) and fail on that check;
   the case is covered by the kt_seq unit testbench only. They are listed in
