@@ -170,6 +170,13 @@ module tb_kt_stamp;
         end else begin
           next_push[ch] = cycle + longint'($urandom_range(gap_max, 7));
           short_gap_used[ch] = 1'b0;
+          // channel 0 samples the coarse wrap itself when its next push would land on it, pass
+          // over it, or fall in the six cycles before it
+          if (ch == 0) begin
+            longint wrap_push;
+            wrap_push = ((sample >> COARSE_W) + 1) * (64'd1 << COARSE_W) + longint'(ASSEMBLY_LAG);
+            if (wrap_push >= cycle + 7 && wrap_push < next_push[ch] + 7) next_push[ch] = wrap_push;
+          end
         end
       end
     end
