@@ -198,7 +198,7 @@ it. Where no fix or test exists yet, the row says so.
      - The count D of time interval A's sequencer goes wrong by one after B's tick arm stays out past two ticks of A (B's input pauses, the later ticks merge into one arm), or after a commit that keeps A in time interval and moves its partner to another channel (the old B's last tick record never arrives, its outstanding re-arm is never forgotten). From then on B's tick records are taken as of the current tick when they are ahead, pair with A's previous measurement and are not checked for skipped edges, or read as older and send no trigger, so every measurement is lost.
      - high
      - Fixed. kt_timebase puts the tick number of the schedule an arm follows (26 bits, with its channel) in every tick arm's tag, a merged arm carrying its latest tick, and a re-arm keeps the tick of the record that asked for it. A's sequencer classes every B record, tick or TRIG, against A's latest tick: of that tick, of a later one (ahead) or other. The count of due records and the list of re-arm ages are gone, so nothing can drift, and a switch that moves the partner leaves no state behind.
-     - kt_seq unit testbench (B pausing over one to three ticks of A, its held capture arriving around A's stamp of the latest tick and the merged late arm after it, counted and required); a copy of the design that takes every tick up to L as current fails it (171 errors). kt_timebase unit testbench (tick and tick_channel of every arm, followers and switch arms included, against its model). A partner move with a re-arm out has no directed unit case; the specification's second example describes it.
+     - kt_seq unit testbench (B pausing over one to three ticks of A, its held capture arriving around A's stamp of the latest tick and the merged late arm after it, counted and required); a copy of the design that takes every tick up to L as current fails it (171 errors). kt_timebase unit testbench (tick and tick_channel of every arm, followers and switch arms included, against its model). kt_seq unit testbench, directed phase: commits that move A between partners 1 and 2 every four ticks, with the old partner's last re-arm answered after A's active partner has changed and the new partner's switch stamp before or after A's; the moves, the late answers and the first pairings with the new partner are counted and required.
    * - R5-2
      - A pairing B tick stamp whose arm was deferred (behind B's previous response, or behind an older-tick re-arm that now sends no trigger) is used without the check for skipped B edges, which covers only triggered and ahead stamps. With B at 24 MHz after a pause, B's deferred tick arm captures the second B edge after A plus the holdoff, and the interval is 4 cycles long, unflagged.
      - high

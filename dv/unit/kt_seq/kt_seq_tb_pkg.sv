@@ -72,6 +72,7 @@ package kt_seq_tb_pkg;
     CASE_TI_OLD_EPOCH_PAST,
     CASE_TI_OLD_EPOCH_IGNORED,
     CASE_TI_EMPTY_OTHER,
+    CASE_TI_MOVED_PAIR,
     CASE_TI_EDGE_CHECK,
     CASE_TI_INTERVAL_FLAGS,
     CASE_PULSE_DONE,
@@ -783,6 +784,197 @@ package kt_seq_tb_pkg;
     endfunction
   endclass
 
+  // Directed time interval case of a commit that moves A's partner: channel 0 runs time interval
+  // against channel 1 or 2, and every few ticks a commit hands B's role to the other channel,
+  // which leaves its own schedule, while the old B goes onto its own. A holdoff of 185 cycles at
+  // S = 200 keeps B re-armed for most of each tick, and on the tick before a move the old B's
+  // last re-arm answers only after A's active partner has changed. The new B's switch stamp
+  // often comes before A's.
+  class move_source;
+    localparam int unsigned CH_A = 0;
+    localparam int TICK_CYCLES = 200;
+    localparam int HOLDOFF_CYCLES = 185;
+    localparam int TICKS_PER_MOVE = 4;
+
+    stimulus               items[3][$];
+    logic [EPOCH_W-1:0]    epoch;
+    logic [TICK_W-1:0]     tick_number;
+    logic [TICK_W-1:0]     own_ticks[3];
+    logic [COUNT_W-1:0]    count[3];
+    logic [GATE_IDX_W-1:0] gate;
+    kt_ch_cfg_t            cfg[3];
+    int                    tick_time;
+    int unsigned           ticks;
+    int unsigned           partner;
+    bit                    started;
+    bit                    move_next;
+    int                    switch_at;
+    int                    settings_at[$];
+    kt_ch_cfg_t            settings_cfg[$];
+
+    // what the run reached
+    int unsigned           moves;
+    int unsigned           rearms_after_move;
+
+    function new(int start);
+      tick_time = start;
+      epoch = channel_source::take_shared_epoch();
+      tick_number = TICK_W'({$urandom, $urandom});
+      partner = 1;
+      started = 1'b0;
+      move_next = 1'b0;
+      switch_at = -1000;
+      ticks = 0;
+      gate = '0;
+      moves = 0;
+      rearms_after_move = 0;
+      for (int ch = 0; ch < 3; ch++) begin
+        own_ticks[ch] = TICK_W'($urandom);
+        count[ch] = COUNT_W'({$urandom, $urandom});
+      end
+    endfunction
+
+    local function kt_ch_cfg_t make_cfg(int ch, int unsigned b);
+      kt_ch_cfg_t result;
+      result = random_cfg(1'b1, 1'b0);
+      result.fall_edge = 1'b0;
+      if (ch == CH_A) begin
+        result.mode = MODE_TI;
+        result.arm_source = ARM_OWN;
+        result.partner = CH_W'(b);
+        result.holdoff = HOLDOFF_W'(HOLDOFF_CYCLES);
+      end else begin
+        result.mode = MODE_RECIP;
+        result.arm_source = (ch == b) ? ARM_PARTNER : ARM_OWN;
+        result.partner = (ch == b) ? CH_W'(CH_A) : CH_W'(ch);
+      end
+      return result;
+    endfunction
+
+    local function stimulus record(int ch, int at, kt_rec_kind_e kind, bit switch_arm,
+                                   bit boundary, logic [TICK_W-1:0] tick,
+                                   logic [CH_W-1:0] tick_channel);
+      stimulus item = new();
+      if (items[ch].size() != 0 && at < items[ch][$].at + PAIR_SWITCH_SETTLE) begin
+        at = items[ch][$].at + PAIR_SWITCH_SETTLE;
+      end
+      item.cap = '0;
+      item.fine = kt_fine_t'($urandom);
+      item.fine.uncal = 1'b0;
+      item.fine.clamp = 1'b0;
+      item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
+      item.at = at;
+      item.gap = 0;
+      item.cfg = cfg[ch];
+      item.cap.kind = kind;
+      item.cap.tag.kind = (kind == REC_TOKEN) ? TAG_SWITCH : TAG_MEAS;
+      item.cap.tag.epoch = epoch;
+      item.cap.tag.gate = gate;
+      item.cap.tag.boundary = boundary;
+      item.cap.tag.epoch_switch = switch_arm;
+      item.cap.tag.tick = tick;
+      item.cap.tag.tick_channel = tick_channel;
+      if (kind == REC_STAMP) begin
+        count[ch] = count[ch] + COUNT_W'($urandom_range(40, 160));
+        item.cap.code = CODE_W'($urandom_range(0, TAPS));
+      end
+      item.cap.count = count[ch];
+      items[ch].push_back(item);
+      return item;
+    endfunction
+
+    // the records of the next tick of A, and of the other channel's own schedule
+    function void next_tick();
+      int unsigned other;
+      bit boundary;
+      bit switch_arm;
+      tick_time += TICK_CYCLES;
+      if (!started) begin
+        cfg[0] = make_cfg(0, partner);
+        cfg[1] = make_cfg(1, partner);
+        cfg[2] = make_cfg(2, partner);
+        for (int ch = 0; ch < 3; ch++) begin
+          void'(record(ch, tick_time + ch, REC_TOKEN, 1'b1, 1'b0, '0, '0));
+        end
+        started = 1'b1;
+        return;
+      end
+      tick_number = tick_number + 1'b1;
+      boundary = ticks % TICKS_PER_MOVE == 0;
+      switch_arm = boundary && move_next;
+      if (boundary) gate = switch_arm ? '0 : gate + 1'b1;
+      ticks++;
+      if (switch_arm) begin
+        move_next = 1'b0;
+        moves++;
+        epoch = channel_source::take_shared_epoch();
+        partner = 3 - partner;
+        for (int ch = 0; ch < 3; ch++) cfg[ch] = make_cfg(ch, partner);
+        // A's active settings change in its switch cycle, ahead of its switch record
+        switch_at = tick_time + 4 + int'($urandom_range(0, 3));
+        settings_at.push_back(switch_at - 6);
+        settings_cfg.push_back(cfg[0]);
+      end
+      other = 3 - partner;
+      void'(record(0, switch_arm ? switch_at : tick_time + 2, REC_STAMP, switch_arm, boundary,
+                   tick_number, CH_W'(CH_A)));
+      // the new B's switch stamp comes before A's half of the time
+      void'(record(partner, switch_arm ? switch_at + ($urandom_range(0, 1) ? -3 : 3)
+                                       : tick_time + int'($urandom_range(3, 10)),
+                   REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+      // the other channel on its own schedule, half a tick later
+      own_ticks[other] = own_ticks[other] + 1'b1;
+      void'(record(other, tick_time + TICK_CYCLES / 2, REC_STAMP, switch_arm, 1'b0,
+                   own_ticks[other], CH_W'(other)));
+      if (ticks % TICKS_PER_MOVE == TICKS_PER_MOVE - 1) begin
+        move_next = 1'b1;
+      end
+    endfunction
+
+    // The answer to a re-arm of B, one edge after the stamp that asked for it. A re-arm of the
+    // tick before a move answers after A's switch cycle, past the old measurement's threshold.
+    function void trigger(int ch, kt_tag_t tag, int due);
+      stimulus item;
+      int at;
+      int last;
+      int position;
+      if (ch < 1 || ch > 2) return;
+      at = due + int'($urandom_range(6, 30));
+      if (tag.epoch != epoch && switch_at > due && switch_at - due < TICK_CYCLES) begin
+        at = switch_at + int'($urandom_range(2, 20));
+        rearms_after_move++;
+      end
+      position = 0;
+      while (position < items[ch].size() && items[ch][position].at <= at) position++;
+      if (position > 0 && items[ch][position - 1].at >= at - 2) at = items[ch][position - 1].at + 3;
+      item = new();
+      item.cap = '0;
+      item.fine = kt_fine_t'($urandom);
+      item.fine.uncal = 1'b0;
+      item.fine.clamp = 1'b0;
+      item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
+      item.at = at;
+      item.cfg = (position > 0) ? items[ch][position - 1].cfg : cfg[ch];
+      item.cap.kind = REC_STAMP;
+      item.cap.tag = tag;
+      item.cap.code = CODE_W'($urandom_range(0, TAPS));
+      item.cap.count = ((position > 0) ? items[ch][position - 1].cap.count : count[ch]) + 1'b1;
+
+      // records behind it move up by its edge, and a tick arm that waited behind it is late
+      last = at;
+      for (int i = position; i < items[ch].size(); i++) begin
+        items[ch][i].cap.count = items[ch][i].cap.count + 1'b1;
+        if (items[ch][i].at <= last + 2) begin
+          items[ch][i].at = last + 3;
+          items[ch][i].cap.tag.late = items[ch][i].cap.tag.kind != TAG_TRIG;
+        end
+        last = items[ch][i].at;
+      end
+      count[ch] = count[ch] + 1'b1;
+      items[ch].insert(position, item);
+    endfunction
+  endclass
+
   // Closed-loop records for pulse width and totalize gated by the partner. Each channel has an
   // input signal, a schedule (its own, or its partner's ticks) and a macro that holds one arm at
   // a time, and the testbench hands it every trigger the model expects, so that triggered arms
@@ -1231,6 +1423,8 @@ package kt_seq_tb_pkg;
     bit                    a_tick_empty;
     logic [TICK_W-1:0]     latest;
     bit                    latest_ours;
+    int                    b_source;
+    bit                    moved;
     bit                    b_previous_fall;
     bit                    paused;
     bit                    total_waiting;
@@ -1273,6 +1467,8 @@ package kt_seq_tb_pkg;
       a_tick_empty    = 1'b0;
       latest          = '0;
       latest_ours     = 1'b0;
+      b_source        = -1;
+      moved           = 1'b0;
       b_previous_fall = 1'b0;
       paused          = 1'b0;
       total_waiting   = 1'b0;
@@ -1632,6 +1828,11 @@ package kt_seq_tb_pkg;
         return;
       end
 
+      if (int'(source) != b_source) begin
+        moved = b_source >= 0 && ti_on;
+        b_source = int'(source);
+      end
+
       // B's record against A's latest tick and loaded epoch
       taken = (same && ti_on) || (newer && active_ti);
       tick_step = stamp.tag.tick - latest;
@@ -1686,6 +1887,10 @@ package kt_seq_tb_pkg;
           interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
           interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
                         || stamp.flags.overrange;
+          if (moved) begin
+            seen[CASE_TI_MOVED_PAIR]++;
+            moved = 1'b0;
+          end
           if (stamp.tag.kind == TAG_TRIG) begin
             seen[CASE_TI_PAIR_REARMED]++;
           end else if (stamp.tag.late) begin

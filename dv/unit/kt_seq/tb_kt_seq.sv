@@ -18,6 +18,7 @@ module tb_kt_seq;
   localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
   localparam int PULSE_CASE_CYCLES = 40000;
+  localparam int MOVE_CYCLES = 16000;
 
   typedef struct {
     kt_stamp_t stamp;
@@ -120,6 +121,8 @@ module tb_kt_seq;
   int                  regression_boundaries;
   int                  regression_closes;
   pair_source          pair;
+  move_source          move;
+  move_source          move_run;
   loop_source          loop;
   pulse_case_source    cases;
   int                  pulse_jobs;
@@ -175,6 +178,7 @@ module tb_kt_seq;
       trig_queue[ch].delete();
     end
     pair = null;
+    move = null;
     loop = null;
     cases = null;
     if (paired) begin
@@ -327,6 +331,18 @@ module tb_kt_seq;
       end
       return null;
     end
+    if (move != null) begin
+      if (ch < 3) begin
+        while (move.items[0].size() < 3 || move.items[1].size() < 3 || move.items[2].size() < 3)
+        begin
+          move.next_tick();
+        end
+        if (move.items[ch][0].at == now) begin
+          return move.items[ch].pop_front();
+        end
+      end
+      return null;
+    end
     if (pair != null && ch < 2) begin
       while (pair.items[0].size() < 3 || pair.items[1].size() < 3) begin
         pair.next_tick();
@@ -389,6 +405,12 @@ module tb_kt_seq;
       cases.step(now);
     end
 
+    if (move != null && generate_records) begin
+      while (move.settings_at.size() != 0 && move.settings_at[0] <= now) begin
+        active_cfg[0] = move.settings_cfg.pop_front();
+        void'(move.settings_at.pop_front());
+      end
+    end
     if (pair != null && generate_records) begin
       while (pair.settings_at.size() != 0 && pair.settings_at[0] <= now) begin
         active_cfg[0] = pair.settings_cfg.pop_front();
@@ -414,7 +436,7 @@ module tb_kt_seq;
         cap[ch] = item.cap;
         records_driven++;
         if (item.cap.tag.epoch_switch) begin
-          if (loop == null) begin
+          if (loop == null && move == null) begin
             pick_partner(ch, item);
           end
           active_cfg[ch] = item.cfg;
@@ -527,6 +549,9 @@ module tb_kt_seq;
         if (cases != null) begin
           cases.trigger(int'(trigger.target), trigger.tag, trigger.due);
         end
+        if (move != null) begin
+          move.trigger(int'(trigger.target), trigger.tag, trigger.due);
+        end
       end
     end
   endtask
@@ -561,6 +586,7 @@ module tb_kt_seq;
     bit regression_done;
     bit loop_done;
     bit cases_done;
+    bit move_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -595,7 +621,8 @@ module tb_kt_seq;
     regression_done = 1'b0;
     loop_done = 1'b0;
     cases_done = 1'b0;
-    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES;
+    move_done = 1'b0;
+    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -613,8 +640,22 @@ module tb_kt_seq;
       // reset in mid-traffic, then a record in the first cycle after it
       // Second reset: four channels in regression mode with arms S = 96 cycles apart.
       // Third reset: pulse width and totalize gated by the partner in a closed loop.
-      // Fourth reset: the directed pulse width cases.
-      if (!cases_done && now == run_cycles + LOOP_CYCLES) begin
+      // Fourth reset: time interval with commits that move A's partner.
+      // Fifth reset: the directed pulse width cases.
+      if (!move_done && now == run_cycles + LOOP_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        move = new(now + 20);
+        move_run = move;
+        rst_n = 1'b1;
+        move_done = 1'b1;
+      end else if (!cases_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
         cap_valid = '0;
@@ -689,8 +730,14 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done && regression_done && loop_done && cases_done,
+    check(reset_done && regression_done && loop_done && cases_done && move_done,
           "reset in mid-traffic did not happen");
+    check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0,
+          "no commit moved A's partner with the old partner's re-arm still out");
+    if (move_run != null) begin
+      $display("partner moves %0d, old partner's re-arms answered after the move %0d",
+               move_run.moves, move_run.rearms_after_move);
+    end
     check_pulse_cases();
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
