@@ -919,7 +919,7 @@ package kt_seq_tb_pkg;
       void'(record(0, switch_arm ? switch_at : tick_time + 2, REC_STAMP, switch_arm, boundary,
                    tick_number, CH_W'(CH_A)));
       // the new B's switch stamp comes before A's half of the time
-      void'(record(partner, switch_arm ? switch_at + ($urandom_range(0, 1) ? -3 : 3)
+      void'(record(partner, switch_arm ? switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
                                        : tick_time + int'($urandom_range(3, 10)),
                    REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
       // the other channel on its own schedule, half a tick later
