@@ -1074,12 +1074,13 @@ Otherwise it is ignored, and B's switch stamp is checked by its event count
 like any late stamp.
 
 TICK_W. The sign of tick - L is exact while the two are less than 2^25
-apart, and it is only taken while L's tick_channel is A. A record of a tick arm, of A or of B, reaches kt_seq at most
-S + TIMEOUT + FE_LATENCY + 8 cycles after its tick. A trigger is sent only
-for a current or ahead tick, and its arm waits for at most one other arm of
-B before going out, each answered within TIMEOUT + 1 cycles. RANGE keeps
-S at or above 96 and SPAN keeps TIMEOUT below 960,000,000, so a record of B
-and L stay within 2 * 10^7 + 4 ticks of each other.
+apart, and it is only taken while L's tick_channel is A. A record of a tick
+arm, of A or of B, reaches kt_seq at most S + TIMEOUT + FE_LATENCY + 8
+cycles after its tick. A trigger is sent only for a current or ahead tick,
+and its arm waits for at most one other arm of B before going out, each
+answered within TIMEOUT + 1 cycles. RANGE keeps S at or above 96 and SPAN
+keeps TIMEOUT below 960,000,000, so a record of B and L stay within
+2 * 10^7 + 4 ticks of each other.
 
 The first example has B pausing over three ticks of A (S = 960 and B at
 100 kHz, so B has one edge per tick while it runs). Records are listed in
