@@ -1310,6 +1310,7 @@ class tb_program;
     expect_that(t.deferred_arms > 0, "no deferred arm");
     expect_that(t.merged_arms > 0, "no merged ticks");
     expect_that(t.late_arms > 0, "no tick arm with the late bit");
+    expect_that(t.stop_tick_counted > 0, "no stop in the cycle of an own tick");
     expect_that(t.merged_boundaries > 0, "no merged boundary tick");
     expect_that(t.multi_boundaries > 0, "no arm with two boundaries merged");
     expect_that(t.timeout_disarms > 0, "no timeout disarm");
@@ -1339,6 +1340,46 @@ class tb_program;
     expect_that(t.joins > directed_joins, "no join under the random commits");
   endfunction
 
+  // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
+  // start carries a tick number two above the last arm before the stop. It runs last, so that
+  // the cases before it keep their timing.
+  task stop_on_tick();
+    longint w;
+    longint w_other;
+    longint tick;
+    env.set_shadow(2, make_cfg(2, 0, 480, 2, 40, 0));
+    env.commit_at(env.now() + 2, 4'b0100);
+    epoch++;
+    env.wait_until(env.now() + 100);
+    wait_idle(2);
+    env.set_shadow(2, make_cfg(2, 1, 480, 2, 40, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0100);
+    epoch++;
+    tick = w + 3 + 480;
+    wait_idle(2);
+    env.set_shadow(2, make_cfg(2, 0, 480, 2, 40, 0));
+    env.commit_at(tick - 2, 4'b0100);
+    epoch++;
+    env.wait_until(tick + 60);
+    expect_that(env.first_switch(2, tick - 2) == tick && env.first_arm(2, w + 4) == NEVER,
+                "channel 2 stop in the cycle of its tick");
+    env.set_shadow(2, make_cfg(2, 1, 480, 2, 40, 0));
+    w_other = env.now() + 2;
+    env.commit_at(w_other, 4'b0100);
+    epoch++;
+    env.wait_until(w_other + 60);
+    expect_that(env.first_arm(2, w_other) == w_other + 3 && env.arm_tag(2, w_other + 3).tick
+                == env.arm_tag(2, w + 3).tick + TICK_W'(2),
+                $sformatf("tick number after a stop on a tick: %0d, before the stop %0d",
+                          env.arm_tag(2, w_other + 3).tick, env.arm_tag(2, w + 3).tick));
+    wait_idle(2);
+    env.set_shadow(2, make_cfg(2, 0, 480, 2, 40, 0));
+    env.commit_at(env.now() + 2, 4'b0100);
+    epoch++;
+    env.wait_until(env.now() + 40);
+  endtask
+
   task main(int unsigned commits);
     directed();
     cal_four_at_96();
@@ -1355,6 +1396,7 @@ class tb_program;
     directed_joins = env.tally.joins;
     random_phase(commits);
     drain();
+    stop_on_tick();
     require_cases();
   endtask
 endclass
