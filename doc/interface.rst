@@ -985,7 +985,7 @@ Time interval A to B (mode 3)
 -----------------------------
 
 A and B are both armed on A's tick, B being the channel named by A's active
-partner setting. Each stamp of A from a tick arm starts a measurement with
+partner setting. When that setting names A itself, A has no B. Each stamp of A from a tick arm starts a measurement with
 the threshold ts_A + H * 2^16, where H is the HOLDOFF setting loaded with A's
 stamp, and a new one replaces a measurement that is still waiting. Any other
 record of A (empty or token) ends the waiting measurement, and so does a
@@ -1017,8 +1017,12 @@ other      every other record: an older tick, another tick_channel, an older epo
            A's active mode is not time interval
 =========  ===================================================================================
 
-A stamp of B then acts as follows. A measurement can only wait while A's
-loaded mode, after A's record of the cycle, is time interval:
+A's active mode is A's active copy in the cycle A's sequencer takes the
+record, a disabled A counting as not time interval. It changes at A's switch
+in kt_timebase, before A's switch stamp reaches kt_seq, so it is the mode of
+A's new epoch, while A's loaded mode is still the old one. A stamp of B then
+acts as follows. A measurement can only wait while A's loaded mode, after
+A's record of the cycle, is time interval:
 
 =======================  ======================================  ============================
 Stamp of B               A measurement waits                     No measurement waits
