@@ -576,8 +576,10 @@ module kt_seq_ch
     holdoff_negated_active_q <= -COARSE_W'(active_cfg_i.holdoff);
   end
 
+  // A partner setting that names the channel itself gives no B, because A's own records would
+  // pair with themselves while A's loaded mode is still time interval.
   assign partner_valid = stamp_valid_i[partner_active_q]
-      && stamp_i[partner_active_q].kind != REC_TOKEN;
+      && stamp_i[partner_active_q].kind != REC_TOKEN && partner_active_q != CH_W'(CHANNEL);
   assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
       : loaded_q.holdoff_negated;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP

@@ -73,6 +73,7 @@ package kt_seq_tb_pkg;
     CASE_TI_OLD_EPOCH_IGNORED,
     CASE_TI_EMPTY_OTHER,
     CASE_TI_MOVED_PAIR,
+    CASE_TI_SELF_PARTNER,
     CASE_TI_EDGE_CHECK,
     CASE_TI_INTERVAL_FLAGS,
     CASE_PULSE_DONE,
@@ -808,6 +809,9 @@ package kt_seq_tb_pkg;
     int unsigned           partner;
     bit                    started;
     bit                    move_next;
+    bit                    leave_next;
+    int unsigned           last_partner;
+    int                    late_a_at;
     int                    switch_at;
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
@@ -815,6 +819,7 @@ package kt_seq_tb_pkg;
     // what the run reached
     int unsigned           moves;
     int unsigned           rearms_after_move;
+    int unsigned           leaves;
 
     function new(int start);
       tick_time = start;
@@ -823,6 +828,10 @@ package kt_seq_tb_pkg;
       partner = 1;
       started = 1'b0;
       move_next = 1'b0;
+      leave_next = 1'b0;
+      last_partner = 1;
+      late_a_at = 0;
+      leaves = 0;
       switch_at = -1000;
       ticks = 0;
       gate = '0;
@@ -838,7 +847,11 @@ package kt_seq_tb_pkg;
       kt_ch_cfg_t result;
       result = random_cfg(1'b1, 1'b0);
       result.fall_edge = 1'b0;
-      if (ch == CH_A) begin
+      if (ch == CH_A && b == CH_A) begin
+        result.mode = MODE_RECIP;
+        result.arm_source = ARM_OWN;
+        result.partner = CH_W'(CH_A);
+      end else if (ch == CH_A) begin
         result.mode = MODE_TI;
         result.arm_source = ARM_OWN;
         result.partner = CH_W'(b);
@@ -883,11 +896,11 @@ package kt_seq_tb_pkg;
       return item;
     endfunction
 
-    // the records of the next tick of A, and of the other channel's own schedule
+    // the records of the next tick of A, and of the other channels' own schedules
     function void next_tick();
-      int unsigned other;
       bit boundary;
       bit switch_arm;
+      int a_at;
       tick_time += TICK_CYCLES;
       if (!started) begin
         cfg[0] = make_cfg(0, partner);
@@ -904,28 +917,51 @@ package kt_seq_tb_pkg;
       switch_arm = boundary && move_next;
       if (boundary) gate = switch_arm ? '0 : gate + 1'b1;
       ticks++;
+      a_at = tick_time + 2;
       if (switch_arm) begin
         move_next = 1'b0;
         moves++;
         epoch = channel_source::take_shared_epoch();
-        partner = 3 - partner;
+        if (leave_next) begin
+          // A leaves time interval with its partner setting naming itself
+          partner = 0;
+          leave_next = 1'b0;
+          leaves++;
+        end else begin
+          partner = (last_partner == 1) ? 2 : 1;
+          last_partner = partner;
+        end
         for (int ch = 0; ch < 3; ch++) cfg[ch] = make_cfg(ch, partner);
         // A's active settings change in its switch cycle, ahead of its switch record
         switch_at = tick_time + 4 + int'($urandom_range(0, 3));
-        settings_at.push_back(switch_at - 6);
+        if (items[0].size() != 0 && items[0][$].at + PAIR_SWITCH_SETTLE > switch_at) begin
+          switch_at = items[0][$].at + PAIR_SWITCH_SETTLE;
+        end
+        settings_at.push_back(late_a_at != 0 ? late_a_at - 2 : switch_at - 6);
         settings_cfg.push_back(cfg[0]);
+        late_a_at = 0;
+        a_at = switch_at;
+      end else if (move_next && partner != 0 && (moves % 3) == 2) begin
+        // On the tick before A leaves, A's stamp comes late, after A's active settings have
+        // changed, so that it also arrives as a record of the partner A names, itself.
+        a_at = tick_time + TICK_CYCLES - 3;
+        late_a_at = a_at;
+        leave_next = 1'b1;
       end
-      other = 3 - partner;
-      void'(record(0, switch_arm ? switch_at : tick_time + 2, REC_STAMP, switch_arm, boundary,
-                   tick_number, CH_W'(CH_A)));
-      // the new B's switch stamp comes before A's half of the time
-      void'(record(partner, switch_arm ? switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
-                                       : tick_time + int'($urandom_range(3, 10)),
-                   REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
-      // the other channel on its own schedule, half a tick later
-      own_ticks[other] = own_ticks[other] + 1'b1;
-      void'(record(other, tick_time + TICK_CYCLES / 2, REC_STAMP, switch_arm, 1'b0,
-                   own_ticks[other], CH_W'(other)));
+      void'(record(0, a_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+      for (int ch = 1; ch < 3; ch++) begin
+        if (ch == partner) begin
+          // the new B's switch stamp comes before A's half of the time
+          void'(record(ch, switch_arm ? switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
+                                      : tick_time + int'($urandom_range(3, 10)),
+                       REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+        end else begin
+          // a channel on its own schedule, half a tick later
+          own_ticks[ch] = own_ticks[ch] + 1'b1;
+          void'(record(ch, tick_time + TICK_CYCLES / 2, REC_STAMP, switch_arm, 1'b0,
+                       own_ticks[ch], CH_W'(ch)));
+        end
+      end
       if (ticks % TICKS_PER_MOVE == TICKS_PER_MOVE - 1) begin
         move_next = 1'b1;
       end
@@ -1825,6 +1861,12 @@ package kt_seq_tb_pkg;
         end
       end
       if (stamp.kind == REC_TOKEN) begin
+        return;
+      end
+
+      // a partner setting that names A itself gives A no B
+      if (source == channel) begin
+        if (ti_on || active_ti) seen[CASE_TI_SELF_PARTNER]++;
         return;
       end
 

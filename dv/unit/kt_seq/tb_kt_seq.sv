@@ -732,11 +732,12 @@ module tb_kt_seq;
     end
     check(reset_done && regression_done && loop_done && cases_done && move_done,
           "reset in mid-traffic did not happen");
-    check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0,
-          "no commit moved A's partner with the old partner's re-arm still out");
+    check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
+          && move_run.leaves != 0,
+          "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
-      $display("partner moves %0d, old partner's re-arms answered after the move %0d",
-               move_run.moves, move_run.rearms_after_move);
+      $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
+               move_run.moves, move_run.leaves, move_run.rearms_after_move);
     end
     check_pulse_cases();
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
