@@ -771,12 +771,14 @@ Reservation                Returned by                                 Cycle
 =========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
 gate, no gate closed       ``seq_release[c]``                          m + 3
-gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or later
-gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
+gate, kt_seq job           the reserved job's result leaving kt_fin    m + 31 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 45 or later
 =========================  ==========================================  ==============
 
 A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
-closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
+closing record for pulse width, see Pulse width and duty), up to 10 cycles
+later for every job of kt_seq ahead of it at the staging register (Job
+hand-over and store), and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
 of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
@@ -1468,14 +1470,79 @@ other sum 0). The unit testbench sets it close to the top of every width, so
 that gates of a few samples at the largest x and t end with every sum at its
 all-ones value.
 
+Job hand-over and store
+-----------------------
+
+kt_seq, kt_lsq and kt_stats each hand their jobs to kt_fin through one
+register of their own, the source's staging register. A source asserts its
+valid with a job in that register and holds both until kt_fin asserts the
+source's taken signal for one cycle. It can load its next job in that same
+cycle, so the next valid can follow in the cycle after. kt_fin copies the
+job into the source's bank 64 bits per cycle, starting in the first cycle of
+the valid, which is the job's arrival. The copy of a job of W words takes W
+cycles, and taken is asserted with the last word, W - 1 cycles after the
+arrival. A source therefore hands over at most one job per W cycles, and the
+three sources can each hand one over in the same cycle.
+
+=========  ===================================================  =====  ==
+Source     Job image                                            Bits   W
+=========  ===================================================  =====  ==
+kt_seq     ``kt_job_t`` and 224 operand bits (ratio or pulse    633    10
+           width operands)
+kt_lsq     ``kt_job_t`` and ``kt_lsq_sums_t``                   958    15
+kt_stats   the fields a block result copies (kind, channel,     700    11
+           mode, epoch, gate, flags, samples in 17 bits,
+           open_ts, block) and ``kt_stats_ops_t``
+=========  ===================================================  =====  ==
+
+The job image is packed from bit 0 and word k holds bits 64 k + 63 to
+64 k. Each bank is a two-port SRAM of 256 words of 64 bits, two of the PDK's
+256x32 two-port macros, so the job store takes six macros. Entry s of the
+queue keeps word k of its job at address 16 s + k of the bank of its
+source. One port writes the copies and the other reads jobs for the units,
+and they never meet on one word, because an entry is read only after its
+last word is written.
+
+Entries are taken in arrival order, and the arrivals of one cycle in the
+order kt_seq, kt_lsq, kt_stats. An entry is allocated, and counted by the
+free and unreserved counts, at arrival, so the copy never needs room of its
+own. Once the last word of the oldest unread entry is written, the reader
+reads its W words in W cycles into the units' load register and hands the
+job to the lowest-numbered idle unit in the cycle after the last word
+returns. The reader fetches the next entry while every unit is busy, so a
+unit that finishes starts its next job without waiting for the read.
+
+The sources never wait for room in the queue, only for their staging
+register, and this is enough because of the spacing of gates. A channel
+closes at most one gate per 960 cycles (S * G is at least 960), apart from
+the partial and switch jobs of commits, and ROOM refuses a channel's next
+commit until the reserved job of its previous commit has left kt_fin. So:
+
+* kt_seq keeps a job in its channel's queue of four while the staging
+  register is busy. A channel pushes at most three jobs at once (a ratio gate
+  forced out of its holding register, a gate and a stop token), and the
+  twelve jobs of all four channels pass the staging register in 120 cycles,
+  far less than the 960 cycles before a channel's next gate.
+* kt_lsq holds the last step of a closing sample while its previous job is
+  still being copied, at most 14 cycles. Only a sample that closes without an
+  add can meet that hold, because an adding sample occupies the multipliers
+  for 19 cycles, longer than a copy. Every sample therefore still takes at
+  most one 19-cycle slot, and the queue and latency bounds of Regression sums
+  stand.
+* kt_stats holds a block job, closed early or full, while its previous job
+  is still being copied, at most 10 cycles, and its engine waits with it.
+
+An assertion in kt_fin checks that no source changes its job or drops its
+valid before taken, and every source checks that it loads its staging
+register only when it is empty or taken.
+
 Arithmetic budget
 -----------------
 
 kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
-boundary closes every block after each gate. Jobs from kt_seq, kt_lsq and
-kt_stats enter one queue of 16 entries in arrival order, up to three in a
-cycle (kt_seq's first, then kt_lsq's, then kt_stats'), and are handed in that
+boundary closes every block after each gate. The jobs of kt_seq, kt_lsq and
+kt_stats enter one queue of 16 entries in arrival order and go in that
 order to three recurrence units. Results leave in job order, so each
 channel's results leave in the order its gates and blocks closed.
 
@@ -1489,39 +1556,42 @@ and a root 112 quotient bits and 56 root bits. A regression job therefore
 takes 173 recurrence cycles and a statistics job 196, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
 are the job times, from a job's arrival to its result with an empty queue,
-measured by ``make test TESTS=kt_fin``:
+measured by ``make test TESTS=kt_fin``. They include the copy and the read,
+about 2 W cycles:
 
 ==========================  ======
 Job                         Cycles
 ==========================  ======
-reciprocal (mode 0)         152
-regression (mode 1)         324
-ratio (mode 2)              165
-time interval (mode 3)      202
-pulse width (mode 4)        100
-totalize (mode 5)           93
-statistics block            266
-pass-through or no-data     7
+reciprocal (mode 0)         171
+regression (mode 1)         353
+ratio (mode 2)              184
+time interval (mode 3)      231
+pulse width (mode 4)        119
+totalize (mode 5)           112
+statistics block            287
+pass-through or no-data     26 from kt_seq, 28 from kt_stats, 36 from kt_lsq
 ==========================  ======
 
 At full load a 960-cycle window brings four regression and four statistics
-jobs, 4 * 324 + 4 * 266 = 2,360 unit cycles of the 2,880 that three units
-offer (82 %). The eight jobs of a window can arrive together, so five of
-them wait for a unit and the queue holds at most 8 ordinary jobs, which
-leaves the other 8 entries for reservations. The kt_fin unit testbench runs
-24 windows at full load with all eight jobs arriving at the start of each
-window, and measures a worst occupancy of 8 with every window finished
-before the next one starts. A job arriving at a full queue would be an
-upstream design error, and an assertion in kt_fin guards it.
+jobs. The units are busy for about 2,360 of the 2,880 cycles that three
+units offer (82 %), because the read of the next job overlaps the running
+one. The jobs of a window arrive as fast as the hand-over allows, kt_lsq's
+four 15 cycles apart and kt_stats' four 11 cycles apart, so five of them
+wait for a unit and the queue holds at most 8 ordinary jobs, which leaves
+the other 8 entries for reservations. The kt_fin unit testbench runs 24
+windows at full load in that way and measures the worst occupancy and that
+every window finishes before the next one starts. A job arriving at a full
+queue would be an upstream design error, and an assertion in kt_fin guards
+it.
 
 kt_fin gives kt_regs two registered counts, the free entries (for FIN_ROOM)
 and the entries held by unreserved jobs (for ROOM). Each counts an entry from
 the cycle after its job arrives until the cycle its result leaves. The unit
 testbench also runs a stop and start storm on one regression channel for 40
 windows, with the other three channels closing a regression gate and a block
-every 960 cycles and the room rule of kt_regs deciding every stop and start.
-It measures a worst occupancy of 9 entries, and no job finds the queue full
-(``make test TESTS=kt_fin``).
+every 960 cycles and the room rule of kt_regs deciding every stop and start,
+each source at its hand-over spacing. It measures the worst occupancy, and
+no job may find the queue full (``make test TESTS=kt_fin``).
 
 Block statistics
 ----------------
@@ -2000,8 +2070,10 @@ Stop commit while an arm is outstanding            disarm in w + 2; the stop tok
 Disarm and capture of one arm                      the capture is returned
 Table swap and lookup in one cycle                 the lookup uses the old bank
 Commit accepted in the reset window                its arms wait until the window ends
-Jobs from several channels in one cycle            queued in kt_seq, one job per cycle into
-                                                   kt_fin, each channel's jobs in order
+Jobs from several channels in one cycle            queued in kt_seq, one job per 10 cycles
+                                                   into kt_fin, each channel's jobs in order
+Jobs of kt_seq, kt_lsq and kt_stats in one cycle   all three arrive, in the queue in that
+                                                   order
 Records of A and B of a pair in one cycle          A's record is taken first
 Boundary stamp of A and a pairing B stamp in one   the interval belongs to the new gate
 cycle (time interval)
@@ -2028,8 +2100,8 @@ response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
 job leaves 22 to 25 cycles after it, once the sums of the gate's last
-measurement are complete, and a job behind it in its channel's order leaves
-after it), sends a sample
+measurement are complete, a job behind it in its channel's order leaves
+after it, and each job waits while kt_seq's staging register is busy), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
 record), and drives a triggered arm 4 cycles after the triggering record.
 kt_seq needs the stamps of a channel at least three cycles apart, which the
