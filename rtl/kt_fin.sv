@@ -1,11 +1,12 @@
 `include "kt_assert.svh"
 
 // Final arithmetic, which turns gate and block jobs into result records.
-// Jobs from kt_seq, kt_lsq and kt_stats enter one 16-entry queue in arrival
-// order, up to three in a cycle. The order and each job's source stay in
-// flops, while the payloads sit in one SRAM bank per source. Jobs go out in
-// order to three recurrence units, and results are retired from the head of
-// the queue, one per cycle at most and strictly in job order.
+// kt_seq, kt_lsq and kt_stats each hold one job in a staging register until
+// we have copied it, 64 bits per cycle, into that source's SRAM bank, and the
+// jobs enter one 16-entry queue in arrival order. A reader fetches the jobs in
+// order into the units' load register for three recurrence units, and results
+// are retired from the head of the queue, one per cycle at most and strictly
+// in job order.
 module kt_fin
   import kt_pkg::*;
 #(
@@ -15,10 +16,13 @@ module kt_fin
   input  logic                         rst_ni,
   input  logic                         job_valid_i,
   input  kt_fin_job_t                  job_i,
+  output logic                         job_taken_o,
   input  logic                         lsq_job_valid_i,
   input  kt_fin_job_t                  lsq_job_i,
+  output logic                         lsq_job_taken_o,
   input  logic                         stats_job_valid_i,
   input  kt_fin_job_t                  stats_job_i,
+  output logic                         stats_job_taken_o,
   output logic        [FIN_FREE_W-1:0] free_o,
   output logic        [FIN_FREE_W-1:0] unreserved_o,
   output logic                         reserved_retire_o,
@@ -67,6 +71,28 @@ module kt_fin
   localparam logic [SOURCE_W-1:0] SOURCE_LSQ = 2'd1;
   localparam logic [SOURCE_W-1:0] SOURCE_STATS = 2'd2;
 
+  // job images and their words
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORD_INDEX_W = 4;
+  localparam int unsigned SEQ_IMAGE_W = META_W + SEQ_OPS_W;
+  localparam int unsigned LSQ_IMAGE_W = META_W + LSQ_OPS_W;
+  localparam int unsigned STATS_IMAGE_W = STATS_META_W + STATS_OPS_W;
+  localparam int unsigned SEQ_WORDS = (SEQ_IMAGE_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned LSQ_WORDS = (LSQ_IMAGE_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned STATS_WORDS = (STATS_IMAGE_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned LOAD_WORDS = LSQ_WORDS;
+  localparam int unsigned LOAD_W = LOAD_WORDS * WORD_W;
+  localparam int unsigned IMAGE_W = WORD_W << WORD_INDEX_W;
+  localparam int unsigned BANK_DEPTH = DEPTH << WORD_INDEX_W;
+
+  // The fourth source code is never used, and its entries keep every read in range.
+  localparam logic [SOURCES:0][WORD_INDEX_W-1:0] LAST_WORD = {
+    WORD_INDEX_W'(0),
+    WORD_INDEX_W'(STATS_WORDS - 1),
+    WORD_INDEX_W'(LSQ_WORDS - 1),
+    WORD_INDEX_W'(SEQ_WORDS - 1)
+  };
+
   logic        [   SOURCES-1:0] arrive;
   kt_fin_job_t                  arriving     [SOURCES];
   logic        [     PTR_W-1:0] arrive_offset[SOURCES];
@@ -78,17 +104,30 @@ module kt_fin
   logic        [     PTR_W-1:0] issue_q;
   logic        [     PTR_W-1:0] head_q;
   logic        [FIN_FREE_W-1:0] free_q;
-  logic        [    SLOT_W-1:0] write_ptr_q  [SOURCES];
-  logic        [    SLOT_W-1:0] read_ptr_q   [SOURCES];
+  logic        [     DEPTH-1:0] written_q;
 
   logic        [    SLOT_W-1:0] issue_slot;
   logic        [    SLOT_W-1:0] head_slot;
 
-  assign issue_slot  = issue_q[SLOT_W-1:0];
-  assign head_slot   = head_q[SLOT_W-1:0];
+  assign issue_slot = issue_q[SLOT_W-1:0];
+  assign head_slot  = head_q[SLOT_W-1:0];
 
-  // arrivals, in the fixed order kt_seq, kt_lsq, kt_stats within a cycle
-  assign arrive      = {stats_job_valid_i, lsq_job_valid_i, job_valid_i};
+  // copies in progress
+  logic [     SOURCES-1:0] copying_q;
+  logic [WORD_INDEX_W-1:0] copy_word_q[SOURCES];
+  logic [      SLOT_W-1:0] copy_slot_q[SOURCES];
+  logic [     SOURCES-1:0] copy_write;
+  logic [     SOURCES-1:0] copy_last;
+  logic [      SLOT_W-1:0] copy_slot  [SOURCES];
+
+  // A job arrives in the first cycle of its valid. Later cycles of the same
+  // valid belong to its copy.
+  always_comb begin
+    arrive[0] = job_valid_i && !copying_q[0];
+    arrive[1] = lsq_job_valid_i && !copying_q[1];
+    arrive[2] = stats_job_valid_i && !copying_q[2];
+  end
+
   assign arriving[0] = job_i;
   assign arriving[1] = lsq_job_i;
   assign arriving[2] = stats_job_i;
@@ -123,18 +162,11 @@ module kt_fin
     end
   end
 
-  // payload banks
-  // A bank is a FIFO of its source's jobs. Its write in the arrival cycle
-  // takes the port, and a read for the units waits for a cycle without one.
-  logic                                       issue;
-  logic        [                SOURCE_W-1:0] issue_source;
-  logic        [                 SOURCES-1:0] bank_read;
-  logic        [        META_W+SEQ_OPS_W-1:0] seq_rdata;
-  logic        [        META_W+LSQ_OPS_W-1:0] lsq_rdata;
-  logic        [STATS_META_W+STATS_OPS_W-1:0] stats_rdata;
-  stats_meta_t                                stats_arriving_meta;
-  stats_meta_t                                stats_loaded_meta;
-  logic                                       unused_stats_meta;
+  // job images
+  stats_meta_t                            stats_arriving_meta;
+  stats_meta_t                            stats_loaded_meta;
+  logic                                   unused_stats_meta;
+  logic        [SOURCES-1:0][IMAGE_W-1:0] image;
 
   assign stats_arriving_meta = '{
           kind: stats_job_i.meta.kind,
@@ -153,55 +185,67 @@ module kt_fin
       stats_job_i.meta.delta_count,
       stats_job_i.meta.delta_time,
       stats_job_i.meta.ftb,
-      stats_job_i.meta.nominal
+      stats_job_i.meta.nominal,
+      job_i.operands[OPERAND_W-1:SEQ_OPS_W],
+      lsq_job_i.operands[OPERAND_W-1:LSQ_OPS_W],
+      stats_job_i.operands[OPERAND_W-1:STATS_OPS_W]
   };
 
-  kt_ram_1p #(
-    .DEPTH(DEPTH),
-    .WIDTH(META_W + SEQ_OPS_W)
-  ) u_seq_bank (
-    .clk_i  (clk_i),
-    .en_i   (arrive[0] || bank_read[0]),
-    .we_i   (arrive[0]),
-    .addr_i (arrive[0] ? write_ptr_q[0] : read_ptr_q[0]),
-    .wdata_i({job_i.meta, job_i.operands[SEQ_OPS_W-1:0]}),
-    .rdata_o(seq_rdata)
-  );
+  assign image[0] = IMAGE_W'({job_i.meta, job_i.operands[SEQ_OPS_W-1:0]});
+  assign image[1] = IMAGE_W'({lsq_job_i.meta, lsq_job_i.operands[LSQ_OPS_W-1:0]});
+  assign image[2] = IMAGE_W'({stats_arriving_meta, stats_job_i.operands[STATS_OPS_W-1:0]});
 
-  kt_ram_1p #(
-    .DEPTH(DEPTH),
-    .WIDTH(META_W + LSQ_OPS_W)
-  ) u_lsq_bank (
-    .clk_i  (clk_i),
-    .en_i   (arrive[1] || bank_read[1]),
-    .we_i   (arrive[1]),
-    .addr_i (arrive[1] ? write_ptr_q[1] : read_ptr_q[1]),
-    .wdata_i({lsq_job_i.meta, lsq_job_i.operands[LSQ_OPS_W-1:0]}),
-    .rdata_o(lsq_rdata)
-  );
+  // copy into the banks
+  // The word index returns to zero with the last word, so the first word of
+  // the next job needs no select of its own.
+  for (genvar source = 0; source < SOURCES; source++) begin : g_copy
+    assign copy_write[source] = arrive[source] || copying_q[source];
+    assign copy_last[source] = copy_write[source] && copy_word_q[source] == LAST_WORD[source];
+    assign copy_slot[source]  = copying_q[source] ? copy_slot_q[source]
+                                                  : SLOT_W'(tail_q + arrive_offset[source]);
 
-  kt_ram_1p #(
-    .DEPTH(DEPTH),
-    .WIDTH(STATS_META_W + STATS_OPS_W)
-  ) u_stats_bank (
-    .clk_i  (clk_i),
-    .en_i   (arrive[2] || bank_read[2]),
-    .we_i   (arrive[2]),
-    .addr_i (arrive[2] ? write_ptr_q[2] : read_ptr_q[2]),
-    .wdata_i({stats_arriving_meta, stats_job_i.operands[STATS_OPS_W-1:0]}),
-    .rdata_o(stats_rdata)
-  );
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copying_q[source]   <= 1'b0;
+        copy_word_q[source] <= '0;
+        copy_slot_q[source] <= '0;
+      end else if (copy_write[source]) begin
+        copying_q[source]   <= !copy_last[source];
+        copy_word_q[source] <= copy_last[source] ? '0 : copy_word_q[source] + 1'b1;
+        copy_slot_q[source] <= copy_slot[source];
+      end
+    end
+  end
 
-  // issue to the lowest ready unit
-  // One read is in flight at a time, and its unit is loaded in the next cycle.
-  logic        [   UNITS-1:0] unit_ready;
-  logic                       unit_free;
-  logic        [  UNIT_W-1:0] unit_pick;
-  logic                       read_valid_q;
-  logic        [SOURCE_W-1:0] read_source_q;
-  logic        [  UNIT_W-1:0] read_unit_q;
-  logic        [  SLOT_W-1:0] read_tag_q;
-  kt_fin_job_t                loaded;
+  assign job_taken_o       = copy_last[0];
+  assign lsq_job_taken_o   = copy_last[1];
+  assign stats_job_taken_o = copy_last[2];
+
+  // reader
+  // One entry is read at a time, in queue order, once its last word is
+  // written. The load register takes the words as they return and waits
+  // there for an idle unit.
+  logic        [       UNITS-1:0]             unit_ready;
+  logic                                       unit_free;
+  logic        [      UNIT_W-1:0]             unit_pick;
+  logic                                       read_start;
+  logic                                       reading_q;
+  logic        [WORD_INDEX_W-1:0]             read_word_q;
+  logic        [      SLOT_W-1:0]             read_slot_q;
+  logic        [    SOURCE_W-1:0]             read_source_q;
+  logic        [WORD_INDEX_W-1:0]             read_last;
+  logic                                       read_end;
+  logic                                       returned_q;
+  logic        [WORD_INDEX_W-1:0]             returned_word_q;
+  logic                                       returned_last_q;
+  logic        [       SOURCES:0][WORD_W-1:0] bank_rdata;
+  logic        [      WORD_W-1:0]             returned_data;
+  logic        [      LOAD_W-1:0]             load_q;
+  logic                                       load_full_q;
+  logic        [    SOURCE_W-1:0]             load_source_q;
+  logic        [      SLOT_W-1:0]             load_tag_q;
+  logic                                       load_now;
+  kt_fin_job_t                                loaded;
 
   always_comb begin
     unit_free = 1'b0;
@@ -214,64 +258,93 @@ module kt_fin
     end
   end
 
-  // Whether a job waits to issue, and its source, are registered from the
-  // next pointers, which keeps the source mux off the path to the SRAM
-  // enables that fan out to every macro of a bank.
-  logic [   PTR_W-1:0] issue_next;
-  logic [   PTR_W-1:0] tail_next;
-  logic [SOURCE_W-1:0] issue_source_next;
-  logic                issue_waiting_q;
-  logic [SOURCE_W-1:0] issue_source_q;
+  assign load_now = load_full_q && unit_free;
+  assign read_start = !reading_q && !returned_q && (!load_full_q || load_now)
+      && (issue_q != tail_q) && written_q[issue_slot];
+  assign read_last = LAST_WORD[source_q[read_slot_q]];
+  assign read_end = reading_q && read_word_q == read_last;
 
-  assign issue_next = issue_q + PTR_W'(issue);
-  assign tail_next  = tail_q + arrive_count;
-
-  always_comb begin
-    issue_source_next = source_q[issue_next[SLOT_W-1:0]];
-    for (int source = 0; source < SOURCES; source++) begin
-      if (arrive[source] && SLOT_W'(tail_q + arrive_offset[source]) == issue_next[SLOT_W-1:0]) begin
-        issue_source_next = SOURCE_W'(source);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q       <= 1'b0;
+      read_word_q     <= '0;
+      read_slot_q     <= '0;
+      read_source_q   <= '0;
+      returned_q      <= 1'b0;
+      returned_word_q <= '0;
+      returned_last_q <= 1'b0;
+      load_full_q     <= 1'b0;
+      load_source_q   <= '0;
+      load_tag_q      <= '0;
+    end else begin
+      if (read_start) begin
+        reading_q     <= 1'b1;
+        read_slot_q   <= issue_slot;
+        read_source_q <= source_q[issue_slot];
+      end else if (read_end) begin
+        reading_q <= 1'b0;
+      end
+      read_word_q     <= (reading_q && !read_end) ? read_word_q + 1'b1 : '0;
+      returned_q      <= reading_q;
+      returned_word_q <= read_word_q;
+      returned_last_q <= read_end;
+      if (returned_q && returned_last_q) begin
+        load_full_q   <= 1'b1;
+        load_source_q <= read_source_q;
+        load_tag_q    <= read_slot_q;
+      end else if (load_now) begin
+        load_full_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_waiting_q <= 1'b0;
-      issue_source_q  <= '0;
-    end else begin
-      issue_waiting_q <= (issue_next != tail_next);
-      issue_source_q  <= issue_source_next;
+  // banks, written on port A and read on port B
+  for (genvar source = 0; source < SOURCES; source++) begin : g_bank
+    logic              read;
+    logic [WORD_W-1:0] port_a_data;
+    logic              unused_port_a;
+
+    assign unused_port_a = ^port_a_data;
+    assign read          = reading_q && read_source_q == SOURCE_W'(source);
+
+    kt_ram_2p #(
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(WORD_W)
+    ) u_bank (
+      .clk_i    (clk_i),
+      .a_en_i   (copy_write[source]),
+      .a_we_i   (1'b1),
+      .a_addr_i ({copy_slot[source], copy_word_q[source]}),
+      .a_wdata_i(image[source][copy_word_q[source]*WORD_W+:WORD_W]),
+      .a_rdata_o(port_a_data),
+      .b_en_i   (read),
+      .b_we_i   (1'b0),
+      .b_addr_i ({read_slot_q, read_word_q}),
+      .b_wdata_i('0),
+      .b_rdata_o(bank_rdata[source])
+    );
+  end
+
+  assign bank_rdata[SOURCES] = '0;
+  assign returned_data       = bank_rdata[read_source_q];
+
+  always_ff @(posedge clk_i) begin
+    if (returned_q) begin
+      load_q[returned_word_q*WORD_W+:WORD_W] <= returned_data;
     end
   end
 
-  logic issue_bank_busy;
+  assign stats_loaded_meta = stats_meta_t'(load_q[STATS_OPS_W+:STATS_META_W]);
 
-  always_comb begin
-    issue_bank_busy = 1'b0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (issue_source_q == SOURCE_W'(source) && arrive[source]) issue_bank_busy = 1'b1;
-    end
-  end
-
-  assign issue_source = issue_source_q;
-  assign issue        = issue_waiting_q && !read_valid_q && unit_free && !issue_bank_busy;
-
-  always_comb begin
-    bank_read = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (issue && issue_source == SOURCE_W'(source)) bank_read[source] = 1'b1;
-    end
-  end
-
-  assign stats_loaded_meta = stats_meta_t'(stats_rdata[STATS_OPS_W+:STATS_META_W]);
+  logic unused_load_pad;
+  assign unused_load_pad = ^load_q[LOAD_W-1:LSQ_IMAGE_W];
 
   always_comb begin
     loaded = '0;
-    unique case (read_source_q)
+    unique case (load_source_q)
       SOURCE_LSQ: begin
-        loaded.meta     = kt_job_t'(lsq_rdata[LSQ_OPS_W+:META_W]);
-        loaded.operands = OPERAND_W'(lsq_rdata[LSQ_OPS_W-1:0]);
+        loaded.meta     = kt_job_t'(load_q[LSQ_OPS_W+:META_W]);
+        loaded.operands = OPERAND_W'(load_q[LSQ_OPS_W-1:0]);
       end
       SOURCE_STATS: begin
         loaded.meta.kind    = stats_loaded_meta.kind;
@@ -283,11 +356,11 @@ module kt_fin
         loaded.meta.samples = SAMPLES_W'(stats_loaded_meta.samples);
         loaded.meta.open_ts = stats_loaded_meta.open_ts;
         loaded.meta.block   = stats_loaded_meta.block;
-        loaded.operands     = OPERAND_W'(stats_rdata[STATS_OPS_W-1:0]);
+        loaded.operands     = OPERAND_W'(load_q[STATS_OPS_W-1:0]);
       end
       default: begin
-        loaded.meta     = kt_job_t'(seq_rdata[SEQ_OPS_W+:META_W]);
-        loaded.operands = OPERAND_W'(seq_rdata[SEQ_OPS_W-1:0]);
+        loaded.meta     = kt_job_t'(load_q[SEQ_OPS_W+:META_W]);
+        loaded.operands = OPERAND_W'(load_q[SEQ_OPS_W-1:0]);
       end
     endcase
   end
@@ -303,7 +376,7 @@ module kt_fin
   logic                     retire;
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    assign unit_load[unit] = read_valid_q && (read_unit_q == UNIT_W'(unit));
+    assign unit_load[unit] = load_now && (unit_pick == UNIT_W'(unit));
 
     kt_fin_unit #(
       .TAG_W(SLOT_W)
@@ -312,7 +385,7 @@ module kt_fin
       .rst_ni      (rst_ni),
       .load_i      (unit_load[unit]),
       .ready_o     (unit_ready[unit]),
-      .tag_i       (read_tag_q),
+      .tag_i       (load_tag_q),
       .job_i       (loaded),
       .out_valid_o (unit_out_valid[unit]),
       .out_take_i  (unit_take[unit]),
@@ -368,26 +441,13 @@ module kt_fin
       unreserved_q      <= '0;
       result_valid_q    <= 1'b0;
       result_reserved_q <= 1'b0;
-      read_valid_q      <= 1'b0;
-      read_source_q     <= '0;
-      read_unit_q       <= '0;
-      read_tag_q        <= '0;
-      for (int source = 0; source < SOURCES; source++) begin
-        write_ptr_q[source] <= '0;
-        read_ptr_q[source]  <= '0;
-      end
+      written_q         <= '0;
     end else begin
-      tail_q <= tail_next;
+      tail_q <= tail_q + arrive_count;
+      if (read_start) issue_q <= issue_q + 1'b1;
       for (int source = 0; source < SOURCES; source++) begin
-        if (arrive[source]) write_ptr_q[source] <= write_ptr_q[source] + 1'b1;
-        if (bank_read[source]) read_ptr_q[source] <= read_ptr_q[source] + 1'b1;
-      end
-      read_valid_q <= issue;
-      if (issue) begin
-        issue_q       <= issue_next;
-        read_source_q <= issue_source;
-        read_unit_q   <= unit_pick;
-        read_tag_q    <= issue_slot;
+        if (arrive[source]) written_q[copy_slot[source]] <= 1'b0;
+        if (copy_last[source]) written_q[copy_slot[source]] <= 1'b1;
       end
       if (retire) head_q <= head_q + 1'b1;
       free_q <= free_q - FIN_FREE_W'(arrive_count) + FIN_FREE_W'(result_valid_q);
@@ -521,14 +581,19 @@ module kt_fin
       (stats_job_valid_i && !stats_job_i.meta.flags.no_data) |-> (32'(stats_arriving_k) >= 2))
   `KT_ASSERT(stats_samples_in_bank, stats_job_valid_i |-> stats_samples_fit)
 
-  `KT_ASSERT(
-      issue_state_registered,
-      issue_waiting_q == (issue_q != tail_q) && (!issue_waiting_q || issue_source_q == source_q[issue_slot]))
+  // staging registers hold their job until taken
+  `KT_ASSERT(seq_job_held, copying_q[0] |-> (job_valid_i && $stable(job_i)))
+  `KT_ASSERT(lsq_job_held, copying_q[1] |-> (lsq_job_valid_i && $stable(lsq_job_i)))
+  `KT_ASSERT(stats_job_held, copying_q[2] |-> (stats_job_valid_i && $stable(stats_job_i)))
+
+  // reads follow the copies
+  `KT_ASSERT(read_written_entry, reading_q |-> written_q[read_slot_q])
+  `KT_ASSERT(read_issued_entry, reading_q |-> (PTR_W'(issue_q - head_q) != '0))
+  `KT_ASSERT(load_register_free, returned_q |-> !load_full_q)
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)
   `KT_ASSERT(holder_issued, &holder_in_flight)
-  `KT_ASSERT(load_ready_unit, read_valid_q |-> unit_ready[read_unit_q])
 
   // order of results
   `KT_ASSERT(arrive_to_free_entry, arrive_to_free)

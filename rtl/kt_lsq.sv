@@ -4,7 +4,9 @@
 // and a round-robin arbiter hands one sample at a time to three limb-serial multipliers that
 // form x^2, x*t and t^2. The products then move on to the accumulators, which add 32 bits per
 // cycle while the multipliers already work on the next sample. A closing sample leaves the
-// gate's sums as one job for the final arithmetic, and an opening one restarts them.
+// gate's sums as one job for the final arithmetic, and an opening one restarts them. The job
+// waits in the output register, the staging register towards the final arithmetic, until it
+// is taken, and a closing sample that finishes before then waits in the accumulator stage.
 module kt_lsq
   import kt_pkg::*;
 #(
@@ -18,7 +20,8 @@ module kt_lsq
   input  kt_lsq_sample_t [NUM_CH-1:0] lsq_sample_i,
   input  kt_job_t        [NUM_CH-1:0] lsq_meta_i,
   output logic                        job_valid_o,
-  output kt_fin_job_t                 job_o
+  output kt_fin_job_t                 job_o,
+  input  logic                        job_taken_i
 );
 
   // A channel sends at most 4 + W/80 samples in any W cycles, and the arbiter serves it at
@@ -79,6 +82,8 @@ module kt_lsq
   logic         [LSQ_CHUNK_INDEX_W-1:0]                acc_chunk_q;
   logic                                                acc_adding;
   logic                                                acc_finish;
+  logic                                                acc_at_finish;
+  logic                                                stage_free;
   logic                                                acc_free;
   logic                                                acc_open;
 
@@ -215,14 +220,15 @@ module kt_lsq
     .product_o(tt)
   );
 
-  assign item_done  = item_valid_q && (!item_q.sample.add || mul_busy == '0);
-  assign handoff    = item_done && acc_free;
+  assign item_done     = item_valid_q && (!item_q.sample.add || mul_busy == '0);
+  assign handoff       = item_done && acc_free;
 
   // accumulator stage
-  assign acc_adding = acc_valid_q && acc_chunk_q != CHUNK_FINISH;
-  assign acc_finish = acc_valid_q && acc_chunk_q == CHUNK_FINISH;
-  assign acc_free   = !acc_valid_q || acc_finish;
-  assign acc_open   = acc_finish && acc_open_q;
+  assign acc_adding    = acc_valid_q && acc_chunk_q != CHUNK_FINISH;
+  assign acc_at_finish = acc_valid_q && acc_chunk_q == CHUNK_FINISH;
+  assign acc_finish    = acc_at_finish && (!acc_close_q || stage_free);
+  assign acc_free      = !acc_valid_q || acc_finish;
+  assign acc_open      = acc_finish && acc_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,7 +380,11 @@ module kt_lsq
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
     end else begin
-      job_valid_q <= acc_finish && acc_close_q;
+      if (acc_finish && acc_close_q) begin
+        job_valid_q <= 1'b1;
+      end else if (job_taken_i) begin
+        job_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -385,6 +395,7 @@ module kt_lsq
     end
   end
 
+  assign stage_free  = !job_valid_q || job_taken_i;
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
 
@@ -415,5 +426,7 @@ module kt_lsq
   end
 
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
+  `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_q)
+  `KT_ASSERT(stage_loaded_when_free, (acc_finish && acc_close_q) |-> stage_free)
 
 endmodule

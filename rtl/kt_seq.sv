@@ -3,8 +3,8 @@
 // Measurement sequencer for the four channels.
 // Each channel's sequencer turns its stamp records into gate jobs, regression samples and, in the
 // paired modes, gates offered to the partner's sequencer. Gate jobs wait in a small per-channel
-// queue, and a round-robin arbiter passes one job per cycle to the final arithmetic, keeping each
-// channel's jobs in order.
+// queue, and a round-robin arbiter passes one job at a time to the final arithmetic through its
+// staging register, keeping each channel's jobs in order.
 module kt_seq
   import kt_pkg::*;
 (
@@ -15,6 +15,7 @@ module kt_seq
   input  kt_ch_cfg_t     [NUM_CH-1:0] active_cfg_i,
   output logic                        job_valid_o,
   output kt_fin_job_t                 job_o,
+  input  logic                        job_taken_i,
   output logic           [NUM_CH-1:0] lsq_valid_o,
   output kt_lsq_sample_t [NUM_CH-1:0] lsq_sample_o,
   output kt_job_t        [NUM_CH-1:0] lsq_meta_o,
@@ -25,8 +26,8 @@ module kt_seq
 );
 
   // A channel pushes at most three jobs in three cycles (a ratio gate forced out of its holding
-  // register, then a gate and a stop token right behind it), and the arbiter serves a waiting
-  // channel within NUM_CH cycles.
+  // register, then a gate and a stop token right behind it). Its next gate comes at least 960
+  // cycles later, and the twelve jobs of four channels pass the staging register well before.
   localparam int unsigned JOB_QUEUE_DEPTH = 4;
 
   // The queue keeps the ratio operands. Pulse width sums come out of the channel's own queue
@@ -170,7 +171,8 @@ module kt_seq
     .job_i      (queued_job),
     .grant_o    (grant),
     .job_valid_o(job_valid_o),
-    .job_o      (job_o)
+    .job_o      (job_o),
+    .job_taken_i(job_taken_i)
   );
 
   // A channel re-arms its partner in time interval mode and itself in pulse width mode and in
@@ -210,9 +212,9 @@ module kt_seq
   assign delta_time_positive = !job_o.meta.delta_time[TS_W-1] && job_o.meta.delta_time != '0;
 `endif
 
-  `KT_ASSERT(gate_length_positive,
-             (job_valid_o && job_o.meta.kind == JOB_RECIP && job_o.meta.mode != MODE_PULSE)
-             |-> delta_time_positive)
+  `KT_ASSERT(
+      gate_length_positive,
+      (job_valid_o && job_o.meta.kind == JOB_RECIP && job_o.meta.mode != MODE_PULSE) |-> delta_time_positive)
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
   `KT_ASSERT_KNOWN(channel_flags_known, {release_o, no_signal_o, lsq_valid_o})
 

@@ -1,6 +1,8 @@
 `include "kt_assert.svh"
 
-// Round-robin choice among the channels' job queues, one job per cycle.
+// Round-robin choice among the channels' job queues. The chosen job waits in
+// the output register, which is the staging register towards the final
+// arithmetic, until it is taken.
 module kt_seq_arb
   import kt_pkg::*;
 (
@@ -10,12 +12,18 @@ module kt_seq_arb
   input  kt_fin_job_t [NUM_CH-1:0] job_i,
   output logic        [NUM_CH-1:0] grant_o,
   output logic                     job_valid_o,
-  output kt_fin_job_t              job_o
+  output kt_fin_job_t              job_o,
+  input  logic                     job_taken_i
 );
 
   logic [CH_W-1:0] first_q;
   logic [CH_W-1:0] chosen;
   logic            any_request;
+  logic            stage_free;
+  logic            pass;
+
+  assign stage_free = !job_valid_o || job_taken_i;
+  assign pass       = any_request && stage_free;
 
   // first requester at or after the pointer
   always_comb begin
@@ -31,7 +39,7 @@ module kt_seq_arb
 
   always_comb begin
     grant_o = '0;
-    if (any_request) begin
+    if (pass) begin
       grant_o[chosen] = 1'b1;
     end
   end
@@ -41,15 +49,17 @@ module kt_seq_arb
       first_q     <= '0;
       job_valid_o <= 1'b0;
     end else begin
-      job_valid_o <= any_request;
-      if (any_request) begin
-        first_q <= chosen + 1'b1;
+      if (pass) begin
+        job_valid_o <= 1'b1;
+        first_q     <= chosen + 1'b1;
+      end else if (job_taken_i) begin
+        job_valid_o <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (any_request) begin
+    if (pass) begin
       job_o <= job_i[chosen];
     end
   end
@@ -64,18 +74,24 @@ module kt_seq_arb
       waited_q <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        waited_q[ch] <= (request_i[ch] && !grant_o[ch]) ? waited_q[ch] + 1'b1 : '0;
+        if (!request_i[ch] || grant_o[ch]) begin
+          waited_q[ch] <= '0;
+        end else if (pass) begin
+          waited_q[ch] <= waited_q[ch] + 1'b1;
+        end
       end
     end
   end
 
-  // a waiting channel is served within NUM_CH cycles
+  // a waiting channel is served within NUM_CH jobs
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_fair
     `KT_ASSERT(served_in_time, waited_q[ch] < WAITED_W'(NUM_CH))
   end
 `endif
 
-  // one grant, to a requester
+  // one grant, to a requester, and a staged job is never replaced before it is taken
   `KT_ASSERT(grant_to_requester, $onehot0(grant_o) && ((grant_o & ~request_i) == '0))
+  `KT_ASSERT(grant_to_free_stage, (grant_o != '0) |-> stage_free)
+  `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_o)
 
 endmodule

@@ -4,7 +4,8 @@
 // engine takes them in turn: it closes the channel's block early where the result is flagged
 // or from a new epoch, and adds a clean gate's value v, v^2 and the square of its step from
 // the previous gate to the channel's exact sums. A block that reaches its length, or is closed
-// early, leaves as one job for the final arithmetic.
+// early, leaves as one job for the final arithmetic and waits in the output register until it
+// is taken.
 module kt_stats
   import kt_pkg::*;
 (
@@ -16,6 +17,7 @@ module kt_stats
   input  logic        [ NUM_CH-1:0] marker_i,
   output logic                      job_valid_o,
   output kt_fin_job_t               job_o,
+  input  logic                      job_taken_i,
   output logic        [ NUM_CH-1:0] release_o
 );
 
@@ -96,6 +98,10 @@ module kt_stats
   logic                                                   adding;
   logic                                                   close_full;
   logic                                                   emit;
+  logic                                                   close_early_due;
+  logic                                                   close_full_due;
+  logic                                                   stage_free;
+  logic                                                   hold;
   logic                                                   single_gate;
   logic          [             CH_W-1:0]                  channel;
   logic          [           WIDE_W-1:0]                  wide_value;
@@ -147,7 +153,7 @@ module kt_stats
   );
 
   // a result that enters no block leaves the engine in one cycle
-  assign pop = queued && (step_q == STEP_IDLE || (step_q == STEP_DECIDE && !enter));
+  assign pop = queued && (step_q == STEP_IDLE || (step_q == STEP_DECIDE && !enter && !hold));
   assign channel = work_q.channel;
 
   // which gates enter a block and which close it
@@ -156,11 +162,17 @@ module kt_stats
   assign clean = !(work_q.flags.partial || work_q.flags.no_signal || work_q.flags.no_data
       || work_q.flags.short_gate || work_q.flags.gap || work_q.flags.spacing);
   assign enter = has_stats && clean;
-  assign close_early = step_q == STEP_DECIDE && block_open_q[channel]
+  assign close_early_due = step_q == STEP_DECIDE && block_open_q[channel]
       && (!enter || work_q.epoch != info_q[channel].epoch);
-  assign start_block = step_q == STEP_DECIDE && enter && (!block_open_q[channel] || close_early);
+  assign close_full_due = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
+
+  // A block job waits here while the previous one is still in the staging register.
+  assign hold = (close_early_due || close_full_due) && !stage_free;
+  assign close_early = close_early_due && !hold;
+  assign close_full = close_full_due && !hold;
+  assign start_block = step_q == STEP_DECIDE && !hold && enter
+      && (!block_open_q[channel] || close_early);
   assign adding = step_q == STEP_ACC;
-  assign close_full = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
   assign emit = close_early || close_full;
   assign single_gate = count_q[channel] == BLOCK_W'(1);
 
@@ -175,10 +187,11 @@ module kt_stats
           if (queued) step_q <= STEP_DECIDE;
         end
         STEP_DECIDE: begin
-          if (enter) step_q <= STEP_ABS;
+          if (hold) step_q <= STEP_DECIDE;
+          else if (enter) step_q <= STEP_ABS;
           else if (!queued) step_q <= STEP_IDLE;
         end
-        STEP_ABS:  step_q <= STEP_MUL;
+        STEP_ABS: step_q <= STEP_MUL;
         STEP_MUL: begin
           chunk_q <= '0;
           if (mul_busy == '0) step_q <= STEP_ACC;
@@ -187,8 +200,10 @@ module kt_stats
           chunk_q <= chunk_q + 1'b1;
           if (chunk_q == CHUNK_LAST) step_q <= STEP_DONE;
         end
-        STEP_DONE: step_q <= STEP_IDLE;
-        default:   step_q <= STEP_IDLE;
+        STEP_DONE: begin
+          if (!hold) step_q <= STEP_IDLE;
+        end
+        default:  step_q <= STEP_IDLE;
       endcase
     end
   end
@@ -372,7 +387,11 @@ module kt_stats
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
     end else begin
-      job_valid_q <= emit;
+      if (emit) begin
+        job_valid_q <= 1'b1;
+      end else if (job_taken_i) begin
+        job_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -383,6 +402,7 @@ module kt_stats
     end
   end
 
+  assign stage_free  = !job_valid_q || job_taken_i;
   assign job_valid_o = job_valid_q;
   assign job_o       = job_q;
 
@@ -401,6 +421,8 @@ module kt_stats
 
   `KT_ASSERT_NEVER(two_closes, close_early && close_full)
   `KT_ASSERT(no_empty_block, emit |-> count_q[channel] != '0)
+  `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_q)
+  `KT_ASSERT(stage_loaded_when_free, emit |-> stage_free)
   `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
   `KT_ASSERT(
       block_setting_in_range,

@@ -87,6 +87,7 @@ module kt_top
   logic [NUM_CH-1:0]                 marker;
 
   logic                              job_valid;
+  logic                              job_taken;
   kt_fin_job_t                       job;
   logic [NUM_CH-1:0]                 seq_release;
   logic [NUM_CH-1:0]                 no_signal;
@@ -115,8 +116,10 @@ module kt_top
   kt_lsq_sample_t [NUM_CH-1:0]       lsq_sample;
   kt_job_t [NUM_CH-1:0]              lsq_meta;
   logic                              lsq_job_valid;
+  logic                              lsq_job_taken;
   kt_fin_job_t                       lsq_job;
   logic                              stats_job_valid;
+  logic                              stats_job_taken;
   kt_fin_job_t                       stats_job;
   logic [BLOCK_W-1:0]                result_block;
   logic [NUM_CH-1:0]                 stats_release;
@@ -287,6 +290,7 @@ module kt_top
     .active_cfg_i  (active_cfg),
     .job_valid_o   (job_valid),
     .job_o         (job),
+    .job_taken_i   (job_taken),
     .lsq_valid_o   (lsq_valid),
     .lsq_sample_o  (lsq_sample),
     .lsq_meta_o    (lsq_meta),
@@ -304,7 +308,8 @@ module kt_top
     .lsq_sample_i (lsq_sample),
     .lsq_meta_i   (lsq_meta),
     .job_valid_o  (lsq_job_valid),
-    .job_o        (lsq_job)
+    .job_o        (lsq_job),
+    .job_taken_i  (lsq_job_taken)
   );
 
 
@@ -314,10 +319,13 @@ module kt_top
     .rst_ni            (rst_n),
     .job_valid_i       (job_valid),
     .job_i             (job),
+    .job_taken_o       (job_taken),
     .lsq_job_valid_i   (lsq_job_valid),
     .lsq_job_i         (lsq_job),
+    .lsq_job_taken_o   (lsq_job_taken),
     .stats_job_valid_i (stats_job_valid),
     .stats_job_i       (stats_job),
+    .stats_job_taken_o (stats_job_taken),
     .free_o            (fin_free),
     .unreserved_o      (fin_unreserved),
     .reserved_retire_o (fin_reserved_retire),
@@ -336,6 +344,7 @@ module kt_top
     .marker_i       (marker),
     .job_valid_o    (stats_job_valid),
     .job_o          (stats_job),
+    .job_taken_i    (stats_job_taken),
     .release_o      (stats_release)
   );
 

@@ -1,6 +1,6 @@
 +incdir+rtl/
 rtl/kt_pkg.sv
-rtl/kt_ram_1p.sv
+rtl/kt_ram_2p.sv
 -f dv/models/models.f
 rtl/kt_fin_pkg.sv
 rtl/kt_fin_mul.sv

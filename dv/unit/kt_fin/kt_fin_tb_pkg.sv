@@ -978,8 +978,9 @@ package kt_fin_tb_pkg;
       if (want.header.flags.saturated) saturations++;
       if (count_latency) begin
         string name;
-        name = (kind == JOB_STATS) ? "statistics" : (kind == JOB_PASS) ? "pass-through"
-             : want.header.mode.name();
+        if (kind == JOB_STATS) name = want.header.flags.no_data ? "statistics, no-data" : "statistics";
+        else if (kind == JOB_PASS) name = {"pass-through, ", want.header.mode.name()};
+        else name = want.header.mode.name();
         if (!latency_max.exists(name) || latency > latency_max[name]) latency_max[name] = latency;
       end
       check(block == expected_block.pop_front(), "result_block");

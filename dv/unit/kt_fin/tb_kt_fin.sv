@@ -10,6 +10,8 @@ module tb_kt_fin;
   // queue entries that ordinary gate and block jobs may hold at the budget
   localparam int ORDINARY_BOUND = 8;
   localparam int unsigned STALL_LIMIT = 6000;
+  // words of each source's job image, which the copy into its bank takes in as many cycles
+  localparam int WORDS[SOURCES] = '{10, 15, 11};
 
   typedef enum int {
     PACE_FULL,
@@ -24,6 +26,7 @@ module tb_kt_fin;
   logic                  rst_n;
   logic                  job_valid     [SOURCES];
   kt_fin_job_t           job           [SOURCES];
+  logic                  taken         [SOURCES];
   logic [FIN_FREE_W-1:0] free;
   logic [FIN_FREE_W-1:0] unreserved;
   logic                  reserved_retire;
@@ -36,10 +39,13 @@ module tb_kt_fin;
     .rst_ni           (rst_n),
     .job_valid_i      (job_valid[SOURCE_SEQ]),
     .job_i            (job[SOURCE_SEQ]),
+    .job_taken_o      (taken[SOURCE_SEQ]),
     .lsq_job_valid_i  (job_valid[SOURCE_LSQ]),
     .lsq_job_i        (job[SOURCE_LSQ]),
+    .lsq_job_taken_o  (taken[SOURCE_LSQ]),
     .stats_job_valid_i(job_valid[SOURCE_STATS]),
     .stats_job_i      (job[SOURCE_STATS]),
+    .stats_job_taken_o(taken[SOURCE_STATS]),
     .free_o           (free),
     .unreserved_o     (unreserved),
     .reserved_retire_o(reserved_retire),
@@ -72,6 +78,11 @@ module tb_kt_fin;
   int unsigned full_cycles;
   longint      last_result_cycle;
   int          budget_left    [SOURCES];
+  // hand-over: words copied of each staged job, and the spacing of arrivals
+  int          copy_word      [SOURCES];
+  longint      last_arrival   [SOURCES];
+  longint      spacing_min    [SOURCES];
+  int unsigned spaced_arrivals[SOURCES];
 
   // driver, monitor and the free-count model in one clocked loop, so that
   // sampling and driving follow a fixed order
@@ -82,9 +93,11 @@ module tb_kt_fin;
     bit retired_reserved;
     bit send;
     bit triple;
+    bit expect_taken;
 
     if (!rst_n) begin
       foreach (job_valid[source]) job_valid[source] <= 1'b0;
+      foreach (copy_word[source]) copy_word[source] = 0;
       predicted_free       = DEPTH;
       predicted_unreserved = 0;
       reserved_order.delete();
@@ -101,10 +114,28 @@ module tb_kt_fin;
       sent            = 0;
       unreserved_sent = 0;
       foreach (job_valid[source]) begin
-        if (job_valid[source]) begin
+        expect_taken = job_valid[source] && copy_word[source] == WORDS[source] - 1;
+        scoreboard.check(taken[source] == expect_taken,
+                         $sformatf("source %0d: taken %b, expected %b", source, taken[source],
+                                   expect_taken));
+        if (job_valid[source] && copy_word[source] == 0) begin
+          if (cycle - last_arrival[source] < spacing_min[source]) begin
+            spacing_min[source] = cycle - last_arrival[source];
+          end
+          if (cycle - last_arrival[source] == longint'(WORDS[source])) spaced_arrivals[source]++;
+          last_arrival[source] = cycle;
+        end
+      end
+      foreach (job_valid[source]) begin
+        if (job_valid[source] && copy_word[source] == 0) begin
           sent++;
           reserved_order.push_back(job[source].meta.reserved);
           if (!job[source].meta.reserved) unreserved_sent++;
+        end
+      end
+      foreach (job_valid[source]) begin
+        if (job_valid[source]) begin
+          copy_word[source] = (copy_word[source] == WORDS[source] - 1) ? 0 : copy_word[source] + 1;
         end
       end
       if (sent == SOURCES) three_at_once++;
@@ -135,10 +166,16 @@ module tb_kt_fin;
       room   = predicted_free;
       triple = (room >= SOURCES);
       foreach (pending[source]) triple = triple && (pending[source].size() != 0);
+      foreach (copy_word[source]) triple = triple && (copy_word[source] == 0);
       if ((cycle + 1) % BUDGET_WINDOW == 0) begin
         foreach (budget_left[source]) budget_left[source] = BUDGET_CHANNELS;
       end
       for (int source = 0; source < SOURCES; source++) begin
+        // a staged job stays until it is taken
+        if (copy_word[source] != 0) begin
+          job_valid[source] <= 1'b1;
+          continue;
+        end
         send = (pending[source].size() != 0) && (room > 0);
         unique case (pace)
           PACE_FULL:   ;
@@ -153,7 +190,8 @@ module tb_kt_fin;
             end
           end
           default: begin
-            send = send && (scoreboard.expected.size() == 0) && (sent == 0) && (room == DEPTH);
+            send = send && (scoreboard.expected.size() == 0) && (sent == 0) && (room == DEPTH)
+                && copy_word[0] == 0 && copy_word[1] == 0 && copy_word[2] == 0;
           end
         endcase
         if (send) begin
@@ -335,6 +373,10 @@ module tb_kt_fin;
       job_valid[source]   = 1'b0;
       job[source]         = '0;
       budget_left[source] = 0;
+      copy_word[source]   = 0;
+      last_arrival[source] = -1000;
+      spacing_min[source] = 1 << 30;
+      spaced_arrivals[source] = 0;
     end
     // a real falling edge, so that flops from a random start state reset at once
     rst_n = 1'b1;
@@ -354,6 +396,8 @@ module tb_kt_fin;
       pending[SOURCE_LSQ].push_back(generator.regression_largest());
       pending[SOURCE_LSQ].push_back(generator.interval_random());
       pending[SOURCE_STATS].push_back(generator.stats_largest_alternating());
+      pending[SOURCE_LSQ].push_back(generator.no_data(SOURCE_LSQ));
+      pending[SOURCE_STATS].push_back(generator.stats_no_data());
     end
     track_latency = 1'b1;
     run_jobs(PACE_SINGLE);
@@ -409,6 +453,26 @@ module tb_kt_fin;
       end
       run_jobs(PACE_TRIPLE);
       scoreboard.check(three_at_once - triples_before == 60, "three jobs arrive together 60 times");
+    end
+
+    // each source at its stated spacing from an empty queue: five jobs each, every one in the
+    // cycle after the previous one was taken
+    for (int i = 0; i < 5; i++) begin
+      pending[SOURCE_SEQ].push_back(generator.seq_mixed());
+      pending[SOURCE_LSQ].push_back(generator.lsq_mixed());
+      pending[SOURCE_STATS].push_back(generator.stats_mixed());
+    end
+    foreach (spaced_arrivals[source]) begin
+      spaced_arrivals[source] = 0;
+      spacing_min[source]     = 1 << 30;
+      last_arrival[source]    = -1000;
+    end
+    run_jobs(PACE_FULL);
+    foreach (spaced_arrivals[source]) begin
+      $display("source %0d: %0d jobs at the spacing of %0d cycles, closest %0d", source,
+               spaced_arrivals[source], WORDS[source], spacing_min[source]);
+      scoreboard.check(spaced_arrivals[source] == 4 && spacing_min[source] == longint'(WORDS[source]),
+                       $sformatf("source %0d hands over every %0d cycles", source, WORDS[source]));
     end
 
     // whole-range mix from all three sources, back to back: the queue fills and stays full

@@ -57,6 +57,12 @@ module kt_lsq_bench
   kt_job_t        [NUM_CH-1:0] lsq_meta;
   logic                        job_valid;
   kt_fin_job_t                 job;
+  logic                        job_taken;
+
+  // The final arithmetic copies a job in 15 words and takes it with the last one.
+  localparam int TAKE_WORDS = 15;
+  int          copy_word;
+  kt_fin_job_t staged_job;
 
   kt_lsq #(
     .OPEN_SUMS (OPEN_SUMS)
@@ -67,7 +73,8 @@ module kt_lsq_bench
     .lsq_sample_i (lsq_sample),
     .lsq_meta_i   (lsq_meta),
     .job_valid_o  (job_valid),
-    .job_o        (job)
+    .job_o        (job),
+    .job_taken_i  (job_taken)
   );
 
   initial begin
@@ -251,8 +258,20 @@ module kt_lsq_bench
     if (!rst_n) begin
       check(!job_valid, "job_valid in reset");
       lsq_valid <= '0;
+      job_taken <= 1'b0;
+      copy_word = 0;
     end else begin
-      if (job_valid) begin
+      // staging register: held until taken
+      if (job_valid && copy_word != 0) begin
+        check(job == staged_job, "staged job changed before it was taken");
+      end else if (!job_valid && copy_word != 0) begin
+        check(1'b0, "job_valid dropped before the job was taken");
+      end
+      if (job_valid && copy_word == 0) staged_job = job;
+      if (job_valid) copy_word = (copy_word == TAKE_WORDS - 1) ? 0 : copy_word + 1;
+      job_taken <= (copy_word == TAKE_WORDS - 1);
+
+      if (job_valid && copy_word == 1) begin
         ch = int'(job.meta.channel);
         if (expected[ch].size() == 0) begin
           check(1'b0, $sformatf("channel %0d: job without a closing sample", ch));

@@ -78,6 +78,7 @@ module tb_kt_seq;
     .active_cfg_i  (active_cfg),
     .job_valid_o   (job_valid),
     .job_o         (job),
+    .job_taken_i   (job_valid),
     .lsq_valid_o   (lsq_valid),
     .lsq_sample_o  (lsq_sample),
     .lsq_meta_o    (lsq_meta),

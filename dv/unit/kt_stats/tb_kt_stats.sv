@@ -10,6 +10,9 @@ module tb_kt_stats;
   // queue empty, as the specification states them
   localparam int LATENCY_EARLY = 3;
   localparam int LATENCY_FULL = 29;
+  // results that kt_fin can retire in a row, and its spacing after them
+  localparam int FLOOD_RUN = 6;
+  localparam int FLOOD_SPACING = 12;
 
   typedef struct {
     bit                       open;
@@ -39,6 +42,12 @@ module tb_kt_stats;
   logic               job_valid;
   kt_fin_job_t        job;
   logic [NUM_CH-1:0]  release_out;
+  logic               job_taken;
+
+  // The final arithmetic copies a block job in 11 words and takes it with the last one.
+  localparam int TAKE_WORDS = 11;
+  int          copy_word;
+  kt_fin_job_t staged_job;
 
   kt_stats dut (
     .clk_i          (clk),
@@ -49,6 +58,7 @@ module tb_kt_stats;
     .marker_i       (marker),
     .job_valid_o    (job_valid),
     .job_o          (job),
+    .job_taken_i    (job_taken),
     .release_o      (release_out)
   );
 
@@ -224,10 +234,22 @@ module tb_kt_stats;
   task automatic monitor();
     if (!rst_n) begin
       check(!job_valid && release_out == '0, "outputs idle in reset");
+      job_taken <= 1'b0;
+      copy_word = 0;
     end else begin
+      // staging register: held until taken
+      if (job_valid && copy_word != 0) begin
+        check(job == staged_job, "staged job changed before it was taken");
+      end else if (!job_valid && copy_word != 0) begin
+        check(1'b0, "job_valid dropped before the job was taken");
+      end
+      if (job_valid && copy_word == 0) staged_job = job;
+      if (job_valid) copy_word = (copy_word == TAKE_WORDS - 1) ? 0 : copy_word + 1;
+      job_taken <= (copy_word == TAKE_WORDS - 1);
+
       check(release_out == marker_before, $sformatf("release %b after marker %b", release_out,
                                                     marker_before));
-      if (job_valid) begin
+      if (job_valid && copy_word == 1) begin
         if (expected.size() == 0) begin
           check(1'b0, "job without a closed block");
         end else begin
@@ -307,11 +329,14 @@ module tb_kt_stats;
     idle(ENTER_CYCLES * (QUEUE_DEPTH + 2));
   endtask
 
-  // flagged results in every cycle, each closing or skipping a block in one engine cycle
+  // Flagged results as fast as kt_fin can retire them: six in consecutive cycles, then one per
+  // 12 cycles. Each closes or skips a block in one engine cycle, or waits for the staging
+  // register.
   task automatic flood(int results);
     for (int i = 0; i < results; i++) begin
       logic [CH_W-1:0] ch;
       kt_result_t      r;
+      if (i >= FLOOD_RUN) idle(FLOOD_SPACING - 1);
       ch = CH_W'($urandom_range(NUM_CH - 1, 0));
       r = make_result(ch, random_value());
       r.header.kind = RESULT_GATE;
