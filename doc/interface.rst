@@ -771,8 +771,8 @@ Reservation                Returned by                                 Cycle
 =========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
 gate, no gate closed       ``seq_release[c]``                          m + 3
-gate, kt_seq job           the reserved job's result leaving kt_fin    m + 31 or later
-gate, regression job       the reserved job's result leaving kt_fin    m + 45 or later
+gate, kt_seq job           the reserved job's result leaving kt_fin    m + 32 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 46 or later
 =========================  ==========================================  ==============
 
 A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
@@ -1557,20 +1557,24 @@ takes 173 recurrence cycles and a statistics job 196, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
 are the job times, from a job's arrival to its result with an empty queue,
 measured by ``make test TESTS=kt_fin``. They include the copy and the read,
-about 2 W cycles:
+which add 2 W cycles:
 
 ==========================  ======
 Job                         Cycles
 ==========================  ======
-reciprocal (mode 0)         171
-regression (mode 1)         353
-ratio (mode 2)              184
-time interval (mode 3)      231
-pulse width (mode 4)        119
-totalize (mode 5)           112
-statistics block            287
-pass-through or no-data     26 from kt_seq, 28 from kt_stats, 36 from kt_lsq
+reciprocal (mode 0)         172
+regression (mode 1)         354
+ratio (mode 2)              185
+time interval (mode 3)      232
+pulse width (mode 4)        120
+totalize (mode 5)           113
+statistics block            288
+pass-through (kt_seq)       27
+no-data block (kt_stats)    29
 ==========================  ======
+
+A pass-through or no-data job of kt_lsq has 5 words more than one of kt_seq,
+so its copy and its read take 10 cycles more, 37 in all.
 
 At full load a 960-cycle window brings four regression and four statistics
 jobs. The units are busy for about 2,360 of the 2,880 cycles that three
@@ -1579,8 +1583,9 @@ one. The jobs of a window arrive as fast as the hand-over allows, kt_lsq's
 four 15 cycles apart and kt_stats' four 11 cycles apart, so five of them
 wait for a unit and the queue holds at most 8 ordinary jobs, which leaves
 the other 8 entries for reservations. The kt_fin unit testbench runs 24
-windows at full load in that way and measures the worst occupancy and that
-every window finishes before the next one starts. A job arriving at a full
+windows at full load in that way. It measures a worst occupancy of 8 and
+22,973 cycles for the 24 windows (957 per window), so each window finishes
+close to the start of the next. A job arriving at a full
 queue would be an upstream design error, and an assertion in kt_fin guards
 it.
 
@@ -1590,8 +1595,8 @@ the cycle after its job arrives until the cycle its result leaves. The unit
 testbench also runs a stop and start storm on one regression channel for 40
 windows, with the other three channels closing a regression gate and a block
 every 960 cycles and the room rule of kt_regs deciding every stop and start,
-each source at its hand-over spacing. It measures the worst occupancy, and
-no job may find the queue full (``make test TESTS=kt_fin``).
+each source at its hand-over spacing. It measures a worst occupancy of 9
+entries, and no job finds the queue full (``make test TESTS=kt_fin``).
 
 Block statistics
 ----------------
@@ -1670,8 +1675,11 @@ from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
 job of a block closed early leaves 3 cycles after the valid of the result
 that closes it, and that of a full block 29 cycles after its last gate's
 result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
-kt_fin delivers at most one result per cycle, and flagged results are taken
-at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
+kt_fin retires at most one result per cycle. Its reader passes at most one
+job per 12 cycles to the units, and each unit holds at most two finished
+jobs, so at most six results leave in consecutive cycles and later ones
+follow at that spacing. Flagged results are taken at one per cycle, apart
+from the cycles a block job waits for the staging register. Clean gates come from kt_fin's arithmetic, which sustains far
 less than one gate job per 28 cycles, so the queue drains between bursts,
 and an assertion guards it.
 
