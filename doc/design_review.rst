@@ -11,7 +11,10 @@ tags, the merge horizon), a reviewer who had no part in the design worked
 cases through the changed parts, which added the R3 rows. The R4 rows come
 from the same kind of review of pulse width, gate-by-partner totalize, the
 fixes of the R3 rows and kt_fin's reservations returned at retirement, and R4-11 from the long reconfiguration run. The R5 rows
-come from the same kind of review of the fixes of the R4 rows. Each row is a fault
+come from the same kind of review of the fixes of the R4 rows. The R6 rows were
+found while the job path to kt_fin was rebuilt around one staging register per
+source, by the unit tests and by working cases through it. The new path has
+not yet had a review by a reader outside its design. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -229,3 +232,8 @@ it. Where no fix or test exists yet, the row says so.
      - high
      - While A's loaded mode is not time interval, a record of B with a newer epoch than A's counts by the usual rules of B's ticks, and only other records set D to 0.
      - kt_seq unit testbench (a ratio pair taken into time interval with A's switch stamp delayed, B's switch stamp and re-arm answer first); make reconfig
+   * - R6-1
+     - With kt_stats' block job waiting for its staging register (up to 10 cycles while kt_fin copies the previous one), the kt_stats unit testbench's flood of 64 flagged results in consecutive cycles, each of four channels closing a block, overflowed the 8-entry result queue.
+     - medium
+     - kt_fin cannot retire results that fast: its reader passes one job per 12 cycles at most and each unit holds at most two finished jobs, so at most six results leave in consecutive cycles. The specification states that spacing under Block statistics, and the testbench floods at it. An assertion in kt_fin checks the run of six; the spacing after it rests on the reader's rate and is not checked.
+     - kt_stats unit testbench (floods of flagged results at kt_fin's retirement rate)

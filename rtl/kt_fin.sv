@@ -515,6 +515,20 @@ module kt_fin
     end
   end
 
+  // results in consecutive cycles, which kt_stats' queue relies on
+  localparam int unsigned RESULT_RUN_MAX = 2 * UNITS;
+  logic [7:0] result_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_run_q <= '0;
+    end else if (retire) begin
+      result_run_q <= result_run_q + 1'b1;
+    end else begin
+      result_run_q <= '0;
+    end
+  end
+
   // cycles that a held job has waited without a retirement
   localparam int unsigned PROGRESS_LIMIT = 4096;
   logic [31:0] waiting_q;
@@ -600,6 +614,8 @@ module kt_fin
   `KT_ASSERT(retire_held_entry, retire |-> occupied_q[head_slot])
   `KT_ASSERT(retire_in_order, retire |-> (sequence_q[head_slot] == retired_q))
   `KT_ASSERT(retired_not_ahead, retired_q <= enqueued_q)
+
+  `KT_ASSERT(result_run, 32'(result_run_q) <= RESULT_RUN_MAX)
 
   // progress within a bounded time
   `KT_ASSERT(progress, waiting_q < PROGRESS_LIMIT)
