@@ -29,7 +29,8 @@ ELAB_RUN = $(SYN) lint --top $(DESIGN_TOP) --rules chip --no-latches --threads 2
 
 # Full synthesis by tools/synth.tcl, which writes the netlist and reports into SYNTH_DIR
 SYNTH_RUN = $(SYN) tools/synth.tcl top $(SYNTH_TOP) files $(SYNTH_FILES) sdc $(SYNTH_SDC) \
-  out $(SYNTH_DIR) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" reset "$(SYNTH_RESET)"
+  out $(SYNTH_DIR) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" reset "$(SYNTH_RESET)" \
+  hierarchy "$(SYNTH_HIERARCHY)"
 
 # the layout-based slack estimate that synthesis prints at its end
 SYNTH_ESTIMATE = grep -h 'FLOW-04[0-2]' $(SYNTH_DIR)/synth.log

@@ -1,6 +1,7 @@
 # Synthesis of one top at the slow corner. Words: name/value pairs for top, files (a file list),
-# sdc, out (a folder), libs (standard cells first), lefs (technology first) and reset (a port,
-# or empty).
+# sdc, out (a folder), libs (standard cells first), lefs (technology first), reset (a port,
+# or empty) and hierarchy (empty, or "units" to group the cells by module for a report per
+# unit).
 array set arg $argv
 foreach name {top files sdc out libs lefs} {
   if {![info exists arg($name)]} {
@@ -51,6 +52,10 @@ set sources [read_file_list $arg(files)]
 set include_options {}
 foreach folder $include_dirs {
   lappend include_options -include $folder
+}
+# Grouping keeps the optimisation across module borders, so the totals stay close to a flat run.
+if {[info exists arg(hierarchy)] && $arg(hierarchy) eq "units"} {
+  set_keep_hierarchy -all -across
 }
 read_rtl -top $arg(top) {*}$include_options {*}$sources
 if {[info exists arg(reset)] && $arg(reset) ne ""} {
