@@ -51,7 +51,10 @@ kt_regs         the register map, every reachable refusal code and its order, sh
 kt_regs_header  the C header's offsets, fields and codes against kt_pkg
 kt_fin          binary64 and fixed-point results of thousands of random and constructed
                 jobs (exact ties both ways, exact quotients, saturation, dn = 0) against
-                exact wide-integer arithmetic; queue, order and reservations
+                exact wide-integer arithmetic; queue, order and reservations; the
+                hand-over (taken cycle, held staging register, jobs of all three
+                sources in one cycle, each source at its spacing), full load and a
+                stop storm under ROOM
 kt_ram          RAM wrappers and the reset synchronizer
 kt_ref_model    the reference model's own arithmetic against hand-worked cases
 kt_ref_stream   the model's stream merge (ties, markers, the 2^64 wrap), its ring check

@@ -87,15 +87,15 @@ Figures from the last runs; each names the make target that measured it.
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
-| kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
-| kt_fin load at the budget (8 jobs per 960 cycles) | 2,360 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.011 ns on commit e653e8d (one endpoint, pulse width's `width_quarters_q`); +0.053 ns with no failing endpoint on commit 8425afa, and -0.066 ns on cc33cbf | `make synth` |
-| Same, the synthesis tool's layout estimate | +2.11 ns | `make synth` |
-| Cells, registers, area after synthesis | 617,237 cells, 108,500 registers, 14.69 mm² | `make synth` |
-| SRAM macros in the netlist | 73 single-port 256x32, 8 two-port 256x32, 4 two-port 512x16 | `make synth` |
+| kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 354, statistics block 288 | `make test TESTS=kt_fin` |
+| kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,973 cycles (957 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.036 ns on commit 8f87018 (two endpoints, pulse width's `u_width_span` and kt_timebase's `ticks_left_q`); earlier -0.011 ns on e653e8d, +0.053 ns on 8425afa and -0.066 ns on cc33cbf | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.98 ns | `make synth` |
+| Cells, registers, area after synthesis | 625,454 cells, 109,504 registers, 11.87 mm² (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
+| SRAM macros in the netlist | 1 single-port 256x32, 14 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
-The synthesis figures come from the run on commit e653e8d unless named;
-[tools/README.rst](tools/README.rst) gives each unit's worst endpoint. No layout, fast-corner
+The synthesis figures come from the run on commit 8f87018 unless named;
+[tools/README.rst](tools/README.rst) gives each unit's worst endpoint, cells and registers. No layout, fast-corner
 hold check, equivalence check of a netlist or gate-level simulation has been run.
 
 ## Known issues
@@ -119,16 +119,20 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   sigma_t came from the 2^20-hit resolution run. Runs with 2^18 hits did not finish: the four
   calibration runs alone take about 9 million cycles, and the simulator slowed to about 20,000
   cycles a minute on a loaded machine.
-- kt_fin's job queue keeps 72 single-port 256x32 macros (about 3.6 mm² of the 14.7 mm²), of which
-  16 words each are used. The count follows from the bits written per cycle: kt_seq, kt_lsq and
-  kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
-  store needs a minimum spacing between each source's jobs in the specification first
-  (tools/README.rst, "Synthesis results").
-- Synthesis misses 96 MHz by 0.011 ns in the last run (commit e653e8d, one endpoint in pulse
-  width's 8x8 products, which start from flops). The run on 8425afa met the clock with +0.053 ns,
-  and the worst paths move by about 0.1 ns between runs of nearly the same RTL (kt_fin's square
-  root has ranged from +0.48 to -0.53 ns), so the clock has no margin. This is the best figure
-  after three rounds of RTL timing fixes.
+- Whole jobs still wait in flop queues in front of kt_fin's staging hand-over: kt_seq's four
+  channel queues (8,176 flops), kt_lsq's sample queues, which carry the job meta with every
+  sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues (1,792).
+  kt_fin itself adds a load register of one job (957 flops) in front of its units. Only kt_fin's
+  store has moved to SRAM (six two-port macros instead of 72 single-port ones).
+- At full load a window of eight jobs takes 957 of its 960 cycles in the kt_fin unit testbench,
+  because the hand-over spaces the jobs of each source, so the budget has little margin.
+- The spacing of kt_fin's results after a run of six, which kt_stats' result queue relies on,
+  follows from the reader's rate and is not checked by an assertion (design review R6-1).
+- Synthesis misses 96 MHz by 0.036 ns in the last run (commit 8f87018, pulse width's
+  `u_width_span` and kt_timebase's `ticks_left_q`, neither in the logic the job store changed).
+  The run on 8425afa met the clock with +0.053 ns, and the worst paths move by about 0.1 ns
+  between runs of nearly the same RTL (kt_fin's square root has ranged from +0.48 to -0.53 ns),
+  so the clock has no margin.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
@@ -163,7 +167,7 @@ make lint test elab formal mutants coverage
 | `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`, and the hit counts of the test plan's cover points (`dv/tb/kt_cover.sv`), each of which must be hit unless the test plan excludes it with a reason. |
 | `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI; precision takes sigma_t from the last resolution run. |
 | `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. |
-| `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. Not part of CI. |
+| `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. With `SYNTH_HIERARCHY=units` the cells are grouped by module, for a count per unit. Not part of CI. |
 | `make format FILES=...` | Formats RTL files with Verible. |
 
 Every output goes below `build/`, which git ignores.
@@ -199,5 +203,5 @@ The layout starts from the synthesized netlist and the constraints in `syn/kt_to
 as an asynchronous input. The SRAM macros are IHP's `RM_IHPSG13_1P_*` and `RM_IHPSG13_2P_*`
 from `$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram`. The RAM wrappers `kt_ram_1p` and
 `kt_ram_2p` pick them by depth and width, and `build/synth/area.rpt` lists those a netlist
-uses (the last run: 73 single-port 256x32, 8 two-port 256x32 and 4 two-port 512x16). The
+uses (the last run: 1 single-port 256x32, 14 two-port 256x32 and 4 two-port 512x16). The
 place-and-route configuration is not in the repository yet, so there is no `make pnr`.
