@@ -1514,15 +1514,18 @@ unit that finishes starts its next job without waiting for the read.
 
 The sources never wait for room in the queue, only for their staging
 register, and this is enough because of the spacing of gates. A channel
-closes at most one gate per 960 cycles (S * G is at least 960), apart from
-the partial and switch jobs of commits, and ROOM refuses a channel's next
-commit until the reserved job of its previous commit has left kt_fin. So:
+closes at most one gate per tick of its schedule, at least 96 cycles apart
+(a boundary or a no-signal close), apart from the partial and switch jobs of
+commits, and ROOM refuses a channel's next commit until the reserved job of
+its previous commit has left kt_fin. So:
 
 * kt_seq keeps a job in its channel's queue of four while the staging
   register is busy. A channel pushes at most three jobs at once (a ratio gate
   forced out of its holding register, a gate and a stop token), and the
-  twelve jobs of all four channels pass the staging register in 120 cycles,
-  far less than the 960 cycles before a channel's next gate.
+  twelve jobs of all four channels pass the staging register in 120 cycles.
+  In that time a channel that keeps running closes at most one more gate, and
+  afterwards four channels bring at most four jobs, 40 cycles of copying, per
+  96 cycles.
 * kt_lsq holds the last step of a closing sample while its previous job is
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
@@ -1541,7 +1544,9 @@ Arithmetic budget
 
 kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
-boundary closes every block after each gate. The jobs of kt_seq, kt_lsq and
+boundary closes every block after each gate. Note that gates closed by
+no-signal records at shorter intervals are not covered by this budget
+(design review R6-2). The jobs of kt_seq, kt_lsq and
 kt_stats enter one queue of 16 entries in arrival order and go in that
 order to three recurrence units. Results leave in job order, so each
 channel's results leave in the order its gates and blocks closed.
