@@ -13,8 +13,9 @@ from the same kind of review of pulse width, gate-by-partner totalize, the
 fixes of the R3 rows and kt_fin's reservations returned at retirement, and R4-11 from the long reconfiguration run. The R5 rows
 come from the same kind of review of the fixes of the R4 rows. The R6 rows were
 found while the job path to kt_fin was rebuilt around one staging register per
-source, by the unit tests and by working cases through it. The new path has
-not yet had a review by a reader outside its design. Each row is a fault
+source, by the unit tests and by working cases through it; R6-2 to R6-4 come
+from a reviewer outside the design who worked cases through the new text, and
+they hold for the job path before the rebuild as well. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -237,3 +238,18 @@ it. Where no fix or test exists yet, the row says so.
      - medium
      - kt_fin cannot retire results that fast: its reader passes one job per 12 cycles at most and each unit holds at most two finished jobs, so at most six results leave in consecutive cycles. The specification states that spacing under Block statistics, and the testbench floods at it. An assertion in kt_fin checks the run of six; the spacing after it rests on the reader's rate and is not checked.
      - kt_stats unit testbench (floods of flagged results at kt_fin's retirement rate)
+   * - R6-2
+     - The budget takes one gate per channel per 960 cycles, but a no-signal empty record closes a gate at any tick. Four channels in regression with S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third pulse close a two-stamp gate every 288 cycles each, 13.3 full regression jobs per 960 cycles (about 4,300 unit cycles against 2,880), so kt_fin's queue grows by about 4.5 jobs per window and a job finds it full after about 3,500 cycles.
+     - high
+     - Not fixed. The spacing rule of Job hand-over and store holds for the staging registers (a channel closes at most one gate per tick), but not for the budget of the units. Proposed: a cheap job for a no-signal gate of a frequency-like mode, or a rule that merges or limits such closes, with the budget restated for them.
+     - no test yet
+   * - R6-3
+     - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
+     - medium
+     - Not fixed. Proposed: kt_seq holds a channel's jobs while that channel has a regression job still in kt_lsq.
+     - no test yet
+   * - R6-4
+     - Pulse width channels close a no-signal gate at every tick when the falling edge comes after the trigger's timeout (three channels at S = 96 give three pass-through jobs per 96 cycles). Behind one regression job of 354 cycles about eleven of them wait for in-order retirement, so ordinary jobs hold 12 entries and a commit accepted by ROOM with 8 ordinary entries in use can no longer place its reserved and block jobs.
+     - high
+     - Not fixed. Proposed: pass-through and no-data jobs that bypass the units and keep their channel's order, or results retired out of order across channels, or such closes counted in the budget.
+     - no test yet
