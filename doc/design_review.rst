@@ -242,7 +242,7 @@ it. Where no fix or test exists yet, the row says so.
      - The budget takes one gate per channel per 960 cycles, but a no-signal empty record closes a gate at any tick. Four channels in regression with S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third pulse close a two-stamp gate every 288 cycles each, 13.3 full regression jobs per 960 cycles (about 4,300 unit cycles against 2,880), so kt_fin's queue grows by about 4.5 jobs per window and a job finds it full after about 3,500 cycles.
      - high
      - Not fixed. The spacing rule of Job hand-over and store holds for the staging registers (a channel closes at most one gate per tick), but not for the budget of the units. Proposed: a cheap job for a no-signal gate of a frequency-like mode, or a rule that merges or limits such closes, with the budget restated for them.
-     - no test yet
+     - kt_fin_budget unit testbench (kt_lsq's jobs every 72 cycles; known to fail, the first job finds the queue full near cycle 3,400)
    * - R6-3
      - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
      - medium

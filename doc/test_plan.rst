@@ -55,6 +55,8 @@ kt_fin          binary64 and fixed-point results of thousands of random and cons
                 hand-over (taken cycle, held staging register, jobs of all three
                 sources in one cycle, each source at its spacing), full load and a
                 stop storm under ROOM
+kt_fin_budget   kt_fin under one regression job per 72 cycles from kt_lsq, the no-signal
+                closes of design review R6-2; known to fail
 kt_ram          RAM wrappers and the reset synchronizer
 kt_ref_model    the reference model's own arithmetic against hand-worked cases
 kt_ref_stream   the model's stream merge (ties, markers, the 2^64 wrap), its ring check

@@ -124,6 +124,10 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues (1,792).
   kt_fin itself adds a load register of one job (957 flops) in front of its units. Only kt_fin's
   store has moved to SRAM (six two-port macros instead of 72 single-port ones).
+- kt_fin's budget covers one gate per channel per 960 cycles, but no-signal records can close a
+  gate at every tick (design review R6-2 to R6-4, not fixed). The kt_fin_budget unit testbench
+  shows the queue overflowing under four regression channels that close a gate every 288
+  cycles; it is listed in `dv/tests/known_fail.txt`.
 - At full load a window of eight jobs takes 957 of its 960 cycles in the kt_fin unit testbench,
   because the hand-over spaces the jobs of each source, so the budget has little margin.
 - The spacing of kt_fin's results after a run of six, which kt_stats' result queue relies on,
