@@ -979,7 +979,7 @@ package kt_fin_tb_pkg;
       if (count_latency) begin
         string name;
         if (kind == JOB_STATS) name = want.header.flags.no_data ? "statistics, no-data" : "statistics";
-        else if (kind == JOB_PASS) name = {"pass-through, ", want.header.mode.name()};
+        else if (kind == JOB_PASS) name = "pass-through";
         else name = want.header.mode.name();
         if (!latency_max.exists(name) || latency > latency_max[name]) latency_max[name] = latency;
       end

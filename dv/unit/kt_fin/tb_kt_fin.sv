@@ -12,6 +12,21 @@ module tb_kt_fin;
   localparam int unsigned STALL_LIMIT = 6000;
   // words of each source's job image, which the copy into its bank takes in as many cycles
   localparam int WORDS[SOURCES] = '{10, 15, 11};
+  // job times with an empty queue, from the specification's arithmetic budget (0: not stated)
+  function automatic longint job_time(string name);
+    case (name)
+      "MODE_RECIP":                return 172;
+      "MODE_LSQ":                  return 354;
+      "MODE_RATIO":                return 185;
+      "MODE_TI":                   return 232;
+      "MODE_PULSE":                return 120;
+      "MODE_TOTAL":                return 113;
+      "statistics":                return 288;
+      "statistics, no-data":       return 29;
+      "pass-through":              return 27;
+      default:                     return 0;
+    endcase
+  endfunction
 
   typedef enum int {
     PACE_FULL,
@@ -405,6 +420,8 @@ module tb_kt_fin;
     foreach (scoreboard.latency_max[name]) begin
       $display("latency from job to result with an empty queue, %s: %0d cycles", name,
                scoreboard.latency_max[name]);
+      scoreboard.check(scoreboard.latency_max[name] == job_time(name),
+                       $sformatf("job time of %s", name));
     end
 
     // constructed cases, loosely paced
