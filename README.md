@@ -81,6 +81,7 @@ Figures from the last runs; each names the make target that measured it.
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
 | Mutants, 51 rows | 48 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
+| Mutants of kt_fin, kt_lsq, kt_stats and kt_seq's arbiter after the new job store, 16 rows (M065, M066, M067 and M069 new) | 15 killed, M021 proved equivalent; M065 survived until the kt_fin testbench checked the job times | `make mutants ROWS=...` |
 | Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
