@@ -63,6 +63,9 @@ module kt_lsq_bench
   localparam int TAKE_WORDS = 15;
   int          copy_word;
   kt_fin_job_t staged_job;
+  // jobs that arrive in the cycle after a take, so they waited for the staging register
+  int          after_take;
+  int          back_to_back;
 
   kt_lsq #(
     .OPEN_SUMS (OPEN_SUMS)
@@ -260,6 +263,7 @@ module kt_lsq_bench
       lsq_valid <= '0;
       job_taken <= 1'b0;
       copy_word = 0;
+      after_take = 0;
     end else begin
       // staging register: held until taken
       if (job_valid && copy_word != 0) begin
@@ -267,7 +271,11 @@ module kt_lsq_bench
       end else if (!job_valid && copy_word != 0) begin
         check(1'b0, "job_valid dropped before the job was taken");
       end
-      if (job_valid && copy_word == 0) staged_job = job;
+      if (job_valid && copy_word == 0) begin
+        staged_job = job;
+        if (after_take != 0) back_to_back++;
+      end
+      after_take = int'(job_taken);
       if (job_valid) copy_word = (copy_word == TAKE_WORDS - 1) ? 0 : copy_word + 1;
       job_taken <= (copy_word == TAKE_WORDS - 1);
 
@@ -423,6 +431,8 @@ module kt_lsq_bench
 
     $display("%s: %0d samples, %0d jobs checked, latency min %0d max %0d cycles", NAME,
              samples_sent, jobs_checked, latency_min, latency_max);
+    $display("%0d jobs handed over in the cycle after the previous one was taken", back_to_back);
+    check(back_to_back > 0, "a job waits for the staging register");
     check(jobs_checked > 1000, "too few jobs checked");
     checks_o = checks;
     errors_o = errors;

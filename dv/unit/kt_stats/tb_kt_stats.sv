@@ -48,6 +48,9 @@ module tb_kt_stats;
   localparam int TAKE_WORDS = 11;
   int          copy_word;
   kt_fin_job_t staged_job;
+  // jobs that arrive in the cycle after a take, so they waited for the staging register
+  int          after_take;
+  int          back_to_back;
 
   kt_stats dut (
     .clk_i          (clk),
@@ -236,6 +239,7 @@ module tb_kt_stats;
       check(!job_valid && release_out == '0, "outputs idle in reset");
       job_taken <= 1'b0;
       copy_word = 0;
+      after_take = 0;
     end else begin
       // staging register: held until taken
       if (job_valid && copy_word != 0) begin
@@ -243,7 +247,11 @@ module tb_kt_stats;
       end else if (!job_valid && copy_word != 0) begin
         check(1'b0, "job_valid dropped before the job was taken");
       end
-      if (job_valid && copy_word == 0) staged_job = job;
+      if (job_valid && copy_word == 0) begin
+        staged_job = job;
+        if (after_take != 0) back_to_back++;
+      end
+      after_take = int'(job_taken);
       if (job_valid) copy_word = (copy_word == TAKE_WORDS - 1) ? 0 : copy_word + 1;
       job_taken <= (copy_word == TAKE_WORDS - 1);
 
@@ -431,6 +439,8 @@ module tb_kt_stats;
     check(full_jobs > 100 && partial_jobs > 100 && single_jobs > 20, "too few blocks of a kind");
     $display("jobs checked %0d: %0d full, %0d partial, %0d of one gate; %0d cycles",
              jobs_checked, full_jobs, partial_jobs, single_jobs, cycle);
+    $display("%0d jobs handed over in the cycle after the previous one was taken", back_to_back);
+    check(back_to_back > 0, "a job waits for the staging register");
     $display("RESULT kt_stats checks=%0d errors=%0d", checks, errors);
     $finish;
   end
