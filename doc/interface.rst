@@ -1681,10 +1681,11 @@ job of a block closed early leaves 3 cycles after the valid of the result
 that closes it, and that of a full block 29 cycles after its last gate's
 result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
 kt_fin retires at most one result per cycle. Its reader passes at most one
-job per 12 cycles to the units, and each unit holds at most two finished
-jobs, so at most six results leave in consecutive cycles and later ones
-follow at that spacing. Flagged results are taken at one per cycle, apart
-from the cycles a block job waits for the staging register. Clean gates come from kt_fin's arithmetic, which sustains far
+job per 12 cycles to the units, and each unit holds at most two jobs, so at
+most six results leave in consecutive cycles, and in any span of n cycles at
+most 8 + n / 12 results leave (the jobs in the units and the load register,
+then those read in the span). Flagged results are taken at one per cycle,
+apart from the cycles a block job waits for the staging register. Clean gates come from kt_fin's arithmetic, which sustains far
 less than one gate job per 28 cycles, so the queue drains between bursts,
 and an assertion guards it.
 

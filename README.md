@@ -131,8 +131,9 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   cycles; it is listed in `dv/tests/known_fail.txt`.
 - At full load a window of eight jobs takes 957 of its 960 cycles in the kt_fin unit testbench,
   because the hand-over spaces the jobs of each source, so the budget has little margin.
-- The spacing of kt_fin's results after a run of six, which kt_stats' result queue relies on,
-  follows from the reader's rate and is not checked by an assertion (design review R6-1).
+- The bound on kt_fin's results over spans longer than a run of six, which kt_stats' result
+  queue relies on, follows from the reader's rate and is not checked by an assertion (design
+  review R6-1).
 - Synthesis misses 96 MHz by 0.036 ns in the last run (commit 8f87018, pulse width's
   `u_width_span` and kt_timebase's `ticks_left_q`, neither in the logic the job store changed).
   The run on 8425afa met the clock with +0.053 ns, and the worst paths move by about 0.1 ns
