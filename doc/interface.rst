@@ -83,7 +83,8 @@ stream ring and 1 for the result ring, and the other burst attributes are
 fixed (see Bursts below).
 
 ``kt_top`` has four parameters. ``FE_LATENCY`` (default 4) is the macros'
-response latency. ``COARSE_PRESET`` (default 0) is the coarse count after
+response latency, which must be at most 44 cycles, because the holdoff limit
+of SPAN assumes it (see Commit protocol). Only the default has been simulated. ``COARSE_PRESET`` (default 0) is the coarse count after
 reset and ``COUNT_TOP_PRESET`` (default 0) the top 16 bits of the first
 extended event count, so that tests can start just before each wrap.
 ``SPACING_CYCLES`` (default 960,000,000) is the response spacing above which a
@@ -629,16 +630,18 @@ Code  Name      Refused when
                 S * G outside 960 to 96,000,000,000, TIMEOUT below 16, NOMINAL = 0 or
                 BLOCK outside 4 to 65,536; or G is set and FTB = 0, a ring size is outside
                 12 to 24, or a ring base is not aligned to its size
-5     SPAN      a named enabled channel has its own S + TIMEOUT + HOLDOFF above 960,000,000,
-                or is in time interval mode with HOLDOFF above S_f + TIMEOUT (below)
+5     SPAN      a named enabled channel has its own SAMPLE + TIMEOUT + HOLDOFF above
+                960,000,000, or is in time interval mode with HOLDOFF above S_f + TIMEOUT
+                (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
                 and an enabled time interval channel names it as partner (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
-                channel has an enabled partner in pulse width or gate-by-partner
-                totalize, or a named channel is enabled in gate-by-partner totalize
-                and its partner's S is below 960 (below)
+                channel is its own partner, or has an enabled partner that is not
+                armed from it or is in pulse width or gate-by-partner totalize, or a
+                named channel is enabled in gate-by-partner totalize and its
+                partner's S is below 960 (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
@@ -660,11 +663,23 @@ and arm source own. For example, with channel 1 enabled in mode 0, arm
 source partner and partner 2, a commit of M = 0110b is refused with PAIRING
 unless channel 2 is enabled with arm source own in the same shadows.
 
+A time interval or ratio channel A measures against the captures of its
+partner B on A's own ticks, so an enabled B must be armed from A (arm
+source partner, partner A), and A must not name itself. A disabled B is
+accepted, and A's gates then hold no B stamps. For example, with channel 0
+enabled in time interval mode and partner 1, a commit of M = 0011b is
+refused with PAIRING when channel 1 is enabled with arm source own, or with
+arm source partner and partner 2, and accepted when channel 1 is disabled.
+
 The holdoff limit of SPAN and the STREAM rule take S_f, the S of the
 schedule the channel follows: its own SAMPLE with arm source own, and its
-partner's SAMPLE with arm source partner, both from the shadow settings. The
-10 s limit of SPAN takes the channel's own SAMPLE. A channel streams when CFG bit 5 is set or it
-is in raw streaming mode.
+partner's SAMPLE with arm source partner, both from the shadow settings.
+The 10 s limit of SPAN takes the channel's own SAMPLE whatever its arm
+source, even though a channel armed from its partner does not tick on it.
+For example, a channel with arm source partner, SAMPLE = 900,000,000 and
+TIMEOUT = HOLDOFF = 40,000,000 is refused with SPAN, whatever the partner's
+SAMPLE. A channel streams when CFG bit 5 is set or it is in raw streaming
+mode.
 
 The holdoff limit of SPAN is the point above which a time interval
 measurement can never pair. A's next arm goes out at most S_f - 1 cycles
@@ -674,7 +689,9 @@ after the response. The record of that arm has a sample cycle (d + 1 for an
 empty response) at most TIMEOUT + 1 cycles after the arm, and it ends or
 replaces the waiting measurement. A B stamp that reaches kt_seq before it
 therefore has a sample cycle at most S_f + TIMEOUT - 1 after A's, so ts_B -
-ts_A stays at or below (S_f + TIMEOUT) * 2^16. At or below the limit,
+ts_A stays at or below (S_f + TIMEOUT) * 2^16. The argument needs
+2 * FE_LATENCY + 7 to be at most S_f, which holds for every S_f of 96 or
+more because FE_LATENCY is at most 44 (see Ports). At or below the limit,
 whether a measurement pairs depends on where the edges of A and B fall,
 which the settings do not tell. For example, with S = 96,000 (1 ms),
 TIMEOUT = 192,000,000 (2 s, so a late pulse does not time out) and 1 PPS on
@@ -733,7 +750,13 @@ its active copy, and the channel's FTB_ACTIVE to the active global FTB.
   outstanding arm, if any, is disarmed in that cycle, and a stop token
   follows that arm. The disarm is certain when the arm's response has not
   arrived by cycle w + 1; when it arrives in w + 1 the disarm may still be
-  driven and is ignored by the macro. A tick in cycle w + 2 is dropped.
+  driven and is ignored by the macro. A tick in cycle w + 2 is dropped, and
+  so is a trigger (``trig_valid[c]``) that kt_seq drives in cycle w + 2 or
+  later, or one that still waits for the channel to be free in w + 2. Such a
+  trigger arms nothing and gives no record, so the stop token is the
+  channel's last record of the epoch. A pulse width trigger, driven 10 cycles
+  after the response that caused it, meets the stop cycle this way when that
+  response arrives in w - 8.
 
 Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
@@ -774,6 +797,37 @@ gate, no gate closed       ``seq_release[c]``                          m + 3
 gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or later
 gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
 =========================  ==========================================  ==============
+
+ROOM reads registered counts, so every change reaches it one cycle late.
+An event in cycle x is seen by a COMMIT write that completes in cycle x + 1
+or later, and a write that completes in cycle x still sees the state before
+it:
+
+* the reservations of a commit accepted in cycle w count from w + 1, and
+  each named channel's gate reservation is out from w + 1;
+* a reservation returned in cycle x (the cycle of the table above) counts
+  up to x and is back from x + 1, and so is the channel's gate reservation
+  when x is its return;
+* a job that is not reserved and enters kt_fin in cycle a (its valid high
+  on ``job_valid``, ``lsq_job_valid`` or ``stats_job_valid`` in that cycle)
+  counts as an entry in use from a + 1, up to and including the cycle r in
+  which kt_fin presents its result;
+* a reserved job's result presented in cycle r is the return of its
+  reservation, so it counts up to r and is back from r + 1. A reserved job
+  counts as a reservation only, from the commit to r, whether or not it has
+  entered kt_fin.
+
+kt_fin presents a result in cycle r on ``result_valid``, writes the result
+or statistics window in that cycle, so RESULT[c] or STATS[c] reads as set
+from r + 1, and the result enters kt_dma's FIFO in r + 1. For example, a
+commit that stops channel 2 in reciprocal mode, with no arm outstanding,
+completes in w = 1,000, and the stop token gives the marker in m = 1,008.
+Say the partial job enters kt_fin in 1,015; with an empty queue its result
+is presented 152 cycles later, in r = 1,167. A COMMIT write naming channel 2
+that completes in cycle 1,167 is refused with ROOM, because the gate
+reservation is still out, and the same write completing in 1,168 passes
+ROOM. An unreserved job that enters kt_fin in cycle 1,100 counts for a
+write completing in 1,101 but not for one completing in 1,100.
 
 A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
 closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
@@ -968,7 +1022,11 @@ setting loaded with A's stamp:
   through ``trig_valid[B]`` with B's tag when the rule of B's ticks below
   allows it, and the next B capture is compared in turn. A B stamp of a
   newer epoch than A's while A's active mode is time interval (B switched
-  first) is early as well.
+  first) is early as well. The active mode is A's active copy in the cycle
+  A's sequencer takes the stamp, a disabled A counting as not time
+  interval. It changes at A's switch in kt_timebase, before A's switch
+  stamp reaches kt_seq, so it is the mode of A's new epoch, while the
+  loaded mode used by the rule of B's ticks below is still the old one.
 * A B stamp of kind TRIG of an older epoch than A's is taken as if it had
   A's epoch, by the two rules above, when the waiting measurement was
   started by A's switch stamp and B's edge in B's active settings is the
@@ -1161,15 +1219,27 @@ edge. The trigger is sent when C's loaded settings, after C's own record of
 the same cycle, are gated totalize with the partner as arm source and P's
 stamp carries C's loaded epoch. So when P's switch stamp reaches kt_seq
 before C's, no trigger is sent for that tick, and C's gate 0 opens on the
-TRIG stamp of P's next tick. A trigger also waits for its answer (a record
-of C of kind TRIG, or a token): while one is unanswered, P's tick stamps
-send none, so that kt_timebase never holds two. This happens only when C's
-arm waits for its edge longer than S. Every TRIG stamp of C that carries
-C's loaded epoch is a boundary: it closes the open gate on itself and opens
-the next one, or opens a gate when none is open. A TRIG stamp of any other
-epoch is ignored. So C gets one gate per tick of P, and the gate index of a
-result is P's gate index at the opening tick. A gate of two or more stamps
-gives a RECIP job of mode 5 with dn and dt between its TRIG stamps.
+TRIG stamp of P's next tick. A trigger also waits for its answer: while one
+is unanswered, P's tick stamps send none, so that kt_timebase never holds
+two. This happens only when C's arm waits for its edge longer than S. The
+answer is a record of C of kind TRIG (stamp or empty) that carries C's
+loaded epoch. Every switch record of C (switch stamp, timed-out switch arm
+or token) clears the unanswered trigger, whatever it was, because a trigger
+of the old epoch that is still out is no longer waited for. Every TRIG stamp
+of C that carries C's loaded epoch is a boundary: it closes the open gate
+on itself and opens the next one, or opens a gate when none is open. A TRIG
+stamp of any other epoch is ignored and answers nothing. So C gets one gate
+per tick of P, and the gate index of a result is P's gate index at the
+opening tick. A gate of two or more stamps gives a RECIP job of mode 5 with
+dn and dt between its TRIG stamps.
+
+A TRIG record of an older epoch reaches C after its switch when a commit
+turns a time interval pair (A = P, B = C) into mode 0 on P and
+gate-by-partner totalize on C while A's re-arm of B is still to come: the
+re-arm goes out after C's switch arm and answers after C's switch stamp
+(design review R5-3). That record is neither a boundary nor the answer to
+C's first trigger of the new epoch. Its empty record is still a no-signal
+event, as below.
 
 A tick of P that sends no trigger would leave C's gate open across two or
 more intervals of P. So a tick record of P of C's loaded epoch that sends
