@@ -130,11 +130,12 @@ module kt_regs_commit
     return (mode == MODE_RATIO) || (mode == MODE_TI) || (arm_source == ARM_PARTNER);
   endfunction
 
-  logic [NUM_CH-1:0] paired_active;
-  logic [NUM_CH-1:0] paired_shadow;
-  logic [NUM_CH-1:0] own_schedule;
-  logic [NUM_CH-1:0] self_triggered;
-  logic              pairing_bad;
+  logic [NUM_CH-1:0]             paired_active;
+  logic [NUM_CH-1:0]             paired_shadow;
+  logic [NUM_CH-1:0]             own_schedule;
+  logic [NUM_CH-1:0]             self_triggered;
+  logic [NUM_CH-1:0][NUM_CH-1:0] armed_by;
+  logic                          pairing_bad;
 
   // A channel armed from its partner never switches unless the partner ticks, so the partner
   // must be enabled on its own schedule in the same commit.
@@ -143,6 +144,12 @@ module kt_regs_commit
       own_schedule[ch] = shadow_cfg_i[ch].enable && (shadow_cfg_i[ch].arm_source == ARM_OWN);
       self_triggered[ch] = shadow_cfg_i[ch].enable && ((shadow_cfg_i[ch].mode == MODE_PULSE)
           || (shadow_cfg_i[ch].mode == MODE_TOTAL && shadow_cfg_i[ch].arm_source == ARM_PARTNER));
+      // armed_by[b][a]: b is disabled, or armed on the ticks of a
+      for (int other = 0; other < NUM_CH; other++) begin
+        armed_by[ch][other] = !shadow_cfg_i[ch].enable
+            || (shadow_cfg_i[ch].arm_source == ARM_PARTNER
+                && shadow_cfg_i[ch].partner == CH_W'(other));
+      end
     end
   end
 
@@ -160,6 +167,14 @@ module kt_regs_commit
       if (mask_i[ch] && shadow_cfg_i[ch].enable
           && (shadow_cfg_i[ch].mode == MODE_TI || shadow_cfg_i[ch].mode == MODE_RATIO)
           && self_triggered[shadow_cfg_i[ch].partner]) begin
+        pairing_bad = 1'b1;
+      end
+      // B of a time interval or ratio pair must capture on A's ticks, so it cannot be A itself and
+      // an enabled B must be armed from A.
+      if (mask_i[ch] && shadow_cfg_i[ch].enable
+          && (shadow_cfg_i[ch].mode == MODE_TI || shadow_cfg_i[ch].mode == MODE_RATIO)
+          && ((shadow_cfg_i[ch].partner == CH_W'(ch)) || !armed_by[shadow_cfg_i[ch].partner][ch]))
+          begin
         pairing_bad = 1'b1;
       end
       if (mask_i[ch] && shadow_cfg_i[ch].enable && shadow_cfg_i[ch].mode == MODE_TOTAL

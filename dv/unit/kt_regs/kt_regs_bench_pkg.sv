@@ -866,7 +866,8 @@ package kt_regs_bench_pkg;
     task test_check_rules();
       quiet_env();
 
-      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      // B is armed on A's ticks, as PAIRING asks
+      set_channel(3, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
       set_channel(2, 1'b1, 3'd3, 960, 10, 959, 1000, 1, 4, 1'b0, 1'b0, 3);
       expect_commit(4'b1100, 1'b0, CODE_OK, "time interval, HOLDOFF one below S");
       wait_no_pending("holdoff below S");
@@ -887,11 +888,13 @@ package kt_regs_bench_pkg;
       set_channel(2, 1'b1, 3'd3, 95, 10, 5000, 1000, 1, 4, 1'b0, 1'b0, 3);
       expect_commit(4'b1100, 1'b0, CODE_RANGE, "range before the holdoff");
 
-      // On its partner's schedule the limit takes the partner's S (2,000 here, own S 960).
+      // On its partner's schedule the limit takes the partner's S (2,000 here, own S 960). Such a
+      // channel is then refused by PAIRING, because its B runs on its own schedule, so at the
+      // limit the commit gets past SPAN and STREAM only.
       set_channel(3, 1'b1, 3'd0, 2000, 10, 0, 1000, 1, 4);
       set_channel(2, 1'b1, 3'd3, 960, 10, 3000, 1000, 1, 4, 1'b0, 1'b1, 3);
-      expect_commit(4'b1100, 1'b0, CODE_OK, "time interval on the partner's schedule, at the limit");
-      wait_no_pending("holdoff at the partner's limit");
+      expect_commit(4'b1100, 1'b0, CODE_PAIRING,
+                    "time interval on the partner's schedule, at the limit");
       set_channel(2, 1'b1, 3'd3, 960, 10, 3001, 1000, 1, 4, 1'b0, 1'b1, 3);
       expect_commit(4'b1100, 1'b0, CODE_SPAN,
                     "time interval on the partner's schedule, one above the limit");
@@ -989,6 +992,146 @@ package kt_regs_bench_pkg;
       set_valid(3, 1'b0);
       expect_commit(4'b1100, 1'b0, CODE_OK, "channels 2 and 3 off after the stream rules");
       wait_no_pending("stream rules");
+    endtask
+
+    // A COMMIT submitted now, back to back, completes 6 cycles later: setup, then the access
+    // phase with its four wait states.
+    task commit_at(bit [3:0] mask, longint planned, bit [3:0] code, string what);
+      apb_request_t request;
+      apb_response_t response;
+      bit [31:0] value;
+      bit err;
+      request = request_of(1'b1, ADDR_COMMIT, {28'd0, mask}, 4'hF);
+      request.gap = 0;
+      transfer(request, response);
+      check(response.cycle == planned, $sformatf("%s: COMMIT completed in cycle %0d, planned %0d",
+                                                 what, response.cycle, planned));
+      check(response.err == (code != CODE_OK),
+            $sformatf("%s: COMMIT 0x%0h gave PSLVERR %b", what, mask, response.err));
+      if (code != CODE_OK) begin
+        read_reg(ADDR_COMMIT_ERR, value, err);
+        check(value == 32'(code), $sformatf("%s: COMMIT_ERR %0d, expected %0d", what, value, code));
+      end
+    endtask
+
+    // ROOM sees a return one cycle late: a gate reservation that kt_fin returns in the completing
+    // cycle still refuses the commit, and one returned in the cycle before does not. The count of
+    // unreserved jobs is the one of the completing cycle.
+    task test_room_cycles();
+      longint planned;
+      quiet_env();
+      env.job_percent = 100;
+      env.hold_retire = 1'b1;
+      set_valid(0, 1'b0);
+      expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 stopped, its job held");
+      wait_no_pending("channel 0 stopped");
+      wait_cycles(20);
+
+      @(negedge vif.clk);
+      #2;
+      planned = cycle + 6;
+      env.let_retire(0, planned);
+      commit_at(4'b0001, planned, CODE_ROOM, "gate reservation returned in the completing cycle");
+      wait_cycles(10);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after the return");
+
+      expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 stopped again, its job held");
+      wait_no_pending("channel 0 stopped again");
+      wait_cycles(20);
+      @(negedge vif.clk);
+      #2;
+      planned = cycle + 6;
+      env.let_retire(0, planned - 1);
+      commit_at(4'b0001, planned, CODE_OK, "gate reservation returned the cycle before");
+      wait_no_pending("commit after the return");
+      env.let_retire(-1, cycle + 1);
+      env.hold_retire = 1'b0;
+      env.job_percent = 0;
+      wait_cycles(80);
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM with nothing held");
+
+      // Nine unreserved jobs, of which one leaves in the cycle after completion and then in the
+      // completing cycle. Four channels need eight or fewer.
+      env.fin_unreserved = 5'd9;
+      for (int ch = 0; ch < NUM_CH; ch++) set_valid(ch, 1'b0);
+      @(negedge vif.clk);
+      #2;
+      planned = cycle + 6;
+      env.unreserved_at = planned + 1;
+      env.unreserved_to = 5'd8;
+      commit_at(4'b1111, planned, CODE_ROOM, "ninth unreserved job leaving the cycle after");
+      env.fin_unreserved = 5'd9;
+      wait_cycles(4);
+      @(negedge vif.clk);
+      #2;
+      planned = cycle + 6;
+      env.unreserved_at = planned;
+      env.unreserved_to = 5'd8;
+      commit_at(4'b1111, planned, CODE_OK, "ninth unreserved job leaving in the completing cycle");
+      wait_no_pending("four channels beside eight unreserved jobs");
+      env.unreserved_at = -1;
+      env.fin_unreserved = 5'd0;
+      wait_cycles(20);
+      set_valid(0, 1'b1);
+      expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 running after the room cycles");
+      wait_no_pending("channel 0 running after the room cycles");
+    endtask
+
+    // PAIRING on the partners of time interval and ratio channels, and the 10 s limit of SPAN on
+    // the channel's own S whatever its arm source
+    task test_pairing_rules();
+      quiet_env();
+
+      // a channel that is its own partner
+      set_valid(0, 1'b0);
+      set_channel(1, 1'b1, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 1);
+      expect_commit(4'b0010, 1'b0, CODE_PAIRING, "time interval channel that is its own partner");
+      set_channel(1, 1'b1, 3'd2, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 1);
+      expect_commit(4'b0010, 1'b0, CODE_PAIRING, "ratio channel that is its own partner");
+      set_channel(1, 1'b1, 3'd3, 960, 10, 5000, 1000, 1, 4, 1'b0, 1'b0, 1);
+      expect_commit(4'b0010, 1'b0, CODE_SPAN, "own partner, span before pairing");
+      set_channel(1, 1'b0, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 1);
+      expect_commit(4'b0010, 1'b0, CODE_OK, "disabled time interval channel that is its own partner");
+      wait_no_pending("disabled own partner");
+
+      // B on its own schedule, or armed from a third channel
+      set_channel(1, 1'b1, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0011, 1'b0, CODE_PAIRING, "time interval B on its own schedule");
+      set_channel(1, 1'b1, 3'd2, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      expect_commit(4'b0011, 1'b0, CODE_PAIRING, "ratio B on its own schedule");
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
+      expect_commit(4'b0111, 1'b0, CODE_PAIRING, "ratio B armed from a third channel");
+      set_channel(1, 1'b1, 3'd2, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 0);
+      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0011, 1'b0, CODE_PAIRING, "ratio channel on its partner's schedule");
+
+      // accepted: B armed from A, and a disabled B
+      set_channel(1, 1'b1, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      set_channel(0, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 1);
+      expect_commit(4'b0011, 1'b0, CODE_OK, "time interval B armed from A");
+      wait_no_pending("time interval pair");
+      set_channel(1, 1'b1, 3'd2, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      expect_commit(4'b0011, 1'b0, CODE_OK, "ratio B armed from A");
+      wait_no_pending("ratio pair");
+      set_channel(0, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4);
+      expect_commit(4'b0011, 1'b0, CODE_OK, "ratio channel with a disabled B");
+      wait_no_pending("disabled B");
+
+      // The 10 s limit takes the channel's own S even on its partner's schedule: 96,000,000 +
+      // 800,000,000 + 64,000,001 is one above it, while the partner's S of 960 would pass.
+      set_valid(1, 1'b0);
+      set_channel(2, 1'b1, 3'd0, 960, 10, 0, 1000, 1, 4);
+      set_channel(3, 1'b1, 3'd0, 96_000_000, 1, 64_000_001, 800_000_000, 1, 4, 1'b0, 1'b1, 2);
+      expect_commit(4'b1100, 1'b0, CODE_SPAN, "own S over the arm span on the partner's schedule");
+      set_channel(3, 1'b1, 3'd0, 96_000_000, 1, 64_000_000, 800_000_000, 1, 4, 1'b0, 1'b1, 2);
+      expect_commit(4'b1100, 1'b0, CODE_OK, "own S at the arm span on the partner's schedule");
+      wait_no_pending("own S at the arm span");
+
+      for (int ch = 0; ch < NUM_CH; ch++) set_valid(ch, 1'b0);
+      expect_commit(4'b1111, 1'b0, CODE_OK, "every channel off after the pairing rules");
+      wait_no_pending("pairing rules");
     endtask
 
     task test_lock_and_disjoint();
@@ -1483,7 +1626,9 @@ package kt_regs_bench_pkg;
       test_commit_after_write();
       test_refusals();
       test_check_rules();
+      test_pairing_rules();
       test_room_at_retirement();
+      test_room_cycles();
       test_lock_and_disjoint();
       test_status();
       test_irq();

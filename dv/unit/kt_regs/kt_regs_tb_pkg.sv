@@ -618,6 +618,16 @@ package kt_regs_tb_pkg;
             && shadow[ch].arm_partner && longint'(shadow[shadow[ch].partner].sample) < SPAN_LOW) begin
           return CODE_PAIRING;
         end
+        // a time interval or ratio channel that names itself, or whose enabled B is not armed
+        // on its ticks
+        if (mask[ch] && shadow[ch].enable
+            && (shadow[ch].mode == MODE_TI_VALUE || shadow[ch].mode == MODE_RATIO_VALUE)
+            && (int'(shadow[ch].partner) == ch
+                || (shadow[shadow[ch].partner].enable
+                    && !(shadow[shadow[ch].partner].arm_partner
+                         && int'(shadow[shadow[ch].partner].partner) == ch)))) begin
+          return CODE_PAIRING;
+        end
       end
       if (globals && global_shadow.ftb != global_active.ftb) begin
         for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -890,6 +900,8 @@ package kt_regs_tb_pkg;
     bit [1:0][31:0] ring_lost;
     bit [1:0][31:0] ring_old_head;
     bit [4:0] fin_unreserved = 5'd0;
+    longint unreserved_at = -1;
+    bit [4:0] unreserved_to;
     int job_percent = 50;
     bit hold_retire;
     longint held_retire[$];
@@ -1028,6 +1040,7 @@ package kt_regs_tb_pkg;
       if ($urandom_range(999, 0) < fin_change_per_mille) begin
         fin_unreserved = 5'($urandom_range(8, 0));
       end
+      if (cycle == unreserved_at) fin_unreserved = unreserved_to;
       in.fin_unreserved = fin_unreserved;
       in.fin_free = 5'(16 - int'(fin_unreserved) - held_channel.size());
     endfunction
