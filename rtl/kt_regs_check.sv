@@ -93,7 +93,8 @@ module kt_regs_check
   assign block_bad = (shadow_i.block < BLOCK_W'(BLOCK_MIN))
                    || (shadow_i.block > BLOCK_W'(BLOCK_MAX));
   logic                 streams;
-  logic [  LIMIT_W-1:0] holdoff_limit_q;
+  logic [ SAMPLE_W-1:0] follow_sample_q;
+  logic [TIMEOUT_W-1:0] timeout_q;
   logic [HOLDOFF_W-1:0] holdoff_q;
 
   always_comb begin
@@ -119,9 +120,11 @@ module kt_regs_check
   end
 
   // A holdoff above the followed S plus TIMEOUT can never pair, because A's next record ends
-  // the measurement first. The sum is formed here and compared in the next stage.
+  // the measurement first. The followed S comes through a mux over the other channels' shadows,
+  // so it is registered before the sum, which is compared one stage later.
   always_ff @(posedge clk_i) begin
-    holdoff_limit_q <= LIMIT_W'(follow_sample_i) + LIMIT_W'(shadow_i.timeout);
+    follow_sample_q <= follow_sample_i;
+    timeout_q       <= shadow_i.timeout;
     holdoff_q       <= shadow_i.holdoff;
   end
 
@@ -144,13 +147,46 @@ module kt_regs_check
     holdoff_high_q <= shadow_i.holdoff[HOLDOFF_W-1:HALF_W];
   end
 
-  // stage 2: 8x8 partial products, full span sum, holdoff limit
-  logic   [ BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
-  logic   [SPAN_W-1:0]                           span_q;
-  flags_t                                        flags_2_q;
-  logic                                          holdoff_over_2_q;
-  logic                                          holdoff_over_3_q;
-  logic                                          holdoff_over_4_q;
+  // stage 2: 8x8 partial products, full span sum, halves of the holdoff limit
+  logic   [         BYTES-1:0][BYTES-1:0][PARTIAL_W-1:0] partial_q;
+  logic   [        SPAN_W-1:0]                           span_q;
+  flags_t                                                flags_2_q;
+  logic   [      COLUMN_W-1:0]                           limit_low_q;
+  logic   [LIMIT_W-HALF_W-1:0]                           limit_high_q;
+  logic   [     HOLDOFF_W-1:0]                           holdoff_2_q;
+
+  // The limit and its compare are built from 16-bit halves with the carries taken from flops,
+  // because synthesis built the 33-bit sum as one slow chain.
+  always_ff @(posedge clk_i) begin
+    limit_low_q <= COLUMN_W'(follow_sample_q[HALF_W-1:0]) + COLUMN_W'(timeout_q[HALF_W-1:0]);
+    limit_high_q <= (LIMIT_W - HALF_W)'(follow_sample_q[SAMPLE_W-1:HALF_W])
+                  + (LIMIT_W - HALF_W)'(timeout_q[TIMEOUT_W-1:HALF_W]);
+    holdoff_2_q <= holdoff_q;
+  end
+
+  // stage 3: carry into the high half of the limit
+  logic [  LIMIT_W-1:0] holdoff_limit_q;
+  logic [HOLDOFF_W-1:0] holdoff_3_q;
+
+  always_ff @(posedge clk_i) begin
+    holdoff_limit_q <= {
+      limit_high_q + (LIMIT_W - HALF_W)'(limit_low_q[HALF_W]), limit_low_q[HALF_W-1:0]
+    };
+    holdoff_3_q <= holdoff_2_q;
+  end
+
+  // stage 4: compares of the halves
+  logic above_high_4_q;
+  logic equal_high_4_q;
+  logic above_low_4_q;
+
+  always_ff @(posedge clk_i) begin
+    above_high_4_q <= (LIMIT_W - HALF_W)'(holdoff_3_q[HOLDOFF_W-1:HALF_W])
+                    > holdoff_limit_q[LIMIT_W-1:HALF_W];
+    equal_high_4_q <= (LIMIT_W - HALF_W)'(holdoff_3_q[HOLDOFF_W-1:HALF_W])
+                   == holdoff_limit_q[LIMIT_W-1:HALF_W];
+    above_low_4_q <= holdoff_3_q[HALF_W-1:0] > holdoff_limit_q[HALF_W-1:0];
+  end
 
   always_ff @(posedge clk_i) begin
     for (int sample_index = 0; sample_index < BYTES; sample_index++) begin
@@ -219,32 +255,27 @@ module kt_regs_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_1_q        <= '0;
-      flags_2_q        <= '0;
-      holdoff_over_2_q <= 1'b0;
-      holdoff_over_3_q <= 1'b0;
-      holdoff_over_4_q <= 1'b0;
-      flags_3_q        <= '0;
-      flags_4_q        <= '0;
-      span_bad_3_q     <= 1'b0;
-      span_bad_4_q     <= 1'b0;
-      mode_bad_o       <= 1'b0;
-      range_bad_o      <= 1'b0;
-      span_bad_o       <= 1'b0;
-      stream_bad_o     <= 1'b0;
+      flags_1_q    <= '0;
+      flags_2_q    <= '0;
+      flags_3_q    <= '0;
+      flags_4_q    <= '0;
+      span_bad_3_q <= 1'b0;
+      span_bad_4_q <= 1'b0;
+      mode_bad_o   <= 1'b0;
+      range_bad_o  <= 1'b0;
+      span_bad_o   <= 1'b0;
+      stream_bad_o <= 1'b0;
     end else begin
       flags_1_q <= flags_1_d;
       flags_2_q <= flags_1_q;
-      holdoff_over_2_q <= LIMIT_W'(holdoff_q) > holdoff_limit_q;
-      holdoff_over_3_q <= holdoff_over_2_q;
-      holdoff_over_4_q <= holdoff_over_3_q;
       flags_3_q <= flags_2_q;
       flags_4_q <= flags_3_q;
       span_bad_3_q <= span_q > SPAN_W'(ARM_SPAN_MAX);
       span_bad_4_q <= span_bad_3_q;
       mode_bad_o <= flags_4_q.enable && flags_4_q.mode_bad;
       range_bad_o <= flags_4_q.enable && (flags_4_q.field_bad || gate_span_bad);
-      span_bad_o <= flags_4_q.enable && (span_bad_4_q || (flags_4_q.interval && holdoff_over_4_q));
+      span_bad_o <= flags_4_q.enable && (span_bad_4_q || (flags_4_q.interval
+          && (above_high_4_q || (equal_high_4_q && above_low_4_q))));
       stream_bad_o <= flags_4_q.enable && flags_4_q.stream_bad;
     end
   end
@@ -256,10 +287,15 @@ module kt_regs_check
   logic [SPAN_PRODUCT_W-1:0] plain_span_q[SPAN_STAGES];
   logic [               2:0] filled_q;
 
+  logic                      plain_over_q[SPAN_STAGES];
+
   always_ff @(posedge clk_i) begin
     plain_span_q[0] <= SPAN_PRODUCT_W'(shadow_i.sample) * SPAN_PRODUCT_W'(shadow_i.gate);
+    plain_over_q[0] <= LIMIT_W'(shadow_i.holdoff)
+                     > LIMIT_W'(follow_sample_i) + LIMIT_W'(shadow_i.timeout);
     for (int stage = 1; stage < SPAN_STAGES; stage++) begin
       plain_span_q[stage] <= plain_span_q[stage-1];
+      plain_over_q[stage] <= plain_over_q[stage-1];
     end
   end
 
@@ -274,5 +310,8 @@ module kt_regs_check
 
   `KT_ASSERT(gate_span_exact,
              filled_q == 3'(SPAN_STAGES) |-> gate_span == plain_span_q[SPAN_STAGES-1])
+  `KT_ASSERT(
+      holdoff_over_exact,
+      filled_q == 3'(SPAN_STAGES) |-> plain_over_q[SPAN_STAGES-1] == (above_high_4_q || (equal_high_4_q && above_low_4_q)))
 
 endmodule
