@@ -119,6 +119,10 @@ module kt_dma
   logic                                                    wvalid_q;
   logic     [                BEAT_W-1:0]                   wdata_q;
   logic                                                    wlast_q;
+  logic                                                    skid_valid_q;
+  logic     [                BEAT_W-1:0]                   skid_data_q;
+  logic                                                    skid_last_q;
+  logic                                                    w_free;
   logic                                                    bready_q;
 
   logic                                                    unused_cfg;
@@ -220,6 +224,18 @@ module kt_dma
   // records in the FIFO that no burst has claimed yet
   assign complete = {result_done, intake_push[RING_STREAM]};
 
+  // Both sums are formed before the grant is known, and the grant, which comes from the ring's
+  // settings through the arbiter, only picks one.
+  logic [RINGS-1:0][FIFO_COUNT_W-1:0] unclaimed_kept;
+  logic [RINGS-1:0][FIFO_COUNT_W-1:0] unclaimed_claimed;
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      unclaimed_kept[ring]    = unclaimed_q[ring] + FIFO_COUNT_W'(complete[ring]);
+      unclaimed_claimed[ring] = unclaimed_kept[ring] - FIFO_COUNT_W'(records[ring]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unclaimed_q <= '0;
@@ -227,9 +243,10 @@ module kt_dma
       for (int ring = 0; ring < RINGS; ring++) begin
         if (flush[ring]) begin
           unclaimed_q[ring] <= FIFO_COUNT_W'(complete[ring]);
+        end else if (grant[ring]) begin
+          unclaimed_q[ring] <= unclaimed_claimed[ring];
         end else begin
-          unclaimed_q[ring] <= unclaimed_q[ring] + FIFO_COUNT_W'(complete[ring])
-              - (grant[ring] ? FIFO_COUNT_W'(records[ring]) : '0);
+          unclaimed_q[ring] <= unclaimed_kept[ring];
         end
       end
     end
@@ -317,7 +334,11 @@ module kt_dma
 
   // beats of the command at the head, from the head record of its FIFO
   assign beat_ready = commands_q != '0 && out_valid[command.ring];
-  assign load_beat = beat_ready && (!wvalid_q || wready_i);
+  // A beat is loaded whenever the skid register is empty, so the FIFO pops and the beat counters
+  // never wait on WREADY, which arrives late in the cycle. WREADY only moves the W register and
+  // the skid register behind it.
+  assign load_beat = beat_ready && !skid_valid_q;
+  assign w_free = !wvalid_q || wready_i;
   assign last_beat_of_record = (command.ring == RING_STREAM)
       ? beat_index_q == 3'(STREAM_BEATS - 1) : beat_index_q == 3'(RESULT_BEATS - 1);
   assign last_beat_of_entry = beat_index_q[0];
@@ -346,6 +367,8 @@ module kt_dma
       beat_index_q    <= '0;
       wvalid_q        <= 1'b0;
       wlast_q         <= 1'b0;
+      skid_valid_q    <= 1'b0;
+      skid_last_q     <= 1'b0;
       bready_q        <= 1'b0;
     end else begin
       bready_q <= 1'b1;
@@ -355,9 +378,24 @@ module kt_dma
       commands_q <= commands_q + (COMMAND_W + 1)'(|grant)
           - (COMMAND_W + 1)'(load_beat && last_beat_of_record && last_record);
 
+      // W register and skid register
+      if (w_free) begin
+        if (skid_valid_q) begin
+          wvalid_q     <= 1'b1;
+          wlast_q      <= skid_last_q;
+          skid_valid_q <= 1'b0;
+        end else begin
+          wvalid_q <= load_beat;
+          if (load_beat) begin
+            wlast_q <= last_beat_of_record && last_record;
+          end
+        end
+      end else if (load_beat) begin
+        skid_valid_q <= 1'b1;
+        skid_last_q  <= last_beat_of_record && last_record;
+      end
+
       if (load_beat) begin
-        wvalid_q <= 1'b1;
-        wlast_q  <= last_beat_of_record && last_record;
         if (!last_beat_of_record) begin
           beat_index_q <= beat_index_q + 3'd1;
         end else begin
@@ -369,15 +407,19 @@ module kt_dma
             record_index_q <= record_index_q + 4'd1;
           end
         end
-      end else if (wready_i) begin
-        wvalid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_beat) begin
-      wdata_q <= beat;
+    if (w_free) begin
+      if (skid_valid_q) begin
+        wdata_q <= skid_data_q;
+      end else if (load_beat) begin
+        wdata_q <= beat;
+      end
+    end else if (load_beat) begin
+      skid_data_q <= beat;
     end
   end
 
@@ -403,6 +445,8 @@ module kt_dma
   `KT_ASSERT(aw_stable, awvalid_o && !awready_i |=> $stable({awid_o, awaddr_o, awlen_o}))
   `KT_ASSERT(w_held, wvalid_o && !wready_i |=> wvalid_o)
   `KT_ASSERT(w_stable, wvalid_o && !wready_i |=> $stable({wdata_o, wlast_o}))
+  `KT_ASSERT(skid_behind_w, skid_valid_q |-> wvalid_q)
+  `KT_ASSERT_NEVER(load_into_full_skid, load_beat && skid_valid_q)
 
   // bursts: 16 beats at most, never across 4 KB
   `KT_ASSERT(burst_length, awvalid_o |-> awlen_o <= 8'd15)
