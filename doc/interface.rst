@@ -666,7 +666,9 @@ unless channel 2 is enabled with arm source own in the same shadows.
 A time interval or ratio channel A measures against the captures of its
 partner B on A's own ticks, so an enabled B must be armed from A (arm
 source partner, partner A), and A must not name itself. A disabled B is
-accepted, and A's gates then hold no B stamps. For example, with channel 0
+accepted, and A's gates then hold no B stamps. A time interval or ratio
+channel with arm source partner is therefore always refused, because its
+partner would have to be enabled on its own schedule. For example, with channel 0
 enabled in time interval mode and partner 1, a commit of M = 0011b is
 refused with PAIRING when channel 1 is enabled with arm source own, or with
 arm source partner and partner 2, and accepted when channel 1 is disabled.
@@ -676,9 +678,10 @@ schedule the channel follows: its own SAMPLE with arm source own, and its
 partner's SAMPLE with arm source partner, both from the shadow settings.
 The 10 s limit of SPAN takes the channel's own SAMPLE whatever its arm
 source, even though a channel armed from its partner does not tick on it.
-For example, a channel with arm source partner, SAMPLE = 900,000,000 and
-TIMEOUT = HOLDOFF = 40,000,000 is refused with SPAN, whatever the partner's
-SAMPLE. A channel streams when CFG bit 5 is set or it is in raw streaming
+For example, a channel in mode 0 with arm source partner, SAMPLE =
+96,000,000, G = 1, TIMEOUT = 800,000,000 and HOLDOFF = 64,000,001 is refused
+with SPAN even when its partner's SAMPLE is 960, and it is accepted with
+HOLDOFF = 64,000,000. A channel streams when CFG bit 5 is set or it is in raw streaming
 mode.
 
 The holdoff limit of SPAN is the point above which a time interval
