@@ -676,8 +676,10 @@ module kt_seq_ch
 
   // A trigger waits for its answer, a record of kind TRIG, before the next one goes out, so that
   // the timebase never holds two when this channel's arms are slower than the partner's ticks.
-  assign total_waiting = total_waiting_q
-      && !(record_valid_q && (record_q.tag.kind == TAG_TRIG || record_q.kind == REC_TOKEN));
+  // Only a TRIG record of the loaded epoch answers. An older one is a partner's re-arm from before
+  // the switch, and every switch record drops whatever trigger was still out.
+  assign total_waiting = total_waiting_q && !(record_valid_q
+      && ((record_q.tag.kind == TAG_TRIG && record_q.tag.epoch == loaded_q.epoch) || is_switch));
 
   assign total_trig_d = partner_tick_q && !total_waiting && loaded_d.mode == MODE_TOTAL
       && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
