@@ -87,6 +87,7 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_UNANSWERED,
     CASE_TOTAL_PARTNER_MISS_CLOSE,
     CASE_TOTAL_PARTNER_MISS_EMPTY,
+    CASE_TOTAL_PARTNER_OTHER_EPOCH,
     CASE_COUNT
   } case_e;
 
@@ -1921,7 +1922,12 @@ package kt_seq_tb_pkg;
       end
 
       take_pulse(stamp, record_cycle);
-      if (stamp.tag.kind == TAG_TRIG || stamp.kind == REC_TOKEN) begin
+      // only a TRIG record of the loaded epoch answers, and every switch record clears the wait
+      if (stamp.tag.kind == TAG_TRIG && stamp.tag.epoch != epoch && by_partner() && total_waiting)
+        begin
+        seen[CASE_TOTAL_PARTNER_OTHER_EPOCH]++;
+      end
+      if ((stamp.tag.kind == TAG_TRIG && stamp.tag.epoch == epoch) || stamp.tag.epoch_switch) begin
         total_waiting = 1'b0;
       end
 
@@ -1960,5 +1966,6 @@ package kt_seq_tb_pkg;
   endclass
 
   `include "kt_seq_pulse_cases.svh"
+  `include "kt_seq_total_cases.svh"
 
 endpackage

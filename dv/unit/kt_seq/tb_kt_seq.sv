@@ -18,6 +18,7 @@ module tb_kt_seq;
   localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
   localparam int PULSE_CASE_CYCLES = 40000;
+  localparam int TOTAL_CASE_CYCLES = 60000;
 
   typedef struct {
     kt_stamp_t stamp;
@@ -122,6 +123,7 @@ module tb_kt_seq;
   pair_source          pair;
   loop_source          loop;
   pulse_case_source    cases;
+  total_case_source    totals;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -177,6 +179,7 @@ module tb_kt_seq;
     pair = null;
     loop = null;
     cases = null;
+    totals = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -327,6 +330,12 @@ module tb_kt_seq;
       end
       return null;
     end
+    if (totals != null) begin
+      if (totals.items[ch].size() != 0 && totals.items[ch][0].at == now) begin
+        return totals.items[ch].pop_front();
+      end
+      return null;
+    end
     if (pair != null && ch < 2) begin
       while (pair.items[0].size() < 3 || pair.items[1].size() < 3) begin
         pair.next_tick();
@@ -388,6 +397,13 @@ module tb_kt_seq;
     if (cases != null && generate_records) begin
       cases.step(now);
     end
+    if (totals != null && generate_records) begin
+      totals.step(now);
+      while (totals.settings_at.size() != 0 && totals.settings_at[0] <= now) begin
+        active_cfg[totals.settings_ch.pop_front()] = totals.settings_cfg.pop_front();
+        void'(totals.settings_at.pop_front());
+      end
+    end
 
     if (pair != null && generate_records) begin
       while (pair.settings_at.size() != 0 && pair.settings_at[0] <= now) begin
@@ -414,7 +430,7 @@ module tb_kt_seq;
         cap[ch] = item.cap;
         records_driven++;
         if (item.cap.tag.epoch_switch) begin
-          if (loop == null) begin
+          if (loop == null && totals == null) begin
             pick_partner(ch, item);
           end
           active_cfg[ch] = item.cfg;
@@ -527,6 +543,9 @@ module tb_kt_seq;
         if (cases != null) begin
           cases.trigger(int'(trigger.target), trigger.tag, trigger.due);
         end
+        if (totals != null) begin
+          totals.trigger(int'(trigger.target), trigger.tag, trigger.due);
+        end
       end
     end
   endtask
@@ -543,6 +562,7 @@ module tb_kt_seq;
   endtask
 
   `include "tb_kt_seq_pulse_checks.svh"
+  `include "tb_kt_seq_total_checks.svh"
 
   task automatic check_quiet();
     check(stamp_valid === '0 && marker === '0 && job_valid === 1'b0 && seq_release === '0
@@ -561,6 +581,7 @@ module tb_kt_seq;
     bit regression_done;
     bit loop_done;
     bit cases_done;
+    bit totals_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -595,7 +616,8 @@ module tb_kt_seq;
     regression_done = 1'b0;
     loop_done = 1'b0;
     cases_done = 1'b0;
-    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES;
+    totals_done = 1'b0;
+    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + TOTAL_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -613,10 +635,21 @@ module tb_kt_seq;
       // reset in mid-traffic, then a record in the first cycle after it
       // Second reset: four channels in regression mode with arms S = 96 cycles apart.
       // Third reset: pulse width and totalize gated by the partner in a closed loop.
-      // Fourth reset: the directed pulse width cases.
-      if (!cases_done && now == run_cycles + LOOP_CYCLES) begin
+      // Fourth reset: old-epoch re-arms after a switch into totalize gated by the partner.
+      // Fifth reset: the directed pulse width cases.
+      if (!totals_done && now == run_cycles + LOOP_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        totals = new(now + 20);
+        rst_n = 1'b1;
+        totals_done = 1'b1;
+      end else if (!cases_done && now == run_cycles + LOOP_CYCLES + TOTAL_CASE_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        check_total_cases();
         cap_valid = '0;
         @(negedge clk);
         start_channels(1'b0, 0, 1'b0);
@@ -689,7 +722,7 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done && regression_done && loop_done && cases_done,
+    check(reset_done && regression_done && loop_done && cases_done && totals_done,
           "reset in mid-traffic did not happen");
     check_pulse_cases();
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,

@@ -1,0 +1,322 @@
+// Directed case of design review R5-3, armed as the core arms it. Channel 1 (P) and channel 2 (C)
+// alternate between a time interval pair (A = P, B = C, C armed on P's ticks) and mode 0 on P with
+// totalize gated by P on C. Both switch on the same tick of P under one epoch. At every switch into
+// totalize, a re-arm of C from the old epoch goes out right after C's switch arm, as A's sequencer
+// would have sent it just before its switch, and it answers after both switch stamps. One in four
+// of them times out. A's own re-arms of B in the time interval epochs are answered as usual.
+// C's input is about as fast as P's ticks while C counts, so that P often ticks while C's trigger
+// is unanswered. In the pair P's ticks are further apart than the slowest of C's edges, so that
+// B's switch arm, which can wait behind the last slow arm of C, still comes before A's next tick.
+class total_case_source;
+  localparam int unsigned CHANNELS = NUM_CH;
+  localparam real FINE_UNITS = 65536.0;
+  localparam int P = 1;
+  localparam int C = 2;
+
+  stimulus                      items             [CHANNELS] [$];
+  kt_ch_cfg_t                   cfg               [CHANNELS];
+  logic        [   EPOCH_W-1:0] epoch;
+  int                           start_at;
+  int                           now;
+
+  // P's schedule, which both channels follow
+  int                           next_tick;
+  int unsigned                  ticks;
+  logic        [GATE_IDX_W-1:0] gate;
+  bit                           change_pending;
+  int                           next_change;
+
+  // arming
+  int                           free_at           [CHANNELS];
+  bit                           tick_waiting      [CHANNELS];
+  kt_tag_t                      tick_tag          [CHANNELS];
+  kt_tag_t                      trig_tag          [CHANNELS] [$];
+  int                           trig_from         [CHANNELS] [$];
+  bit                           trig_foreign      [CHANNELS] [$];
+  bit                           rearm_due;
+  logic        [   EPOCH_W-1:0] rearm_epoch;
+  logic        [GATE_IDX_W-1:0] rearm_gate;
+  bit                           p_switched;
+  int                           p_switch_record;
+
+  // active copies, which change at the switch tick as in the core
+  int                           settings_at       [       $];
+  int                           settings_ch       [       $];
+  kt_ch_cfg_t                   settings_cfg      [       $];
+
+  // square-wave inputs
+  real                          period            [CHANNELS];
+  real                          width             [CHANNELS];
+  real                          phase             [CHANNELS];
+  logic        [   COUNT_W-1:0] count_base        [CHANNELS];
+
+  // what the run reached
+  int unsigned                  switches_to_total;
+  int unsigned                  foreign_arms;
+  int unsigned                  foreign_empty;
+  int unsigned                  foreign_taken;
+
+  function new(int start);
+    now               = start;
+    start_at          = start;
+    change_pending    = 1'b0;
+    next_change       = start + int'($urandom_range(1500, 2500));
+    rearm_due         = 1'b0;
+    p_switched        = 1'b0;
+    switches_to_total = 0;
+    foreign_arms      = 0;
+    foreign_empty     = 0;
+    foreign_taken     = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      free_at[ch]        = start;
+      tick_waiting[ch]   = 1'b0;
+      count_base[ch]     = COUNT_W'({$urandom, $urandom});
+      phase[ch]          = real'(start) + real'($urandom_range(0, 5000)) / 100.0;
+      cfg[ch]            = random_cfg(1'b0, 1'b0);
+      cfg[ch].partner    = CH_W'(ch);
+      cfg[ch].arm_source = ARM_OWN;
+    end
+
+    // P's edges and C's edges come in either order after a tick
+    period[P]      = 110.0;
+    width[P]       = 40.0;
+    period[C]      = 130.0;
+    width[C]       = 70.0;
+    count_base[C]  = COUNT_W'({$urandom, 16'h0000});
+    cfg[P].sample  = SAMPLE_W'(960);
+    cfg[P].gate    = GATE_W'(1);
+    cfg[P].timeout = TIMEOUT_W'(2000);
+    cfg[C].sample  = SAMPLE_W'(960);
+    cfg[C].gate    = GATE_W'(1);
+    cfg[C].timeout = TIMEOUT_W'(4000);
+    set_pair();
+  endfunction
+
+  local function void set_pair();
+    cfg[P].sample     = SAMPLE_W'(3000);
+    cfg[P].enable     = 1'b1;
+    cfg[P].mode       = MODE_TI;
+    cfg[P].partner    = CH_W'(C);
+    cfg[P].holdoff    = HOLDOFF_W'(60);
+    cfg[C].enable     = 1'b1;
+    cfg[C].mode       = MODE_RECIP;
+    cfg[C].arm_source = ARM_PARTNER;
+    cfg[C].partner    = CH_W'(P);
+  endfunction
+
+  local function void set_total();
+    cfg[P].sample     = SAMPLE_W'(960);
+    cfg[P].mode       = MODE_RECIP;
+    cfg[C].mode       = MODE_TOTAL;
+    cfg[C].arm_source = ARM_PARTNER;
+    cfg[C].partner    = CH_W'(P);
+  endfunction
+
+  // A new input keeps C's event count rising past the edges that arms already outstanding can
+  // still capture.
+  local function void new_signal(real new_period);
+    count_base[C] = count_base[C] + COUNT_W'(longint'((real'(now) - phase[C]) / period[C]) + 50);
+    period[C]     = new_period;
+    width[C]      = new_period * 0.4;
+    phase[C]      = real'(now) + real'($urandom_range(0, 10000)) / 100.0;
+  endfunction
+
+  // the first edge of a kind after a time, with a jitter of up to a tenth of a cycle
+  local function void find_edge(int ch, real after, bit fall, output real at,
+                                output logic [COUNT_W-1:0] count);
+    longint k;
+    k = longint'((after - phase[ch]) / period[ch]) - 2;
+    forever begin
+      at = phase[ch] + real'(k) * period[ch] + (fall ? width[ch] : 0.0) +
+          real'($urandom_range(0, 200)) / 1000.0 - 0.1;
+      if (at > after) break;
+      k++;
+    end
+    count = count_base[ch] + COUNT_W'(k + 1);
+  endfunction
+
+  local function stimulus blank(int ch, int at);
+    stimulus item = new();
+    item.cap       = '0;
+    item.fine      = '0;
+    item.gap       = 0;
+    item.at        = at;
+    item.cfg       = cfg[ch];
+    item.cap.count = (items[ch].size() != 0) ? items[ch][$].cap.count : count_base[ch];
+    return item;
+  endfunction
+
+  // an arm in this cycle, answered by a stamp, or by an empty record when it must time out
+  local function void arm(int ch, kt_tag_t tag, bit empty);
+    stimulus               item;
+    real                   at;
+    logic    [COUNT_W-1:0] count;
+    int                    sample;
+    find_edge(ch, real'(now) + 1.0, tag.fall_edge, at, count);
+    sample       = int'($floor(at)) + 1;
+    item         = blank(ch, sample + FE_LATENCY_DEFAULT);
+    item.cap.tag = tag;
+    if (empty || sample > now + int'(cfg[ch].timeout)) begin
+      item.at       = now + int'(cfg[ch].timeout) + 1 + FE_LATENCY_DEFAULT;
+      item.cap.kind = REC_EMPTY;
+    end else begin
+      item.cap.kind   = REC_STAMP;
+      item.cap.count  = count;
+      item.cap.code   = CODE_W'($urandom_range(0, 200));
+      item.fine.fine  = FINE_W'(int'((real'(sample) - at) * FINE_UNITS));
+      item.fine.uncal = $urandom_range(0, 9) == 0;
+    end
+    items[ch].push_back(item);
+    free_at[ch] = item.at + 2;
+  endfunction
+
+  local function void push_token(int ch);
+    stimulus item;
+    item                      = blank(ch, now + 1);
+    item.cap.kind             = REC_TOKEN;
+    item.cap.tag.kind         = TAG_SWITCH;
+    item.cap.tag.epoch        = epoch;
+    item.cap.tag.epoch_switch = 1'b1;
+    item.cap.tag.fall_edge    = cfg[ch].fall_edge;
+    item.cap.tag.stream       = cfg[ch].stream;
+    items[ch].push_back(item);
+    free_at[ch] = now + 2;
+  endfunction
+
+  // a tick of P for one of the two channels, merged into a tick still waiting
+  local function void tick(int ch, bit boundary, bit switch_arm);
+    kt_tag_t tag;
+    tag              = '0;
+    tag.kind         = TAG_MEAS;
+    tag.epoch        = epoch;
+    tag.gate         = gate;
+    tag.boundary     = boundary || (tick_waiting[ch] && tick_tag[ch].boundary);
+    tag.epoch_switch = switch_arm || (tick_waiting[ch] && tick_tag[ch].epoch_switch);
+    tag.fall_edge    = cfg[ch].fall_edge;
+    tag.stream       = cfg[ch].stream;
+    tick_waiting[ch] = 1'b1;
+    tick_tag[ch]     = tag;
+  endfunction
+
+  function void trigger(int ch, kt_tag_t tag, int due);
+    if (ch != P && ch != C) return;
+    trig_tag[ch].push_back(tag);
+    trig_from[ch].push_back(due + 1);
+    trig_foreign[ch].push_back(1'b0);
+  endfunction
+
+  local function void foreign_rearm(kt_tag_t switch_tag);
+    kt_tag_t tag;
+    tag           = '0;
+    tag.kind      = TAG_TRIG;
+    tag.epoch     = rearm_epoch;
+    tag.gate      = rearm_gate;
+    tag.fall_edge = 1'($urandom);
+    tag.stream    = switch_tag.stream;
+    trig_tag[C].push_back(tag);
+    trig_from[C].push_back(now + 3);
+    trig_foreign[C].push_back(1'b1);
+    foreign_arms++;
+  endfunction
+
+  function void step(int cycle);
+    bit boundary;
+    bit switching;
+    now = cycle;
+
+    // start: a token on each channel, then P's first tick opens gate 0
+    if (now == start_at) begin
+      epoch = channel_source::take_shared_epoch();
+      push_token(P);
+      push_token(C);
+      next_tick = now + 2;
+      ticks     = 0;
+      gate      = '0;
+      return;
+    end
+
+    // Commits alternate between the pair and totalize gated by P, which lasts several ticks.
+    if (!change_pending && now >= next_change) begin
+      change_pending = 1'b1;
+    end
+
+    if (now == next_tick) begin
+      boundary  = ticks == 0 || ticks >= int'(cfg[P].gate);
+      switching = boundary && change_pending;
+      if (boundary) begin
+        if (ticks != 0) gate = gate + 1'b1;
+        ticks = 1;
+      end else begin
+        ticks++;
+      end
+      if (switching) begin
+        bit to_total;
+        to_total = cfg[C].mode != MODE_TOTAL;
+        if (to_total) begin
+          rearm_due   = 1'b1;
+          rearm_epoch = epoch;
+          rearm_gate  = gate - 1'b1;
+          p_switched  = 1'b0;
+          switches_to_total++;
+          set_total();
+          new_signal(real'($urandom_range(700, 1200)));
+          next_change = now + int'($urandom_range(5000, 8000));
+        end else begin
+          set_pair();
+          new_signal(real'($urandom_range(110, 150)));
+          next_change = now + int'($urandom_range(1500, 3000));
+        end
+        foreach (settings_ch[i]) begin
+          if (settings_at[i] < now) settings_at[i] = now;
+        end
+        settings_at.push_back(now);
+        settings_ch.push_back(P);
+        settings_cfg.push_back(cfg[P]);
+        settings_at.push_back(now);
+        settings_ch.push_back(C);
+        settings_cfg.push_back(cfg[C]);
+        epoch          = channel_source::take_shared_epoch();
+        change_pending = 1'b0;
+        gate           = '0;
+        tick(P, 1'b1, 1'b1);
+        tick(C, 1'b1, 1'b1);
+      end else begin
+        tick(P, boundary, 1'b0);
+        tick(C, boundary, 1'b0);
+      end
+      next_tick = now + int'(cfg[P].sample);
+    end
+
+    // arms: a waiting trigger first, then the tick. The old-epoch re-arm waits until P's switch
+    // record has been driven, so that A's sequencer has left time interval when it arrives.
+    foreach (free_at[ch]) begin
+      if (ch != P && ch != C) continue;
+      if (now < free_at[ch]) continue;
+      if (trig_tag[ch].size() != 0 && now >= trig_from[ch][0]
+          && (!trig_foreign[ch][0] || (p_switched && now > p_switch_record))) begin
+        kt_tag_t tag;
+        bit      empty;
+        void'(trig_from[ch].pop_front());
+        tag   = trig_tag[ch].pop_front();
+        empty = 1'b0;
+        if (trig_foreign[ch].pop_front()) begin
+          empty = foreign_taken % 4 == 1;
+          foreign_taken++;
+          if (empty) foreign_empty++;
+        end
+        arm(ch, tag, empty);
+      end else if (tick_waiting[ch]) begin
+        tick_waiting[ch] = 1'b0;
+        arm(ch, tick_tag[ch], 1'b0);
+        if (ch == P && tick_tag[ch].epoch_switch) begin
+          p_switched      = 1'b1;
+          p_switch_record = items[P][$].at;
+        end
+        if (ch == C && rearm_due && tick_tag[ch].epoch_switch) begin
+          foreign_rearm(tick_tag[ch]);
+          rearm_due = 1'b0;
+        end
+      end
+    end
+  endfunction
+endclass
