@@ -187,8 +187,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-10
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
-     - Not fixed. The reference model accepts ROOM wherever the rule can give it.
-     - top tests mode_room, mode_room_cap, reserve_storm
+     - Fixed in the specification. The Reservation table of the commit protocol gives the cycle of every return and the rule that ROOM sees each change one cycle late: a return or kt_fin result in cycle x counts for a COMMIT that completes in x and not for one that completes in x + 1, and an unreserved job that enters kt_fin in cycle a counts from a + 1. The design already worked this way.
+     - kt_regs unit testbench (a gate reservation returned in the completing cycle refuses the commit with ROOM, one returned the cycle before does not, and a change of kt_fin's unreserved count in the completing cycle counts while one in the cycle after does not); top tests mode_room, mode_room_cap and reserve_storm, whose model still only allows ROOM until it takes the stated cycles
    * - R4-11
      - A ratio pair stopped while B lagged A by one gate: A closes its gate at the boundary and its next one at the stop, while B's stop closes B's older gate. A's partial job then waits for a B gate that never comes, keeps its reservation, and ROOM refuses every later commit naming the pair. The long reconfiguration run showed it, with every commit naming channels 0 or 1 refused after a stop of such a pair.
      - high
@@ -207,8 +207,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-3
      - Gate-by-partner totalize takes any TRIG record of the counted channel as the answer to its trigger. After a commit that turns a time interval pair into mode 0 and gate-by-partner totalize on the same two channels, a re-arm of the old epoch answered after the switch counts as the answer, the trigger count stays one ahead for the whole epoch, and gates span two partner intervals unflagged while the counted input is slower than the partner's ticks.
      - medium
-     - Not fixed. The proposed fix is the rule of pulse width: only TRIG records of the loaded epoch answer, and the switch record clears the count.
-     - no test yet
+     - Fixed in kt_seq with the rule of pulse width: only a TRIG record of C's loaded epoch answers C's trigger, a TRIG stamp of another epoch is ignored, and every switch record of C clears the unanswered trigger.
+     - kt_seq unit testbench (channels 1 and 2 alternate between a time interval pair and mode 0 with gate-by-partner totalize, with a re-arm of the old epoch answered after both switch stamps, one in four empty, and C's input about as fast as the partner's ticks; the run must see old-epoch TRIG records meet an unanswered trigger, and the old rule in a copy of the design fails it with a trigger out of turn)
    * - R5-4
      - Channels that take triggered arms (B of a time interval pair, pulse width, the counted channel of gate-by-partner totalize) are skipped by kt_calib while they run (R4-5), so they keep the table they had as long as the role lasts; a pair started from reset flags every result uncal.
      - medium
@@ -222,8 +222,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-6
      - Rules a verifier needs are unstated: a trigger driven in the cycle of a stop (w + 2), which a pulse width trigger at r + 10 can meet; a time interval or ratio channel whose partner is itself, or whose B runs on its own schedule, is not refused; which mode of A (active or loaded) decides a newer-epoch B stamp; the legal range of FE_LATENCY that the SPAN bound assumes (2 FE_LATENCY + 7 at most S_f). The reference model takes S_f in the 10 s limit of SPAN where the design and the specification take the channel's own S.
      - low
-     - Not fixed, except the SPAN wording, which now names the S each limit takes.
-     - no test yet
+     - Fixed. The specification states each rule: a trigger driven in the stop cycle or later, or still waiting then, is dropped and gives no record; a newer-epoch B stamp is decided by A's active copy in the cycle A's sequencer takes it; FE_LATENCY must be at most 44; the 10 s limit of SPAN takes the channel's own SAMPLE, with an example on the partner's schedule. Commit validation refuses with PAIRING a time interval or ratio channel that is its own partner, or whose enabled partner is not armed from it, so such a channel on its partner's schedule is always refused.
+     - kt_regs unit testbench (own partner in time interval and ratio, B on its own schedule or armed from a third channel, ratio A on B's schedule, SPAN before PAIRING, a disabled B accepted, the own S at and one above the 10 s limit on the partner's schedule). The stop-cycle trigger and the newer-epoch B rule describe the design as it was and have no new test
    * - R5-7
      - The rule of B's ticks set D to 0 on every record of B while A's loaded mode was not time interval, so when B switched first and its switch stamp and the answer to its re-arm came before A's switch stamp, D lost the -1 of B's ahead capture. B's later capture of A's next tick, taken before A's stamp, then counted as of the current tick after its measurement had paired and sent no re-arm. The long reconfiguration run showed it (cycle 274668 of seed 1).
      - high

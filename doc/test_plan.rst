@@ -44,10 +44,13 @@ kt_capture      popcount with bubbles, overrange, Gray wraps, 48-bit extension a
                 fastest response rate; kt_calib's nominal lookups and table path
 kt_seq          kt_stamp and kt_seq together: stamp assembly and latency, markers, every
                 sequencing rule (boundary, no-signal, gap, stop, switch, edge change,
-                timed-out switch, no-data) and job order under arbitration
+                timed-out switch, no-data) and job order under arbitration; a pair that
+                alternates between time interval and gate-by-partner totalize with
+                old-epoch re-arms answered after the switch (R5-3)
 kt_regs         the register map, every reachable refusal code and its order, shadow
                 locks, disjoint commits, W1C against set, window snapshots, irq timing,
-                resets with accesses in the first cycle after them
+                resets with accesses in the first cycle after them; PAIRING of self
+                partners and unpaired B, ROOM at the exact cycle of a return (R4-10, R5-6)
 kt_regs_header  the C header's offsets, fields and codes against kt_pkg
 kt_fin          binary64 and fixed-point results of thousands of random and constructed
                 jobs (exact ties both ways, exact quotients, saturation, dn = 0) against
