@@ -187,7 +187,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R4-10
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
-     - Fixed in the specification. The Reservation table of the commit protocol gives the cycle of every return and the rule that ROOM sees each change one cycle late: a return or kt_fin result in cycle x counts for a COMMIT that completes in x and not for one that completes in x + 1, and an unreserved job that enters kt_fin in cycle a counts from a + 1. The design already worked this way.
+     - Fixed in the specification. The Reservation table of the commit protocol gives the cycle of every return and the rule that ROOM sees each change one cycle late: a return or kt_fin result in cycle x counts for a COMMIT that completes in x and not for one that completes in x + 1, and an unreserved job that enters kt_fin in cycle a (the first cycle of its valid) counts from a + 1. The design already worked this way.
      - kt_regs unit testbench (a gate reservation returned in the completing cycle refuses the commit with ROOM, one returned the cycle before does not, and a change of kt_fin's unreserved count in the completing cycle counts while one in the cycle after does not); top tests mode_room, mode_room_cap and reserve_storm, whose model still only allows ROOM until it takes the stated cycles
    * - R4-11
      - A ratio pair stopped while B lagged A by one gate: A closes its gate at the boundary and its next one at the stop, while B's stop closes B's older gate. A's partial job then waits for a B gate that never comes, keeps its reservation, and ROOM refuses every later commit naming the pair. The long reconfiguration run showed it, with every commit naming channels 0 or 1 refused after a stop of such a pair.
@@ -222,10 +222,15 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-6
      - Rules a verifier needs are unstated: a trigger driven in the cycle of a stop (w + 2), which a pulse width trigger at r + 10 can meet; a time interval or ratio channel whose partner is itself, or whose B runs on its own schedule, is not refused; which mode of A (active or loaded) decides a newer-epoch B stamp; the legal range of FE_LATENCY that the SPAN bound assumes (2 FE_LATENCY + 7 at most S_f). The reference model takes S_f in the 10 s limit of SPAN where the design and the specification take the channel's own S.
      - low
-     - Fixed. The specification states each rule: a trigger driven in the stop cycle or later, or still waiting then, is dropped and gives no record; a newer-epoch B stamp is decided by A's active copy in the cycle A's sequencer takes it; FE_LATENCY must be at most 44; the 10 s limit of SPAN takes the channel's own SAMPLE, with an example on the partner's schedule. Commit validation refuses with PAIRING a time interval or ratio channel that is its own partner, or whose enabled partner is not armed from it, so such a channel on its partner's schedule is always refused.
+     - Fixed. The specification states each rule: kt_timebase decides a stop in w + 1, so a trigger driven in w + 1 or later, or still waiting then, is dropped and gives no record, and no arm goes out in the stop cycle; a newer-epoch B stamp is decided by A's active copy in the cycle A's sequencer takes it; FE_LATENCY must be at most 44; the 10 s limit of SPAN takes the channel's own SAMPLE, with an example on the partner's schedule. Commit validation refuses with PAIRING a time interval or ratio channel that is its own partner, or whose enabled partner is not armed from it, so such a channel on its partner's schedule is always refused.
      - kt_regs unit testbench (own partner in time interval and ratio, B on its own schedule or armed from a third channel, ratio A on B's schedule, SPAN before PAIRING, a disabled B accepted, the own S at and one above the 10 s limit on the partner's schedule). The stop-cycle trigger and the newer-epoch B rule describe the design as it was and have no new test
    * - R5-7
      - The rule of B's ticks set D to 0 on every record of B while A's loaded mode was not time interval, so when B switched first and its switch stamp and the answer to its re-arm came before A's switch stamp, D lost the -1 of B's ahead capture. B's later capture of A's next tick, taken before A's stamp, then counted as of the current tick after its measurement had paired and sent no re-arm. The long reconfiguration run showed it (cycle 274668 of seed 1).
      - high
      - While A's loaded mode is not time interval, a record of B with a newer epoch than A's counts by the usual rules of B's ticks, and only other records set D to 0.
      - kt_seq unit testbench (a ratio pair taken into time interval with A's switch stamp delayed, B's switch stamp and re-arm answer first); make reconfig
+   * - R5-8
+     - A ratio channel with a disabled B is accepted, which the first wording of the R5-6 fix stated outright. Each ratio job waits for B's gate of the same index, and a disabled B closes none after its switch, so every job leaves only when A closes its next gate, flagged no-signal and no-data, a whole gate (up to 1,000 s) late.
+     - medium
+     - Commit validation refuses with PAIRING a named enabled ratio channel whose partner is disabled. A time interval channel still accepts a disabled B, because its jobs do not wait for B.
+     - kt_regs unit testbench (ratio with a disabled B refused, time interval with a disabled B accepted)
