@@ -169,6 +169,13 @@ module tb_kt_dma;
     end
   end
 
+  // cycles in which a beat waits in the skid register behind a stalled W register
+  int unsigned skid_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dma.skid_valid_q === 1'b1) skid_cycles++;
+  end
+
   // ready and response outputs for the next cycle
   bit first_after_reset;
 
@@ -668,6 +675,8 @@ module tb_kt_dma;
     $display("tb_kt_dma: %0d and %0d bursts, %0d stalls, %0d errors skipped %0d and %0d",
              bursts_seen[0], bursts_seen[1], stalls_seen, err_pulses, error_skipped[0],
              error_skipped[1]);
+    $display("tb_kt_dma: %0d cycles with a beat in the W skid register", skid_cycles);
+    check(skid_cycles != 0, "the W skid register never held a beat");
     $display("RESULT kt_dma checks=%0d errors=%0d", checks, errors);
     $finish;
   end
