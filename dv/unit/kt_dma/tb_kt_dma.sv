@@ -172,7 +172,8 @@ module tb_kt_dma;
   // cycles in which a beat waits in the skid register behind a stalled W register
   int unsigned skid_cycles;
 
-  always @(posedge clk) begin
+  initial forever begin
+    @(negedge clk);
     if (rst_n && u_dma.skid_valid_q === 1'b1) skid_cycles++;
   end
 
