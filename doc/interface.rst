@@ -1134,9 +1134,9 @@ one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
 
 The products are formed from 16x16 partial products over eight cycles, each
-from four 8x8 quarters added a cycle later, and the sums take 88-bit
-additions in four chunks, so the last write of a measurement comes 17 cycles
-after its r2 reaches the sequencer. A stop token can close the gate in the
+from eight 8x4 terms whose low and high halves are added in the next two
+cycles, and the sums take 88-bit additions in four chunks, so the last write
+of a measurement comes 17 cycles after its r2 reaches the sequencer. A stop token can close the gate in the
 next cycle, so a closed gate takes its sums 17 cycles after its closing
 record, and the sequencer relies on this rule: an r2 reaches it more than ten cycles after
 the record that closed the previous gate. The trigger loop gives it,

@@ -3,8 +3,8 @@
 // Pulse width measurements of one channel.
 // A tick stamp starts a measurement and triggers the other edge, and the answers to that trigger
 // (f) and to the one f sends (r2) complete it. Only the answer to the latest trigger counts. The
-// products are built from 16x16 partial products, one pair per cycle and each from four 8x8
-// quarters, into 88-bit sums added in chunks, and a closed gate takes its sums a fixed number of
+// products are built from 16x16 partial products, one pair per cycle and each from eight 8x4
+// terms, into 88-bit sums added in chunks, and a closed gate takes its sums a fixed number of
 // cycles after its closing record.
 module kt_seq_pulse
   import kt_pkg::*;
@@ -55,8 +55,13 @@ module kt_seq_pulse
   localparam int unsigned LAUNCH_GUARD = 10;
   localparam int unsigned OPS_DEPTH = 2;
 
-  // low by low, low by high, high by low and high by high
-  typedef logic [3:0][LIMB_W-1:0] quarters_t;
+  // a byte of one operand by a nibble of the other, at weight 8 * byte + 4 * nibble
+  localparam int unsigned NIBBLE_W = HALF_W / 2;
+  localparam int unsigned NIBBLES = LIMB_W / NIBBLE_W;
+  localparam int unsigned TERMS = 2 * NIBBLES;
+  localparam int unsigned TERM_W = HALF_W + NIBBLE_W;
+  localparam int unsigned LOW_SUM_W = LIMB_W + $clog2(TERMS);
+  typedef logic [TERMS-1:0][TERM_W-1:0] terms_t;
 
   // measurement
   phase_e                             phase_q;
@@ -105,16 +110,18 @@ module kt_seq_pulse
   logic          [      PERIOD_W-1:0] periods_q;
   logic          [      PERIOD_W-1:0] periods_turn_q;
   logic          [      PERIOD_W-1:0] width_periods_turn_q;
-  logic                               quarter_valid_q;
-  logic                               quarter_first_q;
-  logic          [      OFFSET_W-1:0] quarter_offset_q;
-  quarters_t                          width_quarters_q;
-  quarters_t                          period_quarters_q;
+  logic                               term_valid_q;
+  logic                               term_first_q;
+  logic          [      OFFSET_W-1:0] term_offset_q;
+  terms_t                             width_terms_q;
+  terms_t                             period_terms_q;
   logic                               product_valid_q;
   logic                               product_first_q;
   logic          [      OFFSET_W-1:0] product_offset_q;
-  logic          [     PRODUCT_W-1:0] width_product_q;
-  logic          [     PRODUCT_W-1:0] period_product_q;
+  terms_t                             width_upper_q;
+  terms_t                             period_upper_q;
+  logic          [     LOW_SUM_W-1:0] width_low_sum_q;
+  logic          [     LOW_SUM_W-1:0] period_low_sum_q;
 
   // difference of the two products, low half first
   logic                               low_valid_q;
@@ -145,11 +152,43 @@ module kt_seq_pulse
   logic                               snapshot;
   kt_pulse_ops_t                      snapshot_ops;
 
-  function automatic quarters_t quarters(logic [LIMB_W-1:0] a, logic [LIMB_W-1:0] b);
-    quarters[0] = a[HALF_W-1:0] * b[HALF_W-1:0];
-    quarters[1] = a[HALF_W-1:0] * b[LIMB_W-1:HALF_W];
-    quarters[2] = a[LIMB_W-1:HALF_W] * b[HALF_W-1:0];
-    quarters[3] = a[LIMB_W-1:HALF_W] * b[LIMB_W-1:HALF_W];
+  function automatic terms_t terms(logic [LIMB_W-1:0] a, logic [LIMB_W-1:0] b);
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned nibble = 0; nibble < NIBBLES; nibble++) begin
+        terms[half*NIBBLES+nibble] = TERM_W'(a[half*HALF_W+:HALF_W])
+            * TERM_W'(b[nibble*NIBBLE_W+:NIBBLE_W]);
+      end
+    end
+  endfunction
+
+  // the terms at their weights
+  function automatic logic [TERMS-1:0][PRODUCT_W-1:0] placed(terms_t all);
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned nibble = 0; nibble < NIBBLES; nibble++) begin
+        placed[half*NIBBLES+nibble] = PRODUCT_W'(all[half*NIBBLES+nibble])
+            << (half * HALF_W + nibble * NIBBLE_W);
+      end
+    end
+  endfunction
+
+  // bits 15:0 of the product, with their carry into bit 16
+  function automatic logic [LOW_SUM_W-1:0] low_sum(terms_t all);
+    logic [TERMS-1:0][PRODUCT_W-1:0] at_weight;
+    at_weight = placed(all);
+    low_sum   = '0;
+    for (int unsigned index = 0; index < TERMS; index++) begin
+      low_sum = low_sum + LOW_SUM_W'(at_weight[index][LIMB_W-1:0]);
+    end
+  endfunction
+
+  // bits 31:16 of the product
+  function automatic logic [LIMB_W-1:0] high_sum(terms_t all, logic [LOW_SUM_W-LIMB_W-1:0] carry);
+    logic [TERMS-1:0][PRODUCT_W-1:0] at_weight;
+    at_weight = placed(all);
+    high_sum  = LIMB_W'(carry);
+    for (int unsigned index = 0; index < TERMS; index++) begin
+      high_sum = high_sum + at_weight[index][PRODUCT_W-1:LIMB_W];
+    end
   endfunction
 
   // Record decision. Records other than TRIG carry the loaded epoch, and only TRIG records of
@@ -315,7 +354,7 @@ module kt_seq_pulse
       spans_ready_q      <= 1'b0;
       multiply_q         <= 1'b0;
       step_q             <= '0;
-      quarter_valid_q    <= 1'b0;
+      term_valid_q       <= 1'b0;
       product_valid_q    <= 1'b0;
       low_valid_q        <= 1'b0;
       difference_valid_q <= 1'b0;
@@ -328,8 +367,8 @@ module kt_seq_pulse
         step_q     <= step_q + 1'b1;
         multiply_q <= step_q != STEP_W'(STEPS - 1);
       end
-      quarter_valid_q    <= multiply_q;
-      product_valid_q    <= quarter_valid_q;
+      term_valid_q       <= multiply_q;
+      product_valid_q    <= term_valid_q;
       low_valid_q        <= product_valid_q;
       difference_valid_q <= low_valid_q;
     end
@@ -355,35 +394,34 @@ module kt_seq_pulse
     end
   end
 
-  // Products, without an enable in front of their flops. A 16x16 multiply between flops misses
-  // the clock at the slow corner in synthesis, so each product is formed from four registered
-  // 8x8 quarters, which are added in the next cycle.
+  // Products, without an enable in front of their flops. Each 16x16 product is formed from eight
+  // registered 8x4 terms. The next cycle sums their low half with its carry, and the cycle after
+  // their high half, beside the low difference. A registered 8x8 quarter took most of a
+  // period in synthesis of the whole block, and so did the sum of four quarters in one cycle.
   always_ff @(posedge clk_i) begin
-    width_quarters_q <= quarters(periods_turn_q[LIMB_W-1:0], width_span_q[LIMB_W-1:0]);
-    period_quarters_q <= quarters(width_periods_turn_q[LIMB_W-1:0], period_span_q[LIMB_W-1:0]);
-    quarter_offset_q <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
-    quarter_first_q <= step_q == '0;
+    width_terms_q    <= terms(periods_turn_q[LIMB_W-1:0], width_span_q[LIMB_W-1:0]);
+    period_terms_q   <= terms(width_periods_turn_q[LIMB_W-1:0], period_span_q[LIMB_W-1:0]);
+    term_offset_q    <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
+    term_first_q     <= step_q == '0;
 
-    width_product_q <= {width_quarters_q[3], width_quarters_q[0]}
-        + {HALF_W'(0), width_quarters_q[1], HALF_W'(0)}
-        + {HALF_W'(0), width_quarters_q[2], HALF_W'(0)};
-    period_product_q <= {period_quarters_q[3], period_quarters_q[0]}
-        + {HALF_W'(0), period_quarters_q[1], HALF_W'(0)}
-        + {HALF_W'(0), period_quarters_q[2], HALF_W'(0)};
-    product_offset_q <= quarter_offset_q;
-    product_first_q <= quarter_first_q;
+    width_low_sum_q  <= low_sum(width_terms_q);
+    period_low_sum_q <= low_sum(period_terms_q);
+    width_upper_q    <= width_terms_q;
+    period_upper_q   <= period_terms_q;
+    product_offset_q <= term_offset_q;
+    product_first_q  <= term_first_q;
   end
 
   // p * width span - pw * period span, one step at a time
-  assign {low_borrow, low_difference} = {1'b0, width_product_q[LIMB_W-1:0]}
-      - {1'b0, period_product_q[LIMB_W-1:0]};
+  assign {low_borrow, low_difference} = {1'b0, width_low_sum_q[LIMB_W-1:0]}
+      - {1'b0, period_low_sum_q[LIMB_W-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (product_valid_q) begin
       low_borrow_q     <= low_borrow;
       low_difference_q <= low_difference;
-      width_high_q     <= width_product_q[PRODUCT_W-1:LIMB_W];
-      period_high_q    <= period_product_q[PRODUCT_W-1:LIMB_W];
+      width_high_q     <= high_sum(width_upper_q, width_low_sum_q[LOW_SUM_W-1:LIMB_W]);
+      period_high_q    <= high_sum(period_upper_q, period_low_sum_q[LOW_SUM_W-1:LIMB_W]);
       low_offset_q     <= product_offset_q;
       low_first_q      <= product_first_q;
     end
