@@ -1595,14 +1595,15 @@ For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
 
 The four channels share one engine behind a queue of eight gate results. A
 result that only closes a block takes one cycle of the engine, and one that
-enters a block takes 28, because v^2 and the square of the step are formed
-from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
-job of a block closed early leaves 3 cycles after the valid of the result
-that closes it, and that of a full block 29 cycles after its last gate's
+enters a block takes 31. The engine forms -v, v - v_prev and v_prev - v one
+16-bit limb per cycle over four cycles, then v^2 and the square of the step
+from 16-bit limbs on two 16x16 multipliers, and adds them 32 bits per cycle.
+The job of a block closed early leaves 3 cycles after the valid of the result
+that closes it, and that of a full block 32 cycles after its last gate's
 result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
 kt_fin delivers at most one result per cycle, and flagged results are taken
 at that rate. Clean gates come from kt_fin's arithmetic, which sustains far
-less than one gate job per 28 cycles, so the queue drains between bursts,
+less than one gate job per 31 cycles, so the queue drains between bursts,
 and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel

@@ -20,9 +20,11 @@ module kt_stats
 );
 
   // Results come from kt_fin one a cycle at most. A result that enters no block takes one
-  // cycle here and a clean one 28, far below kt_fin's sustained rate of gate jobs.
+  // cycle here and a clean one 31, far below kt_fin's sustained rate of gate jobs.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned LIMBS = DEV_W / LSQ_LIMB_W;
+  localparam int unsigned LIMB_INDEX_W = $clog2(LIMBS);
+  localparam logic [LIMB_INDEX_W-1:0] LIMB_LAST = LIMB_INDEX_W'(LIMBS - 1);
   localparam int unsigned SQUARE_W = 2 * DEV_W;
   // chunk selects stay in range for every index
   localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
@@ -54,6 +56,7 @@ module kt_stats
   typedef enum logic [2:0] {
     STEP_IDLE,
     STEP_DECIDE,
+    STEP_LIMBS,
     STEP_ABS,
     STEP_MUL,
     STEP_ACC,
@@ -68,9 +71,26 @@ module kt_stats
 
   step_e                                                  step_q;
   entry_t                                                 work_q;
-  logic          [              DEV_W:0]                  step_value_q;
-  logic          [            DEV_W-1:0]                  abs_value_q;
-  logic          [            DEV_W-1:0]                  abs_step_q;
+  logic          [     LIMB_INDEX_W-1:0]                  limb_q;
+  logic                                                   first_gate_q;
+  logic          [       LSQ_LIMB_W-1:0]                  value_limb;
+  logic          [       LSQ_LIMB_W-1:0]                  previous_limb;
+  logic                                                   value_sign;
+  logic                                                   previous_sign;
+  logic                                                   negate_carry;
+  logic                                                   rise_borrow;
+  logic                                                   fall_borrow;
+  logic          [         LSQ_LIMB_W:0]                  negate_limb;
+  logic          [         LSQ_LIMB_W:0]                  rise_limb;
+  logic          [         LSQ_LIMB_W:0]                  fall_limb;
+  logic                                                   negate_carry_q;
+  logic                                                   rise_borrow_q;
+  logic                                                   fall_borrow_q;
+  logic          [            DEV_W-1:0]                  negated_q;
+  logic          [            DEV_W-1:0]                  rise_q;
+  logic          [            DEV_W-1:0]                  fall_q;
+  logic                                                   falling_q;
+  logic          [            DEV_W-1:0]                  abs_value;
   logic          [            DEV_W-1:0]                  abs_step;
   logic          [LSQ_CHUNK_INDEX_W-1:0]                  chunk_q;
   logic          [                  1:0]                  mul_busy;
@@ -175,8 +195,11 @@ module kt_stats
           if (queued) step_q <= STEP_DECIDE;
         end
         STEP_DECIDE: begin
-          if (enter) step_q <= STEP_ABS;
+          if (enter) step_q <= STEP_LIMBS;
           else if (!queued) step_q <= STEP_IDLE;
+        end
+        STEP_LIMBS: begin
+          if (limb_q == LIMB_LAST) step_q <= STEP_ABS;
         end
         STEP_ABS:  step_q <= STEP_MUL;
         STEP_MUL: begin
@@ -197,19 +220,61 @@ module kt_stats
     if (pop) begin
       work_q <= queued_entry;
     end
-    // the first gate of a block has no step
-    if (step_q == STEP_DECIDE) begin
-      step_value_q <= start_block ? '0 : {work_q.value[DEV_W-1], work_q.value}
-          - {previous_q[channel][DEV_W-1], previous_q[channel]};
-      abs_value_q <= work_q.value[DEV_W-1] ? -work_q.value : work_q.value;
-    end
-    if (step_q == STEP_ABS) begin
-      abs_step_q <= abs_step;
+  end
+
+  // -v, v - v_prev and v_prev - v, one 16-bit limb per cycle
+  // Each limb takes its carry or borrow from a flop, from STEP_DECIDE through STEP_LIMBS,
+  // because a 64-bit negation or subtraction in one cycle came within a few tenths of the
+  // clock in synthesis. work_q and previous_q hold still from STEP_DECIDE to STEP_DONE. The
+  // top limb of v - v_prev is sign-extended, so its top bit is the sign of the step.
+  assign value_limb = work_q.value[limb_q*LSQ_LIMB_W+:LSQ_LIMB_W];
+  assign previous_limb = previous_q[channel][limb_q*LSQ_LIMB_W+:LSQ_LIMB_W];
+  assign value_sign = limb_q == LIMB_LAST && work_q.value[DEV_W-1];
+  assign previous_sign = limb_q == LIMB_LAST && previous_q[channel][DEV_W-1];
+  assign negate_carry = limb_q == '0 || negate_carry_q;
+  assign rise_borrow = limb_q != '0 && rise_borrow_q;
+  assign fall_borrow = limb_q != '0 && fall_borrow_q;
+  assign negate_limb = {1'b0, ~value_limb} + (LSQ_LIMB_W + 1)'(negate_carry);
+  assign rise_limb = {value_sign, value_limb} - {previous_sign, previous_limb}
+      - (LSQ_LIMB_W + 1)'(rise_borrow);
+  assign fall_limb = {1'b0, previous_limb} - {1'b0, value_limb} - (LSQ_LIMB_W + 1)'(fall_borrow);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limb_q <= '0;
+    end else if (step_q == STEP_LIMBS || (step_q == STEP_DECIDE && enter)) begin
+      limb_q <= limb_q + 1'b1;
     end
   end
 
-  // squares of |v| and of |v - v_prev|, which fit 64 bits
-  assign abs_step = step_value_q[DEV_W] ? DEV_W'(-step_value_q) : DEV_W'(step_value_q);
+  always_ff @(posedge clk_i) begin
+    if (step_q == STEP_DECIDE || step_q == STEP_LIMBS) begin
+      negated_q      <= {negate_limb[LSQ_LIMB_W-1:0], negated_q[DEV_W-1:LSQ_LIMB_W]};
+      rise_q         <= {rise_limb[LSQ_LIMB_W-1:0], rise_q[DEV_W-1:LSQ_LIMB_W]};
+      fall_q         <= {fall_limb[LSQ_LIMB_W-1:0], fall_q[DEV_W-1:LSQ_LIMB_W]};
+      negate_carry_q <= negate_limb[LSQ_LIMB_W];
+      rise_borrow_q  <= rise_limb[LSQ_LIMB_W];
+      fall_borrow_q  <= fall_limb[LSQ_LIMB_W];
+      falling_q      <= rise_limb[LSQ_LIMB_W];
+    end
+    // the first gate of a block has no step
+    if (step_q == STEP_DECIDE) begin
+      first_gate_q <= start_block;
+    end
+  end
+
+  // |v| and |v - v_prev|, which fit 64 bits, from flops from STEP_ABS on
+  assign abs_value = work_q.value[DEV_W-1] ? negated_q : work_q.value;
+
+  always_comb begin
+    if (first_gate_q) begin
+      abs_step = '0;
+    end else if (falling_q) begin
+      abs_step = fall_q;
+    end else begin
+      abs_step = rise_q;
+    end
+  end
 
   kt_lsq_mul #(
     .A_LIMBS(LIMBS),
@@ -218,10 +283,10 @@ module kt_stats
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (step_q == STEP_ABS),
-    .a_i      (abs_value_q),
-    .b_i      (abs_value_q),
-    .a_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
-    .b_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
+    .a_i      (abs_value),
+    .b_i      (abs_value),
+    .a_low_i  (abs_value[LSQ_LIMB_W-1:0]),
+    .b_low_i  (abs_value[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[0]),
     .product_o(value_square)
   );
@@ -233,8 +298,8 @@ module kt_stats
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (step_q == STEP_ABS),
-    .a_i      (abs_step_q),
-    .b_i      (abs_step_q),
+    .a_i      (abs_step),
+    .b_i      (abs_step),
     .a_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .b_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[1]),
@@ -401,6 +466,7 @@ module kt_stats
 
   `KT_ASSERT_NEVER(two_closes, close_early && close_full)
   `KT_ASSERT(no_empty_block, emit |-> count_q[channel] != '0)
+  `KT_ASSERT(limbs_from_zero, step_q == STEP_DECIDE |-> limb_q == '0)
   `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
   `KT_ASSERT(
       block_setting_in_range,

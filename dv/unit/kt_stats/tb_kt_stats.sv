@@ -5,11 +5,11 @@ module tb_kt_stats;
   localparam int WIDE_W = 192;
   localparam int QUEUE_DEPTH = 8;
   // engine cycles of a result that enters a block, with margin
-  localparam int ENTER_CYCLES = 29;
+  localparam int ENTER_CYCLES = 32;
   // cycles from the valid of the result that closes a block to the job's valid, with the
   // queue empty, as the specification states them
   localparam int LATENCY_EARLY = 3;
-  localparam int LATENCY_FULL = 29;
+  localparam int LATENCY_FULL = 32;
 
   typedef struct {
     bit                       open;
