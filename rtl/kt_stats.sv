@@ -73,6 +73,8 @@ module kt_stats
   entry_t                                                 work_q;
   logic          [     LIMB_INDEX_W-1:0]                  limb_q;
   logic                                                   first_gate_q;
+  logic          [            DEV_W-1:0]                  value_rest_q;
+  logic          [            DEV_W-1:0]                  previous_rest_q;
   logic          [       LSQ_LIMB_W-1:0]                  value_limb;
   logic          [       LSQ_LIMB_W-1:0]                  previous_limb;
   logic                                                   value_sign;
@@ -216,21 +218,29 @@ module kt_stats
     end
   end
 
+  // v and v_prev are taken into shift registers with the result, so that no channel or limb
+  // select sits in front of the limb arithmetic. previous_q is current at every pop, because
+  // it is written in STEP_DONE and no pop comes in that step.
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      work_q <= queued_entry;
+      work_q          <= queued_entry;
+      value_rest_q    <= queued_entry.value;
+      previous_rest_q <= previous_q[queued_entry.channel];
+    end else if (step_q == STEP_LIMBS || (step_q == STEP_DECIDE && enter)) begin
+      value_rest_q    <= value_rest_q >> LSQ_LIMB_W;
+      previous_rest_q <= previous_rest_q >> LSQ_LIMB_W;
     end
   end
 
   // -v, v - v_prev and v_prev - v, one 16-bit limb per cycle
   // Each limb takes its carry or borrow from a flop, from STEP_DECIDE through STEP_LIMBS,
   // because a 64-bit negation or subtraction in one cycle came within a few tenths of the
-  // clock in synthesis. work_q and previous_q hold still from STEP_DECIDE to STEP_DONE. The
-  // top limb of v - v_prev is sign-extended, so its top bit is the sign of the step.
-  assign value_limb = work_q.value[limb_q*LSQ_LIMB_W+:LSQ_LIMB_W];
-  assign previous_limb = previous_q[channel][limb_q*LSQ_LIMB_W+:LSQ_LIMB_W];
-  assign value_sign = limb_q == LIMB_LAST && work_q.value[DEV_W-1];
-  assign previous_sign = limb_q == LIMB_LAST && previous_q[channel][DEV_W-1];
+  // clock in synthesis. The top limb of v - v_prev is sign-extended, so its top bit is the
+  // sign of the step.
+  assign value_limb = value_rest_q[LSQ_LIMB_W-1:0];
+  assign previous_limb = previous_rest_q[LSQ_LIMB_W-1:0];
+  assign value_sign = limb_q == LIMB_LAST && value_limb[LSQ_LIMB_W-1];
+  assign previous_sign = limb_q == LIMB_LAST && previous_limb[LSQ_LIMB_W-1];
   assign negate_carry = limb_q == '0 || negate_carry_q;
   assign rise_borrow = limb_q != '0 && rise_borrow_q;
   assign fall_borrow = limb_q != '0 && fall_borrow_q;
@@ -467,6 +477,10 @@ module kt_stats
   `KT_ASSERT_NEVER(two_closes, close_early && close_full)
   `KT_ASSERT(no_empty_block, emit |-> count_q[channel] != '0)
   `KT_ASSERT(limbs_from_zero, step_q == STEP_DECIDE |-> limb_q == '0)
+  `KT_ASSERT(value_taken, step_q == STEP_DECIDE |-> value_rest_q == work_q.value)
+  `KT_ASSERT(
+      previous_taken,
+      (step_q == STEP_DECIDE && enter && !start_block) |-> previous_rest_q == previous_q[channel])
   `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
   `KT_ASSERT(
       block_setting_in_range,
