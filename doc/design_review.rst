@@ -120,10 +120,10 @@ it. Where no fix or test exists yet, the row says so.
      - Accepted commits reserve queue entries, returned when their jobs enter the queue or are known not to be needed.
      - top tests stop_four and reserve_storm; kt_regs unit testbench (ROOM against reservations)
    * - R3-1
-     - A stop and start storm on one channel in regression mode, with three other channels at 10 us gates: each stop's partial gate job returns its reservation when it enters kt_fin but holds its entry for up to 324 cycles, so ROOM keeps accepting stops until the queue holds 14 jobs, and the next gate jobs find it full.
+     - A stop and start storm on one channel in regression mode, with three other channels at 10 us gates: each stop's partial gate job returns its reservation when it enters kt_fin but holds its entry for up to 327 cycles, so ROOM keeps accepting stops until the queue holds 14 jobs, and the next gate jobs find it full.
      - high
      - A reservation now comes back when its job's result leaves kt_fin, and ROOM counts each queue entry once (unreserved entries in use, plus reservations, plus two per named channel, within 16, with the reservations within 8). That alone still let the storm overflow the queue in the unit testbench, because the units fell behind the partial jobs and the other channels' jobs piled up. ROOM therefore also refuses a channel whose gate reservation from its previous commit is still out.
-     - kt_fin unit testbench (storm on one regression channel with the other three at the budget's rate, worst occupancy 9); kt_regs unit testbench (return at retirement, entries counted once, four channels at full load); top tests mode_fin_storm and mode_room_cap
+     - kt_fin unit testbench (storm on one regression channel with the other three at the budget's rate, worst occupancy 8); kt_regs unit testbench (return at retirement, entries counted once, four channels at full load); top tests mode_fin_storm and mode_room_cap
    * - R3-2
      - The partner B of a time interval pair runs in its own mode with the partner as arm source, so it still takes calibration arms; a calibration arm in the window before B's re-arm delays the re-arm by up to 6 cycles and about half of the early-B measurements during a run on B come out ambiguous.
      - medium

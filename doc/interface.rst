@@ -800,7 +800,7 @@ A channel's commit completes, and software can write the next one, while its
 gate reservation is still out. ROOM refuses a commit that names such a
 channel until the reservation comes back. We do this because a stop and start
 storm on one channel would otherwise add a partial gate job every few dozen
-cycles, each running up to 324 cycles, so the units fall behind and the
+cycles, each running up to 327 cycles, so the units fall behind and the
 ordinary jobs of the other channels grow past their 8 entries. Software
 retries a commit refused with ROOM.
 
@@ -1485,8 +1485,9 @@ adder of one 64-bit piece per cycle. Each quotient then goes to the unit's
 quotient engine, which divides with two quotient bits per cycle and takes a
 square root with two root bits per cycle while the program goes on with the
 next operands. A binary64 quotient needs 56 quotient bits, the deviation 66,
-and a root 112 quotient bits and 56 root bits. A regression job therefore
-takes 173 recurrence cycles and a statistics job 196, and each quotient adds
+and a root 112 quotient bits and 56 root bits, after which the root's
+remainder is resolved in three more cycles. A regression job therefore
+takes 176 recurrence cycles and a statistics job 202, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
 are the job times, from a job's arrival to its result with an empty queue,
 measured by ``make test TESTS=kt_fin``:
@@ -1495,18 +1496,18 @@ measured by ``make test TESTS=kt_fin``:
 Job                         Cycles
 ==========================  ======
 reciprocal (mode 0)         152
-regression (mode 1)         324
+regression (mode 1)         327
 ratio (mode 2)              165
-time interval (mode 3)      202
+time interval (mode 3)      205
 pulse width (mode 4)        100
 totalize (mode 5)           93
-statistics block            266
+statistics block            272
 pass-through or no-data     7
 ==========================  ======
 
 At full load a 960-cycle window brings four regression and four statistics
-jobs, 4 * 324 + 4 * 266 = 2,360 unit cycles of the 2,880 that three units
-offer (82 %). The eight jobs of a window can arrive together, so five of
+jobs, 4 * 327 + 4 * 272 = 2,396 unit cycles of the 2,880 that three units
+offer (83 %). The eight jobs of a window can arrive together, so five of
 them wait for a unit and the queue holds at most 8 ordinary jobs, which
 leaves the other 8 entries for reservations. The kt_fin unit testbench runs
 24 windows at full load with all eight jobs arriving at the start of each
@@ -1520,7 +1521,7 @@ the cycle after its job arrives until the cycle its result leaves. The unit
 testbench also runs a stop and start storm on one regression channel for 40
 windows, with the other three channels closing a regression gate and a block
 every 960 cycles and the room rule of kt_regs deciding every stop and start.
-It measures a worst occupancy of 9 entries, and no job finds the queue full
+It measures a worst occupancy of 8 entries, and no job finds the queue full
 (``make test TESTS=kt_fin``).
 
 Block statistics

@@ -1,10 +1,10 @@
 `include "kt_assert.svh"
 
-// Integer square root by digit recurrence, two root bits per cycle.
-// Each step brings down four radicand bits and picks the largest radix-4
-// digit d whose trial d * (8s + d) fits the partial remainder, with the three
-// trials subtracted side by side. The root is the floor of the exact root, and
-// a nonzero final remainder tells that the radicand was not a square.
+// Integer square root by radix-2 SRT with a carry-save residual, two root digits per cycle.
+// Each digit of {-1, 0, 1} is chosen from five leading bits of the residual, and on-the-fly
+// conversion keeps the root s and s - 1, so no step waits on a carry chain. After the last
+// digit the residual's sign is resolved in three 20-bit pieces, which picks s or s - 1 as the
+// floor root, and carry-free zero tests tell whether the radicand was a square.
 module kt_fin_sqrt #(
   parameter int unsigned RADICAND_W = 112
 ) (
@@ -19,83 +19,121 @@ module kt_fin_sqrt #(
 
   localparam int unsigned ROOT_W = RADICAND_W / 2;
   localparam int unsigned STEPS = ROOT_W / 2;
-  localparam int unsigned REM_W = ROOT_W + 6;
-  localparam int unsigned COUNT_W = $clog2(STEPS + 1);
+  // The residual r = X - s^2 is kept at the weight of the root's last digit, with four bits
+  // above the radicand's top for its sign and range. The radicand bits below wait in low_q and
+  // enter at the bottom, one per digit.
+  localparam int unsigned RESIDUAL_W = ROOT_W + 4;
+  localparam int unsigned ESTIMATE_W = 5;
+  localparam int unsigned CHUNKS = 3;
+  localparam int unsigned CHUNK_W = RESIDUAL_W / CHUNKS;
+  localparam int unsigned CYCLES = STEPS + CHUNKS;
+  localparam int unsigned COUNT_W = $clog2(CYCLES + 1);
 
-  if (ROOT_W % 2 != 0) begin : g_width_check
-    $error("kt_fin_sqrt: the radicand must be a whole number of radix-4 digit pairs");
+  if (ROOT_W % 2 != 0 || RESIDUAL_W % CHUNKS != 0) begin : g_width_check
+    $error("kt_fin_sqrt: the root must be a whole number of digit pairs and of pieces");
   end
+
+  typedef struct packed {
+    logic [RESIDUAL_W-1:0] sum;
+    logic [RESIDUAL_W-1:0] carry;
+    logic [ROOT_W:0]       root;
+    logic [ROOT_W:0]       root_minus;
+    logic [ROOT_W-1:0]     unit;
+  } state_t;
 
   logic                  busy_q;
   logic [   COUNT_W-1:0] left_q;
   logic                  done_q;
-  logic [RADICAND_W-1:0] radicand_q;
-  logic [    ROOT_W-1:0] root_q;
-  logic [     REM_W-1:0] rem_q;
-  // three times the root plus one, so that 24s + 9 is 8 * (3s + 1) + 1, and its neighbours
-  logic [     REM_W-1:0] thrice_q;
-  logic [     REM_W-1:0] thrice_plus_q;
-  logic [     REM_W-1:0] thrice_minus_q;
+  logic                  iterating;
+  logic                  resolving;
+  logic                  resolve_first;
+  logic                  resolve_last;
+  logic                  prescale;
+  logic                  prescale_q;
+  logic [  RADICAND_W-1:0] scaled;
+  logic [    ROOT_W-1:0] low_q;
+  state_t                state_q;
+  state_t                first_step;
+  state_t                second_step;
 
-  logic [     REM_W-1:0] brought;
-  logic [     REM_W-1:0] trial          [4];
-  logic [       REM_W:0] difference     [4];
-  logic [           1:0] digit;
+  // sign and zero tests
+  logic [   CHUNK_W:0] piece;
+  logic                chain_q;
+  logic [RESIDUAL_W-1:0] correction;
+  logic [RESIDUAL_W-1:0] corrected_sum;
+  logic [RESIDUAL_W-1:0] corrected_carry;
+  logic                zero;
+  logic                corrected_zero;
+  logic                zero_q;
+  logic                corrected_zero_q;
+  logic                negative;
+  logic [    ROOT_W:0] floor_root;
+  logic [  ROOT_W-1:0] root_q;
+  logic                inexact_q;
 
-  // one step: s' = 4s + d and r' = 16r + b - d * (8s + d)
-  assign brought  = {rem_q[REM_W-5:0], radicand_q[RADICAND_W-1-:4]};
-  assign trial[0] = '0;
-  assign trial[1] = REM_W'({root_q, 3'b001});
-  assign trial[2] = REM_W'({root_q, 4'b0100});
-  assign trial[3] = {thrice_q[REM_W-4:0], 3'b001};
+  // one digit: r' = 2r + b - d (2s + d) at the new digit's weight, s' = 2s + d
+  function automatic state_t iterate(state_t current, logic incoming);
+    state_t                next;
+    logic [RESIDUAL_W-1:0] doubled_sum;
+    logic [RESIDUAL_W-1:0] doubled_carry;
+    logic [ESTIMATE_W-1:0] estimate;
+    logic [RESIDUAL_W-1:0] subtrahend;
+    logic [RESIDUAL_W-2:0] majority;
+    logic                  plus;
+    logic                  minus;
 
-  always_comb begin
-    digit = '0;
-    for (int candidate = 0; candidate < 4; candidate++) begin
-      difference[candidate] = {1'b0, brought} - {1'b0, trial[candidate]};
-      if (!difference[candidate][REM_W]) digit = 2'(candidate);
+    doubled_sum   = {current.sum[RESIDUAL_W-2:0], incoming};
+    doubled_carry = {current.carry[RESIDUAL_W-2:0], 1'b0};
+    estimate      = doubled_sum[RESIDUAL_W-1-:ESTIMATE_W] + doubled_carry[RESIDUAL_W-1-:ESTIMATE_W];
+
+    // d = 1 from 0 up, 0 at -1/2, -1 below
+    plus  = !estimate[ESTIMATE_W-1];
+    minus = estimate[ESTIMATE_W-1] && estimate != '1;
+
+    // -(2s + u) is added as its complement plus one, the one in the carry's free bottom bit,
+    // and 2s - u as 2(s - 1) + 3u, which needs no carry
+    subtrahend = '0;
+    if (plus) begin
+      subtrahend = ~(RESIDUAL_W'({current.root, 1'b0}) | RESIDUAL_W'(current.unit));
+    end else if (minus) begin
+      subtrahend = RESIDUAL_W'({current.root_minus, 1'b0}) | RESIDUAL_W'({current.unit, 1'b0})
+          | RESIDUAL_W'(current.unit);
     end
-  end
 
-  // next 3s + 1 and its neighbours
-  // The new value is 4t + 3d - 3 for t = 3s + 1. Since 4t + j is 4(t - 1), 4t or 4(t + 1) plus
-  // j mod 4 for every j from -4 to 7, we keep t - 1 and t + 1 in registers too and update all
-  // three by selection. An increment of t here became a 60-bit ripple chain in synthesis.
-  logic [REM_W-1:0] thrice_next;
-  logic [REM_W-1:0] thrice_plus_next;
-  logic [REM_W-1:0] thrice_minus_next;
-  logic [REM_W-3:0] below;
-  logic [REM_W-3:0] same;
-  logic [REM_W-3:0] above;
+    majority = (doubled_sum[RESIDUAL_W-2:0] & doubled_carry[RESIDUAL_W-2:0])
+        | (doubled_sum[RESIDUAL_W-2:0] & subtrahend[RESIDUAL_W-2:0])
+        | (doubled_carry[RESIDUAL_W-2:0] & subtrahend[RESIDUAL_W-2:0]);
+    next.sum = doubled_sum ^ doubled_carry ^ subtrahend;
+    next.carry = {majority, plus};
 
-  assign below = thrice_minus_q[REM_W-3:0];
-  assign same  = thrice_q[REM_W-3:0];
-  assign above = thrice_plus_q[REM_W-3:0];
+    // on-the-fly conversion
+    if (plus) begin
+      next.root       = current.root | (ROOT_W + 1)'(current.unit);
+      next.root_minus = current.root;
+    end else if (minus) begin
+      next.root       = current.root_minus | (ROOT_W + 1)'(current.unit);
+      next.root_minus = current.root_minus;
+    end else begin
+      next.root       = current.root;
+      next.root_minus = current.root_minus | (ROOT_W + 1)'(current.unit);
+    end
+    next.unit = current.unit >> 1;
+    return next;
+  endfunction
 
-  always_comb begin
-    unique case (digit)
-      2'd0: begin
-        thrice_next       = {below, 2'd1};
-        thrice_plus_next  = {below, 2'd2};
-        thrice_minus_next = {below, 2'd0};
-      end
-      2'd1: begin
-        thrice_next       = {same, 2'd0};
-        thrice_plus_next  = {same, 2'd1};
-        thrice_minus_next = {below, 2'd3};
-      end
-      2'd2: begin
-        thrice_next       = {same, 2'd3};
-        thrice_plus_next  = {above, 2'd0};
-        thrice_minus_next = {same, 2'd2};
-      end
-      default: begin
-        thrice_next       = {above, 2'd2};
-        thrice_plus_next  = {above, 2'd3};
-        thrice_minus_next = {above, 2'd1};
-      end
-    endcase
-  end
+  // Radicands below 2^(RADICAND_W - 2) are taken times four, so that the digit choice sees a
+  // root of at least one half, and the root is halved at the end. Both keep the floor root
+  // and its exactness.
+  assign prescale = radicand_i[RADICAND_W-1-:2] == '0;
+  assign scaled   = prescale ? radicand_i << 2 : radicand_i;
+
+  assign iterating     = busy_q && left_q > COUNT_W'(CHUNKS);
+  assign resolving     = busy_q && left_q <= COUNT_W'(CHUNKS);
+  assign resolve_first = busy_q && left_q == COUNT_W'(CHUNKS);
+  assign resolve_last  = busy_q && left_q == COUNT_W'(1);
+
+  assign first_step    = iterate(state_q, low_q[ROOT_W-1]);
+  assign second_step   = iterate(first_step, low_q[ROOT_W-2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,44 +141,79 @@ module kt_fin_sqrt #(
       left_q <= '0;
       done_q <= 1'b0;
     end else begin
-      done_q <= busy_q && (left_q == COUNT_W'(1));
+      done_q <= resolve_last;
       if (start_i) begin
         busy_q <= 1'b1;
-        left_q <= COUNT_W'(STEPS);
+        left_q <= COUNT_W'(CYCLES);
       end else if (busy_q) begin
         left_q <= left_q - 1'b1;
-        if (left_q == COUNT_W'(1)) busy_q <= 1'b0;
+        if (resolve_last) busy_q <= 1'b0;
       end
     end
   end
 
+  // r starts as X - 4^ROOT_W, which is s = 1 before the first digit
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      radicand_q     <= radicand_i;
-      root_q         <= '0;
-      rem_q          <= '0;
-      thrice_q       <= REM_W'(1);
-      thrice_plus_q  <= REM_W'(2);
-      thrice_minus_q <= '0;
-    end else if (busy_q) begin
-      radicand_q     <= radicand_q << 4;
-      root_q         <= {root_q[ROOT_W-3:0], digit};
-      rem_q          <= difference[digit][REM_W-1:0];
-      thrice_q       <= thrice_next;
-      thrice_plus_q  <= thrice_plus_next;
-      thrice_minus_q <= thrice_minus_next;
+      prescale_q         <= prescale;
+      low_q              <= scaled[ROOT_W-1:0];
+      state_q.sum        <= {4'b1111, scaled[RADICAND_W-1:ROOT_W]};
+      state_q.carry      <= '0;
+      state_q.root       <= {1'b1, ROOT_W'(0)};
+      state_q.root_minus <= '0;
+      state_q.unit       <= {1'b1, (ROOT_W - 1)'(0)};
+    end else if (iterating) begin
+      low_q   <= low_q << 2;
+      state_q <= second_step;
+    end else if (resolving) begin
+      state_q.sum   <= state_q.sum >> CHUNK_W;
+      state_q.carry <= state_q.carry >> CHUNK_W;
+    end
+  end
+
+  // r == 0 and r + 2s - 1 == 0, each from a + b == 0, which holds exactly when
+  // a ^ b == (a | b) << 1 for a residual that fits its width. 2s - 1 is 2(s - 1) + 1.
+  assign correction = RESIDUAL_W'({state_q.root_minus, 1'b1});
+  assign corrected_sum = state_q.sum ^ state_q.carry ^ correction;
+  assign corrected_carry = ((state_q.sum & state_q.carry) | (state_q.sum & correction)
+      | (state_q.carry & correction)) << 1;
+  assign zero = (state_q.sum ^ state_q.carry) == ((state_q.sum | state_q.carry) << 1);
+  assign corrected_zero = (corrected_sum ^ corrected_carry)
+      == ((corrected_sum | corrected_carry) << 1);
+
+  // Sign in pieces, each with its carry from a flop. The residual shifts down a piece per
+  // cycle, after the zero tests have read it.
+  assign piece = {1'b0, state_q.sum[CHUNK_W-1:0]} + {1'b0, state_q.carry[CHUNK_W-1:0]}
+      + (CHUNK_W + 1)'(chain_q);
+  assign negative = piece[CHUNK_W-1];
+  assign floor_root = negative ? state_q.root_minus : state_q.root;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      chain_q <= 1'b0;
+    end else if (resolving) begin
+      chain_q <= piece[CHUNK_W];
+    end
+    if (resolve_first) begin
+      zero_q           <= zero;
+      corrected_zero_q <= corrected_zero;
+    end
+    if (resolve_last) begin
+      root_q    <= prescale_q ? floor_root[ROOT_W:1] : floor_root[ROOT_W-1:0];
+      inexact_q <= negative ? !corrected_zero_q : !zero_q;
     end
   end
 
   assign done_o    = done_q;
   assign root_o    = root_q;
-  assign inexact_o = (rem_q != '0);
+  assign inexact_o = inexact_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_q)
-  // The remainder stays at most 2s, so its top bits never carry anything.
-  `KT_ASSERT(remainder_bounded, busy_q |-> rem_q <= REM_W'({root_q, 1'b0}))
-  `KT_ASSERT(thrice_tracks_root, busy_q |-> thrice_q == REM_W'(3) * REM_W'(root_q) + REM_W'(1))
-  `KT_ASSERT(thrice_neighbours,
-             busy_q |-> thrice_plus_q == thrice_q + 1'b1 && thrice_minus_q == thrice_q - 1'b1)
+  // The divider hands over quotients of at least 2^(RADICAND_W - 3), so one prescale suffices.
+  `KT_ASSERT(radicand_in_range, start_i |-> radicand_i[RADICAND_W-1-:3] != '0)
+  `KT_ASSERT(root_minus_tracks_root,
+             iterating |-> state_q.root_minus == state_q.root - (ROOT_W + 1)'({state_q.unit, 1'b0}))
+  `KT_ASSERT(root_minus_at_end, resolving |-> state_q.root_minus == state_q.root - 1'b1)
+  `KT_ASSERT(root_fits, resolve_last |-> !floor_root[ROOT_W])
 
 endmodule
