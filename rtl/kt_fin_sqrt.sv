@@ -24,6 +24,7 @@ module kt_fin_sqrt #(
   // enter at the bottom, one per digit.
   localparam int unsigned RESIDUAL_W = ROOT_W + 4;
   localparam int unsigned ESTIMATE_W = 5;
+  localparam int unsigned GUESS_W = ESTIMATE_W + 1;
   localparam int unsigned CHUNKS = 3;
   localparam int unsigned CHUNK_W = RESIDUAL_W / CHUNKS;
   localparam int unsigned CYCLES = STEPS + CHUNKS;
@@ -53,7 +54,12 @@ module kt_fin_sqrt #(
   logic [  RADICAND_W-1:0] scaled;
   logic [    ROOT_W-1:0] low_q;
   state_t                state_q;
+  logic [ESTIMATE_W-1:0] first_estimate;
+  logic                  first_plus;
+  logic                  first_minus;
   state_t                first_step;
+  logic [2:0][ESTIMATE_W-1:0] second_estimates;
+  logic [ESTIMATE_W-1:0] second_estimate;
   state_t                second_step;
 
   // sign and zero tests
@@ -71,35 +77,45 @@ module kt_fin_sqrt #(
   logic [  ROOT_W-1:0] root_q;
   logic                inexact_q;
 
+  // five leading bits of 2r, which choose the digit: 1 from 0 up, 0 at -1/2, -1 below
+  function automatic logic [ESTIMATE_W-1:0] estimate_of(logic [ESTIMATE_W-1:0] sum_top,
+                                                        logic [ESTIMATE_W-1:0] carry_top);
+    return sum_top + carry_top;
+  endfunction
+
+  function automatic logic plus_of(logic [ESTIMATE_W-1:0] estimate);
+    return !estimate[ESTIMATE_W-1];
+  endfunction
+
+  function automatic logic minus_of(logic [ESTIMATE_W-1:0] estimate);
+    return estimate[ESTIMATE_W-1] && estimate != '1;
+  endfunction
+
+  // -(2s + u) is added as its complement plus one, the one in the carry's free bottom bit,
+  // and 2s - u as 2(s - 1) + 3u, which needs no carry
+  function automatic logic [RESIDUAL_W-1:0] subtrahend_of(logic [ROOT_W:0] root,
+                                                          logic [ROOT_W:0] root_minus,
+                                                          logic [ROOT_W-1:0] unit, logic plus,
+                                                          logic minus);
+    if (plus) begin
+      return ~(RESIDUAL_W'({root, 1'b0}) | RESIDUAL_W'(unit));
+    end else if (minus) begin
+      return RESIDUAL_W'({root_minus, 1'b0}) | RESIDUAL_W'({unit, 1'b0}) | RESIDUAL_W'(unit);
+    end
+    return '0;
+  endfunction
+
   // one digit: r' = 2r + b - d (2s + d) at the new digit's weight, s' = 2s + d
-  function automatic state_t iterate(state_t current, logic incoming);
+  function automatic state_t iterate(state_t current, logic incoming, logic plus, logic minus);
     state_t                next;
     logic [RESIDUAL_W-1:0] doubled_sum;
     logic [RESIDUAL_W-1:0] doubled_carry;
-    logic [ESTIMATE_W-1:0] estimate;
     logic [RESIDUAL_W-1:0] subtrahend;
     logic [RESIDUAL_W-2:0] majority;
-    logic                  plus;
-    logic                  minus;
 
-    doubled_sum   = {current.sum[RESIDUAL_W-2:0], incoming};
+    doubled_sum = {current.sum[RESIDUAL_W-2:0], incoming};
     doubled_carry = {current.carry[RESIDUAL_W-2:0], 1'b0};
-    estimate      = doubled_sum[RESIDUAL_W-1-:ESTIMATE_W] + doubled_carry[RESIDUAL_W-1-:ESTIMATE_W];
-
-    // d = 1 from 0 up, 0 at -1/2, -1 below
-    plus  = !estimate[ESTIMATE_W-1];
-    minus = estimate[ESTIMATE_W-1] && estimate != '1;
-
-    // -(2s + u) is added as its complement plus one, the one in the carry's free bottom bit,
-    // and 2s - u as 2(s - 1) + 3u, which needs no carry
-    subtrahend = '0;
-    if (plus) begin
-      subtrahend = ~(RESIDUAL_W'({current.root, 1'b0}) | RESIDUAL_W'(current.unit));
-    end else if (minus) begin
-      subtrahend = RESIDUAL_W'({current.root_minus, 1'b0}) | RESIDUAL_W'({current.unit, 1'b0})
-          | RESIDUAL_W'(current.unit);
-    end
-
+    subtrahend = subtrahend_of(current.root, current.root_minus, current.unit, plus, minus);
     majority = (doubled_sum[RESIDUAL_W-2:0] & doubled_carry[RESIDUAL_W-2:0])
         | (doubled_sum[RESIDUAL_W-2:0] & subtrahend[RESIDUAL_W-2:0])
         | (doubled_carry[RESIDUAL_W-2:0] & subtrahend[RESIDUAL_W-2:0]);
@@ -132,8 +148,41 @@ module kt_fin_sqrt #(
   assign resolve_first = busy_q && left_q == COUNT_W'(CHUNKS);
   assign resolve_last  = busy_q && left_q == COUNT_W'(1);
 
-  assign first_step    = iterate(state_q, low_q[ROOT_W-1]);
-  assign second_step   = iterate(first_step, low_q[ROOT_W-2]);
+  // Two digits a cycle. The second digit's estimate is formed for each choice of the first and
+  // picked by it, so that the first digit's fanout to the whole residual stays off its path.
+  assign first_estimate = estimate_of(state_q.sum[RESIDUAL_W-2-:ESTIMATE_W],
+                                      state_q.carry[RESIDUAL_W-2-:ESTIMATE_W]);
+  assign first_plus = plus_of(first_estimate);
+  assign first_minus = minus_of(first_estimate);
+  assign first_step = iterate(state_q, low_q[ROOT_W-1], first_plus, first_minus);
+
+  // the leading bits of the first digit's sum and carry for d = 1, 0 and -1
+  for (genvar choice = 0; choice < 3; choice++) begin : g_speculate
+    logic [RESIDUAL_W-1:0] subtrahend;
+    logic [ GUESS_W-1:0] doubled_sum;
+    logic [ GUESS_W-1:0] doubled_carry;
+    logic [ GUESS_W-1:0] guess_sum;
+    logic [ GUESS_W-1:0] guess_majority;
+    logic                unused_bits;
+
+    assign subtrahend = subtrahend_of(state_q.root, state_q.root_minus, state_q.unit, choice == 0,
+                                      choice == 2);
+    assign doubled_sum = state_q.sum[RESIDUAL_W-3-:GUESS_W];
+    assign doubled_carry = state_q.carry[RESIDUAL_W-3-:GUESS_W];
+    assign guess_sum = doubled_sum ^ doubled_carry ^ subtrahend[RESIDUAL_W-2-:GUESS_W];
+    assign guess_majority = (doubled_sum & doubled_carry)
+        | (doubled_sum & subtrahend[RESIDUAL_W-2-:GUESS_W])
+        | (doubled_carry & subtrahend[RESIDUAL_W-2-:GUESS_W]);
+    assign second_estimates[choice] = estimate_of(guess_sum[GUESS_W-1:1],
+                                                  guess_majority[GUESS_W-2:0]);
+    assign unused_bits = ^{subtrahend[RESIDUAL_W-1], subtrahend[RESIDUAL_W-GUESS_W-2:0],
+                           guess_sum[0], guess_majority[GUESS_W-1]};
+  end
+
+  assign second_estimate = first_plus ? second_estimates[0]
+      : first_minus ? second_estimates[2] : second_estimates[1];
+  assign second_step = iterate(first_step, low_q[ROOT_W-2], plus_of(second_estimate),
+                               minus_of(second_estimate));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,6 +258,9 @@ module kt_fin_sqrt #(
   assign inexact_o = inexact_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_q)
+  `KT_ASSERT(second_estimate_picked,
+             iterating |-> second_estimate == estimate_of(
+                 first_step.sum[RESIDUAL_W-2-:ESTIMATE_W], first_step.carry[RESIDUAL_W-2-:ESTIMATE_W]))
   // The divider hands over quotients of at least 2^(RADICAND_W - 3), so one prescale suffices.
   `KT_ASSERT(radicand_in_range, start_i |-> radicand_i[RADICAND_W-1-:3] != '0)
   `KT_ASSERT(root_minus_tracks_root,
