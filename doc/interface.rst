@@ -775,7 +775,7 @@ gate, kt_seq job           the reserved job's result leaving kt_fin    m + 12 or
 gate, regression job       the reserved job's result leaving kt_fin    m + 16 or later
 =========================  ==========================================  ==============
 
-A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
+A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty) and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
@@ -1135,11 +1135,12 @@ measurement on the new edge.
 
 The products are formed from 16x16 partial products over eight cycles, each
 from eight 8x4 terms whose low and high halves are added in the next two
-cycles, and the sums take 88-bit additions in four chunks, so the last write
-of a measurement comes 17 cycles after its r2 reaches the sequencer. A stop token can close the gate in the
-next cycle, so a closed gate takes its sums 17 cycles after its closing
-record, and the sequencer relies on this rule: an r2 reaches it more than ten cycles after
-the record that closed the previous gate. The trigger loop gives it,
+cycles, and the sums take 88-bit additions in eight 11-bit chunks, so the
+last write of a measurement comes 21 cycles after its r2 reaches the
+sequencer. A stop token can close the gate in the next cycle, so a closed
+gate takes its sums 21 cycles after its closing record, and the sequencer
+relies on this rule: an r2 reaches it more than 14 cycles after the record
+that closed the previous gate. The trigger loop gives it,
 because a triggered record reaches kt_seq at least 12 cycles after the
 record that asked for it, a measurement in flight is abandoned by every
 record that closes a gate, and an r2 is two triggered records after its
@@ -2029,7 +2030,7 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
-job leaves 22 to 25 cycles after it, once the sums of the gate's last
+job leaves 26 to 29 cycles after it, once the sums of the gate's last
 measurement are complete, and a job behind it in its channel's order leaves
 after it), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B

@@ -42,17 +42,19 @@ module kt_seq_pulse
   localparam int unsigned STEP_W = $clog2(STEPS);
   localparam int unsigned OFFSET_W = $clog2(PERIOD_W / LIMB_W + TS_W / LIMB_W);
   localparam int unsigned PENDING_W = 2;
-  localparam int unsigned SUM_CHUNKS = 4;
+  // The sums add 11 bits per stage, because a 22-bit chunk came within 0.2 ns of the clock in
+  // synthesis of the whole block.
+  localparam int unsigned SUM_CHUNKS = 8;
   localparam int unsigned COUNT_CHUNKS = 3;
 
   // A closed gate takes its sums this many cycles after its closing record, when every write of
-  // a measurement completed before that record is done. The last write comes 17 cycles after
+  // a measurement completed before that record is done. The last write comes 21 cycles after
   // r2, and a stop token can close the gate in the cycle after r2.
-  localparam int unsigned SNAPSHOT_DELAY = 17;
+  localparam int unsigned SNAPSHOT_DELAY = 21;
 
   // A measurement completed within this many cycles after a close could reach the closed gate's
   // sums before they are taken. The trigger loop keeps r2 at least 24 cycles behind the close.
-  localparam int unsigned LAUNCH_GUARD = 10;
+  localparam int unsigned LAUNCH_GUARD = 14;
   localparam int unsigned OPS_DEPTH = 2;
 
   // a byte of one operand by a nibble of the other, at weight 8 * byte + 4 * nibble

@@ -12,8 +12,8 @@ module tb_kt_seq;
   localparam int PULSE_WINDOW = 4;
   localparam int JOB_LATENCY_MIN = 5;
   localparam int JOB_WINDOW = 12;
-  localparam int PULSE_JOB_LATENCY_MIN = 22;
-  localparam int PULSE_JOB_WINDOW = 25;
+  localparam int PULSE_JOB_LATENCY_MIN = 26;
+  localparam int PULSE_JOB_WINDOW = 29;
   localparam int DRAIN_CYCLES = 80;
   localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
@@ -471,6 +471,8 @@ module tb_kt_seq;
       models[ch].closes.delete();
       while (models[ch].jobs.size() != 0) begin
         kt_fin_job_t next_job;
+        int          earliest;
+        int          window;
         for (int other = 0; other < ch; other++) begin
           if (job_queue[other].size() != 0 && job_queue[other][$].record == departure) begin
             meeting_jobs++;
@@ -478,12 +480,19 @@ module tb_kt_seq;
         end
         next_job = models[ch].jobs.pop_front();
         if (next_job.meta.mode == MODE_PULSE) begin
-          job_queue[ch].push_back('{job: next_job, record: departure,
-                                    earliest: PULSE_JOB_LATENCY_MIN, window: PULSE_JOB_WINDOW});
+          earliest = PULSE_JOB_LATENCY_MIN;
+          window   = PULSE_JOB_WINDOW;
         end else begin
-          job_queue[ch].push_back('{job: next_job, record: departure, earliest: JOB_LATENCY_MIN,
-                                    window: JOB_WINDOW});
+          earliest = JOB_LATENCY_MIN;
+          window   = JOB_WINDOW;
         end
+        // a job behind another of its channel leaves after it
+        if (job_queue[ch].size() != 0
+            && departure + window <= job_queue[ch][$].record + job_queue[ch][$].window) begin
+          window = job_queue[ch][$].record + job_queue[ch][$].window - departure + 1;
+        end
+        job_queue[ch].push_back('{job: next_job, record: departure, earliest: earliest,
+                                  window: window});
       end
       while (models[ch].releases.size() != 0) begin
         void'(models[ch].releases.pop_front());
