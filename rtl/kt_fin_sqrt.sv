@@ -93,14 +93,15 @@ module kt_fin_sqrt #(
 
   // -(2s + u) is added as its complement plus one, the one in the carry's free bottom bit,
   // and 2s - u as 2(s - 1) + 3u, which needs no carry
-  function automatic logic [RESIDUAL_W-1:0] subtrahend_of(logic [ROOT_W:0] root,
-                                                          logic [ROOT_W:0] root_minus,
-                                                          logic [ROOT_W-1:0] unit, logic plus,
+  function automatic logic [RESIDUAL_W-1:0] subtrahend_of(logic [ROOT_W:0] partial,
+                                                          logic [ROOT_W:0] partial_minus,
+                                                          logic [ROOT_W-1:0] weight, logic plus,
                                                           logic minus);
     if (plus) begin
-      return ~(RESIDUAL_W'({root, 1'b0}) | RESIDUAL_W'(unit));
+      return ~(RESIDUAL_W'({partial, 1'b0}) | RESIDUAL_W'(weight));
     end else if (minus) begin
-      return RESIDUAL_W'({root_minus, 1'b0}) | RESIDUAL_W'({unit, 1'b0}) | RESIDUAL_W'(unit);
+      return RESIDUAL_W'({partial_minus, 1'b0}) | RESIDUAL_W'({weight, 1'b0})
+          | RESIDUAL_W'(weight);
     end
     return '0;
   endfunction
