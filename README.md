@@ -89,12 +89,12 @@ Figures from the last runs; each names the make target that measured it.
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 327, statistics block 272 | kt_fin unit testbench |
 | kt_fin load at the budget (8 jobs per 960 cycles) | 2,396 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.011 ns on commit e653e8d (one endpoint, pulse width's `width_quarters_q`); +0.053 ns with no failing endpoint on commit 8425afa, and -0.066 ns on cc33cbf | `make synth` |
-| Same, the synthesis tool's layout estimate | +2.11 ns | `make synth` |
-| Cells, registers, area after synthesis | 617,237 cells, 108,500 registers, 14.69 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | +0.139 ns on commit 60f1443, no failing endpoint (kt_seq's time interval threshold); earlier -0.011 ns on e653e8d and +0.053 ns on 8425afa | `make synth` |
+| Same, the synthesis tool's layout estimate | +2.04 ns | `make synth` |
+| Cells, registers, area after synthesis | 624,216 cells, 110,266 registers, 14.88 mm² | `make synth` |
 | SRAM macros in the netlist | 73 single-port 256x32, 8 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
-The synthesis figures come from the run on commit e653e8d unless named;
+The synthesis figures come from the run on commit 60f1443 unless named;
 [tools/README.rst](tools/README.rst) gives each unit's worst endpoint. No layout, fast-corner
 hold check, equivalence check of a netlist or gate-level simulation has been run.
 
@@ -124,11 +124,12 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
   store needs a minimum spacing between each source's jobs in the specification first
   (tools/README.rst, "Synthesis results").
-- Synthesis misses 96 MHz by 0.011 ns in the last run (commit e653e8d, one endpoint in pulse
-  width's 8x8 products, which start from flops). The run on 8425afa met the clock with +0.053 ns,
-  and the worst paths move by about 0.1 ns between runs of nearly the same RTL (kt_fin's square
-  root has ranged from +0.48 to -0.53 ns), so the clock has no margin. This is the best figure
-  after three rounds of RTL timing fixes.
+- Synthesis meets 96 MHz with +0.139 ns in the last run (commit 60f1443). The pulse width
+  products and sums, kt_stats' step arithmetic and kt_fin's square root were pipelined and keep
+  more than 1.4 ns, but kt_seq's time interval threshold and pulse width spans (32-bit chunks),
+  the 16x16 limb multipliers, kt_regs' commit check and kt_calib's table builder keep 0.14 to
+  0.62 ns, and paths move by a few tenths of a nanosecond between runs, so the clock has little
+  margin for wires and the clock tree before layout.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
