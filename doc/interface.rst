@@ -871,7 +871,7 @@ reservation is still out, and the same write completing in r + 1 passes
 ROOM. An unreserved job that enters kt_fin in cycle 1,100 counts for a
 write completing in 1,101 but not for one completing in 1,100.
 
-A job enters kt_fin at m + 5 to 12 from kt_seq (22 to 25 cycles after the
+A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty), up to 10 cycles
 later for every job of kt_seq ahead of it at the staging register (Job
 hand-over and store), and at m + 9 to 336 from
@@ -898,7 +898,7 @@ A channel's commit completes, and software can write the next one, while its
 gate reservation is still out. ROOM refuses a commit that names such a
 channel until the reservation comes back. We do this because a stop and start
 storm on one channel would otherwise add a partial gate job every few dozen
-cycles, each running up to 324 cycles, so the units fall behind and the
+cycles, each running up to 327 cycles, so the units fall behind and the
 ordinary jobs of the other channels grow past their 8 entries. Software
 retries a commit refused with ROOM.
 
@@ -1295,12 +1295,13 @@ one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
 
 The products are formed from 16x16 partial products over eight cycles, each
-from four 8x8 quarters added a cycle later, and the sums take 88-bit
-additions in four chunks, so the last write of a measurement comes 17 cycles
-after its r2 reaches the sequencer. A stop token can close the gate in the
-next cycle, so a closed gate takes its sums 17 cycles after its closing
-record, and the sequencer relies on this rule: an r2 reaches it more than ten cycles after
-the record that closed the previous gate. The trigger loop gives it,
+from eight 8x4 terms whose low and high halves are added in the next two
+cycles, and the sums take 88-bit additions in eight 11-bit chunks, so the
+last write of a measurement comes 21 cycles after its r2 reaches the
+sequencer. A stop token can close the gate in the next cycle, so a closed
+gate takes its sums 21 cycles after its closing record, and the sequencer
+relies on this rule: an r2 reaches it more than 14 cycles after the record
+that closed the previous gate. The trigger loop gives it,
 because a triggered record reaches kt_seq at least 12 cycles after the
 record that asked for it, a measurement in flight is abandoned by every
 record that closes a gate, and an r2 is two triggered records after its
@@ -1728,8 +1729,9 @@ adder of one 64-bit piece per cycle. Each quotient then goes to the unit's
 quotient engine, which divides with two quotient bits per cycle and takes a
 square root with two root bits per cycle while the program goes on with the
 next operands. A binary64 quotient needs 56 quotient bits, the deviation 66,
-and a root 112 quotient bits and 56 root bits. A regression job therefore
-takes 173 recurrence cycles and a statistics job 196, and each quotient adds
+and a root 112 quotient bits and 56 root bits, after which the root's
+remainder is resolved in three more cycles. A regression job therefore
+takes 176 recurrence cycles and a statistics job 202, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
 are the job times, from a job's arrival to its result with an empty queue,
 measured by ``make test TESTS=kt_fin``. They include the copy and the read,
@@ -1739,12 +1741,12 @@ which add 2 W cycles:
 Job                         Cycles
 ==========================  ======
 reciprocal (mode 0)         172
-regression (mode 1)         354
+regression (mode 1)         357
 ratio (mode 2)              185
-time interval (mode 3)      232
+time interval (mode 3)      235
 pulse width (mode 4)        120
 totalize (mode 5)           113
-statistics block            288
+statistics block            294
 pass-through (kt_seq)       27
 no-data block (kt_stats)    29
 ==========================  ======
@@ -1846,10 +1848,11 @@ For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
 
 The four channels share one engine behind a queue of eight gate results. A
 result that only closes a block takes one cycle of the engine, and one that
-enters a block takes 28, because v^2 and the square of the step are formed
-from 16-bit limbs on two 16x16 multipliers and added 32 bits per cycle. The
-job of a block closed early leaves 3 cycles after the valid of the result
-that closes it, and that of a full block 29 cycles after its last gate's
+enters a block takes 31. The engine forms -v, v - v_prev and v_prev - v one
+16-bit limb per cycle over four cycles, then v^2 and the square of the step
+from 16-bit limbs on two 16x16 multipliers, and adds them 32 bits per cycle.
+The job of a block closed early leaves 3 cycles after the valid of the result
+that closes it, and that of a full block 32 cycles after its last gate's
 result, when the queue is empty (both checked by ``make test TESTS=kt_stats``).
 kt_fin retires at most one result per cycle. Its reader passes at most one
 job per 12 cycles to the units, and each unit holds at most two jobs, so at
@@ -1857,7 +1860,7 @@ most six results leave in consecutive cycles, and in any span of n cycles at
 most 8 + n / 12 results leave (the jobs in the units and the load register,
 then those read in the span). Flagged results are taken at one per cycle,
 apart from the cycles a block job waits for the staging register. Clean gates come from kt_fin's arithmetic, which sustains far
-less than one gate job per 28 cycles, so the queue drains between bursts,
+less than one gate job per 31 cycles, so the queue drains between bursts,
 and an assertion guards it.
 
 kt_stats returns the statistics reservation of every named channel
@@ -2284,7 +2287,7 @@ except where stated there. A record leaves kt_capture 3 cycles after its
 response or token pop and leaves timestamp assembly 3 cycles later, where
 the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
-job leaves 22 to 25 cycles after it, once the sums of the gate's last
+job leaves 26 to 29 cycles after it, once the sums of the gate's last
 measurement are complete, a job behind it in its channel's order leaves
 after it, and each job waits while kt_seq's staging register is busy), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B

@@ -22,9 +22,11 @@ module kt_stats
 );
 
   // Results come from kt_fin one a cycle at most. A result that enters no block takes one
-  // cycle here and a clean one 28, far below kt_fin's sustained rate of gate jobs.
+  // cycle here and a clean one 31, far below kt_fin's sustained rate of gate jobs.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned LIMBS = DEV_W / LSQ_LIMB_W;
+  localparam int unsigned LIMB_INDEX_W = $clog2(LIMBS);
+  localparam logic [LIMB_INDEX_W-1:0] LIMB_LAST = LIMB_INDEX_W'(LIMBS - 1);
   localparam int unsigned SQUARE_W = 2 * DEV_W;
   // chunk selects stay in range for every index
   localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
@@ -56,6 +58,7 @@ module kt_stats
   typedef enum logic [2:0] {
     STEP_IDLE,
     STEP_DECIDE,
+    STEP_LIMBS,
     STEP_ABS,
     STEP_MUL,
     STEP_ACC,
@@ -70,9 +73,28 @@ module kt_stats
 
   step_e                                                  step_q;
   entry_t                                                 work_q;
-  logic          [              DEV_W:0]                  step_value_q;
-  logic          [            DEV_W-1:0]                  abs_value_q;
-  logic          [            DEV_W-1:0]                  abs_step_q;
+  logic          [     LIMB_INDEX_W-1:0]                  limb_q;
+  logic                                                   first_gate_q;
+  logic          [            DEV_W-1:0]                  value_rest_q;
+  logic          [            DEV_W-1:0]                  previous_rest_q;
+  logic          [       LSQ_LIMB_W-1:0]                  value_limb;
+  logic          [       LSQ_LIMB_W-1:0]                  previous_limb;
+  logic                                                   value_sign;
+  logic                                                   previous_sign;
+  logic                                                   negate_carry;
+  logic                                                   rise_borrow;
+  logic                                                   fall_borrow;
+  logic          [         LSQ_LIMB_W:0]                  negate_limb;
+  logic          [         LSQ_LIMB_W:0]                  rise_limb;
+  logic          [         LSQ_LIMB_W:0]                  fall_limb;
+  logic                                                   negate_carry_q;
+  logic                                                   rise_borrow_q;
+  logic                                                   fall_borrow_q;
+  logic          [            DEV_W-1:0]                  negated_q;
+  logic          [            DEV_W-1:0]                  rise_q;
+  logic          [            DEV_W-1:0]                  fall_q;
+  logic                                                   falling_q;
+  logic          [            DEV_W-1:0]                  abs_value;
   logic          [            DEV_W-1:0]                  abs_step;
   logic          [LSQ_CHUNK_INDEX_W-1:0]                  chunk_q;
   logic          [                  1:0]                  mul_busy;
@@ -102,6 +124,7 @@ module kt_stats
   logic                                                   close_full_due;
   logic                                                   stage_free;
   logic                                                   hold;
+  logic                                                   limb_step;
   logic                                                   single_gate;
   logic          [             CH_W-1:0]                  channel;
   logic          [           WIDE_W-1:0]                  wide_value;
@@ -173,6 +196,7 @@ module kt_stats
   assign start_block = step_q == STEP_DECIDE && !hold && enter
       && (!block_open_q[channel] || close_early);
   assign adding = step_q == STEP_ACC;
+  assign limb_step = step_q == STEP_LIMBS || (step_q == STEP_DECIDE && enter && !hold);
   assign emit = close_early || close_full;
   assign single_gate = count_q[channel] == BLOCK_W'(1);
 
@@ -188,10 +212,13 @@ module kt_stats
         end
         STEP_DECIDE: begin
           if (hold) step_q <= STEP_DECIDE;
-          else if (enter) step_q <= STEP_ABS;
+          else if (enter) step_q <= STEP_LIMBS;
           else if (!queued) step_q <= STEP_IDLE;
         end
-        STEP_ABS: step_q <= STEP_MUL;
+        STEP_LIMBS: begin
+          if (limb_q == LIMB_LAST) step_q <= STEP_ABS;
+        end
+        STEP_ABS:  step_q <= STEP_MUL;
         STEP_MUL: begin
           chunk_q <= '0;
           if (mul_busy == '0) step_q <= STEP_ACC;
@@ -208,23 +235,73 @@ module kt_stats
     end
   end
 
+  // v and v_prev are taken into shift registers with the result, so that no channel or limb
+  // select sits in front of the limb arithmetic. previous_q is current at every pop, because
+  // it is written in STEP_DONE and no pop comes in that step.
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      work_q <= queued_entry;
-    end
-    // the first gate of a block has no step
-    if (step_q == STEP_DECIDE) begin
-      step_value_q <= start_block ? '0 : {work_q.value[DEV_W-1], work_q.value}
-          - {previous_q[channel][DEV_W-1], previous_q[channel]};
-      abs_value_q <= work_q.value[DEV_W-1] ? -work_q.value : work_q.value;
-    end
-    if (step_q == STEP_ABS) begin
-      abs_step_q <= abs_step;
+      work_q          <= queued_entry;
+      value_rest_q    <= queued_entry.value;
+      previous_rest_q <= previous_q[queued_entry.channel];
+    end else if (limb_step) begin
+      value_rest_q    <= value_rest_q >> LSQ_LIMB_W;
+      previous_rest_q <= previous_rest_q >> LSQ_LIMB_W;
     end
   end
 
-  // squares of |v| and of |v - v_prev|, which fit 64 bits
-  assign abs_step = step_value_q[DEV_W] ? DEV_W'(-step_value_q) : DEV_W'(step_value_q);
+  // -v, v - v_prev and v_prev - v, one 16-bit limb per cycle
+  // Each limb takes its carry or borrow from a flop, from STEP_DECIDE through STEP_LIMBS,
+  // because a 64-bit negation or subtraction in one cycle came within a few tenths of the
+  // clock in synthesis. The top limb of v - v_prev is sign-extended, so its top bit is the
+  // sign of the step.
+  assign value_limb = value_rest_q[LSQ_LIMB_W-1:0];
+  assign previous_limb = previous_rest_q[LSQ_LIMB_W-1:0];
+  assign value_sign = limb_q == LIMB_LAST && value_limb[LSQ_LIMB_W-1];
+  assign previous_sign = limb_q == LIMB_LAST && previous_limb[LSQ_LIMB_W-1];
+  assign negate_carry = limb_q == '0 || negate_carry_q;
+  assign rise_borrow = limb_q != '0 && rise_borrow_q;
+  assign fall_borrow = limb_q != '0 && fall_borrow_q;
+  assign negate_limb = {1'b0, ~value_limb} + (LSQ_LIMB_W + 1)'(negate_carry);
+  assign rise_limb = {value_sign, value_limb} - {previous_sign, previous_limb}
+      - (LSQ_LIMB_W + 1)'(rise_borrow);
+  assign fall_limb = {1'b0, previous_limb} - {1'b0, value_limb} - (LSQ_LIMB_W + 1)'(fall_borrow);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limb_q <= '0;
+    end else if (limb_step) begin
+      limb_q <= limb_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (limb_step) begin
+      negated_q      <= {negate_limb[LSQ_LIMB_W-1:0], negated_q[DEV_W-1:LSQ_LIMB_W]};
+      rise_q         <= {rise_limb[LSQ_LIMB_W-1:0], rise_q[DEV_W-1:LSQ_LIMB_W]};
+      fall_q         <= {fall_limb[LSQ_LIMB_W-1:0], fall_q[DEV_W-1:LSQ_LIMB_W]};
+      negate_carry_q <= negate_limb[LSQ_LIMB_W];
+      rise_borrow_q  <= rise_limb[LSQ_LIMB_W];
+      fall_borrow_q  <= fall_limb[LSQ_LIMB_W];
+      falling_q      <= rise_limb[LSQ_LIMB_W];
+    end
+    // the first gate of a block has no step
+    if (step_q == STEP_DECIDE) begin
+      first_gate_q <= start_block;
+    end
+  end
+
+  // |v| and |v - v_prev|, which fit 64 bits, from flops from STEP_ABS on
+  assign abs_value = work_q.value[DEV_W-1] ? negated_q : work_q.value;
+
+  always_comb begin
+    if (first_gate_q) begin
+      abs_step = '0;
+    end else if (falling_q) begin
+      abs_step = fall_q;
+    end else begin
+      abs_step = rise_q;
+    end
+  end
 
   kt_lsq_mul #(
     .A_LIMBS(LIMBS),
@@ -233,10 +310,10 @@ module kt_stats
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (step_q == STEP_ABS),
-    .a_i      (abs_value_q),
-    .b_i      (abs_value_q),
-    .a_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
-    .b_low_i  (abs_value_q[LSQ_LIMB_W-1:0]),
+    .a_i      (abs_value),
+    .b_i      (abs_value),
+    .a_low_i  (abs_value[LSQ_LIMB_W-1:0]),
+    .b_low_i  (abs_value[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[0]),
     .product_o(value_square)
   );
@@ -248,8 +325,8 @@ module kt_stats
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (step_q == STEP_ABS),
-    .a_i      (abs_step_q),
-    .b_i      (abs_step_q),
+    .a_i      (abs_step),
+    .b_i      (abs_step),
     .a_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .b_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[1]),
@@ -423,6 +500,11 @@ module kt_stats
   `KT_ASSERT(no_empty_block, emit |-> count_q[channel] != '0)
   `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_q)
   `KT_ASSERT(stage_loaded_when_free, emit |-> stage_free)
+  `KT_ASSERT(limbs_from_zero, step_q == STEP_DECIDE |-> limb_q == '0)
+  `KT_ASSERT(value_taken, step_q == STEP_DECIDE |-> value_rest_q == work_q.value)
+  `KT_ASSERT(
+      previous_taken,
+      (step_q == STEP_DECIDE && enter && !start_block) |-> previous_rest_q == previous_q[channel])
   `KT_ASSERT(block_length_kept, step_q == STEP_DONE |-> count_q[channel] <= info_q[channel].block)
   `KT_ASSERT(
       block_setting_in_range,
