@@ -1755,14 +1755,14 @@ A pass-through or no-data job of kt_lsq has 5 words more than one of kt_seq,
 so its copy and its read take 10 cycles more, 37 in all.
 
 At full load a 960-cycle window brings four regression and four statistics
-jobs. The units are busy for about 2,360 of the 2,880 cycles that three
-units offer (82 %), because the read of the next job overlaps the running
+jobs. The units are busy for about 2,396 of the 2,880 cycles that three
+units offer (83 %), because the read of the next job overlaps the running
 one. The jobs of a window arrive as fast as the hand-over allows, kt_lsq's
 four 15 cycles apart and kt_stats' four 11 cycles apart, so five of them
 wait for a unit and the queue holds at most 8 ordinary jobs, which leaves
 the other 8 entries for reservations. The kt_fin unit testbench runs 24
 windows at full load in that way. It measures a worst occupancy of 8 and
-22,973 cycles for the 24 windows (957 per window), so each window finishes
+22,987 cycles for the 24 windows (957.8 per window), so each window finishes
 close to the start of the next. A job arriving at a full
 queue would be an upstream design error, and an assertion in kt_fin guards
 it.

@@ -16,12 +16,12 @@ module tb_kt_fin;
   function automatic longint job_time(string name);
     case (name)
       "MODE_RECIP":                return 172;
-      "MODE_LSQ":                  return 354;
+      "MODE_LSQ":                  return 357;
       "MODE_RATIO":                return 185;
-      "MODE_TI":                   return 232;
+      "MODE_TI":                   return 235;
       "MODE_PULSE":                return 120;
       "MODE_TOTAL":                return 113;
-      "statistics":                return 288;
+      "statistics":                return 294;
       "statistics, no-data":       return 29;
       "pass-through":              return 27;
       default:                     return 0;

@@ -88,8 +88,8 @@ Figures from the last runs; each names the make target that measured it.
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
-| kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 354, statistics block 288 | `make test TESTS=kt_fin` |
-| kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,973 cycles (957 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
+| kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
+| kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
 | Worst setup slack at 96 MHz, slow corner, synthesis report | -0.036 ns on commit 8f87018 (two endpoints, pulse width's `u_width_span` and kt_timebase's `ticks_left_q`); earlier -0.011 ns on e653e8d, +0.053 ns on 8425afa and -0.066 ns on cc33cbf | `make synth` |
 | Same, the synthesis tool's layout estimate | +1.98 ns | `make synth` |
 | Cells, registers, area after synthesis | 625,454 cells, 109,504 registers, 11.87 mm² (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
