@@ -15,9 +15,14 @@ interface kt_sys_if ();
   longint unsigned tick;
   int unsigned     reset_count;
 
+  // stream FIFO fill inside the design, driven by tb_top, and its peak
+  int unsigned     stream_fifo_fill;
+  int unsigned     stream_fifo_peak;
+
   initial begin
     tick = 0;
     reset_count = 0;
+    stream_fifo_peak = 0;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -36,5 +41,7 @@ interface kt_sys_if ();
   always @(posedge clk) tick <= tick + 1;
 
   always @(negedge rst_ni) reset_count <= reset_count + 1;
+
+  always @(posedge clk) if (stream_fifo_fill > stream_fifo_peak) stream_fifo_peak <= stream_fifo_fill;
 
 endinterface

@@ -370,6 +370,9 @@ virtual class kt_stream_test extends kt_test;
 
 endclass
 
+// records in kt_dma's stream FIFO
+localparam int unsigned STREAM_FIFO_DEPTH = 256;
+
 // Four channels at 1 MS/s into a memory that takes one beat in four and stalls
 // up to 5 us. `cycles` sets the length; the long form is the streaming target.
 class kt_test_stream_four extends kt_stream_test;
@@ -399,8 +402,9 @@ class kt_test_stream_four extends kt_stream_test;
     env.check(env.memory.outstanding_max[0] >= 4,
               $sformatf("at most %0d stream bursts were outstanding, at least four expected",
                         env.memory.outstanding_max[0]));
-    $display("STREAMING highest stream ring fill %0d of %0d bytes, %0d records, %0d lost",
-             rings.rings[0].fill_max, rings.rings[0].size, rings.rings[0].records, rings.rings[0].lost);
+    $display("STREAMING highest stream ring fill %0d of %0d bytes, highest stream FIFO fill %0d of %0d records, %0d records, %0d lost",
+             rings.rings[0].fill_max, rings.rings[0].size, env.sys.stream_fifo_peak, STREAM_FIFO_DEPTH,
+             rings.rings[0].records, rings.rings[0].lost);
   endtask
 endclass
 

@@ -99,6 +99,10 @@ module tb_top;
     .fe_count_i  (fe_count)
   );
 
+  // The FIFO's fill is not seen at the ports, so the streaming target reads it
+  // from inside the design. A netlist run must drop this line.
+  assign sys_if.stream_fifo_fill = int'(u_dut.u_dma.stream_fill);
+
   // clock and power-on reset; rst_ni falls after time 0 so that every
   // asynchronous reset sees its edge
   initial begin
