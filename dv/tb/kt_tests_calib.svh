@@ -845,9 +845,10 @@ endclass
 
 // Regression precision: calibrated tables, then GATES regression gates of
 // 200 us at 1 us sampling on jitter-free inputs. Channel 3 takes the
-// near-commensurate input, 10 MHz plus 0.1 ppm.
+// near-commensurate input, 10 MHz plus 0.1 ppm. +INPUT<c>_HZ sets another
+// input on channel c.
 class kt_test_precision extends kt_calib_test;
-  int log2_hits = 16;
+  int log2_hits = 20;
   int unsigned gates = 100;
   int unsigned first[NUM_CH];
   real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
@@ -857,6 +858,7 @@ class kt_test_precision extends kt_calib_test;
 
     // 10 MHz plus 0.1 ppm on the testbench clock: ten edges per 96 cycles
     input_hz[3] = 1.0e12 / (9.6 * env.cfg.period_ps) * (1.0 + 1.0e-7);
+    for (int ch = 0; ch < NUM_CH; ch++) void'($value$plusargs($sformatf("INPUT%0d_HZ=%%f", ch), input_hz[ch]));
     void'($value$plusargs("HITS=%d", log2_hits));
     void'($value$plusargs("GATES=%d", gates));
   endfunction
@@ -871,6 +873,7 @@ class kt_test_precision extends kt_calib_test;
   task body();
     string path;
     oscillators();
+    env.model.calib.log_stamps = 1'b1;
     run_gates(4'b1111, 960, 1);
     calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
@@ -888,6 +891,8 @@ class kt_test_precision extends kt_calib_test;
       env.wait_results(ch, first[ch] + gates + 2, 64'd19_300 * gates + 100_000, "regression gates");
     stop_channels(4'b1111);
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+    if ($value$plusargs("STAMP_DUMP=%s", path)) env.model.calib.dump_stamps(path);
+    if ($value$plusargs("TABLE_DUMP=%s", path)) env.model.calib.dump_tables(path);
     print_cycles();
   endtask
 
