@@ -172,53 +172,80 @@ mutants:
 	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
 	  --timeout $(TEST_TIMEOUT) --proof-timeout $(PROOF_TIMEOUT) --jobs $(MUTANT_JOBS) $(ROWS)
 
-# Streaming and reconfiguration targets, the long forms of the CI tests stream_four and
-# reconfig. Each runs one test under the simulator and passes only on its RESULT line with
-# checks above 0 and no errors. Not part of CI.
+# Long runs. SIMULATOR=verilator runs the same top-level testbench built by Verilator, which is
+# much faster over millions of cycles. The default is the simulator of tools/flow.mk. The
+# Verilator build is kept in build/long/verilator and made again when a source changes.
+SIMULATOR ?= sim
 LONG_DIR := $(BUILD)/long
 LONG_TIMEOUT ?= 7200
 LONG_SEED ?= 1
+LONG_VLT_DIR := $(LONG_DIR)/verilator
+LONG_VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/* dv/model/* dv/models/*)
+LONG_VLT_BUILD := $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -j 2 -f $(TOP_LIST) --top-module tb_top -Mdir $(LONG_VLT_DIR) -o sim
+
+ifeq ($(SIMULATOR),verilator)
+LONG_BINARY := $(LONG_VLT_DIR)/sim
+long_run = $(LONG_BINARY) +verilator+seed+$(2) +verilator+rand+reset+2 +verilator+error+limit+100 \
+  +TEST=$(1) +SEED=$(2) $(3)
+else ifeq ($(SIMULATOR),sim)
+LONG_BINARY :=
+long_run = $(subst {plusargs},+TEST=$(1) +SEED=$(2) $(3),$(subst {options},,$(subst {seed},$(2),\
+  $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
+else
+$(error SIMULATOR must be sim or verilator)
+endif
+
+$(LONG_VLT_DIR)/sim: $(LONG_VLT_SOURCES)
+	@mkdir -p $(LONG_VLT_DIR)
+	@echo "Verilator build of tb_top ($(LONG_VLT_DIR)/build.log)"
+	@$(LONG_VLT_BUILD) > $(LONG_VLT_DIR)/build.log 2>&1 || { tail -20 $(LONG_VLT_DIR)/build.log; exit 1; }
+
+# Streaming and reconfiguration targets, the long forms of the CI tests stream_four and
+# reconfig. Each runs one test and passes only on its RESULT line with checks above 0 and no
+# errors. Not part of CI.
 LONG_TEST_streaming := streaming_full
 LONG_TEST_reconfig := reconfig_full
-long_run = $(subst {plusargs},+TEST=$(1) +SEED=$(LONG_SEED),$(subst {options},,$(subst {seed},$(LONG_SEED),\
-  $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
 
 .PHONY: streaming reconfig
-streaming reconfig:
+streaming reconfig: $(LONG_BINARY)
 	@mkdir -p $(LONG_DIR)
 	@log=$(LONG_DIR)/$@.log; status=0; \
-	timeout $(LONG_TIMEOUT) $(call long_run,$(LONG_TEST_$@)) > $$log 2>&1 || status=$$?; \
+	timeout $(LONG_TIMEOUT) $(call long_run,$(LONG_TEST_$@),$(LONG_SEED)) > $$log 2>&1 || status=$$?; \
 	grep -E '^(STREAMING|RECONFIG) ' $$log || true; \
 	result=$$(grep -E '^RESULT ' $$log | tail -1); \
 	echo "$${result:-no RESULT line} (exit code $$status, $$log)"; \
 	[[ $$status -eq 0 && "$$result" =~ checks=([0-9]+)\ errors=0$$ && $${BASH_REMATCH[1]} -gt 0 ]]
 
 # Resolution and precision targets of the requirements, also outside CI. Each runs one top-level
-# test under the simulator with dumps and scores them with NumPy against the macro model's true
-# edge times. The precision score takes sigma_t from the last resolution run.
-RESOLUTION_DIR := $(BUILD)/resolution
-PRECISION_DIR := $(BUILD)/precision
-# calibration hits of the precision run, as log2; 2^20 as in the resolution run takes hours
-PRECISION_HITS ?= 16
+# test with dumps and scores them with NumPy against the macro model's true edge times. The
+# precision score takes sigma_t from the last resolution run. PRECISION_INPUTS can set other
+# inputs (+INPUT<c>_HZ=<Hz>), and PRECISION_LIMITATION names the channels that are scored
+# apart as a stated limitation (channel 3's near-commensurate input by default).
+RESOLUTION_DIR ?= $(BUILD)/resolution
+PRECISION_DIR ?= $(BUILD)/precision
+PRECISION_HITS ?= 20
+PRECISION_INPUTS ?=
+PRECISION_LIMITATION ?= 3
 SCORE_SEED ?= 61
-score_run = $(subst {plusargs},+TEST=$(1) +SEED=$(SCORE_SEED) $(2),$(subst {options},,$(subst {seed},$(SCORE_SEED),\
-  $(subst {top},tb_top,$(subst {cmodels},,$(subst {files},$(TOP_LIST),$(SIM_RUN)))))))
 
 .PHONY: resolution precision
-resolution:
+resolution: $(LONG_BINARY)
 	@mkdir -p $(RESOLUTION_DIR)
-	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,resolution,+STAMP_DUMP=$(RESOLUTION_DIR)/stamps.csv \
-	  +FE_DUMP=$(RESOLUTION_DIR)/captures.csv +RESULT_DUMP=$(RESOLUTION_DIR)/results.csv) \
+	@status=0; timeout $(LONG_TIMEOUT) $(call long_run,resolution,$(SCORE_SEED),\
+	  +STAMP_DUMP=$(RESOLUTION_DIR)/stamps.csv +FE_DUMP=$(RESOLUTION_DIR)/captures.csv \
+	  +RESULT_DUMP=$(RESOLUTION_DIR)/results.csv) \
 	  > $(RESOLUTION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(RESOLUTION_DIR)/sim.exit
 	$(PYTHON) dv/scripts/score_resolution.py --dir $(RESOLUTION_DIR)
 
-precision:
+precision: $(LONG_BINARY)
 	@mkdir -p $(PRECISION_DIR)
-	@status=0; timeout $(LONG_TIMEOUT) $(call score_run,precision,+HITS=$(PRECISION_HITS) \
-	  +RESULT_DUMP=$(PRECISION_DIR)/results.csv) \
+	@status=0; timeout $(LONG_TIMEOUT) $(call long_run,precision,$(SCORE_SEED),+HITS=$(PRECISION_HITS) \
+	  $(PRECISION_INPUTS) +RESULT_DUMP=$(PRECISION_DIR)/results.csv +STAMP_DUMP=$(PRECISION_DIR)/stamps.csv \
+	  +TABLE_DUMP=$(PRECISION_DIR)/tables.csv +FE_DUMP=$(PRECISION_DIR)/captures.csv) \
 	  > $(PRECISION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(PRECISION_DIR)/sim.exit
 	$(PYTHON) dv/scripts/score_precision.py --dir $(PRECISION_DIR) --resolution $(RESOLUTION_DIR)/summary.json \
-	  --limitation 3
+	  $(addprefix --limitation ,$(PRECISION_LIMITATION))
 
 # tools that lint, test and elab need
 check-tools:
