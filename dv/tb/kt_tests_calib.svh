@@ -850,6 +850,7 @@ endclass
 class kt_test_precision extends kt_calib_test;
   int log2_hits = 20;
   int unsigned gates = 100;
+  int unsigned calibration_sample = 96_000;
   int unsigned first[NUM_CH];
   real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
 
@@ -869,12 +870,13 @@ class kt_test_precision extends kt_calib_test;
 
   // Calibration needs running channels, so the channels measure in
   // reciprocal mode until every one has its table, and then switch to
-  // regression on the precision inputs.
+  // regression on the precision inputs. One tick per millisecond keeps the
+  // testbench's work small while the hits are collected.
   task body();
     string path;
     oscillators();
     env.model.calib.log_stamps = 1'b1;
-    run_gates(4'b1111, 960, 1);
+    run_gates(4'b1111, calibration_sample, 1);
     calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
     if (!ok) return;
@@ -883,7 +885,7 @@ class kt_test_precision extends kt_calib_test;
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
     end
-    start_checked(4'b1111, ok);
+    start_checked(4'b1111, ok, calibration_sample + 5_000);
     if (!ok) return;
     // The gates of the four channels run side by side, so every count is taken first.
     for (int ch = 0; ch < NUM_CH; ch++) first[ch] = env.results[ch].size();
@@ -926,6 +928,7 @@ class kt_test_precision_short extends kt_test_precision;
     super.new(env);
     log2_hits = 12;
     gates = 10;
+    calibration_sample = 960;
   endfunction
 endclass
 
