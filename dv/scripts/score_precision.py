@@ -7,6 +7,13 @@ over the gates) must stay within 1.25 * sigma_t * sqrt(12 / N) / tau, where N is
 of a gate, tau its length and sigma_t the RMS single-shot error that the resolution run
 measured. Channels listed with --limitation are scored and printed apart, and do not decide
 the outcome.
+
+When the run also dumped its stamps and the macro model's captures, a second table breaks each
+spread down. Every stamp's error against its true edge time is split into the mean error of its
+tap code over the run (the table's own error, which repeats wherever the code comes back) and
+the rest (the spread of edges within a bin). Each part is fitted over the gates like the stamps
+themselves, and the stamps' own fit shows any rounding in the design's value0. The breakdown is
+informative and does not decide the outcome.
 """
 import argparse
 import csv
@@ -28,6 +35,108 @@ def binary64(bits):
     return struct.unpack("<d", struct.pack("<Q", bits))[0]
 
 
+def read_rows(path):
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def slopes(x, t, starts, length):
+    """Least-squares slope of t on x over each gate of `length` samples from `starts`."""
+    result = []
+    for start in starts:
+        xs = x[start:start + length]
+        ts = t[start:start + length]
+        xs = xs - xs.mean()
+        result.append(float(np.dot(xs, ts - ts.mean()) / np.dot(xs, xs)))
+    return np.array(result)
+
+
+def breakdown(folder, by_channel, gate_count, latency):
+    """Splits every channel's spread into the table's error and the spread within bins."""
+    try:
+        stamps = read_rows(folder / "stamps.csv")
+        captures = read_rows(folder / "captures.csv")
+    except OSError as error:
+        print(f"no breakdown: {error}")
+        return
+    true_edge = {}
+    for row in captures:
+        if row["cal"] == "0" and row["in_reset"] == "0":
+            true_edge[(int(row["channel"]), int(row["sample_cycle"]))] = (
+                float(row["elapsed_ps"]), float(row["edge_ps"]), int(row["count"]))
+
+    print()
+    print("Breakdown of the spread (stamp errors in ps, spreads as fractional frequency error)")
+    print(f"{'Ch':<4}{'RMS':>7}{'Table':>7}{'In bin':>7}{'Codes':>7}{'value0':>11}{'Stamps':>11}"
+          f"{'Table':>11}{'In bin':>11}{'White':>11}{'Rounding':>11}")
+    for channel in sorted(by_channel):
+        gates = by_channel[channel][:gate_count]
+        period_ps = float(gates[0]["period_ps"])
+        input_hz = float(gates[0]["input_hz"])
+        samples = int(np.median([int(row["samples"]) for row in gates]))
+
+        # the channel's regression stamps, one per sample, in order
+        cycles, codes, errors, counts = [], [], [], []
+        for row in stamps:
+            if int(row["channel"]) != channel or row["uncal"] == "1":
+                continue
+            sample = int(row["response_cycle"]) - latency
+            truth = true_edge.get((channel, sample))
+            if truth is None:
+                continue
+            fine = ((sample % (1 << 48)) * 65536 - int(row["ts"])) % (1 << 64)
+            cycles.append(sample)
+            codes.append(int(row["code"]))
+            errors.append(truth[0] - fine * period_ps / 65536.0)
+            counts.append(truth[2])
+        cycles = np.array(cycles)
+        codes = np.array(codes)
+        errors = np.array(errors)
+        counts = np.array(counts, dtype=np.float64)
+        spacing = int(gates[0]["sample_cycles"])
+        steady = np.flatnonzero(np.diff(cycles) > 2 * spacing)
+        first = int(steady[-1]) + 1 if steady.size else 0
+
+        # gate g of the dump starts where the stamps' own fit gives its value0
+        truth_time = cycles * period_ps - np.array([true_edge[(channel, c)][0] for c in cycles])
+        stamp_time = truth_time + errors
+        measured = np.array([binary64(int(row["value0"])) for row in gates])
+        want = measured[0] / (float(gates[0]["ftb"]) * period_ps * 1e-12)
+        start = None
+        for offset in range(first, min(first + 4 * samples, len(cycles) - samples)):
+            rate = 1e12 / slopes(counts, stamp_time, [offset], samples)[0]
+            if abs(rate / want - 1.0) < 1e-12:
+                start = offset
+                break
+        if start is None or start + (len(gates) - 1) * (samples - 1) + samples > len(cycles):
+            print(f"{channel:<4}no match between the stamps and the first gate's value0")
+            continue
+        starts = [start + g * (samples - 1) for g in range(len(gates))]
+
+        # the table's error per code, and the rest within the bin
+        used = np.concatenate([np.arange(s0, s0 + samples) for s0 in starts])
+        table = {}
+        for code in np.unique(codes[used]):
+            table[code] = float(np.mean(errors[used][codes[used] == code]))
+        table_part = np.array([table.get(code, 0.0) for code in codes])
+        bin_part = errors - table_part
+
+        period_true = 1e12 / input_hz
+        design = measured / (float(gates[0]["ftb"]) * period_ps * 1e-12) / input_hz - 1.0
+        stamp_fit = period_true / slopes(counts, stamp_time, starts, samples) - 1.0
+        table_fit = -slopes(counts, table_part, starts, samples) / period_true
+        bin_fit = -slopes(counts, bin_part, starts, samples) / period_true
+        rms = float(np.sqrt(np.mean(errors[used] ** 2)))
+        tau = (samples - 1) * spacing * period_ps * 1e-12
+        white = rms * 1e-12 * np.sqrt(12.0 / samples) / tau
+        distinct = np.median([np.unique(codes[s0:s0 + samples]).size for s0 in starts])
+        print(f"{channel:<4}{rms:>7.2f}{float(np.std(table_part[used])):>7.2f}"
+              f"{float(np.std(bin_part[used])):>7.2f}{distinct:>7.0f}"
+              f"{float(np.std(design, ddof=1)):>11.3e}{float(np.std(stamp_fit, ddof=1)):>11.3e}"
+              f"{float(np.std(table_fit, ddof=1)):>11.3e}{float(np.std(bin_fit, ddof=1)):>11.3e}"
+              f"{white:>11.3e}{float(np.max(np.abs(design - stamp_fit))):>11.1e}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--dir", required=True, help="folder with sim.log and results.csv")
@@ -35,6 +144,7 @@ def main():
     parser.add_argument("--gates", type=int, default=100, help="gates scored per channel")
     parser.add_argument("--limitation", type=int, action="append", default=[],
                         help="channel scored as a stated limitation")
+    parser.add_argument("--latency", type=int, default=4, help="FE_LATENCY of the run")
     args = parser.parse_args()
     folder = Path(args.dir)
 
@@ -100,6 +210,8 @@ def main():
 
     if not by_channel:
         problems.append("no gate results")
+    elif (folder / "stamps.csv").exists():
+        breakdown(folder, by_channel, args.gates, args.latency)
     if problems:
         for problem in problems:
             print(f"FAIL  precision: {problem}")
