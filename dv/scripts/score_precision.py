@@ -84,7 +84,10 @@ def breakdown(folder, by_channel, gate_count, latency):
             truth = true_edge.get((channel, sample))
             if truth is None:
                 continue
+            # signed, since a stamp on the coarse/fine seam can lie after its sample cycle
             fine = ((sample % (1 << 48)) * 65536 - int(row["ts"])) % (1 << 64)
+            if fine >= 1 << 63:
+                fine -= 1 << 64
             cycles.append(sample)
             codes.append(int(row["code"]))
             errors.append(truth[0] - fine * period_ps / 65536.0)
@@ -126,6 +129,10 @@ def breakdown(folder, by_channel, gate_count, latency):
         stamp_fit = period_true / slopes(counts, stamp_time, starts, samples) - 1.0
         table_fit = -slopes(counts, table_part, starts, samples) / period_true
         bin_fit = -slopes(counts, bin_part, starts, samples) / period_true
+        unmatched = int(np.sum(np.abs(design - stamp_fit) > 1e-11))
+        if unmatched:
+            print(f"{channel:<4}the stamps reproduce value0 in only {len(gates) - unmatched} of {len(gates)} gates")
+            continue
         rms = float(np.sqrt(np.mean(errors[used] ** 2)))
         tau = (samples - 1) * spacing * period_ps * 1e-12
         white = rms * 1e-12 * np.sqrt(12.0 / samples) / tau
