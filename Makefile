@@ -172,9 +172,9 @@ mutants:
 	  --sim-random-start='$(SIM_RANDOM_START)' --dut $(DESIGN_TOP) --check '$(SIM_CHECK)' \
 	  --timeout $(TEST_TIMEOUT) --proof-timeout $(PROOF_TIMEOUT) --jobs $(MUTANT_JOBS) $(ROWS)
 
-# Long runs. SIMULATOR=verilator runs the same top-level testbench built by Verilator, which is
-# much faster over millions of cycles. The default is the simulator of tools/flow.mk. The
-# Verilator build is kept in build/long/verilator and made again when a source changes.
+# Long runs. SIMULATOR=verilator runs the same top-level testbench built by Verilator instead of
+# the simulator of tools/flow.mk. The build is kept in build/long/verilator and made again when
+# a source changes.
 SIMULATOR ?= sim
 LONG_DIR := $(BUILD)/long
 LONG_TIMEOUT ?= 7200
