@@ -191,12 +191,16 @@ compared exactly with the partner's own gate of the same epoch and index.
 
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
-and prints the highest fill of the stream ring, since the FIFO's high-water
-mark is not visible at the ports. ``make reconfig`` runs reconfig with 1,000
-commits. Each passes only on its RESULT line with no errors. In its last run
-``make streaming`` wrote 416,684 stream records in 10 million cycles with none
-lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
-reading every 400 cycles. ``make reconfig`` draws modes 0, 2, 3, 5 (on the
+and prints the highest fill of the stream ring and of the stream FIFO. The
+FIFO's fill is not visible at the ports, so tb_top reads it from inside
+kt_dma, and that line has to go before the testbench runs on a netlist.
+``make reconfig`` runs reconfig with 1,000 commits. Each passes only on its
+RESULT line with no errors, and ``SIMULATOR=verilator`` runs either of them on
+a Verilator build of the same testbench. In the last run of ``make streaming
+SIMULATOR=verilator`` (commit 395c8bb) the stream ring took 416,684 records in
+10 million cycles with none lost. Its fill peaked at 864 of 65,536 bytes with
+software reading every 400 cycles, and the stream FIFO's at 48 of 256 records.
+``make reconfig`` draws modes 0, 2, 3, 5 (on the
 own schedule) and 6, not pulse width or gate-by-partner totalize.
 
 In the calibration tests the reference model predicts every calibration arm

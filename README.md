@@ -85,7 +85,7 @@ Figures from the last runs; each names the make target that measured it.
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
 | Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 395c8bb: 416,684 records in 10 million cycles, none lost; highest fill 864 of 65,536 bytes in the stream ring and 48 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
 | kt_fin load at the budget (8 jobs per 960 cycles) | 2,360 of 2,880 unit cycles, worst queue occupancy 8 of 16 | kt_fin unit testbench |
@@ -161,8 +161,8 @@ make lint test elab formal mutants coverage
 | `make formal` | The SymbiYosys proofs of `dv/formal/`: commit bookkeeping and the two-channel merge. The same properties run as concurrent assertions bound into the design in every top-level test. |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`, each on its own copy of `rtl/`. |
 | `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`, and the hit counts of the test plan's cover points (`dv/tb/kt_cover.sv`), each of which must be hit unless the test plan excludes it with a reason. |
-| `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI; precision takes sigma_t from the last resolution run. |
-| `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. |
+| `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI. Precision calibrates with 2^20 hits and takes sigma_t from the last resolution run. |
+| `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. `SIMULATOR=verilator` runs any of these four targets on a Verilator build of the same testbench. |
 | `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. Not part of CI. |
 | `make format FILES=...` | Formats RTL files with Verible. |
 
