@@ -311,43 +311,70 @@ that the design reported as the opening or closing stamp of a result is
 compared with the macro model's true edge time. The target is 20 ps RMS and
 70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
 fewer than 1,000 stamps are scored, or when the run itself failed. It writes
-the measured RMS error to ``build/resolution/summary.json``. The run took 14
-minutes under the simulator for 10.7 million cycles, 8.7 million of them in
-the calibration run. Long runs set CAL_MAXBIN to a quarter of the hits,
-because the reset value of 4,096 is below the average bin at 2^20 hits and
-such a run must fail WIDE. The design swaps that table in instead: with
-``+WIDE_HITS=20 +WIDE_TAP=0`` (seed 55), ``cal_wide_bin`` ends its run with
-CAL_DONE where the model expects CAL_FAIL and outcome WIDE. At 2^14, 2^16
-and 2^17 hits the design does fail WIDE. The probe takes about 14 minutes, so it
-is not in the test list.
+the measured RMS error to ``build/resolution/summary.json``. The last run
+(``make resolution SIMULATOR=verilator`` on commit 305283c) took 550 s for
+10.7 million cycles, about 8.7 million of them in the calibration run, and
+ended with no error in 7,474,767 checks. Long runs set CAL_MAXBIN to a quarter
+of the hits, because the reset value of 4,096 is below the average bin at
+2^20 hits and such a run must fail WIDE. The design swaps that table in
+instead: with ``+WIDE_HITS=20 +WIDE_TAP=0`` (seed 55), ``cal_wide_bin`` ends
+its run with CAL_DONE where the model expects CAL_FAIL and outcome WIDE. At
+2^14, 2^16 and 2^17 hits the design does fail WIDE. The probe takes about 14
+minutes, so it is not in the test list.
 
-==========================================  ===============  ====================
+==========================================  ===============  =======================================
 Figure                                      Value            Measured by
-==========================================  ===============  ====================
-Stamps scored                               2,000            ``make resolution``
-Single-shot error, RMS (target 20 ps)       14.68 ps         ``make resolution``
-Single-shot error, worst case (target 70)   35.04 ps         ``make resolution``
-==========================================  ===============  ====================
+==========================================  ===============  =======================================
+Stamps scored                               2,000            ``make resolution SIMULATOR=verilator``
+Single-shot error, RMS (target 20 ps)       14.68 ps         ``make resolution SIMULATOR=verilator``
+Single-shot error, worst case (target 70)   35.28 ps         ``make resolution SIMULATOR=verilator``
+==========================================  ===============  =======================================
 
-That run did not pass as a whole. The commit that moves channel 0 to
-S = 960 after its swap closes a statistics block, and the reference model
-does not yet predict statistics results, so the STATS[0] bit that the design
-sets is reported as a mismatch at every STATUS read. The run ended with
-17,983 errors. The 200 that were printed are all this bit, and the rest were
-counted but not printed, so a stamp that differed from the model after them
-would not show in the log.
-
-``make precision`` calibrates all four channels with 2^16 hits and then runs
+``make precision`` calibrates all four channels with 2^20 hits and then runs
 100 regression gates of 200 us at 1 us sampling on jitter-free inputs. For
 each channel, ``score_precision.py`` takes value0 back to the testbench clock
 (10.417 ns, while FTB is 96,000,000 Hz) and requires the spread of the
 fractional frequency error to stay within 1.25 sigma_t sqrt(12 / N) / tau,
 with sigma_t from the last resolution run, N the samples of a gate and tau
-its length. Channels 0 to 2 take generic frequencies. Channel 3 takes 10 MHz
-plus 0.1 ppm on the testbench clock, an input that is nearly commensurate with
-the sampling (DR-13). Its edges keep almost the same phase to the clock over a
-gate, so its errors do not average, and it is reported apart as a stated
-limitation without easing the target.
+its length. With sigma_t = 14.68 ps, N = 201 and tau = 200 us the bound is
+2.242e-8. By default channels 0 to 2 take generic frequencies, and channel 3
+takes 10 MHz plus 0.1 ppm on the testbench clock, an input that is nearly
+commensurate with the sampling (DR-13). Its edges keep almost the same phase
+to the clock over a gate, so its errors do not average, and it is reported
+apart as a stated limitation without easing the target. ``PRECISION_INPUTS``
+sets other inputs (``+INPUT<c>_HZ=<Hz>``), and ``PRECISION_LIMITATION`` names
+the channels scored apart. The four calibration runs take about 36 million
+cycles, so the target is run under Verilator.
+
+The run also dumps its stamps, tables and the macro model's captures, and the
+score then breaks every spread down. A stamp's error against its true edge is
+split into the mean error of its tap code over the run (the table's own
+error, which comes back wherever the code does) and the rest (where the edge
+fell within the bin). Each part is fitted over the gates like the stamps. The
+last run (``make precision SIMULATOR=verilator`` on commit 395c8bb, with
+channel 3 on a generic 4.41271 MHz through ``PRECISION_INPUTS`` and
+``PRECISION_LIMITATION`` empty) met the bound on every channel:
+
+=========  ===========  ===========  ===========  ==========  ===========
+Input      Spread       Table part   Bin part     Codes       White noise
+=========  ===========  ===========  ===========  ==========  ===========
+7.31 MHz   1.861e-8     0.94e-9      1.830e-8     154         1.773e-8
+13.17 MHz  1.813e-8     1.47e-9      1.803e-8     157         1.785e-8
+2.72 MHz   1.688e-8     4.43e-9      1.649e-8     122         1.736e-8
+4.41 MHz   1.302e-8     1.97e-9      1.310e-8     78          1.759e-8
+=========  ===========  ===========  ===========  ==========  ===========
+
+Codes is the median count of distinct tap codes in a gate of 201 stamps, and
+the white-noise column is the channel's own RMS stamp error (14.2 to 14.6 ps)
+times sqrt(12 / N) / tau. The tables are within about 2 ps RMS of the bin
+centers, and the spread within bins averages like white noise. At 2.72 MHz a
+gate samples fewer phases, and the table part is twice its white-noise value
+and correlates from gate to gate (+0.33 between neighbours), so that input
+leans most on the table. The earlier run with 2^16-hit tables missed there
+(2.511e-8), and a short run with 2^12-hit tables (precision_short, seed 53,
+run by hand under Verilator and scored over its ten gates) shows the same effect magnified: table error of
+23 to 26 ps RMS, and at 2.72 MHz a table part of 8.1e-8 against 3.1e-8 for
+white noise.
 
 
 Cases still open

@@ -83,8 +83,8 @@ Figures from the last runs; each names the make target that measured it.
 | Mutants, 51 rows | 48 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on commit 305283c: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, in a run with no error | `make resolution SIMULATOR=verilator` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz; the near-commensurate input of DR-13 was not in this run | `make precision SIMULATOR=verilator PRECISION_INPUTS=+INPUT3_HZ=4.41271e6 PRECISION_LIMITATION=` |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 395c8bb: 416,684 records in 10 million cycles, none lost; highest fill 864 of 65,536 bytes in the stream ring and 48 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
@@ -114,11 +114,13 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   the case is covered by the kt_seq unit testbench only. They are listed in
   `dv/tests/known_fail.txt`.
 - The reference model only ever allows ROOM, never requires it (R4-10).
-- Regression precision misses its target at one of three generic inputs (2.72 MHz, 1.12 times
-  the bound) in the one complete `make precision` run, whose tables came from 2^16 hits while
-  sigma_t came from the 2^20-hit resolution run. Runs with 2^18 hits did not finish: the four
-  calibration runs alone take about 9 million cycles, and the simulator slowed to about 20,000
-  cycles a minute on a loaded machine.
+- Regression precision leaves the least margin at inputs that sample few phases of the clock in
+  a gate. At 2.72 MHz a gate holds about 122 distinct tap codes (154 to 157 at 7.31 and 13.17
+  MHz), and the part of the spread that comes from the table error is twice its white-noise
+  value and correlated from gate to gate. With 2^20-hit tables that part is 4.4e-9 and the input
+  meets the bound, but the earlier run with 2^16-hit tables missed there (2.511e-8). The
+  near-commensurate input of DR-13 was last scored with 2^16-hit tables (1.271e-7, a stated
+  limitation) and not with 2^20 hits.
 - kt_fin's job queue keeps 72 single-port 256x32 macros (about 3.6 mm² of the 14.7 mm²), of which
   16 words each are used. The count follows from the bits written per cycle: kt_seq, kt_lsq and
   kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
