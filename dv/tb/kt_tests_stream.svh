@@ -402,6 +402,9 @@ class kt_test_stream_four extends kt_stream_test;
     env.check(env.memory.outstanding_max[0] >= 4,
               $sformatf("at most %0d stream bursts were outstanding, at least four expected",
                         env.memory.outstanding_max[0]));
+    env.check(env.sys.stream_fifo_peak > 0 && env.sys.stream_fifo_peak < STREAM_FIFO_DEPTH,
+              $sformatf("the stream FIFO held records and was never full (highest fill %0d)",
+                        env.sys.stream_fifo_peak));
     $display("STREAMING highest stream ring fill %0d of %0d bytes, highest stream FIFO fill %0d of %0d records, %0d records, %0d lost",
              rings.rings[0].fill_max, rings.rings[0].size, env.sys.stream_fifo_peak, STREAM_FIFO_DEPTH,
              rings.rings[0].records, rings.rings[0].lost);
