@@ -845,10 +845,12 @@ endclass
 
 // Regression precision: calibrated tables, then GATES regression gates of
 // 200 us at 1 us sampling on jitter-free inputs. Channel 3 takes the
-// near-commensurate input, 10 MHz plus 0.1 ppm.
+// near-commensurate input, 10 MHz plus 0.1 ppm. +INPUT<c>_HZ sets another
+// input on channel c.
 class kt_test_precision extends kt_calib_test;
-  int log2_hits = 16;
+  int log2_hits = 20;
   int unsigned gates = 100;
+  int unsigned calibration_sample = 96_000;
   int unsigned first[NUM_CH];
   real input_hz[NUM_CH] = '{7.31371e6, 13.1713e6, 2.71828e6, 10.0e6};
 
@@ -857,6 +859,7 @@ class kt_test_precision extends kt_calib_test;
 
     // 10 MHz plus 0.1 ppm on the testbench clock: ten edges per 96 cycles
     input_hz[3] = 1.0e12 / (9.6 * env.cfg.period_ps) * (1.0 + 1.0e-7);
+    for (int ch = 0; ch < NUM_CH; ch++) void'($value$plusargs($sformatf("INPUT%0d_HZ=%%f", ch), input_hz[ch]));
     void'($value$plusargs("HITS=%d", log2_hits));
     void'($value$plusargs("GATES=%d", gates));
   endfunction
@@ -867,11 +870,13 @@ class kt_test_precision extends kt_calib_test;
 
   // Calibration needs running channels, so the channels measure in
   // reciprocal mode until every one has its table, and then switch to
-  // regression on the precision inputs.
+  // regression on the precision inputs. One tick per millisecond keeps the
+  // testbench's work small while the hits are collected.
   task body();
     string path;
     oscillators();
-    run_gates(4'b1111, 960, 1);
+    env.model.calib.log_stamps = 1'b1;
+    run_gates(4'b1111, calibration_sample, 1);
     calibration(1'b1, log2_hits, 1_000, 960_000_000, widest_bin(log2_hits));
     wait_swaps(4, 64'd4 * 12 * (64'd1 << log2_hits) + 500_000, "a table for every channel", ok);
     if (!ok) return;
@@ -880,7 +885,7 @@ class kt_test_precision extends kt_calib_test;
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
     end
-    start_checked(4'b1111, ok);
+    start_checked(4'b1111, ok, calibration_sample + 5_000);
     if (!ok) return;
     // The gates of the four channels run side by side, so every count is taken first.
     for (int ch = 0; ch < NUM_CH; ch++) first[ch] = env.results[ch].size();
@@ -888,6 +893,8 @@ class kt_test_precision extends kt_calib_test;
       env.wait_results(ch, first[ch] + gates + 2, 64'd19_300 * gates + 100_000, "regression gates");
     stop_channels(4'b1111);
     if ($value$plusargs("RESULT_DUMP=%s", path)) dump_results(path);
+    if ($value$plusargs("STAMP_DUMP=%s", path)) env.model.calib.dump_stamps(path);
+    if ($value$plusargs("TABLE_DUMP=%s", path)) env.model.calib.dump_tables(path);
     print_cycles();
   endtask
 
@@ -921,6 +928,7 @@ class kt_test_precision_short extends kt_test_precision;
     super.new(env);
     log2_hits = 12;
     gates = 10;
+    calibration_sample = 960;
   endfunction
 endclass
 

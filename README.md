@@ -84,9 +84,9 @@ Figures from the last runs; each names the make target that measured it.
 | Mutants of kt_fin, kt_lsq, kt_stats and kt_seq's arbiter after the new job store, 16 rows (M067 to M070 new) | 15 killed, M021 proved equivalent; M067 survived until the kt_fin testbench checked the job times | `make mutants ROWS=...` |
 | Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | 14.68 ps RMS and 35.04 ps worst case over 2,000 calibrated stamps (met) | `make resolution` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.241e-8 with sigma_t = 14.68 ps) | not met: spread 1.830e-8 and 1.683e-8 at 7.31 and 13.17 MHz (met), 2.511e-8 at 2.72 MHz (1.12 times the bound); 1.271e-7 on the near-commensurate input (stated limitation, DR-13); tables from 2^16 hits | `make precision` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | 416,684 records in 10 million cycles on commit b795c16, none lost; highest stream-ring fill 896 of 65,536 bytes (the FIFO's high-water mark is not visible at the ports) | `make streaming` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on commit 305283c: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, in a run with no error | `make resolution SIMULATOR=verilator` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz; the near-commensurate input of DR-13 was not in this run | `make precision SIMULATOR=verilator PRECISION_INPUTS=+INPUT3_HZ=4.41271e6 PRECISION_LIMITATION=` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 395c8bb: 416,684 records in 10 million cycles, none lost; highest fill 864 of 65,536 bytes in the stream ring and 48 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
@@ -117,11 +117,13 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   the case is covered by the kt_seq unit testbench only. They are listed in
   `dv/tests/known_fail.txt`.
 - The reference model only ever allows ROOM, never requires it (R4-10).
-- Regression precision misses its target at one of three generic inputs (2.72 MHz, 1.12 times
-  the bound) in the one complete `make precision` run, whose tables came from 2^16 hits while
-  sigma_t came from the 2^20-hit resolution run. Runs with 2^18 hits did not finish: the four
-  calibration runs alone take about 9 million cycles, and the simulator slowed to about 20,000
-  cycles a minute on a loaded machine.
+- Regression precision leaves the least margin at inputs that sample few phases of the clock in
+  a gate. At 2.72 MHz a gate holds about 122 distinct tap codes (154 to 157 at 7.31 and 13.17
+  MHz), and the part of the spread that comes from the table error is twice its white-noise
+  value and correlated from gate to gate. With 2^20-hit tables that part is 4.4e-9 and the input
+  meets the bound, but the earlier run with 2^16-hit tables missed there (2.511e-8). The
+  near-commensurate input of DR-13 was last scored with 2^16-hit tables (1.271e-7, a stated
+  limitation) and not with 2^20 hits.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over: kt_seq's four
   channel queues (8,176 flops), kt_lsq's sample queues, which carry the job meta with every
   sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues (1,792).
@@ -173,8 +175,8 @@ make lint test elab formal mutants coverage
 | `make formal` | The SymbiYosys proofs of `dv/formal/`: commit bookkeeping and the two-channel merge. The same properties run as concurrent assertions bound into the design in every top-level test. |
 | `make mutants` | Runs the planted faults of `dv/mutants/mutants.tsv`, each on its own copy of `rtl/`. |
 | `make coverage` | Line and branch coverage of `rtl/` from the Verilator runs of the last `make test`, against 90 %, with the exclusions of `dv/coverage/exclusions.txt`, and the hit counts of the test plan's cover points (`dv/tb/kt_cover.sv`), each of which must be hit unless the test plan excludes it with a reason. |
-| `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI; precision takes sigma_t from the last resolution run. |
-| `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. |
+| `make resolution`, `make precision` | The single-shot resolution and regression precision targets, scored by `dv/scripts/score_resolution.py` and `score_precision.py`. Not part of CI. Precision calibrates with 2^20 hits and takes sigma_t from the last resolution run. |
+| `make streaming`, `make reconfig` | The long forms of the streaming and reconfiguration tests. Not part of CI. `SIMULATOR=verilator` runs any of these four targets on a Verilator build of the same testbench. |
 | `make synth` | Full synthesis of `kt_top` at the slow corner (1.08 V, 125 C) with `syn/kt_top.sdc`. Reports go to `build/synth/`. With `SYNTH_HIERARCHY=units` the cells are grouped by module, for a count per unit. Not part of CI. |
 | `make format FILES=...` | Formats RTL files with Verible. |
 
