@@ -29,7 +29,19 @@ ELAB_RUN = $(SYN) lint --top $(DESIGN_TOP) --rules chip --no-latches --threads 2
 
 # Full synthesis by tools/synth.tcl, which writes the netlist and reports into SYNTH_DIR
 SYNTH_RUN = $(SYN) tools/synth.tcl top $(SYNTH_TOP) files $(SYNTH_FILES) sdc $(SYNTH_SDC) \
-  out $(SYNTH_DIR) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" reset "$(SYNTH_RESET)"
+  out $(SYNTH_DIR) libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" reset "$(SYNTH_RESET)" \
+  stages "$(SYNTH_STAGES)"
 
 # the layout-based slack estimate that synthesis prints at its end
 SYNTH_ESTIMATE = grep -h 'FLOW-04[0-2]' $(SYNTH_DIR)/synth.log
+
+# Layout: the stock OpenROAD flow scripts, with laypnr standing in for openroad and the
+# synthesized netlist in place of their own synthesis. The flow's folders go below PNR_DIR/flow.
+LAYOUT_EXE := $(shell command -v laypnr)
+LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES)
+
+# Equivalence of a routed netlist with its RTL, by tools/equiv.sh
+EQUIV_RUN = tools/equiv.sh $(PNR_UNIT) $(PNR_NETLIST) $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
+  $(DESIGN_FILES) "$(SYNTH_LIBS)" $(PNR_CORES)

@@ -1,6 +1,6 @@
 # Synthesis of one top at the slow corner. Words: name/value pairs for top, files (a file list),
-# sdc, out (a folder), libs (standard cells first), lefs (technology first) and reset (a port,
-# or empty).
+# sdc, out (a folder), libs (standard cells first), lefs (technology first), reset (a port, or
+# empty) and stages (a folder for the equivalence checker's hints, or empty).
 array set arg $argv
 foreach name {top files sdc out libs lefs} {
   if {![info exists arg($name)]} {
@@ -61,7 +61,11 @@ read_sdc $arg(sdc)
 # Synthesis-only margin: the netlist is built for 80 % of the clock period, and every report
 # below times it against the full period of the SDC. See README.rst for the reason.
 set_layout_estimate -figures {aim 0.8}
-synthesize
+if {[info exists arg(stages)] && $arg(stages) ne ""} {
+  synthesize -stages $arg(stages)
+} else {
+  synthesize
+}
 
 write_netlist $arg(out)/$arg(top).v
 report_results > $arg(out)/results.rpt

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Proves a routed netlist equal to its RTL.
+# Usage: equiv.sh TOP NETLIST STAGES DIR FILE_LIST "LIBS" THREADS
+# LIBS lists the standard cells' Liberty first, then the macros'. Exit 0 only on a proof.
+set -euo pipefail
+
+top=$1
+netlist=$2
+stages=$3
+dir=$4
+file_list=$5
+libs=($6)
+threads=$7
+
+for input in "$netlist" "$stages" "$file_list" "${libs[@]}"; do
+  if [[ ! -e $input ]]; then
+    echo "equiv.sh: missing $input" >&2
+    exit 5
+  fi
+done
+
+# eqcheck refuses links and inputs in its own folder, so they are copied one folder below.
+rm -rf "$dir"
+mkdir -p "$dir/in"
+cp "$netlist" "$dir/in/net.v"
+cp -r "$stages" "$dir/in/stages"
+
+# reference from the RTL, with the macros as boxes from their Liberty
+lib_options=()
+for lib in "${libs[@]}"; do
+  lib_options+=(--lib "$lib")
+done
+gatesyn ref --top "$top" "${lib_options[@]}" -o "$dir/in/ref.v" --findings "$dir/in/ref.found" \
+  -f "$file_list" > "$dir/ref.log" 2>&1
+
+# An x of the reference must not be filled in with a value that helps the netlist.
+cat > "$dir/job.yaml" << JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: ['$(realpath "${libs[0]}")']
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+threads: $threads
+budget_wall_s: 3600
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+cd "$dir"
+status=0
+eqcheck --config job.yaml > run.log 2>&1 || status=$?
+grep -h "Verdict" run.log || true
+exit $status
