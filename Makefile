@@ -38,7 +38,7 @@ MACRO_MODEL_FILES := $(wildcard dv/models/*.sv)
 UNIT_LISTS := $(wildcard dv/unit/*/files.f)
 TOP_LIST := $(wildcard dv/tb/files.f)
 
-.PHONY: all lint test elab coverage formal synth mutants check-tools versions format clean
+.PHONY: all lint test elab coverage formal synth pnr gls mutants check-tools versions format clean
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on the design, which is read with the behavioral macro models
@@ -141,26 +141,64 @@ SYNTH_TOP ?= $(DESIGN_TOP)
 SYNTH_FILES ?= $(DESIGN_FILES)
 SYNTH_SDC ?= syn/kt_top.sdc
 SYNTH_RESET ?= rst_ni
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_STAGES ?=
 SYNTH_LIBS = $(PDK_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(foreach macro,$(MACROS),$(PDK_REF)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
 SYNTH_LEFS = $(PDK_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
   $(PDK_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
   $(foreach macro,$(MACROS),$(PDK_REF)/sg13g2_sram/lef/$(macro).lef)
 
-ifneq ($(filter synth,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr gls,$(MAKECMDGOALS)),)
 ifeq ($(PDK_ROOT),)
-$(error make synth needs PDK_ROOT, the folder that holds ihp-sg13g2)
+$(error make $(MAKECMDGOALS) needs PDK_ROOT, the folder that holds ihp-sg13g2)
 endif
 endif
 
 synth: $(SYNTH_LIBS) $(SYNTH_LEFS)
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/summary.txt
-	$(SYNTH_RUN) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	DESIGN_NAME=$(SYNTH_TOP) $(SYNTH_RUN) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@echo "--- synthesis summary ($(SYNTH_DIR))"
 	@cat $(SYNTH_DIR)/summary.txt
 	@$(SYNTH_ESTIMATE)
+
+# Layout of one unit (PNR_UNIT) or of kt_top: synthesis with hints for the equivalence check,
+# then the router under the OpenROAD flow scripts with syn/config.mk and syn/kt_top.sdc, the pass
+# check of syn/pnr_check.py on the flow's reports, and the proof that the routed netlist equals
+# the RTL. Every step runs, and the target fails if any of them fails. Not part of CI.
+PNR_UNIT ?= kt_capture
+PNR_CORES ?= 3
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_NETLIST = $(PNR_DIR)/flow/results/ihp-sg13g2/$(PNR_UNIT)/base/6_final.v
+
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+ifeq ($(FLOW_HOME),)
+$(error make pnr needs FLOW_HOME, the flow folder of OpenROAD-flow-scripts)
+endif
+endif
+
+pnr: $(SYNTH_LIBS) $(SYNTH_LEFS)
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_UNIT) SYNTH_DIR=$(PNR_DIR)/synth \
+	  SYNTH_STAGES=$(PNR_DIR)/synth/stages > $(PNR_DIR)/synth.log 2>&1
+	@cat $(PNR_DIR)/synth/summary.txt
+	@status=0; \
+	if $(LAYOUT_RUN) > $(PNR_DIR)/flow.log 2>&1; then \
+	  echo "PASS  router $(PNR_UNIT)"; \
+	else \
+	  echo "FAIL  router $(PNR_UNIT) ($(PNR_DIR)/flow.log)"; status=1; \
+	fi; \
+	$(PYTHON) syn/pnr_check.py --flow $(PNR_DIR)/flow --design $(PNR_UNIT) \
+	  --summary $(PNR_DIR)/summary.txt || status=1; \
+	if $(EQUIV_RUN); then \
+	  echo "PASS  equivalence of the routed $(PNR_UNIT)" | tee -a $(PNR_DIR)/summary.txt; \
+	else \
+	  echo "FAIL  equivalence of the routed $(PNR_UNIT) ($(PNR_DIR)/equiv)" | tee -a $(PNR_DIR)/summary.txt; \
+	  status=1; \
+	fi; \
+	exit $$status
 
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/.
 # ROWS=M011.. runs only those rows.

@@ -1,0 +1,2 @@
+# clear pins timed again
+unset_path_exceptions -to [all_registers -async_pins]
