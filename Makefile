@@ -200,6 +200,38 @@ pnr: $(SYNTH_LIBS) $(SYNTH_LEFS)
 	fi; \
 	exit $$status
 
+# Gate-level runs of the synthesized kt_top (the netlist of the last make synth) in the simulator,
+# from unknown values: the top-level test GLS_TEST, and dv/gls/tb_gls_reset.sv, which fails on an
+# unknown control output after reset. Each passes only on its RESULT line with checks above 0 and
+# no errors. Not part of CI.
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(GLS_DIR)/kt_top_netlist.v
+GLS_CELL_MODELS = $(PDK_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(PDK_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v
+GLS_TEST ?= recip_one
+GLS_SEED ?= 1
+GLS_TIMEOUT ?= 3600
+gls_run = $(subst {plusargs},$(2),$(subst {top},$(1),$(GLS_RUN)))
+
+gls:
+	@[ -f $(SYNTH_DIR)/$(DESIGN_TOP).v ] || { echo "FAIL  gls: no $(SYNTH_DIR)/$(DESIGN_TOP).v, run make synth first"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	sed 's/^module $(DESIGN_TOP)(/module $(DESIGN_TOP)_netlist(/' $(SYNTH_DIR)/$(DESIGN_TOP).v > $(GLS_NETLIST)
+	@status=0; \
+	run() { \
+	  local name=$$1; shift; local code=0; \
+	  timeout $(GLS_TIMEOUT) "$$@" > $(GLS_DIR)/$$name.log 2>&1 || code=$$?; \
+	  local result=$$(grep -E '^RESULT ' $(GLS_DIR)/$$name.log | tail -1); \
+	  if [[ $$code -eq 0 && "$$result" =~ checks=([0-9]+)\ errors=0$$ && $${BASH_REMATCH[1]} -gt 0 ]]; then \
+	    echo "PASS  gls $$name: $$result"; \
+	  else \
+	    echo "FAIL  gls $$name: $${result:-no RESULT line} (exit code $$code, $(GLS_DIR)/$$name.log)"; status=1; \
+	  fi; \
+	}; \
+	run $(GLS_TEST) $(call gls_run,tb_top,+TEST=$(GLS_TEST) +SEED=$(GLS_SEED)); \
+	run reset $(call gls_run,tb_gls_reset,); \
+	exit $$status
+
 # Mutants: deliberate one-line faults of dv/mutants/mutants.tsv, each in a copy of rtl/.
 # ROWS=M011.. runs only those rows.
 MUTANT_JOBS ?= $(TEST_JOBS)
