@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Proves a routed netlist equal to its RTL.
-# Usage: equiv.sh TOP NETLIST STAGES DIR FILE_LIST "LIBS" THREADS
-# LIBS lists the standard cells' Liberty first, then the macros'. Exit 0 only on a proof.
+# Usage: equiv.sh TOP NETLIST STAGES DIR FILE_LIST MACRO_MODEL_LIST CELL_LIB "MACROS" THREADS
+# The macros are read from their simulation models and kept as boxes, compared at their pins.
+# Exit 0 only on a proof.
 set -euo pipefail
 
 top=$1
@@ -9,10 +10,12 @@ netlist=$2
 stages=$3
 dir=$4
 file_list=$5
-libs=($6)
-threads=$7
+model_list=$6
+cell_lib=$7
+macros=($8)
+threads=$9
 
-for input in "$netlist" "$stages" "$file_list" "${libs[@]}"; do
+for input in "$netlist" "$stages" "$file_list" "$model_list" "$cell_lib"; do
   if [[ ! -e $input ]]; then
     echo "equiv.sh: missing $input" >&2
     exit 5
@@ -25,13 +28,13 @@ mkdir -p "$dir/in"
 cp "$netlist" "$dir/in/net.v"
 cp -r "$stages" "$dir/in/stages"
 
-# reference from the RTL, with the macros as boxes from their Liberty
-lib_options=()
-for lib in "${libs[@]}"; do
-  lib_options+=(--lib "$lib")
+# reference from the RTL
+box_options=()
+for macro in "${macros[@]}"; do
+  box_options+=(--blackbox "$macro")
 done
-gatesyn ref --top "$top" "${lib_options[@]}" -o "$dir/in/ref.v" --findings "$dir/in/ref.found" \
-  -f "$file_list" > "$dir/ref.log" 2>&1
+gatesyn ref --top "$top" --lib "$cell_lib" "${box_options[@]}" -o "$dir/in/ref.v" \
+  --findings "$dir/in/ref.found" -f "$file_list" -f "$model_list" > "$dir/ref.log" 2>&1
 
 # An x of the reference must not be filled in with a value that helps the netlist.
 cat > "$dir/job.yaml" << JOB
@@ -40,7 +43,7 @@ input_paths:
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
-liberty_files: ['$(realpath "${libs[0]}")']
+liberty_files: ['$(realpath "$cell_lib")']
 mode: replace
 golden_x: free
 coarse_cells: true
