@@ -48,6 +48,6 @@ foreach corner $::env(CORNERS) {
     -fields {slew capacitance fanout} -digits 3 > $::env(REPORTS_DIR)/6_failing_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -group_path_count 20 -slack_max 0 \
     -fields {slew capacitance fanout} -digits 3 > $::env(REPORTS_DIR)/6_failing_hold_$corner.rpt
-  report_checks -path_delay max -corner $corner -digits 3 > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
-  report_checks -path_delay min -corner $corner -digits 3 > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
+  report_checks -path_delay max -corner $corner -sort_by_slack -digits 3 > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -sort_by_slack -digits 3 > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }
