@@ -1,32 +1,14 @@
 # Power grid of a unit or of kt_top. The standard cells take the platform's grid. The SRAM
 # macros bring VDD!, VDDARRAY! and VSS! up on Metal4, and Metal5 stripes across each macro join
-# them to the TopMetal1 stripes of the core grid.
+# them to the TopMetal1 stripes of that grid.
 
-# supply nets
-add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
-add_global_connection -net {VDD} -pin_pattern {^VDDPE$}
-add_global_connection -net {VDD} -pin_pattern {^VDDCE$}
+source $::env(PLATFORM_DIR)/pdn.tcl
+
+# SRAM supplies
 add_global_connection -net {VDD} -pin_pattern {^VDD!$}
 add_global_connection -net {VDD} -pin_pattern {^VDDARRAY!$}
-add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
-add_global_connection -net {VSS} -pin_pattern {^VSSE$}
 add_global_connection -net {VSS} -pin_pattern {^VSS!$}
 global_connect
-
-set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
-
-# standard cells
-define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
-add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
-  -core_offsets {4.5} -connect_to_pads
-add_pdn_stripe -grid {grid} -layer {Metal1} -width {0.44} -pitch {7.56} -offset {0} -followpins \
-  -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
-add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
-  -extend_to_core_ring
-add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
-add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM macros, where the design has any
 set macros {}
