@@ -100,6 +100,11 @@ equivalence proofs and the gate-level runs are in the Layout section below.
 
 ## Known issues
 
+- The unit layout of kt_seq misses setup at the slow corner by 0.225 ns (70 endpoints), on
+  paths from `active_cfg_i` that take the unit's input budget of 35 % of the period
+  (tools/README.rst, "Layout results").
+- kt_top has not been laid out whole, because it is far larger than a layout run can take
+  here, so the paths between units are timed only by synthesis.
 - Design review rows still open (doc/design_review.rst). High: the time interval count of B's
   tick records goes wrong by one after B's tick arm stays out over two ticks of A or after a
   commit that moves A's partner, and later measurements pair with the wrong tick or are lost
@@ -240,19 +245,20 @@ flow's metrics and fails on a missing file, section or line it cannot parse. Eve
 ### Layout results
 
 Measured with `make pnr` on the RTL of commit 3a2ae52, whose last RTL change is e653e8d. This is
-the RTL of main at the time. kt_lsq, kt_regs and kt_dma are being changed, so their figures will
-move. [tools/README.rst](tools/README.rst) has the figures of each unit.
+the RTL of main at the time. kt_timebase, kt_seq, kt_lsq, kt_stats, kt_regs and kt_dma are being
+changed, so their figures will move. [tools/README.rst](tools/README.rst) has the figures and
+worst paths of each unit.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Units laid out | kt_capture, kt_stamp, kt_stamp_merge, kt_calib, kt_lsq, kt_regs, kt_dma | `make pnr` |
-| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all seven | `make pnr` |
-| Worst setup slack, slow corner | +0.116 ns (kt_dma, `ring_tail_i` to `ring_wm_o`) | `make pnr` |
-| Worst hold slack, fast corner | +0.113 ns (kt_dma, into the result FIFO's macro) | `make pnr` |
+| Units laid out | kt_capture, kt_stamp, kt_stamp_merge, kt_calib, kt_lsq, kt_regs, kt_dma, kt_timebase, kt_stats, kt_seq | `make pnr` |
+| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all but kt_seq | `make pnr` |
+| Routed netlists proved equal to their RTL | all ten | `make pnr` |
+| kt_seq, setup at the slow corner | fails: -0.225 ns, total -3.914 ns, 70 endpoints, all on paths from `active_cfg_i` (channel 3's `arm_source` to `lsq_meta_o`) | `make pnr` |
+| Worst setup slack of the other units, slow corner | +0.116 ns (kt_dma, `ring_tail_i` to `ring_wm_o`) | `make pnr` |
+| Worst hold slack, fast corner | +0.113 ns (kt_dma into a result FIFO macro, and kt_seq in pulse width's `addend_q`) | `make pnr` |
 
-No path fails at either corner, so there is no failing path to hand back to the RTL. Units that
-were not laid out: kt_timebase, kt_seq, kt_fin and kt_stats, which are being changed, and kt_top
-as a whole.
+Units that were not laid out: kt_fin and kt_top as a whole.
 
 ### Gate-level simulation
 
