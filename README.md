@@ -150,8 +150,8 @@ The flow needs GNU make, Python 3 with NumPy, a C compiler, Verilator 5.052, sla
 SymbiYosys with Yosys and Yices, and the team's simulator and synthesis tool;
 [tools/README.rst](tools/README.rst) names the tools, their versions and the step each one runs.
 `make check-tools` tells what is missing. Synthesis also needs the IHP SG13G2 PDK below
-`$PDK_ROOT`, and the layout needs OpenROAD-flow-scripts in `$FLOW_HOME`, the team's router and
-its equivalence checker.
+`$PDK_ROOT`, and the layout needs OpenROAD-flow-scripts in `$FLOW_HOME` and the team's router and
+equivalence checker.
 
 CI runs the test command below from a clean clone (`.ci/run`):
 
