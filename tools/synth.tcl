@@ -1,7 +1,7 @@
 # Synthesis of one top at the slow corner. Words: name/value pairs for top, files (a file list),
-# sdc, out (a folder), libs (standard cells first), lefs (technology first), reset (a port,
-# or empty) and hierarchy (empty, or "units" to group the cells by module for a report per
-# unit).
+# sdc, out (a folder), libs (standard cells first), lefs (technology first), reset (a port, or
+# empty), hierarchy (empty, or "units" to group the cells by module for a report per unit) and
+# stages (a folder for the equivalence checker's hints, or empty).
 array set arg $argv
 foreach name {top files sdc out libs lefs} {
   if {![info exists arg($name)]} {
@@ -66,7 +66,11 @@ read_sdc $arg(sdc)
 # Synthesis-only margin: the netlist is built for 80 % of the clock period, and every report
 # below times it against the full period of the SDC. See README.rst for the reason.
 set_layout_estimate -figures {aim 0.8}
-synthesize
+if {[info exists arg(stages)] && $arg(stages) ne ""} {
+  synthesize -stages $arg(stages)
+} else {
+  synthesize
+}
 
 write_netlist $arg(out)/$arg(top).v
 report_results > $arg(out)/results.rpt
