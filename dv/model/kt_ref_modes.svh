@@ -229,58 +229,52 @@
   endclass
 
   // Time interval as A's sequencer runs it, fed with the records of A and B
-  // in the order the sequencer takes them. The model uses it for B's
-  // re-arms, the replay for the intervals. due counts the tick records of B
-  // still to come for A's ticks so far, and each outstanding re-arm holds
-  // the number of the tick it belongs to. ambiguous_next is kept until the
-  // next B stamp that pairs or is early, even when A's next tick stamp has
-  // replaced the switch stamp's measurement by then.
-  localparam int TICK_OLDER = 0;
+  // in the order the sequencer takes them. latest is L, the tick number of
+  // A's latest tick record, and every B record is classed against it.
+  localparam int TICK_OTHER = 0;
   localparam int TICK_CURRENT = 1;
   localparam int TICK_AHEAD = 2;
 
   class kt_ref_interval;
+    int a_index;
     bit loaded;
     bit [31:0] epoch;
+    bit [TICK_W-1:0] latest;
     bit waiting;
     bit switch_start;
     bit [63:0] start_ts;
     bit [31:0] start_epoch;
     bit [31:0] start_gate;
+    bit start_uncal;
+    bit start_clamp;
     int unsigned holdoff;
-    int due;
-    longint unsigned tick;
-    longint unsigned rearms[$];
-    bit ambiguous_next;
-    bit have_b;
-    bit [47:0] b_count;
 
     // what one B record did
+    int position;
+    bit past;
     bit paired;
     bit ambiguous;
+    bit checked;
+    bit ended;
     bit rearm;
     bit [63:0] interval;
 
     function void clear();
       loaded = 1'b0;
       epoch = '0;
+      latest = '0;
       waiting = 1'b0;
-      due = 0;
-      tick = 0;
-      rearms.delete();
-      ambiguous_next = 1'b0;
-      have_b = 1'b0;
+      switch_start = 1'b0;
     endfunction
 
-    function new();
+    function new(int a_index = 0);
+      this.a_index = a_index;
       clear();
     endfunction
 
-    // A's token
+    // A's token, which leaves L as it is
     function void a_token(bit [31:0] new_epoch, bit interval_mode);
       waiting = 1'b0;
-      due = 0;
-      rearms.delete();
       loaded = interval_mode;
       epoch = new_epoch;
     endfunction
@@ -288,85 +282,78 @@
     // A's tick record (stamp or empty, kind not TRIG), after any switch it
     // carries has loaded interval_mode and new_epoch
     function void a_tick(bit stamp, bit switch_record, bit [31:0] new_epoch, bit [31:0] gate, bit [63:0] ts,
-                         bit interval_mode, int unsigned new_holdoff);
+                         bit interval_mode, int unsigned new_holdoff, bit [TICK_W-1:0] tick, bit uncal = 1'b0,
+                         bit clamp = 1'b0);
       loaded = interval_mode;
       epoch = new_epoch;
-      if (!interval_mode) begin
-        waiting = 1'b0;
-        due = 0;
-        rearms.delete();
-        return;
-      end
-      if (due < 2) due++;
-      tick++;
-      waiting = stamp;
-      if (!stamp) return;
+      latest = tick;
+      waiting = interval_mode && stamp;
+      if (!waiting) return;
       switch_start = switch_record;
       start_ts = ts;
       start_epoch = new_epoch;
       start_gate = gate;
+      start_uncal = uncal;
+      start_clamp = clamp;
       holdoff = new_holdoff;
     endfunction
 
-    // A B record. active_interval tells that A's active settings are time
-    // interval on B, and b_fall is B's edge in B's active settings.
-    function void b_record(bit stamp, bit trig, bit [31:0] b_epoch, bit fall, bit [63:0] ts, bit [47:0] count,
-                           bit active_interval, bit b_fall);
+    // class of a B record against L
+    function int classify(bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick, bit active_interval);
+      bit [TICK_W-1:0] distance = tick - latest;
+      bit after = distance != 0 && !distance[TICK_W-1];
       int age = $signed(b_epoch - epoch);
-      int position;
-      bit jump = have_b && stamp && count - b_count > 48'd1;
+      if (tick_channel != a_index) return TICK_OTHER;
+      if (age == 0 && tick == latest) return TICK_CURRENT;
+      if (after && (age == 0 || (age > 0 && active_interval))) return TICK_AHEAD;
+      return TICK_OTHER;
+    endfunction
+
+    // A B record. active_interval tells that A's active mode is time
+    // interval; previous_count is the count of B's previous stamp.
+    function void b_record(bit stamp, bit trig, bit late, bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick,
+                           bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
+                           bit active_interval);
+      bit measuring = loaded && waiting;
+      position = classify(b_epoch, tick_channel, tick, active_interval);
+      past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
       paired = 1'b0;
       ambiguous = 1'b0;
+      checked = 1'b0;
+      ended = 1'b0;
       rearm = 1'b0;
-      if (stamp) begin
-        have_b = 1'b1;
-        b_count = count;
-      end
-
-      // which tick of A the record belongs to
-      // While A is not loaded in time interval, a record of B of a newer epoch
-      // counts as in time interval and any other record of B sets due to 0.
-      if (!trig) begin
-        position = due >= 2 ? TICK_OLDER : due == 1 ? TICK_CURRENT : TICK_AHEAD;
-        if (!loaded && age <= 0) due = 0;
-        else if (due > -1) due--;
-      end else begin
-        if (!loaded && age <= 0) due = 0;
-        else if (due == 2) due = 1;
-        position = TICK_OLDER;
-        if (rearms.size() > 0) begin
-          longint unsigned owner = rearms.pop_front();
-          if (owner == tick) position = TICK_CURRENT;
-          else if (owner == tick + 1) position = TICK_AHEAD;
-        end
-      end
-
-      // B's re-arm from before a commit that kept B's edge counts as A's epoch
-      if (age < 0 && loaded && waiting && switch_start && stamp && trig && b_fall == fall) age = 0;
-      if (age < 0) begin
-        if (loaded && waiting && switch_start) ambiguous_next = 1'b1;
-        return;
-      end
-      if (age == 0 && !loaded) return;
-      if (age > 0 && !active_interval) return;
 
       if (!stamp) begin
-        if (age == 0) waiting = 1'b0;
-      end else if (waiting && age == 0 && longint'(ts - start_ts) >= longint'(holdoff) * 65536) begin
-        paired = 1'b1;
-        interval = ts - start_ts;
-        ambiguous = ambiguous_next || ((trig || position == TICK_AHEAD) && jump);
-        waiting = 1'b0;
-        ambiguous_next = 1'b0;
-      end else if (ambiguous_next) begin
-        ambiguous_next = 1'b0;
-        if (position == TICK_AHEAD || (position == TICK_CURRENT && waiting)) begin
-          rearm = 1'b1;
-          rearms.push_back(position == TICK_AHEAD ? tick + 1 : tick);
+        if (b_epoch == epoch) waiting = 1'b0;
+        return;
+      end
+
+      // the stamp table, left column while a measurement waits
+      if (!measuring) begin
+        rearm = position == TICK_AHEAD;
+        return;
+      end
+      case (position)
+        TICK_CURRENT: begin
+          if (past) begin
+            paired = 1'b1;
+            interval = ts - start_ts;
+            checked = trig || late;
+            ambiguous = checked && have_previous && count - previous_count > 48'd1;
+            waiting = 1'b0;
+          end else begin
+            rearm = 1'b1;
+          end
         end
-      end else if (position == TICK_AHEAD || (position == TICK_CURRENT && waiting)) begin
-        rearm = 1'b1;
-        rearms.push_back(position == TICK_AHEAD ? tick + 1 : tick);
+        TICK_AHEAD: begin
+          rearm = 1'b1;
+          ended = past;
+        end
+        default: ended = past;
+      endcase
+      if (ended) begin
+        ambiguous = 1'b1;
+        waiting = 1'b0;
       end
     endfunction
   endclass
@@ -376,9 +363,7 @@
   class kt_ref_replay;
     kt_ref_gate_sums gates[$];
     kt_ref_gate_sums totals[$];
-    int unsigned old_rearm_pairs;
     int unsigned edge_errors;
-    bit b_falls[bit [31:0]];
 
     function kt_ref_gate_sums gate_of(bit [31:0] epoch, bit [31:0] gate);
       kt_ref_gate_sums sums;
@@ -390,66 +375,21 @@
       return sums;
     endfunction
 
-    function void b_edge(bit [31:0] epoch, bit fall);
-      b_falls[epoch] = fall;
-    endfunction
-
     function kt_ref_gate_sums find(bit [31:0] epoch, bit [31:0] gate);
       foreach (gates[i]) if (gates[i].epoch == epoch && gates[i].gate == gate) return gates[i];
       return null;
     endfunction
 
-    // A's tick stamps start measurements and B pairs with the waiting one by
-    // the sequencer's rules (kt_ref_interval), A's records first in a cycle.
-    // A switch record is a tick record of a new epoch, and A is taken to be
-    // in time interval in every epoch. b_falls holds B's edge of each epoch;
-    // without it B's old re-arm is ignored.
-    function void interval(hist_t a[$], hist_t b[$], int unsigned holdoffs[bit [31:0]]);
-      kt_ref_interval sequencer = new();
-      kt_ref_gate_sums sums;
-      bit start_uncal = 1'b0;
-      bit start_clamp = 1'b0;
-      int ia = 0;
-      int ib = 0;
-      bit a_seen = 1'b0;
-      hist_t record;
-      old_rearm_pairs = 0;
-      while (ia < a.size() || ib < b.size()) begin
-        if (ib >= b.size() || (ia < a.size() && a[ia].cycle <= b[ib].cycle)) begin
-          bit switch_record;
-          record = a[ia++];
-          switch_record = a_seen && record.epoch != sequencer.epoch;
-          if (record.kind == REC_KIND_TOKEN) sequencer.a_token(record.epoch, 1'b1);
-          else if (!record.trig)
-            sequencer.a_tick(record.kind == REC_KIND_STAMP, switch_record, record.epoch, record.gate, record.ts, 1'b1,
-                             holdoff_of(holdoffs, record.epoch));
-          if (record.kind == REC_KIND_STAMP && !record.trig) begin
-            start_uncal = record.uncal;
-            start_clamp = record.clamp;
-          end
-          a_seen = 1'b1;
-        end else begin
-          bit b_fall;
-          record = b[ib++];
-          b_fall = b_falls.exists(sequencer.epoch) ? b_falls[sequencer.epoch] : !record.fall;
-          sequencer.b_record(record.kind == REC_KIND_STAMP, record.trig, record.epoch, record.fall, record.ts,
-                             record.count, 1'b1, b_fall);
-          if (!sequencer.paired) continue;
-          if (record.epoch != sequencer.start_epoch) old_rearm_pairs++;
-          sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
-          if (sequencer.ambiguous) begin
-            sums.ambiguous++;
-          end else begin
-            sums.add_interval(sequencer.interval);
-            sums.uncal |= start_uncal || record.uncal;
-            sums.clamp |= start_clamp || record.clamp;
-          end
-        end
+    // a measurement that A's sequencer paired or ended as ambiguous
+    function void interval_taken(kt_ref_interval sequencer, bit b_uncal, bit b_clamp);
+      kt_ref_gate_sums sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
+      if (sequencer.ambiguous) begin
+        sums.ambiguous++;
+        return;
       end
-    endfunction
-
-    static function int unsigned holdoff_of(int unsigned holdoffs[bit [31:0]], bit [31:0] epoch);
-      return holdoffs.exists(epoch) ? holdoffs[epoch] : 0;
+      sums.add_interval(sequencer.interval);
+      sums.uncal |= sequencer.start_uncal || b_uncal;
+      sums.clamp |= sequencer.start_clamp || b_clamp;
     endfunction
 
     // r1 from a tick stamp of edge E, f the first triggered stamp of the other

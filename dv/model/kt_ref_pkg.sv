@@ -18,6 +18,7 @@ package kt_ref_pkg;
   // and the sequencer drives a trigger 4 cycles after the triggering record.
   localparam longint unsigned RECORD_TO_SEQ = 6;
   localparam longint unsigned SEQ_TO_TRIGGER = 4;
+  localparam int TICK_W = 26;
 
   // macro and fine values
   localparam longint unsigned REARM_MIN = 4;
@@ -250,6 +251,9 @@ package kt_ref_pkg;
     bit switch_short;
     longint unsigned trig_valid;
     bit holds;
+    bit [TICK_W-1:0] tick;
+    int tick_channel;
+    bit late;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -283,6 +287,10 @@ package kt_ref_pkg;
     bit stamp;
     bit [63:0] ts;
     bit [47:0] count;
+    bit uncal;
+    bit clamp;
+    bit have_previous;
+    bit [47:0] previous_count;
     longint unsigned cycle;
   endclass
 
@@ -363,6 +371,10 @@ package kt_ref_pkg;
     bit deferred_switch;
     bit deferred_short;
     bit [31:0] deferred_gate;
+    bit [TICK_W-1:0] deferred_number;
+    int deferred_channel;
+    longint unsigned deferred_latest;
+    bit [TICK_W-1:0] own_ticks;
     kt_ref_commit deferred_commit;
     kt_ref_commit pending;
     bit pending_acted;
@@ -375,6 +387,7 @@ package kt_ref_pkg;
     bit follow_switch;
     bit follow_short;
     bit [31:0] follow_gate;
+    bit [TICK_W-1:0] follow_number;
 
     // arm and response
     bit armed_ever;
@@ -437,6 +450,7 @@ package kt_ref_pkg;
 
     // time interval as A's sequencer runs it
     kt_ref_interval interval_seq;
+    kt_ref_replay interval_gates;
 
     // results and status
     kt_ref_result results[$];
@@ -454,6 +468,7 @@ package kt_ref_pkg;
       active[S_CFG][9:8] = 2'(index);
       epoch = 0;
       next_tick = NEVER;
+      own_ticks = '0;
       first_tick = 1'b0;
       since_boundary = 0;
       gate_index = 0;
@@ -491,7 +506,8 @@ package kt_ref_pkg;
       pulse_state = 0;
       pulse_unanswered = 0;
       total_unanswered = 1'b0;
-      if (interval_seq == null) interval_seq = new();
+      if (interval_seq == null) interval_seq = new(index);
+      if (interval_gates == null) interval_gates = new();
       interval_seq.clear();
       results.delete();
       no_signal_sets.delete();
@@ -551,7 +567,8 @@ package kt_ref_pkg;
     // own switch. A channel on that schedule takes it as its own tick. The
     // partner's first tick under a commit is also the switch of a channel
     // that the same commit moves onto that schedule or off it.
-    function void partner_ticked(int from, longint unsigned cycle, bit boundary, bit [31:0] gate, bit [31:0] epoch);
+    function void partner_ticked(int from, longint unsigned cycle, bit boundary, bit [31:0] gate, bit [31:0] epoch,
+                                 bit [TICK_W-1:0] number);
       bit on_schedule = follows_partner() && cfg_partner(active) == from;
       bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
                       epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
@@ -564,6 +581,7 @@ package kt_ref_pkg;
       follow_switch = switching;
       follow_short = switching && running && !on_schedule;
       follow_gate = switching ? 32'h0 : gate;
+      follow_number = number;
     endfunction
 
     // the next cycle after the last stepped one in which something can happen
@@ -686,7 +704,8 @@ package kt_ref_pkg;
     endfunction
 
     // a tick defers until the channel is free and merges into a deferred one
-    function void take_tick(longint unsigned cycle, bit boundary, bit switching, bit short_close);
+    function void take_tick(longint unsigned cycle, bit boundary, bit switching, bit short_close,
+                            bit [TICK_W-1:0] number, int owner);
       last_tick = cycle;
       if (!deferred) begin
         deferred_tick = cycle;
@@ -699,6 +718,9 @@ package kt_ref_pkg;
       deferred_switch |= switching;
       deferred_short |= short_close;
       deferred_gate = gate_index;
+      deferred_number = number;
+      deferred_channel = owner;
+      deferred_latest = cycle;
     endfunction
 
     // everything that happens in one cycle, in the order the schedule acts
@@ -741,7 +763,8 @@ package kt_ref_pkg;
           since_boundary = 0;
           gate_index = 0;
           next_tick = cycle + longint'(active[S_SAMPLE]);
-          take_tick(cycle, 1'b1, 1'b1, 1'b1);
+          own_ticks++;
+          take_tick(cycle, 1'b1, 1'b1, 1'b1, own_ticks, index);
           ticked = 1'b1;
         end else if (!running) begin
           pending_acted = 1'b1;
@@ -777,7 +800,7 @@ package kt_ref_pkg;
         end else begin
           gate_index = follow_gate;
         end
-        take_tick(cycle, follow_boundary, follow_switch, follow_short);
+        take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
         ticked = 1'b1;
       end else if (follow_due && follow_cycle < cycle) begin
         model.fail($sformatf("ch%0d: partner's tick of cycle %0d taken late", index, follow_cycle));
@@ -811,9 +834,10 @@ package kt_ref_pkg;
           since_boundary = 0;
         end
         next_tick = cycle + longint'(active[S_SAMPLE]);
-        take_tick(cycle, boundary, switching, 1'b0);
+        own_ticks++;
+        take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
         for (int ch = 0; ch < NUM_CH; ch++)
-          if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch);
+          if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
@@ -843,6 +867,9 @@ package kt_ref_pkg;
         tag.fall = cfg_fall(active);
         tag.epoch = epoch;
         tag.gate = deferred_gate;
+        tag.tick = deferred_number;
+        tag.tick_channel = deferred_channel;
+        tag.late = cycle != deferred_latest;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
         tag.stream = cfg_stream(active);
@@ -901,6 +928,11 @@ package kt_ref_pkg;
                              arm_tag.describe(), arm_tag.fall, arm_tag.cal, fall, cal));
     endfunction
 
+    // a triggered arm out or a trigger waiting
+    function bit rearm_out();
+      return triggers.size() > 0 || (outstanding != null && outstanding.trig && !response_seen);
+    endfunction
+
     // a trigger driven before this cycle whose arm has not gone out
     function bit trigger_waiting(longint unsigned cycle);
       return running && triggers.size() > 0 && triggers[0].trig_valid < cycle;
@@ -920,6 +952,8 @@ package kt_ref_pkg;
       tag.epoch = cause.epoch;
       tag.gate = cause.gate;
       tag.stream = cause.stream;
+      tag.tick = cause.tick;
+      tag.tick_channel = cause.tick_channel;
       tag.trig_valid = record_cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
       if (model.trace) $display("kt_ref_model: ch%0d %s", index, tag.describe());
       triggers.push_back(tag);
@@ -1066,7 +1100,11 @@ package kt_ref_pkg;
 
     // a switch that closed no gate is offered to a ratio partner as well
     function void seq_load(kt_ref_commit commit, longint unsigned cycle);
+      int old_partner = cfg_partner(seq_regs);
       if (!closed_by_switch) model.switch_offered(index, commit.epoch, cycle);
+      if (interval_loaded() && cfg_enable(commit.settings[index]) && cfg_mode(commit.settings[index]) == MODE_TI &&
+          cfg_partner(commit.settings[index]) != old_partner && model.channels[old_partner].rearm_out())
+        model.count_reach("ti_partner_moved_rearm_out");
       closed_by_switch = 1'b0;
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
@@ -1077,7 +1115,7 @@ package kt_ref_pkg;
     // width measurement with a trigger of the other edge.
     function void tick_measurements(kt_ref_tag tag, stamp_t stamp);
       interval_seq.a_tick(1'b1, tag.epoch_switch, seq_epoch, tag.gate, stamp.ts, interval_loaded(),
-                          seq_regs[S_HOLDOFF]);
+                          seq_regs[S_HOLDOFF], tag.tick, stamp.uncal, stamp.clamp);
       interval_report($sformatf("A stamp gate %0d", tag.gate), stamp.cycle);
       if (cfg_mode(seq_regs) != MODE_PULSE) begin
         pulse_state = 0;
@@ -1090,9 +1128,10 @@ package kt_ref_pkg;
 
     function void interval_report(string record, longint unsigned cycle);
       if (model.interval_trace && (interval_seq.loaded || cfg_mode(active) == MODE_TI))
-        $display("kt_ref_interval: %0d ch%0d %s: epoch %0d due %0d tick %0d rearms %0d waiting %0d paired %0d rearm %0d",
-                 cycle, index, record, interval_seq.epoch, interval_seq.due, interval_seq.tick,
-                 interval_seq.rearms.size(), interval_seq.waiting, interval_seq.paired, interval_seq.rearm);
+        $display("kt_ref_interval: %0d ch%0d %s: epoch %0d L %0d waiting %0d class %0d past %0d paired %0d ambiguous %0d rearm %0d",
+                 cycle, index, record, interval_seq.epoch, interval_seq.latest, interval_seq.waiting,
+                 interval_seq.position, interval_seq.past, interval_seq.paired, interval_seq.ambiguous,
+                 interval_seq.rearm);
     endfunction
 
     function bit interval_loaded();
@@ -1103,7 +1142,7 @@ package kt_ref_pkg;
     // answer to the latest one moves a pulse width measurement, and only a
     // record of the loaded epoch answers a pulse width trigger.
     function bit trigger_answered(kt_ref_tag tag);
-      total_unanswered = 1'b0;
+      if (tag.epoch == seq_epoch) total_unanswered = 1'b0;
       if (pulse_unanswered == 0 || tag.epoch != seq_epoch) return 1'b0;
       pulse_unanswered--;
       return pulse_unanswered == 0;
@@ -1150,8 +1189,9 @@ package kt_ref_pkg;
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
                            tag.epoch, stamp.cycle);
       model.stream.remember(index, REC_KIND_STAMP, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate,
-                            stamp.ts, stamp.count, stamp.uncal, stamp.clamp, stamp.cycle);
-      model.cross_record(index, tag, 1'b1, stamp.ts, stamp.count, stamp.cycle);
+                            stamp.ts, stamp.count, stamp.uncal, stamp.clamp, stamp.cycle, tag.tick, tag.tick_channel,
+                            tag.late);
+      model.cross_record(index, tag, 1'b1, stamp.ts, stamp.count, stamp.cycle, stamp.uncal, stamp.clamp);
       if (tag.trig) begin
         bit latest = trigger_answered(tag);
         if (total_by_partner(seq_regs)) total_stamp(tag, stamp);
@@ -1178,6 +1218,7 @@ package kt_ref_pkg;
         seq_load(tag.commit, stamp.cycle);
         marker(tag, stamp.cycle);
         pulse_unanswered = 0;
+        total_unanswered = 1'b0;
 
         // Into or out of gate-by-partner totalize, the events between the
         // old gate's last stamp and the new gate's first are in neither.
@@ -1191,7 +1232,10 @@ package kt_ref_pkg;
       end
 
       // tick stamps of gate-by-partner totalize take no part in its gates
-      if (total_by_partner(seq_regs)) return;
+      if (total_by_partner(seq_regs)) begin
+        interval_seq.latest = tag.tick;
+        return;
+      end
       if (!gate_open) begin
         open_gate(stamp, gap_pending);
         gap_pending = 1'b0;
@@ -1213,10 +1257,13 @@ package kt_ref_pkg;
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
                             !(tag.stop_follows && !tag.epoch_switch), tag.epoch, cycle);
       model.stream.remember(index, REC_KIND_EMPTY, tag.trig, tag.boundary, tag.fall, tag.epoch, tag.gate, switch_ts,
-                            last_count, 1'b0, 1'b0, cycle);
+                            last_count, 1'b0, 1'b0, cycle, tag.tick, tag.tick_channel, tag.late);
       model.cross_record(index, tag, 1'b0, switch_ts, last_count, cycle);
       if (tag.trig) void'(trigger_answered(tag));
-      if (tag.epoch_switch) pulse_unanswered = 0;
+      if (tag.epoch_switch) begin
+        pulse_unanswered = 0;
+        total_unanswered = 1'b0;
+      end
       pulse_state = 0;
       if (!(tag.stop_follows && !tag.epoch_switch)) begin
         close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
@@ -1231,7 +1278,7 @@ package kt_ref_pkg;
       end
       if (!tag.trig) begin
         interval_seq.a_tick(1'b0, tag.epoch_switch, seq_epoch, tag.gate, switch_ts, interval_loaded(),
-                            seq_regs[S_HOLDOFF]);
+                            seq_regs[S_HOLDOFF], tag.tick);
         interval_report($sformatf("A empty gate %0d", tag.gate), cycle);
       end
     endfunction
@@ -1293,6 +1340,15 @@ package kt_ref_pkg;
     kt_ref_stats stats[NUM_CH];
 
     int unsigned triggered_arms_seen;
+
+    // cases of the paired modes that the tests must reach
+    int unsigned reach[string];
+
+    // each channel's latest stamp record, for the skipped-edge check
+    bit stamp_seen[NUM_CH];
+    bit [47:0] stamp_count[NUM_CH];
+    bit b_tick_seen[NUM_CH];
+    bit [TICK_W-1:0] b_tick[NUM_CH];
 
     // records whose triggers depend on another channel's sequencer
     kt_ref_crossing crossing[$];
@@ -1398,6 +1454,8 @@ package kt_ref_pkg;
         stats_queue[ch].delete();
         offers[ch].delete();
         channels[ch].clear(cycle);
+        stamp_seen[ch] = 1'b0;
+        b_tick_seen[ch] = 1'b0;
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
         active_old[ch] = channels[ch].active;
@@ -1492,8 +1550,16 @@ package kt_ref_pkg;
     // cycle in a fixed order (A before B, the counted channel's own record
     // before the partner's tick), so they are decided once the cycle is over.
     function void cross_record(int ch, kt_ref_tag tag, bit stamp, bit [63:0] ts, bit [47:0] count,
-                               longint unsigned cycle);
+                               longint unsigned cycle, bit uncal = 1'b0, bit clamp = 1'b0);
       kt_ref_crossing record = new();
+      record.uncal = uncal;
+      record.clamp = clamp;
+      record.have_previous = stamp_seen[ch];
+      record.previous_count = stamp_count[ch];
+      if (stamp) begin
+        stamp_seen[ch] = 1'b1;
+        stamp_count[ch] = count;
+      end
       record.channel = ch;
       record.tag = tag;
       record.stamp = stamp;
@@ -1513,24 +1579,62 @@ package kt_ref_pkg;
 
     // Time interval, B's record as A's sequencer takes it. B is the channel
     // that A's active partner setting names, and A looks at it while its
-    // loaded or its active mode is time interval, so a B stamp
-    // of a newer epoch (B switched first) is early. An early B stamp re-arms
-    // B with its own tag and edge when it belongs to the tick A measures.
+    // loaded or its active mode is time interval.
     function void interval_b_record(kt_ref_crossing record);
       int b = record.channel;
       for (int a = 0; a < NUM_CH; a++) begin
         kt_ref_channel sequencer = channels[a];
+        kt_ref_interval rule = sequencer.interval_seq;
         bit named = cfg_partner(sequencer.active) == b;
         bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_mode(sequencer.active) == MODE_TI;
+        bit switch_waits;
         if (a == b || !(loaded || active)) continue;
-        sequencer.interval_seq.b_record(record.stamp, record.tag.trig, record.tag.epoch, record.tag.fall, record.ts,
-                                        record.count, active, cfg_fall(channels[b].active));
-        if (sequencer.interval_seq.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
-        sequencer.interval_report($sformatf("B ch%0d %s %s epoch %0d gate %0d", b, record.stamp ? "stamp" : "empty",
-                                            record.tag.trig ? "trig" : "tick", record.tag.epoch, record.tag.gate),
-                                  record.cycle);
+        switch_waits = rule.loaded && rule.waiting && rule.switch_start;
+        rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
+                      record.tag.tick, record.ts, record.count, record.have_previous, record.previous_count, active);
+        if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
+        if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
+        interval_reach(rule, record, switch_waits);
+        sequencer.interval_report($sformatf("B ch%0d %s %s%s epoch %0d gate %0d tick %0d", b,
+                                            record.stamp ? "stamp" : "empty", record.tag.trig ? "trig" : "tick",
+                                            record.tag.late ? " late" : "", record.tag.epoch, record.tag.gate,
+                                            record.tag.tick), record.cycle);
       end
+    endfunction
+
+    function void count_reach(string name);
+      if (reach.exists(name)) reach[name]++;
+      else reach[name] = 1;
+    endfunction
+
+    function int unsigned reached(string name);
+      return reach.exists(name) ? reach[name] : 0;
+    endfunction
+
+    // the cases of B's ticks that the tests steer towards
+    function void interval_reach(kt_ref_interval rule, kt_ref_crossing record, bit switch_waits);
+      bit older_epoch = $signed(record.tag.epoch - rule.epoch) < 0;
+      if (!record.stamp) return;
+      if (rule.position == TICK_AHEAD) count_reach(record.tag.trig ? "ti_ahead_trig" : "ti_ahead_tick");
+      if (rule.position == TICK_AHEAD && rule.past) count_reach("ti_ahead_past");
+      if (rule.position == TICK_OTHER && rule.past) count_reach("ti_other_past");
+      if (rule.paired && record.tag.late) count_reach(rule.ambiguous ? "ti_late_skipped" : "ti_late_paired");
+      if (rule.paired && record.tag.trig && rule.ambiguous) count_reach("ti_trig_skipped");
+      if (switch_waits && older_epoch && record.tag.trig) begin
+        count_reach("ti_old_epoch_after_switch");
+        if (rule.past) count_reach("ti_old_epoch_past");
+      end
+      if (!record.tag.trig && record.tag.tick_channel == rule.a_index && b_tick_seen[record.channel] &&
+          record.tag.tick - b_tick[record.channel] >= 2 && record.tag.tick - b_tick[record.channel] < 1000)
+        count_reach("ti_b_merged");
+      if (!record.tag.trig) begin
+        b_tick_seen[record.channel] = 1'b1;
+        b_tick[record.channel] = record.tag.tick;
+      end
+      if (rule.position == TICK_OTHER && record.tag.tick_channel == rule.a_index && !older_epoch &&
+          record.tag.tick != rule.latest && (record.tag.tick - rule.latest) >> (TICK_W - 1))
+        count_reach("ti_older_tick");
     endfunction
 
     // A tick record of P triggers an arm of every gate-by-partner totalize
@@ -2118,7 +2222,7 @@ package kt_ref_pkg;
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
-        span = followed_sample(ch) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
+        span = 64'(shadow[ch][S_SAMPLE]) + 64'(shadow[ch][S_TIMEOUT]) + 64'(shadow[ch][S_HOLDOFF]);
         if (span > 960_000_000) return ERR_SPAN;
         if (cfg_mode(shadow[ch]) == MODE_TI &&
             64'(shadow[ch][S_HOLDOFF]) > followed_sample(ch) + 64'(shadow[ch][S_TIMEOUT]))
@@ -2155,14 +2259,16 @@ package kt_ref_pkg;
         if (!cfg_enable(partner) || partner[S_CFG][6]) return ERR_PAIRING;
       end
 
-      // a self-triggered partner of a time interval or ratio channel, and totalize gates on a
-      // partner's ticks shorter than 960 cycles
+      // A of a time interval or ratio pair naming itself, or with an enabled B that is not armed
+      // from A or triggers itself, and totalize gates on a partner's ticks shorter than 960 cycles
       for (int ch = 0; ch < NUM_CH; ch++) begin
         ch_regs_t partner;
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
         partner = shadow[cfg_partner(shadow[ch])];
-        if ((cfg_mode(shadow[ch]) == MODE_TI || cfg_mode(shadow[ch]) == MODE_RATIO) && cfg_enable(partner) &&
-            (cfg_mode(partner) == MODE_PULSE || (cfg_mode(partner) == 5 && partner[S_CFG][6])))
+        if ((cfg_mode(shadow[ch]) == MODE_TI || cfg_mode(shadow[ch]) == MODE_RATIO) &&
+            (cfg_partner(shadow[ch]) == ch ||
+             (cfg_enable(partner) && (!partner[S_CFG][6] || cfg_partner(partner) != ch ||
+                                      cfg_mode(partner) == MODE_PULSE || total_by_partner(partner)))))
           return ERR_PAIRING;
         if (cfg_mode(shadow[ch]) == 5 && shadow[ch][S_CFG][6] && partner[S_SAMPLE] < 960) return ERR_PAIRING;
       end

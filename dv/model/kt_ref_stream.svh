@@ -65,6 +65,9 @@
     bit uncal;
     bit clamp;
     longint unsigned cycle;
+    bit [TICK_W-1:0] tick;
+    int tick_channel;
+    bit late;
   } hist_t;
 
   // Merge key (timestamp, channel, position). Timestamps compare by the sign
@@ -127,9 +130,13 @@
     endfunction
 
     function void remember(int ch, int kind, bit trig, bit boundary, bit fall, bit [31:0] epoch, bit [31:0] gate,
-                           bit [63:0] ts, bit [47:0] count, bit uncal, bit clamp, longint unsigned cycle);
+                           bit [63:0] ts, bit [47:0] count, bit uncal, bit clamp, longint unsigned cycle,
+                           bit [TICK_W-1:0] tick = '0, int tick_channel = 0, bit late = 1'b0);
       hist_t entry;
       if (!keep_history) return;
+      entry.tick = tick;
+      entry.tick_channel = tick_channel;
+      entry.late = late;
       entry.kind = kind;
       entry.trig = trig;
       entry.boundary = boundary;

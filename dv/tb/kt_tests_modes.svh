@@ -127,27 +127,11 @@ class kt_test_modes extends kt_stream_test;
     return compared;
   endfunction
 
-  // Time interval results of A against a replay of the records of A and B;
-  // returns the results compared, and the old-epoch B re-arms that paired
-  function int unsigned check_interval(int a, int b, string what, output int unsigned old_rearm_pairs);
-    kt_ref_replay replay = new();
-    kt_ref_pkg::hist_t records_a[$];
-    kt_ref_pkg::hist_t records_b[$];
-    int unsigned holdoffs[bit [31:0]];
+  // Time interval results of A against the sums its sequencer collected in
+  // the model, measurement by measurement; returns the results compared
+  function int unsigned check_interval(int a, int b, string what);
+    kt_ref_replay replay = env.model.channels[a].interval_gates;
     int unsigned compared = 0;
-    int unsigned epoch;
-    history(a, records_a);
-    history(b, records_b);
-    if (env.epoch_settings[a].first(epoch) != 0) begin
-      do holdoffs[epoch] = env.epoch_settings[a][epoch].holdoff;
-      while (env.epoch_settings[a].next(epoch) != 0);
-    end
-    if (env.epoch_settings[b].first(epoch) != 0) begin
-      do replay.b_edge(epoch, env.epoch_settings[b][epoch].fall_edge);
-      while (env.epoch_settings[b].next(epoch) != 0);
-    end
-    replay.interval(records_a, records_b, holdoffs);
-    old_rearm_pairs = replay.old_rearm_pairs;
     for (int i = 0; i < env.results[a].size(); i++) begin
       kt_result_t record = env.results[a][i].record;
       kt_ch_settings used = env.settings_of(a, record.epoch);
@@ -451,7 +435,6 @@ class kt_test_modes extends kt_stream_test;
   // Every result must come from the records of its own epoch.
   task epoch_purity();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     int unsigned rearms;
     signal(0, 1.0e6 / 1.5, 3.0e-6, 4.0, 1.0e-10);
@@ -473,7 +456,7 @@ class kt_test_modes extends kt_stream_test;
       start_named(4'b0011, ok);
       env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval after a commit");
     end
-    compared = check_interval(0, 1, "time interval commits", drops);
+    compared = check_interval(0, 1, "time interval commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
     rearms = check_rearm_edges(1, "time interval commits");
     env.check(rearms >= 20, $sformatf("%0d B re-arms checked for their epoch's edge", rearms));
@@ -667,7 +650,6 @@ class kt_test_modes extends kt_stream_test;
   // streaming B.
   task interval_rearm_commit();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
     signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0);
@@ -683,10 +665,12 @@ class kt_test_modes extends kt_stream_test;
     end
     env.wait_cycles(3_000);
 
-    compared = check_interval(0, 1, "unchanged-edge commits", drops);
+    compared = check_interval(0, 1, "unchanged-edge commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
-    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
-    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+    env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
+                       env.model.reached("ti_old_epoch_after_switch")));
+    env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
+              "an outstanding B re-arm at a switch answered after A's switch stamp");
   endtask
 
   // Until channel b has a triggered arm outstanding and channel a's next
@@ -713,7 +697,6 @@ class kt_test_modes extends kt_stream_test;
   // edge unless something delays it by a few cycles.
   task calib_ti_partner();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     int unsigned cal_arms_b;
     int unsigned waited = 0;
@@ -742,7 +725,7 @@ class kt_test_modes extends kt_stream_test;
               $sformatf("%0d calibration arms on B of a time interval pair", env.monitor.cal_arms[1] - cal_arms_b));
     env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0,
               $sformatf("%0d time interval results ambiguous on a clean input", count_flag(0, 0, FLAG_AMBIGUOUS)));
-    compared = check_interval(0, 1, "time interval during calibration", drops);
+    compared = check_interval(0, 1, "time interval during calibration");
     env.check(compared >= 20, $sformatf("%0d time interval results replayed", compared));
     stop_channels(4'b0011);
   endtask
@@ -931,7 +914,6 @@ class kt_test_review extends kt_test_modes;
     int unsigned ticks;
     int unsigned worst;
     int unsigned bound;
-    int unsigned drops;
     longint unsigned stop_cycle;
     longint unsigned resume_cycle;
     signal(0, a_hz, 2.0e-6, 4.0);
@@ -978,9 +960,11 @@ class kt_test_review extends kt_test_modes;
               $sformatf("A timed out: up to %0d records of B per tick of A over %0d ticks, bound %0d", worst, ticks,
                         bound));
     env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1, "a gate of A closed flagged no-signal while its input stopped");
-    env.check(check_interval(0, 1, "re-arm chain", drops) >= 20, "time interval results replayed");
-    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
-    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+    env.check(check_interval(0, 1, "re-arm chain") >= 20, "time interval results replayed");
+    env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
+                       env.model.reached("ti_old_epoch_after_switch")));
+    env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
+              "an outstanding B re-arm at a switch answered after A's switch stamp");
   endtask
 
   // A's switch stamp of an epoch, and B's first edge of that epoch's edge at
@@ -1058,7 +1042,6 @@ class kt_test_review extends kt_test_modes;
   // the holdoff is either paired or gate 0 is flagged ambiguous.
   task interval_rearm_edge();
     bit ok;
-    int unsigned drops;
     int unsigned missed = 0;
     int unsigned taken = 0;
     int unsigned ignored = 0;
@@ -1108,7 +1091,7 @@ class kt_test_review extends kt_test_modes;
                        taken, missed, ignored));
     env.check(taken + missed >= 20, $sformatf("%0d of 24 edge changes traced to their first B edge", taken + missed));
     env.check(ignored > 0, "an old-epoch B record ignored while the switch measurement waited");
-    env.check(check_interval(0, 1, "edge-change commits", drops) >= 30, "time interval results replayed");
+    env.check(check_interval(0, 1, "edge-change commits") >= 30, "time interval results replayed");
     env.check(check_rearm_edges(1, "edge-change commits") >= 20, "B re-arms checked for their epoch's edge");
   endtask
 
@@ -1162,7 +1145,6 @@ class kt_test_review extends kt_test_modes;
   task interval_to_pulse(real b_hz = 1.0e6, int rounds = 8);
     real a_hz = 1.0e12 / (192.0 * env.cfg.period_ps);
     bit ok;
-    int unsigned drops;
     int unsigned late;
     signal(0, a_hz, 0.0, 4.0);
     signal(1, b_hz, -3.0e-6, 4.0, 0.0, 0.35);
@@ -1184,7 +1166,7 @@ class kt_test_review extends kt_test_modes;
     env.note($sformatf("%0d re-arms of the pair answered after B's switch into pulse width", late));
     env.check(late > 0, "a re-arm of the pair's epoch answered after B's switch into pulse width");
     env.check(check_pulse(1, "pulse width after a time interval pair") >= 16, "pulse width results replayed");
-    env.check(check_interval(0, 1, "time interval before the commits", drops) >= 16,
+    env.check(check_interval(0, 1, "time interval before the commits") >= 16,
               "time interval results replayed");
     env.check(env.mode_check.checked[4] >= 16, $sformatf("%0d pulse width results checked against the input",
                                                         env.mode_check.checked[4]));
@@ -1207,7 +1189,6 @@ class kt_test_review extends kt_test_modes;
     longint unsigned started;
     int unsigned after_swap = 0;
     int unsigned without_uncal = 0;
-    int unsigned drops;
     signal(0, 1.2e6, 2.0e-6, 4.0);
     signal(1, 0.9e6, -1.0e-6, 4.0);
     signal(2, 1.7e6, 3.0e-6, 4.0, 0.0, 0.3);
@@ -1256,7 +1237,7 @@ class kt_test_review extends kt_test_modes;
     env.check(after_swap >= 5 && without_uncal == 0,
               $sformatf("%0d of %0d time interval results after A's swap lack uncal while B is uncalibrated",
                         without_uncal, after_swap));
-    env.check(check_interval(0, 1, "time interval during calibration", drops) >= 20,
+    env.check(check_interval(0, 1, "time interval during calibration") >= 20,
               "time interval results replayed");
     env.check(check_pulse(2, "pulse width during calibration") >= 20, "pulse width results replayed");
     stop_channels(4'b1111);

@@ -55,21 +55,15 @@ class kt_mode_check;
     return paired;
   endfunction
 
-  // Time interval and pulse width results against a replay of the sequencing
-  // rules over the records the model saw. The holdoff may change between
-  // epochs, the partner and the edge may not.
+  // Time interval results against the sums of the model's sequencer, and
+  // pulse width results against a replay of the records the model saw. The
+  // edge of a pulse width channel may not change between epochs.
   function int unsigned check_replay(int ch, string what);
     kt_ref_replay replay = new();
     kt_ch_settings used = env.settings[ch];
     int unsigned compared = 0;
-    int unsigned holdoffs[bit [31:0]];
-    int unsigned epoch;
-    if (env.epoch_settings[ch].first(epoch) != 0) begin
-      do holdoffs[epoch] = env.epoch_settings[ch][epoch].holdoff;
-      while (env.epoch_settings[ch].next(epoch) != 0);
-    end
     if (used.mode == 3'd3)
-      replay.interval(env.model.stream.history[ch], env.model.stream.history[used.partner], holdoffs);
+      replay = env.model.channels[ch].interval_gates;
     else
       replay.pulse(env.model.stream.history[ch], used.fall_edge);
     for (int i = 0; i < env.results[ch].size(); i++) begin
