@@ -254,6 +254,7 @@ package kt_ref_pkg;
     bit [TICK_W-1:0] tick;
     int tick_channel;
     bit late;
+    bit behind_trigger;
 
     function string describe();
       if (token) return $sformatf("%s token of epoch %0d", stop ? "stop" : "switch", epoch);
@@ -870,6 +871,7 @@ package kt_ref_pkg;
         tag.tick = deferred_number;
         tag.tick_channel = deferred_channel;
         tag.late = cycle != deferred_latest;
+        tag.behind_trigger = tag.late && outstanding != null && outstanding.trig;
         tag.arm_cycle = cycle;
         tag.timeout = longint'(active[S_TIMEOUT]);
         tag.stream = cfg_stream(active);
@@ -1620,6 +1622,8 @@ package kt_ref_pkg;
       if (rule.position == TICK_AHEAD && rule.past) count_reach("ti_ahead_past");
       if (rule.position == TICK_OTHER && rule.past) count_reach("ti_other_past");
       if (rule.paired && record.tag.late) count_reach(rule.ambiguous ? "ti_late_skipped" : "ti_late_paired");
+      if (rule.paired && record.tag.late && rule.ambiguous)
+        count_reach(record.tag.behind_trigger ? "ti_late_skipped_behind_rearm" : "ti_late_skipped_behind_tick");
       if (rule.paired && record.tag.trig && rule.ambiguous) count_reach("ti_trig_skipped");
       if (switch_waits && older_epoch && record.tag.trig) begin
         count_reach("ti_old_epoch_after_switch");

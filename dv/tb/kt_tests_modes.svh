@@ -1133,15 +1133,46 @@ class kt_test_review extends kt_test_modes;
     env.fe[ch].retarget($realtime);
   endtask
 
+  // channel ch's input starts again with its first edge at cycle `at`
+  function void restart_input(int ch, real at);
+    kt_signal input_signal = env.fe[ch].input_signal;
+    env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
+    input_signal.start_ps = $realtime + (at - real'(env.sys.cycle)) * env.cfg.period_ps;
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  // A commit of `mask` that switches the time interval pair (a, b) at a's
+  // boundary tick T while an early B stamp's re-arm is still to go out. Both
+  // inputs fall silent before a's tick T - S. B's tick arm of that tick then
+  // captures B's first edge again, at T - 10.5, and its response comes before
+  // T - 2, so B is free for its switch arm in T. A's first edge again is at
+  // T - 3, so A's stamp of that tick comes after B's and B's is ahead. The
+  // re-arm it asks for is driven in T or later and goes out after B's switch
+  // arm, so its old-epoch record comes after B's switch record.
+  task commit_rearm_across_switch(int a, int b, bit [3:0] mask, output bit accepted);
+    kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
+    longint unsigned sample = longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
+    longint unsigned gate = longint'(primary.active[kt_ref_pkg::S_GATE]);
+    longint unsigned boundary;
+    longint unsigned cycle;
+    do begin
+      env.wait_cycles(1);
+      boundary = primary.next_tick + (gate - longint'(primary.since_boundary) - 1) * sample;
+    end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * sample + 100);
+    env.wait_cycles(boundary - sample - 60 - env.sys.cycle);
+    restart_input(b, real'(boundary) - 10.5);
+    restart_input(a, real'(boundary) - 3.0);
+    commit_named(mask, accepted, cycle);
+    if (accepted) env.wait_not_pending(mask, 40_000, scenario);
+  endtask
+
   // R4-4: a commit that turns a time interval pair into reciprocal on A and
-  // pulse width on B's own schedule while B is re-armed, and back again. A's
-  // edges come 150 cycles after its ticks at S = 192, and with a holdoff of
-  // 150 every B capture up to about 108 cycles after the switch tick is
-  // early. The re-arm it asks for then goes out after B's switch arm.
-  //
-  // The drifting form runs B at 1.004 MHz for 16 rounds, so that B's edges
-  // move by about 0.8 cycles per tick of A and each commit meets another
-  // phase of B's re-arms.
+  // pulse width on B's own schedule while B's re-arm is still to go out, and
+  // back again. Before each commit A's edges come 100 cycles after its ticks
+  // at S = 192 and B's 60 and 156 cycles after them, so B's second capture
+  // of a tick pairs and B is free at every tick. The commit is then steered
+  // so that B's last stamp before the switch asks for a re-arm that goes out
+  // after B's switch arm. The drifting form runs B at 1.004 MHz.
   task interval_to_pulse(real b_hz = 1.0e6, int rounds = 8);
     real a_hz = 1.0e12 / (192.0 * env.cfg.period_ps);
     bit ok;
@@ -1149,15 +1180,15 @@ class kt_test_review extends kt_test_modes;
     signal(0, a_hz, 0.0, 4.0);
     signal(1, b_hz, -3.0e-6, 4.0, 0.0, 0.35);
     for (int round = 0; round < rounds; round++) begin
-      interval_pair(0, 1, 192, 5, a_hz, 150);
-        start_named(4'b0011, ok);
+      interval_pair(0, 1, 192, 5, a_hz, 0);
+      start_named(4'b0011, ok);
       if (!ok) return;
-      align_input(0, 0, 150);
+      align_input(0, 0, 100);
+      align_input(1, 0, 60);
       env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the commit");
       env.settings[0] = recip(0, 192, 5, a_hz);
       env.settings[1] = pulse(1, 960, 2, 1.0e6, round[1]);
-      wait_rearm_before_boundary(0, 1, 50_000);
-      start_named(4'b0011, ok);
+      commit_rearm_across_switch(0, 1, 4'b0011, ok);
       if (!ok) return;
       env.wait_results(1, env.results[1].size() + 3, 200_000, "pulse width on the former B");
     end

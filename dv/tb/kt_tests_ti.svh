@@ -1,0 +1,299 @@
+// Top-level tests of time interval pairing by tick number, and of the commit rules around it
+
+class kt_test_ti extends kt_test_review;
+
+  function new(kt_env env, string scenario);
+    super.new(env, scenario);
+  endfunction
+
+  function longint unsigned budget();
+    return 1_500_000;
+  endfunction
+
+  task body();
+    env.model.stream.keep_history = 1'b1;
+    collect(4'b1111);
+    case (scenario)
+      "mode_interval_b_pause": b_pause();
+      "mode_interval_partner_move": partner_move();
+      "mode_interval_late_fast_b": late_fast_b(1'b0);
+      "mode_interval_rearm_late_tick": late_fast_b(1'b1);
+      "mode_interval_trig_ahead": trig_ahead();
+      "mode_interval_to_total": interval_to_total();
+      "commit_rules_pairing": commit_rules_pairing();
+      default: env.fail($sformatf("no scenario %s", scenario));
+    endcase
+  endtask
+
+  // a case of the model's time interval rules that must have occurred
+  function void require(string name, string what);
+    env.note($sformatf("%s (%s): %0d", what, name, env.model.reached(name)));
+    env.check(env.model.reached(name) > 0, $sformatf("reached: %s", what));
+  endfunction
+
+  // an input with one edge per tick
+  function real tick_hz(int unsigned sample);
+    return 1.0e12 / (real'(sample) * env.cfg.period_ps);
+  endfunction
+
+  function real cycle_ps(longint unsigned cycle);
+    return $realtime + (real'(cycle) - real'(env.sys.cycle)) * env.cfg.period_ps;
+  endfunction
+
+  // channel ch's input falls silent from cycle `from` up to cycle `to`
+  function void pause_input(int ch, longint unsigned from, longint unsigned to);
+    env.fe[ch].input_signal.stop_ps = cycle_ps(from);
+    env.fe[ch].input_signal.resume_ps = cycle_ps(to);
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  // the next tick of channel ch at least `ahead` cycles from now
+  task next_tick_after(int ch, longint unsigned ahead, output longint unsigned tick);
+    kt_ref_pkg::kt_ref_channel schedule = env.model.channels[ch];
+    do begin
+      env.wait_cycles(1);
+      tick = schedule.next_tick;
+    end while (tick < env.sys.cycle + ahead);
+  endtask
+
+  // R5-1: B pauses over three ticks of A. S = 960, A's edge 30 cycles after
+  // each tick and B at two edges per tick, 60 and 540 cycles after it, with
+  // a holdoff of 100. While B runs, its tick capture is early and its re-arm
+  // pairs. After the pause B's arm of the first silent tick captures an edge
+  // of a later tick (class other, before the threshold), and the merged arm
+  // of the later ticks goes out late and pairs, checked by its event count.
+  task b_pause();
+    real a_hz = tick_hz(960);
+    bit ok;
+    longint unsigned tick;
+    signal(0, a_hz);
+    signal(1, 2.0 * a_hz);
+    interval_pair(0, 1, 960, 4, a_hz, 100);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 60);
+    env.wait_results(0, 2, 200_000, "time interval before the pauses");
+    for (int round = 0; round < 6; round++) begin
+      next_tick_after(0, 100, tick);
+      pause_input(1, tick + 600, tick + longint'(3 + round % 2) * 960 + 20);
+      env.wait_cycles(longint'(6 + round % 2) * 960);
+    end
+    stop_channels(4'b0011);
+    require("ti_b_merged", "a tick record of B two or more ticks of A after B's previous one");
+    require("ti_late_paired", "a late tick stamp of B paired after its event count check");
+    env.check(check_interval(0, 1, "B pausing") >= 8, "time interval results compared");
+  endtask
+
+  // R5-1: commits that keep channel 0 in time interval and move its partner
+  // between channels 1 and 2 while the old partner's re-arm is outstanding.
+  // The old partner then runs reciprocal mode on its own schedule. Set up as
+  // mode_interval_rearm_commit, with B slower than A so re-arms are long.
+  task partner_move();
+    real a_hz = 1.0e6 / 1.5;
+    bit ok;
+    int b = 1;
+    signal(0, a_hz, 2.0e-6, 4.0);
+    signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0);
+    signal(2, 1.0e6 / 1.8, 1.0e-6, 4.0);
+    interval_pair(0, 1, 192, 5, a_hz, 0);
+    env.settings[2] = recip(2, 192, 5, 1.0e6 / 1.8);
+    start_named(4'b0111, ok);
+    if (!ok) return;
+    env.wait_results(0, 3, 200_000, "time interval before the moves");
+    for (int round = 0; round < 12; round++) begin
+      int other = 3 - b;
+      env.settings[0].partner = 2'(other);
+      env.settings[other].arm_source = 1'b1;
+      env.settings[other].partner = 2'd0;
+      env.settings[b].arm_source = 1'b0;
+      env.settings[b].partner = 2'(b);
+      wait_rearm_before_boundary(0, b, 50_000);
+      start_named(4'b0111, ok);
+      if (!ok) return;
+      b = other;
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval after a move");
+    end
+    env.wait_cycles(3_000);
+    stop_channels(4'b0111);
+    require("ti_partner_moved_rearm_out", "a switch of A that moved its partner while a re-arm was out");
+    env.check(check_interval(0, 1, "partner moves") >= 30, "time interval results compared");
+  endtask
+
+  // R5-2 and the open part of R4-3: B at 24 MHz falls silent and comes back
+  // 3 cycles before A's threshold, so B's held arm captures just before it
+  // and B's late tick arm, which waited behind that arm, captures two or
+  // more edges on, past the threshold. The pairing must be checked by its
+  // event count and left out as ambiguous. In the first form B stops before
+  // A's tick, so its tick arm waits and the next ticks merge (R5-2). In the
+  // second the holdoff is 500 and B stops 200 cycles after the tick, in the
+  // middle of its re-arm chain, so a re-arm waits across A's next tick and
+  // B's tick arm of that tick waits behind it (R4-3).
+  task late_fast_b(bit behind_rearm);
+    real a_hz = tick_hz(960);
+    int unsigned holdoff = behind_rearm ? 500 : 100;
+    bit ok;
+    longint unsigned tick;
+    signal(0, a_hz);
+    signal(1, 24.0e6, 1.0e-6);
+    interval_pair(0, 1, 960, 4, a_hz, holdoff);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    env.wait_results(0, 2, 200_000, "time interval before the pauses");
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned resume;
+      next_tick_after(0, 200, tick);
+      resume = tick + 960 + 30 + longint'(holdoff) - 3 + longint'(round % 3);
+      if (behind_rearm) pause_input(1, tick + 200, resume);
+      else pause_input(1, tick - 100, resume);
+      env.wait_cycles(4 * 960);
+    end
+    stop_channels(4'b0011);
+    if (behind_rearm)
+      require("ti_late_skipped_behind_rearm", "a late tick stamp of B behind a re-arm paired with skipped edges");
+    else
+      require("ti_late_skipped_behind_tick", "a late tick stamp of B behind its tick arm paired with skipped edges");
+    env.check(count_flag(0, 0, FLAG_AMBIGUOUS) >= 1, "a time interval result flagged ambiguous");
+    env.check(check_interval(0, 1, "B at 24 MHz after a pause") >= 8, "time interval results compared");
+  endtask
+
+  // R5-5: A's edge comes 400 cycles after its tick at S = 960 and B has an
+  // edge every 96 cycles, so B's tick capture and the re-arms it asks for
+  // all come before A's stamp of that tick. Each is ahead, TRIG records
+  // included, and B is re-armed until A's stamp makes the chain current.
+  task trig_ahead();
+    real a_hz = tick_hz(960);
+    bit ok;
+    signal(0, a_hz);
+    signal(1, 1.0e6, 2.0e-6, 4.0);
+    interval_pair(0, 1, 960, 4, a_hz, 50);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 400);
+    env.wait_results(0, 6, 200_000, "time interval with B ahead");
+    stop_channels(4'b0011);
+    require("ti_ahead_trig", "a TRIG record of B of A's next tick");
+    require("ti_ahead_tick", "a tick record of B of A's next tick");
+    env.check(check_interval(0, 1, "B ahead of A") >= 5, "time interval results compared");
+  endtask
+
+  // R5-3: a time interval pair (A = 2, B = 3) turned into reciprocal on 2 and
+  // gate-by-partner totalize on 3 while B's re-arm is still to go out, set
+  // up and steered as mode_interval_to_pulse. The re-arm answers after 3's
+  // switch stamp with the old epoch, and totalize must neither take it as a
+  // boundary nor as the answer to its first trigger.
+  task interval_to_total();
+    real a_hz = tick_hz(192);
+    bit ok;
+    signal(2, a_hz, 0.0, 4.0);
+    signal(3, 1.0e6, -3.0e-6, 4.0);
+    for (int round = 0; round < 8; round++) begin
+      interval_pair(2, 3, 192, 5, a_hz, 0);
+      start_named(4'b1100, ok);
+      if (!ok) return;
+      align_input(2, 2, 100);
+      align_input(3, 2, 60);
+      env.wait_results(2, env.results[2].size() + 2, 200_000, "time interval before the commit");
+      env.settings[2] = recip(2, 960, 2, a_hz);
+      env.settings[3] = recip(3, 960, 2, 1.0e6);
+      env.settings[3].mode = MODE_TOTALIZE;
+      env.settings[3].arm_source = 1'b1;
+      env.settings[3].partner = 2'd2;
+      commit_rearm_across_switch(2, 3, 4'b1100, ok);
+      if (!ok) return;
+      env.wait_results(3, env.results[3].size() + 3, 200_000, "gated totalize after the pair");
+    end
+    stop_channels(4'b1100);
+    env.note($sformatf("%0d old-epoch TRIG stamps of channel 3 after its switch into gated totalize",
+                       late_old_total(3)));
+    env.check(late_old_total(3) > 0, "reached: an old-epoch TRIG stamp after the switch into gated totalize");
+    env.check(check_total_partner(3, "gated totalize after a pair") >= 16, "gated totalize results replayed");
+  endtask
+
+  // old-epoch TRIG stamps of channel ch after a switch into gate-by-partner totalize
+  function int unsigned late_old_total(int ch);
+    kt_ref_pkg::hist_t records[$];
+    bit [31:0] loaded = 0;
+    int unsigned count = 0;
+    history(ch, records);
+    foreach (records[i]) begin
+      kt_ch_settings used;
+      if (!records[i].trig) begin
+        loaded = records[i].epoch;
+        continue;
+      end
+      used = env.settings_of(ch, loaded);
+      if (records[i].kind == kt_ref_pkg::REC_KIND_STAMP && $signed(records[i].epoch - loaded) < 0 && used != null
+          && used.mode == MODE_TOTALIZE && used.arm_source)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // R5-6: PAIRING refuses a time interval or ratio channel that names itself
+  // and one whose enabled partner is not armed from it, and accepts a
+  // disabled partner. The 10 s limit of SPAN takes the own SAMPLE.
+  task commit_rules_pairing();
+    real a_hz = 1.0e6;
+    bit ok;
+    for (int ch = 0; ch < NUM_CH; ch++) signal(ch, a_hz + 0.1e6 * real'(ch), 1.0e-6, 3.0);
+    foreach (env.settings[ch]) env.settings[ch] = recip(ch, 960, 4, a_hz);
+
+    // A naming itself
+    env.settings[0].mode = MODE_INTERVAL;
+    env.settings[0].partner = 2'd0;
+    refuse_expect(4'b0001, REFUSE_PAIRING, "time interval channel as its own partner");
+    env.settings[0].mode = 3'd2;
+    refuse_expect(4'b0001, REFUSE_PAIRING, "ratio channel as its own partner");
+
+    // B on its own schedule, and B armed from another channel
+    interval_pair(0, 1, 960, 4, a_hz, 0);
+    env.settings[1].arm_source = 1'b0;
+    refuse_expect(4'b0011, REFUSE_PAIRING, "time interval B on its own schedule");
+    interval_pair(0, 1, 960, 4, a_hz, 0);
+    env.settings[1].partner = 2'd2;
+    env.settings[2] = recip(2, 960, 4, a_hz);
+    refuse_expect(4'b0111, REFUSE_PAIRING, "time interval B armed from a third channel");
+    env.settings[0].mode = 3'd2;
+    env.settings[1].partner = 2'd0;
+    env.settings[1].arm_source = 1'b0;
+    refuse_expect(4'b0011, REFUSE_PAIRING, "ratio B on its own schedule");
+
+    // a disabled B is accepted
+    interval_pair(0, 1, 960, 4, a_hz, 0);
+    env.settings[1] = disabled(env.settings[1]);
+    start_named(4'b0011, ok);
+    env.check(ok, "time interval with a disabled B accepted");
+    if (ok) env.wait_results(0, 2, 200_000, "time interval with B disabled");
+    stop_channels(4'b0011);
+
+    // SPAN's 10 s limit on a channel armed from its partner
+    interval_pair(2, 3, 960, 4, a_hz, 0);
+    env.settings[2].mode = 3'd0;
+    env.settings[3].sample = 96_000_000;
+    env.settings[3].gate = 10;
+    env.settings[3].timeout = 500_000_000;
+    env.settings[3].holdoff = 364_000_001;
+    refuse_expect(4'b1100, REFUSE_SPAN, "SAMPLE + TIMEOUT + HOLDOFF above 10 s on a partner-armed channel");
+    env.settings[3].holdoff = 364_000_000;
+    start_named(4'b1100, ok);
+    env.check(ok, "the same at exactly 10 s accepted");
+    if (ok) env.wait_results(2, 2, 200_000, "partner-armed channel with a long own SAMPLE");
+    stop_channels(4'b1100);
+  endtask
+endclass
+
+class kt_test_list_ti;
+  static function kt_test create(string name, kt_env env);
+    case (name)
+      "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
+      "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
+      "commit_rules_pairing": begin
+        kt_test_ti test = new(env, name);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
