@@ -1133,17 +1133,21 @@ class kt_test_review extends kt_test_modes;
     env.fe[ch].retarget($realtime);
   endtask
 
-  // channel ch's input starts again with its first edge at cycle `at`
+  // channel ch's input falls silent now and comes back with an edge at cycle `at`
   function void restart_input(int ch, real at);
     kt_signal input_signal = env.fe[ch].input_signal;
+    real edge_ps = $realtime + (at - real'(env.sys.cycle)) * env.cfg.period_ps;
     env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
-    input_signal.start_ps = $realtime + (at - real'(env.sys.cycle)) * env.cfg.period_ps;
+    input_signal.start_ps = edge_ps;
+    input_signal.stop_ps = $realtime;
+    input_signal.resume_ps = edge_ps - 0.25 * env.cfg.period_ps;
     env.fe[ch].retarget($realtime);
   endfunction
 
   // A commit of `mask` that switches the time interval pair (a, b) at a's
   // boundary tick T while an early B stamp's re-arm is still to go out. Both
-  // inputs fall silent before a's tick T - S. B's tick arm of that tick then
+  // inputs fall silent 20 cycles before a's tick T - S, after B's last
+  // capture of the tick before, so B is free on that tick. Its tick arm then
   // captures B's first edge again, at T - 10.5, and its response comes before
   // T - 2, so B is free for its switch arm in T. A's first edge again is at
   // T - 3, so A's stamp of that tick comes after B's and B's is ahead. The
@@ -1159,7 +1163,7 @@ class kt_test_review extends kt_test_modes;
       env.wait_cycles(1);
       boundary = primary.next_tick + (gate - longint'(primary.since_boundary) - 1) * sample;
     end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * sample + 100);
-    env.wait_cycles(boundary - sample - 60 - env.sys.cycle);
+    env.wait_cycles(boundary - sample - 20 - env.sys.cycle);
     restart_input(b, real'(boundary) - 10.5);
     restart_input(a, real'(boundary) - 3.0);
     commit_named(mask, accepted, cycle);
