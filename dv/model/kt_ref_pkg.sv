@@ -1313,6 +1313,92 @@ package kt_ref_pkg;
   // fixes no cycle (a window write, a marker, a status bit set), it keeps the
   // window of cycles in which the change may happen, accepts either value
   // inside that window, and narrows the window with every read that shows it.
+  // A count that ROOM reads one cycle late: a write completing in cycle c
+  // sees the events of cycles up to c - 1. Events arrive in cycle order.
+  class kt_ref_late_count;
+    int total;
+    longint unsigned last_cycle;
+    int last_count;
+
+    function void add(longint unsigned cycle, int amount = 1);
+      if (cycle != last_cycle) begin
+        last_cycle = cycle;
+        last_count = 0;
+      end
+      total += amount;
+      last_count += amount;
+    endfunction
+
+    function int seen_at(longint unsigned cycle);
+      return last_cycle >= cycle ? total - last_count : total;
+    endfunction
+  endclass
+
+  // kt_fin's queue and the reservations as ROOM counts them, from the job
+  // entries, results and releases seen at kt_fin and the commits accepted
+  class kt_ref_room;
+    kt_ref_late_count unreserved_in = new();
+    kt_ref_late_count unreserved_out = new();
+    kt_ref_late_count taken = new();
+    kt_ref_late_count returned = new();
+    kt_ref_late_count gate_taken[NUM_CH];
+    kt_ref_late_count gate_returned[NUM_CH];
+    bit reserved_jobs[string];
+
+    function new();
+      foreach (gate_taken[ch]) begin
+        gate_taken[ch] = new();
+        gate_returned[ch] = new();
+      end
+    endfunction
+
+    static function string key(int ch, bit [31:0] epoch, bit [31:0] gate);
+      return $sformatf("%0d/%0d/%0d", ch, epoch, gate);
+    endfunction
+
+    function void job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate);
+      if (reserved) reserved_jobs[key(ch, epoch, gate)] = 1'b1;
+      else unreserved_in.add(cycle);
+    endfunction
+
+    // a result presented in cycle r; the return of a reserved job's reservation
+    function void result(longint unsigned cycle, int ch, bit gate_result, bit [31:0] epoch, bit [31:0] gate);
+      string name = key(ch, epoch, gate);
+      if (gate_result && reserved_jobs.exists(name)) begin
+        reserved_jobs.delete(name);
+        returned.add(cycle);
+        gate_returned[ch].add(cycle);
+      end else begin
+        unreserved_out.add(cycle);
+      end
+    endfunction
+
+    function void release_seen(longint unsigned cycle, int ch, bit gate);
+      returned.add(cycle);
+      if (gate) gate_returned[ch].add(cycle);
+    endfunction
+
+    function void accepted(longint unsigned cycle, bit [3:0] mask);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch]) continue;
+        taken.add(cycle, 2);
+        gate_taken[ch].add(cycle);
+      end
+    endfunction
+
+    function int in_use(longint unsigned cycle);
+      return unreserved_in.seen_at(cycle) - unreserved_out.seen_at(cycle);
+    endfunction
+
+    function int reservations(longint unsigned cycle);
+      return taken.seen_at(cycle) - returned.seen_at(cycle);
+    endfunction
+
+    function bit gate_out(int ch, longint unsigned cycle);
+      return gate_taken[ch].seen_at(cycle) > gate_returned[ch].seen_at(cycle);
+    endfunction
+  endclass
+
   class kt_ref_model;
     int unsigned checks;
     int unsigned errors;
@@ -1345,6 +1431,10 @@ package kt_ref_pkg;
 
     // cases of the paired modes that the tests must reach
     int unsigned reach[string];
+
+    // ROOM is predicted exactly once kt_fin's events are reported
+    kt_ref_room room;
+    bit room_observed;
 
     // each channel's latest stamp record, for the skipped-edge check
     bit stamp_seen[NUM_CH];
@@ -1501,6 +1591,23 @@ package kt_ref_pkg;
         fail($sformatf("reset ended in cycle %0d, expected COARSE_PRESET %0d", cycle, coarse_preset));
       in_reset = 1'b0;
       clear_state(cycle);
+      room = new();
+    endfunction
+
+    // kt_fin's side of ROOM, as seen at its ports in each cycle
+    function void fin_job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate);
+      room_observed = 1'b1;
+      room.job(cycle, reserved, ch, epoch, gate);
+    endfunction
+
+    function void fin_result(longint unsigned cycle, int ch, bit gate_result, bit [31:0] epoch, bit [31:0] gate);
+      room_observed = 1'b1;
+      room.result(cycle, ch, gate_result, epoch, gate);
+    endfunction
+
+    function void fin_release(longint unsigned cycle, int ch, bit gate);
+      room_observed = 1'b1;
+      room.release_seen(cycle, ch, gate);
     endfunction
 
     // Everything the core must have done before this cycle is predicted and
@@ -2187,8 +2294,21 @@ package kt_ref_pkg;
         end
       end
 
-      // Jobs and reservations are upper bounds, and a reserved job is
-      // counted in both, so ROOM is only ever allowed here, never required.
+      if (room_observed) begin
+        bit refuse = room.in_use(cycle) + room.reservations(cycle) + 2 * named > 16 ||
+                     room.reservations(cycle) + 2 * named > 8;
+        bit gate_out = 1'b0;
+        for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch] && room.gate_out(ch, cycle)) gate_out = 1'b1;
+        if (gate_out) count_reach("room_gate_out");
+        else if (refuse) count_reach("room_queue_full");
+        for (int ch = 0; ch < NUM_CH; ch++)
+          if (mask[ch] && !gate_out && !refuse && room.gate_out(ch, cycle - 1)) count_reach("room_first_cycle");
+        codes.push_back(refuse || gate_out ? ERR_ROOM : 0);
+        return;
+      end
+
+      // Without kt_fin's events jobs and reservations are upper bounds, and
+      // a reserved job is counted in both, so ROOM is only allowed here.
       room_maybe = int'(jobs_possible(cycle)) + int'(reserved_possible(cycle)) + 2 * named > 16 ||
                    int'(reserved_possible(cycle)) + 2 * named > 8;
       for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch] && gate_reserved_possible(ch, cycle)) room_maybe = 1'b1;
@@ -2360,6 +2480,7 @@ package kt_ref_pkg;
         calib.globals_committed(cycle);
       end
       commits.push_back(commit);
+      if (room != null) room.accepted(cycle, mask);
       commit_done_sets.push_back(commit.done);
       add_check_window(commit.done.lo, commit.done.hi);
     endfunction

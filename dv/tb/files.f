@@ -11,4 +11,5 @@ dv/tb/kt_fe_if.sv
 dv/tb/kt_axi_if.sv
 dv/tb/kt_formal_props.sv
 dv/tb/kt_cover.sv
+dv/tb/kt_fin_probe.sv
 dv/tb/tb_top.sv

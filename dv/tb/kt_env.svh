@@ -72,6 +72,8 @@ class kt_env;
     fe_vif[3] = fe3;
     model = new(cfg.fe_latency, cfg.coarse_preset, cfg.count_top_preset, cfg.spacing_cycles);
     monitor = new(sys, apb_vif, model);
+    kt_fin_feed::model = model;
+    kt_fin_feed::sys = sys;
     host = new(apb_vif, sys, cfg.drive_ps);
     memory = new(axi_vif, sys, cfg.drive_ps);
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -524,6 +526,11 @@ class kt_env;
     finished = 1'b1;
     collecting = 1'b0;
     model.final_check();
+    if (model.reach.num() > 0) begin
+      string line = "model cases reached:";
+      foreach (model.reach[name]) line = {line, $sformatf(" %s %0d", name, model.reach[name])};
+      note(line);
+    end
     check(memory.rule_violations == 0 && memory.idle_violations == 0
           && (!memory.expect_idle || memory.bytes_written() == 0),
           $sformatf("AXI port silent and within the rules over %0d cycles", memory.checked_cycles));

@@ -31,6 +31,30 @@ package kt_tb_pkg;
   typedef class kt_stream_test_list;
   typedef class kt_test_list_calib;
 
+  // kt_fin's events from the probe bound into kt_top, passed on to the model
+  class kt_fin_feed;
+    static kt_ref_model model;
+    static virtual kt_sys_if sys;
+
+    static function void report(bit job_valid, kt_job_t job, bit lsq_valid, kt_job_t lsq_job, bit stats_valid,
+                                kt_job_t stats_job, bit [NUM_CH-1:0] seq_release,
+                                bit [NUM_CH-1:0] stats_release, bit result_valid, kt_result_t result);
+      longint unsigned cycle;
+      if (model == null || sys == null || sys.in_reset || sys.rst_ni !== 1'b1) return;
+      cycle = sys.cycle;
+      if (job_valid) model.fin_job(cycle, job.reserved, int'(job.channel), job.epoch, job.gate);
+      if (lsq_valid) model.fin_job(cycle, lsq_job.reserved, int'(lsq_job.channel), lsq_job.epoch, lsq_job.gate);
+      if (stats_valid) model.fin_job(cycle, stats_job.reserved, int'(stats_job.channel), stats_job.epoch, stats_job.gate);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (seq_release[ch]) model.fin_release(cycle, ch, 1'b1);
+        if (stats_release[ch]) model.fin_release(cycle, ch, 1'b0);
+      end
+      if (result_valid)
+        model.fin_result(cycle, int'(result.header.channel), result.header.kind == RESULT_GATE, result.epoch,
+                         result.gate);
+    endfunction
+  endclass
+
   `include "kt_rng.svh"
   `include "kt_signal.svh"
   `include "kt_fe_model.svh"

@@ -21,6 +21,7 @@ class kt_test_ti extends kt_test_review;
       "mode_interval_trig_ahead": trig_ahead();
       "mode_interval_to_total": interval_to_total();
       "commit_rules_pairing": commit_rules_pairing();
+      "mode_room_exact": room_exact();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -282,6 +283,41 @@ class kt_test_ti extends kt_test_review;
     if (ok) env.wait_results(2, 2, 200_000, "partner-armed channel with a long own SAMPLE");
     stop_channels(4'b1100);
   endtask
+
+  // R4-10: a stop of one channel and then its start, written again as soon
+  // as the APB allows while ROOM refuses it, on four channels with
+  // 960-cycle gates. The model predicts every refusal from the cycles that
+  // kt_fin took the jobs and gave the results, so the write accepted first
+  // must be the one the specification names.
+  task room_exact();
+    bit accepted;
+    bit [3:0] code;
+    longint unsigned cycle;
+    int unsigned retries;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, 2.0e6 + 0.37e6 * real'(ch), 1.0e-6 * real'(ch), 3.0);
+      env.settings[ch] = recip(ch, 96, 10, 2.0e6 + 0.37e6 * real'(ch));
+    end
+    start_channels(4'b1111);
+    env.wait_results(0, 2, 100_000, "channels running");
+    for (int round = 0; round < 40; round++) begin
+      int ch = round % NUM_CH;
+      bit [3:0] mask = 4'b0001 << ch;
+      env.wait_cycles(uint64_t'($urandom_range(900, 50)));
+      env.set_channel(ch, disabled(env.settings[ch]));
+      commit_retry(mask, 1'b0, accepted, code, cycle, retries, 2000, 1);
+      env.check(accepted, $sformatf("stop of channel %0d accepted (code %0d)", ch, code));
+      env.wait_not_pending(mask, 5_000, "stop");
+      env.wait_cycles(uint64_t'(round % 9));
+      env.set_channel(ch, env.settings[ch]);
+      commit_retry(mask, 1'b0, accepted, code, cycle, retries, 2000, 1);
+      env.check(accepted, $sformatf("start of channel %0d accepted (code %0d)", ch, code));
+      env.wait_not_pending(mask, 5_000, "start");
+    end
+    stop_channels(4'b1111);
+    require("room_gate_out", "a commit refused with ROOM while a named channel's gate reservation was out");
+    require("room_first_cycle", "a commit accepted in the first cycle after the reservation came back");
+  endtask
 endclass
 
 class kt_test_list_ti;
@@ -289,7 +325,7 @@ class kt_test_list_ti;
     case (name)
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
-      "commit_rules_pairing": begin
+      "commit_rules_pairing", "mode_room_exact": begin
         kt_test_ti test = new(env, name);
         return test;
       end
