@@ -230,7 +230,8 @@
 
   // Time interval as A's sequencer runs it, fed with the records of A and B
   // in the order the sequencer takes them. latest is L, the tick number of
-  // A's latest tick record, and every B record is classed against it.
+  // A's latest tick record with its tick_channel, and every B record is
+  // classed against it.
   localparam int TICK_OTHER = 0;
   localparam int TICK_CURRENT = 1;
   localparam int TICK_AHEAD = 2;
@@ -240,6 +241,7 @@
     bit loaded;
     bit [31:0] epoch;
     bit [TICK_W-1:0] latest;
+    int latest_channel;
     bit waiting;
     bit switch_start;
     bit [63:0] start_ts;
@@ -263,6 +265,7 @@
       loaded = 1'b0;
       epoch = '0;
       latest = '0;
+      latest_channel = -1;
       waiting = 1'b0;
       switch_start = 1'b0;
     endfunction
@@ -282,11 +285,12 @@
     // A's tick record (stamp or empty, kind not TRIG), after any switch it
     // carries has loaded interval_mode and new_epoch
     function void a_tick(bit stamp, bit switch_record, bit [31:0] new_epoch, bit [31:0] gate, bit [63:0] ts,
-                         bit interval_mode, int unsigned new_holdoff, bit [TICK_W-1:0] tick, bit uncal = 1'b0,
-                         bit clamp = 1'b0);
+                         bit interval_mode, int unsigned new_holdoff, bit [TICK_W-1:0] tick, int tick_channel,
+                         bit uncal = 1'b0, bit clamp = 1'b0);
       loaded = interval_mode;
       epoch = new_epoch;
       latest = tick;
+      latest_channel = tick_channel;
       waiting = interval_mode && stamp;
       if (!waiting) return;
       switch_start = switch_record;
@@ -298,22 +302,24 @@
       holdoff = new_holdoff;
     endfunction
 
-    // class of a B record against L
+    // Class of a B record against L. While L is not a tick of A's own
+    // schedule, every tick of A's schedule is after it.
     function int classify(bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick, bit active_interval);
       bit [TICK_W-1:0] distance = tick - latest;
-      bit after = distance != 0 && !distance[TICK_W-1];
+      bit own = latest_channel == a_index;
+      bit after = !own || (distance != 0 && !distance[TICK_W-1]);
       int age = $signed(b_epoch - epoch);
       if (tick_channel != a_index) return TICK_OTHER;
-      if (age == 0 && tick == latest) return TICK_CURRENT;
-      if (after && (age == 0 || (age > 0 && active_interval))) return TICK_AHEAD;
+      if (own && age == 0 && tick == latest) return TICK_CURRENT;
+      if (after && ((age == 0 && loaded) || (age > 0 && active_interval))) return TICK_AHEAD;
       return TICK_OTHER;
     endfunction
 
     // A B record. active_interval tells that A's active mode is time
-    // interval; previous_count is the count of B's previous stamp.
+    // interval; previous_count and previous_fall are of B's previous stamp.
     function void b_record(bit stamp, bit trig, bit late, bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick,
-                           bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
-                           bit active_interval);
+                           bit fall, bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
+                           bit previous_fall, bit active_interval);
       bit measuring = loaded && waiting;
       position = classify(b_epoch, tick_channel, tick, active_interval);
       past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
@@ -324,7 +330,7 @@
       rearm = 1'b0;
 
       if (!stamp) begin
-        if (b_epoch == epoch) waiting = 1'b0;
+        if (position == TICK_CURRENT) waiting = 1'b0;
         return;
       end
 
@@ -339,7 +345,7 @@
             paired = 1'b1;
             interval = ts - start_ts;
             checked = trig || late;
-            ambiguous = checked && have_previous && count - previous_count > 48'd1;
+            ambiguous = checked && have_previous && (count - previous_count > 48'd1 || previous_fall != fall);
             waiting = 1'b0;
           end else begin
             rearm = 1'b1;

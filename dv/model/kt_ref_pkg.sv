@@ -292,6 +292,7 @@ package kt_ref_pkg;
     bit clamp;
     bit have_previous;
     bit [47:0] previous_count;
+    bit previous_fall;
     longint unsigned cycle;
   endclass
 
@@ -1117,7 +1118,7 @@ package kt_ref_pkg;
     // width measurement with a trigger of the other edge.
     function void tick_measurements(kt_ref_tag tag, stamp_t stamp);
       interval_seq.a_tick(1'b1, tag.epoch_switch, seq_epoch, tag.gate, stamp.ts, interval_loaded(),
-                          seq_regs[S_HOLDOFF], tag.tick, stamp.uncal, stamp.clamp);
+                          seq_regs[S_HOLDOFF], tag.tick, tag.tick_channel, stamp.uncal, stamp.clamp);
       interval_report($sformatf("A stamp gate %0d", tag.gate), stamp.cycle);
       if (cfg_mode(seq_regs) != MODE_PULSE) begin
         pulse_state = 0;
@@ -1236,6 +1237,7 @@ package kt_ref_pkg;
       // tick stamps of gate-by-partner totalize take no part in its gates
       if (total_by_partner(seq_regs)) begin
         interval_seq.latest = tag.tick;
+        interval_seq.latest_channel = tag.tick_channel;
         return;
       end
       if (!gate_open) begin
@@ -1280,7 +1282,7 @@ package kt_ref_pkg;
       end
       if (!tag.trig) begin
         interval_seq.a_tick(1'b0, tag.epoch_switch, seq_epoch, tag.gate, switch_ts, interval_loaded(),
-                            seq_regs[S_HOLDOFF], tag.tick);
+                            seq_regs[S_HOLDOFF], tag.tick, tag.tick_channel);
         interval_report($sformatf("A empty gate %0d", tag.gate), cycle);
       end
     endfunction
@@ -1439,6 +1441,7 @@ package kt_ref_pkg;
     // each channel's latest stamp record, for the skipped-edge check
     bit stamp_seen[NUM_CH];
     bit [47:0] stamp_count[NUM_CH];
+    bit stamp_fall[NUM_CH];
     bit b_tick_seen[NUM_CH];
     bit [TICK_W-1:0] b_tick[NUM_CH];
 
@@ -1665,9 +1668,11 @@ package kt_ref_pkg;
       record.clamp = clamp;
       record.have_previous = stamp_seen[ch];
       record.previous_count = stamp_count[ch];
+      record.previous_fall = stamp_fall[ch];
       if (stamp) begin
         stamp_seen[ch] = 1'b1;
         stamp_count[ch] = count;
+        stamp_fall[ch] = tag.fall;
       end
       record.channel = ch;
       record.tag = tag;
@@ -1687,21 +1692,24 @@ package kt_ref_pkg;
     endfunction
 
     // Time interval, B's record as A's sequencer takes it. B is the channel
-    // that A's active partner setting names, and A looks at it while its
-    // loaded or its active mode is time interval.
+    // that A's active partner setting names in the cycle the record reaches
+    // the sequencer, and A looks at it while its loaded or its active mode
+    // is time interval, a disabled A counting as in neither.
     function void interval_b_record(kt_ref_crossing record);
       int b = record.channel;
       for (int a = 0; a < NUM_CH; a++) begin
         kt_ref_channel sequencer = channels[a];
         kt_ref_interval rule = sequencer.interval_seq;
-        bit named = cfg_partner(sequencer.active) == b;
+        ch_regs_t settings = active_read(a, record.cycle + RECORD_TO_SEQ);
+        bit named = cfg_partner(settings) == b;
         bit loaded = named && sequencer.interval_loaded();
-        bit active = named && cfg_mode(sequencer.active) == MODE_TI;
+        bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;
         bit switch_waits;
         if (a == b || !(loaded || active)) continue;
         switch_waits = rule.loaded && rule.waiting && rule.switch_start;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
-                      record.tag.tick, record.ts, record.count, record.have_previous, record.previous_count, active);
+                      record.tag.tick, record.tag.fall, record.ts, record.count, record.have_previous,
+                      record.previous_count, record.previous_fall, active);
         if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
         if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
         interval_reach(rule, record, switch_waits);

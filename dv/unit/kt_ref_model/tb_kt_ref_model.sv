@@ -445,9 +445,9 @@ module tb_kt_ref_model;
   // A is channel 0, and its active mode is time interval throughout.
   task automatic b_step(kt_ref_interval sequencer, string what, bit trig, bit late, bit [31:0] epoch, int owner,
                         int unsigned tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
-                        bit paired, bit rearm, bit ambiguous = 1'b0);
-    sequencer.b_record(1'b1, trig, late, epoch, owner, TICK_W'(tick), 64'(cycle) << 16, count, 1'b1, previous,
-                       1'b1);
+                        bit paired, bit rearm, bit ambiguous = 1'b0, bit previous_fall = 1'b0);
+    sequencer.b_record(1'b1, trig, late, epoch, owner, TICK_W'(tick), 1'b0, 64'(cycle) << 16, count, 1'b1, previous,
+                       previous_fall, 1'b1);
     checks++;
     if (sequencer.paired !== paired || sequencer.rearm !== rearm || sequencer.ambiguous !== ambiguous) begin
       errors++;
@@ -461,26 +461,26 @@ module tb_kt_ref_model;
     kt_ref_interval sequencer = new(0);
 
     // B pausing over three ticks of A (the specification's first example)
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1000 << 16, 1'b1, 20, TICK_W'(41));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1000 << 16, 1'b1, 20, TICK_W'(41), 0);
     b_step(sequencer, "current B past the threshold", 1'b0, 1'b0, 32'd5, 0, 41, 1030, 48'd10, 48'd9, 1'b1, 1'b0);
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1100 << 16, 1'b1, 20, TICK_W'(42));
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1200 << 16, 1'b1, 20, TICK_W'(43));
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1300 << 16, 1'b1, 20, TICK_W'(44));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1100 << 16, 1'b1, 20, TICK_W'(42), 0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1200 << 16, 1'b1, 20, TICK_W'(43), 0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1300 << 16, 1'b1, 20, TICK_W'(44), 0);
     b_step(sequencer, "B of an older tick before the threshold", 1'b0, 1'b0, 32'd5, 0, 42, 1310, 48'd11, 48'd10,
            1'b0, 1'b0);
     b_step(sequencer, "late B of the current tick, one edge on", 1'b0, 1'b1, 32'd5, 0, 44, 1330, 48'd12, 48'd11,
            1'b1, 1'b0);
 
     // the same, with the older record past the threshold
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1400 << 16, 1'b1, 20, TICK_W'(45));
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1500 << 16, 1'b1, 20, TICK_W'(46));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1400 << 16, 1'b1, 20, TICK_W'(45), 0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1500 << 16, 1'b1, 20, TICK_W'(46), 0);
     b_step(sequencer, "B of an older tick past the threshold ends it", 1'b0, 1'b0, 32'd5, 0, 45, 1525, 48'd13,
            48'd12, 1'b0, 1'b0, 1'b1);
     b_step(sequencer, "nothing waits for the late B after it", 1'b0, 1'b1, 32'd5, 0, 46, 1540, 48'd14, 48'd13,
            1'b0, 1'b0);
 
     // early, re-armed, and a re-arm that skipped an edge
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1600 << 16, 1'b1, 20, TICK_W'(47));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1600 << 16, 1'b1, 20, TICK_W'(47), 0);
     b_step(sequencer, "current B before the threshold", 1'b0, 1'b0, 32'd5, 0, 47, 1605, 48'd15, 48'd14, 1'b0, 1'b1);
     b_step(sequencer, "its re-arm two edges on", 1'b1, 1'b0, 32'd5, 0, 47, 1625, 48'd17, 48'd15, 1'b1, 1'b0, 1'b1);
 
@@ -488,37 +488,42 @@ module tb_kt_ref_model;
     b_step(sequencer, "ahead B with nothing waiting", 1'b0, 1'b0, 32'd5, 0, 48, 1690, 48'd18, 48'd17, 1'b0, 1'b1);
     b_step(sequencer, "ahead TRIG with nothing waiting", 1'b1, 1'b0, 32'd5, 0, 48, 1695, 48'd19, 48'd18, 1'b0,
            1'b1);
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1700 << 16, 1'b1, 20, TICK_W'(48));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1700 << 16, 1'b1, 20, TICK_W'(48), 0);
     b_step(sequencer, "the answer is current after A's stamp", 1'b1, 1'b0, 32'd5, 0, 48, 1725, 48'd20, 48'd19,
            1'b1, 1'b0);
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1800 << 16, 1'b1, 20, TICK_W'(49));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1800 << 16, 1'b1, 20, TICK_W'(49), 0);
     b_step(sequencer, "ahead B before the threshold", 1'b0, 1'b0, 32'd5, 0, 50, 1805, 48'd21, 48'd20, 1'b0, 1'b1);
     b_step(sequencer, "ahead B past the threshold ends it", 1'b1, 1'b0, 32'd5, 0, 50, 1830, 48'd22, 48'd21, 1'b0,
            1'b1, 1'b1);
 
     // another tick channel, an empty record and a timeout of A
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1900 << 16, 1'b1, 20, TICK_W'(50));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1900 << 16, 1'b1, 20, TICK_W'(50), 0);
     b_step(sequencer, "B numbered by another channel", 1'b0, 1'b0, 32'd5, 2, 50, 1905, 48'd23, 48'd22, 1'b0, 1'b0);
-    sequencer.b_record(1'b0, 1'b0, 1'b0, 32'd5, 0, TICK_W'(50), 64'd1910 << 16, 48'd23, 1'b1, 48'd23, 1'b1);
+    sequencer.b_record(1'b0, 1'b0, 1'b0, 32'd5, 0, TICK_W'(49), 1'b0, 64'd1908 << 16, 48'd23, 1'b1, 48'd23, 1'b0,
+                       1'b1);
+    b_step(sequencer, "B after an empty record of an older tick", 1'b0, 1'b0, 32'd5, 0, 50, 1909, 48'd23, 48'd23,
+           1'b0, 1'b1);
+    sequencer.b_record(1'b0, 1'b1, 1'b0, 32'd5, 0, TICK_W'(50), 1'b0, 64'd1910 << 16, 48'd23, 1'b1, 48'd23, 1'b0,
+                       1'b1);
     b_step(sequencer, "B after its empty record", 1'b1, 1'b0, 32'd5, 0, 50, 1930, 48'd24, 48'd23, 1'b0, 1'b0);
-    sequencer.a_tick(1'b0, 1'b0, 32'd5, 32'd0, 64'd2000 << 16, 1'b1, 20, TICK_W'(51));
+    sequencer.a_tick(1'b0, 1'b0, 32'd5, 32'd0, 64'd2000 << 16, 1'b1, 20, TICK_W'(51), 0);
     b_step(sequencer, "B after A's timeout", 1'b0, 1'b0, 32'd5, 0, 51, 2005, 48'd25, 48'd24, 1'b0, 1'b0);
 
     // a commit that moves A's partner (the specification's second example),
     // records of channels 1 and 2 both seen as B's here
-    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd2100 << 16, 1'b1, 20, TICK_W'(79));
+    sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd2100 << 16, 1'b1, 20, TICK_W'(79), 0);
     b_step(sequencer, "channel 1 re-arm before the threshold", 1'b1, 1'b0, 32'd5, 0, 79, 2110, 48'd30, 48'd29,
            1'b0, 1'b1);
     b_step(sequencer, "channel 2 switch stamp ahead", 1'b0, 1'b1, 32'd6, 0, 80, 2112, 48'd70, 48'd69, 1'b0, 1'b1);
-    sequencer.a_tick(1'b1, 1'b1, 32'd6, 32'd0, 64'd2150 << 16, 1'b1, 20, TICK_W'(80));
+    sequencer.a_tick(1'b1, 1'b1, 32'd6, 32'd0, 64'd2150 << 16, 1'b1, 20, TICK_W'(80), 0);
     b_step(sequencer, "channel 2 re-arm pairs", 1'b1, 1'b0, 32'd6, 0, 80, 2175, 48'd71, 48'd70, 1'b1, 1'b0);
 
     // epochs: an old-epoch re-arm after A's switch stamp never pairs
-    sequencer.a_tick(1'b1, 1'b1, 32'd7, 32'd0, 64'd2300 << 16, 1'b1, 20, TICK_W'(81));
+    sequencer.a_tick(1'b1, 1'b1, 32'd7, 32'd0, 64'd2300 << 16, 1'b1, 20, TICK_W'(81), 0);
     b_step(sequencer, "old-epoch re-arm before the threshold", 1'b1, 1'b0, 32'd6, 0, 80, 2310, 48'd72, 48'd71, 1'b0,
            1'b0);
     b_step(sequencer, "late switch stamp, one edge on", 1'b0, 1'b1, 32'd7, 0, 81, 2330, 48'd73, 48'd72, 1'b1, 1'b0);
-    sequencer.a_tick(1'b1, 1'b1, 32'd8, 32'd0, 64'd2400 << 16, 1'b1, 20, TICK_W'(82));
+    sequencer.a_tick(1'b1, 1'b1, 32'd8, 32'd0, 64'd2400 << 16, 1'b1, 20, TICK_W'(82), 0);
     b_step(sequencer, "old-epoch re-arm past the threshold ends it", 1'b1, 1'b0, 32'd7, 0, 81, 2425, 48'd74,
            48'd73, 1'b0, 1'b0, 1'b1);
     b_step(sequencer, "late switch stamp after it", 1'b0, 1'b1, 32'd8, 0, 82, 2440, 48'd75, 48'd74, 1'b0, 1'b0);
@@ -526,8 +531,19 @@ module tb_kt_ref_model;
     // A's token keeps L, and the wrap of the tick number
     sequencer.a_token(32'd9, 1'b1);
     b_step(sequencer, "B after A's token", 1'b0, 1'b0, 32'd9, 0, 82, 2500, 48'd76, 48'd75, 1'b0, 1'b0);
-    sequencer.a_tick(1'b1, 1'b0, 32'd9, 32'd0, 64'd2600 << 16, 1'b1, 20, '1);
+    sequencer.a_tick(1'b1, 1'b0, 32'd9, 32'd0, 64'd2600 << 16, 1'b1, 20, '1, 0);
     b_step(sequencer, "ahead across the wrap", 1'b0, 1'b0, 32'd9, 0, 0, 2590, 48'd77, 48'd76, 1'b0, 1'b1);
+
+    // a late stamp after a stamp of the other edge, and L of another channel
+    sequencer.a_tick(1'b1, 1'b0, 32'd9, 32'd0, 64'd2700 << 16, 1'b1, 20, TICK_W'(1), 0);
+    b_step(sequencer, "late B after a stamp of the other edge", 1'b0, 1'b1, 32'd9, 0, 1, 2730, 48'd80, 48'd79, 1'b1,
+           1'b0, 1'b1, 1'b1);
+    sequencer.a_tick(1'b1, 1'b1, 32'd10, 32'd0, 64'd2800 << 16, 1'b0, 20, TICK_W'(200), 3);
+    sequencer.a_token(32'd10, 1'b0);
+    b_step(sequencer, "B of A's loaded epoch while A is not in time interval", 1'b0, 1'b0, 32'd10, 0, 5, 2810,
+           48'd81, 48'd80, 1'b0, 1'b0);
+    b_step(sequencer, "B switched first while L is another channel's tick", 1'b0, 1'b0, 32'd11, 0, 5, 2820, 48'd82,
+           48'd81, 1'b0, 1'b1);
   endtask
 
   initial begin
