@@ -683,8 +683,31 @@ package kt_ref_pkg;
       return boundary_tick + 1 + longint'(model.fe_latency);
     endfunction
 
+    // The active settings in a cycle that the schedule may not have reached
+    // yet. A pending commit of a running channel that stays on its own
+    // schedule switches at its first boundary tick in w + 2 or later, any
+    // other in w + 2.
+    function ch_regs_t active_at(longint unsigned cycle);
+      longint unsigned switch_cycle;
+      longint unsigned gate_span = longint'(active[S_GATE]) * longint'(active[S_SAMPLE]);
+      if (pending == null || pending_acted || (running && pending.settings[index][S_CFG][6]))
+        return model.active_read(index, cycle);
+      switch_cycle = pending.write_cycle + 2;
+      if (running && cfg_enable(pending.settings[index]) && !follows_partner()) begin
+        if (first_tick) switch_cycle = next_tick;
+        else switch_cycle = next_tick + (longint'(active[S_GATE]) - longint'(since_boundary) - 1) *
+                                       longint'(active[S_SAMPLE]);
+        while (switch_cycle < pending.write_cycle + 2) switch_cycle += gate_span;
+      end
+      return cycle > switch_cycle ? pending.settings[index] : model.active_read(index, cycle);
+    endfunction
+
     // copy a commit's settings into the schedule
     function void load_switch(kt_ref_commit commit, longint unsigned cycle);
+      ch_regs_t next = commit.settings[index];
+      if (cfg_enable(active) && cfg_mode(active) == MODE_TI && cfg_enable(next) && cfg_mode(next) == MODE_TI &&
+          cfg_partner(next) != cfg_partner(active) && model.channels[cfg_partner(active)].rearm_out())
+        model.count_reach("ti_partner_moved_rearm_out");
       active = commit.settings[index];
       epoch  = commit.epoch;
       model.set_active(index, active, cycle + 1);
@@ -1103,11 +1126,7 @@ package kt_ref_pkg;
 
     // a switch that closed no gate is offered to a ratio partner as well
     function void seq_load(kt_ref_commit commit, longint unsigned cycle);
-      int old_partner = cfg_partner(seq_regs);
       if (!closed_by_switch) model.switch_offered(index, commit.epoch, cycle);
-      if (interval_loaded() && cfg_enable(commit.settings[index]) && cfg_mode(commit.settings[index]) == MODE_TI &&
-          cfg_partner(commit.settings[index]) != old_partner && model.channels[old_partner].rearm_out())
-        model.count_reach("ti_partner_moved_rearm_out");
       closed_by_switch = 1'b0;
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
@@ -1700,7 +1719,7 @@ package kt_ref_pkg;
       for (int a = 0; a < NUM_CH; a++) begin
         kt_ref_channel sequencer = channels[a];
         kt_ref_interval rule = sequencer.interval_seq;
-        ch_regs_t settings = active_read(a, record.cycle + RECORD_TO_SEQ);
+        ch_regs_t settings = sequencer.active_at(record.cycle + RECORD_TO_SEQ);
         bit named = cfg_partner(settings) == b;
         bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;

@@ -1148,11 +1148,12 @@ class kt_test_review extends kt_test_modes;
   // boundary tick T while an early B stamp's re-arm is still to go out. Both
   // inputs fall silent 20 cycles before a's tick T - S, after B's last
   // capture of the tick before, so B is free on that tick. Its tick arm then
-  // captures B's first edge again, at T - 10.5, and its response comes before
-  // T - 2, so B is free for its switch arm in T. A's first edge again is at
+  // captures B's first edge again, at T - 12.5. Its response comes in T - 8,
+  // so B is free for its switch arm in T and the record reaches the
+  // sequencer in T - 2, while A still names B. A's first edge again is at
   // T - 3, so A's stamp of that tick comes after B's and B's is ahead. The
-  // re-arm it asks for is driven in T or later and goes out after B's switch
-  // arm, so its old-epoch record comes after B's switch record.
+  // re-arm it asks for is driven in T + 2 and goes out after B's switch arm,
+  // so its old-epoch record comes after B's switch record.
   task commit_rearm_across_switch(int a, int b, bit [3:0] mask, output bit accepted);
     kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
     longint unsigned sample = longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
@@ -1164,7 +1165,7 @@ class kt_test_review extends kt_test_modes;
       boundary = primary.next_tick + (gate - longint'(primary.since_boundary) - 1) * sample;
     end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * sample + 100);
     env.wait_cycles(boundary - sample - 20 - env.sys.cycle);
-    restart_input(b, real'(boundary) - 10.5);
+    restart_input(b, real'(boundary) - 12.5);
     restart_input(a, real'(boundary) - 3.0);
     commit_named(mask, accepted, cycle);
     if (accepted) env.wait_not_pending(mask, 40_000, scenario);

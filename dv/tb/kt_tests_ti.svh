@@ -203,7 +203,7 @@ class kt_test_ti extends kt_test_review;
       env.settings[3].partner = 2'd2;
       commit_rearm_across_switch(2, 3, 4'b1100, ok);
       if (!ok) return;
-      env.wait_results(3, env.results[3].size() + 3, 200_000, "gated totalize after the pair");
+      env.wait_results(3, env.results[3].size() + 5, 200_000, "gated totalize after the pair");
     end
     stop_channels(4'b1100);
     env.note($sformatf("%0d old-epoch TRIG stamps of channel 3 after its switch into gated totalize",
