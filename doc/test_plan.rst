@@ -64,116 +64,135 @@ Top-level tests
 
 The list is ``dv/tests/top_tests.txt``.
 
-===========================  ==============================================================  ==========
-Test                         Scenario                                                        Review row
-===========================  ==============================================================  ==========
-recip_one                    one channel in reciprocal mode, read over APB
-recip_four                   four channels at once with random settings
-freq_range                   inputs from 10 kHz to 400 MHz events
-limits                       S = 96 cycles and 10 us gates
-edge_sweep                   an edge swept across a clock edge in 1 ps steps
-edge_near_clock              edges within one tap of a clock edge, both sides
-count_wrap32                 the 32-bit event counter wraps mid-gate                         DR-2
-count_wrap48                 the extended count wraps at 2^48                                DR-1
-ts_wrap64                    the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
-no_signal                    the input stops mid-gate and comes back
-stop_mid_gate                a stop commit mid-gate gives exactly one partial result
-commit_change                commits change S, G and the edge at boundaries                  DR-12
-commit_rules                 every reachable refusal code, disjoint pending commits          DR-6, DR-11
-spacing                      a response gap beyond the spacing limit                         DR-2
-reset_traffic                resets with arms outstanding, access and commit after each      DR-8
-random_init                  traffic after a start from random register contents
-stop_after_timeout           a commit whose switch arm times out, then a stop                R2-4
-stop_four                    back-to-back stops on four channels                             R2-6
-ftb_commit                   F changed by a global commit naming every running channel       R2-5
-reserve_storm                stop and start commits back to back on every channel            DR-4, R2-6
-commit_random                random commits on four channels under load
-stream_four                  four channels at 1 MS/s, memory at one beat in four with 5 us   R2-3
-                             stalls; every record of both rings checked, nothing lost
-stream_wrap                  the stream across the 2^64 timestamp wrap with commits          DR-1
-ring_full                    software stops reading, a commit while the ring is full, then
-                             the overflow record accounts for every dropped record
-ring_change                  the stream ring moved three times with bursts in flight;        R2-3
-                             OLD_HEAD and the old ring's last records
-ring_slverr                  SLVERR on the stream ring: HEAD, DMA_ERR, the other ring goes
-                             on, a ring change restarts it
-ring_decerr                  the same with DECERR on the result ring
-reset_burst                  resets with bursts in flight, an APB access and an AXI          DR-8
-                             handshake in the first cycle after each
-tail_race                    tail writes at random moments against head updates
-stream_overflow              a one-page ring and a slow memory: loss, LOST and overflow
-                             records
-mode_ratio                   ratio with offset, drift and jitter, exact against B's gates
-mode_ratio_stopped           ratio with B's input stopped
-mode_interval_30ns           time interval with B 30 ns behind A                             DR-3
-mode_interval_*              B before A plus holdoff, 0 ns, and a fast B flagged ambiguous   DR-3
-mode_partner_commit          commits that change B's edge and the holdoff under a pair       DR-5
-mode_pulse_*                 pulse width at a 15 ns pulse, at several duties on four         DR-10
-                             channels, an input that stops, a disable mid-gate, an edge
-                             change, and streaming at S = 287 and 288
-mode_epoch_purity            commits that change the partner's edge and holdoff in time      DR-5
-                             interval, pulse width and gated totalize
-mode_interval_rearm_commit   a commit that keeps B's edge with B's re-arm outstanding        R3-3
-calib_ti_partner             a calibration run on B of a time interval pair gives B no       R3-2
-                             calibration arm while it runs
-commit_rules_holdoff         a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
-mode_fin_storm               stop and start storm in regression mode, three channels at      R3-1
-                             10 us gates and a commit at every boundary
-mode_room_cap                ROOM's cap of eight reservations
-mode_pulse_fast_tick         pulse width at S = 96 and S = 520 on a 100 kHz square wave,     R4-1
-                             every gate holds measurements
-mode_interval_rearm_chain    B's re-arms counted per tick of A after R3-3 switches and       R4-3
-                             while A times out
-mode_interval_rearm_edge     R3-3 with B's edge changed, the first measurement pairs B's     R3-3
-                             first new-edge edge or gate 0 is ambiguous
-mode_interval_to_pulse       a time interval pair turned into reciprocal and pulse width     R4-4
-                             while B's re-arm is out
-calib_triggered_channels     background calibration beside a time interval pair and pulse    R4-5
-                             width, runs on eligible channels only and B's uncal in A
-mode_total_partner_pause     gate-by-partner totalize while the partner's input stops for    R4-7
-                             three to five ticks
-commit_rules_partner         PAIRING at partner S = 959 and 960, STREAM at the limits of     R4-2, R4-8
-                             partner-armed channels and of B of a time interval pair
-stream_status                a streaming channel whose input stops, then a stop with its
-                             arm out, status records in the stream ring
-mode_total                   gated totalize on the channel's own schedule
-mode_total_partner_gate      gated totalize gated by the partner's edges
-mode_raw                     raw streaming: stream records and no result
-mode_disabled_commit         commits that leave a disabled channel in each mode 1 to 6
-mode_pairs_load              pairs formed and broken by commits while four channels stream   DR-6
-mode_room                    stops and starts under load until ROOM refuses a commit
-stats_epoch                  a block cut by an epoch change                                  R2-2
-stats_no_signal              a block cut by a gate that lost its signal                      R2-2
-stats_smallest               blocks of four gates
-stats_large                  a block of 300 gates
-stats_one_gate               a block of one gate, reported as no-data
-stats_wrap                   blocks across the coarse count wrap                             DR-1
-reconfig                     50 random commits under full streaming load: modes, intervals,
-                             gates, edges, enables, stream settings and F; a commit refused
-                             with ROOM is written again
-reconfig_cal                 reconfig with background calibration running
-cal_table                    2^12 hits on four channels; every later stamp against the
-                             model's table, bit for bit
-cal_swap_race                captures whose lookups fall in the swap's own cycle and in the
-                             cycle after it
-cal_stop                     stops stepped through the eight phases of a slot, some with a   DR-7
-                             calibration arm outstanding
-cal_busy                     four channels at S = 96 complete their runs
-cal_osc_10p5                 oscillator at 10.5 T: only first-sample-cycle hits count        R2-1
-cal_timeout                  runs that cannot collect their hits before CAL_TIMEOUT
-cal_dead_taps                dead taps fail GAP and keep the old table; a small CAL_MAXBIN
-                             fails WIDE
-cal_background               background runs on four live channels, one result per stamp
-cal_never_idle               500 kHz at 1 us sampling: calibration arms go first on              DR-9
-                             deferred ticks and the run completes
-lsq_four                     regression on four channels at 1 MS/s with offset, drift and
-                             jitter
-lsq_count_wrap               the 32-bit event counter wraps inside a regression gate
-lsq_input_stop               the input stops mid-gate in regression mode
-lsq_full_load                regression on every channel at 10 us gates, a commit at every
-                             boundary, no job lost
-precision_short              four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
-===========================  ==============================================================  ==========
+=============================  ==============================================================  ==========
+Test                           Scenario                                                        Review row
+=============================  ==============================================================  ==========
+recip_one                      one channel in reciprocal mode, read over APB
+recip_four                     four channels at once with random settings
+freq_range                     inputs from 10 kHz to 400 MHz events
+limits                         S = 96 cycles and 10 us gates
+edge_sweep                     an edge swept across a clock edge in 1 ps steps
+edge_near_clock                edges within one tap of a clock edge, both sides
+count_wrap32                   the 32-bit event counter wraps mid-gate                         DR-2
+count_wrap48                   the extended count wraps at 2^48                                DR-1
+ts_wrap64                      the coarse count starts just below 2^48, so stamps wrap 2^64    DR-1
+no_signal                      the input stops mid-gate and comes back
+stop_mid_gate                  a stop commit mid-gate gives exactly one partial result
+commit_change                  commits change S, G and the edge at boundaries                  DR-12
+commit_rules                   every reachable refusal code, disjoint pending commits          DR-6, DR-11
+spacing                        a response gap beyond the spacing limit                         DR-2
+reset_traffic                  resets with arms outstanding, access and commit after each      DR-8
+random_init                    traffic after a start from random register contents
+stop_after_timeout             a commit whose switch arm times out, then a stop                R2-4
+stop_four                      back-to-back stops on four channels                             R2-6
+ftb_commit                     F changed by a global commit naming every running channel       R2-5
+reserve_storm                  stop and start commits back to back on every channel            DR-4, R2-6
+commit_random                  random commits on four channels under load
+stream_four                    four channels at 1 MS/s, memory at one beat in four with 5 us   R2-3
+                               stalls; every record of both rings checked, nothing lost
+stream_wrap                    the stream across the 2^64 timestamp wrap with commits          DR-1
+ring_full                      software stops reading, a commit while the ring is full, then
+                               the overflow record accounts for every dropped record
+ring_change                    the stream ring moved three times with bursts in flight;        R2-3
+                               OLD_HEAD and the old ring's last records
+ring_slverr                    SLVERR on the stream ring: HEAD, DMA_ERR, the other ring goes
+                               on, a ring change restarts it
+ring_decerr                    the same with DECERR on the result ring
+reset_burst                    resets with bursts in flight, an APB access and an AXI          DR-8
+                               handshake in the first cycle after each
+tail_race                      tail writes at random moments against head updates
+stream_overflow                a one-page ring and a slow memory: loss, LOST and overflow
+                               records
+mode_ratio                     ratio with offset, drift and jitter, exact against B's gates
+mode_ratio_stopped             ratio with B's input stopped
+mode_interval_30ns             time interval with B 30 ns behind A                             DR-3
+mode_interval_*                B before A plus holdoff, 0 ns, and a fast B flagged ambiguous   DR-3
+mode_partner_commit            commits that change B's edge and the holdoff under a pair       DR-5
+mode_pulse_*                   pulse width at a 15 ns pulse, at several duties on four         DR-10
+                               channels, an input that stops, a disable mid-gate, an edge
+                               change, and streaming at S = 287 and 288
+mode_epoch_purity              commits that change the partner's edge and holdoff in time      DR-5
+                               interval, pulse width and gated totalize
+mode_interval_rearm_commit     a commit that keeps B's edge with B's re-arm outstanding; the   R3-3, R4-6
+                               old-epoch re-arm answers after A's switch stamp, never pairing
+calib_ti_partner               a calibration run on B of a time interval pair gives B no       R3-2
+                               calibration arm while it runs
+commit_rules_holdoff           a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
+mode_fin_storm                 stop and start storm in regression mode, three channels at      R3-1
+                               10 us gates and a commit at every boundary
+mode_room_cap                  ROOM's cap of eight reservations
+mode_pulse_fast_tick           pulse width at S = 96 and S = 520 on a 100 kHz square wave,     R4-1
+                               every gate holds measurements
+mode_interval_rearm_chain      B's re-arms counted per tick of A after R3-3 switches and       R4-3
+                               while A times out
+mode_interval_rearm_edge       R3-3 with B's edge changed, the first measurement pairs B's     R3-3
+                               first new-edge edge or gate 0 is ambiguous
+mode_interval_to_pulse         a time interval pair turned into reciprocal and pulse width     R4-4
+                               while B's re-arm is still to go out, steered so that it goes
+                               out after B's switch arm (also a drifting form, _drift)
+mode_interval_b_pause          B pauses over three ticks of A, its merged tick arm goes out    R5-1
+                               late and pairs after the event count check
+mode_interval_partner_move     commits that move A's partner between two channels while the    R5-1
+                               old partner's re-arm is out
+mode_interval_late_fast_b      B at 24 MHz back from a pause 3 cycles before A's threshold,    R5-2
+                               its late tick arm pairs with skipped edges, ambiguous
+mode_interval_rearm_late_tick  the same with B's tick arm behind a re-arm that waited          R4-3
+                               across A's tick
+mode_interval_trig_ahead       B's tick capture and its re-arms all before A's stamp of the    R5-5
+                               tick: ahead TRIG records
+mode_interval_to_total         a time interval pair turned into reciprocal and gate-by-        R5-3
+                               partner totalize while B's re-arm is still to go out
+commit_rules_pairing           PAIRING for a time interval or ratio channel naming itself or   R5-6
+                               with an unpaired B, a disabled B, SPAN's 10 s limit on the own
+                               SAMPLE of a partner-armed channel
+mode_room_exact                a start written again as fast as the APB allows after each      R4-10
+                               stop, every ROOM outcome predicted exactly
+calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5
+                               width, runs on eligible channels only and B's uncal in A
+mode_total_partner_pause       gate-by-partner totalize while the partner's input stops for    R4-7
+                               three to five ticks
+commit_rules_partner           PAIRING at partner S = 959 and 960, STREAM at the limits of     R4-2, R4-8
+                               partner-armed channels and of B of a time interval pair
+stream_status                  a streaming channel whose input stops, then a stop with its
+                               arm out, status records in the stream ring
+mode_total                     gated totalize on the channel's own schedule
+mode_total_partner_gate        gated totalize gated by the partner's edges
+mode_raw                       raw streaming: stream records and no result
+mode_disabled_commit           commits that leave a disabled channel in each mode 1 to 6
+mode_pairs_load                pairs formed and broken by commits while four channels stream   DR-6
+mode_room                      stops and starts under load until ROOM refuses a commit
+stats_epoch                    a block cut by an epoch change                                  R2-2
+stats_no_signal                a block cut by a gate that lost its signal                      R2-2
+stats_smallest                 blocks of four gates
+stats_large                    a block of 300 gates
+stats_one_gate                 a block of one gate, reported as no-data
+stats_wrap                     blocks across the coarse count wrap                             DR-1
+reconfig                       50 random commits under full streaming load: modes, intervals,
+                               gates, edges, enables, stream settings and F; a commit refused
+                               with ROOM is written again
+reconfig_cal                   reconfig with background calibration running
+cal_table                      2^12 hits on four channels; every later stamp against the
+                               model's table, bit for bit
+cal_swap_race                  captures whose lookups fall in the swap's own cycle and in the
+                               cycle after it
+cal_stop                       stops stepped through the eight phases of a slot, some with a   DR-7
+                               calibration arm outstanding
+cal_busy                       four channels at S = 96 complete their runs
+cal_osc_10p5                   oscillator at 10.5 T: only first-sample-cycle hits count        R2-1
+cal_timeout                    runs that cannot collect their hits before CAL_TIMEOUT
+cal_dead_taps                  dead taps fail GAP and keep the old table; a small CAL_MAXBIN
+                               fails WIDE
+cal_background                 background runs on four live channels, one result per stamp
+cal_never_idle                 500 kHz at 1 us sampling: calibration arms go first on              DR-9
+                               deferred ticks and the run completes
+lsq_four                       regression on four channels at 1 MS/s with offset, drift and
+                               jitter
+lsq_count_wrap                 the 32-bit event counter wraps inside a regression gate
+lsq_input_stop                 the input stops mid-gate in regression mode
+lsq_full_load                  regression on every channel at 10 us gates, a commit at every
+                               boundary, no job lost
+precision_short                four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
+=============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
 holds every record against the model. A stream ring record must be the next
@@ -184,10 +203,43 @@ checks every burst rule of the specification, refuses a write into bytes that
 software has not read yet, and the checker refuses a HEAD that passes bytes
 without an OKAY response.
 
-Time interval and pulse width results are also replayed from the records the
-model saw, by the sequencing rules of the specification, and compared exactly
-(the standard deviation, a square root, to 1e-12 relative). Ratio results are
-compared exactly with the partner's own gate of the same epoch and index.
+Time interval results are compared exactly with the sums that the model's
+time interval sequencer collected for each gate, and pulse width results with
+a replay of the records the model saw by the sequencing rules of the
+specification (the standard deviation, a square root, to 1e-12 relative).
+Ratio results are compared exactly with the partner's own gate of the same
+epoch and index.
+
+The model counts the cases of time interval pairing and of ROOM that the
+directed tests must reach, and each of those tests fails when its case never
+occurred. The counts are printed at the end of every run (``model cases
+reached``):
+
+========================================  ==========================================================
+Count                                     Case
+========================================  ==========================================================
+ti_ahead_tick, ti_ahead_trig              a tick or TRIG record of B of A's next tick
+ti_b_merged                               a tick record of B two or more ticks after B's last one
+ti_late_paired                            a late tick stamp of B pairs, its count checked
+ti_late_skipped_behind_tick               a late tick stamp that waited for B's previous arm pairs
+                                          with skipped edges
+ti_late_skipped_behind_rearm              the same for a tick arm that waited behind a re-arm
+ti_partner_moved_rearm_out                A's switch moves its partner while the old one has a
+                                          re-arm out
+ti_old_epoch_after_switch                 an old-epoch TRIG stamp of B while the measurement of
+                                          A's switch stamp waits
+room_gate_out, room_first_cycle           ROOM refuses for a gate reservation still out, and a
+                                          commit is accepted in the first cycle after its return
+========================================  ==========================================================
+
+ROOM depends on the cycles in which kt_fin takes each job and presents each
+result, which the ports do not show. A probe bound into ``kt_top``
+(``dv/tb/kt_fin_probe.sv``) reports the job valids with the job's channel,
+epoch, gate and reserved mark, the results and the two release strobes, and
+the model counts them one cycle late as the specification states. The model
+then predicts every ROOM outcome, so a refusal where it expects acceptance or
+the reverse fails the test. Only the counting is checked this way; the cycles
+of the jobs themselves come from the design.
 
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
@@ -354,13 +406,13 @@ These cases are fixed in the specification and have no passing test yet.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* The test of design review R4-4 (mode_interval_to_pulse) does not yet reach
-  its case, a re-arm of the pair's epoch answered after B's switch into pulse
-  width, so it stays in ``dv/tests/known_fail.txt``.
-* The reference model cannot tell a triggered arm from a deferred tick arm
-  when both wait (mode_epoch_purity) and does not build the gates of
-  gate-by-partner totalize from the triggered stamps
-  (mode_total_partner_gate), so both tests stay in ``dv/tests/known_fail.txt``.
+* The tests of design review R4-4 (mode_interval_to_pulse and its drifting
+  form) reach their case, but the design counts an interval of 0 in the last
+  time interval gate before each commit, so both stay in
+  ``dv/tests/known_fail.txt``.
+* Design review R5-4 (calibration of channels in a triggered role) has no
+  change in the design yet and no test beyond calib_triggered_channels.
+
 
 Mutants
 =======

@@ -1751,6 +1751,7 @@ package kt_ref_pkg;
     // the cases of B's ticks that the tests steer towards
     function void interval_reach(kt_ref_interval rule, kt_ref_crossing record, bit switch_waits);
       bit older_epoch = $signed(record.tag.epoch - rule.epoch) < 0;
+      bit [TICK_W-1:0] distance = record.tag.tick - rule.latest;
       if (!record.stamp) return;
       if (rule.position == TICK_AHEAD) count_reach(record.tag.trig ? "ti_ahead_trig" : "ti_ahead_tick");
       if (rule.position == TICK_AHEAD && rule.past) count_reach("ti_ahead_past");
@@ -1771,7 +1772,7 @@ package kt_ref_pkg;
         b_tick[record.channel] = record.tag.tick;
       end
       if (rule.position == TICK_OTHER && record.tag.tick_channel == rule.a_index && !older_epoch &&
-          record.tag.tick != rule.latest && (record.tag.tick - rule.latest) >> (TICK_W - 1))
+          distance[TICK_W-1])
         count_reach("ti_older_tick");
     endfunction
 

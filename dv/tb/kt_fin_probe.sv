@@ -2,27 +2,44 @@
 module kt_fin_probe
   import kt_pkg::*;
 (
-  input logic                clk_i,
-  input logic                job_valid,
-  input kt_fin_job_t         job,
-  input logic                lsq_job_valid,
-  input kt_fin_job_t         lsq_job,
-  input logic                stats_job_valid,
-  input kt_fin_job_t         stats_job,
-  input logic [NUM_CH-1:0]   seq_release,
-  input logic [NUM_CH-1:0]   stats_release,
-  input logic                result_valid,
-  input kt_result_t          result
+  input logic                  clk_i,
+  input logic [2:0]            job_valid,
+  input logic [2:0]            job_reserved,
+  input logic [2:0][CH_W-1:0]  job_channel,
+  input logic [2:0][EPOCH_W-1:0] job_epoch,
+  input logic [2:0][GATE_IDX_W-1:0] job_gate,
+  input logic [NUM_CH-1:0]     seq_release,
+  input logic [NUM_CH-1:0]     stats_release,
+  input logic                  result_valid,
+  input logic [CH_W-1:0]       result_channel,
+  input logic                  result_gate,
+  input logic [EPOCH_W-1:0]    result_epoch,
+  input logic [GATE_IDX_W-1:0] result_gate_index
 );
 
   // Sampled on the falling edge, as the monitor samples the ports, and
   // stamped with the testbench's cycle count.
   always @(negedge clk_i) begin
-    kt_tb_pkg::kt_fin_feed::report(job_valid === 1'b1, job.meta, lsq_job_valid === 1'b1, lsq_job.meta,
-                                   stats_job_valid === 1'b1, stats_job.meta, seq_release, stats_release,
-                                   result_valid === 1'b1, result);
+    kt_tb_pkg::kt_fin_feed::report(job_valid, job_reserved, job_channel, job_epoch, job_gate, seq_release,
+                                   stats_release, result_valid === 1'b1, result_channel, result_gate,
+                                   result_epoch, result_gate_index);
   end
 
 endmodule
 
-bind kt_top kt_fin_probe u_fin_probe (.*);
+// kt_seq, kt_lsq and kt_stats hand jobs to kt_fin; only the fields that ROOM needs are taken
+bind kt_top kt_fin_probe u_fin_probe (
+  .clk_i            (clk_i),
+  .job_valid        ({stats_job_valid === 1'b1, lsq_job_valid === 1'b1, job_valid === 1'b1}),
+  .job_reserved     ({stats_job.meta.reserved, lsq_job.meta.reserved, job.meta.reserved}),
+  .job_channel      ({stats_job.meta.channel, lsq_job.meta.channel, job.meta.channel}),
+  .job_epoch        ({stats_job.meta.epoch, lsq_job.meta.epoch, job.meta.epoch}),
+  .job_gate         ({stats_job.meta.gate, lsq_job.meta.gate, job.meta.gate}),
+  .seq_release      (seq_release),
+  .stats_release    (stats_release),
+  .result_valid     (result_valid),
+  .result_channel   (result.header.channel),
+  .result_gate      (result.header.kind == kt_pkg::RESULT_GATE),
+  .result_epoch     (result.epoch),
+  .result_gate_index(result.gate)
+);

@@ -36,22 +36,24 @@ package kt_tb_pkg;
     static kt_ref_model model;
     static virtual kt_sys_if sys;
 
-    static function void report(bit job_valid, kt_job_t job, bit lsq_valid, kt_job_t lsq_job, bit stats_valid,
-                                kt_job_t stats_job, bit [NUM_CH-1:0] seq_release,
-                                bit [NUM_CH-1:0] stats_release, bit result_valid, kt_result_t result);
+    static function void report(bit [2:0] job_valid, bit [2:0] job_reserved, bit [2:0][CH_W-1:0] job_channel,
+                                bit [2:0][EPOCH_W-1:0] job_epoch, bit [2:0][GATE_IDX_W-1:0] job_gate,
+                                bit [NUM_CH-1:0] seq_release, bit [NUM_CH-1:0] stats_release, bit result_valid,
+                                bit [CH_W-1:0] result_channel, bit result_gate, bit [EPOCH_W-1:0] result_epoch,
+                                bit [GATE_IDX_W-1:0] result_gate_index);
       longint unsigned cycle;
       if (model == null || sys == null || sys.in_reset || sys.rst_ni !== 1'b1) return;
       cycle = sys.cycle;
-      if (job_valid) model.fin_job(cycle, job.reserved, int'(job.channel), job.epoch, job.gate);
-      if (lsq_valid) model.fin_job(cycle, lsq_job.reserved, int'(lsq_job.channel), lsq_job.epoch, lsq_job.gate);
-      if (stats_valid) model.fin_job(cycle, stats_job.reserved, int'(stats_job.channel), stats_job.epoch, stats_job.gate);
+      for (int source = 0; source < 3; source++)
+        if (job_valid[source])
+          model.fin_job(cycle, job_reserved[source], int'(job_channel[source]), 32'(job_epoch[source]),
+                        32'(job_gate[source]));
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (seq_release[ch]) model.fin_release(cycle, ch, 1'b1);
         if (stats_release[ch]) model.fin_release(cycle, ch, 1'b0);
       end
       if (result_valid)
-        model.fin_result(cycle, int'(result.header.channel), result.header.kind == RESULT_GATE, result.epoch,
-                         result.gate);
+        model.fin_result(cycle, int'(result_channel), result_gate, 32'(result_epoch), 32'(result_gate_index));
     endfunction
   endclass
 

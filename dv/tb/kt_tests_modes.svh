@@ -129,7 +129,7 @@ class kt_test_modes extends kt_stream_test;
 
   // Time interval results of A against the sums its sequencer collected in
   // the model, measurement by measurement; returns the results compared
-  function int unsigned check_interval(int a, int b, string what);
+  function int unsigned check_interval(int a, string what);
     kt_ref_replay replay = env.model.channels[a].interval_gates;
     int unsigned compared = 0;
     for (int i = 0; i < env.results[a].size(); i++) begin
@@ -456,7 +456,7 @@ class kt_test_modes extends kt_stream_test;
       start_named(4'b0011, ok);
       env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval after a commit");
     end
-    compared = check_interval(0, 1, "time interval commits");
+    compared = check_interval(0, "time interval commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
     rearms = check_rearm_edges(1, "time interval commits");
     env.check(rearms >= 20, $sformatf("%0d B re-arms checked for their epoch's edge", rearms));
@@ -665,7 +665,7 @@ class kt_test_modes extends kt_stream_test;
     end
     env.wait_cycles(3_000);
 
-    compared = check_interval(0, 1, "unchanged-edge commits");
+    compared = check_interval(0, "unchanged-edge commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
     env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
                        env.model.reached("ti_old_epoch_after_switch")));
@@ -725,7 +725,7 @@ class kt_test_modes extends kt_stream_test;
               $sformatf("%0d calibration arms on B of a time interval pair", env.monitor.cal_arms[1] - cal_arms_b));
     env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0,
               $sformatf("%0d time interval results ambiguous on a clean input", count_flag(0, 0, FLAG_AMBIGUOUS)));
-    compared = check_interval(0, 1, "time interval during calibration");
+    compared = check_interval(0, "time interval during calibration");
     env.check(compared >= 20, $sformatf("%0d time interval results replayed", compared));
     stop_channels(4'b0011);
   endtask
@@ -960,7 +960,7 @@ class kt_test_review extends kt_test_modes;
               $sformatf("A timed out: up to %0d records of B per tick of A over %0d ticks, bound %0d", worst, ticks,
                         bound));
     env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1, "a gate of A closed flagged no-signal while its input stopped");
-    env.check(check_interval(0, 1, "re-arm chain") >= 20, "time interval results replayed");
+    env.check(check_interval(0, "re-arm chain") >= 20, "time interval results replayed");
     env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
                        env.model.reached("ti_old_epoch_after_switch")));
     env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
@@ -1091,7 +1091,7 @@ class kt_test_review extends kt_test_modes;
                        taken, missed, ignored));
     env.check(taken + missed >= 20, $sformatf("%0d of 24 edge changes traced to their first B edge", taken + missed));
     env.check(ignored > 0, "an old-epoch B record ignored while the switch measurement waited");
-    env.check(check_interval(0, 1, "edge-change commits") >= 30, "time interval results replayed");
+    env.check(check_interval(0, "edge-change commits") >= 30, "time interval results replayed");
     env.check(check_rearm_edges(1, "edge-change commits") >= 20, "B re-arms checked for their epoch's edge");
   endtask
 
@@ -1202,7 +1202,7 @@ class kt_test_review extends kt_test_modes;
     env.note($sformatf("%0d re-arms of the pair answered after B's switch into pulse width", late));
     env.check(late > 0, "a re-arm of the pair's epoch answered after B's switch into pulse width");
     env.check(check_pulse(1, "pulse width after a time interval pair") >= 16, "pulse width results replayed");
-    env.check(check_interval(0, 1, "time interval before the commits") >= 16,
+    env.check(check_interval(0, "time interval before the commits") >= 16,
               "time interval results replayed");
     env.check(env.mode_check.checked[4] >= 16, $sformatf("%0d pulse width results checked against the input",
                                                         env.mode_check.checked[4]));
@@ -1273,7 +1273,7 @@ class kt_test_review extends kt_test_modes;
     env.check(after_swap >= 5 && without_uncal == 0,
               $sformatf("%0d of %0d time interval results after A's swap lack uncal while B is uncalibrated",
                         without_uncal, after_swap));
-    env.check(check_interval(0, 1, "time interval during calibration") >= 20,
+    env.check(check_interval(0, "time interval during calibration") >= 20,
               "time interval results replayed");
     env.check(check_pulse(2, "pulse width during calibration") >= 20, "pulse width results replayed");
     stop_channels(4'b1111);

@@ -76,14 +76,15 @@ class kt_test_ti extends kt_test_review;
     align_input(1, 0, 60);
     env.wait_results(0, 2, 200_000, "time interval before the pauses");
     for (int round = 0; round < 6; round++) begin
+      longint unsigned ticks = round[0] ? 4 : 3;
       next_tick_after(0, 100, tick);
-      pause_input(1, tick + 600, tick + longint'(3 + round % 2) * 960 + 20);
-      env.wait_cycles(longint'(6 + round % 2) * 960);
+      pause_input(1, tick + 600, tick + ticks * 960 + 20);
+      env.wait_cycles((ticks + 3) * 960);
     end
     stop_channels(4'b0011);
     require("ti_b_merged", "a tick record of B two or more ticks of A after B's previous one");
     require("ti_late_paired", "a late tick stamp of B paired after its event count check");
-    env.check(check_interval(0, 1, "B pausing") >= 8, "time interval results compared");
+    env.check(check_interval(0, "B pausing") >= 8, "time interval results compared");
   endtask
 
   // R5-1: commits that keep channel 0 in time interval and move its partner
@@ -118,7 +119,7 @@ class kt_test_ti extends kt_test_review;
     env.wait_cycles(3_000);
     stop_channels(4'b0111);
     require("ti_partner_moved_rearm_out", "a switch of A that moved its partner while a re-arm was out");
-    env.check(check_interval(0, 1, "partner moves") >= 30, "time interval results compared");
+    env.check(check_interval(0, "partner moves") >= 30, "time interval results compared");
   endtask
 
   // R5-2 and the open part of R4-3: B at 24 MHz falls silent and comes back
@@ -145,7 +146,7 @@ class kt_test_ti extends kt_test_review;
     for (int round = 0; round < 8; round++) begin
       longint unsigned resume;
       next_tick_after(0, 200, tick);
-      resume = tick + 960 + 30 + longint'(holdoff) - 3 + longint'(round % 3);
+      resume = tick + 960 + 30 + longint'(holdoff) - 3 + longint'(round[1:0]);
       if (behind_rearm) pause_input(1, tick + 200, resume);
       else pause_input(1, tick - 100, resume);
       env.wait_cycles(4 * 960);
@@ -156,7 +157,7 @@ class kt_test_ti extends kt_test_review;
     else
       require("ti_late_skipped_behind_tick", "a late tick stamp of B behind its tick arm paired with skipped edges");
     env.check(count_flag(0, 0, FLAG_AMBIGUOUS) >= 1, "a time interval result flagged ambiguous");
-    env.check(check_interval(0, 1, "B at 24 MHz after a pause") >= 8, "time interval results compared");
+    env.check(check_interval(0, "B at 24 MHz after a pause") >= 8, "time interval results compared");
   endtask
 
   // R5-5: A's edge comes 400 cycles after its tick at S = 960 and B has an
@@ -176,7 +177,7 @@ class kt_test_ti extends kt_test_review;
     stop_channels(4'b0011);
     require("ti_ahead_trig", "a TRIG record of B of A's next tick");
     require("ti_ahead_tick", "a tick record of B of A's next tick");
-    env.check(check_interval(0, 1, "B ahead of A") >= 5, "time interval results compared");
+    env.check(check_interval(0, "B ahead of A") >= 5, "time interval results compared");
   endtask
 
   // R5-3: a time interval pair (A = 2, B = 3) turned into reciprocal on 2 and
@@ -301,14 +302,14 @@ class kt_test_ti extends kt_test_review;
     start_channels(4'b1111);
     env.wait_results(0, 2, 100_000, "channels running");
     for (int round = 0; round < 40; round++) begin
-      int ch = round % NUM_CH;
+      int ch = int'(round[1:0]);
       bit [3:0] mask = 4'b0001 << ch;
       env.wait_cycles(uint64_t'($urandom_range(900, 50)));
       env.set_channel(ch, disabled(env.settings[ch]));
       commit_retry(mask, 1'b0, accepted, code, cycle, retries, 2000, 1);
       env.check(accepted, $sformatf("stop of channel %0d accepted (code %0d)", ch, code));
       env.wait_not_pending(mask, 5_000, "stop");
-      env.wait_cycles(uint64_t'(round % 9));
+      env.wait_cycles(uint64_t'(round[2:0]));
       env.set_channel(ch, env.settings[ch]);
       commit_retry(mask, 1'b0, accepted, code, cycle, retries, 2000, 1);
       env.check(accepted, $sformatf("start of channel %0d accepted (code %0d)", ch, code));

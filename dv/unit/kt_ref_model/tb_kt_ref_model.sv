@@ -444,9 +444,9 @@ module tb_kt_ref_model;
   // One B record into the time interval rules, then a check of what it did.
   // A is channel 0, and its active mode is time interval throughout.
   task automatic b_step(kt_ref_interval sequencer, string what, bit trig, bit late, bit [31:0] epoch, int owner,
-                        int unsigned tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
+                        bit [TICK_W-1:0] tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
                         bit paired, bit rearm, bit ambiguous = 1'b0, bit previous_fall = 1'b0);
-    sequencer.b_record(1'b1, trig, late, epoch, owner, TICK_W'(tick), 1'b0, 64'(cycle) << 16, count, 1'b1, previous,
+    sequencer.b_record(1'b1, trig, late, epoch, owner, tick, 1'b0, 64'(cycle) << 16, count, 1'b1, previous,
                        previous_fall, 1'b1);
     checks++;
     if (sequencer.paired !== paired || sequencer.rearm !== rearm || sequencer.ambiguous !== ambiguous) begin
