@@ -766,6 +766,8 @@ package kt_ref_pkg;
             expect_disarm(cycle, 1'b0);
           else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
+          // a tick of the own schedule in the stop cycle is counted, though it arms nothing
+          if (running && !follows_partner() && next_tick == cycle) own_ticks++;
           running = 1'b0;
           deferred = 1'b0;
           triggers.delete();
@@ -825,7 +827,13 @@ package kt_ref_pkg;
         end else begin
           gate_index = follow_gate;
         end
-        take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
+        // a channel that leaves its partner's schedule here takes its own count
+        if (follow_switch && !active[S_CFG][6]) begin
+          own_ticks++;
+          take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
+        end else begin
+          take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
+        end
         ticked = 1'b1;
       end else if (follow_due && follow_cycle < cycle) begin
         model.fail($sformatf("ch%0d: partner's tick of cycle %0d taken late", index, follow_cycle));
