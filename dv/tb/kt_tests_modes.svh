@@ -671,6 +671,8 @@ class kt_test_modes extends kt_stream_test;
                        env.model.reached("ti_old_epoch_after_switch")));
     env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
               "an outstanding B re-arm at a switch answered after A's switch stamp");
+    env.check(env.model.reached("ti_old_epoch_past") > 0,
+              "such a re-arm past the threshold, ending the switch stamp's measurement as ambiguous");
   endtask
 
   // Until channel b has a triggered arm outstanding and channel a's next
