@@ -1155,8 +1155,9 @@ class kt_test_review extends kt_test_modes;
   // sequencer in T - 2, while A still names B. A's first edge again is at
   // T - 3, so A's stamp of that tick comes after B's and B's is ahead. The
   // re-arm it asks for is driven in T + 2 and goes out after B's switch arm,
-  // so its old-epoch record comes after B's switch record.
-  task commit_rearm_across_switch(int a, int b, bit [3:0] mask, output bit accepted);
+  // so its old-epoch record comes after B's switch record. With after_hz, B's
+  // input changes to that frequency in T + 20.
+  task commit_rearm_across_switch(int a, int b, bit [3:0] mask, output bit accepted, input real after_hz = 0.0);
     kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
     longint unsigned sample = longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
     longint unsigned gate = longint'(primary.active[kt_ref_pkg::S_GATE]);
@@ -1170,6 +1171,10 @@ class kt_test_review extends kt_test_modes;
     restart_input(b, real'(boundary) - 12.5);
     restart_input(a, real'(boundary) - 3.0);
     commit_named(mask, accepted, cycle);
+    if (accepted && after_hz > 0.0 && env.sys.cycle < boundary + 20) begin
+      env.wait_cycles(boundary + 20 - env.sys.cycle);
+      signal(b, after_hz, -3.0e-6, 4.0);
+    end
     if (accepted) env.wait_not_pending(mask, 40_000, scenario);
   endtask
 

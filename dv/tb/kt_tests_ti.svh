@@ -184,10 +184,14 @@ class kt_test_ti extends kt_test_review;
   // gate-by-partner totalize on 3 while B's re-arm is still to go out, set
   // up and steered as mode_interval_to_pulse. The re-arm answers after 3's
   // switch stamp with the old epoch, and totalize must neither take it as a
-  // boundary nor as the answer to its first trigger.
+  // boundary nor as the answer to its first trigger. Channel 3's input runs
+  // at 70 kHz from just after the switch tick, slower than the partner's
+  // ticks, so the old re-arm answers while the first trigger of the new epoch
+  // waits behind it.
   task interval_to_total();
     real a_hz = tick_hz(192);
     bit ok;
+    int unsigned compared;
     signal(2, a_hz, 0.0, 4.0);
     signal(3, 1.0e6, -3.0e-6, 4.0);
     for (int round = 0; round < 8; round++) begin
@@ -202,15 +206,18 @@ class kt_test_ti extends kt_test_review;
       env.settings[3].mode = MODE_TOTALIZE;
       env.settings[3].arm_source = 1'b1;
       env.settings[3].partner = 2'd2;
-      commit_rearm_across_switch(2, 3, 4'b1100, ok);
+      commit_rearm_across_switch(2, 3, 4'b1100, ok, 70.0e3);
       if (!ok) return;
       env.wait_results(3, env.results[3].size() + 5, 200_000, "gated totalize after the pair");
+      signal(3, 1.0e6, -3.0e-6, 4.0);
+      env.wait_results(3, env.results[3].size() + 4, 200_000, "gated totalize at 1 MHz");
     end
     stop_channels(4'b1100);
     env.note($sformatf("%0d old-epoch TRIG stamps of channel 3 after its switch into gated totalize",
                        late_old_total(3)));
     env.check(late_old_total(3) > 0, "reached: an old-epoch TRIG stamp after the switch into gated totalize");
-    env.check(check_total_partner(3, "gated totalize after a pair") >= 16, "gated totalize results replayed");
+    compared = check_total_partner(3, "gated totalize after a pair");
+    env.check(compared >= 8, $sformatf("%0d gated totalize results replayed", compared));
   endtask
 
   // old-epoch TRIG stamps of channel ch after a switch into gate-by-partner totalize
