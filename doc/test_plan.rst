@@ -248,8 +248,14 @@ mark is not visible at the ports. ``make reconfig`` runs reconfig with 1,000
 commits. Each passes only on its RESULT line with no errors. In its last run
 ``make streaming`` wrote 416,684 stream records in 10 million cycles with none
 lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
-reading every 400 cycles. ``make reconfig`` draws modes 0, 2, 3, 5 (on the
-own schedule) and 6, not pulse width or gate-by-partner totalize.
+reading every 400 cycles. ``make reconfig`` draws every mode and pairing that
+commit validation accepts, and ROOM's answer to each of its commits is
+predicted exactly. In its last run, on commit 0ca4f1e, it accepted 1,000
+commits after 401 ROOM refusals, checked 40,314 stream records with none
+lost, duplicated or mis-epoched and no overflow record, counted 451 gap flags
+and no switch whose gate 0 did not open on the closing stamp, and replayed 300
+pulse width results. None of its 213 time interval results has an interval
+past the holdoff plus one period of B.
 
 In the calibration tests the reference model predicts every calibration arm
 and its disarm, the histogram of every run, its outcome, the cycle of the
