@@ -63,6 +63,8 @@ class kt_test_ti extends kt_test_review;
   // pairs. After the pause B's arm of the first silent tick captures an edge
   // of a later tick (class other, before the threshold), and the merged arm
   // of the later ticks goes out late and pairs, checked by its event count.
+  // In a second phase A's edge comes 300 cycles after the tick, so B's tick
+  // capture comes before A's stamp and is ahead.
   task b_pause();
     real a_hz = tick_hz(960);
     bit ok;
@@ -72,14 +74,16 @@ class kt_test_ti extends kt_test_review;
     interval_pair(0, 1, 960, 4, a_hz, 100);
     start_named(4'b0011, ok);
     if (!ok) return;
-    align_input(0, 0, 30);
-    align_input(1, 0, 60);
-    env.wait_results(0, 2, 200_000, "time interval before the pauses");
-    for (int round = 0; round < 6; round++) begin
-      longint unsigned ticks = round[0] ? 4 : 3;
-      next_tick_after(0, 100, tick);
-      pause_input(1, tick + 600, tick + ticks * 960 + 20);
-      env.wait_cycles((ticks + 3) * 960);
+    for (int phase = 0; phase < 2; phase++) begin
+      align_input(0, 0, phase == 0 ? 30 : 300);
+      align_input(1, 0, 60);
+      env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the pauses");
+      for (int round = 0; round < 6; round++) begin
+        longint unsigned ticks = round[0] ? 4 : 3;
+        next_tick_after(0, 100, tick);
+        pause_input(1, tick + 600, tick + ticks * 960 + 20);
+        env.wait_cycles((ticks + 3) * 960);
+      end
     end
     stop_channels(4'b0011);
     require("ti_b_merged", "a tick record of B two or more ticks of A after B's previous one");
