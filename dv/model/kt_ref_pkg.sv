@@ -509,7 +509,7 @@ package kt_ref_pkg;
       pulse_unanswered = 0;
       total_unanswered = 1'b0;
       if (interval_seq == null) interval_seq = new(index);
-      if (interval_gates == null) interval_gates = new();
+      interval_gates = new();
       interval_seq.clear();
       results.delete();
       no_signal_sets.delete();
