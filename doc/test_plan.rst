@@ -412,12 +412,10 @@ These cases are fixed in the specification and have no passing test yet.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
-* The tests of design review R4-4 (mode_interval_to_pulse and its drifting
-  form) reach their case, but the design counts an interval of 0 in the last
-  time interval gate before each commit, so both stay in
-  ``dv/tests/known_fail.txt``.
-* Design review R5-4 (calibration of channels in a triggered role) has no
-  change in the design yet and no test beyond calib_triggered_channels.
+
+Design review R5-4 (no calibration of a channel while it takes triggered
+arms) stays a stated limitation of the specification, and
+calib_triggered_channels checks the rule as stated.
 
 
 Mutants
