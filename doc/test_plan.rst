@@ -228,8 +228,9 @@ ti_partner_moved_rearm_out                A's switch moves its partner while the
                                           re-arm out
 ti_old_epoch_after_switch                 an old-epoch TRIG stamp of B while the measurement of
                                           A's switch stamp waits
-room_gate_out, room_first_cycle           ROOM refuses for a gate reservation still out, and a
-                                          commit is accepted in the first cycle after its return
+room_gate_out                             ROOM refuses for a gate reservation still out
+room_first_cycle                          a commit is accepted in the first cycle after the
+                                          return (counted, not required)
 ========================================  ==========================================================
 
 ROOM depends on the cycles in which kt_fin takes each job and presents each

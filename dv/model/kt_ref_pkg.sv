@@ -1612,8 +1612,11 @@ package kt_ref_pkg;
     endfunction
 
     // reset
+    // kt_fin's events can be reported in the cycle the reset ends before
+    // reset_end is called, so the counts restart when the reset begins.
     function void reset_begin();
       in_reset = 1'b1;
+      room = new();
     endfunction
 
     function void reset_end(longint unsigned cycle);
@@ -1621,21 +1624,23 @@ package kt_ref_pkg;
         fail($sformatf("reset ended in cycle %0d, expected COARSE_PRESET %0d", cycle, coarse_preset));
       in_reset = 1'b0;
       clear_state(cycle);
-      room = new();
     endfunction
 
     // kt_fin's side of ROOM, as seen at its ports in each cycle
     function void fin_job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate);
+      if (room == null) room = new();
       room_observed = 1'b1;
       room.job(cycle, reserved, ch, epoch, gate);
     endfunction
 
     function void fin_result(longint unsigned cycle, int ch, bit gate_result, bit [31:0] epoch, bit [31:0] gate);
+      if (room == null) room = new();
       room_observed = 1'b1;
       room.result(cycle, ch, gate_result, epoch, gate);
     endfunction
 
     function void fin_release(longint unsigned cycle, int ch, bit gate);
+      if (room == null) room = new();
       room_observed = 1'b1;
       room.release_seen(cycle, ch, gate);
     endfunction
