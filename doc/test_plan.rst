@@ -251,11 +251,11 @@ commits. Each passes only on its RESULT line with no errors. In its last run
 lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
 reading every 400 cycles. ``make reconfig`` draws every mode and pairing that
 commit validation accepts, and ROOM's answer to each of its commits is
-predicted exactly. In its last run, on commit 0ca4f1e, it accepted 1,000
-commits after 401 ROOM refusals, checked 40,314 stream records with none
-lost, duplicated or mis-epoched and no overflow record, counted 451 gap flags
-and no switch whose gate 0 did not open on the closing stamp, and replayed 300
-pulse width results. None of its 213 time interval results has an interval
+predicted exactly. In its last run, on commit 23f4033, it accepted 1,000
+commits after 451 ROOM refusals, checked 40,814 stream records with none
+lost, duplicated or mis-epoched and no overflow record, counted 409 gap flags
+and no switch whose gate 0 did not open on the closing stamp, and replayed 280
+pulse width results. None of its 189 time interval results has an interval
 past the holdoff plus one period of B.
 
 In the calibration tests the reference model predicts every calibration arm
