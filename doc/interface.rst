@@ -670,8 +670,9 @@ Code  Name      Refused when
                 with arm source own, or a named enabled time interval or ratio
                 channel is its own partner, or has an enabled partner that is not
                 armed from it or is in pulse width or gate-by-partner totalize, or a
-                named channel is enabled in gate-by-partner totalize and its
-                partner's S is below 960 (below)
+                named enabled ratio channel has a disabled partner, or a named
+                channel is enabled in gate-by-partner totalize and its partner's S is
+                below 960 (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
@@ -695,13 +696,17 @@ unless channel 2 is enabled with arm source own in the same shadows.
 
 A time interval or ratio channel A measures against the captures of its
 partner B on A's own ticks, so an enabled B must be armed from A (arm
-source partner, partner A), and A must not name itself. A disabled B is
-accepted, and A's gates then hold no B stamps. A time interval or ratio
-channel with arm source partner is therefore always refused, because its
-partner would have to be enabled on its own schedule. For example, with channel 0
-enabled in time interval mode and partner 1, a commit of M = 0011b is
-refused with PAIRING when channel 1 is enabled with arm source own, or with
-arm source partner and partner 2, and accepted when channel 1 is disabled.
+source partner, partner A), and A must not name itself. A time interval
+channel accepts a disabled B, and its gates then hold no B stamps. A ratio
+channel does not, because each of its jobs waits for B's gate of the same
+index, which a disabled B never closes, so every result would be held back
+a whole gate. A time interval or ratio channel with arm source partner is
+always refused, because its partner would have to be enabled on its own
+schedule. For example, with channel 0 enabled in time interval mode and
+partner 1, a commit of M = 0011b is refused with PAIRING when channel 1 is
+enabled with arm source own, or with arm source partner and partner 2, and
+accepted when channel 1 is disabled. With channel 0 in ratio mode instead,
+the last commit is refused as well.
 
 The holdoff limit of SPAN and the STREAM rule take S_f, the S of the
 schedule the channel follows: its own SAMPLE with arm source own, and its
@@ -783,13 +788,16 @@ its active copy, and the channel's FTB_ACTIVE to the active global FTB.
   outstanding arm, if any, is disarmed in that cycle, and a stop token
   follows that arm. The disarm is certain when the arm's response has not
   arrived by cycle w + 1; when it arrives in w + 1 the disarm may still be
-  driven and is ignored by the macro. A tick in cycle w + 2 is dropped, and
-  so is a trigger (``trig_valid[c]``) that kt_seq drives in cycle w + 2 or
-  later, or one that still waits for the channel to be free in w + 2. Such a
-  trigger arms nothing and gives no record, so the stop token is the
-  channel's last record of the epoch. A pulse width trigger, driven 10 cycles
-  after the response that caused it, meets the stop cycle this way when that
-  response arrives in w - 8.
+  driven and is ignored by the macro. kt_timebase decides the stop in
+  w + 1, so no arm of any kind goes out in w + 2. A tick in cycle w + 2 is
+  dropped, and so is a trigger (``trig_valid[c]``) that kt_seq drives in
+  cycle w + 1 or later, or one driven earlier that still waits for the
+  channel to be free in w + 1. Such a trigger arms nothing and gives no
+  record. A trigger driven in w or earlier on a free channel arms by w + 1,
+  and that arm is disarmed in w + 2 like any outstanding arm, so the stop
+  token is the channel's last record of the epoch either way. For example, a
+  pulse width trigger, driven 10 cycles after the response that caused it,
+  is dropped when that response arrives in w - 9 or later.
 
 Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
@@ -841,10 +849,10 @@ it:
 * a reservation returned in cycle x (the cycle of the table above) counts
   up to x and is back from x + 1, and so is the channel's gate reservation
   when x is its return;
-* a job that is not reserved and enters kt_fin in cycle a (its valid high
-  on ``job_valid``, ``lsq_job_valid`` or ``stats_job_valid`` in that cycle)
-  counts as an entry in use from a + 1, up to and including the cycle r in
-  which kt_fin presents its result;
+* a job that is not reserved and enters kt_fin in cycle a counts as an
+  entry in use from a + 1, up to and including the cycle r in which kt_fin
+  presents its result. The arrival a is the first cycle in which the job's
+  valid (``job_valid``, ``lsq_job_valid`` or ``stats_job_valid``) is high;
 * a reserved job's result presented in cycle r is the return of its
   reservation, so it counts up to r and is back from r + 1. A reserved job
   counts as a reservation only, from the commit to r, whether or not it has
@@ -854,11 +862,12 @@ kt_fin presents a result in cycle r on ``result_valid``, writes the result
 or statistics window in that cycle, so RESULT[c] or STATS[c] reads as set
 from r + 1, and the result enters kt_dma's FIFO in r + 1. For example, a
 commit that stops channel 2 in reciprocal mode, with no arm outstanding,
-completes in w = 1,000, and the stop token gives the marker in m = 1,008.
-Say the partial job enters kt_fin in 1,015; with an empty queue its result
-is presented 152 cycles later, in r = 1,167. A COMMIT write naming channel 2
-that completes in cycle 1,167 is refused with ROOM, because the gate
-reservation is still out, and the same write completing in 1,168 passes
+completes in w = 1,000. The stop token is pushed in 1,002, leaves kt_capture
+in 1,006 and gives the marker in m = 1,009. Say the partial job enters kt_fin
+in 1,016. With an empty queue its result is presented after the reciprocal
+job time J of Arithmetic budget, in r = 1,016 + J. A COMMIT write naming
+channel 2 that completes in cycle r is refused with ROOM, because the gate
+reservation is still out, and the same write completing in r + 1 passes
 ROOM. An unreserved job that enters kt_fin in cycle 1,100 counts for a
 write completing in 1,101 but not for one completing in 1,100.
 
