@@ -177,6 +177,11 @@ module kt_regs_commit
           begin
         pairing_bad = 1'b1;
       end
+      // A ratio job waits for B's gate of the same index, which a disabled B never closes.
+      if (mask_i[ch] && shadow_cfg_i[ch].enable && shadow_cfg_i[ch].mode == MODE_RATIO
+          && !shadow_cfg_i[shadow_cfg_i[ch].partner].enable) begin
+        pairing_bad = 1'b1;
+      end
       if (mask_i[ch] && shadow_cfg_i[ch].enable && shadow_cfg_i[ch].mode == MODE_TOTAL
           && shadow_cfg_i[ch].arm_source == ARM_PARTNER
           && shadow_cfg_i[shadow_cfg_i[ch].partner].sample < SAMPLE_W'(GATE_SPAN_MIN)) begin

@@ -1116,7 +1116,9 @@ package kt_regs_bench_pkg;
       expect_commit(4'b0011, 1'b0, CODE_OK, "ratio B armed from A");
       wait_no_pending("ratio pair");
       set_channel(0, 1'b0, 3'd0, 960, 10, 0, 1000, 1, 4);
-      expect_commit(4'b0011, 1'b0, CODE_OK, "ratio channel with a disabled B");
+      expect_commit(4'b0011, 1'b0, CODE_PAIRING, "ratio channel with a disabled B");
+      set_channel(1, 1'b1, 3'd3, 960, 10, 0, 1000, 1, 4, 1'b0, 1'b0, 0);
+      expect_commit(4'b0011, 1'b0, CODE_OK, "time interval channel with a disabled B");
       wait_no_pending("disabled B");
 
       // The 10 s limit takes the channel's own S even on its partner's schedule: 96,000,000 +

@@ -628,6 +628,11 @@ package kt_regs_tb_pkg;
                          && int'(shadow[shadow[ch].partner].partner) == ch)))) begin
           return CODE_PAIRING;
         end
+        // a ratio channel whose B is disabled
+        if (mask[ch] && shadow[ch].enable && shadow[ch].mode == MODE_RATIO_VALUE
+            && !shadow[shadow[ch].partner].enable) begin
+          return CODE_PAIRING;
+        end
       end
       if (globals && global_shadow.ftb != global_active.ftb) begin
         for (int ch = 0; ch < CHANNELS; ch++) begin
