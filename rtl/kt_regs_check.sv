@@ -41,7 +41,6 @@ module kt_regs_check
   localparam int unsigned NIBBLES = 2 * BYTES;
   localparam int unsigned NIBBLE_PRODUCT_W = BYTE_W + NIBBLE_W;
   localparam int unsigned PARTIAL_W = 2 * BYTE_W;
-  localparam int unsigned PRODUCT_W = 2 * HALF_W;
   localparam int unsigned COLUMN_W = HALF_W + 2;
   localparam int unsigned SPAN_PRODUCT_W = SAMPLE_W + GATE_W;
   localparam int unsigned TOP_W = SPAN_PRODUCT_W - 3 * HALF_W;
@@ -202,19 +201,25 @@ module kt_regs_check
     };
   end
 
-  // stage 3: 16x16 products, span limit
-  // product_q[h][g] is sample half h times gate half g.
-  logic   [HALVES-1:0][HALVES-1:0][PRODUCT_W-1:0] product_q;
-  logic                                           span_bad_3_q;
-  flags_t                                         flags_3_q;
+  // stage 3: 16x16 products in halves, span limit
+  // Each product of sample half h and gate half g is kept as a low and a high half, and the
+  // low half's carry is added in the column sums, so no sum here is wider than 18 bits.
+  localparam int unsigned CARRY_W = COLUMN_W - HALF_W;
+
+  logic   [HALVES-1:0][HALVES-1:0][COLUMN_W-1:0] product_low_q;
+  logic   [HALVES-1:0][HALVES-1:0][COLUMN_W-1:0] product_high_q;
+  logic                                          span_bad_3_q;
+  flags_t                                        flags_3_q;
 
   always_ff @(posedge clk_i) begin
     for (int half = 0; half < HALVES; half++) begin
       for (int gate_half = 0; gate_half < HALVES; gate_half++) begin
-        product_q[half][gate_half] <= PRODUCT_W'(partial_q[2*half][2*gate_half])
-            + (PRODUCT_W'(partial_q[2*half][2*gate_half+1]) << BYTE_W)
-            + (PRODUCT_W'(partial_q[2*half+1][2*gate_half]) << BYTE_W)
-            + (PRODUCT_W'(partial_q[2*half+1][2*gate_half+1]) << HALF_W);
+        product_low_q[half][gate_half] <= COLUMN_W'(partial_q[2*half][2*gate_half])
+            + (COLUMN_W'(partial_q[2*half][2*gate_half+1][BYTE_W-1:0]) << BYTE_W)
+            + (COLUMN_W'(partial_q[2*half+1][2*gate_half][BYTE_W-1:0]) << BYTE_W);
+        product_high_q[half][gate_half] <= COLUMN_W'(partial_q[2*half+1][2*gate_half+1])
+            + COLUMN_W'(partial_q[2*half][2*gate_half+1][PARTIAL_W-1:BYTE_W])
+            + COLUMN_W'(partial_q[2*half+1][2*gate_half][PARTIAL_W-1:BYTE_W]);
       end
     end
   end
@@ -228,14 +233,14 @@ module kt_regs_check
   flags_t                flags_4_q;
 
   always_ff @(posedge clk_i) begin
-    column_0_q <= product_q[0][0][HALF_W-1:0];
-    column_1_q <= COLUMN_W'(product_q[0][0][PRODUCT_W-1:HALF_W])
-                + COLUMN_W'(product_q[0][1][HALF_W-1:0])
-                + COLUMN_W'(product_q[1][0][HALF_W-1:0]);
-    column_2_q <= COLUMN_W'(product_q[0][1][PRODUCT_W-1:HALF_W])
-                + COLUMN_W'(product_q[1][0][PRODUCT_W-1:HALF_W])
-                + COLUMN_W'(product_q[1][1][HALF_W-1:0]);
-    column_3_q <= product_q[1][1][HALF_W+:TOP_W];
+    column_0_q <= product_low_q[0][0][HALF_W-1:0];
+    column_1_q <= product_high_q[0][0] + COLUMN_W'(product_low_q[0][0][HALF_W+:CARRY_W])
+                + COLUMN_W'(product_low_q[0][1][HALF_W-1:0])
+                + COLUMN_W'(product_low_q[1][0][HALF_W-1:0]);
+    column_2_q <= product_high_q[0][1] + COLUMN_W'(product_low_q[0][1][HALF_W+:CARRY_W])
+                + product_high_q[1][0] + COLUMN_W'(product_low_q[1][0][HALF_W+:CARRY_W])
+                + COLUMN_W'(product_low_q[1][1][HALF_W-1:0]);
+    column_3_q <= TOP_W'(product_high_q[1][1]) + TOP_W'(product_low_q[1][1][HALF_W+:CARRY_W]);
   end
 
   // stage 5: carries between the columns, gate span limits, flags out
