@@ -2425,7 +2425,8 @@ package kt_ref_pkg;
       end
 
       // A of a time interval or ratio pair naming itself, or with an enabled B that is not armed
-      // from A or triggers itself, and totalize gates on a partner's ticks shorter than 960 cycles
+      // from A or triggers itself, ratio with a disabled B, and totalize gates on a partner's
+      // ticks shorter than 960 cycles
       for (int ch = 0; ch < NUM_CH; ch++) begin
         ch_regs_t partner;
         if (!mask[ch] || !cfg_enable(shadow[ch])) continue;
@@ -2435,6 +2436,7 @@ package kt_ref_pkg;
              (cfg_enable(partner) && (!partner[S_CFG][6] || cfg_partner(partner) != ch ||
                                       cfg_mode(partner) == MODE_PULSE || total_by_partner(partner)))))
           return ERR_PAIRING;
+        if (cfg_mode(shadow[ch]) == MODE_RATIO && !cfg_enable(partner)) return ERR_PAIRING;
         if (cfg_mode(shadow[ch]) == 5 && shadow[ch][S_CFG][6] && partner[S_SAMPLE] < 960) return ERR_PAIRING;
       end
 

@@ -245,8 +245,9 @@ class kt_test_ti extends kt_test_review;
   endfunction
 
   // R5-6: PAIRING refuses a time interval or ratio channel that names itself
-  // and one whose enabled partner is not armed from it, and accepts a
-  // disabled partner. The 10 s limit of SPAN takes the own SAMPLE.
+  // and one whose enabled partner is not armed from it, and ratio with a
+  // disabled partner, while time interval accepts one. The 10 s limit of
+  // SPAN takes the own SAMPLE.
   task commit_rules_pairing();
     real a_hz = 1.0e6;
     bit ok;
@@ -273,9 +274,12 @@ class kt_test_ti extends kt_test_review;
     env.settings[1].arm_source = 1'b0;
     refuse_expect(4'b0011, REFUSE_PAIRING, "ratio B on its own schedule");
 
-    // a disabled B is accepted
+    // a disabled B is accepted in time interval, not in ratio
     interval_pair(0, 1, 960, 4, a_hz, 0);
+    env.settings[0].mode = 3'd2;
     env.settings[1] = disabled(env.settings[1]);
+    refuse_expect(4'b0011, REFUSE_PAIRING, "ratio with a disabled B");
+    env.settings[0].mode = MODE_INTERVAL;
     start_named(4'b0011, ok);
     env.check(ok, "time interval with a disabled B accepted");
     if (ok) env.wait_results(0, 2, 200_000, "time interval with B disabled");
