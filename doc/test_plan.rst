@@ -143,10 +143,11 @@ mode_interval_trig_ahead       B's tick capture and its re-arms all before A's s
 mode_interval_to_total         a time interval pair turned into reciprocal and gate-by-        R5-3
                                partner totalize while B's re-arm is still to go out
 commit_rules_pairing           PAIRING for a time interval or ratio channel naming itself or   R5-6
-                               with an unpaired B, a disabled B, SPAN's 10 s limit on the own
-                               SAMPLE of a partner-armed channel
-mode_room_exact                a start written again as fast as the APB allows after each      R4-10
-                               stop, every ROOM outcome predicted exactly
+                               with an unpaired B, ratio refused and time interval accepted
+                               with a disabled B, SPAN's 10 s limit on the own SAMPLE of a
+                               partner-armed channel
+mode_room_exact                a stop and a start written again after each ROOM refusal, on    R4-10
+                               four channels, every ROOM outcome predicted exactly
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5
                                width, runs on eligible channels only and B's uncal in A
 mode_total_partner_pause       gate-by-partner totalize while the partner's input stops for    R4-7
@@ -251,7 +252,7 @@ commits. Each passes only on its RESULT line with no errors. In its last run
 lost, and the stream ring's fill peaked at 896 of 65,536 bytes with software
 reading every 400 cycles. ``make reconfig`` draws every mode and pairing that
 commit validation accepts, and ROOM's answer to each of its commits is
-predicted exactly. In its last run, on commit 23f4033, it accepted 1,000
+predicted exactly. In its last run, on commit 46e18c0, it accepted 1,000
 commits after 451 ROOM refusals, checked 40,814 stream records with none
 lost, duplicated or mis-epoched and no overflow record, counted 409 gap flags
 and no switch whose gate 0 did not open on the closing stamp, and replayed 280
