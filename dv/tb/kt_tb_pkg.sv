@@ -31,6 +31,32 @@ package kt_tb_pkg;
   typedef class kt_stream_test_list;
   typedef class kt_test_list_calib;
 
+  // kt_fin's events from the probe bound into kt_top, passed on to the model
+  class kt_fin_feed;
+    static kt_ref_model model;
+    static virtual kt_sys_if sys;
+
+    static function void report(bit [2:0] job_valid, bit [2:0] job_reserved, bit [2:0][CH_W-1:0] job_channel,
+                                bit [2:0][EPOCH_W-1:0] job_epoch, bit [2:0][GATE_IDX_W-1:0] job_gate,
+                                bit [NUM_CH-1:0] seq_release, bit [NUM_CH-1:0] stats_release, bit result_valid,
+                                bit [CH_W-1:0] result_channel, bit result_gate, bit [EPOCH_W-1:0] result_epoch,
+                                bit [GATE_IDX_W-1:0] result_gate_index);
+      longint unsigned cycle;
+      if (model == null || sys == null || sys.in_reset || sys.rst_ni !== 1'b1) return;
+      cycle = sys.cycle;
+      for (int source = 0; source < 3; source++)
+        if (job_valid[source])
+          model.fin_job(cycle, job_reserved[source], int'(job_channel[source]), 32'(job_epoch[source]),
+                        32'(job_gate[source]));
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (seq_release[ch]) model.fin_release(cycle, ch, 1'b1);
+        if (stats_release[ch]) model.fin_release(cycle, ch, 1'b0);
+      end
+      if (result_valid)
+        model.fin_result(cycle, int'(result_channel), result_gate, 32'(result_epoch), 32'(result_gate_index));
+    endfunction
+  endclass
+
   `include "kt_rng.svh"
   `include "kt_signal.svh"
   `include "kt_fe_model.svh"
@@ -44,5 +70,6 @@ package kt_tb_pkg;
   `include "kt_tests_stream.svh"
   `include "kt_tests_calib.svh"
   `include "kt_tests_modes.svh"
+  `include "kt_tests_ti.svh"
 
 endpackage

@@ -127,27 +127,11 @@ class kt_test_modes extends kt_stream_test;
     return compared;
   endfunction
 
-  // Time interval results of A against a replay of the records of A and B;
-  // returns the results compared, and the old-epoch B re-arms that paired
-  function int unsigned check_interval(int a, int b, string what, output int unsigned old_rearm_pairs);
-    kt_ref_replay replay = new();
-    kt_ref_pkg::hist_t records_a[$];
-    kt_ref_pkg::hist_t records_b[$];
-    int unsigned holdoffs[bit [31:0]];
+  // Time interval results of A against the sums its sequencer collected in
+  // the model, measurement by measurement; returns the results compared
+  function int unsigned check_interval(int a, string what);
+    kt_ref_replay replay = env.model.channels[a].interval_gates;
     int unsigned compared = 0;
-    int unsigned epoch;
-    history(a, records_a);
-    history(b, records_b);
-    if (env.epoch_settings[a].first(epoch) != 0) begin
-      do holdoffs[epoch] = env.epoch_settings[a][epoch].holdoff;
-      while (env.epoch_settings[a].next(epoch) != 0);
-    end
-    if (env.epoch_settings[b].first(epoch) != 0) begin
-      do replay.b_edge(epoch, env.epoch_settings[b][epoch].fall_edge);
-      while (env.epoch_settings[b].next(epoch) != 0);
-    end
-    replay.interval(records_a, records_b, holdoffs);
-    old_rearm_pairs = replay.old_rearm_pairs;
     for (int i = 0; i < env.results[a].size(); i++) begin
       kt_result_t record = env.results[a][i].record;
       kt_ch_settings used = env.settings_of(a, record.epoch);
@@ -451,7 +435,6 @@ class kt_test_modes extends kt_stream_test;
   // Every result must come from the records of its own epoch.
   task epoch_purity();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     int unsigned rearms;
     signal(0, 1.0e6 / 1.5, 3.0e-6, 4.0, 1.0e-10);
@@ -473,7 +456,7 @@ class kt_test_modes extends kt_stream_test;
       start_named(4'b0011, ok);
       env.wait_results(0, env.results[0].size() + 1, 200_000, "time interval after a commit");
     end
-    compared = check_interval(0, 1, "time interval commits", drops);
+    compared = check_interval(0, "time interval commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
     rearms = check_rearm_edges(1, "time interval commits");
     env.check(rearms >= 20, $sformatf("%0d B re-arms checked for their epoch's edge", rearms));
@@ -667,7 +650,6 @@ class kt_test_modes extends kt_stream_test;
   // streaming B.
   task interval_rearm_commit();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     signal(0, 1.0e6 / 1.5, 2.0e-6, 4.0);
     signal(1, 1.0e6 / 1.9, -3.0e-6, 4.0);
@@ -683,10 +665,14 @@ class kt_test_modes extends kt_stream_test;
     end
     env.wait_cycles(3_000);
 
-    compared = check_interval(0, 1, "unchanged-edge commits", drops);
+    compared = check_interval(0, "unchanged-edge commits");
     env.check(compared >= 30, $sformatf("%0d time interval results replayed", compared));
-    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
-    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+    env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
+                       env.model.reached("ti_old_epoch_after_switch")));
+    env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
+              "an outstanding B re-arm at a switch answered after A's switch stamp");
+    env.check(env.model.reached("ti_old_epoch_past") > 0,
+              "such a re-arm past the threshold, ending the switch stamp's measurement as ambiguous");
   endtask
 
   // Until channel b has a triggered arm outstanding and channel a's next
@@ -713,7 +699,6 @@ class kt_test_modes extends kt_stream_test;
   // edge unless something delays it by a few cycles.
   task calib_ti_partner();
     bit ok;
-    int unsigned drops;
     int unsigned compared;
     int unsigned cal_arms_b;
     int unsigned waited = 0;
@@ -742,7 +727,7 @@ class kt_test_modes extends kt_stream_test;
               $sformatf("%0d calibration arms on B of a time interval pair", env.monitor.cal_arms[1] - cal_arms_b));
     env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0,
               $sformatf("%0d time interval results ambiguous on a clean input", count_flag(0, 0, FLAG_AMBIGUOUS)));
-    compared = check_interval(0, 1, "time interval during calibration", drops);
+    compared = check_interval(0, "time interval during calibration");
     env.check(compared >= 20, $sformatf("%0d time interval results replayed", compared));
     stop_channels(4'b0011);
   endtask
@@ -931,7 +916,6 @@ class kt_test_review extends kt_test_modes;
     int unsigned ticks;
     int unsigned worst;
     int unsigned bound;
-    int unsigned drops;
     longint unsigned stop_cycle;
     longint unsigned resume_cycle;
     signal(0, a_hz, 2.0e-6, 4.0);
@@ -978,9 +962,11 @@ class kt_test_review extends kt_test_modes;
               $sformatf("A timed out: up to %0d records of B per tick of A over %0d ticks, bound %0d", worst, ticks,
                         bound));
     env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1, "a gate of A closed flagged no-signal while its input stopped");
-    env.check(check_interval(0, 1, "re-arm chain", drops) >= 20, "time interval results replayed");
-    env.note($sformatf("%0d old-epoch B re-arm stamps paired with A's switch stamp", drops));
-    env.check(drops > 0, "an outstanding B re-arm at a switch was reached");
+    env.check(check_interval(0, "re-arm chain") >= 20, "time interval results replayed");
+    env.note($sformatf("%0d old-epoch B re-arm stamps while A's switch stamp waited",
+                       env.model.reached("ti_old_epoch_after_switch")));
+    env.check(env.model.reached("ti_old_epoch_after_switch") > 0,
+              "an outstanding B re-arm at a switch answered after A's switch stamp");
   endtask
 
   // A's switch stamp of an epoch, and B's first edge of that epoch's edge at
@@ -1058,7 +1044,6 @@ class kt_test_review extends kt_test_modes;
   // the holdoff is either paired or gate 0 is flagged ambiguous.
   task interval_rearm_edge();
     bit ok;
-    int unsigned drops;
     int unsigned missed = 0;
     int unsigned taken = 0;
     int unsigned ignored = 0;
@@ -1108,7 +1093,7 @@ class kt_test_review extends kt_test_modes;
                        taken, missed, ignored));
     env.check(taken + missed >= 20, $sformatf("%0d of 24 edge changes traced to their first B edge", taken + missed));
     env.check(ignored > 0, "an old-epoch B record ignored while the switch measurement waited");
-    env.check(check_interval(0, 1, "edge-change commits", drops) >= 30, "time interval results replayed");
+    env.check(check_interval(0, "edge-change commits") >= 30, "time interval results replayed");
     env.check(check_rearm_edges(1, "edge-change commits") >= 20, "B re-arms checked for their epoch's edge");
   endtask
 
@@ -1150,32 +1135,72 @@ class kt_test_review extends kt_test_modes;
     env.fe[ch].retarget($realtime);
   endtask
 
+  // channel ch's input falls silent now and comes back with an edge at cycle `at`
+  function void restart_input(int ch, real at);
+    kt_signal input_signal = env.fe[ch].input_signal;
+    real edge_ps = $realtime + (at - real'(env.sys.cycle)) * env.cfg.period_ps;
+    env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
+    input_signal.start_ps = edge_ps;
+    input_signal.stop_ps = $realtime;
+    input_signal.resume_ps = edge_ps - 0.25 * env.cfg.period_ps;
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  // A commit of `mask` that switches the time interval pair (a, b) at a's
+  // boundary tick T while an early B stamp's re-arm is still to go out. Both
+  // inputs fall silent 20 cycles before a's tick T - S, after B's last
+  // capture of the tick before, so B is free on that tick. Its tick arm then
+  // captures B's first edge again, at T - 12.5. Its response comes in T - 8,
+  // so B is free for its switch arm in T and the record reaches the
+  // sequencer in T - 2, while A still names B. A's first edge again is at
+  // T - 3, so A's stamp of that tick comes after B's and B's is ahead. The
+  // re-arm it asks for is driven in T + 2 and goes out after B's switch arm,
+  // so its old-epoch record comes after B's switch record. With after_hz, B's
+  // input changes to that frequency in T + 20.
+  task commit_rearm_across_switch(int a, int b, bit [3:0] mask, output bit accepted, input real after_hz = 0.0);
+    kt_ref_pkg::kt_ref_channel primary = env.model.channels[a];
+    longint unsigned sample = longint'(primary.active[kt_ref_pkg::S_SAMPLE]);
+    longint unsigned gate = longint'(primary.active[kt_ref_pkg::S_GATE]);
+    longint unsigned boundary;
+    longint unsigned cycle;
+    do begin
+      env.wait_cycles(1);
+      boundary = primary.next_tick + (gate - longint'(primary.since_boundary) - 1) * sample;
+    end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * sample + 100);
+    env.wait_cycles(boundary - sample - 20 - env.sys.cycle);
+    restart_input(b, real'(boundary) - 12.5);
+    restart_input(a, real'(boundary) - 3.0);
+    commit_named(mask, accepted, cycle);
+    if (accepted && after_hz > 0.0 && env.sys.cycle < boundary + 20) begin
+      env.wait_cycles(boundary + 20 - env.sys.cycle);
+      signal(b, after_hz, -3.0e-6, 4.0);
+    end
+    if (accepted) env.wait_not_pending(mask, 40_000, scenario);
+  endtask
+
   // R4-4: a commit that turns a time interval pair into reciprocal on A and
-  // pulse width on B's own schedule while B is re-armed, and back again. A's
-  // edges come 150 cycles after its ticks at S = 192, and with a holdoff of
-  // 150 every B capture up to about 108 cycles after the switch tick is
-  // early. The re-arm it asks for then goes out after B's switch arm.
-  //
-  // The drifting form runs B at 1.004 MHz for 16 rounds, so that B's edges
-  // move by about 0.8 cycles per tick of A and each commit meets another
-  // phase of B's re-arms.
+  // pulse width on B's own schedule while B's re-arm is still to go out, and
+  // back again. Before each commit A's edges come 100 cycles after its ticks
+  // at S = 192 and B's 60 and 156 cycles after them, so B's second capture
+  // of a tick pairs and B is free at every tick. The commit is then steered
+  // so that B's last stamp before the switch asks for a re-arm that goes out
+  // after B's switch arm. The drifting form runs B at 1.004 MHz.
   task interval_to_pulse(real b_hz = 1.0e6, int rounds = 8);
     real a_hz = 1.0e12 / (192.0 * env.cfg.period_ps);
     bit ok;
-    int unsigned drops;
     int unsigned late;
     signal(0, a_hz, 0.0, 4.0);
     signal(1, b_hz, -3.0e-6, 4.0, 0.0, 0.35);
     for (int round = 0; round < rounds; round++) begin
-      interval_pair(0, 1, 192, 5, a_hz, 150);
-        start_named(4'b0011, ok);
+      interval_pair(0, 1, 192, 5, a_hz, 0);
+      start_named(4'b0011, ok);
       if (!ok) return;
-      align_input(0, 0, 150);
+      align_input(0, 0, 100);
+      align_input(1, 0, 60);
       env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval before the commit");
       env.settings[0] = recip(0, 192, 5, a_hz);
       env.settings[1] = pulse(1, 960, 2, 1.0e6, round[1]);
-      wait_rearm_before_boundary(0, 1, 50_000);
-      start_named(4'b0011, ok);
+      commit_rearm_across_switch(0, 1, 4'b0011, ok);
       if (!ok) return;
       env.wait_results(1, env.results[1].size() + 3, 200_000, "pulse width on the former B");
     end
@@ -1184,7 +1209,7 @@ class kt_test_review extends kt_test_modes;
     env.note($sformatf("%0d re-arms of the pair answered after B's switch into pulse width", late));
     env.check(late > 0, "a re-arm of the pair's epoch answered after B's switch into pulse width");
     env.check(check_pulse(1, "pulse width after a time interval pair") >= 16, "pulse width results replayed");
-    env.check(check_interval(0, 1, "time interval before the commits", drops) >= 16,
+    env.check(check_interval(0, "time interval before the commits") >= 16,
               "time interval results replayed");
     env.check(env.mode_check.checked[4] >= 16, $sformatf("%0d pulse width results checked against the input",
                                                         env.mode_check.checked[4]));
@@ -1207,7 +1232,6 @@ class kt_test_review extends kt_test_modes;
     longint unsigned started;
     int unsigned after_swap = 0;
     int unsigned without_uncal = 0;
-    int unsigned drops;
     signal(0, 1.2e6, 2.0e-6, 4.0);
     signal(1, 0.9e6, -1.0e-6, 4.0);
     signal(2, 1.7e6, 3.0e-6, 4.0, 0.0, 0.3);
@@ -1256,7 +1280,7 @@ class kt_test_review extends kt_test_modes;
     env.check(after_swap >= 5 && without_uncal == 0,
               $sformatf("%0d of %0d time interval results after A's swap lack uncal while B is uncalibrated",
                         without_uncal, after_swap));
-    env.check(check_interval(0, 1, "time interval during calibration", drops) >= 20,
+    env.check(check_interval(0, "time interval during calibration") >= 20,
               "time interval results replayed");
     env.check(check_pulse(2, "pulse width during calibration") >= 20, "pulse width results replayed");
     stop_channels(4'b1111);
