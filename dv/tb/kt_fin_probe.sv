@@ -4,6 +4,7 @@ module kt_fin_probe
 (
   input logic                  clk_i,
   input logic [2:0]            job_valid,
+  input logic [2:0]            job_taken,
   input logic [2:0]            job_reserved,
   input logic [2:0][CH_W-1:0]  job_channel,
   input logic [2:0][EPOCH_W-1:0] job_epoch,
@@ -17,12 +18,22 @@ module kt_fin_probe
   input logic [GATE_IDX_W-1:0] result_gate_index
 );
 
+  // A source holds its valid until kt_fin takes the job, and the job arrives in
+  // the first cycle of that valid.
+  logic [2:0] valid_before = '0;
+  logic [2:0] taken_before = '0;
+  logic [2:0] job_arrives;
+
+  assign job_arrives = job_valid & (~valid_before | taken_before);
+
   // Sampled on the falling edge, as the monitor samples the ports, and
   // stamped with the testbench's cycle count.
   always @(negedge clk_i) begin
-    kt_tb_pkg::kt_fin_feed::report(job_valid, job_reserved, job_channel, job_epoch, job_gate, seq_release,
+    kt_tb_pkg::kt_fin_feed::report(job_arrives, job_reserved, job_channel, job_epoch, job_gate, seq_release,
                                    stats_release, result_valid === 1'b1, result_channel, result_gate,
                                    result_epoch, result_gate_index);
+    valid_before <= job_valid;
+    taken_before <= job_taken;
   end
 
 endmodule
@@ -31,6 +42,7 @@ endmodule
 bind kt_top kt_fin_probe u_fin_probe (
   .clk_i            (clk_i),
   .job_valid        ({stats_job_valid === 1'b1, lsq_job_valid === 1'b1, job_valid === 1'b1}),
+  .job_taken        ({stats_job_taken === 1'b1, lsq_job_taken === 1'b1, job_taken === 1'b1}),
   .job_reserved     ({stats_job.meta.reserved, lsq_job.meta.reserved, job.meta.reserved}),
   .job_channel      ({stats_job.meta.channel, lsq_job.meta.channel, job.meta.channel}),
   .job_epoch        ({stats_job.meta.epoch, lsq_job.meta.epoch, job.meta.epoch}),
