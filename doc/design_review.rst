@@ -15,7 +15,9 @@ come from the same kind of review of the fixes of the R4 rows. The R6 rows were
 found while the job path to kt_fin was rebuilt around one staging register per
 source, by the unit tests and by working cases through it; R6-2 to R6-4 come
 from a reviewer outside the design who worked cases through the new text, and
-they hold for the job path before the rebuild as well. Each row is a fault
+they hold for the job path before the rebuild as well. The R7 rows come from
+the same reviewer's cases through the tick-number pairing of time interval and
+the new commit rules. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -157,12 +159,12 @@ it. Where no fix or test exists yet, the row says so.
      - After the R3-3 rule pairs B's old-epoch re-arm with A's switch stamp, B's deferred switch stamp finds no waiting measurement, counts as early and re-arms B, and each later tick adds an arm, so B is re-armed every few dozen cycles until an empty record. A timeout of A while B runs starts the same chain.
      - high
      - Fixed with R5-1 and R5-2. A re-arm goes out only for a B stamp of A's latest tick while its measurement waits, or for one of a later tick of A whose stamp has not come, so every chain ends once A's measurement has ended. The open part is closed by the late bit: B's tick arm that waited behind a re-arm carries late, and its stamp is checked by its event count like a triggered one.
-     - kt_seq unit testbench: B's tick arms deferred behind re-arms and merged, late tick stamps pairing with and without skipped edges, records of A's latest tick after the measurement ended or after A's timeout; the model expects a re-arm only where the rule gives one, and the testbench fails when one of these does not occur. A copy of the design that checks only triggered stamps fails it (68 errors). Top test mode_interval_rearm_chain fails on this branch because the reference model still follows the count of B's tick records.
+     - kt_seq unit testbench: B's tick arms deferred behind re-arms and merged, late tick stamps pairing with and without skipped edges, records of A's latest tick after the measurement ended or after A's timeout; the model expects a re-arm only where the rule gives one, and the testbench fails when one of these does not occur. A copy of the design that checks only triggered stamps fails it (68 errors). Top test mode_interval_rearm_chain fails on this branch because the reference model still follows the count of B's tick records. Top test mode_interval_rearm_late_tick (a B tick arm behind a re-arm at A's next tick, reached and required)
    * - R4-4
      - A channel whose arms two sequencers can trigger: B of a time interval or ratio channel that is itself in pulse width or gate-by-partner totalize, or a commit that turns a time interval pair into mode 0 and pulse width with a re-arm still outstanding.
      - high
      - Commit validation refuses with PAIRING a time interval or ratio channel whose enabled partner is in pulse width or gate-by-partner totalize. For the commit that turns a pair into mode 0 and pulse width, pulse width takes only TRIG records of the channel's loaded epoch as answers to its triggers: a TRIG stamp of another epoch neither starts, continues nor completes a measurement, and a switch record sets the count of unanswered triggers to zero. An empty re-arm record of the old epoch still abandons the measurement and, as every empty record not caused by a stop, closes the gate flagged no-signal.
-     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; kt_seq unit testbench (a channel switched from reciprocal into pulse width while an old-epoch re-arm answers right after the switch stamp, a quarter of them empty, checked against the model's sums). Top test mode_interval_to_pulse does not reach the case, because its first commit is refused (known failure)
+     - reference model's refusal rule in the random commits of top tests commit_rules and reconfig; kt_seq unit testbench (a channel switched from reciprocal into pulse width while an old-epoch re-arm answers right after the switch stamp, a quarter of them empty, checked against the model's sums). Top tests mode_interval_to_pulse and mode_interval_to_pulse_drift, steered so that an old-epoch re-arm answers after B's switch into pulse width (reached and required)
    * - R4-5
      - Channels that take triggered arms get no calibration arms while they run (R3-2), so a run that kt_calib starts on one times out with CAL_FAIL, the channel keeps its old table, and a time interval result carries no uncal flag for B's stamps.
      - high
@@ -172,7 +174,7 @@ it. Where no fix or test exists yet, the row says so.
      - The R3-3 rule puts an old-epoch B stamp into a result of the new epoch, and reads B's edge from the active copy.
      - medium
      - Fixed. An old-epoch B stamp never pairs. When it comes while a measurement of A's new epoch waits and is at or past its threshold, the measurement ends as ambiguous, because B's switch arm waited behind it and can no longer take the first B edge after the threshold. Otherwise it is ignored, and B's switch stamp, which carries late, is checked by its event count and its edge against it.
-     - kt_seq unit testbench (old-epoch re-arms answered after A's switch stamp, before and past the threshold, and late stamps whose previous stamp captured the other edge, each counted and required); a copy of the design that lets old-epoch stamps past the threshold pass fails it (24 errors). Top tests mode_interval_rearm_commit and mode_interval_rearm_edge fail on this branch because the reference model still follows the old exception.
+     - kt_seq unit testbench (old-epoch re-arms answered after A's switch stamp, before and past the threshold, and late stamps whose previous stamp captured the other edge, each counted and required); a copy of the design that lets old-epoch stamps past the threshold pass fails it (24 errors). Top tests mode_interval_rearm_commit and mode_interval_rearm_edge fail on this branch because the reference model still follows the old exception. Top test mode_interval_rearm_commit (old-epoch re-arms before and past the threshold of A's switch stamp, reached and required)
    * - R4-7
      - In gate-by-partner totalize a partner tick that sends no trigger (its arm timed out, or the previous trigger is unanswered) leaves the counted channel's gate open over two or more partner intervals with no flag, and it enters the statistics.
      - medium
@@ -192,7 +194,7 @@ it. Where no fix or test exists yet, the row says so.
      - ROOM's refusal of a channel whose gate reservation is still out depends on the cycle a result leaves kt_fin, which the specification gives only as a bound, and the unreserved count starts the cycle after a job arrives.
      - low
      - Fixed in the specification. The Reservation table of the commit protocol gives the cycle of every return and the rule that ROOM sees each change one cycle late: a return or kt_fin result in cycle x counts for a COMMIT that completes in x and not for one that completes in x + 1, and an unreserved job that enters kt_fin in cycle a (the first cycle of its valid) counts from a + 1. The design already worked this way.
-     - kt_regs unit testbench (a gate reservation returned in the completing cycle refuses the commit with ROOM, one returned the cycle before does not, and a change of kt_fin's unreserved count in the completing cycle counts while one in the cycle after does not); top tests mode_room, mode_room_cap and reserve_storm, whose model still only allows ROOM until it takes the stated cycles
+     - kt_regs unit testbench (a gate reservation returned in the completing cycle refuses the commit with ROOM, one returned the cycle before does not, and a change of kt_fin's unreserved count in the completing cycle counts while one in the cycle after does not); top tests mode_room, mode_room_cap and reserve_storm, whose model still only allows ROOM until it takes the stated cycles; top test mode_room_exact, and every top test that commits, with ROOM predicted exactly by the reference model
    * - R4-11
      - A ratio pair stopped while B lagged A by one gate: A closes its gate at the boundary and its next one at the stop, while B's stop closes B's older gate. A's partial job then waits for a B gate that never comes, keeps its reservation, and ROOM refuses every later commit naming the pair. The long reconfiguration run showed it, with every commit naming channels 0 or 1 refused after a stop of such a pair.
      - high
@@ -202,17 +204,17 @@ it. Where no fix or test exists yet, the row says so.
      - The count D of time interval A's sequencer goes wrong by one after B's tick arm stays out past two ticks of A (B's input pauses, the later ticks merge into one arm), or after a commit that keeps A in time interval and moves its partner to another channel (the old B's last tick record never arrives, its outstanding re-arm is never forgotten). From then on B's tick records are taken as of the current tick when they are ahead, pair with A's previous measurement and are not checked for skipped edges, or read as older and send no trigger, so every measurement is lost.
      - high
      - Fixed. kt_timebase puts the tick number of the schedule an arm follows (26 bits, with its channel) in every tick arm's tag, a merged arm carrying its latest tick, and a re-arm keeps the tick of the record that asked for it. A's sequencer classes every B record, tick or TRIG, against A's latest tick: of that tick, of a later one (ahead) or other. The count of due records and the list of re-arm ages are gone, so nothing can drift, and a switch that moves the partner leaves no state behind.
-     - kt_seq unit testbench (B pausing over one to three ticks of A, its held capture arriving around A's stamp of the latest tick and the merged late arm after it, counted and required); a copy of the design that takes every tick up to L as current fails it (171 errors). kt_timebase unit testbench (tick and tick_channel of every arm, followers and switch arms included, against its model). kt_seq unit testbench, directed phase: commits that move A between partners 1 and 2 every four ticks, with the old partner's last re-arm answered after A's active partner has changed and the new partner's switch stamp before or after A's; the moves, the late answers and the first pairings with the new partner are counted and required.
+     - kt_seq unit testbench (B pausing over one to three ticks of A, its held capture arriving around A's stamp of the latest tick and the merged late arm after it, counted and required); a copy of the design that takes every tick up to L as current fails it (171 errors). kt_timebase unit testbench (tick and tick_channel of every arm, followers and switch arms included, against its model). kt_seq unit testbench, directed phase: commits that move A between partners 1 and 2 every four ticks, with the old partner's last re-arm answered after A's active partner has changed and the new partner's switch stamp before or after A's; the moves, the late answers and the first pairings with the new partner are counted and required. Top tests mode_interval_b_pause and mode_interval_partner_move (reached and required)
    * - R5-2
      - A pairing B tick stamp whose arm was deferred (behind B's previous response, or behind an older-tick re-arm that now sends no trigger) is used without the check for skipped B edges, which covers only triggered and ahead stamps. With B at 24 MHz after a pause, B's deferred tick arm captures the second B edge after A plus the holdoff, and the interval is 4 cycles long, unflagged.
      - high
      - Fixed. kt_timebase sets the late bit on a tick arm that goes out after the cycle of the latest tick it carries, and a pairing B stamp with late set is checked by its event count like a triggered one.
-     - kt_seq unit testbench (after a pause the merged late arm's count is one or two to four edges above the held capture, as a fast B gives, and both outcomes are counted and required); a copy of the design that checks only triggered stamps fails it (68 errors). kt_timebase unit testbench (late bit of every arm against its model, required to occur).
+     - kt_seq unit testbench (after a pause the merged late arm's count is one or two to four edges above the held capture, as a fast B gives, and both outcomes are counted and required); a copy of the design that checks only triggered stamps fails it (68 errors). kt_timebase unit testbench (late bit of every arm against its model, required to occur). Top test mode_interval_late_fast_b (reached and required)
    * - R5-3
      - Gate-by-partner totalize takes any TRIG record of the counted channel as the answer to its trigger. After a commit that turns a time interval pair into mode 0 and gate-by-partner totalize on the same two channels, a re-arm of the old epoch answered after the switch counts as the answer, the trigger count stays one ahead for the whole epoch, and gates span two partner intervals unflagged while the counted input is slower than the partner's ticks.
      - medium
      - Fixed in kt_seq with the rule of pulse width: only a TRIG record of C's loaded epoch answers C's trigger, a TRIG stamp of another epoch is ignored, and every switch record of C clears the unanswered trigger.
-     - kt_seq unit testbench (channels 1 and 2 alternate between a time interval pair and mode 0 with gate-by-partner totalize, with a re-arm of the old epoch answered after both switch stamps, one in four empty, and C's input about as fast as the partner's ticks; the run must see old-epoch TRIG records meet an unanswered trigger, and the old rule in a copy of the design fails it with a trigger out of turn)
+     - kt_seq unit testbench (channels 1 and 2 alternate between a time interval pair and mode 0 with gate-by-partner totalize, with a re-arm of the old epoch answered after both switch stamps, one in four empty, and C's input about as fast as the partner's ticks; the run must see old-epoch TRIG records meet an unanswered trigger, and the old rule in a copy of the design fails it with a trigger out of turn); top test mode_interval_to_total (reached and required)
    * - R5-4
      - Channels that take triggered arms (B of a time interval pair, pulse width, the counted channel of gate-by-partner totalize) are skipped by kt_calib while they run (R4-5), so they keep the table they had as long as the role lasts; a pair started from reset flags every result uncal.
      - medium
@@ -222,12 +224,12 @@ it. Where no fix or test exists yet, the row says so.
      - "Ahead" in the rule of B's ticks is defined for tick records only, so a TRIG record of B that belongs to A's next tick (a re-arm asked by an ahead record, answered before A's stamp of that tick) sends no trigger, and the next tick stamp of B pairs as ahead with skipped edges and is left out as ambiguous.
      - low
      - Fixed. Every B record of a tick after A's latest is ahead, tick or TRIG, and re-arms B until A's stamp of that tick arrives.
-     - kt_seq unit testbench (A's stamp held back 20 to 35 cycles behind B's capture so that the re-arm answers first, counted and required); a copy of the design that does not count TRIG records as ahead fails it (40 errors).
+     - kt_seq unit testbench (A's stamp held back 20 to 35 cycles behind B's capture so that the re-arm answers first, counted and required); a copy of the design that does not count TRIG records as ahead fails it (40 errors). Top test mode_interval_trig_ahead (reached and required)
    * - R5-6
      - Rules a verifier needs are unstated: a trigger driven in the cycle of a stop (w + 2), which a pulse width trigger at r + 10 can meet; a time interval or ratio channel whose partner is itself, or whose B runs on its own schedule, is not refused; which mode of A (active or loaded) decides a newer-epoch B stamp; the legal range of FE_LATENCY that the SPAN bound assumes (2 FE_LATENCY + 7 at most S_f). The reference model takes S_f in the 10 s limit of SPAN where the design and the specification take the channel's own S.
      - low
      - Fixed. The specification states each rule: kt_timebase decides a stop in w + 1, so a trigger driven in w + 1 or later, or still waiting then, is dropped and gives no record, and no arm goes out in the stop cycle; a newer-epoch B stamp is decided by A's active copy in the cycle A's sequencer takes it; FE_LATENCY must be at most 44; the 10 s limit of SPAN takes the channel's own SAMPLE, with an example on the partner's schedule. Commit validation refuses with PAIRING a time interval or ratio channel that is its own partner, or whose enabled partner is not armed from it, so such a channel on its partner's schedule is always refused.
-     - kt_regs unit testbench (own partner in time interval and ratio, B on its own schedule or armed from a third channel, ratio A on B's schedule, SPAN before PAIRING, a disabled B accepted, the own S at and one above the 10 s limit on the partner's schedule). The stop-cycle trigger and the newer-epoch B rule describe the design as it was and have no new test
+     - kt_regs unit testbench (own partner in time interval and ratio, B on its own schedule or armed from a third channel, ratio A on B's schedule, SPAN before PAIRING, a disabled B accepted, the own S at and one above the 10 s limit on the partner's schedule). The stop-cycle trigger and the newer-epoch B rule describe the design as it was and have no new test; top test commit_rules_pairing
    * - R5-7
      - The rule of B's ticks set D to 0 on every record of B while A's loaded mode was not time interval, so when B switched first and its switch stamp and the answer to its re-arm came before A's switch stamp, D lost the -1 of B's ahead capture. B's later capture of A's next tick, taken before A's stamp, then counted as of the current tick after its measurement had paired and sent no re-arm. The long reconfiguration run showed it (cycle 274668 of seed 1).
      - high
@@ -258,3 +260,38 @@ it. Where no fix or test exists yet, the row says so.
      - high
      - Not fixed. Proposed: pass-through and no-data jobs that bypass the units and keep their channel's order, or results retired out of order across channels, or such closes counted in the budget.
      - no test yet
+   * - R7-1
+     - S = 96,000, TIMEOUT = 48,000, HOLDOFF = 70,000. B's re-arm of tick m - 1 is still out when A's stamp of tick m starts its measurement, and times out 12,000 cycles later. Its empty record ended the waiting measurement, which was neither used nor counted, although B's late arm of tick m captures a B edge past the threshold.
+     - medium
+     - Only an empty record of B of the measured tick (its tick and tick channel equal to A's latest tick, and A's loaded epoch) ends the waiting measurement. An empty record of an older tick only ends that tick's re-arms.
+     - kt_seq unit testbench (case TI_EMPTY_OTHER, required); the reference model in every time interval top test
+   * - R7-2
+     - A commit keeps the pair and changes B's edge from rising to falling while B's old arm is out at A's switch tick, with B at 12 MHz and HOLDOFF = 2. The old arm captures a rising edge, B's late switch arm misses the first falling edge past the threshold and captures the next one, and the count check (at most one above the previous stamp) passes, so an interval one B period too long was used without a flag.
+     - high
+     - A late or triggered pairing stamp is ambiguous when B's previous stamp captured the other edge, as well as when its count is more than one above that stamp's.
+     - kt_seq unit testbench (case TI_EDGE_CHECK, required); top test mode_interval_rearm_edge
+   * - R7-3
+     - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
+     - medium
+     - Not fixed. The specification states it: B is the channel that A's active settings name in the cycle a record reaches kt_seq, so the old partner's last measurement can be lost without a count. A fix would class old-epoch records against A's loaded partner.
+     - top test mode_interval_partner_move checks the rule as stated
+   * - R7-4
+     - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
+     - high
+     - An ahead B record of A's epoch re-arms B only while A's loaded mode is time interval, and one of a newer epoch only while A's active mode is.
+     - kt_seq unit testbench (every trigger is checked against the model, with ratio pairs and gate-by-partner totalize in the closed loop); top tests reconfig and mode_pairs_load
+   * - R7-5
+     - Channel 0 follows channel 2's schedule, whose tick count stands near 10,000,000, and a commit takes it onto its own schedule in time interval. L compared without its channel classed B's switch stamp as older or as ahead by the value of an unrelated count, so B was not re-armed and the first interval of the new epoch was lost.
+     - medium
+     - L keeps the tick channel of A's latest tick record. While it is not A, every tick of A's schedule counts as after L.
+     - kt_timebase unit testbench (tick numbers of a channel that leaves its partner's schedule); top test mode_interval_partner_move
+   * - R7-6
+     - A pulse width response in w - 9 drives its trigger in w + 1 for a commit that stops the channel in w, and its arm would go out in the stop cycle w + 2 and escape the stop's disarm, holding the stop and the commit for up to TIMEOUT.
+     - medium
+     - The specification now states that a stop drops every trigger from w + 1, so no arm of any kind goes out in w + 2. The design already behaved so.
+     - kt_timebase unit testbench (its model holds the stop rule in every cycle with random triggers); no directed test of a trigger in w + 1 yet
+   * - R7-7
+     - The ROOM example of the commit protocol put the stop's marker in m = 1,008, one cycle early, and the reservation text and the job path text defined a job's arrival cycle differently once jobs were held at the staging register.
+     - low
+     - The example now gives m = 1,009 and the job time symbolically, and a job arrives in the first cycle of its valid in both texts.
+     - top test mode_room_exact and every top test that commits (ROOM predicted exactly)
