@@ -216,3 +216,87 @@ column gives the reason, or names a miter in `dv/mutants/equiv/` that the formal
 
 ## Layout
 
+The whole of kt_top (about 617,000 cells and 85 SRAM macros) is more than one layout run can
+take in reasonable time, so we lay the block out unit by unit. `make pnr PNR_UNIT=<unit>`
+synthesizes one unit, places and routes it with the stock OpenROAD flow scripts for IHP SG13G2
+(`$FLOW_HOME`, platform `ihp-sg13g2`), checks the result and proves the routed netlist equal
+to the unit's RTL. Every unit takes the same configuration, `syn/config.mk`, and the same
+constraints, `syn/kt_top.sdc`. `PNR_UNIT=kt_top` names the whole block with the same files, but
+it has not been run. The router and its versions are given in
+[tools/README.rst](tools/README.rst).
+
+The SDC keeps the full 10.417 ns clock on `clk_i` and gives every port a minimum and a maximum
+delay. At the edge of kt_top these are the budgets of the host buses and the front-end macros.
+A unit's ports that face other units get the host buses' budget (3.646 ns maximum, 0.1 ns
+minimum on inputs, outputs held 0.1 ns past the edge), so a path between two units is only
+timed in a layout of the whole block. In kt_top, `rst_ni` only feeds the reset synchronizer and
+is a false path. In a unit it is the synchronized reset, so its recovery and removal checks are
+timed.
+
+The layout settings are:
+
+| Setting | Value |
+| --- | --- |
+| Corners | slow (1.08 V, 125 C) and fast (1.32 V, -40 C), each with the SRAM macros' Liberty of that corner (the kit's fast macro views are for -55 C) |
+| Hold margin | 0.2 ns (`HOLD_SLACK_MARGIN`) |
+| Floorplan | 40 % utilization at the start, square core |
+| SRAM macros | placed by the flow's macro placer with a 20 um halo, LEF and GDS from `$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram` |
+| Power grid | the platform's grid, plus Metal5 stripes across each macro that join its VDD!, VDDARRAY! and VSS! pins on Metal4 to the TopMetal1 stripes (`syn/pdn.tcl`) |
+| Fill | fill cells only, because the decap cells break rule M1.b |
+
+Until placement the reset net is one unbuffered net that reaches every cleared flop, so the
+floorplan's timing repair would chase its recovery checks. A flow hook takes the clear pins out
+of timing before the floorplan and puts them back at its end (`syn/floorplan_untime_clears.tcl`
+and `syn/floorplan_time_clears.tcl`), so only data pins are timed before placement.
+
+A unit passes when every net is routed, the router reports no DRC violation, no setup or hold
+slack is negative at either corner, and the equivalence checker proves the routed netlist equal
+to the RTL. At the end of the flow, `syn/final_report.tcl` writes the worst slack of each corner
+and the count of unrouted nets into `6_signoff.rpt`, and the failing and worst paths of each
+corner into `6_failing_*.rpt` and `6_worst_*.rpt`. `syn/pnr_check.py` reads that file and the
+flow's metrics and fails on a missing file, section or line it cannot parse. Everything lands in
+`build/pnr/<unit>/`, with the summary in `summary.txt`.
+
+### Layout results
+
+Measured with `make pnr` on the RTL of commit 3a2ae52, whose last RTL change is e653e8d. This is
+the RTL of main at the time. kt_timebase, kt_seq, kt_lsq, kt_fin, kt_stats, kt_regs and kt_dma
+are being changed, so their figures will move. [tools/README.rst](tools/README.rst) has the
+figures and worst paths of each unit.
+
+| Figure | Value | Measured by |
+| --- | --- | --- |
+| Units laid out | kt_capture, kt_stamp, kt_stamp_merge, kt_calib, kt_lsq, kt_regs, kt_dma, kt_timebase, kt_stats, kt_seq, kt_fin | `make pnr` |
+| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all but kt_seq | `make pnr` |
+| Routed netlists proved equal to their RTL | all eleven | `make pnr` |
+| kt_seq, setup at the slow corner | fails: -0.225 ns, total -3.914 ns, 70 endpoints, all on paths from `active_cfg_i` (channel 3's `arm_source` to `lsq_meta_o`) | `make pnr` |
+| Worst setup slack of the other units, slow corner | +0.116 ns (kt_dma, `ring_tail_i` to `ring_wm_o`) | `make pnr` |
+| Worst hold slack, fast corner | +0.113 ns (kt_dma into a result FIFO macro, and kt_seq in pulse width's `addend_q`) | `make pnr` |
+
+kt_top has not been laid out as a whole, and neither has the two-flop reset synchronizer
+(`kt_rst_sync`) alone.
+
+### Gate-level simulation
+
+`make gls` runs the netlist of the last `make synth` of kt_top in the simulator with the PDK's
+cell models (`libs.ref/sg13g2_stdcell/verilog`), with their timing off and every register
+starting from an unknown value. It runs two tests:
+
+- the top-level test `GLS_TEST` (`recip_one` by default) on the unchanged top-level testbench,
+  with `dv/gls/kt_top.sv` standing in for kt_top around the netlist. The cover points and
+  properties that are bound into RTL modules are left out, and only tests with the default
+  parameters can run, because the netlist is built with them;
+- `dv/gls/tb_gls_reset.sv`, which holds every input idle and known, asserts `rst_ni` for
+  8 cycles and then checks for 200 cycles that every control output is known.
+
+The control outputs are `pready_o`, `pslverr_o`, `irq_o`, `awvalid_o`, `wvalid_o`, `bready_o`,
+`fe_arm_o`, `fe_fall_o`, `fe_cal_o` and `fe_disarm_o`. The data outputs count only under their
+valid or ready and are printed but not checked: `prdata_o`, the AXI address fields (`awid_o`,
+`awaddr_o`, `awlen_o`, `awsize_o`, `awburst_o`, `awlock_o`, `awcache_o`, `awprot_o`), `wdata_o`,
+`wstrb_o` and `wlast_o`. After reset `wdata_o` is unknown, and the other data outputs are known.
+
+| Test | Result | Measured by |
+| --- | --- | --- |
+| `recip_one`, seed 1, on the synthesized kt_top (617,237 cells, commit e653e8d) | passed, 7,537 checks | `make gls` |
+| Control outputs known after reset | passed, 2,000 checks | `make gls` |
+
