@@ -3,6 +3,7 @@ module kt_fin_probe
   import kt_pkg::*;
 (
   input logic                  clk_i,
+  input logic                  rst_ni,
   input logic [2:0]            job_valid,
   input logic [2:0]            job_taken,
   input logic [2:0]            job_reserved,
@@ -20,8 +21,8 @@ module kt_fin_probe
 
   // A source holds its valid until kt_fin takes the job, and the job arrives in
   // the first cycle of that valid.
-  logic [2:0] valid_before = '0;
-  logic [2:0] taken_before = '0;
+  logic [2:0] valid_before;
+  logic [2:0] taken_before;
   logic [2:0] job_arrives;
 
   assign job_arrives = job_valid & (~valid_before | taken_before);
@@ -32,8 +33,13 @@ module kt_fin_probe
     kt_tb_pkg::kt_fin_feed::report(job_arrives, job_reserved, job_channel, job_epoch, job_gate, seq_release,
                                    stats_release, result_valid === 1'b1, result_channel, result_gate,
                                    result_epoch, result_gate_index);
-    valid_before <= job_valid;
-    taken_before <= job_taken;
+    if (rst_ni !== 1'b1) begin
+      valid_before <= '0;
+      taken_before <= '0;
+    end else begin
+      valid_before <= job_valid;
+      taken_before <= job_taken;
+    end
   end
 
 endmodule
@@ -41,6 +47,7 @@ endmodule
 // kt_seq, kt_lsq and kt_stats hand jobs to kt_fin; only the fields that ROOM needs are taken
 bind kt_top kt_fin_probe u_fin_probe (
   .clk_i            (clk_i),
+  .rst_ni           (rst_n),
   .job_valid        ({stats_job_valid === 1'b1, lsq_job_valid === 1'b1, job_valid === 1'b1}),
   .job_taken        ({stats_job_taken === 1'b1, lsq_job_taken === 1'b1, job_taken === 1'b1}),
   .job_reserved     ({stats_job.meta.reserved, lsq_job.meta.reserved, job.meta.reserved}),
