@@ -351,26 +351,40 @@ score then breaks every spread down. A stamp's error against its true edge is
 split into the mean error of its tap code over the run (the table's own
 error, which comes back wherever the code does) and the rest (where the edge
 fell within the bin). Each part is fitted over the gates like the stamps. The
-last run (``make precision SIMULATOR=verilator`` on commit 395c8bb, with
-channel 3 on a generic 4.41271 MHz through ``PRECISION_INPUTS`` and
-``PRECISION_LIMITATION`` empty) met the bound on every channel:
+last two runs of ``make precision SIMULATOR=verilator`` on commit 395c8bb
+took eight generic inputs through ``PRECISION_INPUTS`` with
+``PRECISION_LIMITATION`` empty (seed 61 with channel 3 at 4.41271 MHz, and
+seed 62 with 2.71828, 11.6219, 19.7392 and 5.38113 MHz) and met the bound on
+every channel:
 
-=========  ===========  ===========  ===========  ==========  ===========
-Input      Spread       Table part   Bin part     Codes       White noise
-=========  ===========  ===========  ===========  ==========  ===========
-7.31 MHz   1.861e-8     0.94e-9      1.830e-8     154         1.773e-8
-13.17 MHz  1.813e-8     1.47e-9      1.803e-8     157         1.785e-8
-2.72 MHz   1.688e-8     4.43e-9      1.649e-8     122         1.736e-8
-4.41 MHz   1.302e-8     1.97e-9      1.310e-8     78          1.759e-8
-=========  ===========  ===========  ===========  ==========  ===========
+====  =========  ===========  ===========  ===========  ==========  ===========
+Seed  Input      Spread       Table part   Bin part     Codes       White noise
+====  =========  ===========  ===========  ===========  ==========  ===========
+61    7.31 MHz   1.861e-8     0.94e-9      1.830e-8     154         1.773e-8
+61    13.17 MHz  1.813e-8     1.47e-9      1.803e-8     157         1.785e-8
+61    2.72 MHz   1.688e-8     4.43e-9      1.649e-8     122         1.736e-8
+61    4.41 MHz   1.302e-8     1.97e-9      1.310e-8     78          1.759e-8
+62    2.72 MHz   1.978e-8     2.53e-9      2.009e-8     122         1.755e-8
+62    11.62 MHz  1.586e-8     0.87e-9      1.579e-8     107         1.736e-8
+62    19.74 MHz  1.877e-8     1.09e-9      1.871e-8     157         1.775e-8
+62    5.38 MHz   1.432e-8     1.30e-9      1.429e-8     154         2.427e-8
+====  =========  ===========  ===========  ===========  ==========  ===========
 
 Codes is the median count of distinct tap codes in a gate of 201 stamps, and
-the white-noise column is the channel's own RMS stamp error (14.2 to 14.6 ps)
-times sqrt(12 / N) / tau. The tables are within about 2 ps RMS of the bin
-centers, and the spread within bins averages like white noise. At 2.72 MHz a
-gate samples fewer phases, and the table part is twice its white-noise value
-and correlates from gate to gate (+0.33 between neighbours), so that input
-leans most on the table. The earlier run with 2^16-hit tables missed there
+the white-noise column is the channel's own RMS stamp error times
+sqrt(12 / N) / tau. That error is 14.2 to 14.6 ps on every channel but one,
+whose tables are within about 2 ps RMS of the bin centers, and the spread
+within bins averages like white noise. At 2.72 MHz a gate samples fewer
+phases. With seed 61 the table part there is twice its white-noise value and
+correlates from gate to gate (+0.33 between neighbours), so that input leans
+most on the table. Channel 3 of seed 62 (5.38 MHz) has a stamp error of
+19.9 ps RMS, because its table bows by up to 23 ps at mid-period. Its
+calibration hits were not uniform in phase (0.6 to 0.9 % off in each tenth of
+the period, which adds up to 22 ps at 60 % of it), since its oscillator of
+1.1493 T moves only 0.04 of its period from one calibration slot to the next
+and so the hits between two phase moves of the testbench crowd into about a
+quarter of the period. The spread of that channel is still well within the
+bound. The earlier run with 2^16-hit tables missed there
 (2.511e-8), and a short run with 2^12-hit tables (precision_short, seed 53,
 run by hand under Verilator and scored over its ten gates) shows the same effect magnified: table error of
 23 to 26 ps RMS, and at 2.72 MHz a table part of 8.1e-8 against 3.1e-8 for

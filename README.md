@@ -84,7 +84,7 @@ Figures from the last runs; each names the make target that measured it.
 | Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on commit 305283c: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, in a run with no error | `make resolution SIMULATOR=verilator` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz; the near-commensurate input of DR-13 was not in this run | `make precision SIMULATOR=verilator PRECISION_INPUTS=+INPUT3_HZ=4.41271e6 PRECISION_LIMITATION=` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables at eight generic inputs in two runs: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz (seed 61), and 1.978e-8, 1.586e-8, 1.877e-8 and 1.432e-8 at 2.72, 11.62, 19.74 and 5.38 MHz (seed 62); the near-commensurate input of DR-13 was not in these runs | `make precision SIMULATOR=verilator` with `PRECISION_INPUTS` setting the inputs and `PRECISION_LIMITATION` empty (doc/test_plan.rst) |
 | Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 395c8bb: 416,684 records in 10 million cycles, none lost; highest fill 864 of 65,536 bytes in the stream ring and 48 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue | reciprocal 152 cycles, regression 324, statistics block 266 | kt_fin unit testbench |
@@ -118,9 +118,14 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   a gate. At 2.72 MHz a gate holds about 122 distinct tap codes (154 to 157 at 7.31 and 13.17
   MHz), and the part of the spread that comes from the table error is twice its white-noise
   value and correlated from gate to gate. With 2^20-hit tables that part is 4.4e-9 and the input
-  meets the bound, but the earlier run with 2^16-hit tables missed there (2.511e-8). The
-  near-commensurate input of DR-13 was last scored with 2^16-hit tables (1.271e-7, a stated
-  limitation) and not with 2^20 hits.
+  meets the bound (1.688e-8 and 1.978e-8 in two runs), but the earlier run with 2^16-hit tables
+  missed there (2.511e-8). The near-commensurate input of DR-13 was last scored with 2^16-hit
+  tables (1.271e-7, a stated limitation) and not with 2^20 hits.
+- Single-shot resolution is measured on channel 0 only. In the seed-62 precision run, channel 3's
+  2^20-hit table bows by up to 23 ps and its stamps err by 19.9 ps RMS, just inside the 20 ps
+  target. Its calibration hits were not uniform in phase, because the testbench's oscillator of
+  1.1493 T moves only 0.04 of its period between calibration slots, so the hits between two of
+  the testbench's phase moves crowd into about a quarter of the period.
 - kt_fin's job queue keeps 72 single-port 256x32 macros (about 3.6 mm² of the 14.7 mm²), of which
   16 words each are used. The count follows from the bits written per cycle: kt_seq, kt_lsq and
   kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
