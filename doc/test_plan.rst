@@ -379,11 +379,11 @@ phases. With seed 61 the table part there is twice its white-noise value and
 correlates from gate to gate (+0.33 between neighbours), so that input leans
 most on the table. Channel 3 of seed 62 (5.38 MHz) has a stamp error of
 19.9 ps RMS, because its table bows by up to 23 ps at mid-period. Its
-calibration hits were not uniform in phase (0.6 to 0.9 % off in each tenth of
-the period, which adds up to 22 ps at 60 % of it), since its oscillator of
-1.1493 T moves only 0.04 of its period from one calibration slot to the next
-and so the hits between two phase moves of the testbench crowd into about a
-quarter of the period. The spread of that channel is still well within the
+calibration hits were not uniform in phase (up to 0.9 % off in a tenth of
+the period, which adds up to 22 ps at 60 % of it). The likely reason is that
+its oscillator of 1.1493 T moves only 0.04 of its period from one calibration
+slot to the next, so the hits between two phase moves of the testbench crowd
+into about a quarter of the period and fewer of them are independent. The spread of that channel is still well within the
 bound. The earlier run with 2^16-hit tables missed there
 (2.511e-8), and a short run with 2^12-hit tables (precision_short, seed 53,
 run by hand under Verilator and scored over its ten gates) shows the same effect magnified: table error of

@@ -123,9 +123,9 @@ hold check, equivalence check of a netlist or gate-level simulation has been run
   tables (1.271e-7, a stated limitation) and not with 2^20 hits.
 - Single-shot resolution is measured on channel 0 only. In the seed-62 precision run, channel 3's
   2^20-hit table bows by up to 23 ps and its stamps err by 19.9 ps RMS, just inside the 20 ps
-  target. Its calibration hits were not uniform in phase, because the testbench's oscillator of
-  1.1493 T moves only 0.04 of its period between calibration slots, so the hits between two of
-  the testbench's phase moves crowd into about a quarter of the period.
+  target. Its calibration hits were not uniform in phase. The likely reason is that the
+  testbench's oscillator of 1.1493 T moves only 0.04 of its period between calibration slots, so
+  the hits between two of the testbench's phase moves crowd into about a quarter of the period.
 - kt_fin's job queue keeps 72 single-port 256x32 macros (about 3.6 mm² of the 14.7 mm²), of which
   16 words each are used. The count follows from the bits written per cycle: kt_seq, kt_lsq and
   kt_stats can each hand over a whole job (633, 958 and 700 bits) in the same cycle, so a smaller
