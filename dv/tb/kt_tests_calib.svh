@@ -885,7 +885,7 @@ class kt_test_precision extends kt_calib_test;
       signal(ch, input_hz[ch]);
       env.settings[ch] = regression(ch, 96, 200, input_hz[ch]);
     end
-    start_checked(4'b1111, ok, calibration_sample + 5_000);
+    start_checked(4'b1111, ok, 64'(calibration_sample) + 64'd5_000);
     if (!ok) return;
     // The gates of the four channels run side by side, so every count is taken first.
     for (int ch = 0; ch < NUM_CH; ch++) first[ch] = env.results[ch].size();
