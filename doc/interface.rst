@@ -349,8 +349,8 @@ it, with late cleared: kind TRIG with the boundary, switch and stop flags clear
 edge and stream bit all come from the triggering capture (DR-5), and
 ``fe_fall_o`` follows the tag's edge. kt_capture pairs the response of a
 TRIG arm like that of a measurement arm, and its record keeps the kind TRIG.
-A channel that takes triggers gets no calibration arms while it runs
-(below), so a trigger never waits for one. When a trigger and a deferred
+A channel that takes triggers gets calibration arms only while kt_seq
+marks it quiet (below), so a trigger never waits for one. When a trigger and a deferred
 tick wait together, the trigger's arm goes first and the tick stays
 deferred, merging later ticks as usual. kt_seq sends at most one trigger per
 channel until its arm has gone out. A stop drops a waiting trigger, and a
@@ -443,26 +443,64 @@ calibration arm in slot a when all of these hold:
   waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
-* the channel does not take triggered arms while it runs: it is not in pulse
-  width mode or in gated totalize mode with arm source partner, and no
-  channel that runs in time interval mode in cycle a - 1 names it as its
-  partner (B of a pair, whatever its own mode and arm source).
+* when the channel takes triggered arms (its *triggered role*, below),
+  ``cal_quiet[c]`` is high in cycle a - 1, the channel's latest response
+  other than a calibration response came in cycle a - 11 or earlier, and the
+  arm goes out in a slot (never ahead of a deferred tick).
 
-We keep calibration arms off a triggered channel because a calibration arm
-that goes out just before a trigger delays the triggered arm by up to
-FE_LATENCY + 4 cycles. In time interval mode that made about half of the
-early-B measurements ambiguous while B was being calibrated (R3-2). A run on
-such a channel would collect no hits, so kt_calib starts none, and it
-abandons a run whose channel takes on this role (see Run schedule under
-Calibration).
+A channel has the triggered role in cycle a when, by the active settings of
+cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
+with arm source partner, or a channel that runs in time interval mode names
+it as its partner (B of a pair, whatever its own mode and arm source).
+
+A calibration arm that goes out just before a trigger delays the triggered
+arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
+half of the early-B measurements ambiguous (R3-2). So kt_seq drives
+``cal_quiet[c]`` high only while no trigger of the channel's role can come
+before the next tick of the schedule the channel follows, and the span rule
+above keeps the arm clear of that tick. Every trigger is caused by a record
+that reaches kt_seq, and a record whose response came in cycle r drives its
+trigger, and changes ``cal_quiet``, in cycle r + 10. The response age rule
+covers a record that is still on its way, and a trigger driven in cycle a - 1
+already blocks the slot as a waiting trigger.
+
+``cal_quiet[c]`` is a register of kt_seq, low after reset. It is the AND of
+the terms below, each of which is high when its role does not apply:
+
+=========================  ===========================================================================
+Role of channel c          Term is low
+=========================  ===========================================================================
+B of time interval A       while a measurement waits in A's sequencer, for every channel A whose loaded
+                           partner is c (from A's tick stamp that starts it until it pairs or ends)
+pulse width                while c's loaded mode is pulse width and a measurement is in progress,
+                           that is, from its r1 until its r2 completes it or it is abandoned
+gate-by-partner counted    while c's loaded mode is gated totalize with arm source partner, from c's
+channel                    own tick record (stamp or empty) until c's TRIG record answers c's latest
+                           trigger, and while a trigger of c is unanswered
+=========================  ===========================================================================
+
+Each term changes in the cycle r + 10 of the record that changes it (the
+cycle its trigger goes out, or would). A tick record of the partner P that
+sends no trigger leaves the counted channel's term low until the channel's
+next answered trigger, so a partner that keeps timing out leaves the channel
+without calibration arms. Triggered-role channels take no calibration arm
+ahead of a deferred tick, because their deferred tick may be the capture a
+measurement is waiting for.
+
+For example, with A and B a time interval pair at S = 960 on a 100 kHz
+input, B's tick stamp pairs with A's stamp about 20 cycles after A's
+stamp reaches kt_seq, ``cal_quiet[B]`` rises in the pairing record's cycle
+r + 10, and B can take calibration arms in the slots from r + 11 that leave
+the span clear of A's next tick, about 110 arms per tick.
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
 is never idle would never offer a slot (DR-9). In the first cycle f in which
 a deferred tick could arm, a calibration arm therefore goes first when the
 conditions above hold for cycle f (the deferred tick aside, and f need not
-be a slot), the deferred tick is neither a boundary nor a switch, and the
-channel's previous arm was not a calibration arm. The deferred arm then goes
+be a slot), the channel does not have the triggered role, the deferred tick
+is neither a boundary nor a switch, and the channel's previous arm was not a
+calibration arm. The deferred arm then goes
 out in f + 4 + FE_LATENCY, exactly FE_LATENCY + 4 cycles late, and no other
 tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
@@ -1895,22 +1933,18 @@ previous run was still busy starts in the cycle after that run ends. Clearing
 bit 0 starts no further runs and lets a run in progress finish.
 
 A channel is *eligible* in a cycle when, by the active settings of that
-cycle, it runs (its enable is set) and takes no triggered arms: it is in
-neither pulse width mode nor gated totalize with arm source partner, and no
-enabled channel in time interval mode names it as partner. The channel of a
-run is the first eligible channel in cyclic order after the channel of the
-previous run (after reset, channel 0 comes first). For example, with
-channel 0 in time interval mode with partner 1, channel 2 in pulse width and
-channel 3 in reciprocal mode, all running, every run goes to channel 0 or 3.
+cycle, it runs (its enable is set). The channel of a run is the first
+eligible channel in cyclic order after the channel of the previous run
+(after reset, channel 0 comes first). For example, with channel 0 in time
+interval mode with partner 1, channel 2 in pulse width and channel 3
+stopped, the runs go to channels 0, 1, 2, 0 and so on. A channel in the
+triggered role collects its hits in the slots in which kt_seq marks it quiet
+(see Calibration arms).
 
 We skip stopped channels because recalibration is there to follow the drift
 of the lines whose stamps are in use, and every run spent on a stopped
-channel would delay the next run of a running one. We skip channels that
-take triggered arms because kt_timebase gives them no calibration arms while
-they run (see Calibration arms), so a run on one could only time out. Either
-kind of channel keeps the table it has, and it takes its turn again once it
-is eligible, that is, once a commit starts it or takes it out of the
-triggered role.
+channel would delay the next run of a running one. A stopped channel keeps
+the table it has, and it takes its turn again once a commit starts it.
 
 CAL_CTRL bits 12:8 (k) and CAL_MAXBIN are taken from the active copy in cycle
 s and hold for the whole run. A k below 12 is taken as 12 and a k above 20 as
@@ -1989,11 +2023,9 @@ A run ends in one of three ways besides its checks.
   A CAL_TIMEOUT of 257 or less therefore always times out.
 * Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
   is set for its channel (a stop disarmed its calibration arm) or its
-  channel's active enable reads 0. It is also abandoned in the first cycle
-  from s + 1 on in which its channel runs but is not eligible (a commit made
-  it take triggered arms), up to and including the cycle in which the H-th
-  hit reaches kt_calib. That hit is then not counted. A channel that takes
-  on the role after its H-th hit still gets the run's table. An abandoned run
+  channel's active enable reads 0. A channel that takes on or leaves the
+  triggered role during a run keeps its run, and its hits count whichever
+  role it had when they were armed. An abandoned run
   neither swaps nor sets CAL_DONE or CAL_FAIL, and it leaves the channel's
   failed bit as it was.
 * Reset ends any run. The histogram is cleared at the start of every run, so
