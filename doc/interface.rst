@@ -451,7 +451,8 @@ calibration arm in slot a when all of these hold:
 A channel has the triggered role in cycle a when, by the active settings of
 cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
 with arm source partner, or a channel that runs in time interval mode names
-it as its partner (B of a pair, whatever its own mode and arm source).
+it as its partner (B of a pair, whatever its own mode and arm source). Other
+channels ignore ``cal_quiet``.
 
 A calibration arm that goes out just before a trigger delays the triggered
 arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
@@ -460,38 +461,45 @@ half of the early-B measurements ambiguous (R3-2). So kt_seq drives
 before the next tick of the schedule the channel follows, and the span rule
 above keeps the arm clear of that tick. Every trigger is caused by a record
 that reaches kt_seq, and a record whose response came in cycle r drives its
-trigger, and changes ``cal_quiet``, in cycle r + 10. The response age rule
-covers a record that is still on its way, and a trigger driven in cycle a - 1
-already blocks the slot as a waiting trigger.
+trigger in cycle r + 10. The response age rule covers a record that is
+still on its way, and a trigger driven in cycle a - 1 already blocks the slot
+as a waiting trigger. A calibration response makes no record and does not
+count for the age rule.
 
-``cal_quiet[c]`` is a register of kt_seq, low after reset. It is the AND of
-the terms below, each of which is high when its role does not apply:
+``cal_quiet[c]`` is formed from registers of kt_seq and is high after reset.
+It is the AND of the terms below, each of which is high when its role does
+not apply:
 
 =========================  ===========================================================================
 Role of channel c          Term is low
 =========================  ===========================================================================
-B of time interval A       while a measurement waits in A's sequencer, for every channel A whose loaded
-                           partner is c (from A's tick stamp that starts it until it pairs or ends)
+B of time interval A       while a measurement waits in the sequencer of a channel A (other than c)
+                           whose active partner setting of the previous cycle is c, from A's tick
+                           stamp that starts it until it pairs or ends
 pulse width                while c's loaded mode is pulse width and a measurement is in progress,
-                           that is, from its r1 until its r2 completes it or it is abandoned
-gate-by-partner counted    while c's loaded mode is gated totalize with arm source partner, from c's
-channel                    own tick record (stamp or empty) until c's TRIG record answers c's latest
-                           trigger, and while a trigger of c is unanswered
+                           from its r1 until its r2 completes it or it is abandoned
+gate-by-partner counted    while c's loaded mode is gated totalize with arm source partner and a
+channel                    trigger of c is unanswered, or the tick of c's latest answer is before the
+                           tick of c's latest own tick record (by the sign of the difference modulo
+                           2^TICK_W), or the two carry different tick_channel values
 =========================  ===========================================================================
 
-Each term changes in the cycle r + 10 of the record that changes it (the
-cycle its trigger goes out, or would). A tick record of the partner P that
-sends no trigger leaves the counted channel's term low until the channel's
-next answered trigger, so a partner that keeps timing out leaves the channel
-without calibration arms. Triggered-role channels take no calibration arm
-ahead of a deferred tick, because their deferred tick may be the capture a
-measurement is waiting for.
+Here an own tick record is a record of c (stamp or empty) whose tag kind is
+not TRIG, and an answer is a TRIG record of c's loaded epoch, as under
+Gated totalize. Both registers are zero after reset. Every record that
+changes a term does so in cycle r + 10, r being its response cycle, which is
+the cycle in which a trigger caused by that record is driven. The tick rule
+is needed because the partner's record of a tick can reach kt_seq after the
+counted channel's own record of it, and a partner whose tick records keep
+sending no trigger leaves the counted channel without calibration arms.
+Triggered-role channels take no calibration arm ahead of a deferred tick,
+because the deferred tick may be the capture that a measurement waits for.
 
-For example, with A and B a time interval pair at S = 960 on a 100 kHz
-input, B's tick stamp pairs with A's stamp about 20 cycles after A's
-stamp reaches kt_seq, ``cal_quiet[B]`` rises in the pairing record's cycle
-r + 10, and B can take calibration arms in the slots from r + 11 that leave
-the span clear of A's next tick, about 110 arms per tick.
+For example, when B's tick stamp of a time interval pair pairs with A's
+measurement and its response came in cycle r, ``cal_quiet[B]`` rises in
+cycle r + 10. B then takes a calibration arm in every slot from r + 11 in
+which it is free, up to the last slot whose span ends before A's next tick.
+A's next tick stamp starts the next measurement and lowers the bit again.
 
 So every tick of a running channel still arms on time, and at S = 96 all
 four channels keep zero dead time with calibration running. A channel that
