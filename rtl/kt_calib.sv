@@ -25,8 +25,6 @@ module kt_calib
   localparam int unsigned BIN_W = $clog2(TAPS);
 
   logic            [ NUM_CH-1:0] running;
-  logic            [ NUM_CH-1:0] interval_partner;
-  logic            [ NUM_CH-1:0] eligible;
   logic            [   CH_W-1:0] channel;
   logic                          table_write;
   logic            [  BIN_W-1:0] table_code;
@@ -39,24 +37,8 @@ module kt_calib
   logic            [ NUM_CH-1:0] bank;
   logic            [ NUM_CH-1:0] calibrated;
 
-  // Channels that take triggered arms get no calibration arms while they run, so no run goes
-  // to them: pulse width, gate-by-partner totalize and B of a running time interval pair.
-  always_comb begin
-    interval_partner = '0;
-    for (int primary = 0; primary < NUM_CH; primary++) begin
-      if (active_cfg_i[primary].enable && active_cfg_i[primary].mode == MODE_TI) begin
-        interval_partner[active_cfg_i[primary].partner] = 1'b1;
-      end
-    end
-  end
-
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_running
-    logic triggered;
-
     assign running[ch] = active_cfg_i[ch].enable;
-    assign triggered = active_cfg_i[ch].mode == MODE_PULSE || interval_partner[ch]
-        || (active_cfg_i[ch].mode == MODE_TOTAL && active_cfg_i[ch].arm_source == ARM_PARTNER);
-    assign eligible[ch] = running[ch] && !triggered;
   end
 
   // runs
@@ -65,7 +47,6 @@ module kt_calib
     .rst_ni       (rst_ni),
     .global_cfg_i (global_cfg_i),
     .running_i    (running),
-    .eligible_i   (eligible),
     .cal_valid_i  (cal_valid_i),
     .cal_hit_i    (cal_hit_i),
     .cal_code_i   (cal_code_i),

@@ -11,7 +11,6 @@ module kt_calib_run
   input  logic                                    rst_ni,
   input  kt_global_cfg_t                          global_cfg_i,
   input  logic           [NUM_CH-1:0]             running_i,
-  input  logic           [NUM_CH-1:0]             eligible_i,
   input  logic           [NUM_CH-1:0]             cal_valid_i,
   input  logic           [NUM_CH-1:0]             cal_hit_i,
   input  logic           [NUM_CH-1:0][CODE_W-1:0] cal_code_i,
@@ -98,20 +97,20 @@ module kt_calib_run
                                                                             : log_setting;
   assign hits = (HIST_W + 1)'(1) << log_q;
 
-  // next channel in turn among the eligible ones
+  // next running channel in turn
   logic [CH_W-1:0] search_base;
   logic [CH_W-1:0] next_channel;
-  logic            any_eligible;
+  logic            any_running;
 
   assign search_base = (outcome_q == OUTCOME_NONE) ? '0 : channel_q + CH_W'(1);
 
   always_comb begin
     next_channel = search_base;
-    any_eligible = 1'b0;
+    any_running  = 1'b0;
     for (int step = NUM_CH - 1; step >= 0; step--) begin
-      if (eligible_i[search_base+CH_W'(step)]) begin
+      if (running_i[search_base+CH_W'(step)]) begin
         next_channel = search_base + CH_W'(step);
-        any_eligible = 1'b1;
+        any_running  = 1'b1;
       end
     end
   end
@@ -127,13 +126,10 @@ module kt_calib_run
   logic run_stop;
   logic gathering;
 
-  assign start = (state_q == CAL_IDLE) && enable && any_eligible
+  assign start = (state_q == CAL_IDLE) && enable && any_running
               && (first_q || (enable && !enable_q) || since_q >= global_cfg_i.cal_interval);
-  // A channel that starts to take triggered arms before the last hit gets no more calibration
-  // arms, so its run is dropped at once instead of timing out with a failure.
   assign gathering = (state_q == CAL_CLEAR) || (state_q == CAL_COLLECT);
-  assign abandon = (state_q != CAL_IDLE) && (cal_abort_i[channel_q] || !running_i[channel_q]
-                                             || (gathering && !eligible_i[channel_q]));
+  assign abandon = (state_q != CAL_IDLE) && (cal_abort_i[channel_q] || !running_i[channel_q]);
   assign timeout = gathering && (elapsed_q >= global_cfg_i.cal_timeout);
   assign run_stop = abandon || timeout;
   assign collect = (state_q == CAL_COLLECT) && !run_stop;
@@ -533,7 +529,7 @@ module kt_calib_run
   // verilog_format: on
   `KT_ASSERT(want_one_channel, $onehot0(cal_want_o))
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_want_check
-    `KT_ASSERT(want_eligible, cal_want_o[ch] |-> $past(eligible_i[ch]))
+    `KT_ASSERT(want_running, cal_want_o[ch] |-> $past(running_i[ch]))
   end
   `KT_ASSERT_KNOWN(state_known, state_q)
 

@@ -21,6 +21,7 @@ module kt_seq
   output kt_job_t        [NUM_CH-1:0] lsq_meta_o,
   output logic           [NUM_CH-1:0] trig_valid_o,
   output kt_tag_t        [NUM_CH-1:0] trig_tag_o,
+  output logic           [NUM_CH-1:0] cal_quiet_o,
   output logic           [NUM_CH-1:0] release_o,
   output logic           [NUM_CH-1:0] no_signal_o
 );
@@ -61,6 +62,9 @@ module kt_seq
   logic          [NUM_CH-1:0]           pulse_head;
   logic          [NUM_CH-1:0]           pulse_empty;
   logic          [NUM_CH-1:0]           ready;
+  logic          [NUM_CH-1:0]           own_quiet;
+  logic          [NUM_CH-1:0]           ti_waiting;
+  logic          [NUM_CH-1:0][CH_W-1:0] ti_partner;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -108,6 +112,9 @@ module kt_seq
       .trig_channel_o   (trig_target[ch]),
       .self_trig_valid_o(self_trig[ch]),
       .self_trig_tag_o  (self_trig_tag[ch]),
+      .cal_quiet_o      (own_quiet[ch]),
+      .ti_waiting_o     (ti_waiting[ch]),
+      .ti_partner_o     (ti_partner[ch]),
       .pulse_ops_valid_o(pulse_ops_valid[ch]),
       .pulse_ops_o      (pulse_ops[ch]),
       .pulse_ops_pop_i  (grant[ch] && pulse_head[ch]),
@@ -175,6 +182,16 @@ module kt_seq
       if (trig_request[ch]) begin
         trig_valid_o[trig_target[ch]] = 1'b1;
         trig_tag_o[trig_target[ch]]   = trig_request_tag[ch];
+      end
+    end
+  end
+
+  // A time interval measurement that waits for B keeps B from calibration arms.
+  always_comb begin
+    cal_quiet_o = own_quiet;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (ti_waiting[ch] && ti_partner[ch] != CH_W'(ch)) begin
+        cal_quiet_o[ti_partner[ch]] = 1'b0;
       end
     end
   end

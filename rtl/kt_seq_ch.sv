@@ -31,6 +31,9 @@ module kt_seq_ch
   output logic           [  CH_W-1:0] trig_channel_o,
   output logic                        self_trig_valid_o,
   output kt_tag_t                     self_trig_tag_o,
+  output logic                        cal_quiet_o,
+  output logic                        ti_waiting_o,
+  output logic           [  CH_W-1:0] ti_partner_o,
   output logic                        pulse_ops_valid_o,
   output kt_pulse_ops_t               pulse_ops_o,
   input  logic                        pulse_ops_pop_i,
@@ -172,6 +175,7 @@ module kt_seq_ch
   // pulse width, and totalize gated by the partner's ticks
   logic                              pulse_trig_valid;
   kt_tag_t                           pulse_trig_tag;
+  logic                              pulse_idle;
   logic                              partner_tick;
   logic                              partner_tick_entry_q;
   logic                              partner_tick_q;
@@ -189,6 +193,12 @@ module kt_seq_ch
   logic                              total_waiting_q;
   logic                              total_waiting;
   kt_tag_t                           total_trig_tag_q;
+  logic             [    TICK_W-1:0] own_tick_q;
+  logic             [      CH_W-1:0] own_tick_channel_q;
+  logic             [    TICK_W-1:0] answered_tick_q;
+  logic             [      CH_W-1:0] answered_tick_channel_q;
+  logic             [    TICK_W-1:0] answered_lead;
+  logic                              total_quiet;
 
   // stage 0
   assign own_valid = stamp_valid_i[CHANNEL];
@@ -618,6 +628,7 @@ module kt_seq_ch
     .gate_open_i        (open_new),
     .trig_valid_o       (trig_valid_o),
     .trig_tag_o         (trig_tag_o),
+    .waiting_o          (ti_waiting_o),
     .add_o              (interval_add),
     .add_t_o            (interval_t),
     .used_o             (interval_used),
@@ -639,6 +650,7 @@ module kt_seq_ch
     .close_i       (close && loaded_q.mode == MODE_PULSE),
     .trig_valid_o  (pulse_trig_valid),
     .trig_tag_o    (pulse_trig_tag),
+    .idle_o        (pulse_idle),
     .ops_valid_o   (pulse_ops_valid_o),
     .ops_o         (pulse_ops_o),
     .ops_pop_i     (pulse_ops_pop_i)
@@ -727,6 +739,34 @@ module kt_seq_ch
       partner_tag_q.fall_edge,
       partner_tag_q.late
   };
+
+  // Quiet for background calibration. The counted channel is quiet once the partner's trigger of
+  // its latest own tick has been answered, because the partner's record of a tick can still be
+  // on its way after this channel's own record of it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_tick_q              <= '0;
+      own_tick_channel_q      <= '0;
+      answered_tick_q         <= '0;
+      answered_tick_channel_q <= '0;
+    end else if (record_valid_q && record_q.kind != REC_TOKEN) begin
+      if (record_q.tag.kind == TAG_TRIG) begin
+        if (record_q.tag.epoch == loaded_q.epoch) begin
+          answered_tick_q         <= record_q.tag.tick;
+          answered_tick_channel_q <= record_q.tag.tick_channel;
+        end
+      end else begin
+        own_tick_q         <= record_q.tag.tick;
+        own_tick_channel_q <= record_q.tag.tick_channel;
+      end
+    end
+  end
+
+  assign answered_lead = answered_tick_q - own_tick_q;
+  assign total_quiet = !by_partner || (!total_waiting_q && !answered_lead[TICK_W-1]
+      && answered_tick_channel_q == own_tick_channel_q);
+  assign cal_quiet_o = pulse_idle && total_quiet;
+  assign ti_partner_o = partner_active_q;
 
   assign self_trig_valid_o = pulse_trig_valid || total_trig_q;
   assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag_q;

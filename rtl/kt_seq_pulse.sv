@@ -20,6 +20,7 @@ module kt_seq_pulse
 
   output logic    trig_valid_o,
   output kt_tag_t trig_tag_o,
+  output logic    idle_o,
 
   // sums of closed gates, in the order the gates closed
   output logic          ops_valid_o,
@@ -273,6 +274,8 @@ module kt_seq_pulse
       fall_carry_q <= take_r1_q && stage_fall_q && stage_count_q[LIMB_W-1:0] == '1;
     end
   end
+
+  assign idle_o = phase_q == PHASE_IDLE;
 
   always_ff @(posedge clk_i) begin
     stage_ts_q    <= record_i.ts;

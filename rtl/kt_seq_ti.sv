@@ -42,6 +42,7 @@ module kt_seq_ti
   // re-arm of B
   output logic    trig_valid_o,
   output kt_tag_t trig_tag_o,
+  output logic    waiting_o,
 
   // interval into the open gate's sums, and the gate's figures up to this cycle
   output logic                 add_o,
@@ -243,8 +244,8 @@ module kt_seq_ti
   assign against_record  = compare(b_entry_q.ts, a_record_i.ts, record_threshold_q);
   assign against_waiting = compare(b_entry_q.ts, waiting_ts_q, waiting_threshold_q);
 
-  assign entry_ours  = a_entry_i.tag.tick_channel == CH_W'(CHANNEL);
-  assign record_ours = a_record_i.tag.tick_channel == CH_W'(CHANNEL);
+  assign entry_ours      = a_entry_i.tag.tick_channel == CH_W'(CHANNEL);
+  assign record_ours     = a_record_i.tag.tick_channel == CH_W'(CHANNEL);
 
   always_ff @(posedge clk_i) begin
     if (b_entry_valid_q) begin
@@ -321,9 +322,11 @@ module kt_seq_ti
     end
   end
 
+  assign waiting_o = waiting_q;
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      waiting_ts_q      <= a_record_i.ts;
+      waiting_ts_q        <= a_record_i.ts;
       waiting_threshold_q <= record_threshold_q;
     end
     waiting_uncal_q <= waiting_uncal_d;

@@ -22,6 +22,7 @@ module kt_timebase_ch
   input  logic                                        response_i,
   input  logic                                        response_empty_i,
   input  logic                                        cal_want_i,
+  input  logic                                        cal_quiet_i,
   input  logic                                        trig_valid_i,
   input  kt_tag_t                                     trig_tag_i,
   // every channel's own schedule, for channels that follow a partner
@@ -65,6 +66,9 @@ module kt_timebase_ch
   // kt_seq's pulse width trigger comes 9 cycles after response_i: 2 more in capture, 3 in
   // timestamp assembly and 4 in the sequencer. The hold covers the decisions in between.
   localparam int unsigned HOLD_CYCLES = 9;
+  // A record reaches kt_seq and moves its quiet bit 10 cycles after its response.
+  localparam int unsigned QUIET_AGE = 9;
+  localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
 
   // settings copy
@@ -166,6 +170,9 @@ module kt_timebase_ch
   logic                            trig_go;
   logic                            arm_go;
   logic                            cal_ok;
+  logic                            triggered;
+  logic                            settled;
+  logic [       QUIET_AGE_W-1:0]   quiet_age_q;
   logic                            cal_free;
   logic                            cal_slot_go;
   logic                            cal_defer_go;
@@ -338,16 +345,20 @@ module kt_timebase_ch
   assign sched_req = (defer_q || tick_now) && !stop_now;
   assign trig_go = trig_req && slot_free && !stop_now;
 
-  // Calibration arms. A channel that kt_seq can trigger while it runs takes none, because a
+  // Calibration arms. A channel that kt_seq can trigger while it runs takes them only in slots
+  // where kt_seq marks it quiet and after its latest record has reached kt_seq, because a
   // calibration arm in front of a trigger delays it by a whole span. That is a pulse width
   // channel, the counted channel of gate-by-partner totalize, and the B of a time interval
   // pair, which only its A knows about.
-  assign cal_ok = !run_q || !(mode_q == MODE_PULSE || ti_partner_i ||
-                              (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
+  assign triggered = run_q && (mode_q == MODE_PULSE || ti_partner_i ||
+                               (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
+  assign settled = quiet_age_q == '0 && !(response_i && !last_cal_q);
+  assign cal_ok = !triggered || (cal_quiet_i && settled);
   assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
                     span_clear && !(want && new_follow);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
-  assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q && !last_cal_q;
+  assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q &&
+                        !last_cal_q && !triggered;
   assign cal_go = cal_slot_go || cal_defer_go;
   assign arm_go = sched_req && slot_free && !hold && !trig_req && !cal_defer_go;
 
@@ -366,6 +377,16 @@ module kt_timebase_ch
       arm_holds_d = meas_pulse_q && trig_tag.fall_edge != meas_fall_q;
     end else if (cal_go) begin
       arm_holds_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_age_q <= '0;
+    end else if (response_i && !last_cal_q) begin
+      quiet_age_q <= QUIET_AGE_W'(QUIET_AGE);
+    end else if (quiet_age_q != '0) begin
+      quiet_age_q <= quiet_age_q - 1'b1;
     end
   end
 
@@ -685,6 +706,8 @@ module kt_timebase_ch
   `KT_ASSERT(
       timeout_step,
       timeout_running && !arm_go && !trig_go && !cal_go |-> timeout_left_d == timeout_left_q - 1'b1)
+  `KT_ASSERT_NEVER(no_trigger_in_cal_arm,
+                  trig_valid_i && triggered && (cal_q || (last_cal_q && outstanding_q)))
   `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits

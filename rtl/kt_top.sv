@@ -110,6 +110,7 @@ module kt_top
   // arms triggered by another channel's capture
   logic [NUM_CH-1:0]                 trig_valid;
   kt_tag_t [NUM_CH-1:0]              trig_tag;
+  logic [NUM_CH-1:0]                 cal_quiet;
 
   // regression sums and the other job sources of the final arithmetic
   logic [NUM_CH-1:0]                 lsq_valid;
@@ -203,6 +204,7 @@ module kt_top
     .response_i     (response),
     .fe_empty_i     (fe_empty_i),
     .cal_want_i     (cal_want),
+    .cal_quiet_i    (cal_quiet),
     .cal_armed_o    (cal_armed),
     .cal_abort_o    (cal_abort),
     .trig_valid_i   (trig_valid),
@@ -296,6 +298,7 @@ module kt_top
     .lsq_meta_o    (lsq_meta),
     .trig_valid_o  (trig_valid),
     .trig_tag_o    (trig_tag),
+    .cal_quiet_o   (cal_quiet),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
   );

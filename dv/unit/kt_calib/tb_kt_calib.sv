@@ -53,6 +53,8 @@ module tb_kt_calib;
   longint unsigned cycle;
   bit [NUM_CH-1:0] running;
   kt_mode_e        mode_setting[NUM_CH];
+  // swaps on a channel that had the triggered role when its run ended
+  int unsigned     triggered_swaps[NUM_CH];
   kt_arm_source_e  source_setting[NUM_CH];
   int unsigned     partner_setting[NUM_CH];
   int unsigned     hit_percent[NUM_CH];
@@ -178,14 +180,17 @@ module tb_kt_calib;
 
   // Channels that kt_seq triggers: pulse width, gated totalize on the partner's ticks, and
   // any channel that an enabled time interval channel names as partner
-  function automatic bit [NUM_CH-1:0] eligible_channels(kt_ch_cfg_t [NUM_CH-1:0] cfg);
+  function automatic bit [NUM_CH-1:0] triggered_channels(kt_ch_cfg_t [NUM_CH-1:0] cfg);
     bit [NUM_CH-1:0] result;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      result[ch] = cfg[ch].enable && cfg[ch].mode != MODE_PULSE
-                && !(cfg[ch].mode == MODE_TOTAL && cfg[ch].arm_source == ARM_PARTNER);
+      result[ch] = cfg[ch].enable && (cfg[ch].mode == MODE_PULSE
+                || (cfg[ch].mode == MODE_TOTAL && cfg[ch].arm_source == ARM_PARTNER));
     end
     for (int primary = 0; primary < NUM_CH; primary++) begin
-      if (cfg[primary].enable && cfg[primary].mode == MODE_TI) result[cfg[primary].partner] = 0;
+      if (cfg[primary].enable && cfg[primary].mode == MODE_TI
+          && cfg[cfg[primary].partner].enable) begin
+        result[cfg[primary].partner] = 1;
+      end
     end
     return result;
   endfunction
@@ -203,7 +208,6 @@ module tb_kt_calib;
       in.cal_interval = global_cfg.cal_interval;
       in.cal_timeout  = global_cfg.cal_timeout;
       in.cal_maxbin   = global_cfg.cal_maxbin;
-      in.eligible     = eligible_channels(active_cfg);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         in.running[ch]      = active_cfg[ch].enable;
         in.cal_valid[ch]    = cal_valid[ch];
@@ -231,6 +235,9 @@ module tb_kt_calib;
       model.step(cycle, in);
       if (cal_done) begin
         sweep_request[cal_status.channel] = 1;
+        if (triggered_channels(active_cfg)[cal_status.channel]) begin
+          triggered_swaps[cal_status.channel]++;
+        end
       end
     end
     cycle++;
@@ -390,51 +397,46 @@ module tb_kt_calib;
     expect_outcomes('{OUTCOME_ABANDONED, OUTCOME_ABANDONED, OUTCOME_ABANDONED}, "abandonment");
     wait_cycles(300);
 
-    // Channels that take triggered arms get no run: B of a time interval pair, pulse width and
-    // gated totalize on the partner's ticks. Channel 0 times channel 1 and channel 2 is in pulse
-    // width, so runs alternate between channels 0 and 3.
-    $display("--- triggered channels skipped");
+    // Channels that take triggered arms are calibrated in turn like any other: B of a time
+    // interval pair, pulse width and gated totalize on the partner's ticks. Channel 0 times
+    // channel 1, channel 2 is in pulse width and channel 3 counts on channel 2's ticks.
+    $display("--- triggered channels calibrated");
     global_cfg.cal_interval = 32'd0;
     mode_setting[0] = MODE_TI;
     partner_setting[0] = 1;
+    source_setting[1] = ARM_PARTNER;
+    partner_setting[1] = 0;
     mode_setting[2] = MODE_PULSE;
+    mode_setting[3] = MODE_TOTAL;
+    source_setting[3] = ARM_PARTNER;
+    partner_setting[3] = 2;
     wait_cycles(2);
     begin
       int unsigned earlier_runs[NUM_CH];
+      int unsigned earlier_swaps[NUM_CH];
       foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
-      runs(4, 12, 600_000);
-      model.check(model.channel_runs[0] == earlier_runs[0] + 2
-                  && model.channel_runs[3] == earlier_runs[3] + 2
-                  && model.channel_runs[1] == earlier_runs[1]
-                  && model.channel_runs[2] == earlier_runs[2], "runs not only on channels 0 and 3");
-      expect_outcomes('{OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED},
-                      "runs around triggered channels");
+      foreach (earlier_swaps[ch]) earlier_swaps[ch] = triggered_swaps[ch];
+      runs(8, 12, 1_200_000);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        model.check(model.channel_runs[ch] == earlier_runs[ch] + 2,
+                    $sformatf("channel %0d: %0d runs of 8, expected 2", ch,
+                              model.channel_runs[ch] - earlier_runs[ch]));
+      end
+      expect_outcomes('{OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED,
+                        OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED},
+                      "runs on triggered channels");
+      for (int ch = 1; ch < NUM_CH; ch++) begin
+        model.check(triggered_swaps[ch] == earlier_swaps[ch] + 2,
+                    $sformatf("channel %0d: %0d swaps in the triggered role, expected 2", ch,
+                              triggered_swaps[ch] - earlier_swaps[ch]));
+      end
 
-      // channel 3 counts on channel 0's ticks, which leaves channel 0 alone
-      mode_setting[3] = MODE_TOTAL;
-      source_setting[3] = ARM_PARTNER;
-      partner_setting[3] = 0;
-      wait_cycles(2);
-      foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
-      runs(2, 12, 600_000);
-      model.check(model.channel_runs[0] == earlier_runs[0] + 2, "runs not all on channel 0");
-
-      // with every running channel triggered no run starts, and a stopped time interval channel
-      // no longer holds its partner back
-      mode_setting[0] = MODE_PULSE;
-      mode_setting[1] = MODE_PULSE;
-      wait_cycles(2);
-      set_ctrl(1, 12);
-      wait_cycles(3_000);
-      model.check(!model.active && !cal_status.busy, "a run started on a triggered channel");
-      mode_setting[0] = MODE_TI;
-      mode_setting[1] = MODE_RECIP;
+      // a stopped channel is still skipped
       running[0] = 0;
+      wait_cycles(2);
       foreach (earlier_runs[ch]) earlier_runs[ch] = model.channel_runs[ch];
-      wait_runs(2, 600_000);
-      set_ctrl(0, 12);
-      wait_cycles(300);
-      model.check(model.channel_runs[1] == earlier_runs[1] + 2, "freed partner not recalibrated");
+      runs(3, 12, 600_000);
+      model.check(model.channel_runs[0] == earlier_runs[0], "a run went to a stopped channel");
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       mode_setting[ch] = MODE_RECIP;
@@ -444,21 +446,17 @@ module tb_kt_calib;
     running = '1;
     wait_cycles(2);
 
-    // A channel that takes on triggered arms while its run collects or clears abandons the run
-    // without a failure. After the last hit the run goes on and swaps.
-    $display("--- triggered in mid-run");
+    // A channel that takes on the triggered role while its run clears or collects, or after its
+    // last hit, keeps its run, which swaps.
+    $display("--- triggered role taken in mid-run");
     begin
       int unsigned first_run;
       logic [CH_W-1:0] second_run;
       int unsigned third_run;
-      int unsigned before_abandons;
-      int unsigned first_runs;
 
-      before_abandons = model.triggered_abandons;
       set_ctrl(1, 12);
       wait_collecting(100);
       first_run = model.channel;
-      first_runs = model.channel_runs[first_run];
       mode_setting[(first_run+1)%NUM_CH] = MODE_TI;
       partner_setting[(first_run+1)%NUM_CH] = first_run;
       wait_runs(1, 400_000);
@@ -482,17 +480,10 @@ module tb_kt_calib;
       mode_setting[third_run] = MODE_RECIP;
       source_setting[third_run] = ARM_OWN;
       partner_setting[third_run] = third_run;
-      expect_outcomes('{OUTCOME_ABANDONED, OUTCOME_ABANDONED, OUTCOME_SWAPPED},
-                      "triggered in mid-run");
-      model.check(model.triggered_abandons == before_abandons + 2,
-                  "abandonments not caused by the triggered role");
-
-      // the channel whose run was abandoned takes its turn again
-      wait_runs(NUM_CH, 1_200_000);
       set_ctrl(0, 12);
       wait_cycles(300);
-      model.check(model.channel_runs[first_run] > first_runs,
-                  "abandoned channel not recalibrated");
+      expect_outcomes('{OUTCOME_SWAPPED, OUTCOME_SWAPPED, OUTCOME_SWAPPED},
+                      "triggered role taken in mid-run");
     end
 
     // failing checks: a dead tap region, a too-wide bin and codes past the line, back to back

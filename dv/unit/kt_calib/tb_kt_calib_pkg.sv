@@ -83,7 +83,6 @@ package tb_kt_calib_pkg;
     bit [31:0]              cal_timeout;
     bit [31:0]              cal_maxbin;
     bit [NUM_CH-1:0]        running;
-    bit [NUM_CH-1:0]        eligible;
     bit [NUM_CH-1:0]        cal_valid;
     bit [NUM_CH-1:0]        cal_hit;
     int unsigned            cal_code[NUM_CH];
@@ -124,7 +123,6 @@ package tb_kt_calib_pkg;
     int unsigned     runs_ended;
     int unsigned     outcome_count[8];
     int unsigned     channel_runs[NUM_CH];
-    int unsigned     triggered_abandons;
     int unsigned     max_error_prints = 30;
 
     // table state per channel
@@ -165,7 +163,6 @@ package tb_kt_calib_pkg;
       checks = 0;
       errors = 0;
       runs_ended = 0;
-      triggered_abandons = 0;
       foreach (outcome_count[i]) outcome_count[i] = 0;
       foreach (channel_runs[i]) channel_runs[i] = 0;
       reset();
@@ -351,11 +348,6 @@ package tb_kt_calib_pkg;
         if (in.cal_abort[channel] || !in.running[channel]) begin
           end_run(OUTCOME_ABANDONED, cycle);
           ended = 1;
-        end else if (collecting && !in.eligible[channel]) begin
-          // the channel took on triggered arms before its last hit
-          triggered_abandons++;
-          end_run(OUTCOME_ABANDONED, cycle);
-          ended = 1;
         end else if (collecting && cycle - start_cycle >= {32'd0, in.cal_timeout}) begin
           failed[channel] = 1;
           fail_next = 1;
@@ -382,12 +374,12 @@ package tb_kt_calib_pkg;
       if (!enable) rise_pending = 0;
       else if (!enable_before) rise_pending = 1;
       enable_before = enable;
-      if (!active && !ended && enable && in.eligible != 0
+      if (!active && !ended && enable && in.running != 0
           && (rise_pending || (have_start && cycle - last_start >= {32'd0, in.cal_interval}))) begin
         int unsigned first;
         first = (outcome == OUTCOME_NONE) ? 0 : (last_channel + 1) % NUM_CH;
         for (int offset = NUM_CH - 1; offset >= 0; offset--) begin
-          if (in.eligible[(first+offset)%NUM_CH]) channel = (first + offset) % NUM_CH;
+          if (in.running[(first+offset)%NUM_CH]) channel = (first + offset) % NUM_CH;
         end
         last_channel = channel;
         channel_runs[channel]++;

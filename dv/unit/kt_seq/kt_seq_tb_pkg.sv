@@ -1467,6 +1467,12 @@ package kt_seq_tb_pkg;
     bit                    total_waiting;
     trig_expect_t          triggers[$];
 
+    // gate-by-partner totalize: ticks of the latest own tick record and of the latest answer
+    logic [TICK_W-1:0]     own_tick;
+    logic [CH_W-1:0]       own_tick_channel;
+    logic [TICK_W-1:0]     answered_tick;
+    logic [CH_W-1:0]       answered_tick_channel;
+
     // pulse width: the measurement, the triggers not yet answered and the open gate's sums
     int unsigned           pulse_phase;
     int unsigned           pulse_pending;
@@ -1509,12 +1515,25 @@ package kt_seq_tb_pkg;
       b_previous_fall = 1'b0;
       paused          = 1'b0;
       total_waiting   = 1'b0;
+      own_tick        = '0;
+      own_tick_channel = '0;
+      answered_tick   = '0;
+      answered_tick_channel = '0;
       pulse_phase     = 0;
       pulse_pending   = 0;
       sum_width       = '0;
       sum_period      = '0;
       pulse_n         = '0;
       foreach (seen[i]) seen[i] = 0;
+    endfunction
+
+    // this channel's own part of the quiet bit for background calibration
+    function bit own_quiet();
+      logic [TICK_W-1:0] lead;
+      lead = answered_tick - own_tick;
+      if (pulse_phase != 0) return 0;
+      if (mode != MODE_TOTAL || arm_source != ARM_PARTNER) return 1;
+      return !total_waiting && !lead[TICK_W-1] && answered_tick_channel == own_tick_channel;
     endfunction
 
     function bit by_partner();
@@ -2029,6 +2048,15 @@ package kt_seq_tb_pkg;
       lsq_expect_t      sample;
 
       record_index = record_cycle;
+      if (stamp.kind != REC_TOKEN) begin
+        if (stamp.tag.kind != TAG_TRIG) begin
+          own_tick         = stamp.tag.tick;
+          own_tick_channel = stamp.tag.tick_channel;
+        end else if (stamp.tag.epoch == epoch) begin
+          answered_tick         = stamp.tag.tick;
+          answered_tick_channel = stamp.tag.tick_channel;
+        end
+      end
       cause     = '0;
       old_mode  = mode;
       did_close = 1'b0;

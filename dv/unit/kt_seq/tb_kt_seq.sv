@@ -56,6 +56,7 @@ module tb_kt_seq;
   kt_job_t        [NUM_CH-1:0]         lsq_meta;
   logic           [NUM_CH-1:0]         trig_valid;
   kt_tag_t        [NUM_CH-1:0]         trig_tag;
+  logic           [NUM_CH-1:0]         cal_quiet;
   logic       [NUM_CH-1:0]             seq_release;
   logic       [NUM_CH-1:0]             no_signal;
 
@@ -86,6 +87,7 @@ module tb_kt_seq;
     .lsq_meta_o    (lsq_meta),
     .trig_valid_o  (trig_valid),
     .trig_tag_o    (trig_tag),
+    .cal_quiet_o   (cal_quiet),
     .release_o     (seq_release),
     .no_signal_o   (no_signal)
   );
@@ -117,6 +119,19 @@ module tb_kt_seq;
   lsq_expect_t         lsq_queue[NUM_CH][$];
   trig_expect_t        trig_queue[NUM_CH][$];
   bit                  driven_now[NUM_CH];
+
+  // calibration quiet bits predicted by the models, from the cycle a trigger would go out
+  typedef struct {
+    bit [NUM_CH-1:0] quiet;
+    bit [NUM_CH-1:0] waiting;
+    int              due;
+  } quiet_expect_t;
+  quiet_expect_t       quiet_queue[$];
+  quiet_expect_t       quiet_state;
+  bit [NUM_CH-1:0]     quiet_expected;
+  int unsigned         quiet_low_interval;
+  int unsigned         quiet_low_pulse;
+  int unsigned         quiet_low_total;
   kt_stamp_t           driven_record[NUM_CH];
   int                  triggers_seen;
   bit                  regression_phase;
@@ -180,6 +195,8 @@ module tb_kt_seq;
       lsq_queue[ch].delete();
       trig_queue[ch].delete();
     end
+    quiet_queue.delete();
+    quiet_state = '{quiet: '1, waiting: '0, due: 0};
     pair = null;
     move = null;
     loop = null;
@@ -201,6 +218,25 @@ module tb_kt_seq;
 
   // outputs of the cycle that just began
   task automatic observe();
+    while (quiet_queue.size() != 0 && quiet_queue[0].due <= now) begin
+      quiet_state = quiet_queue.pop_front();
+    end
+    // A waiting measurement holds off the partner named in the cycle before, which is the
+    // setting driven so far.
+    quiet_expected = quiet_state.quiet;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (quiet_state.waiting[ch] && active_cfg[ch].partner != CH_W'(ch)) begin
+        quiet_expected[active_cfg[ch].partner] = 1'b0;
+      end
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      check(cal_quiet[ch] === quiet_expected[ch],
+            $sformatf("channel %0d: calibration quiet %b, expected %b", ch, cal_quiet[ch],
+                      quiet_expected[ch]));
+      if (quiet_state.waiting[ch] && active_cfg[ch].partner != CH_W'(ch)) quiet_low_interval++;
+      if (!quiet_state.quiet[ch] && models[ch].mode == MODE_PULSE) quiet_low_pulse++;
+      if (!quiet_state.quiet[ch] && models[ch].mode == MODE_TOTAL) quiet_low_total++;
+    end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (stamp_queue[ch].size() != 0 && stamp_queue[ch][0].due == now) begin
         stamp_expect_t expected;
@@ -496,6 +532,16 @@ module tb_kt_seq;
       end
     end
 
+    if (driven_now.or()) begin
+      quiet_expect_t next;
+      next.due = departure + TRIGGER_LATENCY;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        next.quiet[ch]   = models[ch].own_quiet();
+        next.waiting[ch] = models[ch].waiting;
+      end
+      quiet_queue.push_back(next);
+    end
+
     // partner gates of this cycle reach the ratio sequencers after their own records
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [CH_W-1:0] source;
@@ -639,6 +685,9 @@ module tb_kt_seq;
     now             = 0;
     last_switch_driven = -SWITCH_SETTLE;
     pulse_jobs        = 0;
+    quiet_low_interval = 0;
+    quiet_low_pulse    = 0;
+    quiet_low_total    = 0;
     max_pulse_latency = 0;
     min_pulse_latency = 1000;
     foreach (case_total[i]) case_total[i] = 0;
@@ -792,6 +841,10 @@ module tb_kt_seq;
     check(regression_boundaries != 0 && regression_closes != 0,
           "regression at S = 96 saw no boundary or no close without a stamp");
     check(meeting_jobs != 0, "jobs of two channels never met");
+    check(quiet_low_interval != 0 && quiet_low_pulse != 0 && quiet_low_total != 0,
+          "a role never held its channel's calibration quiet bit low");
+    $display("cycles with the quiet bit held low: time interval B %0d, pulse width %0d, %s %0d",
+             quiet_low_interval, quiet_low_pulse, "gate-by-partner totalize", quiet_low_total);
 
     $display("records %0d, jobs %0d, regression samples %0d, re-arms %0d", records_driven,
              jobs_seen, samples_seen, triggers_seen);

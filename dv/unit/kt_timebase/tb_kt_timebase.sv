@@ -43,6 +43,7 @@ module tb_kt_timebase;
     .response_i     (if_a.response),
     .fe_empty_i     (if_a.fe_empty),
     .cal_want_i     (if_a.cal_want),
+    .cal_quiet_i    (if_a.cal_quiet),
     .cal_armed_o    (if_a.cal_armed),
     .cal_abort_o    (if_a.cal_abort),
     .trig_valid_i   (if_a.trig_valid),
@@ -70,6 +71,7 @@ module tb_kt_timebase;
     .response_i     (if_b.response),
     .fe_empty_i     (if_b.fe_empty),
     .cal_want_i     (if_b.cal_want),
+    .cal_quiet_i    (if_b.cal_quiet),
     .cal_armed_o    (if_b.cal_armed),
     .cal_abort_o    (if_b.cal_abort),
     .trig_valid_i   (if_b.trig_valid),
@@ -97,6 +99,7 @@ module tb_kt_timebase;
     .response_i     (if_c.response),
     .fe_empty_i     (if_c.fe_empty),
     .cal_want_i     (if_c.cal_want),
+    .cal_quiet_i    (if_c.cal_quiet),
     .cal_armed_o    (if_c.cal_armed),
     .cal_abort_o    (if_c.cal_abort),
     .trig_valid_i   (if_c.trig_valid),
@@ -110,6 +113,7 @@ module tb_kt_timebase;
     vif.response     = '0;
     vif.fe_empty     = '0;
     vif.cal_want     = '0;
+    vif.cal_quiet    = '0;
     vif.trig_valid   = '0;
     vif.trig_tag     = '0;
     for (int c = 0; c < NUM_CH; c++) begin

@@ -33,6 +33,10 @@ class tb_env;
   // calibration requests and triggers, as the tests set them
   bit          cal_want[NUM_CH];
   bit          cal_want_before[NUM_CH];
+  // kt_seq's quiet bit, driven in the next cycle like a trigger
+  bit          cal_quiet[NUM_CH];
+  bit          cal_quiet_before[NUM_CH];
+  longint      quiet_low_since[NUM_CH];
   bit          trig_plan[NUM_CH];
   kt_tag_t     trig_plan_tag[NUM_CH];
 
@@ -86,6 +90,9 @@ class tb_env;
       response_empty[c] = 0;
       cal_want[c]      = 0;
       cal_want_before[c] = 0;
+      cal_quiet[c]       = 0;
+      cal_quiet_before[c] = 0;
+      quiet_low_since[c] = -NEVER;
       trig_plan[c]     = 0;
       macro[c].queue.delete();
     end
@@ -112,6 +119,13 @@ class tb_env;
   function void set_shadow(int unsigned channel, kt_ch_cfg_t cfg);
     shadow[channel] = cfg;
     locked[channel] = 1;
+  endfunction
+
+  // A channel that was quiet can still have a calibration arm out for its span after the bit
+  // falls, and kt_seq sends it no trigger then.
+  function bit quiet_settled(int unsigned channel);
+    return !cal_quiet[channel] && !vif.cal_quiet[channel] &&
+           cycle >= quiet_low_since[channel] + latency + 6;
   endfunction
 
   // kt_seq's trigger, driven in the next cycle
@@ -240,6 +254,8 @@ class tb_env;
       vif.active_cfg[c] = active[c];
       vif.response[c]   = response_next[c] && !in_reset;
       vif.cal_want[c]   = cal_want[c];
+      if (vif.cal_quiet[c] && !(cal_quiet[c] && !in_reset)) quiet_low_since[c] = cycle;
+      vif.cal_quiet[c]  = cal_quiet[c] && !in_reset;
       vif.trig_valid[c] = trig_plan[c] && !in_reset;
       vif.trig_tag[c]   = trig_plan[c] ? trig_plan_tag[c] : kt_tag_t'('0);
       trig_plan[c]      = 0;
@@ -307,13 +323,14 @@ class tb_env;
         outs[c]        = '0;
         outs[c].disarm = 1;
       end else begin
-        outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c], vif.trig_valid[c],
-                                    vif.trig_tag[c], vif.shadow_cfg[c], ti_partner[c],
-                                    model);
+        outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c],
+                                    cal_quiet_before[c], vif.trig_valid[c], vif.trig_tag[c],
+                                    vif.shadow_cfg[c], ti_partner[c], model);
         if (cycle == release_cycle) outs[c].disarm = 1;
         if (model[c].ticked) tick_log[c].push_back(cycle);
       end
       cal_want_before[c] = !in_reset && vif.cal_want[c];
+      cal_quiet_before[c] = !in_reset && vif.cal_quiet[c];
     end
 
     for (int c = 0; c < NUM_CH; c++) begin

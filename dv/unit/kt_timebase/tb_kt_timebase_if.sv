@@ -20,6 +20,7 @@ interface tb_kt_timebase_if (
   logic [NUM_CH-1:0]       response;
   logic [NUM_CH-1:0]       fe_empty;
   logic [NUM_CH-1:0]       cal_want;
+  logic [NUM_CH-1:0]       cal_quiet;
   logic [NUM_CH-1:0]       cal_armed;
   logic [NUM_CH-1:0]       cal_abort;
   logic [NUM_CH-1:0]       trig_valid;

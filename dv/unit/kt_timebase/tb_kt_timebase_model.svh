@@ -60,6 +60,8 @@ class tb_model_ch;
   bit          disarmed;
   longint      last_arm;
   bit          last_cal;
+  // response cycle of the latest arm other than a calibration arm
+  longint      last_response;
 
   // pulse width hold: a stamp answering the arm in flight holds, the last measurement arm's
   // mode and edge
@@ -123,6 +125,7 @@ class tb_model_ch;
     disarmed        = 0;
     last_arm        = -NEVER;
     last_cal        = 0;
+    last_response   = -NEVER;
     arm_holds       = 0;
     meas_pulse      = 0;
     meas_fall       = 0;
@@ -210,6 +213,7 @@ class tb_model_ch;
         tally.holds++;
       end
       in_flight = 0;
+      if (!last_cal) last_response = k;
     end
     outstanding = was_in_flight && !response;
     own_tick_due = running && source == ARM_OWN && k == next_tick;
@@ -346,19 +350,25 @@ class tb_model_ch;
     return source_model.next_tick >= k + latency + 4;
   endfunction
 
-  // No calibration arm for a channel that takes triggers while it runs: pulse width, the
-  // counted channel of gate-by-partner totalize, and the partner of a channel that ran in time
-  // interval mode in the cycle before.
-  function bit takes_cal(bit ti_partner);
-    if (!running) return 1;
-    if (mode == MODE_PULSE || ti_partner) return 0;
-    return !(source == ARM_PARTNER && mode == MODE_TOTAL);
+  // Channels that kt_seq triggers while they run: pulse width, the counted channel of
+  // gate-by-partner totalize, and the partner of a channel that ran in time interval mode in
+  // the cycle before. They take calibration arms only in slots that kt_seq marks quiet, once
+  // their latest record has reached kt_seq.
+  function bit triggered(bit ti_partner);
+    if (!running) return 0;
+    if (mode == MODE_PULSE || ti_partner) return 1;
+    return source == ARM_PARTNER && mode == MODE_TOTAL;
+  endfunction
+
+  function bit takes_cal(longint k, bit ti_partner, bit quiet_before);
+    if (!triggered(ti_partner)) return 1;
+    return quiet_before && k - last_response >= QUIET_AGE;
   endfunction
 
   // phase 4: disarms and the arm of this cycle
   function ch_out_t step_arm(longint k, bit window, bit slot, bit cal_want_before,
-                             bit trig_valid, kt_tag_t trig_tag_in, kt_ch_cfg_t shadow,
-                             bit ti_partner, tb_model_ch models[NUM_CH]);
+                             bit quiet_before, bit trig_valid, kt_tag_t trig_tag_in,
+                             kt_ch_cfg_t shadow, bit ti_partner, tb_model_ch models[NUM_CH]);
     bit timeout_disarm;
     bit cal_disarm;
     bit free;
@@ -388,7 +398,8 @@ class tb_model_ch;
     end
     if (held && window) held_by_window = 1;
 
-    cal_common = free && k > hold_until && cal_want_before && takes_cal(ti_partner) && !trig_wait && !tick_here &&
+    cal_common = free && k > hold_until && cal_want_before &&
+                 takes_cal(k, ti_partner, quiet_before) && !trig_wait && !tick_here &&
                  span_clear(k, models) && !(pending_before && new_follow);
 
     if (free && trig_wait) begin
@@ -403,7 +414,8 @@ class tb_model_ch;
       tally.trig_arms++;
       if (held) tally.trig_ahead++;
     end else if (cal_common && ((slot && !held) ||
-                                (held && !held_boundary && !held_switch && !last_cal))) begin
+                                (held && !held_boundary && !held_switch && !last_cal &&
+                                 !triggered(ti_partner)))) begin
       out.arm       = 1;
       out.cal       = 1;
       out.cal_armed = 1;
@@ -411,6 +423,7 @@ class tb_model_ch;
       out.tag.kind  = TAG_CAL;
       out.tag.epoch = epoch;
       arm(k, 0, 1);
+      if (triggered(ti_partner)) tally.cal_quiet_arms++;
       if (held) begin
         tally.cal_defer_arms++;
         held_since = -NEVER;

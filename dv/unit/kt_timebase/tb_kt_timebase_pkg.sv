@@ -11,6 +11,9 @@ package tb_kt_timebase_pkg;
   // A pulse width hold started by the response seen in cycle k keeps arms out of k + 1 to
   // k + HOLD_ARMS, and kt_seq's trigger comes in k + HOLD_ARMS.
   localparam longint HOLD_ARMS = 9;
+  // A triggered channel's calibration arm comes at least this many cycles after the response
+  // of its latest other arm, when that record has moved kt_seq's quiet bit.
+  localparam longint QUIET_AGE = 11;
 
   // what one channel shows in one cycle
   typedef struct packed {
@@ -120,6 +123,7 @@ package tb_kt_timebase_pkg;
     int unsigned commits;
     int unsigned cal_slot_arms;
     int unsigned cal_defer_arms;
+    int unsigned cal_quiet_arms;
     int unsigned late_after_cal;
     int unsigned cal_aborts;
     int unsigned trig_arms;
@@ -157,6 +161,8 @@ package tb_kt_timebase_pkg;
                coarse_wraps);
       $display("[%s] calibration arms in slots %0d after deferred ticks %0d aborted %0d", name,
                cal_slot_arms, cal_defer_arms, cal_aborts);
+      $display("[%s] calibration arms of triggered channels in quiet slots %0d", name,
+               cal_quiet_arms);
       $display("[%s] triggered arms %0d ahead of a tick %0d joins %0d switches off a stopped partner %0d",
                name, trig_arms, trig_ahead, joins, orphans);
       $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,

@@ -656,6 +656,13 @@ class tb_program;
   int unsigned total_sent;
   int unsigned total_skipped;
 
+  // quiet bits as kt_seq drives them for the triggered channels of the stand-in
+  bit          quiet_on[NUM_CH];
+  int unsigned total_pending[NUM_CH];
+  longint      own_tick[NUM_CH];
+  longint      answered_tick[NUM_CH];
+  int unsigned trig_checked;
+
   // a record seen in cycle k triggers in k + HOLD_ARMS, as kt_seq does
   localparam longint SEQ_DELAY = HOLD_ARMS - 1;
   localparam int unsigned PULSE_IDLE = 0;
@@ -668,7 +675,33 @@ class tb_program;
       pulse_on[c]     = 0;
       pulse_state[c]  = PULSE_IDLE;
       total_target[c] = -1;
+      quiet_on[c]     = 0;
+      total_pending[c] = 0;
+      own_tick[c]     = 0;
+      answered_tick[c] = 0;
     end
+  endfunction
+
+  function bit counted_channel(int unsigned c);
+    foreach (total_target[p]) if (total_target[p] == int'(c)) return 1;
+    return 0;
+  endfunction
+
+  function void seq_quiet(int unsigned c);
+    if (!quiet_on[c]) return;
+    env.cal_quiet[c] = pulse_state[c] == PULSE_IDLE &&
+        !(counted_channel(c) && (total_pending[c] != 0 || answered_tick[c] < own_tick[c]));
+  endfunction
+
+  // A trigger must never meet a calibration arm of its channel, which would delay it.
+  function void send_trigger(int unsigned c, kt_tag_t tag);
+    longint last_cal;
+    last_cal = env.cal_log[c].size() == 0 ? -NEVER : env.cal_log[c][$];
+    expect_that(env.now() + 1 >= last_cal + latency + 4,
+                $sformatf("cycle %0d: trigger of channel %0d meets the calibration arm of cycle %0d",
+                          env.now() + 1, c, last_cal));
+    trig_checked++;
+    env.trigger(c, tag);
   endfunction
 
   function bit can_trigger(int unsigned channel);
@@ -687,8 +720,17 @@ class tb_program;
   endfunction
 
   function void seq_record(int unsigned c, kt_tag_t tag, bit empty);
+    if (counted_channel(c)) begin
+      if (tag.kind == TAG_TRIG) begin
+        if (total_pending[c] != 0) total_pending[c]--;
+        answered_tick[c] = longint'(tag.tick);
+      end else begin
+        own_tick[c] = longint'(tag.tick);
+      end
+    end
     if (empty) begin
       pulse_state[c] = PULSE_IDLE;
+      seq_quiet(c);
       return;
     end
     if (pulse_on[c]) begin
@@ -696,12 +738,12 @@ class tb_program;
         pulse_state[c] = PULSE_IDLE;
         pulse_edge[c]  = tag.fall_edge;
         if (can_trigger(c)) begin
-          env.trigger(c, trigger_tag(tag, !tag.fall_edge));
+          send_trigger(c, trigger_tag(tag, !tag.fall_edge));
           pulse_state[c] = PULSE_WAIT_OTHER;
         end
       end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_OTHER &&
                    tag.fall_edge != pulse_edge[c] && can_trigger(c)) begin
-        env.trigger(c, trigger_tag(tag, pulse_edge[c]));
+        send_trigger(c, trigger_tag(tag, pulse_edge[c]));
         pulse_state[c] = PULSE_WAIT_SAME;
       end else if (tag.kind == TAG_TRIG && pulse_state[c] == PULSE_WAIT_SAME &&
                    tag.fall_edge == pulse_edge[c]) begin
@@ -709,9 +751,13 @@ class tb_program;
         pulse_done[c]++;
       end
     end
+    seq_quiet(c);
     if (total_target[c] >= 0 && tag.kind == TAG_MEAS) begin
-      if (can_trigger(total_target[c]) && env.model[total_target[c]].running) begin
-        env.trigger(total_target[c], trigger_tag(tag, total_fall));
+      if (can_trigger(total_target[c]) && env.model[total_target[c]].running &&
+          total_pending[total_target[c]] == 0) begin
+        send_trigger(total_target[c], trigger_tag(tag, total_fall));
+        total_pending[total_target[c]]++;
+        seq_quiet(total_target[c]);
         total_sent++;
       end else begin
         total_skipped++;
@@ -745,14 +791,16 @@ class tb_program;
     end
   endfunction
 
-  // Channels that kt_seq triggers take no calibration arms while they run: B of a time
-  // interval pair (on its partner's schedule, and on its own), pulse width, and the counted
-  // channel of gate-by-partner totalize. A of the time interval pair still takes them.
+  // Channels that kt_seq triggers take calibration arms in the slots where it marks them quiet:
+  // B of a time interval pair (on its partner's schedule, and on its own), pulse width, and the
+  // counted channel of gate-by-partner totalize. No trigger of theirs meets a calibration arm.
   task cal_triggered_channels();
     kt_ch_cfg_t cfg;
     longint     w;
     longint     from;
     int         made[NUM_CH];
+    int unsigned done_before;
+    int unsigned sent_before;
 
     wait_all_idle();
     seq_reset();
@@ -779,22 +827,38 @@ class tb_program;
     pulse_on[2]     = 1;
     total_target[2] = 3;
     total_fall      = 1;
+    quiet_on[2]     = 1;
+    quiet_on[3]     = 1;
+    // the stand-in sends B no re-arms, so B is quiet throughout
+    env.cal_quiet[1] = 1;
     seq_cycles(300);
 
     for (int c = 0; c < NUM_CH; c++) begin
       from            = env.now();
+      done_before     = pulse_done[2];
+      sent_before     = total_sent;
       env.cal_want[c] = 1;
-      seq_cycles(1500);
+      seq_cycles(3000);
       env.cal_want[c] = 0;
       made[c]         = count_in(env.cal_log[c], from, env.now() + 1);
+      expect_that(made[c] >= 20, $sformatf("channel %0d made %0d calibration arms", c, made[c]));
+      expect_that(pulse_done[2] >= done_before + 5,
+                  $sformatf("only %0d pulse measurements on channel 2 while channel %0d calibrated",
+                            pulse_done[2] - done_before, c));
+      expect_that(total_sent >= sent_before + 2,
+                  $sformatf("only %0d triggers of channel 3 while channel %0d calibrated",
+                            total_sent - sent_before, c));
     end
-    expect_that(made[0] >= 20, $sformatf("time interval A made %0d calibration arms", made[0]));
-    for (int c = 1; c < NUM_CH; c++) begin
-      expect_that(made[c] == 0, $sformatf("triggered channel %0d made %0d calibration arms", c,
-                                          made[c]));
-    end
-    expect_that(pulse_done[2] >= 10, $sformatf("only %0d pulse measurements on channel 2",
-                                               pulse_done[2]));
+    expect_that(trig_checked >= 50, $sformatf("only %0d triggers checked", trig_checked));
+
+    // without the quiet bit a triggered channel takes none
+    env.cal_quiet[1] = 0;
+    from             = env.now();
+    env.cal_want[1]  = 1;
+    seq_cycles(1500);
+    env.cal_want[1]  = 0;
+    expect_that(count_in(env.cal_log[1], from, env.now() + 1) == 0,
+                "B took calibration arms while not quiet");
 
     // B of a time interval pair that runs on its own schedule is triggered as well
     cfg         = make_cfg(0, 1, 300, 4, 2000, 0);
@@ -809,17 +873,24 @@ class tb_program;
     from            = env.now();
     env.cal_want[1] = 1;
     seq_cycles(1500);
-    env.cal_want[1] = 0;
     expect_that(count_in(env.cal_log[1], from, env.now() + 1) == 0,
-                "B on its own schedule took calibration arms");
+                "B on its own schedule took calibration arms while not quiet");
+    env.cal_quiet[1] = 1;
+    from             = env.now();
+    seq_cycles(1500);
+    env.cal_want[1] = 0;
+    expect_that(count_in(env.cal_log[1], from, env.now() + 1) >= 20,
+                "quiet B on its own schedule took too few calibration arms");
 
-    // stopped, B calibrates again
+    // stopped, B calibrates again whatever its quiet bit
+    env.cal_quiet[1] = 0;
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
     epoch++;
     seq_cycles(100);
     wait_all_idle();
     seq_reset();
+    for (int c = 0; c < NUM_CH; c++) env.cal_quiet[c] = 0;
     from            = env.now();
     env.cal_want[1] = 1;
     env.wait_cycles(400);
@@ -1266,7 +1337,10 @@ class tb_program;
       env.commit_at(w, mask);
     end
     env.junk = 0;
-    for (int k = 0; k < NUM_CH; k++) env.cal_want[k] = 0;
+    for (int k = 0; k < NUM_CH; k++) begin
+      env.cal_want[k]  = 0;
+      env.cal_quiet[k] = 0;
+    end
   endtask
 
   // Wait some cycles while one channel at a time asks for calibration arms and triggers
@@ -1279,9 +1353,13 @@ class tb_program;
         for (int k = 0; k < NUM_CH; k++) env.cal_want[k] = 0;
         if ($urandom_range(3, 0) != 0) env.cal_want[$urandom_range(NUM_CH - 1, 0)] = 1;
       end
+      if ($urandom_range(149, 0) == 0) begin
+        c = $urandom_range(NUM_CH - 1, 0);
+        env.cal_quiet[c] = !env.cal_quiet[c];
+      end
       if ($urandom_range(63, 0) == 0) begin
         c = $urandom_range(NUM_CH - 1, 0);
-        if (env.model[c].running && !env.model[c].trig_wait) begin
+        if (env.model[c].running && !env.model[c].trig_wait && env.quiet_settled(c)) begin
           trig              = '0;
           trig.kind         = TAG_TRIG;
           trig.epoch        = $urandom();
@@ -1330,6 +1408,7 @@ class tb_program;
     if (expect_wrap) expect_that(t.coarse_wraps > 0, "coarse count never wrapped");
     expect_that(t.cal_slot_arms > 0, "no calibration arm in a slot");
     expect_that(t.cal_defer_arms > 0, "no calibration arm after a deferred tick");
+    expect_that(t.cal_quiet_arms > 0, "no calibration arm of a triggered channel");
     expect_that(t.late_after_cal > 0, "no late arm after a calibration arm");
     expect_that(t.cal_aborts > 0, "no calibration arm aborted by a stop");
     expect_that(t.trig_arms > 0, "no triggered arm");
