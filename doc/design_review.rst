@@ -218,8 +218,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R5-4
      - Channels that take triggered arms (B of a time interval pair, pulse width, the counted channel of gate-by-partner totalize) are skipped by kt_calib while they run (R4-5), so they keep the table they had as long as the role lasts; a pair started from reset flags every result uncal.
      - medium
-     - Not fixed. The specification states the limitation under Calibration. The proposed fix is calibration arms in slots where kt_seq marks such a channel quiet (after the current tick's measurement has ended, up to the next tick).
-     - top test calib_triggered_channels checks the stated rule
+     - Fixed. kt_seq drives a quiet bit per channel (no time interval measurement waits for the channel as B, no pulse width measurement in progress, and for the counted channel of gate-by-partner totalize the latest own tick answered with no trigger out). kt_timebase gives a channel in a triggered role calibration arms only in slots where the bit is high and its latest record has reached kt_seq (response 11 or more cycles back), never ahead of a deferred tick, and kt_calib goes round robin over every running channel again. An assertion in kt_timebase checks that no trigger of such a channel meets its calibration arm.
+     - kt_timebase unit testbench (the model predicts every calibration arm from the quiet bits; a directed case calibrates B of a pair, a pulse width channel and a counted channel while a kt_seq stand-in triggers them, and checks that no trigger meets a calibration arm); kt_seq unit testbench (the model predicts every quiet bit and requires each role to hold one low); kt_calib unit testbench (runs swap on B, a pulse width channel and a counted channel in their roles, and a role taken in mid-run keeps its run); top test calib_triggered_channels once the reference model follows the rule
    * - R5-5
      - "Ahead" in the rule of B's ticks is defined for tick records only, so a TRIG record of B that belongs to A's next tick (a re-arm asked by an ahead record, answered before A's stamp of that tick) sends no trigger, and the next tick stamp of B pairs as ahead with skipped edges and is left out as ambiguous.
      - low

@@ -46,8 +46,8 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   channel still calibrates), a code-density histogram of 2^12 to 2^20 hits in SRAM, the
   bin-center table built into the idle bank, the checks (range, total, empty code, bin width),
   the bank swap between two stamps, background recalibration round robin over the running
-  channels that take no triggered arms, run timeout and abandonment, CAL_STATUS and its
-  interrupts.
+  channels (a channel that takes triggered arms is calibrated in the slots where its sequencer
+  marks it quiet), run timeout and abandonment, CAL_STATUS and its interrupts.
 - Timestamps of 48 coarse and 16 fraction bits with the coarse/fine seam.
 - Modes: reciprocal frequency and period (0), regression (1) with exact sums in kt_lsq and the
   RMS residual, ratio (2), time interval with holdoff and ambiguity (3), pulse width and duty
@@ -107,9 +107,8 @@ equivalence proofs and the gate-level runs are in the Layout section below.
 - kt_top has not been laid out whole, because it is far larger than a layout run can take
   here, so the paths between units are timed only by synthesis.
 - Design review rows still open (doc/design_review.rst). Medium: gate-by-partner totalize takes
-  an old-epoch TRIG record as the answer to its trigger (R5-3); channels that take triggered
-  arms keep their calibration table while in that role, because calibration runs skip them
-  (R5-4). Low: R4-10 and the unstated rules of R5-6.
+  an old-epoch TRIG record as the answer to its trigger (R5-3). Low: R4-10 and the unstated
+  rules of R5-6.
 - Time interval pairs B by the tick number in the arm tag (R5-1, R5-2, R5-5, R4-6). The top
   tests mode_interval_rearm_commit, mode_interval_rearm_edge and mode_interval_rearm_chain fail
   because the reference model still follows the count of B's tick records and the old-epoch
