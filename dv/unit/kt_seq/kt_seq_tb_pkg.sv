@@ -1045,6 +1045,8 @@ package kt_seq_tb_pkg;
     kt_tag_t               tick_tag[CHANNELS];
     kt_tag_t               trig_tag[CHANNELS][$];
     int                    trig_from[CHANNELS][$];
+    // tick count of each channel's own schedule, carried by the tick arms that follow it
+    logic [TICK_W-1:0]     tick_count[CHANNELS];
 
     // With the hold on, a tick waits while a trigger is on its way, as in the core. With it
     // off, ticks race the triggers, which the sequencer must still survive.
@@ -1070,6 +1072,7 @@ package kt_seq_tb_pkg;
         free_at[ch]        = start;
         last_switch[ch]    = start;
         tick_waiting[ch]   = 1'b0;
+        tick_count[ch]     = '0;
         start_switch[ch]   = 1'b0;
         dead_from[ch]      = 0.0;
         dead_to[ch]        = 0.0;
@@ -1268,11 +1271,18 @@ package kt_seq_tb_pkg;
         end
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (running[ch] && !follows(ch) && now == next_tick[ch] - int'(cfg[ch].sample)) begin
+          tick_count[ch]++;
+        end
+      end
+      for (int ch = 0; ch < CHANNELS; ch++) begin
         int owner;
         owner = (running[ch] && follows(ch)) ? int'(cfg[ch].partner) : ch;
         if (running[ch] && now == next_tick[owner] - int'(cfg[owner].sample)) begin
           tick(ch, boundary[owner] || boundary[ch], switching[ch] || start_switch[ch],
                gate[owner]);
+          tick_tag[ch].tick         = tick_count[owner];
+          tick_tag[ch].tick_channel = CH_W'(owner);
           start_switch[ch] = 1'b0;
         end
       end
@@ -1532,7 +1542,7 @@ package kt_seq_tb_pkg;
       logic [TICK_W-1:0] lead;
       lead = answered_tick - own_tick;
       if (pulse_phase != 0) return 0;
-      if (mode != MODE_TOTAL || arm_source != ARM_PARTNER) return 1;
+      if (!by_partner()) return 1;
       return !total_waiting && !lead[TICK_W-1] && answered_tick_channel == own_tick_channel;
     endfunction
 
