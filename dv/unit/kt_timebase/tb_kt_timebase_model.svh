@@ -402,6 +402,11 @@ class tb_model_ch;
                  takes_cal(k, ti_partner, quiet_before) && !trig_wait && !tick_here &&
                  span_clear(k, models) && !(pending_before && new_follow);
 
+    if (cal_common && held && !held_boundary && !held_switch && !last_cal &&
+        triggered(ti_partner) && !trig_wait) begin
+      tally.cal_defer_refused++;
+    end
+
     if (free && trig_wait) begin
       out.arm              = 1;
       out.fall             = trig_tag.fall_edge;

@@ -124,6 +124,7 @@ package tb_kt_timebase_pkg;
     int unsigned cal_slot_arms;
     int unsigned cal_defer_arms;
     int unsigned cal_quiet_arms;
+    int unsigned cal_defer_refused;
     int unsigned late_after_cal;
     int unsigned cal_aborts;
     int unsigned trig_arms;
@@ -161,8 +162,8 @@ package tb_kt_timebase_pkg;
                coarse_wraps);
       $display("[%s] calibration arms in slots %0d after deferred ticks %0d aborted %0d", name,
                cal_slot_arms, cal_defer_arms, cal_aborts);
-      $display("[%s] calibration arms of triggered channels in quiet slots %0d", name,
-               cal_quiet_arms);
+      $display("[%s] calibration arms of triggered channels in quiet slots %0d, %s %0d", name,
+               cal_quiet_arms, "refused ahead of a deferred tick", cal_defer_refused);
       $display("[%s] triggered arms %0d ahead of a tick %0d joins %0d switches off a stopped partner %0d",
                name, trig_arms, trig_ahead, joins, orphans);
       $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,
