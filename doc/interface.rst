@@ -874,7 +874,8 @@ write completing in 1,101 but not for one completing in 1,100.
 A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty), up to 10 cycles
 later for every job of kt_seq ahead of it at the staging register (Job
-hand-over and store), and at m + 9 to 336 from
+hand-over and store), later still while it is held behind a kt_lsq job of
+its channel (see Measurement sequencing), and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
 one cycle more for time interval), and its result leaves after the job time
 of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
@@ -944,6 +945,48 @@ The gate index of a result is the gate index of its opening stamp's tag. The
 results of a channel leave kt_fin in the order their gates closed. Every
 switch produces exactly one job marked reserved (the job of the gate it
 closes) or, when it closes no gate, one pulse on ``seq_release[c]``.
+
+Gate order across the two job sources. A channel's gate jobs come from kt_seq
+or, in regression and time interval mode, from kt_lsq, and kt_fin takes jobs
+in arrival order. A commit that changes the mode can therefore put a gate of
+one source behind a gate of the other. kt_seq keeps the order as follows:
+
+* It counts, for each channel, the samples with a close that it has sent to
+  kt_lsq, and the kt_lsq jobs of that channel that have arrived at kt_fin
+  (the first cycle of ``lsq_job_valid`` with that channel in the job's
+  header).
+* Every kt_seq job is marked, when it enters its channel's queue, with the
+  number of closes sent before that cycle.
+* A job at the head of the queue is not passed to the staging register
+  until as many kt_lsq jobs of its channel have arrived as its mark says.
+  It can be passed from the cycle after the last of them arrives, so it
+  arrives at kt_fin two cycles after that kt_lsq job at the earliest.
+
+For example, a commit switches a regression channel to reciprocal mode and
+the switch stamp reaches kt_seq in m. Its close goes to kt_lsq in m + 4, and
+its job (the reserved one) arrives between m + 9 and m + 336. Gate 0 of the
+new mode closes on a timed-out tick near m + 117, and its job is held until
+the regression job has arrived, so it enters kt_fin two cycles after that
+job at the earliest (m + 338 when kt_lsq takes its longest) instead of near
+m + 125. While it is held the channel closes at most
+three gates (one per tick, S at least 96 cycles), and the channel's next
+commit is refused with ROOM until the reserved result has left kt_fin, so
+no stop token comes in that time.
+
+The opposite switch is not covered by the hold. When a reciprocal, ratio,
+pulse width or totalize channel switches to regression, the old gate's job
+was closed before any close of the new mode, so its mark does not hold it.
+The first close of the new mode comes with a later tick's record, and its
+kt_lsq job can arrive 9 cycles after that record (a no-signal close adds
+nothing). The old job usually has arrived long before, but kt_seq does not
+hold kt_lsq, so a late ratio job or a job behind a busy staging register
+can still be overtaken at S = 96. This case is open (design review R6-3),
+and an assertion in kt_seq reports it.
+
+A held job is an ordinary queue entry of kt_seq and not yet an entry of
+kt_fin, so ROOM counts it as in use only from its arrival, and a held job
+that is reserved counts as a reservation from the commit to its result, as
+every reserved job does.
 
 Triggered arms
 --------------
@@ -2289,7 +2332,9 @@ the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
 job leaves 26 to 29 cycles after it, once the sums of the gate's last
 measurement are complete, a job behind it in its channel's order leaves
-after it, and each job waits while kt_seq's staging register is busy), sends a sample
+after it, a job closed after a close sent to kt_lsq arrives at least two
+cycles after that close's job, and each job waits while kt_seq's staging
+register is busy), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
 record), and drives a triggered arm 4 cycles after the triggering record.
 kt_seq needs the stamps of a channel at least three cycles apart, which the
