@@ -4,25 +4,32 @@
 // Each channel's sequencer turns its stamp records into gate jobs, regression samples and, in the
 // paired modes, gates offered to the partner's sequencer. Gate jobs wait in a small per-channel
 // queue, and a round-robin arbiter passes one job at a time to the final arithmetic through its
-// staging register, keeping each channel's jobs in order.
+// staging register, keeping each channel's jobs in order. A job also waits while its channel has
+// a regression job of an older epoch on its way through kt_lsq, so that a channel's gates reach
+// the final arithmetic in the order they closed when a commit takes it out of regression.
 module kt_seq
   import kt_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic           [NUM_CH-1:0] stamp_valid_i,
-  input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
-  input  kt_ch_cfg_t     [NUM_CH-1:0] active_cfg_i,
-  output logic                        job_valid_o,
-  output kt_fin_job_t                 job_o,
-  input  logic                        job_taken_i,
-  output logic           [NUM_CH-1:0] lsq_valid_o,
-  output kt_lsq_sample_t [NUM_CH-1:0] lsq_sample_o,
-  output kt_job_t        [NUM_CH-1:0] lsq_meta_o,
-  output logic           [NUM_CH-1:0] trig_valid_o,
-  output kt_tag_t        [NUM_CH-1:0] trig_tag_o,
-  output logic           [NUM_CH-1:0] release_o,
-  output logic           [NUM_CH-1:0] no_signal_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic           [    NUM_CH-1:0] stamp_valid_i,
+  input  kt_stamp_t      [    NUM_CH-1:0] stamp_i,
+  input  kt_ch_cfg_t     [    NUM_CH-1:0] active_cfg_i,
+  output logic                            job_valid_o,
+  output kt_fin_job_t                     job_o,
+  input  logic                            job_taken_i,
+  input  logic                            lsq_job_valid_i,
+  input  logic           [      CH_W-1:0] lsq_job_channel_i,
+  input  logic           [   EPOCH_W-1:0] lsq_job_epoch_i,
+  input  logic           [GATE_IDX_W-1:0] lsq_job_gate_i,
+  input  logic                            lsq_job_taken_i,
+  output logic           [    NUM_CH-1:0] lsq_valid_o,
+  output kt_lsq_sample_t [    NUM_CH-1:0] lsq_sample_o,
+  output kt_job_t        [    NUM_CH-1:0] lsq_meta_o,
+  output logic           [    NUM_CH-1:0] trig_valid_o,
+  output kt_tag_t        [    NUM_CH-1:0] trig_tag_o,
+  output logic           [    NUM_CH-1:0] release_o,
+  output logic           [    NUM_CH-1:0] no_signal_o
 );
 
   // A channel pushes at most three jobs in three cycles (a ratio gate forced out of its holding
@@ -34,33 +41,45 @@ module kt_seq
   // when the job reaches the head, because they are complete only some cycles after the close.
   localparam int unsigned QUEUED_OPERAND_W = $bits(kt_ratio_ops_t);
 
+  // A channel has at most the four samples of its kt_lsq queue, one in the engine and one staged
+  // outstanding, so a 3-bit count of closes on their way through kt_lsq is enough.
+  localparam int unsigned OUTSTANDING_W = 3;
+
   typedef struct packed {
     kt_job_t                     meta;
     logic [QUEUED_OPERAND_W-1:0] operands;
   } entry_t;
 
-  logic          [NUM_CH-1:0]           stamp_valid_q;
-  kt_stamp_t     [NUM_CH-1:0]           stamp_q;
-  logic          [NUM_CH-1:0]           close_valid;
-  kt_seq_close_t [NUM_CH-1:0]           close;
-  logic          [NUM_CH-1:0]           closed_valid;
-  kt_fin_job_t   [NUM_CH-1:0]           closed_job;
-  entry_t        [NUM_CH-1:0]           closed_entry;
-  logic          [NUM_CH-1:0]           queued;
-  entry_t        [NUM_CH-1:0]           queued_entry;
-  kt_fin_job_t   [NUM_CH-1:0]           queued_job;
-  logic          [NUM_CH-1:0]           grant;
-  logic          [NUM_CH-1:0]           trig_request;
-  kt_tag_t       [NUM_CH-1:0]           trig_request_tag;
-  logic          [NUM_CH-1:0][CH_W-1:0] trig_target;
-  logic          [NUM_CH-1:0]           self_trig;
-  kt_tag_t       [NUM_CH-1:0]           self_trig_tag;
-  logic          [NUM_CH-1:0]           enable;
-  logic          [NUM_CH-1:0]           pulse_ops_valid;
-  kt_pulse_ops_t [NUM_CH-1:0]           pulse_ops;
-  logic          [NUM_CH-1:0]           pulse_head;
-  logic          [NUM_CH-1:0]           pulse_empty;
-  logic          [NUM_CH-1:0]           ready;
+  logic          [NUM_CH-1:0]                    stamp_valid_q;
+  kt_stamp_t     [NUM_CH-1:0]                    stamp_q;
+  logic          [NUM_CH-1:0]                    close_valid;
+  kt_seq_close_t [NUM_CH-1:0]                    close;
+  logic          [NUM_CH-1:0]                    closed_valid;
+  kt_fin_job_t   [NUM_CH-1:0]                    closed_job;
+  entry_t        [NUM_CH-1:0]                    closed_entry;
+  logic          [NUM_CH-1:0]                    queued;
+  entry_t        [NUM_CH-1:0]                    queued_entry;
+  kt_fin_job_t   [NUM_CH-1:0]                    queued_job;
+  logic          [NUM_CH-1:0]                    grant;
+  logic          [NUM_CH-1:0]                    trig_request;
+  kt_tag_t       [NUM_CH-1:0]                    trig_request_tag;
+  logic          [NUM_CH-1:0][         CH_W-1:0] trig_target;
+  logic          [NUM_CH-1:0]                    self_trig;
+  kt_tag_t       [NUM_CH-1:0]                    self_trig_tag;
+  logic          [NUM_CH-1:0]                    enable;
+  logic          [NUM_CH-1:0]                    pulse_ops_valid;
+  kt_pulse_ops_t [NUM_CH-1:0]                    pulse_ops;
+  logic          [NUM_CH-1:0]                    pulse_head;
+  logic          [NUM_CH-1:0]                    pulse_empty;
+  logic          [NUM_CH-1:0]                    ready;
+  logic                                          lsq_job_staged_q;
+  logic                                          lsq_arrival;
+  logic          [NUM_CH-1:0]                    lsq_close;
+  logic          [NUM_CH-1:0]                    lsq_arrived;
+  logic          [NUM_CH-1:0][OUTSTANDING_W-1:0] lsq_outstanding_q;
+  logic          [NUM_CH-1:0][      EPOCH_W-1:0] lsq_epoch_q;
+  logic          [NUM_CH-1:0][      EPOCH_W-1:0] epoch_step;
+  logic          [NUM_CH-1:0]                    behind_lsq;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -76,6 +95,34 @@ module kt_seq
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (stamp_valid_i[ch]) begin
         stamp_q[ch] <= stamp_i[ch];
+      end
+    end
+  end
+
+  // order against kt_lsq
+  assign lsq_arrival = lsq_job_valid_i && !lsq_job_staged_q;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_lsq_count
+    assign lsq_close[ch]   = lsq_valid_o[ch] && lsq_sample_o[ch].close;
+    assign lsq_arrived[ch] = lsq_arrival && lsq_job_channel_i == CH_W'(ch);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsq_job_staged_q  <= 1'b0;
+      lsq_outstanding_q <= '0;
+      lsq_epoch_q       <= '0;
+    end else begin
+      lsq_job_staged_q <= lsq_job_valid_i && !lsq_job_taken_i;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (lsq_close[ch] && !lsq_arrived[ch]) begin
+          lsq_outstanding_q[ch] <= lsq_outstanding_q[ch] + 1'b1;
+        end else if (lsq_arrived[ch] && !lsq_close[ch]) begin
+          lsq_outstanding_q[ch] <= lsq_outstanding_q[ch] - 1'b1;
+        end
+        if (lsq_close[ch]) begin
+          lsq_epoch_q[ch] <= lsq_meta_o[ch].epoch;
+        end
       end
     end
   end
@@ -135,9 +182,15 @@ module kt_seq
 
     // A pulse width job waits at the head for its sums, and a gate without a whole period is
     // sent as no-data.
-    assign pulse_head[ch]  = queued[ch] && queued_entry[ch].meta.mode == MODE_PULSE;
+    assign pulse_head[ch] = queued[ch] && queued_entry[ch].meta.mode == MODE_PULSE;
     assign pulse_empty[ch] = pulse_ops[ch].n == '0;
-    assign ready[ch]       = queued[ch] && (!pulse_head[ch] || pulse_ops_valid[ch]);
+    // Closes go to kt_lsq in epoch order, so the last one sent decides. When it is newer than the
+    // job, the older ones have all arrived, because ROOM refused the commit in between until the
+    // reserved job of the switch out of regression had left kt_fin.
+    assign epoch_step[ch] = queued_entry[ch].meta.epoch - lsq_epoch_q[ch];
+    assign behind_lsq[ch]  = lsq_outstanding_q[ch] != '0 && epoch_step[ch] != '0
+        && !epoch_step[ch][EPOCH_W-1];
+    assign ready[ch] = queued[ch] && (!pulse_head[ch] || pulse_ops_valid[ch]) && !behind_lsq[ch];
 
     always_comb begin
       queued_job[ch] = '{
@@ -153,6 +206,9 @@ module kt_seq
 
     `KT_ASSERT(operands_fit,
                closed_valid[ch] |-> (closed_job[ch].operands >> QUEUED_OPERAND_W) == '0)
+    `KT_ASSERT(lsq_outstanding_no_overflow, lsq_close[ch] |-> lsq_outstanding_q[ch] != '1)
+    `KT_ASSERT(lsq_arrival_was_sent,
+               (lsq_arrived[ch] && !lsq_close[ch]) |-> lsq_outstanding_q[ch] != '0)
   end
 
   kt_seq_arb u_arb (
@@ -196,6 +252,80 @@ module kt_seq
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_target
     `KT_ASSERT(one_trigger_per_target, requests_per_target[ch] <= (CH_W + 1)'(1))
   end
+`endif
+
+`ifndef SYNTHESIS
+  // Gate order at the final arithmetic. A channel's jobs, from either source, never go back in
+  // epoch, nor in gate index within one epoch. Arrivals of one cycle count in the order kt_seq,
+  // kt_lsq, which is the order in which the final arithmetic queues them.
+  logic                              seq_job_staged_q;
+  logic                              seq_arrival;
+  logic [NUM_CH-1:0]                 order_seen_q;
+  logic [NUM_CH-1:0][   EPOCH_W-1:0] last_epoch_q;
+  logic [NUM_CH-1:0][GATE_IDX_W-1:0] last_gate_q;
+  logic [NUM_CH-1:0]                 order_seen;
+  logic [NUM_CH-1:0][   EPOCH_W-1:0] last_epoch;
+  logic [NUM_CH-1:0][GATE_IDX_W-1:0] last_gate;
+  logic                              seq_in_order;
+  logic                              lsq_in_order;
+
+  function automatic logic not_before(
+      input logic [EPOCH_W-1:0] earlier_epoch, input logic [GATE_IDX_W-1:0] earlier_gate,
+      input logic [EPOCH_W-1:0] epoch, input logic [GATE_IDX_W-1:0] gate);
+    logic [   EPOCH_W-1:0] epoch_ahead;
+    logic [GATE_IDX_W-1:0] gate_ahead;
+    epoch_ahead = epoch - earlier_epoch;
+    gate_ahead  = gate - earlier_gate;
+    return (epoch_ahead == '0) ? !gate_ahead[GATE_IDX_W-1] : !epoch_ahead[EPOCH_W-1];
+  endfunction
+
+  assign seq_arrival = job_valid_o && !seq_job_staged_q;
+
+  always_comb begin
+    order_seen   = order_seen_q;
+    last_epoch   = last_epoch_q;
+    last_gate    = last_gate_q;
+    seq_in_order = 1'b1;
+    lsq_in_order = 1'b1;
+
+    if (seq_arrival) begin
+      seq_in_order = !order_seen[job_o.meta.channel] || not_before(
+        last_epoch[job_o.meta.channel],
+        last_gate[job_o.meta.channel],
+        job_o.meta.epoch,
+        job_o.meta.gate
+      );
+      order_seen[job_o.meta.channel] = 1'b1;
+      last_epoch[job_o.meta.channel] = job_o.meta.epoch;
+      last_gate[job_o.meta.channel] = job_o.meta.gate;
+    end
+
+    if (lsq_arrival) begin
+      lsq_in_order = !order_seen[lsq_job_channel_i] ||
+          not_before(last_epoch[lsq_job_channel_i], last_gate[lsq_job_channel_i], lsq_job_epoch_i,
+                     lsq_job_gate_i);
+      order_seen[lsq_job_channel_i] = 1'b1;
+      last_epoch[lsq_job_channel_i] = lsq_job_epoch_i;
+      last_gate[lsq_job_channel_i] = lsq_job_gate_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_job_staged_q <= 1'b0;
+      order_seen_q     <= '0;
+      last_epoch_q     <= '0;
+      last_gate_q      <= '0;
+    end else begin
+      seq_job_staged_q <= job_valid_o && !job_taken_i;
+      order_seen_q     <= order_seen;
+      last_epoch_q     <= last_epoch;
+      last_gate_q      <= last_gate;
+    end
+  end
+
+  `KT_ASSERT(seq_job_in_gate_order, seq_in_order)
+  `KT_ASSERT(lsq_job_in_gate_order, lsq_in_order)
 `endif
 
 `ifndef SYNTHESIS

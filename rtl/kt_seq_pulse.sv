@@ -55,7 +55,10 @@ module kt_seq_pulse
   // A measurement completed within this many cycles after a close could reach the closed gate's
   // sums before they are taken. The trigger loop keeps r2 at least 24 cycles behind the close.
   localparam int unsigned LAUNCH_GUARD = 14;
-  localparam int unsigned OPS_DEPTH = 2;
+
+  // Sums of three gates can wait here while their jobs are held behind a regression job of the
+  // channel after a switch out of regression.
+  localparam int unsigned OPS_DEPTH = 3;
 
   // a byte of one operand by a nibble of the other, at weight 8 * byte + 4 * nibble
   localparam int unsigned NIBBLE_W = HALF_W / 2;

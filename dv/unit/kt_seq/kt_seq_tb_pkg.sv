@@ -2254,5 +2254,6 @@ package kt_seq_tb_pkg;
 
   `include "kt_seq_pulse_cases.svh"
   `include "kt_seq_total_cases.svh"
+  `include "kt_seq_order_cases.svh"
 
 endpackage

@@ -21,6 +21,16 @@ module tb_kt_seq;
   localparam int MOVE_CYCLES = 16000;
   localparam int TOTAL_CASE_CYCLES = 60000;
 
+  // The regression sums are not part of this bench. Each close sent to them comes back as a job
+  // handed to the final arithmetic this many cycles later, as from an idle unit. A job held
+  // behind one leaves within HELD_WINDOW cycles after it, plus one copy for each job of its
+  // channel ahead of it.
+  localparam int LSQ_JOB_DELAY = 5;
+  localparam int ORDER_LSQ_JOB_DELAY = 331;
+  localparam int ORDER_CASE_CYCLES = 6400;
+  localparam int HELD_WINDOW = 44;
+  localparam int COPY_CYCLES = 10;
+
   typedef struct {
     kt_stamp_t stamp;
     int        due;
@@ -36,7 +46,15 @@ module tb_kt_seq;
     int          record;
     int          earliest;
     int          window;
+    int          held_until;
+    int          held_window;
   } job_expect_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]       channel;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+  } lsq_job_expect_t;
 
   logic                                clk;
   logic                                rst_n;
@@ -58,6 +76,8 @@ module tb_kt_seq;
   kt_tag_t        [NUM_CH-1:0]         trig_tag;
   logic       [NUM_CH-1:0]             seq_release;
   logic       [NUM_CH-1:0]             no_signal;
+  logic                                lsq_job_valid;
+  lsq_job_expect_t                     lsq_job;
 
   kt_stamp u_stamp (
     .clk_i          (clk),
@@ -81,6 +101,11 @@ module tb_kt_seq;
     .job_valid_o   (job_valid),
     .job_o         (job),
     .job_taken_i   (job_valid),
+    .lsq_job_valid_i   (lsq_job_valid),
+    .lsq_job_channel_i (lsq_job.channel),
+    .lsq_job_epoch_i   (lsq_job.epoch),
+    .lsq_job_gate_i    (lsq_job.gate),
+    .lsq_job_taken_i   (lsq_job_valid),
     .lsq_valid_o   (lsq_valid),
     .lsq_sample_o  (lsq_sample),
     .lsq_meta_o    (lsq_meta),
@@ -96,6 +121,14 @@ module tb_kt_seq;
   int now;
   always @(posedge clk) now <= now + 1;
 
+  lsq_job_expect_t       lsq_jobs[$];
+  int                    lsq_job_due[$];
+  int                    lsq_delay;
+  int unsigned           held_jobs;
+  int unsigned           order_arrivals;
+  bit                    order_seen[NUM_CH];
+  logic [EPOCH_W-1:0]    order_epoch[NUM_CH];
+  logic [GATE_IDX_W-1:0] order_gate[NUM_CH];
   int unsigned checks;
   int unsigned errors;
   int          max_job_latency;
@@ -128,6 +161,9 @@ module tb_kt_seq;
   loop_source          loop;
   pulse_case_source    cases;
   total_case_source    totals;
+  order_case_source    orders;
+  order_case_source    orders_run;
+  int unsigned         order_held_jobs;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -180,11 +216,17 @@ module tb_kt_seq;
       lsq_queue[ch].delete();
       trig_queue[ch].delete();
     end
+    lsq_jobs.delete();
+    lsq_job_due.delete();
+    lsq_job_valid = 1'b0;
+    lsq_job = '0;
+    foreach (order_seen[ch]) order_seen[ch] = 1'b0;
     pair = null;
     move = null;
     loop = null;
     cases = null;
     totals = null;
+    orders = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -199,8 +241,79 @@ module tb_kt_seq;
                      value.operands[$bits(kt_ratio_ops_t)-1:0]);
   endfunction
 
+  function automatic bit epoch_older(logic [EPOCH_W-1:0] epoch, logic [EPOCH_W-1:0] than);
+    logic [EPOCH_W-1:0] step;
+    step = than - epoch;
+    return step != '0 && !step[EPOCH_W-1];
+  endfunction
+
+  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them.
+  function automatic void check_order(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch,
+                                      logic [GATE_IDX_W-1:0] gate, string source);
+    logic [GATE_IDX_W-1:0] step;
+    order_arrivals++;
+    if (order_seen[ch]) begin
+      step = gate - order_gate[ch];
+      check(!epoch_older(epoch, order_epoch[ch])
+            && (epoch != order_epoch[ch] || !step[GATE_IDX_W-1]),
+            $sformatf("channel %0d: %s job of epoch %0d gate %0d after epoch %0d gate %0d", ch,
+                      source, epoch, gate, order_epoch[ch], order_gate[ch]));
+    end
+    order_seen[ch]  = 1'b1;
+    order_epoch[ch] = epoch;
+    order_gate[ch]  = gate;
+  endfunction
+
+  function automatic bit older_lsq_job_queued(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch);
+    foreach (lsq_jobs[i]) begin
+      if (lsq_jobs[i].channel == ch && epoch_older(lsq_jobs[i].epoch, epoch)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit older_lsq_job_pending(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch);
+    if (older_lsq_job_queued(ch, epoch)) return 1'b1;
+    if (lsq_job_valid && lsq_job.channel == ch && epoch_older(lsq_job.epoch, epoch)) begin
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Stand-in for the regression sums' hand-over. A job driven here arrives at the next edge,
+  // and a sequencer job held behind it can follow two cycles later.
+  task automatic hand_over_lsq_jobs();
+    if (lsq_job_valid) begin
+      int ahead;
+      ahead = 0;
+      check_order(lsq_job.channel, lsq_job.epoch, lsq_job.gate, "regression");
+      for (int i = 0; i < job_queue[lsq_job.channel].size(); i++) begin
+        if (epoch_older(lsq_job.epoch, job_queue[lsq_job.channel][i].job.meta.epoch)
+            && !older_lsq_job_queued(lsq_job.channel,
+                                     job_queue[lsq_job.channel][i].job.meta.epoch)) begin
+          job_queue[lsq_job.channel][i].held_until  = now;
+          job_queue[lsq_job.channel][i].held_window = HELD_WINDOW + ahead * COPY_CYCLES;
+          ahead++;
+        end
+      end
+    end
+    lsq_job_valid = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (lsq_valid[ch] === 1'b1 && lsq_sample[ch].close) begin
+        lsq_jobs.push_back('{channel: CH_W'(ch), epoch: lsq_meta[ch].epoch,
+                             gate: lsq_meta[ch].gate});
+        lsq_job_due.push_back(now + lsq_delay);
+      end
+    end
+    if (lsq_jobs.size() != 0 && lsq_job_due[0] <= now) begin
+      lsq_job       = lsq_jobs.pop_front();
+      lsq_job_valid = 1'b1;
+      void'(lsq_job_due.pop_front());
+    end
+  endtask
+
   // outputs of the cycle that just began
   task automatic observe();
+    hand_over_lsq_jobs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (stamp_queue[ch].size() != 0 && stamp_queue[ch][0].due == now) begin
         stamp_expect_t expected;
@@ -281,7 +394,10 @@ module tb_kt_seq;
         check(trig_valid[ch] === 1'b0, $sformatf("channel %0d: re-arm out of turn", ch));
       end
 
-      if (job_queue[ch].size() != 0 && now > job_queue[ch][0].record + job_queue[ch][0].window) begin
+      if (job_queue[ch].size() != 0 && (job_queue[ch][0].held_until < 0
+          ? now > job_queue[ch][0].record + job_queue[ch][0].window
+            && !older_lsq_job_pending(CH_W'(ch), job_queue[ch][0].job.meta.epoch)
+          : now > job_queue[ch][0].held_until + job_queue[ch][0].held_window)) begin
         check(1'b0, $sformatf("channel %0d: job of record at %0d missing", ch,
                               job_queue[ch][0].record));
         void'(job_queue[ch].pop_front());
@@ -292,14 +408,24 @@ module tb_kt_seq;
       logic [CH_W-1:0] ch;
       ch = job.meta.channel;
       jobs_seen++;
+      check_order(ch, job.meta.epoch, job.meta.gate, "sequencer");
       check(job_queue[ch].size() != 0, $sformatf("unexpected job %p", job));
       if (job_queue[ch].size() != 0) begin
         job_expect_t expected = job_queue[ch].pop_front();
         check(job === expected.job, $sformatf("job %s, expected %s", job_text(job),
                                               job_text(expected.job)));
-        check(now >= expected.record + expected.earliest
-              && now <= expected.record + expected.window,
-              $sformatf("job %0d cycles after its record", now - expected.record));
+        if (expected.held_until >= 0) begin
+          held_jobs++;
+          if (orders != null) order_held_jobs++;
+          check(now >= expected.held_until + 1 && now >= expected.record + expected.earliest
+                && now <= expected.held_until + expected.held_window,
+                $sformatf("job %0d cycles after the regression job it waited for: %s",
+                          now - expected.held_until, job_text(job)));
+        end else begin
+          check(now >= expected.record + expected.earliest
+                && now <= expected.record + expected.window,
+                $sformatf("job %0d cycles after its record", now - expected.record));
+        end
         if (expected.job.meta.mode == MODE_PULSE) begin
           pulse_jobs++;
           if (now - expected.record < min_pulse_latency) begin
@@ -326,6 +452,12 @@ module tb_kt_seq;
     if (loop != null) begin
       if (loop.items[ch].size() != 0 && loop.items[ch][0].at == now) begin
         return loop.items[ch].pop_front();
+      end
+      return null;
+    end
+    if (orders != null) begin
+      if (orders.items[ch].size() != 0 && orders.items[ch][0].at == now) begin
+        return orders.items[ch].pop_front();
       end
       return null;
     end
@@ -531,7 +663,7 @@ module tb_kt_seq;
           window = job_queue[ch][$].record + job_queue[ch][$].window - departure + 1;
         end
         job_queue[ch].push_back('{job: next_job, record: departure, earliest: earliest,
-                                  window: window});
+                                  window: window, held_until: -1, held_window: 0});
       end
       while (models[ch].releases.size() != 0) begin
         void'(models[ch].releases.pop_front());
@@ -618,6 +750,7 @@ module tb_kt_seq;
     bit cases_done;
     bit move_done;
     bit totals_done;
+    bit orders_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -634,6 +767,9 @@ module tb_kt_seq;
     samples_seen    = 0;
     triggers_seen   = 0;
     regression_phase      = 1'b0;
+    lsq_delay             = LSQ_JOB_DELAY;
+    held_jobs             = 0;
+    order_arrivals        = 0;
     regression_boundaries = 0;
     regression_closes     = 0;
     now             = 0;
@@ -654,7 +790,10 @@ module tb_kt_seq;
     cases_done = 1'b0;
     move_done = 1'b0;
     totals_done = 1'b0;
-    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES;
+    orders_done = 1'b0;
+    order_held_jobs = 0;
+    end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+        + ORDER_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -675,7 +814,24 @@ module tb_kt_seq;
       // Fourth reset: time interval with commits that move A's partner.
       // Fifth reset: old-epoch re-arms after a switch into totalize gated by the partner.
       // Sixth reset: the directed pulse width cases.
-      if (!move_done && now == run_cycles + LOOP_CYCLES) begin
+      // Seventh reset: gate order across switches out of regression, with late regression jobs.
+      if (!orders_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+                                 + PULSE_CASE_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        check_pulse_cases();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        lsq_delay = ORDER_LSQ_JOB_DELAY;
+        orders = new(now + 20);
+        orders_run = orders;
+        rst_n = 1'b1;
+        orders_done = 1'b1;
+      end else if (!move_done && now == run_cycles + LOOP_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
         cap_valid = '0;
@@ -774,7 +930,15 @@ module tb_kt_seq;
       $display("case %s: %0d", name.name(), case_total[i]);
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
-    check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done,
+    check(orders_run != null && orders_run.switches_out == order_case_source::ROUNDS
+          && order_held_jobs >= 2 * order_case_source::ROUNDS,
+          "gate order cases: a switch out of regression missing, or a gate job not held");
+    if (orders_run != null) begin
+      $display("gate order cases: %0d switches out of regression, %0d held jobs",
+               orders_run.switches_out, order_held_jobs);
+    end
+    check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
+          && orders_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0,
@@ -783,7 +947,6 @@ module tb_kt_seq;
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
                move_run.moves, move_run.leaves, move_run.rearms_after_move);
     end
-    check_pulse_cases();
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
     check(pulse_jobs != 0, "no pulse width job");
@@ -797,6 +960,8 @@ module tb_kt_seq;
              jobs_seen, samples_seen, triggers_seen);
     $display("jobs meeting another channel's %0d, longest job latency %0d cycles", meeting_jobs,
              max_job_latency);
+    $display("jobs held behind a regression job %0d, arrivals checked for gate order %0d",
+             held_jobs, order_arrivals);
     $display("RESULT kt_seq checks=%0d errors=%0d", checks, errors);
     $finish;
   end
