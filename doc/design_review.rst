@@ -253,8 +253,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R6-3
      - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
      - medium
-     - Not fixed. Proposed: kt_seq holds a channel's jobs while that channel has a regression job still in kt_lsq.
-     - no test yet
+     - Fixed for a switch out of regression or time interval. kt_seq counts each channel's closes sent to kt_lsq whose job has not yet arrived at kt_fin, with the epoch of the last one, and holds a job of a newer epoch at the head of the channel's queue until that count is zero. The job then arrives two cycles after the kt_lsq job at the earliest. A held job is not yet an entry of kt_fin, and the pulse width sums queue now has three entries for the gates that can close during the hold. The switch into regression is not fixed: the old mode's job is never held, and the first kt_lsq job of the new mode, 9 cycles after the next tick's no-signal record, can overtake it when it waits behind a busy staging register or for a ratio partner. The specification states both under Measurement sequencing, and assertions in kt_seq check every channel's gate order over both sources' hand-overs.
+     - kt_seq unit testbench (case order: four rounds of regression, a switch to reciprocal and a timed-out tick, with kt_lsq's jobs handed over 332 cycles after their closing samples; a copy of kt_seq without the hold fails it, with gate order errors and the order assertion); the testbench checks every channel's gate order over both sources in all its phases. No test reaches the switch into regression.
    * - R6-4
      - Pulse width channels close a no-signal gate at every tick when the falling edge comes after the trigger's timeout (three channels at S = 96 give three pass-through jobs per 96 cycles). Behind one regression job of 354 cycles about eleven of them wait for in-order retirement, so ordinary jobs hold 12 entries and a commit accepted by ROOM with 8 ordinary entries in use can no longer place its reserved and block jobs.
      - high

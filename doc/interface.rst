@@ -951,16 +951,21 @@ or, in regression and time interval mode, from kt_lsq, and kt_fin takes jobs
 in arrival order. A commit that changes the mode can therefore put a gate of
 one source behind a gate of the other. kt_seq keeps the order as follows:
 
-* It counts, for each channel, the samples with a close that it has sent to
-  kt_lsq, and the kt_lsq jobs of that channel that have arrived at kt_fin
-  (the first cycle of ``lsq_job_valid`` with that channel in the job's
-  header).
-* Every kt_seq job is marked, when it enters its channel's queue, with the
-  number of closes sent before that cycle.
-* A job at the head of the queue is not passed to the staging register
-  until as many kt_lsq jobs of its channel have arrived as its mark says.
-  It can be passed from the cycle after the last of them arrives, so it
-  arrives at kt_fin two cycles after that kt_lsq job at the earliest.
+* For each channel it counts the samples with a close that it has sent to
+  kt_lsq and whose job has not yet arrived at kt_fin, and keeps the epoch of
+  the last such close. A kt_lsq job arrives in the first cycle of
+  ``lsq_job_valid``, and the channel in its header says whose it is.
+* A job at the head of a channel's queue is not passed to the staging
+  register while that count is not zero and the epoch of the last close is
+  older than the job's epoch.
+* The job can be passed from the cycle after the arrival that ends the
+  wait, so it arrives at kt_fin two cycles after that kt_lsq job at the
+  earliest.
+
+The last close decides alone because a channel's closes go to kt_lsq in
+epoch order, and because ROOM refuses the channel's next commit until the
+reserved job of a switch has left kt_fin. When the last close is newer than
+the job, every older close has therefore arrived already.
 
 For example, a commit switches a regression channel to reciprocal mode and
 the switch stamp reaches kt_seq in m. Its close goes to kt_lsq in m + 4, and
@@ -968,17 +973,17 @@ its job (the reserved one) arrives between m + 9 and m + 336. Gate 0 of the
 new mode closes on a timed-out tick near m + 117, and its job is held until
 the regression job has arrived, so it enters kt_fin two cycles after that
 job at the earliest (m + 338 when kt_lsq takes its longest) instead of near
-m + 125. While it is held the channel closes at most
-three gates (one per tick, S at least 96 cycles), and the channel's next
-commit is refused with ROOM until the reserved result has left kt_fin, so
-no stop token comes in that time.
+m + 125. While it is held the channel closes at most three gates (one per
+tick, S at least 96 cycles), and no stop token comes in that time, because
+ROOM refuses the channel's next commit. The queue of four holds the three
+jobs, and the pulse width sums of three gates can wait beside them.
 
 The opposite switch is not covered by the hold. When a reciprocal, ratio,
 pulse width or totalize channel switches to regression, the old gate's job
-was closed before any close of the new mode, so its mark does not hold it.
+is of an older epoch than every close of the new mode, so it is never held.
 The first close of the new mode comes with a later tick's record, and its
 kt_lsq job can arrive 9 cycles after that record (a no-signal close adds
-nothing). The old job usually has arrived long before, but kt_seq does not
+nothing). The old job has usually arrived long before, but kt_seq does not
 hold kt_lsq, so a late ratio job or a job behind a busy staging register
 can still be overtaken at S = 96. This case is open (design review R6-3),
 and an assertion in kt_seq reports it.
@@ -2332,8 +2337,8 @@ the marker is emitted. kt_seq hands a gate job to kt_fin 5 to 12 cycles after
 the closing record (a ratio job waits for B on top of that, a pulse width
 job leaves 26 to 29 cycles after it, once the sums of the gate's last
 measurement are complete, a job behind it in its channel's order leaves
-after it, a job closed after a close sent to kt_lsq arrives at least two
-cycles after that close's job, and each job waits while kt_seq's staging
+after it, a job held behind a kt_lsq job of an older epoch arrives at least
+two cycles after that job, and each job waits while kt_seq's staging
 register is busy), sends a sample
 to kt_lsq 4 cycles after its record (an interval 5 cycles after its B
 record), and drives a triggered arm 4 cycles after the triggering record.
