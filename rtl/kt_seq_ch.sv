@@ -73,6 +73,15 @@ module kt_seq_ch
     logic [BLOCK_W-1:0]   block;
   } loaded_t;
 
+  // active settings a switch record decides on
+  typedef struct packed {
+    kt_mode_e        mode;
+    kt_arm_source_e  arm_source;
+    logic            fall_edge;
+    logic [CH_W-1:0] partner;
+    logic            by_partner;
+  } switch_cfg_t;
+
   localparam loaded_t LOADED_RESET = '{
       mode: MODE_RECIP,
       arm_source: ARM_OWN,
@@ -134,6 +143,9 @@ module kt_seq_ch
   logic                              leaves_stopped;
   kt_mode_e                          new_mode;
   kt_mode_e                          active_mode;
+  switch_cfg_t                       switch_cfg;
+  switch_cfg_t                       switch_cfg_q;
+  logic             [    NUM_CH-1:0] enable_q;
   kt_result_flags_t                  close_cause;
   kt_result_flags_t                  close_flags;
   logic             [ SAMPLES_W-1:0] samples_added;
@@ -150,6 +162,7 @@ module kt_seq_ch
   // time interval
   logic                              partner_valid;
   logic             [      CH_W-1:0] partner_active_q;
+  logic             [ HOLDOFF_W-1:0] holdoff_active_q;
   logic             [  COARSE_W-1:0] holdoff_negated_active_q;
   logic             [      CH_W-1:0] partner_stage1_q;
   logic             [      CH_W-1:0] partner_entry_q;
@@ -259,14 +272,14 @@ module kt_seq_ch
 
   // totalize gated by the partner, before and after this record's switch
   assign by_partner = loaded_q.mode == MODE_TOTAL && loaded_q.arm_source == ARM_PARTNER;
-  assign to_by_partner = active_mode == MODE_TOTAL && active_cfg_i.arm_source == ARM_PARTNER;
+  assign to_by_partner = switch_cfg_q.by_partner;
 
   // A switch onto a partner's schedule, or off it while the partner stops, comes between the
   // old schedule's boundaries, so the old gate it closes is flagged short.
-  assign joins_schedule = active_cfg_i.arm_source == ARM_PARTNER &&
-      (loaded_q.arm_source == ARM_OWN || loaded_q.partner != active_cfg_i.partner);
+  assign joins_schedule = switch_cfg_q.arm_source == ARM_PARTNER &&
+      (loaded_q.arm_source == ARM_OWN || loaded_q.partner != switch_cfg_q.partner);
   assign leaves_stopped = loaded_q.arm_source == ARM_PARTNER &&
-      active_cfg_i.arm_source == ARM_OWN && !enable_i[loaded_q.partner];
+      switch_cfg_q.arm_source == ARM_OWN && !enable_q[loaded_q.partner];
 
   // record decision
   always_comb begin
@@ -306,7 +319,7 @@ module kt_seq_ch
             if (gate_open) begin
               close   = 1'b1;
               reserve = 1'b1;
-              if (!by_partner && active_cfg_i.fall_edge == loaded_q.fall_edge) begin
+              if (!by_partner && switch_cfg_q.fall_edge == loaded_q.fall_edge) begin
                 close_on_current       = 1'b1;
                 open_with_gap          = to_by_partner;
                 close_cause.short_gate = joins_schedule || leaves_stopped;
@@ -391,7 +404,36 @@ module kt_seq_ch
   // A disabled channel keeps its mode setting but measures nothing, so it is loaded as
   // reciprocal. Otherwise a disabled channel left in time interval would re-arm its partner.
   assign active_mode = active_cfg_i.enable ? active_cfg_i.mode : MODE_RECIP;
-  assign new_mode    = load ? active_mode : loaded_q.mode;
+  assign new_mode = load ? switch_cfg_q.mode : loaded_q.mode;
+
+  // The settings that steer a switch record's decision are decoded into flops a cycle ahead, to
+  // keep the settings bank off the decision paths. They are the same as in the decision cycle,
+  // because a channel's active copy changes at its switch, long before the switch record is
+  // decided here, and the next switch of it or of its partner needs a commit that is accepted
+  // only after this record's marker.
+  assign switch_cfg = '{
+          mode: active_mode,
+          arm_source: active_cfg_i.arm_source,
+          fall_edge: active_cfg_i.fall_edge,
+          partner: active_cfg_i.partner,
+          by_partner: active_mode == MODE_TOTAL && active_cfg_i.arm_source == ARM_PARTNER
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_cfg_q <= '{
+          mode: MODE_RECIP,
+          arm_source: ARM_OWN,
+          fall_edge: 1'b0,
+          partner: CH_W'(CHANNEL),
+          by_partner: 1'b0
+      };
+      enable_q <= '0;
+    end else begin
+      switch_cfg_q <= switch_cfg;
+      enable_q     <= enable_i;
+    end
+  end
 
   // gate counters and flags
   kt_seq_count #(
@@ -420,11 +462,11 @@ module kt_seq_ch
 
     if (load) begin
       loaded_d = '{
-          mode: active_mode,
-          arm_source: active_cfg_i.arm_source,
-          fall_edge: active_cfg_i.fall_edge,
-          partner: active_cfg_i.partner,
-          holdoff_negated: -COARSE_W'(active_cfg_i.holdoff),
+          mode: switch_cfg_q.mode,
+          arm_source: switch_cfg_q.arm_source,
+          fall_edge: switch_cfg_q.fall_edge,
+          partner: switch_cfg_q.partner,
+          holdoff_negated: holdoff_negated_active_q,
           epoch: record_q.tag.epoch,
           ftb: active_cfg_i.ftb,
           nominal: active_cfg_i.nominal,
@@ -570,10 +612,12 @@ module kt_seq_ch
 
   // time interval against the partner
   // Partner and holdoff only change at a switch, long before the records they apply to, so local
-  // copies a cycle late keep the settings bank off the stage 0 paths.
+  // copies a cycle late keep the settings bank off the stage 0 paths. The holdoff is negated from
+  // a plain copy, so two cycles late, to keep its carry chain off the input.
   always_ff @(posedge clk_i) begin
     partner_active_q         <= active_cfg_i.partner;
-    holdoff_negated_active_q <= -COARSE_W'(active_cfg_i.holdoff);
+    holdoff_active_q         <= active_cfg_i.holdoff;
+    holdoff_negated_active_q <= -COARSE_W'(holdoff_active_q);
   end
 
   // A partner setting that names the channel itself gives no B, because A's own records would
@@ -791,6 +835,14 @@ module kt_seq_ch
 
   `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
   `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_q)
+
+  // the settings decoded a cycle ahead still hold when a switch record loads them
+  `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
+  `KT_ASSERT(partner_enable_settled,
+             load |-> enable_q[loaded_q.partner] == enable_i[loaded_q.partner])
+  `KT_ASSERT(
+      holdoff_settled,
+      (load || (own_valid && own.tag.epoch_switch)) |-> holdoff_negated_active_q == -COARSE_W'(active_cfg_i.holdoff))
 
   // the holding register never drops a gate
 
