@@ -101,9 +101,6 @@ equivalence proofs and the gate-level runs are in the Layout section below.
 
 ## Known issues
 
-- The unit layout of kt_seq misses setup at the slow corner by 0.225 ns (70 endpoints), on
-  paths from `active_cfg_i` that take the unit's input budget of 35 % of the period
-  (tools/README.rst, "Layout results").
 - kt_top has not been laid out whole, because it is far larger than a layout run can take
   here, so the paths between units are timed only by synthesis.
 - Design review rows still open (doc/design_review.rst). Medium: gate-by-partner totalize takes
