@@ -70,142 +70,145 @@ module kt_timebase_ch
   localparam int unsigned QUIET_AGE = 9;
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
+  localparam int unsigned TICKS_LOW_W = 16;
 
   // settings copy
-  logic                            run_q;
-  logic                            run_d;
-  kt_mode_e                        mode_q;
-  kt_mode_e                        mode_d;
-  logic                            edge_fall_q;
-  logic                            edge_fall_d;
-  logic                            stream_q;
-  logic                            stream_d;
-  logic           [  SAMPLE_W-1:0] sample_q;
-  logic           [  SAMPLE_W-1:0] sample_d;
-  logic           [    GATE_W-1:0] gate_len_q;
-  logic           [    GATE_W-1:0] gate_len_d;
-  logic           [ TIMEOUT_W-1:0] timeout_q;
-  logic           [ TIMEOUT_W-1:0] timeout_d;
-  logic           [ HOLDOFF_W-1:0] holdoff_q;
-  logic           [ HOLDOFF_W-1:0] holdoff_d;
-  kt_arm_source_e                  arm_source_q;
-  kt_arm_source_e                  arm_source_d;
-  logic           [      CH_W-1:0] partner_q;
-  logic           [      CH_W-1:0] partner_d;
-  logic           [   EPOCH_W-1:0] epoch_q;
-  logic           [   EPOCH_W-1:0] epoch_d;
+  logic                             run_q;
+  logic                             run_d;
+  kt_mode_e                         mode_q;
+  kt_mode_e                         mode_d;
+  logic                             edge_fall_q;
+  logic                             edge_fall_d;
+  logic                             stream_q;
+  logic                             stream_d;
+  logic           [   SAMPLE_W-1:0] sample_q;
+  logic           [   SAMPLE_W-1:0] sample_d;
+  logic           [     GATE_W-1:0] gate_len_q;
+  logic           [     GATE_W-1:0] gate_len_d;
+  logic           [  TIMEOUT_W-1:0] timeout_q;
+  logic           [  TIMEOUT_W-1:0] timeout_d;
+  logic           [  HOLDOFF_W-1:0] holdoff_q;
+  logic           [  HOLDOFF_W-1:0] holdoff_d;
+  kt_arm_source_e                   arm_source_q;
+  kt_arm_source_e                   arm_source_d;
+  logic           [       CH_W-1:0] partner_q;
+  logic           [       CH_W-1:0] partner_d;
+  logic           [    EPOCH_W-1:0] epoch_q;
+  logic           [    EPOCH_W-1:0] epoch_d;
 
   // commit waiting for its switch
-  logic                            wait_q;
-  logic                            wait_d;
-  logic           [   EPOCH_W-1:0] wait_epoch_q;
-  logic           [   EPOCH_W-1:0] wait_epoch_d;
-  logic                            want;
-  logic           [   EPOCH_W-1:0] want_epoch;
-  logic                            new_follow;
-  logic                            follow;
-  logic                            follow_d;
-  logic                            own_run;
-  logic                            start_now;
-  logic                            stop_now;
-  logic                            join_now;
-  logic                            orphan_now;
-  logic                            switch_tick;
-  logic                            token_now;
-  logic                            load_now;
-  logic                            first_q;
+  logic                             wait_q;
+  logic                             wait_d;
+  logic           [    EPOCH_W-1:0] wait_epoch_q;
+  logic           [    EPOCH_W-1:0] wait_epoch_d;
+  logic                             want;
+  logic           [    EPOCH_W-1:0] want_epoch;
+  logic                             new_follow;
+  logic                             follow;
+  logic                             follow_d;
+  logic                             own_run;
+  logic                             start_now;
+  logic                             stop_now;
+  logic                             join_now;
+  logic                             orphan_now;
+  logic                             switch_tick;
+  logic                             token_now;
+  logic                             load_now;
+  logic                             first_q;
 
   // ticks of the schedule the channel follows
-  logic                            tick_next;
-  logic                            boundary_next;
-  logic                            tick_now;
-  logic                            tick_boundary;
-  logic                            span_clear;
+  logic                             tick_next;
+  logic                             boundary_next;
+  logic                             tick_now;
+  logic                             tick_boundary;
+  logic                             span_clear;
 
   // own schedule
-  logic           [  SAMPLE_W-1:0] until_tick_q;
-  logic           [  SAMPLE_W-1:0] until_tick_d;
-  logic           [    GATE_W-1:0] ticks_left_q;
-  logic           [    GATE_W-1:0] ticks_left_d;
-  logic           [GATE_IDX_W-1:0] gate_idx_q;
-  logic           [GATE_IDX_W-1:0] gate_idx_d;
-  logic           [GATE_IDX_W-1:0] gate_idx_next;
-  logic                            gate_low_full_q;
-  logic                            tick_next_q;
-  logic                            tick_next_d;
-  logic                            boundary_next_q;
-  logic                            boundary_next_d;
-  logic           [    TICK_W-1:0] tick_count_q;
+  logic           [   SAMPLE_W-1:0] until_tick_q;
+  logic           [   SAMPLE_W-1:0] until_tick_d;
+  logic           [     GATE_W-1:0] ticks_left_q;
+  logic           [     GATE_W-1:0] ticks_left_d;
+  logic           [     GATE_W-1:0] ticks_left_less;
+  logic                             ticks_low_zero_q;
+  logic           [ GATE_IDX_W-1:0] gate_idx_q;
+  logic           [ GATE_IDX_W-1:0] gate_idx_d;
+  logic           [ GATE_IDX_W-1:0] gate_idx_next;
+  logic                             gate_low_full_q;
+  logic                             tick_next_q;
+  logic                             tick_next_d;
+  logic                             boundary_next_q;
+  logic                             boundary_next_d;
+  logic           [     TICK_W-1:0] tick_count_q;
 
   // deferred tick
-  logic                            defer_q;
-  logic                            defer_d;
-  logic                            defer_boundary_q;
-  logic                            defer_boundary_d;
-  logic                            defer_switch_q;
-  logic                            defer_switch_d;
+  logic                             defer_q;
+  logic                             defer_d;
+  logic                             defer_boundary_q;
+  logic                             defer_boundary_d;
+  logic                             defer_switch_q;
+  logic                             defer_switch_d;
 
   // waiting trigger
-  logic                            trig_wait_q;
-  kt_tag_t                         trig_tag_q;
-  logic                            trig_req;
-  kt_tag_t                         trig_tag;
+  logic                             trig_wait_q;
+  kt_tag_t                          trig_tag_q;
+  logic                             trig_req;
+  kt_tag_t                          trig_tag;
 
   // pulse width hold
-  logic                            meas_pulse_q;
-  logic                            meas_fall_q;
-  logic                            arm_holds_q;
-  logic                            arm_holds_d;
-  logic           [    HOLD_W-1:0] hold_left_q;
-  logic                            hold_start;
-  logic                            hold;
+  logic                             meas_pulse_q;
+  logic                             meas_fall_q;
+  logic                             arm_holds_q;
+  logic                             arm_holds_d;
+  logic           [     HOLD_W-1:0] hold_left_q;
+  logic                             hold_start;
+  logic                             hold;
 
   // arm slot
-  logic                            outstanding_q;
-  logic                            outstanding;
-  logic                            busy;
-  logic           [   REARM_W-1:0] since_arm_q;
-  logic                            slot_free;
-  logic                            sched_req;
-  logic                            trig_go;
-  logic                            arm_go;
-  logic                            cal_ok;
-  logic                            triggered;
-  logic                            settled;
-  logic [       QUIET_AGE_W-1:0]   quiet_age_q;
-  logic                            cal_free;
-  logic                            cal_slot_go;
-  logic                            cal_defer_go;
-  logic                            cal_go;
-  logic                            last_cal_q;
+  logic                             outstanding_q;
+  logic                             outstanding;
+  logic                             busy;
+  logic           [    REARM_W-1:0] since_arm_q;
+  logic                             slot_free;
+  logic                             sched_req;
+  logic                             trig_go;
+  logic                             arm_go;
+  logic                             cal_ok;
+  logic                             triggered;
+  logic                             settled;
+  logic           [QUIET_AGE_W-1:0] quiet_age_q;
+  logic                             cal_free;
+  logic                             cal_slot_go;
+  logic                             cal_defer_go;
+  logic                             cal_go;
+  logic                             last_cal_q;
 
   // timeout and disarm
-  logic           [ TIMEOUT_W-1:0] timeout_left_q;
-  logic           [ TIMEOUT_W-1:0] timeout_left_d;
-  logic                            timeout_low_zero_q;
-  logic                            timeout_low_zero_d;
-  logic                            timeout_high_zero_q;
-  logic                            timeout_high_zero_d;
-  logic                            timeout_running;
-  logic                            timeout_due;
-  logic                            disarm_req_q;
-  logic                            disarmed_q;
-  logic                            disarm;
+  logic           [  TIMEOUT_W-1:0] timeout_left_q;
+  logic           [  TIMEOUT_W-1:0] timeout_left_d;
+  logic                             timeout_low_zero_q;
+  logic                             timeout_low_zero_d;
+  logic                             timeout_high_zero_q;
+  logic                             timeout_high_zero_d;
+  logic                             timeout_running;
+  logic                             timeout_due;
+  logic                             disarm_req_q;
+  logic                             disarmed_q;
+  logic                             disarm;
 
   // outputs
-  logic                            switch_q;
-  logic                            arm_q;
-  logic                            fall_q;
-  logic                            cal_q;
-  logic                            tag_valid_q;
-  kt_tag_t                         tag_q;
-  kt_tag_t                         tag_d;
-  logic           [GATE_IDX_W-1:0] gate_loaded;
-  logic           [GATE_IDX_W-1:0] gate_kept;
-  logic           [    TICK_W-1:0] tick_loaded;
-  logic           [    TICK_W-1:0] tick_kept;
-  logic           [      CH_W-1:0] tick_channel_loaded;
-  logic           [      CH_W-1:0] tick_channel_kept;
+  logic                             switch_q;
+  logic                             arm_q;
+  logic                             fall_q;
+  logic                             cal_q;
+  logic                             tag_valid_q;
+  kt_tag_t                          tag_q;
+  kt_tag_t                          tag_d;
+  logic           [ GATE_IDX_W-1:0] gate_loaded;
+  logic           [ GATE_IDX_W-1:0] gate_kept;
+  logic           [     TICK_W-1:0] tick_loaded;
+  logic           [     TICK_W-1:0] tick_kept;
+  logic           [       CH_W-1:0] tick_channel_loaded;
+  logic           [       CH_W-1:0] tick_channel_kept;
 
   // commit and switch decisions for the next cycle
   assign want = wait_q || commit_i;
@@ -277,6 +280,13 @@ module kt_timebase_ch
     gate_idx_q[GATE_LOW_W-1:0] + 1'b1
   };
 
+  // The gate counter decrements in two halves, with the low half's zero kept in a flop, because
+  // one 31-bit decrement behind the load select missed the clock in synthesis.
+  assign ticks_left_less = {
+    ticks_left_q[GATE_W-1:TICKS_LOW_W] - (GATE_W - TICKS_LOW_W)'(ticks_low_zero_q),
+    ticks_left_q[TICKS_LOW_W-1:0] - 1'b1
+  };
+
   // Tick and boundary flags are decided a cycle ahead from compares on registers, so the
   // counters' carry chains start at flops. The counters load S and G unchanged and the
   // flags compare against 2, which keeps a subtract off the shadow path. A follower's own
@@ -311,7 +321,7 @@ module kt_timebase_ch
         gate_idx_d      = gate_idx_next;
         boundary_next_d = gate_len_q == GATE_W'(1);
       end else begin
-        ticks_left_d    = ticks_left_q - 1'b1;
+        ticks_left_d    = ticks_left_less;
         boundary_next_d = ticks_left_q == GATE_W'(2);
       end
     end else if (own_run) begin
@@ -518,6 +528,7 @@ module kt_timebase_ch
     if (!rst_ni) begin
       until_tick_q     <= '0;
       ticks_left_q     <= '0;
+      ticks_low_zero_q <= 1'b1;
       tick_next_q      <= 1'b0;
       boundary_next_q  <= 1'b0;
       gate_idx_q       <= '0;
@@ -529,12 +540,13 @@ module kt_timebase_ch
       trig_wait_q      <= 1'b0;
       trig_tag_q       <= '0;
     end else begin
-      until_tick_q    <= until_tick_d;
-      ticks_left_q    <= ticks_left_d;
-      tick_next_q     <= tick_next_d;
-      boundary_next_q <= boundary_next_d;
-      gate_idx_q      <= gate_idx_d;
-      gate_low_full_q <= gate_idx_d[GATE_LOW_W-1:0] == '1;
+      until_tick_q     <= until_tick_d;
+      ticks_left_q     <= ticks_left_d;
+      ticks_low_zero_q <= ticks_left_d[TICKS_LOW_W-1:0] == '0;
+      tick_next_q      <= tick_next_d;
+      boundary_next_q  <= boundary_next_d;
+      gate_idx_q       <= gate_idx_d;
+      gate_low_full_q  <= gate_idx_d[GATE_LOW_W-1:0] == '1;
       if (tick_next_d) begin
         tick_count_q <= tick_count_q + 1'b1;
       end
@@ -669,6 +681,7 @@ module kt_timebase_ch
 `endif
 
   // arming
+  `KT_ASSERT(ticks_low_zero_kept, ticks_low_zero_q == (ticks_left_q[TICKS_LOW_W-1:0] == '0))
   `KT_ASSERT(arm_not_outstanding, arm_q |-> !outstanding_q)
   `KT_ASSERT(arm_spacing, arm_q |=> !arm_q [* REARM_MIN - 1])
   `KT_ASSERT(
@@ -707,7 +720,7 @@ module kt_timebase_ch
       timeout_step,
       timeout_running && !arm_go && !trig_go && !cal_go |-> timeout_left_d == timeout_left_q - 1'b1)
   `KT_ASSERT_NEVER(no_trigger_in_cal_arm,
-                  trig_valid_i && triggered && (cal_q || (last_cal_q && outstanding_q)))
+                   trig_valid_i && triggered && (cal_q || (last_cal_q && outstanding_q)))
   `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits
