@@ -18,6 +18,11 @@ package kt_ref_pkg;
   // and the sequencer drives a trigger 4 cycles after the triggering record.
   localparam longint unsigned RECORD_TO_SEQ = 6;
   localparam longint unsigned SEQ_TO_TRIGGER = 4;
+
+  // A commit written in cycle w switches a channel in w + 2 at the earliest,
+  // and its active copy reads new from w + 3, so it reaches a record in kt_seq
+  // when w is at most 3 cycles after the record.
+  localparam longint unsigned COMMIT_TO_SEQ = 3;
   localparam int TICK_W = 26;
 
   // macro and fine values
@@ -294,6 +299,8 @@ package kt_ref_pkg;
     bit [47:0] previous_count;
     bit previous_fall;
     longint unsigned cycle;
+    bit [NUM_CH-1:0] taken;
+    bit [NUM_CH-1:0] loaded;
   endclass
 
   // a predicted gate result
@@ -1213,6 +1220,7 @@ package kt_ref_pkg;
       bit edge_change;
       bit was_open;
       bit was_total;
+      model.settle_crossings(stamp.cycle);
       closed_by_switch = 1'b0;
       switch_ts = stamp.ts;
       if (tag.stream)
@@ -1282,6 +1290,7 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
+      model.settle_crossings(cycle);
       closed_by_switch = 1'b0;
       switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stream)
@@ -1315,6 +1324,7 @@ package kt_ref_pkg;
     endfunction
 
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      model.settle_crossings(cycle);
       closed_by_switch = 1'b0;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count, 1'b0,
@@ -1474,6 +1484,7 @@ package kt_ref_pkg;
 
     // records whose triggers depend on another channel's sequencer
     kt_ref_crossing crossing[$];
+    kt_ref_crossing early_crossings[$];
 
     // STATS[c] sets, one per closed block
     kt_ref_event stats_sets[NUM_CH][$];
@@ -1608,6 +1619,7 @@ package kt_ref_pkg;
       irq_checks.delete();
       job_hi = 0;
       crossing.delete();
+      early_crossings.delete();
       if (calib != null) calib.clear(cycle);
     endfunction
 
@@ -1650,7 +1662,7 @@ package kt_ref_pkg;
     function void advance(longint unsigned cycle);
       if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
       now = cycle;
-      settle_crossings(cycle);
+      settle_crossings(cycle > COMMIT_TO_SEQ ? cycle - COMMIT_TO_SEQ : 0);
       predict_through(cycle);
       run_irq_checks(cycle);
     endfunction
@@ -1715,12 +1727,42 @@ package kt_ref_pkg;
       crossing.push_back(record);
     endfunction
 
+    // Crossings of cycles before the given one are decided. A's active
+    // partner and mode are those of the cycle the record reaches kt_seq, and
+    // a commit written up to COMMIT_TO_SEQ cycles after the record can still
+    // change them, so advance() waits that long. A record of a later cycle
+    // forces the decision earlier, because the sequencer takes records in
+    // cycle order, and such a record is kept until no commit can reach it.
     function void settle_crossings(longint unsigned cycle);
+      while (early_crossings.size() > 0 && early_crossings[0].cycle + COMMIT_TO_SEQ < now)
+        void'(early_crossings.pop_front());
       while (crossing.size() > 0 && crossing[0].cycle < cycle) begin
         kt_ref_crossing record = crossing.pop_front();
         interval_b_record(record);
         if (!record.tag.trig) partner_tick_record(record);
+        if (record.cycle + COMMIT_TO_SEQ >= now) early_crossings.push_back(record);
       end
+    endfunction
+
+    // A commit written after a B record was decided must not change whether
+    // A's sequencer takes it, as the model cannot take the decision back.
+    function void check_early_crossings(longint unsigned cycle);
+      foreach (early_crossings[i]) begin
+        kt_ref_crossing record = early_crossings[i];
+        if (record.cycle + COMMIT_TO_SEQ < cycle) continue;
+        for (int a = 0; a < NUM_CH; a++)
+          if (interval_takes(a, record) != record.taken[a])
+            fail($sformatf("ch%0d: B record of ch%0d in cycle %0d was decided before the commit of cycle %0d, which changes whether A takes it",
+                           a, record.channel, record.cycle, cycle));
+      end
+    endfunction
+
+    // whether A's sequencer takes the record as one of its B
+    function bit interval_takes(int a, kt_ref_crossing record);
+      ch_regs_t settings = channels[a].active_at(record.cycle + RECORD_TO_SEQ);
+      bit named = cfg_partner(settings) == record.channel;
+      if (a == record.channel || !named) return 1'b0;
+      return record.loaded[a] || (cfg_enable(settings) && cfg_mode(settings) == MODE_TI);
     endfunction
 
     // Time interval, B's record as A's sequencer takes it. B is the channel
@@ -1737,6 +1779,8 @@ package kt_ref_pkg;
         bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;
         bit switch_waits;
+        record.taken[a] = a != b && (loaded || active);
+        record.loaded[a] = sequencer.interval_loaded();
         if (a == b || !(loaded || active)) continue;
         switch_waits = rule.loaded && rule.waiting && rule.switch_start;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
@@ -2523,6 +2567,7 @@ package kt_ref_pkg;
         calib.globals_committed(cycle);
       end
       commits.push_back(commit);
+      check_early_crossings(cycle);
       if (room != null) room.accepted(cycle, mask);
       commit_done_sets.push_back(commit.done);
       add_check_window(commit.done.lo, commit.done.hi);
