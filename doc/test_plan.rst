@@ -156,6 +156,10 @@ commit_rules_pairing           PAIRING for a time interval or ratio channel nami
                                partner-armed channel
 mode_room_exact                a stop and a start written again after each ROOM refusal, on    R4-10
                                four channels, every ROOM outcome predicted exactly
+mode_regression_to_recip       ten switches of a regression channel to reciprocal beside       R6-3
+                               three regression channels, its input paused after the switch
+                               stamp so that gate 0 closes on the next tick's timeout, results
+                               compared in the order they leave kt_fin
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5
                                width, runs on eligible channels only and B's uncal in A
 mode_total_partner_pause       gate-by-partner totalize while the partner's input stops for    R4-7

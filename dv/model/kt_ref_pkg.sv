@@ -281,6 +281,13 @@ package kt_ref_pkg;
 
   typedef bit [31:0] words_t[16];
 
+  // a job as it entered kt_fin, or a gate result as it left
+  typedef struct {
+    longint unsigned cycle;
+    bit [31:0] epoch;
+    bit [31:0] gate;
+  } fin_out_t;
+
   // a record that another channel's sequencer decides on
   class kt_ref_crossing;
     int channel;
@@ -303,6 +310,7 @@ package kt_ref_pkg;
     bit [31:0] words[16];
     bit [15:0] known = 16'hFFFF;
     kt_ref_event written;
+    longint unsigned closed;
     bit read_seen;
     string origin;
 
@@ -1464,6 +1472,8 @@ package kt_ref_pkg;
     // ROOM is predicted exactly once kt_fin's events are reported
     kt_ref_room room;
     bit room_observed;
+    fin_out_t fin_in[NUM_CH][$];
+    fin_out_t fin_out[NUM_CH][$];
 
     // each channel's latest stamp record, for the skipped-edge check
     bit stamp_seen[NUM_CH];
@@ -1628,14 +1638,20 @@ package kt_ref_pkg;
 
     // kt_fin's side of ROOM, as seen at its ports in each cycle
     function void fin_job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate);
+      fin_out_t job = '{cycle: cycle, epoch: epoch, gate: gate};
       if (room == null) room = new();
       room_observed = 1'b1;
+      fin_in[ch].push_back(job);
       room.job(cycle, reserved, ch, epoch, gate);
     endfunction
 
     function void fin_result(longint unsigned cycle, int ch, bit gate_result, bit [31:0] epoch, bit [31:0] gate);
       if (room == null) room = new();
       room_observed = 1'b1;
+      if (gate_result) begin
+        fin_out_t out = '{cycle: cycle, epoch: epoch, gate: gate};
+        fin_out[ch].push_back(out);
+      end
       room.result(cycle, ch, gate_result, epoch, gate);
     endfunction
 
@@ -2108,6 +2124,7 @@ package kt_ref_pkg;
       result.channel = ch;
       result.index = channels[ch].results.size();
       result.origin = origin;
+      result.closed = cycle;
       gate_words(ch, regs, epoch, ftb, stamps, flags, result.words);
       result.known = kt_ref_modes::known_words(cfg_mode(regs));
       begin

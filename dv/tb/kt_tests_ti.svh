@@ -22,6 +22,7 @@ class kt_test_ti extends kt_test_review;
       "mode_interval_to_total": interval_to_total();
       "commit_rules_pairing": commit_rules_pairing();
       "mode_room_exact": room_exact();
+      "mode_regression_to_recip": regression_to_recip();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -339,6 +340,113 @@ class kt_test_ti extends kt_test_review;
     env.note($sformatf("commits accepted in the first cycle after the reservation came back: %0d",
                        env.model.reached("room_first_cycle")));
   endtask
+
+  // R6-3: channel 0 turns from regression to reciprocal while channels 1 to 3
+  // keep kt_lsq busy with regression. Its input pauses right after the switch
+  // stamp, so gate 0 of the new epoch closes on the timeout of the next tick,
+  // near m + 117, while the old epoch's last regression job can still be in
+  // kt_lsq. Every result must leave in gate order and match the model.
+  task regression_to_recip();
+    real hz[NUM_CH];
+    int unsigned early = 0;
+    int unsigned rounds = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      hz[ch] = ch == 0 ? 5.05e6 : 10.0e6 + 2.0e6 * real'(ch);
+      signal(ch, hz[ch], 1.0e-6 * real'(ch), 3.0);
+      env.settings[ch] = recip(ch, 96, 10, hz[ch]);
+      env.settings[ch].mode = MODE_REGRESSION;
+    end
+    start_channels(4'b1111);
+    env.wait_results(0, 2, 100_000, "regression running");
+
+    for (int round = 0; round < 10; round++) begin
+      bit [31:0] old_epoch;
+      bit [31:0] new_epoch;
+      longint unsigned switch_cycle;
+      longint unsigned old_out = 0;
+      longint unsigned old_in = 0;
+      bit [31:0] old_gate = 0;
+      longint unsigned gate0_closed = 0;
+      bit gate0_seen = 1'b0;
+      int unsigned from = env.results[0].size();
+
+      // commit to reciprocal at a random phase of the gate
+      env.wait_cycles(uint64_t'($urandom_range(960, 1)));
+      old_epoch = env.model.channels[0].epoch;
+      env.settings[0] = recip(0, 96, 10, hz[0], 20);
+      env.set_channel(0, env.settings[0]);
+      commit_ok_retry(4'b0001);
+      switch_cycle = env.sys.cycle + 3_000;
+      while (env.model.channels[0].epoch == old_epoch && env.sys.cycle < switch_cycle) env.wait_cycles(1);
+      if (env.model.channels[0].epoch == old_epoch) begin
+        env.fail($sformatf("round %0d: channel 0 never switched", round));
+        break;
+      end
+      switch_cycle = env.sys.cycle;
+      new_epoch = env.model.channels[0].epoch;
+
+      // The switch arm has TIMEOUT = 20 and takes the first edge after m, at
+      // most one period (19 cycles) later, so the pause starts past it and
+      // covers the next tick's arm. The other channels' faster inputs put
+      // their closing samples ahead of channel 0's in kt_lsq.
+      pause_input(0, switch_cycle + 30, switch_cycle + 500);
+      env.wait_cycles(4_000);
+
+      // did gate 0 close before the old epoch's last result left kt_fin
+      for (int i = 0; i < env.model.fin_out[0].size(); i++) begin
+        if (env.model.fin_out[0][i].epoch != old_epoch) continue;
+        old_out = env.model.fin_out[0][i].cycle;
+        old_gate = env.model.fin_out[0][i].gate;
+      end
+
+      // the gate's own job, not the statistics job that follows it
+      for (int i = 0; i < env.model.fin_in[0].size() && old_in == 0; i++)
+        if (env.model.fin_in[0][i].epoch == old_epoch && env.model.fin_in[0][i].gate == old_gate)
+          old_in = env.model.fin_in[0][i].cycle;
+      for (int i = 0; i < env.model.channels[0].results.size(); i++) begin
+        kt_ref_pkg::kt_ref_result expected = env.model.channels[0].results[i];
+        if (expected.words[1] == new_epoch)
+          env.note($sformatf("round %0d: expected %s, closed in cycle %0d", round, expected.describe(), expected.closed));
+        if (expected.words[1] == new_epoch && expected.words[2] == 0 && !gate0_seen) begin
+          gate0_seen = 1'b1;
+          gate0_closed = expected.closed;
+        end
+      end
+      env.check(gate0_seen && old_out != 0, $sformatf("round %0d: gate 0 of epoch %0d predicted, epoch %0d's last result out",
+                                                      round, new_epoch, old_epoch));
+      env.note($sformatf("round %0d: switch near %0d, gate 0 closed %0d, old regression job in %0d, result out %0d",
+                         round, switch_cycle, gate0_closed, old_in, old_out));
+      if (gate0_seen && old_in != 0 && gate0_closed < old_in) early++;
+      rounds++;
+
+      // back to regression for the next round
+      env.settings[0] = recip(0, 96, 10, hz[0]);
+      env.settings[0].mode = MODE_REGRESSION;
+      env.set_channel(0, env.settings[0]);
+      commit_ok_retry(4'b0001);
+      env.wait_not_pending(4'b0001, 5_000, "back to regression");
+      env.wait_results(0, from + 4, 100_000, "regression after the round");
+    end
+    stop_channels(4'b1111);
+    env.wait_cycles(3_000);
+
+    // channel 0's results left kt_fin in the order in which their gates closed
+    env.check(env.model.fin_out[0].size() == env.model.channels[0].results.size(),
+              $sformatf("%0d results of channel 0 left kt_fin, the model closed %0d gates",
+                        env.model.fin_out[0].size(), env.model.channels[0].results.size()));
+    for (int i = 0; i < env.model.fin_out[0].size() && i < env.model.channels[0].results.size(); i++) begin
+      kt_ref_pkg::fin_out_t out = env.model.fin_out[0][i];
+      kt_ref_pkg::kt_ref_result expected = env.model.channels[0].results[i];
+      env.check(out.epoch == expected.words[1] && out.gate == expected.words[2],
+                $sformatf("result %0d out of kt_fin in cycle %0d is epoch %0d gate %0d, expected epoch %0d gate %0d",
+                          i, out.cycle, out.epoch, out.gate, expected.words[1], expected.words[2]));
+    end
+    env.check(env.model.fin_out[0].size() >= 40, $sformatf("%0d results of channel 0 left kt_fin",
+                                                           env.model.fin_out[0].size()));
+    env.note($sformatf("rounds whose gate 0 closed before the old regression job entered kt_fin: %0d of %0d", early,
+                       rounds));
+    env.check(early > 0, "reached: gate 0 of the new epoch closed before the old epoch's regression job entered kt_fin");
+  endtask
 endclass
 
 class kt_test_list_ti;
@@ -346,7 +454,7 @@ class kt_test_list_ti;
     case (name)
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
-      "commit_rules_pairing", "mode_room_exact": begin
+      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip": begin
         kt_test_ti test = new(env, name);
         return test;
       end
