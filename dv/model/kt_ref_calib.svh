@@ -333,30 +333,6 @@
       run.aborted = arm_outstanding;
     endfunction
 
-    // A commit can make the run's channel take triggered arms. The run is
-    // abandoned from the first cycle in which the channel runs in that role,
-    // unless its last hit reached the engine before then. A hit counted in
-    // that cycle or later is taken back, and so is the table it completed.
-    function void roles_changed(longint unsigned from);
-      int ch;
-      if (run == null || run.abandon_at != NEVER || from <= run.start) return;
-      ch = run.channel;
-      if (!model.running_at(ch, from) || model.eligible_at(ch, from)) return;
-      if (run.complete() && run.seen[$] < from) return;
-      while (run.seen.size() > 0 && run.seen[$] >= from) begin
-        int code = run.codes.pop_back();
-        void'(run.seen.pop_back());
-        if (code < 256) run.hist[code]--;
-        else run.overrange = 256 inside {run.codes};
-        if (run.last_hit != NEVER) begin
-          if (run.outcome == CAL_SWAPPED) void'(swaps_of[ch].pop_back());
-          run.last_hit = NEVER;
-          run.outcome = 0;
-        end
-      end
-      run.abandon_at = from;
-    endfunction
-
     // the response to a calibration arm, in cycle a + 2 + FE_LATENCY
     function void response(int ch, longint unsigned cycle, bit empty, bit [255:0] taps);
       int code;

@@ -281,6 +281,14 @@ package kt_ref_pkg;
 
   typedef bit [31:0] words_t[16];
 
+  // what a channel's sequencer holds against calibration arms of a triggered role
+  typedef struct {
+    longint unsigned cycle;
+    bit pulse_busy;
+    bit total_busy;
+    bit interval_waiting;
+  } quiet_t;
+
   // a job as it entered kt_fin, or a gate result as it left
   typedef struct {
     longint unsigned cycle;
@@ -405,7 +413,16 @@ package kt_ref_pkg;
     longint unsigned last_arm;
     bit response_seen;
     longint unsigned last_response;
+    longint unsigned last_record_response;
+    bit record_seen;
     kt_ref_tag outstanding;
+
+    // sequencer state behind cal_quiet, each snapshot from its record's r + 10
+    quiet_t quiet_log[$];
+    bit [TICK_W-1:0] answer_tick;
+    bit [1:0] answer_tick_channel;
+    bit [TICK_W-1:0] own_tick;
+    bit [1:0] own_tick_channel;
     bit timeout_done;
     bit last_arm_cal;
     longint unsigned deferred_tick;
@@ -493,6 +510,12 @@ package kt_ref_pkg;
       outstanding = null;
       timeout_done = 1'b0;
       last_arm_cal = 1'b0;
+      record_seen = 1'b0;
+      quiet_log.delete();
+      answer_tick = '0;
+      answer_tick_channel = '0;
+      own_tick = '0;
+      own_tick_channel = '0;
       token_cycle = NEVER;
       last_tick = NEVER;
       last_measure_pulse = 1'b0;
@@ -613,32 +636,24 @@ package kt_ref_pkg;
     endfunction
 
     // A calibration arm in cycle a needs cal_want in a - 1, a free channel, no
-    // token pushed in a, no tick in the span a to a + 3 + FE_LATENCY, and a
-    // mode without triggered arms. Outside a deferred tick, a must be a slot.
+    // token pushed in a and no tick in the span a to a + 3 + FE_LATENCY. In a
+    // triggered role it also needs cal_quiet in a - 1 and no record response
+    // after a - 11. Outside a deferred tick, a must be a slot.
     function bit cal_slot(longint unsigned cycle);
       return (cycle % COARSE_MOD) % 8 == 0 && cal_ready(cycle);
     endfunction
 
     function bit cal_ready(longint unsigned cycle);
-      int mode = cfg_mode(active);
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!tick_free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
-      if (running && (mode == MODE_PULSE || total_by_partner(active))) return 1'b0;
-      if (running && interval_partner()) return 1'b0;
-      return 1'b1;
-    endfunction
-
-    // B of a time interval pair takes re-arms whatever its own mode and arm source
-    function bit interval_partner();
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        kt_ref_channel other = model.channels[ch];
-        if (ch != index && other.running && cfg_mode(other.active) == MODE_TI && cfg_partner(other.active) == index)
-          return 1'b1;
+      if (model.triggered_role(index, cycle)) begin
+        if ((cycle % COARSE_MOD) % 8 != 0 || !model.cal_quiet(index, cycle - 1)) return 1'b0;
+        if (record_seen && last_record_response + 11 > cycle) return 1'b0;
       end
-      return 1'b0;
+      return 1'b1;
     endfunction
 
     // a calibration arm in cycle a, disarmed in a + 1
@@ -886,7 +901,7 @@ package kt_ref_pkg;
       // cycle is timed by the response and need not be a slot, but no new
       // tick may fall in it.
       if (deferred && tick_free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
-          last_tick != cycle &&
+          last_tick != cycle && !model.triggered_role(index, cycle) &&
           !last_arm_cal && cycle == next_free(max_cycle(deferred_tick + 1, hold_end + 1)) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin
@@ -1074,6 +1089,7 @@ package kt_ref_pkg;
           last_nonempty = cycle;
         end
       end else if (empty) begin
+        note_record(tag, cycle);
         empty_record(tag, cycle);
       end else begin
         bit [16:0] fine;
@@ -1095,15 +1111,57 @@ package kt_ref_pkg;
         model.calib.note_stamp(index, cycle, code, stamp.ts, stamp.uncal, stamp.clamp);
         stamp.gate = tag.gate;
         stamp.cycle = cycle;
+        note_record(tag, cycle);
         stamp_record(tag, stamp);
       end
+      if (!tag.cal) model.quiet_snapshot(index, cycle);
       pop_tokens(cycle);
+    endfunction
+
+    // the registers of the tick rule of gate-by-partner totalize, and the
+    // response that the age rule of cal_quiet counts from
+    function void note_record(kt_ref_tag tag, longint unsigned cycle);
+      record_seen = 1'b1;
+      last_record_response = cycle;
+      if (tag.trig && tag.epoch == seq_epoch) begin
+        answer_tick = tag.tick;
+        answer_tick_channel = 2'(tag.tick_channel);
+      end else if (!tag.trig) begin
+        own_tick = tag.tick;
+        own_tick_channel = 2'(tag.tick_channel);
+      end
+    endfunction
+
+    function quiet_t quiet_now(longint unsigned cycle);
+      quiet_t state;
+      bit [TICK_W-1:0] behind = answer_tick - own_tick;
+      state.cycle = cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
+      state.pulse_busy = cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_PULSE && pulse_state != 0;
+      state.total_busy = cfg_enable(seq_regs) && total_by_partner(seq_regs) &&
+                         (total_unanswered || behind[TICK_W-1] || answer_tick_channel != own_tick_channel);
+      state.interval_waiting = interval_loaded() && interval_seq.waiting;
+      return state;
+    endfunction
+
+    // the latest snapshot in force in a cycle, all clear when there is none
+    function quiet_t quiet_at(longint unsigned cycle);
+      quiet_t state = '{default: 0};
+      foreach (quiet_log[i]) if (quiet_log[i].cycle <= cycle) state = quiet_log[i];
+      return state;
+    endfunction
+
+    function void quiet_push(quiet_t state);
+      int at = quiet_log.size();
+      while (at > 0 && quiet_log[at - 1].cycle > state.cycle) at--;
+      quiet_log.insert(at, state);
+      while (quiet_log.size() > 2 && quiet_log[1].cycle + 4096 < state.cycle) void'(quiet_log.pop_front());
     endfunction
 
     function void pop_tokens(longint unsigned cycle);
       while (tags.size() > 0 && tags[0].token) begin
         kt_ref_tag tag = tags.pop_front();
         token_record(tag, max_cycle(cycle, tag.arm_cycle));
+        model.quiet_snapshot(index, max_cycle(cycle, tag.arm_cycle));
       end
     endfunction
 
@@ -1760,6 +1818,7 @@ package kt_ref_pkg;
                       record.previous_count, record.previous_fall, active);
         if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
         if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
+        quiet_snapshot(a, record.cycle);
         interval_reach(rule, record, switch_waits);
         sequencer.interval_report($sformatf("B ch%0d %s %s%s epoch %0d gate %0d tick %0d", b,
                                             record.stamp ? "stamp" : "empty", record.tag.trig ? "trig" : "tick",
@@ -1832,7 +1891,6 @@ package kt_ref_pkg;
       active_now[ch] = regs;
       ftb_active_now[ch] = global_read_active(G_FTB, from - 1);
       active_from[ch] = from;
-      calib.roles_changed(from);
     endfunction
 
     function ch_regs_t active_read(int ch, longint unsigned cycle);
@@ -1855,17 +1913,38 @@ package kt_ref_pkg;
       return cfg_enable(active_read(ch, cycle));
     endfunction
 
-    // A channel takes calibration runs while it runs and takes no triggered
-    // arms by the active settings: neither pulse width nor gate-by-partner
-    // totalize, and no running time interval channel names it as partner.
-    function bit eligible_at(int ch, longint unsigned cycle);
-      ch_regs_t regs = active_read(ch, cycle);
-      if (!cfg_enable(regs) || cfg_mode(regs) == MODE_PULSE || total_by_partner(regs)) return 1'b0;
+    // a record that reached kt_seq moves cal_quiet from its r + 10
+    function void quiet_snapshot(int ch, longint unsigned record_cycle);
+      channels[ch].quiet_push(channels[ch].quiet_now(record_cycle));
+    endfunction
+
+    // Triggered role in cycle a, by the active settings of a - 1: pulse width,
+    // gate-by-partner totalize, or B of a running time interval channel.
+    function bit triggered_role(int ch, longint unsigned cycle);
+      ch_regs_t regs = active_read(ch, cycle - 1);
+      if (!cfg_enable(regs)) return 1'b0;
+      if (cfg_mode(regs) == MODE_PULSE || total_by_partner(regs)) return 1'b1;
       for (int a = 0; a < NUM_CH; a++) begin
-        ch_regs_t other = active_read(a, cycle);
-        if (a != ch && cfg_enable(other) && cfg_mode(other) == MODE_TI && cfg_partner(other) == ch) return 1'b0;
+        ch_regs_t other = active_read(a, cycle - 1);
+        if (a != ch && cfg_enable(other) && cfg_mode(other) == MODE_TI && cfg_partner(other) == ch) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // cal_quiet[c] in a cycle: the AND of the three role terms
+    function bit cal_quiet(int ch, longint unsigned cycle);
+      quiet_t own = channels[ch].quiet_at(cycle);
+      if (own.pulse_busy || own.total_busy) return 1'b0;
+      for (int a = 0; a < NUM_CH; a++) begin
+        if (a == ch || cfg_partner(active_read(a, cycle - 1)) != ch) continue;
+        if (channels[a].quiet_at(cycle).interval_waiting) return 1'b0;
       end
       return 1'b1;
+    endfunction
+
+    // every running channel takes calibration runs
+    function bit eligible_at(int ch, longint unsigned cycle);
+      return cfg_enable(active_read(ch, cycle));
     endfunction
 
     // interrupt enables in force during a cycle
