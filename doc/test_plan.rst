@@ -160,8 +160,12 @@ mode_regression_to_recip       ten switches of a regression channel to reciproca
                                three regression channels, its input paused after the switch
                                stamp so that gate 0 closes on the next tick's timeout, results
                                compared in the order they leave kt_fin
-calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5
-                               width, runs on eligible channels only and B's uncal in A
+calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
+                               width, runs on all four channels, A's intervals without uncal
+                               once A and B are calibrated
+calib_triggered_background     B of a time interval pair, a pulse width channel and a          R5-4
+                               gate-by-partner counted channel each swap a table while they
+                               measure, results checked on both sides of every swap
 mode_total_partner_pause       gate-by-partner totalize while the partner's input stops for    R4-7
                                three to five ticks
 commit_rules_partner           PAIRING at partner S = 959 and 960, STREAM at the limits of     R4-2, R4-8
@@ -458,9 +462,6 @@ These cases are fixed in the specification and have no passing test yet.
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
 
-Design review R5-4 (no calibration of a channel while it takes triggered
-arms) stays a stated limitation of the specification, and
-calib_triggered_channels checks the rule as stated.
 
 
 Mutants

@@ -677,6 +677,12 @@ package kt_ref_pkg;
       arm_seen = 1'b0;
       expect_disarm(cycle + 1, 1'b0);
       model.calib.note_arm(index);
+      if (model.triggered_role(index, cycle)) begin
+        ch_regs_t regs = model.active_read(index, cycle - 1);
+        if (cfg_mode(regs) == MODE_PULSE) model.count_reach("cal_arm_pulse");
+        else if (total_by_partner(regs)) model.count_reach("cal_arm_total_partner");
+        else model.count_reach("cal_arm_interval_b");
+      end
     endfunction
 
     function void expect_disarm(longint unsigned cycle, bit maybe);

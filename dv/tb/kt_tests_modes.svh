@@ -806,6 +806,7 @@ class kt_test_review extends kt_test_modes;
   function longint unsigned budget();
     case (scenario)
       "mode_interval_rearm_chain", "calib_triggered_channels": return 2_000_000;
+      "calib_triggered_background": return 3_000_000;
       "mode_pulse_fast_tick", "mode_interval_rearm_edge", "mode_interval_to_pulse", "mode_total_partner_pause",
       "mode_interval_to_pulse_drift":
       return 1_000_000;
@@ -827,6 +828,7 @@ class kt_test_review extends kt_test_modes;
       "mode_interval_to_pulse": interval_to_pulse();
       "mode_interval_to_pulse_drift": interval_to_pulse(1.004e6, 16);
       "calib_triggered_channels": calib_triggered_channels();
+      "calib_triggered_background": calib_triggered_background();
       "mode_total_partner_pause": total_partner_pause();
       "commit_rules_partner": commit_rules_partner();
       "stream_status": stream_status();
@@ -1252,7 +1254,7 @@ class kt_test_review extends kt_test_modes;
       if (cal_status[20]) run_channels[cal_status[17:16]]++;
       if (busy && !cal_status[20]) runs++;
       busy = cal_status[20];
-      if (cal_status[0] && swap_cycle == 0) swap_cycle = env.sys.cycle;
+      if (cal_status[0] && cal_status[1] && swap_cycle == 0) swap_cycle = env.sys.cycle;
       if (cal_status[11:8] != 0 || cal_status[14:12] inside {3'd2, 3'd4, 3'd5, 3'd6, 3'd7}) begin
         if (failed_polls == 0) failed_status = cal_status;
         failed_polls++;
@@ -1264,25 +1266,101 @@ class kt_test_review extends kt_test_modes;
     env.check(!err && !status[ST_CAL_FAIL], $sformatf("STATUS 0x%08h: CAL_FAIL set", status));
     env.read_reg(REG_CAL_STATUS, cal_status, err);
     env.check(runs >= 4, $sformatf("%0d calibration runs ended", runs));
-    env.check(run_channels[1] == 0 && run_channels[2] == 0 && run_channels[0] > 0 && run_channels[3] > 0,
+    env.check(run_channels[0] > 0 && run_channels[1] > 0 && run_channels[2] > 0 && run_channels[3] > 0,
               $sformatf("runs seen on channels 0 to 3: %0d %0d %0d %0d polls", run_channels[0], run_channels[1],
                         run_channels[2], run_channels[3]));
-    env.check(cal_status[3:0] == 4'b1001, $sformatf("CAL_STATUS 0x%08h: calibrated channels 0x%0h, expected 0x9",
+    env.check(cal_status[3:0] == 4'b1111, $sformatf("CAL_STATUS 0x%08h: calibrated channels 0x%0h, expected 0xf",
                                                    cal_status, cal_status[3:0]));
 
-    // B's stamps stay uncalibrated, so every later A result with an interval carries uncal
+    // once A and B both have tables, A's intervals lose uncal
     for (int i = 0; i < env.results[0].size(); i++) begin
       kt_result_t record = env.results[0][i].record;
       if (swap_cycle == 0 || env.results[0][i].cycle < swap_cycle + 3 * 9600 || record.delta_count == 0) continue;
       after_swap++;
       if (!record.header.flags.uncal) without_uncal++;
     end
-    env.check(after_swap >= 5 && without_uncal == 0,
-              $sformatf("%0d of %0d time interval results after A's swap lack uncal while B is uncalibrated",
-                        without_uncal, after_swap));
+    env.check(after_swap >= 5 && without_uncal >= 3,
+              $sformatf("%0d of %0d time interval results lack uncal after A and B were calibrated", without_uncal,
+                        after_swap));
+    require_count("cal_arm_interval_b", "calibration arms on B of the pair");
+    require_count("cal_arm_pulse", "calibration arms on the pulse width channel");
     env.check(check_interval(0, "time interval during calibration") >= 20,
               "time interval results replayed");
     env.check(check_pulse(2, "pulse width during calibration") >= 20, "pulse width results replayed");
+    stop_channels(4'b1111);
+  endtask
+
+  function void require_count(string name, string what);
+    env.note($sformatf("%s (%s): %0d", what, name, env.model.reached(name)));
+    env.check(env.model.reached(name) > 0, $sformatf("reached: %s", what));
+  endfunction
+
+  // results of channel ch read before and after a cycle
+  function void around(int ch, longint unsigned cycle, output int unsigned before_count,
+                       output int unsigned after_count);
+    before_count = 0;
+    after_count = 0;
+    for (int i = 0; i < env.results[ch].size(); i++) begin
+      if (env.results[ch][i].cycle < cycle) before_count++;
+      else after_count++;
+    end
+  endfunction
+
+  // R5-4: background runs on every triggered role. Channel 1 is B of channel
+  // 0's time interval pair, channel 2 runs pulse width and channel 3 counts
+  // by channel 0's edges. Each takes a run that swaps while the channel
+  // measures, and results are checked on both sides of every swap.
+  task calib_triggered_background();
+    bit ok;
+    bit err;
+    bit [31:0] cal_status;
+    longint unsigned started;
+    longint unsigned swapped[NUM_CH];
+    signal(0, 1.2e6, 2.0e-6, 4.0);
+    signal(1, 0.9e6, -1.0e-6, 4.0);
+    signal(2, 1.7e6, 3.0e-6, 4.0, 0.0, 0.3);
+    signal(3, 2.5e6, -2.0e-6, 4.0);
+    interval_pair(0, 1, 960, 10, 1.2e6, 0);
+    env.settings[2] = pulse(2, 960, 10, 1.7e6);
+    env.settings[3] = recip(3, 960, 10, 2.5e6);
+    env.settings[3].mode = MODE_TOTALIZE;
+    env.settings[3].arm_source = 1'b1;
+    env.settings[3].partner = 2'd0;
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    env.wait_results(0, 2, 100_000, "time interval before calibration");
+    env.wait_results(3, 2, 100_000, "gated totalize before calibration");
+    background_calibration(12, 150_000, 400_000);
+
+    // wait for a swap on each triggered channel
+    started = env.sys.cycle;
+    while (env.sys.cycle < started + 2_200_000 && (env.model.calib.swaps_of[1].size() == 0 ||
+           env.model.calib.swaps_of[2].size() == 0 || env.model.calib.swaps_of[3].size() == 0)) begin
+      env.wait_cycles(2_000);
+      env.read_reg(REG_CAL_STATUS, cal_status, err);
+    end
+    env.wait_cycles(6 * 9600);
+    env.read_reg(REG_CAL_STATUS, cal_status, err);
+    env.check(!err && cal_status[3:1] == 3'b111, $sformatf("CAL_STATUS 0x%08h: channels 1 to 3 calibrated",
+                                                          cal_status));
+
+    // every swap of a triggered channel lies between results of its role
+    for (int ch = 1; ch < NUM_CH; ch++) begin
+      int result_channel = ch == 1 ? 0 : ch;
+      int unsigned before_count;
+      int unsigned after_count;
+      swapped[ch] = env.model.calib.swaps_of[ch].size() > 0 ? env.model.calib.swaps_of[ch][0].from : 0;
+      around(result_channel, swapped[ch], before_count, after_count);
+      env.note($sformatf("channel %0d swapped in cycle %0d, %0d results of channel %0d before and %0d after", ch,
+                         swapped[ch], before_count, result_channel, after_count));
+      env.check(swapped[ch] != 0 && before_count >= 3 && after_count >= 3,
+                $sformatf("reached: channel %0d swapped a table while its role measured", ch));
+    end
+    require_count("cal_arm_interval_b", "calibration arms on B of the pair");
+    require_count("cal_arm_pulse", "calibration arms on the pulse width channel");
+    require_count("cal_arm_total_partner", "calibration arms on the counted channel");
+    env.check(check_interval(0, "time interval across B's swap") >= 20, "time interval results replayed");
+    env.check(check_pulse(2, "pulse width across its swap") >= 20, "pulse width results replayed");
     stop_channels(4'b1111);
   endtask
 
@@ -1446,7 +1524,7 @@ class kt_test_list_modes;
       end
       "mode_pulse_fast_tick", "mode_interval_rearm_chain", "mode_interval_rearm_edge", "mode_interval_to_pulse",
       "mode_interval_to_pulse_drift", "calib_triggered_channels", "mode_total_partner_pause", "commit_rules_partner",
-      "stream_status": begin
+      "stream_status", "calib_triggered_background": begin
         kt_test_review review = new(env, name);
         return review;
       end
