@@ -123,8 +123,8 @@ mode_epoch_purity              commits that change the partner's edge and holdof
                                interval, pulse width and gated totalize
 mode_interval_rearm_commit     a commit that keeps B's edge with B's re-arm outstanding; the   R3-3, R4-6
                                old-epoch re-arm answers after A's switch stamp, never pairing
-calib_ti_partner               a calibration run on B of a time interval pair gives B no       R3-2
-                               calibration arm while it runs
+calib_ti_partner               B of a time interval pair takes its run's calibration arms in   R3-2, R5-4
+                               quiet slots and swaps, with no ambiguous result on a clean input
 commit_rules_holdoff           a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
 mode_fin_storm                 stop and start storm in regression mode, three channels at      R3-1
                                10 us gates and a commit at every boundary

@@ -692,8 +692,9 @@ class kt_test_modes extends kt_stream_test;
     end
   endtask
 
-  // R3-2: no calibration arm reaches B of a time interval pair while its run
-  // is due, and no measurement on the clean input is ambiguous. A and B see
+  // R3-2 and R5-4: B of a time interval pair takes its run's calibration arms
+  // in quiet slots only, and no measurement on the clean input is ambiguous
+  // while they go out. A and B see
   // the same 4.36 MHz input (22 cycles), B 30 ns behind A, and the holdoff of
   // 5 cycles makes every B tick stamp early. Its re-arm catches the next B
   // edge unless something delays it by a few cycles.
@@ -723,8 +724,9 @@ class kt_test_modes extends kt_stream_test;
       waited += 5_000;
     end
     env.check(env.model.calib.finished_runs.size() >= 2, "runs on A and B ended");
-    env.check(env.monitor.cal_arms[1] == cal_arms_b,
-              $sformatf("%0d calibration arms on B of a time interval pair", env.monitor.cal_arms[1] - cal_arms_b));
+    env.check(env.monitor.cal_arms[1] > cal_arms_b && env.model.calib.swaps_of[1].size() > 0,
+              $sformatf("%0d calibration arms on B of a time interval pair, %0d swaps",
+                        env.monitor.cal_arms[1] - cal_arms_b, env.model.calib.swaps_of[1].size()));
     env.check(count_flag(0, 0, FLAG_AMBIGUOUS) == 0,
               $sformatf("%0d time interval results ambiguous on a clean input", count_flag(0, 0, FLAG_AMBIGUOUS)));
     compared = check_interval(0, "time interval during calibration");

@@ -362,7 +362,7 @@ class kt_test_ti extends kt_test_review;
     for (int round = 0; round < 10; round++) begin
       bit [31:0] old_epoch;
       bit [31:0] new_epoch;
-      longint unsigned switch_cycle;
+      longint unsigned boundary;
       longint unsigned old_out = 0;
       longint unsigned old_in = 0;
       bit [31:0] old_gate = 0;
@@ -370,26 +370,31 @@ class kt_test_ti extends kt_test_review;
       bit gate0_seen = 1'b0;
       int unsigned from = env.results[0].size();
 
-      // commit to reciprocal at a random phase of the gate
-      env.wait_cycles(uint64_t'($urandom_range(960, 1)));
+      // Commit two ticks before a boundary m. Every input pauses over tick
+      // m - 96, so that arm captures late near m and defers the boundary arm.
+      // Each channel then brings two samples to kt_lsq within a few cycles,
+      // and channel 0's closing sample waits behind up to seven others.
+      do begin
+        env.wait_cycles(1);
+      end while (env.model.channels[0].since_boundary != env.settings[0].gate - 2 ||
+                 env.model.channels[0].next_tick < env.sys.cycle + 40);
+      boundary = env.model.channels[0].next_tick + 96;
+      for (int ch = 0; ch < NUM_CH; ch++) pause_input(ch, boundary - 97, boundary - 6);
       old_epoch = env.model.channels[0].epoch;
-      env.settings[0] = recip(0, 96, 10, hz[0], 20);
+      env.settings[0] = recip(0, 96, 10, hz[0], 16);
       env.set_channel(0, env.settings[0]);
       commit_ok_retry(4'b0001);
-      switch_cycle = env.sys.cycle + 3_000;
-      while (env.model.channels[0].epoch == old_epoch && env.sys.cycle < switch_cycle) env.wait_cycles(1);
+      while (env.model.channels[0].epoch == old_epoch && env.sys.cycle < boundary + 20) env.wait_cycles(1);
       if (env.model.channels[0].epoch == old_epoch) begin
-        env.fail($sformatf("round %0d: channel 0 never switched", round));
+        env.fail($sformatf("round %0d: channel 0 did not switch at the boundary in cycle %0d", round, boundary));
         break;
       end
-      switch_cycle = env.sys.cycle;
       new_epoch = env.model.channels[0].epoch;
 
-      // The switch arm has TIMEOUT = 20 and takes the first edge after m, at
-      // most one period (19 cycles) later, so the pause starts past it and
-      // covers the next tick's arm. The other channels' faster inputs put
-      // their closing samples ahead of channel 0's in kt_lsq.
-      pause_input(0, switch_cycle + 30, switch_cycle + 500);
+      // The deferred switch arm has TIMEOUT = 16 and takes the edge one
+      // period (19 cycles) after the late one, so a pause from m + 40 is
+      // past it and covers the arm of tick m + 96.
+      pause_input(0, boundary + 40, boundary + 500);
       env.wait_cycles(4_000);
 
       // did gate 0 close before the old epoch's last result left kt_fin
@@ -414,8 +419,8 @@ class kt_test_ti extends kt_test_review;
       end
       env.check(gate0_seen && old_out != 0, $sformatf("round %0d: gate 0 of epoch %0d predicted, epoch %0d's last result out",
                                                       round, new_epoch, old_epoch));
-      env.note($sformatf("round %0d: switch near %0d, gate 0 closed %0d, old regression job in %0d, result out %0d",
-                         round, switch_cycle, gate0_closed, old_in, old_out));
+      env.note($sformatf("round %0d: switch at %0d, gate 0 closed %0d, old regression job in %0d, result out %0d",
+                         round, boundary, gate0_closed, old_in, old_out));
       if (gate0_seen && old_in != 0 && gate0_closed < old_in) early++;
       rounds++;
 
