@@ -323,8 +323,8 @@ package kt_ref_pkg;
     string origin;
 
     function string describe();
-      return $sformatf("ch%0d result %0d (%s): epoch %0d gate %0d samples %0d flags %h dn %0d dt %0d",
-                       channel, index, origin, words[1], words[2], words[3], words[0][31:16],
+      return $sformatf("ch%0d result %0d (%s, closed in cycle %0d): epoch %0d gate %0d samples %0d flags %h dn %0d dt %0d",
+                       channel, index, origin, closed, words[1], words[2], words[3], words[0][31:16],
                        {words[11], words[10]}, {words[13], words[12]});
     endfunction
   endclass

@@ -411,7 +411,7 @@ class kt_test_ti extends kt_test_review;
       for (int i = 0; i < env.model.channels[0].results.size(); i++) begin
         kt_ref_pkg::kt_ref_result expected = env.model.channels[0].results[i];
         if (expected.words[1] == new_epoch)
-          env.note($sformatf("round %0d: expected %s, closed in cycle %0d", round, expected.describe(), expected.closed));
+          env.note($sformatf("round %0d: expected %s", round, expected.describe()));
         if (expected.words[1] == new_epoch && expected.words[2] == 0 && !gate0_seen) begin
           gate0_seen = 1'b1;
           gate0_closed = expected.closed;
