@@ -124,7 +124,7 @@ mode_epoch_purity              commits that change the partner's edge and holdof
 mode_interval_rearm_commit     a commit that keeps B's edge with B's re-arm outstanding; the   R3-3, R4-6
                                old-epoch re-arm answers after A's switch stamp, never pairing
 calib_ti_partner               B of a time interval pair takes its run's calibration arms in   R3-2, R5-4
-                               quiet slots and swaps, with no ambiguous result on a clean input
+                               quiet slots and swaps, no ambiguous result on a clean input
 commit_rules_holdoff           a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
 mode_fin_storm                 stop and start storm in regression mode, three channels at      R3-1
                                10 us gates and a commit at every boundary
@@ -157,9 +157,9 @@ commit_rules_pairing           PAIRING for a time interval or ratio channel nami
 mode_room_exact                a stop and a start written again after each ROOM refusal, on    R4-10
                                four channels, every ROOM outcome predicted exactly
 mode_regression_to_recip       ten switches of a regression channel to reciprocal beside       R6-3
-                               three regression channels, its input paused after the switch
-                               stamp so that gate 0 closes on the next tick's timeout, results
-                               compared in the order they leave kt_fin
+                               three regression channels, inputs paused so that kt_lsq holds
+                               two samples per channel at the switch and gate 0 closes on the
+                               next tick's timeout, results in the order they leave kt_fin
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
