@@ -123,8 +123,8 @@ mode_epoch_purity              commits that change the partner's edge and holdof
                                interval, pulse width and gated totalize
 mode_interval_rearm_commit     a commit that keeps B's edge with B's re-arm outstanding; the   R3-3, R4-6
                                old-epoch re-arm answers after A's switch stamp, never pairing
-calib_ti_partner               a calibration run on B of a time interval pair gives B no       R3-2
-                               calibration arm while it runs
+calib_ti_partner               B of a time interval pair takes its run's calibration arms in   R3-2, R5-4
+                               quiet slots and swaps, no ambiguous result on a clean input
 commit_rules_holdoff           a time interval holdoff above S_f + TIMEOUT is refused          R3-4, R4-9
 mode_fin_storm                 stop and start storm in regression mode, three channels at      R3-1
                                10 us gates and a commit at every boundary
@@ -156,8 +156,16 @@ commit_rules_pairing           PAIRING for a time interval or ratio channel nami
                                partner-armed channel
 mode_room_exact                a stop and a start written again after each ROOM refusal, on    R4-10
                                four channels, every ROOM outcome predicted exactly
-calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5
-                               width, runs on eligible channels only and B's uncal in A
+mode_regression_to_recip       ten switches of a regression channel to reciprocal beside       R6-3
+                               three regression channels, inputs paused so that kt_lsq holds
+                               two samples per channel at the switch and gate 0 closes on the
+                               next tick's timeout, results in the order they leave kt_fin
+calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
+                               width, runs on all four channels, A's intervals without uncal
+                               once A and B are calibrated
+calib_triggered_background     B of a time interval pair, a pulse width channel and a          R5-4
+                               gate-by-partner counted channel each swap a table while they
+                               measure, results checked on both sides of every swap
 mode_total_partner_pause       gate-by-partner totalize while the partner's input stops for    R4-7
                                three to five ticks
 commit_rules_partner           PAIRING at partner S = 959 and 960, STREAM at the limits of     R4-2, R4-8
@@ -468,9 +476,6 @@ These cases are fixed in the specification and have no passing test yet.
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
 
-Design review R5-4 (no calibration of a channel while it takes triggered
-arms) stays a stated limitation of the specification, and
-calib_triggered_channels checks the rule as stated.
 
 
 Mutants
