@@ -66,8 +66,9 @@ module kt_timebase_ch
   // kt_seq's pulse width trigger comes 9 cycles after response_i: 2 more in capture, 3 in
   // timestamp assembly and 4 in the sequencer. The hold covers the decisions in between.
   localparam int unsigned HOLD_CYCLES = 9;
-  // A record reaches kt_seq and moves its quiet bit 10 cycles after its response.
-  localparam int unsigned QUIET_AGE = 9;
+  // A record reaches kt_seq and moves its quiet bit 9 cycles after response_i, which comes a
+  // cycle after the macro's response.
+  localparam int unsigned QUIET_AGE = 8;
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned TICKS_LOW_W = 16;

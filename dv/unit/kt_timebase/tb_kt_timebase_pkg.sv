@@ -13,7 +13,7 @@ package tb_kt_timebase_pkg;
   localparam longint HOLD_ARMS = 9;
   // A triggered channel's calibration arm comes at least this many cycles after the response
   // of its latest other arm, when that record has moved kt_seq's quiet bit.
-  localparam longint QUIET_AGE = 11;
+  localparam longint QUIET_AGE = 10;
 
   // what one channel shows in one cycle
   typedef struct packed {
