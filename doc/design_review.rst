@@ -17,7 +17,8 @@ source, by the unit tests and by working cases through it; R6-2 to R6-4 come
 from a reviewer outside the design who worked cases through the new text, and
 they hold for the job path before the rebuild as well. The R7 rows come from
 the same reviewer's cases through the tick-number pairing of time interval and
-the new commit rules. Each row is a fault
+the new commit rules, and R7-8 from the top tests of the background
+recalibration of triggered channels. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -254,7 +255,7 @@ it. Where no fix or test exists yet, the row says so.
      - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
      - medium
      - Fixed for a switch out of regression or time interval. kt_seq counts each channel's closes sent to kt_lsq whose job has not yet arrived at kt_fin, with the epoch of the last one, and holds a job of a newer epoch at the head of the channel's queue until that count is zero. The job then arrives two cycles after the kt_lsq job at the earliest. A held job is not yet an entry of kt_fin, and the pulse width sums queue now has three entries for the gates that can close during the hold. The switch into regression is not fixed: the old mode's job is never held, and the first kt_lsq job of the new mode, 9 cycles after the next tick's no-signal record, can overtake it when it waits behind a busy staging register or for a ratio partner. The specification states both under Measurement sequencing, and assertions in kt_seq check every channel's gate order over both sources' hand-overs.
-     - kt_seq unit testbench (case order: four rounds of regression, a switch to reciprocal and a timed-out tick, with kt_lsq's jobs handed over 332 cycles after their closing samples; a copy of kt_seq without the hold fails it, with gate order errors and the order assertion); the testbench checks every channel's gate order over both sources in all its phases. No test reaches the switch into regression.
+     - kt_seq unit testbench (case order: four rounds of regression, a switch to reciprocal and a timed-out tick, with kt_lsq's jobs handed over 332 cycles after their closing samples; a copy of kt_seq without the hold fails it, with gate order errors and the order assertion); the testbench checks every channel's gate order over both sources in all its phases. No test reaches the switch into regression. Top test mode_regression_to_recip (the new-mode gate closes before the old regression job arrives in every round, reached and required).
    * - R6-4
      - Pulse width channels close a no-signal gate at every tick when the falling edge comes after the trigger's timeout (three channels at S = 96 give three pass-through jobs per 96 cycles). Behind one regression job of 354 cycles about eleven of them wait for in-order retirement, so ordinary jobs hold 12 entries and a commit accepted by ROOM with 8 ordinary entries in use can no longer place its reserved and block jobs.
      - high
@@ -295,3 +296,8 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - The example now gives m = 1,009 and the job time symbolically, and a job arrives in the first cycle of its valid in both texts.
      - top test mode_room_exact and every top test that commits (ROOM predicted exactly)
+   * - R7-8
+     - A pulse width channel whose r2 answers 11 cycles before a calibration slot, while its run collects hits: the specification allows the calibration arm in that slot (r + 11), but kt_timebase counted the response age from ``response_i``, a cycle after the macro's response, and armed in the next slot. The reference model and the design then disagreed arm by arm.
+     - low
+     - kt_timebase's age counter stops one cycle earlier, so the arm goes in slot r + 11 as stated. The kt_timebase unit testbench's own model counts from ``response_i`` with the same rule.
+     - top tests calib_triggered_background, reconfig_cal and calib_ti_partner (under both simulators); kt_timebase unit testbench

@@ -53,9 +53,11 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   RMS residual, ratio (2), time interval with holdoff and ambiguity (3), pulse width and duty
   with whole skipped periods removed by the event counts (4), gated totalize on the channel's
   own schedule or on its partner's ticks (5) and raw streaming (6), with triggered arms and
-  paired schedules. A pulse width channel's ticks wait while a trigger is on its way, and time
-  interval re-arms B only for the tick that A measures. kt_fin returns correctly rounded
-  binary64 values and the fixed-point deviation.
+  paired schedules. A pulse width channel's ticks wait while a trigger is on its way. Every arm
+  carries the tick number of the schedule that caused it, and time interval classes each record
+  of B by it (of the tick A measures, older, or ahead), checks every late or triggered pairing
+  stamp for skipped edges and never pairs a stamp of another epoch. kt_fin returns correctly
+  rounded binary64 values and the fixed-point deviation.
 - Statistics: mean, standard deviation, minimum, maximum and non-overlapping Allan deviation
   over blocks of 4 to 65,536 clean gates, closed early by a flagged gate or an epoch change.
 - The record stream: a four-way time-ordered merge with epoch markers, status and overflow
@@ -67,8 +69,12 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   specification, disjoint commits pending together, epochs, shadow locks, kt_fin reservations,
   sticky W1C status, the interrupt line and tear-free result and statistics windows, with the
   APB response taken from flops. A commit reserves kt_fin queue entries for the jobs it causes,
-  and each reservation comes back when its job's result leaves kt_fin. The C register header
-  is [sw/kt_regs.h](sw/kt_regs.h).
+  and each reservation comes back when its job's result leaves kt_fin, in a cycle the
+  specification states. The C register header is [sw/kt_regs.h](sw/kt_regs.h).
+- The job path into kt_fin: each source (kt_seq, kt_lsq, kt_stats) hands a job over through one
+  staging register, and kt_fin copies it 64 bits per cycle into a store of six two-port SRAM
+  macros. A channel's jobs leave kt_seq behind its older-epoch regression jobs, so its results
+  stay in gate order across a switch out of regression.
 
 ## Measured results
 
