@@ -107,54 +107,59 @@ equivalence proofs and the gate-level runs are in the Layout section below.
 
 ## Known issues
 
-- kt_top has not been laid out whole, because it is far larger than a layout run can take
-  here, so the paths between units are timed only by synthesis.
-- Design review rows still open (doc/design_review.rst). Medium: gate-by-partner totalize takes
-  an old-epoch TRIG record as the answer to its trigger (R5-3). Low: R4-10 and the unstated
-  rules of R5-6.
-- Time interval pairs B by the tick number in the arm tag (R5-1, R5-2, R5-5, R4-6). The top
-  tests mode_interval_rearm_commit, mode_interval_rearm_edge and mode_interval_rearm_chain fail
-  because the reference model still follows the count of B's tick records and the old-epoch
-  exception; they are listed in `dv/tests/known_fail.txt`. A record of A's old partner that
-  reaches the sequencer after A's switch cycle is not seen, so the measurement waiting then is
-  lost without a count (stated in the specification). The check for skipped B edges also
-  leaves out a late B stamp whose skipped edges all lie before A's stamp.
-- The top tests mode_interval_to_pulse and mode_interval_to_pulse_drift do not reach the case of
-  R4-4 (an old-epoch re-arm answered after B's switch into pulse width) and fail on that check;
-  the case is covered by the kt_seq unit testbench only. They are listed in
+This state is not a release. The open items below include two high-severity faults of the job
+path into kt_fin, and the block has not been laid out whole.
+
+- kt_fin's budget covers one gate per channel per 960 cycles, but a no-signal record can close a
+  gate at every tick (design review R6-2, high, not fixed). Four regression channels whose input
+  misses every third pulse at S = 96 bring more full jobs than the three units can run, and a job
+  finds the queue full near cycle 3,400 of the kt_fin_budget unit testbench, which is listed in
   `dv/tests/known_fail.txt`.
-- The reference model only ever allows ROOM, never requires it (R4-10).
-- Regression precision leaves the least margin at inputs that sample few phases of the clock in
-  a gate. At 2.72 MHz a gate holds about 122 distinct tap codes (154 to 157 at 7.31 and 13.17
-  MHz), and the part of the spread that comes from the table error is twice its white-noise
-  value and correlated from gate to gate. With 2^20-hit tables that part is 4.4e-9 and the input
-  meets the bound (1.688e-8 and 1.978e-8 in two runs), but the earlier run with 2^16-hit tables
-  missed there (2.511e-8). The near-commensurate input of DR-13 was last scored with 2^16-hit
-  tables (1.271e-7, a stated limitation) and not with 2^20 hits.
-- Single-shot resolution is measured on channel 0 only. In the seed-62 precision run, channel 3's
-  2^20-hit table bows by up to 23 ps and its stamps err by 19.9 ps RMS, just inside the 20 ps
-  target. Its calibration hits were not uniform in phase. The likely reason is that the
-  testbench's oscillator of 1.1493 T moves only 0.04 of its period between calibration slots, so
-  the hits between two of the testbench's phase moves crowd into about a quarter of the period.
+- Pass-through jobs of pulse width channels that close a no-signal gate at every tick wait behind
+  one long regression job for in-order retirement, so more than 8 ordinary entries are in use
+  and a commit that ROOM accepted can meet a full queue (R6-4, high, not fixed, no test).
+- A channel's results stay in gate order across a switch out of regression, but not across a
+  switch into regression, where the new mode's first kt_lsq job can overtake a kt_seq job of the
+  old mode that waits at the staging register (R6-3, no test reaches it).
+- A record of time interval A's old partner that reaches kt_seq after A's switch cycle is not
+  seen, so the measurement waiting then is lost without a count (R7-3, stated in the
+  specification). The check for skipped B edges also leaves out a late B stamp whose skipped
+  edges all lie before A's stamp.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over: kt_seq's four
   channel queues (8,176 flops), kt_lsq's sample queues, which carry the job meta with every
-  sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues (1,792).
-  kt_fin itself adds a load register of one job (957 flops) in front of its units. Only kt_fin's
-  store has moved to SRAM (six two-port macros instead of 72 single-port ones).
-- kt_fin's budget covers one gate per channel per 960 cycles, but no-signal records can close a
-  gate at every tick (design review R6-2 to R6-4, not fixed). The kt_fin_budget unit testbench
-  shows the queue overflowing under four regression channels that close a gate every 288
-  cycles; it is listed in `dv/tests/known_fail.txt`.
-- At full load a window of eight jobs takes 957 of its 960 cycles in the kt_fin unit testbench,
-  because the hand-over spaces the jobs of each source, so the budget has little margin.
-- The bound on kt_fin's results over spans longer than a run of six, which kt_stats' result
-  queue relies on, follows from the reader's rate and is not checked by an assertion (design
-  review R6-1).
-- Synthesis misses 96 MHz by 0.036 ns in the last run (commit 8f87018, pulse width's
-  `u_width_span` and kt_timebase's `ticks_left_q`, neither in the logic the job store changed).
-  The run on 8425afa met the clock with +0.053 ns, and the worst paths move by about 0.1 ns
-  between runs of nearly the same RTL (kt_fin's square root has ranged from +0.48 to -0.53 ns),
-  so the clock has no margin.
+  sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues, now three
+  entries per channel. Only kt_fin's store has moved to SRAM (six two-port macros instead of 72
+  single-port ones).
+- At full load a window of eight jobs takes 957.8 of its 960 cycles in the kt_fin unit
+  testbench, so the budget has little margin, and the bound on kt_fin's results over spans
+  longer than a run of six, which kt_stats' result queue relies on, is not checked by an
+  assertion (R6-1).
+- Synthesis meets 96 MHz with +0.009 ns at commit ade5534 (kt_stats' limb multiplier), and the
+  worst paths move by a few tenths of a nanosecond between runs, so the block has no margin for
+  wires and the clock tree. The target of a clear margin before layout is missed after two
+  rounds of pipelining in this work.
+- kt_top has not been laid out whole, because it is far larger than a layout run can take here,
+  so the paths between units are timed only by synthesis. The unit layouts ran on older RTL
+  (commit 3a2ae52, and c23c903 for kt_seq) and have not been repeated on the final RTL. Hold
+  slack at the fast corner ends between 0.113 and 0.182 ns, below the 0.2 ns margin that the
+  repair aims for.
+- The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
+  job and presents a result from a probe inside kt_top, because the ports do not show them, so
+  those cycles are not checked independently.
+- The rule that a stop drops every trigger from w + 1 (R7-6) has no directed test. A counted
+  channel of gate-by-partner totalize whose partner keeps timing out gets no calibration arms,
+  and a probe that lets a triggered channel calibrate ahead of a deferred tick was not caught,
+  because no test reaches that case.
+- Regression precision leaves the least margin at inputs that sample few phases of the clock in
+  a gate (2.72 MHz: 1.688e-8 and 1.978e-8 in two runs against 2.242e-8). The near-commensurate
+  input of DR-13 was last scored with 2^16-hit tables (1.271e-7, a stated limitation). Single-shot
+  resolution is measured on channel 0 only, and in one precision run channel 3's table bowed by
+  up to 23 ps (19.9 ps RMS), likely because the testbench's calibration oscillator moves only
+  0.04 of its period between calibration slots.
+- The resolution and precision figures come from runs on commits 305283c and 395c8bb, before the
+  job path, the tick number and the pipelined arithmetic were merged. Those changes do not touch
+  the stamp path, and kt_fin's results are checked bit for bit in the unit and top tests, but the
+  long runs were not repeated on the final RTL.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
@@ -223,7 +228,7 @@ column gives the reason, or names a miter in `dv/mutants/equiv/` that the formal
 
 ## Layout
 
-The whole of kt_top (about 617,000 cells and 85 SRAM macros) is more than one layout run can
+The whole of kt_top (about 655,000 cells and 19 SRAM macros) is more than one layout run can
 take in reasonable time, so we lay the block out unit by unit. `make pnr PNR_UNIT=<unit>`
 synthesizes one unit, places and routes it with the stock OpenROAD flow scripts for IHP SG13G2
 (`$FLOW_HOME`, platform `ihp-sg13g2`), checks the result and proves the routed netlist equal
@@ -266,19 +271,18 @@ flow's metrics and fails on a missing file, section or line it cannot parse. Eve
 
 ### Layout results
 
-Measured with `make pnr` on the RTL of commit 3a2ae52, whose last RTL change is e653e8d. This is
-the RTL of main at the time. kt_timebase, kt_seq, kt_lsq, kt_fin, kt_stats, kt_regs and kt_dma
-are being changed, so their figures will move. [tools/README.rst](tools/README.rst) has the
-figures and worst paths of each unit.
+Measured with `make pnr` on the RTL of commit 3a2ae52, and for kt_seq on commit c23c903. The RTL
+of every unit but kt_capture, kt_stamp and kt_stamp_merge has changed since, and the layouts
+have not been repeated on the final RTL. [tools/README.rst](tools/README.rst) has the figures and
+worst paths of each unit.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
 | Units laid out | kt_capture, kt_stamp, kt_stamp_merge, kt_calib, kt_lsq, kt_regs, kt_dma, kt_timebase, kt_stats, kt_seq, kt_fin | `make pnr` |
-| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all but kt_seq | `make pnr` |
-| Routed netlists proved equal to their RTL | all eleven | `make pnr` |
-| kt_seq, setup at the slow corner | fails: -0.225 ns, total -3.914 ns, 70 endpoints, all on paths from `active_cfg_i` (channel 3's `arm_source` to `lsq_meta_o`) | `make pnr` |
+| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all eleven | `make pnr` |
+| kt_seq, setup at the slow corner | +1.441 ns on c23c903, where the switch settings are decoded into flops a cycle ahead; -0.225 ns before, on paths from `active_cfg_i` | `make pnr PNR_UNIT=kt_seq` |
 | Worst setup slack of the other units, slow corner | +0.116 ns (kt_dma, `ring_tail_i` to `ring_wm_o`) | `make pnr` |
-| Worst hold slack, fast corner | +0.113 ns (kt_dma into a result FIFO macro, and kt_seq in pulse width's `addend_q`) | `make pnr` |
+| Worst hold slack, fast corner | +0.113 ns (kt_dma into a result FIFO macro) | `make pnr` |
 
 kt_top has not been laid out as a whole, and neither has the two-flop reset synchronizer
 (`kt_rst_sync`) alone.
