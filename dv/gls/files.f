@@ -1,6 +1,7 @@
 // Gate-level testbenches around the netlist of kt_top. The Makefile adds the netlist, renamed
 // kt_top_netlist, and the PDK's cell models.
 +incdir+rtl/
++define+KT_GATE_LEVEL
 rtl/kt_pkg.sv
 -f dv/models/models.f
 dv/gls/kt_top.sv

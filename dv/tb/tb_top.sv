@@ -100,8 +100,12 @@ module tb_top;
   );
 
   // The FIFO's fill is not seen at the ports, so the streaming target reads it
-  // from inside the design. A netlist run must drop this line.
+  // from inside the design. A netlist has no such signal.
+`ifndef KT_GATE_LEVEL
   assign sys_if.stream_fifo_fill = int'(u_dut.u_dma.stream_fill);
+`else
+  assign sys_if.stream_fifo_fill = 0;
+`endif
 
   // clock and power-on reset; rst_ni falls after time 0 so that every
   // asynchronous reset sees its edge
