@@ -267,16 +267,17 @@ kt_dma, and that line has to go before the testbench runs on a netlist.
 ``make reconfig`` runs reconfig with 1,000 commits. Each passes only on its
 RESULT line with no errors, and ``SIMULATOR=verilator`` runs either of them on
 a Verilator build of the same testbench. In the last run of ``make streaming
-SIMULATOR=verilator`` (commit 395c8bb) the stream ring took 416,684 records in
-10 million cycles with none lost. Its fill peaked at 864 of 65,536 bytes with
-software reading every 400 cycles, and the stream FIFO's at 48 of 256 records.
+SIMULATOR=verilator`` (RTL of commit ade5534) the stream ring took 416,684
+records in 10 million cycles with none lost. Its fill peaked at 976 of 65,536
+bytes with software reading every 400 cycles, and the stream FIFO's at 44 of
+256 records.
 ``make reconfig`` draws every mode and pairing that
 commit validation accepts, and ROOM's answer to each of its commits is
-predicted exactly. In its last run, on commit 46e18c0, it accepted 1,000
-commits after 451 ROOM refusals, checked 40,814 stream records with none
-lost, duplicated or mis-epoched and no overflow record, counted 409 gap flags
-and no switch whose gate 0 did not open on the closing stamp, and replayed 280
-pulse width results. None of its 189 time interval results has an interval
+predicted exactly. In its last run, on commit ade5534, it accepted 1,000
+commits after 590 ROOM refusals, checked 40,380 stream records with none
+lost, duplicated or mis-epoched and no overflow record, counted 442 gap flags
+and no switch whose gate 0 did not open on the closing stamp, and replayed 296
+pulse width results. None of its 196 time interval results has an interval
 past the holdoff plus one period of B.
 
 In the calibration tests the reference model predicts every calibration arm
@@ -387,10 +388,11 @@ that the design reported as the opening or closing stamp of a result is
 compared with the macro model's true edge time. The target is 20 ps RMS and
 70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
 fewer than 1,000 stamps are scored, or when the run itself failed. It writes
-the measured RMS error to ``build/resolution/summary.json``. The last run
-(``make resolution SIMULATOR=verilator`` on commit 305283c) took 550 s for
-10.7 million cycles, about 8.7 million of them in the calibration run, and
-ended with no error in 7,474,767 checks. Long runs set CAL_MAXBIN to a quarter
+the measured RMS error to ``build/resolution/summary.json``. A run of
+``make resolution SIMULATOR=verilator`` on commit 305283c took 550 s for
+10.7 million cycles, about 8.7 million of them in the calibration run. The last
+run, on the RTL of commit ade5534, ended with no error in 7,473,520 checks and
+gave the same 14.68 ps RMS and 35.28 ps worst case. Long runs set CAL_MAXBIN to a quarter
 of the hits, because the reset value of 4,096 is below the average bin at
 2^20 hits and such a run must fail WIDE. The design swaps that table in
 instead: with ``+WIDE_HITS=20 +WIDE_TAP=0`` (seed 55), ``cal_wide_bin`` ends

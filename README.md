@@ -82,28 +82,28 @@ Figures from the last runs; each names the make target that measured it.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 212 passed, 4 failed; the failures are mode_interval_to_pulse and mode_interval_to_pulse_drift under both simulators, which do not reach the case of R4-4 (listed in `dv/tests/known_fail.txt`) | `make test` |
-| Lint checks (Verilator `-Wall` and slang, design and testbenches) | 36 of 36 checks pass | `make lint` |
+| Tests, unit and top level, under the simulator and Verilator | 236 passed, 2 failed; the failures are the kt_fin_budget unit testbench under both simulators, which shows design review R6-2 (listed in `dv/tests/known_fail.txt`) | `make test` |
+| Lint checks (Verilator `-Wall` and slang, design and testbenches) | 38 of 38 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 51 rows | 48 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
-| Mutants of kt_fin, kt_lsq, kt_stats and kt_seq's arbiter after the new job store, 16 rows (M067 to M070 new) | 15 killed, M021 proved equivalent; M067 survived until the kt_fin testbench checked the job times | `make mutants ROWS=...` |
-| Line and branch coverage of `rtl/` | 99.8 % of 3,515 line points and 99.7 % of 4,091 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Mutants, 55 rows | 52 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.7 % of 3,737 line points and 99.5 % of 4,355 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on commit 305283c: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, in a run with no error | `make resolution SIMULATOR=verilator` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables at eight generic inputs in two runs: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz (seed 61), and 1.978e-8, 1.586e-8, 1.877e-8 and 1.432e-8 at 2.72, 11.62, 19.74 and 5.38 MHz (seed 62); the near-commensurate input of DR-13 was not in these runs | `make precision SIMULATOR=verilator` with `PRECISION_INPUTS` setting the inputs and `PRECISION_LIMITATION` empty (doc/test_plan.rst) |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 395c8bb: 416,684 records in 10 million cycles, none lost; highest fill 864 of 65,536 bytes in the stream ring and 48 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
-| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 24dc6e9: 1,000 commits accepted (468 ROOM refusals written again; 160 of gate-by-partner totalize, 25 of pulse width on the partner's schedule), 40,833 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; the 487 gap flags are all of the kinds the specification makes (edge changes, lost signal, switches into or out of gate-by-partner totalize); 295 pulse width results replayed, and none of 205 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on the RTL of commit ade5534: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps | `make resolution SIMULATOR=verilator` |
+| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables at eight generic inputs in two runs: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz (seed 61), and 1.978e-8, 1.586e-8, 1.877e-8 and 1.432e-8 at 2.72, 11.62, 19.74 and 5.38 MHz (seed 62); the near-commensurate input of DR-13 was not in these runs | `make precision SIMULATOR=verilator` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on the RTL of commit ade5534: 416,684 records in 10 million cycles, none lost; highest fill 976 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit ade5534: 1,000 commits accepted (590 ROOM refusals written again; 165 of gate-by-partner totalize, 38 of pulse width on the partner's schedule), 40,380 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 442 gap flags, all of kinds the specification makes; 296 pulse width results replayed, and none of 196 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | -0.036 ns on commit 8f87018 (two endpoints, pulse width's `u_width_span` and kt_timebase's `ticks_left_q`); earlier -0.011 ns on e653e8d, +0.053 ns on 8425afa and -0.066 ns on cc33cbf | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.98 ns | `make synth` |
-| Cells, registers, area after synthesis | 625,454 cells, 109,504 registers, 11.87 mm² (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report | +0.009 ns on commit ade5534, no failing endpoint (kt_stats' limb multiplier); -0.072 ns on 5ca6b30 before kt_timebase's gate counter was split | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.61 ns | `make synth` |
+| Cells, registers, area after synthesis | 654,950 cells, 116,315 registers, 12.43 mm² (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 14 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
-The synthesis figures come from the run on commit 8f87018 unless named;
-[tools/README.rst](tools/README.rst) gives each unit's worst endpoint, cells and registers. The layouts, their
-equivalence proofs and the gate-level runs are in the Layout section below.
+The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone
+of commit ade5534 (1,659 s for the make targets). [tools/README.rst](tools/README.rst) gives
+each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and the
+gate-level runs are in the Layout section below.
 
 ## Known issues
 
@@ -156,10 +156,10 @@ path into kt_fin, and the block has not been laid out whole.
   resolution is measured on channel 0 only, and in one precision run channel 3's table bowed by
   up to 23 ps (19.9 ps RMS), likely because the testbench's calibration oscillator moves only
   0.04 of its period between calibration slots.
-- The resolution and precision figures come from runs on commits 305283c and 395c8bb, before the
-  job path, the tick number and the pipelined arithmetic were merged. Those changes do not touch
-  the stamp path, and kt_fin's results are checked bit for bit in the unit and top tests, but the
-  long runs were not repeated on the final RTL.
+- The precision figures come from runs on commit 395c8bb, before the job path, the tick number
+  and the pipelined arithmetic were merged. Those changes do not touch the stamp path, and
+  kt_fin's results are checked bit for bit in the unit and top tests, but the two precision runs
+  (about 50 minutes each) were not repeated on the final RTL.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
@@ -308,6 +308,6 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
-| `recip_one`, seed 1, on the synthesized kt_top (617,237 cells, commit e653e8d) | passed, 7,537 checks | `make gls` |
-| Control outputs known after reset | passed, 2,000 checks | `make gls` |
+| `recip_one`, seed 1, on the synthesized kt_top (654,950 cells, RTL of commit ade5534) | passed, 7,572 checks | `make gls` |
+| Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
 
