@@ -969,12 +969,15 @@ stamps and the tick stamps take no part (see Gated totalize).
   gate and opens the next one, so the closing stamp of one gate is the
   opening stamp of the next and gates follow one another with no dead time.
   Any other stamp joins the open gate.
-* An empty response that was not caused by a stop is a no-signal event: the
-  open gate closes on its last stamp flagged *no-signal*, NO_SIGNAL[c] is
-  set, and the next stamp opens a new gate flagged *gap*, whether or not a
-  gate was open. That gate closes at the next boundary as usual. This holds
-  for a timed-out switch arm as well: the first gate of the new epoch is then
-  flagged gap.
+* An empty response that was not caused by a stop is a no-signal event, and
+  NO_SIGNAL[c] is set. An open gate is marked no-signal but stays open: the
+  missing stamp is only a missing sample, and the gate closes at its boundary
+  as usual, flagged *no-signal*. When the empty response is itself a boundary
+  (a timed-out boundary or switch arm), the open gate closes on its last
+  stamp flagged no-signal. After that, or after a no-signal event while no
+  gate is open, the next stamp opens a new gate flagged *gap*, which closes at
+  the next boundary. For a timed-out switch arm the first gate of the new
+  epoch is therefore flagged gap.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
   marker follows it. A partial gate of one stamp is flagged partial and
@@ -986,6 +989,17 @@ stamps and the tick stamps take no part (see Gated totalize).
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
   deviation, delta_count and delta_time are zero.
+
+A channel therefore closes a gate only at a boundary (stamp or empty
+record), at a switch, at a stop, and in the gate-by-partner totalize and
+edge-change cases below, which come at most once per tick of a partner whose
+S is at least 960 or with a commit. Outside commits, a channel closes at
+most one gate per G ticks, at least 960 cycles apart, however its input
+behaves. The budget of kt_fin (Arithmetic budget) rests on this. For
+example, four regression channels at S = 96, G = 10 and TIMEOUT = 16 on a
+1 MHz input that misses every third pulse each close one gate per 960
+cycles, flagged no-signal, with the samples of the stamps that came (design
+review R6-2).
 
 The gate index of a result is the gate index of its opening stamp's tag. The
 results of a channel leave kt_fin in the order their gates closed. Every
@@ -1024,15 +1038,32 @@ tick, S at least 96 cycles), and no stop token comes in that time, because
 ROOM refuses the channel's next commit. The queue of four holds the three
 jobs, and the pulse width sums of three gates can wait beside them.
 
-The opposite switch is not covered by the hold. When a reciprocal, ratio,
-pulse width or totalize channel switches to regression, the old gate's job
-is of an older epoch than every close of the new mode, so it is never held.
-The first close of the new mode comes with a later tick's record, and its
-kt_lsq job can arrive 9 cycles after that record (a no-signal close adds
-nothing). The old job has usually arrived long before, but kt_seq does not
-hold kt_lsq, so a late ratio job or a job behind a busy staging register
-can still be overtaken at S = 96. This case is open (design review R6-3),
-and an assertion in kt_seq reports it.
+The opposite switch is covered by a hold in kt_lsq. When a reciprocal,
+ratio, pulse width or totalize channel switches to regression or time
+interval, the old gate's job comes from kt_seq and every close of the new
+mode from kt_lsq. The first such close comes at the new gate's boundary, at
+least 960 cycles after the switch stamp, so the old job has nearly always
+arrived by then. A ratio job whose B is late can still be waiting, and it
+leaves at A's next close, the very record whose kt_lsq job would then
+overtake it (design review R6-3). So:
+
+* kt_seq drives, for each channel, ``seq_pending[c]`` and
+  ``seq_pending_epoch[c]``: whether kt_seq holds a job of channel c that has
+  not yet arrived at kt_fin (waiting for B, in the channel's queue or in the
+  staging register before its arrival), and the epoch of the oldest such
+  job. Both are registered.
+* kt_lsq does not load a job of channel c into its staging register while
+  ``seq_pending[c]`` is set with an epoch older than the job's. The job, and
+  every kt_lsq job behind it, waits, and kt_lsq's samples wait in its queues
+  meanwhile.
+
+The two holds never wait for each other, because each waits only for a job
+of an older epoch than its own. The kt_lsq hold ends once the held kt_seq
+job has arrived, which is at most one pass of kt_seq's staging register over
+the four channels' queues after A's close (120 cycles), and a channel's
+samples are at least 96 cycles apart, so each channel adds at most two
+samples to its kt_lsq queue while the hold lasts. Assertions in kt_seq check
+every channel's gate order over both sources' hand-overs.
 
 A held job is an ordinary queue entry of kt_seq and not yet an entry of
 kt_fin, so ROOM counts it as in use only from its arrival, and a held job
@@ -1101,9 +1132,12 @@ stamp that joins the open gate           1      0      0      from the opening
 boundary stamp, switch stamp (same       1      1      1      from the opening
 edge)
 switch stamp with an edge change         0      1      1      0, 0
-no-signal empty or stop token, gate      0      1      0      0, 0
-open
+empty boundary or switch record, or      0      1      0      0, 0
+stop token, gate open
 =======================================  =====  =====  =====  =================
+
+Any other empty record sends no sample, and the gate it marks no-signal
+keeps its sums.
 
 ``lsq_meta[c]`` is meaningful with close. It holds the closing gate's job
 fields exactly as reciprocal mode would give them (flags, samples,
@@ -1138,8 +1172,8 @@ ratio job has kind RECIP when both gates hold two or more stamps, and kind
 PASS flagged no-data otherwise. A PASS job carries delta_count and
 delta_time zero.
 
-For example, when B's input stops, B's boundary arm times out and B's gate
-closes flagged no-signal. The ratio result of that gate is flagged no-signal
+For example, when B's input stops, B's first timed-out arm marks B's gate,
+and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
 and carries B's dn and dt up to B's last stamp, and the next A gate, which B
 opens late with a gap, gets the gap flag.
 
@@ -1224,10 +1258,16 @@ sequencer keeps no list of outstanding re-arms.
 
 B is the channel named by A's active settings, which change in A's switch
 cycle. When a switch of A moves the pair to another partner, the old
-partner's records are no longer B's from that cycle on and nothing waits for
-them. A record of the old partner that reaches kt_seq after the switch cycle
-is therefore not seen, and the measurement waiting then ends at A's switch
-stamp without an interval, as one that B never answered does.
+partner's records are no longer B's from that cycle on, with one exception
+for the measurement still waiting. Until A's switch stamp reaches kt_seq, a
+record of the old partner (the partner of A's loaded settings) of class
+current is still a record of B for that measurement (design review R7-3). A
+stamp at or past the threshold pairs as usual. A stamp before the threshold
+ends the measurement as ambiguous, because the old partner is no longer
+re-armed from A, and an empty record ends it uncounted as under the rule
+above. Every other record of the old partner is not seen, and no record of
+it sends a trigger, so kt_timebase never holds a trigger of A for a channel
+that is no longer A's partner.
 
 Epochs. A stamp of B pairs only with a measurement of its own epoch, so no
 interval mixes two epochs. When a commit keeps the pair while B's re-arm is
@@ -1289,7 +1329,11 @@ kt_seq before A's switch cycle, the others after it:
 ===  ==========================================  ===  =========  =====================================
 
 Record 3 is ahead because channel 2 switched first and A's active mode is
-already time interval. Nothing in A's sequencer waits for record 6.
+already time interval. Record 6 comes after A's switch stamp, so nothing in
+A's sequencer waits for it. Had it come between records 3 and 4, past the
+threshold, it would have been of class current against A's loaded partner
+and paired with measurement 79. Before the threshold it would have ended
+that measurement as ambiguous, with no re-arm of channel 1.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
 closes the gate at once, because the last measurement of a gate has either
@@ -1381,9 +1425,10 @@ delta_count, delta_time, samples and open_ts are those of the tick stamps,
 as in reciprocal mode.
 
 Every other rule of the gate rules holds as in reciprocal mode: an empty
-record not caused by a stop, a TRIG record included, closes the gate
-flagged no-signal, a stop token closes it flagged partial, and a switch
-closes it by the rules of the old mode. A switch that changes the edge
+record not caused by a stop, a TRIG record included, marks the gate
+no-signal (and abandons the measurement, above), an empty boundary record
+closes it flagged no-signal, a stop token closes it flagged partial, and a
+switch closes it by the rules of the old mode. A switch that changes the edge
 closes the old gate on its last tick stamp flagged short and opens the new
 one on the switch stamp flagged gap, and the switch stamp starts the first
 measurement on the new edge.
@@ -1451,8 +1496,11 @@ is open it changes nothing. For example, when P's tick arm times out, C's
 gate that opened on the previous tick closes flagged no-signal and no-data,
 and C's next gate opens on the TRIG stamp of P's next tick, flagged gap.
 
-Empty records of C, tick or TRIG, are no-signal events as in every mode,
-and a stop token closes the gate flagged partial. A switch stamp of C
+Empty records of C, tick or TRIG, are no-signal events as in every mode.
+An empty TRIG record of C's loaded epoch stands for a boundary and closes
+C's open gate on its last stamp flagged no-signal, so that no gate spans two
+intervals of P, and an empty tick record of C only marks the open gate. A
+stop token closes the gate flagged partial. A switch stamp of C
 closes the open gate on its last TRIG stamp flagged short, because the TRIG
 stamp that would have closed it belongs to the new epoch. A switch that
 loads gate-by-partner totalize opens no gate on the switch stamp: it closes
@@ -1484,13 +1532,15 @@ Result flags
 Bit  Name         Set when
 ===  ===========  ===========================================================================
 0    partial      the gate was closed by a stop
-1    no-signal    the gate was closed by a timeout (also a timed-out switch arm), or in
+1    no-signal    a no-signal event of the channel reached kt_seq while the gate was open,
+                  or the gate was closed by a timed-out boundary or switch arm, or in
                   gate-by-partner totalize by a tick of the partner that sent no trigger
 2    no-data      the gate holds fewer than two stamps; values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
-4    gap          the gate opened after a gap (after no-signal, an edge change, or a switch
+4    gap          the gate opened after a gap (after a gate closed by no-signal or a
+                  no-signal event with no gate open, an edge change, or a switch
                   into or out of gate-by-partner totalize)
 5    uncal        the opening or closing stamp was uncalibrated, or in time interval a
                   stamp of a used interval
@@ -1675,8 +1725,8 @@ open     the sums restart with this stamp as sample 0: N = 1, every other sum 0
 
 A boundary stamp carries all three, so it is the last sample of one gate and
 the first of the next, and gates follow one another without dead time. A stop
-or a no-signal event closes without an add, and an edge change closes and
-opens without one. Every sample must carry at least one action, and a channel
+or an empty boundary record closes without an add, and an edge change closes
+and opens without one. Every sample must carry at least one action, and a channel
 can add or close only after an open. Assertions check both. Time interval
 mode uses the same unit with x = 0 and t the measured interval, so its job
 carries N, St and Stt.
@@ -1780,9 +1830,9 @@ unit that finishes starts its next job without waiting for the read.
 
 The sources never wait for room in the queue, only for their staging
 register, and this is enough because of the spacing of gates. A channel
-closes at most one gate per tick of its schedule, at least 96 cycles apart
-(a boundary or a no-signal close), apart from the partial and switch jobs of
-commits, and ROOM refuses a channel's next commit until the reserved job of
+closes at most one gate per tick of its schedule, at least 96 cycles apart,
+and outside commits one per G ticks (Measurement sequencing), apart from the
+partial and switch jobs of commits, and ROOM refuses a channel's next commit until the reserved job of
 its previous commit has left kt_fin. So:
 
 * kt_seq keeps a job in its channel's queue of four while the staging
@@ -1810,9 +1860,10 @@ Arithmetic budget
 
 kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
-boundary closes every block after each gate. Note that gates closed by
-no-signal records at shorter intervals are not covered by this budget
-(design review R6-2). The jobs of kt_seq, kt_lsq and
+boundary closes every block after each gate. A no-signal event does not
+close a gate before its boundary (Measurement sequencing), so an input that
+misses edges brings no more jobs than one that does not. The jobs of kt_seq,
+kt_lsq and
 kt_stats enter one queue of 16 entries in arrival order and go in that
 order to three recurrence units. Results leave in job order, so each
 channel's results leave in the order its gates and blocks closed.
