@@ -568,7 +568,7 @@ Offset  Name              Access  Reset         Meaning
 0x01C   COMMIT_ERR        RO      0             refusal code of the last refused commit
 0x020   STATUS            W1C     0             sticky status bits, see below
 0x024   IRQ_EN            RW      0             interrupt enables, same bit positions
-0x028   FIN_ROOM          RO      16            bits 4:0 free entries of kt_fin's queue,
+0x028   FIN_ROOM          RO      32            bits 5:0 free entries of kt_fin's queue,
                                                 bits 12:8 entries reserved by commits
 ======  ================  ======  ============  ===============================================
 
@@ -722,7 +722,7 @@ Code  Name      Refused when
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
-                reservations plus 2 * (channels named) exceed 16, the reservations plus
+                reservations plus 2 * (channels named) exceed 32, the reservations plus
                 2 * (channels named) exceed 8, or a named channel still holds the gate
                 reservation of its previous commit
 ====  ========  ==============================================================================
@@ -933,13 +933,13 @@ result, whose header names the channel.
 
 ROOM counts every queue entry once. An entry that holds an unreserved job
 counts as in use, and an entry that holds or awaits a reserved job counts as
-a reservation. The reservations stay within 8 of the 16 entries, because
-ordinary gate and block jobs at the budget (Arithmetic budget) hold at most
-the other 8. For example, with 8 ordinary jobs in flight and no reservation
-out, a commit that names all four channels is accepted (8 + 0 + 8 = 16). With
-10 ordinary jobs in flight and two reserved jobs queued, a commit naming two
-channels is accepted as well (10 + 2 + 4 = 16), although only 4 entries are
-free.
+a reservation. The reservations stay within 8 of the 32 entries, because
+ordinary gate and block jobs hold at most the other 24, even when every
+channel closes three gates at once (Arithmetic budget). For example, with 24
+ordinary jobs in flight and no reservation out, a commit that names all four
+channels is accepted (24 + 0 + 8 = 32). With 26 ordinary jobs in flight and
+two reserved jobs queued, a commit naming two channels is accepted as well
+(26 + 2 + 4 = 32), although only 4 entries are free.
 
 A channel's commit completes, and software can write the next one, while its
 gate reservation is still out. ROOM refuses a commit that names such a
@@ -970,14 +970,21 @@ stamps and the tick stamps take no part (see Gated totalize).
   opening stamp of the next and gates follow one another with no dead time.
   Any other stamp joins the open gate.
 * An empty response that was not caused by a stop is a no-signal event, and
-  NO_SIGNAL[c] is set. An open gate is marked no-signal but stays open: the
+  NO_SIGNAL[c] is set. An open gate stays open and is flagged *missed*: the
   missing stamp is only a missing sample, and the gate closes at its boundary
-  as usual, flagged *no-signal*. When the empty response is itself a boundary
-  (a timed-out boundary or switch arm), the open gate closes on its last
-  stamp flagged no-signal. After that, or after a no-signal event while no
-  gate is open, the next stamp opens a new gate flagged *gap*, which closes at
-  the next boundary. For a timed-out switch arm the first gate of the new
-  epoch is therefore flagged gap.
+  as usual. When the empty response is itself a boundary (a timed-out
+  boundary or switch arm), the open gate closes on its last stamp flagged
+  *no-signal*. After a gate closed so, after a no-signal event while no gate
+  is open, and after a gate flagged missed, the next gate is flagged *gap*:
+  the one the next stamp opens in the first two cases, and the one that the
+  missed gate's closing stamp opens in the third, because the boundary that
+  closed a gate with a timeout in it may have waited for its edge. The new
+  gate closes at the next boundary. For a timed-out switch arm the first
+  gate of the new epoch is therefore flagged gap.
+* An empty TRIG record of an epoch other than the loaded one (an old-epoch
+  re-arm that times out after the channel's switch) sets NO_SIGNAL[c] and
+  does nothing else: it flags no gate and abandons no measurement, so no
+  flag of one epoch reaches a result of another.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
   marker follows it. A partial gate of one stamp is flagged partial and
@@ -990,16 +997,28 @@ stamps and the tick stamps take no part (see Gated totalize).
   Its samples (1) and open_ts are those of the gate, and value0, value1,
   deviation, delta_count and delta_time are zero.
 
-A channel therefore closes a gate only at a boundary (stamp or empty
-record), at a switch, at a stop, and in the gate-by-partner totalize and
+A channel therefore closes a gate only on a boundary record (stamp or
+empty), at a switch, at a stop, and in the gate-by-partner totalize and
 edge-change cases below, which come at most once per tick of a partner whose
-S is at least 960 or with a commit. Outside commits, a channel closes at
-most one gate per G ticks, at least 960 cycles apart, however its input
-behaves. The budget of kt_fin (Arithmetic budget) rests on this. For
+S is at least 960 or with a commit. Outside commits that is at most one
+close per boundary tick, so over any span a channel closes at most one gate
+more than its schedule has boundaries, however its input behaves. For
 example, four regression channels at S = 96, G = 10 and TIMEOUT = 16 on a
 1 MHz input that misses every third pulse each close one gate per 960
-cycles, flagged no-signal, with the samples of the stamps that came (design
+cycles, flagged missed, with the samples of the stamps that came (design
 review R6-2).
+
+The closes can bunch, though, because a boundary record reaches kt_seq up
+to S + TIMEOUT + FE_LATENCY + 8 cycles after its tick. When an arm waits
+for an edge across one or more boundaries, the capture that ends the wait,
+the merged boundary arm that follows it and the arm of the next boundary
+tick can close three gates within a few dozen cycles. The next close then
+comes at the boundary tick after those. So a channel closes at most three
+gates in any span of G ticks, and on average one per G ticks. kt_fin's
+queue and kt_seq's job store are sized for three closes of each of the four
+channels at once (Arithmetic budget, Job hand-over and store), and the two
+short gates of such a burst are flagged gap when the wait held a timeout,
+as above.
 
 The gate index of a result is the gate index of its opening stamp's tag. The
 results of a channel leave kt_fin in the order their gates closed. Every
@@ -1027,43 +1046,43 @@ epoch order, and because ROOM refuses the channel's next commit until the
 reserved job of a switch has left kt_fin. When the last close is newer than
 the job, every older close has therefore arrived already.
 
-For example, a commit switches a regression channel to reciprocal mode and
-the switch stamp reaches kt_seq in m. Its close goes to kt_lsq in m + 4, and
-its job (the reserved one) arrives between m + 9 and m + 336. Gate 0 of the
-new mode closes on a timed-out tick near m + 117, and its job is held until
-the regression job has arrived, so it enters kt_fin two cycles after that
-job at the earliest (m + 338 when kt_lsq takes its longest) instead of near
-m + 125. While it is held the channel closes at most three gates (one per
-tick, S at least 96 cycles), and no stop token comes in that time, because
-ROOM refuses the channel's next commit. The queue of four holds the three
-jobs, and the pulse width sums of three gates can wait beside them.
+For example, a commit switches a regression channel to reciprocal mode at
+S = 96, G = 10 and TIMEOUT = 900 while the channel's previous arm waits
+880 cycles for an edge, so the switch stamp reaches kt_seq in m, late, and
+the next boundary stamp closes gate 0 of the new mode near m + 65. The
+switch stamp's close goes to kt_lsq in m + 4, and its job (the reserved one)
+arrives between m + 9 and m + 336. Gate 0's job is held until that job has
+arrived, so it enters kt_fin two cycles after it at the earliest instead of
+near m + 73. No stop token comes during the hold, because ROOM refuses the
+channel's next commit, and the channel's job store holds the jobs of the
+closes that can come meanwhile (at most three, see above).
 
 The opposite switch is covered by a hold in kt_lsq. When a reciprocal,
 ratio, pulse width or totalize channel switches to regression or time
 interval, the old gate's job comes from kt_seq and every close of the new
-mode from kt_lsq. The first such close comes at the new gate's boundary, at
-least 960 cycles after the switch stamp, so the old job has nearly always
-arrived by then. A ratio job whose B is late can still be waiting, and it
-leaves at A's next close, the very record whose kt_lsq job would then
-overtake it (design review R6-3). So:
+mode from kt_lsq. The old job has nearly always arrived before the first
+close of the new mode, but a ratio job whose B is late can still be waiting,
+and it leaves at A's next close, the very record whose kt_lsq job would
+then overtake it (design review R6-3). So:
 
 * kt_seq drives, for each channel, ``seq_pending[c]`` and
   ``seq_pending_epoch[c]``: whether kt_seq holds a job of channel c that has
-  not yet arrived at kt_fin (waiting for B, in the channel's queue or in the
-  staging register before its arrival), and the epoch of the oldest such
+  not yet arrived at kt_fin (waiting for B, in the channel's job store or in
+  the staging register before its arrival), and the epoch of the oldest such
   job. Both are registered.
-* kt_lsq does not load a job of channel c into its staging register while
-  ``seq_pending[c]`` is set with an epoch older than the job's. The job, and
-  every kt_lsq job behind it, waits, and kt_lsq's samples wait in its queues
-  meanwhile.
+* kt_lsq's arbiter does not take a sample with close of channel c while
+  ``seq_pending[c]`` is set with an epoch older than the epoch of that
+  sample's job. It serves the other channels meanwhile, and c's later
+  samples wait in c's queue behind the held one, so only channel c is
+  delayed.
 
 The two holds never wait for each other, because each waits only for a job
 of an older epoch than its own. The kt_lsq hold ends once the held kt_seq
 job has arrived, which is at most one pass of kt_seq's staging register over
-the four channels' queues after A's close (120 cycles), and a channel's
-samples are at least 96 cycles apart, so each channel adds at most two
-samples to its kt_lsq queue while the hold lasts. Assertions in kt_seq check
-every channel's gate order over both sources' hand-overs.
+the jobs of all four channels after A's close. Channel c's queue in kt_lsq
+holds the samples that come meanwhile, and Regression sums states the bound.
+Assertions in kt_seq check every channel's gate order over both sources'
+hand-overs.
 
 A held job is an ordinary queue entry of kt_seq and not yet an entry of
 kt_fin, so ROOM counts it as in use only from its arrival, and a held job
@@ -1136,15 +1155,15 @@ empty boundary or switch record, or      0      1      0      0, 0
 stop token, gate open
 =======================================  =====  =====  =====  =================
 
-Any other empty record sends no sample, and the gate it marks no-signal
-keeps its sums.
+Any other empty record sends no sample, and the gate it flags missed keeps
+its sums.
 
 ``lsq_meta[c]`` is meaningful with close. It holds the closing gate's job
 fields exactly as reciprocal mode would give them (flags, samples,
 delta_count, delta_time, open_ts, epoch, gate, F, NOM, reserved), with kind
 LSQ for a gate of two or more stamps and PASS for a no-data gate. Regression
 gates send nothing on ``job_valid``. A channel's samples are at least
-REARM_MIN cycles apart, except that the close of a stop token can follow the
+REARM_MIN = 4 cycles apart (the macro's re-arm spacing), except that the close of a stop token can follow the
 previous sample in the next cycle.
 
 Ratio A/B (mode 2)
@@ -1172,8 +1191,8 @@ ratio job has kind RECIP when both gates hold two or more stamps, and kind
 PASS flagged no-data otherwise. A PASS job carries delta_count and
 delta_time zero.
 
-For example, when B's input stops, B's first timed-out arm marks B's gate,
-and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
+For example, when B's input stops, B's first timed-out arm flags B's gate
+missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
 and carries B's dn and dt up to B's last stamp, and the next A gate, which B
 opens late with a gap, gets the gap flag.
 
@@ -1267,7 +1286,12 @@ ends the measurement as ambiguous, because the old partner is no longer
 re-armed from A, and an empty record ends it uncounted as under the rule
 above. Every other record of the old partner is not seen, and no record of
 it sends a trigger, so kt_timebase never holds a trigger of A for a channel
-that is no longer A's partner.
+that is no longer A's partner. In the same window the new partner's records
+leave the waiting measurement alone, because its edges say nothing about
+the old partner's: an ahead record of the new partner re-arms it but ends
+nothing, and its records of class other are ignored. When a record of each
+comes in the same cycle, the old partner's is taken first. The window ends
+with A's switch record, stamp or empty.
 
 Epochs. A stamp of B pairs only with a measurement of its own epoch, so no
 interval mixes two epochs. When a commit keeps the pair while B's re-arm is
@@ -1329,10 +1353,11 @@ kt_seq before A's switch cycle, the others after it:
 ===  ==========================================  ===  =========  =====================================
 
 Record 3 is ahead because channel 2 switched first and A's active mode is
-already time interval. Record 6 comes after A's switch stamp, so nothing in
-A's sequencer waits for it. Had it come between records 3 and 4, past the
-threshold, it would have been of class current against A's loaded partner
-and paired with measurement 79. Before the threshold it would have ended
+already time interval, and it leaves measurement 79 waiting, because
+channel 2 is not the partner of A's loaded settings. Record 6 comes after
+A's switch stamp, so nothing in A's sequencer waits for it. Had it come
+between records 3 and 4, past the threshold, it would have been of class
+current against A's loaded partner and paired with measurement 79. Before the threshold it would have ended
 that measurement as ambiguous, with no re-arm of channel 1.
 
 The measurement belongs to the gate of its A stamp. A's boundary stamp
@@ -1403,7 +1428,8 @@ the re-arm's stamp would otherwise be taken as the f of the switch stamp's
 measurement.
 
 A measurement is abandoned, and adds nothing, when a new tick stamp arrives
-before its r2, when any empty record (of any kind and epoch) or token
+before its r2, when an empty record (a tick record, or a TRIG record of the
+loaded epoch) or a token
 arrives, or when a switch loads a mode other than pulse width. The answer
 to its last trigger is then ignored when it comes. Records of other
 channels take no part. kt_timebase holds the channel's ticks between a
@@ -1425,8 +1451,9 @@ delta_count, delta_time, samples and open_ts are those of the tick stamps,
 as in reciprocal mode.
 
 Every other rule of the gate rules holds as in reciprocal mode: an empty
-record not caused by a stop, a TRIG record included, marks the gate
-no-signal (and abandons the measurement, above), an empty boundary record
+record not caused by a stop, a TRIG record of the loaded epoch included,
+flags the gate missed (and abandons the measurement, above), an empty
+boundary record
 closes it flagged no-signal, a stop token closes it flagged partial, and a
 switch closes it by the rules of the old mode. A switch that changes the edge
 closes the old gate on its last tick stamp flagged short and opens the new
@@ -1499,7 +1526,8 @@ and C's next gate opens on the TRIG stamp of P's next tick, flagged gap.
 Empty records of C, tick or TRIG, are no-signal events as in every mode.
 An empty TRIG record of C's loaded epoch stands for a boundary and closes
 C's open gate on its last stamp flagged no-signal, so that no gate spans two
-intervals of P, and an empty tick record of C only marks the open gate. A
+intervals of P, and an empty tick record of C only flags the open gate
+missed. A
 stop token closes the gate flagged partial. A switch stamp of C
 closes the open gate on its last TRIG stamp flagged short, because the TRIG
 stamp that would have closed it belongs to the new epoch. A switch that
@@ -1532,15 +1560,14 @@ Result flags
 Bit  Name         Set when
 ===  ===========  ===========================================================================
 0    partial      the gate was closed by a stop
-1    no-signal    a no-signal event of the channel reached kt_seq while the gate was open,
-                  or the gate was closed by a timed-out boundary or switch arm, or in
+1    no-signal    the gate was closed by a timed-out boundary or switch arm, or in
                   gate-by-partner totalize by a tick of the partner that sent no trigger
 2    no-data      the gate holds fewer than two stamps; values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
-4    gap          the gate opened after a gap (after a gate closed by no-signal or a
-                  no-signal event with no gate open, an edge change, or a switch
+4    gap          the gate opened after a gap (after a gate closed by no-signal or flagged
+                  missed, a no-signal event with no gate open, an edge change, or a switch
                   into or out of gate-by-partner totalize)
 5    uncal        the opening or closing stamp was uncalibrated, or in time interval a
                   stamp of a used interval
@@ -1549,6 +1576,8 @@ Bit  Name         Set when
 7    spacing      a stamp after the opening one, up to the closing one, carried spacing
 8    ambiguous    time interval only: measurements were left out as ambiguous
 9    saturated    the fixed-point deviation saturated
+10   missed       a no-signal event of the channel came while the gate was open, and the
+                  gate stayed open (a missing sample, not a shorter gate)
 ===  ===========  ===========================================================================
 
 Result record
@@ -1812,10 +1841,10 @@ kt_stats   the fields a block result copies (kind, channel,     700    11
 =========  ===================================================  =====  ==
 
 The job image is packed from bit 0 and word k holds bits 64 k + 63 to
-64 k. Each bank is a two-port SRAM of 256 words of 64 bits, two of the PDK's
-256x32 two-port macros, so the job store takes six macros. Entry s of the
-queue keeps word k of its job at address 16 s + k of the bank of its
-source. One port writes the copies and the other reads jobs for the units,
+64 k. Each bank is a two-port SRAM of 512 words of 64 bits, two of the PDK's
+512x32 two-port macros, so the job store takes six macros. Entry s of the
+queue (32 entries) keeps word k of its job at address 16 s + k of the bank
+of its source. One port writes the copies and the other reads jobs for the units,
 and they never meet on one word, because an entry is read only after its
 last word is written.
 
@@ -1862,10 +1891,10 @@ kt_fin must keep up with one regression job and one statistics job per
 channel per 960 cycles, eight jobs in all, because a commit at every 10 us
 boundary closes every block after each gate. A no-signal event does not
 close a gate before its boundary (Measurement sequencing), so an input that
-misses edges brings no more jobs than one that does not. The jobs of kt_seq,
-kt_lsq and
-kt_stats enter one queue of 16 entries in arrival order and go in that
-order to three recurrence units. Results leave in job order, so each
+misses edges brings no more gates than one that does not, although closes
+can bunch up to three per channel within a few dozen cycles after a wait
+for an edge. The jobs of kt_seq, kt_lsq and kt_stats enter one queue of 32
+entries in arrival order and go in that order to three recurrence units. Results leave in job order, so each
 channel's results leave in the order its gates and blocks closed.
 
 A unit runs one whole job. Its program forms the exact operands with a
@@ -1904,9 +1933,12 @@ jobs. The units are busy for about 2,396 of the 2,880 cycles that three
 units offer (83 %), because the read of the next job overlaps the running
 one. The jobs of a window arrive as fast as the hand-over allows, kt_lsq's
 four 15 cycles apart and kt_stats' four 11 cycles apart, so five of them
-wait for a unit and the queue holds at most 8 ordinary jobs, which leaves
-the other 8 entries for reservations. The kt_fin unit testbench runs 24
-windows at full load in that way. It measures a worst occupancy of 8 and
+wait for a unit and the queue holds at most 8 ordinary jobs. A burst of
+three closes on every channel at once brings 12 gate jobs and up to 12
+block jobs on top of a window's load, which is why the queue has 32 entries:
+the ordinary jobs stay within 24, and the other 8 entries are left for
+reservations. The kt_fin unit testbench runs 24 windows at full load in
+that way. It measures a worst occupancy of 8 and
 22,987 cycles for the 24 windows (957.8 per window), so each window finishes
 close to the start of the next. A job arriving at a full
 queue would be an upstream design error, and an assertion in kt_fin guards
@@ -1941,7 +1973,10 @@ Time interval and pulse width carry their means only as binary64 in the
 result record, so no exact sum can be formed from them.
 
 A gate is *clean* when none of the flags partial, no-signal, no-data, short,
-gap and spacing is set. A clean gate of a mode with statistics enters its
+gap and spacing is set. The missed flag leaves a gate clean, because such a
+gate still spans its whole interval between two boundary stamps, and its
+value is exact in every mode with statistics. The gate after it carries gap,
+which keeps a gate that a late boundary shortened out of the block. A clean gate of a mode with statistics enters its
 channel's block, and the first one starts the block and fixes its epoch,
 mode, first gate index, open_ts and length (the gate's ``result_block``). A
 block closes when it holds BLOCK gates. It closes early, flagged partial,

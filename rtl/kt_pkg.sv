@@ -179,7 +179,8 @@ package kt_pkg;
 
   // result flags, bit positions of the result header's flag field
   typedef struct packed {
-    logic [5:0] spare;
+    logic [4:0] spare;
+    logic       missed;
     logic       saturated;
     logic       ambiguous;
     logic       spacing;

@@ -247,5 +247,6 @@
 #define KT_FLAG_SPACING             0x0080u
 #define KT_FLAG_AMBIGUOUS           0x0100u
 #define KT_FLAG_SATURATED           0x0200u
+#define KT_FLAG_MISSED              0x0400u
 
 #endif /* KT_REGS_H */

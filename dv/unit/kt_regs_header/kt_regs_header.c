@@ -200,7 +200,8 @@ static const header_entry_t entries[] = {
   ENTRY(KT_FLAG_CLAMP),
   ENTRY(KT_FLAG_SPACING),
   ENTRY(KT_FLAG_AMBIGUOUS),
-  ENTRY(KT_FLAG_SATURATED)
+  ENTRY(KT_FLAG_SATURATED),
+  ENTRY(KT_FLAG_MISSED)
 };
 
 /* Some simulators build this file as C++ */

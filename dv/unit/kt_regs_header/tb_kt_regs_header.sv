@@ -320,6 +320,9 @@ module tb_kt_regs_header;
     flags = '0;
     flags.saturated = 1'b1;
     expected["KT_FLAG_SATURATED"] = longint'(flags);
+    flags = '0;
+    flags.missed = 1'b1;
+    expected["KT_FLAG_MISSED"] = longint'(flags);
   endfunction
 
   initial begin
