@@ -1020,6 +1020,14 @@ channels at once (Arithmetic budget, Job hand-over and store), and the two
 short gates of such a burst are flagged gap when the wait held a timeout,
 as above.
 
+A wait that ends before TIMEOUT leaves no flag, so the long gate before such
+a burst and the short ones in it are clean, and a statistics block can take
+gates of unequal length. The design cannot tell such a wait from an input
+slower than the sample interval, which defers every tick a little. Software
+that takes statistics should therefore set TIMEOUT to at most S on an input
+faster than 1/S, so that any pause longer than a tick times out and flags
+the gates around it (design review R8-2).
+
 The gate index of a result is the gate index of its opening stamp's tag. The
 results of a channel leave kt_fin in the order their gates closed. Every
 switch produces exactly one job marked reserved (the job of the gate it
