@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/*.svh"
 
 // A testbench package or include file holds several classes under other names.
 lint_off -rule DECLFILENAME -file "*dv/*"
+
+// kt_seq's pending outputs are meant for kt_lsq's hold, whose inputs are not connected in kt_top
+// yet. The waiver goes when they are.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kt_top.sv" -match "*seq_pending*"

@@ -6,37 +6,44 @@
 // queue, and a round-robin arbiter passes one job at a time to the final arithmetic through its
 // staging register, keeping each channel's jobs in order. A job also waits while its channel has
 // a regression job of an older epoch on its way through kt_lsq, so that a channel's gates reach
-// the final arithmetic in the order they closed when a commit takes it out of regression.
+// the final arithmetic in the order they closed when a commit takes it out of regression. In
+// turn kt_seq tells kt_lsq, per channel, the epoch of its oldest job not yet at the final
+// arithmetic, so that kt_lsq holds a newer job of the channel behind it.
 module kt_seq
   import kt_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic           [    NUM_CH-1:0] stamp_valid_i,
-  input  kt_stamp_t      [    NUM_CH-1:0] stamp_i,
-  input  kt_ch_cfg_t     [    NUM_CH-1:0] active_cfg_i,
-  output logic                            job_valid_o,
-  output kt_fin_job_t                     job_o,
-  input  logic                            job_taken_i,
-  input  logic                            lsq_job_valid_i,
-  input  logic           [      CH_W-1:0] lsq_job_channel_i,
-  input  logic           [   EPOCH_W-1:0] lsq_job_epoch_i,
-  input  logic           [GATE_IDX_W-1:0] lsq_job_gate_i,
-  input  logic                            lsq_job_taken_i,
-  output logic           [    NUM_CH-1:0] lsq_valid_o,
-  output kt_lsq_sample_t [    NUM_CH-1:0] lsq_sample_o,
-  output kt_job_t        [    NUM_CH-1:0] lsq_meta_o,
-  output logic           [    NUM_CH-1:0] trig_valid_o,
-  output kt_tag_t        [    NUM_CH-1:0] trig_tag_o,
-  output logic           [    NUM_CH-1:0] cal_quiet_o,
-  output logic           [    NUM_CH-1:0] release_o,
-  output logic           [    NUM_CH-1:0] no_signal_o
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  input  logic           [    NUM_CH-1:0]              stamp_valid_i,
+  input  kt_stamp_t      [    NUM_CH-1:0]              stamp_i,
+  input  kt_ch_cfg_t     [    NUM_CH-1:0]              active_cfg_i,
+  output logic                                         job_valid_o,
+  output kt_fin_job_t                                  job_o,
+  input  logic                                         job_taken_i,
+  input  logic                                         lsq_job_valid_i,
+  input  logic           [      CH_W-1:0]              lsq_job_channel_i,
+  input  logic           [   EPOCH_W-1:0]              lsq_job_epoch_i,
+  input  logic           [GATE_IDX_W-1:0]              lsq_job_gate_i,
+  input  logic                                         lsq_job_taken_i,
+  output logic           [    NUM_CH-1:0]              lsq_valid_o,
+  output kt_lsq_sample_t [    NUM_CH-1:0]              lsq_sample_o,
+  output kt_job_t        [    NUM_CH-1:0]              lsq_meta_o,
+  output logic           [    NUM_CH-1:0]              trig_valid_o,
+  output kt_tag_t        [    NUM_CH-1:0]              trig_tag_o,
+  output logic           [    NUM_CH-1:0]              cal_quiet_o,
+  output logic           [    NUM_CH-1:0]              release_o,
+  output logic           [    NUM_CH-1:0]              no_signal_o,
+  output logic           [    NUM_CH-1:0]              seq_pending_o,
+  output logic           [    NUM_CH-1:0][EPOCH_W-1:0] seq_pending_epoch_o
 );
 
-  // A channel pushes at most three jobs in three cycles (a ratio gate forced out of its holding
-  // register, then a gate and a stop token right behind it). Its next gate comes at least 960
-  // cycles later, and the twelve jobs of four channels pass the staging register well before.
-  localparam int unsigned JOB_QUEUE_DEPTH = 4;
+  // A channel pushes at most three jobs within a few cycles: a ratio gate forced out of its
+  // holding register by a boundary, the gate that boundary closes, and the partial gate of a stop
+  // token right behind it. Outside commits its next gate closes at least 960 cycles later, and
+  // ROOM keeps the next commit out until the reserved job has left kt_fin, so three entries do.
+  // An SRAM store does not save these flops, because the three jobs come faster than a 64-bit
+  // port can write one.
+  localparam int unsigned JOB_QUEUE_DEPTH = 3;
 
   // The queue keeps the ratio operands. Pulse width sums come out of the channel's own queue
   // when the job reaches the head, because they are complete only some cycles after the close.
@@ -84,6 +91,10 @@ module kt_seq
   logic          [NUM_CH-1:0]                    own_quiet;
   logic          [NUM_CH-1:0]                    ti_waiting;
   logic          [NUM_CH-1:0][         CH_W-1:0] ti_partner;
+  logic          [NUM_CH-1:0]                    held;
+  logic          [NUM_CH-1:0][      EPOCH_W-1:0] held_epoch;
+  logic          [NUM_CH-1:0]                    pending;
+  logic          [NUM_CH-1:0][      EPOCH_W-1:0] pending_epoch;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -151,6 +162,8 @@ module kt_seq
       .close_o          (close[ch]),
       .job_valid_o      (closed_valid[ch]),
       .job_o            (closed_job[ch]),
+      .held_valid_o     (held[ch]),
+      .held_epoch_o     (held_epoch[ch]),
       .lsq_valid_o      (lsq_valid_o[ch]),
       .lsq_sample_o     (lsq_sample_o[ch]),
       .lsq_meta_o       (lsq_meta_o[ch]),
@@ -211,11 +224,29 @@ module kt_seq
       end
     end
 
+    // Oldest job of the channel that has not reached kt_fin. The queue's head goes first, then a
+    // job leaving the ratio holding register, then the one that stays there. A job granted in
+    // this cycle still counts, because it arrives only in the next one.
+    assign pending[ch] = queued[ch] || closed_valid[ch] || held[ch];
+    assign pending_epoch[ch] = queued[ch] ? queued_entry[ch].meta.epoch :
+        closed_valid[ch] ? closed_job[ch].meta.epoch : held_epoch[ch];
+
     `KT_ASSERT(operands_fit,
                closed_valid[ch] |-> (closed_job[ch].operands >> QUEUED_OPERAND_W) == '0)
     `KT_ASSERT(lsq_outstanding_no_overflow, lsq_close[ch] |-> lsq_outstanding_q[ch] != '1)
     `KT_ASSERT(lsq_arrival_was_sent,
                (lsq_arrived[ch] && !lsq_close[ch]) |-> lsq_outstanding_q[ch] != '0)
+  end
+
+  // pending jobs for kt_lsq's hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_pending_o       <= '0;
+      seq_pending_epoch_o <= '0;
+    end else begin
+      seq_pending_o       <= pending;
+      seq_pending_epoch_o <= pending_epoch;
+    end
   end
 
   kt_seq_arb u_arb (
@@ -343,6 +374,32 @@ module kt_seq
 
   `KT_ASSERT(seq_job_in_gate_order, seq_in_order)
   `KT_ASSERT(lsq_job_in_gate_order, lsq_in_order)
+
+  // A job arriving at kt_fin was announced to kt_lsq as its channel's oldest, up to its arrival.
+  `KT_ASSERT(
+      arrival_announced,
+      seq_arrival |-> seq_pending_o[job_o.meta.channel] && seq_pending_epoch_o[job_o.meta.channel] == job_o.meta.epoch)
+
+  // announced epochs follow the channel's order
+  logic [NUM_CH-1:0]              pending_last_q;
+  logic [NUM_CH-1:0][EPOCH_W-1:0] pending_epoch_last_q;
+  logic [NUM_CH-1:0][EPOCH_W-1:0] pending_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_last_q       <= '0;
+      pending_epoch_last_q <= '0;
+    end else begin
+      pending_last_q       <= seq_pending_o;
+      pending_epoch_last_q <= seq_pending_epoch_o;
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_pending_order
+    assign pending_step[ch] = seq_pending_epoch_o[ch] - pending_epoch_last_q[ch];
+    `KT_ASSERT(pending_epoch_forward,
+               (seq_pending_o[ch] && pending_last_q[ch]) |-> !pending_step[ch][EPOCH_W-1])
+  end
 `endif
 
 `ifndef SYNTHESIS

@@ -11,34 +11,36 @@ module kt_seq_ch
 #(
   parameter int unsigned CHANNEL = 0
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic           [NUM_CH-1:0] stamp_valid_i,
-  input  kt_stamp_t      [NUM_CH-1:0] stamp_i,
-  input  kt_ch_cfg_t                  active_cfg_i,
-  input  logic           [NUM_CH-1:0] enable_i,
-  input  logic           [NUM_CH-1:0] close_valid_i,
-  input  kt_seq_close_t  [NUM_CH-1:0] close_i,
-  output logic                        close_valid_o,
-  output kt_seq_close_t               close_o,
-  output logic                        job_valid_o,
-  output kt_fin_job_t                 job_o,
-  output logic                        lsq_valid_o,
-  output kt_lsq_sample_t              lsq_sample_o,
-  output kt_job_t                     lsq_meta_o,
-  output logic                        trig_valid_o,
-  output kt_tag_t                     trig_tag_o,
-  output logic           [  CH_W-1:0] trig_channel_o,
-  output logic                        self_trig_valid_o,
-  output kt_tag_t                     self_trig_tag_o,
-  output logic                        cal_quiet_o,
-  output logic                        ti_waiting_o,
-  output logic           [  CH_W-1:0] ti_partner_o,
-  output logic                        pulse_ops_valid_o,
-  output kt_pulse_ops_t               pulse_ops_o,
-  input  logic                        pulse_ops_pop_i,
-  output logic                        release_o,
-  output logic                        no_signal_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic           [ NUM_CH-1:0] stamp_valid_i,
+  input  kt_stamp_t      [ NUM_CH-1:0] stamp_i,
+  input  kt_ch_cfg_t                   active_cfg_i,
+  input  logic           [ NUM_CH-1:0] enable_i,
+  input  logic           [ NUM_CH-1:0] close_valid_i,
+  input  kt_seq_close_t  [ NUM_CH-1:0] close_i,
+  output logic                         close_valid_o,
+  output kt_seq_close_t                close_o,
+  output logic                         job_valid_o,
+  output kt_fin_job_t                  job_o,
+  output logic                         held_valid_o,
+  output logic           [EPOCH_W-1:0] held_epoch_o,
+  output logic                         lsq_valid_o,
+  output kt_lsq_sample_t               lsq_sample_o,
+  output kt_job_t                      lsq_meta_o,
+  output logic                         trig_valid_o,
+  output kt_tag_t                      trig_tag_o,
+  output logic           [   CH_W-1:0] trig_channel_o,
+  output logic                         self_trig_valid_o,
+  output kt_tag_t                      self_trig_tag_o,
+  output logic                         cal_quiet_o,
+  output logic                         ti_waiting_o,
+  output logic           [   CH_W-1:0] ti_partner_o,
+  output logic                         pulse_ops_valid_o,
+  output kt_pulse_ops_t                pulse_ops_o,
+  input  logic                         pulse_ops_pop_i,
+  output logic                         release_o,
+  output logic                         no_signal_o
 );
 
   typedef enum logic [1:0] {
@@ -833,7 +835,9 @@ module kt_seq_ch
     .partner_i     (loaded_q.partner),
     .next_partner_i(loaded_d.partner),
     .job_valid_o   (job_valid_o),
-    .job_o         (job_o)
+    .job_o         (job_o),
+    .held_valid_o  (held_valid_o),
+    .held_epoch_o  (held_epoch_o)
   );
 
   // settings the sequencer does not use

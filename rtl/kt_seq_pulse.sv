@@ -57,9 +57,10 @@ module kt_seq_pulse
   // sums before they are taken. The trigger loop keeps r2 at least 24 cycles behind the close.
   localparam int unsigned LAUNCH_GUARD = 14;
 
-  // Sums of three gates can wait here while their jobs are held behind a regression job of the
-  // channel after a switch out of regression.
-  localparam int unsigned OPS_DEPTH = 3;
+  // Sums of two gates can wait here, a boundary's gate and the partial gate of a stop right
+  // behind it. The next gate closes at least 960 cycles later, after both jobs have left and
+  // after any hold behind a regression job of the channel has ended.
+  localparam int unsigned OPS_DEPTH = 2;
 
   // a byte of one operand by a nibble of the other, at weight 8 * byte + 4 * nibble
   localparam int unsigned NIBBLE_W = HALF_W / 2;

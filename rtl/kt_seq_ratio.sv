@@ -8,19 +8,21 @@
 module kt_seq_ratio
   import kt_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic          [NUM_CH-1:0] close_valid_i,
-  input  kt_seq_close_t [NUM_CH-1:0] close_i,
-  input  logic                       gate_close_i,
-  input  logic                       new_valid_i,
-  input  logic                       new_wait_i,
-  input  kt_fin_job_t                new_job_i,
-  input  logic                       several_i,
-  input  logic          [  CH_W-1:0] partner_i,
-  input  logic          [  CH_W-1:0] next_partner_i,
-  output logic                       job_valid_o,
-  output kt_fin_job_t                job_o
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  logic          [ NUM_CH-1:0] close_valid_i,
+  input  kt_seq_close_t [ NUM_CH-1:0] close_i,
+  input  logic                        gate_close_i,
+  input  logic                        new_valid_i,
+  input  logic                        new_wait_i,
+  input  kt_fin_job_t                 new_job_i,
+  input  logic                        several_i,
+  input  logic          [   CH_W-1:0] partner_i,
+  input  logic          [   CH_W-1:0] next_partner_i,
+  output logic                        job_valid_o,
+  output kt_fin_job_t                 job_o,
+  output logic                        held_valid_o,
+  output logic          [EPOCH_W-1:0] held_epoch_o
 );
 
   // closed gate of this channel waiting for the partner's, or ready to leave
@@ -202,6 +204,9 @@ module kt_seq_ratio
   always_ff @(posedge clk_i) begin
     held_q <= held_d;
   end
+
+  assign held_valid_o = held_valid_q;
+  assign held_epoch_o = held_q.job.meta.epoch;
 
   `KT_ASSERT(held_not_lost, (held_valid_q && new_valid_i) |-> held_leaves)
   `KT_ASSERT(slots_in_order, slot_valid_q[1] |-> slot_valid_q[0])

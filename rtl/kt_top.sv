@@ -119,6 +119,8 @@ module kt_top
   logic                              lsq_job_valid;
   logic                              lsq_job_taken;
   kt_fin_job_t                       lsq_job;
+  logic [NUM_CH-1:0]                 seq_pending;
+  logic [NUM_CH-1:0][EPOCH_W-1:0]    seq_pending_epoch;
   logic                              stats_job_valid;
   logic                              stats_job_taken;
   kt_fin_job_t                       stats_job;
@@ -305,7 +307,9 @@ module kt_top
     .trig_tag_o    (trig_tag),
     .cal_quiet_o   (cal_quiet),
     .release_o     (seq_release),
-    .no_signal_o   (no_signal)
+    .no_signal_o   (no_signal),
+    .seq_pending_o       (seq_pending),
+    .seq_pending_epoch_o (seq_pending_epoch)
   );
 
   // regression sums

@@ -30,6 +30,7 @@ module tb_kt_seq;
   localparam int ORDER_CASE_CYCLES = 6400;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
+  localparam int PARTNER_WAIT_SETTLED = 8;
 
   typedef struct {
     kt_stamp_t stamp;
@@ -79,6 +80,8 @@ module tb_kt_seq;
   logic       [NUM_CH-1:0]             no_signal;
   logic                                lsq_job_valid;
   lsq_job_expect_t                     lsq_job;
+  logic       [NUM_CH-1:0]             seq_pending;
+  logic       [NUM_CH-1:0][EPOCH_W-1:0] seq_pending_epoch;
 
   kt_stamp u_stamp (
     .clk_i          (clk),
@@ -114,7 +117,9 @@ module tb_kt_seq;
     .trig_tag_o    (trig_tag),
     .cal_quiet_o   (cal_quiet),
     .release_o     (seq_release),
-    .no_signal_o   (no_signal)
+    .no_signal_o   (no_signal),
+    .seq_pending_o       (seq_pending),
+    .seq_pending_epoch_o (seq_pending_epoch)
   );
 
   initial clk = 1'b0;
@@ -127,6 +132,9 @@ module tb_kt_seq;
   int                    lsq_job_due[$];
   int                    lsq_delay;
   int unsigned           held_jobs;
+  int unsigned           pending_checked;
+  int unsigned           partner_wait_run[NUM_CH];
+  int unsigned           pending_for_partner;
   int unsigned           order_arrivals;
   bit                    order_seen[NUM_CH];
   logic [EPOCH_W-1:0]    order_epoch[NUM_CH];
@@ -238,6 +246,7 @@ module tb_kt_seq;
     lsq_job_valid = 1'b0;
     lsq_job = '0;
     foreach (order_seen[ch]) order_seen[ch] = 1'b0;
+    foreach (partner_wait_run[ch]) partner_wait_run[ch] = 0;
     pair = null;
     move = null;
     loop = null;
@@ -437,6 +446,35 @@ module tb_kt_seq;
         check(1'b0, $sformatf("channel %0d: job of record at %0d missing", ch,
                               job_queue[ch][0].record));
         void'(job_queue[ch].pop_front());
+      end
+    end
+
+    // The pending bit of a channel is set up to the arrival of its oldest job, with that job's
+    // epoch, and a job still waiting for the partner's gate counts. A job is surely in the
+    // sequencer once it could have arrived, and a ratio gate once it has waited a few cycles.
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      partner_wait_run[ch] = models[ch].pending ? partner_wait_run[ch] + 1 : 0;
+      if ((job_queue[ch].size() != 0 && now >= job_queue[ch][0].record + job_queue[ch][0].earliest)
+          || partner_wait_run[ch] >= PARTNER_WAIT_SETTLED) begin
+        check(seq_pending[ch] === 1'b1, $sformatf("channel %0d: a job is outstanding, pending %b",
+                                                  ch, seq_pending[ch]));
+      end
+      if (job_valid === 1'b1 && job.meta.channel == CH_W'(ch)) begin
+        check(seq_pending[ch] === 1'b1 && seq_pending_epoch[ch] === job.meta.epoch,
+              $sformatf("channel %0d: job of epoch %0d arrived, pending %b epoch %0d", ch,
+                        job.meta.epoch, seq_pending[ch], seq_pending_epoch[ch]));
+        pending_checked++;
+      end else if (seq_pending[ch] !== 1'b0) begin
+        logic [EPOCH_W-1:0] oldest;
+        check(seq_pending[ch] === 1'b1 && (job_queue[ch].size() != 0 || models[ch].pending),
+              $sformatf("channel %0d: pending %b with no job outstanding", ch, seq_pending[ch]));
+        oldest = (job_queue[ch].size() != 0) ? job_queue[ch][0].job.meta.epoch
+            : models[ch].pending_job.meta.epoch;
+        check(seq_pending_epoch[ch] === oldest,
+              $sformatf("channel %0d: pending epoch %0d, oldest job of epoch %0d", ch,
+                        seq_pending_epoch[ch], oldest));
+        pending_checked++;
+        if (job_queue[ch].size() == 0) pending_for_partner++;
       end
     end
 
@@ -815,6 +853,8 @@ module tb_kt_seq;
     regression_phase      = 1'b0;
     lsq_delay             = LSQ_JOB_DELAY;
     held_jobs             = 0;
+    pending_checked       = 0;
+    pending_for_partner   = 0;
     order_arrivals        = 0;
     regression_boundaries = 0;
     regression_closes     = 0;
@@ -1015,6 +1055,9 @@ module tb_kt_seq;
              max_job_latency);
     $display("jobs held behind a regression job %0d, arrivals checked for gate order %0d",
              held_jobs, order_arrivals);
+    $display("pending bits checked %0d, with only a job waiting for the partner %0d",
+             pending_checked, pending_for_partner);
+    check(pending_for_partner != 0, "no pending bit for a job waiting for the partner's gate");
     $display("RESULT kt_seq checks=%0d errors=%0d", checks, errors);
     $finish;
   end
