@@ -1033,10 +1033,11 @@ its job (the reserved one) arrives between m + 9 and m + 336. Gate 0 of the
 new mode closes on a timed-out tick near m + 117, and its job is held until
 the regression job has arrived, so it enters kt_fin two cycles after that
 job at the earliest (m + 338 when kt_lsq takes its longest) instead of near
-m + 125. While it is held the channel closes at most three gates (one per
-tick, S at least 96 cycles), and no stop token comes in that time, because
-ROOM refuses the channel's next commit. The queue of four holds the three
-jobs, and the pulse width sums of three gates can wait beside them.
+m + 125. While it is held the channel closes no further gate, because its
+next boundary is at least 960 cycles away, and no stop token comes in that
+time, because ROOM refuses the channel's next commit. So the held job waits
+alone in its channel's queue, and a pulse width gate's sums wait beside it
+in the channel's queue of sums (Job hand-over and store).
 
 The opposite switch is covered by a hold in kt_lsq. When a reciprocal,
 ratio, pulse width or totalize channel switches to regression or time
@@ -1049,9 +1050,13 @@ overtake it (design review R6-3). So:
 
 * kt_seq drives, for each channel, ``seq_pending[c]`` and
   ``seq_pending_epoch[c]``: whether kt_seq holds a job of channel c that has
-  not yet arrived at kt_fin (waiting for B, in the channel's queue or in the
-  staging register before its arrival), and the epoch of the oldest such
-  job. Both are registered.
+  not yet arrived at kt_fin, and the epoch of the oldest such job. Both come
+  from flops. They are set in cycle x + 1 when, in cycle x, a job of channel
+  c was in its ratio holding register (waiting for B, or behind a ratio
+  gate), left that register, or was in the channel's queue. The oldest job
+  is the head of the queue when there is one. A job loaded into the staging
+  register in cycle x arrives in x + 1, so the bits show it up to and
+  including its arrival cycle and no longer.
 * kt_lsq does not load a job of channel c into its staging register while
   ``seq_pending[c]`` is set with an epoch older than the job's. The job, and
   every kt_lsq job behind it, waits, and kt_lsq's samples wait in its queues
@@ -1835,13 +1840,26 @@ and outside commits one per G ticks (Measurement sequencing), apart from the
 partial and switch jobs of commits, and ROOM refuses a channel's next commit until the reserved job of
 its previous commit has left kt_fin. So:
 
-* kt_seq keeps a job in its channel's queue of four while the staging
-  register is busy. A channel pushes at most three jobs at once (a ratio gate
-  forced out of its holding register, a gate and a stop token), and the
-  twelve jobs of all four channels pass the staging register in 120 cycles.
-  In that time a channel that keeps running closes at most one more gate, and
-  afterwards four channels bring at most four jobs, 40 cycles of copying, per
-  96 cycles.
+* kt_seq keeps a job in its channel's queue of three while the staging
+  register is busy. A channel pushes at most three jobs within a few cycles:
+  a ratio gate forced out of its holding register by a boundary, the gate
+  that boundary closes, and the partial gate of a stop token that can reach
+  kt_seq two cycles after the boundary record. The channel's next gate
+  closes at least 960 cycles later, and ROOM refuses its next commit until
+  the reserved job of the stop has left kt_fin, which is after every job of
+  the channel. The twelve jobs of all four channels pass the staging
+  register in 120 cycles, so no channel ever has more than three jobs in
+  kt_seq. Because the three jobs come two cycles apart and one queue entry
+  (the job fields and the 112 bits of ``kt_ratio_ops_t``, 521 bits) would
+  take nine cycles to pass a 64-bit SRAM port, a store in SRAM would need
+  three registers per channel in front of it, and the queue is kept in
+  flops.
+* A pulse width gate's sums are complete 21 cycles after its closing record
+  and wait in a queue of two per channel until its job is loaded into the
+  staging register. The two are the gates of a boundary and of a stop right
+  behind it. A third pulse width gate of the channel closes only at its next
+  boundary, at least 960 cycles later, and no pulse width gate closes while
+  a job is held behind a kt_lsq job (Measurement sequencing).
 * kt_lsq holds the last step of a closing sample while its previous job is
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
