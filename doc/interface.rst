@@ -1849,17 +1849,25 @@ its previous commit has left kt_fin. So:
   the reserved job of the stop has left kt_fin, which is after every job of
   the channel. The twelve jobs of all four channels pass the staging
   register in 120 cycles, so no channel ever has more than three jobs in
-  kt_seq. Because the three jobs come two cycles apart and one queue entry
-  (the job fields and the 112 bits of ``kt_ratio_ops_t``, 521 bits) would
-  take nine cycles to pass a 64-bit SRAM port, a store in SRAM would need
-  three registers per channel in front of it, and the queue is kept in
-  flops.
+  kt_seq. Note that this rests on boundary records coming as far apart as
+  boundary ticks. A boundary arm that waits for its edge past the next
+  boundary tick is followed by an arm that carries the merged boundary and
+  closes the next gate a few cycles after it (Arming and schedule), and a
+  ratio channel can then push four jobs within a few dozen cycles (a gate
+  forced out of the holding register at each of three closes, and the stop's
+  gate), which the queue of three does not cover. Because the three jobs
+  come two cycles apart and one queue entry (the job fields and the 112 bits
+  of ``kt_ratio_ops_t``, 521 bits) would take nine cycles to pass a 64-bit
+  SRAM port, a store in SRAM would need three registers per channel in front
+  of it, and the queue is kept in flops.
 * A pulse width gate's sums are complete 21 cycles after its closing record
   and wait in a queue of two per channel until its job is loaded into the
   staging register. The two are the gates of a boundary and of a stop right
   behind it. A third pulse width gate of the channel closes only at its next
   boundary, at least 960 cycles later, and no pulse width gate closes while
-  a job is held behind a kt_lsq job (Measurement sequencing).
+  a job is held behind a kt_lsq job (Measurement sequencing). The merged
+  boundary above breaks this too: a boundary, the merged boundary behind it
+  and a stop give three pulse width gates within a few measurements.
 * kt_lsq holds the last step of a closing sample while its previous job is
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
