@@ -41,8 +41,9 @@ module kt_seq
   // holding register by a boundary, the gate that boundary closes, and the partial gate of a stop
   // token right behind it. Outside commits its next gate closes at least 960 cycles later, and
   // ROOM keeps the next commit out until the reserved job has left kt_fin, so three entries do.
-  // An SRAM store does not save these flops, because the three jobs come faster than a 64-bit
-  // port can write one.
+  // A merged boundary right behind a late boundary arm can add a fourth job, which this depth
+  // does not cover. An SRAM store would not save these flops, because the jobs come faster than
+  // a 64-bit port can write one.
   localparam int unsigned JOB_QUEUE_DEPTH = 3;
 
   // The queue keeps the ratio operands. Pulse width sums come out of the channel's own queue

@@ -59,7 +59,8 @@ module kt_seq_pulse
 
   // Sums of two gates can wait here, a boundary's gate and the partial gate of a stop right
   // behind it. The next gate closes at least 960 cycles later, after both jobs have left and
-  // after any hold behind a regression job of the channel has ended.
+  // after any hold behind a regression job of the channel has ended. A merged boundary right
+  // behind a late boundary arm is not covered.
   localparam int unsigned OPS_DEPTH = 2;
 
   // a byte of one operand by a nibble of the other, at weight 8 * byte + 4 * nibble
