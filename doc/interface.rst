@@ -1075,9 +1075,13 @@ then overtake it (design review R6-3). So:
 
 * kt_seq drives, for each channel, ``seq_pending[c]`` and
   ``seq_pending_epoch[c]``: whether kt_seq holds a job of channel c that has
-  not yet arrived at kt_fin (waiting for B, in the channel's job store or in
-  the staging register before its arrival), and the epoch of the oldest such
-  job. Both are registered.
+  not yet arrived at kt_fin, and the epoch of the oldest such job. Both come
+  from flops. They are set in cycle x + 1 when, in cycle x, a job of channel
+  c was in its ratio holding register (waiting for B, or behind a ratio
+  gate), left that register, or was in the channel's queue. The oldest job
+  is the head of the queue when there is one. A job loaded into the staging
+  register in cycle x arrives in x + 1, so the bits show it up to and
+  including its arrival cycle and no longer.
 * kt_lsq's arbiter does not take a sample with close of channel c while
   ``seq_pending[c]`` is set with an epoch older than the epoch of that
   sample's job. It serves the other channels meanwhile, and c's later
@@ -1872,13 +1876,23 @@ and outside commits one per G ticks (Measurement sequencing), apart from the
 partial and switch jobs of commits, and ROOM refuses a channel's next commit until the reserved job of
 its previous commit has left kt_fin. So:
 
-* kt_seq keeps a job in its channel's queue of four while the staging
-  register is busy. A channel pushes at most three jobs at once (a ratio gate
-  forced out of its holding register, a gate and a stop token), and the
-  twelve jobs of all four channels pass the staging register in 120 cycles.
-  In that time a channel that keeps running closes at most one more gate, and
-  afterwards four channels bring at most four jobs, 40 cycles of copying, per
-  96 cycles.
+* kt_seq keeps a job in its channel's queue of five while the staging
+  register is busy. A channel pushes at most five jobs within about one
+  tick: when three closes bunch (Measurement sequencing), a ratio channel
+  forces the gate waiting in its holding register out at each of them, and
+  a stop token right behind them pushes the held gate and its own partial
+  one. ROOM refuses the channel's next commit until the reserved job of the
+  stop has left kt_fin, which is after every job of the channel. The twenty
+  jobs of all four channels pass the staging register in 200 cycles, so no
+  channel ever has more than five jobs in kt_seq. Because the jobs come a
+  few cycles apart and one queue entry (the job fields and the 112 bits of
+  ``kt_ratio_ops_t``, 521 bits) would take nine cycles to pass a 64-bit SRAM
+  port, a store in SRAM would need as many registers per channel in front
+  of it, and the queue is kept in flops.
+* A pulse width gate's sums are complete 21 cycles after its closing record
+  and wait in a queue of four per channel until its job is loaded into the
+  staging register. The four are the gates of three bunched closes and of a
+  stop right behind them.
 * kt_lsq holds the last step of a closing sample while its previous job is
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
