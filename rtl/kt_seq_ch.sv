@@ -2,10 +2,11 @@
 
 // Gate sequencer of one channel.
 // A record is registered together with its full time and count distance from the gate's opening
-// stamp, and decided in the next cycle: stamps open, extend and close gates, empty records close
-// a gate on its last stamp, and switch records close the old epoch's gate and load the new
-// settings. A closed gate leaves as a job, as regression samples to kt_lsq, or, in ratio mode,
-// waits in a holding register until the partner's gate of the same index has closed.
+// stamp, and decided in the next cycle: stamps open, extend and close gates, an empty boundary
+// closes a gate on its last stamp while other empty records only mark it no-signal, and switch
+// records close the old epoch's gate and load the new settings. A closed gate leaves as a job,
+// as regression samples to kt_lsq, or, in ratio mode, waits in a holding register until the
+// partner's gate of the same index has closed.
 module kt_seq_ch
   import kt_pkg::*;
 #(
@@ -139,6 +140,10 @@ module kt_seq_ch
   logic                              reserve;
   logic                              switch_alone;
   logic                              no_signal_d;
+  logic                              empty_boundary;
+  logic                              mark;
+  logic                              marked_q;
+  logic                              marked_d;
   logic                              load;
   logic                              by_partner;
   logic                              to_by_partner;
@@ -164,6 +169,8 @@ module kt_seq_ch
 
   // time interval
   logic                              partner_valid;
+  logic                              old_partner_valid;
+  logic                              partner_loaded;
   logic             [      CH_W-1:0] partner_active_q;
   logic             [ HOLDOFF_W-1:0] holdoff_active_q;
   logic             [  COARSE_W-1:0] holdoff_negated_active_q;
@@ -276,6 +283,12 @@ module kt_seq_ch
   assign is_switch = record_q.tag.epoch_switch;
   assign by_stop = record_q.flags.by_stop;
 
+  // A tick record of totalize by the partner takes no part in the gates, and there an empty
+  // TRIG record of the loaded epoch stands for the boundary it would have been.
+  assign empty_boundary = is_switch || (by_partner ? record_q.tag.kind == TAG_TRIG
+      && record_q.tag.epoch == loaded_q.epoch : record_q.tag.kind != TAG_TRIG
+      && record_q.tag.boundary);
+
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
   assign gate_open = state_q == GATE_OPEN;
@@ -301,6 +314,7 @@ module kt_seq_ch
     reserve          = 1'b0;
     switch_alone     = 1'b0;
     no_signal_d      = 1'b0;
+    mark             = 1'b0;
     load             = 1'b0;
     close_cause      = '0;
     state_d          = state_q;
@@ -368,19 +382,26 @@ module kt_seq_ch
           end
         end
 
-        // A timeout leaves the channel waiting whether or not a gate was
-        // open, so that the next stamp opens a gate flagged gap.
+        // Only an empty boundary closes the open gate, and the next stamp then opens one flagged
+        // gap. Any other timeout marks the open gate and keeps it, so that an input that misses
+        // edges closes no more gates than one that does not.
         REC_EMPTY: begin
           if (timeout) begin
             no_signal_d = 1'b1;
             load        = is_switch;
-            state_d     = GATE_WAIT;
-            if (gate_open) begin
-              close                 = 1'b1;
-              reserve               = is_switch;
-              close_cause.no_signal = 1'b1;
+            if (empty_boundary) begin
+              state_d = GATE_WAIT;
+              if (gate_open) begin
+                close                 = 1'b1;
+                reserve               = is_switch;
+                close_cause.no_signal = 1'b1;
+              end else begin
+                switch_alone = is_switch;
+              end
+            end else if (gate_open) begin
+              mark = 1'b1;
             end else begin
-              switch_alone = is_switch;
+              state_d = GATE_WAIT;
             end
           end
         end
@@ -404,6 +425,11 @@ module kt_seq_ch
       close                 = 1'b1;
       close_cause.no_signal = 1'b1;
       state_d               = GATE_WAIT;
+    end
+
+    // a gate marked by an earlier timeout closes flagged no-signal
+    if (marked_q) begin
+      close_cause.no_signal = 1'b1;
     end
 
     if (open_new) begin
@@ -461,11 +487,13 @@ module kt_seq_ch
   always_comb begin
     gap_d     = gap_q;
     spacing_d = spacing_q;
+    marked_d  = marked_q | mark;
     loaded_d  = loaded_q;
 
     if (open_new) begin
       gap_d     = open_with_gap;
       spacing_d = 1'b0;
+      marked_d  = 1'b0;
     end else if (add) begin
       spacing_d = spacing_q | record_q.flags.spacing;
     end
@@ -491,11 +519,13 @@ module kt_seq_ch
       state_q   <= GATE_IDLE;
       loaded_q  <= LOADED_RESET;
       spacing_q <= 1'b0;
+      marked_q  <= 1'b0;
       gap_q     <= 1'b0;
     end else begin
       state_q   <= state_d;
       loaded_q  <= loaded_d;
       spacing_q <= spacing_d;
+      marked_q  <= marked_d;
       gap_q     <= gap_d;
     end
   end
@@ -634,6 +664,14 @@ module kt_seq_ch
   // pair with themselves while A's loaded mode is still time interval.
   assign partner_valid = stamp_valid_i[partner_active_q]
       && stamp_i[partner_active_q].kind != REC_TOKEN && partner_active_q != CH_W'(CHANNEL);
+
+  // Until A's switch stamp, the partner of the loaded settings still answers the waiting
+  // measurement when a commit has moved the pair to another channel.
+  assign old_partner_valid = stamp_valid_i[loaded_q.partner]
+      && stamp_i[loaded_q.partner].kind != REC_TOKEN && loaded_q.mode == MODE_TI
+      && loaded_q.partner != partner_active_q && loaded_q.partner != CH_W'(CHANNEL);
+  assign partner_loaded = partner_stage1_q == loaded_d.partner;
+
   assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
       : loaded_q.holdoff_negated;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
@@ -662,6 +700,9 @@ module kt_seq_ch
     .a_record_i         (record_q),
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
+    .b_loaded_i         (partner_loaded),
+    .old_valid_i        (old_partner_valid),
+    .old_stamp_i        (stamp_i[loaded_q.partner]),
     .start_i            (interval_start),
     .start_uncal_i      (current.uncal),
     .start_clamp_i      (current.clamp),
@@ -872,6 +913,10 @@ module kt_seq_ch
       switch_reserves_or_releases,
       (release_d || (close && reserve && loaded_q.mode != MODE_RAW)) == (record_valid_q && is_switch))
   `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
+
+  // an empty record closes a gate only as a boundary
+  `KT_ASSERT(empty_close_is_boundary,
+             (close && record_valid_q && record_q.kind == REC_EMPTY) |-> empty_boundary)
 
   `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
   `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_q)

@@ -5,7 +5,9 @@
 // record of B is classed by the tick number in its tag against A's latest tick: a stamp of A's
 // latest tick and epoch pairs at or past the threshold, and an early one of that tick or of a
 // later tick re-arms B. The compares are made a stage ahead of the decision against every
-// measurement that can be waiting then, so the decision only picks registered results.
+// measurement that can be waiting then, so the decision only picks registered results. Until A's
+// switch stamp arrives, a record of the old partner of A's loaded settings of A's latest tick
+// still ends the waiting measurement, through a second set of compares that never re-arms.
 module kt_seq_ti
   import kt_pkg::*;
 #(
@@ -25,9 +27,14 @@ module kt_seq_ti
   input logic      a_record_valid_i,
   input kt_stamp_t a_record_i,
 
-  // B's record entering stage 0
+  // B's record entering stage 0, and whether B's record of stage 2 is of A's loaded partner
   input logic      b_valid_i,
   input kt_stamp_t b_stamp_i,
+  input logic      b_loaded_i,
+
+  // record of A's loaded partner entering stage 0, while that is no longer the active one
+  input logic      old_valid_i,
+  input kt_stamp_t old_stamp_i,
 
   // A's decision in stage 2, as the state after A's record
   input logic               start_i,
@@ -68,6 +75,18 @@ module kt_seq_ti
     logic same;
     logic newer;
   } order_t;
+
+  // the old partner's record against A's records and the waiting measurement
+  typedef struct packed {
+    against_t entry;
+    against_t record;
+    against_t waiting;
+    logic     epoch_same;
+    logic     tick_entry;
+    logic     tick_record;
+    logic     tick_latest;
+    logic     ours;
+  } former_t;
 
   // A's pipeline
   logic      [     TS_W-1:0] entry_threshold_q;
@@ -137,6 +156,29 @@ module kt_seq_ti
   logic                      clean;
   logic                      resolve;
   logic                      rearm;
+  logic                      b_waiting;
+
+  // the old partner's stages and decision
+  logic                      old_entry_valid_q;
+  kt_stamp_t                 old_entry_q;
+  logic                      old_valid_q;
+  kt_stamp_t                 old_q;
+  logic                      old_seen;
+  logic      [  COUNT_W-1:0] old_previous_count_q;
+  logic      [  COUNT_W-1:0] old_previous_next_q;
+  logic                      old_previous_fall_q;
+  logic      [  COUNT_W-1:0] old_next_q;
+  logic                      old_step_small_entry_q;
+  logic                      old_step_small_q;
+  former_t                   old_compare;
+  former_t                   old_compare_q;
+  against_t                  old_against;
+  logic                      old_tick_same;
+  logic                      old_current;
+  logic                      old_resolve;
+  logic                      old_clean;
+  logic                      old_lost;
+  logic                      resolve_any;
 
   // interval waiting one cycle
   logic                      pending_q;
@@ -239,6 +281,34 @@ module kt_seq_ti
     end
   end
 
+  // The old partner's records. A switch record of A in any stage drops them, because from A's
+  // switch stamp on the old partner's records are not seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_entry_valid_q <= 1'b0;
+      old_valid_q       <= 1'b0;
+    end else begin
+      old_entry_valid_q <= old_valid_i && !record_switch;
+      old_valid_q       <= old_entry_valid_q && !record_switch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (old_valid_i) begin
+      old_entry_q <= old_stamp_i;
+      old_step_small_entry_q <= (old_stamp_i.count == old_previous_count_q
+          || old_stamp_i.count == old_previous_next_q)
+          && old_stamp_i.tag.fall_edge == old_previous_fall_q;
+    end
+    if (old_entry_valid_q) begin
+      old_q            <= old_entry_q;
+      old_next_q       <= old_entry_q.count + 1'b1;
+      old_step_small_q <= old_step_small_entry_q;
+      old_compare_q    <= old_compare;
+    end
+  end
+
+
   // stage 1 compares
   assign against_entry   = compare(b_entry_q.ts, a_entry_i.ts, entry_threshold_q);
   assign against_record  = compare(b_entry_q.ts, a_record_i.ts, record_threshold_q);
@@ -262,6 +332,28 @@ module kt_seq_ti
     end
   end
 
+  // the old partner's compares
+  assign old_compare = '{
+          entry: compare(old_entry_q.ts, a_entry_i.ts, entry_threshold_q),
+          record: compare(old_entry_q.ts, a_record_i.ts, record_threshold_q),
+          waiting: compare(old_entry_q.ts, waiting_ts_q, waiting_threshold_q),
+          epoch_same: old_entry_q.tag.epoch == loaded_epoch_q,
+          tick_entry: entry_ours && old_entry_q.tag.tick == a_entry_i.tag.tick,
+          tick_record: record_ours && old_entry_q.tag.tick == a_record_i.tag.tick,
+          tick_latest: latest_ours_q && old_entry_q.tag.tick == latest_q,
+          ours: old_entry_q.tag.tick_channel == CH_W'(CHANNEL)
+      };
+
+  // The old partner's stamp of the measured tick ends the measurement, as ambiguous before the
+  // threshold because nothing re-arms the old partner. B's record of the same cycle goes first.
+  assign old_seen = old_valid_q && !record_switch;
+  assign old_current = old_seen && old_compare_q.epoch_same && old_compare_q.ours && old_tick_same;
+  assign old_resolve = old_current && old_q.kind == REC_STAMP && b_waiting;
+  assign old_clean = !old_against.early && (old_step_small_q
+      || !(old_q.tag.kind == TAG_TRIG || old_q.tag.late));
+  assign old_lost = old_current && old_q.kind == REC_EMPTY;
+  assign resolve_any = resolve || old_resolve;
+
   // stage 2: the measurement, epoch and latest tick that A's records leave
   always_comb begin
     against = start_q ? against_record_q : against_waiting_q;
@@ -277,6 +369,16 @@ module kt_seq_ti
     tick_order = record_tick_q ? tick_record_q : tick_latest_q;
     if (record_tick) begin
       tick_order = tick_entry_q;
+    end
+
+    old_against = start_q ? old_compare_q.record : old_compare_q.waiting;
+    if (start_i) begin
+      old_against = old_compare_q.entry;
+    end
+
+    old_tick_same = record_tick_q ? old_compare_q.tick_record : old_compare_q.tick_latest;
+    if (record_tick) begin
+      old_tick_same = old_compare_q.tick_entry;
     end
   end
 
@@ -307,8 +409,9 @@ module kt_seq_ti
 
   // an empty record of the measured tick loses the measurement
   assign b_lost    = b_valid_q && b_q.kind == REC_EMPTY && current;
+  assign b_waiting = waiting_now && !resolve && !b_lost;
 
-  assign waiting_d = waiting_now && !resolve && !b_lost;
+  assign waiting_d = b_waiting && !old_resolve && !old_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,7 +421,7 @@ module kt_seq_ti
     end else begin
       waiting_q    <= waiting_d;
       trig_valid_o <= rearm;
-      pending_q    <= resolve;
+      pending_q    <= resolve_any;
     end
   end
 
@@ -335,6 +438,17 @@ module kt_seq_ti
       b_previous_count_q <= b_q.count;
       b_previous_next_q  <= b_next_q;
       b_previous_fall_q  <= b_q.tag.fall_edge;
+    end
+
+    // the loaded partner's previous stamp, for the old partner's skipped edges
+    if (old_seen && old_q.kind == REC_STAMP) begin
+      old_previous_count_q <= old_q.count;
+      old_previous_next_q  <= old_next_q;
+      old_previous_fall_q  <= old_q.tag.fall_edge;
+    end else if (b_stamp && b_loaded_i) begin
+      old_previous_count_q <= b_q.count;
+      old_previous_next_q  <= b_next_q;
+      old_previous_fall_q  <= b_q.tag.fall_edge;
     end
     if (rearm) begin
       trig_tag_o <= '{
@@ -356,6 +470,11 @@ module kt_seq_ti
       pending_interval_q  <= against.interval;
       pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
       pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
+    end else if (old_resolve) begin
+      pending_ambiguous_q <= !old_clean;
+      pending_interval_q  <= old_against.interval;
+      pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
+      pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
     end
   end
 
@@ -441,10 +560,17 @@ module kt_seq_ti
       b_q.tag.epoch_switch,
       b_q.tag.stop,
       a_entry_i,
-      a_record_i
+      a_record_i,
+      old_q.ts,
+      old_q.flags.spacing,
+      old_q.flags.by_stop,
+      old_q.flags.bank,
+      old_q.tag
   };
 
   `KT_ASSERT(b_is_record, b_valid_q |-> b_q.kind inside {REC_STAMP, REC_EMPTY})
+  `KT_ASSERT(old_is_record, old_valid_q |-> old_q.kind inside {REC_STAMP, REC_EMPTY})
+  `KT_ASSERT(interval_not_negative_old, old_resolve && old_clean |-> !old_against.interval[TS_W-1])
   `KT_ASSERT(interval_not_negative, resolve && clean |-> !against.interval[TS_W-1])
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
   // the epoch that A's records leave, as kt_seq_ch loads it

@@ -1,12 +1,13 @@
 // Directed gate order cases across a switch out of regression and back. Channel 0 runs S = 96
-// with a boundary every third tick while the other channels stay stopped. Each round runs two
-// regression gates, switches to reciprocal on a boundary stamp, lets the next tick time out so
-// that gate 0 closes at once, and switches back to regression after six more ticks. The bench
-// hands each regression job over as late as kt_lsq may, so gate 0's job must wait for the job
-// of the switch stamp.
+// with a boundary every third tick in regression and on every tick in reciprocal mode, while the
+// other channels stay stopped. Each round runs two regression gates, switches to reciprocal on a
+// boundary stamp, lets the next boundary time out so that gate 0 closes at once, and switches
+// back to regression after six more ticks. The bench hands each regression job over as late as
+// kt_lsq may, so the jobs of gate 0 and gate 1 must wait for the job of the switch stamp.
 class order_case_source;
   localparam int unsigned TICK_CYCLES = 96;
   localparam int unsigned GATE_TICKS = 3;
+  localparam int unsigned RECIP_GATE_TICKS = 1;
   localparam int unsigned ROUNDS = 4;
 
   stimulus                      items           [NUM_CH][$];
@@ -77,7 +78,8 @@ class order_case_source;
     item.cap.tag.kind = TAG_MEAS;
     item.cap.tag.tick = TICK_W'(tick_number);
     tick_number++;
-    if (ticks == 0 || ticks == GATE_TICKS || mode != cfg.mode) begin
+    if (ticks == 0 || ticks == ((cfg.mode == MODE_LSQ) ? GATE_TICKS : RECIP_GATE_TICKS)
+        || mode != cfg.mode) begin
       item.cap.tag.boundary = 1'b1;
       ticks                 = 1;
       if (mode != cfg.mode) begin

@@ -19,7 +19,17 @@ package kt_seq_tb_pkg;
     CASE_OPEN_WAIT,
     CASE_JOIN,
     CASE_BOUNDARY_CLOSE,
-    CASE_TIMEOUT_OPEN,
+    CASE_TIMEOUT_BOUNDARY,
+    CASE_GAP_AFTER_TIMEOUT_BOUNDARY,
+    CASE_MARK_RECIP,
+    CASE_MARK_LSQ,
+    CASE_MARK_RATIO,
+    CASE_MARK_TI,
+    CASE_MARK_PULSE,
+    CASE_MARK_TOTAL,
+    CASE_MARK_RAW,
+    CASE_MARKED_CLOSE,
+    CASE_MARKED_RATIO_B,
     CASE_TIMEOUT_IDLE,
     CASE_TIMEOUT_WAIT,
     CASE_STOP_EMPTY,
@@ -92,6 +102,15 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_MISS_CLOSE,
     CASE_TOTAL_PARTNER_MISS_EMPTY,
     CASE_TOTAL_PARTNER_OTHER_EPOCH,
+    CASE_TOTAL_TRIG_EMPTY_CLOSE,
+    CASE_TOTAL_TICK_EMPTY_MARK,
+    CASE_PULSE_R1_TIMEOUT,
+    CASE_PULSE_F_TIMEOUT,
+    CASE_PULSE_R2_TIMEOUT,
+    CASE_TI_OLD_PARTNER_PAIR,
+    CASE_TI_OLD_PARTNER_EARLY,
+    CASE_TI_OLD_PARTNER_EMPTY,
+    CASE_TI_OLD_PARTNER_IGNORED,
     CASE_COUNT
   } case_e;
 
@@ -791,11 +810,16 @@ package kt_seq_tb_pkg;
   // which leaves its own schedule, while the old B goes onto its own. A holdoff of 185 cycles at
   // S = 200 keeps B re-armed for most of each tick, and on the tick before a move the old B's
   // last re-arm answers only after A's active partner has changed. The new B's switch stamp
-  // often comes before A's.
+  // often comes before A's. In two moves of three A's switch stamp and the new B's come 30 to 50
+  // cycles late, and the old B's re-arm answer and its own switch stamp come in between, so that
+  // they still meet A's waiting measurement. One epoch in three has a holdoff of 215 cycles,
+  // past A's next tick, so that some of those answers come before the threshold, and one answer
+  // in four is empty.
   class move_source;
     localparam int unsigned CH_A = 0;
     localparam int TICK_CYCLES = 200;
     localparam int HOLDOFF_CYCLES = 185;
+    localparam int LONG_HOLDOFF_CYCLES = 215;
     localparam int TICKS_PER_MOVE = 4;
 
     stimulus               items[3][$];
@@ -803,6 +827,7 @@ package kt_seq_tb_pkg;
     logic [TICK_W-1:0]     tick_number;
     logic [TICK_W-1:0]     own_ticks[3];
     logic [COUNT_W-1:0]    count[3];
+    logic [COUNT_W-1:0]    driven_count[3];
     logic [GATE_IDX_W-1:0] gate;
     kt_ch_cfg_t            cfg[3];
     int                    tick_time;
@@ -814,6 +839,9 @@ package kt_seq_tb_pkg;
     int unsigned           last_partner;
     int                    late_a_at;
     int                    switch_at;
+    int                    a_switch_at;
+    bit                    window;
+    int unsigned           holdoff_cycles;
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
 
@@ -821,6 +849,8 @@ package kt_seq_tb_pkg;
     int unsigned           moves;
     int unsigned           rearms_after_move;
     int unsigned           leaves;
+    int unsigned           window_moves;
+    int unsigned           window_answers;
 
     function new(int start);
       tick_time = start;
@@ -834,6 +864,11 @@ package kt_seq_tb_pkg;
       late_a_at = 0;
       leaves = 0;
       switch_at = -1000;
+      a_switch_at = -1000;
+      window = 1'b0;
+      holdoff_cycles = HOLDOFF_CYCLES;
+      window_moves = 0;
+      window_answers = 0;
       ticks = 0;
       gate = '0;
       moves = 0;
@@ -841,7 +876,16 @@ package kt_seq_tb_pkg;
       for (int ch = 0; ch < 3; ch++) begin
         own_ticks[ch] = TICK_W'($urandom);
         count[ch] = COUNT_W'({$urandom, $urandom});
+        driven_count[ch] = count[ch];
       end
+    endfunction
+
+    // the next record of a channel as it is driven
+    function stimulus take(int ch);
+      stimulus item;
+      item = items[ch].pop_front();
+      driven_count[ch] = item.cap.count;
+      return item;
     endfunction
 
     local function kt_ch_cfg_t make_cfg(int ch, int unsigned b);
@@ -856,7 +900,7 @@ package kt_seq_tb_pkg;
         result.mode = MODE_TI;
         result.arm_source = ARM_OWN;
         result.partner = CH_W'(b);
-        result.holdoff = HOLDOFF_W'(HOLDOFF_CYCLES);
+        result.holdoff = HOLDOFF_W'(holdoff_cycles);
       end else begin
         result.mode = MODE_RECIP;
         result.arm_source = (ch == b) ? ARM_PARTNER : ARM_OWN;
@@ -902,6 +946,7 @@ package kt_seq_tb_pkg;
       bit boundary;
       bit switch_arm;
       int a_at;
+      int old_partner;
       tick_time += TICK_CYCLES;
       if (!started) begin
         cfg[0] = make_cfg(0, partner);
@@ -919,10 +964,12 @@ package kt_seq_tb_pkg;
       if (boundary) gate = switch_arm ? '0 : gate + 1'b1;
       ticks++;
       a_at = tick_time + 2;
+      old_partner = int'(partner);
       if (switch_arm) begin
         move_next = 1'b0;
         moves++;
         epoch = channel_source::take_shared_epoch();
+        holdoff_cycles = ($urandom_range(0, 2) == 0) ? LONG_HOLDOFF_CYCLES : HOLDOFF_CYCLES;
         if (leave_next) begin
           // A leaves time interval with its partner setting naming itself
           partner = 0;
@@ -942,6 +989,12 @@ package kt_seq_tb_pkg;
         settings_cfg.push_back(cfg[0]);
         late_a_at = 0;
         a_at = switch_at;
+        window = old_partner != 0 && $urandom_range(0, 2) != 0;
+        if (window) begin
+          a_at = switch_at + int'($urandom_range(30, 50));
+          window_moves++;
+        end
+        a_switch_at = a_at;
       end else if (move_next && partner != 0 && (moves % 3) == 2) begin
         // On the tick before A leaves, A's stamp comes late, after A's active settings have
         // changed, so that it also arrives as a record of the partner A names, itself.
@@ -953,14 +1006,19 @@ package kt_seq_tb_pkg;
       for (int ch = 1; ch < 3; ch++) begin
         if (ch == partner) begin
           // the new B's switch stamp comes before A's half of the time
-          void'(record(ch, switch_arm ? switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
+          void'(record(ch, switch_arm ? a_switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
                                       : tick_time + int'($urandom_range(3, 10)),
                        REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
         end else begin
-          // a channel on its own schedule, half a tick later
+          // a channel on its own schedule, half a tick later, or the old B's switch stamp
+          // before A's late one
+          int own_at;
+          own_at = tick_time + TICK_CYCLES / 2;
+          if (switch_arm && window && ch == old_partner) begin
+            own_at = switch_at + int'($urandom_range(8, 20));
+          end
           own_ticks[ch] = own_ticks[ch] + 1'b1;
-          void'(record(ch, tick_time + TICK_CYCLES / 2, REC_STAMP, switch_arm, 1'b0,
-                       own_ticks[ch], CH_W'(ch)));
+          void'(record(ch, own_at, REC_STAMP, switch_arm, 1'b0, own_ticks[ch], CH_W'(ch)));
         end
       end
       if (ticks % TICKS_PER_MOVE == TICKS_PER_MOVE - 1) begin
@@ -975,11 +1033,20 @@ package kt_seq_tb_pkg;
       int at;
       int last;
       int position;
+      bit empty;
       if (ch < 1 || ch > 2) return;
       at = due + int'($urandom_range(6, 30));
+      empty = 1'b0;
       if (tag.epoch != epoch && switch_at > due && switch_at - due < TICK_CYCLES) begin
         at = switch_at + int'($urandom_range(2, 20));
         rearms_after_move++;
+
+        // between A's active settings and its late switch stamp
+        if (window) begin
+          at = switch_at - 3 + int'($urandom_range(0, 20));
+          empty = $urandom_range(0, 3) == 0;
+          window_answers++;
+        end
       end
       position = 0;
       while (position < items[ch].size() && items[ch][position].at <= at) position++;
@@ -992,22 +1059,23 @@ package kt_seq_tb_pkg;
       item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
       item.at = at;
       item.cfg = (position > 0) ? items[ch][position - 1].cfg : cfg[ch];
-      item.cap.kind = REC_STAMP;
+      item.cap.kind = empty ? REC_EMPTY : REC_STAMP;
       item.cap.tag = tag;
-      item.cap.code = CODE_W'($urandom_range(0, TAPS));
-      item.cap.count = ((position > 0) ? items[ch][position - 1].cap.count : count[ch]) + 1'b1;
+      item.cap.code = empty ? '0 : CODE_W'($urandom_range(0, TAPS));
+      item.cap.count = ((position > 0) ? items[ch][position - 1].cap.count : driven_count[ch])
+          + COUNT_W'(!empty);
 
       // records behind it move up by its edge, and a tick arm that waited behind it is late
       last = at;
       for (int i = position; i < items[ch].size(); i++) begin
-        items[ch][i].cap.count = items[ch][i].cap.count + 1'b1;
+        items[ch][i].cap.count = items[ch][i].cap.count + COUNT_W'(!empty);
         if (items[ch][i].at <= last + 2) begin
           items[ch][i].at = last + 3;
           items[ch][i].cap.tag.late = items[ch][i].cap.tag.kind != TAG_TRIG;
         end
         last = items[ch][i].at;
       end
-      count[ch] = count[ch] + 1'b1;
+      count[ch] = count[ch] + COUNT_W'(!empty);
       items[ch].insert(position, item);
     endfunction
   endclass
@@ -1427,6 +1495,8 @@ package kt_seq_tb_pkg;
     model_state_e          state;
     kt_stamp_t             gate_stamps[$];
     bit                    gate_gap;
+    bit                    gate_marked;
+    bit                    wait_after_boundary;
     kt_mode_e              mode;
     bit                    enabled;
     bit                    fall_edge;
@@ -1473,6 +1543,8 @@ package kt_seq_tb_pkg;
     int                    b_source;
     bit                    moved;
     bit                    b_previous_fall;
+    logic [COUNT_W-1:0]    old_previous_count;
+    bit                    old_previous_fall;
     bit                    paused;
     bit                    total_waiting;
     trig_expect_t          triggers[$];
@@ -1496,6 +1568,10 @@ package kt_seq_tb_pkg;
       this.channel    = CH_W'(channel);
       state           = GATE_IDLE;
       gate_gap        = 1'b0;
+      gate_marked     = 1'b0;
+      wait_after_boundary = 1'b0;
+      old_previous_count = '0;
+      old_previous_fall = 1'b0;
       mode            = MODE_RECIP;
       fall_edge       = 1'b0;
       partner         = CH_W'(channel);
@@ -1621,6 +1697,15 @@ package kt_seq_tb_pkg;
         if (pulse_phase != 0) begin
           seen[CASE_PULSE_EMPTY]++;
         end
+        if (stamp.kind == REC_EMPTY && !stamp.flags.by_stop) begin
+          if (stamp.tag.kind != TAG_TRIG) begin
+            seen[CASE_PULSE_R1_TIMEOUT]++;
+          end else if (last && pulse_phase == 1) begin
+            seen[CASE_PULSE_F_TIMEOUT]++;
+          end else if (last && pulse_phase == 2) begin
+            seen[CASE_PULSE_R2_TIMEOUT]++;
+          end
+        end
         pulse_phase = 0;
       end
       if (stamp.kind == REC_TOKEN) begin
@@ -1663,6 +1748,9 @@ package kt_seq_tb_pkg;
       gate_stamps.delete();
       gate_stamps.push_back(stamp);
       gate_gap = gap;
+      if (gap && wait_after_boundary) seen[CASE_GAP_AFTER_TIMEOUT_BOUNDARY]++;
+      wait_after_boundary = 1'b0;
+      gate_marked = 1'b0;
       state = GATE_OPEN;
     endfunction
 
@@ -1711,6 +1799,8 @@ package kt_seq_tb_pkg;
       job.nominal = nominal;
       job.block = block;
       job.flags = cause;
+      job.flags.no_signal = cause.no_signal || gate_marked;
+      if (gate_marked && !cause.no_signal && !cause.partial) seen[CASE_MARKED_CLOSE]++;
       job.flags.gap = gate_gap;
       job.flags.no_data = (mode == MODE_PULSE) ? pulse_n == 0 : size < 2;
       job.flags.uncal = gate_stamps[0].flags.uncal || gate_stamps[last].flags.uncal;
@@ -1822,6 +1912,9 @@ package kt_seq_tb_pkg;
             seen[CASE_RATIO_MATCH]++;
             if (head.flags.no_signal || head.flags.gap) begin
               seen[CASE_RATIO_MATCH_FLAGGED]++;
+            end
+            if (head.flags.no_signal && !head.flags.gap) begin
+              seen[CASE_MARKED_RATIO_B]++;
             end
           end else begin
             job.meta.kind = JOB_PASS;
@@ -2016,6 +2109,61 @@ package kt_seq_tb_pkg;
       end
       b_previous_count = stamp.count;
       b_previous_fall = stamp.tag.fall_edge;
+      if (source == partner) begin
+        old_previous_count = stamp.count;
+        old_previous_fall = stamp.tag.fall_edge;
+      end
+    endfunction
+
+    // A record of the partner of A's loaded settings after a commit moved the pair elsewhere,
+    // before A's switch stamp. Only one of A's measured tick answers the waiting measurement, and
+    // nothing re-arms the old partner.
+    function void take_old_partner(kt_stamp_t stamp, int record_cycle);
+      logic [TS_W-1:0] past;
+      bit              current;
+      if (stamp.kind == REC_TOKEN) return;
+      current = stamp.tag.epoch == epoch && stamp.tag.tick_channel == channel && latest_ours
+             && stamp.tag.tick == latest;
+      if (stamp.kind == REC_STAMP) begin
+        bit checked;
+        bit skipped;
+        checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
+        skipped = checked && ((stamp.count - old_previous_count) > 1
+                              || stamp.tag.fall_edge != old_previous_fall);
+        old_previous_count = stamp.count;
+        old_previous_fall = stamp.tag.fall_edge;
+        if (!waiting) return;
+        if (!current) begin
+          seen[CASE_TI_OLD_PARTNER_IGNORED]++;
+          return;
+        end
+        past = stamp.ts - threshold;
+        waiting = 1'b0;
+        if (past[TS_W-1] || skipped) begin
+          ambiguous++;
+          if (past[TS_W-1]) seen[CASE_TI_OLD_PARTNER_EARLY]++;
+        end else begin
+          lsq_expect_t sample;
+          logic [TS_W-1:0] interval;
+          interval = stamp.ts - waiting_ts;
+          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
+          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
+          used++;
+          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
+          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
+                        || stamp.flags.overrange;
+          seen[CASE_TI_OLD_PARTNER_PAIR]++;
+          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
+          sample.sample.add = 1'b1;
+          sample.sample.t = LSQ_T_W'(interval);
+          samples.push_back(sample);
+        end
+      end else if (current) begin
+        if (waiting) seen[CASE_TI_OLD_PARTNER_EMPTY]++;
+        waiting = 1'b0;
+      end else if (waiting) begin
+        seen[CASE_TI_OLD_PARTNER_IGNORED]++;
+      end
     endfunction
 
     function logic [CH_W-1:0] partner_source();
@@ -2189,17 +2337,44 @@ package kt_seq_tb_pkg;
           state = GATE_WAIT;
           load(cfg, stamp.tag.epoch);
         end else if (!stamp.flags.by_stop) begin
-          if (state == GATE_OPEN) begin
+          // Only an empty boundary closes the open gate. Any other timeout marks it no-signal
+          // and the gate stays open. In totalize gated by the partner the TRIG records are the
+          // boundaries and the tick records take no part.
+          bit empty_boundary;
+          empty_boundary = by_partner() ? stamp.tag.kind == TAG_TRIG && stamp.tag.epoch == epoch
+                                        : stamp.tag.kind != TAG_TRIG && stamp.tag.boundary;
+          if (state == GATE_OPEN && empty_boundary) begin
             cause.no_signal = 1'b1;
             closed = close_gate(cause, 1'b0);
             did_close = 1'b1;
-            seen[CASE_TIMEOUT_OPEN]++;
-          end else if (state == GATE_IDLE) begin
-            seen[CASE_TIMEOUT_IDLE]++;
+            state = GATE_WAIT;
+            wait_after_boundary = 1'b1;
+            seen[by_partner() ? CASE_TOTAL_TRIG_EMPTY_CLOSE : CASE_TIMEOUT_BOUNDARY]++;
+          end else if (state == GATE_OPEN) begin
+            gate_marked = 1'b1;
+            unique case (mode)
+              MODE_RECIP: seen[CASE_MARK_RECIP]++;
+              MODE_LSQ:   seen[CASE_MARK_LSQ]++;
+              MODE_RATIO: seen[CASE_MARK_RATIO]++;
+              MODE_TI:    seen[CASE_MARK_TI]++;
+              MODE_PULSE: seen[CASE_MARK_PULSE]++;
+              MODE_RAW:   seen[CASE_MARK_RAW]++;
+              default: begin
+                if (!by_partner()) begin
+                  seen[CASE_MARK_TOTAL]++;
+                end else if (stamp.tag.kind != TAG_TRIG) begin
+                  seen[CASE_TOTAL_TICK_EMPTY_MARK]++;
+                end
+              end
+            endcase
           end else begin
-            seen[CASE_TIMEOUT_WAIT]++;
+            if (state == GATE_IDLE) begin
+              seen[CASE_TIMEOUT_IDLE]++;
+            end else begin
+              seen[CASE_TIMEOUT_WAIT]++;
+            end
+            state = GATE_WAIT;
           end
-          state = GATE_WAIT;
         end
       end else begin
         if (stamp.tag.stop) begin

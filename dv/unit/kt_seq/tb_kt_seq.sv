@@ -18,7 +18,7 @@ module tb_kt_seq;
   localparam int SWITCH_SETTLE = 12;
   localparam int LOOP_CYCLES = 60000;
   localparam int PULSE_CASE_CYCLES = 40000;
-  localparam int MOVE_CYCLES = 16000;
+  localparam int MOVE_CYCLES = 40000;
   localparam int TOTAL_CASE_CYCLES = 60000;
 
   // The regression sums are not part of this bench. Each close sent to them comes back as a job
@@ -510,7 +510,7 @@ module tb_kt_seq;
           move.next_tick();
         end
         if (move.items[ch][0].at == now) begin
-          return move.items[ch].pop_front();
+          return move.take(ch);
         end
       end
       return null;
@@ -653,14 +653,21 @@ module tb_kt_seq;
       end
     end
 
-    // partner records reach the time interval sequencers after their own records
+    // Partner records reach the time interval sequencers after their own records, and a record
+    // of the partner of A's loaded settings after that, when a commit has moved the pair.
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [CH_W-1:0] source;
+      logic [CH_W-1:0] old_source;
       source = active_cfg[ch].partner;
       if (driven_now[source]) begin
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
                                 departure);
+      end
+      old_source = models[ch].partner;
+      if (old_source != source && old_source != CH_W'(ch) && driven_now[old_source]
+          && models[ch].enabled && models[ch].mode == MODE_TI) begin
+        models[ch].take_old_partner(driven_record[old_source], departure);
       end
     end
 
@@ -990,11 +997,13 @@ module tb_kt_seq;
           && orders_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
-          && move_run.leaves != 0,
+          && move_run.leaves != 0 && move_run.window_answers != 0,
           "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
                move_run.moves, move_run.leaves, move_run.rearms_after_move);
+      $display("moves with A's switch stamp late %0d, old partner's answers before it %0d",
+               move_run.window_moves, move_run.window_answers);
     end
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
