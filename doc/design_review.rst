@@ -249,8 +249,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R6-2
      - The budget takes one gate per channel per 960 cycles, but a no-signal empty record closes a gate at any tick. Four channels in regression with S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third pulse close a two-stamp gate every 288 cycles each, 13.3 full regression jobs per 960 cycles (about 4,300 unit cycles against 2,880), so kt_fin's queue grows by about 4.5 jobs per window and a job finds it full after about 3,500 cycles.
      - high
-     - Not fixed. The spacing rule of Job hand-over and store holds for the staging registers (a channel closes at most one gate per tick), but not for the budget of the units. Proposed: a cheap job for a no-signal gate of a frequency-like mode, or a rule that merges or limits such closes, with the budget restated for them.
-     - kt_fin_budget unit testbench (kt_lsq's jobs every 72 cycles; known to fail, the first job finds the queue full near cycle 3,400)
+     - Fixed. A no-signal event no longer closes a gate. An empty record marks the open gate, which closes at its boundary flagged no-signal, and only an empty boundary or switch record (in gate-by-partner totalize an empty TRIG record of the loaded epoch) closes it on its last stamp, with the gap flag on the next gate. Regression sends no sample for the other empty records. A channel therefore closes one gate per G ticks outside commits, which the budget assumes, and kt_seq asserts that an empty record closes a gate only as a boundary.
+     - kt_seq unit testbench (timed-out arms in the middle of a gate in every mode, the gate closed at its boundary flagged no-signal, a timed-out boundary arm and the gap after it, no-signal with no gate open, each counted and required, with every regression sample checked); a copy of the design with the old close rule fails it (1,551 errors). kt_fin_budget unit testbench (the jobs the R6-2 input now gives: one flagged regression job and one block closed early per channel per 960 cycles, boundary stamps deferred by up to 41 cycles, 40 windows; no job meets a full queue, and make test TESTS=kt_fin_budget measures a worst occupancy of 4 entries). The R6-2 input itself runs at the top level only.
    * - R6-3
      - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
      - medium
@@ -259,8 +259,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R6-4
      - Pulse width channels close a no-signal gate at every tick when the falling edge comes after the trigger's timeout (three channels at S = 96 give three pass-through jobs per 96 cycles). Behind one regression job of 354 cycles about eleven of them wait for in-order retirement, so ordinary jobs hold 12 entries and a commit accepted by ROOM with 8 ordinary entries in use can no longer place its reserved and block jobs.
      - high
-     - Not fixed. Proposed: pass-through and no-data jobs that bypass the units and keep their channel's order, or results retired out of order across channels, or such closes counted in the budget.
-     - no test yet
+     - Fixed by the rule of R6-2. A timed-out f or r2 arm marks the gate no-signal and abandons the measurement, and the gate closes at its boundary, so a pulse width channel closes one gate per G ticks whatever its falling edge does.
+     - kt_seq unit testbench (timeouts of r1, f and r2, each counted and required, with every job checked against the model); the copy with the old close rule fails it. No run of kt_fin under three pulse width channels.
    * - R7-1
      - S = 96,000, TIMEOUT = 48,000, HOLDOFF = 70,000. B's re-arm of tick m - 1 is still out when A's stamp of tick m starts its measurement, and times out 12,000 cycles later. Its empty record ended the waiting measurement, which was neither used nor counted, although B's late arm of tick m captures a B edge past the threshold.
      - medium
@@ -274,8 +274,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R7-3
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
      - medium
-     - Not fixed. The specification states it: B is the channel that A's active settings name in the cycle a record reaches kt_seq, so the old partner's last measurement can be lost without a count. A fix would class old-epoch records against A's loaded partner.
-     - top test mode_interval_partner_move checks the rule as stated
+     - Fixed. Until A's switch stamp reaches kt_seq, A's sequencer also takes the records of the partner of its loaded settings, through a second set of registered compares in kt_seq_ti. A stamp of class current at or past the threshold pairs, one before it ends the measurement as ambiguous, an empty one ends it uncounted, every other record is not seen, and none of them re-arms.
+     - kt_seq unit testbench, partner-move phase (in two moves of three A's switch stamp and the new B's come 30 to 50 cycles late, the old B's re-arm answer, one in four empty, and its own switch stamp come before them, and one epoch in three has a holdoff past A's next tick; pairing, ambiguous end, uncounted end and ignored records are each counted and required, and every trigger is checked, so none goes to the old partner); a copy of the design that ignores the old partner fails it (335 errors). Top test mode_interval_partner_move once the reference model follows the rule.
    * - R7-4
      - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
      - high

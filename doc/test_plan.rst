@@ -46,7 +46,9 @@ kt_seq          kt_stamp and kt_seq together: stamp assembly and latency, marker
                 sequencing rule (boundary, no-signal, gap, stop, switch, edge change,
                 timed-out switch, no-data) and job order under arbitration; a pair that
                 alternates between time interval and gate-by-partner totalize with
-                old-epoch re-arms answered after the switch (R5-3)
+                old-epoch re-arms answered after the switch (R5-3); timeouts that only
+                mark the open gate in every mode (R6-2, R6-4); the old partner's records
+                before A's late switch stamp (R7-3)
 kt_regs         the register map, every reachable refusal code and its order, shadow
                 locks, disjoint commits, W1C against set, window snapshots, irq timing,
                 resets with accesses in the first cycle after them; PAIRING of self
@@ -58,8 +60,9 @@ kt_fin          binary64 and fixed-point results of thousands of random and cons
                 hand-over (taken cycle, held staging register, jobs of all three
                 sources in one cycle, each source at its spacing), full load and a
                 stop storm under ROOM
-kt_fin_budget   kt_fin under one regression job per 72 cycles from kt_lsq, the no-signal
-                closes of design review R6-2; known to fail
+kt_fin_budget   kt_fin under the jobs of the design review R6-2 input: four regression
+                channels, each with one flagged gate and one block closed early per 960
+                cycles, boundary stamps deferred, for 40 windows; no job meets a full queue
 kt_ram          RAM wrappers and the reset synchronizer
 kt_ref_model    the reference model's own arithmetic against hand-worked cases
 kt_ref_stream   the model's stream merge (ties, markers, the 2^64 wrap), its ring check
