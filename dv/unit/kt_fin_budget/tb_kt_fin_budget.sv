@@ -19,11 +19,11 @@ module tb_kt_fin_budget;
   // when it times out, and up to 24 more when the arm waits behind the channel's previous
   // response. kt_lsq hands a close over 9 cycles after its record at the earliest, and kt_stats
   // the job of a block closed early 3 cycles after the result that closed it.
-  localparam int unsigned TIMEOUT_CYCLES = 16;
+  localparam longint TIMEOUT_CYCLES = 16;
   localparam int unsigned DEFERRAL = 24;
-  localparam int unsigned LSQ_LATENCY_MIN = 9;
+  localparam longint LSQ_LATENCY_MIN = 9;
   localparam int unsigned LSQ_LATENCY_SPREAD = 24;
-  localparam int unsigned STATS_LATENCY = 3;
+  localparam longint STATS_LATENCY = 3;
 
   logic                  clk;
   logic                  rst_n;
@@ -87,6 +87,7 @@ module tb_kt_fin_budget;
   int unsigned   lsq_jobs;
   int unsigned   stats_jobs;
   int unsigned   timed_out_boundaries;
+  int            incoming;
 
   function automatic void finish_test();
     $display("missed pulses: %0d regression jobs, %0d of them closed by a timed-out boundary",
@@ -100,15 +101,15 @@ module tb_kt_fin_budget;
   endfunction
 
   // the flagged regression gate that a channel closes at its boundary
-  function automatic void close_gate(int channel);
+  function automatic void close_gate(logic [CH_W-1:0] channel);
     timed_job_t next;
     longint     record;
     bit         timed_out;
     timed_out = $urandom_range(0, 2) == 0;
     record = next_boundary[channel] + longint'($urandom_range(0, DEFERRAL))
-        + longint'(timed_out ? TIMEOUT_CYCLES + 1 : $urandom_range(0, TIMEOUT_CYCLES));
+        + (timed_out ? TIMEOUT_CYCLES + 1 : longint'($urandom_range(0, 32'(TIMEOUT_CYCLES))));
     next.job = generator.regression_random();
-    next.job.meta.channel         = CH_W'(channel);
+    next.job.meta.channel         = channel;
     next.job.meta.reserved        = 1'b0;
     next.job.meta.flags.no_data   = 1'b0;
     next.job.meta.flags.no_signal = 1'b1;
@@ -120,10 +121,10 @@ module tb_kt_fin_budget;
   endfunction
 
   // the block that a channel's flagged result closes early
-  function automatic void close_block(int channel);
+  function automatic void close_block(logic [CH_W-1:0] channel);
     timed_job_t next;
     next.job = generator.stats_random();
-    next.job.meta.channel       = CH_W'(channel);
+    next.job.meta.channel       = channel;
     next.job.meta.reserved      = 1'b0;
     next.job.meta.flags.partial = 1'b1;
     next.due = cycle + STATS_LATENCY;
@@ -133,7 +134,7 @@ module tb_kt_fin_budget;
 
   // One source's staging register, for the next cycle. It never waits for room in the queue,
   // only for its previous job's copy. Jobs presented in the same cycle count against the room.
-  function automatic bit hand_over(ref timed_job_t due[$], input int word, ref int incoming,
+  function automatic bit hand_over(ref timed_job_t due[$], input int word,
                                    output kt_fin_job_t job);
     job = generator.junk();
     if (word != 0) return 1'b1;
@@ -154,7 +155,6 @@ module tb_kt_fin_budget;
   task automatic clock_step();
     kt_fin_job_t job;
     bit          valid;
-    int          incoming;
     if (!rst_n) begin
       lsq_valid   <= 1'b0;
       stats_valid <= 1'b0;
@@ -175,7 +175,7 @@ module tb_kt_fin_budget;
       if (result_valid) begin
         scoreboard.compare(result, result_block, cycle, 1'b0);
         held--;
-        if (result.header.kind == RESULT_GATE) close_block(int'(result.header.channel));
+        if (result.header.kind == RESULT_GATE) close_block(result.header.channel);
       end
       if (held > max_held) max_held = held;
       stall_cycles = (result_valid || scoreboard.expected.size() == 0) ? 0 : stall_cycles + 1;
@@ -185,15 +185,15 @@ module tb_kt_fin_budget;
       end
 
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (cycle < RUN_CYCLES && cycle == next_boundary[channel]) close_gate(channel);
+        if (cycle < RUN_CYCLES && cycle == next_boundary[channel]) close_gate(CH_W'(channel));
       end
       lsq_due.sort(item) with (item.due);
 
       incoming = 0;
-      valid = hand_over(lsq_due, lsq_word, incoming, job);
+      valid = hand_over(lsq_due, lsq_word, job);
       lsq_valid <= valid;
       if (valid && lsq_word == 0) lsq_job <= job;
-      valid = hand_over(stats_due, stats_word, incoming, job);
+      valid = hand_over(stats_due, stats_word, job);
       stats_valid <= valid;
       if (valid && stats_word == 0) stats_job <= job;
     end
@@ -234,7 +234,7 @@ module tb_kt_fin_budget;
     end
     repeat (4) @(posedge clk);
     scoreboard.check(full_arrivals == 0, "every job found room in the queue");
-    scoreboard.check(lsq_jobs == CHANNELS * (RUN_CYCLES / GATE_CYCLES - 1)
+    scoreboard.check(longint'(lsq_jobs) == CHANNELS * (RUN_CYCLES / GATE_CYCLES - 1)
                      && stats_jobs == lsq_jobs, "one regression job and one block per gate");
     scoreboard.check(max_held <= 8, $sformatf("worst occupancy %0d above 8 ordinary jobs",
                                               max_held));
