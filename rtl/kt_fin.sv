@@ -3,7 +3,7 @@
 // Final arithmetic, which turns gate and block jobs into result records.
 // kt_seq, kt_lsq and kt_stats each hold one job in a staging register until
 // we have copied it, 64 bits per cycle, into that source's SRAM bank, and the
-// jobs enter one 16-entry queue in arrival order. A reader fetches the jobs in
+// jobs enter one 32-entry queue in arrival order. A reader fetches the jobs in
 // order into the units' load register for three recurrence units, and results
 // are retired from the head of the queue, one per cycle at most and strictly
 // in job order.
@@ -222,9 +222,9 @@ module kt_fin
   assign stats_job_taken_o = copy_last[2];
 
   // reader
-  // One entry is read at a time, in queue order, once its last word is
-  // written. The load register takes the words as they return and waits
-  // there for an idle unit.
+  // One entry is read at a time, in queue order, from the cycle in which its
+  // last word is written. The load register takes the words as they return
+  // and waits there for an idle unit.
   logic        [       UNITS-1:0]             unit_ready;
   logic                                       unit_free;
   logic        [      UNIT_W-1:0]             unit_pick;
@@ -238,8 +238,14 @@ module kt_fin
   logic                                       returned_q;
   logic        [WORD_INDEX_W-1:0]             returned_word_q;
   logic                                       returned_last_q;
-  logic        [       SOURCES:0][WORD_W-1:0] bank_rdata;
-  logic        [      WORD_W-1:0]             returned_data;
+  logic                                       fetched_q;
+  logic        [WORD_INDEX_W-1:0]             fetched_word_q;
+  logic                                       fetched_last_q;
+  logic        [     SOURCES-1:0]             last_write_issue;
+  logic        [     SOURCES-1:0][WORD_W-1:0] bank_rdata;
+  logic        [     SOURCES-1:0][WORD_W-1:0] bank_data_q;
+  logic        [       SOURCES:0][WORD_W-1:0] bank_fetched;
+  logic        [      WORD_W-1:0]             fetched_data;
   logic        [      LOAD_W-1:0]             load_q;
   logic                                       load_full_q;
   logic        [    SOURCE_W-1:0]             load_source_q;
@@ -258,9 +264,16 @@ module kt_fin
     end
   end
 
+  // An entry whose last word is written in this cycle can start its read,
+  // because the first word is read in the next cycle.
+  for (genvar source = 0; source < SOURCES; source++) begin : g_last_write
+    assign last_write_issue[source] = copying_q[source] && copy_last[source]
+        && copy_slot_q[source] == issue_slot;
+  end
+
   assign load_now = load_full_q && unit_free;
-  assign read_start = !reading_q && !returned_q && (!load_full_q || load_now)
-      && (issue_q != tail_q) && written_q[issue_slot];
+  assign read_start = !reading_q && !returned_q && !fetched_q && (!load_full_q || load_now)
+      && (issue_q != tail_q) && (written_q[issue_slot] || (|last_write_issue));
   assign read_last = LAST_WORD[source_q[read_slot_q]];
   assign read_end = reading_q && read_word_q == read_last;
 
@@ -273,6 +286,9 @@ module kt_fin
       returned_q      <= 1'b0;
       returned_word_q <= '0;
       returned_last_q <= 1'b0;
+      fetched_q       <= 1'b0;
+      fetched_word_q  <= '0;
+      fetched_last_q  <= 1'b0;
       load_full_q     <= 1'b0;
       load_source_q   <= '0;
       load_tag_q      <= '0;
@@ -288,7 +304,10 @@ module kt_fin
       returned_q      <= reading_q;
       returned_word_q <= read_word_q;
       returned_last_q <= read_end;
-      if (returned_q && returned_last_q) begin
+      fetched_q       <= returned_q;
+      fetched_word_q  <= returned_word_q;
+      fetched_last_q  <= returned_last_q;
+      if (fetched_q && fetched_last_q) begin
         load_full_q   <= 1'b1;
         load_source_q <= read_source_q;
         load_tag_q    <= read_slot_q;
@@ -325,12 +344,22 @@ module kt_fin
     );
   end
 
-  assign bank_rdata[SOURCES] = '0;
-  assign returned_data       = bank_rdata[read_source_q];
-
+  // The 512-word macros leave too little of the cycle for the source select
+  // and the load register's word select, so every bank's read data is
+  // registered first.
   always_ff @(posedge clk_i) begin
     if (returned_q) begin
-      load_q[returned_word_q*WORD_W+:WORD_W] <= returned_data;
+      bank_data_q <= bank_rdata;
+    end
+  end
+
+  assign bank_fetched[SOURCES-1:0] = bank_data_q;
+  assign bank_fetched[SOURCES]     = '0;
+  assign fetched_data              = bank_fetched[read_source_q];
+
+  always_ff @(posedge clk_i) begin
+    if (fetched_q) begin
+      load_q[fetched_word_q*WORD_W+:WORD_W] <= fetched_data;
     end
   end
 
@@ -603,7 +632,7 @@ module kt_fin
   // reads follow the copies
   `KT_ASSERT(read_written_entry, reading_q |-> written_q[read_slot_q])
   `KT_ASSERT(read_issued_entry, reading_q |-> (PTR_W'(issue_q - head_q) != '0))
-  `KT_ASSERT(load_register_free, returned_q |-> !load_full_q)
+  `KT_ASSERT(load_register_free, fetched_q |-> !load_full_q)
 
   // one result per job
   `KT_ASSERT(one_holder_per_entry, one_holder)

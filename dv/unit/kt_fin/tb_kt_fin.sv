@@ -34,7 +34,8 @@ module tb_kt_fin;
     PACE_SINGLE,
     PACE_BUDGET,
     PACE_TRIPLE,
-    PACE_STORM
+    PACE_STORM,
+    PACE_BURST
   } pace_e;
 
   logic                  clk;
@@ -85,6 +86,7 @@ module tb_kt_fin;
   int          predicted_unreserved;
   bit          reserved_order [$];
   int          max_held;
+  int          max_unreserved;
   bit          track_held;
   bit          track_latency;
   int          stall_cycles;
@@ -164,7 +166,9 @@ module tb_kt_fin;
                        $sformatf("reserved_retire_o %b, expected %b", reserved_retire,
                                  retired_reserved));
       if (pace == PACE_STORM) storm_step();
+      if (pace == PACE_BURST) burst_step();
       if (track_held && DEPTH - predicted_free > max_held) max_held = DEPTH - predicted_free;
+      if (track_held && predicted_unreserved > max_unreserved) max_unreserved = predicted_unreserved;
       if (predicted_free == 0) full_cycles++;
       predicted_free       = predicted_free - sent + int'(result_valid);
       predicted_unreserved = predicted_unreserved + unreserved_sent
@@ -197,7 +201,7 @@ module tb_kt_fin;
           PACE_RANDOM: send = send && ($urandom_range(99, 0) < random_percent);
           PACE_BUDGET: send = send && (budget_left[source] > 0);
           PACE_TRIPLE: send = send && triple;
-          PACE_STORM: begin
+          PACE_STORM, PACE_BURST: begin
             // Upstream units never wait, so a job due at a full queue is lost.
             if (pending[source].size() != 0 && room == 0) begin
               scoreboard.check(1'b0, $sformatf("job of source %0d due at a full queue", source));
@@ -337,6 +341,121 @@ module tb_kt_fin;
     if (reservations > max_reservations) max_reservations = reservations;
   endfunction
 
+  // Bunched closes on four channels of one paused input
+  // Each episode runs one or two full-load windows, then the input pauses for two boundaries and
+  // every channel closes the three gates of those boundaries within a few dozen cycles, each
+  // gate with a block job. The commits' 8 reserved entries come as pass-through jobs in the same
+  // span. The next full-load window starts at the boundary after the burst.
+  localparam int BURST_EPISODES = 16;
+  localparam int BURST_CLOSES = 3;
+  localparam int BURST_RESERVED = 8;
+  localparam int BURST_ORDINARY_BOUND = DEPTH - BURST_RESERVED;
+  localparam longint BURST_CHECK_DELAY = 900;
+
+  typedef struct {
+    longint      due;
+    source_e     source;
+    kt_fin_job_t job;
+  } burst_job_t;
+
+  burst_job_t  burst_due[$];
+  longint      burst_check[$];
+  int unsigned bursts_seen;
+  int          burst_worst_reserved;
+
+  function automatic void burst_schedule(longint due, source_e source, kt_fin_job_t job,
+                                         bit reserved = 1'b0);
+    burst_job_t entry;
+    entry.due    = due;
+    entry.source = source;
+    entry.job    = job;
+    entry.job.meta.reserved = reserved;
+    burst_due.push_back(entry);
+  endfunction
+
+  function automatic void burst_window(longint start, bit [BUDGET_CHANNELS-1:0] regression);
+    for (int ch = 0; ch < BUDGET_CHANNELS; ch++) begin
+      if (regression[ch]) burst_schedule(start, SOURCE_LSQ, generator.regression_largest());
+      else burst_schedule(start, SOURCE_SEQ, generator.recip_typical());
+      burst_schedule(start, SOURCE_STATS, generator.stats_largest_alternating());
+    end
+  endfunction
+
+  // one episode from a window start, returning the start of the next
+  function automatic longint burst_episode(longint start, bit all_regression);
+    bit     [BUDGET_CHANNELS-1:0] regression;
+    int                           windows;
+    longint                       boundary;
+    longint                       close_last;
+    longint                       close;
+    longint                       first_close;
+    longint                       latency;
+
+    for (int ch = 0; ch < BUDGET_CHANNELS; ch++) begin
+      regression[ch] = all_regression || ($urandom_range(1, 0) == 1);
+    end
+    windows = $urandom_range(2, 1);
+    for (int window = 0; window < windows; window++) begin
+      burst_window(start + longint'(window) * BUDGET_WINDOW, regression);
+    end
+
+    // The arm of the third boundary closes the last gate, and the two late closes come before it.
+    boundary    = start + (longint'(windows) + 2) * BUDGET_WINDOW;
+    first_close = boundary + BUDGET_WINDOW;
+    for (int ch = 0; ch < BUDGET_CHANNELS; ch++) begin
+      close_last = boundary + longint'($urandom_range(40, 8));
+      close      = close_last - longint'($urandom_range(48, 8));
+      for (int gate = 0; gate < BURST_CLOSES; gate++) begin
+        if (gate == BURST_CLOSES - 1) close = close_last;
+        else if (gate == 1) close = close + longint'($urandom_range(int'(close_last - close), 4));
+        if (close < first_close) first_close = close;
+        // kt_lsq at its shortest sum latency, kt_seq within its hand-over delay
+        latency = regression[ch] ? longint'($urandom_range(24, 9)) : longint'($urandom_range(12, 5));
+        if (regression[ch]) burst_schedule(close + latency, SOURCE_LSQ, generator.regression_largest());
+        else burst_schedule(close + latency, SOURCE_SEQ, generator.recip_typical());
+        burst_schedule(close + latency, SOURCE_STATS, generator.stats_largest_alternating());
+      end
+    end
+    for (int i = 0; i < BURST_RESERVED; i++) begin
+      burst_schedule(first_close + longint'($urandom_range(80, 0)), SOURCE_SEQ, generator.pass(),
+                     1'b1);
+    end
+    burst_check.push_back(boundary + BURST_CHECK_DELAY);
+    return boundary + BUDGET_WINDOW;
+  endfunction
+
+  function automatic void burst_step();
+    burst_job_t later[$];
+    int         held_reserved;
+    bit         waiting;
+
+    later.delete();
+    foreach (burst_due[index]) begin
+      if (burst_due[index].due <= cycle) begin
+        pending[burst_due[index].source].push_back(burst_due[index].job);
+      end else begin
+        later.push_back(burst_due[index]);
+      end
+    end
+    burst_due = later;
+
+    // reserved entries held stay within the commits' limit
+    held_reserved = (DEPTH - predicted_free) - predicted_unreserved;
+    if (held_reserved > burst_worst_reserved) burst_worst_reserved = held_reserved;
+    scoreboard.check(held_reserved <= BURST_RESERVED,
+                     $sformatf("%0d reserved entries held", held_reserved));
+
+    // a burst counts once all its jobs have reached kt_fin
+    if (burst_check.size() != 0 && burst_check[0] <= cycle) begin
+      void'(burst_check.pop_front());
+      waiting = 1'b0;
+      foreach (pending[source]) waiting = waiting || (pending[source].size() != 0);
+      foreach (burst_due[index]) waiting = waiting || (burst_due[index].due <= cycle);
+      scoreboard.check(!waiting, "burst handed over within its window");
+      if (!waiting) bursts_seen++;
+    end
+  endfunction
+
   initial begin
     forever begin
       @(posedge clk);
@@ -378,6 +497,7 @@ module tb_kt_fin;
     cycle         = 0;
     max_held      = 0;
     track_held    = 1'b0;
+    max_unreserved = 0;
     track_latency = 1'b0;
     stall_cycles  = 0;
     jobs_sent     = 0;
@@ -568,6 +688,38 @@ module tb_kt_fin;
                                                     reservations));
       scoreboard.check(storm_stops >= STORM_WINDOWS && storm_refusals != 0,
                        "storm stops at least once per window and meets the room rule");
+    end
+
+    // bunched closes on top of full-load windows: no job may find the queue full, and the
+    // ordinary jobs leave the reservations their 8 entries
+    begin
+      int unsigned full_before;
+      longint      start;
+      repeat (int'(BUDGET_WINDOW - (cycle % BUDGET_WINDOW))) @(posedge clk);
+      full_before          = full_cycles;
+      bursts_seen          = 0;
+      burst_worst_reserved = 0;
+      max_held             = 0;
+      max_unreserved       = 0;
+      start                = cycle + 1;
+      for (int episode = 0; episode < BURST_EPISODES; episode++) begin
+        start = burst_episode(start, episode % 2 == 0);
+      end
+      track_held = 1'b1;
+      pace       = PACE_BURST;
+      while (burst_due.size() != 0 || burst_check.size() != 0) @(posedge clk);
+      drain();
+      track_held = 1'b0;
+      $display("bursts: %0d of %0d, worst ordinary occupancy %0d, worst occupancy %0d, most reserved entries %0d, %0d cycles full",
+               bursts_seen, BURST_EPISODES, max_unreserved, max_held, burst_worst_reserved,
+               full_cycles - full_before);
+      scoreboard.check(bursts_seen == BURST_EPISODES,
+                       $sformatf("%0d of %0d bursts handed over", bursts_seen, BURST_EPISODES));
+      scoreboard.check(max_unreserved <= BURST_ORDINARY_BOUND,
+                       $sformatf("bursts hold %0d ordinary entries, bound %0d", max_unreserved,
+                                 BURST_ORDINARY_BOUND));
+      scoreboard.check(burst_worst_reserved == BURST_RESERVED,
+                       "the commits' reserved entries are all held at once");
     end
 
     // reset in mid-traffic, then jobs in the first cycle after it
