@@ -236,9 +236,9 @@ module kt_regs_commit
   // A reservation is held until its job's result leaves kt_fin, hundreds of cycles after the
   // marker for a regression gate. Each queue entry is counted once, as an unreserved entry in
   // use or as a reservation. The reservations are capped at RESERVE_LIMIT, because ordinary jobs
-  // at the budget may take the other half. A channel is not committed again until the gate
-  // reservation of its last commit is back, so stops on one channel cannot add jobs faster than
-  // the units finish them and push the ordinary jobs past their half.
+  // may take the other 24 entries when every channel's closes bunch. A channel is not committed
+  // again until the gate reservation of its last commit is back, so stops on one channel cannot
+  // add jobs faster than the units finish them and push the ordinary jobs past their 24.
   assign room_bad = (SUM_W'(fin_unreserved_i) + SUM_W'(reserved_q) + request
                      > SUM_W'(FIN_QUEUE_DEPTH))
                  || (SUM_W'(reserved_q) + request > SUM_W'(RESERVE_LIMIT))

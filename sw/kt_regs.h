@@ -117,7 +117,7 @@
 
 /* FIN_ROOM */
 #define KT_FIN_ROOM_FREE_SHIFT      0u
-#define KT_FIN_ROOM_FREE_MASK       0x0000001Fu
+#define KT_FIN_ROOM_FREE_MASK       0x0000003Fu
 #define KT_FIN_ROOM_RESERVED_SHIFT  8u
 #define KT_FIN_ROOM_RESERVED_MASK   0x00001F00u
 
@@ -196,6 +196,7 @@
 #define KT_STREAM_SLOT              96u
 #define KT_RING_SIZE_MIN            12u
 #define KT_RING_SIZE_MAX            24u
+#define KT_FIN_QUEUE_DEPTH          32u
 #define KT_FIN_RESERVE_PER_CH       2u
 
 /* Reset values */

@@ -2482,7 +2482,7 @@ package kt_ref_pkg;
       end
 
       if (room_observed) begin
-        bit refuse = room.in_use(cycle) + room.reservations(cycle) + 2 * named > 16 ||
+        bit refuse = room.in_use(cycle) + room.reservations(cycle) + 2 * named > 32 ||
                      room.reservations(cycle) + 2 * named > 8;
         bit gate_out = 1'b0;
         for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch] && room.gate_out(ch, cycle)) gate_out = 1'b1;
@@ -2496,7 +2496,7 @@ package kt_ref_pkg;
 
       // Without kt_fin's events jobs and reservations are upper bounds, and
       // a reserved job is counted in both, so ROOM is only allowed here.
-      room_maybe = int'(jobs_possible(cycle)) + int'(reserved_possible(cycle)) + 2 * named > 16 ||
+      room_maybe = int'(jobs_possible(cycle)) + int'(reserved_possible(cycle)) + 2 * named > 32 ||
                    int'(reserved_possible(cycle)) + 2 * named > 8;
       for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch] && gate_reserved_possible(ch, cycle)) room_maybe = 1'b1;
       if (room_maybe) codes.push_back(ERR_ROOM);
@@ -2921,17 +2921,17 @@ package kt_ref_pkg;
     endfunction
 
     function void read_fin_room(longint unsigned cycle, bit [31:0] data);
-      int free_entries = int'(data[4:0]);
+      int free_entries = int'(data[5:0]);
       int reserved = int'(data[12:8]);
-      int free_min = 16 - int'(jobs_possible(cycle));
+      int free_min = 32 - int'(jobs_possible(cycle));
       int reserved_max = int'(reserved_possible(cycle)) < 8 ? int'(reserved_possible(cycle)) : 8;
       checks++;
       // A reservation may be returned as soon as the design knows its job
       // will not come, which the specification does not time, so only the
       // upper bound of the reserved entries is checked.
-      if ((data & ~32'h0000_1F1F) != 0 || free_entries > 16 ||
+      if ((data & ~32'h0000_1F3F) != 0 || free_entries > 32 ||
           free_entries < free_min || reserved > reserved_max)
-        fail($sformatf("FIN_ROOM %h: expected free %0d..16 and reserved 0..%0d", data, free_min, reserved_max));
+        fail($sformatf("FIN_ROOM %h: expected free %0d..32 and reserved 0..%0d", data, free_min, reserved_max));
     endfunction
 
     // queries for the testbench

@@ -309,7 +309,7 @@ package kt_regs_bench_pkg;
       env.fin_change_per_mille = 0;
       env.pulse_per_mille = 0;
       env.live_change_per_mille = 0;
-      env.fin_unreserved = 5'd0;
+      env.fin_unreserved = 6'd0;
       env.job_percent = 0;
       env.hold_retire = 1'b0;
       env.let_retire(-1, cycle + 1);
@@ -358,7 +358,7 @@ package kt_regs_bench_pkg;
       expect_read(ADDR_COMMIT_ERR, 32'd0, 1'b0, "COMMIT_ERR after reset");
       expect_read(ADDR_STATUS, 32'd0, 1'b0, "STATUS after reset");
       expect_read(ADDR_IRQ_EN, 32'd0, 1'b0, "IRQ_EN after reset");
-      expect_read(ADDR_FIN_ROOM, 32'd16, 1'b0, "FIN_ROOM after reset");
+      expect_read(ADDR_FIN_ROOM, 32'd32, 1'b0, "FIN_ROOM after reset");
       for (int index = 0; index < 12; index++) begin
         expect_read(ADDR_GLOBALS + 4 * index, values[index], 1'b0, "global shadow reset");
         expect_read(ADDR_GLOBALS + GLOBALS_ACTIVE + 4 * index, values[index], 1'b0,
@@ -768,13 +768,13 @@ package kt_regs_bench_pkg;
 
       // ROOM
       env.hold_marker[0] = 1'b1;
-      env.fin_unreserved = 5'd13;
+      env.fin_unreserved = 6'd29;
       expect_commit(4'b0011, 1'b0, CODE_ROOM, "four entries wanted, three free");
       expect_commit(4'b0001, 1'b0, CODE_OK, "two entries wanted, three free");
       wait_cycles(20);
       expect_read(ADDR_FIN_ROOM, 32'h0000_0203, 1'b0, "FIN_ROOM with two reserved");
       expect_commit(4'b0010, 1'b0, CODE_ROOM, "two entries wanted, one left");
-      env.fin_unreserved = 5'd12;
+      env.fin_unreserved = 6'd28;
       env.hold_marker[1] = 1'b1;
       expect_commit(4'b0010, 1'b0, CODE_OK, "two entries wanted, two left");
       wait_cycles(20);
@@ -799,11 +799,11 @@ package kt_regs_bench_pkg;
       expect_commit(4'b1100, 1'b1, CODE_FTB, "FTB before room");
       expect_commit(4'b1100, 1'b0, CODE_ROOM, "room");
       set_global(ADDR_FTB, 32'd96_000_001);
-      env.fin_unreserved = 5'd0;
+      env.fin_unreserved = 6'd0;
       env.let_marker(0, cycle + 3);
       env.let_marker(1, cycle + 3);
       wait_no_pending("priority");
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every release");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0020, 1'b0, "FIN_ROOM after every release");
     endtask
 
     // Reservations come back when the reserved job's result leaves kt_fin, each queue entry is
@@ -816,44 +816,44 @@ package kt_regs_bench_pkg;
       expect_commit(4'b1111, 1'b0, CODE_OK, "four channels stopped");
       wait_no_pending("four channels stopped");
       wait_cycles(20);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_040C, 1'b0, "four reserved jobs held, reservations kept");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_041C, 1'b0, "four reserved jobs held, reservations kept");
       expect_commit(4'b0001, 1'b0, CODE_ROOM, "channel 0 while its reserved job is held");
       env.let_retire(0, cycle + 1);
       wait_cycles(10);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_030D, 1'b0, "one reserved job retired");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_031D, 1'b0, "one reserved job retired");
       env.let_retire(1, cycle + 1);
       wait_cycles(10);
 
-      // Entries of reserved jobs count once: 10 + 2 + 4 fits although only 4 entries are free.
-      env.fin_unreserved = 5'd10;
+      // Entries of reserved jobs count once: 26 + 2 + 4 fits although only 4 entries are free.
+      env.fin_unreserved = 6'd26;
       wait_cycles(2);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0204, 1'b0, "ten unreserved and two reserved jobs");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0204, 1'b0, "26 unreserved and two reserved jobs");
       expect_commit(4'b0011, 1'b0, CODE_OK, "two channels beside two held reserved jobs");
       wait_no_pending("two channels");
       wait_cycles(20);
       expect_read(ADDR_FIN_ROOM, 32'h0000_0402, 1'b0, "four reserved jobs held again");
       expect_commit(4'b0100, 1'b0, CODE_ROOM, "channel 2 while its reserved job is held");
-      env.fin_unreserved = 5'd8;
+      env.fin_unreserved = 6'd24;
       env.let_retire(-1, cycle + 1);
       wait_cycles(20);
 
       // four channels at full load
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0008, 1'b0, "eight unreserved jobs in flight");
-      expect_commit(4'b1111, 1'b0, CODE_OK, "four channels with eight unreserved jobs in flight");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0008, 1'b0, "24 unreserved jobs in flight");
+      expect_commit(4'b1111, 1'b0, CODE_OK, "four channels with 24 unreserved jobs in flight");
       wait_no_pending("four channels at full load");
       env.let_retire(-1, cycle + 30);
       wait_cycles(60);
-      env.fin_unreserved = 5'd9;
+      env.fin_unreserved = 6'd25;
       wait_cycles(2);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0007, 1'b0, "nine unreserved jobs in flight");
-      expect_commit(4'b1111, 1'b0, CODE_ROOM, "four channels with nine unreserved jobs in flight");
-      expect_commit(4'b0111, 1'b0, CODE_OK, "three channels with nine unreserved jobs in flight");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0007, 1'b0, "25 unreserved jobs in flight");
+      expect_commit(4'b1111, 1'b0, CODE_ROOM, "four channels with 25 unreserved jobs in flight");
+      expect_commit(4'b0111, 1'b0, CODE_OK, "three channels with 25 unreserved jobs in flight");
       wait_no_pending("three channels");
       env.let_retire(-1, cycle + 1);
       env.hold_retire = 1'b0;
-      env.fin_unreserved = 5'd0;
+      env.fin_unreserved = 6'd0;
       wait_cycles(20);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after every retirement");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0020, 1'b0, "FIN_ROOM after every retirement");
       env.job_percent = 0;
       set_valid(0, 1'b1);
       expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 running again");
@@ -1033,7 +1033,7 @@ package kt_regs_bench_pkg;
       env.let_retire(0, planned);
       commit_at(4'b0001, planned, CODE_ROOM, "gate reservation returned in the completing cycle");
       wait_cycles(10);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM after the return");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0020, 1'b0, "FIN_ROOM after the return");
 
       expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 stopped again, its job held");
       wait_no_pending("channel 0 stopped again");
@@ -1048,29 +1048,29 @@ package kt_regs_bench_pkg;
       env.hold_retire = 1'b0;
       env.job_percent = 0;
       wait_cycles(80);
-      expect_read(ADDR_FIN_ROOM, 32'h0000_0010, 1'b0, "FIN_ROOM with nothing held");
+      expect_read(ADDR_FIN_ROOM, 32'h0000_0020, 1'b0, "FIN_ROOM with nothing held");
 
-      // Nine unreserved jobs, of which one leaves in the cycle after completion and then in the
-      // completing cycle. Four channels need eight or fewer.
-      env.fin_unreserved = 5'd9;
+      // 25 unreserved jobs, of which one leaves in the cycle after completion and then in the
+      // completing cycle. Four channels need 24 or fewer.
+      env.fin_unreserved = 6'd25;
       for (int ch = 0; ch < NUM_CH; ch++) set_valid(ch, 1'b0);
       @(negedge vif.clk);
       #2;
       planned = cycle + 6;
       env.unreserved_at = planned + 1;
-      env.unreserved_to = 5'd8;
-      commit_at(4'b1111, planned, CODE_ROOM, "ninth unreserved job leaving the cycle after");
-      env.fin_unreserved = 5'd9;
+      env.unreserved_to = 6'd24;
+      commit_at(4'b1111, planned, CODE_ROOM, "25th unreserved job leaving the cycle after");
+      env.fin_unreserved = 6'd25;
       wait_cycles(4);
       @(negedge vif.clk);
       #2;
       planned = cycle + 6;
       env.unreserved_at = planned;
-      env.unreserved_to = 5'd8;
-      commit_at(4'b1111, planned, CODE_OK, "ninth unreserved job leaving in the completing cycle");
-      wait_no_pending("four channels beside eight unreserved jobs");
+      env.unreserved_to = 6'd24;
+      commit_at(4'b1111, planned, CODE_OK, "25th unreserved job leaving in the completing cycle");
+      wait_no_pending("four channels beside 24 unreserved jobs");
       env.unreserved_at = -1;
-      env.fin_unreserved = 5'd0;
+      env.fin_unreserved = 6'd0;
       wait_cycles(20);
       set_valid(0, 1'b1);
       expect_commit(4'b0001, 1'b0, CODE_OK, "channel 0 running after the room cycles");

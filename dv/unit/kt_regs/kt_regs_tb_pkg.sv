@@ -94,7 +94,7 @@ package kt_regs_tb_pkg;
   localparam longint BLOCK_HIGH = 65_536;
   localparam longint SLOT = 96;
   localparam int RESERVE_PER_CHANNEL = 2;
-  localparam int FIN_DEPTH = 16;
+  localparam int FIN_DEPTH = 32;
 
   localparam bit [3:0] CODE_OK = 4'd0;
   localparam bit [3:0] CODE_EMPTY = 4'd1;
@@ -160,8 +160,8 @@ package kt_regs_tb_pkg;
     bit [3:0]   switch_now;
     bit [3:0]   marker;
     bit [3:0]   no_signal;
-    bit [4:0]   fin_free;
-    bit [4:0]   fin_unreserved;
+    bit [5:0]   fin_free;
+    bit [5:0]   fin_unreserved;
     bit         fin_retire;
     bit [3:0]   seq_release;
     bit [3:0]   stats_release;
@@ -506,7 +506,7 @@ package kt_regs_tb_pkg;
           value = irq_en;
           return KIND_RW;
         end
-        ADDR_FIN_ROOM: value = {19'd0, 5'(reserved), 3'd0, in.fin_free};
+        ADDR_FIN_ROOM: value = {19'd0, 5'(reserved), 2'd0, in.fin_free};
         ADDR_STREAM_TAIL: begin
           value = stream_tail;
           return KIND_RW;
@@ -532,7 +532,7 @@ package kt_regs_tb_pkg;
     endfunction
 
     // the commit rules in their order
-    function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [4:0] fin_unreserved);
+    function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [5:0] fin_unreserved);
       longint unsigned sample;
       longint unsigned gate;
       longint followed[CHANNELS];
@@ -904,9 +904,9 @@ package kt_regs_tb_pkg;
     bit [1:0][31:0] ring_head;
     bit [1:0][31:0] ring_lost;
     bit [1:0][31:0] ring_old_head;
-    bit [4:0] fin_unreserved = 5'd0;
+    bit [5:0] fin_unreserved = 6'd0;
     longint unreserved_at = -1;
-    bit [4:0] unreserved_to;
+    bit [5:0] unreserved_to;
     int job_percent = 50;
     bit hold_retire;
     longint held_retire[$];
@@ -979,7 +979,7 @@ package kt_regs_tb_pkg;
       in.coarse = coarse;
       if (!in.rst_n) begin
         clear();
-        in.fin_free = 5'd16;
+        in.fin_free = 6'(FIN_DEPTH);
         return;
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
@@ -1041,13 +1041,13 @@ package kt_regs_tb_pkg;
       if ($urandom_range(999, 0) < pulse_per_mille) begin
         {in.cal_done, in.cal_fail, in.ring_wm, in.ring_ovf, in.dma_err} = 7'(1 << $urandom_range(6, 0));
       end
-      // Unreserved jobs stay within the half of the queue that the budget gives them.
+      // Unreserved jobs stay within the 24 entries that the budget gives them.
       if ($urandom_range(999, 0) < fin_change_per_mille) begin
-        fin_unreserved = 5'($urandom_range(8, 0));
+        fin_unreserved = 6'($urandom_range(24, 0));
       end
       if (cycle == unreserved_at) fin_unreserved = unreserved_to;
       in.fin_unreserved = fin_unreserved;
-      in.fin_free = 5'(16 - int'(fin_unreserved) - held_channel.size());
+      in.fin_free = 6'(FIN_DEPTH - int'(fin_unreserved) - held_channel.size());
     endfunction
   endclass
 

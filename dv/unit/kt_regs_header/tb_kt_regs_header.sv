@@ -15,7 +15,7 @@ module tb_kt_regs_header;
   import "DPI-C" function int kt_header_st_stats(input int channel);
 
   // fields that kt_pkg does not name, from the register map
-  localparam longint FIN_ROOM_FREE_MASK = 64'h0000_001F;
+  localparam longint FIN_ROOM_FREE_MASK = 64'h0000_003F;
   localparam longint FIN_ROOM_RESERVED_SHIFT = 8;
   localparam longint FIN_ROOM_RESERVED_MASK = 64'h0000_1F00;
   localparam longint CAL_CTRL_HITS_LOG2_SHIFT = 8;
@@ -224,6 +224,7 @@ module tb_kt_regs_header;
     expected["KT_STREAM_SLOT"] = longint'(STREAM_SLOT);
     expected["KT_RING_SIZE_MIN"] = longint'(RING_SIZE_MIN);
     expected["KT_RING_SIZE_MAX"] = longint'(RING_SIZE_MAX);
+    expected["KT_FIN_QUEUE_DEPTH"] = longint'(FIN_QUEUE_DEPTH);
     expected["KT_FIN_RESERVE_PER_CH"] = longint'(FIN_RESERVE_PER_CH);
 
     expected["KT_FTB_RESET"] = longint'(FTB_RESET);
