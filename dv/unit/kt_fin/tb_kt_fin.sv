@@ -91,6 +91,7 @@ module tb_kt_fin;
   bit          track_latency;
   int          stall_cycles;
   int unsigned jobs_sent;
+  int unsigned jobs_lost;
   int unsigned three_at_once;
   int unsigned full_cycles;
   longint      last_result_cycle;
@@ -206,6 +207,7 @@ module tb_kt_fin;
             if (pending[source].size() != 0 && room == 0) begin
               scoreboard.check(1'b0, $sformatf("job of source %0d due at a full queue", source));
               void'(pending[source].pop_front());
+              jobs_lost++;
             end
           end
           default: begin
@@ -361,6 +363,7 @@ module tb_kt_fin;
   burst_job_t  burst_due[$];
   longint      burst_check[$];
   int unsigned bursts_seen;
+  int unsigned burst_lost_before;
   int          burst_worst_reserved;
 
   function automatic void burst_schedule(longint due, source_e source, kt_fin_job_t job,
@@ -445,14 +448,15 @@ module tb_kt_fin;
     scoreboard.check(held_reserved <= BURST_RESERVED,
                      $sformatf("%0d reserved entries held", held_reserved));
 
-    // a burst counts once all its jobs have reached kt_fin
+    // a burst counts once all its jobs have reached kt_fin, none lost
     if (burst_check.size() != 0 && burst_check[0] <= cycle) begin
       void'(burst_check.pop_front());
       waiting = 1'b0;
       foreach (pending[source]) waiting = waiting || (pending[source].size() != 0);
       foreach (burst_due[index]) waiting = waiting || (burst_due[index].due <= cycle);
       scoreboard.check(!waiting, "burst handed over within its window");
-      if (!waiting) bursts_seen++;
+      if (!waiting && jobs_lost == burst_lost_before) bursts_seen++;
+      burst_lost_before = jobs_lost;
     end
   endfunction
 
@@ -501,6 +505,7 @@ module tb_kt_fin;
     track_latency = 1'b0;
     stall_cycles  = 0;
     jobs_sent     = 0;
+    jobs_lost     = 0;
     three_at_once = 0;
     full_cycles   = 0;
     storm_active  = 1'b0;
@@ -698,6 +703,7 @@ module tb_kt_fin;
       repeat (int'(BUDGET_WINDOW - (cycle % BUDGET_WINDOW))) @(posedge clk);
       full_before          = full_cycles;
       bursts_seen          = 0;
+      burst_lost_before    = jobs_lost;
       burst_worst_reserved = 0;
       max_held             = 0;
       max_unreserved       = 0;
