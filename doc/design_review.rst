@@ -18,7 +18,8 @@ from a reviewer outside the design who worked cases through the new text, and
 they hold for the job path before the rebuild as well. The R7 rows come from
 the same reviewer's cases through the tick-number pairing of time interval and
 the new commit rules, and R7-8 from the top tests of the background
-recalibration of triggered channels. Each row is a fault
+recalibration of triggered channels. R8-1 comes from a review of how a
+channel's closes bunch after a wait for an edge. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -301,3 +302,8 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - kt_timebase's age counter stops one cycle earlier, so the arm goes in slot r + 11 as stated. The kt_timebase unit testbench's own model counts from ``response_i`` with the same rule.
      - top tests calib_triggered_background, reconfig_cal and calib_ti_partner (under both simulators); kt_timebase unit testbench
+   * - R8-1
+     - Four regression channels on one input at S = 96 and G = 10, each with a boundary arm that waits for an edge while the input pauses. The ticks of the next two boundaries merge into the waiting arm, and when the input resumes the capture that ends the wait, the merged boundary arm and the arm of the third boundary close three gates per channel within a few dozen cycles. With a block closed after each gate that is 24 ordinary jobs at once, while the 16-entry queue left ordinary jobs only the 8 entries beside the reservations, so a job finds the queue full and is lost.
+     - high
+     - kt_fin's queue has 32 entries, and each bank is 512 words of 64 bits in two 512x32 macros, still six in all. ROOM refuses when the unreserved entries plus the reservations plus 2 * (channels named) exceed 32, the reservations keep their limit of 8, and FIN_ROOM's free count is bits 5:0. Every bank's read data is registered before the source select, because the 512-word macros are about 1.3 ns slower, and the reader starts in the cycle of the entry's last write, so the job times stay as they were.
+     - kt_fin unit testbench (16 bursts on top of full-load windows with 8 reserved entries held, regression and reciprocal jobs from their own sources; worst ordinary occupancy 24 and every job finding room required, every burst counted and required; a copy of the design with the 16-entry queue fails it, with 235 jobs due at a full queue); kt_regs unit testbench (ROOM and FIN_ROOM at 32 entries)

@@ -946,7 +946,7 @@ gate reservation is still out. ROOM refuses a commit that names such a
 channel until the reservation comes back. We do this because a stop and start
 storm on one channel would otherwise add a partial gate job every few dozen
 cycles, each running up to 327 cycles, so the units fall behind and the
-ordinary jobs of the other channels grow past their 8 entries. Software
+ordinary jobs of the other channels grow past their 24 entries. Software
 retries a commit refused with ROOM.
 
 Edge change. A commit that changes the captured edge cannot reuse the
@@ -1851,11 +1851,14 @@ last word is written.
 Entries are taken in arrival order, and the arrivals of one cycle in the
 order kt_seq, kt_lsq, kt_stats. An entry is allocated, and counted by the
 free and unreserved counts, at arrival, so the copy never needs room of its
-own. Once the last word of the oldest unread entry is written, the reader
-reads its W words in W cycles into the units' load register and hands the
-job to the lowest-numbered idle unit in the cycle after the last word
-returns. The reader fetches the next entry while every unit is busy, so a
-unit that finishes starts its next job without waiting for the read.
+own. The reader starts on the oldest unread entry in the cycle in which its
+last word is written and reads its W words in W cycles, the first in the
+next cycle. Each word is registered as it leaves the SRAM, because the
+512-word macros leave too little of the cycle for any logic after them, and
+goes into the units' load register one cycle later. The job goes to the
+lowest-numbered idle unit in the cycle after its last word is there. The
+reader fetches the next entry while every unit is busy, so a unit that
+finishes starts its next job without waiting for the read.
 
 The sources never wait for room in the queue, only for their staging
 register, and this is enough because of the spacing of gates. A channel
@@ -1933,16 +1936,26 @@ jobs. The units are busy for about 2,396 of the 2,880 cycles that three
 units offer (83 %), because the read of the next job overlaps the running
 one. The jobs of a window arrive as fast as the hand-over allows, kt_lsq's
 four 15 cycles apart and kt_stats' four 11 cycles apart, so five of them
-wait for a unit and the queue holds at most 8 ordinary jobs. A burst of
-three closes on every channel at once brings 12 gate jobs and up to 12
-block jobs on top of a window's load, which is why the queue has 32 entries:
-the ordinary jobs stay within 24, and the other 8 entries are left for
-reservations. The kt_fin unit testbench runs 24 windows at full load in
-that way. It measures a worst occupancy of 8 and
-22,987 cycles for the 24 windows (957.8 per window), so each window finishes
-close to the start of the next. A job arriving at a full
-queue would be an upstream design error, and an assertion in kt_fin guards
-it.
+wait for a unit and the queue holds at most 8 ordinary jobs. The kt_fin
+unit testbench runs 24 windows at full load in that way. It measures a
+worst occupancy of 8 and 22,987 cycles for the 24 windows (957.8 per
+window), so each window finishes close to the start of the next.
+
+A burst of three closes on every channel at once brings 12 gate jobs and up
+to 12 block jobs, which is why the queue has 32 entries. The ordinary jobs
+stay within 24, and the other 8 entries are left for reservations. The
+burst comes after two boundaries whose closes it carries, so the queue has
+drained of the window before them. The windows after the burst find the
+units still busy with it, but each window brings fewer jobs than the units
+finish in it. The unit testbench runs 16 such episodes on four channels,
+each with one or two full-load windows, a pause of two boundaries and a
+burst of three closes per channel within 48 cycles, with a block job for
+every gate and 8 reserved pass-through jobs in the same span. Regression
+jobs come from kt_lsq and reciprocal jobs from kt_seq, each source at its
+hand-over spacing. It measures a worst ordinary occupancy of 24 and a worst
+occupancy of 32, and no job finds the queue full (``make test
+TESTS=kt_fin``). A job arriving at a full queue would be an upstream design
+error, and an assertion in kt_fin guards it.
 
 kt_fin gives kt_regs two registered counts, the free entries (for FIN_ROOM)
 and the entries held by unreserved jobs (for ROOM). Each counts an entry from
