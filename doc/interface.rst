@@ -1060,9 +1060,10 @@ overtake it (design review R6-3). So:
 The two holds never wait for each other, because each waits only for a job
 of an older epoch than its own. The kt_lsq hold ends once the held kt_seq
 job has arrived, which is at most one pass of kt_seq's staging register over
-the four channels' queues after A's close (120 cycles), and a channel's
-samples are at least 96 cycles apart, so each channel adds at most two
-samples to its kt_lsq queue while the hold lasts. Assertions in kt_seq check
+the four channels' queues after A's close (120 cycles). The hold stops
+kt_lsq's engine, so every channel's samples wait meanwhile, and late arms can
+bring up to five samples of a channel in 120 cycles. Regression sums gives the
+queue depth and the latency that cover this. Assertions in kt_seq check
 every channel's gate order over both sources' hand-overs.
 
 A held job is an ordinary queue entry of kt_seq and not yet an entry of
@@ -1754,7 +1755,7 @@ stt         548:413   136
 ==========  ========  =====
 
 The four channels share one engine. Each sample waits in its channel's queue
-of four entries, and a round-robin arbiter starts one sample at a time. Three
+of eight entries, and a round-robin arbiter starts one sample at a time. Three
 16x16 multipliers form x^2, x t and t^2 from 16-bit limbs, one partial
 product per cycle, and the accumulators then add 32 bits per cycle with a
 registered carry while the multipliers already work on the next sample. Each
@@ -1763,22 +1764,48 @@ added in the next cycle to meet the clock. A sample with an add occupies the
 multipliers for 19 cycles, so the unit takes 5.05 M samples/s against the
 4 M samples/s of four channels at S = 96 cycles.
 
+A queue entry holds only the sample (add, close, open, x and t). The
+``lsq_meta`` of a closing sample is written once, into one of two slots of
+its channel, and read when the job is staged. Two slots are enough because a
+channel has at most two closes in kt_lsq at once. Outside commits its closes
+are at least 960 cycles apart (Measurement sequencing), and a close leaves
+kt_lsq within 876 cycles (below). A stop token's close can follow a boundary
+close in the next cycle, which makes two. A stop or a switch belongs to a
+commit, and ROOM refuses the channel's next commit until that commit's
+reserved job has left kt_fin, so no third close comes while the two wait. For
+example, a boundary sample with add, close and open in cycle t and a stop
+token's close in t + 1 leave two jobs, the first with the boundary's
+``lsq_meta`` and sums, the second flagged partial and no-data with the sums of
+the one-stamp gate. An assertion checks that every close finds a free slot.
+
 The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
 samples in any window of W cycles. That covers one stamp per 96 cycles with
 late arms and a stop token, and in time interval mode the boundary samples
 on top of one interval per tick. The arbiter serves a waiting channel at
-least once every 76 cycles, so at most four samples wait, and an assertion
-guards the queue.
+least once every 76 cycles, so without holds at most four samples wait. The
+holds of Job hand-over and store stop the engine. Only a channel that
+switches out of ratio mode meets a hold, at most two channels can be in ratio
+mode (a ratio channel's partner cannot be one), and a hold lasts at most 120
+cycles. After 240 cycles of holds at most seven samples of a channel wait,
+because 4 + floor(W / 80) - floor((W - 240) / 76) peaks at 7 (for W =
+1,683). At the full input bound the engine has only 5 % to spare, so a
+backlog drains slowly. Holds that add up to at most 240 cycles in any 4,800
+cycles keep every queue within its eight entries at the full input bound,
+and so do holds of 240 cycles in any 1,920 cycles at one sample per 96
+cycles. An assertion guards every queue.
 
 A job leaves 28 cycles after the valid of its closing sample when the unit
-is otherwise idle, or 5 cycles when that sample adds nothing. Under the bound
-above it leaves at most 332 cycles after it (sixteen 19-cycle slots of
-waiting, then 28 cycles). The unit testbench checks all three figures
-(``make test TESTS=kt_lsq``). Jobs of one channel leave in the order of their
-closing samples. A reset abandons every open gate and every queued sample.
-Note that a job that carries a reservation therefore enters kt_fin 28 to
-332 cycles after its closing sample, and the reservation comes back when
-its result leaves kt_fin (see kt_fin reservations).
+is otherwise idle, or 5 cycles when that sample adds nothing. Without holds
+it leaves at most 332 cycles after it (sixteen 19-cycle slots of waiting,
+then 28 cycles). A hold delays the held job and every job behind it, so with
+holds a job leaves at most 876 cycles after its closing sample (240 cycles of
+holds, 32 slots of waiting in queues of eight, then 28 cycles). The unit
+testbench checks the idle figures, the first bound without holds and the
+second with them (``make test TESTS=kt_lsq``). Jobs of one channel leave in
+the order of their closing samples. A reset abandons every open gate and
+every queued sample. Note that a job that carries a reservation therefore
+enters kt_fin 28 to 876 cycles after its closing sample, and the reservation
+comes back when its result leaves kt_fin (see kt_fin reservations).
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1846,8 +1873,15 @@ its previous commit has left kt_fin. So:
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
   for 19 cycles, longer than a copy. Every sample therefore still takes at
-  most one 19-cycle slot, and the queue and latency bounds of Regression sums
-  stand.
+  most one 19-cycle slot. kt_lsq also holds a closing sample of channel c
+  while ``seq_pending[c]`` is set and ``seq_pending_epoch[c]`` is older than
+  the job's epoch (by the sign of the wrapped difference), as Measurement
+  sequencing states. The job is staged at the first clock edge at which
+  neither hold applies, so its valid rises one cycle after the hold ends. A
+  job of the same or an older epoch than the pending one is not held. The
+  samples and jobs behind a held job wait in the queues, and the bounds of
+  Regression sums include these holds. An assertion checks that a job waits
+  only for an older pending epoch and never for more than 120 cycles.
 * kt_stats holds a block job, closed early or full, while its previous job
   is still being copied, at most 10 cycles, and its engine waits with it.
 

@@ -1,12 +1,12 @@
 `include "kt_assert.svh"
 
-// Exact regression sums of the four channels. Each channel's samples wait in a small queue,
-// and a round-robin arbiter hands one sample at a time to three limb-serial multipliers that
-// form x^2, x*t and t^2. The products then move on to the accumulators, which add 32 bits per
-// cycle while the multipliers already work on the next sample. A closing sample leaves the
-// gate's sums as one job for the final arithmetic, and an opening one restarts them. The job
-// waits in the output register, the staging register towards the final arithmetic, until it
-// is taken, and a closing sample that finishes before then waits in the accumulator stage.
+// Exact regression sums of the four channels. Each channel's samples wait in a small queue, and
+// a round-robin arbiter hands one at a time to three limb-serial multipliers (x^2, x*t, t^2) and
+// then to accumulators that add 32 bits per cycle while the multipliers start the next sample.
+// A closing sample leaves the gate's sums as one job in the staging register, together with the
+// job fields that waited in one of its channel's two slots, and an opening one restarts them. A
+// close that is ready while the staging register is busy, or while kt_seq still owes an older
+// job of its channel, waits in the accumulator stage and stops the engine behind it.
 module kt_lsq
   import kt_pkg::*;
 #(
@@ -14,19 +14,29 @@ module kt_lsq
   // every other sum 0); a testbench can start a gate near the top of every width.
   parameter kt_lsq_sums_t OPEN_SUMS = kt_lsq_sums_t'(LSQ_N_W'(1))
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic           [NUM_CH-1:0] lsq_valid_i,
-  input  kt_lsq_sample_t [NUM_CH-1:0] lsq_sample_i,
-  input  kt_job_t        [NUM_CH-1:0] lsq_meta_i,
-  output logic                        job_valid_o,
-  output kt_fin_job_t                 job_o,
-  input  logic                        job_taken_i
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  logic           [NUM_CH-1:0]              lsq_valid_i,
+  input  kt_lsq_sample_t [NUM_CH-1:0]              lsq_sample_i,
+  input  kt_job_t        [NUM_CH-1:0]              lsq_meta_i,
+  input  logic           [NUM_CH-1:0]              seq_pending_i,
+  input  logic           [NUM_CH-1:0][EPOCH_W-1:0] seq_pending_epoch_i,
+  output logic                                     job_valid_o,
+  output kt_fin_job_t                              job_o,
+  input  logic                                     job_taken_i
 );
 
   // A channel sends at most 4 + W/80 samples in any W cycles, and the arbiter serves it at
-  // least once in every 76 cycles, so four entries never overflow.
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // least once in every 76 cycles, so four entries would do. The holds behind kt_seq stop the
+  // engine for up to 240 cycles in a window, which needs seven, so we keep eight.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  // A channel has at most two closes here at once: a boundary close and the stop token's close
+  // right behind it. Its next close comes after both jobs have left.
+  localparam int unsigned META_SLOTS = 2;
+  localparam int unsigned META_INDEX_W = $clog2(META_SLOTS);
+  // longest hold that kt_seq promises, checked by an assertion
+  localparam int unsigned HOLD_MAX = 120;
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_MAX + 2);
   localparam int unsigned LIMB_W = LSQ_LIMB_W;
   localparam int unsigned X_LIMBS = (LSQ_X_W + LIMB_W - 1) / LIMB_W;
   localparam int unsigned T_LIMBS = (LSQ_T_W + LIMB_W - 1) / LIMB_W;
@@ -37,78 +47,81 @@ module kt_lsq
   localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_FINISH = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS);
 
-  typedef struct packed {
-    kt_job_t                meta;
-    kt_lsq_sample_t sample;
-  } entry_t;
-
   // queues
-  logic         [           NUM_CH-1:0]                push;
-  logic         [           NUM_CH-1:0]                queued;
-  entry_t       [           NUM_CH-1:0]                queued_entry;
-  logic         [           NUM_CH-1:0]                grant;
+  logic           [           NUM_CH-1:0]                   push;
+  logic           [           NUM_CH-1:0]                   queued;
+  kt_lsq_sample_t [           NUM_CH-1:0]                   queued_entry;
+  logic           [           NUM_CH-1:0]                   grant;
+
+  // job fields of the closes, per channel
+  kt_job_t        [           NUM_CH-1:0][  META_SLOTS-1:0] meta_q;
+  logic           [           NUM_CH-1:0][META_INDEX_W-1:0] meta_write_q;
+  logic           [           NUM_CH-1:0][META_INDEX_W-1:0] meta_read_q;
+  kt_job_t        [           NUM_CH-1:0]                   meta_next;
+  logic           [           NUM_CH-1:0][     EPOCH_W-1:0] epoch_ahead;
+  logic           [           NUM_CH-1:0]                   held;
+  logic                                                     stage_load;
 
   // arbiter and multiplier stage
-  logic                                                issue_free;
-  logic                                                load;
-  logic         [             CH_W-1:0]                pick;
-  logic         [             CH_W-1:0]                last_q;
-  logic                                                item_valid_q;
-  logic         [             CH_W-1:0]                item_channel_q;
-  entry_t                                              item_q;
-  logic         [                  2:0]                mul_busy;
-  logic                                                item_done;
-  logic                                                handoff;
+  logic                                                     issue_free;
+  logic                                                     load;
+  logic           [             CH_W-1:0]                   pick;
+  logic           [             CH_W-1:0]                   last_q;
+  logic                                                     item_valid_q;
+  logic           [             CH_W-1:0]                   item_channel_q;
+  kt_lsq_sample_t                                           item_q;
+  logic           [                  2:0]                   mul_busy;
+  logic                                                     item_done;
+  logic                                                     handoff;
 
-  logic         [           LIMB_W-1:0]                next_x_low;
-  logic         [           LIMB_W-1:0]                next_t_low;
-  logic         [   X_LIMBS*LIMB_W-1:0]                x_limbs;
-  logic         [   T_LIMBS*LIMB_W-1:0]                t_limbs;
-  logic         [             XX_W-1:0]                xx;
-  logic         [             XT_W-1:0]                xt;
-  logic         [             TT_W-1:0]                tt;
+  logic           [           LIMB_W-1:0]                   next_x_low;
+  logic           [           LIMB_W-1:0]                   next_t_low;
+  logic           [   X_LIMBS*LIMB_W-1:0]                   x_limbs;
+  logic           [   T_LIMBS*LIMB_W-1:0]                   t_limbs;
+  logic           [             XX_W-1:0]                   xx;
+  logic           [             XT_W-1:0]                   xt;
+  logic           [             TT_W-1:0]                   tt;
 
   // accumulator stage
-  logic                                                acc_valid_q;
-  logic         [             CH_W-1:0]                acc_channel_q;
-  kt_job_t                                             acc_meta_q;
-  logic                                                acc_close_q;
-  logic                                                acc_open_q;
-  logic         [          LSQ_X_W-1:0]                acc_x_q;
-  logic         [          LSQ_T_W-1:0]                acc_t_q;
-  logic         [             XX_W-1:0]                acc_xx_q;
-  logic         [             XT_W-1:0]                acc_xt_q;
-  logic         [             TT_W-1:0]                acc_tt_q;
-  logic         [LSQ_CHUNK_INDEX_W-1:0]                acc_chunk_q;
-  logic                                                acc_adding;
-  logic                                                acc_finish;
-  logic                                                acc_at_finish;
-  logic                                                stage_free;
-  logic                                                acc_free;
-  logic                                                acc_open;
+  logic                                                     acc_valid_q;
+  logic           [             CH_W-1:0]                   acc_channel_q;
+  logic                                                     acc_close_q;
+  logic                                                     acc_open_q;
+  logic           [          LSQ_X_W-1:0]                   acc_x_q;
+  logic           [          LSQ_T_W-1:0]                   acc_t_q;
+  logic           [             XX_W-1:0]                   acc_xx_q;
+  logic           [             XT_W-1:0]                   acc_xt_q;
+  logic           [             TT_W-1:0]                   acc_tt_q;
+  logic           [LSQ_CHUNK_INDEX_W-1:0]                   acc_chunk_q;
+  logic                                                     acc_adding;
+  logic                                                     acc_finish;
+  logic                                                     acc_at_finish;
+  logic                                                     stage_free;
+  logic                                                     acc_free;
+  logic                                                     acc_open;
 
-  logic         [           WIDE_W-1:0]                wide_x;
-  logic         [           WIDE_W-1:0]                wide_t;
-  logic         [           WIDE_W-1:0]                wide_xx;
-  logic         [           WIDE_W-1:0]                wide_xt;
-  logic         [           WIDE_W-1:0]                wide_tt;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_n;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_x;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_t;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_xx;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_xt;
-  logic         [      LSQ_CHUNK_W-1:0]                addend_tt;
+  logic           [           WIDE_W-1:0]                   wide_x;
+  logic           [           WIDE_W-1:0]                   wide_t;
+  logic           [           WIDE_W-1:0]                   wide_xx;
+  logic           [           WIDE_W-1:0]                   wide_xt;
+  logic           [           WIDE_W-1:0]                   wide_tt;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_n;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_x;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_t;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_xx;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_xt;
+  logic           [      LSQ_CHUNK_W-1:0]                   addend_tt;
 
-  logic         [           NUM_CH-1:0][  LSQ_N_W-1:0] sum_n;
-  logic         [           NUM_CH-1:0][ LSQ_SX_W-1:0] sum_x;
-  logic         [           NUM_CH-1:0][ LSQ_ST_W-1:0] sum_t;
-  logic         [           NUM_CH-1:0][LSQ_SXX_W-1:0] sum_xx;
-  logic         [           NUM_CH-1:0][LSQ_SXT_W-1:0] sum_xt;
-  logic         [           NUM_CH-1:0][LSQ_STT_W-1:0] sum_tt;
-  kt_lsq_sums_t                                        sums;
+  logic           [           NUM_CH-1:0][     LSQ_N_W-1:0] sum_n;
+  logic           [           NUM_CH-1:0][    LSQ_SX_W-1:0] sum_x;
+  logic           [           NUM_CH-1:0][    LSQ_ST_W-1:0] sum_t;
+  logic           [           NUM_CH-1:0][   LSQ_SXX_W-1:0] sum_xx;
+  logic           [           NUM_CH-1:0][   LSQ_SXT_W-1:0] sum_xt;
+  logic           [           NUM_CH-1:0][   LSQ_STT_W-1:0] sum_tt;
+  kt_lsq_sums_t                                             sums;
 
-  logic                                                job_valid_q;
-  kt_fin_job_t                                         job_q;
+  logic                                                     job_valid_q;
+  kt_fin_job_t                                              job_q;
 
   // per-channel queues
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_queue
@@ -117,16 +130,45 @@ module kt_lsq
 
     kt_lsq_queue #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(kt_lsq_sample_t))
     ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (push[ch]),
-      .entry_i({lsq_meta_i[ch], lsq_sample_i[ch]}),
+      .entry_i(lsq_sample_i[ch]),
       .pop_i  (grant[ch]),
       .valid_o(queued[ch]),
       .entry_o(queued_entry[ch])
     );
+  end
+
+  // Closes of one channel leave in order, so the slots are a ring of their own.
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_meta
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_write_q[ch] <= '0;
+        meta_read_q[ch]  <= '0;
+      end else begin
+        if (push[ch] && lsq_sample_i[ch].close) begin
+          meta_write_q[ch] <= meta_write_q[ch] + 1'b1;
+        end
+        if (stage_load && acc_channel_q == CH_W'(ch)) begin
+          meta_read_q[ch] <= meta_read_q[ch] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push[ch] && lsq_sample_i[ch].close) begin
+        meta_q[ch][meta_write_q[ch]] <= lsq_meta_i[ch];
+      end
+    end
+
+    assign meta_next[ch] = meta_q[ch][meta_read_q[ch]];
+
+    // hold while kt_seq still owes a job of an older epoch
+    assign epoch_ahead[ch] = meta_next[ch].epoch - seq_pending_epoch_i[ch];
+    assign held[ch] = seq_pending_i[ch] && !epoch_ahead[ch][EPOCH_W-1] && epoch_ahead[ch] != '0;
   end
 
   // round robin, starting after the last channel served
@@ -170,10 +212,10 @@ module kt_lsq
   end
 
   // products
-  assign next_x_low = queued_entry[pick].sample.x[LIMB_W-1:0];
-  assign next_t_low = queued_entry[pick].sample.t[LIMB_W-1:0];
-  assign x_limbs    = (X_LIMBS * LIMB_W)'(item_q.sample.x);
-  assign t_limbs    = (T_LIMBS * LIMB_W)'(item_q.sample.t);
+  assign next_x_low = queued_entry[pick].x[LIMB_W-1:0];
+  assign next_t_low = queued_entry[pick].t[LIMB_W-1:0];
+  assign x_limbs    = (X_LIMBS * LIMB_W)'(item_q.x);
+  assign t_limbs    = (T_LIMBS * LIMB_W)'(item_q.t);
 
   kt_lsq_mul #(
     .A_LIMBS(X_LIMBS),
@@ -181,7 +223,7 @@ module kt_lsq
   ) u_mul_xx (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (load && queued_entry[pick].sample.add),
+    .start_i  (load && queued_entry[pick].add),
     .a_i      (x_limbs),
     .b_i      (x_limbs),
     .a_low_i  (next_x_low),
@@ -196,7 +238,7 @@ module kt_lsq
   ) u_mul_xt (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (load && queued_entry[pick].sample.add),
+    .start_i  (load && queued_entry[pick].add),
     .a_i      (x_limbs),
     .b_i      (t_limbs),
     .a_low_i  (next_x_low),
@@ -211,7 +253,7 @@ module kt_lsq
   ) u_mul_tt (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (load && queued_entry[pick].sample.add),
+    .start_i  (load && queued_entry[pick].add),
     .a_i      (t_limbs),
     .b_i      (t_limbs),
     .a_low_i  (next_t_low),
@@ -220,13 +262,13 @@ module kt_lsq
     .product_o(tt)
   );
 
-  assign item_done     = item_valid_q && (!item_q.sample.add || mul_busy == '0);
+  assign item_done     = item_valid_q && (!item_q.add || mul_busy == '0);
   assign handoff       = item_done && acc_free;
 
   // accumulator stage
   assign acc_adding    = acc_valid_q && acc_chunk_q != CHUNK_FINISH;
   assign acc_at_finish = acc_valid_q && acc_chunk_q == CHUNK_FINISH;
-  assign acc_finish    = acc_at_finish && (!acc_close_q || stage_free);
+  assign acc_finish    = acc_at_finish && (!acc_close_q || (stage_free && !held[acc_channel_q]));
   assign acc_free      = !acc_valid_q || acc_finish;
   assign acc_open      = acc_finish && acc_open_q;
 
@@ -236,7 +278,7 @@ module kt_lsq
       acc_chunk_q <= '0;
     end else if (handoff) begin
       acc_valid_q <= 1'b1;
-      acc_chunk_q <= item_q.sample.add ? '0 : CHUNK_FINISH;
+      acc_chunk_q <= item_q.add ? '0 : CHUNK_FINISH;
     end else if (acc_finish) begin
       acc_valid_q <= 1'b0;
     end else if (acc_adding) begin
@@ -247,11 +289,10 @@ module kt_lsq
   always_ff @(posedge clk_i) begin
     if (handoff) begin
       acc_channel_q <= item_channel_q;
-      acc_meta_q    <= item_q.meta;
-      acc_close_q   <= item_q.sample.close;
-      acc_open_q    <= item_q.sample.open;
-      acc_x_q       <= item_q.sample.x;
-      acc_t_q       <= item_q.sample.t;
+      acc_close_q   <= item_q.close;
+      acc_open_q    <= item_q.open;
+      acc_x_q       <= item_q.x;
+      acc_t_q       <= item_q.t;
       acc_xx_q      <= xx;
       acc_xt_q      <= xt;
       acc_tt_q      <= tt;
@@ -376,11 +417,13 @@ module kt_lsq
           n: sum_n[acc_channel_q]
       };
 
+  assign stage_load = acc_finish && acc_close_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
     end else begin
-      if (acc_finish && acc_close_q) begin
+      if (stage_load) begin
         job_valid_q <= 1'b1;
       end else if (job_taken_i) begin
         job_valid_q <= 1'b0;
@@ -389,8 +432,8 @@ module kt_lsq
   end
 
   always_ff @(posedge clk_i) begin
-    if (acc_finish && acc_close_q) begin
-      job_q.meta     <= acc_meta_q;
+    if (stage_load) begin
+      job_q.meta     <= meta_next[acc_channel_q];
       job_q.operands <= OPERAND_W'(sums);
     end
   end
@@ -427,6 +470,59 @@ module kt_lsq
 
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
   `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_q)
-  `KT_ASSERT(stage_loaded_when_free, (acc_finish && acc_close_q) |-> stage_free)
+  `KT_ASSERT(stage_loaded_when_free, stage_load |-> stage_free)
+
+  // slot bookkeeping
+  logic [NUM_CH-1:0][META_INDEX_W:0] meta_fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_fill_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        meta_fill_q[ch] <= meta_fill_q[ch] + (META_INDEX_W + 1)'(push[ch] && lsq_sample_i[ch].close)
+            - (META_INDEX_W + 1)'(stage_load && acc_channel_q == CH_W'(ch));
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_meta_checks
+    `KT_ASSERT(
+        meta_slot_free,
+        (push[ch] && lsq_sample_i[ch].close) |-> meta_fill_q[ch] != (META_INDEX_W + 1)'(META_SLOTS))
+    `KT_ASSERT(staged_job_has_meta,
+               (stage_load && acc_channel_q == CH_W'(ch)) |-> meta_fill_q[ch] != '0)
+  end
+
+  // A job waits only for an older kt_seq job of its own channel, and only as long as kt_seq
+  // allows.
+  logic        [     EPOCH_W-1:0] job_epoch;
+  logic        [     EPOCH_W-1:0] pending_epoch;
+  logic signed [     EPOCH_W-1:0] pending_age;
+  logic        [HOLD_COUNT_W-1:0] hold_cycles_q;
+  logic                           waiting;
+  logic                           held_now;
+
+  assign job_epoch     = meta_next[acc_channel_q].epoch;
+  assign pending_epoch = seq_pending_epoch_i[acc_channel_q];
+  assign pending_age   = $signed(job_epoch - pending_epoch);
+  assign waiting       = acc_at_finish && acc_close_q && stage_free && !stage_load;
+  assign held_now      = acc_at_finish && acc_close_q && held[acc_channel_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles_q <= '0;
+    end else if (!held_now) begin
+      hold_cycles_q <= '0;
+    end else if (hold_cycles_q != '1) begin
+      hold_cycles_q <= hold_cycles_q + 1'b1;
+    end
+  end
+
+  `KT_ASSERT(held_behind_older, waiting |-> (seq_pending_i[acc_channel_q] && pending_age > 0))
+  `KT_ASSERT(staged_not_behind_older,
+             stage_load |-> !(seq_pending_i[acc_channel_q] && pending_age > 0))
+  `KT_ASSERT(hold_within_bound, hold_cycles_q <= HOLD_COUNT_W'(HOLD_MAX))
+  `KT_ASSERT_KNOWN(pending_known, seq_pending_i)
 
 endmodule

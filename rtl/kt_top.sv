@@ -125,6 +125,13 @@ module kt_top
   logic [BLOCK_W-1:0]                result_block;
   logic [NUM_CH-1:0]                 stats_release;
 
+  // kt_seq drives these after its hold outputs are merged; until then no kt_lsq job is held
+  logic [NUM_CH-1:0]                 seq_pending;
+  logic [NUM_CH-1:0][EPOCH_W-1:0]    seq_pending_epoch;
+
+  assign seq_pending       = '0;
+  assign seq_pending_epoch = '0;
+
   // record stream and ring writer
   logic                              stream_valid;
   kt_srec_t                          stream_rec;
@@ -315,6 +322,8 @@ module kt_top
     .lsq_valid_i  (lsq_valid),
     .lsq_sample_i (lsq_sample),
     .lsq_meta_i   (lsq_meta),
+    .seq_pending_i (seq_pending),
+    .seq_pending_epoch_i (seq_pending_epoch),
     .job_valid_o  (lsq_job_valid),
     .job_o        (lsq_job),
     .job_taken_i  (lsq_job_taken)
