@@ -21,6 +21,14 @@ module kt_lsq_bench
   localparam longint REARM_CYCLES = 4;
   localparam longint SLOT_CYCLES = 96;
   localparam longint LATENCY_MAX = 332;
+  // with kt_seq's holds: 240 cycles of holds and 32 slots of waiting
+  localparam longint LATENCY_MAX_HOLD = 876;
+  // boundaries of a channel are at least one shortest gate apart
+  localparam longint CLOSE_SPACING = 960;
+  // kt_seq releases a hold within 120 cycles of the held job's readiness; we end ours at most
+  // this many cycles after the closing sample, at most two channels at once
+  localparam int HOLD_AFTER_CLOSE = 110;
+  localparam int HOLDS_AT_ONCE = 2;
   // the specification's input bound: 4 + floor(W / 80) samples in any W cycles
   localparam int SLOT = 80;
   localparam int BURST = 4;
@@ -31,6 +39,7 @@ module kt_lsq_bench
     PACE_SYNC_BURST,
     PACE_SPARSE,
     PACE_SINGLE,
+    PACE_SCRIPT,
     PACE_OFF
   } pace_e;
 
@@ -48,6 +57,10 @@ module kt_lsq_bench
     kt_lsq_sums_t sums;
     longint       cycle;
     bit           add;
+    // last cycle that drove a hold of this job, or -1
+    longint       held_until;
+    // a pending kt_seq job of the same or a newer epoch was driven meanwhile
+    bit           pending_not_older;
   } expected_t;
 
   logic                        clk;
@@ -55,6 +68,8 @@ module kt_lsq_bench
   logic           [NUM_CH-1:0] lsq_valid;
   kt_lsq_sample_t [NUM_CH-1:0] lsq_sample;
   kt_job_t        [NUM_CH-1:0] lsq_meta;
+  logic           [NUM_CH-1:0] seq_pending;
+  logic           [NUM_CH-1:0][EPOCH_W-1:0] seq_pending_epoch;
   logic                        job_valid;
   kt_fin_job_t                 job;
   logic                        job_taken;
@@ -75,6 +90,8 @@ module kt_lsq_bench
     .lsq_valid_i  (lsq_valid),
     .lsq_sample_i (lsq_sample),
     .lsq_meta_i   (lsq_meta),
+    .seq_pending_i       (seq_pending),
+    .seq_pending_epoch_i (seq_pending_epoch),
     .job_valid_o  (job_valid),
     .job_o        (job),
     .job_taken_i  (job_taken)
@@ -104,6 +121,40 @@ module kt_lsq_bench
   bit          top_gate[NUM_CH];
   bit          track_idle;
 
+  // gate spacing, stops and epochs of each channel
+  longint             last_close[NUM_CH];
+  bit                 stop_next[NUM_CH];
+  bit                 stopped[NUM_CH];
+  logic [EPOCH_W-1:0] epoch[NUM_CH];
+  int                 stop_percent;
+
+  // kt_seq's pending jobs as the bench plays them
+  bit                 holds_on;
+  int                 hold_percent;
+  int                 hold_left[NUM_CH];
+  bit                 hold_driven[NUM_CH];
+  logic [EPOCH_W-1:0] hold_epoch[NUM_CH];
+  logic [NUM_CH-1:0]  pending_seen[2];
+  logic [EPOCH_W-1:0] pending_epoch_seen[2][NUM_CH];
+
+  // scripted samples: the cycle and the kind of each channel's next one
+  longint             script_cycle[NUM_CH];
+  bit                 script_close[NUM_CH];
+  bit                 script_hold[NUM_CH];
+  longint             script_sent[NUM_CH];
+  longint             arrival[NUM_CH];
+
+  // cases, each counted and required
+  int                 two_closes_pending;
+  int                 stops_after_boundary;
+  int                 holds_started;
+  int                 held_jobs_delayed;
+  int                 released_by_epoch;
+  int                 pending_not_older;
+  int                 behind_cases;
+  int                 fill_max;
+  int                 fill_now[NUM_CH];
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -124,7 +175,27 @@ module kt_lsq_bench
     meta.kind = ($urandom_range(3, 0) == 0) ? JOB_PASS : JOB_LSQ;
     meta.channel = ch;
     meta.mode = MODE_LSQ;
+    meta.epoch = epoch[ch];
     return meta;
+  endfunction
+
+  // the rule of the hold: a pending kt_seq job of an older epoch
+  function automatic bit holds(logic pending, logic [EPOCH_W-1:0] pending_epoch,
+                               logic [EPOCH_W-1:0] job_epoch);
+    int signed age;
+    age = int'(job_epoch - pending_epoch);
+    return pending && age > 0;
+  endfunction
+
+  function automatic int holds_running();
+    int running;
+    running = 0;
+    for (int c = 0; c < NUM_CH; c++) if (hold_left[c] > 0) running++;
+    return running;
+  endfunction
+
+  function automatic bit close_allowed(logic [CH_W-1:0] ch);
+    return cycle - last_close[ch] >= CLOSE_SPACING;
   endfunction
 
   // values spread over every limb, with the extremes often
@@ -187,10 +258,13 @@ module kt_lsq_bench
       check(fits(sums[ch]), $sformatf("channel %0d: the stimulus left the sum widths", ch));
     end
     if (sample.close) begin
+      if (expected[ch].size() != 0) two_closes_pending++;
       job_expected.meta = meta;
       job_expected.sums = packed_sums(sums[ch]);
       job_expected.cycle = cycle;
       job_expected.add = sample.add;
+      job_expected.held_until = -1;
+      job_expected.pending_not_older = 1'b0;
       expected[ch].push_back(job_expected);
     end
     if (sample.open) sums[ch] = open_sums();
@@ -208,18 +282,34 @@ module kt_lsq_bench
       sample.x = LSQ_X_W'(random_value(LSQ_X_W));
       sample.t = LSQ_T_W'(random_value(LSQ_T_W));
     end
-    if (!gate_open[ch]) begin
+    if (stop_next[ch]) begin
+      // a stop token right behind a boundary
+      sample.close = 1'b1;
+      stop_next[ch] = 1'b0;
+      stopped[ch] = 1'b1;
+      stops_after_boundary++;
+    end else if (!gate_open[ch]) begin
       sample.open = 1'b1;
-    end else if (gate_left[ch] > 0) begin
+      if (stopped[ch]) last_close[ch] = cycle;
+      stopped[ch] = 1'b0;
+    end else if (pace == PACE_SCRIPT) begin
       sample.add = 1'b1;
-      gate_left[ch]--;
+      sample.close = script_close[ch];
+      sample.open = script_close[ch];
+    end else if (gate_left[ch] > 0 || !close_allowed(ch)) begin
+      sample.add = 1'b1;
+      if (gate_left[ch] > 0) gate_left[ch]--;
     end else begin
       // boundary, stop, edge change or a close on the last stamp
       choice = $urandom_range(9, 0);
       sample.add = choice < 6 || choice == 9;
       sample.close = 1'b1;
       sample.open = choice < 8;
+      if (sample.open && pace != PACE_SINGLE && $urandom_range(99, 0) < stop_percent) begin
+        stop_next[ch] = 1'b1;
+      end
     end
+    if (sample.close && !stopped[ch]) last_close[ch] = cycle;
     if (sample.open) begin
       // With the top open sums every gate must add the largest values, or stay short of the
       // top, so the sums keep their widths.
@@ -233,14 +323,29 @@ module kt_lsq_bench
         gate_left[ch] = ($urandom_range(3, 0) == 0) ? $urandom_range(TOP_ADDS - 1, 0)
             : TOP_ADDS - 1;
       end
+      // one sample at a time comes too slowly for long gates
+      if (pace == PACE_SINGLE) gate_left[ch] = $urandom_range(2, 0);
     end
     gate_open[ch] = sample.open || (gate_open[ch] && !sample.close);
     return sample;
   endfunction
 
+  // A switch at a boundary starts the next gate in a new epoch.
+  function automatic void next_epoch(logic [CH_W-1:0] ch, logic close, logic open);
+    if (close && open && $urandom_range(3, 0) == 0) epoch[ch]++;
+  endfunction
+
   function automatic bit may_send(int ch);
     bit spaced;
     spaced = cycle - last_sent[ch] >= REARM_CYCLES;
+    // a stop follows its boundary in the next cycle when the input bound allows it
+    if (stop_next[ch]) return pace != PACE_OFF && credit[ch] >= SLOT;
+    // a stopped channel starts again once its jobs have left
+    if (stopped[ch] && expected[ch].size() != 0) return 1'b0;
+    // a gate at the top of the widths waits for its boundary rather than add
+    if (top_gate[ch] && gate_open[ch] && gate_left[ch] == 0 && !close_allowed(CH_W'(ch))) begin
+      return 1'b0;
+    end
     unique case (pace)
       PACE_FULL:       return (cycle + longint'(phase_offset[ch])) % SLOT_CYCLES == 0;
       PACE_BURST:      return spaced && credit[ch] >= SLOT && $urandom_range(3, 0) != 0;
@@ -248,6 +353,7 @@ module kt_lsq_bench
       PACE_SPARSE:     return spaced && $urandom_range(999, 0) < 3;
       PACE_SINGLE:     return ch == 0 && spaced && expected[0].size() == 0 && !job_valid
                            && cycle - last_sent[ch] > LATENCY_MAX;
+      PACE_SCRIPT:     return cycle == script_cycle[ch];
       default:         return 1'b0;
     endcase
   endfunction
@@ -261,7 +367,10 @@ module kt_lsq_bench
     if (!rst_n) begin
       check(!job_valid, "job_valid in reset");
       lsq_valid <= '0;
+      seq_pending <= '0;
       job_taken <= 1'b0;
+      pending_seen[0] = '0;
+      pending_seen[1] = '0;
       copy_word = 0;
       after_take = 0;
     end else begin
@@ -274,6 +383,11 @@ module kt_lsq_bench
       if (job_valid && copy_word == 0) begin
         staged_job = job;
         if (after_take != 0) back_to_back++;
+        // loaded at the last edge, from the inputs driven two steps ago
+        ch = int'(job.meta.channel);
+        check(!holds(pending_seen[1][ch], pending_epoch_seen[1][ch], job.meta.epoch),
+              $sformatf("channel %0d: job of epoch %h staged behind a pending epoch %h", ch,
+                        job.meta.epoch, pending_epoch_seen[1][ch]));
       end
       after_take = int'(job_taken);
       if (job_valid) copy_word = (copy_word == TAKE_WORDS - 1) ? 0 : copy_word + 1;
@@ -286,14 +400,24 @@ module kt_lsq_bench
         end else begin
           head = expected[ch].pop_front();
           latency = int'(cycle - head.cycle);
+          arrival[ch] = cycle;
           check(job.meta == head.meta, $sformatf("channel %0d: job fields", ch));
           check(job.operands == OPERAND_W'(head.sums),
                 $sformatf("channel %0d: sums %h, expected %h", ch,
                           job.operands[$bits(kt_lsq_sums_t)-1:0], head.sums));
-          check(longint'(latency) <= LATENCY_MAX, $sformatf("latency %0d", latency));
+          check(longint'(latency) <= (holds_on ? LATENCY_MAX_HOLD : LATENCY_MAX),
+                $sformatf("latency %0d", latency));
           if (track_idle) begin
-            check(latency == (head.add ? LATENCY_IDLE_ADD : LATENCY_IDLE_CLOSE),
-                  $sformatf("idle latency %0d, add %0d", latency, head.add));
+            // An idle unit stages the job in the first cycle without a hold after it is ready.
+            int idle;
+            int released;
+            idle = head.add ? LATENCY_IDLE_ADD : LATENCY_IDLE_CLOSE;
+            released = head.held_until < 0 ? 0 : int'(head.held_until + 3 - head.cycle);
+            check(latency == ((released > idle) ? released : idle),
+                  $sformatf("idle latency %0d, add %0d, held until %0d", latency, head.add,
+                            head.held_until < 0 ? -1 : int'(head.held_until - head.cycle)));
+            if (released > idle) held_jobs_delayed++;
+            else if (head.pending_not_older) pending_not_older++;
           end
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
@@ -310,12 +434,26 @@ module kt_lsq_bench
         if (may_send(c)) begin
           sample = next_sample(CH_W'(c));
           model_sample(c, sample, meta);
+          next_epoch(CH_W'(c), sample.close, sample.open);
           lsq_valid[c]  <= 1'b1;
           lsq_sample[c] <= sample;
           lsq_meta[c]   <= meta;
           last_sent[c] = cycle;
           credit[c] -= SLOT;
           samples_sent++;
+          if (pace == PACE_SCRIPT) begin
+            script_cycle[c] = -1;
+            script_sent[c]  = cycle;
+          end
+          // kt_seq still owes an older job of this channel
+          if (sample.close && hold_left[c] == 0 && holds_on && holds_running() < HOLDS_AT_ONCE
+              && (pace == PACE_SCRIPT ? script_hold[c] : $urandom_range(99, 0) < hold_percent))
+          begin
+            hold_left[c] = (pace == PACE_SCRIPT) ? HOLD_AFTER_CLOSE
+                : $urandom_range(HOLD_AFTER_CLOSE, 1);
+            hold_epoch[c] = meta.epoch - EPOCH_W'($urandom_range(3, 1));
+            holds_started++;
+          end
         end else begin
           // idle cycles carry junk that must be ignored
           lsq_valid[c]  <= 1'b0;
@@ -323,6 +461,42 @@ module kt_lsq_bench
           lsq_meta[c]   <= meta;
         end
       end
+
+      // pending kt_seq jobs: a hold, or one of the same or a newer epoch that holds nothing
+      pending_seen[1] = pending_seen[0];
+      pending_epoch_seen[1] = pending_epoch_seen[0];
+      for (int c = 0; c < NUM_CH; c++) begin
+        logic               pending;
+        logic [EPOCH_W-1:0] pending_epoch;
+        if (hold_left[c] > 0) begin
+          pending = 1'b1;
+          pending_epoch = hold_epoch[c];
+          hold_left[c]--;
+          hold_driven[c] = 1'b1;
+        end else begin
+          pending = $urandom_range(2, 0) == 0;
+          pending_epoch = epoch[c] + EPOCH_W'($urandom_range(2, 0));
+          if (hold_driven[c] && pending && expected[c].size() != 0) released_by_epoch++;
+          hold_driven[c] = 1'b0;
+        end
+        seq_pending[c] <= pending;
+        seq_pending_epoch[c] <= pending_epoch;
+        pending_seen[0][c] = pending;
+        pending_epoch_seen[0][c] = pending_epoch;
+        for (int i = 0; i < expected[c].size(); i++) begin
+          if (holds(pending, pending_epoch, expected[c][i].meta.epoch)) begin
+            expected[c][i].held_until = cycle;
+          end else if (pending) begin
+            expected[c][i].pending_not_older = 1'b1;
+          end
+        end
+      end
+
+      fill_now[0] = int'(dut.g_queue[0].u_queue.fill_q);
+      fill_now[1] = int'(dut.g_queue[1].u_queue.fill_q);
+      fill_now[2] = int'(dut.g_queue[2].u_queue.fill_q);
+      fill_now[3] = int'(dut.g_queue[3].u_queue.fill_q);
+      foreach (fill_now[c]) if (fill_now[c] > fill_max) fill_max = fill_now[c];
     end
     cycle++;
   endtask
@@ -341,6 +515,19 @@ module kt_lsq_bench
       top_gate[c]  = 1'b0;
       credit[c]    = BURST * SLOT;
       last_sent[c] = -LATENCY_MAX - 1;
+      last_close[c] = cycle;
+      stop_next[c] = 1'b0;
+      stopped[c] = 1'b0;
+      hold_left[c] = 0;
+      hold_driven[c] = 1'b0;
+      script_cycle[c] = -1;
+      script_close[c] = 1'b0;
+      script_hold[c] = 1'b0;
+      unique case ($urandom_range(2, 0))
+        0:       epoch[c] = 32'h7fff_fffe;
+        1:       epoch[c] = 32'hffff_fffe;
+        default: epoch[c] = $urandom();
+      endcase
     end
   endfunction
 
@@ -366,6 +553,60 @@ module kt_lsq_bench
     end
   endtask
 
+  // A held job of one channel keeps a later job of another channel behind it.
+  task automatic behind_case(int first, int second);
+    int  waited;
+    bit  first_on_time;
+    bit  second_behind;
+    pace = PACE_OFF;
+    repeat (int'(LATENCY_MAX)) @(posedge clk);
+
+    // open gates on both channels, then wait for their boundaries
+    pace = PACE_SCRIPT;
+    script_close[first] = 1'b0;
+    script_close[second] = 1'b0;
+    script_hold[first] = 1'b0;
+    script_hold[second] = 1'b0;
+    script_cycle[first] = cycle + 2;
+    script_cycle[second] = cycle + 2;
+    waited = 0;
+    while ((!close_allowed(CH_W'(first)) || !close_allowed(CH_W'(second))
+            || expected[first].size() != 0 || expected[second].size() != 0)
+           && waited < 4 * int'(CLOSE_SPACING)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 4 * int'(CLOSE_SPACING), "gates opened and every job left");
+    repeat (int'(LATENCY_MAX)) @(posedge clk);
+
+    // the first close is held, the second comes one cycle later
+    script_close[first] = 1'b1;
+    script_close[second] = 1'b1;
+    script_hold[first] = 1'b1;
+    script_cycle[first] = cycle + 2;
+    script_cycle[second] = cycle + 3;
+    arrival[first] = -1;
+    arrival[second] = -1;
+    waited = 0;
+    while ((arrival[first] < 0 || arrival[second] < 0) && waited < 4 * int'(LATENCY_MAX)) begin
+      @(posedge clk);
+      waited++;
+    end
+    script_hold[first] = 1'b0;
+
+    // released in the step after the last held one, staged at the next edge and checked in the
+    // step after that
+    first_on_time = arrival[first] == script_sent[first] + longint'(HOLD_AFTER_CLOSE) - 1 + 3;
+    second_behind = arrival[second] >= arrival[first] + longint'(TAKE_WORDS);
+    check(first_on_time, $sformatf("held job of channel %0d arrived %0d cycles after its close",
+                                   first, arrival[first] - script_sent[first]));
+    check(second_behind,
+          $sformatf("job of channel %0d arrived %0d cycles after the held one of channel %0d",
+                    second, arrival[second] - arrival[first], first));
+    if (first_on_time && second_behind) behind_cases++;
+    pace = PACE_OFF;
+  endtask
+
   // asynchronous reset between clock edges, with traffic in flight
   task automatic reset_now(int cycles);
     #3 rst_n = 1'b0;
@@ -389,25 +630,63 @@ module kt_lsq_bench
     lsq_valid    = '0;
     lsq_sample   = '0;
     lsq_meta     = '0;
+    seq_pending  = '0;
+    seq_pending_epoch = '0;
+    pending_seen[0] = '0;
+    pending_seen[1] = '0;
+    holds_on     = 1'b0;
+    hold_percent = 0;
+    stop_percent = 0;
+    two_closes_pending = 0;
+    stops_after_boundary = 0;
+    holds_started = 0;
+    held_jobs_delayed = 0;
+    released_by_epoch = 0;
+    pending_not_older = 0;
+    behind_cases = 0;
+    fill_max = 0;
     clear_model();
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
 
-    // one channel, one sample at a time: the idle latency
+    // one channel, one sample at a time: the idle latency, then with holds of every length
     track_idle = 1'b1;
     run(PACE_SINGLE, 40 * int'(LATENCY_MAX));
     drain();
+    holds_on = 1'b1;
+    hold_percent = 60;
+    run(PACE_SINGLE, 200 * int'(LATENCY_MAX));
+    drain();
     track_idle = 1'b0;
 
-    // every channel at one sample per slot
+    // every channel at one sample per slot, then with stops behind boundaries and holds
+    holds_on = 1'b0;
+    hold_percent = 0;
+    run(PACE_FULL, 1500 * SLOT);
+    drain();
+    stop_percent = 30;
+    holds_on = 1'b1;
+    hold_percent = 40;
     run(PACE_FULL, 1500 * SLOT);
     drain();
 
     // bursts of three at the re-arm spacing, then the sustained rate
     run(PACE_BURST, 1500 * SLOT);
     drain();
+
+    // later jobs wait behind a held one
+    if (TOP_ADDS == 0) begin
+      for (int i = 0; i < 20; i++) begin
+        int first;
+        int second;
+        first  = $urandom_range(NUM_CH - 1, 0);
+        second = (first + $urandom_range(NUM_CH - 1, 1)) % NUM_CH;
+        behind_case(first, second);
+      end
+      drain();
+    end
 
     // all four channels burst in the same cycle after a pause
     for (int i = 0; i < 100; i++) begin
@@ -432,8 +711,22 @@ module kt_lsq_bench
     $display("%s: %0d samples, %0d jobs checked, latency min %0d max %0d cycles", NAME,
              samples_sent, jobs_checked, latency_min, latency_max);
     $display("%0d jobs handed over in the cycle after the previous one was taken", back_to_back);
+    $display("%s: %0d closes while another of the channel was owed, %0d stops behind a boundary",
+             NAME, two_closes_pending, stops_after_boundary);
+    $display("%s: %0d holds, %0d idle jobs delayed by one, %0d released by a newer epoch", NAME,
+             holds_started, held_jobs_delayed, released_by_epoch);
+    $display("%s: %0d idle jobs beside a pending job not older, %0d behind a held job", NAME,
+             pending_not_older, behind_cases);
+    $display("%s: queue fill up to %0d of 8", NAME, fill_max);
     check(back_to_back > 0, "a job waits for the staging register");
     check(jobs_checked > 1000, "too few jobs checked");
+    check(two_closes_pending >= 20, "two closes of a channel pending at once");
+    check(stops_after_boundary >= 20, "stops right behind a boundary close");
+    check(holds_started >= 50, "holds");
+    check(held_jobs_delayed >= 20, "idle jobs delayed by a hold");
+    check(released_by_epoch >= 5, "holds ended by a newer pending epoch");
+    check(pending_not_older >= 20, "idle jobs not held by a pending job of a later epoch");
+    check(TOP_ADDS != 0 || behind_cases == 20, "jobs behind a held one");
     checks_o = checks;
     errors_o = errors;
     done_o   = 1'b1;
