@@ -319,6 +319,8 @@ module kt_top
     .lsq_valid_i  (lsq_valid),
     .lsq_sample_i (lsq_sample),
     .lsq_meta_i   (lsq_meta),
+    .seq_pending_i (seq_pending),
+    .seq_pending_epoch_i (seq_pending_epoch),
     .job_valid_o  (lsq_job_valid),
     .job_o        (lsq_job),
     .job_taken_i  (lsq_job_taken)
