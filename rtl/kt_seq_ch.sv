@@ -3,7 +3,7 @@
 // Gate sequencer of one channel.
 // A record is registered together with its full time and count distance from the gate's opening
 // stamp, and decided in the next cycle: stamps open, extend and close gates, an empty boundary
-// closes a gate on its last stamp while other empty records only mark it no-signal, and switch
+// closes a gate on its last stamp while other empty records only flag it missed, and switch
 // records close the old epoch's gate and load the new settings. A closed gate leaves as a job,
 // as regression samples to kt_lsq, or, in ratio mode, waits in a holding register until the
 // partner's gate of the same index has closed.
@@ -143,6 +143,7 @@ module kt_seq_ch
   logic                              switch_alone;
   logic                              no_signal_d;
   logic                              empty_boundary;
+  logic                              stale_trig;
   logic                              mark;
   logic                              marked_q;
   logic                              marked_d;
@@ -173,6 +174,8 @@ module kt_seq_ch
   logic                              partner_valid;
   logic                              old_partner_valid;
   logic                              partner_loaded;
+  logic                              switch_record;
+  logic                              partner_window;
   logic             [      CH_W-1:0] partner_active_q;
   logic             [ HOLDOFF_W-1:0] holdoff_active_q;
   logic             [  COARSE_W-1:0] holdoff_negated_active_q;
@@ -291,6 +294,11 @@ module kt_seq_ch
       && record_q.tag.epoch == loaded_q.epoch : record_q.tag.kind != TAG_TRIG
       && record_q.tag.boundary);
 
+  // An empty TRIG record of an older epoch is a re-arm from before the switch timing out. It only
+  // raises NO_SIGNAL, because its flag would land on a gate of the new epoch.
+  assign stale_trig = record_q.tag.kind == TAG_TRIG && record_q.tag.epoch != loaded_q.epoch
+      && !is_switch;
+
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
   assign gate_open = state_q == GATE_OPEN;
@@ -385,8 +393,8 @@ module kt_seq_ch
         end
 
         // Only an empty boundary closes the open gate, and the next stamp then opens one flagged
-        // gap. Any other timeout marks the open gate and keeps it, so that an input that misses
-        // edges closes no more gates than one that does not.
+        // gap. Any other timeout flags the open gate missed and keeps it, so that an input that
+        // misses edges closes no more gates than one that does not.
         REC_EMPTY: begin
           if (timeout) begin
             no_signal_d = 1'b1;
@@ -400,6 +408,8 @@ module kt_seq_ch
               end else begin
                 switch_alone = is_switch;
               end
+            end else if (stale_trig) begin
+              // raises NO_SIGNAL only
             end else if (gate_open) begin
               mark = 1'b1;
             end else begin
@@ -429,9 +439,13 @@ module kt_seq_ch
       state_d               = GATE_WAIT;
     end
 
-    // a gate marked by an earlier timeout closes flagged no-signal
+    // A missed gate's closing stamp may have waited for its edge past the boundary tick, so the
+    // gate it opens is flagged gap.
     if (marked_q) begin
-      close_cause.no_signal = 1'b1;
+      close_cause.missed = 1'b1;
+      if (close) begin
+        open_with_gap = 1'b1;
+      end
     end
 
     if (open_new) begin
@@ -672,14 +686,24 @@ module kt_seq_ch
   assign old_partner_valid = stamp_valid_i[loaded_q.partner]
       && stamp_i[loaded_q.partner].kind != REC_TOKEN && loaded_q.mode == MODE_TI
       && loaded_q.partner != partner_active_q && loaded_q.partner != CH_W'(CHANNEL);
-  assign partner_loaded = partner_stage1_q == loaded_d.partner;
+
+  // B's record of stage 2 against the loaded partner after A's record of the cycle, taken from
+  // flops rather than loaded_d to keep the switch decision off this path
+  assign switch_record = record_valid_q && is_switch;
+  assign partner_loaded = switch_record ? partner_stage1_q == switch_cfg_q.partner
+      : partner_stage1_q == loaded_q.partner;
+
+  // a record of the new partner while A's switch record is still on its way
+  assign partner_window = !switch_record && loaded_q.mode == MODE_TI
+      && partner_stage1_q != loaded_q.partner;
 
   assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
       : loaded_q.holdoff_negated;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
-  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
+  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP
+      && !(record_q.kind == REC_EMPTY && stale_trig));
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
@@ -703,6 +727,7 @@ module kt_seq_ch
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
     .b_loaded_i         (partner_loaded),
+    .b_window_i         (partner_window),
     .old_valid_i        (old_partner_valid),
     .old_stamp_i        (stamp_i[loaded_q.partner]),
     .start_i            (interval_start),
@@ -927,6 +952,8 @@ module kt_seq_ch
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
   `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
+  `KT_ASSERT(switch_record_loads, switch_record == load)
+  `KT_ASSERT(partner_loaded_from_flops, partner_loaded == (partner_stage1_q == loaded_d.partner))
   `KT_ASSERT(partner_enable_settled,
              load |-> enable_q[loaded_q.partner] == enable_i[loaded_q.partner])
   `KT_ASSERT(

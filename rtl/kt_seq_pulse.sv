@@ -76,6 +76,7 @@ module kt_seq_pulse
   logic          [     PENDING_W-1:0] pending_d;
   logic          [       EPOCH_W-1:0] epoch_q;
   logic                               own_trig;
+  logic                               stale_empty;
   logic                               is_trig;
   logic                               is_tick;
   logic                               restart;
@@ -201,6 +202,9 @@ module kt_seq_pulse
   // that epoch answer this channel's triggers. Another epoch's TRIG record can be a re-arm that
   // a time interval channel sent before a commit made this channel pulse width.
   assign own_trig = record_i.tag.kind == TAG_TRIG && record_i.tag.epoch == epoch_q;
+
+  // such a re-arm timing out leaves the measurement alone
+  assign stale_empty = record_i.kind == REC_EMPTY && record_i.tag.kind == TAG_TRIG && !own_trig;
   assign is_trig = record_valid_i && own_trig;
   assign is_tick = record_valid_i && record_i.kind == REC_STAMP && record_i.tag.kind != TAG_TRIG;
   assign restart = record_valid_i && (record_i.kind == REC_TOKEN || record_i.tag.epoch_switch);
@@ -221,7 +225,7 @@ module kt_seq_pulse
       phase_d = PHASE_WAIT_R;
     end else if (take_r2 || !pulse_mode_i) begin
       phase_d = PHASE_IDLE;
-    end else if (record_valid_i && record_i.kind != REC_STAMP) begin
+    end else if (record_valid_i && record_i.kind != REC_STAMP && !stale_empty) begin
       phase_d = PHASE_IDLE;
     end else if (is_tick) begin
       phase_d = PHASE_IDLE;

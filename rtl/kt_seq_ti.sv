@@ -6,8 +6,9 @@
 // latest tick and epoch pairs at or past the threshold, and an early one of that tick or of a
 // later tick re-arms B. The compares are made a stage ahead of the decision against every
 // measurement that can be waiting then, so the decision only picks registered results. Until A's
-// switch stamp arrives, a record of the old partner of A's loaded settings of A's latest tick
-// still ends the waiting measurement, through a second set of compares that never re-arms.
+// switch record arrives, a record of the old partner of A's loaded settings of A's latest tick
+// still ends the waiting measurement, through a second set of compares that never re-arms, and
+// the new partner's records only re-arm it.
 module kt_seq_ti
   import kt_pkg::*;
 #(
@@ -27,10 +28,12 @@ module kt_seq_ti
   input logic      a_record_valid_i,
   input kt_stamp_t a_record_i,
 
-  // B's record entering stage 0, and whether B's record of stage 2 is of A's loaded partner
+  // B's record entering stage 0, and whether B's record of stage 2 is of A's loaded partner or of
+  // a new partner before A's switch record
   input logic      b_valid_i,
   input kt_stamp_t b_stamp_i,
   input logic      b_loaded_i,
+  input logic      b_window_i,
 
   // record of A's loaded partner entering stage 0, while that is no longer the active one
   input logic      old_valid_i,
@@ -156,7 +159,7 @@ module kt_seq_ti
   logic                      clean;
   logic                      resolve;
   logic                      rearm;
-  logic                      b_waiting;
+  logic                      b_turn;
 
   // the old partner's stages and decision
   logic                      old_entry_valid_q;
@@ -345,10 +348,10 @@ module kt_seq_ti
       };
 
   // The old partner's stamp of the measured tick ends the measurement, as ambiguous before the
-  // threshold because nothing re-arms the old partner. B's record of the same cycle goes first.
+  // threshold because nothing re-arms the old partner. It goes before B's record of the cycle.
   assign old_seen = old_valid_q && !record_switch;
   assign old_current = old_seen && old_compare_q.epoch_same && old_compare_q.ours && old_tick_same;
-  assign old_resolve = old_current && old_q.kind == REC_STAMP && b_waiting;
+  assign old_resolve = old_current && old_q.kind == REC_STAMP && waiting_now;
   assign old_clean = !old_against.early && (old_step_small_q
       || !(old_q.tag.kind == TAG_TRIG || old_q.tag.late));
   assign old_lost = old_current && old_q.kind == REC_EMPTY;
@@ -401,17 +404,19 @@ module kt_seq_ti
   assign ahead     = taken && ours_q && tick_order.newer;
 
   // A stamp at or past the threshold ends the measurement, and only a current one can be used.
-  // One from an arm that went out after B's previous capture must show no skipped edge.
-  assign resolve   = b_stamp && waiting_now && !against.early;
+  // One from an arm that went out after B's previous capture must show no skipped edge. A new
+  // partner's record before A's switch record only re-arms an ahead tick, because its edges say
+  // nothing about the old partner's.
+  assign b_turn    = waiting_now && !old_resolve && !old_lost && !b_window_i;
+  assign resolve   = b_stamp && b_turn && !against.early;
   assign checked   = b_q.tag.kind == TAG_TRIG || b_q.tag.late;
   assign clean     = current && (step_small_q || !checked);
-  assign rearm     = b_stamp && (ahead || (current && waiting_now && against.early));
+  assign rearm     = b_stamp && (ahead || (current && b_turn && against.early));
 
   // an empty record of the measured tick loses the measurement
-  assign b_lost    = b_valid_q && b_q.kind == REC_EMPTY && current;
-  assign b_waiting = waiting_now && !resolve && !b_lost;
+  assign b_lost    = b_valid_q && b_q.kind == REC_EMPTY && current && !b_window_i;
 
-  assign waiting_d = b_waiting && !old_resolve && !old_lost;
+  assign waiting_d = waiting_now && !old_resolve && !old_lost && !resolve && !b_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,16 +470,16 @@ module kt_seq_ti
           late: 1'b0
       };
     end
-    if (resolve) begin
-      pending_ambiguous_q <= !clean;
-      pending_interval_q  <= against.interval;
-      pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
-      pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
-    end else if (old_resolve) begin
+    if (old_resolve) begin
       pending_ambiguous_q <= !old_clean;
       pending_interval_q  <= old_against.interval;
       pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
       pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
+    end else if (resolve) begin
+      pending_ambiguous_q <= !clean;
+      pending_interval_q  <= against.interval;
+      pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
+      pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
     end
   end
 
@@ -572,6 +577,7 @@ module kt_seq_ti
   `KT_ASSERT(old_is_record, old_valid_q |-> old_q.kind inside {REC_STAMP, REC_EMPTY})
   `KT_ASSERT(interval_not_negative_old, old_resolve && old_clean |-> !old_against.interval[TS_W-1])
   `KT_ASSERT(interval_not_negative, resolve && clean |-> !against.interval[TS_W-1])
+  `KT_ASSERT_NEVER(two_resolves, resolve && old_resolve)
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
   // the epoch that A's records leave, as kt_seq_ch loads it
   `KT_ASSERT(epoch_after_switch, record_switch |-> epoch_i == a_record_i.tag.epoch)

@@ -9,8 +9,9 @@ module tb_kt_fin_budget;
   localparam int STATS_WORDS = 11;
 
   // Four channels at S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third
-  // pulse. A missed pulse only marks the gate, so each channel closes one gate per 960 cycles,
-  // flagged no-signal, on its boundary stamp or on the empty record of a timed-out boundary arm.
+  // pulse. A missed pulse only flags the gate missed, so each channel closes one gate per 960
+  // cycles, on its boundary stamp or, flagged no-signal, on the empty record of a timed-out
+  // boundary arm. Each gate follows a missed one and is flagged gap, so it closes its block.
   localparam longint GATE_CYCLES = 960;
   localparam longint RUN_CYCLES = 40 * GATE_CYCLES;
   localparam int unsigned STALL_LIMIT = 6000;
@@ -112,7 +113,9 @@ module tb_kt_fin_budget;
     next.job.meta.channel         = channel;
     next.job.meta.reserved        = 1'b0;
     next.job.meta.flags.no_data   = 1'b0;
-    next.job.meta.flags.no_signal = 1'b1;
+    next.job.meta.flags.missed    = 1'b1;
+    next.job.meta.flags.gap       = 1'b1;
+    next.job.meta.flags.no_signal = timed_out;
     next.due = record + LSQ_LATENCY_MIN + longint'($urandom_range(0, LSQ_LATENCY_SPREAD));
     if (timed_out) timed_out_boundaries++;
     lsq_due.push_back(next);

@@ -2,11 +2,13 @@
 // or to the arm of the other edge holds the channel's ticks until the trigger it causes has
 // armed. Channel 0 runs S = 96 on a 100 kHz square wave and channel 1 a pulse 40 cycles shorter
 // than S, so ticks fall between f and r2. Channel 2 changes its edge now and then, and its
-// switch tick waits behind the old epoch's triggered arms. Channel 3 goes from reciprocal into
-// pulse width while an old-epoch re-arm is still to come, and that re-arm answers right after
-// the switch stamp. Channel 1 is also stopped now and then with its stop token right behind r2,
-// the latest a closing record can follow a measurement. The first r1 of channel 2's first two
-// epochs, one on each edge, lands on an event count whose low 16 bits are all ones.
+// switch tick waits behind the old epoch's triggered arms. Channel 3 goes round reciprocal, pulse
+// width and time interval, and at each switch an old-epoch re-arm is still to come, which answers
+// or times out right after the switch stamp. In time interval its B is channel 2, whose stamps are
+// all of class other, and a holdoff past the timeout keeps the measurement waiting meanwhile.
+// Channel 1 is also stopped now and then with its stop token right behind r2, the latest a
+// closing record can follow a measurement. The first r1 of channel 2's first two epochs, one on
+// each edge, lands on an event count whose low 16 bits are all ones.
 class pulse_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
@@ -14,6 +16,9 @@ class pulse_case_source;
   // A record is driven here in its response cycle and its trigger arms 8 cycles later, so the
   // hold keeps ticks out of the 6 cycles before that.
   localparam int HOLD_END = 7;
+
+  // time interval on channel 3, longer than its arms' timeout
+  localparam int TI_HOLDOFF = 6000;
 
   stimulus               items[CHANNELS][$];
   kt_ch_cfg_t            cfg[CHANNELS];
@@ -284,8 +289,9 @@ class pulse_case_source;
 
   // The commit of channel 3 into pulse width comes while an early B stamp of its time interval
   // partner is being handled, so the re-arm reaches the timebase just after the switch arm and
-  // goes out right after the switch stamp's response. The second of every four times out, so a
-  // short run still has one.
+  // goes out right after the switch stamp's response. A commit back to reciprocal leaves such a
+  // re-arm behind as well. Three of every four time out, so a short run has some after each kind
+  // of switch.
   local function void foreign_rearm(kt_tag_t switch_tag, logic [EPOCH_W-1:0] old_epoch,
                                     logic [GATE_IDX_W-1:0] old_gate);
     kt_tag_t tag;
@@ -325,15 +331,21 @@ class pulse_case_source;
       end
       if (!running[ch]) continue;
 
-      // commits: channel 2 flips its edge, channel 3 alternates between reciprocal and pulse
-      // width, each switching at the next boundary
+      // commits: channel 2 flips its edge, channel 3 goes round reciprocal, pulse width and time
+      // interval against channel 2, each switching at the next boundary
       if (ch >= 2 && !change_pending[ch] && now >= next_change[ch]) begin
         change_pending[ch] = 1'b1;
         next_cfg[ch] = cfg[ch];
         if (ch == 2) begin
           next_cfg[ch].fall_edge = !cfg[ch].fall_edge;
         end else begin
-          next_cfg[ch].mode = (cfg[ch].mode == MODE_PULSE) ? MODE_RECIP : MODE_PULSE;
+          unique case (cfg[ch].mode)
+            MODE_RECIP: next_cfg[ch].mode = MODE_PULSE;
+            MODE_PULSE: next_cfg[ch].mode = MODE_TI;
+            default:    next_cfg[ch].mode = MODE_RECIP;
+          endcase
+          next_cfg[ch].partner = CH_W'((next_cfg[ch].mode == MODE_TI) ? 2 : 3);
+          next_cfg[ch].holdoff = HOLDOFF_W'(TI_HOLDOFF);
         end
         next_change[ch] = now + int'($urandom_range(2500, 4000));
       end
@@ -361,7 +373,7 @@ class pulse_case_source;
             wrap_epochs[ch]++;
           end
           tick(ch, 1'b1, 1'b1);
-          if (ch == 3 && cfg[ch].mode == MODE_PULSE) begin
+          if (ch == 3) begin
             rearm_due = 1'b1;
             rearm_epoch = old_epoch;
             rearm_gate = old_gate;
@@ -381,7 +393,7 @@ class pulse_case_source;
         tag = trig_tag[ch].pop_front();
         empty = 1'b0;
         if (trig_foreign[ch].pop_front()) begin
-          empty = foreign_taken % 4 == 1;
+          empty = foreign_taken % 4 != 0;
           foreign_taken++;
         end
         if (empty) foreign_empty++;

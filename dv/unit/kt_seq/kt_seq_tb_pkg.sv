@@ -111,6 +111,15 @@ package kt_seq_tb_pkg;
     CASE_TI_OLD_PARTNER_EARLY,
     CASE_TI_OLD_PARTNER_EMPTY,
     CASE_TI_OLD_PARTNER_IGNORED,
+    CASE_GAP_AFTER_MISSED,
+    CASE_MISSED_CLEAN_RECIP,
+    CASE_MISSED_CLEAN_LSQ,
+    CASE_STALE_TRIG_RECIP,
+    CASE_STALE_TRIG_PULSE,
+    CASE_STALE_TRIG_TI,
+    CASE_TI_WINDOW_AHEAD,
+    CASE_TI_WINDOW_OTHER,
+    CASE_TI_WINDOW_BOTH,
     CASE_COUNT
   } case_e;
 
@@ -815,6 +824,15 @@ package kt_seq_tb_pkg;
   // they still meet A's waiting measurement. One epoch in three has a holdoff of 215 cycles,
   // past A's next tick, so that some of those answers come before the threshold, and one answer
   // in four is empty.
+  // How the records of a move fall into the window before A's late switch stamp: the old
+  // partner answers early, or late behind a record of the new partner's own schedule and the new
+  // partner's switch stamp, or in the cycle of the new partner's switch stamp.
+  typedef enum int {
+    WINDOW_EARLY,
+    WINDOW_LATE,
+    WINDOW_SAME_CYCLE
+  } window_kind_e;
+
   class move_source;
     localparam int unsigned CH_A = 0;
     localparam int TICK_CYCLES = 200;
@@ -841,6 +859,7 @@ package kt_seq_tb_pkg;
     int                    switch_at;
     int                    a_switch_at;
     bit                    window;
+    window_kind_e          window_kind;
     int unsigned           holdoff_cycles;
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
@@ -851,6 +870,8 @@ package kt_seq_tb_pkg;
     int unsigned           leaves;
     int unsigned           window_moves;
     int unsigned           window_answers;
+    int unsigned           window_late;
+    int unsigned           window_same_cycle;
 
     function new(int start);
       tick_time = start;
@@ -866,9 +887,12 @@ package kt_seq_tb_pkg;
       switch_at = -1000;
       a_switch_at = -1000;
       window = 1'b0;
+      window_kind = WINDOW_EARLY;
       holdoff_cycles = HOLDOFF_CYCLES;
       window_moves = 0;
       window_answers = 0;
+      window_late = 0;
+      window_same_cycle = 0;
       ticks = 0;
       gate = '0;
       moves = 0;
@@ -947,6 +971,7 @@ package kt_seq_tb_pkg;
       bit switch_arm;
       int a_at;
       int old_partner;
+      logic [EPOCH_W-1:0] old_epoch;
       tick_time += TICK_CYCLES;
       if (!started) begin
         cfg[0] = make_cfg(0, partner);
@@ -965,6 +990,7 @@ package kt_seq_tb_pkg;
       ticks++;
       a_at = tick_time + 2;
       old_partner = int'(partner);
+      old_epoch = epoch;
       if (switch_arm) begin
         move_next = 1'b0;
         moves++;
@@ -990,11 +1016,24 @@ package kt_seq_tb_pkg;
         late_a_at = 0;
         a_at = switch_at;
         window = old_partner != 0 && $urandom_range(0, 2) != 0;
+        window_kind = WINDOW_EARLY;
         if (window) begin
           a_at = switch_at + int'($urandom_range(30, 50));
           window_moves++;
+          if (partner != 0) window_kind = window_kind_e'($urandom_range(0, 2));
         end
         a_switch_at = a_at;
+
+        // a capture of the new partner's own schedule, late, before its switch stamp
+        if (window && window_kind == WINDOW_LATE) begin
+          stimulus own;
+          own_ticks[partner] = own_ticks[partner] + 1'b1;
+          own = record(partner, switch_at + int'($urandom_range(2, 8)), REC_STAMP, 1'b0, 1'b0,
+                       own_ticks[partner], CH_W'(partner));
+          own.cap.tag.epoch = old_epoch;
+          own.cap.tag.gate = items[partner].size() > 1 ? items[partner][$-1].cap.tag.gate : '0;
+          own.cap.tag.late = 1'b1;
+        end
       end else if (move_next && partner != 0 && (moves % 3) == 2) begin
         // On the tick before A leaves, A's stamp comes late, after A's active settings have
         // changed, so that it also arrives as a record of the partner A names, itself.
@@ -1005,10 +1044,15 @@ package kt_seq_tb_pkg;
       void'(record(0, a_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
       for (int ch = 1; ch < 3; ch++) begin
         if (ch == partner) begin
-          // the new B's switch stamp comes before A's half of the time
-          void'(record(ch, switch_arm ? a_switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3)
-                                      : tick_time + int'($urandom_range(3, 10)),
-                       REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+          // the new B's switch stamp comes before A's half of the time, and always before it
+          // when the old partner answers late
+          int b_at;
+          b_at = tick_time + int'($urandom_range(3, 10));
+          if (switch_arm) begin
+            b_at = a_switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3);
+            if (window && window_kind != WINDOW_EARLY) b_at = a_switch_at - 3;
+          end
+          void'(record(ch, b_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
         end else begin
           // a channel on its own schedule, half a tick later, or the old B's switch stamp
           // before A's late one
@@ -1016,6 +1060,7 @@ package kt_seq_tb_pkg;
           own_at = tick_time + TICK_CYCLES / 2;
           if (switch_arm && window && ch == old_partner) begin
             own_at = switch_at + int'($urandom_range(8, 20));
+            if (window_kind != WINDOW_EARLY) own_at = a_switch_at + int'($urandom_range(4, 10));
           end
           own_ticks[ch] = own_ticks[ch] + 1'b1;
           void'(record(ch, own_at, REC_STAMP, switch_arm, 1'b0, own_ticks[ch], CH_W'(ch)));
@@ -1046,6 +1091,15 @@ package kt_seq_tb_pkg;
           at = switch_at - 3 + int'($urandom_range(0, 20));
           empty = $urandom_range(0, 3) == 0;
           window_answers++;
+          if (window_kind == WINDOW_LATE) begin
+            at = a_switch_at - 1;
+            empty = 1'b0;
+            window_late++;
+          end else if (window_kind == WINDOW_SAME_CYCLE) begin
+            at = a_switch_at - 3;
+            empty = 1'b0;
+            window_same_cycle++;
+          end
         end
       end
       position = 0;
@@ -1547,6 +1601,8 @@ package kt_seq_tb_pkg;
     bit                    old_previous_fall;
     bit                    paused;
     bit                    total_waiting;
+    int                    old_partner_cycle;
+    bit                    old_partner_waiting;
     trig_expect_t          triggers[$];
 
     // gate-by-partner totalize: ticks of the latest own tick record and of the latest answer
@@ -1601,6 +1657,8 @@ package kt_seq_tb_pkg;
       b_previous_fall = 1'b0;
       paused          = 1'b0;
       total_waiting   = 1'b0;
+      old_partner_cycle = -1;
+      old_partner_waiting = 1'b0;
       own_tick        = '0;
       own_tick_channel = '0;
       answered_tick   = '0;
@@ -1693,6 +1751,9 @@ package kt_seq_tb_pkg;
         pulse_phase = 0;
       end else if (!pulse_on) begin
         pulse_phase = 0;
+      end else if (stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG && !trig) begin
+        // an old-epoch re-arm timing out leaves the measurement alone
+        if (pulse_phase != 0 && state == GATE_OPEN) seen[CASE_STALE_TRIG_PULSE]++;
       end else if (stamp.kind != REC_STAMP) begin
         if (pulse_phase != 0) begin
           seen[CASE_PULSE_EMPTY]++;
@@ -1799,7 +1860,7 @@ package kt_seq_tb_pkg;
       job.nominal = nominal;
       job.block = block;
       job.flags = cause;
-      job.flags.no_signal = cause.no_signal || gate_marked;
+      job.flags.missed = gate_marked;
       if (gate_marked && !cause.no_signal && !cause.partial) seen[CASE_MARKED_CLOSE]++;
       job.flags.gap = gate_gap;
       job.flags.no_data = (mode == MODE_PULSE) ? pulse_n == 0 : size < 2;
@@ -1812,6 +1873,13 @@ package kt_seq_tb_pkg;
         end
       end
       gate_flags = job.flags;
+
+      // a missed gate that is otherwise clean keeps its exact value
+      if (gate_marked && !(job.flags.partial || job.flags.no_signal || job.flags.no_data
+                           || job.flags.short_gate || job.flags.gap || job.flags.spacing)) begin
+        if (mode == MODE_RECIP) seen[CASE_MISSED_CLEAN_RECIP]++;
+        if (mode == MODE_LSQ) seen[CASE_MISSED_CLEAN_LSQ]++;
+      end
 
       if (mode == MODE_TI) begin
         job.kind = (used != 0) ? JOB_RECIP : JOB_PASS;
@@ -1954,6 +2022,7 @@ package kt_seq_tb_pkg;
       bit                 current;
       bit                 ahead;
       bit                 was_waiting;
+      bit                 window;
       epoch_ahead = stamp.tag.epoch - epoch;
       ti_on = enabled && mode == MODE_TI;
       same = epoch_ahead == 0;
@@ -1998,6 +2067,13 @@ package kt_seq_tb_pkg;
         b_source = int'(source);
       end
 
+      // A new partner before A's switch record leaves the waiting measurement alone, and its
+      // record comes after the old partner's of the same cycle.
+      window = ti_on && source != partner;
+      if (window && old_partner_cycle == record_cycle && old_partner_waiting) begin
+        seen[CASE_TI_WINDOW_BOTH]++;
+      end
+
       // B's record against A's latest tick and loaded epoch
       taken = (same && ti_on) || (newer && active_ti);
       tick_step = stamp.tag.tick - latest;
@@ -2011,12 +2087,12 @@ package kt_seq_tb_pkg;
       end
 
       if (stamp.kind == REC_EMPTY) begin
-        if (current && waiting) begin
+        if (current && waiting && !window) begin
           seen[CASE_TI_LOST]++;
         end else if (same && waiting) begin
           seen[CASE_TI_EMPTY_OTHER]++;
         end
-        if (current) begin
+        if (current && !window) begin
           waiting = 1'b0;
         end
         return;
@@ -2030,8 +2106,10 @@ package kt_seq_tb_pkg;
       // A stamp at or past the threshold ends the waiting measurement, and only one of A's
       // latest tick and epoch is used, when it cannot have skipped a B edge.
       past = stamp.ts - threshold;
-      was_waiting = waiting;
-      if (waiting && !past[TS_W-1]) begin
+      was_waiting = waiting && !window;
+      if (window && waiting) begin
+        seen[ahead ? CASE_TI_WINDOW_AHEAD : CASE_TI_WINDOW_OTHER]++;
+      end else if (waiting && !past[TS_W-1]) begin
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
@@ -2122,6 +2200,8 @@ package kt_seq_tb_pkg;
       logic [TS_W-1:0] past;
       bit              current;
       if (stamp.kind == REC_TOKEN) return;
+      old_partner_cycle = record_cycle;
+      old_partner_waiting = waiting;
       current = stamp.tag.epoch == epoch && stamp.tag.tick_channel == channel && latest_ours
              && stamp.tag.tick == latest;
       if (stamp.kind == REC_STAMP) begin
@@ -2203,9 +2283,14 @@ package kt_seq_tb_pkg;
       bit               did_close;
       bit               did_open;
       bit               add;
+      bit               was_missed;
+      bit               stale_trig;
       lsq_expect_t      sample;
 
       record_index = record_cycle;
+      was_missed = state == GATE_OPEN && gate_marked;
+      stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG
+                && stamp.tag.epoch != epoch && !stamp.tag.epoch_switch;
       if (stamp.kind != REC_TOKEN) begin
         if (stamp.tag.kind != TAG_TRIG) begin
           own_tick         = stamp.tag.tick;
@@ -2336,9 +2421,13 @@ package kt_seq_tb_pkg;
           end
           state = GATE_WAIT;
           load(cfg, stamp.tag.epoch);
+        end else if (stale_trig && !stamp.flags.by_stop) begin
+          // An old-epoch re-arm that timed out only raises NO_SIGNAL.
+          if (state == GATE_OPEN && mode == MODE_RECIP) seen[CASE_STALE_TRIG_RECIP]++;
+          if (mode == MODE_TI && waiting) seen[CASE_STALE_TRIG_TI]++;
         end else if (!stamp.flags.by_stop) begin
-          // Only an empty boundary closes the open gate. Any other timeout marks it no-signal
-          // and the gate stays open. In totalize gated by the partner the TRIG records are the
+          // Only an empty boundary closes the open gate. Any other timeout flags it missed and
+          // the gate stays open. In totalize gated by the partner the TRIG records are the
           // boundaries and the tick records take no part.
           bit empty_boundary;
           empty_boundary = by_partner() ? stamp.tag.kind == TAG_TRIG && stamp.tag.epoch == epoch
@@ -2403,8 +2492,18 @@ package kt_seq_tb_pkg;
         load(cfg, stamp.tag.epoch);
       end
 
-      // a tick stamp of A starts a measurement, any other record of A ends it
-      if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && mode == MODE_TI) begin
+      // The gate that a missed gate's closing stamp opens is flagged gap, because that stamp may
+      // have waited for its edge.
+      if (was_missed && did_close && did_open) begin
+        gate_gap = 1'b1;
+        seen[CASE_GAP_AFTER_MISSED]++;
+      end
+
+      // a tick stamp of A starts a measurement, any other record of A but an old-epoch re-arm's
+      // timeout ends it
+      if (stale_trig) begin
+        // kept
+      end else if (stamp.kind == REC_STAMP && stamp.tag.kind != TAG_TRIG && mode == MODE_TI) begin
         waiting    = 1'b1;
         waiting_ts = stamp.ts;
         waiting_uncal = stamp.flags.uncal;

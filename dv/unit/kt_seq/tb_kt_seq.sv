@@ -27,7 +27,7 @@ module tb_kt_seq;
   // channel ahead of it.
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
-  localparam int ORDER_CASE_CYCLES = 6400;
+  localparam int ORDER_CASE_CYCLES = 12800;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -691,21 +691,22 @@ module tb_kt_seq;
       end
     end
 
-    // Partner records reach the time interval sequencers after their own records, and a record
-    // of the partner of A's loaded settings after that, when a commit has moved the pair.
+    // Partner records reach the time interval sequencers after their own records. When a commit
+    // has moved the pair, a record of the partner of A's loaded settings goes before the active
+    // partner's.
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [CH_W-1:0] source;
       logic [CH_W-1:0] old_source;
       source = active_cfg[ch].partner;
-      if (driven_now[source]) begin
-        models[ch].take_partner(driven_record[source], source,
-                                active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
-                                departure);
-      end
       old_source = models[ch].partner;
       if (old_source != source && old_source != CH_W'(ch) && driven_now[old_source]
           && models[ch].enabled && models[ch].mode == MODE_TI) begin
         models[ch].take_old_partner(driven_record[old_source], departure);
+      end
+      if (driven_now[source]) begin
+        models[ch].take_partner(driven_record[source], source,
+                                active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
+                                departure);
       end
     end
 
@@ -1027,23 +1028,27 @@ module tb_kt_seq;
       check(case_total[i] != 0, $sformatf("case %s never occurred", name.name()));
     end
     check(orders_run != null && orders_run.switches_out == order_case_source::ROUNDS
-          && order_held_jobs >= 2 * order_case_source::ROUNDS,
-          "gate order cases: a switch out of regression missing, or a gate job not held");
+          && orders_run.late_switches == order_case_source::ROUNDS
+          && order_held_jobs >= order_case_source::ROUNDS,
+          "gate order cases: a late switch out of regression missing, or gate 0's job not held");
     if (orders_run != null) begin
-      $display("gate order cases: %0d switches out of regression, %0d held jobs",
-               orders_run.switches_out, order_held_jobs);
+      $display("gate order cases: %0d late switches out of regression, %0d held jobs",
+               orders_run.late_switches, order_held_jobs);
     end
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
           && orders_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
-          && move_run.leaves != 0 && move_run.window_answers != 0,
+          && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0
+          && move_run.window_same_cycle != 0,
           "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
                move_run.moves, move_run.leaves, move_run.rearms_after_move);
       $display("moves with A's switch stamp late %0d, old partner's answers before it %0d",
                move_run.window_moves, move_run.window_answers);
+      $display("  of them late behind the new partner's records %0d, with its switch stamp %0d",
+               move_run.window_late, move_run.window_same_cycle);
     end
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);

@@ -52,6 +52,10 @@ task automatic check_pulse_cases();
   check(cases.foreign_arms >= 3 && models[3].seen[CASE_PULSE_OTHER_EPOCH] != 0 &&
         pulse_valued[3] != 0, "channel 3: no measurement after a switch with an old-epoch re-arm");
   check(cases.foreign_empty != 0, "channel 3: no old-epoch re-arm timed out");
+  $display("pulse width cases: old-epoch re-arms timed out in an open gate %0d %s, %0d %s",
+           models[3].seen[CASE_STALE_TRIG_PULSE], "in pulse width",
+           models[3].seen[CASE_STALE_TRIG_RECIP], "in reciprocal,");
+  $display("  %0d beside a waiting time interval measurement", models[3].seen[CASE_STALE_TRIG_TI]);
 
   // the falling-edge correction of pw carried into the upper half of n_r1, and not on E rising
   check(cases.wrap_done[0] != 0 && cases.wrap_done[1] != 0,
