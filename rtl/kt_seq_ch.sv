@@ -201,28 +201,9 @@ module kt_seq_ch
   logic                              pulse_trig_valid;
   kt_tag_t                           pulse_trig_tag;
   logic                              pulse_idle;
-  logic                              partner_tick;
-  logic                              partner_tick_entry_q;
-  logic                              partner_tick_q;
-  logic                              partner_record;
-  logic                              partner_record_entry_q;
-  logic                              partner_record_q;
   logic                              partner_miss;
-  logic                              partner_miss_late_d;
-  logic                              partner_miss_late_q;
-  logic                              partner_miss_now;
-  kt_tag_t                           partner_tag_entry_q;
-  kt_tag_t                           partner_tag_q;
-  logic                              total_trig_d;
-  logic                              total_trig_q;
-  logic                              total_waiting_q;
-  logic                              total_waiting;
-  kt_tag_t                           total_trig_tag_q;
-  logic             [    TICK_W-1:0] own_tick_q;
-  logic             [      CH_W-1:0] own_tick_channel_q;
-  logic             [    TICK_W-1:0] answered_tick_q;
-  logic             [      CH_W-1:0] answered_tick_channel_q;
-  logic             [    TICK_W-1:0] answered_lead;
+  logic                              total_trig_valid;
+  kt_tag_t                           total_trig_tag;
   logic                              total_quiet;
 
   // stage 0
@@ -433,7 +414,7 @@ module kt_seq_ch
 
         default: ;
       endcase
-    end else if (partner_miss_now && gate_open) begin
+    end else if (partner_miss && gate_open) begin
       close                 = 1'b1;
       close_cause.no_signal = 1'b1;
       state_d               = GATE_WAIT;
@@ -768,120 +749,30 @@ module kt_seq_ch
     .ops_pop_i     (pulse_ops_pop_i)
   );
 
-  // Totalize gated by the partner: each tick stamp of the partner arms this channel's edge. The
-  // partner's record is taken two cycles after it arrives, after this channel's own record of
-  // that cycle, as for a time interval partner.
-  assign partner_record = stamp_valid_i[partner_active_q]
-      && stamp_i[partner_active_q].kind != REC_TOKEN
-      && stamp_i[partner_active_q].tag.kind != TAG_TRIG
-      && !(stamp_i[partner_active_q].kind == REC_EMPTY && stamp_i[partner_active_q].flags.by_stop);
-  assign partner_tick = partner_record && stamp_i[partner_active_q].kind == REC_STAMP;
+  // totalize gated by the partner's ticks
+  kt_seq_total u_total (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .partner_valid_i  (stamp_valid_i[partner_active_q]),
+    .partner_stamp_i  (stamp_i[partner_active_q]),
+    .record_valid_i   (record_valid_q),
+    .record_i         (record_q),
+    .by_partner_i     (by_partner),
+    .epoch_i          (loaded_q.epoch),
+    .next_by_partner_i(loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER),
+    .next_epoch_i     (loaded_d.epoch),
+    .next_fall_edge_i (loaded_d.fall_edge),
+    .trig_valid_o     (total_trig_valid),
+    .trig_tag_o       (total_trig_tag),
+    .miss_o           (partner_miss),
+    .quiet_o          (total_quiet)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      partner_tick_entry_q   <= 1'b0;
-      partner_tick_q         <= 1'b0;
-      partner_record_entry_q <= 1'b0;
-      partner_record_q       <= 1'b0;
-      partner_miss_late_q    <= 1'b0;
-      total_trig_q           <= 1'b0;
-      total_waiting_q        <= 1'b0;
-    end else begin
-      partner_tick_entry_q   <= partner_tick;
-      partner_tick_q         <= partner_tick_entry_q;
-      partner_record_entry_q <= partner_record;
-      partner_record_q       <= partner_record_entry_q;
-      partner_miss_late_q    <= partner_miss_late_d;
-      total_trig_q           <= total_trig_d;
-      total_waiting_q        <= total_waiting || total_trig_d;
-    end
-  end
-
-  // A trigger waits for its answer, a record of kind TRIG, before the next one goes out, so that
-  // the timebase never holds two when this channel's arms are slower than the partner's ticks.
-  // Only a TRIG record of the loaded epoch answers. An older one is a partner's re-arm from before
-  // the switch, and every switch record drops whatever trigger was still out.
-  assign total_waiting = total_waiting_q && !(record_valid_q
-      && ((record_q.tag.kind == TAG_TRIG && record_q.tag.epoch == loaded_q.epoch) || is_switch));
-
-  assign total_trig_d = partner_tick_q && !total_waiting && loaded_d.mode == MODE_TOTAL
-      && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
-
-  // A tick of the partner that sends no trigger closes the open gate. It comes after this
-  // channel's own record, so when that record is decided in the same cycle the close waits one
-  // cycle, which is free because records are at least three cycles apart. Without a record in the
-  // cycle the registered settings are the loaded ones.
-  assign partner_miss = partner_record_q && !record_valid_q && (!partner_tick_q || total_waiting_q)
-      && by_partner && partner_tag_q.epoch == loaded_q.epoch;
-  assign partner_miss_late_d = partner_record_q && record_valid_q && !total_trig_d
-      && loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER
-      && partner_tag_q.epoch == loaded_d.epoch;
-  assign partner_miss_now = partner_miss || partner_miss_late_q;
-
-  always_ff @(posedge clk_i) begin
-    if (partner_record) begin
-      partner_tag_entry_q <= stamp_i[partner_active_q].tag;
-    end
-    if (partner_record_entry_q) begin
-      partner_tag_q <= partner_tag_entry_q;
-    end
-    if (total_trig_d) begin
-      total_trig_tag_q <= '{
-          kind: TAG_TRIG,
-          epoch: partner_tag_q.epoch,
-          gate: partner_tag_q.gate,
-          boundary: 1'b0,
-          epoch_switch: 1'b0,
-          stop: 1'b0,
-          fall_edge: loaded_d.fall_edge,
-          stream: partner_tag_q.stream,
-          tick: partner_tag_q.tick,
-          tick_channel: partner_tag_q.tick_channel,
-          late: 1'b0
-      };
-    end
-  end
-
-  logic unused_partner_tag;
-  assign unused_partner_tag = ^{
-      partner_tag_q.kind,
-      partner_tag_q.boundary,
-      partner_tag_q.epoch_switch,
-      partner_tag_q.stop,
-      partner_tag_q.fall_edge,
-      partner_tag_q.late
-  };
-
-  // Quiet for background calibration. The counted channel is quiet once the partner's trigger of
-  // its latest own tick has been answered, because the partner's record of a tick can still be
-  // on its way after this channel's own record of it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      own_tick_q              <= '0;
-      own_tick_channel_q      <= '0;
-      answered_tick_q         <= '0;
-      answered_tick_channel_q <= '0;
-    end else if (record_valid_q && record_q.kind != REC_TOKEN) begin
-      if (record_q.tag.kind == TAG_TRIG) begin
-        if (record_q.tag.epoch == loaded_q.epoch) begin
-          answered_tick_q         <= record_q.tag.tick;
-          answered_tick_channel_q <= record_q.tag.tick_channel;
-        end
-      end else begin
-        own_tick_q         <= record_q.tag.tick;
-        own_tick_channel_q <= record_q.tag.tick_channel;
-      end
-    end
-  end
-
-  assign answered_lead = answered_tick_q - own_tick_q;
-  assign total_quiet = !by_partner || (!total_waiting_q && !answered_lead[TICK_W-1]
-      && answered_tick_channel_q == own_tick_channel_q);
   assign cal_quiet_o = pulse_idle && total_quiet;
   assign ti_partner_o = partner_active_q;
 
-  assign self_trig_valid_o = pulse_trig_valid || total_trig_q;
-  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag_q;
+  assign self_trig_valid_o = pulse_trig_valid || total_trig_valid;
+  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag;
 
   // gate jobs of the modes that give one
   assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_PULSE, MODE_TOTAL};
@@ -947,8 +838,7 @@ module kt_seq_ch
   `KT_ASSERT(empty_close_is_boundary,
              (close && record_valid_q && record_q.kind == REC_EMPTY) |-> empty_boundary)
 
-  `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
-  `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_q)
+  `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_valid)
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
   `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)

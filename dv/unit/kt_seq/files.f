@@ -9,6 +9,7 @@ rtl/kt_seq_acc.sv
 rtl/kt_seq_pulse.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
+rtl/kt_seq_total.sv
 rtl/kt_seq_ch.sv
 rtl/kt_lsq_queue.sv
 rtl/kt_seq_arb.sv
