@@ -1215,8 +1215,9 @@ A and B are both armed on A's tick, B being the channel named by A's active
 partner setting. When that setting names A itself, A has no B. Each stamp of A from a tick arm starts a measurement with
 the threshold ts_A + H * 2^16, where H is the HOLDOFF setting loaded with A's
 stamp, and a new one replaces a measurement that is still waiting. Any other
-record of A (empty or token) ends the waiting measurement, and so does a
-switch out of time interval. The measurement pairs with the first B stamp of
+record of A (empty or token) ends the waiting measurement, except an empty
+TRIG record of another epoch (Measurement sequencing), and so does a switch
+out of time interval. The measurement pairs with the first B stamp of
 its own tick and epoch that is at or past the threshold (by the sign of the
 wrapped difference), and the interval is ts_B - ts_A. Earlier B stamps of
 that tick re-arm B through ``trig_valid[B]`` with the B stamp's tag, so B
@@ -1296,7 +1297,8 @@ current is still a record of B for that measurement (design review R7-3). A
 stamp at or past the threshold pairs as usual. A stamp before the threshold
 ends the measurement as ambiguous, because the old partner is no longer
 re-armed from A, and an empty record ends it uncounted as under the rule
-above. Every other record of the old partner is not seen, and no record of
+above. The skipped-edge check of such a stamp compares it with the old
+partner's own previous stamp. Every other record of the old partner is not seen, and no record of
 it sends a trigger, so kt_timebase never holds a trigger of A for a channel
 that is no longer A's partner. In the same window the new partner's records
 leave the waiting measurement alone, because its edges say nothing about

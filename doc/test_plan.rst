@@ -47,8 +47,10 @@ kt_seq          kt_stamp and kt_seq together: stamp assembly and latency, marker
                 timed-out switch, no-data) and job order under arbitration; a pair that
                 alternates between time interval and gate-by-partner totalize with
                 old-epoch re-arms answered after the switch (R5-3); timeouts that only
-                mark the open gate in every mode (R6-2, R6-4); the old partner's records
-                before A's late switch stamp (R7-3)
+                flag the open gate missed in every mode and the gap after it (R6-2, R6-4,
+                R8-2, R8-7); old-epoch empty TRIG records after a switch (R8-5); the old
+                and the new partner's records before A's late switch stamp (R7-3, R8-4);
+                a new-mode gate held behind a late regression job (R6-3)
 kt_regs         the register map, every reachable refusal code and its order, shadow
                 locks, disjoint commits, W1C against set, window snapshots, irq timing,
                 resets with accesses in the first cycle after them; PAIRING of self
