@@ -3,7 +3,7 @@
 // Gate sequencer of one channel.
 // A record is registered together with its full time and count distance from the gate's opening
 // stamp, and decided in the next cycle: stamps open, extend and close gates, an empty boundary
-// closes a gate on its last stamp while other empty records only mark it no-signal, and switch
+// closes a gate on its last stamp while other empty records only flag it missed, and switch
 // records close the old epoch's gate and load the new settings. A closed gate leaves as a job,
 // as regression samples to kt_lsq, or, in ratio mode, waits in a holding register until the
 // partner's gate of the same index has closed.
@@ -143,6 +143,7 @@ module kt_seq_ch
   logic                              switch_alone;
   logic                              no_signal_d;
   logic                              empty_boundary;
+  logic                              stale_trig;
   logic                              mark;
   logic                              marked_q;
   logic                              marked_d;
@@ -173,6 +174,8 @@ module kt_seq_ch
   logic                              partner_valid;
   logic                              old_partner_valid;
   logic                              partner_loaded;
+  logic                              switch_record;
+  logic                              partner_window;
   logic             [      CH_W-1:0] partner_active_q;
   logic             [ HOLDOFF_W-1:0] holdoff_active_q;
   logic             [  COARSE_W-1:0] holdoff_negated_active_q;
@@ -198,28 +201,9 @@ module kt_seq_ch
   logic                              pulse_trig_valid;
   kt_tag_t                           pulse_trig_tag;
   logic                              pulse_idle;
-  logic                              partner_tick;
-  logic                              partner_tick_entry_q;
-  logic                              partner_tick_q;
-  logic                              partner_record;
-  logic                              partner_record_entry_q;
-  logic                              partner_record_q;
   logic                              partner_miss;
-  logic                              partner_miss_late_d;
-  logic                              partner_miss_late_q;
-  logic                              partner_miss_now;
-  kt_tag_t                           partner_tag_entry_q;
-  kt_tag_t                           partner_tag_q;
-  logic                              total_trig_d;
-  logic                              total_trig_q;
-  logic                              total_waiting_q;
-  logic                              total_waiting;
-  kt_tag_t                           total_trig_tag_q;
-  logic             [    TICK_W-1:0] own_tick_q;
-  logic             [      CH_W-1:0] own_tick_channel_q;
-  logic             [    TICK_W-1:0] answered_tick_q;
-  logic             [      CH_W-1:0] answered_tick_channel_q;
-  logic             [    TICK_W-1:0] answered_lead;
+  logic                              total_trig_valid;
+  kt_tag_t                           total_trig_tag;
   logic                              total_quiet;
 
   // stage 0
@@ -290,6 +274,11 @@ module kt_seq_ch
   assign empty_boundary = is_switch || (by_partner ? record_q.tag.kind == TAG_TRIG
       && record_q.tag.epoch == loaded_q.epoch : record_q.tag.kind != TAG_TRIG
       && record_q.tag.boundary);
+
+  // An empty TRIG record of an older epoch is a re-arm from before the switch timing out. It only
+  // raises NO_SIGNAL, because its flag would land on a gate of the new epoch.
+  assign stale_trig = record_q.tag.kind == TAG_TRIG && record_q.tag.epoch != loaded_q.epoch
+      && !is_switch;
 
   // a stop never disarms a switch arm
   assign timeout = !by_stop || is_switch;
@@ -385,8 +374,8 @@ module kt_seq_ch
         end
 
         // Only an empty boundary closes the open gate, and the next stamp then opens one flagged
-        // gap. Any other timeout marks the open gate and keeps it, so that an input that misses
-        // edges closes no more gates than one that does not.
+        // gap. Any other timeout flags the open gate missed and keeps it, so that an input that
+        // misses edges closes no more gates than one that does not.
         REC_EMPTY: begin
           if (timeout) begin
             no_signal_d = 1'b1;
@@ -400,6 +389,8 @@ module kt_seq_ch
               end else begin
                 switch_alone = is_switch;
               end
+            end else if (stale_trig) begin
+              // raises NO_SIGNAL only
             end else if (gate_open) begin
               mark = 1'b1;
             end else begin
@@ -423,15 +414,19 @@ module kt_seq_ch
 
         default: ;
       endcase
-    end else if (partner_miss_now && gate_open) begin
+    end else if (partner_miss && gate_open) begin
       close                 = 1'b1;
       close_cause.no_signal = 1'b1;
       state_d               = GATE_WAIT;
     end
 
-    // a gate marked by an earlier timeout closes flagged no-signal
+    // A missed gate's closing stamp may have waited for its edge past the boundary tick, so the
+    // gate it opens is flagged gap.
     if (marked_q) begin
-      close_cause.no_signal = 1'b1;
+      close_cause.missed = 1'b1;
+      if (close) begin
+        open_with_gap = 1'b1;
+      end
     end
 
     if (open_new) begin
@@ -672,14 +667,24 @@ module kt_seq_ch
   assign old_partner_valid = stamp_valid_i[loaded_q.partner]
       && stamp_i[loaded_q.partner].kind != REC_TOKEN && loaded_q.mode == MODE_TI
       && loaded_q.partner != partner_active_q && loaded_q.partner != CH_W'(CHANNEL);
-  assign partner_loaded = partner_stage1_q == loaded_d.partner;
+
+  // B's record of stage 2 against the loaded partner after A's record of the cycle, taken from
+  // flops rather than loaded_d to keep the switch decision off this path
+  assign switch_record = record_valid_q && is_switch;
+  assign partner_loaded = switch_record ? partner_stage1_q == switch_cfg_q.partner
+      : partner_stage1_q == loaded_q.partner;
+
+  // a record of the new partner while A's switch record is still on its way
+  assign partner_window = !switch_record && loaded_q.mode == MODE_TI
+      && partner_stage1_q != loaded_q.partner;
 
   assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
       : loaded_q.holdoff_negated;
   assign interval_start = record_valid_q && record_q.kind == REC_STAMP
       && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
-  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP);
+  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP
+      && !(record_q.kind == REC_EMPTY && stale_trig));
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
@@ -703,6 +708,7 @@ module kt_seq_ch
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
     .b_loaded_i         (partner_loaded),
+    .b_window_i         (partner_window),
     .old_valid_i        (old_partner_valid),
     .old_stamp_i        (stamp_i[loaded_q.partner]),
     .start_i            (interval_start),
@@ -743,120 +749,30 @@ module kt_seq_ch
     .ops_pop_i     (pulse_ops_pop_i)
   );
 
-  // Totalize gated by the partner: each tick stamp of the partner arms this channel's edge. The
-  // partner's record is taken two cycles after it arrives, after this channel's own record of
-  // that cycle, as for a time interval partner.
-  assign partner_record = stamp_valid_i[partner_active_q]
-      && stamp_i[partner_active_q].kind != REC_TOKEN
-      && stamp_i[partner_active_q].tag.kind != TAG_TRIG
-      && !(stamp_i[partner_active_q].kind == REC_EMPTY && stamp_i[partner_active_q].flags.by_stop);
-  assign partner_tick = partner_record && stamp_i[partner_active_q].kind == REC_STAMP;
+  // totalize gated by the partner's ticks
+  kt_seq_total u_total (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .partner_valid_i  (stamp_valid_i[partner_active_q]),
+    .partner_stamp_i  (stamp_i[partner_active_q]),
+    .record_valid_i   (record_valid_q),
+    .record_i         (record_q),
+    .by_partner_i     (by_partner),
+    .epoch_i          (loaded_q.epoch),
+    .next_by_partner_i(loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER),
+    .next_epoch_i     (loaded_d.epoch),
+    .next_fall_edge_i (loaded_d.fall_edge),
+    .trig_valid_o     (total_trig_valid),
+    .trig_tag_o       (total_trig_tag),
+    .miss_o           (partner_miss),
+    .quiet_o          (total_quiet)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      partner_tick_entry_q   <= 1'b0;
-      partner_tick_q         <= 1'b0;
-      partner_record_entry_q <= 1'b0;
-      partner_record_q       <= 1'b0;
-      partner_miss_late_q    <= 1'b0;
-      total_trig_q           <= 1'b0;
-      total_waiting_q        <= 1'b0;
-    end else begin
-      partner_tick_entry_q   <= partner_tick;
-      partner_tick_q         <= partner_tick_entry_q;
-      partner_record_entry_q <= partner_record;
-      partner_record_q       <= partner_record_entry_q;
-      partner_miss_late_q    <= partner_miss_late_d;
-      total_trig_q           <= total_trig_d;
-      total_waiting_q        <= total_waiting || total_trig_d;
-    end
-  end
-
-  // A trigger waits for its answer, a record of kind TRIG, before the next one goes out, so that
-  // the timebase never holds two when this channel's arms are slower than the partner's ticks.
-  // Only a TRIG record of the loaded epoch answers. An older one is a partner's re-arm from before
-  // the switch, and every switch record drops whatever trigger was still out.
-  assign total_waiting = total_waiting_q && !(record_valid_q
-      && ((record_q.tag.kind == TAG_TRIG && record_q.tag.epoch == loaded_q.epoch) || is_switch));
-
-  assign total_trig_d = partner_tick_q && !total_waiting && loaded_d.mode == MODE_TOTAL
-      && loaded_d.arm_source == ARM_PARTNER && partner_tag_q.epoch == loaded_d.epoch;
-
-  // A tick of the partner that sends no trigger closes the open gate. It comes after this
-  // channel's own record, so when that record is decided in the same cycle the close waits one
-  // cycle, which is free because records are at least three cycles apart. Without a record in the
-  // cycle the registered settings are the loaded ones.
-  assign partner_miss = partner_record_q && !record_valid_q && (!partner_tick_q || total_waiting_q)
-      && by_partner && partner_tag_q.epoch == loaded_q.epoch;
-  assign partner_miss_late_d = partner_record_q && record_valid_q && !total_trig_d
-      && loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER
-      && partner_tag_q.epoch == loaded_d.epoch;
-  assign partner_miss_now = partner_miss || partner_miss_late_q;
-
-  always_ff @(posedge clk_i) begin
-    if (partner_record) begin
-      partner_tag_entry_q <= stamp_i[partner_active_q].tag;
-    end
-    if (partner_record_entry_q) begin
-      partner_tag_q <= partner_tag_entry_q;
-    end
-    if (total_trig_d) begin
-      total_trig_tag_q <= '{
-          kind: TAG_TRIG,
-          epoch: partner_tag_q.epoch,
-          gate: partner_tag_q.gate,
-          boundary: 1'b0,
-          epoch_switch: 1'b0,
-          stop: 1'b0,
-          fall_edge: loaded_d.fall_edge,
-          stream: partner_tag_q.stream,
-          tick: partner_tag_q.tick,
-          tick_channel: partner_tag_q.tick_channel,
-          late: 1'b0
-      };
-    end
-  end
-
-  logic unused_partner_tag;
-  assign unused_partner_tag = ^{
-      partner_tag_q.kind,
-      partner_tag_q.boundary,
-      partner_tag_q.epoch_switch,
-      partner_tag_q.stop,
-      partner_tag_q.fall_edge,
-      partner_tag_q.late
-  };
-
-  // Quiet for background calibration. The counted channel is quiet once the partner's trigger of
-  // its latest own tick has been answered, because the partner's record of a tick can still be
-  // on its way after this channel's own record of it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      own_tick_q              <= '0;
-      own_tick_channel_q      <= '0;
-      answered_tick_q         <= '0;
-      answered_tick_channel_q <= '0;
-    end else if (record_valid_q && record_q.kind != REC_TOKEN) begin
-      if (record_q.tag.kind == TAG_TRIG) begin
-        if (record_q.tag.epoch == loaded_q.epoch) begin
-          answered_tick_q         <= record_q.tag.tick;
-          answered_tick_channel_q <= record_q.tag.tick_channel;
-        end
-      end else begin
-        own_tick_q         <= record_q.tag.tick;
-        own_tick_channel_q <= record_q.tag.tick_channel;
-      end
-    end
-  end
-
-  assign answered_lead = answered_tick_q - own_tick_q;
-  assign total_quiet = !by_partner || (!total_waiting_q && !answered_lead[TICK_W-1]
-      && answered_tick_channel_q == own_tick_channel_q);
   assign cal_quiet_o = pulse_idle && total_quiet;
   assign ti_partner_o = partner_active_q;
 
-  assign self_trig_valid_o = pulse_trig_valid || total_trig_q;
-  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag_q;
+  assign self_trig_valid_o = pulse_trig_valid || total_trig_valid;
+  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag;
 
   // gate jobs of the modes that give one
   assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_PULSE, MODE_TOTAL};
@@ -922,11 +838,12 @@ module kt_seq_ch
   `KT_ASSERT(empty_close_is_boundary,
              (close && record_valid_q && record_q.kind == REC_EMPTY) |-> empty_boundary)
 
-  `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_q)
-  `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_q)
+  `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_valid)
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
   `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
+  `KT_ASSERT(switch_record_loads, switch_record == load)
+  `KT_ASSERT(partner_loaded_from_flops, partner_loaded == (partner_stage1_q == loaded_d.partner))
   `KT_ASSERT(partner_enable_settled,
              load |-> enable_q[loaded_q.partner] == enable_i[loaded_q.partner])
   `KT_ASSERT(
