@@ -4,9 +4,9 @@
 // a round-robin arbiter hands one at a time to three limb-serial multipliers (x^2, x*t, t^2) and
 // then to accumulators that add 32 bits per cycle while the multipliers start the next sample.
 // A closing sample leaves the gate's sums as one job in the staging register, together with the
-// job fields that waited in one of its channel's two slots, and an opening one restarts them. A
-// close that is ready while the staging register is busy, or while kt_seq still owes an older
-// job of its channel, waits in the accumulator stage and stops the engine behind it.
+// job fields that waited in one of its channel's four slots, and an opening one restarts them. The
+// arbiter passes over a channel whose next close must wait for an older kt_seq job, so only that
+// channel stops.
 module kt_lsq
   import kt_pkg::*;
 #(
@@ -26,16 +26,16 @@ module kt_lsq
   input  logic                                     job_taken_i
 );
 
-  // A channel sends at most 4 + W/80 samples in any W cycles, and the arbiter serves it at
-  // least once in every 76 cycles, so four entries would do. The holds behind kt_seq stop the
-  // engine for up to 240 cycles in a window, which needs seven, so we keep eight.
+  // A channel sends at most 4 + W/80 samples in any W cycles and is served at least once in
+  // every 76 cycles, so four entries would do. A hold of up to 200 cycles behind kt_seq leaves up
+  // to seven of the channel's samples waiting, so we keep eight.
   localparam int unsigned QUEUE_DEPTH = 8;
-  // A channel has at most two closes here at once: a boundary close and the stop token's close
-  // right behind it. Its next close comes after both jobs have left.
-  localparam int unsigned META_SLOTS = 2;
+  // Three bunched closes and a stop. A close leaves within 760 cycles, and outside commits a
+  // channel closes at most three gates in any 960.
+  localparam int unsigned META_SLOTS = 4;
   localparam int unsigned META_INDEX_W = $clog2(META_SLOTS);
   // longest hold that kt_seq promises, checked by an assertion
-  localparam int unsigned HOLD_MAX = 120;
+  localparam int unsigned HOLD_MAX = 200;
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_MAX + 2);
   localparam int unsigned LIMB_W = LSQ_LIMB_W;
   localparam int unsigned X_LIMBS = (LSQ_X_W + LIMB_W - 1) / LIMB_W;
@@ -57,9 +57,12 @@ module kt_lsq
   kt_job_t        [           NUM_CH-1:0][  META_SLOTS-1:0] meta_q;
   logic           [           NUM_CH-1:0][META_INDEX_W-1:0] meta_write_q;
   logic           [           NUM_CH-1:0][META_INDEX_W-1:0] meta_read_q;
+  logic           [           NUM_CH-1:0][META_INDEX_W-1:0] meta_issue_q;
   kt_job_t        [           NUM_CH-1:0]                   meta_next;
+  logic           [           NUM_CH-1:0][     EPOCH_W-1:0] head_epoch;
   logic           [           NUM_CH-1:0][     EPOCH_W-1:0] epoch_ahead;
   logic           [           NUM_CH-1:0]                   held;
+  logic           [           NUM_CH-1:0]                   ready;
   logic                                                     stage_load;
 
   // arbiter and multiplier stage
@@ -147,10 +150,14 @@ module kt_lsq
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         meta_write_q[ch] <= '0;
+        meta_issue_q[ch] <= '0;
         meta_read_q[ch]  <= '0;
       end else begin
         if (push[ch] && lsq_sample_i[ch].close) begin
           meta_write_q[ch] <= meta_write_q[ch] + 1'b1;
+        end
+        if (grant[ch] && queued_entry[ch].close) begin
+          meta_issue_q[ch] <= meta_issue_q[ch] + 1'b1;
         end
         if (stage_load && acc_channel_q == CH_W'(ch)) begin
           meta_read_q[ch] <= meta_read_q[ch] + 1'b1;
@@ -165,10 +172,14 @@ module kt_lsq
     end
 
     assign meta_next[ch] = meta_q[ch][meta_read_q[ch]];
+    assign head_epoch[ch] = meta_q[ch][meta_issue_q[ch]].epoch;
 
-    // hold while kt_seq still owes a job of an older epoch
-    assign epoch_ahead[ch] = meta_next[ch].epoch - seq_pending_epoch_i[ch];
-    assign held[ch] = seq_pending_i[ch] && !epoch_ahead[ch][EPOCH_W-1] && epoch_ahead[ch] != '0;
+    // A close at the head waits while kt_seq still owes a job of an older epoch. The other
+    // channels go on, and this channel's later samples wait behind it.
+    assign epoch_ahead[ch] = head_epoch[ch] - seq_pending_epoch_i[ch];
+    assign held[ch] = queued_entry[ch].close && seq_pending_i[ch] && !epoch_ahead[ch][EPOCH_W-1]
+        && epoch_ahead[ch] != '0;
+    assign ready[ch] = queued[ch] && !held[ch];
   end
 
   // round robin, starting after the last channel served
@@ -180,7 +191,7 @@ module kt_lsq
     found = 1'b0;
     for (int offset = 1; offset <= NUM_CH; offset++) begin
       candidate = last_q + CH_W'(offset);
-      if (!found && queued[candidate]) begin
+      if (!found && ready[candidate]) begin
         pick  = candidate;
         found = 1'b1;
       end
@@ -188,7 +199,7 @@ module kt_lsq
   end
 
   assign issue_free = !item_valid_q || handoff;
-  assign load       = issue_free && (queued != '0);
+  assign load       = issue_free && (ready != '0);
   assign grant      = load ? NUM_CH'(1) << pick : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,7 +279,7 @@ module kt_lsq
   // accumulator stage
   assign acc_adding    = acc_valid_q && acc_chunk_q != CHUNK_FINISH;
   assign acc_at_finish = acc_valid_q && acc_chunk_q == CHUNK_FINISH;
-  assign acc_finish    = acc_at_finish && (!acc_close_q || (stage_free && !held[acc_channel_q]));
+  assign acc_finish    = acc_at_finish && (!acc_close_q || stage_free);
   assign acc_free      = !acc_valid_q || acc_finish;
   assign acc_open      = acc_finish && acc_open_q;
 
@@ -494,35 +505,37 @@ module kt_lsq
                (stage_load && acc_channel_q == CH_W'(ch)) |-> meta_fill_q[ch] != '0)
   end
 
-  // A job waits only for an older kt_seq job of its own channel, and only as long as kt_seq
+  // A close waits only for an older kt_seq job of its own channel, and only as long as kt_seq
   // allows.
-  logic        [     EPOCH_W-1:0] job_epoch;
-  logic        [     EPOCH_W-1:0] pending_epoch;
-  logic signed [     EPOCH_W-1:0] pending_age;
-  logic        [HOLD_COUNT_W-1:0] hold_cycles_q;
-  logic                           waiting;
-  logic                           held_now;
+  logic        [EPOCH_W-1:0]                   job_epoch;
+  logic        [EPOCH_W-1:0]                   pending_epoch;
+  logic signed [EPOCH_W-1:0]                   pending_age;
+  logic        [ NUM_CH-1:0][HOLD_COUNT_W-1:0] hold_cycles_q;
 
   assign job_epoch     = meta_next[acc_channel_q].epoch;
   assign pending_epoch = seq_pending_epoch_i[acc_channel_q];
   assign pending_age   = $signed(job_epoch - pending_epoch);
-  assign waiting       = acc_at_finish && acc_close_q && stage_free && !stage_load;
-  assign held_now      = acc_at_finish && acc_close_q && held[acc_channel_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_cycles_q <= '0;
-    end else if (!held_now) begin
-      hold_cycles_q <= '0;
-    end else if (hold_cycles_q != '1) begin
-      hold_cycles_q <= hold_cycles_q + 1'b1;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!(queued[ch] && held[ch])) begin
+          hold_cycles_q[ch] <= '0;
+        end else if (hold_cycles_q[ch] != '1) begin
+          hold_cycles_q[ch] <= hold_cycles_q[ch] + 1'b1;
+        end
+      end
     end
   end
 
-  `KT_ASSERT(held_behind_older, waiting |-> (seq_pending_i[acc_channel_q] && pending_age > 0))
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_hold_checks
+    `KT_ASSERT(hold_within_bound, hold_cycles_q[ch] <= HOLD_COUNT_W'(HOLD_MAX))
+  end
+
   `KT_ASSERT(staged_not_behind_older,
              stage_load |-> !(seq_pending_i[acc_channel_q] && pending_age > 0))
-  `KT_ASSERT(hold_within_bound, hold_cycles_q <= HOLD_COUNT_W'(HOLD_MAX))
   `KT_ASSERT_KNOWN(pending_known, seq_pending_i)
 
 endmodule

@@ -21,14 +21,16 @@ module kt_lsq_bench
   localparam longint REARM_CYCLES = 4;
   localparam longint SLOT_CYCLES = 96;
   localparam longint LATENCY_MAX = 332;
-  // with kt_seq's holds: 240 cycles of holds and 32 slots of waiting
-  localparam longint LATENCY_MAX_HOLD = 876;
-  // boundaries of a channel are at least one shortest gate apart
-  localparam longint CLOSE_SPACING = 960;
-  // kt_seq releases a hold within 120 cycles of the held job's readiness; we end ours at most
-  // this many cycles after the closing sample, at most two channels at once
-  localparam int HOLD_AFTER_CLOSE = 110;
-  localparam int HOLDS_AT_ONCE = 2;
+  // a job of a channel whose own hold started at most HOLD_SPACING cycles before its close
+  localparam longint LATENCY_MAX_HELD = 760;
+  // At most three closes in any shortest gate, and more than one only as a bunch that closes
+  // within a few dozen cycles.
+  localparam longint CLOSE_SPAN = 960;
+  localparam int CLOSES_PER_SPAN = 3;
+  localparam longint BUNCH_CYCLES = 48;
+  // kt_seq ends a hold within 200 cycles, and a channel meets at most one hold in 4,800 cycles
+  localparam int HOLD_MAX = 200;
+  localparam longint HOLD_SPACING = 4800;
   // the specification's input bound: 4 + floor(W / 80) samples in any W cycles
   localparam int SLOT = 80;
   localparam int BURST = 4;
@@ -39,7 +41,6 @@ module kt_lsq_bench
     PACE_SYNC_BURST,
     PACE_SPARSE,
     PACE_SINGLE,
-    PACE_SCRIPT,
     PACE_OFF
   } pace_e;
 
@@ -61,7 +62,17 @@ module kt_lsq_bench
     longint       held_until;
     // a pending kt_seq job of the same or a newer epoch was driven meanwhile
     bit           pending_not_older;
+    // its channel met a hold at most HOLD_SPACING cycles before the close
+    bit           held_channel;
   } expected_t;
+
+  // a scripted sample: an add, an add that closes and opens, or a stop's close
+  typedef struct {
+    longint cycle;
+    bit     close;
+    bit     stop;
+    bit     hold;
+  } plan_t;
 
   logic                        clk;
   logic                        rst_n;
@@ -116,13 +127,15 @@ module kt_lsq_bench
   expected_t   expected[NUM_CH][$];
   int          latency_min;
   int          latency_max;
+  int          latency_max_held;
   int          jobs_checked;
   int          samples_sent;
   bit          top_gate[NUM_CH];
   bit          track_idle;
 
   // gate spacing, stops and epochs of each channel
-  longint             last_close[NUM_CH];
+  longint             close_times[NUM_CH][$];
+  bit                 bunch[NUM_CH];
   bit                 stop_next[NUM_CH];
   bit                 stopped[NUM_CH];
   logic [EPOCH_W-1:0] epoch[NUM_CH];
@@ -132,17 +145,15 @@ module kt_lsq_bench
   bit                 holds_on;
   int                 hold_percent;
   int                 hold_left[NUM_CH];
+  longint             hold_start[NUM_CH];
   bit                 hold_driven[NUM_CH];
   logic [EPOCH_W-1:0] hold_epoch[NUM_CH];
   logic [NUM_CH-1:0]  pending_seen[2];
   logic [EPOCH_W-1:0] pending_epoch_seen[2][NUM_CH];
 
-  // scripted samples: the cycle and the kind of each channel's next one
-  longint             script_cycle[NUM_CH];
-  bit                 script_close[NUM_CH];
-  bit                 script_hold[NUM_CH];
-  longint             script_sent[NUM_CH];
-  longint             arrival[NUM_CH];
+  // scripted samples of each channel, which override the pace while there are any
+  plan_t              plan[NUM_CH][$];
+  longint             arrivals[NUM_CH][$];
 
   // cases, each counted and required
   int                 two_closes_pending;
@@ -151,9 +162,12 @@ module kt_lsq_bench
   int                 held_jobs_delayed;
   int                 released_by_epoch;
   int                 pending_not_older;
-  int                 behind_cases;
+  int                 hold_cases;
+  int                 bunch_cases;
   int                 fill_max;
   int                 fill_now[NUM_CH];
+  int                 slots_max;
+  int                 slots_now[NUM_CH];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -187,15 +201,38 @@ module kt_lsq_bench
     return pending && age > 0;
   endfunction
 
-  function automatic int holds_running();
-    int running;
-    running = 0;
-    for (int c = 0; c < NUM_CH; c++) if (hold_left[c] > 0) running++;
-    return running;
+  // How far below a close's epoch kt_seq's pending epoch may lie, so that it holds that close
+  // and none of the channel's earlier ones, as a real pending job would.
+  function automatic int hold_room(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] job_epoch);
+    int room;
+    room = 3;
+    for (int i = 0; i + 1 < expected[ch].size(); i++) begin
+      int age;
+      age = int'(job_epoch - expected[ch][i].meta.epoch);
+      if (age < room) room = age;
+    end
+    return room;
   endfunction
 
   function automatic bit close_allowed(logic [CH_W-1:0] ch);
-    return cycle - last_close[ch] >= CLOSE_SPACING;
+    while (close_times[ch].size() != 0 && cycle - close_times[ch][0] >= CLOSE_SPAN) begin
+      void'(close_times[ch].pop_front());
+    end
+    if (close_times[ch].size() == 0) return 1'b1;
+    return bunch[ch] && close_times[ch].size() < CLOSES_PER_SPAN
+        && cycle - close_times[ch][0] <= BUNCH_CYCLES;
+  endfunction
+
+  // The first close of a span decides whether up to two more follow it as a bunch.
+  function automatic void note_close(logic [CH_W-1:0] ch);
+    if (close_times[ch].size() == 0) bunch[ch] = $urandom_range(2, 0) == 0;
+    close_times[ch].push_back(cycle);
+  endfunction
+
+  function automatic void restart_spacing(logic [CH_W-1:0] ch);
+    close_times[ch].delete();
+    close_times[ch].push_back(cycle);
+    bunch[ch] = 1'b0;
   endfunction
 
   // values spread over every limb, with the extremes often
@@ -265,6 +302,7 @@ module kt_lsq_bench
       job_expected.add = sample.add;
       job_expected.held_until = -1;
       job_expected.pending_not_older = 1'b0;
+      job_expected.held_channel = cycle - hold_start[ch] <= HOLD_SPACING;
       expected[ch].push_back(job_expected);
     end
     if (sample.open) sums[ch] = open_sums();
@@ -274,6 +312,7 @@ module kt_lsq_bench
   function automatic kt_lsq_sample_t next_sample(logic [CH_W-1:0] ch);
     kt_lsq_sample_t sample;
     int             choice;
+    plan_t          entry;
     sample = '0;
     if (top_gate[ch]) begin
       sample.x = '1;
@@ -281,6 +320,23 @@ module kt_lsq_bench
     end else begin
       sample.x = LSQ_X_W'(random_value(LSQ_X_W));
       sample.t = LSQ_T_W'(random_value(LSQ_T_W));
+    end
+    if (plan[ch].size() != 0) begin
+      entry = plan[ch].pop_front();
+      if (entry.stop) begin
+        sample.close = 1'b1;
+        stopped[ch]  = 1'b1;
+      end else if (!gate_open[ch]) begin
+        sample.open = 1'b1;
+      end else begin
+        sample.add   = 1'b1;
+        sample.close = entry.close;
+        sample.open  = entry.close;
+      end
+      if (sample.close && !stopped[ch]) note_close(ch);
+      if (sample.open) gate_left[ch] = 0;
+      gate_open[ch] = sample.open || (gate_open[ch] && !sample.close);
+      return sample;
     end
     if (stop_next[ch]) begin
       // a stop token right behind a boundary
@@ -290,12 +346,8 @@ module kt_lsq_bench
       stops_after_boundary++;
     end else if (!gate_open[ch]) begin
       sample.open = 1'b1;
-      if (stopped[ch]) last_close[ch] = cycle;
+      if (stopped[ch]) restart_spacing(ch);
       stopped[ch] = 1'b0;
-    end else if (pace == PACE_SCRIPT) begin
-      sample.add = 1'b1;
-      sample.close = script_close[ch];
-      sample.open = script_close[ch];
     end else if (gate_left[ch] > 0 || !close_allowed(ch)) begin
       sample.add = 1'b1;
       if (gate_left[ch] > 0) gate_left[ch]--;
@@ -309,7 +361,7 @@ module kt_lsq_bench
         stop_next[ch] = 1'b1;
       end
     end
-    if (sample.close && !stopped[ch]) last_close[ch] = cycle;
+    if (sample.close && !stopped[ch]) note_close(ch);
     if (sample.open) begin
       // With the top open sums every gate must add the largest values, or stay short of the
       // top, so the sums keep their widths.
@@ -325,6 +377,11 @@ module kt_lsq_bench
       end
       // one sample at a time comes too slowly for long gates
       if (pace == PACE_SINGLE) gate_left[ch] = $urandom_range(2, 0);
+      // the next close of a bunch comes with the next sample
+      if (bunch[ch] && close_times[ch].size() != 0 && close_times[ch].size() < CLOSES_PER_SPAN)
+      begin
+        gate_left[ch] = 0;
+      end
     end
     gate_open[ch] = sample.open || (gate_open[ch] && !sample.close);
     return sample;
@@ -337,6 +394,7 @@ module kt_lsq_bench
 
   function automatic bit may_send(int ch);
     bit spaced;
+    if (plan[ch].size() != 0) return cycle == plan[ch][0].cycle;
     spaced = cycle - last_sent[ch] >= REARM_CYCLES;
     // a stop follows its boundary in the next cycle when the input bound allows it
     if (stop_next[ch]) return pace != PACE_OFF && credit[ch] >= SLOT;
@@ -353,7 +411,6 @@ module kt_lsq_bench
       PACE_SPARSE:     return spaced && $urandom_range(999, 0) < 3;
       PACE_SINGLE:     return ch == 0 && spaced && expected[0].size() == 0 && !job_valid
                            && cycle - last_sent[ch] > LATENCY_MAX;
-      PACE_SCRIPT:     return cycle == script_cycle[ch];
       default:         return 1'b0;
     endcase
   endfunction
@@ -400,27 +457,31 @@ module kt_lsq_bench
         end else begin
           head = expected[ch].pop_front();
           latency = int'(cycle - head.cycle);
-          arrival[ch] = cycle;
+          arrivals[ch].push_back(cycle);
           check(job.meta == head.meta, $sformatf("channel %0d: job fields", ch));
           check(job.operands == OPERAND_W'(head.sums),
                 $sformatf("channel %0d: sums %h, expected %h", ch,
                           job.operands[$bits(kt_lsq_sums_t)-1:0], head.sums));
-          check(longint'(latency) <= (holds_on ? LATENCY_MAX_HOLD : LATENCY_MAX),
-                $sformatf("latency %0d", latency));
+          // Only a hold of the job's own channel may take it past the unheld bound.
+          check(longint'(latency) <= (head.held_channel ? LATENCY_MAX_HELD : LATENCY_MAX),
+                $sformatf("channel %0d: latency %0d, held channel %0d", ch, latency,
+                          head.held_channel));
           if (track_idle) begin
-            // An idle unit stages the job in the first cycle without a hold after it is ready.
+            // An idle unit's arbiter takes the close in the first cycle without a hold, so a hold
+            // that lasts past the close's own cycle delays the job by every cycle it lasts.
             int idle;
-            int released;
-            idle = head.add ? LATENCY_IDLE_ADD : LATENCY_IDLE_CLOSE;
-            released = head.held_until < 0 ? 0 : int'(head.held_until + 3 - head.cycle);
-            check(latency == ((released > idle) ? released : idle),
+            int delay;
+            idle  = head.add ? LATENCY_IDLE_ADD : LATENCY_IDLE_CLOSE;
+            delay = head.held_until <= head.cycle ? 0 : int'(head.held_until - head.cycle);
+            check(latency == idle + delay,
                   $sformatf("idle latency %0d, add %0d, held until %0d", latency, head.add,
                             head.held_until < 0 ? -1 : int'(head.held_until - head.cycle)));
-            if (released > idle) held_jobs_delayed++;
+            if (delay > 0) held_jobs_delayed++;
             else if (head.pending_not_older) pending_not_older++;
           end
           if (latency < latency_min) latency_min = latency;
-          if (latency > latency_max) latency_max = latency;
+          if (head.held_channel && latency > latency_max_held) latency_max_held = latency;
+          if (!head.held_channel && latency > latency_max) latency_max = latency;
           jobs_checked++;
         end
       end
@@ -429,9 +490,12 @@ module kt_lsq_bench
       for (int c = 0; c < NUM_CH; c++) begin
         kt_lsq_sample_t sample;
         kt_job_t        meta;
+        bit             scripted_hold;
+        int             room;
         if (credit[c] < BURST * SLOT) credit[c]++;
         meta = random_meta(CH_W'(c));
         if (may_send(c)) begin
+          scripted_hold = plan[c].size() != 0 && plan[c][0].hold;
           sample = next_sample(CH_W'(c));
           model_sample(c, sample, meta);
           next_epoch(CH_W'(c), sample.close, sample.open);
@@ -441,17 +505,17 @@ module kt_lsq_bench
           last_sent[c] = cycle;
           credit[c] -= SLOT;
           samples_sent++;
-          if (pace == PACE_SCRIPT) begin
-            script_cycle[c] = -1;
-            script_sent[c]  = cycle;
-          end
-          // kt_seq still owes an older job of this channel
-          if (sample.close && hold_left[c] == 0 && holds_on && holds_running() < HOLDS_AT_ONCE
-              && (pace == PACE_SCRIPT ? script_hold[c] : $urandom_range(99, 0) < hold_percent))
-          begin
-            hold_left[c] = (pace == PACE_SCRIPT) ? HOLD_AFTER_CLOSE
-                : $urandom_range(HOLD_AFTER_CLOSE, 1);
-            hold_epoch[c] = meta.epoch - EPOCH_W'($urandom_range(3, 1));
+          // kt_seq still owes an older job of this channel. Apart from the one-sample runs, a
+          // channel meets at most one hold in HOLD_SPACING cycles.
+          room = hold_room(CH_W'(c), meta.epoch);
+          if (sample.close && hold_left[c] == 0 && holds_on && room > 0
+              && (scripted_hold || ($urandom_range(99, 0) < hold_percent
+                                    && (pace == PACE_SINGLE
+                                        || cycle - hold_start[c] > HOLD_SPACING)))) begin
+            hold_left[c] = scripted_hold ? HOLD_MAX : $urandom_range(HOLD_MAX, 1);
+            hold_epoch[c] = meta.epoch - EPOCH_W'($urandom_range(room, 1));
+            hold_start[c] = cycle;
+            expected[c][$].held_channel = 1'b1;
             holds_started++;
           end
         end else begin
@@ -492,11 +556,19 @@ module kt_lsq_bench
         end
       end
 
-      fill_now[0] = int'(dut.g_queue[0].u_queue.fill_q);
-      fill_now[1] = int'(dut.g_queue[1].u_queue.fill_q);
-      fill_now[2] = int'(dut.g_queue[2].u_queue.fill_q);
-      fill_now[3] = int'(dut.g_queue[3].u_queue.fill_q);
-      foreach (fill_now[c]) if (fill_now[c] > fill_max) fill_max = fill_now[c];
+      // deepest queue and slot use inside the unit, for the cover checks
+      fill_now[0]  = int'(dut.g_queue[0].u_queue.fill_q);
+      fill_now[1]  = int'(dut.g_queue[1].u_queue.fill_q);
+      fill_now[2]  = int'(dut.g_queue[2].u_queue.fill_q);
+      fill_now[3]  = int'(dut.g_queue[3].u_queue.fill_q);
+      slots_now[0] = int'(dut.meta_fill_q[0]);
+      slots_now[1] = int'(dut.meta_fill_q[1]);
+      slots_now[2] = int'(dut.meta_fill_q[2]);
+      slots_now[3] = int'(dut.meta_fill_q[3]);
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (slots_now[c] > slots_max) slots_max = slots_now[c];
+        if (fill_now[c] > fill_max) fill_max = fill_now[c];
+      end
     end
     cycle++;
   endtask
@@ -515,14 +587,13 @@ module kt_lsq_bench
       top_gate[c]  = 1'b0;
       credit[c]    = BURST * SLOT;
       last_sent[c] = -LATENCY_MAX - 1;
-      last_close[c] = cycle;
+      restart_spacing(CH_W'(c));
       stop_next[c] = 1'b0;
       stopped[c] = 1'b0;
       hold_left[c] = 0;
       hold_driven[c] = 1'b0;
-      script_cycle[c] = -1;
-      script_close[c] = 1'b0;
-      script_hold[c] = 1'b0;
+      hold_start[c] = -HOLD_SPACING - 1;
+      plan[c].delete();
       unique case ($urandom_range(2, 0))
         0:       epoch[c] = 32'h7fff_fffe;
         1:       epoch[c] = 32'hffff_fffe;
@@ -541,6 +612,9 @@ module kt_lsq_bench
   task automatic drain();
     int waited;
     pace = PACE_OFF;
+    while ((plan[0].size() + plan[1].size() + plan[2].size() + plan[3].size()) != 0) begin
+      @(posedge clk);
+    end
     waited = 0;
     while ((expected[0].size() + expected[1].size() + expected[2].size() + expected[3].size())
            != 0 && longint'(waited) < 4 * LATENCY_MAX) begin
@@ -553,58 +627,101 @@ module kt_lsq_bench
     end
   endtask
 
-  // A held job of one channel keeps a later job of another channel behind it.
-  task automatic behind_case(int first, int second);
-    int  waited;
-    bit  first_on_time;
-    bit  second_behind;
-    pace = PACE_OFF;
-    repeat (int'(LATENCY_MAX)) @(posedge clk);
-
-    // open gates on both channels, then wait for their boundaries
-    pace = PACE_SCRIPT;
-    script_close[first] = 1'b0;
-    script_close[second] = 1'b0;
-    script_hold[first] = 1'b0;
-    script_hold[second] = 1'b0;
-    script_cycle[first] = cycle + 2;
-    script_cycle[second] = cycle + 2;
+  // Wait until no job is owed and every channel may close again.
+  task automatic settle();
+    int waited;
+    bit quiet;
+    pace   = PACE_OFF;
     waited = 0;
-    while ((!close_allowed(CH_W'(first)) || !close_allowed(CH_W'(second))
-            || expected[first].size() != 0 || expected[second].size() != 0)
-           && waited < 4 * int'(CLOSE_SPACING)) begin
-      @(posedge clk);
-      waited++;
+    quiet  = 1'b0;
+    while (!quiet && waited < 8 * int'(CLOSE_SPAN)) begin
+      quiet = 1'b1;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (expected[c].size() != 0 || plan[c].size() != 0 || hold_left[c] != 0
+            || !close_allowed(CH_W'(c))) begin
+          quiet = 1'b0;
+        end
+      end
+      if (!quiet) begin
+        @(posedge clk);
+        waited++;
+      end
     end
-    check(waited < 4 * int'(CLOSE_SPACING), "gates opened and every job left");
+    check(quiet, "the unit settled before a scripted case");
+  endtask
+
+  function automatic plan_t step(longint at, bit close, bit stop = 1'b0, bit hold = 1'b0);
+    plan_t entry;
+    entry.cycle = at;
+    entry.close = close;
+    entry.stop  = stop;
+    entry.hold  = hold;
+    return entry;
+  endfunction
+
+  // Open a gate on every channel, then wait out the first sample.
+  task automatic open_all();
+    settle();
+    for (int c = 0; c < NUM_CH; c++) plan[c].push_back(step(cycle + 2, 1'b0));
     repeat (int'(LATENCY_MAX)) @(posedge clk);
+    for (int c = 0; c < NUM_CH; c++) arrivals[c].delete();
+  endtask
 
-    // the first close is held, the second comes one cycle later
-    script_close[first] = 1'b1;
-    script_close[second] = 1'b1;
-    script_hold[first] = 1'b1;
-    script_cycle[first] = cycle + 2;
-    script_cycle[second] = cycle + 3;
-    arrival[first] = -1;
-    arrival[second] = -1;
-    waited = 0;
-    while ((arrival[first] < 0 || arrival[second] < 0) && waited < 4 * int'(LATENCY_MAX)) begin
-      @(posedge clk);
-      waited++;
+  // One channel closes three bunched gates whose first close is held for the longest hold, and
+  // then sends at the input bound. The other channels close one gate each right after the held
+  // close and go on at the input bound, and their jobs must leave while the hold lasts.
+  task automatic hold_case(int held);
+    longint start;
+    bit     others_during;
+    bit     held_after;
+    open_all();
+    start = cycle + 2;
+    plan[held].push_back(step(start, 1'b1, 1'b0, 1'b1));
+    plan[held].push_back(step(start + 4, 1'b1));
+    plan[held].push_back(step(start + 8, 1'b1));
+    plan[held].push_back(step(start + 12, 1'b0));
+    for (int k = 1; k <= 11; k++) plan[held].push_back(step(start + longint'(SLOT * k), 1'b0));
+    for (int offset = 1; offset < NUM_CH; offset++) begin
+      plan[(held + offset) % NUM_CH].push_back(step(start + longint'(offset), 1'b1));
     end
-    script_hold[first] = 1'b0;
+    pace = PACE_BURST;
+    repeat (12 * SLOT + 2 * int'(LATENCY_MAX)) @(posedge clk);
+    drain();
 
-    // released in the step after the last held one, staged at the next edge and checked in the
-    // step after that
-    first_on_time = arrival[first] == script_sent[first] + longint'(HOLD_AFTER_CLOSE) - 1 + 3;
-    second_behind = arrival[second] >= arrival[first] + longint'(TAKE_WORDS);
-    check(first_on_time, $sformatf("held job of channel %0d arrived %0d cycles after its close",
-                                   first, arrival[first] - script_sent[first]));
-    check(second_behind,
-          $sformatf("job of channel %0d arrived %0d cycles after the held one of channel %0d",
-                    second, arrival[second] - arrival[first], first));
-    if (first_on_time && second_behind) behind_cases++;
-    pace = PACE_OFF;
+    others_during = 1'b1;
+    for (int offset = 1; offset < NUM_CH; offset++) begin
+      int other;
+      other = (held + offset) % NUM_CH;
+      if (arrivals[other].size() == 0 || arrivals[other][0] >= start + longint'(HOLD_MAX)) begin
+        others_during = 1'b0;
+        check(1'b0, $sformatf("channel %0d: job left %0d cycles after channel %0d's held close",
+                              other, arrivals[other].size() == 0 ? -1
+                                                                  : arrivals[other][0] - start,
+                              held));
+      end
+    end
+    held_after = arrivals[held].size() >= 3 && arrivals[held][0] >= start + longint'(HOLD_MAX);
+    check(held_after, $sformatf("channel %0d: %0d jobs, the first %0d cycles after its close",
+                                held, arrivals[held].size(), arrivals[held].size() == 0 ? -1
+                                                                : arrivals[held][0] - start));
+    if (others_during && held_after) hold_cases++;
+  endtask
+
+  // Three closes of one channel within one tick and a stop right behind them, so all four wait in
+  // the unit at once. Every other case holds the first close for the longest hold as well.
+  task automatic bunch_case(int ch, bit hold);
+    longint start;
+    open_all();
+    start = cycle + 2;
+    plan[ch].push_back(step(start, 1'b1, 1'b0, hold));
+    plan[ch].push_back(step(start + 4, 1'b1));
+    plan[ch].push_back(step(start + 8, 1'b1));
+    plan[ch].push_back(step(start + 9, 1'b1, 1'b1));
+    drain();
+    check(arrivals[ch].size() == 4,
+          $sformatf("channel %0d: %0d jobs of three bunched closes and a stop", ch,
+                    arrivals[ch].size()));
+    if (arrivals[ch].size() == 4) bunch_cases++;
   endtask
 
   // asynchronous reset between clock edges, with traffic in flight
@@ -623,6 +740,7 @@ module kt_lsq_bench
     pace         = PACE_OFF;
     latency_min  = 1 << 30;
     latency_max  = 0;
+    latency_max_held = 0;
     jobs_checked = 0;
     samples_sent = 0;
     sync_wait    = 0;
@@ -643,7 +761,9 @@ module kt_lsq_bench
     held_jobs_delayed = 0;
     released_by_epoch = 0;
     pending_not_older = 0;
-    behind_cases = 0;
+    hold_cases = 0;
+    bunch_cases = 0;
+    slots_max = 0;
     fill_max = 0;
     clear_model();
     rst_n = 1'b1;
@@ -676,16 +796,12 @@ module kt_lsq_bench
     run(PACE_BURST, 1500 * SLOT);
     drain();
 
-    // later jobs wait behind a held one
+    // a held channel beside three that go on, and bunched closes with a stop
     if (TOP_ADDS == 0) begin
-      for (int i = 0; i < 20; i++) begin
-        int first;
-        int second;
-        first  = $urandom_range(NUM_CH - 1, 0);
-        second = (first + $urandom_range(NUM_CH - 1, 1)) % NUM_CH;
-        behind_case(first, second);
-      end
-      drain();
+      hold_percent = 0;
+      for (int i = 0; i < 20; i++) hold_case(i % NUM_CH);
+      for (int i = 0; i < 12; i++) bunch_case(i % NUM_CH, i % 2 == 1);
+      hold_percent = 40;
     end
 
     // all four channels burst in the same cycle after a pause
@@ -710,14 +826,18 @@ module kt_lsq_bench
 
     $display("%s: %0d samples, %0d jobs checked, latency min %0d max %0d cycles", NAME,
              samples_sent, jobs_checked, latency_min, latency_max);
+    $display("%s: latency up to %0d cycles in a channel after its own hold", NAME,
+             latency_max_held);
     $display("%0d jobs handed over in the cycle after the previous one was taken", back_to_back);
     $display("%s: %0d closes while another of the channel was owed, %0d stops behind a boundary",
              NAME, two_closes_pending, stops_after_boundary);
-    $display("%s: %0d holds, %0d idle jobs delayed by one, %0d released by a newer epoch", NAME,
+    $display("%s: %0d holds, %0d idle jobs delayed by a hold, %0d released by a newer epoch", NAME,
              holds_started, held_jobs_delayed, released_by_epoch);
-    $display("%s: %0d idle jobs beside a pending job not older, %0d behind a held job", NAME,
-             pending_not_older, behind_cases);
-    $display("%s: queue fill up to %0d of 8", NAME, fill_max);
+    $display("%s: %0d idle jobs beside a pending job not older", NAME, pending_not_older);
+    $display("%s: %0d held channels beside three that went on, %0d bunches of three and a stop",
+             NAME, hold_cases, bunch_cases);
+    $display("%s: queue fill up to %0d of 8, job slots up to %0d of 4", NAME, fill_max,
+             slots_max);
     check(back_to_back > 0, "a job waits for the staging register");
     check(jobs_checked > 1000, "too few jobs checked");
     check(two_closes_pending >= 20, "two closes of a channel pending at once");
@@ -726,7 +846,10 @@ module kt_lsq_bench
     check(held_jobs_delayed >= 20, "idle jobs delayed by a hold");
     check(released_by_epoch >= 5, "holds ended by a newer pending epoch");
     check(pending_not_older >= 20, "idle jobs not held by a pending job of a later epoch");
-    check(TOP_ADDS != 0 || behind_cases == 20, "jobs behind a held one");
+    check(TOP_ADDS != 0 || hold_cases == 20, "held channels beside three that go on");
+    check(TOP_ADDS != 0 || bunch_cases == 12, "three bunched closes and a stop");
+    check(TOP_ADDS != 0 || slots_max == 4, "every job slot of a channel in use");
+    check(TOP_ADDS != 0 || fill_max >= 6, "a queue six deep");
     checks_o = checks;
     errors_o = errors;
     done_o   = 1'b1;
