@@ -19,7 +19,8 @@ they hold for the job path before the rebuild as well. The R7 rows come from
 the same reviewer's cases through the tick-number pairing of time interval and
 the new commit rules, and R7-8 from the top tests of the background
 recalibration of triggered channels. R8-1 comes from a review of how a
-channel's closes bunch after a wait for an edge. Each row is a fault
+channel's closes bunch after a wait for an edge, and R8-3 from a review of
+kt_lsq's hold behind kt_seq's pending jobs. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -307,3 +308,8 @@ it. Where no fix or test exists yet, the row says so.
      - high
      - kt_fin's queue has 32 entries, and each bank is 512 words of 64 bits in two 512x32 macros, still six in all. ROOM refuses when the unreserved entries plus the reservations plus 2 * (channels named) exceed 32, the reservations keep their limit of 8, and FIN_ROOM's free count is bits 5:0. Every bank's read data is registered before the source select, because the 512-word macros are about 1.3 ns slower, and the reader starts in the cycle of the entry's last write, so the job times stay as they were.
      - kt_fin unit testbench (16 bursts on top of full-load windows with 8 reserved entries held, regression and reciprocal jobs from their own sources; worst ordinary occupancy 24 and every job finding room required, every burst counted and required; a copy of the design with the 16-entry queue fails it, with 235 jobs due at a full queue); kt_regs unit testbench (ROOM and FIN_ROOM at 32 entries)
+   * - R8-3
+     - Channel 0 switches from ratio to regression while its ratio job still waits for a late B stamp, so its first kt_lsq close must wait for that job, for up to 200 cycles (one pass of kt_seq's staging register over the 20 jobs of its queues). The hold kept the close in kt_lsq's accumulator stage and so stopped the whole engine. Closes of channels 1 to 3 one to three cycles later waited behind it, and under full load the jobs of channels that met no hold left up to 415 cycles after their closing samples, past kt_lsq's stated 332 cycles, the kt_lsq entry times of the commit protocol and the 76-cycle service bound. The two job slots per channel were also too few for three bunched closes and a stop.
+     - high
+     - kt_lsq's arbiter passes over a channel whose head sample is a held close and serves the others, and the held channel's later samples wait in its queue. A hold of 200 cycles leaves at most seven samples in the queue of eight, a job of the held channel leaves within 760 cycles, and every other channel keeps 332. Each channel has four job slots. Assertions check the 200-cycle hold bound and that every close finds a free slot.
+     - kt_lsq unit testbench (20 cases of one channel held for 200 cycles while the other three close gates whose jobs must leave during the hold, with every channel at the input bound, and 12 cases of three closes within 9 cycles and a stop, half of them held; every job checked against 332 cycles, or 760 after a hold of its own channel). A copy with the engine-wide hold fails it with 183 errors, and one with two slots with 304 errors and 305 assertion failures.

@@ -923,7 +923,9 @@ later for every job of kt_seq ahead of it at the staging register (Job
 hand-over and store), later still while it is held behind a kt_lsq job of
 its channel (see Measurement sequencing), and at m + 9 to 336 from
 kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
-one cycle more for time interval), and its result leaves after the job time
+one cycle more for time interval). A kt_lsq job of a channel that met a
+hold of its own in the 4,800 cycles before its close enters at up to
+m + 764 instead. Its result leaves after the job time
 of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
 also waits for B's stamp. kt_stats sends the job of the block that a commit
 closes unreserved (see Block statistics), so only the gate reservation rides
@@ -1805,47 +1807,69 @@ multipliers for 19 cycles, so the unit takes 5.05 M samples/s against the
 4 M samples/s of four channels at S = 96 cycles.
 
 A queue entry holds only the sample (add, close, open, x and t). The
-``lsq_meta`` of a closing sample is written once, into one of two slots of
-its channel, and read when the job is staged. Two slots are enough because a
-channel has at most two closes in kt_lsq at once. Outside commits its closes
-are at least 960 cycles apart (Measurement sequencing), and a close leaves
-kt_lsq within 876 cycles (below). A stop token's close can follow a boundary
-close in the next cycle, which makes two. A stop or a switch belongs to a
-commit, and ROOM refuses the channel's next commit until that commit's
-reserved job has left kt_fin, so no third close comes while the two wait. For
-example, a boundary sample with add, close and open in cycle t and a stop
-token's close in t + 1 leave two jobs, the first with the boundary's
-``lsq_meta`` and sums, the second flagged partial and no-data with the sums of
-the one-stamp gate. An assertion checks that every close finds a free slot.
+``lsq_meta`` of a closing sample is written once, into one of four slots of
+its channel, and read when the job is staged. Four are enough because a
+channel has at most four closes in kt_lsq at once. Apart from a stop, a
+channel closes at most three gates in any 960 cycles, even when its closes
+bunch after an arm waited for its edge (Measurement sequencing), and a close
+leaves kt_lsq within 760 cycles (below), so the closes still in kt_lsq and
+those of a bunch are three at most. The fourth is a stop token's close,
+which can follow the last of them in the next cycle. ROOM refuses the
+channel's next commit until the stop's reserved job has left kt_fin, so no
+fifth close comes while they wait. For example, boundary samples with add,
+close and open in cycles t, t + 4 and t + 8 and a stop token's close in
+t + 9 leave four jobs in that order, the last flagged partial and no-data
+with the sums of the one-stamp gate. An assertion checks that every close
+finds a free slot.
+
+Gate order across the two job sources (Measurement sequencing) holds a close
+back while kt_seq owes an older job of its channel. When the sample at the
+head of channel c's queue has a close, ``seq_pending[c]`` is set and
+``seq_pending_epoch[c]`` is older than the epoch in that close's
+``lsq_meta`` (by the sign of the wrapped difference), the arbiter passes
+over channel c and serves the others. A close of the same or an older epoch
+than the pending one is not held. The samples of c behind the held close
+wait in c's queue, and those ahead of it are served as usual, so only
+channel c is delayed. Let h be the first cycle in which the inputs no longer
+hold the close. The arbiter can take it in h, so an otherwise idle unit
+raises the job's valid in h + 27, or h + 4 when the close has no add. kt_seq
+ends the hold within 200 cycles of the held sample's valid (one pass of its
+staging register over the 20 jobs that its queues can hold, 10 cycles each),
+and an assertion checks that no close waits at the head of its queue for
+more than 200 cycles.
 
 The queue cannot overflow while each channel sends at most 4 + floor(W / 80)
 samples in any window of W cycles. That covers one stamp per 96 cycles with
 late arms and a stop token, and in time interval mode the boundary samples
-on top of one interval per tick. The arbiter serves a waiting channel at
-least once every 76 cycles, so without holds at most four samples wait. The
-holds of Job hand-over and store stop the engine. Only a channel that
-switches out of ratio mode meets a hold, at most two channels can be in ratio
-mode (a ratio channel's partner cannot be one), and a hold lasts at most 120
-cycles. After 240 cycles of holds at most seven samples of a channel wait,
-because 4 + floor(W / 80) - floor((W - 240) / 76) peaks at 7 (for W =
-1,683). At the full input bound the engine has only 5 % to spare, so a
-backlog drains slowly. Holds that add up to at most 240 cycles in any 4,800
-cycles keep every queue within its eight entries at the full input bound,
-and so do holds of 240 cycles in any 1,920 cycles at one sample per 96
-cycles. An assertion guards every queue.
+on top of one interval per tick. The arbiter serves a waiting channel that
+is not held at least once every 76 cycles, whatever the other channels do,
+so without a hold at most four samples of a channel wait. A hold of 200
+cycles leaves at most seven samples of the held channel waiting, because
+4 + floor(W / 80) - floor((W - 200) / 76) peaks at 7 (for W = 883). At the
+full input bound the engine has only 5 % to spare for one channel, so the
+backlog drains slowly, and it is back within four samples 3,924 cycles after
+the hold began. Holds of 200 cycles at most once in any 4,800 cycles keep
+the queue within seven entries at the full input bound. A channel that
+switches out of ratio mode and back every second gate can meet a hold every
+1,920 cycles, and that keeps it within six entries at one sample per 96
+cycles with a boundary sample per 960 on top. Holds that often at the full
+input bound are not covered. An assertion guards every queue.
 
 A job leaves 28 cycles after the valid of its closing sample when the unit
-is otherwise idle, or 5 cycles when that sample adds nothing. Without holds
-it leaves at most 332 cycles after it (sixteen 19-cycle slots of waiting,
-then 28 cycles). A hold delays the held job and every job behind it, so with
-holds a job leaves at most 876 cycles after its closing sample (240 cycles of
-holds, 32 slots of waiting in queues of eight, then 28 cycles). The unit
-testbench checks the idle figures, the first bound without holds and the
-second with them (``make test TESTS=kt_lsq``). Jobs of one channel leave in
-the order of their closing samples. A reset abandons every open gate and
-every queued sample. Note that a job that carries a reservation therefore
-enters kt_fin 28 to 876 cycles after its closing sample, and the reservation
-comes back when its result leaves kt_fin (see kt_fin reservations).
+is otherwise idle, or 5 cycles when that sample adds nothing. It leaves at
+most 332 cycles after it (sixteen 19-cycle slots of waiting, then 28 cycles)
+unless its channel met a hold of its own in the 4,800 cycles before, and a
+hold of one channel never delays another. A job of a channel that met a hold
+leaves at most 760 cycles after its closing sample (200 cycles of hold, then
+up to seven samples of its own ahead at 76 cycles each, then 28 cycles). The
+unit testbench checks the idle figures with and without holds, the bound of
+332 cycles for every channel that met no hold, also while another channel is
+held, and the bound of 760 cycles (``make test TESTS=kt_lsq``). Jobs of one
+channel leave in the order of their closing samples. A reset abandons every
+open gate and every queued sample. Note that a job that carries a
+reservation therefore enters kt_fin 5 to 760 cycles after its closing
+sample, and the reservation comes back when its result leaves kt_fin (see
+kt_fin reservations).
 
 ``kt_lsq`` has one parameter, ``OPEN_SUMS``, which is a test hook. It holds
 the sums that an open loads, and a product keeps the default (N = 1, every
@@ -1926,15 +1950,13 @@ its previous commit has left kt_fin. So:
   still being copied, at most 14 cycles. Only a sample that closes without an
   add can meet that hold, because an adding sample occupies the multipliers
   for 19 cycles, longer than a copy. Every sample therefore still takes at
-  most one 19-cycle slot. kt_lsq also holds a closing sample of channel c
-  while ``seq_pending[c]`` is set and ``seq_pending_epoch[c]`` is older than
-  the job's epoch (by the sign of the wrapped difference), as Measurement
-  sequencing states. The job is staged at the first clock edge at which
-  neither hold applies, so its valid rises one cycle after the hold ends. A
-  job of the same or an older epoch than the pending one is not held. The
-  samples and jobs behind a held job wait in the queues, and the bounds of
-  Regression sums include these holds. An assertion checks that a job waits
-  only for an older pending epoch and never for more than 120 cycles.
+  most one 19-cycle slot. A close of channel c that must wait for an older
+  kt_seq job of its channel (Measurement sequencing) waits at the head of
+  c's queue instead, before the multipliers, so only channel c's later
+  samples wait behind it and the other channels' samples and jobs keep the
+  bounds of Regression sums. The held channel's bounds are given there too.
+  An assertion checks that no job is staged while kt_seq owes an older job
+  of its channel, and one that no close is held for more than 200 cycles.
 * kt_stats holds a block job, closed early or full, while its previous job
   is still being copied, at most 10 cycles, and its engine waits with it.
 
