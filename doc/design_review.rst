@@ -313,6 +313,11 @@ it. Where no fix or test exists yet, the row says so.
      - high
      - The gate that a missed gate's closing stamp opens is flagged gap, so a gate that a late boundary shortened after a timeout leaves the block. A wait shorter than TIMEOUT leaves no timeout and so no flag, and the design cannot tell it from a slow input. The specification therefore advises TIMEOUT of at most S for statistics on an input faster than 1/S (Measurement sequencing).
      - kt_seq unit testbench (a missed gate and the gap on the gate after it, case GAP_AFTER_MISSED, counted and required; every job's flags checked); a copy without the gap rule fails it (256 errors). The short wait below TIMEOUT is not tested, because it leaves nothing to check.
+   * - R8-3
+     - Channel 0 switches from ratio to regression while its ratio job still waits for a late B stamp, so its first kt_lsq close must wait for that job, for up to 200 cycles (one pass of kt_seq's staging register over the 20 jobs of its queues). The hold kept the close in kt_lsq's accumulator stage and so stopped the whole engine. Closes of channels 1 to 3 one to three cycles later waited behind it, and under full load the jobs of channels that met no hold left up to 415 cycles after their closing samples, past kt_lsq's stated 332 cycles, the kt_lsq entry times of the commit protocol and the 76-cycle service bound. The two job slots per channel were also too few for three bunched closes and a stop.
+     - high
+     - kt_lsq's arbiter passes over a channel whose head sample is a held close and serves the others, and the held channel's later samples wait in its queue. A hold of 200 cycles leaves at most seven samples in the queue of eight, a job of the held channel leaves within 760 cycles, and every other channel keeps 332. Each channel has four job slots. Assertions check the 200-cycle hold bound and that every close finds a free slot.
+     - kt_lsq unit testbench (20 cases of one channel held for 200 cycles while the other three close gates whose jobs must leave during the hold, with every channel at the input bound, and 12 cases of three closes within 9 cycles and a stop, half of them held; every job checked against 332 cycles, or 760 after a hold of its own channel). A copy with the engine-wide hold fails it with 183 errors, and one with two slots with 304 errors and 305 assertion failures.
    * - R8-4
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm is out and A's switch stamp is late. Channel 2's switch stamp (ahead, of the newer epoch) or a late capture of its own schedule (class other) came past the threshold before channel 1's answer and ended the waiting measurement as ambiguous, although channel 2's edges say nothing about channel 1's. When both came in one cycle, channel 2's record went first.
      - medium
