@@ -1991,7 +1991,11 @@ max     514:451    64     largest v_i, two's complement
 
 For example, the mean is sv / k and the Allan variance sdd / (2 (k - 1)).
 
-The four channels share one engine behind a queue of eight gate results. A
+The four channels share one engine behind a queue of eight gate results. An
+entry keeps only what the engine reads: the channel, mode, epoch, gate index,
+open_ts, the block setting and v, and of the flags only whether the gate
+enters a block (decided from its mode and flags as it is queued) and its
+uncal, clamp and saturated flags. That is 218 bits an entry. A
 result that only closes a block takes one cycle of the engine, and one that
 enters a block takes 31. The engine forms -v, v - v_prev and v_prev - v one
 16-bit limb per cycle over four cycles, then v^2 and the square of the step

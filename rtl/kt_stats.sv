@@ -32,12 +32,16 @@ module kt_stats
   localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_LAST = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS - 1);
 
+  // the fields of a gate result that the engine reads, with its flags reduced at the push
   typedef struct packed {
     logic [CH_W-1:0]       channel;
     kt_mode_e              mode;
     logic [EPOCH_W-1:0]    epoch;
     logic [GATE_IDX_W-1:0] gate;
-    kt_result_flags_t      flags;
+    logic                  enter;
+    logic                  uncal;
+    logic                  clamp;
+    logic                  saturated;
     logic [DEV_W-1:0]      value;
     logic [TS_W-1:0]       open_ts;
     logic [BLOCK_W-1:0]    block;
@@ -98,6 +102,7 @@ module kt_stats
   logic          [            DEV_W-1:0]                  abs_step;
   logic          [LSQ_CHUNK_INDEX_W-1:0]                  chunk_q;
   logic          [                  1:0]                  mul_busy;
+  logic          [                  1:0]                  mul_settled;
   logic          [         SQUARE_W-1:0]                  value_square;
   logic          [         SQUARE_W-1:0]                  step_square;
 
@@ -140,6 +145,13 @@ module kt_stats
   kt_job_t                                                meta;
   logic          [           NUM_CH-1:0]                  release_q;
 
+  // which gates enter a block
+  assign has_stats = result_i.header.mode == MODE_RECIP || result_i.header.mode == MODE_LSQ
+      || result_i.header.mode == MODE_RATIO || result_i.header.mode == MODE_TOTAL;
+  assign clean = !(result_i.header.flags.partial || result_i.header.flags.no_signal
+      || result_i.header.flags.no_data || result_i.header.flags.short_gate
+      || result_i.header.flags.gap || result_i.header.flags.spacing);
+
   // the value of each mode; time interval, pulse width and raw streaming have none
   always_comb begin
     result_entry = '{
@@ -147,7 +159,10 @@ module kt_stats
         mode: result_i.header.mode,
         epoch: result_i.epoch,
         gate: result_i.gate,
-        flags: result_i.header.flags,
+        enter: has_stats && clean,
+        uncal: result_i.header.flags.uncal,
+        clamp: result_i.header.flags.clamp,
+        saturated: result_i.header.flags.saturated,
         value: result_i.deviation,
         open_ts: result_i.open_ts,
         block: result_block_i
@@ -160,7 +175,14 @@ module kt_stats
   assign push = result_valid_i && result_i.header.kind == RESULT_GATE;
 
   logic unused_result;
-  assign unused_result = ^{result_i.delta_time, result_i.value1, result_i.value0, result_i.samples};
+  assign unused_result = ^{
+    result_i.delta_time,
+    result_i.value1,
+    result_i.value0,
+    result_i.samples,
+    result_i.header.flags.spare,
+    result_i.header.flags.ambiguous
+  };
 
   kt_lsq_queue #(
     .DEPTH(QUEUE_DEPTH),
@@ -179,12 +201,8 @@ module kt_stats
   assign pop = queued && (step_q == STEP_IDLE || (step_q == STEP_DECIDE && !enter && !hold));
   assign channel = work_q.channel;
 
-  // which gates enter a block and which close it
-  assign has_stats = work_q.mode == MODE_RECIP || work_q.mode == MODE_LSQ
-      || work_q.mode == MODE_RATIO || work_q.mode == MODE_TOTAL;
-  assign clean = !(work_q.flags.partial || work_q.flags.no_signal || work_q.flags.no_data
-      || work_q.flags.short_gate || work_q.flags.gap || work_q.flags.spacing);
-  assign enter = has_stats && clean;
+  // which gates close a block
+  assign enter = work_q.enter;
   assign close_early_due = step_q == STEP_DECIDE && block_open_q[channel]
       && (!enter || work_q.epoch != info_q[channel].epoch);
   assign close_full_due = step_q == STEP_DONE && count_q[channel] == info_q[channel].block;
@@ -218,7 +236,7 @@ module kt_stats
         STEP_LIMBS: begin
           if (limb_q == LIMB_LAST) step_q <= STEP_ABS;
         end
-        STEP_ABS:  step_q <= STEP_MUL;
+        STEP_ABS: step_q <= STEP_MUL;
         STEP_MUL: begin
           chunk_q <= '0;
           if (mul_busy == '0) step_q <= STEP_ACC;
@@ -303,7 +321,7 @@ module kt_stats
     end
   end
 
-  kt_lsq_mul #(
+  kt_stats_mul #(
     .A_LIMBS(LIMBS),
     .B_LIMBS(LIMBS)
   ) u_mul_value (
@@ -315,10 +333,11 @@ module kt_stats
     .a_low_i  (abs_value[LSQ_LIMB_W-1:0]),
     .b_low_i  (abs_value[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[0]),
+    .settled_o(mul_settled[0]),
     .product_o(value_square)
   );
 
-  kt_lsq_mul #(
+  kt_stats_mul #(
     .A_LIMBS(LIMBS),
     .B_LIMBS(LIMBS)
   ) u_mul_step (
@@ -330,6 +349,7 @@ module kt_stats
     .a_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .b_low_i  (abs_step[LSQ_LIMB_W-1:0]),
     .busy_o   (mul_busy[1]),
+    .settled_o(mul_settled[1]),
     .product_o(step_square)
   );
 
@@ -421,9 +441,9 @@ module kt_stats
     end
     if (adding && chunk_q == '0) begin
       count_q[channel]          <= count_q[channel] + 1'b1;
-      info_q[channel].uncal     <= info_q[channel].uncal || work_q.flags.uncal;
-      info_q[channel].clamp     <= info_q[channel].clamp || work_q.flags.clamp;
-      info_q[channel].saturated <= info_q[channel].saturated || work_q.flags.saturated;
+      info_q[channel].uncal     <= info_q[channel].uncal || work_q.uncal;
+      info_q[channel].clamp     <= info_q[channel].clamp || work_q.clamp;
+      info_q[channel].saturated <= info_q[channel].saturated || work_q.saturated;
       if ($signed(work_q.value) < $signed(min_q[channel])) min_q[channel] <= work_q.value;
       if ($signed(work_q.value) > $signed(max_q[channel])) max_q[channel] <= work_q.value;
     end
@@ -509,6 +529,7 @@ module kt_stats
   `KT_ASSERT(
       block_setting_in_range,
       start_block |-> (work_q.block >= BLOCK_W'(BLOCK_MIN) && work_q.block <= BLOCK_W'(BLOCK_MAX)))
+  `KT_ASSERT(squares_settled, adding |-> mul_settled == '1)
   `KT_ASSERT_KNOWN(job_valid_known, job_valid_o)
 
 endmodule
