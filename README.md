@@ -95,9 +95,9 @@ Figures from the last runs; each names the make target that measured it.
 | Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit ade5534: 1,000 commits accepted (590 ROOM refusals written again; 165 of gate-by-partner totalize, 38 of pulse width on the partner's schedule), 40,380 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 442 gap flags, all of kinds the specification makes; 296 pulse width results replayed, and none of 196 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report | +0.009 ns on commit ade5534, no failing endpoint (kt_stats' limb multiplier); -0.072 ns on 5ca6b30 before kt_timebase's gate counter was split | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.61 ns | `make synth` |
-| Cells, registers, area after synthesis | 654,950 cells, 116,315 registers, 12.43 mm² (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.289 ns on commit d63406c, no failing endpoint (kt_seq's pulse width span); +0.009 ns on ade5534 at kt_stats' limb multiplier before its column sums were split | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.52 ns on commit d63406c | `make synth` |
+| Cells, registers, area after synthesis | 654,528 cells, 116,276 registers, 12.43 mm² on commit d63406c (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 14 two-port 256x32, 4 two-port 512x16 | `make synth` |
 
 The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone
@@ -127,17 +127,20 @@ path into kt_fin, and the block has not been laid out whole.
   edges all lie before A's stamp.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over: kt_seq's four
   channel queues (8,176 flops), kt_lsq's sample queues, which carry the job meta with every
-  sample (7,888), kt_stats' result queue (1,784) and the pulse width operand queues, now three
-  entries per channel. Only kt_fin's store has moved to SRAM (six two-port macros instead of 72
-  single-port ones).
+  sample (7,888), and the pulse width operand queues, now three entries per channel (2,688).
+  Only kt_fin's store has moved to SRAM (six two-port macros instead of 72 single-port ones).
+  kt_stats' result queue keeps only the fields its engine reads (1,744 flops). Making it
+  smaller would need a bound on the clean results waiting in it, which is not established, and
+  a two-port SRAM macro is larger than the whole queue.
 - At full load a window of eight jobs takes 957.8 of its 960 cycles in the kt_fin unit
   testbench, so the budget has little margin, and the bound on kt_fin's results over spans
   longer than a run of six, which kt_stats' result queue relies on, is not checked by an
   assertion (R6-1).
-- Synthesis meets 96 MHz with +0.009 ns at commit ade5534 (kt_stats' limb multiplier), and the
-  worst paths move by a few tenths of a nanosecond between runs, so the block has no margin for
-  wires and the clock tree. The target of a clear margin before layout is missed after two
-  rounds of pipelining in this work.
+- Synthesis meets 96 MHz with +0.289 ns at commit d63406c, short of the aim of 0.3 ns. The two
+  endpoints under it are kt_seq's pulse width spans (channel 1 at +0.289 ns, channel 3 at
+  +0.308 ns), whose RTL is unchanged since ade5534, where another endpoint of the same
+  subtractor read +0.251 ns. Every other unit keeps at least +0.66 ns, but the worst paths move
+  by a few tenths of a nanosecond between runs.
 - kt_top has not been laid out whole, because it is far larger than a layout run can take here,
   so the paths between units are timed only by synthesis. The unit layouts ran on older RTL
   (commit 3a2ae52, and c23c903 for kt_seq) and have not been repeated on the final RTL. Hold
