@@ -469,6 +469,7 @@ package kt_ref_pkg;
     int unsigned samples;
     bit gate_spacing;
     bit gate_gap;
+    bit gate_no_signal;
     bit gap_pending;
     bit closed_by_switch;
 
@@ -540,6 +541,7 @@ package kt_ref_pkg;
       seq_epoch = 0;
       seq_ftb = GLOBAL_RESET[G_FTB];
       gate_open = 1'b0;
+      gate_no_signal = 1'b0;
       gap_pending = 1'b0;
       closed_by_switch = 1'b0;
       triggers.delete();
@@ -1188,6 +1190,7 @@ package kt_ref_pkg;
       samples = 1;
       gate_spacing = 1'b0;
       gate_gap = gap;
+      gate_no_signal = 1'b0;
     endfunction
 
     function void join_gate(stamp_t stamp);
@@ -1201,6 +1204,7 @@ package kt_ref_pkg;
       bit [15:0] flags = '0;
       if (!gate_open) return;
       if (flag_bit >= 0) flags[flag_bit] = 1'b1;
+      flags[F_NO_SIGNAL] |= gate_no_signal;
       flags[F_GAP] = gate_gap;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
@@ -1360,6 +1364,15 @@ package kt_ref_pkg;
       tick_measurements(tag, stamp);
     endfunction
 
+    // An empty record that stands for a boundary closes the open gate, and
+    // any other one only marks it. In gate-by-partner totalize the boundaries
+    // are the TRIG records of the loaded epoch, and tick records take no part.
+    function bit empty_closes(kt_ref_tag tag);
+      if (tag.epoch_switch) return 1'b1;
+      if (total_by_partner(seq_regs)) return tag.trig && tag.epoch == seq_epoch;
+      return tag.boundary && !tag.trig;
+    endfunction
+
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
       model.settle_crossings(cycle);
@@ -1378,8 +1391,16 @@ package kt_ref_pkg;
       end
       pulse_state = 0;
       if (!(tag.stop_follows && !tag.epoch_switch)) begin
-        close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "no-signal");
-        gap_pending = 1'b1;
+        if (gate_open && !empty_closes(tag)) begin
+          gate_no_signal = 1'b1;
+          model.count_reach($sformatf("no_signal_mark_mode%0d%s", cfg_mode(seq_regs),
+                                      total_by_partner(seq_regs) ? "_partner" : ""));
+        end else begin
+          if (gate_open) model.count_reach(tag.epoch_switch ? "no_signal_close_switch" : "no_signal_close_boundary");
+          else model.count_reach("no_signal_no_gate");
+          close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "timed-out boundary");
+          gap_pending = 1'b1;
+        end
         no_signal = new(cycle, cycle + RECORD_LATENCY_MAX, $sformatf("ch%0d no-signal", index));
         no_signal_sets.push_back(no_signal);
         model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
@@ -1549,6 +1570,13 @@ package kt_ref_pkg;
     fin_out_t fin_in[NUM_CH][$];
     fin_out_t fin_out[NUM_CH][$];
 
+    // gate results out of kt_fin since the last reset, matched in order
+    // against the model's closes
+    fin_out_t fin_unmatched[NUM_CH][$];
+    int unsigned fin_matched[NUM_CH];
+    bit fin_order_seen[NUM_CH];
+    fin_out_t fin_order_last[NUM_CH];
+
     // each channel's latest stamp record, for the skipped-edge check
     bit stamp_seen[NUM_CH];
     bit [47:0] stamp_count[NUM_CH];
@@ -1703,6 +1731,11 @@ package kt_ref_pkg;
     function void reset_begin();
       in_reset = 1'b1;
       room = new();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        fin_unmatched[ch].delete();
+        fin_matched[ch] = 0;
+        fin_order_seen[ch] = 1'b0;
+      end
     endfunction
 
     function void reset_end(longint unsigned cycle);
@@ -1727,8 +1760,49 @@ package kt_ref_pkg;
       if (gate_result) begin
         fin_out_t out = '{cycle: cycle, epoch: epoch, gate: gate};
         fin_out[ch].push_back(out);
+        gate_order(ch, out);
       end
       room.result(cycle, ch, gate_result, epoch, gate);
+    endfunction
+
+    // A channel's gate results leave kt_fin by epoch, then gate index, and
+    // exactly in the order the model closed the gates.
+    function void gate_order(int ch, fin_out_t out);
+      checks++;
+      if (fin_order_seen[ch]) begin
+        int epoch_order = $signed(out.epoch - fin_order_last[ch].epoch);
+        if (epoch_order < 0 || (epoch_order == 0 && $signed(out.gate - fin_order_last[ch].gate) < 0))
+          fail($sformatf("ch%0d: result of epoch %0d gate %0d left kt_fin in cycle %0d after epoch %0d gate %0d",
+                         ch, out.epoch, out.gate, out.cycle, fin_order_last[ch].epoch, fin_order_last[ch].gate));
+      end
+      fin_order_seen[ch] = 1'b1;
+      fin_order_last[ch] = out;
+      fin_unmatched[ch].push_back(out);
+      match_fin_order(ch);
+    endfunction
+
+    function void match_fin_order(int ch);
+      while (fin_unmatched[ch].size() > 0 && fin_matched[ch] < channels[ch].results.size()) begin
+        fin_out_t out = fin_unmatched[ch].pop_front();
+        kt_ref_result expected = channels[ch].results[fin_matched[ch]];
+        checks++;
+        if (out.epoch == expected.words[1] && out.gate == expected.words[2]) begin
+          fin_matched[ch]++;
+          continue;
+        end
+        fail($sformatf("ch%0d: result %0d out of kt_fin in cycle %0d is epoch %0d gate %0d, the model closed %s next",
+                       ch, fin_matched[ch], out.cycle, out.epoch, out.gate, expected.describe()));
+
+        // Take up the order again at the gate it names, so that one
+        // mismatch is reported once. A result the model never closed
+        // leaves the position where it is.
+        for (int i = int'(fin_matched[ch]) + 1; i < channels[ch].results.size(); i++) begin
+          if (channels[ch].results[i].words[1] == out.epoch && channels[ch].results[i].words[2] == out.gate) begin
+            fin_matched[ch] = i + 1;
+            break;
+          end
+        end
+      end
     endfunction
 
     function void fin_release(longint unsigned cycle, int ch, bit gate);
@@ -2221,6 +2295,9 @@ package kt_ref_pkg;
     function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags, longint unsigned cycle);
       kt_ref_offer gate_offer = new();
       if (stats_queue[ch].size() > 0 && stats_queue[ch][$].waiting) begin
+        int mode = cfg_mode(channels[ch].seq_regs);
+        if (stats_queue[ch][$].epoch != epoch && (mode == MODE_LSQ || mode == MODE_TI))
+          count_reach($sformatf("ratio_waits_at_mode%0d_close", mode));
         ratio_leave(stats_queue[ch][$], null, cycle);
         stats_drain(ch);
       end
@@ -2972,6 +3049,11 @@ package kt_ref_pkg;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         kt_ref_result list[$] = channels[ch].results;
         channels[ch].check_missing(now);
+        match_fin_order(ch);
+        checks++;
+        if (fin_unmatched[ch].size() > 0)
+          fail($sformatf("ch%0d: %0d results left kt_fin beyond the %0d gates the model closed", ch,
+                         fin_unmatched[ch].size(), list.size()));
         if (!expect_all[ch]) continue;
         foreach (list[i]) begin
           kt_ref_result result = list[i];
