@@ -160,6 +160,19 @@ mode_regression_to_recip       ten switches of a regression channel to reciproca
                                three regression channels, inputs paused so that kt_lsq holds
                                two samples per channel at the switch and gate 0 closes on the
                                next tick's timeout, results in the order they leave kt_fin
+nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16    R6-2
+                               on an input with one pulse per tick that misses every third
+                               pulse, each closing one gate per 960 cycles, flagged no-signal
+                               with 7 or more samples
+nosignal_pulse_room            three pulse width channels whose every measurement times out,   R6-4
+                               beside a regression channel, and commits of all four written
+                               while kt_fin holds ordinary jobs, every ROOM answer predicted
+nosignal_modes                 five layouts that hold every mode, switched by commits, with
+                               edges dropped mid-gate, at boundaries, at switch arms and over
+                               two ticks so that a no-signal event finds no gate open
+order_into_regression          a ratio channel switched into regression and into time          R6-3
+                               interval while its B answers late and kt_seq's staging
+                               register is busy, results of every channel in gate order
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated

@@ -11,6 +11,10 @@ class kt_signal;
   real             resume_ps = 1.0e30;
   longint unsigned key;
 
+  // every skip_every-th pulse (indices skip_every - 1, 2 * skip_every - 1, ...)
+  // is missing, both edges of it, and the event counter does not see it
+  int unsigned     skip_every = 0;
+
   localparam real NEVER = 1.0e30;
 
   function new(longint unsigned key = 1);
@@ -49,6 +53,16 @@ class kt_signal;
     return ideal_time(edge_phase(n, fall)) + jitter(n, fall);
   endfunction
 
+  function bit skipped(longint n);
+    return skip_every != 0 && n % skip_every == skip_every - 1;
+  endfunction
+
+  // skipped pulses among indices [0, n)
+  function longint skipped_below(longint n);
+    if (skip_every == 0 || n <= 0) return 0;
+    return n / skip_every;
+  endfunction
+
   function bit suppressed(longint n, bit fall);
     real t;
     t = ideal_time(edge_phase(n, fall));
@@ -80,11 +94,14 @@ class kt_signal;
     longint n;
     longint resume_index;
     n = raw_next(t_ps, fall);
-    if (suppressed(n, fall)) begin
-      if (resume_ps >= NEVER) return -1;
-      resume_index = index_at_phase(phase_at(resume_ps), fall);
-      if (resume_index > n) n = resume_index;
-      while (suppressed(n, fall)) n++;
+    while (suppressed(n, fall) || skipped(n)) begin
+      if (suppressed(n, fall)) begin
+        if (resume_ps >= NEVER) return -1;
+        resume_index = index_at_phase(phase_at(resume_ps), fall);
+        if (resume_index > n) n = resume_index;
+        while (suppressed(n, fall)) n++;
+      end
+      while (skipped(n)) n++;
     end
     return n;
   endfunction
@@ -102,9 +119,10 @@ class kt_signal;
       first_quiet = index_at_phase(phase_at(stop_ps), 1'b0);
       first_back = (resume_ps >= NEVER) ? n : index_at_phase(phase_at(resume_ps), 1'b0);
       if (first_back > n) first_back = n;
-      if (first_back > first_quiet) quiet = first_back - first_quiet;
+      if (first_back > first_quiet)
+        quiet = first_back - first_quiet - (skipped_below(first_back) - skipped_below(first_quiet));
     end
-    return n - quiet;
+    return n - quiet - skipped_below(n);
   endfunction
 
   function string describe();

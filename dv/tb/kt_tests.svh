@@ -122,6 +122,7 @@ virtual class kt_test;
     env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
     input_signal.stop_ps = 1.0e30;
     input_signal.resume_ps = 1.0e30;
+    input_signal.skip_every = 0;
     input_signal.freq_hz = hz;
     input_signal.offset = offset;
     input_signal.jitter_ps = jitter_ps;

@@ -1,0 +1,453 @@
+// Top-level tests of the no-signal gate rules and of gate order into regression and time interval
+
+class kt_test_gate extends kt_test_ti;
+
+  function new(kt_env env, string scenario);
+    super.new(env, scenario);
+  endfunction
+
+  function longint unsigned budget();
+    return 2_000_000;
+  endfunction
+
+  task body();
+    env.model.stream.keep_history = 1'b1;
+    collect(4'b1111);
+    case (scenario)
+      "nosignal_budget": nosignal_budget();
+      "nosignal_pulse_room": nosignal_pulse_room();
+      "nosignal_modes": nosignal_modes();
+      "order_into_regression": order_into_regression();
+      default: env.fail($sformatf("no scenario %s", scenario));
+    endcase
+  endtask
+
+  // schedule helpers
+
+  // the next boundary tick of the schedule channel ch keeps, NEVER when stopped
+  function longint unsigned next_boundary(int ch);
+    kt_ref_pkg::kt_ref_channel schedule = env.model.channels[ch];
+    longint unsigned sample = longint'(schedule.active[kt_ref_pkg::S_SAMPLE]);
+    longint unsigned gate = longint'(schedule.active[kt_ref_pkg::S_GATE]);
+    if (!schedule.running || schedule.next_tick == kt_ref_pkg::NEVER) return kt_ref_pkg::NEVER;
+    if (schedule.first_tick) return schedule.next_tick;
+    return schedule.next_tick + (gate - longint'(schedule.since_boundary) - 1) * sample;
+  endfunction
+
+  // the channel whose ticks channel ch takes
+  function int schedule_of(int ch);
+    if (env.model.channels[ch].follows_partner()) return kt_ref_pkg::cfg_partner(env.model.channels[ch].active);
+    return ch;
+  endfunction
+
+  // An input with one pulse per tick of S, its rising edge `delay` cycles
+  // after each tick of channel ch. Edges sit 0.4 cycles off the clock edge.
+  function void tick_input(int ch, int unsigned sample, longint unsigned delay, real duty = 0.5);
+    longint unsigned tick = env.model.channels[schedule_of(ch)].next_tick;
+    signal(ch, tick_hz(sample), 0.0, 0.0, 0.0, duty);
+    env.fe[ch].input_signal.start_ps = cycle_ps(tick + delay) + 0.4 * env.cfg.period_ps;
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  // Channel ch's input falls silent from cycle `from` up to cycle `to`. The
+  // signal keeps one silent window only, so the event counter is rebased on
+  // the new window to keep the edges of the last one uncounted.
+  function void silence(int ch, longint unsigned from, longint unsigned to);
+    kt_signal input_signal = env.fe[ch].input_signal;
+    longint counted = input_signal.count_upto($realtime);
+    input_signal.stop_ps = cycle_ps(from);
+    input_signal.resume_ps = cycle_ps(to);
+    env.fe[ch].count_preset += uint64_t'(counted - input_signal.count_upto($realtime));
+    env.fe[ch].retarget($realtime);
+  endfunction
+
+  function void skip_pulses(int ch, int unsigned every);
+    env.fe[ch].input_signal.skip_every = every;
+    env.fe[ch].retarget($realtime);
+    env.note($sformatf("channel %0d input misses every pulse %0d of %0d", ch, every, every));
+  endfunction
+
+  function int unsigned count_reached(string name);
+    env.note($sformatf("reached %s: %0d", name, env.model.reached(name)));
+    return env.model.reached(name);
+  endfunction
+
+  // Every gate result of the channels has left kt_fin. The model checks
+  // their order one by one as they leave.
+  function void expect_all_out(bit [3:0] mask, string what);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!mask[ch]) continue;
+      env.check(env.model.fin_out[ch].size() == env.model.channels[ch].results.size(),
+                $sformatf("%s: %0d results of channel %0d left kt_fin, the model closed %0d gates", what, ch,
+                          env.model.fin_out[ch].size(), env.model.channels[ch].results.size()));
+    end
+  endfunction
+
+  // R6-2: four regression channels at S = 96, G = 10 and TIMEOUT = 16 on an
+  // input with one pulse per tick that misses every third pulse. Every gate
+  // then misses a pulse in its middle and is flagged no-signal. A gate that
+  // opens on its boundary stamp spans 11 ticks, of which 3 or 4 are missed,
+  // and closes on 7 or 8 stamps, or on 7 when its closing boundary is the
+  // missed one. After such a timed-out boundary the next tick opens a gate
+  // of 10 ticks, 3 of them missed, so that gate also holds 7 stamps. Over W
+  // cycles each channel closes one gate per 960 cycles, so at least
+  // 4 * (W / 960 - 2) gates flagged no-signal with 7 or more samples must
+  // come, and no channel may close more than W / 960 + 3. The old rule closed
+  // a gate of two stamps at every missed pulse instead.
+  task nosignal_budget();
+    localparam longint unsigned WINDOW = 24_000;
+    int unsigned kept = 0;
+    int unsigned from[NUM_CH];
+    int unsigned closed[NUM_CH];
+    int unsigned bound;
+    real hz = tick_hz(96);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz);
+      env.settings[ch] = recip(ch, 96, 10, hz, 16);
+      env.settings[ch].mode = MODE_REGRESSION;
+    end
+    start_channels(4'b1111);
+    env.wait_cycles(300);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      tick_input(ch, 96, 4);
+      skip_pulses(ch, 3);
+      env.model.expect_all_results(ch);
+    end
+    env.wait_cycles(2_000);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      from[ch] = env.results[ch].size();
+      closed[ch] = env.model.channels[ch].results.size();
+    end
+    env.wait_cycles(WINDOW);
+    for (int ch = 0; ch < NUM_CH; ch++) closed[ch] = env.model.channels[ch].results.size() - closed[ch];
+    env.wait_cycles(1_500);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int unsigned mine = 0;
+      for (int i = from[ch]; i < env.results[ch].size(); i++) begin
+        kt_result_t record = env.results[ch][i].record;
+        if (record.header.flags.partial) continue;
+        env.check(record.header.flags.no_signal && !record.header.flags.no_data && record.samples >= 7,
+                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h and %0d samples, expected no-signal and 7 or more",
+                            ch, record.epoch, record.gate, record.header.flags, record.samples));
+        if (record.header.flags.no_signal && !record.header.flags.no_data && record.samples >= 7) mine++;
+      end
+      env.note($sformatf("channel %0d: %0d gates closed in %0d cycles, %0d results flagged no-signal with 7 or more samples",
+                         ch, closed[ch], WINDOW, mine));
+      env.check(closed[ch] <= WINDOW / 960 + 3,
+                $sformatf("channel %0d closed %0d gates in %0d cycles, at most %0d allowed", ch, closed[ch], WINDOW,
+                          WINDOW / 960 + 3));
+      kept += mine;
+    end
+    bound = 4 * (WINDOW / 960 - 2);
+    env.note($sformatf("gates flagged no-signal that kept their samples: %0d, bound %0d", kept, bound));
+    env.check(kept >= bound, $sformatf("reached: %0d gates flagged no-signal kept 7 or more samples, %0d required",
+                                       kept, bound));
+    env.check(count_reached("no_signal_mark_mode1") > 0, "reached: a regression gate marked no-signal");
+    stop_channels(4'b1111, 20_000);
+    env.wait_cycles(3_000);
+    expect_all_out(4'b1111, "missed pulses");
+  endtask
+
+  // R6-4: three pulse width channels whose falling edge comes 62 cycles after
+  // the rising one, past the trigger's timeout of 16, so that every
+  // measurement times out, and one regression channel. Commits that name all
+  // four channels are written while kt_fin holds ordinary jobs, and every
+  // ROOM answer and result is checked against the model.
+  task nosignal_pulse_room();
+    localparam int unsigned ROUNDS = 12;
+    real hz = tick_hz(96);
+    int unsigned with_jobs = 0;
+    int unsigned pulse_results = 0;
+    int unsigned from[NUM_CH];
+    bit [31:0] room;
+    bit err;
+    for (int ch = 0; ch < 3; ch++) begin
+      signal(ch, hz);
+      env.settings[ch] = recip(ch, 96, 10, hz, 16);
+      env.settings[ch].mode = MODE_PULSE_WIDTH;
+    end
+    signal(3, 5.3e6, 2.0e-6, 5.0);
+    env.settings[3] = recip(3, 96, 10, 5.3e6, 60);
+    env.settings[3].mode = MODE_REGRESSION;
+    start_channels(4'b1111);
+    env.wait_cycles(300);
+    for (int ch = 0; ch < 3; ch++) tick_input(ch, 96, 4, 0.65);
+    for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
+    env.wait_cycles(3_000);
+    for (int ch = 0; ch < NUM_CH; ch++) from[ch] = env.results[ch].size();
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      bit accepted;
+      bit [3:0] code;
+      longint unsigned w;
+      int unsigned retries;
+      int unsigned waited = 0;
+      env.settings[3].set_nominal_hz(5.3e6 + 1.0e3 * real'(round));
+      for (int ch = 0; ch < NUM_CH; ch++) env.set_channel(ch, env.settings[ch]);
+      env.wait_cycles(uint64_t'($urandom_range(1_500, 600)));
+      while (env.model.room.in_use(env.sys.cycle) == 0 && waited < 2_000) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      env.read_reg(REG_FIN_ROOM, room, err);
+      commit_retry(4'b1111, 1'b0, accepted, code, w, retries);
+      env.check(accepted, $sformatf("round %0d: commit of all four accepted (code %0d)", round, code));
+      if (accepted && env.model.room.in_use(w) > 0) with_jobs++;
+      env.note($sformatf("round %0d: commit in cycle %0d after %0d ROOM refusals, %0d ordinary entries in use",
+                         round, w, retries, env.model.room.in_use(w)));
+      env.read_reg(REG_FIN_ROOM, room, err);
+      env.wait_not_pending(4'b1111, 20_000, "pulse width and regression commit");
+      env.read_reg(REG_FIN_ROOM, room, err);
+    end
+    env.wait_cycles(2_000);
+
+    // every pulse width gate lost all its measurements and is marked
+    for (int ch = 0; ch < 3; ch++) begin
+      for (int i = from[ch]; i < env.results[ch].size(); i++) begin
+        kt_result_t record = env.results[ch][i].record;
+        env.check(record.header.flags.no_signal && record.header.flags.no_data,
+                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h, expected no-signal and no-data", ch,
+                            record.epoch, record.gate, record.header.flags));
+        pulse_results++;
+      end
+    end
+    env.note($sformatf("pulse width results checked: %0d; commits accepted with ordinary entries in use: %0d of %0d",
+                       pulse_results, with_jobs, ROUNDS));
+    env.check(with_jobs > 0, "reached: a commit of all four channels accepted while ordinary jobs held kt_fin entries");
+    env.check(pulse_results >= 3 * 10, $sformatf("%0d pulse width results", pulse_results));
+    env.check(count_reached("no_signal_mark_mode4") > 0, "reached: a pulse width gate marked no-signal");
+    stop_channels(4'b1111, 20_000);
+    env.wait_cycles(3_000);
+    expect_all_out(4'b1111, "pulse width timeouts");
+  endtask
+
+  // settings of one channel in the mixed test
+  function kt_ch_settings mixed(int ch, int mode, int unsigned sample = 96, int unsigned gate = 10);
+    kt_ch_settings value = recip(ch, sample, gate, 4.0e6, 48);
+    value.mode = 3'(mode);
+    value.stream = mode == 6;
+    return value;
+  endfunction
+
+  function kt_ch_settings follower(int ch, int a, int mode = 0);
+    kt_ch_settings value = mixed(ch, mode);
+    value.arm_source = 1'b1;
+    value.partner = 2'(a);
+    return value;
+  endfunction
+
+  function kt_ch_settings leader(int ch, int b, int mode);
+    kt_ch_settings value = mixed(ch, mode);
+    value.partner = 2'(b);
+    return value;
+  endfunction
+
+  // Five layouts of the four channels that hold every mode between them
+  function void layout(int which);
+    case (which)
+      0: begin
+        env.settings[0] = mixed(0, 0);
+        env.settings[1] = mixed(1, 1);
+        env.settings[2] = mixed(2, 4);
+        env.settings[3] = mixed(3, 6);
+      end
+      1: begin
+        env.settings[0] = leader(0, 1, 2);
+        env.settings[1] = follower(1, 0);
+        env.settings[2] = leader(2, 3, 3);
+        env.settings[3] = follower(3, 2);
+      end
+      2: begin
+        env.settings[0] = mixed(0, 5);
+        env.settings[1] = follower(1, 2, 5);
+        env.settings[2] = mixed(2, 1, 960, 4);
+        env.settings[3] = mixed(3, 1);
+      end
+      3: begin
+        env.settings[0] = leader(0, 1, 3);
+        env.settings[1] = follower(1, 0, 1);
+        env.settings[2] = leader(2, 3, 2);
+        env.settings[3] = follower(3, 2, 6);
+      end
+      default: begin
+        env.settings[0] = mixed(0, 4);
+        env.settings[1] = mixed(1, 5);
+        env.settings[2] = mixed(2, 6);
+        env.settings[3] = mixed(3, 0);
+      end
+    endcase
+  endfunction
+
+  // Silence channel ch's input over one tick of its schedule: a tick in the
+  // middle of a gate (kind 0), a boundary (kind 1), or a boundary and the
+  // tick after it (kind 2), so that the second arm finds no gate open.
+  task drop_edges(int ch, int kind);
+    int source = schedule_of(ch);
+    longint unsigned sample = longint'(env.model.channels[source].active[kt_ref_pkg::S_SAMPLE]);
+    longint unsigned gate = longint'(env.model.channels[source].active[kt_ref_pkg::S_GATE]);
+    longint unsigned timeout = longint'(env.model.channels[ch].active[kt_ref_pkg::S_TIMEOUT]);
+    longint unsigned boundary = next_boundary(source);
+    longint unsigned at;
+    longint unsigned resume;
+    if (boundary == kt_ref_pkg::NEVER) return;
+    while (boundary < env.sys.cycle + 8) boundary += sample * gate;
+    if (kind == 0) begin
+      if (gate < 3) return;
+      at = boundary + sample * longint'($urandom_range(int'(gate) - 2, 1));
+      resume = at + timeout + 8;
+    end else begin
+      at = boundary;
+      resume = at + timeout + 8 + (kind == 2 ? sample : 0);
+    end
+    silence(ch, at - 2, resume);
+    env.wait_until_cycle(resume + 40);
+  endtask
+
+  // Every mode in turn and at random, with edges dropped in the middle of
+  // gates, at boundaries and at the switch arms of the commits between them.
+  task nosignal_modes();
+    localparam int unsigned ROUNDS = 16;
+    int order[$];
+    int previous = -1;
+    string marks[$] = '{"no_signal_mark_mode0", "no_signal_mark_mode1", "no_signal_mark_mode2",
+                        "no_signal_mark_mode3", "no_signal_mark_mode4", "no_signal_mark_mode5",
+                        "no_signal_mark_mode5_partner", "no_signal_mark_mode6", "no_signal_close_boundary",
+                        "no_signal_close_switch", "no_signal_no_gate"};
+    for (int which = 0; which < 5; which++) order.push_back(which);
+    order.shuffle();
+    while (order.size() < ROUNDS) order.push_back($urandom_range(4, 0));
+    for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 3.1e6 + 0.7e6 * real'(ch), 1.0e-6 * real'(ch + 1), 5.0);
+    setup_rings();
+
+    // Across a layout change the previous result can be a regression one,
+    // whose delta_time is the residual, and a partner-armed channel's gate
+    // indices can skip, so continuity is checked within an epoch only.
+    env.continuity_strict = 1'b0;
+
+    foreach (order[round]) begin
+      int which = order[round];
+      bit accepted;
+      bit [3:0] code;
+      longint unsigned w;
+      int unsigned retries;
+      if (which == previous) which = (which + 1) % 5;
+      previous = which;
+      env.note($sformatf("round %0d: layout %0d", round, which));
+      layout(which);
+      for (int ch = 0; ch < NUM_CH; ch++) env.set_channel(ch, env.settings[ch]);
+
+      // a switch arm that times out on some of the channels with a schedule of their own
+      if (round > 0) begin
+        longint unsigned soonest = kt_ref_pkg::NEVER;
+        for (int ch = 0; ch < NUM_CH; ch++)
+          if (schedule_of(ch) == ch && next_boundary(ch) < soonest) soonest = next_boundary(ch);
+        while (soonest != kt_ref_pkg::NEVER && (soonest < env.sys.cycle + 150 || soonest > env.sys.cycle + 400)) begin
+          env.wait_cycles(1);
+          soonest = kt_ref_pkg::NEVER;
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (schedule_of(ch) == ch && next_boundary(ch) < soonest) soonest = next_boundary(ch);
+        end
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          longint unsigned boundary = next_boundary(ch);
+          longint unsigned timeout = longint'(env.model.channels[ch].active[kt_ref_pkg::S_TIMEOUT]);
+          if (schedule_of(ch) != ch || boundary == kt_ref_pkg::NEVER || $urandom_range(1, 0) == 0) continue;
+          silence(ch, boundary - 2, boundary + timeout + 8);
+        end
+      end
+      commit_retry(4'b1111, 1'b0, accepted, code, w, retries);
+      env.check(accepted, $sformatf("round %0d: layout %0d accepted (code %0d)", round, which, code));
+      env.wait_not_pending(4'b1111, 20_000, "layout commit");
+      env.wait_cycles(600);
+
+      // a dropped tick in the middle of a gate on every channel, then two more at random
+      for (int ch = 0; ch < NUM_CH; ch++) drop_edges(ch, 0);
+      for (int extra = 0; extra < 2; extra++) drop_edges($urandom_range(NUM_CH - 1, 0), $urandom_range(2, 1));
+    end
+    stop_and_drain(4'b1111, "dropped edges in every mode");
+
+    foreach (marks[i]) env.check(count_reached(marks[i]) > 0, $sformatf("reached: %s", marks[i]));
+    void'(mode_check.check_ratios("dropped edges"));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      void'(check_pulse(ch, "dropped edges"));
+      void'(check_interval(ch, "dropped edges"));
+      void'(check_total_partner(ch, "dropped edges"));
+    end
+    expect_all_out(4'b1111, "dropped edges");
+  endtask
+
+  // R6-3: A (channel 3) in ratio with B (channel 2), B on A's schedule with a
+  // timeout of 3,000 cycles. B's input stops 40 cycles before A's switch tick
+  // and stays silent past A's first boundary of the new mode, so the ratio
+  // job of A's switch gate still waits for B when A's first regression or
+  // time interval gate closes, and leaves kt_seq on that very record.
+  // Channels 0 and 1 close reciprocal gates on records one cycle ahead of
+  // A's, so their jobs hold kt_seq's staging register when A's job comes.
+  // Every input has one pulse per tick. A goes into regression and into
+  // time interval, and back to ratio between.
+  task order_into_regression();
+    localparam int unsigned ROUNDS = 8;
+    localparam int A = 3;
+    localparam int B = 2;
+    real hz = tick_hz(96);
+
+    // B's late switch arm merges later ticks of A, so B's first gate of a new
+    // epoch can carry a later gate index than 0
+    env.continuity_strict = 1'b0;
+
+    // inputs aligned to the ticks first, then the pair formed
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      signal(ch, hz);
+      env.settings[ch] = recip(ch, 96, 10, hz, 150);
+    end
+    start_channels(4'b1111);
+    env.wait_cycles(300);
+    for (int ch = 0; ch < NUM_CH; ch++) tick_input(ch, 96, ch == A ? 5 : 4);
+    env.settings[A].mode = 3'd2;
+    env.settings[A].partner = 2'(B);
+    env.settings[B].timeout = 3_000;
+    env.settings[B].arm_source = 1'b1;
+    env.settings[B].partner = 2'(A);
+    start_channels((4'b1 << A) | (4'b1 << B), 20_000);
+    env.wait_results(A, 4, 100_000, "ratio running");
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      bit into = round % 2 == 0;
+      int mode = !into ? 2 : (round % 4 == 0 ? 1 : 3);
+      longint unsigned boundary;
+      env.settings[A].mode = 3'(mode);
+      env.set_channel(A, env.settings[A]);
+      env.set_channel(B, env.settings[B]);
+      do begin
+        env.wait_cycles(1);
+        boundary = next_boundary(A);
+      end while (boundary < env.sys.cycle + 200 || boundary > env.sys.cycle + 400);
+      if (into) silence(B, boundary - 40, boundary + 96 * 10 + 400);
+      commit_ok_retry((4'b1 << A) | (4'b1 << B));
+      env.wait_not_pending((4'b1 << A) | (4'b1 << B), 20_000, "switch of the pair");
+      env.note($sformatf("round %0d: channel %0d into mode %0d at the boundary in cycle %0d", round, A, mode,
+                         boundary));
+      env.wait_cycles(into ? 96 * 10 * 3 + 3_000 : 96 * 10 * 3);
+    end
+    stop_channels(4'b1111, 20_000);
+    env.wait_cycles(3_000);
+
+    env.check(count_reached("ratio_waits_at_mode1_close") > 0,
+              "reached: the ratio job still waited for B at A's first regression close");
+    env.check(count_reached("ratio_waits_at_mode3_close") > 0,
+              "reached: the ratio job still waited for B at A's first time interval close");
+    expect_all_out(4'b1111, "switches into regression and time interval");
+  endtask
+endclass
+
+class kt_test_list_gate;
+  static function kt_test create(string name, kt_env env);
+    case (name)
+      "nosignal_budget", "nosignal_pulse_room", "nosignal_modes", "order_into_regression": begin
+        kt_test_gate test = new(env, name);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
