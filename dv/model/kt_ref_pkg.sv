@@ -2687,6 +2687,7 @@ package kt_ref_pkg;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         kt_ref_result list[$] = channels[ch].results;
         foreach (list[i]) if (list[i].written.hi >= cycle) count++;
+        foreach (stats_sets[ch][i]) if (stats_sets[ch][i].hi >= cycle) count++;
       end
       return count;
     endfunction
