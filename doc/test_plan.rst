@@ -158,8 +158,9 @@ mode_room_exact                a stop and a start written again after each ROOM 
                                four channels, every ROOM outcome predicted exactly
 mode_regression_to_recip       ten switches of a regression channel to reciprocal beside       R6-3
                                three regression channels, inputs paused so that kt_lsq holds
-                               two samples per channel at the switch and gate 0 closes on the
-                               next tick's timeout, results in the order they leave kt_fin
+                               two samples per channel at the switch and the next tick times
+                               out, gate 0 closing at its boundary after the old regression
+                               job, results in the order they leave kt_fin
 nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16    R6-2
                                on an input with one pulse per tick that misses every third
                                pulse, each closing one gate per 960 cycles, flagged no-signal

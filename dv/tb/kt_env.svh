@@ -484,9 +484,11 @@ class kt_env;
     if (check_continuity && index > 0 && results[ch][index-1].reset_gen == results[ch][index].reset_gen) begin
       previous = results[ch][index-1].record;
       previous_flags = previous.header.flags;
-      // time interval results hold the extreme intervals in open_ts and delta_time
+      // Time interval results hold the extreme intervals in open_ts and
+      // delta_time, and a regression result holds its residual in delta_time.
       if (!previous_flags.partial && !previous_flags.no_signal && !previous_flags.short_gate
-          && !previous_flags.no_data && !flags.gap && previous.header.mode != 3'd3 && previous.header.mode != 3'd4
+          && !previous_flags.no_data && !flags.gap && previous.header.mode != 3'd1
+          && previous.header.mode != 3'd3 && previous.header.mode != 3'd4
           && (continuity_strict || (record.epoch == previous.epoch && record.gate == previous.gate + 1))) begin
         check(record.open_ts == previous.open_ts + previous.delta_time,
               $sformatf("%s: opens at 0x%016h, previous gate closed at 0x%016h", where, record.open_ts,

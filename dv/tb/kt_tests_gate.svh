@@ -83,6 +83,18 @@ class kt_test_gate extends kt_test_ti;
     end
   endfunction
 
+  // Stop the channels in the middle of channel 0's gate, so that the
+  // collector has read every boundary result before the partial ones
+  // replace them in the result windows.
+  task stop_mid_gate(bit [3:0] mask);
+    longint unsigned boundary;
+    do begin
+      env.wait_cycles(1);
+      boundary = next_boundary(0);
+    end while (boundary != kt_ref_pkg::NEVER && (boundary < env.sys.cycle + 400 || boundary > env.sys.cycle + 560));
+    stop_channels(mask, 20_000);
+  endtask
+
   // R6-2: four regression channels at S = 96, G = 10 and TIMEOUT = 16 on an
   // input with one pulse per tick that misses every third pulse. Every gate
   // then misses a pulse in its middle and is flagged no-signal. A gate that
@@ -144,7 +156,7 @@ class kt_test_gate extends kt_test_ti;
     env.check(kept >= bound, $sformatf("reached: %0d gates flagged no-signal kept 7 or more samples, %0d required",
                                        kept, bound));
     env.check(count_reached("no_signal_mark_mode1") > 0, "reached: a regression gate marked no-signal");
-    stop_channels(4'b1111, 20_000);
+    stop_mid_gate(4'b1111);
     env.wait_cycles(3_000);
     expect_all_out(4'b1111, "missed pulses");
   endtask
@@ -217,7 +229,7 @@ class kt_test_gate extends kt_test_ti;
     env.check(with_jobs > 0, "reached: a commit of all four channels accepted while ordinary jobs held kt_fin entries");
     env.check(pulse_results >= 3 * 10, $sformatf("%0d pulse width results", pulse_results));
     env.check(count_reached("no_signal_mark_mode4") > 0, "reached: a pulse width gate marked no-signal");
-    stop_channels(4'b1111, 20_000);
+    stop_mid_gate(4'b1111);
     env.wait_cycles(3_000);
     expect_all_out(4'b1111, "pulse width timeouts");
   endtask

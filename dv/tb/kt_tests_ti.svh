@@ -343,9 +343,11 @@ class kt_test_ti extends kt_test_review;
 
   // R6-3: channel 0 turns from regression to reciprocal while channels 1 to 3
   // keep kt_lsq busy with regression. Its input pauses right after the switch
-  // stamp, so gate 0 of the new epoch closes on the timeout of the next tick,
-  // near m + 117, while the old epoch's last regression job can still be in
-  // kt_lsq. Every result must leave in gate order and match the model.
+  // stamp, so the next tick times out near m + 117. That only marks gate 0
+  // of the new epoch no-signal, and the gate closes at its boundary, 960
+  // cycles after the switch, when the old epoch's last regression job (at
+  // most m + 336) has entered kt_fin. Every result must leave in gate order
+  // and match the model.
   task regression_to_recip();
     real hz[NUM_CH];
     int unsigned early = 0;
@@ -450,7 +452,9 @@ class kt_test_ti extends kt_test_review;
                                                            env.model.fin_out[0].size()));
     env.note($sformatf("rounds whose gate 0 closed before the old regression job entered kt_fin: %0d of %0d", early,
                        rounds));
-    env.check(early > 0, "reached: gate 0 of the new epoch closed before the old epoch's regression job entered kt_fin");
+    env.check(rounds == 10 && early == 0,
+              $sformatf("gate 0 of the new epoch closed after the old epoch's regression job entered kt_fin in %0d of %0d rounds",
+                        rounds - early, rounds));
   endtask
 endclass
 
