@@ -128,10 +128,10 @@ class kt_test_gate extends kt_test_ti;
     env.wait_cycles(2_000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       from[ch] = env.results[ch].size();
-      closed[ch] = env.model.channels[ch].results.size();
+      closed[ch] = env.model.fin_out[ch].size();
     end
     env.wait_cycles(WINDOW);
-    for (int ch = 0; ch < NUM_CH; ch++) closed[ch] = env.model.channels[ch].results.size() - closed[ch];
+    for (int ch = 0; ch < NUM_CH; ch++) closed[ch] = env.model.fin_out[ch].size() - closed[ch];
     env.wait_cycles(1_500);
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -144,11 +144,11 @@ class kt_test_gate extends kt_test_ti;
                             ch, record.epoch, record.gate, record.header.flags, record.samples));
         if (record.header.flags.no_signal && !record.header.flags.no_data && record.samples >= 7) mine++;
       end
-      env.note($sformatf("channel %0d: %0d gates closed in %0d cycles, %0d results flagged no-signal with 7 or more samples",
+      env.note($sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, %0d results flagged no-signal with 7 or more samples",
                          ch, closed[ch], WINDOW, mine));
       env.check(closed[ch] <= WINDOW / 960 + 3,
-                $sformatf("channel %0d closed %0d gates in %0d cycles, at most %0d allowed", ch, closed[ch], WINDOW,
-                          WINDOW / 960 + 3));
+                $sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, at most %0d allowed", ch,
+                          closed[ch], WINDOW, WINDOW / 960 + 3));
       kept += mine;
     end
     bound = 4 * (WINDOW / 960 - 2);
@@ -172,6 +172,8 @@ class kt_test_gate extends kt_test_ti;
     int unsigned with_jobs = 0;
     int unsigned pulse_results = 0;
     int unsigned from[NUM_CH];
+    int unsigned out_from[NUM_CH];
+    longint unsigned start_cycle;
     bit [31:0] room;
     bit err;
     for (int ch = 0; ch < 3; ch++) begin
@@ -187,7 +189,11 @@ class kt_test_gate extends kt_test_ti;
     for (int ch = 0; ch < 3; ch++) tick_input(ch, 96, 4, 0.65);
     for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
     env.wait_cycles(3_000);
-    for (int ch = 0; ch < NUM_CH; ch++) from[ch] = env.results[ch].size();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      from[ch] = env.results[ch].size();
+      out_from[ch] = env.model.fin_out[ch].size();
+    end
+    start_cycle = env.sys.cycle;
 
     for (int round = 0; round < ROUNDS; round++) begin
       bit accepted;
@@ -213,6 +219,15 @@ class kt_test_gate extends kt_test_ti;
       env.read_reg(REG_FIN_ROOM, room, err);
     end
     env.wait_cycles(2_000);
+
+    // One gate per 960 cycles, at most, whatever the measurements do. A
+    // commit moves a boundary by no more than one gate.
+    for (int ch = 0; ch < 3; ch++) begin
+      int unsigned bound = int'((env.sys.cycle - start_cycle) / 960) + ROUNDS + 3;
+      int unsigned closed = env.model.fin_out[ch].size() - out_from[ch];
+      env.check(closed <= bound, $sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, at most %0d allowed",
+                                           ch, closed, env.sys.cycle - start_cycle, bound));
+    end
 
     // every pulse width gate lost all its measurements and is marked
     for (int ch = 0; ch < 3; ch++) begin
