@@ -614,9 +614,13 @@ package kt_ref_pkg;
       bit on_schedule = follows_partner() && cfg_partner(active) == from;
       bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
                       epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
-                      ((pending.settings[index][S_CFG][6] && cfg_partner(pending.settings[index]) == from) ||
-                       on_schedule);
+                      (pending.settings[index][S_CFG][6] ? cfg_partner(pending.settings[index]) == from : on_schedule);
       if (!on_schedule && !switching) return;
+
+      // A channel that moves to another partner switches on the new
+      // partner's tick. The old partner can tick in the same cycle, and then
+      // the switch wins that cycle.
+      if (follow_due && follow_cycle == cycle && follow_switch && !switching) return;
       follow_due = 1'b1;
       follow_cycle = cycle;
       follow_boundary = boundary || switching;
