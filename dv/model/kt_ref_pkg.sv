@@ -2691,7 +2691,7 @@ package kt_ref_pkg;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         kt_ref_result list[$] = channels[ch].results;
         foreach (list[i]) if (list[i].written.hi >= cycle) count++;
-        foreach (stats_sets[ch][i]) if (stats_sets[ch][i].hi >= cycle) count++;
+        for (int i = 0; i < stats_sets[ch].size(); i++) if (stats_sets[ch][i].hi >= cycle) count++;
       end
       return count;
     endfunction

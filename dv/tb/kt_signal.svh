@@ -54,13 +54,13 @@ class kt_signal;
   endfunction
 
   function bit skipped(longint n);
-    return skip_every != 0 && n % skip_every == skip_every - 1;
+    return skip_every != 0 && n % longint'(skip_every) == longint'(skip_every) - 1;
   endfunction
 
   // skipped pulses among indices [0, n)
   function longint skipped_below(longint n);
     if (skip_every == 0 || n <= 0) return 0;
-    return n / skip_every;
+    return n / longint'(skip_every);
   endfunction
 
   function bit suppressed(longint n, bit fall);

@@ -107,7 +107,7 @@ class kt_test_gate extends kt_test_ti;
   // come, and no channel may close more than W / 960 + 3. The old rule closed
   // a gate of two stamps at every missed pulse instead.
   task nosignal_budget();
-    localparam longint unsigned WINDOW = 24_000;
+    localparam int unsigned WINDOW = 24_000;
     int unsigned kept = 0;
     int unsigned from[NUM_CH];
     int unsigned closed[NUM_CH];
@@ -130,7 +130,7 @@ class kt_test_gate extends kt_test_ti;
       from[ch] = env.results[ch].size();
       closed[ch] = env.model.fin_out[ch].size();
     end
-    env.wait_cycles(WINDOW);
+    env.wait_cycles(uint64_t'(WINDOW));
     for (int ch = 0; ch < NUM_CH; ch++) closed[ch] = env.model.fin_out[ch].size() - closed[ch];
     env.wait_cycles(1_500);
 

@@ -169,7 +169,7 @@ module tb_kt_ref_model;
     end
   endtask
 
-  // one channel started, a timeout, a gap gate and a stop
+  // one channel started, a timeout in the middle of a gate and a stop
   task automatic scenario_start_timeout_stop();
     bit [31:0] words[16];
     model = new(4, 1000, 0, 960_000_000);
@@ -197,7 +197,8 @@ module tb_kt_ref_model;
     model.fe_arm(0, 1969, 0, 0);
     respond(0, 1994, 100, 40);
 
-    // no edge: timeout disarm, empty response, then a gap gate
+    // no edge in the middle of gate 1: timeout disarm and an empty response,
+    // which only marks the gate, so it closes at its boundary flagged no-signal
     model.fe_arm(0, 2289, 0, 0);
     model.fe_disarm(0, 2339);
     model.fe_response(0, 2344, 1'b1, '0, '0);
@@ -231,9 +232,16 @@ module tb_kt_ref_model;
     model.time_passes(6000);
     model.final_check();
     checks++;
-    if (model.predicted_results(0) != 4) begin
+    if (model.predicted_results(0) != 3) begin
       errors++;
-      $error("scenario 1: expected 4 predicted results, model has %0d", model.predicted_results(0));
+      $error("scenario 1: expected 3 predicted results, model has %0d", model.predicted_results(0));
+    end else begin
+      checks++;
+      if (!model.channels[0].results[1].words[0][17] || model.channels[0].results[1].words[3] != 3) begin
+        errors++;
+        $error("scenario 1: gate 1 predicted with word 0 %h and %0d samples, expected no-signal and 3",
+               model.channels[0].results[1].words[0], model.channels[0].results[1].words[3]);
+      end
     end
     expect_model_clean("scenario 1");
 
