@@ -123,6 +123,7 @@ package kt_ref_pkg;
   localparam int F_UNCAL = 5;
   localparam int F_CLAMP = 6;
   localparam int F_SPACING = 7;
+  localparam int F_MISSED = 10;
   localparam int F_SATURATED = 9;
 
   typedef bit [31:0] ch_regs_t[CH_SETTINGS];
@@ -469,7 +470,7 @@ package kt_ref_pkg;
     int unsigned samples;
     bit gate_spacing;
     bit gate_gap;
-    bit gate_no_signal;
+    bit gate_missed;
     bit gap_pending;
     bit closed_by_switch;
 
@@ -541,7 +542,7 @@ package kt_ref_pkg;
       seq_epoch = 0;
       seq_ftb = GLOBAL_RESET[G_FTB];
       gate_open = 1'b0;
-      gate_no_signal = 1'b0;
+      gate_missed = 1'b0;
       gap_pending = 1'b0;
       closed_by_switch = 1'b0;
       triggers.delete();
@@ -1194,7 +1195,7 @@ package kt_ref_pkg;
       samples = 1;
       gate_spacing = 1'b0;
       gate_gap = gap;
-      gate_no_signal = 1'b0;
+      gate_missed = 1'b0;
     endfunction
 
     function void join_gate(stamp_t stamp);
@@ -1208,7 +1209,7 @@ package kt_ref_pkg;
       bit [15:0] flags = '0;
       if (!gate_open) return;
       if (flag_bit >= 0) flags[flag_bit] = 1'b1;
-      flags[F_NO_SIGNAL] |= gate_no_signal;
+      flags[F_MISSED] = gate_missed;
       flags[F_GAP] = gate_gap;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
@@ -1217,6 +1218,10 @@ package kt_ref_pkg;
       model.gate_closed(index, seq_epoch, gate_stamps, flags, cycle);
       model.predict_result(index, seq_regs, seq_epoch, seq_ftb, gate_stamps, flags, cycle, origin);
       gate_open = 1'b0;
+
+      // The boundary that closes a gate with a timeout in it may have waited
+      // for its edge, so the next gate is flagged gap.
+      if (gate_missed) gap_pending = 1'b1;
     endfunction
 
     // a switch that closed no gate is offered to a ratio partner as well
@@ -1289,7 +1294,8 @@ package kt_ref_pkg;
       if (gate_open) begin
         join_gate(stamp);
         close_gate(-1, stamp.cycle, "partner tick");
-        open_gate(stamp, 1'b0);
+        open_gate(stamp, gap_pending);
+        gap_pending = 1'b0;
       end else begin
         open_gate(stamp, gap_pending);
         gap_pending = 1'b0;
@@ -1361,7 +1367,8 @@ package kt_ref_pkg;
       end else if (tag.boundary) begin
         join_gate(stamp);
         close_gate(-1, stamp.cycle, "boundary");
-        open_gate(stamp, 1'b0);
+        open_gate(stamp, gap_pending);
+        gap_pending = 1'b0;
       end else begin
         join_gate(stamp);
       end
@@ -1369,7 +1376,7 @@ package kt_ref_pkg;
     endfunction
 
     // An empty record that stands for a boundary closes the open gate, and
-    // any other one only marks it. In gate-by-partner totalize the boundaries
+    // any other one only flags it missed. In gate-by-partner totalize the boundaries
     // are the TRIG records of the loaded epoch, and tick records take no part.
     function bit empty_closes(kt_ref_tag tag);
       if (tag.epoch_switch) return 1'b1;
@@ -1393,11 +1400,23 @@ package kt_ref_pkg;
         pulse_unanswered = 0;
         total_unanswered = 1'b0;
       end
+
+      // An old-epoch re-arm that timed out after the switch only sets
+      // NO_SIGNAL, and one that a stop disarmed does nothing.
+      if (tag.trig && tag.epoch != seq_epoch) begin
+        if (!tag.stop_follows) begin
+          no_signal = new(cycle, cycle + RECORD_LATENCY_MAX, $sformatf("ch%0d no-signal", index));
+          no_signal_sets.push_back(no_signal);
+          model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
+          model.count_reach("no_signal_old_epoch_trig");
+        end
+        return;
+      end
       pulse_state = 0;
       if (!(tag.stop_follows && !tag.epoch_switch)) begin
         if (gate_open && !empty_closes(tag)) begin
-          gate_no_signal = 1'b1;
-          model.count_reach($sformatf("no_signal_mark_mode%0d%s", cfg_mode(seq_regs),
+          gate_missed = 1'b1;
+          model.count_reach($sformatf("missed_mode%0d%s", cfg_mode(seq_regs),
                                       total_by_partner(seq_regs) ? "_partner" : ""));
         end else begin
           if (gate_open) model.count_reach(tag.epoch_switch ? "no_signal_close_switch" : "no_signal_close_boundary");

@@ -97,13 +97,14 @@ class kt_test_gate extends kt_test_ti;
 
   // R6-2: four regression channels at S = 96, G = 10 and TIMEOUT = 16 on an
   // input with one pulse per tick that misses every third pulse. Every gate
-  // then misses a pulse in its middle and is flagged no-signal. A gate that
+  // then misses a pulse in its middle and is flagged missed, and one in three
+  // is closed by a timed-out boundary and flagged no-signal. A gate that
   // opens on its boundary stamp spans 11 ticks, of which 3 or 4 are missed,
   // and closes on 7 or 8 stamps, or on 7 when its closing boundary is the
   // missed one. After such a timed-out boundary the next tick opens a gate
   // of 10 ticks, 3 of them missed, so that gate also holds 7 stamps. Over W
   // cycles each channel closes one gate per 960 cycles, so at least
-  // 4 * (W / 960 - 2) gates flagged no-signal with 7 or more samples must
+  // 4 * (W / 960 - 2) gates with a timeout in them and 7 or more samples must
   // come, and no channel may close more than W / 960 + 3. The old rule closed
   // a gate of two stamps at every missed pulse instead.
   task nosignal_budget();
@@ -138,13 +139,15 @@ class kt_test_gate extends kt_test_ti;
       int unsigned mine = 0;
       for (int i = from[ch]; i < env.results[ch].size(); i++) begin
         kt_result_t record = env.results[ch][i].record;
+        bit timed_out;
         if (record.header.flags.partial) continue;
-        env.check(record.header.flags.no_signal && !record.header.flags.no_data && record.samples >= 7,
-                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h and %0d samples, expected no-signal and 7 or more",
+        timed_out = record.header.flags.missed || record.header.flags.no_signal;
+        env.check(timed_out && !record.header.flags.no_data && record.samples >= 7,
+                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h and %0d samples, expected missed or no-signal and 7 or more",
                             ch, record.epoch, record.gate, record.header.flags, record.samples));
-        if (record.header.flags.no_signal && !record.header.flags.no_data && record.samples >= 7) mine++;
+        if (timed_out && !record.header.flags.no_data && record.samples >= 7) mine++;
       end
-      env.note($sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, %0d results flagged no-signal with 7 or more samples",
+      env.note($sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, %0d results with a timeout and 7 or more samples",
                          ch, closed[ch], WINDOW, mine));
       env.check(closed[ch] <= WINDOW / 960 + 3,
                 $sformatf("channel %0d: %0d gate results out of kt_fin in %0d cycles, at most %0d allowed", ch,
@@ -152,10 +155,10 @@ class kt_test_gate extends kt_test_ti;
       kept += mine;
     end
     bound = 4 * (WINDOW / 960 - 2);
-    env.note($sformatf("gates flagged no-signal that kept their samples: %0d, bound %0d", kept, bound));
-    env.check(kept >= bound, $sformatf("reached: %0d gates flagged no-signal kept 7 or more samples, %0d required",
+    env.note($sformatf("gates with a timeout that kept their samples: %0d, bound %0d", kept, bound));
+    env.check(kept >= bound, $sformatf("reached: %0d gates with a timeout kept 7 or more samples, %0d required",
                                        kept, bound));
-    env.check(count_reached("no_signal_mark_mode1") > 0, "reached: a regression gate marked no-signal");
+    env.check(count_reached("missed_mode1") > 0, "reached: a regression gate flagged missed");
     stop_mid_gate(4'b1111);
     env.wait_cycles(3_000);
     expect_all_out(4'b1111, "missed pulses");
@@ -229,12 +232,12 @@ class kt_test_gate extends kt_test_ti;
                                            ch, closed, env.sys.cycle - start_cycle, bound));
     end
 
-    // every pulse width gate lost all its measurements and is marked
+    // every pulse width gate lost all its measurements and is flagged missed
     for (int ch = 0; ch < 3; ch++) begin
       for (int i = from[ch]; i < env.results[ch].size(); i++) begin
         kt_result_t record = env.results[ch][i].record;
-        env.check(record.header.flags.no_signal && record.header.flags.no_data,
-                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h, expected no-signal and no-data", ch,
+        env.check((record.header.flags.missed || record.header.flags.partial) && record.header.flags.no_data,
+                  $sformatf("channel %0d epoch %0d gate %0d: flags 0x%03h, expected missed and no-data", ch,
                             record.epoch, record.gate, record.header.flags));
         pulse_results++;
       end
@@ -243,7 +246,7 @@ class kt_test_gate extends kt_test_ti;
                        pulse_results, with_jobs, ROUNDS));
     env.check(with_jobs > 0, "reached: a commit of all four channels accepted while ordinary jobs held kt_fin entries");
     env.check(pulse_results >= 3 * 10, $sformatf("%0d pulse width results", pulse_results));
-    env.check(count_reached("no_signal_mark_mode4") > 0, "reached: a pulse width gate marked no-signal");
+    env.check(count_reached("missed_mode4") > 0, "reached: a pulse width gate flagged missed");
     stop_mid_gate(4'b1111);
     env.wait_cycles(3_000);
     expect_all_out(4'b1111, "pulse width timeouts");
@@ -337,9 +340,8 @@ class kt_test_gate extends kt_test_ti;
     localparam int unsigned ROUNDS = 16;
     int order[$];
     int previous = -1;
-    string marks[$] = '{"no_signal_mark_mode0", "no_signal_mark_mode1", "no_signal_mark_mode2",
-                        "no_signal_mark_mode3", "no_signal_mark_mode4", "no_signal_mark_mode5",
-                        "no_signal_mark_mode5_partner", "no_signal_mark_mode6", "no_signal_close_boundary",
+    string marks[$] = '{"missed_mode0", "missed_mode1", "missed_mode2", "missed_mode3", "missed_mode4",
+                        "missed_mode5", "missed_mode5_partner", "missed_mode6", "no_signal_close_boundary",
                         "no_signal_close_switch", "no_signal_no_gate"};
     for (int which = 0; which < 5; which++) order.push_back(which);
     order.shuffle();
