@@ -469,14 +469,20 @@
     endfunction
 
     // Gated totalize by the partner: every triggered stamp of the counted
-    // channel closes the gate opened by the one before it.
+    // channel closes the gate opened by the one before it. An empty TRIG
+    // record of the open gate's epoch and a token close it as well, and an
+    // empty tick record only flags it missed.
     function void total_partner(hist_t records[$]);
       bit open = 1'b0;
       hist_t first;
       foreach (records[i]) begin
         hist_t record = records[i];
-        if (record.kind != REC_KIND_STAMP) begin
+        if (record.kind == REC_KIND_TOKEN) begin
           open = 1'b0;
+          continue;
+        end
+        if (record.kind != REC_KIND_STAMP) begin
+          if (record.trig && open && record.epoch == first.epoch) open = 1'b0;
           continue;
         end
         if (!record.trig) continue;

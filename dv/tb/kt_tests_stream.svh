@@ -210,7 +210,8 @@ class kt_mode_check;
               $sformatf("%s: header 0x%08h", where, record.header));
     env.check(used.mode != 6, $sformatf("%s: raw streaming gave a result", where));
     env.check(used.mode == 3 || !flags.ambiguous, $sformatf("%s: ambiguous outside time interval", where));
-    if (flags.no_data || flags.partial || flags.no_signal || flags.short_gate) return;
+    // A gate flagged missed lost edges, so its rate is not the input's own.
+    if (flags.no_data || flags.partial || flags.no_signal || flags.short_gate || flags.missed) return;
 
     span_ps = real'(record.delta_time) / 65536.0 * env.cfg.period_ps;
     case (used.mode)
