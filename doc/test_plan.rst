@@ -163,8 +163,8 @@ mode_regression_to_recip       ten switches of a regression channel to reciproca
                                job, results in the order they leave kt_fin
 nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16    R6-2
                                on an input with one pulse per tick that misses every third
-                               pulse, each closing one gate per 960 cycles, flagged no-signal
-                               with 7 or more samples
+                               pulse, each closing one gate per 960 cycles, flagged missed or
+                               no-signal, with 7 or more samples
 nosignal_pulse_room            three pulse width channels whose every measurement times out,   R6-4
                                beside a regression channel, and commits of all four written
                                while kt_fin holds ordinary jobs, every ROOM answer predicted

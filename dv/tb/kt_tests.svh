@@ -8,6 +8,7 @@ localparam int unsigned FLAG_GAP = 4;
 localparam int unsigned FLAG_UNCAL = 5;
 localparam int unsigned FLAG_CLAMP = 6;
 localparam int unsigned FLAG_SPACING = 7;
+localparam int unsigned FLAG_MISSED = 10;
 
 // commit refusal codes of the specification's table
 localparam bit [3:0] REFUSE_EMPTY = 4'd1;

@@ -1509,8 +1509,11 @@ class kt_test_review extends kt_test_modes;
     foreach (records[i]) if (records[i].kind == kt_ref_pkg::REC_KIND_EMPTY) empties++;
     env.check(empties >= 4, $sformatf("%0d empty records of the streaming channel", empties));
     env.check(env.no_signal_seen[0] > 0, "NO_SIGNAL[0] set while the input stopped");
-    env.check(count_flag(0, 0, FLAG_NO_SIGNAL) >= 1 && count_flag(0, 0, FLAG_PARTIAL) == 1,
-              "a gate closed flagged no-signal and the stop's partial gate");
+    // The boundary inside the pause times out, or, in its last TIMEOUT
+    // cycles, captures late and closes a gate flagged missed.
+    env.check(count_flag(0, 0, FLAG_NO_SIGNAL) + count_flag(0, 0, FLAG_MISSED) >= 1
+              && count_flag(0, 0, FLAG_PARTIAL) == 1,
+              "a gate with a timeout in it, flagged no-signal or missed, and the stop's partial gate");
   endtask
 endclass
 
