@@ -805,9 +805,11 @@ package kt_ref_pkg;
           model.calib.channel_stopped(index, cycle, outstanding != null && outstanding.cal && !response_seen);
           if (outstanding != null && outstanding.cal) begin
             // disarmed in a + 1 already
-          end else if (running && outstanding != null && !response_seen)
+          end else if (running && outstanding != null && !response_seen) begin
+            // the stop's disarm ends the arm, so its timeout disarms nothing
             expect_disarm(cycle, 1'b0);
-          else if (running && outstanding != null && last_response + 1 == cycle)
+            timeout_done = 1'b1;
+          end else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
           // a tick of the own schedule in the stop cycle is counted, though it arms nothing
           if (running && !follows_partner() && next_tick == cycle) own_ticks++;
@@ -1414,13 +1416,16 @@ package kt_ref_pkg;
       end
       pulse_state = 0;
       if (!(tag.stop_follows && !tag.epoch_switch)) begin
+        // Verilator pads the shorter string of a conditional, so the case
+        // names are chosen with if and else.
         if (gate_open && !empty_closes(tag)) begin
           gate_missed = 1'b1;
-          model.count_reach($sformatf("missed_mode%0d%s", cfg_mode(seq_regs),
-                                      total_by_partner(seq_regs) ? "_partner" : ""));
+          if (total_by_partner(seq_regs)) model.count_reach("missed_mode5_partner");
+          else model.count_reach($sformatf("missed_mode%0d", cfg_mode(seq_regs)));
         end else begin
-          if (gate_open) model.count_reach(tag.epoch_switch ? "no_signal_close_switch" : "no_signal_close_boundary");
-          else model.count_reach("no_signal_no_gate");
+          if (!gate_open) model.count_reach("no_signal_no_gate");
+          else if (tag.epoch_switch) model.count_reach("no_signal_close_switch");
+          else model.count_reach("no_signal_close_boundary");
           close_gate(F_NO_SIGNAL, cycle, tag.epoch_switch ? "timed-out switch" : "timed-out boundary");
           gap_pending = 1'b1;
         end
