@@ -1416,8 +1416,8 @@ package kt_ref_pkg;
       end
       pulse_state = 0;
       if (!(tag.stop_follows && !tag.epoch_switch)) begin
-        // Verilator pads the shorter string of a conditional, so the case
-        // names are chosen with if and else.
+        // The case names are chosen with if and else, because a conditional
+        // of two strings pads the shorter one in Verilator.
         if (gate_open && !empty_closes(tag)) begin
           gate_missed = 1'b1;
           if (total_by_partner(seq_regs)) model.count_reach("missed_mode5_partner");
