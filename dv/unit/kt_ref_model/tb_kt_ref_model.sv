@@ -198,7 +198,8 @@ module tb_kt_ref_model;
     respond(0, 1994, 100, 40);
 
     // no edge in the middle of gate 1: timeout disarm and an empty response,
-    // which only marks the gate, so it closes at its boundary flagged no-signal
+    // which flags the gate missed, so it closes at its boundary and the next
+    // gate is flagged gap
     model.fe_arm(0, 2289, 0, 0);
     model.fe_disarm(0, 2339);
     model.fe_response(0, 2344, 1'b1, '0, '0);
@@ -220,7 +221,7 @@ module tb_kt_ref_model;
     model.apb_read(5005, 12'h144, 320, 1'b0);
     model.apb_read(5006, 12'h160, 96_000_000, 1'b0);
 
-    fill_result(words, 0, 16'h0025, 1, 2, 1, 0.0, 0.0, 0, 0, 0, 64'(2946) * 65536 - 14150);
+    fill_result(words, 0, 16'h0035, 1, 2, 1, 0.0, 0.0, 0, 0, 0, 64'(2946) * 65536 - 14150);
     read_result(0, 5010, words);
 
     model.apb_read(5030, 12'h008, 5030, 1'b0);
@@ -237,9 +238,10 @@ module tb_kt_ref_model;
       $error("scenario 1: expected 3 predicted results, model has %0d", model.predicted_results(0));
     end else begin
       checks++;
-      if (!model.channels[0].results[1].words[0][17] || model.channels[0].results[1].words[3] != 3) begin
+      if (!model.channels[0].results[1].words[0][26] || model.channels[0].results[1].words[0][17]
+          || model.channels[0].results[1].words[3] != 3) begin
         errors++;
-        $error("scenario 1: gate 1 predicted with word 0 %h and %0d samples, expected no-signal and 3",
+        $error("scenario 1: gate 1 predicted with word 0 %h and %0d samples, expected missed, not no-signal, and 3",
                model.channels[0].results[1].words[0], model.channels[0].results[1].words[3]);
       end
     end
