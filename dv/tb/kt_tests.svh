@@ -8,6 +8,7 @@ localparam int unsigned FLAG_GAP = 4;
 localparam int unsigned FLAG_UNCAL = 5;
 localparam int unsigned FLAG_CLAMP = 6;
 localparam int unsigned FLAG_SPACING = 7;
+localparam int unsigned FLAG_MISSED = 10;
 
 // commit refusal codes of the specification's table
 localparam bit [3:0] REFUSE_EMPTY = 4'd1;
@@ -122,6 +123,7 @@ virtual class kt_test;
     env.fe[ch].count_preset += uint64_t'(input_signal.count_upto($realtime));
     input_signal.stop_ps = 1.0e30;
     input_signal.resume_ps = 1.0e30;
+    input_signal.skip_every = 0;
     input_signal.freq_hz = hz;
     input_signal.offset = offset;
     input_signal.jitter_ps = jitter_ps;
