@@ -362,6 +362,39 @@
         waiting = 1'b0;
       end
     endfunction
+
+    // A record of the partner of A's loaded settings after A's switch moved
+    // the pair, up to A's switch stamp. Only a current record answers the
+    // waiting measurement, and none re-arms the old partner, so a stamp before
+    // the threshold ends the measurement as ambiguous.
+    function void old_partner_record(bit stamp, bit trig, bit late, bit [31:0] b_epoch, int tick_channel,
+                                     bit [TICK_W-1:0] tick, bit fall, bit [63:0] ts, bit [47:0] count,
+                                     bit have_previous, bit [47:0] previous_count, bit previous_fall);
+      bit measuring = loaded && waiting;
+      position = classify(b_epoch, tick_channel, tick, 1'b0);
+      past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
+      paired = 1'b0;
+      ambiguous = 1'b0;
+      checked = 1'b0;
+      ended = 1'b0;
+      rearm = 1'b0;
+      if (position != TICK_CURRENT || !measuring) return;
+
+      if (!stamp) begin
+        waiting = 1'b0;
+        return;
+      end
+      if (past) begin
+        paired = 1'b1;
+        interval = ts - start_ts;
+        checked = trig || late;
+        ambiguous = checked && have_previous && (count - previous_count > 48'd1 || previous_fall != fall);
+      end else begin
+        ended = 1'b1;
+        ambiguous = 1'b1;
+      end
+      waiting = 1'b0;
+    endfunction
   endclass
 
   // Time interval and pulse width gates replayed from the records of the

@@ -1858,9 +1858,23 @@ package kt_ref_pkg;
         bit named = cfg_partner(settings) == b;
         bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;
+        bit old_partner = !named && sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) == b;
         bit switch_waits;
         record.taken[a] = a != b && (loaded || active);
         record.loaded[a] = sequencer.interval_loaded();
+        if (a != b && old_partner) begin
+          bit waited = rule.waiting;
+          rule.old_partner_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch,
+                                  record.tag.tick_channel, record.tag.tick, record.tag.fall, record.ts, record.count,
+                                  record.have_previous, record.previous_count, record.previous_fall);
+          if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
+          quiet_snapshot(a, record.cycle);
+          old_partner_reach(rule, record, waited);
+          sequencer.interval_report($sformatf("old partner ch%0d %s %s epoch %0d gate %0d tick %0d", b,
+                                              record.stamp ? "stamp" : "empty", record.tag.trig ? "trig" : "tick",
+                                              record.tag.epoch, record.tag.gate, record.tag.tick), record.cycle);
+          continue;
+        end
         if (a == b || !(loaded || active)) continue;
         switch_waits = rule.loaded && rule.waiting && rule.switch_start;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
@@ -1884,6 +1898,15 @@ package kt_ref_pkg;
 
     function int unsigned reached(string name);
       return reach.exists(name) ? reach[name] : 0;
+    endfunction
+
+    // R7-3: a current record of the old partner that met a waiting measurement
+    function void old_partner_reach(kt_ref_interval rule, kt_ref_crossing record, bit waited);
+      if (!waited) return;
+      if (rule.position != TICK_CURRENT) count_reach("ti_old_partner_unseen");
+      else if (!record.stamp) count_reach("ti_old_partner_empty");
+      else if (rule.paired) count_reach("ti_old_partner_paired");
+      else count_reach("ti_old_partner_before");
     endfunction
 
     // the cases of B's ticks that the tests steer towards
