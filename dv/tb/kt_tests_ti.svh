@@ -23,6 +23,7 @@ class kt_test_ti extends kt_test_review;
       "commit_rules_pairing": commit_rules_pairing();
       "mode_room_exact": room_exact();
       "mode_regression_to_recip": regression_to_recip();
+      "mode_interval_old_partner": old_partner();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -56,6 +57,131 @@ class kt_test_ti extends kt_test_review;
       env.wait_cycles(1);
       tick = schedule.next_tick;
     end while (tick < env.sys.cycle + ahead);
+  endtask
+
+  // R7-3: A (channel 0) moves between partners 1 and 2 at its boundary T
+  // while the old partner's re-arm of tick m - 1 is out. S = 480, A's edge
+  // comes 30 cycles after each tick and B's 60 and 300 cycles after it, so
+  // B's re-arm pairs and B is free at every tick. Each round moves A's
+  // edge of tick m - 1 to T - 80 and its next one to T + 400, so A's switch
+  // stamp reaches kt_seq about 410 cycles after the switch cycle. The old
+  // partner has one edge at T - S + 10, which its tick arm takes ahead of A's
+  // stamp, and its re-arm waits for its next edge. Variants, by the settings
+  // of the epoch before the round:
+  //   paired     H = 150, old partner's edge at T + 100, past the threshold T + 70
+  //   before     H = 250, the same edge before the threshold T + 170
+  //   empty      the old partner's TIMEOUT ends its re-arm near T + 100, edge at T + 240
+  // Where the old partner is not seen, the new partner's switch stamp decides
+  // instead. It comes at T + 200, ahead and past the threshold, so a missed
+  // empty record leaves the measurement to end as ambiguous. In the before
+  // variant it comes at T + 450, after A's switch stamp, so a missed stamp
+  // leaves the measurement uncounted rather than ambiguous.
+  localparam int OLD_PAIRED = 0;
+  localparam int OLD_BEFORE = 1;
+  localparam int OLD_EMPTY = 2;
+
+  function string old_variant_name(int variant);
+    case (variant)
+      OLD_PAIRED: return "ti_old_partner_paired";
+      OLD_BEFORE: return "ti_old_partner_before";
+      default: return "ti_old_partner_empty";
+    endcase
+  endfunction
+
+  // settings of A and its partner that make the next round meet `variant`
+  function void old_partner_settings(int partner, int variant, real hz);
+    interval_pair(0, partner, 480, 4, hz, variant == OLD_BEFORE ? 250 : 150);
+    if (variant == OLD_EMPTY) env.settings[partner].timeout = 480 + 74;
+    env.settings[3 - partner] = recip(3 - partner, 480, 4, hz);
+  endfunction
+
+  // a periodic input of `period` cycles with an edge at cycle `at`
+  function void edge_train(int ch, real period, real at);
+    signal(ch, 1.0e12 / (period * env.cfg.period_ps));
+    restart_input(ch, at);
+  endfunction
+
+  task old_partner();
+    real hz = tick_hz(480);
+    int variants[9] = '{OLD_PAIRED, OLD_BEFORE, OLD_EMPTY, OLD_BEFORE, OLD_EMPTY, OLD_PAIRED, OLD_EMPTY,
+                        OLD_PAIRED, OLD_BEFORE};
+    int unsigned hits[3] = '{0, 0, 0};
+    int b = 1;
+    bit ok;
+    signal(0, hz);
+    signal(1, 2.0 * hz);
+    signal(2, 2.0 * hz);
+    old_partner_settings(b, variants[0], hz);
+    start_named(4'b0111, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 60);
+    env.wait_results(0, 2, 200_000, "time interval before the moves");
+
+    foreach (variants[round]) begin
+      int variant = variants[round];
+      int other = 3 - b;
+      kt_ref_pkg::kt_ref_channel primary = env.model.channels[0];
+      longint unsigned boundary;
+      longint unsigned cycle;
+      bit [3:0] code;
+      int unsigned retries;
+      int unsigned earlier = env.model.reached(old_variant_name(variant));
+      int unsigned triggers;
+      bit rearm_out;
+      bit [31:0] old_epoch = primary.epoch;
+      kt_ref_pkg::hist_t records[$];
+
+      // A moves to `other` with the settings of the next round
+      old_partner_settings(other, round + 1 < $size(variants) ? variants[round + 1] : OLD_PAIRED, hz);
+      for (int ch = 0; ch < 3; ch++) env.set_channel(ch, env.settings[ch]);
+
+      // steer the inputs from T - S - 20, then commit for boundary T
+      do begin
+        env.wait_cycles(1);
+        boundary = primary.next_tick + (longint'(primary.active[kt_ref_pkg::S_GATE]) -
+                                        longint'(primary.since_boundary) - 1) * 480;
+      end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * 480 + 100);
+      env.wait_cycles(boundary - 480 - 20 - env.sys.cycle);
+      restart_input(0, real'(boundary) - 79.5);
+      edge_train(b, variant == OLD_EMPTY ? 710.0 : 570.0, real'(boundary) - 469.5);
+      edge_train(other, 480.0, real'(boundary) - 480.0 + (variant == OLD_BEFORE ? 450.5 : 200.5));
+      commit_retry(4'b0111, 1'b0, ok, code, cycle, retries);
+      env.check(ok, $sformatf("round %0d: commit accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_until_cycle(boundary);
+      rearm_out = env.model.channels[b].rearm_out();
+      env.wait_until_cycle(boundary + 2);
+      env.check(primary.epoch != old_epoch, $sformatf("round %0d: A switched at its boundary in cycle %0d",
+                                                       round, boundary));
+      env.wait_cycles(1_000);
+      signal(b, 2.0 * hz);
+      signal(other, 2.0 * hz);
+      align_input(0, 0, 30);
+      align_input(other, 0, 60);
+
+      // The old partner gets no trigger after the switch, so its only TRIG
+      // record after it answers the re-arm that was out.
+      env.wait_cycles(1_000);
+      history(b, records);
+      triggers = 0;
+      foreach (records[i]) if (records[i].trig && records[i].cycle > boundary) triggers++;
+      env.check(triggers == int'(rearm_out),
+                $sformatf("round %0d: %0d TRIG records of the old partner %0d after A's switch in %0d, re-arm out %0d",
+                          round, triggers, b, boundary, rearm_out));
+      env.check(rearm_out, $sformatf("round %0d: the old partner's re-arm was out at A's switch", round));
+      env.note($sformatf("round %0d: %s %0d -> %0d, switch at %0d", round, old_variant_name(variant), earlier,
+                         env.model.reached(old_variant_name(variant)), boundary));
+      if (env.model.reached(old_variant_name(variant)) > earlier) hits[variant]++;
+      b = other;
+    end
+    env.wait_cycles(3_000);
+    stop_channels(4'b0111);
+    for (int variant = 0; variant < 3; variant++) begin
+      env.note($sformatf("rounds of %s that reached it: %0d of 3", old_variant_name(variant), hits[variant]));
+      env.check(hits[variant] > 0, $sformatf("reached: %s", old_variant_name(variant)));
+    end
+    env.check(check_interval(0, "old partner's answers") >= 20, "time interval results compared");
   endtask
 
   // R5-1: B pauses over three ticks of A. S = 960, A's edge 30 cycles after
@@ -459,7 +585,7 @@ class kt_test_list_ti;
     case (name)
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
-      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip": begin
+      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner": begin
         kt_test_ti test = new(env, name);
         return test;
       end
