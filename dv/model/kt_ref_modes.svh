@@ -244,6 +244,7 @@
     int latest_channel;
     bit waiting;
     bit switch_start;
+    bit empty_other;
     bit [63:0] start_ts;
     bit [31:0] start_epoch;
     bit [31:0] start_gate;
@@ -268,6 +269,7 @@
       latest_channel = -1;
       waiting = 1'b0;
       switch_start = 1'b0;
+      empty_other = 1'b0;
     endfunction
 
     function new(int a_index = 0);
@@ -292,6 +294,7 @@
       latest = tick;
       latest_channel = tick_channel;
       waiting = interval_mode && stamp;
+      empty_other = 1'b0;
       if (!waiting) return;
       switch_start = switch_record;
       start_ts = ts;
@@ -331,6 +334,7 @@
 
       if (!stamp) begin
         if (position == TICK_CURRENT) waiting = 1'b0;
+        else if (measuring) empty_other = 1'b1;
         return;
       end
 

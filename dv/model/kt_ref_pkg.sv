@@ -1913,7 +1913,15 @@ package kt_ref_pkg;
     function void interval_reach(kt_ref_interval rule, kt_ref_crossing record, bit switch_waits);
       bit older_epoch = $signed(record.tag.epoch - rule.epoch) < 0;
       bit [TICK_W-1:0] distance = record.tag.tick - rule.latest;
-      if (!record.stamp) return;
+      if (!record.stamp) begin
+        if (rule.position != TICK_CURRENT && rule.empty_other && rule.waiting) count_reach("ti_empty_other_waiting");
+        return;
+      end
+      if (rule.paired && rule.empty_other) begin
+        count_reach("ti_empty_other_paired");
+        if (!record.tag.trig && record.tag.late)
+          count_reach(rule.ambiguous ? "ti_empty_other_late_tick_skipped" : "ti_empty_other_late_tick");
+      end
       if (rule.position == TICK_AHEAD) count_reach(record.tag.trig ? "ti_ahead_trig" : "ti_ahead_tick");
       if (rule.position == TICK_AHEAD && rule.past) count_reach("ti_ahead_past");
       if (rule.position == TICK_OTHER && rule.past) count_reach("ti_other_past");

@@ -24,6 +24,7 @@ class kt_test_ti extends kt_test_review;
       "mode_room_exact": room_exact();
       "mode_regression_to_recip": regression_to_recip();
       "mode_interval_old_partner": old_partner();
+      "mode_interval_empty_other": empty_other();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -57,6 +58,61 @@ class kt_test_ti extends kt_test_review;
       env.wait_cycles(1);
       tick = schedule.next_tick;
     end while (tick < env.sys.cycle + ahead);
+  endtask
+
+  // R7-1 with the row's figures divided by 100: S = 960, TIMEOUT = 480 on
+  // both channels and H = 700. A's edge comes 30 cycles after each tick and
+  // B's 290 and 770 cycles after it, so B's re-arm pairs. In a round B's
+  // edges of tick m - 1 (from t) come at t + 320 and, before the threshold,
+  // at t + 614, so its second re-arm goes out near t + 630 and times out near
+  // t + 1110, 120 cycles after A's stamp of tick m. Its empty record is of an
+  // older tick and must leave measurement m waiting. B's tick arm of m waits
+  // behind it, captures at t + 1496, before the threshold, and its re-arm
+  // pairs at t + 1790. In the second form the re-arm goes out near t + 736,
+  // after an edge at t + 720, and times out near t + 1216, so the late tick
+  // arm itself can reach an edge past the threshold t + 1690. Its edge is
+  // swept over the few cycles in which that holds. From tick m + 1 B's edges
+  // are back at 290 and 770 cycles after each tick.
+  task empty_other();
+    real hz = tick_hz(960);
+    real late_edges[5] = '{1691.5, 1694.5, 1697.5, 1700.5, 1703.5};
+    bit ok;
+    signal(0, hz);
+    signal(1, 2.0 * hz);
+    interval_pair(0, 1, 960, 4, hz, 700);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 290);
+    env.wait_results(0, 2, 200_000, "time interval before the rounds");
+
+    // the short timeout only once the inputs are aligned, so no arm times out before the rounds
+    env.settings[0].timeout = 480;
+    env.settings[1].timeout = 480;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval with TIMEOUT = 480");
+
+    for (int round = 0; round < 9; round++) begin
+      bit direct = round >= 4;
+      longint unsigned tick;
+      next_tick_after(0, 40, tick);
+      env.wait_until_cycle(tick - 20);
+      edge_train(1, direct ? 400.0 : 294.0, real'(tick) + 320.5);
+      env.wait_until_cycle(tick + (direct ? 740 : 640));
+      edge_train(1, 294.0, real'(tick) + (direct ? late_edges[round - 4] : 1496.5));
+      env.wait_until_cycle(tick + 1_800);
+      edge_train(1, 480.0, real'(tick) + 2_210.5);
+      env.wait_cycles(3_000);
+      env.note($sformatf("round %0d: tick %0d, empty other-tick records met by a waiting measurement %0d, paired after one %0d, by the late tick itself %0d",
+                         round, tick, env.model.reached("ti_empty_other_waiting"),
+                         env.model.reached("ti_empty_other_paired"), env.model.reached("ti_empty_other_late_tick")));
+    end
+    stop_channels(4'b0011);
+    require("ti_empty_other_waiting", "an empty B record of an older tick while a measurement waited");
+    require("ti_empty_other_paired", "that measurement paired afterwards");
+    require("ti_empty_other_late_tick", "that measurement paired with B's late tick stamp");
+    env.check(check_interval(0, "empty records of older ticks") >= 8, "time interval results compared");
   endtask
 
   // R7-3: A (channel 0) moves between partners 1 and 2 at its boundary T
@@ -585,7 +641,8 @@ class kt_test_list_ti;
     case (name)
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
-      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner": begin
+      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner",
+      "mode_interval_empty_other": begin
         kt_test_ti test = new(env, name);
         return test;
       end
