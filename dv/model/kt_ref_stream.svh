@@ -105,6 +105,10 @@
     bit keep_history;
     hist_t history[NUM_CH][$];
 
+    // stamp records per channel, made by the model and read from the ring
+    longint unsigned stamps_made[NUM_CH];
+    longint unsigned stamps_read[NUM_CH];
+
     // what the checker holds against a ring record
     int unsigned checks;
     int unsigned errors;
@@ -121,6 +125,8 @@
         pending[ch].delete();
         history[ch].delete();
         positions[ch] = 0;
+        stamps_made[ch] = 0;
+        stamps_read[ch] = 0;
       end
       produced = 0;
       consumed = 0;
@@ -173,6 +179,7 @@
       rec.flags[SFLAG_SPACING] = spacing;
       rec.epoch = epoch[7:0];
       rec.cycle = cycle;
+      stamps_made[ch]++;
       add(rec);
     endfunction
 
@@ -243,6 +250,7 @@
       srec_t last_lost;
       longint unsigned count;
       checks++;
+      if (seen.kind == SREC_STAMP) stamps_read[seen.channel]++;
       if (seen.kind == SREC_OVERFLOW) begin
         count = longint'(seen.count);
         if (count == 0) begin

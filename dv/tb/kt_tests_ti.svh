@@ -25,6 +25,7 @@ class kt_test_ti extends kt_test_review;
       "mode_regression_to_recip": regression_to_recip();
       "mode_interval_old_partner": old_partner();
       "mode_interval_empty_other": empty_other();
+      "mode_ratio_fast_b_stream": fast_b_stream();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -59,6 +60,107 @@ class kt_test_ti extends kt_test_review;
       tick = schedule.next_tick;
     end while (tick < env.sys.cycle + ahead);
   endtask
+
+  // R7-4: two pairs that stream, where B's tick capture usually reaches
+  // kt_seq before A's stamp of the same tick and so would be ahead of A.
+  // Ratio A = 0 at 1 MHz with S = 96 and G = 10, its B = 1 at 24 MHz.
+  // Gate-by-partner totalize counts channel 2 at 24 MHz between the tick
+  // captures of channel 3 at 1 MHz (S = 960, G = 4), whose partner field
+  // names 2. Neither A is in time interval, so no such record may re-arm its
+  // B. Every tick of A gives exactly one record of 1, and every tick of 3
+  // gives channel 2 its tick record and exactly one TRIG record.
+  task fast_b_stream();
+    bit ok;
+    int unsigned ahead_ratio;
+    int unsigned ahead_total;
+    setup_rings();
+    signal(0, 1.0e6, 2.0e-6, 3.0);
+    signal(1, 24.0e6, -1.0e-6, 3.0);
+    signal(2, 24.0e6, 1.5e-6, 3.0);
+    signal(3, 1.0e6, -2.5e-6, 3.0);
+    env.settings[0] = streaming(0, 96, 10, 1.0e6, 2);
+    env.settings[0].partner = 2'd1;
+    env.settings[1] = streaming(1, 96, 10, 24.0e6);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.settings[2] = streaming(2, 960, 4, 24.0e6, MODE_TOTALIZE);
+    env.settings[2].arm_source = 1'b1;
+    env.settings[2].partner = 2'd3;
+    env.settings[3] = streaming(3, 960, 4, 1.0e6);
+    env.settings[3].partner = 2'd2;
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    env.wait_cycles(100_000);
+    stop_and_drain(4'b1111, "fast B streams");
+
+    ahead_ratio = stream_per_tick(1, 0, 1'b0, 1_000);
+    ahead_total = stream_per_tick(2, 3, 1'b1, 100);
+    env.note($sformatf("tick records of a B that reached kt_seq before A's stamp of their tick: ratio %0d, gated totalize %0d",
+                       ahead_ratio, ahead_total));
+    env.check(ahead_ratio >= 500, "reached: ratio B records ahead of A");
+    env.check(ahead_total >= 50, "reached: counted-channel tick records ahead of the partner's");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.check(env.model.stream.stamps_read[ch] == env.model.stream.stamps_made[ch],
+                $sformatf("channel %0d: %0d stamp records in the ring, the model made %0d", ch,
+                          env.model.stream.stamps_read[ch], env.model.stream.stamps_made[ch]));
+    env.check(env.mode_check.check_ratios("fast B streams") >= 80, "ratio results compared with B's gates");
+    env.check(check_total_partner(2, "fast counted channel") >= 20, "gated totalize results replayed");
+  endtask
+
+  // Records of channel b per tick of channel a's schedule, from the model's
+  // history: exactly one tick record per tick, and with `triggered` exactly
+  // one TRIG record per tick after the first. Returns the tick records of b
+  // that came before a's own record of that tick.
+  function int unsigned stream_per_tick(int b, int a, bit triggered, int unsigned minimum);
+    kt_ref_pkg::hist_t own[$];
+    kt_ref_pkg::hist_t records[$];
+    int unsigned ticks[bit [25:0]];
+    int unsigned trigs[bit [25:0]];
+    int unsigned ahead = 0;
+    int unsigned next_own = 0;
+    bit [25:0] latest = '0;
+    bit have_latest = 1'b0;
+    bit [25:0] tick;
+    history(a, own);
+    history(b, records);
+    foreach (records[i]) begin
+      kt_ref_pkg::hist_t record = records[i];
+      if (record.kind == kt_ref_pkg::REC_KIND_TOKEN || record.tick_channel != a) continue;
+      while (next_own < own.size() && own[next_own].cycle <= record.cycle) begin
+        if (!own[next_own].trig && own[next_own].kind != kt_ref_pkg::REC_KIND_TOKEN) begin
+          latest = own[next_own].tick;
+          have_latest = 1'b1;
+        end
+        next_own++;
+      end
+      if (record.trig) begin
+        trigs[record.tick] = trigs.exists(record.tick) ? trigs[record.tick] + 1 : 1;
+        continue;
+      end
+      ticks[record.tick] = ticks.exists(record.tick) ? ticks[record.tick] + 1 : 1;
+      if (have_latest && $signed(record.tick - latest) > 0 && !record.trig) ahead++;
+    end
+    env.check(ticks.num() >= minimum, $sformatf("channel %0d: tick records of %0d ticks of channel %0d", b, ticks.num(), a));
+    if (ticks.first(tick)) begin
+      bit [25:0] first = tick;
+      bit [25:0] last = tick;
+      do begin
+        env.check(ticks[tick] == 1, $sformatf("channel %0d: %0d tick records of tick %0d", b, ticks[tick], tick));
+        if (tick != first)
+          env.check(trigs.exists(tick) == triggered && (!triggered || trigs[tick] == 1),
+                    $sformatf("channel %0d: %0d TRIG records of tick %0d, expected %0d", b,
+                              trigs.exists(tick) ? trigs[tick] : 0, tick, triggered));
+        last = tick;
+      end while (ticks.next(tick));
+      env.check(int'(last - first) + 1 == ticks.num(), $sformatf("channel %0d: ticks %0d to %0d, %0d with records",
+                                                              b, first, last, ticks.num()));
+    end
+    if (trigs.first(tick)) begin
+      do env.check(ticks.exists(tick), $sformatf("channel %0d: TRIG record of tick %0d without a tick record", b, tick));
+      while (trigs.next(tick));
+    end
+    return ahead;
+  endfunction
 
   // R7-1 with the row's figures divided by 100: S = 960, TIMEOUT = 480 on
   // both channels and H = 700. A's edge comes 30 cycles after each tick and
@@ -642,7 +744,7 @@ class kt_test_list_ti;
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
       "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner",
-      "mode_interval_empty_other": begin
+      "mode_interval_empty_other", "mode_ratio_fast_b_stream": begin
         kt_test_ti test = new(env, name);
         return test;
       end
