@@ -806,6 +806,10 @@ package kt_ref_pkg;
           if (running && !follows_partner() && next_tick == cycle) own_ticks++;
           running = 1'b0;
           deferred = 1'b0;
+          foreach (triggers[i]) begin
+            if (triggers[i].trig_valid == cycle - 1) model.count_reach("stop_trigger_w1");
+            if (triggers[i].trig_valid < cycle) model.count_reach("stop_trigger_dropped");
+          end
           triggers.delete();
           follow_due = 1'b0;
           next_tick = NEVER;

@@ -26,6 +26,7 @@ class kt_test_ti extends kt_test_review;
       "mode_interval_old_partner": old_partner();
       "mode_interval_empty_other": empty_other();
       "mode_ratio_fast_b_stream": fast_b_stream();
+      "mode_pulse_stop_trigger": pulse_stop_trigger();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -59,6 +60,81 @@ class kt_test_ti extends kt_test_review;
       env.wait_cycles(1);
       tick = schedule.next_tick;
     end while (tick < env.sys.cycle + ahead);
+  endtask
+
+  // R7-6: a pulse width channel (S = 960 on a 100 kHz input with 30 % duty)
+  // is stopped by a COMMIT write that completes a few cycles after the
+  // response to a tick arm (r1), whose trigger of the other edge kt_seq
+  // drives in r + 10. The write is timed by the latency of the previous one
+  // to complete in r + 7 to r + 14, so w sweeps across r + 9, where the
+  // trigger falls in w + 1 and its arm would go out in the stop cycle w + 2.
+  // No arm may go out after w + 1, and PENDING must clear soon after the
+  // stop token's marker.
+  task pulse_stop_trigger();
+    kt_ref_pkg::kt_ref_channel channel = env.model.channels[0];
+    int unsigned met = 0;
+    int unsigned offsets[int];
+    longint unsigned latency = 6;
+    signal(0, 100.0e3, 1.0e-6, 3.0, 0.0, 0.3);
+    env.settings[0] = pulse(0, 960, 4, 100.0e3);
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned target = 7 + round % 8;
+      longint unsigned call;
+      int unsigned earlier = env.model.reached("stop_trigger_w1");
+      longint unsigned seen;
+      longint unsigned response;
+      longint unsigned w;
+      longint unsigned cleared;
+      bit ok;
+      bit [3:0] code;
+      bit [31:0] pending;
+      bit err;
+      env.settings[0].enable = 1'b1;
+      start_named(4'b0001, ok);
+      if (!ok) return;
+      env.wait_cycles(3 * 960 + 97 * round);
+      env.set_channel(0, disabled(env.settings[0]));
+      env.settings[0].enable = 1'b1;
+
+      // the next response to a tick arm
+      seen = channel.last_response;
+      forever begin
+        env.wait_cycles(1);
+        if (channel.last_response == seen) continue;
+        seen = channel.last_response;
+        if (channel.outstanding != null && !channel.outstanding.trig && !channel.outstanding.cal &&
+            !channel.outstanding.token && seen + 1 >= env.sys.cycle)
+          break;
+      end
+      response = seen;
+      if (response + target > env.sys.cycle + latency) env.wait_until_cycle(response + target - latency);
+      call = env.sys.cycle;
+      env.host.next_gap = 0;
+      env.commit(4'b0001, 1'b0, ok, code, w);
+      latency = w - call;
+      env.check(ok, $sformatf("round %0d: stop accepted (code %0d)", round, code));
+      if (!ok) return;
+
+      // PENDING clears after the marker of the stop token
+      do begin
+        env.read_reg(REG_PENDING, pending, err);
+        cleared = env.sys.cycle;
+      end while (pending[0] && env.sys.cycle < w + 200);
+      env.check(!pending[0] && cleared <= w + 30,
+                $sformatf("round %0d: stop written in %0d still pending in cycle %0d", round, w, cleared));
+      env.check(env.fe[0].arm_cycle <= w + 1,
+                $sformatf("round %0d: channel 0 armed in cycle %0d after its stop in %0d", round,
+                          env.fe[0].arm_cycle, w + 2));
+      offsets[int'(w - response)] = offsets.exists(int'(w - response)) ? offsets[int'(w - response)] + 1 : 1;
+      if (env.model.reached("stop_trigger_w1") > earlier) met++;
+      env.note($sformatf("round %0d: r1 response %0d, stop written %0d (r + %0d), trigger in w + 1 %0d, PENDING clear in %0d",
+                         round, response, w, w - response, env.model.reached("stop_trigger_w1") > earlier, cleared));
+      env.wait_cycles(500);
+    end
+    env.note($sformatf("stops that met a trigger in w + 1: %0d of 24", met));
+    env.check(met >= 2, "reached: a stop with a pulse width trigger driven in w + 1");
+    env.check(offsets.exists(9), "a stop written exactly 9 cycles after an r1 response");
+    env.check(check_pulse(0, "stops around a trigger") >= 20, "pulse width results replayed");
   endtask
 
   // R7-4: two pairs that stream, where B's tick capture usually reaches
@@ -744,7 +820,7 @@ class kt_test_list_ti;
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
       "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner",
-      "mode_interval_empty_other", "mode_ratio_fast_b_stream": begin
+      "mode_interval_empty_other", "mode_ratio_fast_b_stream", "mode_pulse_stop_trigger": begin
         kt_test_ti test = new(env, name);
         return test;
       end
