@@ -265,7 +265,7 @@ it. Where no fix or test exists yet, the row says so.
      - S = 96,000, TIMEOUT = 48,000, HOLDOFF = 70,000. B's re-arm of tick m - 1 is still out when A's stamp of tick m starts its measurement, and times out 12,000 cycles later. Its empty record ended the waiting measurement, which was neither used nor counted, although B's late arm of tick m captures a B edge past the threshold.
      - medium
      - Only an empty record of B of the measured tick (its tick and tick channel equal to A's latest tick, and A's loaded epoch) ends the waiting measurement. An empty record of an older tick only ends that tick's re-arms.
-     - kt_seq unit testbench (case TI_EMPTY_OTHER, required); the reference model in every time interval top test
+     - kt_seq unit testbench (case TI_EMPTY_OTHER, required); top test mode_interval_empty_other (the row's case with its figures divided by 100, and a form in which B's late tick arm itself pairs, both reached and required); the reference model in every time interval top test
    * - R7-2
      - A commit keeps the pair and changes B's edge from rising to falling while B's old arm is out at A's switch tick, with B at 12 MHz and HOLDOFF = 2. The old arm captures a rising edge, B's late switch arm misses the first falling edge past the threshold and captures the next one, and the count check (at most one above the previous stamp) passes, so an interval one B period too long was used without a flag.
      - high
@@ -275,12 +275,12 @@ it. Where no fix or test exists yet, the row says so.
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
      - medium
      - Not fixed. The specification states it: B is the channel that A's active settings name in the cycle a record reaches kt_seq, so the old partner's last measurement can be lost without a count. A fix would class old-epoch records against A's loaded partner.
-     - top test mode_interval_partner_move checks the rule as stated
+     - top test mode_interval_old_partner (the old partner's answer past the threshold, before it and empty, each reached and required); mode_interval_partner_move and mode_interval_to_pulse meet the case too
    * - R7-4
      - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
      - high
      - An ahead B record of A's epoch re-arms B only while A's loaded mode is time interval, and one of a newer epoch only while A's active mode is.
-     - kt_seq unit testbench (every trigger is checked against the model, with ratio pairs and gate-by-partner totalize in the closed loop); top tests reconfig and mode_pairs_load
+     - kt_seq unit testbench (every trigger is checked against the model, with ratio pairs and gate-by-partner totalize in the closed loop); top tests reconfig, mode_pairs_load and mode_ratio_fast_b_stream (B records ahead of A counted and required, records per tick and ring records per channel checked)
    * - R7-5
      - Channel 0 follows channel 2's schedule, whose tick count stands near 10,000,000, and a commit takes it onto its own schedule in time interval. L compared without its channel classed B's switch stamp as older or as ahead by the value of an unrelated count, so B was not re-armed and the first interval of the new epoch was lost.
      - medium
@@ -290,7 +290,7 @@ it. Where no fix or test exists yet, the row says so.
      - A pulse width response in w - 9 drives its trigger in w + 1 for a commit that stops the channel in w, and its arm would go out in the stop cycle w + 2 and escape the stop's disarm, holding the stop and the commit for up to TIMEOUT.
      - medium
      - The specification now states that a stop drops every trigger from w + 1, so no arm of any kind goes out in w + 2. The design already behaved so.
-     - kt_timebase unit testbench (its model holds the stop rule in every cycle with random triggers); no directed test of a trigger in w + 1 yet
+     - kt_timebase unit testbench (its model holds the stop rule in every cycle with random triggers); top test mode_pulse_stop_trigger (stops swept from r + 7 to r + 14, a trigger in w + 1 reached and required)
    * - R7-7
      - The ROOM example of the commit protocol put the stop's marker in m = 1,008, one cycle early, and the reservation text and the job path text defined a job's arrival cycle differently once jobs were held at the staging register.
      - low

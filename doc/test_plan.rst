@@ -150,6 +150,17 @@ mode_interval_trig_ahead       B's tick capture and its re-arms all before A's s
                                tick: ahead TRIG records
 mode_interval_to_total         a time interval pair turned into reciprocal and gate-by-        R5-3
                                partner totalize while B's re-arm is still to go out
+mode_interval_old_partner      A moves between partners at a switch whose stamp comes 410      R7-3
+                               cycles late, the old partner's answer in between is past the
+                               threshold, before it or empty
+mode_interval_empty_other      B's re-arm of tick m - 1 times out while measurement m waits,   R7-1
+                               B's late tick arm or its re-arm pairs (S = 960, TIMEOUT = 480,
+                               H = 700)
+mode_ratio_fast_b_stream       streaming ratio with B at 24 MHz and A at 1 MHz at S = 96, and  R7-4
+                               a 24 MHz gate-by-partner counted channel, no re-arm of either
+                               B and exact records per tick
+mode_pulse_stop_trigger        pulse width stops written r + 7 to r + 14 after an r1           R7-6
+                               response, the trigger of w + 1 dropped and no arm after w + 1
 commit_rules_pairing           PAIRING for a time interval or ratio channel naming itself or   R5-6
                                with an unpaired B, ratio refused and time interval accepted
                                with a disabled B, SPAN's 10 s limit on the own SAMPLE of a

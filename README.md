@@ -146,7 +146,8 @@ path into kt_fin, and the block has not been laid out whole.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
-- The rule that a stop drops every trigger from w + 1 (R7-6) has no directed test. A counted
+- The stop's two guards against a trigger in w + 1 (R7-6) are redundant in kt_timebase, so a
+  fault in one of them alone is not caught by mode_pulse_stop_trigger. A counted
   channel of gate-by-partner totalize whose partner keeps timing out gets no calibration arms,
   and a probe that lets a triggered channel calibrate ahead of a deferred tick was not caught,
   because no test reaches that case.
