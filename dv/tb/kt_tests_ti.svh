@@ -1,4 +1,4 @@
-// Top-level tests of time interval pairing by tick number, and of the commit rules around it
+// Top-level tests of time interval pairing by tick number, and of the commit and trigger rules around it
 
 class kt_test_ti extends kt_test_review;
 
