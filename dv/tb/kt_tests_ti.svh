@@ -78,7 +78,7 @@ class kt_test_ti extends kt_test_review;
     signal(0, 100.0e3, 1.0e-6, 3.0, 0.0, 0.3);
     env.settings[0] = pulse(0, 960, 4, 100.0e3);
     for (int round = 0; round < 24; round++) begin
-      longint unsigned target = 7 + round % 8;
+      longint unsigned target = 7 + longint'(round[2:0]);
       longint unsigned call;
       int unsigned earlier = env.model.reached("stop_trigger_w1");
       longint unsigned seen;
@@ -159,7 +159,7 @@ class kt_test_ti extends kt_test_review;
     env.settings[1] = streaming(1, 96, 10, 24.0e6);
     env.settings[1].arm_source = 1'b1;
     env.settings[1].partner = 2'd0;
-    env.settings[2] = streaming(2, 960, 4, 24.0e6, MODE_TOTALIZE);
+    env.settings[2] = streaming(2, 960, 4, 24.0e6, int'(MODE_TOTALIZE));
     env.settings[2].arm_source = 1'b1;
     env.settings[2].partner = 2'd3;
     env.settings[3] = streaming(3, 960, 4, 1.0e6);
@@ -217,7 +217,7 @@ class kt_test_ti extends kt_test_review;
       if (have_latest && $signed(record.tick - latest) > 0 && !record.trig) ahead++;
     end
     env.check(ticks.num() >= minimum, $sformatf("channel %0d: tick records of %0d ticks of channel %0d", b, ticks.num(), a));
-    if (ticks.first(tick)) begin
+    if (ticks.first(tick) != 0) begin
       bit [25:0] first = tick;
       bit [25:0] last = tick;
       do begin
@@ -227,13 +227,13 @@ class kt_test_ti extends kt_test_review;
                     $sformatf("channel %0d: %0d TRIG records of tick %0d, expected %0d", b,
                               trigs.exists(tick) ? trigs[tick] : 0, tick, triggered));
         last = tick;
-      end while (ticks.next(tick));
-      env.check(int'(last - first) + 1 == ticks.num(), $sformatf("channel %0d: ticks %0d to %0d, %0d with records",
+      end while (ticks.next(tick) != 0);
+      env.check(int'(32'(last - first)) + 1 == ticks.num(), $sformatf("channel %0d: ticks %0d to %0d, %0d with records",
                                                               b, first, last, ticks.num()));
     end
-    if (trigs.first(tick)) begin
+    if (trigs.first(tick) != 0) begin
       do env.check(ticks.exists(tick), $sformatf("channel %0d: TRIG record of tick %0d without a tick record", b, tick));
-      while (trigs.next(tick));
+      while (trigs.next(tick) != 0);
     end
     return ahead;
   endfunction
