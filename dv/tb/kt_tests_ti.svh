@@ -2,6 +2,8 @@
 
 class kt_test_ti extends kt_test_review;
 
+  int unsigned commit_waits;
+
   function new(kt_env env, string scenario);
     super.new(env, scenario);
   endfunction
@@ -68,8 +70,8 @@ class kt_test_ti extends kt_test_review;
   // drives in r + 10. The write is timed by the latency of the previous one
   // to complete in r + 7 to r + 14, so w sweeps across r + 9, where the
   // trigger falls in w + 1 and its arm would go out in the stop cycle w + 2.
-  // No arm may go out after w + 1, and PENDING must clear soon after the
-  // stop token's marker.
+  // No arm may go out after w + 1, the COMMIT write takes exactly four wait
+  // states, and PENDING must clear soon after the stop token's marker.
   task pulse_stop_trigger();
     kt_ref_pkg::kt_ref_channel channel = env.model.channels[0];
     int unsigned met = 0;
@@ -109,11 +111,15 @@ class kt_test_ti extends kt_test_review;
       response = seen;
       if (response + target > env.sys.cycle + latency) env.wait_until_cycle(response + target - latency);
       call = env.sys.cycle;
+      fork
+        commit_wait_states();
+      join_none
       env.host.next_gap = 0;
       env.commit(4'b0001, 1'b0, ok, code, w);
       latency = w - call;
       env.check(ok, $sformatf("round %0d: stop accepted (code %0d)", round, code));
       if (!ok) return;
+      env.check(commit_waits == 4, $sformatf("round %0d: COMMIT write with %0d wait states", round, commit_waits));
 
       // PENDING clears after the marker of the stop token
       do begin
@@ -127,14 +133,26 @@ class kt_test_ti extends kt_test_review;
                           env.fe[0].arm_cycle, w + 2));
       offsets[int'(w - response)] = offsets.exists(int'(w - response)) ? offsets[int'(w - response)] + 1 : 1;
       if (env.model.reached("stop_trigger_w1") > earlier) met++;
-      env.note($sformatf("round %0d: r1 response %0d, stop written %0d (r + %0d), trigger in w + 1 %0d, PENDING clear in %0d",
-                         round, response, w, w - response, env.model.reached("stop_trigger_w1") > earlier, cleared));
+      env.note($sformatf("round %0d: r1 response %0d, stop written %0d (r + %0d) after %0d wait states, trigger in w + 1 %0d, PENDING clear in %0d",
+                         round, response, w, w - response, commit_waits, env.model.reached("stop_trigger_w1") > earlier, cleared));
       env.wait_cycles(500);
     end
     env.note($sformatf("stops that met a trigger in w + 1: %0d of 24", met));
     env.check(met >= 2, "reached: a stop with a pulse width trigger driven in w + 1");
     env.check(offsets.exists(9), "a stop written exactly 9 cycles after an r1 response");
     env.check(check_pulse(0, "stops around a trigger") >= 20, "pulse width results replayed");
+  endtask
+
+  // wait states of the next COMMIT write's access phase
+  task commit_wait_states();
+    virtual kt_apb_if bus = env.host.vif;
+    commit_waits = 0;
+    do @(negedge env.sys.clk);
+    while (!(bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pwrite === 1'b1 && bus.paddr == REG_COMMIT));
+    while (bus.pready !== 1'b1) begin
+      commit_waits++;
+      @(negedge env.sys.clk);
+    end
   endtask
 
   // R7-4: two pairs that stream, where B's tick capture usually reaches
