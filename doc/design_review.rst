@@ -275,7 +275,7 @@ it. Where no fix or test exists yet, the row says so.
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
      - medium
      - Not fixed. The specification states it: B is the channel that A's active settings name in the cycle a record reaches kt_seq, so the old partner's last measurement can be lost without a count. A fix would class old-epoch records against A's loaded partner.
-     - top test mode_interval_old_partner (the old partner's answer past the threshold, before it and empty, each reached and required); mode_interval_partner_move and mode_interval_to_pulse meet the case too
+     - top test mode_interval_partner_move checks the rule as stated
    * - R7-4
      - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
      - high
