@@ -815,6 +815,10 @@ package kt_ref_pkg;
           if (running && !follows_partner() && next_tick == cycle) own_ticks++;
           running = 1'b0;
           deferred = 1'b0;
+          foreach (triggers[i]) begin
+            if (triggers[i].trig_valid == cycle - 1) model.count_reach("stop_trigger_w1");
+            if (triggers[i].trig_valid < cycle) model.count_reach("stop_trigger_dropped");
+          end
           triggers.delete();
           follow_due = 1'b0;
           next_tick = NEVER;
@@ -1960,9 +1964,23 @@ package kt_ref_pkg;
         bit named = cfg_partner(settings) == b;
         bit loaded = named && sequencer.interval_loaded();
         bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;
+        bit old_partner = !named && sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) == b;
         bit switch_waits;
         record.taken[a] = a != b && (loaded || active);
         record.loaded[a] = sequencer.interval_loaded();
+        if (a != b && old_partner) begin
+          bit waited = rule.waiting;
+          rule.old_partner_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch,
+                                  record.tag.tick_channel, record.tag.tick, record.tag.fall, record.ts, record.count,
+                                  record.have_previous, record.previous_count, record.previous_fall);
+          if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
+          quiet_snapshot(a, record.cycle);
+          old_partner_reach(rule, record, waited);
+          sequencer.interval_report($sformatf("old partner ch%0d %s %s epoch %0d gate %0d tick %0d", b,
+                                              record.stamp ? "stamp" : "empty", record.tag.trig ? "trig" : "tick",
+                                              record.tag.epoch, record.tag.gate, record.tag.tick), record.cycle);
+          continue;
+        end
         if (a == b || !(loaded || active)) continue;
         switch_waits = rule.loaded && rule.waiting && rule.switch_start;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
@@ -1988,11 +2006,28 @@ package kt_ref_pkg;
       return reach.exists(name) ? reach[name] : 0;
     endfunction
 
+    // R7-3: a current record of the old partner that met a waiting measurement
+    function void old_partner_reach(kt_ref_interval rule, kt_ref_crossing record, bit waited);
+      if (!waited) return;
+      if (rule.position != TICK_CURRENT) count_reach("ti_old_partner_unseen");
+      else if (!record.stamp) count_reach("ti_old_partner_empty");
+      else if (rule.paired) count_reach("ti_old_partner_paired");
+      else count_reach("ti_old_partner_before");
+    endfunction
+
     // the cases of B's ticks that the tests steer towards
     function void interval_reach(kt_ref_interval rule, kt_ref_crossing record, bit switch_waits);
       bit older_epoch = $signed(record.tag.epoch - rule.epoch) < 0;
       bit [TICK_W-1:0] distance = record.tag.tick - rule.latest;
-      if (!record.stamp) return;
+      if (!record.stamp) begin
+        if (rule.position != TICK_CURRENT && rule.empty_other && rule.waiting) count_reach("ti_empty_other_waiting");
+        return;
+      end
+      if (rule.paired && rule.empty_other) begin
+        count_reach("ti_empty_other_paired");
+        if (!record.tag.trig && record.tag.late)
+          count_reach(rule.ambiguous ? "ti_empty_other_late_tick_skipped" : "ti_empty_other_late_tick");
+      end
       if (rule.position == TICK_AHEAD) count_reach(record.tag.trig ? "ti_ahead_trig" : "ti_ahead_tick");
       if (rule.position == TICK_AHEAD && rule.past) count_reach("ti_ahead_past");
       if (rule.position == TICK_OTHER && rule.past) count_reach("ti_other_past");

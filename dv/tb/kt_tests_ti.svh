@@ -1,6 +1,8 @@
-// Top-level tests of time interval pairing by tick number, and of the commit rules around it
+// Top-level tests of time interval pairing by tick number, and of the commit and trigger rules around it
 
 class kt_test_ti extends kt_test_review;
+
+  int unsigned commit_waits;
 
   function new(kt_env env, string scenario);
     super.new(env, scenario);
@@ -23,6 +25,10 @@ class kt_test_ti extends kt_test_review;
       "commit_rules_pairing": commit_rules_pairing();
       "mode_room_exact": room_exact();
       "mode_regression_to_recip": regression_to_recip();
+      "mode_interval_old_partner": old_partner();
+      "mode_interval_empty_other": empty_other();
+      "mode_ratio_fast_b_stream": fast_b_stream();
+      "mode_pulse_stop_trigger": pulse_stop_trigger();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -56,6 +62,378 @@ class kt_test_ti extends kt_test_review;
       env.wait_cycles(1);
       tick = schedule.next_tick;
     end while (tick < env.sys.cycle + ahead);
+  endtask
+
+  // R7-6: a pulse width channel (S = 960 on a 100 kHz input with 30 % duty)
+  // is stopped by a COMMIT write that completes a few cycles after the
+  // response to a tick arm (r1), whose trigger of the other edge kt_seq
+  // drives in r + 10. The write is timed by the latency of the previous one
+  // to complete in r + 7 to r + 14, so w sweeps across r + 9, where the
+  // trigger falls in w + 1 and its arm would go out in the stop cycle w + 2.
+  // No arm may go out after w + 1, the COMMIT write takes exactly four wait
+  // states, and PENDING must clear soon after the stop token's marker.
+  task pulse_stop_trigger();
+    kt_ref_pkg::kt_ref_channel channel = env.model.channels[0];
+    int unsigned met = 0;
+    int unsigned offsets[int];
+    longint unsigned latency = 6;
+    signal(0, 100.0e3, 1.0e-6, 3.0, 0.0, 0.3);
+    env.settings[0] = pulse(0, 960, 4, 100.0e3);
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned target = 7 + longint'(round[2:0]);
+      longint unsigned call;
+      int unsigned earlier = env.model.reached("stop_trigger_w1");
+      longint unsigned seen;
+      longint unsigned response;
+      longint unsigned w;
+      longint unsigned cleared;
+      bit ok;
+      bit [3:0] code;
+      bit [31:0] pending;
+      bit err;
+      env.settings[0].enable = 1'b1;
+      start_named(4'b0001, ok);
+      if (!ok) return;
+      env.wait_cycles(3 * 960 + 97 * round);
+      env.set_channel(0, disabled(env.settings[0]));
+      env.settings[0].enable = 1'b1;
+
+      // the next response to a tick arm
+      seen = channel.last_response;
+      forever begin
+        env.wait_cycles(1);
+        if (channel.last_response == seen) continue;
+        seen = channel.last_response;
+        if (channel.outstanding != null && !channel.outstanding.trig && !channel.outstanding.cal &&
+            !channel.outstanding.token && seen + 1 >= env.sys.cycle)
+          break;
+      end
+      response = seen;
+      if (response + target > env.sys.cycle + latency) env.wait_until_cycle(response + target - latency);
+      call = env.sys.cycle;
+      fork
+        commit_wait_states();
+      join_none
+      env.host.next_gap = 0;
+      env.commit(4'b0001, 1'b0, ok, code, w);
+      latency = w - call;
+      env.check(ok, $sformatf("round %0d: stop accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.check(commit_waits == 4, $sformatf("round %0d: COMMIT write with %0d wait states", round, commit_waits));
+
+      // PENDING clears after the marker of the stop token
+      do begin
+        env.read_reg(REG_PENDING, pending, err);
+        cleared = env.sys.cycle;
+      end while (pending[0] && env.sys.cycle < w + 200);
+      env.check(!pending[0] && cleared <= w + 30,
+                $sformatf("round %0d: stop written in %0d still pending in cycle %0d", round, w, cleared));
+      env.check(env.fe[0].arm_cycle <= w + 1,
+                $sformatf("round %0d: channel 0 armed in cycle %0d after its stop in %0d", round,
+                          env.fe[0].arm_cycle, w + 2));
+      offsets[int'(w - response)] = offsets.exists(int'(w - response)) ? offsets[int'(w - response)] + 1 : 1;
+      if (env.model.reached("stop_trigger_w1") > earlier) met++;
+      env.note($sformatf("round %0d: r1 response %0d, stop written %0d (r + %0d) after %0d wait states, trigger in w + 1 %0d, PENDING clear in %0d",
+                         round, response, w, w - response, commit_waits, env.model.reached("stop_trigger_w1") > earlier, cleared));
+      env.wait_cycles(500);
+    end
+    env.note($sformatf("stops that met a trigger in w + 1: %0d of 24", met));
+    env.check(met >= 2, "reached: a stop with a pulse width trigger driven in w + 1");
+    env.check(offsets.exists(9), "a stop written exactly 9 cycles after an r1 response");
+    env.check(check_pulse(0, "stops around a trigger") >= 20, "pulse width results replayed");
+  endtask
+
+  // wait states of the next COMMIT write's access phase
+  task commit_wait_states();
+    virtual kt_apb_if bus = env.host.vif;
+    commit_waits = 0;
+    do @(negedge env.sys.clk);
+    while (!(bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pwrite === 1'b1 && bus.paddr == REG_COMMIT));
+    while (bus.pready !== 1'b1) begin
+      commit_waits++;
+      @(negedge env.sys.clk);
+    end
+  endtask
+
+  // R7-4: two pairs that stream, where B's tick capture usually reaches
+  // kt_seq before A's stamp of the same tick and so would be ahead of A.
+  // Ratio A = 0 at 1 MHz with S = 96 and G = 10, its B = 1 at 24 MHz.
+  // Gate-by-partner totalize counts channel 2 at 24 MHz between the tick
+  // captures of channel 3 at 1 MHz (S = 960, G = 4), whose partner field
+  // names 2. Neither A is in time interval, so no such record may re-arm its
+  // B. Every tick of A gives exactly one record of 1, and every tick of 3
+  // gives channel 2 its tick record and exactly one TRIG record.
+  task fast_b_stream();
+    bit ok;
+    int unsigned ahead_ratio;
+    int unsigned ahead_total;
+    setup_rings();
+    signal(0, 1.0e6, 2.0e-6, 3.0);
+    signal(1, 24.0e6, -1.0e-6, 3.0);
+    signal(2, 24.0e6, 1.5e-6, 3.0);
+    signal(3, 1.0e6, -2.5e-6, 3.0);
+    env.settings[0] = streaming(0, 96, 10, 1.0e6, 2);
+    env.settings[0].partner = 2'd1;
+    env.settings[1] = streaming(1, 96, 10, 24.0e6);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.settings[2] = streaming(2, 960, 4, 24.0e6, int'(MODE_TOTALIZE));
+    env.settings[2].arm_source = 1'b1;
+    env.settings[2].partner = 2'd3;
+    env.settings[3] = streaming(3, 960, 4, 1.0e6);
+    env.settings[3].partner = 2'd2;
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    env.wait_cycles(100_000);
+    stop_and_drain(4'b1111, "fast B streams");
+
+    ahead_ratio = stream_per_tick(1, 0, 1'b0, 1_000);
+    ahead_total = stream_per_tick(2, 3, 1'b1, 100);
+    env.note($sformatf("tick records of a B that reached kt_seq before A's stamp of their tick: ratio %0d, gated totalize %0d",
+                       ahead_ratio, ahead_total));
+    env.check(ahead_ratio >= 500, "reached: ratio B records ahead of A");
+    env.check(ahead_total >= 50, "reached: counted-channel tick records ahead of the partner's");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.check(env.model.stream.stamps_read[ch] == env.model.stream.stamps_made[ch],
+                $sformatf("channel %0d: %0d stamp records in the ring, the model made %0d", ch,
+                          env.model.stream.stamps_read[ch], env.model.stream.stamps_made[ch]));
+    env.check(env.mode_check.check_ratios("fast B streams") >= 80, "ratio results compared with B's gates");
+    env.check(check_total_partner(2, "fast counted channel") >= 20, "gated totalize results replayed");
+  endtask
+
+  // Records of channel b per tick of channel a's schedule, from the model's
+  // history: exactly one tick record per tick, and with `triggered` exactly
+  // one TRIG record per tick after the first. Returns the tick records of b
+  // that came before a's own record of that tick.
+  function int unsigned stream_per_tick(int b, int a, bit triggered, int unsigned minimum);
+    kt_ref_pkg::hist_t own[$];
+    kt_ref_pkg::hist_t records[$];
+    int unsigned ticks[bit [25:0]];
+    int unsigned trigs[bit [25:0]];
+    int unsigned ahead = 0;
+    int unsigned next_own = 0;
+    bit [25:0] latest = '0;
+    bit have_latest = 1'b0;
+    bit [25:0] tick;
+    history(a, own);
+    history(b, records);
+    foreach (records[i]) begin
+      kt_ref_pkg::hist_t record = records[i];
+      if (record.kind == kt_ref_pkg::REC_KIND_TOKEN || record.tick_channel != a) continue;
+      while (next_own < own.size() && own[next_own].cycle <= record.cycle) begin
+        if (!own[next_own].trig && own[next_own].kind != kt_ref_pkg::REC_KIND_TOKEN) begin
+          latest = own[next_own].tick;
+          have_latest = 1'b1;
+        end
+        next_own++;
+      end
+      if (record.trig) begin
+        trigs[record.tick] = trigs.exists(record.tick) ? trigs[record.tick] + 1 : 1;
+        continue;
+      end
+      ticks[record.tick] = ticks.exists(record.tick) ? ticks[record.tick] + 1 : 1;
+      if (have_latest && $signed(record.tick - latest) > 0 && !record.trig) ahead++;
+    end
+    env.check(ticks.num() >= minimum, $sformatf("channel %0d: tick records of %0d ticks of channel %0d", b, ticks.num(), a));
+    if (ticks.first(tick) != 0) begin
+      bit [25:0] first = tick;
+      bit [25:0] last = tick;
+      do begin
+        env.check(ticks[tick] == 1, $sformatf("channel %0d: %0d tick records of tick %0d", b, ticks[tick], tick));
+        if (tick != first)
+          env.check(trigs.exists(tick) == triggered && (!triggered || trigs[tick] == 1),
+                    $sformatf("channel %0d: %0d TRIG records of tick %0d, expected %0d", b,
+                              trigs.exists(tick) ? trigs[tick] : 0, tick, triggered));
+        last = tick;
+      end while (ticks.next(tick) != 0);
+      env.check(int'(32'(last - first)) + 1 == ticks.num(), $sformatf("channel %0d: ticks %0d to %0d, %0d with records",
+                                                              b, first, last, ticks.num()));
+    end
+    if (trigs.first(tick) != 0) begin
+      do env.check(ticks.exists(tick), $sformatf("channel %0d: TRIG record of tick %0d without a tick record", b, tick));
+      while (trigs.next(tick) != 0);
+    end
+    return ahead;
+  endfunction
+
+  // R7-1 with the row's figures divided by 100: S = 960, TIMEOUT = 480 on
+  // both channels and H = 700. A's edge comes 30 cycles after each tick and
+  // B's 290 and 770 cycles after it, so B's re-arm pairs. In a round B's
+  // edges of tick m - 1 (from t) come at t + 320 and, before the threshold,
+  // at t + 614, so its second re-arm goes out near t + 630 and times out near
+  // t + 1110, 120 cycles after A's stamp of tick m. Its empty record is of an
+  // older tick and must leave measurement m waiting. B's tick arm of m waits
+  // behind it, captures at t + 1496, before the threshold, and its re-arm
+  // pairs at t + 1790. In the second form the re-arm goes out near t + 736,
+  // after an edge at t + 720, and times out near t + 1216, so the late tick
+  // arm itself can reach an edge past the threshold t + 1690. Its edge is
+  // swept over the few cycles in which that holds. From tick m + 1 B's edges
+  // are back at 290 and 770 cycles after each tick.
+  task empty_other();
+    real hz = tick_hz(960);
+    real late_edges[5] = '{1691.5, 1694.5, 1697.5, 1700.5, 1703.5};
+    bit ok;
+    signal(0, hz);
+    signal(1, 2.0 * hz);
+    interval_pair(0, 1, 960, 4, hz, 700);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 290);
+    env.wait_results(0, 2, 200_000, "time interval before the rounds");
+
+    // the short timeout only once the inputs are aligned, so no arm times out before the rounds
+    env.settings[0].timeout = 480;
+    env.settings[1].timeout = 480;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.wait_results(0, env.results[0].size() + 2, 200_000, "time interval with TIMEOUT = 480");
+
+    for (int round = 0; round < 9; round++) begin
+      bit direct = round >= 4;
+      longint unsigned tick;
+      next_tick_after(0, 40, tick);
+      env.wait_until_cycle(tick - 20);
+      edge_train(1, direct ? 400.0 : 294.0, real'(tick) + 320.5);
+      env.wait_until_cycle(tick + (direct ? 740 : 640));
+      edge_train(1, 294.0, real'(tick) + (direct ? late_edges[round - 4] : 1496.5));
+      env.wait_until_cycle(tick + 1_800);
+      edge_train(1, 480.0, real'(tick) + 2_210.5);
+      env.wait_cycles(3_000);
+      env.note($sformatf("round %0d: tick %0d, empty other-tick records met by a waiting measurement %0d, paired after one %0d, by the late tick itself %0d",
+                         round, tick, env.model.reached("ti_empty_other_waiting"),
+                         env.model.reached("ti_empty_other_paired"), env.model.reached("ti_empty_other_late_tick")));
+    end
+    stop_channels(4'b0011);
+    require("ti_empty_other_waiting", "an empty B record of an older tick while a measurement waited");
+    require("ti_empty_other_paired", "that measurement paired afterwards");
+    require("ti_empty_other_late_tick", "that measurement paired with B's late tick stamp");
+    env.check(check_interval(0, "empty records of older ticks") >= 8, "time interval results compared");
+  endtask
+
+  // R7-3: A (channel 0) moves between partners 1 and 2 at its boundary T
+  // while the old partner's re-arm of tick m - 1 is out. S = 480, A's edge
+  // comes 30 cycles after each tick and B's 60 and 300 cycles after it, so
+  // B's re-arm pairs and B is free at every tick. Each round moves A's
+  // edge of tick m - 1 to T - 80 and its next one to T + 400, so A's switch
+  // stamp reaches kt_seq about 410 cycles after the switch cycle. The old
+  // partner has one edge at T - S + 10, which its tick arm takes ahead of A's
+  // stamp, and its re-arm waits for its next edge. Variants, by the settings
+  // of the epoch before the round:
+  //   paired     H = 150, old partner's edge at T + 100, past the threshold T + 70
+  //   before     H = 250, the same edge before the threshold T + 170
+  //   empty      the old partner's TIMEOUT ends its re-arm near T + 100, edge at T + 240
+  // Where the old partner is not seen, the new partner's switch stamp decides
+  // instead. It comes at T + 200, ahead and past the threshold, so a missed
+  // empty record leaves the measurement to end as ambiguous. In the before
+  // variant it comes at T + 450, after A's switch stamp, so a missed stamp
+  // leaves the measurement uncounted rather than ambiguous.
+  localparam int OLD_PAIRED = 0;
+  localparam int OLD_BEFORE = 1;
+  localparam int OLD_EMPTY = 2;
+
+  function string old_variant_name(int variant);
+    case (variant)
+      OLD_PAIRED: return "ti_old_partner_paired";
+      OLD_BEFORE: return "ti_old_partner_before";
+      default: return "ti_old_partner_empty";
+    endcase
+  endfunction
+
+  // settings of A and its partner that make the next round meet `variant`
+  function void old_partner_settings(int partner, int variant, real hz);
+    interval_pair(0, partner, 480, 4, hz, variant == OLD_BEFORE ? 250 : 150);
+    if (variant == OLD_EMPTY) env.settings[partner].timeout = 480 + 74;
+    env.settings[3 - partner] = recip(3 - partner, 480, 4, hz);
+  endfunction
+
+  // a periodic input of `period` cycles with an edge at cycle `at`
+  function void edge_train(int ch, real period, real at);
+    signal(ch, 1.0e12 / (period * env.cfg.period_ps));
+    restart_input(ch, at);
+  endfunction
+
+  task old_partner();
+    real hz = tick_hz(480);
+    int variants[9] = '{OLD_PAIRED, OLD_BEFORE, OLD_EMPTY, OLD_BEFORE, OLD_EMPTY, OLD_PAIRED, OLD_EMPTY,
+                        OLD_PAIRED, OLD_BEFORE};
+    int unsigned hits[3] = '{0, 0, 0};
+    int b = 1;
+    bit ok;
+    signal(0, hz);
+    signal(1, 2.0 * hz);
+    signal(2, 2.0 * hz);
+    old_partner_settings(b, variants[0], hz);
+    start_named(4'b0111, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 60);
+    env.wait_results(0, 2, 200_000, "time interval before the moves");
+
+    foreach (variants[round]) begin
+      int variant = variants[round];
+      int other = 3 - b;
+      kt_ref_pkg::kt_ref_channel primary = env.model.channels[0];
+      longint unsigned boundary;
+      longint unsigned cycle;
+      bit [3:0] code;
+      int unsigned retries;
+      int unsigned earlier = env.model.reached(old_variant_name(variant));
+      int unsigned triggers;
+      bit rearm_out;
+      bit [31:0] old_epoch = primary.epoch;
+      kt_ref_pkg::hist_t records[$];
+
+      // A moves to `other` with the settings of the next round
+      old_partner_settings(other, round + 1 < $size(variants) ? variants[round + 1] : OLD_PAIRED, hz);
+      for (int ch = 0; ch < 3; ch++) env.set_channel(ch, env.settings[ch]);
+
+      // steer the inputs from T - S - 20, then commit for boundary T
+      do begin
+        env.wait_cycles(1);
+        boundary = primary.next_tick + (longint'(primary.active[kt_ref_pkg::S_GATE]) -
+                                        longint'(primary.since_boundary) - 1) * 480;
+      end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * 480 + 100);
+      env.wait_cycles(boundary - 480 - 20 - env.sys.cycle);
+      restart_input(0, real'(boundary) - 79.5);
+      edge_train(b, variant == OLD_EMPTY ? 710.0 : 570.0, real'(boundary) - 469.5);
+      edge_train(other, 480.0, real'(boundary) - 480.0 + (variant == OLD_BEFORE ? 450.5 : 200.5));
+      commit_retry(4'b0111, 1'b0, ok, code, cycle, retries);
+      env.check(ok, $sformatf("round %0d: commit accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_until_cycle(boundary);
+      rearm_out = env.model.channels[b].rearm_out();
+      env.wait_until_cycle(boundary + 2);
+      env.check(primary.epoch != old_epoch, $sformatf("round %0d: A switched at its boundary in cycle %0d",
+                                                       round, boundary));
+      env.wait_cycles(1_000);
+      signal(b, 2.0 * hz);
+      signal(other, 2.0 * hz);
+      align_input(0, 0, 30);
+      align_input(other, 0, 60);
+
+      // The old partner gets no trigger after the switch, so its only TRIG
+      // record after it answers the re-arm that was out.
+      env.wait_cycles(1_000);
+      history(b, records);
+      triggers = 0;
+      foreach (records[i]) if (records[i].trig && records[i].cycle > boundary) triggers++;
+      env.check(triggers == int'(rearm_out),
+                $sformatf("round %0d: %0d TRIG records of the old partner %0d after A's switch in %0d, re-arm out %0d",
+                          round, triggers, b, boundary, rearm_out));
+      env.check(rearm_out, $sformatf("round %0d: the old partner's re-arm was out at A's switch", round));
+      env.note($sformatf("round %0d: %s %0d -> %0d, switch at %0d", round, old_variant_name(variant), earlier,
+                         env.model.reached(old_variant_name(variant)), boundary));
+      if (env.model.reached(old_variant_name(variant)) > earlier) hits[variant]++;
+      b = other;
+    end
+    env.wait_cycles(3_000);
+    stop_channels(4'b0111);
+    for (int variant = 0; variant < 3; variant++) begin
+      env.note($sformatf("rounds of %s that reached it: %0d of 3", old_variant_name(variant), hits[variant]));
+      env.check(hits[variant] > 0, $sformatf("reached: %s", old_variant_name(variant)));
+    end
+    env.check(check_interval(0, "old partner's answers") >= 20, "time interval results compared");
   endtask
 
   // R5-1: B pauses over three ticks of A. S = 960, A's edge 30 cycles after
@@ -463,7 +841,8 @@ class kt_test_list_ti;
     case (name)
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
-      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip": begin
+      "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner",
+      "mode_interval_empty_other", "mode_ratio_fast_b_stream", "mode_pulse_stop_trigger": begin
         kt_test_ti test = new(env, name);
         return test;
       end
