@@ -108,7 +108,7 @@ gate-level runs are in the Layout section below.
 ## Known issues
 
 This state is not a release. The open items below include two high-severity faults of the job
-path into kt_fin, and the block has not been laid out whole.
+path into kt_fin.
 
 - kt_fin's budget covers one gate per channel per 960 cycles, but a no-signal record can close a
   gate at every tick (design review R6-2, high, not fixed). Four regression channels whose input
@@ -141,11 +141,19 @@ path into kt_fin, and the block has not been laid out whole.
   +0.308 ns), whose RTL is unchanged since ade5534, where another endpoint of the same
   subtractor read +0.251 ns. Every other unit keeps at least +0.66 ns, but the worst paths move
   by a few tenths of a nanosecond between runs.
-- kt_top has not been laid out whole, because it is far larger than a layout run can take here,
-  so the paths between units are timed only by synthesis. The unit layouts ran on older RTL
-  (commit 3a2ae52, and c23c903 for kt_seq) and have not been repeated on the final RTL. Hold
-  slack at the fast corner ends between 0.113 and 0.182 ns, below the 0.2 ns margin that the
-  repair aims for.
+- The routed kt_top is not proved equal to its RTL. On 6d850a7 the equivalence checker gave
+  no answer after 32 minutes, because it found no relation between the registers of the two
+  netlists, and on d63406c it gave the same answer after 45 minutes. A trial on the netlist of
+  6d850a7 that held the reset for two cycles ran out of its 30 minutes. The synthesis hints that
+  should guide the checker were not read in any run, because they name the SRAM macros without
+  defining them, and the unit proofs pass without them. Apart from the proof, the whole block's
+  layout passes on d63406c, with setup +0.329 ns at the slow corner (from the input
+  `fe_taps_i`) and hold +0.062 ns at the fast corner.
+- kt_lsq and kt_seq were last laid out alone on older RTL (commit 3a2ae52, and c23c903 for
+  kt_seq). Hold slack at the fast corner ends between 0.062 ns (the whole block) and 0.185 ns
+  in the layouts of d63406c, below the 0.2 ns margin that the repair aims for. kt_fin alone
+  meets setup at the slow corner by only 0.026 ns, on an input path that hold repair
+  lengthened.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
@@ -231,13 +239,13 @@ column gives the reason, or names a miter in `dv/mutants/equiv/` that the formal
 
 ## Layout
 
-The whole of kt_top (about 655,000 cells and 19 SRAM macros) is more than one layout run can
-take in reasonable time, so we lay the block out unit by unit. `make pnr PNR_UNIT=<unit>`
-synthesizes one unit, places and routes it with the stock OpenROAD flow scripts for IHP SG13G2
-(`$FLOW_HOME`, platform `ihp-sg13g2`), checks the result and proves the routed netlist equal
-to the unit's RTL. Every unit takes the same configuration, `syn/config.mk`, and the same
-constraints, `syn/kt_top.sdc`. `PNR_UNIT=kt_top` names the whole block with the same files, but
-it has not been run. The router and its versions are given in
+`make pnr PNR_UNIT=kt_top` lays out the whole block (about 655,000 cells and 19 SRAM macros),
+and `make pnr PNR_UNIT=<unit>` one unit of it. Either run synthesizes its top, places and
+routes it with the stock OpenROAD flow scripts for IHP SG13G2 (`$FLOW_HOME`, platform
+`ihp-sg13g2`), checks the result and proves the routed netlist equal to the RTL. Every run takes
+the same configuration, `syn/config.mk`, and the same constraints, `syn/kt_top.sdc`. The whole
+block took 20 and 45 minutes in two runs on three and four cores, with up to 8.4 GB of memory,
+and a unit takes from two to 25 minutes. The router and its versions are given in
 [tools/README.rst](tools/README.rst).
 
 The SDC keeps the full 10.417 ns clock on `clk_i` and gives every port a minimum and a maximum
@@ -274,21 +282,36 @@ flow's metrics and fails on a missing file, section or line it cannot parse. Eve
 
 ### Layout results
 
-Measured with `make pnr` on the RTL of commit 3a2ae52, and for kt_seq on commit c23c903. The RTL
-of every unit but kt_capture, kt_stamp and kt_stamp_merge has changed since, and the layouts
-have not been repeated on the final RTL. [tools/README.rst](tools/README.rst) has the figures and
-worst paths of each unit.
+Measured with `make pnr PNR_UNIT=<unit>` on the commit of each row. A unit passes when every net
+is routed, the router reports no DRC violation, no setup or hold slack is negative at the slow
+or fast corner, and the routed netlist is proved equal to the RTL. Slacks are in ns, and
+[tools/README.rst](tools/README.rst) has the worst paths, run times and memory.
 
-| Figure | Value | Measured by |
-| --- | --- | --- |
-| Units laid out | kt_capture, kt_stamp, kt_stamp_merge, kt_calib, kt_lsq, kt_regs, kt_dma, kt_timebase, kt_stats, kt_seq, kt_fin | `make pnr` |
-| Units that pass (every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, routed netlist proved equal to the RTL) | all eleven | `make pnr` |
-| kt_seq, setup at the slow corner | +1.441 ns on c23c903, where the switch settings are decoded into flops a cycle ahead; -0.225 ns before, on paths from `active_cfg_i` | `make pnr PNR_UNIT=kt_seq` |
-| Worst setup slack of the other units, slow corner | +0.116 ns (kt_dma, `ring_tail_i` to `ring_wm_o`) | `make pnr` |
-| Worst hold slack, fast corner | +0.113 ns (kt_dma into a result FIFO macro) | `make pnr` |
+| Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| kt_top | 6d850a7 | 848,818 | 19 | 12,862,000 | 47.1 % | +0.627 | +0.381 | +3.992 | +0.114 | 0 | no answer |
+| kt_top | d63406c | 843,709 | 19 | 12,878,800 | 47.1 % | +0.329 | +0.258 | +4.027 | +0.062 | 0 | no answer |
+| kt_capture | d63406c | 8,944 | 0 | 139,594 | 53.2 % | +3.439 | +0.387 | +5.306 | +0.175 | 0 | proved |
+| kt_stamp | d63406c | 17,499 | 0 | 293,145 | 56.1 % | +1.590 | +0.280 | +2.380 | +0.178 | 0 | proved |
+| kt_stamp_merge | d63406c | 17,224 | 0 | 283,553 | 54.7 % | +2.381 | +0.347 | +4.876 | +0.179 | 0 | proved |
+| kt_calib | d63406c | 5,581 | 5 | 70,796 | 42.2 % | +2.290 | +0.363 | +4.845 | +0.148 | 0 | proved |
+| kt_regs | d63406c | 95,022 | 0 | 1,533,040 | 49.3 % | +0.543 | +0.370 | +1.969 | +0.133 | 0 | proved |
+| kt_dma | d63406c | 43,985 | 8 | 670,488 | 47.2 % | +0.144 | +0.412 | +1.798 | +0.100 | 0 | proved |
+| kt_timebase | d63406c | 17,236 | 0 | 262,056 | 54.6 % | +0.420 | +0.352 | +2.173 | +0.185 | 0 | proved |
+| kt_stats | d63406c | 44,875 | 0 | 703,846 | 50.5 % | +2.663 | +0.314 | +4.981 | +0.179 | 0 | proved |
+| kt_fin | d63406c | 257,715 | 6 | 3,423,220 | 45.5 % | +0.026 | +0.406 | +1.860 | +0.114 | 0 | proved |
+| kt_lsq | 3a2ae52 | 91,480 | 0 | 1,466,740 | 53.9 % | +1.025 | +0.626 | +4.296 | +0.168 | 0 | proved |
+| kt_seq | c23c903 | 245,203 | 0 | 3,913,002 | 50.4 % | +1.441 | +0.551 | +4.589 | +0.158 | 0 | proved |
 
-kt_top has not been laid out as a whole, and neither has the two-flop reset synchronizer
-(`kt_rst_sync`) alone.
+The kt_lsq and kt_seq rows come from their last runs, before the RTL that is now being rebuilt.
+In a unit run every port that faces another unit has the host buses' budget, so the worst
+paths of the units start at input ports. kt_fin's worst path (+0.026 ns) is mostly hold repair
+on `job_valid_i`, whose minimum input delay of 0.1 ns is below the hold margin. The paths
+between units are timed only in the whole-block run. The hold slack at the fast corner ends
+between 0.062 ns (the whole block, into a stream FIFO macro of kt_dma) and 0.185 ns in the runs
+on d63406c, below the 0.2 ns margin that the repair aims at, but positive everywhere. The run of
+kt_top on d63406c stopped at the GDS merge when the machine's disk was full, and the merge, the
+pass check and the proof were then run alone on its results.
 
 ### Gate-level simulation
 
@@ -311,6 +334,8 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
-| `recip_one`, seed 1, on the synthesized kt_top (654,950 cells, RTL of commit ade5534) | passed, 7,572 checks | `make gls` |
+| `recip_one`, seed 1, on the synthesized kt_top (654,528 cells, RTL of commit d63406c) | passed, 7,572 checks | `make gls` |
+| `stats_smallest`, seed 124, and `stats_large`, seed 125, on the same netlist (`GLS_TEST`, `GLS_SEED`) | passed, 9,388 and 115,883 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
+| `recip_one` and the reset test on the netlist of commit ade5534 (654,950 cells) | passed, 7,572 and 2,000 checks | `make gls` |
 
