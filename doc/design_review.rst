@@ -252,17 +252,17 @@ it. Where no fix or test exists yet, the row says so.
      - The budget takes one gate per channel per 960 cycles, but a no-signal empty record closes a gate at any tick. Four channels in regression with S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third pulse close a two-stamp gate every 288 cycles each, 13.3 full regression jobs per 960 cycles (about 4,300 unit cycles against 2,880), so kt_fin's queue grows by about 4.5 jobs per window and a job finds it full after about 3,500 cycles.
      - high
      - Fixed. A no-signal event no longer closes a gate. An empty record flags the open gate missed (R8-7), and the gate closes at its boundary. Only an empty boundary or switch record (in gate-by-partner totalize an empty TRIG record of the loaded epoch) closes it on its last stamp, flagged no-signal, with the gap flag on the next gate. An empty TRIG record of another epoch flags nothing (R8-5). Regression sends no sample for the other empty records. A channel therefore closes one gate per boundary tick outside commits, and kt_seq asserts that an empty record closes a gate only as a boundary.
-     - kt_seq unit testbench (timed-out arms in the middle of a gate in every mode, the gate closed at its boundary flagged missed and the next one flagged gap, a timed-out boundary arm and the gap after it, no-signal with no gate open, each counted and required, with every regression sample checked); a copy of the design with the first close rule failed the testbench of that time (1,551 errors). kt_fin_budget unit testbench (the jobs the R6-2 input now gives: one regression job flagged missed and gap, a third of them also no-signal, and one block closed early per channel per 960 cycles, boundary stamps deferred by up to 41 cycles, 40 windows; no job meets a full queue). The R6-2 input itself runs at the top level only.
+     - kt_seq unit testbench (timed-out arms in the middle of a gate in every mode, the gate closed at its boundary flagged missed and the next one flagged gap, a timed-out boundary arm and the gap after it, no-signal with no gate open, each counted and required, with every regression sample checked); a copy of the design with the first close rule failed the testbench of that time (1,551 errors). kt_fin_budget unit testbench (the jobs the R6-2 input now gives: one regression job flagged missed and gap, a third of them also no-signal, and one block closed early per channel per 960 cycles, boundary stamps deferred by up to 41 cycles, 40 windows; no job meets a full queue). The R6-2 input itself runs at the top level only. Top test nosignal_budget (the row's input on four regression channels for 24,000 cycles; 25 gate results per channel and at least 92 gates with a timeout and seven or more samples, required; the design before the fix gave 85 results per channel and kt_fin queue-full assertions).
    * - R6-3
      - A commit switches a regression channel to reciprocal mode. The regression job of the switch stamp enters kt_fin up to m + 336 from kt_lsq, while gate 0 of the new mode can close on a timed-out tick near m + 117 and its job enters from kt_seq near m + 125, so the channel's results leave out of gate order.
      - medium
      - Fixed for a switch out of regression or time interval. kt_seq counts each channel's closes sent to kt_lsq whose job has not yet arrived at kt_fin, with the epoch of the last one, and holds a job of a newer epoch at the head of the channel's queue until that count is zero. The job then arrives two cycles after the kt_lsq job at the earliest. A held job is not yet an entry of kt_fin, and the pulse width sums queue now has three entries for the gates that can close during the hold. The switch into regression is not fixed: the old mode's job is never held, and the first kt_lsq job of the new mode, 9 cycles after the next tick's no-signal record, can overtake it when it waits behind a busy staging register or for a ratio partner. The specification states both under Measurement sequencing, and assertions in kt_seq check every channel's gate order over both sources' hand-overs.
-     - kt_seq unit testbench (case order: four rounds of a regression gate at S = 96 and G = 10 and a switch to reciprocal whose arm waits 895 cycles for its edge, so that the next boundary stamp closes gate 0 of the new mode 65 cycles after the switch stamp, with kt_lsq's jobs handed over 332 cycles after their closing samples; gate 0's job is held in every round, counted and required; a copy of kt_seq without the hold fails it with 6 errors); the testbench checks every channel's gate order over both sources in all its phases. No test reaches the switch into regression. Top test mode_regression_to_recip (the new-mode gate closes before the old regression job arrives in every round, reached and required).
+     - kt_seq unit testbench (case order: four rounds of a regression gate at S = 96 and G = 10 and a switch to reciprocal whose arm waits 895 cycles for its edge, so that the next boundary stamp closes gate 0 of the new mode 65 cycles after the switch stamp, with kt_lsq's jobs handed over 332 cycles after their closing samples; gate 0's job is held in every round, counted and required; a copy of kt_seq without the hold fails it with 6 errors); the testbench checks every channel's gate order over both sources in all its phases. No test reaches the switch into regression. Top test mode_regression_to_recip (the new-mode gate closes before the old regression job arrives in every round, reached and required). The switch into regression or time interval is covered by kt_lsq's hold (R8-3): top test order_into_regression (a ratio pair whose B answers late switched into regression and into time interval while other channels keep kt_seq's staging register busy, the old job still waiting at the first close of the new mode reached in both directions and required; every channel's results checked in gate order at kt_fin's result port; the design before the hold put results out of order in the time interval direction).
    * - R6-4
      - Pulse width channels close a no-signal gate at every tick when the falling edge comes after the trigger's timeout (three channels at S = 96 give three pass-through jobs per 96 cycles). Behind one regression job of 354 cycles about eleven of them wait for in-order retirement, so ordinary jobs hold 12 entries and a commit accepted by ROOM with 8 ordinary entries in use can no longer place its reserved and block jobs.
      - high
      - Fixed by the rule of R6-2. A timed-out f or r2 arm of the loaded epoch flags the gate missed and abandons the measurement, and the gate closes at its boundary, so a pulse width channel closes one gate per boundary tick whatever its falling edge does. A timed-out re-arm of another epoch abandons nothing (R8-5).
-     - kt_seq unit testbench (timeouts of r1, f and r2, each counted and required, with every job checked against the model); the copy with the first close rule failed the testbench of that time. No run of kt_fin under three pulse width channels.
+     - kt_seq unit testbench (timeouts of r1, f and r2, each counted and required, with every job checked against the model); the copy with the first close rule failed the testbench of that time. No run of kt_fin under three pulse width channels. Top test nosignal_pulse_room (three pulse width channels whose every measurement times out beside a regression channel, 12 commits accepted by ROOM with ordinary entries in use, every result and ROOM answer against the model; the design before the fix gave 257 results per pulse width channel against at most 40).
    * - R7-1
      - S = 96,000, TIMEOUT = 48,000, HOLDOFF = 70,000. B's re-arm of tick m - 1 is still out when A's stamp of tick m starts its measurement, and times out 12,000 cycles later. Its empty record ended the waiting measurement, which was neither used nor counted, although B's late arm of tick m captures a B edge past the threshold.
      - medium
@@ -277,7 +277,7 @@ it. Where no fix or test exists yet, the row says so.
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
      - medium
      - Fixed. Until A's switch record reaches kt_seq, A's sequencer also takes the records of the partner of its loaded settings, through a second set of registered compares in kt_seq_ti. A stamp of class current at or past the threshold pairs, one before it ends the measurement as ambiguous, an empty one ends it uncounted, every other record is not seen, and none of them re-arms. The skipped-edge check compares such a stamp with the old partner's own previous stamp. R8-4 gives the new partner's records in the same window.
-     - kt_seq unit testbench, partner-move phase (in two moves of three A's switch stamp comes 30 to 50 cycles late, and one epoch in three has a holdoff past A's next tick; the old B's re-arm answer comes early in the window, one in four empty, or late behind the new partner's records, or in the cycle of the new partner's switch stamp (R8-4); pairing, ambiguous end, uncounted end and ignored records are each counted and required, and every trigger is checked, so none goes to the old partner); a copy of the design that ignored the old partner failed the testbench of that time (335 errors). Top test mode_interval_partner_move once the reference model follows the rule.
+     - kt_seq unit testbench, partner-move phase (in two moves of three A's switch stamp comes 30 to 50 cycles late, and one epoch in three has a holdoff past A's next tick; the old B's re-arm answer comes early in the window, one in four empty, or late behind the new partner's records, or in the cycle of the new partner's switch stamp (R8-4); pairing, ambiguous end, uncounted end and ignored records are each counted and required, and every trigger is checked, so none goes to the old partner); a copy of the design that ignored the old partner failed the testbench of that time (335 errors). Top test mode_interval_partner_move once the reference model follows the rule. Top test mode_interval_old_partner (A's switch stamp about 410 cycles after its switch cycle, the old partner's answer in that window past the threshold, before it and empty, three rounds each, reached and required; it fails on the design before the fix).
    * - R7-4
      - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
      - high
@@ -328,6 +328,11 @@ it. Where no fix or test exists yet, the row says so.
      - medium
      - An empty TRIG record of an epoch other than the loaded one only sets NO_SIGNAL[c]. It flags no gate, leaves the gate state alone and abandons no pulse width or time interval measurement.
      - kt_seq unit testbench, pulse width cases (channel 3 goes round reciprocal, pulse width and time interval, with an old-epoch re-arm after every switch, three of four timing out; cases STALE_TRIG_RECIP, STALE_TRIG_PULSE and STALE_TRIG_TI, counted and required). Copies that let the record flag the gate, abandon the pulse width measurement or end the time interval measurement fail it (33, 2,298 and 24 errors).
+   * - R8-6
+     - The example of kt_seq's hold (a switch out of regression) had gate 0 of the new mode close on a timed-out tick near m + 117. Under the rule of R6-2 a timed-out tick no longer closes a gate, so the example, the kt_seq unit case and the top test mode_regression_to_recip no longer reached the hold, although it is still needed when the switch stamp is late. REARM_MIN was used without a value.
+     - low
+     - The example now has the switch arm wait 880 cycles for its edge (S = 96, G = 10, TIMEOUT = 900), so the next boundary stamp closes gate 0 near m + 65 while the regression job can still be in kt_lsq. REARM_MIN is given as 4 cycles.
+     - kt_seq unit testbench (the case of R6-3, steered to the late switch stamp, held in every round and required); top test mode_regression_to_recip (gate 0 must close after the old regression job has left)
    * - R8-7
      - A timeout inside a gate flagged the whole gate no-signal, so the gate left its statistics block and closed it early, although it still spans its two boundary stamps and its value is exact in every mode with statistics.
      - low
