@@ -177,6 +177,7 @@ module kt_seq_ch
   logic                              switch_record;
   logic                              partner_window;
   logic             [      CH_W-1:0] partner_active_q;
+  logic                              total_active_q;
   logic             [ HOLDOFF_W-1:0] holdoff_active_q;
   logic             [  COARSE_W-1:0] holdoff_negated_active_q;
   logic             [      CH_W-1:0] partner_stage1_q;
@@ -657,6 +658,12 @@ module kt_seq_ch
     holdoff_negated_active_q <= -COARSE_W'(holdoff_active_q);
   end
 
+  // gate-by-partner totalize in the active settings, in step with the partner copy
+  always_ff @(posedge clk_i) begin
+    total_active_q <= active_cfg_i.enable && active_cfg_i.mode == MODE_TOTAL
+        && active_cfg_i.arm_source == ARM_PARTNER;
+  end
+
   // A partner setting that names the channel itself gives no B, because A's own records would
   // pair with themselves while A's loaded mode is still time interval.
   assign partner_valid = stamp_valid_i[partner_active_q]
@@ -755,12 +762,16 @@ module kt_seq_ch
     .rst_ni           (rst_ni),
     .partner_valid_i  (stamp_valid_i[partner_active_q]),
     .partner_stamp_i  (stamp_i[partner_active_q]),
+    .partner_i        (partner_active_q),
+    .partner_follows_i(total_active_q),
     .record_valid_i   (record_valid_q),
     .record_i         (record_q),
     .by_partner_i     (by_partner),
     .epoch_i          (loaded_q.epoch),
+    .loaded_partner_i (loaded_q.partner),
     .next_by_partner_i(loaded_d.mode == MODE_TOTAL && loaded_d.arm_source == ARM_PARTNER),
     .next_epoch_i     (loaded_d.epoch),
+    .next_partner_i   (loaded_d.partner),
     .next_fall_edge_i (loaded_d.fall_edge),
     .trig_valid_o     (total_trig_valid),
     .trig_tag_o       (total_trig_tag),

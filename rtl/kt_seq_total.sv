@@ -4,24 +4,30 @@
 // Each tick stamp of the partner arms this channel's edge once the answer to the previous trigger
 // has come, and a tick of the partner that sends no trigger closes the open gate. The partner's
 // record is taken two cycles after it arrives, after this channel's own record of that cycle, as
-// for a time interval partner.
+// for a time interval partner. A partner record counts only while the active settings are still
+// gated totalize by the loaded partner, because once the timebase has switched this channel
+// another sequencer may re-arm it, and an old-epoch trigger on top would make two.
 module kt_seq_total
   import kt_pkg::*;
 (
   input logic clk_i,
   input logic rst_ni,
 
-  // the partner's record entering stage 0
-  input logic      partner_valid_i,
-  input kt_stamp_t partner_stamp_i,
+  // the active partner's record entering stage 0
+  input logic                 partner_valid_i,
+  input kt_stamp_t            partner_stamp_i,
+  input logic      [CH_W-1:0] partner_i,
+  input logic                 partner_follows_i,
 
   // this channel's record in its decision cycle, and the settings before and after it
   input logic                    record_valid_i,
   input kt_stamp_t               record_i,
   input logic                    by_partner_i,
   input logic      [EPOCH_W-1:0] epoch_i,
+  input logic      [   CH_W-1:0] loaded_partner_i,
   input logic                    next_by_partner_i,
   input logic      [EPOCH_W-1:0] next_epoch_i,
+  input logic      [   CH_W-1:0] next_partner_i,
   input logic                    next_fall_edge_i,
 
   output logic    trig_valid_o,
@@ -41,6 +47,8 @@ module kt_seq_total
   logic                 partner_miss_late_q;
   kt_tag_t              partner_tag_entry_q;
   kt_tag_t              partner_tag_q;
+  logic    [  CH_W-1:0] partner_entry_q;
+  logic    [  CH_W-1:0] partner_q;
   logic                 trig_d;
   logic                 waiting_q;
   logic                 waiting;
@@ -51,7 +59,7 @@ module kt_seq_total
   logic    [TICK_W-1:0] answered_lead;
 
   // the partner's tick records
-  assign partner_record = partner_valid_i && partner_stamp_i.kind != REC_TOKEN
+  assign partner_record = partner_valid_i && partner_follows_i && partner_stamp_i.kind != REC_TOKEN
       && partner_stamp_i.tag.kind != TAG_TRIG
       && !(partner_stamp_i.kind == REC_EMPTY && partner_stamp_i.flags.by_stop);
   assign partner_tick = partner_record && partner_stamp_i.kind == REC_STAMP;
@@ -84,24 +92,26 @@ module kt_seq_total
       && record_i.tag.epoch == epoch_i) || record_i.tag.epoch_switch));
 
   assign trig_d = partner_tick_q && !waiting && next_by_partner_i
-      && partner_tag_q.epoch == next_epoch_i;
+      && partner_tag_q.epoch == next_epoch_i && partner_q == next_partner_i;
 
   // A tick of the partner that sends no trigger closes the open gate. It comes after this
   // channel's own record, so when that record is decided in the same cycle the close waits one
   // cycle, which is free because records are at least three cycles apart. Without a record in the
   // cycle the registered settings are the loaded ones.
   assign partner_miss = partner_record_q && !record_valid_i && (!partner_tick_q || waiting_q)
-      && by_partner_i && partner_tag_q.epoch == epoch_i;
+      && by_partner_i && partner_tag_q.epoch == epoch_i && partner_q == loaded_partner_i;
   assign partner_miss_late_d = partner_record_q && record_valid_i && !trig_d && next_by_partner_i
-      && partner_tag_q.epoch == next_epoch_i;
+      && partner_tag_q.epoch == next_epoch_i && partner_q == next_partner_i;
   assign miss_o = partner_miss || partner_miss_late_q;
 
   always_ff @(posedge clk_i) begin
     if (partner_record) begin
       partner_tag_entry_q <= partner_stamp_i.tag;
+      partner_entry_q     <= partner_i;
     end
     if (partner_record_entry_q) begin
       partner_tag_q <= partner_tag_entry_q;
+      partner_q     <= partner_entry_q;
     end
     if (trig_d) begin
       trig_tag_o <= '{
