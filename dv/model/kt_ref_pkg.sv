@@ -2020,13 +2020,29 @@ package kt_ref_pkg;
     // channel on P whose loaded epoch it carries and whose last trigger has
     // its answer. A tick record that sends no trigger (a stamp while the
     // trigger is unanswered, or an empty record that no stop caused) closes
-    // the counted channel's open gate flagged no-signal.
+    // the counted channel's open gate flagged no-signal. Both need the
+    // counted channel's active settings, in the cycle the record reaches
+    // kt_seq, to be gated totalize by P as well, so a record that comes after
+    // the channel's switch in the schedule and before its switch stamp does
+    // nothing. A follower that has not switched yet keeps its settings until a
+    // partner's tick, which active_at() does not predict, so a commit that
+    // keeps it running is taken as not switched.
     function void partner_tick_record(kt_ref_crossing record);
       for (int c = 0; c < NUM_CH; c++) begin
         kt_ref_channel counted = channels[c];
+        ch_regs_t active;
         if (c == record.channel || !total_by_partner(counted.seq_regs) ||
             cfg_partner(counted.seq_regs) != record.channel || record.tag.epoch != counted.seq_epoch)
           continue;
+        if (counted.pending != null && !counted.pending_acted && counted.follows_partner() &&
+            cfg_enable(counted.pending.settings[c]))
+          active = active_read(c, record.cycle + RECORD_TO_SEQ);
+        else
+          active = counted.active_at(record.cycle + RECORD_TO_SEQ);
+        if (!total_by_partner(active) || cfg_partner(active) != record.channel) begin
+          count_reach("total_partner_after_switch");
+          continue;
+        end
         if (record.stamp && !counted.total_unanswered) begin
           counted.request_trigger(record.tag, cfg_fall(counted.seq_regs), record.cycle);
           counted.total_unanswered = 1'b1;
