@@ -20,7 +20,8 @@ the same reviewer's cases through the tick-number pairing of time interval and
 the new commit rules, and R7-8 from the top tests of the background
 recalibration of triggered channels. The R8 rows come from a review of the
 no-signal, job order and R7-3 rules as first amended, which also showed how
-a channel's closes bunch after a wait for an edge (R8-1). Each row is a fault
+a channel's closes bunch after a wait for an edge (R8-1), and R8-8 from the
+top test nosignal_modes. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -333,3 +334,8 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - The new result flag missed (bit 10) marks such a gate, which stays clean. no-signal is kept for a gate closed by a timed-out boundary or switch arm, or in gate-by-partner totalize by the partner's tick without a trigger.
      - kt_seq unit testbench (clean missed gates in reciprocal and regression, cases MISSED_CLEAN_RECIP and MISSED_CLEAN_LSQ, counted and required; every job's flags checked); a copy that flags such a gate no-signal fails it (520 errors). The top-level reference model and kt_stats' use of the flag are not covered here.
+   * - R8-8
+     - Channel 1 counts in gate-by-partner totalize on channel 2 (S = 960, G = 4), and a commit makes it the B of a pair on channel 0. A tick stamp of channel 2 reaches kt_seq after channel 1's switch in kt_timebase and 11 cycles before its switch stamp. The specification asked for a TRIG arm of the old epoch, and the design sent none, because kt_seq_total looked at the stamps of the active partner, which already named channel 0. Had the trigger been sent while channel 1 was busy, A's re-arm caused by channel 1's switch stamp could have found it still waiting in kt_timebase, which must never hold two triggers of one channel.
+     - low
+     - The specification now sends no trigger and closes no gate for a tick record of P that reaches kt_seq while C's active settings are no longer gated totalize by P, and the reference model follows it. kt_seq_total checks the active settings and the partner each record came from, because the active partner alone still let P's old-epoch stamps trigger C when the commit kept P as the partner (C made the B of P), and let stamps of a new partner that carried C's loaded epoch trigger it.
+     - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required. The design's own check of the active settings is not covered yet, because the design before the change passes the same runs and no test moves C onto B of its own partner with an old-epoch stamp of P in the window.

@@ -1130,7 +1130,8 @@ In time interval and pulse width a channel sends at most one trigger per
 record of the channel it arms, and the trigger's arm has gone out before
 that channel's next record can reach kt_seq, so kt_timebase never holds two
 triggers of one channel. Gate-by-partner totalize waits for each trigger's
-answer instead (see Gated totalize).
+answer instead, and sends none once the counted channel has switched in
+kt_timebase (see Gated totalize).
 
 Paired channels
 ---------------
@@ -1505,9 +1506,14 @@ edge. The trigger is sent when C's loaded settings, after C's own record of
 the same cycle, are gated totalize with the partner as arm source and P's
 stamp carries C's loaded epoch. So when P's switch stamp reaches kt_seq
 before C's, no trigger is sent for that tick, and C's gate 0 opens on the
-TRIG stamp of P's next tick. A trigger also waits for its answer: while one
-is unanswered, P's tick stamps send none, so that kt_timebase never holds
-two. This happens only when C's arm waits for its edge longer than S. The
+TRIG stamp of P's next tick. C's active settings must also be gated
+totalize by P in the cycle that P's stamp reaches kt_seq, so a stamp of P
+that comes after C's switch in kt_timebase and before C's switch stamp sends
+no trigger (design review R8-8). Its trigger would be of the old epoch, and
+when the commit makes C the B of a time interval pair, A's re-arm of C could
+then find it still waiting in kt_timebase. A trigger also waits for its
+answer: while one is unanswered, P's tick stamps send none, so that
+kt_timebase never holds two. This happens only when C's arm waits for its edge longer than S. The
 answer is a record of C of kind TRIG (stamp or empty) that carries C's
 loaded epoch. Every switch record of C (switch stamp, timed-out switch arm
 or token) clears the unanswered trigger, whatever it was, because a trigger
@@ -1529,7 +1535,7 @@ event, as below.
 
 A tick of P that sends no trigger would leave C's gate open across two or
 more intervals of P. So a tick record of P of C's loaded epoch that sends
-no trigger, while C's loaded settings are gated totalize by the partner,
+no trigger, while C's loaded and active settings are gated totalize by P,
 closes C's open gate on its last stamp flagged no-signal, and the next TRIG
 stamp opens a gate flagged gap (design review R4-7). Such a tick record is a
 stamp of P while C's trigger is unanswered, or an empty record of P that a
