@@ -320,9 +320,11 @@
 
     // A B record. active_interval tells that A's active mode is time
     // interval; previous_count and previous_fall are of B's previous stamp.
+    // moved marks a record of the new partner between A's switch cycle and
+    // A's switch record, while the loaded settings still name the old one.
     function void b_record(bit stamp, bit trig, bit late, bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick,
                            bit fall, bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
-                           bit previous_fall, bit active_interval);
+                           bit previous_fall, bit active_interval, bit moved = 1'b0);
       bit measuring = loaded && waiting;
       position = classify(b_epoch, tick_channel, tick, active_interval);
       past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
@@ -331,6 +333,14 @@
       checked = 1'b0;
       ended = 1'b0;
       rearm = 1'b0;
+
+      // The new partner's edges say nothing about the old partner's, so its
+      // records leave the waiting measurement alone and an ahead stamp only
+      // re-arms it.
+      if (moved) begin
+        rearm = stamp && position == TICK_AHEAD;
+        return;
+      end
 
       if (!stamp) begin
         if (position == TICK_CURRENT) waiting = 1'b0;

@@ -1966,6 +1966,7 @@ package kt_ref_pkg;
         bit active = named && cfg_enable(settings) && cfg_mode(settings) == MODE_TI;
         bit old_partner = !named && sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) == b;
         bit switch_waits;
+        bit moved;
         record.taken[a] = a != b && (loaded || active);
         record.loaded[a] = sequencer.interval_loaded();
         if (a != b && old_partner) begin
@@ -1983,9 +1984,17 @@ package kt_ref_pkg;
         end
         if (a == b || !(loaded || active)) continue;
         switch_waits = rule.loaded && rule.waiting && rule.switch_start;
+
+        // The old partner's record of a cycle is taken before the new
+        // partner's. The model keeps record order within a cycle, which gives
+        // the same result, because in the window neither record changes what
+        // the other one does.
+        moved = sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) != b;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
                       record.tag.tick, record.tag.fall, record.ts, record.count, record.have_previous,
-                      record.previous_count, record.previous_fall, active);
+                      record.previous_count, record.previous_fall, active, moved);
+        if (moved && rule.waiting && rule.rearm) count_reach("ti_new_partner_ahead");
+        else if (moved && rule.waiting) count_reach("ti_new_partner_ignored");
         if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
         if (rule.paired || rule.ended) sequencer.interval_gates.interval_taken(rule, record.uncal, record.clamp);
         quiet_snapshot(a, record.cycle);

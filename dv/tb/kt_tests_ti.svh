@@ -323,11 +323,12 @@ class kt_test_ti extends kt_test_review;
   //   paired     H = 150, old partner's edge at T + 100, past the threshold T + 70
   //   before     H = 250, the same edge before the threshold T + 170
   //   empty      the old partner's TIMEOUT ends its re-arm near T + 100, edge at T + 240
-  // Where the old partner is not seen, the new partner's switch stamp decides
-  // instead. It comes at T + 200, ahead and past the threshold, so a missed
-  // empty record leaves the measurement to end as ambiguous. In the before
-  // variant it comes at T + 450, after A's switch stamp, so a missed stamp
-  // leaves the measurement uncounted rather than ambiguous.
+  // The new partner's switch stamp comes at T + 200, or at T + 450 in the
+  // before variant, and ends nothing before A's switch stamp. Where the old
+  // partner is not seen, A's switch stamp replaces the measurement
+  // uncounted, so a missed stamp shows as a lost interval or a lost
+  // ambiguous count. A missed empty record cannot be told from a seen one at
+  // the ports, because both leave the measurement uncounted.
   localparam int OLD_PAIRED = 0;
   localparam int OLD_BEFORE = 1;
   localparam int OLD_EMPTY = 2;

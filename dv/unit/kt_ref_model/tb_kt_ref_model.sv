@@ -229,7 +229,7 @@ module tb_kt_ref_model;
     model.apb_read(5032, 12'h02C, 0, 1'b1);
     model.apb_write(5033, 12'h000, 1, 4'hF, 1'b1);
     model.apb_read(5034, 12'h01C, 0, 1'b0);
-    model.apb_read(5035, 12'h028, 16, 1'b0);
+    model.apb_read(5035, 12'h028, 32, 1'b0);
     model.time_passes(6000);
     model.final_check();
     checks++;
@@ -455,14 +455,38 @@ module tb_kt_ref_model;
   // A is channel 0, and its active mode is time interval throughout.
   task automatic b_step(kt_ref_interval sequencer, string what, bit trig, bit late, bit [31:0] epoch, int owner,
                         bit [TICK_W-1:0] tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
-                        bit paired, bit rearm, bit ambiguous = 1'b0, bit previous_fall = 1'b0);
+                        bit paired, bit rearm, bit ambiguous = 1'b0, bit previous_fall = 1'b0,
+                        bit moved = 1'b0);
     sequencer.b_record(1'b1, trig, late, epoch, owner, tick, 1'b0, 64'(cycle) << 16, count, 1'b1, previous,
-                       previous_fall, 1'b1);
+                       previous_fall, 1'b1, moved);
     checks++;
     if (sequencer.paired !== paired || sequencer.rearm !== rearm || sequencer.ambiguous !== ambiguous) begin
       errors++;
       $error("%s: paired %0d re-arm %0d ambiguous %0d, expected %0d %0d %0d", what,
              sequencer.paired, sequencer.rearm, sequencer.ambiguous, paired, rearm, ambiguous);
+    end
+  endtask
+
+  // One record of the old partner between A's switch cycle and A's switch record
+  task automatic old_step(kt_ref_interval sequencer, string what, bit stamp, bit trig, bit [31:0] epoch, int owner,
+                          bit [TICK_W-1:0] tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
+                          bit paired, bit ambiguous, bit waiting);
+    sequencer.old_partner_record(stamp, trig, 1'b0, epoch, owner, tick, 1'b0, 64'(cycle) << 16, count, 1'b1,
+                                 previous, 1'b0);
+    checks++;
+    if (sequencer.paired !== paired || sequencer.rearm !== 1'b0 || sequencer.ambiguous !== ambiguous ||
+        sequencer.waiting !== waiting) begin
+      errors++;
+      $error("%s: paired %0d re-arm %0d ambiguous %0d waiting %0d, expected %0d 0 %0d %0d", what,
+             sequencer.paired, sequencer.rearm, sequencer.ambiguous, sequencer.waiting, paired, ambiguous, waiting);
+    end
+  endtask
+
+  task automatic still_waiting(kt_ref_interval sequencer, string what);
+    checks++;
+    if (sequencer.waiting !== 1'b1) begin
+      errors++;
+      $error("%s: the measurement no longer waits", what);
     end
   endtask
 
@@ -554,6 +578,39 @@ module tb_kt_ref_model;
            48'd81, 48'd80, 1'b0, 1'b0);
     b_step(sequencer, "B switched first while L is another channel's tick", 1'b0, 1'b0, 32'd11, 0, 5, 2820, 48'd82,
            48'd81, 1'b0, 1'b1);
+
+    // A's switch moved the pair from channel 1 to channel 2 (epoch 12 to 13)
+    // and A's switch record is still to come
+    sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3000 << 16, 1'b1, 20, TICK_W'(90), 0);
+    b_step(sequencer, "new partner ahead past the threshold", 1'b0, 1'b0, 32'd13, 0, 91, 3030, 48'd90, 48'd89, 1'b0,
+           1'b1, 1'b0, 1'b0, 1'b1);
+    still_waiting(sequencer, "new partner ahead past the threshold");
+    b_step(sequencer, "new partner of another tick channel past the threshold", 1'b0, 1'b0, 32'd12, 2, 90, 3032,
+           48'd91, 48'd90, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    b_step(sequencer, "new partner current past the threshold", 1'b1, 1'b0, 32'd12, 0, 90, 3034, 48'd92, 48'd91,
+           1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    still_waiting(sequencer, "new partner records of class other and current");
+    old_step(sequencer, "old partner's re-arm past the threshold", 1'b1, 1'b1, 32'd12, 0, 90, 3040, 48'd40, 48'd39,
+             1'b1, 1'b0, 1'b0);
+    old_step(sequencer, "old partner after the pairing", 1'b1, 1'b1, 32'd12, 0, 90, 3050, 48'd41, 48'd40, 1'b0,
+             1'b0, 1'b0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3100 << 16, 1'b1, 20, TICK_W'(91), 0);
+    sequencer.b_record(1'b0, 1'b0, 1'b0, 32'd12, 0, TICK_W'(91), 1'b0, 64'd3105 << 16, 48'd92, 1'b1, 48'd92, 1'b0,
+                       1'b1, 1'b1);
+    still_waiting(sequencer, "new partner empty current");
+    old_step(sequencer, "old partner of an older tick past the threshold", 1'b1, 1'b1, 32'd12, 0, 90, 3125, 48'd42,
+             48'd41, 1'b0, 1'b0, 1'b1);
+    sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3200 << 16, 1'b1, 20, TICK_W'(92), 0);
+    old_step(sequencer, "old partner before the threshold", 1'b1, 1'b1, 32'd12, 0, 92, 3210, 48'd43, 48'd42, 1'b0,
+             1'b1, 1'b0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3300 << 16, 1'b1, 20, TICK_W'(93), 0);
+    old_step(sequencer, "old partner's re-arm two edges past its own previous", 1'b1, 1'b1, 32'd12, 0, 93, 3330,
+             48'd45, 48'd43, 1'b1, 1'b1, 1'b0);
+    sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3400 << 16, 1'b1, 20, TICK_W'(94), 0);
+    old_step(sequencer, "old partner empty, other epoch", 1'b0, 1'b1, 32'd11, 0, 94, 3410, 48'd45, 48'd45, 1'b0,
+             1'b0, 1'b1);
+    old_step(sequencer, "old partner empty, current", 1'b0, 1'b1, 32'd12, 0, 94, 3412, 48'd45, 48'd45, 1'b0, 1'b0,
+             1'b0);
   endtask
 
   initial begin
