@@ -351,7 +351,7 @@ class kt_test_limits extends kt_test;
     expect_samples(1, 0, 20, 2, "S = 960, G = 1");
     expect_samples(3, 0, 20, 3, "S = 480, G = 2");
     env.read_reg(REG_FIN_ROOM, room, err);
-    env.check(!err && room[4:0] <= 16 && room[12:8] <= 8, $sformatf("FIN_ROOM 0x%08h within its ranges", room));
+    env.check(!err && 32'(room[5:0]) <= FIN_QUEUE_DEPTH && room[12:8] <= 8, $sformatf("FIN_ROOM 0x%08h within its ranges", room));
     stop_channels(4'b1111);
   endtask
 endclass
@@ -923,7 +923,7 @@ class kt_test_random_init extends kt_test;
     expect_register(REG_EPOCH, 0, "EPOCH after reset");
     expect_register(REG_PENDING, 0, "PENDING after reset");
     expect_register(REG_STATUS, 0, "STATUS after reset");
-    expect_register(REG_FIN_ROOM, 32'd16, "FIN_ROOM after reset");
+    expect_register(REG_FIN_ROOM, 32'(FIN_QUEUE_DEPTH), "FIN_ROOM after reset");
     for (int ch = 0; ch < NUM_CH; ch++) begin
       env.read_expect(env.ch_reg(ch, CH_STATE), 32'h0, 32'hFFFF_FFFF, "STATE after reset");
       env.read_expect(env.ch_reg(ch, CH_SAMPLE), 32'(SAMPLE_RESET), 32'hFFFF_FFFF, "SAMPLE after reset");
@@ -1339,7 +1339,7 @@ class kt_test_reserve_storm extends kt_test;
     int unsigned reserved;
     int unsigned bound;
     env.read_reg(REG_FIN_ROOM, room, err);
-    free_entries = 32'(room[4:0]);
+    free_entries = 32'(room[5:0]);
     reserved = 32'(room[12:8]);
     bound = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1348,7 +1348,7 @@ class kt_test_reserve_storm extends kt_test;
     end
     room_reads++;
     if (reserved <= 8) reserved_reads[reserved]++;
-    env.check(!err && free_entries <= 16 && reserved <= 8 && reserved <= bound && reserved >= at_least,
+    env.check(!err && free_entries <= FIN_QUEUE_DEPTH && reserved <= 8 && reserved <= bound && reserved >= at_least,
               $sformatf("FIN_ROOM 0x%08h: %0d reserved, expected %0d to %0d", room, reserved, at_least, bound));
   endtask
 
@@ -1479,7 +1479,7 @@ class kt_test_reserve_storm extends kt_test;
     end
     env.wait_not_pending(4'b1111, 5_000, "last stops");
     env.wait_cycles(3_000);
-    expect_register(REG_FIN_ROOM, 32'd16, "FIN_ROOM after the storm");
+    expect_register(REG_FIN_ROOM, 32'(FIN_QUEUE_DEPTH), "FIN_ROOM after the storm");
 
     // one partial result per stop, carrying the epoch of the start it ends
     partials = 0;
