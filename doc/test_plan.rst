@@ -187,6 +187,10 @@ nosignal_pulse_room            three pulse width channels whose every measuremen
 nosignal_modes                 five layouts that hold every mode, switched by commits, with
                                edges dropped mid-gate, at boundaries, at switch arms and over
                                two ticks so that a no-signal event finds no gate open
+nosignal_burst                 two regression and two reciprocal channels at S = 96 and G =    R8-1
+                               10 whose boundary arms wait for an edge across the next
+                               boundary, so that three gates of every channel close within
+                               one tick, in each of eight rounds
 order_into_regression          a ratio channel switched into regression and into time          R6-3
                                interval while its B answers late and kt_seq's staging
                                register is busy, results of every channel in gate order
@@ -275,6 +279,15 @@ ti_partner_moved_rearm_out                A's switch moves its partner while the
                                           re-arm out
 ti_old_epoch_after_switch                 an old-epoch TRIG stamp of B while the measurement of
                                           A's switch stamp waits
+ti_old_partner_paired,                    a current stamp of the old partner pairs, a stamp before
+ti_old_partner_before,                    the threshold ends the measurement, or an empty record
+ti_old_partner_empty                      ends it, between A's switch cycle and its switch record
+ti_new_partner_ahead,                     in the same window, an ahead stamp of the new partner
+ti_new_partner_ignored                    re-arms it, or another record of it is ignored (counted,
+                                          not required)
+close_burst_regression,                   three boundary stamps of a regression or a reciprocal
+close_burst_recip                         channel close gates within one tick of its schedule
+close_burst_four                          such closes on all four channels within one tick
 room_gate_out                             ROOM refuses for a gate reservation still out
 room_first_cycle                          a commit is accepted in the first cycle after the
                                           return (counted, not required)

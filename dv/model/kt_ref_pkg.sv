@@ -6,11 +6,11 @@ package kt_ref_pkg;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam longint unsigned COARSE_MOD = 64'd1 << 48;
 
-  // The specification bounds no internal latency except the result window's
-  // 1,000 cycles. These bounds only widen the windows in which the model
-  // accepts a status change, a commit completion or a window write.
+  // The specification bounds few internal latencies, mainly the result
+  // window's 1,000 cycles and kt_lsq's job times. These bounds only widen
+  // the windows in which the model accepts a status change, a commit
+  // completion or a window write.
   localparam longint unsigned RECORD_LATENCY_MAX = 128;
-  localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX;
   localparam longint unsigned JOB_CYCLES_MAX = 400;
   localparam longint unsigned COMMIT_WAIT_MAX = 5;
 
@@ -18,6 +18,17 @@ package kt_ref_pkg;
   // and the sequencer drives a trigger 4 cycles after the triggering record.
   localparam longint unsigned RECORD_TO_SEQ = 6;
   localparam longint unsigned SEQ_TO_TRIGGER = 4;
+
+  // The 1,000 cycles of the result window do not cover a regression job of
+  // a channel that met a hold in kt_lsq. That job enters kt_fin up to 764
+  // cycles after its closing record reaches kt_seq and takes 357 cycles
+  // there, and the window reads as written one cycle after the result, so
+  // the bound is the larger of the two.
+  localparam longint unsigned HELD_JOB_TO_FIN = 764;
+  localparam longint unsigned REGRESSION_JOB_CYCLES = 357;
+  localparam longint unsigned HELD_RESULT_LATENCY = RECORD_TO_SEQ + HELD_JOB_TO_FIN + REGRESSION_JOB_CYCLES + 1;
+  localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX > HELD_RESULT_LATENCY ?
+                                                   1000 + RECORD_LATENCY_MAX : HELD_RESULT_LATENCY;
 
   // A commit written in cycle w switches a channel in w + 2 at the earliest,
   // and its active copy reads new from w + 3, so it reaches a record in kt_seq
@@ -1373,6 +1384,7 @@ package kt_ref_pkg;
       end else if (tag.boundary) begin
         join_gate(stamp);
         close_gate(-1, stamp.cycle, "boundary");
+        model.boundary_closed(index, cfg_mode(seq_regs), longint'(seq_regs[S_SAMPLE]), stamp.cycle);
         open_gate(stamp, gap_pending);
         gap_pending = 1'b0;
       end else begin
@@ -1595,6 +1607,8 @@ package kt_ref_pkg;
 
     // cases of the paired modes that the tests must reach
     int unsigned reach[string];
+    longint unsigned boundary_closes[NUM_CH][$];
+    longint unsigned burst_end[NUM_CH];
 
     // ROOM is predicted exactly once kt_fin's events are reported
     kt_ref_room room;
@@ -1723,6 +1737,8 @@ package kt_ref_pkg;
         channels[ch].clear(cycle);
         stamp_seen[ch] = 1'b0;
         b_tick_seen[ch] = 1'b0;
+        boundary_closes[ch].delete();
+        burst_end[ch] = 0;
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
         active_old[ch] = channels[ch].active;
@@ -2004,6 +2020,22 @@ package kt_ref_pkg;
                                             record.tag.late ? " late" : "", record.tag.epoch, record.tag.gate,
                                             record.tag.tick), record.cycle);
       end
+    endfunction
+
+    // Three boundary stamps of a channel that close gates within one tick
+    // of its schedule, as after a boundary arm that waited for its edge
+    // across the next boundary, and such bursts on all four channels at once.
+    function void boundary_closed(int ch, int mode, longint unsigned sample, longint unsigned cycle);
+      boundary_closes[ch].push_back(cycle);
+      if (boundary_closes[ch].size() > 3) void'(boundary_closes[ch].pop_front());
+      if (boundary_closes[ch].size() < 3 || cycle - boundary_closes[ch][0] > sample) return;
+      if (mode == 0) count_reach("close_burst_recip");
+      else if (mode == MODE_LSQ) count_reach("close_burst_regression");
+      else count_reach("close_burst_other");
+      burst_end[ch] = cycle;
+      for (int other = 0; other < NUM_CH; other++)
+        if (burst_end[other] == 0 || burst_end[other] + sample < cycle) return;
+      count_reach("close_burst_four");
     endfunction
 
     function void count_reach(string name);

@@ -18,6 +18,7 @@ class kt_test_gate extends kt_test_ti;
       "nosignal_pulse_room": nosignal_pulse_room();
       "nosignal_modes": nosignal_modes();
       "order_into_regression": order_into_regression();
+      "nosignal_burst": nosignal_burst();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -162,6 +163,77 @@ class kt_test_gate extends kt_test_ti;
     stop_mid_gate(4'b1111);
     env.wait_cycles(3_000);
     expect_all_out(4'b1111, "missed pulses");
+  endtask
+
+  // R8-1: two regression and two reciprocal channels at S = 96, G = 10 and
+  // TIMEOUT = 2,400, started together on inputs near 6 MHz. Each round
+  // silences every input from 30 cycles before a boundary tick T up to 48
+  // cycles before T + 1,920, so the boundary arm of T waits across the next
+  // boundary and the ticks up to T + 1,824 merge behind it. When the inputs
+  // come back, the late boundary stamp of T, the merged arm that holds the
+  // boundary T + 960 and the arm of T + 1,920 close three gates of every
+  // channel within one tick, twelve gate jobs at once.
+  task nosignal_burst();
+    localparam int unsigned ROUNDS = 8;
+    localparam longint unsigned WAIT = 2 * 960 - 48;
+    int unsigned rounds_four = 0;
+    int unsigned most_in_use = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real hz = 5.8e6 + 0.13e6 * real'(ch);
+      signal(ch, hz, 0.0, 4.0);
+      env.settings[ch] = recip(ch, 96, 10, hz, 2_400);
+      env.settings[ch].mode = ch < 2 ? MODE_REGRESSION : MODE_RECIP;
+    end
+    start_channels(4'b1111);
+    for (int ch = 0; ch < NUM_CH; ch++) env.model.expect_all_results(ch);
+    env.wait_cycles(3_000);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int unsigned earlier = env.model.reached("close_burst_four");
+      longint unsigned boundary[NUM_CH];
+      longint unsigned last = 0;
+      int unsigned in_use = 0;
+      bit ready;
+      do begin
+        env.wait_cycles(1);
+        ready = 1'b1;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          boundary[ch] = next_boundary(ch);
+          if (boundary[ch] == kt_ref_pkg::NEVER || boundary[ch] < env.sys.cycle + 150) ready = 1'b0;
+        end
+      end while (!ready);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        silence(ch, boundary[ch] - 30, boundary[ch] + WAIT);
+        if (boundary[ch] > last) last = boundary[ch];
+      end
+
+      // the jobs of the burst in kt_fin
+      env.wait_until_cycle(last + WAIT);
+      repeat (400) begin
+        env.wait_cycles(1);
+        if (env.model.room.in_use(env.sys.cycle) > int'(in_use)) in_use = 32'(env.model.room.in_use(env.sys.cycle));
+      end
+      if (in_use > most_in_use) most_in_use = in_use;
+      if (env.model.reached("close_burst_four") > earlier) rounds_four++;
+      env.note($sformatf("round %0d: boundaries %0d %0d %0d %0d silenced, bursts on all four %0d -> %0d, up to %0d ordinary kt_fin entries in use",
+                         round, boundary[0], boundary[1], boundary[2], boundary[3], earlier,
+                         env.model.reached("close_burst_four"), in_use));
+      env.wait_cycles(uint64_t'($urandom_range(2_400, 1_200)));
+    end
+
+    env.note($sformatf("rounds with three closes on all four channels within one tick: %0d of %0d; most ordinary kt_fin entries in use %0d",
+                       rounds_four, ROUNDS, most_in_use));
+    env.check(count_reached("close_burst_regression") >= 2 * ROUNDS,
+              "reached: three regression closes of one channel within one tick, in every round");
+    env.check(count_reached("close_burst_recip") >= 2 * ROUNDS,
+              "reached: three reciprocal closes of one channel within one tick, in every round");
+    env.check(rounds_four == ROUNDS, "reached: three closes on all four channels at once, in every round");
+    stop_mid_gate(4'b1111);
+    env.wait_cycles(3_000);
+    expect_all_out(4'b1111, "bunched closes");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      env.check(env.results[ch].size() >= 4 * ROUNDS,
+                $sformatf("channel %0d: %0d results read and compared with the model", ch, env.results[ch].size()));
   endtask
 
   // R6-4: three pulse width channels whose falling edge comes 62 cycles after
@@ -472,7 +544,7 @@ endclass
 class kt_test_list_gate;
   static function kt_test create(string name, kt_env env);
     case (name)
-      "nosignal_budget", "nosignal_pulse_room", "nosignal_modes", "order_into_regression": begin
+      "nosignal_budget", "nosignal_pulse_room", "nosignal_modes", "order_into_regression", "nosignal_burst": begin
         kt_test_gate test = new(env, name);
         return test;
       end
