@@ -2574,7 +2574,9 @@ kt_seq needs the stamps of a channel at least three cycles apart, which the
 re-arm time of the macros gives. From the response cycle (or token pop) to
 the sequencer, every record takes the same number of cycles. A result
 reaches its window at most 1,000 cycles after the record that closed its
-gate, when kt_fin's queue holds no other job. kt_fin's part of that is the
+gate, when kt_fin's queue holds no other job, or at most 1,128 cycles for a
+regression or time interval gate whose kt_lsq job met a hold of its own
+channel (Regression sums). kt_fin's part of that is the
 job time in the table of the arithmetic budget, from the job's arrival to its
 result.
 

@@ -71,10 +71,19 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   APB response taken from flops. A commit reserves kt_fin queue entries for the jobs it causes,
   and each reservation comes back when its job's result leaves kt_fin, in a cycle the
   specification states. The C register header is [sw/kt_regs.h](sw/kt_regs.h).
+- Gates close only on a boundary record, a switch or a stop. A timeout inside a gate flags it
+  missed and leaves it open (it stays clean for the statistics), a timed-out boundary closes it
+  flagged no-signal, and the gate after either is flagged gap. So an input that drops edges
+  brings kt_fin no more gates than one that does not, and the bunch of up to three closes that
+  follows a wait for an edge is within the sizes of kt_seq's, kt_lsq's and kt_fin's queues.
+- Time interval keeps the measurement that waits when a commit moves A to another partner: until
+  A's switch record, a current record of the old partner still answers it, and the new
+  partner's records leave it alone.
 - The job path into kt_fin: each source (kt_seq, kt_lsq, kt_stats) hands a job over through one
-  staging register, and kt_fin copies it 64 bits per cycle into a store of six two-port SRAM
-  macros. A channel's jobs leave kt_seq behind its older-epoch regression jobs, so its results
-  stay in gate order across a switch out of regression.
+  staging register, and kt_fin copies it 64 bits per cycle into a 32-entry store of six
+  two-port SRAM macros. A channel's results leave in gate order across every mode switch:
+  kt_seq holds a new-mode job behind the channel's older kt_lsq jobs, and kt_lsq holds a
+  new-mode close behind the channel's older kt_seq job, each hold delaying only that channel.
 
 ## Measured results
 
