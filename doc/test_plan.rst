@@ -472,7 +472,15 @@ score then breaks every spread down. A stamp's error against its true edge is
 split into the mean error of its tap code over the run (the table's own
 error, which comes back wherever the code does) and the rest (where the edge
 fell within the bin). Each part is fitted over the gates like the stamps. The
-last two runs of ``make precision SIMULATOR=verilator`` on commit 395c8bb
+two runs of ``make precision SIMULATOR=verilator`` on the RTL of commit
+fbd962b, which is the released RTL except for gate-by-partner totalize, met
+the bound at seven generic inputs: with the default inputs (seed 61) 1.852e-8,
+1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz, with channel 3's
+near-commensurate input at 1.194e-7 scored apart, and with seed 62 and the
+inputs below 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8. In the first of them
+the score reproduces channel 3's value0 from the dumped stamps in only 45 of
+100 gates, which was not looked into. The earlier
+two runs of ``make precision SIMULATOR=verilator`` on commit 395c8bb
 took eight generic inputs through ``PRECISION_INPUTS`` with
 ``PRECISION_LIMITATION`` empty (seed 61 with channel 3 at 4.41271 MHz, and
 seed 62 with 2.71828, 11.6219, 19.7392 and 5.38113 MHz) and met the bound on

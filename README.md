@@ -87,100 +87,99 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 
 ## Measured results
 
-Figures from the last runs; each names the make target that measured it.
+Figures from the last runs; each names the make target that measured it. The final RTL is that
+of commit 7aa5ba5. Rows that name another commit ran on RTL that differs from it as the row says.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 236 passed, 2 failed; the failures are the kt_fin_budget unit testbench under both simulators, which shows design review R6-2 (listed in `dv/tests/known_fail.txt`) | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 258 passed, 0 failed, none listed as known failures | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 38 of 38 checks pass | `make lint` |
-| Latches, loops, undriven or multiply driven nets | none | `make elab` |
+| Latches, loops, undriven or multiply driven nets | none; one warning that a read of kt_seq's five-entry job queue can pass the end of its array, which its pointers never do, because they wrap at the last entry | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 55 rows | 52 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.7 % of 3,737 line points and 99.5 % of 4,355 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Mutants, 59 rows | 56 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.7 % of 3,924 line points and 99.5 % of 4,585 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met on the RTL of commit ade5534: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps | `make resolution SIMULATOR=verilator` |
-| Regression precision, 100 gates of 200 us at 1 us sampling (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met on commit 395c8bb with 2^20-hit tables at eight generic inputs in two runs: spread 1.861e-8, 1.813e-8, 1.688e-8 and 1.302e-8 at 7.31, 13.17, 2.72 and 4.41 MHz (seed 61), and 1.978e-8, 1.586e-8, 1.877e-8 and 1.432e-8 at 2.72, 11.62, 19.74 and 5.38 MHz (seed 62); the near-commensurate input of DR-13 was not in these runs | `make precision SIMULATOR=verilator` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on the RTL of commit ade5534: 416,684 records in 10 million cycles, none lost; highest fill 976 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
-| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit ade5534: 1,000 commits accepted (590 ROOM refusals written again; 165 of gate-by-partner totalize, 38 of pulse width on the partner's schedule), 40,380 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 442 gap flags, all of kinds the specification makes; 296 pulse width results replayed, and none of 196 time interval results has an interval past the holdoff plus one period of B | `make reconfig` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, on the RTL of commit fbd962b, which differs from 7aa5ba5 only in gate-by-partner totalize | `make resolution SIMULATOR=verilator` |
+| Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 7aa5ba5: 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 7aa5ba5: 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
-| kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 16 | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.289 ns on commit d63406c, no failing endpoint (kt_seq's pulse width span); +0.009 ns on ade5534 at kt_stats' limb multiplier before its column sums were split | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.52 ns on commit d63406c | `make synth` |
-| Cells, registers, area after synthesis | 654,528 cells, 116,276 registers, 12.43 mm² on commit d63406c (617,237, 108,500 and 14.69 mm² before the new job store, on e653e8d) | `make synth` |
-| SRAM macros in the netlist | 1 single-port 256x32, 14 two-port 256x32, 4 two-port 512x16 | `make synth` |
+| kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
+| kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.473 ns, no failing endpoint (kt_lsq's multiplier of t squared); every unit keeps at least +0.47 ns | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.97 ns | `make synth` |
+| Cells, registers, area after synthesis | 696,850 cells, 122,811 registers, 13.41 mm² | `make synth` |
+| SRAM macros in the netlist | 1 single-port 256x32, 8 two-port 256x32, 6 two-port 512x32 (kt_fin's job store), 4 two-port 512x16 | `make synth` |
+| Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.557 ns, hold +0.276 ns; fast corner setup +4.053 ns, hold +0.071 ns) on the RTL of commit 482fa8b | `make pnr PNR_UNIT=kt_top` |
+| Gate-level runs of the synthesized kt_top | `recip_one` passed (7,576 checks), every control output known after reset from unknown values (2,000 checks) | `make gls` |
 
-The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone
-of commit ade5534 (1,659 s for the make targets). [tools/README.rst](tools/README.rst) gives
-each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and the
-gate-level runs are in the Layout section below.
+The test figures come from `make test` on commit 7aa5ba5, and the lint, elab, formal, mutant and
+coverage figures from `.ci/run` on a clean clone of commit 7aa5ba5 (1,996 s for the make targets). [tools/README.rst](tools/README.rst)
+gives each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and
+the gate-level runs are in the Layout section below.
 
 ## Known issues
 
-This state is not a release. The open items below include two high-severity faults of the job
-path into kt_fin.
+This state is not a release. Every feature is in the RTL and tested at the top level, no
+simulation shows a fault that corrupts or loses a result or record, the four targets are met
+on the final RTL and the layouts pass timing at both corners, but the routed netlist of kt_seq
+is not proved equal to its RTL (first item below), and a release needs that proof.
 
-- kt_fin's budget covers one gate per channel per 960 cycles, but a no-signal record can close a
-  gate at every tick (design review R6-2, high, not fixed). Four regression channels whose input
-  misses every third pulse at S = 96 bring more full jobs than the three units can run, and a job
-  finds the queue full near cycle 3,400 of the kt_fin_budget unit testbench, which is listed in
-  `dv/tests/known_fail.txt`.
-- Pass-through jobs of pulse width channels that close a no-signal gate at every tick wait behind
-  one long regression job for in-order retirement, so more than 8 ordinary entries are in use
-  and a commit that ROOM accepted can meet a full queue (R6-4, high, not fixed, no test).
-- A channel's results stay in gate order across a switch out of regression, but not across a
-  switch into regression, where the new mode's first kt_lsq job can overtake a kt_seq job of the
-  old mode that waits at the staging register (R6-3, no test reaches it).
-- A record of time interval A's old partner that reaches kt_seq after A's switch cycle is not
-  seen, so the measurement waiting then is lost without a count (R7-3, stated in the
-  specification). The check for skipped B edges also leaves out a late B stamp whose skipped
-  edges all lie before A's stamp.
-- Whole jobs still wait in flop queues in front of kt_fin's staging hand-over: kt_seq's four
-  channel queues (8,176 flops), kt_lsq's sample queues, which carry the job meta with every
-  sample (7,888), and the pulse width operand queues, now three entries per channel (2,688).
-  Only kt_fin's store has moved to SRAM (six two-port macros instead of 72 single-port ones).
-  kt_stats' result queue keeps only the fields its engine reads (1,744 flops). Making it
-  smaller would need a bound on the clean results waiting in it, which is not established, and
-  a two-port SRAM macro is larger than the whole queue.
-- At full load a window of eight jobs takes 957.8 of its 960 cycles in the kt_fin unit
-  testbench, so the budget has little margin, and the bound on kt_fin's results over spans
-  longer than a run of six, which kt_stats' result queue relies on, is not checked by an
-  assertion (R6-1).
-- Synthesis meets 96 MHz with +0.289 ns at commit d63406c, short of the aim of 0.3 ns. The two
-  endpoints under it are kt_seq's pulse width spans (channel 1 at +0.289 ns, channel 3 at
-  +0.308 ns), whose RTL is unchanged since ade5534, where another endpoint of the same
-  subtractor read +0.251 ns. Every other unit keeps at least +0.66 ns, but the worst paths move
-  by a few tenths of a nanosecond between runs.
-- The routed kt_top is not proved equal to its RTL. On 6d850a7 the equivalence checker gave
-  no answer after 32 minutes, because it found no relation between the registers of the two
-  netlists, and on d63406c it gave the same answer after 45 minutes. A trial on the netlist of
-  6d850a7 that held the reset for two cycles ran out of its 30 minutes. The synthesis hints that
-  should guide the checker were not read in any run, because they name the SRAM macros without
-  defining them, and the unit proofs pass without them. Apart from the proof, the whole block's
-  layout passes on d63406c, with setup +0.329 ns at the slow corner (from the input
-  `fe_taps_i`) and hold +0.062 ns at the fast corner.
-- kt_lsq and kt_seq were last laid out alone on older RTL (commit 3a2ae52, and c23c903 for
-  kt_seq). Hold slack at the fast corner ends between 0.062 ns (the whole block) and 0.185 ns
-  in the layouts of d63406c, below the 0.2 ns margin that the repair aims for. kt_fin alone
-  meets setup at the slow corner by only 0.026 ns, on an input path that hold repair
-  lengthened.
+- kt_seq's routed netlist on the final RTL is not proved. The equivalence checker gave no
+  answer in its default mode (it found no relation between the registers, with 8,387 of them
+  unpaired) and ran out of its 40 minutes with the reset named, and with the reset named and
+  the registers that no reset sets started alike it reported a difference at `job_o[224]`, a
+  data output of the staging register toward kt_fin, while 226 registers of the RTL had been
+  merged by synthesis. Whether that is a real difference, or the power-up value of merged
+  registers that no reset sets on an output that only counts under `job_valid_o`, was not
+  resolved. kt_seq's layout of commit c23c903 was proved, the gate-level runs of the whole
+  synthesized block pass, and the whole block's routed netlist gave no answer either.
+
+- Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
+  one staging register per source is missed after two attempts. A channel can close three gates
+  within about one tick after a wait for an edge, and jobs come faster than a 64-bit macro port
+  takes them, so kt_seq keeps five jobs per channel in flops (10,420 flops) and four pulse width
+  sums per channel (3,584). kt_lsq's queue entries now hold only samples (eight of 95 bits per
+  channel), and each close's job fields go into one of four slots per channel (6,544 flops).
+  kt_stats' result queue keeps only the fields its engine reads (1,744 flops). The block has
+  122,811 registers, more than the 116,315 before the queues were sized for bunched closes.
+- kt_fin's bounds have little or no margin. A window of eight jobs at full load takes 957.8 of
+  its 960 cycles, and the burst of three closes on all four channels fills exactly the 24
+  ordinary entries in the kt_fin unit testbench, so any further ordinary job in that span would
+  use an entry that ROOM keeps for reservations. The bound on kt_fin's results over spans longer
+  than a run of six, which kt_stats' result queue relies on, is not checked by an assertion
+  (R6-1).
+- kt_lsq's queue of eight per channel covers a 200-cycle hold behind kt_seq only while such
+  holds are rare (one per 4,800 cycles at the full input bound). A channel switched between
+  ratio with a late B and regression every second gate at the full input bound could overflow
+  it; nothing in the design prevents that, and only the queue's assertion would catch it.
+- A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
+  the short gates after it can enter a statistics block (R8-2). The specification advises
+  TIMEOUT of at most S for statistics.
+- The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
+  the whole block in three runs (it finds no relation between the registers of the two
+  netlists). Every unit but kt_seq is proved on its own layout of the final RTL. Hold slack at the fast corner is positive everywhere but below
+  the 0.2 ns margin that the repair aims for (0.071 ns on the whole block). kt_fin alone meets
+  setup at the slow corner by 0.026 ns, on an input path that hold repair lengthened.
+- The whole block was laid out on commit 482fa8b. kt_seq changed after that in two files (the
+  gate-by-partner rule of R8-8), and its unit layout on the final RTL passes.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
-- The stop's two guards against a trigger in w + 1 (R7-6) are redundant in kt_timebase, so a
-  fault in one of them alone is not caught by mode_pulse_stop_trigger. A counted
-  channel of gate-by-partner totalize whose partner keeps timing out gets no calibration arms,
-  and a probe that lets a triggered channel calibrate ahead of a deferred tick was not caught,
-  because no test reaches that case.
+- Tests that do not reach or cannot show a case: the stop's two guards against a trigger in
+  w + 1 (R7-6) are redundant in kt_timebase, so a fault in one alone is not caught; the
+  tightening of R8-8 for a counted channel made B of its own partner has no test; the empty
+  variant of mode_interval_old_partner cannot show a fault at the ports; the new partner's
+  ahead and ignored records in the R7-3 window are reached at the top level only a few times
+  and not required; the kt_seq unit testbench's model keeps the older gate-by-partner trigger
+  rule, which its stimulus never tells apart; a counted channel of gate-by-partner totalize
+  whose partner keeps timing out gets no calibration arms, and a probe that lets a triggered
+  channel calibrate ahead of a deferred tick was not caught.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
-  a gate (2.72 MHz: 1.688e-8 and 1.978e-8 in two runs against 2.242e-8). The near-commensurate
-  input of DR-13 was last scored with 2^16-hit tables (1.271e-7, a stated limitation). Single-shot
-  resolution is measured on channel 0 only, and in one precision run channel 3's table bowed by
-  up to 23 ps (19.9 ps RMS), likely because the testbench's calibration oscillator moves only
-  0.04 of its period between calibration slots.
-- The precision figures come from runs on commit 395c8bb, before the job path, the tick number
-  and the pipelined arithmetic were merged. Those changes do not touch the stamp path, and
-  kt_fin's results are checked bit for bit in the unit and top tests, but the two precision runs
-  (about 50 minutes each) were not repeated on the final RTL.
+  a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate input of DR-13 misses its
+  bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
+  scoring script reproduces value0 from the dumped stamps in only 45 of 100 gates, which was
+  not looked into. Single-shot resolution is measured on channel 0 only.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
@@ -295,33 +294,40 @@ flow's metrics and fails on a missing file, section or line it cannot parse. Eve
 Measured with `make pnr PNR_UNIT=<unit>` on the commit of each row. A unit passes when every net
 is routed, the router reports no DRC violation, no setup or hold slack is negative at the slow
 or fast corner, and the routed netlist is proved equal to the RTL. Slacks are in ns, and
-[tools/README.rst](tools/README.rst) has the worst paths, run times and memory.
+[tools/README.rst](tools/README.rst) has the worst paths, run times and memory. We sign the
+block off unit by unit: each unit's layout carries its own equivalence proof, and the layout
+of the whole block adds the timing of the paths between units, which a unit run only sees
+against the budgets of its ports.
 
 | Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| kt_top | 6d850a7 | 848,818 | 19 | 12,862,000 | 47.1 % | +0.627 | +0.381 | +3.992 | +0.114 | 0 | no answer |
-| kt_top | d63406c | 843,709 | 19 | 12,878,800 | 47.1 % | +0.329 | +0.258 | +4.027 | +0.062 | 0 | no answer |
+| kt_top | 482fa8b | 898,870 | 19 | 13,615,800 | 46.8 % | +0.557 | +0.276 | +4.053 | +0.071 | 0 | no answer |
+| kt_seq | f7892b0 | 310,817 | 0 | 4,776,220 | 50.3 % | +1.183 | +0.501 | +4.359 | +0.138 | 0 | not proved |
+| kt_fin | f7892b0 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
+| kt_lsq | 482fa8b | 99,176 | 0 | 1,589,420 | 54.6 % | +1.218 | +0.543 | +4.374 | +0.171 | 0 | proved |
+| kt_regs | 482fa8b | 96,914 | 0 | 1,542,910 | 49.6 % | +0.774 | +0.340 | +2.266 | +0.152 | 0 | proved |
 | kt_capture | d63406c | 8,944 | 0 | 139,594 | 53.2 % | +3.439 | +0.387 | +5.306 | +0.175 | 0 | proved |
 | kt_stamp | d63406c | 17,499 | 0 | 293,145 | 56.1 % | +1.590 | +0.280 | +2.380 | +0.178 | 0 | proved |
 | kt_stamp_merge | d63406c | 17,224 | 0 | 283,553 | 54.7 % | +2.381 | +0.347 | +4.876 | +0.179 | 0 | proved |
 | kt_calib | d63406c | 5,581 | 5 | 70,796 | 42.2 % | +2.290 | +0.363 | +4.845 | +0.148 | 0 | proved |
-| kt_regs | d63406c | 95,022 | 0 | 1,533,040 | 49.3 % | +0.543 | +0.370 | +1.969 | +0.133 | 0 | proved |
 | kt_dma | d63406c | 43,985 | 8 | 670,488 | 47.2 % | +0.144 | +0.412 | +1.798 | +0.100 | 0 | proved |
 | kt_timebase | d63406c | 17,236 | 0 | 262,056 | 54.6 % | +0.420 | +0.352 | +2.173 | +0.185 | 0 | proved |
 | kt_stats | d63406c | 44,875 | 0 | 703,846 | 50.5 % | +2.663 | +0.314 | +4.981 | +0.179 | 0 | proved |
-| kt_fin | d63406c | 257,715 | 6 | 3,423,220 | 45.5 % | +0.026 | +0.406 | +1.860 | +0.114 | 0 | proved |
-| kt_lsq | 3a2ae52 | 91,480 | 0 | 1,466,740 | 53.9 % | +1.025 | +0.626 | +4.296 | +0.168 | 0 | proved |
-| kt_seq | c23c903 | 245,203 | 0 | 3,913,002 | 50.4 % | +1.441 | +0.551 | +4.589 | +0.158 | 0 | proved |
 
-The kt_lsq and kt_seq rows come from their last runs, before the RTL that is now being rebuilt.
+The RTL of each unit is the same at its row's commit as at 7aa5ba5, except that kt_seq changed
+between 482fa8b and f7892b0 in two files (the gate-by-partner rule of design review R8-8), so
+the whole-block layout has the kt_seq before that change. The units laid out on d63406c have the
+same files since, and kt_pkg changed there only in kt_fin's queue size and a spare flag bit
+that they do not use. kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and
+sit in kt_top as one and four instances. Cells and area count the layout's buffers, tie and
+filler-free cells, and the macros are counted apart.
+
 In a unit run every port that faces another unit has the host buses' budget, so the worst
-paths of the units start at input ports. kt_fin's worst path (+0.026 ns) is mostly hold repair
-on `job_valid_i`, whose minimum input delay of 0.1 ns is below the hold margin. The paths
-between units are timed only in the whole-block run. The hold slack at the fast corner ends
-between 0.062 ns (the whole block, into a stream FIFO macro of kt_dma) and 0.185 ns in the runs
-on d63406c, below the 0.2 ns margin that the repair aims at, but positive everywhere. The run of
-kt_top on d63406c stopped at the GDS merge when the machine's disk was full, and the merge, the
-pass check and the proof were then run alone on its results.
+paths of the units start at input ports. kt_fin's worst path alone was +0.026 ns on d63406c,
+mostly hold repair on `job_valid_i`, whose minimum input delay of 0.1 ns is below the hold
+margin; with its read data registered it is +0.392 ns. Hold slack at the fast corner ends
+between 0.071 ns (the whole block) and 0.185 ns, below the 0.2 ns margin that the repair aims
+at, but positive everywhere.
 
 ### Gate-level simulation
 
@@ -344,7 +350,9 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
-| `recip_one`, seed 1, on the synthesized kt_top (654,528 cells, RTL of commit d63406c) | passed, 7,572 checks | `make gls` |
+| `recip_one`, seed 1, on the synthesized kt_top (696,850 cells, RTL of commit f7892b0, the same as 7aa5ba5) | passed, 7,576 checks | `make gls` |
+| Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
+| `recip_one`, seed 1, on the netlist of commit d63406c (654,528 cells) | passed, 7,572 checks | `make gls` |
 | `stats_smallest`, seed 124, and `stats_large`, seed 125, on the same netlist (`GLS_TEST`, `GLS_SEED`) | passed, 9,388 and 115,883 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
 | `recip_one` and the reset test on the netlist of commit ade5534 (654,950 cells) | passed, 7,572 and 2,000 checks | `make gls` |
