@@ -134,7 +134,6 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   registers that no reset sets on an output that only counts under `job_valid_o`, was not
   resolved. kt_seq's layout of commit c23c903 was proved, the gate-level runs of the whole
   synthesized block pass, and the whole block's routed netlist gave no answer either.
-
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
   one staging register per source is missed after two attempts. A channel can close three gates
   within about one tick after a wait for an edge, and jobs come faster than a 64-bit macro port
@@ -149,17 +148,23 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   use an entry that ROOM keeps for reservations. The bound on kt_fin's results over spans longer
   than a run of six, which kt_stats' result queue relies on, is not checked by an assertion
   (R6-1).
-- kt_lsq's queue of eight per channel covers a 200-cycle hold behind kt_seq only while such
-  holds are rare (one per 4,800 cycles at the full input bound). A channel switched between
-  ratio with a late B and regression every second gate at the full input bound could overflow
-  it; nothing in the design prevents that, and only the queue's assertion would catch it.
+- kt_lsq's queue of eight per channel is shown to cover a 200-cycle hold behind kt_seq while
+  such holds come at most once per 4,800 cycles with the channel's samples at the envelope of
+  Regression sums, or once per 1,920 cycles at one sample per tick. A channel switched between
+  ratio with a late B and regression every second gate while its samples stay at the envelope
+  is not covered by that bound, no test reaches it, and only the queue's assertion would catch
+  an overflow.
+- kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file, and
+  kt_stats' new multiplier repeats the structure of kt_lsq's with its column sums split; kt_lsq's
+  multiplier, now the block's worst synthesis path (+0.473 ns), could use the same one.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
   the short gates after it can enter a statistics block (R8-2). The specification advises
   TIMEOUT of at most S for statistics.
 - The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
   the whole block in three runs (it finds no relation between the registers of the two
-  netlists). Every unit but kt_seq is proved on its own layout of the final RTL. Hold slack at the fast corner is positive everywhere but below
-  the 0.2 ns margin that the repair aims for (0.071 ns on the whole block). kt_fin alone meets
+  netlists). Every unit but kt_seq is proved on its own layout of the final RTL. Hold slack at
+  the fast corner is positive everywhere but below the 0.2 ns margin that the repair aims for
+  (0.071 ns on the whole block). kt_fin alone meets
   setup at the slow corner by 0.026 ns, on an input path that hold repair lengthened.
 - The whole block was laid out on commit 482fa8b. kt_seq changed after that in two files (the
   gate-by-partner rule of R8-8), and its unit layout on the final RTL passes.
@@ -176,8 +181,8 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   whose partner keeps timing out gets no calibration arms, and a probe that lets a triggered
   channel calibrate ahead of a deferred tick was not caught.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
-  a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate input of DR-13 misses its
-  bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
+  a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
+  input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
   scoring script reproduces value0 from the dumped stamps in only 45 of 100 gates, which was
   not looked into. Single-shot resolution is measured on channel 0 only.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
