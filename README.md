@@ -129,10 +129,12 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   answer in its default mode (it found no relation between the registers, with 8,387 of them
   unpaired) and ran out of its 40 minutes with the reset named, and with the reset named and
   the registers that no reset sets started alike it reported a difference at `job_o[224]`, a
-  data output of the staging register toward kt_fin, while 226 registers of the RTL had been
-  merged by synthesis. Whether that is a real difference, or the power-up value of merged
-  registers that no reset sets on an output that only counts under `job_valid_o`, was not
-  resolved. kt_seq's layout of commit c23c903 was proved, the gate-level runs of the whole
+  data output of the staging register toward kt_fin, and again with those registers left
+  unseen. The netlist ties `job_o[224]` low. In the RTL it is a bit of the staging register,
+  which has no reset and is only ever loaded with 0 there (kt_seq's operands end at bit 223),
+  so the two differ only in that bit's power-up value before the first job, while
+  `job_valid_o` is low. That explains the reported difference, but the proof itself was not
+  obtained. kt_seq's layout of commit c23c903 was proved, the gate-level runs of the whole
   synthesized block pass, and the whole block's routed netlist gave no answer either.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
   one staging register per source is missed after two attempts. A channel can close three gates
