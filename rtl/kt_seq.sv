@@ -48,6 +48,11 @@ module kt_seq
   // The queue keeps the ratio operands. Pulse width sums come out of the channel's own queue
   // when the job reaches the head, because they are complete only some cycles after the close.
   localparam int unsigned QUEUED_OPERAND_W = $bits(kt_ratio_ops_t);
+  localparam int unsigned STAGED_OPERAND_W = $bits(
+      kt_pulse_ops_t
+  ) > QUEUED_OPERAND_W ? $bits(
+      kt_pulse_ops_t
+  ) : QUEUED_OPERAND_W;
 
   // A channel has at most the four samples of its kt_lsq queue, one in the engine and one staged
   // outstanding, so a 3-bit count of closes on their way through kt_lsq is enough.
@@ -249,7 +254,9 @@ module kt_seq
     end
   end
 
-  kt_seq_arb u_arb (
+  kt_seq_arb #(
+    .STAGED_OPERAND_W(STAGED_OPERAND_W)
+  ) u_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .request_i  (ready),

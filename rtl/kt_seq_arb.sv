@@ -2,10 +2,13 @@
 
 // Round-robin choice among the channels' job queues. The chosen job waits in
 // the output register, which is the staging register towards the final
-// arithmetic, until it is taken.
+// arithmetic, until it is taken. Only the operand bits that the sequencer fills are held, and
+// the rest of the job leaves as zeros.
 module kt_seq_arb
   import kt_pkg::*;
-(
+#(
+  parameter int unsigned STAGED_OPERAND_W = OPERAND_W
+) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
   input  logic        [NUM_CH-1:0] request_i,
@@ -16,11 +19,14 @@ module kt_seq_arb
   input  logic                     job_taken_i
 );
 
-  logic [CH_W-1:0] first_q;
-  logic [CH_W-1:0] chosen;
-  logic            any_request;
-  logic            stage_free;
-  logic            pass;
+  logic    [            CH_W-1:0] first_q;
+  logic    [            CH_W-1:0] chosen;
+  logic                           any_request;
+  logic                           stage_free;
+  logic                           pass;
+
+  kt_job_t                        staged_meta_q;
+  logic    [STAGED_OPERAND_W-1:0] staged_operands_q;
 
   assign stage_free = !job_valid_o || job_taken_i;
   assign pass       = any_request && stage_free;
@@ -58,11 +64,15 @@ module kt_seq_arb
     end
   end
 
+  // staging register, data only
   always_ff @(posedge clk_i) begin
     if (pass) begin
-      job_o <= job_i[chosen];
+      staged_meta_q     <= job_i[chosen].meta;
+      staged_operands_q <= job_i[chosen].operands[STAGED_OPERAND_W-1:0];
     end
   end
+
+  assign job_o = '{meta: staged_meta_q, operands: OPERAND_W'(staged_operands_q)};
 
 `ifndef SYNTHESIS
   localparam int unsigned WAITED_W = CH_W + 1;
@@ -93,5 +103,6 @@ module kt_seq_arb
   `KT_ASSERT(grant_to_requester, $onehot0(grant_o) && ((grant_o & ~request_i) == '0))
   `KT_ASSERT(grant_to_free_stage, (grant_o != '0) |-> stage_free)
   `KT_ASSERT(taken_when_staged, job_taken_i |-> job_valid_o)
+  `KT_ASSERT(operands_staged, pass |-> (job_i[chosen].operands >> STAGED_OPERAND_W) == '0)
 
 endmodule
