@@ -558,6 +558,26 @@ module kt_fin
     end
   end
 
+  // Results over longer spans, 8 + n / 12 in n cycles, as a leaky bucket counted in twelfths
+  // of a result. It starts full, gains one each cycle and pays 12 for each retirement.
+  localparam int unsigned RESULT_SPAN_BURST = 8;
+  localparam int unsigned READ_SPACING = 12;
+  localparam int unsigned SPAN_CREDIT_MAX = RESULT_SPAN_BURST * READ_SPACING;
+  int result_credit_q;
+  int result_credit;
+
+  assign result_credit = ((result_credit_q < int'(SPAN_CREDIT_MAX)) ? result_credit_q + 1
+                                                                     : result_credit_q)
+                         - (retire ? int'(READ_SPACING) : 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_credit_q <= int'(SPAN_CREDIT_MAX);
+    end else begin
+      result_credit_q <= result_credit;
+    end
+  end
+
   // cycles that a held job has waited without a retirement
   localparam int unsigned PROGRESS_LIMIT = 4096;
   logic [31:0] waiting_q;
@@ -645,6 +665,7 @@ module kt_fin
   `KT_ASSERT(retired_not_ahead, retired_q <= enqueued_q)
 
   `KT_ASSERT(result_run, 32'(result_run_q) <= RESULT_RUN_MAX)
+  `KT_ASSERT(result_span, result_credit >= 0)
 
   // progress within a bounded time
   `KT_ASSERT(progress, waiting_q < PROGRESS_LIMIT)
