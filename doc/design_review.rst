@@ -247,7 +247,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R6-1
      - With kt_stats' block job waiting for its staging register (up to 10 cycles while kt_fin copies the previous one), the kt_stats unit testbench's flood of 64 flagged results in consecutive cycles, each of four channels closing a block, overflowed the 8-entry result queue.
      - medium
-     - kt_fin cannot retire results that fast: its reader passes one job per 12 cycles at most and each unit holds at most two finished jobs, so at most six results leave in consecutive cycles. The specification states that spacing under Block statistics, and the testbench floods at it. Assertions in kt_fin check the run of six and the bound over longer spans (8 + n / 12 results in n cycles, as a leaky bucket). No test retires results near the longer bound: the kt_fin and kt_stats unit testbenches still pass with the bucket refilled only once per 40 cycles, and fail with once per 200.
+     - kt_fin cannot retire results that fast: its reader passes one job per 12 cycles at most and each unit holds at most two finished jobs, so at most six results leave in consecutive cycles. The specification states that spacing under Block statistics, and the testbench floods at it. Assertions in kt_fin check the run of six and the bound over longer spans (8 + n / 12 results in n cycles, as a leaky bucket). No unit test retires results near the longer bound: in copies of the design, the kt_fin and kt_fin_budget unit testbenches still passed with the bucket refilled once per 40 cycles and failed with once per 200.
      - kt_stats unit testbench (floods of flagged results at kt_fin's retirement rate)
    * - R6-2
      - The budget takes one gate per channel per 960 cycles, but a no-signal empty record closes a gate at any tick. Four channels in regression with S = 96, G = 10 and TIMEOUT = 16 on a 1 MHz input that misses every third pulse close a two-stamp gate every 288 cycles each, 13.3 full regression jobs per 960 cycles (about 4,300 unit cycles against 2,880), so kt_fin's queue grows by about 4.5 jobs per window and a job finds it full after about 3,500 cycles.
