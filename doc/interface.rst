@@ -939,9 +939,13 @@ a reservation. The reservations stay within 8 of the 32 entries, because
 ordinary gate and block jobs hold at most the other 24, even when every
 channel closes three gates at once (Arithmetic budget). For example, with 24
 ordinary jobs in flight and no reservation out, a commit that names all four
-channels is accepted (24 + 0 + 8 = 32). With 26 ordinary jobs in flight and
-two reserved jobs queued, a commit naming two channels is accepted as well
-(26 + 2 + 4 = 32), although only 4 entries are free.
+channels is accepted (24 + 0 + 8 = 32). With 24 ordinary jobs in flight and
+two reserved jobs queued, a commit naming three channels is accepted as well
+(24 + 2 + 6 = 32), although only 6 entries are free. Because ordinary jobs
+stay within 24 and reservations within 8, the first clause of ROOM's rule
+(in use plus reservations plus the new ones above 32) never decides alone at
+the ports. It stays as a guard, and only the register bank's unit testbench
+reaches it, with the counts driven directly.
 
 A channel's commit completes, and software can write the next one, while its
 gate reservation is still out. ROOM refuses a commit that names such a
@@ -1003,12 +1007,15 @@ A channel therefore closes a gate only on a boundary record (stamp or
 empty), at a switch, at a stop, and in the gate-by-partner totalize and
 edge-change cases below, which come at most once per tick of a partner whose
 S is at least 960 or with a commit. Outside commits that is at most one
-close per boundary tick, so over any span a channel closes at most one gate
-more than its schedule has boundaries, however its input behaves. For
+close per boundary tick, so over a long span a channel closes no more gates
+than its schedule has boundaries, plus one, however its input behaves,
+although the closes can bunch (below). For
 example, four regression channels at S = 96, G = 10 and TIMEOUT = 16 on a
 1 MHz input that misses every third pulse each close one gate per 960
-cycles, flagged missed, with the samples of the stamps that came (design
-review R6-2).
+cycles, flagged missed and, after the first, gap, with the samples of the
+stamps that came (design review R6-2). Such an input therefore forms no
+statistics block. A single missed gate stays clean and enters its block, and
+the gap on the gate after it ends the block.
 
 The closes can bunch, though, because a boundary record reaches kt_seq up
 to S + TIMEOUT + FE_LATENCY + 8 cycles after its tick. When an arm waits
@@ -1016,11 +1023,17 @@ for an edge across one or more boundaries, the capture that ends the wait,
 the merged boundary arm that follows it and the arm of the next boundary
 tick can close three gates within a few dozen cycles. The next close then
 comes at the boundary tick after those. So a channel closes at most three
-gates in any span of G ticks, and on average one per G ticks. kt_fin's
-queue and kt_seq's job store are sized for three closes of each of the four
-channels at once (Arithmetic budget, Job hand-over and store), and the two
-short gates of such a burst are flagged gap when the wait held a timeout,
-as above.
+gates in any span of G ticks, and on average one per G ticks. The counted
+channel of gate-by-partner totalize closes on its partner's records, and
+when both inputs pause together its own waiting trigger arm adds one close
+to the partner's burst, so it can close four gates within one tick of the
+partner (design review R9-3). kt_fin's queue and kt_seq's job store are
+sized for three closes of each of the four channels at once (Arithmetic
+budget, Job hand-over and store). When the wait held a timeout, the gate
+that waited is flagged missed and the first short gate after it gap, as
+above. A later short gate of the same burst is clean, and so is the missed
+gate, although it can span several boundaries when TIMEOUT is longer than a
+gate (design review R9-1).
 
 A wait that ends before TIMEOUT leaves no flag, so the long gate before such
 a burst and the short ones in it are clean, and a statistics block can take
@@ -1080,8 +1093,10 @@ then overtake it (design review R6-3). So:
   not yet arrived at kt_fin, and the epoch of the oldest such job. Both come
   from flops. They are set in cycle x + 1 when, in cycle x, a job of channel
   c was in its ratio holding register (waiting for B, or behind a ratio
-  gate), left that register, or was in the channel's queue. The oldest job
-  is the head of the queue when there is one. A job loaded into the staging
+  gate), left that register, or was in the channel's queue. A pulse width
+  job enters the queue with its closing record and takes its sums at the
+  head, so it counts from that record on, before its sums are complete. The
+  oldest job is the head of the queue when there is one. A job loaded into the staging
   register in cycle x arrives in x + 1, so the bits show it up to and
   including its arrival cycle and no longer.
 * kt_lsq's arbiter does not take a sample with close of channel c while
@@ -1306,7 +1321,8 @@ it sends a trigger, so kt_timebase never holds a trigger of A for a channel
 that is no longer A's partner. In the same window the new partner's records
 leave the waiting measurement alone, because its edges say nothing about
 the old partner's: an ahead record of the new partner re-arms it but ends
-nothing, and its records of class other are ignored. When a record of each
+nothing, and its records of class current or other are ignored (they
+neither pair, re-arm nor end it, design review R9-2). When a record of each
 comes in the same cycle, the old partner's is taken first. The window ends
 with A's switch record, stamp or empty.
 
@@ -1932,8 +1948,9 @@ finishes starts its next job without waiting for the read.
 
 The sources never wait for room in the queue, only for their staging
 register, and this is enough because of the spacing of gates. A channel
-closes at most one gate per tick of its schedule, at least 96 cycles apart,
-and outside commits one per G ticks (Measurement sequencing), apart from the
+closes on average one gate per G ticks outside commits, with at most three
+in any span of G ticks after a wait for an edge and four for the counted
+channel of gate-by-partner totalize (Measurement sequencing), apart from the
 partial and switch jobs of commits, and ROOM refuses a channel's next commit until the reserved job of
 its previous commit has left kt_fin. So:
 
@@ -2073,7 +2090,8 @@ result record, so no exact sum can be formed from them.
 A gate is *clean* when none of the flags partial, no-signal, no-data, short,
 gap and spacing is set. The missed flag leaves a gate clean, because such a
 gate still spans its whole interval between two boundary stamps, and its
-value is exact in every mode with statistics. The gate after it carries gap,
+value is exact in every mode with statistics. With TIMEOUT longer than a
+gate, those stamps can be several boundaries apart (design review R9-1). The gate after it carries gap,
 which keeps a gate that a late boundary shortened out of the block. A clean gate of a mode with statistics enters its
 channel's block, and the first one starts the block and fixes its epoch,
 mode, first gate index, open_ts and length (the gate's ``result_block``). A
@@ -2148,8 +2166,8 @@ and an assertion guards it.
 kt_stats returns the statistics reservation of every named channel
 (``stats_release[c]``) in the cycle after that channel's marker, and sends
 every block job unreserved. We do this because the block that a commit closes
-waits for the gate result of the switch, which kt_fin writes up to 1,000
-cycles after the marker. Its job is then an ordinary job of the budget below.
+waits for the gate result of the switch, which kt_fin writes up to 1,128
+cycles after the marker (Latencies). Its job is then an ordinary job of the budget below.
 The unit testbench checks the release cycle (``make test TESTS=kt_stats``).
 
 Calibration
