@@ -2007,6 +2007,23 @@ package kt_seq_tb_pkg;
       end
     endfunction
 
+    // one interval of the waiting measurement into the gate's figures and its sample
+    local function void add_interval(kt_stamp_t stamp, int record_cycle);
+      lsq_expect_t     sample;
+      logic [TS_W-1:0] interval;
+      interval = stamp.ts - waiting_ts;
+      if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
+      if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
+      used++;
+      interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
+      interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
+                    || stamp.flags.overrange;
+      sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
+      sample.sample.add = 1'b1;
+      sample.sample.t = LSQ_T_W'(interval);
+      samples.push_back(sample);
+    endfunction
+
     // a record of the partner B, after A's own record of the same cycle
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
                                int record_cycle);
@@ -2121,15 +2138,7 @@ package kt_seq_tb_pkg;
           seen[CASE_TI_SAME_CYCLE]++;
         end
         if (current && !skipped) begin
-          lsq_expect_t sample;
-          logic [TS_W-1:0] interval;
-          interval = stamp.ts - waiting_ts;
-          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
-          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
-          used++;
-          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
-          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
-                        || stamp.flags.overrange;
+          add_interval(stamp, record_cycle);
           if (moved) begin
             seen[CASE_TI_MOVED_PAIR]++;
             moved = 1'b0;
@@ -2142,10 +2151,6 @@ package kt_seq_tb_pkg;
           end else begin
             seen[CASE_TI_PAIR_TICK]++;
           end
-          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
-          sample.sample.add = 1'b1;
-          sample.sample.t = LSQ_T_W'(interval);
-          samples.push_back(sample);
         end else begin
           ambiguous++;
           if (!current) begin
@@ -2223,20 +2228,8 @@ package kt_seq_tb_pkg;
           ambiguous++;
           if (past[TS_W-1]) seen[CASE_TI_OLD_PARTNER_EARLY]++;
         end else begin
-          lsq_expect_t sample;
-          logic [TS_W-1:0] interval;
-          interval = stamp.ts - waiting_ts;
-          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
-          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
-          used++;
-          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
-          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
-                        || stamp.flags.overrange;
+          add_interval(stamp, record_cycle);
           seen[CASE_TI_OLD_PARTNER_PAIR]++;
-          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
-          sample.sample.add = 1'b1;
-          sample.sample.t = LSQ_T_W'(interval);
-          samples.push_back(sample);
         end
       end else if (current) begin
         if (waiting) seen[CASE_TI_OLD_PARTNER_EMPTY]++;
