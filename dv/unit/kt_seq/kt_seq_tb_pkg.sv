@@ -104,6 +104,7 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_OTHER_EPOCH,
     CASE_TOTAL_TRIG_EMPTY_CLOSE,
     CASE_TOTAL_TICK_EMPTY_MARK,
+    CASE_TOTAL_PARTNER_AFTER_SWITCH,
     CASE_PULSE_R1_TIMEOUT,
     CASE_PULSE_F_TIMEOUT,
     CASE_PULSE_R2_TIMEOUT,
@@ -2024,9 +2025,10 @@ package kt_seq_tb_pkg;
       samples.push_back(sample);
     endfunction
 
-    // a record of the partner B, after A's own record of the same cycle
+    // A record of the active partner, after this channel's own record of the same cycle.
+    // active_total says that the active settings are gated totalize by that partner.
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               int record_cycle);
+                               bit active_total, int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
@@ -2047,10 +2049,17 @@ package kt_seq_tb_pkg;
       older = epoch_ahead != 0 && epoch_ahead[EPOCH_W-1];
 
       // Totalize gated by the partner: each tick stamp of the partner arms this channel, and a
-      // tick record that arms nothing closes the open gate flagged no-signal.
+      // tick record that arms nothing closes the open gate flagged no-signal. A record that
+      // arrives after the switch in the schedule and before the switch stamp does neither,
+      // because the active settings no longer name this partner for totalize.
       if (stamp.kind != REC_TOKEN && stamp.tag.kind != TAG_TRIG && by_partner()
-          && stamp.tag.epoch == epoch && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
-        if (stamp.kind == REC_STAMP && !total_waiting) begin
+          && source == partner && stamp.tag.epoch == epoch
+          && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
+        if (!active_total) begin
+          if ((stamp.kind == REC_STAMP && !total_waiting) || state == GATE_OPEN) begin
+            seen[CASE_TOTAL_PARTNER_AFTER_SWITCH]++;
+          end
+        end else if (stamp.kind == REC_STAMP && !total_waiting) begin
           expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
           total_waiting = 1'b1;
           seen[CASE_TOTAL_PARTNER_TRIGGER]++;

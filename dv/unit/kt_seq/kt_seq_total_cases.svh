@@ -7,6 +7,13 @@
 // C's input is about as fast as P's ticks while C counts, so that P often ticks while C's trigger
 // is unanswered. In the pair P's ticks are further apart than the slowest of C's edges, so that
 // B's switch arm, which can wait behind the last slow arm of C, still comes before A's next tick.
+//
+// Every third commit out of totalize names C alone and moves it to another mode that still
+// follows P's ticks, while P keeps its epoch. In that case, and in two of three commits into the
+// pair, a tick stamp of P that carries C's loaded epoch reaches the sequencer after C's switch in
+// the schedule and before C's switch stamp (design review R8-8). C's switch arm finds no edge for
+// a while, and before a commit into the pair P's last tick of totalize also waits past the switch
+// tick for its edge.
 class total_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
@@ -15,7 +22,7 @@ class total_case_source;
 
   stimulus                      items             [CHANNELS] [$];
   kt_ch_cfg_t                   cfg               [CHANNELS];
-  logic        [   EPOCH_W-1:0] epoch;
+  logic        [   EPOCH_W-1:0] epoch             [CHANNELS];
   int                           start_at;
   int                           now;
 
@@ -25,6 +32,7 @@ class total_case_source;
   logic        [GATE_IDX_W-1:0] gate;
   bit                           change_pending;
   int                           next_change;
+  bit                           next_alone;
 
   // arming
   int                           free_at           [CHANNELS];
@@ -48,6 +56,8 @@ class total_case_source;
   real                          period            [CHANNELS];
   real                          width             [CHANNELS];
   real                          phase             [CHANNELS];
+  real                          dead_from         [CHANNELS];
+  real                          dead_to           [CHANNELS];
   logic        [   COUNT_W-1:0] count_base        [CHANNELS];
 
   // what the run reached
@@ -55,23 +65,36 @@ class total_case_source;
   int unsigned                  foreign_arms;
   int unsigned                  foreign_empty;
   int unsigned                  foreign_taken;
+  int unsigned                  pair_switches;
+  int unsigned                  alone_switches;
+  int unsigned                  late_ticks;
+  int unsigned                  window_pair;
+  int unsigned                  window_alone;
 
   function new(int start);
     now               = start;
     start_at          = start;
     change_pending    = 1'b0;
     next_change       = start + int'($urandom_range(1500, 2500));
+    next_alone        = 1'b0;
     rearm_due         = 1'b0;
     p_switched        = 1'b0;
     switches_to_total = 0;
     foreign_arms      = 0;
     foreign_empty     = 0;
     foreign_taken     = 0;
+    pair_switches     = 0;
+    alone_switches    = 0;
+    late_ticks        = 0;
+    window_pair       = 0;
+    window_alone      = 0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       free_at[ch]        = start;
       tick_waiting[ch]   = 1'b0;
       count_base[ch]     = COUNT_W'({$urandom, $urandom});
       phase[ch]          = real'(start) + real'($urandom_range(0, 5000)) / 100.0;
+      dead_from[ch]      = 0.0;
+      dead_to[ch]        = 0.0;
       cfg[ch]            = random_cfg(1'b0, 1'b0);
       cfg[ch].partner    = CH_W'(ch);
       cfg[ch].arm_source = ARM_OWN;
@@ -112,6 +135,24 @@ class total_case_source;
     cfg[C].partner    = CH_W'(P);
   endfunction
 
+  // C alone leaves totalize and keeps following P's ticks
+  local function void set_alone();
+    int unsigned pick;
+    pick              = $urandom_range(0, 2);
+    cfg[C].mode       = (pick == 0) ? MODE_RECIP : (pick == 1) ? MODE_LSQ : MODE_RAW;
+    cfg[C].arm_source = ARM_PARTNER;
+    cfg[C].partner    = CH_W'(P);
+  endfunction
+
+  // a tick record of P that reached the sequencer between C's switch and its switch stamp
+  function void window_record(bit paired);
+    if (paired) begin
+      window_pair++;
+    end else begin
+      window_alone++;
+    end
+  endfunction
+
   // A new input keeps C's event count rising past the edges that arms already outstanding can
   // still capture.
   local function void new_signal(real new_period);
@@ -121,7 +162,8 @@ class total_case_source;
     phase[C]      = real'(now) + real'($urandom_range(0, 10000)) / 100.0;
   endfunction
 
-  // the first edge of a kind after a time, with a jitter of up to a tenth of a cycle
+  // the first edge of a kind after a time and outside the dead stretch, with a jitter of up to a
+  // tenth of a cycle
   local function void find_edge(int ch, real after, bit fall, output real at,
                                 output logic [COUNT_W-1:0] count);
     longint k;
@@ -129,7 +171,7 @@ class total_case_source;
     forever begin
       at = phase[ch] + real'(k) * period[ch] + (fall ? width[ch] : 0.0) +
           real'($urandom_range(0, 200)) / 1000.0 - 0.1;
-      if (at > after) break;
+      if (at > after && !(at >= dead_from[ch] && at < dead_to[ch])) break;
       k++;
     end
     count = count_base[ch] + COUNT_W'(k + 1);
@@ -175,7 +217,7 @@ class total_case_source;
     item                      = blank(ch, now + 1);
     item.cap.kind             = REC_TOKEN;
     item.cap.tag.kind         = TAG_SWITCH;
-    item.cap.tag.epoch        = epoch;
+    item.cap.tag.epoch        = epoch[ch];
     item.cap.tag.epoch_switch = 1'b1;
     item.cap.tag.fall_edge    = cfg[ch].fall_edge;
     item.cap.tag.stream       = cfg[ch].stream;
@@ -188,7 +230,7 @@ class total_case_source;
     kt_tag_t tag;
     tag              = '0;
     tag.kind         = TAG_MEAS;
-    tag.epoch        = epoch;
+    tag.epoch        = epoch[ch];
     tag.gate         = gate;
     tag.boundary     = boundary || (tick_waiting[ch] && tick_tag[ch].boundary);
     tag.epoch_switch = switch_arm || (tick_waiting[ch] && tick_tag[ch].epoch_switch);
@@ -226,7 +268,8 @@ class total_case_source;
 
     // start: a token on each channel, then P's first tick opens gate 0
     if (now == start_at) begin
-      epoch = channel_source::take_shared_epoch();
+      epoch[P] = channel_source::take_shared_epoch();
+      epoch[C] = epoch[P];
       push_token(P);
       push_token(C);
       next_tick = now + 2;
@@ -249,22 +292,46 @@ class total_case_source;
       end else begin
         ticks++;
       end
-      if (switching) begin
+      if (switching && next_alone && cfg[C].mode == MODE_TOTAL) begin
+        // C alone switches, and its switch arm waits past P's next tick stamp
+        alone_switches++;
+        set_alone();
+        new_signal(real'($urandom_range(110, 400)));
+        dead_from[C] = real'(now);
+        dead_to[C]   = real'(now + 130 + int'($urandom_range(20, 300)));
+        next_change  = now + int'($urandom_range(1500, 3000));
+        settings_at.push_back(now);
+        settings_ch.push_back(C);
+        settings_cfg.push_back(cfg[C]);
+        epoch[C]       = channel_source::take_shared_epoch();
+        change_pending = 1'b0;
+        tick(P, boundary, 1'b0);
+        tick(C, 1'b1, 1'b1);
+      end else if (switching) begin
         bit to_total;
         to_total = cfg[C].mode != MODE_TOTAL;
         if (to_total) begin
-          rearm_due   = 1'b1;
-          rearm_epoch = epoch;
+          // only a time interval A re-arms C with the old epoch after the switch
+          rearm_due   = cfg[P].mode == MODE_TI;
+          rearm_epoch = epoch[C];
           rearm_gate  = gate - 1'b1;
           p_switched  = 1'b0;
           switches_to_total++;
+          next_alone = switches_to_total % 3 == 0;
           set_total();
           new_signal(real'($urandom_range(700, 1200)));
           next_change = now + int'($urandom_range(5000, 8000));
         end else begin
+          pair_switches++;
           set_pair();
           new_signal(real'($urandom_range(110, 150)));
           next_change = now + int'($urandom_range(1500, 3000));
+
+          // C's switch stamp comes behind P's late tick stamp
+          if (items[P].size() != 0 && items[P][$].at > now) begin
+            dead_from[C] = real'(now);
+            dead_to[C]   = real'(items[P][$].at + int'($urandom_range(10, 200)));
+          end
         end
         foreach (settings_ch[i]) begin
           if (settings_at[i] < now) settings_at[i] = now;
@@ -275,12 +342,23 @@ class total_case_source;
         settings_at.push_back(now);
         settings_ch.push_back(C);
         settings_cfg.push_back(cfg[C]);
-        epoch          = channel_source::take_shared_epoch();
+        epoch[P]       = channel_source::take_shared_epoch();
+        epoch[C]       = epoch[P];
         change_pending = 1'b0;
         gate           = '0;
         tick(P, 1'b1, 1'b1);
         tick(C, 1'b1, 1'b1);
       end else begin
+        // The last tick of P before a commit into the pair finds its edge only after the
+        // switch tick.
+        if (cfg[C].mode == MODE_TOTAL && !next_alone && !change_pending
+            && next_change <= now + int'(cfg[P].sample)) begin
+          if ($urandom_range(0, 2) != 0) begin
+            late_ticks++;
+            dead_from[P] = real'(now);
+            dead_to[P]   = real'(now + int'(cfg[P].sample) + int'($urandom_range(20, 300)));
+          end
+        end
         tick(P, boundary, 1'b0);
         tick(C, boundary, 1'b0);
       end

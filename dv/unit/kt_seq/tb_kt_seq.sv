@@ -19,7 +19,7 @@ module tb_kt_seq;
   localparam int LOOP_CYCLES = 60000;
   localparam int PULSE_CASE_CYCLES = 40000;
   localparam int MOVE_CYCLES = 40000;
-  localparam int TOTAL_CASE_CYCLES = 60000;
+  localparam int TOTAL_CASE_CYCLES = 70000;
 
   // The regression sums are not part of this bench. Each close sent to them comes back as a job
   // handed to the final arithmetic this many cycles later, as from an idle unit. A job held
@@ -704,9 +704,17 @@ module tb_kt_seq;
         models[ch].take_old_partner(driven_record[old_source], departure);
       end
       if (driven_now[source]) begin
+        int unsigned after_switch;
+        after_switch = models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH];
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
-                                departure);
+                                active_cfg[ch].enable && active_cfg[ch].mode == MODE_TOTAL
+                                && active_cfg[ch].arm_source == ARM_PARTNER, departure);
+        if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
+        begin
+          totals.window_record(active_cfg[source].mode == MODE_TI
+                              && active_cfg[source].partner == CH_W'(ch));
+        end
       end
     end
 
