@@ -2051,11 +2051,10 @@ package kt_seq_tb_pkg;
       // Totalize gated by the partner: each tick stamp of the partner arms this channel, and a
       // tick record that arms nothing closes the open gate flagged no-signal. A record that
       // arrives after the switch in the schedule and before the switch stamp does neither,
-      // because the active settings no longer name this partner for totalize.
+      // because the active settings no longer name the loaded partner for totalize.
       if (stamp.kind != REC_TOKEN && stamp.tag.kind != TAG_TRIG && by_partner()
-          && source == partner && stamp.tag.epoch == epoch
-          && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
-        if (!active_total) begin
+          && stamp.tag.epoch == epoch && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
+        if (source != partner || !active_total) begin
           if ((stamp.kind == REC_STAMP && !total_waiting) || state == GATE_OPEN) begin
             seen[CASE_TOTAL_PARTNER_AFTER_SWITCH]++;
           end

@@ -8,17 +8,20 @@
 // is unanswered. In the pair P's ticks are further apart than the slowest of C's edges, so that
 // B's switch arm, which can wait behind the last slow arm of C, still comes before A's next tick.
 //
-// Every third commit out of totalize names C alone and moves it to another mode that still
-// follows P's ticks, while P keeps its epoch. In that case, and in two of three commits into the
-// pair, a tick stamp of P that carries C's loaded epoch reaches the sequencer after C's switch in
-// the schedule and before C's switch stamp (design review R8-8). C's switch arm finds no edge for
-// a while, and before a commit into the pair P's last tick of totalize also waits past the switch
-// tick for its edge.
+// Every other commit out of totalize names C alone. It moves C to another mode that still follows
+// P's ticks, or to totalize gated by channel 0 (Q), which runs reciprocal mode on its own schedule
+// and joins every commit into totalize, so that its stamps carry C's loaded epoch. In these cases,
+// and in two of three commits into the pair, a tick stamp of P or Q that carries C's loaded epoch
+// reaches the sequencer after C's switch in the schedule and before C's switch stamp (design
+// review R8-8). C's switch arm finds no edge for a while, and before a commit into the pair P's
+// last tick of totalize also waits past the switch tick for its edge. A commit of C alone at a
+// tick of Q takes C back to reciprocal mode on P's ticks.
 class total_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
   localparam int P = 1;
   localparam int C = 2;
+  localparam int Q = 0;
 
   stimulus                      items             [CHANNELS] [$];
   kt_ch_cfg_t                   cfg               [CHANNELS];
@@ -33,6 +36,13 @@ class total_case_source;
   bit                           change_pending;
   int                           next_change;
   bit                           next_alone;
+
+  // Q's schedule, and its switch still to come after a commit into totalize
+  int                           q_next_tick;
+  bit                           q_first;
+  logic        [GATE_IDX_W-1:0] q_gate;
+  bit                           q_pending;
+  logic        [   EPOCH_W-1:0] q_epoch;
 
   // arming
   int                           free_at           [CHANNELS];
@@ -70,6 +80,8 @@ class total_case_source;
   int unsigned                  late_ticks;
   int unsigned                  window_pair;
   int unsigned                  window_alone;
+  int unsigned                  partner_switches;
+  int unsigned                  window_partner;
 
   function new(int start);
     now               = start;
@@ -88,6 +100,11 @@ class total_case_source;
     late_ticks        = 0;
     window_pair       = 0;
     window_alone      = 0;
+    partner_switches  = 0;
+    window_partner    = 0;
+    q_first           = 1'b1;
+    q_pending         = 1'b0;
+    q_gate            = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       free_at[ch]        = start;
       tick_waiting[ch]   = 1'b0;
@@ -106,6 +123,13 @@ class total_case_source;
     period[C]      = 130.0;
     width[C]       = 70.0;
     count_base[C]  = COUNT_W'({$urandom, 16'h0000});
+    period[Q]      = 150.0;
+    width[Q]       = 60.0;
+    cfg[Q].enable  = 1'b1;
+    cfg[Q].mode    = MODE_RECIP;
+    cfg[Q].sample  = SAMPLE_W'(960);
+    cfg[Q].gate    = GATE_W'(1);
+    cfg[Q].timeout = TIMEOUT_W'(2000);
     cfg[P].sample  = SAMPLE_W'(960);
     cfg[P].gate    = GATE_W'(1);
     cfg[P].timeout = TIMEOUT_W'(2000);
@@ -144,9 +168,11 @@ class total_case_source;
     cfg[C].partner    = CH_W'(P);
   endfunction
 
-  // a tick record of P that reached the sequencer between C's switch and its switch stamp
-  function void window_record(bit paired);
-    if (paired) begin
+  // a tick record that reached the sequencer between C's switch and its switch stamp
+  function void window_record(int source);
+    if (source == Q) begin
+      window_partner++;
+    end else if (cfg[P].mode == MODE_TI) begin
       window_pair++;
     end else begin
       window_alone++;
@@ -226,12 +252,12 @@ class total_case_source;
   endfunction
 
   // a tick of P for one of the two channels, merged into a tick still waiting
-  local function void tick(int ch, bit boundary, bit switch_arm);
+  local function void tick(int ch, bit boundary, bit switch_arm, logic [GATE_IDX_W-1:0] index);
     kt_tag_t tag;
     tag              = '0;
     tag.kind         = TAG_MEAS;
     tag.epoch        = epoch[ch];
-    tag.gate         = gate;
+    tag.gate         = index;
     tag.boundary     = boundary || (tick_waiting[ch] && tick_tag[ch].boundary);
     tag.epoch_switch = switch_arm || (tick_waiting[ch] && tick_tag[ch].epoch_switch);
     tag.fall_edge    = cfg[ch].fall_edge;
@@ -264,17 +290,24 @@ class total_case_source;
   function void step(int cycle);
     bit boundary;
     bit switching;
-    now = cycle;
+    bit c_on_p;
+    bit c_on_q;
+    now    = cycle;
+    c_on_p = cfg[C].partner == CH_W'(P);
+    c_on_q = cfg[C].partner == CH_W'(Q);
 
     // start: a token on each channel, then P's first tick opens gate 0
     if (now == start_at) begin
       epoch[P] = channel_source::take_shared_epoch();
       epoch[C] = epoch[P];
+      epoch[Q] = epoch[P];
       push_token(P);
       push_token(C);
-      next_tick = now + 2;
-      ticks     = 0;
-      gate      = '0;
+      push_token(Q);
+      next_tick   = now + 2;
+      q_next_tick = now + 2 + int'($urandom_range(200, 700));
+      ticks       = 0;
+      gate        = '0;
       return;
     end
 
@@ -285,7 +318,7 @@ class total_case_source;
 
     if (now == next_tick) begin
       boundary  = ticks == 0 || ticks >= int'(cfg[P].gate);
-      switching = boundary && change_pending;
+      switching = boundary && change_pending && c_on_p;
       if (boundary) begin
         if (ticks != 0) gate = gate + 1'b1;
         ticks = 1;
@@ -293,20 +326,26 @@ class total_case_source;
         ticks++;
       end
       if (switching && next_alone && cfg[C].mode == MODE_TOTAL) begin
-        // C alone switches, and its switch arm waits past P's next tick stamp
-        alone_switches++;
-        set_alone();
-        new_signal(real'($urandom_range(110, 400)));
+        // C alone switches, and its switch arm waits past the next tick stamp of P or Q
         dead_from[C] = real'(now);
-        dead_to[C]   = real'(now + 130 + int'($urandom_range(20, 300)));
-        next_change  = now + int'($urandom_range(1500, 3000));
+        if (alone_switches % 2 == 1) begin
+          partner_switches++;
+          cfg[C].partner = CH_W'(Q);
+          dead_to[C]     = real'(q_next_tick + 160 + int'($urandom_range(20, 300)));
+        end else begin
+          set_alone();
+          dead_to[C] = real'(now + 130 + int'($urandom_range(20, 300)));
+        end
+        alone_switches++;
+        new_signal(real'($urandom_range(110, 400)));
+        next_change = now + int'($urandom_range(1500, 3000));
         settings_at.push_back(now);
         settings_ch.push_back(C);
         settings_cfg.push_back(cfg[C]);
         epoch[C]       = channel_source::take_shared_epoch();
         change_pending = 1'b0;
-        tick(P, boundary, 1'b0);
-        tick(C, 1'b1, 1'b1);
+        tick(P, boundary, 1'b0, gate);
+        tick(C, 1'b1, 1'b1, gate);
       end else if (switching) begin
         bit to_total;
         to_total = cfg[C].mode != MODE_TOTAL;
@@ -317,7 +356,7 @@ class total_case_source;
           rearm_gate  = gate - 1'b1;
           p_switched  = 1'b0;
           switches_to_total++;
-          next_alone = switches_to_total % 3 == 0;
+          next_alone = switches_to_total % 2 == 0;
           set_total();
           new_signal(real'($urandom_range(700, 1200)));
           next_change = now + int'($urandom_range(5000, 8000));
@@ -345,9 +384,13 @@ class total_case_source;
         epoch[P]       = channel_source::take_shared_epoch();
         epoch[C]       = epoch[P];
         change_pending = 1'b0;
-        gate           = '0;
-        tick(P, 1'b1, 1'b1);
-        tick(C, 1'b1, 1'b1);
+        if (to_total) begin
+          q_pending = 1'b1;
+          q_epoch   = epoch[P];
+        end
+        gate = '0;
+        tick(P, 1'b1, 1'b1, gate);
+        tick(C, 1'b1, 1'b1, gate);
       end else begin
         // The last tick of P before a commit into the pair finds its edge only after the
         // switch tick.
@@ -359,16 +402,47 @@ class total_case_source;
             dead_to[P]   = real'(now + int'(cfg[P].sample) + int'($urandom_range(20, 300)));
           end
         end
-        tick(P, boundary, 1'b0);
-        tick(C, boundary, 1'b0);
+        tick(P, boundary, 1'b0, gate);
+        if (c_on_p) tick(C, boundary, 1'b0, gate);
       end
       next_tick = now + int'(cfg[P].sample);
+    end
+
+    // Q's ticks, each a boundary. C on Q's ticks goes back to reciprocal mode on P's.
+    if (now == q_next_tick) begin
+      bit q_switch;
+      bit c_switch;
+      q_switch = q_pending;
+      c_switch = c_on_q && change_pending;
+      q_gate   = (q_first || q_switch) ? '0 : q_gate + 1'b1;
+      q_first  = 1'b0;
+      if (q_switch) begin
+        epoch[Q]  = q_epoch;
+        q_pending = 1'b0;
+        settings_at.push_back(now);
+        settings_ch.push_back(Q);
+        settings_cfg.push_back(cfg[Q]);
+      end
+      tick(Q, 1'b1, q_switch, q_gate);
+      if (c_switch) begin
+        cfg[C].mode    = MODE_RECIP;
+        cfg[C].partner = CH_W'(P);
+        new_signal(real'($urandom_range(110, 400)));
+        next_change    = now + int'($urandom_range(1500, 3000));
+        change_pending = 1'b0;
+        epoch[C]       = channel_source::take_shared_epoch();
+        settings_at.push_back(now);
+        settings_ch.push_back(C);
+        settings_cfg.push_back(cfg[C]);
+      end
+      if (c_on_q) tick(C, 1'b1, c_switch, q_gate);
+      q_next_tick = now + int'(cfg[Q].sample);
     end
 
     // arms: a waiting trigger first, then the tick. The old-epoch re-arm waits until P's switch
     // record has been driven, so that A's sequencer has left time interval when it arrives.
     foreach (free_at[ch]) begin
-      if (ch != P && ch != C) continue;
+      if (ch != P && ch != C && ch != Q) continue;
       if (now < free_at[ch]) continue;
       if (trig_tag[ch].size() != 0 && now >= trig_from[ch][0]
           && (!trig_foreign[ch][0] || (p_switched && now > p_switch_record))) begin

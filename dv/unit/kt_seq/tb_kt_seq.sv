@@ -19,7 +19,7 @@ module tb_kt_seq;
   localparam int LOOP_CYCLES = 60000;
   localparam int PULSE_CASE_CYCLES = 40000;
   localparam int MOVE_CYCLES = 40000;
-  localparam int TOTAL_CASE_CYCLES = 70000;
+  localparam int TOTAL_CASE_CYCLES = 100000;
 
   // The regression sums are not part of this bench. Each close sent to them comes back as a job
   // handed to the final arithmetic this many cycles later, as from an idle unit. A job held
@@ -712,8 +712,7 @@ module tb_kt_seq;
                                 && active_cfg[ch].arm_source == ARM_PARTNER, departure);
         if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
         begin
-          totals.window_record(active_cfg[source].mode == MODE_TI
-                              && active_cfg[source].partner == CH_W'(ch));
+          totals.window_record(int'(source));
         end
       end
     end
@@ -966,6 +965,10 @@ module tb_kt_seq;
         cap_valid = '0;
         @(negedge clk);
         start_channels(1'b0, 0, 1'b0);
+
+        // The pulse width cases draw from a seed of their own as well, because some of them are
+        // reached only a few times and would move with every change of the phases before them.
+        process::self().srandom(loop_seed + 1);
         cases = new(now + 20);
         rst_n = 1'b1;
         cases_done = 1'b1;

@@ -15,10 +15,12 @@ task automatic check_total_cases();
   check(models[2].seen[CASE_TOTAL_PARTNER_OTHER_EPOCH] >= 2,
         "channel 2: no old-epoch TRIG record met an unanswered trigger");
   check(models[2].seen[CASE_TOTAL_PARTNER_GATE] != 0, "channel 2: no gated totalize job");
-  $display("  %0d commits into the pair (%0d with P's last tick late), %0d of C alone %s",
-           totals.pair_switches, totals.late_ticks, totals.alone_switches, "out of totalize");
-  $display("  tick records of P after C's switch, before its switch stamp: %0d %s, %0d %s",
-           totals.window_pair, "into the pair", totals.window_alone, "with C alone");
-  check(totals.window_pair != 0 && totals.window_alone != 0,
-        "channel 2: no tick record of P between C's switch and its switch stamp");
+  $display("  %0d commits into the pair (%0d with P's last tick late), %0d of C alone %s (%0d %s)",
+           totals.pair_switches, totals.late_ticks, totals.alone_switches, "out of totalize",
+           totals.partner_switches, "onto Q");
+  $display("  tick records after C's switch, before its switch stamp: %0d %s, %0d %s, %0d %s",
+           totals.window_pair, "into the pair", totals.window_alone, "to another mode",
+           totals.window_partner, "of Q");
+  check(totals.window_pair != 0 && totals.window_alone != 0 && totals.window_partner != 0,
+        "channel 2: a commit out of totalize without a tick record between switch and stamp");
 endtask
