@@ -343,4 +343,4 @@ it. Where no fix or test exists yet, the row says so.
      - Channel 1 counts in gate-by-partner totalize on channel 2 (S = 960, G = 4), and a commit makes it the B of a pair on channel 0. A tick stamp of channel 2 reaches kt_seq after channel 1's switch in kt_timebase and 11 cycles before its switch stamp. The specification asked for a TRIG arm of the old epoch, and the design sent none, because kt_seq_total looked at the stamps of the active partner, which already named channel 0. Had the trigger been sent while channel 1 was busy, A's re-arm caused by channel 1's switch stamp could have found it still waiting in kt_timebase, which must never hold two triggers of one channel.
      - low
      - The specification now sends no trigger and closes no gate for a tick record of P that reaches kt_seq while C's active settings are no longer gated totalize by P, and the reference model follows it. kt_seq_total checks the active settings and the partner each record came from, because the active partner alone still let P's old-epoch stamps trigger C when the commit kept P as the partner (C made the B of P), and let stamps of a new partner that carried C's loaded epoch trigger it.
-     - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required. The design's own check of the active settings is not covered yet, because the design before the change passes the same runs and no test moves C onto B of its own partner with an old-epoch stamp of P in the window.
+     - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required there. kt_seq unit testbench, totalize case: channel 2 counts on channel 1 and is moved into B of a pair on channel 1, or by a commit of channel 2 alone into another mode on channel 1's ticks or into gate-by-partner totalize on channel 0, whose stamps carry channel 2's loaded epoch. In each of the three, a tick stamp of the old or the new partner with that epoch arrives between the switch and the switch stamp (case TOTAL_PARTNER_AFTER_SWITCH, counted for each and required). Copies of the testbench model fail it against the design with the older rule (927 errors) and with a check of the active settings that leaves out the partner (658 errors), and so does the design before the change (1,243 errors).

@@ -50,7 +50,10 @@ kt_seq          kt_stamp and kt_seq together: stamp assembly and latency, marker
                 flag the open gate missed in every mode and the gap after it (R6-2, R6-4,
                 R8-2, R8-7); old-epoch empty TRIG records after a switch (R8-5); the old
                 and the new partner's records before A's late switch stamp (R7-3, R8-4);
-                a new-mode gate held behind a late regression job (R6-3)
+                a new-mode gate held behind a late regression job (R6-3); tick stamps
+                of the old or the new partner between a gate-by-partner channel's switch
+                and its switch stamp, when it becomes B of its partner, changes mode or
+                counts on a new partner (R8-8)
 kt_regs         the register map, every reachable refusal code and its order, shadow
                 locks, disjoint commits, W1C against set, window snapshots, irq timing,
                 resets with accesses in the first cycle after them; PAIRING of self
