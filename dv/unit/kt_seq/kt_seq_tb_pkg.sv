@@ -104,6 +104,7 @@ package kt_seq_tb_pkg;
     CASE_TOTAL_PARTNER_OTHER_EPOCH,
     CASE_TOTAL_TRIG_EMPTY_CLOSE,
     CASE_TOTAL_TICK_EMPTY_MARK,
+    CASE_TOTAL_PARTNER_AFTER_SWITCH,
     CASE_PULSE_R1_TIMEOUT,
     CASE_PULSE_F_TIMEOUT,
     CASE_PULSE_R2_TIMEOUT,
@@ -2007,9 +2008,27 @@ package kt_seq_tb_pkg;
       end
     endfunction
 
-    // a record of the partner B, after A's own record of the same cycle
+    // one interval of the waiting measurement into the gate's figures and its sample
+    local function void add_interval(kt_stamp_t stamp, int record_cycle);
+      lsq_expect_t     sample;
+      logic [TS_W-1:0] interval;
+      interval = stamp.ts - waiting_ts;
+      if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
+      if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
+      used++;
+      interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
+      interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
+                    || stamp.flags.overrange;
+      sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
+      sample.sample.add = 1'b1;
+      sample.sample.t = LSQ_T_W'(interval);
+      samples.push_back(sample);
+    endfunction
+
+    // A record of the active partner, after this channel's own record of the same cycle.
+    // active_total says that the active settings are gated totalize by that partner.
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               int record_cycle);
+                               bit active_total, int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
@@ -2030,10 +2049,16 @@ package kt_seq_tb_pkg;
       older = epoch_ahead != 0 && epoch_ahead[EPOCH_W-1];
 
       // Totalize gated by the partner: each tick stamp of the partner arms this channel, and a
-      // tick record that arms nothing closes the open gate flagged no-signal.
+      // tick record that arms nothing closes the open gate flagged no-signal. A record that
+      // arrives after the switch in the schedule and before the switch stamp does neither,
+      // because the active settings no longer name the loaded partner for totalize.
       if (stamp.kind != REC_TOKEN && stamp.tag.kind != TAG_TRIG && by_partner()
           && stamp.tag.epoch == epoch && !(stamp.kind == REC_EMPTY && stamp.flags.by_stop)) begin
-        if (stamp.kind == REC_STAMP && !total_waiting) begin
+        if (source != partner || !active_total) begin
+          if ((stamp.kind == REC_STAMP && !total_waiting) || state == GATE_OPEN) begin
+            seen[CASE_TOTAL_PARTNER_AFTER_SWITCH]++;
+          end
+        end else if (stamp.kind == REC_STAMP && !total_waiting) begin
           expect_trigger(stamp.tag, fall_edge, channel, record_cycle);
           total_waiting = 1'b1;
           seen[CASE_TOTAL_PARTNER_TRIGGER]++;
@@ -2121,15 +2146,7 @@ package kt_seq_tb_pkg;
           seen[CASE_TI_SAME_CYCLE]++;
         end
         if (current && !skipped) begin
-          lsq_expect_t sample;
-          logic [TS_W-1:0] interval;
-          interval = stamp.ts - waiting_ts;
-          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
-          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
-          used++;
-          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
-          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
-                        || stamp.flags.overrange;
+          add_interval(stamp, record_cycle);
           if (moved) begin
             seen[CASE_TI_MOVED_PAIR]++;
             moved = 1'b0;
@@ -2142,10 +2159,6 @@ package kt_seq_tb_pkg;
           end else begin
             seen[CASE_TI_PAIR_TICK]++;
           end
-          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
-          sample.sample.add = 1'b1;
-          sample.sample.t = LSQ_T_W'(interval);
-          samples.push_back(sample);
         end else begin
           ambiguous++;
           if (!current) begin
@@ -2223,20 +2236,8 @@ package kt_seq_tb_pkg;
           ambiguous++;
           if (past[TS_W-1]) seen[CASE_TI_OLD_PARTNER_EARLY]++;
         end else begin
-          lsq_expect_t sample;
-          logic [TS_W-1:0] interval;
-          interval = stamp.ts - waiting_ts;
-          if (used == 0 || $signed(interval - minimum) < 0) minimum = interval;
-          if (used == 0 || $signed(maximum - interval) < 0) maximum = interval;
-          used++;
-          interval_uncal = interval_uncal || waiting_uncal || stamp.flags.uncal;
-          interval_clamp = interval_clamp || waiting_clamp || stamp.flags.clamp
-                        || stamp.flags.overrange;
+          add_interval(stamp, record_cycle);
           seen[CASE_TI_OLD_PARTNER_PAIR]++;
-          sample = '{sample: '0, meta: '0, due: record_cycle + INTERVAL_LATENCY};
-          sample.sample.add = 1'b1;
-          sample.sample.t = LSQ_T_W'(interval);
-          samples.push_back(sample);
         end
       end else if (current) begin
         if (waiting) seen[CASE_TI_OLD_PARTNER_EMPTY]++;

@@ -7,15 +7,25 @@
 // C's input is about as fast as P's ticks while C counts, so that P often ticks while C's trigger
 // is unanswered. In the pair P's ticks are further apart than the slowest of C's edges, so that
 // B's switch arm, which can wait behind the last slow arm of C, still comes before A's next tick.
+//
+// Every other commit out of totalize names C alone. It moves C to another mode that still follows
+// P's ticks, or to totalize gated by channel 0 (Q), which runs reciprocal mode on its own schedule
+// and joins every commit into totalize, so that its stamps carry C's loaded epoch. In these cases,
+// and in two of three commits into the pair, a tick stamp of P or Q that carries C's loaded epoch
+// reaches the sequencer after C's switch in the schedule and before C's switch stamp (design
+// review R8-8). C's switch arm finds no edge for a while, and before a commit into the pair P's
+// last tick of totalize also waits past the switch tick for its edge. A commit of C alone at a
+// tick of Q takes C back to reciprocal mode on P's ticks.
 class total_case_source;
   localparam int unsigned CHANNELS = NUM_CH;
   localparam real FINE_UNITS = 65536.0;
   localparam int P = 1;
   localparam int C = 2;
+  localparam int Q = 0;
 
   stimulus                      items             [CHANNELS] [$];
   kt_ch_cfg_t                   cfg               [CHANNELS];
-  logic        [   EPOCH_W-1:0] epoch;
+  logic        [   EPOCH_W-1:0] epoch             [CHANNELS];
   int                           start_at;
   int                           now;
 
@@ -25,6 +35,14 @@ class total_case_source;
   logic        [GATE_IDX_W-1:0] gate;
   bit                           change_pending;
   int                           next_change;
+  bit                           next_alone;
+
+  // Q's schedule, and its switch still to come after a commit into totalize
+  int                           q_next_tick;
+  bit                           q_first;
+  logic        [GATE_IDX_W-1:0] q_gate;
+  bit                           q_pending;
+  logic        [   EPOCH_W-1:0] q_epoch;
 
   // arming
   int                           free_at           [CHANNELS];
@@ -48,6 +66,8 @@ class total_case_source;
   real                          period            [CHANNELS];
   real                          width             [CHANNELS];
   real                          phase             [CHANNELS];
+  real                          dead_from         [CHANNELS];
+  real                          dead_to           [CHANNELS];
   logic        [   COUNT_W-1:0] count_base        [CHANNELS];
 
   // what the run reached
@@ -55,23 +75,43 @@ class total_case_source;
   int unsigned                  foreign_arms;
   int unsigned                  foreign_empty;
   int unsigned                  foreign_taken;
+  int unsigned                  pair_switches;
+  int unsigned                  alone_switches;
+  int unsigned                  late_ticks;
+  int unsigned                  window_pair;
+  int unsigned                  window_alone;
+  int unsigned                  partner_switches;
+  int unsigned                  window_partner;
 
   function new(int start);
     now               = start;
     start_at          = start;
     change_pending    = 1'b0;
     next_change       = start + int'($urandom_range(1500, 2500));
+    next_alone        = 1'b0;
     rearm_due         = 1'b0;
     p_switched        = 1'b0;
     switches_to_total = 0;
     foreign_arms      = 0;
     foreign_empty     = 0;
     foreign_taken     = 0;
+    pair_switches     = 0;
+    alone_switches    = 0;
+    late_ticks        = 0;
+    window_pair       = 0;
+    window_alone      = 0;
+    partner_switches  = 0;
+    window_partner    = 0;
+    q_first           = 1'b1;
+    q_pending         = 1'b0;
+    q_gate            = '0;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       free_at[ch]        = start;
       tick_waiting[ch]   = 1'b0;
       count_base[ch]     = COUNT_W'({$urandom, $urandom});
       phase[ch]          = real'(start) + real'($urandom_range(0, 5000)) / 100.0;
+      dead_from[ch]      = 0.0;
+      dead_to[ch]        = 0.0;
       cfg[ch]            = random_cfg(1'b0, 1'b0);
       cfg[ch].partner    = CH_W'(ch);
       cfg[ch].arm_source = ARM_OWN;
@@ -83,6 +123,13 @@ class total_case_source;
     period[C]      = 130.0;
     width[C]       = 70.0;
     count_base[C]  = COUNT_W'({$urandom, 16'h0000});
+    period[Q]      = 150.0;
+    width[Q]       = 60.0;
+    cfg[Q].enable  = 1'b1;
+    cfg[Q].mode    = MODE_RECIP;
+    cfg[Q].sample  = SAMPLE_W'(960);
+    cfg[Q].gate    = GATE_W'(1);
+    cfg[Q].timeout = TIMEOUT_W'(2000);
     cfg[P].sample  = SAMPLE_W'(960);
     cfg[P].gate    = GATE_W'(1);
     cfg[P].timeout = TIMEOUT_W'(2000);
@@ -112,6 +159,26 @@ class total_case_source;
     cfg[C].partner    = CH_W'(P);
   endfunction
 
+  // C alone leaves totalize and keeps following P's ticks
+  local function void set_alone();
+    int unsigned pick;
+    pick              = $urandom_range(0, 2);
+    cfg[C].mode       = (pick == 0) ? MODE_RECIP : (pick == 1) ? MODE_LSQ : MODE_RAW;
+    cfg[C].arm_source = ARM_PARTNER;
+    cfg[C].partner    = CH_W'(P);
+  endfunction
+
+  // a tick record that reached the sequencer between C's switch and its switch stamp
+  function void window_record(int source);
+    if (source == Q) begin
+      window_partner++;
+    end else if (cfg[P].mode == MODE_TI) begin
+      window_pair++;
+    end else begin
+      window_alone++;
+    end
+  endfunction
+
   // A new input keeps C's event count rising past the edges that arms already outstanding can
   // still capture.
   local function void new_signal(real new_period);
@@ -121,7 +188,8 @@ class total_case_source;
     phase[C]      = real'(now) + real'($urandom_range(0, 10000)) / 100.0;
   endfunction
 
-  // the first edge of a kind after a time, with a jitter of up to a tenth of a cycle
+  // the first edge of a kind after a time and outside the dead stretch, with a jitter of up to a
+  // tenth of a cycle
   local function void find_edge(int ch, real after, bit fall, output real at,
                                 output logic [COUNT_W-1:0] count);
     longint k;
@@ -129,7 +197,7 @@ class total_case_source;
     forever begin
       at = phase[ch] + real'(k) * period[ch] + (fall ? width[ch] : 0.0) +
           real'($urandom_range(0, 200)) / 1000.0 - 0.1;
-      if (at > after) break;
+      if (at > after && !(at >= dead_from[ch] && at < dead_to[ch])) break;
       k++;
     end
     count = count_base[ch] + COUNT_W'(k + 1);
@@ -175,7 +243,7 @@ class total_case_source;
     item                      = blank(ch, now + 1);
     item.cap.kind             = REC_TOKEN;
     item.cap.tag.kind         = TAG_SWITCH;
-    item.cap.tag.epoch        = epoch;
+    item.cap.tag.epoch        = epoch[ch];
     item.cap.tag.epoch_switch = 1'b1;
     item.cap.tag.fall_edge    = cfg[ch].fall_edge;
     item.cap.tag.stream       = cfg[ch].stream;
@@ -184,12 +252,12 @@ class total_case_source;
   endfunction
 
   // a tick of P for one of the two channels, merged into a tick still waiting
-  local function void tick(int ch, bit boundary, bit switch_arm);
+  local function void tick(int ch, bit boundary, bit switch_arm, logic [GATE_IDX_W-1:0] index);
     kt_tag_t tag;
     tag              = '0;
     tag.kind         = TAG_MEAS;
-    tag.epoch        = epoch;
-    tag.gate         = gate;
+    tag.epoch        = epoch[ch];
+    tag.gate         = index;
     tag.boundary     = boundary || (tick_waiting[ch] && tick_tag[ch].boundary);
     tag.epoch_switch = switch_arm || (tick_waiting[ch] && tick_tag[ch].epoch_switch);
     tag.fall_edge    = cfg[ch].fall_edge;
@@ -222,16 +290,24 @@ class total_case_source;
   function void step(int cycle);
     bit boundary;
     bit switching;
-    now = cycle;
+    bit c_on_p;
+    bit c_on_q;
+    now    = cycle;
+    c_on_p = cfg[C].partner == CH_W'(P);
+    c_on_q = cfg[C].partner == CH_W'(Q);
 
     // start: a token on each channel, then P's first tick opens gate 0
     if (now == start_at) begin
-      epoch = channel_source::take_shared_epoch();
+      epoch[P] = channel_source::take_shared_epoch();
+      epoch[C] = epoch[P];
+      epoch[Q] = epoch[P];
       push_token(P);
       push_token(C);
-      next_tick = now + 2;
-      ticks     = 0;
-      gate      = '0;
+      push_token(Q);
+      next_tick   = now + 2;
+      q_next_tick = now + 2 + int'($urandom_range(200, 700));
+      ticks       = 0;
+      gate        = '0;
       return;
     end
 
@@ -242,29 +318,59 @@ class total_case_source;
 
     if (now == next_tick) begin
       boundary  = ticks == 0 || ticks >= int'(cfg[P].gate);
-      switching = boundary && change_pending;
+      switching = boundary && change_pending && c_on_p;
       if (boundary) begin
         if (ticks != 0) gate = gate + 1'b1;
         ticks = 1;
       end else begin
         ticks++;
       end
-      if (switching) begin
+      if (switching && next_alone && cfg[C].mode == MODE_TOTAL) begin
+        // C alone switches, and its switch arm waits past the next tick stamp of P or Q
+        dead_from[C] = real'(now);
+        if (alone_switches % 2 == 1) begin
+          partner_switches++;
+          cfg[C].partner = CH_W'(Q);
+          dead_to[C]     = real'(q_next_tick + 160 + int'($urandom_range(20, 300)));
+        end else begin
+          set_alone();
+          dead_to[C] = real'(now + 130 + int'($urandom_range(20, 300)));
+        end
+        alone_switches++;
+        new_signal(real'($urandom_range(110, 400)));
+        next_change = now + int'($urandom_range(1500, 3000));
+        settings_at.push_back(now);
+        settings_ch.push_back(C);
+        settings_cfg.push_back(cfg[C]);
+        epoch[C]       = channel_source::take_shared_epoch();
+        change_pending = 1'b0;
+        tick(P, boundary, 1'b0, gate);
+        tick(C, 1'b1, 1'b1, gate);
+      end else if (switching) begin
         bit to_total;
         to_total = cfg[C].mode != MODE_TOTAL;
         if (to_total) begin
-          rearm_due   = 1'b1;
-          rearm_epoch = epoch;
+          // only a time interval A re-arms C with the old epoch after the switch
+          rearm_due   = cfg[P].mode == MODE_TI;
+          rearm_epoch = epoch[C];
           rearm_gate  = gate - 1'b1;
           p_switched  = 1'b0;
           switches_to_total++;
+          next_alone = switches_to_total % 2 == 0;
           set_total();
           new_signal(real'($urandom_range(700, 1200)));
           next_change = now + int'($urandom_range(5000, 8000));
         end else begin
+          pair_switches++;
           set_pair();
           new_signal(real'($urandom_range(110, 150)));
           next_change = now + int'($urandom_range(1500, 3000));
+
+          // C's switch stamp comes behind P's late tick stamp
+          if (items[P].size() != 0 && items[P][$].at > now) begin
+            dead_from[C] = real'(now);
+            dead_to[C]   = real'(items[P][$].at + int'($urandom_range(10, 200)));
+          end
         end
         foreach (settings_ch[i]) begin
           if (settings_at[i] < now) settings_at[i] = now;
@@ -275,22 +381,68 @@ class total_case_source;
         settings_at.push_back(now);
         settings_ch.push_back(C);
         settings_cfg.push_back(cfg[C]);
-        epoch          = channel_source::take_shared_epoch();
+        epoch[P]       = channel_source::take_shared_epoch();
+        epoch[C]       = epoch[P];
         change_pending = 1'b0;
-        gate           = '0;
-        tick(P, 1'b1, 1'b1);
-        tick(C, 1'b1, 1'b1);
+        if (to_total) begin
+          q_pending = 1'b1;
+          q_epoch   = epoch[P];
+        end
+        gate = '0;
+        tick(P, 1'b1, 1'b1, gate);
+        tick(C, 1'b1, 1'b1, gate);
       end else begin
-        tick(P, boundary, 1'b0);
-        tick(C, boundary, 1'b0);
+        // The last tick of P before a commit into the pair finds its edge only after the
+        // switch tick.
+        if (cfg[C].mode == MODE_TOTAL && !next_alone && !change_pending
+            && next_change <= now + int'(cfg[P].sample)) begin
+          if ($urandom_range(0, 2) != 0) begin
+            late_ticks++;
+            dead_from[P] = real'(now);
+            dead_to[P]   = real'(now + int'(cfg[P].sample) + int'($urandom_range(20, 300)));
+          end
+        end
+        tick(P, boundary, 1'b0, gate);
+        if (c_on_p) tick(C, boundary, 1'b0, gate);
       end
       next_tick = now + int'(cfg[P].sample);
+    end
+
+    // Q's ticks, each a boundary. C on Q's ticks goes back to reciprocal mode on P's.
+    if (now == q_next_tick) begin
+      bit q_switch;
+      bit c_switch;
+      q_switch = q_pending;
+      c_switch = c_on_q && change_pending;
+      q_gate   = (q_first || q_switch) ? '0 : q_gate + 1'b1;
+      q_first  = 1'b0;
+      if (q_switch) begin
+        epoch[Q]  = q_epoch;
+        q_pending = 1'b0;
+        settings_at.push_back(now);
+        settings_ch.push_back(Q);
+        settings_cfg.push_back(cfg[Q]);
+      end
+      tick(Q, 1'b1, q_switch, q_gate);
+      if (c_switch) begin
+        cfg[C].mode    = MODE_RECIP;
+        cfg[C].partner = CH_W'(P);
+        new_signal(real'($urandom_range(110, 400)));
+        next_change    = now + int'($urandom_range(1500, 3000));
+        change_pending = 1'b0;
+        epoch[C]       = channel_source::take_shared_epoch();
+        settings_at.push_back(now);
+        settings_ch.push_back(C);
+        settings_cfg.push_back(cfg[C]);
+      end
+      if (c_on_q) tick(C, 1'b1, c_switch, q_gate);
+      q_next_tick = now + int'(cfg[Q].sample);
     end
 
     // arms: a waiting trigger first, then the tick. The old-epoch re-arm waits until P's switch
     // record has been driven, so that A's sequencer has left time interval when it arrives.
     foreach (free_at[ch]) begin
-      if (ch != P && ch != C) continue;
+      if (ch != P && ch != C && ch != Q) continue;
       if (now < free_at[ch]) continue;
       if (trig_tag[ch].size() != 0 && now >= trig_from[ch][0]
           && (!trig_foreign[ch][0] || (p_switched && now > p_switch_record))) begin
