@@ -47,6 +47,11 @@ module kt_lsq
   localparam int unsigned WIDE_W = (1 << LSQ_CHUNK_INDEX_W) * LSQ_CHUNK_W;
   localparam logic [LSQ_CHUNK_INDEX_W-1:0] CHUNK_FINISH = LSQ_CHUNK_INDEX_W'(LSQ_CHUNKS);
 
+  // the top digits are copied again after the handoff and must not lie in the first two chunks
+  if (XX_W - LIMB_W < 2 * LSQ_CHUNK_W) begin : g_top_digit_check
+    $error("kt_lsq: a top digit of the products lies in the first two chunks");
+  end
+
   // queues
   logic           [           NUM_CH-1:0]                   push;
   logic           [           NUM_CH-1:0]                   queued;
@@ -74,6 +79,7 @@ module kt_lsq
   logic           [             CH_W-1:0]                   item_channel_q;
   kt_lsq_sample_t                                           item_q;
   logic           [                  2:0]                   mul_busy;
+  logic           [                  2:0]                   mul_settled;
   logic                                                     item_done;
   logic                                                     handoff;
 
@@ -90,6 +96,7 @@ module kt_lsq
   logic           [             CH_W-1:0]                   acc_channel_q;
   logic                                                     acc_close_q;
   logic                                                     acc_open_q;
+  logic                                                     acc_top_load_q;
   logic           [          LSQ_X_W-1:0]                   acc_x_q;
   logic           [          LSQ_T_W-1:0]                   acc_t_q;
   logic           [             XX_W-1:0]                   acc_xx_q;
@@ -240,6 +247,7 @@ module kt_lsq
     .a_low_i  (next_x_low),
     .b_low_i  (next_x_low),
     .busy_o   (mul_busy[0]),
+    .settled_o(mul_settled[0]),
     .product_o(xx)
   );
 
@@ -255,6 +263,7 @@ module kt_lsq
     .a_low_i  (next_x_low),
     .b_low_i  (next_t_low),
     .busy_o   (mul_busy[1]),
+    .settled_o(mul_settled[1]),
     .product_o(xt)
   );
 
@@ -270,6 +279,7 @@ module kt_lsq
     .a_low_i  (next_t_low),
     .b_low_i  (next_t_low),
     .busy_o   (mul_busy[2]),
+    .settled_o(mul_settled[2]),
     .product_o(tt)
   );
 
@@ -307,6 +317,22 @@ module kt_lsq
       acc_xx_q      <= xx;
       acc_xt_q      <= xt;
       acc_tt_q      <= tt;
+    end else if (acc_top_load_q) begin
+      acc_xx_q[XX_W-LIMB_W+:LIMB_W] <= xx[XX_W-LIMB_W+:LIMB_W];
+      acc_xt_q[XT_W-LIMB_W+:LIMB_W] <= xt[XT_W-LIMB_W+:LIMB_W];
+      acc_tt_q[TT_W-LIMB_W+:LIMB_W] <= tt[TT_W-LIMB_W+:LIMB_W];
+    end
+  end
+
+  // top digits
+  // A multiplier writes its top digit in the cycle after it drops busy, which can be the handoff
+  // cycle, so the handoff may take a stale top digit. We copy the three top digits again in the
+  // next cycle, before the accumulators reach their chunks, to keep the 19-cycle sample slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_top_load_q <= 1'b0;
+    end else begin
+      acc_top_load_q <= handoff && item_q.add;
     end
   end
 
@@ -537,5 +563,8 @@ module kt_lsq
   `KT_ASSERT(staged_not_behind_older,
              stage_load |-> !(seq_pending_i[acc_channel_q] && pending_age > 0))
   `KT_ASSERT_KNOWN(pending_known, seq_pending_i)
+  // a multiplier that is neither settled nor restarted has not written its top digit yet
+  `KT_ASSERT(top_digits_written, acc_top_load_q |-> (mul_settled | mul_busy) == '1)
+  `KT_ASSERT(top_digits_ahead_of_chunks, acc_top_load_q |-> (!handoff && acc_chunk_q == '0))
 
 endmodule

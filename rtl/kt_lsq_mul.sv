@@ -1,11 +1,11 @@
 `include "kt_assert.svh"
 
-// Limb-serial multiplier of the regression sums. One 16x16 partial product is started per
-// cycle, in column order, and each column is added to the carry of the column below, so every
-// finished column leaves one 16-bit digit of the product. A partial product is formed as four
-// 8x8 quarters, which are registered and summed in the next cycle. The operands are read from
-// the cycle after start_i until busy_o falls and must hold still meanwhile, and their low limbs
-// come with start_i.
+// Limb-serial multiplier of the regression and statistics sums. It starts one 16x16 partial
+// product per cycle, in column order, and forms each from four registered 8x8 quarters. Each
+// column sum is kept as a 16-bit low half and a high half whose carries between them come from
+// flops, so no carry chain is longer than the high half. The operands are read from the cycle
+// after start_i until busy_o falls and must hold still meanwhile, and the top digit is written
+// one cycle after busy_o falls, which settled_o shows.
 module kt_lsq_mul
   import kt_pkg::*;
 #(
@@ -20,6 +20,7 @@ module kt_lsq_mul
   input  logic [                  LSQ_LIMB_W-1:0] a_low_i,
   input  logic [                  LSQ_LIMB_W-1:0] b_low_i,
   output logic                                    busy_o,
+  output logic                                    settled_o,
   output logic [(A_LIMBS+B_LIMBS)*LSQ_LIMB_W-1:0] product_o
 );
 
@@ -28,12 +29,17 @@ module kt_lsq_mul
   localparam int unsigned SELECT_W = (1 << INDEX_W) * LIMB_W;
   localparam int unsigned COLUMNS = A_LIMBS + B_LIMBS - 1;
   localparam int unsigned PRODUCT_W = (A_LIMBS + B_LIMBS) * LIMB_W;
-  // a column holds at most min(A, B) partial products plus the carry of the one below
-  localparam int unsigned COLUMN_W = 2 * LIMB_W + 4;
+  // A column holds at most min(A, B) partial products plus the carry of the one below. With at
+  // most 16 columns that is at most 8 products, so the high half needs 4 bits above a limb.
+  localparam int unsigned HIGH_W = LIMB_W + 4;
 
   localparam logic [INDEX_W-1:0] A_LAST = INDEX_W'(A_LIMBS - 1);
   localparam logic [INDEX_W-1:0] B_LAST = INDEX_W'(B_LIMBS - 1);
   localparam logic [INDEX_W-1:0] COLUMN_LAST = INDEX_W'(COLUMNS - 1);
+
+  if (COLUMNS > (1 << INDEX_W)) begin : g_size_check
+    $error("kt_lsq_mul: at most 16 columns");
+  end
 
   logic                 issue_q;
   logic [  INDEX_W-1:0] column_q;
@@ -55,8 +61,13 @@ module kt_lsq_mul
   logic [  INDEX_W-1:0] partial_column_q;
   logic [ 2*LIMB_W-1:0] partial_q;
 
-  logic [ COLUMN_W-1:0] column_sum_q;
-  logic [ COLUMN_W-1:0] column_sum;
+  logic [   LIMB_W-1:0] low_q;
+  logic                 carry_in_q;
+  logic [   HIGH_W-1:0] high_q;
+  logic                 carry_up_q;
+  logic [     LIMB_W:0] low_sum;
+  logic [   HIGH_W-1:0] high_sum;
+  logic                 top_pending_q;
   logic [PRODUCT_W-1:0] product_q;
 
   // partial product order
@@ -129,9 +140,11 @@ module kt_lsq_mul
     if (!rst_ni) begin
       quarter_valid_q <= 1'b0;
       partial_valid_q <= 1'b0;
+      top_pending_q   <= 1'b0;
     end else begin
       quarter_valid_q <= issue_q;
       partial_valid_q <= quarter_valid_q;
+      top_pending_q   <= partial_valid_q && partial_end_q;
     end
   end
 
@@ -155,36 +168,53 @@ module kt_lsq_mul
     partial_column_q <= quarter_column_q;
   end
 
-  // column sums and digits
-  assign column_sum = column_sum_q + COLUMN_W'(partial_q);
+  // split column sums
+  // One 36-bit column sum with the partial product added in a cycle was the slowest path of
+  // both units in synthesis. The low half therefore takes the carry of the previous column as its
+  // carry in, and the high half takes the low half's carry a cycle late.
+  assign low_sum  = {1'b0, low_q} + {1'b0, partial_q[LIMB_W-1:0]} + (LIMB_W + 1)'(carry_in_q);
+  assign high_sum = high_q + HIGH_W'(partial_q[2*LIMB_W-1:LIMB_W]) + HIGH_W'(carry_up_q);
 
-  // Every product starts from a cleared column sum, so it needs no reset.
   always_ff @(posedge clk_i) begin
-    if (start_i || (partial_valid_q && partial_end_q)) begin
-      column_sum_q <= '0;
+    if (start_i) begin
+      low_q      <= '0;
+      carry_in_q <= 1'b0;
+      high_q     <= '0;
+      carry_up_q <= 1'b0;
+    end else if (partial_valid_q && partial_column_end_q) begin
+      low_q      <= high_sum[LIMB_W-1:0];
+      carry_in_q <= low_sum[LIMB_W];
+      high_q     <= high_sum >> LIMB_W;
+      carry_up_q <= 1'b0;
     end else if (partial_valid_q) begin
-      column_sum_q <= partial_column_end_q ? column_sum >> LIMB_W : column_sum;
+      low_q      <= low_sum[LIMB_W-1:0];
+      carry_in_q <= 1'b0;
+      high_q     <= high_sum;
+      carry_up_q <= low_sum[LIMB_W];
     end
   end
 
-  // The last column also leaves the top digit, which holds its carry.
+  // digits
+  // After the last column the next column's start value is the top digit. A new product can
+  // start in the cycle that writes it, because the write reads the halves before start_i clears
+  // them and the new product's first digit comes three cycles later.
   always_ff @(posedge clk_i) begin
     if (partial_valid_q && partial_column_end_q) begin
-      product_q[partial_column_q*LIMB_W+:LIMB_W] <= column_sum[LIMB_W-1:0];
-      if (partial_end_q) begin
-        product_q[PRODUCT_W-LIMB_W+:LIMB_W] <= column_sum[2*LIMB_W-1:LIMB_W];
-      end
+      product_q[partial_column_q*LIMB_W+:LIMB_W] <= low_sum[LIMB_W-1:0];
+    end
+    if (top_pending_q) begin
+      product_q[PRODUCT_W-LIMB_W+:LIMB_W] <= low_q + LIMB_W'(carry_in_q);
     end
   end
 
   assign busy_o    = issue_q || quarter_valid_q || partial_valid_q;
+  assign settled_o = !busy_o && !top_pending_q;
   assign product_o = product_q;
 
   `KT_ASSERT(start_when_idle, start_i |-> !busy_o)
   `KT_ASSERT(a_limb_selected, issue_q |-> a_limb_q == a_padded[a_index_q*LIMB_W+:LIMB_W])
   `KT_ASSERT(b_limb_selected, issue_q |-> b_limb_q == b_padded[b_index*LIMB_W+:LIMB_W])
-  `KT_ASSERT(top_digit_fits,
-             (partial_valid_q && partial_end_q) |-> column_sum[COLUMN_W-1:2*LIMB_W] == '0)
+  `KT_ASSERT(top_digit_fits, top_pending_q |-> (high_q == '0 && !(&low_q && carry_in_q)))
   `KT_ASSERT_KNOWN(busy_known, busy_o)
 
 endmodule

@@ -321,7 +321,7 @@ module kt_stats
     end
   end
 
-  kt_stats_mul #(
+  kt_lsq_mul #(
     .A_LIMBS(LIMBS),
     .B_LIMBS(LIMBS)
   ) u_mul_value (
@@ -337,7 +337,7 @@ module kt_stats
     .product_o(value_square)
   );
 
-  kt_stats_mul #(
+  kt_lsq_mul #(
     .A_LIMBS(LIMBS),
     .B_LIMBS(LIMBS)
   ) u_mul_step (

@@ -68,7 +68,6 @@ rtl/kt_fin_unit.sv
 rtl/kt_fin.sv
 
 // block statistics
-rtl/kt_stats_mul.sv
 rtl/kt_stats.sv
 
 rtl/kt_top.sv
