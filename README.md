@@ -156,9 +156,7 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   ratio with a late B and regression every second gate while its samples stay at the envelope
   is not covered by that bound, no test reaches it, and only the queue's assertion would catch
   an overflow.
-- kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file, and
-  kt_stats' new multiplier repeats the structure of kt_lsq's with its column sums split; kt_lsq's
-  multiplier, now the block's worst synthesis path (+0.473 ns), could use the same one.
+- kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
   the short gates after it can enter a statistics block (R8-2). The specification advises
   TIMEOUT of at most S for statistics.
