@@ -106,9 +106,9 @@ of commit 7aa5ba5. Rows that name another commit ran on RTL that differs from it
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
 | kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.473 ns, no failing endpoint (kt_lsq's multiplier of t squared); every unit keeps at least +0.47 ns | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.97 ns | `make synth` |
-| Cells, registers, area after synthesis | 696,850 cells, 122,811 registers, 13.41 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.478 ns on the RTL of commit 4003c51, no failing endpoint (kt_seq's distance subtractor of channel 0); kt_lsq's worst endpoint is +1.082 ns | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.93 ns | `make synth` |
+| Cells, registers, area after synthesis | 697,861 cells, 122,821 registers, 13.39 mm² | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 8 two-port 256x32, 6 two-port 512x32 (kt_fin's job store), 4 two-port 512x16 | `make synth` |
 | Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.557 ns, hold +0.276 ns; fast corner setup +4.053 ns, hold +0.071 ns) on the RTL of commit 482fa8b | `make pnr PNR_UNIT=kt_top` |
 | Gate-level runs of the synthesized kt_top | `recip_one` passed (7,576 checks), every control output known after reset from unknown values (2,000 checks) | `make gls` |
