@@ -707,6 +707,7 @@ package kt_ref_pkg;
         if (cfg_mode(regs) == MODE_PULSE) model.count_reach("cal_arm_pulse");
         else if (total_by_partner(regs)) model.count_reach("cal_arm_total_partner");
         else model.count_reach("cal_arm_interval_b");
+        if (model.partner_window(index, cycle)) model.count_reach("cal_arm_partner_window");
       end
     endfunction
 
@@ -2117,6 +2118,8 @@ package kt_ref_pkg;
           active = counted.active_at(record.cycle + RECORD_TO_SEQ);
         if (!total_by_partner(active) || cfg_partner(active) != record.channel) begin
           count_reach("total_partner_after_switch");
+          if (record.stamp && !counted.total_unanswered && cfg_enable(active) && cfg_partner(active) == record.channel)
+            count_reach("total_partner_kept_after_switch");
           continue;
         end
         if (record.stamp && !counted.total_unanswered) begin
@@ -2172,6 +2175,16 @@ package kt_ref_pkg;
         ch_regs_t other = active_read(a, cycle - 1);
         if (a != ch && cfg_enable(other) && cfg_mode(other) == MODE_TI && cfg_partner(other) == ch) return 1'b1;
       end
+      return 1'b0;
+    endfunction
+
+    // channel ch is the new partner of an A whose switch record has not
+    // reached the sequencer, so A's loaded settings still name another B
+    function bit partner_window(int ch, longint unsigned cycle);
+      for (int a = 0; a < NUM_CH; a++)
+        if (a != ch && cfg_partner(active_read(a, cycle - 1)) == ch && channels[a].interval_loaded() &&
+            cfg_partner(channels[a].seq_regs) != ch)
+          return 1'b1;
       return 1'b0;
     endfunction
 
