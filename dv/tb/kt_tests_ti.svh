@@ -29,6 +29,9 @@ class kt_test_ti extends kt_test_review;
       "mode_interval_empty_other": empty_other();
       "mode_ratio_fast_b_stream": fast_b_stream();
       "mode_pulse_stop_trigger": pulse_stop_trigger();
+      "mode_interval_new_partner": new_partner();
+      "mode_interval_old_empty_cal": old_empty_calibration();
+      "mode_total_to_partner_b": total_to_partner_b();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -327,8 +330,9 @@ class kt_test_ti extends kt_test_review;
   // before variant, and ends nothing before A's switch stamp. Where the old
   // partner is not seen, A's switch stamp replaces the measurement
   // uncounted, so a missed stamp shows as a lost interval or a lost
-  // ambiguous count. A missed empty record cannot be told from a seen one at
-  // the ports, because both leave the measurement uncounted.
+  // ambiguous count. The results cannot tell a missed empty record from a
+  // seen one, because both leave the measurement uncounted, so
+  // old_empty_calibration shows it by the new partner's calibration arms.
   localparam int OLD_PAIRED = 0;
   localparam int OLD_BEFORE = 1;
   localparam int OLD_EMPTY = 2;
@@ -435,6 +439,275 @@ class kt_test_ti extends kt_test_review;
       env.check(hits[variant] > 0, $sformatf("reached: %s", old_variant_name(variant)));
     end
     env.check(check_interval(0, "old partner's answers") >= 20, "time interval results compared");
+  endtask
+
+  // R7-3 and R8-4, the new partner's records in the window. As in
+  // old_partner, A moves between partners 1 and 2 at its boundary T, its
+  // stamp of tick m - 1 comes at T - 80 and its switch stamp near T + 410.
+  // H = 150, so the threshold is T + 70, and the old partner's re-arm
+  // answers at T + 300, past it. The new partner's first edge after T is
+  // at T + 80, past the threshold as well, so a design that let its records
+  // end the measurement would count it ambiguous instead of pairing it.
+  //   other  its own tick arm of T - S is still out and takes that edge
+  //          (class other), and its late switch arm takes the next ones
+  //          every 60 cycles (ahead, re-armed)
+  //   ahead  its tick arm took an edge at T - 400, so its switch arm goes
+  //          out in T and takes the edge at T + 80 (ahead, re-armed)
+  function void new_partner_settings(int partner, real hz);
+    interval_pair(0, partner, 480, 4, hz, 150);
+    env.settings[3 - partner] = recip(3 - partner, 480, 4, hz);
+  endfunction
+
+  task new_partner();
+    real hz = tick_hz(480);
+    int unsigned ahead_rounds[2] = '{0, 0};
+    int unsigned ignored_rounds = 0;
+    int unsigned paired_rounds = 0;
+    int unsigned compared;
+    int b = 1;
+    bit ok;
+    signal(0, hz);
+    signal(1, 2.0 * hz);
+    signal(2, 2.0 * hz);
+    new_partner_settings(b, hz);
+    start_named(4'b0111, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 60);
+    env.wait_results(0, 2, 200_000, "time interval before the moves");
+
+    for (int round = 0; round < 8; round++) begin
+      bit ahead_only = round[0];
+      int other = 3 - b;
+      kt_ref_pkg::kt_ref_channel primary = env.model.channels[0];
+      longint unsigned boundary;
+      longint unsigned cycle;
+      bit [3:0] code;
+      int unsigned retries;
+      int unsigned ahead_before = env.model.reached("ti_new_partner_ahead");
+      int unsigned ignored_before = env.model.reached("ti_new_partner_ignored");
+      int unsigned paired_before = env.model.reached("ti_old_partner_paired");
+      bit [31:0] old_epoch = primary.epoch;
+
+      new_partner_settings(other, hz);
+      for (int ch = 0; ch < 3; ch++) env.set_channel(ch, env.settings[ch]);
+
+      do begin
+        env.wait_cycles(1);
+        boundary = primary.next_tick + (longint'(primary.active[kt_ref_pkg::S_GATE]) -
+                                        longint'(primary.since_boundary) - 1) * 480;
+      end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * 480 + 100);
+      env.wait_cycles(boundary - 480 - 20 - env.sys.cycle);
+      restart_input(0, real'(boundary) - 79.5);
+      edge_train(b, 770.0, real'(boundary) - 469.5);
+      if (ahead_only) edge_train(other, 480.0, real'(boundary) - 399.5);
+      else edge_train(other, 60.0, real'(boundary) + 80.5);
+      commit_retry(4'b0111, 1'b0, ok, code, cycle, retries);
+      env.check(ok, $sformatf("round %0d: commit accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_until_cycle(boundary + 2);
+      env.check(primary.epoch != old_epoch, $sformatf("round %0d: A switched at its boundary in cycle %0d",
+                                                       round, boundary));
+      env.wait_cycles(1_000);
+      signal(b, 2.0 * hz);
+      signal(other, 2.0 * hz);
+      align_input(0, 0, 30);
+      align_input(other, 0, 60);
+      env.wait_cycles(1_000);
+
+      env.note($sformatf("round %0d (%s): switch at %0d, new partner %0d ahead %0d ignored %0d, old partner paired %0d",
+                         round, ahead_only ? "ahead" : "other", boundary, other,
+                         env.model.reached("ti_new_partner_ahead") - ahead_before,
+                         env.model.reached("ti_new_partner_ignored") - ignored_before,
+                         env.model.reached("ti_old_partner_paired") - paired_before));
+      if (env.model.reached("ti_new_partner_ahead") > ahead_before) ahead_rounds[ahead_only]++;
+      if (!ahead_only && env.model.reached("ti_new_partner_ignored") > ignored_before) ignored_rounds++;
+      if (env.model.reached("ti_old_partner_paired") > paired_before) paired_rounds++;
+      b = other;
+    end
+    env.wait_cycles(3_000);
+    stop_channels(4'b0111);
+    env.note($sformatf("rounds with the new partner's ahead records: %0d of 4 (other), %0d of 4 (ahead)",
+                       ahead_rounds[0], ahead_rounds[1]));
+    env.note($sformatf("rounds with its ignored records: %0d of 4, old partner paired after them: %0d of 8",
+                       ignored_rounds, paired_rounds));
+    env.check(ahead_rounds[0] >= 3 && ahead_rounds[1] >= 3, "reached: the new partner's ahead records in the window");
+    env.check(ignored_rounds >= 3, "reached: the new partner's ignored records in the window");
+    env.check(paired_rounds >= 6, "reached: the old partner's answer pairing after the new partner's records");
+    compared = check_interval(0, "new partner's records");
+    env.check(compared >= 12, $sformatf("%0d time interval results compared", compared));
+  endtask
+
+  // R7-3, the old partner's empty answer. A measurement ended by it leaves
+  // no interval, and one that A's switch stamp replaces leaves none either,
+  // but the end also raises cal_quiet of the new partner, which is A's
+  // active partner from T. So a calibration run on the new partner takes
+  // slots between that empty record and A's switch stamp only when the
+  // record ended the measurement. TIMEOUT = 100 on both partners and H = 150.
+  // The old partner has edges every 70 cycles from T - 440 to T - 90, all
+  // before A's stamp at T - 80, so they are ahead and re-arm it, and its last
+  // re-arm goes out near T - 75 and times out near T + 25, current by then.
+  // The new partner's switch arm in T finds no edge and times out near
+  // T + 100, after which it is free up to its next tick T + 480. Between
+  // rounds B runs at 80 cycles a period.
+  function void old_empty_settings(int partner, real hz);
+    interval_pair(0, partner, 480, 4, hz, 150);
+    env.settings[partner].timeout = 100;
+    env.settings[3 - partner] = recip(3 - partner, 480, 4, hz, 100);
+  endfunction
+
+  task old_empty_calibration();
+    localparam int unsigned ROUNDS = 30;
+    real hz = tick_hz(480);
+    int unsigned empty_rounds = 0;
+    int unsigned window_rounds = 0;
+    int b = 1;
+    bit ok;
+    signal(0, hz);
+    signal(1, 6.0 * hz);
+    signal(2, 6.0 * hz);
+    old_empty_settings(b, hz);
+    start_named(4'b0111, ok);
+    if (!ok) return;
+    align_input(0, 0, 30);
+    align_input(1, 0, 60);
+    align_input(2, 0, 60);
+    env.wait_results(0, 2, 200_000, "time interval before the moves");
+    background_calibration(12, 2_000, 400_000);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int other = 3 - b;
+      kt_ref_pkg::kt_ref_channel primary = env.model.channels[0];
+      longint unsigned boundary;
+      longint unsigned cycle;
+      bit [3:0] code;
+      int unsigned retries;
+      int unsigned empty_before = env.model.reached("ti_old_partner_empty");
+      int unsigned window_before = env.model.reached("cal_arm_partner_window");
+      bit [31:0] old_epoch = primary.epoch;
+      bit wanted;
+
+      old_empty_settings(other, hz);
+      for (int ch = 0; ch < 3; ch++) env.set_channel(ch, env.settings[ch]);
+
+      do begin
+        env.wait_cycles(1);
+        boundary = primary.next_tick + (longint'(primary.active[kt_ref_pkg::S_GATE]) -
+                                        longint'(primary.since_boundary) - 1) * 480;
+      end while (primary.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * 480 + 100);
+      env.wait_cycles(boundary - 480 - 20 - env.sys.cycle);
+      restart_input(0, real'(boundary) - 79.5);
+      edge_train(b, 70.0, real'(boundary) - 439.5);
+      pause_input(b, boundary - 85, boundary + 900);
+      edge_train(other, 1_000.0, real'(boundary) - 399.5);
+      commit_retry(4'b0111, 1'b0, ok, code, cycle, retries);
+      env.check(ok, $sformatf("round %0d: commit accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_until_cycle(boundary + 2);
+      env.check(primary.epoch != old_epoch, $sformatf("round %0d: A switched at its boundary in cycle %0d",
+                                                       round, boundary));
+      env.wait_until_cycle(boundary + 200);
+      wanted = env.model.calib.want(other, env.sys.cycle);
+      env.wait_cycles(800);
+      signal(b, 6.0 * hz);
+      signal(other, 6.0 * hz);
+      align_input(0, 0, 30);
+      align_input(other, 0, 60);
+      env.wait_cycles(1_000);
+
+      env.note($sformatf("round %0d: switch at %0d, old partner %0d empty %0d, new partner %0d wanted hits %0d, calibration arms in the window %0d",
+                         round, boundary, b, env.model.reached("ti_old_partner_empty") - empty_before, other, wanted,
+                         env.model.reached("cal_arm_partner_window") - window_before));
+      if (env.model.reached("ti_old_partner_empty") > empty_before) empty_rounds++;
+      if (env.model.reached("cal_arm_partner_window") > window_before) window_rounds++;
+      b = other;
+    end
+    env.wait_cycles(3_000);
+    stop_channels(4'b0111);
+    env.note($sformatf("rounds with the old partner's empty answer: %0d of %0d, with calibration arms of the new partner after it: %0d",
+                       empty_rounds, ROUNDS, window_rounds));
+    env.check(empty_rounds >= ROUNDS - 2, "reached: the old partner's empty answer in the window");
+    env.check(window_rounds >= 3, "reached: calibration arms of the new partner between that answer and A's switch stamp");
+    env.check(check_interval(0, "old partner's empty answers") >= 20, "time interval results compared");
+  endtask
+
+  // R8-8 with the partner kept. C = 1 counts in gated totalize between the
+  // tick captures of P = 0 (S = 960, G = 4), and a commit makes 0 and 1 a
+  // time interval pair, A = 0 and B = 1, so C's active settings still name P
+  // from its switch in T. P's edge of tick T - S comes at T - 10 + x, its
+  // stamp reaches kt_seq near T + x, and C's switch arm in T takes C's edge at
+  // T + 40, whose stamp reaches kt_seq near T + 51. For x from 1 to about 50
+  // P's old-epoch stamp falls between C's switch and C's switch stamp and
+  // must send no trigger. The rounds sweep x from -6 to 50, and a commit
+  // back to gated totalize ends each round.
+  function void total_layout(real hz);
+    env.settings[0] = recip(0, 960, 4, hz);
+    env.settings[0].partner = 2'd1;
+    env.settings[1] = recip(1, 960, 4, tick_hz(48));
+    env.settings[1].mode = MODE_TOTALIZE;
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+  endfunction
+
+  task total_to_partner_b();
+    real hz = tick_hz(960);
+    int unsigned rounds_reached = 0;
+    bit ok;
+    signal(0, hz);
+    signal(1, tick_hz(48));
+    total_layout(hz);
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    align_input(0, 0, 300);
+    env.wait_results(1, 3, 200_000, "gated totalize before the rounds");
+
+    for (int round = 0; round < 8; round++) begin
+      int x = -6 + 8 * round;
+      kt_ref_pkg::kt_ref_channel partner = env.model.channels[0];
+      longint unsigned boundary;
+      longint unsigned cycle;
+      bit [3:0] code;
+      int unsigned retries;
+      int unsigned earlier = env.model.reached("total_partner_kept_after_switch");
+      bit [31:0] old_epoch = partner.epoch;
+
+      interval_pair(0, 1, 960, 4, hz, 20);
+      for (int ch = 0; ch < 2; ch++) env.set_channel(ch, env.settings[ch]);
+      do begin
+        env.wait_cycles(1);
+        boundary = partner.next_tick + (longint'(partner.active[kt_ref_pkg::S_GATE]) -
+                                        longint'(partner.since_boundary) - 1) * 960;
+      end while (partner.next_tick < env.sys.cycle || boundary < env.sys.cycle + 2 * 960 + 100);
+      env.wait_cycles(boundary - 960 - 20 - env.sys.cycle);
+      edge_train(0, 960.0, real'(boundary) - 10.5 + real'(x));
+      edge_train(1, 48.0, real'(boundary) - 439.5);
+      commit_retry(4'b0011, 1'b0, ok, code, cycle, retries);
+      env.check(ok, $sformatf("round %0d: commit into the pair accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_until_cycle(boundary + 2);
+      env.check(partner.epoch != old_epoch, $sformatf("round %0d: P switched at its boundary in cycle %0d",
+                                                       round, boundary));
+      env.wait_cycles(1_500);
+      env.note($sformatf("round %0d: x = %0d, switch at %0d, old-epoch stamps of P in C's window %0d",
+                         round, x, boundary,
+                         env.model.reached("total_partner_kept_after_switch") - earlier));
+      if (env.model.reached("total_partner_kept_after_switch") > earlier) rounds_reached++;
+
+      total_layout(hz);
+      start_named(4'b0011, ok);
+      if (!ok) return;
+      signal(0, hz);
+      signal(1, tick_hz(48));
+      align_input(0, 0, 300);
+      env.wait_results(1, env.results[1].size() + 3, 200_000, "gated totalize after the round");
+    end
+    env.wait_cycles(2_000);
+    stop_channels(4'b0011);
+    env.note($sformatf("rounds in which an old-epoch stamp of P reached kt_seq in C's window: %0d of 8",
+                       rounds_reached));
+    env.check(rounds_reached >= 6, "reached: P's old-epoch stamp between C's switch and its switch stamp, partner kept");
+    env.check(check_total_partner(1, "counted channel made B of its partner") >= 8, "gated totalize results replayed");
+    env.check(check_interval(0, "pair on the counted channel") >= 4, "time interval results compared");
   endtask
 
   // R5-1: B pauses over three ticks of A. S = 960, A's edge 30 cycles after
@@ -843,7 +1116,8 @@ class kt_test_list_ti;
       "mode_interval_b_pause", "mode_interval_partner_move", "mode_interval_late_fast_b",
       "mode_interval_rearm_late_tick", "mode_interval_trig_ahead", "mode_interval_to_total",
       "commit_rules_pairing", "mode_room_exact", "mode_regression_to_recip", "mode_interval_old_partner",
-      "mode_interval_empty_other", "mode_ratio_fast_b_stream", "mode_pulse_stop_trigger": begin
+      "mode_interval_empty_other", "mode_ratio_fast_b_stream", "mode_pulse_stop_trigger", "mode_interval_new_partner",
+      "mode_interval_old_empty_cal", "mode_total_to_partner_b": begin
         kt_test_ti test = new(env, name);
         return test;
       end
