@@ -278,7 +278,7 @@ it. Where no fix or test exists yet, the row says so.
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm of A's last old tick is out. Its record reaches kt_seq after A's switch cycle, when A's active partner is already channel 2, so it is not a record of B, and the measurement it would have paired is replaced by A's switch stamp without being counted.
      - medium
      - Fixed. Until A's switch record reaches kt_seq, A's sequencer also takes the records of the partner of its loaded settings, through a second set of registered compares in kt_seq_ti. A stamp of class current at or past the threshold pairs, one before it ends the measurement as ambiguous, an empty one ends it uncounted, every other record is not seen, and none of them re-arms. The skipped-edge check compares such a stamp with the old partner's own previous stamp. R8-4 gives the new partner's records in the same window.
-     - kt_seq unit testbench, partner-move phase (in two moves of three A's switch stamp comes 30 to 50 cycles late, and one epoch in three has a holdoff past A's next tick; the old B's re-arm answer comes early in the window, one in four empty, or late behind the new partner's records, or in the cycle of the new partner's switch stamp (R8-4); pairing, ambiguous end, uncounted end and ignored records are each counted and required, and every trigger is checked, so none goes to the old partner); a copy of the design that ignored the old partner failed the testbench of that time (335 errors). Top test mode_interval_partner_move once the reference model follows the rule. Top test mode_interval_old_partner (A's switch stamp about 410 cycles after its switch cycle, the old partner's answer in that window past the threshold, before it and empty, three rounds each, reached and required; it fails on the design before the fix).
+     - kt_seq unit testbench, partner-move phase (in two moves of three A's switch stamp comes 30 to 50 cycles late, and one epoch in three has a holdoff past A's next tick; the old B's re-arm answer comes early in the window, one in four empty, or late behind the new partner's records, or in the cycle of the new partner's switch stamp (R8-4); pairing, ambiguous end, uncounted end and ignored records are each counted and required, and every trigger is checked, so none goes to the old partner); a copy of the design that ignored the old partner failed the testbench of that time (335 errors). Top test mode_interval_partner_move once the reference model follows the rule. Top test mode_interval_old_partner (A's switch stamp about 410 cycles after its switch cycle, the old partner's answer in that window past the threshold, before it and empty, three rounds each, reached and required; it fails on the design before the fix). Top test mode_interval_new_partner (the new partner's first edge after A's switch is past the threshold and comes before the old partner's answer, taken by its own last tick arm as class other or by its switch arm as ahead, each reached in four of four rounds and required, and the old partner's answer pairs after it); copies of the reference model that let the new partner's records end the measurement fail it against the design with 19 errors, or 11 and 18 when only its other or only its ahead records do. Top test mode_interval_old_empty_cal (the old partner's answer empty in every round, and while a calibration run is on the new partner it takes 37 slots between that record and A's switch stamp, which cal_quiet allows only once the record has ended the measurement; reached in 7 of 30 rounds and required); a copy of the model that leaves the measurement waiting fails it with 799 errors, calibration arms not expected.
    * - R7-4
      - The rule that an ahead B stamp re-arms B applied whatever A's mode. A streaming ratio B at 24 MHz with A at 1 MHz and S = 96 was re-armed about every 17 cycles until A's stamp, beyond the stream budget, and a gate-by-partner counted channel would get extra gate boundaries.
      - high
@@ -293,7 +293,7 @@ it. Where no fix or test exists yet, the row says so.
      - A pulse width response in w - 9 drives its trigger in w + 1 for a commit that stops the channel in w, and its arm would go out in the stop cycle w + 2 and escape the stop's disarm, holding the stop and the commit for up to TIMEOUT.
      - medium
      - The specification now states that a stop drops every trigger from w + 1, so no arm of any kind goes out in w + 2. The design already behaved so.
-     - kt_timebase unit testbench (its model holds the stop rule in every cycle with random triggers); top test mode_pulse_stop_trigger (stops swept from r + 7 to r + 14, a trigger in w + 1 reached and required)
+     - kt_timebase unit testbench (its model holds the stop rule in every cycle with random triggers); top test mode_pulse_stop_trigger (stops swept from r + 7 to r + 14, a trigger in w + 1 reached and required). At the ports the stop's two guards against a trigger in w + 1 (the trigger dropped, and no arm in w + 2) have one outcome. Such a trigger could arm no earlier than w + 2, and from w + 2 the channel is stopped and takes no trigger, so either guard alone keeps the arm out and no top test can tell a fault in one of them. A trigger kept past the stop would arm at the next start, and the model checks every arm of those starts in mode_pulse_stop_trigger.
    * - R7-7
      - The ROOM example of the commit protocol put the stop's marker in m = 1,008, one cycle early, and the reservation text and the job path text defined a job's arrival cycle differently once jobs were held at the staging register.
      - low
@@ -343,4 +343,4 @@ it. Where no fix or test exists yet, the row says so.
      - Channel 1 counts in gate-by-partner totalize on channel 2 (S = 960, G = 4), and a commit makes it the B of a pair on channel 0. A tick stamp of channel 2 reaches kt_seq after channel 1's switch in kt_timebase and 11 cycles before its switch stamp. The specification asked for a TRIG arm of the old epoch, and the design sent none, because kt_seq_total looked at the stamps of the active partner, which already named channel 0. Had the trigger been sent while channel 1 was busy, A's re-arm caused by channel 1's switch stamp could have found it still waiting in kt_timebase, which must never hold two triggers of one channel.
      - low
      - The specification now sends no trigger and closes no gate for a tick record of P that reaches kt_seq while C's active settings are no longer gated totalize by P, and the reference model follows it. kt_seq_total checks the active settings and the partner each record came from, because the active partner alone still let P's old-epoch stamps trigger C when the commit kept P as the partner (C made the B of P), and let stamps of a new partner that carried C's loaded epoch trigger it.
-     - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required. The design's own check of the active settings is not covered yet, because the design before the change passes the same runs and no test moves C onto B of its own partner with an old-epoch stamp of P in the window.
+     - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required there. Top test mode_total_to_partner_b makes C the B of its own partner P and sweeps P's edge from 17 cycles before C's switch to 40 after it over eight rounds. In seven of them an old-epoch stamp of P that the active partner alone would let trigger C reaches kt_seq between C's switch and its switch stamp (total_partner_kept_after_switch, required in six). A copy of the reference model that triggers on the active partner alone fails it against the design with 36 errors, a triggered arm of C expected and not seen.

@@ -158,6 +158,16 @@ mode_interval_to_total         a time interval pair turned into reciprocal and g
 mode_interval_old_partner      A moves between partners at a switch whose stamp comes 410      R7-3
                                cycles late, the old partner's answer in between is past the
                                threshold, before it or empty
+mode_interval_new_partner      the same move, with the new partner's first edge after A's      R7-3, R8-4
+                               switch past the threshold, taken by its own last tick arm
+                               (ignored) or by its switch arm (ahead), before the old
+                               partner's answer pairs
+mode_interval_old_empty_cal    the same move with the old partner's answer empty, while a      R7-3
+                               calibration run on the new partner takes the slots that the
+                               ended measurement frees before A's switch stamp
+mode_total_to_partner_b        a gate-by-partner counted channel made B of its own partner,    R8-8
+                               the partner's old-epoch stamp swept across the window between
+                               the counted channel's switch and its switch stamp
 mode_interval_empty_other      B's re-arm of tick m - 1 times out while measurement m waits,   R7-1
                                B's late tick arm or its re-arm pairs (S = 960, TIMEOUT = 480,
                                H = 700)
@@ -261,9 +271,9 @@ specification (the standard deviation, a square root, to 1e-12 relative).
 Ratio results are compared exactly with the partner's own gate of the same
 epoch and index.
 
-The model counts the cases of time interval pairing and of ROOM that the
-directed tests must reach, and each of those tests fails when its case never
-occurred. The counts are printed at the end of every run (``model cases
+The model counts the cases of time interval pairing, gate-by-partner totalize
+and ROOM that the directed tests must reach, and each of those tests fails
+when its case never occurred. The counts are printed at the end of every run (``model cases
 reached``):
 
 ========================================  ==========================================================
@@ -283,8 +293,15 @@ ti_old_partner_paired,                    a current stamp of the old partner pai
 ti_old_partner_before,                    the threshold ends the measurement, or an empty record
 ti_old_partner_empty                      ends it, between A's switch cycle and its switch record
 ti_new_partner_ahead,                     in the same window, an ahead stamp of the new partner
-ti_new_partner_ignored                    re-arms it, or another record of it is ignored (counted,
+ti_new_partner_ignored                    re-arms it, or another record of it is ignored
+cal_arm_partner_window                    a calibration arm of A's new partner before A's switch
+                                          record, after the old partner's record ended the
+                                          measurement
+total_partner_after_switch                a tick record of P reaches kt_seq after the counted
+                                          channel's switch and before its switch record (counted,
                                           not required)
+total_partner_kept_after_switch           the same for a stamp that would have triggered, when the
+                                          commit keeps P as the partner (C made the B of P)
 close_burst_regression,                   three boundary stamps of a regression or a reciprocal
 close_burst_recip                         channel close gates within one tick of its schedule
 close_burst_four                          such closes on all four channels within one tick

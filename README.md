@@ -174,14 +174,13 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
 - Tests that do not reach or cannot show a case: the stop's two guards against a trigger in
-  w + 1 (R7-6) are redundant in kt_timebase, so a fault in one alone is not caught; the
-  tightening of R8-8 for a counted channel made B of its own partner has no test; the empty
-  variant of mode_interval_old_partner cannot show a fault at the ports; the new partner's
-  ahead and ignored records in the R7-3 window are reached at the top level only a few times
-  and not required; the kt_seq unit testbench's model keeps the older gate-by-partner trigger
-  rule, which its stimulus never tells apart; a counted channel of gate-by-partner totalize
-  whose partner keeps timing out gets no calibration arms, and a probe that lets a triggered
-  channel calibrate ahead of a deferred tick was not caught.
+  w + 1 (R7-6) have one outcome at the ports, so a fault in one alone cannot be caught by a
+  top test; the empty variant of mode_interval_old_partner shows only at the new partner's
+  calibration arms (mode_interval_old_empty_cal), not in any result; the kt_seq unit
+  testbench's model keeps the older gate-by-partner trigger rule, which its stimulus never
+  tells apart; a counted channel of gate-by-partner totalize whose partner keeps timing out
+  gets no calibration arms, and a probe that lets a triggered channel calibrate ahead of a
+  deferred tick was not caught.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
   input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
