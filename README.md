@@ -172,11 +172,11 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
 - Tests that do not reach or cannot show a case: the stop's two guards against a trigger in
-  w + 1 (R7-6) are redundant in kt_timebase, so a fault in one alone is not caught; the empty
-  variant of mode_interval_old_partner cannot show a fault at the ports; the new partner's
-  ahead and ignored records in the R7-3 window are reached at the top level only a few times
-  and not required; a counted channel of gate-by-partner totalize whose partner keeps timing
-  out gets no calibration arms, and a probe that lets a triggered channel calibrate ahead of a
+  w + 1 (R7-6) have one outcome at the ports, so a fault in one alone cannot be caught by a
+  top test; the empty variant of mode_interval_old_partner shows only at the new partner's
+  calibration arms (mode_interval_old_empty_cal), not in any result; a counted channel of
+  gate-by-partner totalize whose partner keeps timing out gets no calibration arms, and a
+  probe that lets a triggered channel calibrate ahead of a
   deferred tick was not caught.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
