@@ -313,6 +313,15 @@ package kt_ref_pkg;
     bit [31:0] gate;
   } fin_out_t;
 
+  // a ratio job that still waited when its channel's next close went to kt_lsq
+  typedef struct {
+    longint unsigned cycle;
+    bit [31:0] ratio_epoch;
+    bit [31:0] ratio_gate;
+    bit [31:0] close_epoch;
+    bit [31:0] close_gate;
+  } ratio_behind_t;
+
   // a record that another channel's sequencer decides on
   class kt_ref_crossing;
     int channel;
@@ -669,15 +678,21 @@ package kt_ref_pkg;
     endfunction
 
     function bit cal_ready(longint unsigned cycle);
+      if (!cal_ready_any_role(cycle)) return 1'b0;
+      if (model.triggered_role(index, cycle)) begin
+        if ((cycle % COARSE_MOD) % 8 != 0 || !model.cal_quiet(index, cycle - 1)) return 1'b0;
+        if (record_seen && last_record_response + 11 > cycle) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // the conditions that hold for a channel in any role
+    function bit cal_ready_any_role(longint unsigned cycle);
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!tick_free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
-      if (model.triggered_role(index, cycle)) begin
-        if ((cycle % COARSE_MOD) % 8 != 0 || !model.cal_quiet(index, cycle - 1)) return 1'b0;
-        if (record_seen && last_record_response + 11 > cycle) return 1'b0;
-      end
       return 1'b1;
     endfunction
 
@@ -807,6 +822,7 @@ package kt_ref_pkg;
       bit boundary;
       bit switching;
       bit ticked = 1'b0;
+      bit deferred_first;
 
       // commit actions two cycles after the write
       if (pending != null && !pending_acted && cycle == pending.write_cycle + 2) begin
@@ -937,12 +953,25 @@ package kt_ref_pkg;
       // arm, when that tick opens no gate and the previous arm measured. That
       // cycle is timed by the response and need not be a slot, but no new
       // tick may fall in it.
-      if (deferred && tick_free_at(cycle) && cycle > deferred_tick && !deferred_boundary && !deferred_switch &&
-          last_tick != cycle && !model.triggered_role(index, cycle) &&
-          !last_arm_cal && cycle == next_free(max_cycle(deferred_tick + 1, hold_end + 1)) && cal_ready(cycle)) begin
+      deferred_first = deferred && tick_free_at(cycle) && cycle > deferred_tick && !deferred_boundary &&
+                       !deferred_switch && last_tick != cycle && !last_arm_cal &&
+                       cycle == next_free(max_cycle(deferred_tick + 1, hold_end + 1));
+      if (deferred_first && !model.triggered_role(index, cycle) && cal_ready(cycle)) begin
         cal_arm(cycle);
       end else if (!deferred && cal_slot(cycle)) begin
         cal_arm(cycle);
+      end
+
+      // A triggered channel never calibrates ahead of a deferred tick. Count
+      // the cycles in which only its role keeps the arm out, and those in
+      // which its quiet bit and response age would have let it go as well.
+      if (deferred_first && model.triggered_role(index, cycle) && cal_ready_any_role(cycle)) begin
+        ch_regs_t regs = model.active_read(index, cycle - 1);
+        if (cfg_mode(regs) == MODE_PULSE) model.count_reach("cal_withheld_deferred_pulse");
+        else if (total_by_partner(regs)) model.count_reach("cal_withheld_deferred_total_partner");
+        else model.count_reach("cal_withheld_deferred_interval_b");
+        if (model.cal_quiet(index, cycle - 1) && !(record_seen && last_record_response + 11 > cycle))
+          model.count_reach("cal_withheld_deferred_quiet");
       end
 
       // a trigger for a channel that is not running is ignored
@@ -1615,6 +1644,7 @@ package kt_ref_pkg;
     bit room_observed;
     fin_out_t fin_in[NUM_CH][$];
     fin_out_t fin_out[NUM_CH][$];
+    ratio_behind_t ratio_behind[NUM_CH][$];
 
     // gate results out of kt_fin since the last reset, matched in order
     // against the model's closes
@@ -2416,8 +2446,12 @@ package kt_ref_pkg;
       kt_ref_offer gate_offer = new();
       if (stats_queue[ch].size() > 0 && stats_queue[ch][$].waiting) begin
         int mode = cfg_mode(channels[ch].seq_regs);
-        if (stats_queue[ch][$].epoch != epoch && (mode == MODE_LSQ || mode == MODE_TI))
+        if (stats_queue[ch][$].epoch != epoch && (mode == MODE_LSQ || mode == MODE_TI)) begin
+          ratio_behind_t behind = '{cycle: cycle, ratio_epoch: stats_queue[ch][$].epoch,
+                                    ratio_gate: stats_queue[ch][$].gate, close_epoch: epoch, close_gate: stamps[0].gate};
           count_reach($sformatf("ratio_waits_at_mode%0d_close", mode));
+          ratio_behind[ch].push_back(behind);
+        end
         ratio_leave(stats_queue[ch][$], null, cycle);
         stats_drain(ch);
       end

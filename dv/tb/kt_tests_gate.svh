@@ -7,6 +7,7 @@ class kt_test_gate extends kt_test_ti;
   endfunction
 
   function longint unsigned budget();
+    if (scenario == "calib_triggered_deferred") return 3_000_000;
     return 2_000_000;
   endfunction
 
@@ -19,6 +20,8 @@ class kt_test_gate extends kt_test_ti;
       "nosignal_modes": nosignal_modes();
       "order_into_regression": order_into_regression();
       "nosignal_burst": nosignal_burst();
+      "order_hold_envelope": order_hold_envelope();
+      "calib_triggered_deferred": calib_triggered_deferred();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -43,9 +46,10 @@ class kt_test_gate extends kt_test_ti;
 
   // An input with one pulse per tick of S, its rising edge `delay` cycles
   // after each tick of channel ch. Edges sit 0.4 cycles off the clock edge.
-  function void tick_input(int ch, int unsigned sample, longint unsigned delay, real duty = 0.5);
+  function void tick_input(int ch, int unsigned sample, longint unsigned delay, real duty = 0.5,
+                            int unsigned per_tick = 1);
     longint unsigned tick = env.model.channels[schedule_of(ch)].next_tick;
-    signal(ch, tick_hz(sample), 0.0, 0.0, 0.0, duty);
+    signal(ch, tick_hz(sample) * real'(per_tick), 0.0, 0.0, 0.0, duty);
     env.fe[ch].input_signal.start_ps = cycle_ps(tick + delay) + 0.4 * env.cfg.period_ps;
     env.fe[ch].retarget($realtime);
   endfunction
@@ -539,12 +543,255 @@ class kt_test_gate extends kt_test_ti;
               "reached: the ratio job still waited for B at A's first time interval close");
     expect_all_out(4'b1111, "switches into regression and time interval");
   endtask
+
+  // The case that kt_lsq's queue bound leaves open. A (channel 3) goes from
+  // ratio into regression and back as soon as ROOM takes each commit, at
+  // S = 96 and G = 10, and B (channel 2) is silent from A's switch into
+  // regression until just after A's first regression close, so the ratio job
+  // of A's last ratio gate still waits for B when that close goes to kt_lsq.
+  // Inputs have six pulses per tick. A, channel 0 (reciprocal) and channel 1
+  // (regression) pause over A's first regression boundary, so when they
+  // resume the late boundary stamps close gates on all three together,
+  // channel 0 one cycle ahead of A, and A's merged arm and next tick add two
+  // samples behind the held close.
+  task order_hold_envelope();
+    localparam int unsigned ROUNDS = 12;
+    localparam int A = 3;
+    localparam int B = 2;
+    localparam longint unsigned GATE_CYCLES = 96 * 10;
+    localparam longint unsigned WAIT = 400;
+    localparam bit [3:0] PAIR = (4'b1 << A) | (4'b1 << B);
+    longint unsigned phase[NUM_CH] = '{3, 4, 6, 5};
+    int unsigned switched = 0;
+    int unsigned holds = 0;
+    int unsigned holds_with_samples = 0;
+    int unsigned close_spaced = 0;
+    longint unsigned longest = 0;
+    int unsigned deepest = 0;
+    longint unsigned shortest_spacing = kt_ref_pkg::NEVER;
+    longint unsigned previous_hold = 0;
+
+    // B's late switch stamp can carry a later gate index than 0
+    env.continuity_strict = 1'b0;
+    setup_rings();
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      env.settings[ch] = recip(ch, 96, 10, 6.0 * tick_hz(96), 2_400);
+      env.settings[ch].stream = 1'b1;
+    end
+    env.settings[1].mode = MODE_REGRESSION;
+    start_channels(4'b1111);
+    env.wait_cycles(300);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      tick_input(ch, 96, phase[ch], 0.5, 6);
+      env.model.expect_all_results(ch);
+    end
+    env.settings[A].mode = 3'd2;
+    env.settings[A].partner = 2'(B);
+    env.settings[B].timeout = 3_000;
+    env.settings[B].arm_source = 1'b1;
+    env.settings[B].partner = 2'(A);
+    start_channels(PAIR, 20_000);
+    env.wait_results(A, 3, 100_000, "ratio running");
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      bit accepted;
+      bit [3:0] code;
+      longint unsigned w;
+      int unsigned retries;
+      longint unsigned into;
+      longint unsigned first_close;
+
+      // into regression at the first boundary the commit can reach
+      env.settings[A].mode = MODE_REGRESSION;
+      env.set_channel(A, env.settings[A]);
+      env.set_channel(B, env.settings[B]);
+      commit_retry(PAIR, 1'b0, accepted, code, w, retries, 400, 4);
+      env.check(accepted, $sformatf("round %0d: switch into regression accepted (code %0d)", round, code));
+      into = next_boundary(A);
+      if (into < w + 2) into += GATE_CYCLES;
+      first_close = into + GATE_CYCLES;
+      silence(B, into > env.sys.cycle + 41 ? into - 40 : env.sys.cycle + 1, first_close + WAIT + 1);
+      foreach (phase[ch]) if (ch != B) silence(ch, first_close - 30, first_close + WAIT);
+      env.wait_not_pending(PAIR, 20_000, "switch into regression");
+      env.note($sformatf("round %0d: commit in cycle %0d after %0d ROOM refusals, switch at %0d, first close near %0d",
+                         round, w, retries, into, first_close + WAIT));
+
+      // back to ratio once the reservation of the ratio job has come back
+      env.wait_until_cycle(first_close + WAIT + 60);
+      env.settings[A].mode = 3'd2;
+      env.set_channel(A, env.settings[A]);
+      env.set_channel(B, env.settings[B]);
+      commit_retry(PAIR, 1'b0, accepted, code, w, retries, 400, 4);
+      env.check(accepted, $sformatf("round %0d: switch back to ratio accepted (code %0d)", round, code));
+      env.wait_not_pending(PAIR, 20_000, "switch back to ratio");
+      if (accepted) switched++;
+    end
+    stop_and_drain(4'b1111, "ratio and regression every few gates");
+    env.wait_cycles(3_000);
+    expect_all_out(4'b1111, "ratio and regression every few gates");
+
+    // Each ratio job that waited at a regression close, and the cycles in
+    // which the close could not be taken. The close reaches kt_lsq 10 cycles
+    // after its response, and seq_pending shows the ratio job up to its
+    // arrival in kt_fin, so the close waits until the cycle after it.
+    foreach (env.model.ratio_behind[A][i]) begin
+      kt_ref_pkg::ratio_behind_t behind = env.model.ratio_behind[A][i];
+      longint unsigned at_lsq = behind.cycle + kt_ref_pkg::RECORD_TO_SEQ + 4;
+      longint unsigned ratio_in = kt_ref_pkg::NEVER;
+      longint unsigned close_in = kt_ref_pkg::NEVER;
+      longint unsigned held;
+      int unsigned behind_samples = 0;
+      foreach (env.model.fin_in[A][j]) begin
+        kt_ref_pkg::fin_out_t job = env.model.fin_in[A][j];
+        if (job.epoch == behind.ratio_epoch && job.gate == behind.ratio_gate && ratio_in == kt_ref_pkg::NEVER)
+          ratio_in = job.cycle;
+        if (job.epoch == behind.close_epoch && job.gate == behind.close_gate && close_in == kt_ref_pkg::NEVER)
+          close_in = job.cycle;
+      end
+      env.check(ratio_in != kt_ref_pkg::NEVER && close_in != kt_ref_pkg::NEVER,
+                $sformatf("ratio job of epoch %0d gate %0d and regression job of epoch %0d gate %0d entered kt_fin",
+                          behind.ratio_epoch, behind.ratio_gate, behind.close_epoch, behind.close_gate));
+      if (ratio_in == kt_ref_pkg::NEVER || close_in == kt_ref_pkg::NEVER) continue;
+      env.check(close_in > ratio_in,
+                $sformatf("regression job of epoch %0d gate %0d entered kt_fin in cycle %0d, not after the ratio job (%0d)",
+                          behind.close_epoch, behind.close_gate, close_in, ratio_in));
+      env.check(close_in <= behind.cycle + kt_ref_pkg::RECORD_TO_SEQ + kt_ref_pkg::HELD_JOB_TO_FIN,
+                $sformatf("regression job of epoch %0d gate %0d entered kt_fin %0d cycles after its close reached kt_seq, past 764",
+                          behind.close_epoch, behind.close_gate, close_in - behind.cycle - kt_ref_pkg::RECORD_TO_SEQ));
+      held = ratio_in >= at_lsq ? ratio_in + 1 - at_lsq : 0;
+
+      // A's samples that reached kt_lsq while the close still waited
+      foreach (env.model.stream.history[A][j]) begin
+        kt_ref_pkg::hist_t record = env.model.stream.history[A][j];
+        if (record.kind == kt_ref_pkg::REC_KIND_STAMP && record.epoch == behind.close_epoch &&
+            record.cycle > behind.cycle && record.cycle + kt_ref_pkg::RECORD_TO_SEQ + 4 <= ratio_in)
+          behind_samples++;
+      end
+      env.note($sformatf("close of epoch %0d gate %0d (response %0d): ratio job in kt_fin %0d, regression job %0d, held %0d cycles, %0d samples behind it",
+                         behind.close_epoch, behind.close_gate, behind.cycle, ratio_in, close_in, held,
+                         behind_samples));
+      if (held == 0) continue;
+      holds++;
+      if (behind_samples > 0) holds_with_samples++;
+      if (held > longest) longest = held;
+      if (behind_samples + 1 > deepest) deepest = behind_samples + 1;
+      if (previous_hold != 0) begin
+        if (behind.cycle - previous_hold < shortest_spacing) shortest_spacing = behind.cycle - previous_hold;
+        if (behind.cycle - previous_hold < 4_800) close_spaced++;
+      end
+      previous_hold = behind.cycle;
+    end
+    env.note($sformatf("holds: %0d in %0d rounds, %0d with samples behind the held close, longest %0d cycles, at least %0d samples queued, %0d less than 4,800 cycles after the previous one (shortest spacing %0d)",
+                       holds, switched, holds_with_samples, longest, deepest, close_spaced, shortest_spacing));
+    env.check(count_reached("ratio_waits_at_mode1_close") >= ROUNDS,
+              "reached: the ratio job still waited for B at A's first regression close, in every round");
+    env.check(holds >= ROUNDS, $sformatf("reached: %0d kt_lsq holds, one per round required", holds));
+    env.check(holds_with_samples > 0, "reached: samples of A queued behind a held close");
+    env.check(close_spaced >= ROUNDS / 2,
+              $sformatf("reached: %0d holds less than 4,800 cycles after the previous one", close_spaced));
+  endtask
+
+  // Calibration beside two triggered roles whose ticks are deferred all the
+  // time. B (channel 1) of channel 0's time interval pair at S = 96 re-arms
+  // until a holdoff of 88 cycles has passed, so its re-arm is out at A's next
+  // tick. Channel 3 counts by channel 2's ticks (S = 960) on an input with an
+  // edge every 530 cycles, so its tick and triggered arms wait in turn. The
+  // model predicts every arm, so a calibration arm in the first cycle of a
+  // deferred tick shows at fe_arm_o and fe_cal_o. Then channel 2's input
+  // stops for long enough that a run reaches channel 3, whose quiet bit stays
+  // low while its partner's ticks send no trigger.
+  task calib_triggered_deferred();
+    localparam longint unsigned SILENT = 240_000;
+    localparam int P = 2;
+    localparam int C = 3;
+    real slow_hz = 1.0e12 / (530.0 * env.cfg.period_ps);
+    bit ok;
+    int unsigned deferred_b;
+    int unsigned deferred_c;
+    int unsigned arms_before;
+    int unsigned silent_arms = 0;
+    int unsigned silent_want = 0;
+    int unsigned later_arms = 0;
+    longint unsigned silent_from;
+    longint unsigned silent_to;
+    longint unsigned started;
+
+    signal(1, 9.1e6, 1.0e-6, 4.0);
+    signal(P, 1.7e6, 2.0e-6, 4.0);
+    signal(C, slow_hz, -1.0e-6, 4.0);
+    interval_pair(0, 1, 96, 10, tick_hz(96), 88);
+    env.settings[0].timeout = 200;
+    env.settings[1].timeout = 200;
+    env.settings[P] = recip(P, 960, 10, 1.7e6, 600);
+    env.settings[C] = recip(C, 960, 10, slow_hz, 20_000);
+    env.settings[C].mode = MODE_TOTALIZE;
+    env.settings[C].arm_source = 1'b1;
+    env.settings[C].partner = 2'(P);
+    start_named(4'b1111, ok);
+    if (!ok) return;
+    tick_input(0, 96, 5);
+    env.wait_results(0, 2, 100_000, "time interval before calibration");
+    env.wait_results(C, 2, 100_000, "gated totalize before calibration");
+    background_calibration(12, 30_000, 20_000);
+
+    // deferred ticks of both roles in the cycles the calibration engine wants them
+    started = env.sys.cycle;
+    while (env.sys.cycle < started + 1_200_000 &&
+           (env.model.reached("cal_withheld_deferred_interval_b") < 20 ||
+            env.model.reached("cal_withheld_deferred_total_partner") < 20))
+      env.wait_cycles(1_000);
+    deferred_b = count_reached("cal_withheld_deferred_interval_b");
+    deferred_c = count_reached("cal_withheld_deferred_total_partner");
+    void'(count_reached("cal_withheld_deferred_quiet"));
+    env.check(deferred_b >= 20, "reached: deferred ticks of B that only the triggered role kept from calibration");
+    env.check(deferred_c >= 20,
+              "reached: deferred ticks of the counted channel that only the triggered role kept from calibration");
+
+    // the partner times out on every tick
+    arms_before = env.model.reached("cal_arm_total_partner");
+    silent_from = env.sys.cycle + 10;
+    silent_to = silent_from + SILENT;
+    silence(P, silent_from, silent_to);
+    fork
+      begin
+        env.wait_until_cycle(silent_from + 960 * 3);
+        while (env.sys.cycle < silent_to) begin
+          @(negedge env.sys.clk);
+          if (env.fe[C].vif.arm === 1'b1 && env.fe[C].vif.cal === 1'b1) silent_arms++;
+          if (env.model.calib.want(C, env.sys.cycle)) silent_want++;
+        end
+      end
+    join
+    env.note($sformatf("partner silent for %0d cycles: %0d calibration arms on channel %0d, cal_want high in %0d cycles",
+                       SILENT, silent_arms, C, silent_want));
+    env.check(silent_want > 0, "reached: a run wanted the counted channel while its partner timed out");
+    env.check(silent_arms == 0, $sformatf("%0d calibration arms on the counted channel while its partner timed out",
+                                          silent_arms));
+    env.check(env.model.reached("cal_arm_total_partner") == arms_before,
+              "the model predicted no calibration arm on the counted channel while its partner timed out");
+
+    // the partner back, and the counted channel calibrates again
+    started = env.sys.cycle;
+    while (env.sys.cycle < started + 600_000 && later_arms == 0) begin
+      @(negedge env.sys.clk);
+      if (env.fe[C].vif.arm === 1'b1 && env.fe[C].vif.cal === 1'b1) later_arms++;
+    end
+    env.note($sformatf("first calibration arm on channel %0d %0d cycles after its partner resumed", C,
+                       env.sys.cycle - started));
+    env.check(later_arms > 0, "calibration arms on the counted channel once its partner answers again");
+    env.check(check_interval(0, "time interval with deferred B ticks") >= 20, "time interval results replayed");
+    env.check(check_total_partner(C, "gated totalize by a partner that times out") >= 10,
+              "gated totalize results replayed");
+    stop_channels(4'b1111, 20_000);
+  endtask
 endclass
 
 class kt_test_list_gate;
   static function kt_test create(string name, kt_env env);
     case (name)
-      "nosignal_budget", "nosignal_pulse_room", "nosignal_modes", "order_into_regression", "nosignal_burst": begin
+      "nosignal_budget", "nosignal_pulse_room", "nosignal_modes", "order_into_regression", "nosignal_burst",
+      "order_hold_envelope", "calib_triggered_deferred": begin
         kt_test_gate test = new(env, name);
         return test;
       end
