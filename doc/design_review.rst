@@ -223,7 +223,7 @@ it. Where no fix or test exists yet, the row says so.
      - Channels that take triggered arms (B of a time interval pair, pulse width, the counted channel of gate-by-partner totalize) are skipped by kt_calib while they run (R4-5), so they keep the table they had as long as the role lasts; a pair started from reset flags every result uncal.
      - medium
      - Fixed. kt_seq drives a quiet bit per channel (no time interval measurement waits for the channel as B, no pulse width measurement in progress, and for the counted channel of gate-by-partner totalize the latest own tick answered with no trigger out). kt_timebase gives a channel in a triggered role calibration arms only in slots where the bit is high and its latest record has reached kt_seq (response 11 or more cycles back), never ahead of a deferred tick, and kt_calib goes round robin over every running channel again. An assertion in kt_timebase checks that no trigger of such a channel meets its calibration arm.
-     - kt_timebase unit testbench (the model predicts every calibration arm from the quiet bits; a directed case calibrates B of a pair, a pulse width channel and a counted channel while a kt_seq stand-in triggers them, and checks that no trigger meets a calibration arm); kt_seq unit testbench (the model predicts every quiet bit and requires each role to hold one low); kt_calib unit testbench (runs swap on B, a pulse width channel and a counted channel in their roles, and a role taken in mid-run keeps its run); top test calib_triggered_channels once the reference model follows the rule
+     - kt_timebase unit testbench (the model predicts every calibration arm from the quiet bits; a directed case calibrates B of a pair, a pulse width channel and a counted channel while a kt_seq stand-in triggers them, and checks that no trigger meets a calibration arm); kt_seq unit testbench (the model predicts every quiet bit and requires each role to hold one low); kt_calib unit testbench (runs swap on B, a pulse width channel and a counted channel in their roles, and a role taken in mid-run keeps its run); top test calib_triggered_channels once the reference model follows the rule; top test calib_triggered_deferred (B at S = 96 and a gate-by-partner counted channel with deferred ticks in the cycles a calibration arm could go ahead of them but for the role, counted and required, every arm predicted; the counted channel takes no calibration arm while its partner times out, and takes them again once it answers). A copy of the reference model that lets these channels calibrate ahead of a deferred tick fails it.
    * - R5-5
      - "Ahead" in the rule of B's ticks is defined for tick records only, so a TRIG record of B that belongs to A's next tick (a re-arm asked by an ahead record, answered before A's stamp of that tick) sends no trigger, and the next tick stamp of B pairs as ahead with skipped edges and is left out as ambiguous.
      - low
@@ -318,7 +318,7 @@ it. Where no fix or test exists yet, the row says so.
      - Channel 0 switches from ratio to regression while its ratio job still waits for a late B stamp, so its first kt_lsq close must wait for that job, for up to 200 cycles (one pass of kt_seq's staging register over the 20 jobs of its queues). The hold kept the close in kt_lsq's accumulator stage and so stopped the whole engine. Closes of channels 1 to 3 one to three cycles later waited behind it, and under full load the jobs of channels that met no hold left up to 415 cycles after their closing samples, past kt_lsq's stated 332 cycles, the kt_lsq entry times of the commit protocol and the 76-cycle service bound. The two job slots per channel were also too few for three bunched closes and a stop.
      - high
      - kt_lsq's arbiter passes over a channel whose head sample is a held close and serves the others, and the held channel's later samples wait in its queue. A hold of 200 cycles leaves at most seven samples in the queue of eight, a job of the held channel leaves within 760 cycles, and every other channel keeps 332. Each channel has four job slots. Assertions check the 200-cycle hold bound and that every close finds a free slot.
-     - kt_lsq unit testbench (20 cases of one channel held for 200 cycles while the other three close gates whose jobs must leave during the hold, with every channel at the input bound, and 12 cases of three closes within 9 cycles and a stop, half of them held; every job checked against 332 cycles, or 760 after a hold of its own channel). A copy with the engine-wide hold fails it with 183 errors, and one with two slots with 304 errors and 305 assertion failures.
+     - kt_lsq unit testbench (20 cases of one channel held for 200 cycles while the other three close gates whose jobs must leave during the hold, with every channel at the input bound, and 12 cases of three closes within 9 cycles and a stop, half of them held; every job checked against 332 cycles, or 760 after a hold of its own channel). A copy with the engine-wide hold fails it with 183 errors, and one with two slots with 304 errors and 305 assertion failures. Top test order_hold_envelope (A switched between ratio with a silent B and regression at S = 96 and G = 10 as fast as ROOM allows, a kt_lsq hold in every one of 12 rounds 2,880 cycles apart, each of 20 cycles with two samples queued, counted and required; no assertion fires). It reaches holds more often than the bound assumes, but not a 200-cycle hold or a queue near eight.
    * - R8-4
      - A commit moves A from partner 1 to partner 2 while channel 1's re-arm is out and A's switch stamp is late. Channel 2's switch stamp (ahead, of the newer epoch) or a late capture of its own schedule (class other) came past the threshold before channel 1's answer and ended the waiting measurement as ambiguous, although channel 2's edges say nothing about channel 1's. When both came in one cycle, channel 2's record went first.
      - medium

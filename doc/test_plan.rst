@@ -194,6 +194,15 @@ nosignal_burst                 two regression and two reciprocal channels at S =
 order_into_regression          a ratio channel switched into regression and into time          R6-3
                                interval while its B answers late and kt_seq's staging
                                register is busy, results of every channel in gate order
+order_hold_envelope            a ratio channel switched into regression and back as soon as    R8-3
+                               ROOM takes each commit (S = 96, G = 10), B silent so that the
+                               ratio job waits at every first regression close, and a pause
+                               that bunches that close with two samples behind it
+calib_triggered_deferred       background calibration beside B of a time interval pair at      R5-4
+                               S = 96 and a gate-by-partner counted channel, both with ticks
+                               deferred by their triggered arms, then the partner silent
+                               for 240,000 cycles and no calibration arm on the counted
+                               channel until the partner answers again
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
@@ -291,7 +300,51 @@ close_burst_four                          such closes on all four channels withi
 room_gate_out                             ROOM refuses for a gate reservation still out
 room_first_cycle                          a commit is accepted in the first cycle after the
                                           return (counted, not required)
+ratio_waits_at_mode1_close,               a ratio job still waits for B when its channel's first
+ratio_waits_at_mode3_close                regression or time interval close goes to kt_lsq
+cal_withheld_deferred_interval_b,         the first cycle of a deferred tick of a triggered
+cal_withheld_deferred_total_partner,      channel meets every condition of the calibration arm
+cal_withheld_deferred_pulse               that goes ahead of a deferred tick but the role (pulse
+                                          width counted, not required)
+cal_withheld_deferred_quiet               the same with the channel's quiet bit high and its
+                                          response age at 11 or more (counted, not required)
 ========================================  ==========================================================
+
+In order_hold_envelope the testbench takes the kt_fin arrival cycles of the
+probe below and, for every ratio job that waited at a regression close,
+counts the cycles in which kt_lsq could not take that close (from 10 cycles
+after its response up to the ratio job's arrival), and A's samples that
+reached kt_lsq in that span, which waited in A's queue behind the close. It
+requires a hold in every round, samples behind a held close, and at least
+half the holds less than 4,800 cycles after the previous one. Every
+regression job must arrive after the ratio job and within 764 cycles of its
+close. In ``make test TESTS=top:order_hold_envelope`` (seed 186, both
+simulators) all 12 rounds hold the close for 20 cycles with two
+samples in A's queue, 2,880 cycles apart, and no assertion fires. So the
+test reaches holds more often than the bound of Regression sums assumes,
+but a queue of two, far from the eight entries, because a 200-cycle hold
+needs kt_seq's queues full of other channels' jobs at the moment of the
+close, which this stimulus does not produce.
+
+calib_triggered_deferred reaches the first cycle of a deferred tick of B
+and of the counted channel with every other condition of the calibration
+arm that goes ahead of a deferred tick met. It requires 20 of each, and in
+``make test TESTS=top:calib_triggered_deferred`` (seed 187) it reaches 627
+and 20 under the simulator and 633 and 20 under Verilator. The model
+predicts a tick arm there, so a calibration arm in that cycle fails the
+test at ``fe_cal_o``, and a copy of the model that lets B and the counted
+channel calibrate there fails it against the design. In none of those
+cycles were the quiet bit high and the response 11 or more cycles old as
+well. For these two roles that cannot happen, because their deferred tick
+arms two cycles after the response of the arm that held it, so a fault that
+kept the quiet bit and the age rule would not show.
+
+While the partner times out, the counted channel's quiet bit stays low by
+its tick rule, so the specification gives it no calibration arm even while
+a run wants it. The test counts ``fe_cal_o`` arms of that channel over
+240,000 silent cycles (none, with ``cal_want`` high for 36,606 of them) and
+requires one after the partner answers again. A copy of the model without
+the tick rule fails the test.
 
 ROOM depends on the cycles in which kt_fin takes each job and presents each
 result, which the ports do not show. A probe bound into ``kt_top``

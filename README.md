@@ -154,8 +154,9 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   such holds come at most once per 4,800 cycles with the channel's samples at the envelope of
   Regression sums, or once per 1,920 cycles at one sample per tick. A channel switched between
   ratio with a late B and regression every second gate while its samples stay at the envelope
-  is not covered by that bound, no test reaches it, and only the queue's assertion would catch
-  an overflow.
+  is not covered by that bound. The top test order_hold_envelope holds such a channel every
+  2,880 cycles, but only for 20 cycles with two samples queued, so the queue's assertion
+  remains the only check near its bound.
 - kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file, and
   kt_stats' new multiplier repeats the structure of kt_lsq's with its column sums split; kt_lsq's
   multiplier, now the block's worst synthesis path (+0.473 ns), could use the same one.
@@ -179,9 +180,13 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   variant of mode_interval_old_partner cannot show a fault at the ports; the new partner's
   ahead and ignored records in the R7-3 window are reached at the top level only a few times
   and not required; the kt_seq unit testbench's model keeps the older gate-by-partner trigger
-  rule, which its stimulus never tells apart; a counted channel of gate-by-partner totalize
-  whose partner keeps timing out gets no calibration arms, and a probe that lets a triggered
-  channel calibrate ahead of a deferred tick was not caught.
+  rule, which its stimulus never tells apart. The probe that let a triggered channel calibrate
+  ahead of a deferred tick was not run again. calib_triggered_deferred reaches those ticks of B
+  and of a counted channel, and a copy of the reference model that lets them calibrate there
+  fails it, but it does not reach them with the quiet bit high and the response 11 or more
+  cycles old, which for these two roles never happens at a deferred tick. A counted channel of
+  gate-by-partner totalize whose partner keeps timing out gets no calibration arms, as the
+  specification says, and that test checks it.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
   input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
