@@ -733,7 +733,7 @@ class kt_test_gate extends kt_test_ti;
     tick_input(0, 96, 5);
     env.wait_results(0, 2, 100_000, "time interval before calibration");
     env.wait_results(C, 2, 100_000, "gated totalize before calibration");
-    background_calibration(12, 30_000, 20_000);
+    background_calibration(12, 30_000, 60_000);
 
     // deferred ticks of both roles in the cycles the calibration engine wants them
     started = env.sys.cycle;
