@@ -329,8 +329,8 @@ close, which this stimulus does not produce.
 calib_triggered_deferred reaches the first cycle of a deferred tick of B
 and of the counted channel with every other condition of the calibration
 arm that goes ahead of a deferred tick met. It requires 20 of each, and in
-``make test TESTS=top:calib_triggered_deferred`` (seed 187) it reaches 627
-and 20 under the simulator and 633 and 20 under Verilator. The model
+``make test TESTS=top:calib_triggered_deferred`` (seed 187) it reaches 936
+and 20 under the simulator and 946 and 20 under Verilator. The model
 predicts a tick arm there, so a calibration arm in that cycle fails the
 test at ``fe_cal_o``, and a copy of the model that lets B and the counted
 channel calibrate there fails it against the design. In none of those
@@ -342,9 +342,17 @@ kept the quiet bit and the age rule would not show.
 While the partner times out, the counted channel's quiet bit stays low by
 its tick rule, so the specification gives it no calibration arm even while
 a run wants it. The test counts ``fe_cal_o`` arms of that channel over
-240,000 silent cycles (none, with ``cal_want`` high for 36,606 of them) and
-requires one after the partner answers again. A copy of the model without
-the tick rule fails the test.
+240,000 silent cycles and requires none, with ``cal_want`` high for 75,509
+of them under the simulator and 75,605 under Verilator, and one after the
+partner answers again. A copy of the model without the tick rule fails the
+test.
+
+Note that B's runs in this test end by CAL_TIMEOUT without a single hit. At
+S = 96 with a holdoff of 88 cycles, B's measurement pairs 88 cycles or more
+after A's stamp, close to A's next tick, so B's quiet bit is never high in a
+slot whose span ends before that tick. The specification allows this, and the
+model predicts it, but such a B keeps its table for as long as the pair
+runs.
 
 ROOM depends on the cycles in which kt_fin takes each job and presents each
 result, which the ports do not show. A probe bound into ``kt_top``

@@ -186,7 +186,9 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   fails it, but it does not reach them with the quiet bit high and the response 11 or more
   cycles old, which for these two roles never happens at a deferred tick. A counted channel of
   gate-by-partner totalize whose partner keeps timing out gets no calibration arms, as the
-  specification says, and that test checks it.
+  specification says, and that test checks it. B of a time interval pair whose measurements
+  pair only near A's next tick (S = 96 and a holdoff of 88 cycles in that test) gets no
+  calibration arm either, so its runs end by CAL_TIMEOUT and it keeps its table.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
   input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
