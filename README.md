@@ -154,8 +154,9 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   such holds come at most once per 4,800 cycles with the channel's samples at the envelope of
   Regression sums, or once per 1,920 cycles at one sample per tick. A channel switched between
   ratio with a late B and regression every second gate while its samples stay at the envelope
-  is not covered by that bound, no test reaches it, and only the queue's assertion would catch
-  an overflow.
+  is not covered by that bound. The top test order_hold_envelope holds such a channel every
+  2,880 cycles, but only for 20 cycles with two samples queued, so the queue's assertion
+  remains the only check near its bound.
 - kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
   the short gates after it can enter a statistics block (R8-2). The specification advises
@@ -174,10 +175,16 @@ is not proved equal to its RTL (first item below), and a release needs that proo
 - Tests that do not reach or cannot show a case: the stop's two guards against a trigger in
   w + 1 (R7-6) have one outcome at the ports, so a fault in one alone cannot be caught by a
   top test; the empty variant of mode_interval_old_partner shows only at the new partner's
-  calibration arms (mode_interval_old_empty_cal), not in any result; a counted channel of
-  gate-by-partner totalize whose partner keeps timing out gets no calibration arms, and a
-  probe that lets a triggered channel calibrate ahead of a
-  deferred tick was not caught.
+  calibration arms (mode_interval_old_empty_cal), not in any result. The probe that let a
+  triggered channel calibrate ahead of a deferred tick was not run again.
+  calib_triggered_deferred reaches those ticks of B and of a counted channel, and a copy of
+  the reference model that lets them calibrate there fails it, but it does not reach them with
+  the quiet bit high and the response 11 or more cycles old, which for these two roles never
+  happens at a deferred tick. A counted channel of gate-by-partner totalize whose partner keeps
+  timing out gets no calibration arms, as the specification says, and that test checks it. B
+  of a time interval pair whose measurements pair only near A's next tick (S = 96 and a
+  holdoff of 88 cycles in that test) gets no calibration arm either, so its runs end by
+  CAL_TIMEOUT and it keeps its table.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
   input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
