@@ -8,12 +8,16 @@ of a gate, tau its length and sigma_t the RMS single-shot error that the resolut
 measured. Channels listed with --limitation are scored and printed apart, and do not decide
 the outcome.
 
-When the run also dumped its stamps and the macro model's captures, a second table breaks each
-spread down. Every stamp's error against its true edge time is split into the mean error of its
+The run also dumps its stamps and the macro model's captures, and a second table breaks each
+spread down. Every gate is found in the stamps from its own open_ts and sample count, and its
+closing stamp must be the next gate's opening stamp. Its value0 must equal the regression over
+exactly those stamps, computed from exact integer sums and rounded once, and the stamps' float
+fit must agree within 1e-11. A gate that cannot be found or reproduced fails the run, whatever
+the channel. Every stamp's error against its true edge time is split into the mean error of its
 tap code over the run (the table's own error, which repeats wherever the code comes back) and
 the rest (the spread of edges within a bin). Each part is fitted over the gates like the stamps
-themselves, and the stamps' own fit shows any rounding in the design's value0. The breakdown is
-informative and does not decide the outcome.
+themselves. These parts, and the single-shot error of each channel's stamps, are informative
+and do not decide the outcome.
 """
 import argparse
 import csv
@@ -21,6 +25,7 @@ import json
 import re
 import struct
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -40,25 +45,37 @@ def read_rows(path):
         return list(csv.DictReader(handle))
 
 
-def slopes(x, t, starts, length):
-    """Least-squares slope of t on x over each gate of `length` samples from `starts`."""
+def slopes(x, t, windows):
+    """Least-squares slope of t on x over each (first, last) window of samples."""
     result = []
-    for start in starts:
-        xs = x[start:start + length]
-        ts = t[start:start + length]
+    for first, last in windows:
+        xs = x[first:last + 1]
+        ts = t[first:last + 1]
         xs = xs - xs.mean()
         result.append(float(np.dot(xs, ts - ts.mean()) / np.dot(xs, xs)))
     return np.array(result)
 
 
+def exact_value0(counts, ts, first, last, ftb):
+    """value0 of the gate from exact integer sums, rounded once to binary64."""
+    xs = [counts[i] - counts[first] for i in range(first, last + 1)]
+    ts = [(ts[i] - ts[first]) % (1 << 64) for i in range(first, last + 1)]
+    n = len(xs)
+    sum_x = sum(xs)
+    sum_t = sum(ts)
+    dxx = n * sum(x * x for x in xs) - sum_x * sum_x
+    dxt = n * sum(x * t for x, t in zip(xs, ts)) - sum_x * sum_t
+    return float(Fraction(ftb * 65536 * dxx, dxt)) if dxt > 0 else float("nan")
+
+
 def breakdown(folder, by_channel, gate_count, latency):
     """Splits every channel's spread into the table's error and the spread within bins."""
+    problems = []
     try:
         stamps = read_rows(folder / "stamps.csv")
         captures = read_rows(folder / "captures.csv")
     except OSError as error:
-        print(f"no breakdown: {error}")
-        return
+        return [f"no breakdown: {error}"]
     true_edge = {}
     for row in captures:
         if row["cal"] == "0" and row["in_reset"] == "0":
@@ -67,57 +84,72 @@ def breakdown(folder, by_channel, gate_count, latency):
 
     print()
     print("Breakdown of the spread (stamp errors in ps, spreads as fractional frequency error)")
-    print(f"{'Ch':<4}{'RMS':>7}{'Table':>7}{'In bin':>7}{'Codes':>7}{'value0':>11}{'Stamps':>11}"
-          f"{'Table':>11}{'In bin':>11}{'White':>11}{'Rounding':>11}")
+    print(f"{'Ch':<4}{'RMS':>7}{'Worst':>7}{'Table':>7}{'In bin':>7}{'Codes':>7}{'Exact':>7}{'value0':>11}"
+          f"{'Stamps':>11}{'Table':>11}{'In bin':>11}{'White':>11}{'Rounding':>11}")
     for channel in sorted(by_channel):
         gates = by_channel[channel][:gate_count]
         period_ps = float(gates[0]["period_ps"])
         input_hz = float(gates[0]["input_hz"])
-        samples = int(np.median([int(row["samples"]) for row in gates]))
+        ftb = int(gates[0]["ftb"])
+        if "open_ts" not in gates[0]:
+            problems.append(f"channel {channel}: the results dump has no open_ts, so the gates cannot be aligned")
+            continue
 
-        # the channel's regression stamps, one per sample, in order
-        cycles, codes, errors, counts = [], [], [], []
-        for row in stamps:
-            if int(row["channel"]) != channel or row["uncal"] == "1":
-                continue
-            sample = int(row["response_cycle"]) - latency
-            truth = true_edge.get((channel, sample))
-            if truth is None:
-                continue
+        # the channel's stamps in order, each the sample of its response cycle
+        rows = [row for row in stamps if int(row["channel"]) == channel]
+        cycles = np.array([int(row["response_cycle"]) - latency for row in rows])
+        codes = np.array([int(row["code"]) for row in rows])
+        ts = [int(row["ts"]) % (1 << 64) for row in rows]
+        position = {value: index for index, value in enumerate(ts)}
+
+        # each gate from its own opening stamp and sample count
+        windows = []
+        for index, gate in enumerate(gates):
+            first = position.get(int(gate["open_ts"]) % (1 << 64))
+            last = None if first is None else first + int(gate["samples"]) - 1
+            if first is None or last >= len(ts):
+                problems.append(f"channel {channel} gate {gate['gate']}: its stamps are not in the stamp dump")
+                break
+            if index + 1 < len(by_channel[channel]):
+                following = position.get(int(by_channel[channel][index + 1]["open_ts"]) % (1 << 64))
+                if following != last:
+                    problems.append(f"channel {channel} gate {gate['gate']}: the closing stamp (sample "
+                                    f"{last - first + 1}) is not the next gate's opening stamp")
+            windows.append((first, last))
+        if len(windows) < len(gates):
+            continue
+        used = np.concatenate([np.arange(first, last + 1) for first, last in windows])
+        missing = [int(cycles[i]) for i in used if (channel, int(cycles[i])) not in true_edge]
+        if missing:
+            problems.append(f"channel {channel}: {len(missing)} stamps of the gates have no capture "
+                            f"(first at sample cycle {missing[0]})")
+            continue
+
+        # every stamp's error against its true edge
+        errors = np.zeros(len(ts))
+        counts = [0] * len(ts)
+        truth_time = np.zeros(len(ts))
+        for i in used:
+            elapsed, _, count = true_edge[(channel, int(cycles[i]))]
             # signed, since a stamp on the coarse/fine seam can lie after its sample cycle
-            fine = ((sample % (1 << 48)) * 65536 - int(row["ts"])) % (1 << 64)
+            fine = ((int(cycles[i]) % (1 << 48)) * 65536 - ts[i]) % (1 << 64)
             if fine >= 1 << 63:
                 fine -= 1 << 64
-            cycles.append(sample)
-            codes.append(int(row["code"]))
-            errors.append(truth[0] - fine * period_ps / 65536.0)
-            counts.append(truth[2])
-        cycles = np.array(cycles)
-        codes = np.array(codes)
-        errors = np.array(errors)
-        counts = np.array(counts, dtype=np.float64)
-        spacing = int(gates[0]["sample_cycles"])
-        steady = np.flatnonzero(np.diff(cycles) > 2 * spacing)
-        first = int(steady[-1]) + 1 if steady.size else 0
-
-        # gate g of the dump starts where the stamps' own fit gives its value0
-        truth_time = cycles * period_ps - np.array([true_edge[(channel, c)][0] for c in cycles])
+            errors[i] = elapsed - fine * period_ps / 65536.0
+            counts[i] = count
+            truth_time[i] = int(cycles[i]) * period_ps - elapsed
         stamp_time = truth_time + errors
+        count_values = np.array(counts, dtype=np.float64)
+
+        # the design's value0 against the regression over exactly the gate's samples
         measured = np.array([binary64(int(row["value0"])) for row in gates])
-        want = measured[0] / (float(gates[0]["ftb"]) * period_ps * 1e-12)
-        start = None
-        for offset in range(first, min(first + 4 * samples, len(cycles) - samples)):
-            rate = 1e12 / slopes(counts, stamp_time, [offset], samples)[0]
-            if abs(rate / want - 1.0) < 1e-12:
-                start = offset
-                break
-        if start is None or start + (len(gates) - 1) * (samples - 1) + samples > len(cycles):
-            print(f"{channel:<4}no match between the stamps and the first gate's value0")
-            continue
-        starts = [start + g * (samples - 1) for g in range(len(gates))]
+        exact = sum(exact_value0(counts, ts, first, last, ftb) == value
+                    for (first, last), value in zip(windows, measured))
+        if exact != len(gates):
+            problems.append(f"channel {channel}: value0 is the regression over the gate's own stamps "
+                            f"in only {exact} of {len(gates)} gates")
 
         # the table's error per code, and the rest within the bin
-        used = np.concatenate([np.arange(s0, s0 + samples) for s0 in starts])
         table = {}
         for code in np.unique(codes[used]):
             table[code] = float(np.mean(errors[used][codes[used] == code]))
@@ -125,23 +157,27 @@ def breakdown(folder, by_channel, gate_count, latency):
         bin_part = errors - table_part
 
         period_true = 1e12 / input_hz
-        design = measured / (float(gates[0]["ftb"]) * period_ps * 1e-12) / input_hz - 1.0
-        stamp_fit = period_true / slopes(counts, stamp_time, starts, samples) - 1.0
-        table_fit = -slopes(counts, table_part, starts, samples) / period_true
-        bin_fit = -slopes(counts, bin_part, starts, samples) / period_true
+        design = measured / (ftb * period_ps * 1e-12) / input_hz - 1.0
+        stamp_fit = period_true / slopes(count_values, stamp_time, windows) - 1.0
+        table_fit = -slopes(count_values, table_part, windows) / period_true
+        bin_fit = -slopes(count_values, bin_part, windows) / period_true
         unmatched = int(np.sum(np.abs(design - stamp_fit) > 1e-11))
         if unmatched:
-            print(f"{channel:<4}the stamps reproduce value0 in only {len(gates) - unmatched} of {len(gates)} gates")
-            continue
+            problems.append(f"channel {channel}: the stamps' fit reproduces value0 in only "
+                            f"{len(gates) - unmatched} of {len(gates)} gates")
+        samples = int(np.median([last - first + 1 for first, last in windows]))
+        spacing = int(gates[0]["sample_cycles"])
         rms = float(np.sqrt(np.mean(errors[used] ** 2)))
+        worst = float(np.max(np.abs(errors[used])))
         tau = (samples - 1) * spacing * period_ps * 1e-12
         white = rms * 1e-12 * np.sqrt(12.0 / samples) / tau
-        distinct = np.median([np.unique(codes[s0:s0 + samples]).size for s0 in starts])
-        print(f"{channel:<4}{rms:>7.2f}{float(np.std(table_part[used])):>7.2f}"
-              f"{float(np.std(bin_part[used])):>7.2f}{distinct:>7.0f}"
+        distinct = np.median([np.unique(codes[first:last + 1]).size for first, last in windows])
+        print(f"{channel:<4}{rms:>7.2f}{worst:>7.2f}{float(np.std(table_part[used])):>7.2f}"
+              f"{float(np.std(bin_part[used])):>7.2f}{distinct:>7.0f}{exact:>7}"
               f"{float(np.std(design, ddof=1)):>11.3e}{float(np.std(stamp_fit, ddof=1)):>11.3e}"
               f"{float(np.std(table_fit, ddof=1)):>11.3e}{float(np.std(bin_fit, ddof=1)):>11.3e}"
               f"{white:>11.3e}{float(np.max(np.abs(design - stamp_fit))):>11.1e}")
+    return problems
 
 
 def main():
@@ -217,8 +253,8 @@ def main():
 
     if not by_channel:
         problems.append("no gate results")
-    elif (folder / "stamps.csv").exists():
-        breakdown(folder, by_channel, args.gates, args.latency)
+    else:
+        problems += breakdown(folder, by_channel, args.gates, args.latency)
     if problems:
         for problem in problems:
             print(f"FAIL  precision: {problem}")

@@ -907,15 +907,15 @@ class kt_test_precision extends kt_calib_test;
       env.fail($sformatf("cannot write %s", path));
       return;
     end
-    $fdisplay(file, "channel,gate,flags,samples,sample_cycles,ftb,period_ps,input_hz,value0");
+    $fdisplay(file, "channel,gate,flags,samples,sample_cycles,ftb,period_ps,input_hz,open_ts,value0");
     for (int ch = 0; ch < NUM_CH; ch++)
       for (int i = 0; i < env.results[ch].size(); i++) begin
         if (env.results[ch][i].record.header.mode != MODE_REGRESSION || env.results[ch][i].record.gate == 0) continue;
-        $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.9f,%0d", ch, env.results[ch][i].record.gate,
+        $fdisplay(file, "%0d,%0d,%0d,%0d,%0d,%0d,%0.4f,%0.9f,%0d,%0d", ch, env.results[ch][i].record.gate,
                   env.results[ch][i].record.header.flags, env.results[ch][i].record.samples,
                   env.settings[ch].sample, env.ftb, env.cfg.period_ps,
                   env.fe[ch].input_signal.freq_hz * (1.0 + env.fe[ch].input_signal.offset),
-                  env.results[ch][i].record.value0);
+                  env.results[ch][i].record.open_ts, env.results[ch][i].record.value0);
       end
     $fclose(file);
   endfunction
