@@ -292,7 +292,10 @@ streaming reconfig: $(LONG_BINARY)
 # precision score takes sigma_t from the last resolution run. PRECISION_INPUTS can set other
 # inputs (+INPUT<c>_HZ=<Hz>), and PRECISION_LIMITATION names the channels that are scored
 # apart as a stated limitation (channel 3's near-commensurate input by default).
+# RESOLUTION_HITS and PRECISION_HITS give log2 of the calibration hits. Only 20 measures the
+# targets, and fewer hits serve short diagnostic runs.
 RESOLUTION_DIR ?= $(BUILD)/resolution
+RESOLUTION_HITS ?= 20
 PRECISION_DIR ?= $(BUILD)/precision
 PRECISION_HITS ?= 20
 PRECISION_INPUTS ?=
@@ -302,7 +305,7 @@ SCORE_SEED ?= 61
 .PHONY: resolution precision
 resolution: $(LONG_BINARY)
 	@mkdir -p $(RESOLUTION_DIR)
-	@status=0; timeout $(LONG_TIMEOUT) $(call long_run,resolution,$(SCORE_SEED),\
+	@status=0; timeout $(LONG_TIMEOUT) $(call long_run,resolution,$(SCORE_SEED),+HITS=$(RESOLUTION_HITS) \
 	  +STAMP_DUMP=$(RESOLUTION_DIR)/stamps.csv +FE_DUMP=$(RESOLUTION_DIR)/captures.csv \
 	  +RESULT_DUMP=$(RESOLUTION_DIR)/results.csv) \
 	  > $(RESOLUTION_DIR)/sim.log 2>&1 || status=$$?; echo $$status > $(RESOLUTION_DIR)/sim.exit
