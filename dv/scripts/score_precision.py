@@ -32,6 +32,8 @@ import numpy as np
 
 MARGIN = 1.25
 RESULT = re.compile(r"^RESULT (\S+) checks=(\d+) errors=(\d+)\s*$", re.M)
+HITS = re.compile(r"calibration: background \d+, 2\^(\d+) hits")
+TARGET_LOG2_HITS = 20
 FLAG_UNCAL = 1 << 5
 FLAG_CLAMP = 1 << 6
 
@@ -207,9 +209,16 @@ def main():
         problems.append(f"the simulator exited with {code}")
     if not match or int(match.group(2)) == 0 or int(match.group(3)) != 0:
         problems.append("the simulation did not pass" if match else "no RESULT line in the simulation log")
-    if not resolution.get("passed") or "rms_ps_reported" not in resolution:
-        print("FAIL  precision: the resolution run did not pass, so sigma_t is not known")
+    hits = HITS.search(log)
+    if not hits:
+        problems.append("no calibration line in the simulation log")
+    elif int(hits.group(1)) < TARGET_LOG2_HITS:
+        problems.append(f"calibrated with 2^{hits.group(1)} hits, and the target is set at 2^{TARGET_LOG2_HITS}")
+    if "rms_ps_reported" not in resolution:
+        print("FAIL  precision: the resolution run gave no RMS error, so sigma_t is not known")
         return 1
+    if not resolution.get("passed"):
+        problems.append("sigma_t comes from a resolution run that did not pass")
     sigma_s = resolution["rms_ps_reported"] * 1e-12
 
     by_channel = {}

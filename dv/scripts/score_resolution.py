@@ -4,8 +4,9 @@
 Each calibrated stamp that the design reported in a result (as an opening or closing stamp) is
 matched to the macro model's capture with the same sample cycle, and its error is the
 calibrated fine value against the true time from the edge to the sampling clock edge. The
-target is at most 20 ps RMS and at most 70 ps worst case. The run fails when the simulation
-did not pass, when a stamp has no capture, or when fewer than --min-stamps stamps are scored.
+target is at most 20 ps RMS and at most 70 ps worst case with 2^20 calibration hits. The run
+fails when the simulation did not pass, when it calibrated with fewer hits, when a stamp has no
+capture, or when fewer than --min-stamps stamps are scored. Such a run still prints its figures.
 """
 import argparse
 import csv
@@ -19,11 +20,19 @@ import numpy as np
 RMS_TARGET_PS = 20.0
 WORST_TARGET_PS = 70.0
 RESULT = re.compile(r"^RESULT (\S+) checks=(\d+) errors=(\d+)\s*$", re.M)
+HITS = re.compile(r"calibration: background \d+, 2\^(\d+) hits")
+TARGET_LOG2_HITS = 20
 
 
 def read_csv(path):
     with open(path, newline="") as handle:
         return list(csv.DictReader(handle))
+
+
+def calibration_hits(log):
+    """log2 of the hits of the run's first calibration, or None when the log does not give it."""
+    match = HITS.search(log)
+    return int(match.group(1)) if match else None
 
 
 def simulation_passed(folder):
@@ -54,6 +63,11 @@ def main():
         passed, detail = simulation_passed(folder)
         if not passed:
             problems.append(detail)
+        log2_hits = calibration_hits((folder / "sim.log").read_text(errors="replace"))
+        if log2_hits is None:
+            problems.append("no calibration line in the simulation log")
+        elif log2_hits < TARGET_LOG2_HITS:
+            problems.append(f"calibrated with 2^{log2_hits} hits, and the target is set at 2^{TARGET_LOG2_HITS}")
         stamps = read_csv(folder / "stamps.csv")
         captures = read_csv(folder / "captures.csv")
         results = read_csv(folder / "results.csv")
@@ -100,7 +114,7 @@ def main():
     if len(errors_reported) < args.min_stamps:
         problems.append(f"only {len(errors_reported)} reported calibrated stamps, {args.min_stamps} needed")
 
-    summary = {"stamps_reported": len(errors_reported), "stamps_all": len(errors_all)}
+    summary = {"stamps_reported": len(errors_reported), "stamps_all": len(errors_all), "log2_hits": log2_hits}
     print(f"{'Stamps':<34}{'Count':>8}{'Mean ps':>10}{'RMS ps':>10}{'Worst ps':>10}")
     for name, values in (("reported in results (target)", errors_reported),
                          ("every calibrated model stamp", errors_all)):
