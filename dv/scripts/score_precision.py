@@ -120,7 +120,8 @@ def breakdown(folder, by_channel, gate_count, latency):
             windows.append((first, last))
         if len(windows) < len(gates):
             continue
-        used = np.concatenate([np.arange(first, last + 1) for first, last in windows])
+        # a boundary stamp belongs to two gates and counts once
+        used = np.unique(np.concatenate([np.arange(first, last + 1) for first, last in windows]))
         missing = [int(cycles[i]) for i in used if (channel, int(cycles[i])) not in true_edge]
         if missing:
             problems.append(f"channel {channel}: {len(missing)} stamps of the gates have no capture "
