@@ -434,7 +434,7 @@ fewer than 1,000 stamps are scored, or when the run itself failed. It writes
 the measured RMS error to ``build/resolution/summary.json``. A run of
 ``make resolution SIMULATOR=verilator`` on commit 305283c took 550 s for
 10.7 million cycles, about 8.7 million of them in the calibration run. The last
-run, on the RTL of commit ade5534, ended with no error in 7,473,520 checks and
+run, on the RTL of commit d82effb, ended with no error in 7,477,706 checks and
 gave the same 14.68 ps RMS and 35.28 ps worst case. Long runs set CAL_MAXBIN to a quarter
 of the hits, because the reset value of 4,096 is below the average bin at
 2^20 hits and such a run must fail WIDE. The design swaps that table in
@@ -477,9 +477,7 @@ fbd962b, which is the released RTL except for gate-by-partner totalize, met
 the bound at seven generic inputs: with the default inputs (seed 61) 1.852e-8,
 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz, with channel 3's
 near-commensurate input at 1.194e-7 scored apart, and with seed 62 and the
-inputs below 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8. In the first of them
-the score reproduces channel 3's value0 from the dumped stamps in only 45 of
-100 gates, which was not looked into. The earlier
+inputs below 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8. The earlier
 two runs of ``make precision SIMULATOR=verilator`` on commit 395c8bb
 took eight generic inputs through ``PRECISION_INPUTS`` with
 ``PRECISION_LIMITATION`` empty (seed 61 with channel 3 at 4.41271 MHz, and
@@ -518,6 +516,37 @@ bound. The earlier run with 2^16-hit tables missed there
 run by hand under Verilator and scored over its ten gates) shows the same effect magnified: table error of
 23 to 26 ps RMS, and at 2.72 MHz a table part of 8.1e-8 against 3.1e-8 for
 white noise.
+
+The breakdown finds every gate in the dumped stamps from the result's own
+open_ts and sample count. The gate's closing stamp must be the next gate's
+opening stamp, and its value0 must equal the regression over exactly those
+stamps, computed from exact integer sums and rounded once, or the run fails
+on any channel. The score used to place the gates at a fixed stride from the
+first offset whose fit gave the first gate's value0. Most gates of channel 3
+keep one tap code, so that fit comes back at other offsets, and the score
+then matched channel 3's value0 in only 45 of 100 gates. The run of ``make
+precision SIMULATOR=verilator`` on the RTL of commit d82effb (seed 61) gave the
+same spreads as above, and value0 equals the exact regression over the gate's
+own stamps in all 100 gates of every channel. In the 44 gates of channel 3
+that hold a code change, a window shifted by one sample, or with one sample
+dropped or repeated, does not give value0.
+
+The same run scores the single-shot error of every channel's regression
+stamps against the true edge times, with each channel's own 2^20-hit table.
+This is informative, since the target is measured by ``make resolution`` on
+channel 0. That run calibrates only channel 0, and calibrating all four would
+take about four times its 8.7 million calibration cycles. Channel 3's stamps
+fall in only 45 tap codes, because its input drifts by 2 ns against the clock
+over the run.
+
+=======  ========  ========  ==============  ======================================
+Channel  RMS       Worst     Stamps (codes)  Measured by
+=======  ========  ========  ==============  ======================================
+0        14.50 ps  36.02 ps  20,001 (226)    ``make precision SIMULATOR=verilator``
+1        14.62 ps  35.92 ps  20,001 (227)    ``make precision SIMULATOR=verilator``
+2        14.22 ps  34.39 ps  20,001 (229)    ``make precision SIMULATOR=verilator``
+3        14.44 ps  33.53 ps  20,001 (45)     ``make precision SIMULATOR=verilator``
+=======  ========  ========  ==============  ======================================
 
 
 Cases still open

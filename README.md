@@ -184,9 +184,10 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   channel calibrate ahead of a deferred tick was not caught.
 - Regression precision leaves the least margin at inputs that sample few phases of the clock in
   a gate (2.72 MHz: 1.686e-8 and 1.942e-8 in two runs against 2.242e-8). The near-commensurate
-  input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation, and for that channel the
-  scoring script reproduces value0 from the dumped stamps in only 45 of 100 gates, which was
-  not looked into. Single-shot resolution is measured on channel 0 only.
+  input of DR-13 misses its bound (1.194e-7 with 2^20-hit tables) as a stated limitation. The
+  single-shot target is measured on channel 0 only. `make precision SIMULATOR=verilator` scores
+  every channel's regression stamps as well (14.2 to 14.6 ps RMS, 33.5 to 36.0 ps worst), but
+  channel 3's fall in only 45 tap codes.
 - The merge proof runs with a macro latency of one cycle and the coarse count starting 12 cycles
   before its wrap, and both proofs are bounded at the depths above. M021's proof assumes the
   operand load order that kt_fin_unit keeps, which no assertion checks.
