@@ -431,7 +431,10 @@ that the design reported as the opening or closing stamp of a result is
 compared with the macro model's true edge time. The target is 20 ps RMS and
 70 ps worst case, and ``score_resolution.py`` fails when either is missed, when
 fewer than 1,000 stamps are scored, or when the run itself failed. It writes
-the measured RMS error to ``build/resolution/summary.json``. A run of
+the measured RMS error to ``build/resolution/summary.json``. Both scores also
+fail a run calibrated with fewer than 2^20 hits (``RESOLUTION_HITS`` and
+``PRECISION_HITS`` give log2 of the hits for short diagnostic runs), though
+they still print its figures. A run of
 ``make resolution SIMULATOR=verilator`` on commit 305283c took 550 s for
 10.7 million cycles, about 8.7 million of them in the calibration run. The last
 run, on the RTL of commit d82effb, ended with no error in 7,477,706 checks and
