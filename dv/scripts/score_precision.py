@@ -61,12 +61,12 @@ def slopes(x, t, windows):
 def exact_value0(counts, ts, first, last, ftb):
     """value0 of the gate from exact integer sums, rounded once to binary64."""
     xs = [counts[i] - counts[first] for i in range(first, last + 1)]
-    ts = [(ts[i] - ts[first]) % (1 << 64) for i in range(first, last + 1)]
+    times = [(ts[i] - ts[first]) % (1 << 64) for i in range(first, last + 1)]
     n = len(xs)
     sum_x = sum(xs)
-    sum_t = sum(ts)
+    sum_t = sum(times)
     dxx = n * sum(x * x for x in xs) - sum_x * sum_x
-    dxt = n * sum(x * t for x, t in zip(xs, ts)) - sum_x * sum_t
+    dxt = n * sum(x * t for x, t in zip(xs, times)) - sum_x * sum_t
     return float(Fraction(ftb * 65536 * dxx, dxt)) if dxt > 0 else float("nan")
 
 
