@@ -1,12 +1,10 @@
 `include "kt_assert.svh"
 
 // Gate sequencer of one channel.
-// A record is registered together with its full time and count distance from the gate's opening
-// stamp, and decided in the next cycle: stamps open, extend and close gates, an empty boundary
-// closes a gate on its last stamp while other empty records only flag it missed, and switch
-// records close the old epoch's gate and load the new settings. A closed gate leaves as a job,
-// as regression samples to kt_lsq, or, in ratio mode, waits in a holding register until the
-// partner's gate of the same index has closed.
+// kt_seq_gate registers each record with its distance from the gate's opening stamp, and
+// kt_seq_decide decides it in the next cycle and says when a switch record loads new settings.
+// A closed gate leaves as a job, as regression samples to kt_lsq, or, in ratio mode, waits in a
+// holding register until the partner's gate of the same index has closed.
 module kt_seq_ch
   import kt_pkg::*;
 #(
@@ -44,28 +42,6 @@ module kt_seq_ch
   output logic                         no_signal_o
 );
 
-  typedef enum logic [1:0] {
-    GATE_IDLE = 2'd0,
-    GATE_WAIT = 2'd1,
-    GATE_OPEN = 2'd2
-  } gate_state_e;
-
-  // opening stamp of a gate
-  typedef struct packed {
-    logic [TS_W-1:0]    ts;
-    logic [COUNT_W-1:0] count;
-    logic               uncal;
-    logic               clamp;
-  } opening_t;
-
-  // distance of the latest stamp from the opening one
-  typedef struct packed {
-    logic [TS_W-1:0]    delta_time;
-    logic [COUNT_W-1:0] delta_count;
-    logic               uncal;
-    logic               clamp;
-  } latest_t;
-
   // settings and epoch of the last switch
   typedef struct packed {
     kt_mode_e             mode;
@@ -79,15 +55,6 @@ module kt_seq_ch
     logic [BLOCK_W-1:0]   block;
   } loaded_t;
 
-  // active settings a switch record decides on
-  typedef struct packed {
-    kt_mode_e        mode;
-    kt_arm_source_e  arm_source;
-    logic            fall_edge;
-    logic [CH_W-1:0] partner;
-    logic            by_partner;
-  } switch_cfg_t;
-
   localparam loaded_t LOADED_RESET = '{
       mode: MODE_RECIP,
       arm_source: ARM_OWN,
@@ -100,410 +67,174 @@ module kt_seq_ch
       block: BLOCK_RESET
   };
 
+  // record stages
+  logic                             own_valid;
+  kt_stamp_t                        own;
+  logic                             entry_valid;
+  kt_stamp_t                        entry;
+  logic                             record_valid;
+  kt_stamp_t                        record;
+  logic                             current_uncal;
+  logic                             current_clamp;
+  logic             [  LSQ_T_W-1:0] sample_t;
+  logic             [  LSQ_X_W-1:0] sample_x;
 
-  // stage 0: record and its distance from the opening stamp
-  logic                              own_valid;
-  kt_stamp_t                         own;
-  logic                              entry_valid_q;
-  kt_stamp_t                         entry_q;
-  logic                              record_valid_q;
-  kt_stamp_t                         record_q;
-  logic             [      TS_W-1:0] distance_time_q;
-  logic             [   COUNT_W-1:0] distance_count_q;
+  // decision
+  logic                             close;
+  logic                             close_on_current;
+  logic                             open_new;
+  logic                             open_with_gap;
+  logic                             add;
+  logic                             reserve;
+  logic                             switch_alone;
+  kt_result_flags_t                 close_cause;
+  logic                             load;
+  logic                             stale_trig;
+  logic                             by_partner;
+  kt_mode_e                         active_mode;
+  kt_mode_e                         switch_mode;
+  kt_arm_source_e                   switch_arm_source;
+  logic                             switch_fall_edge;
+  logic             [     CH_W-1:0] switch_partner;
 
-  // gate state
-  gate_state_e                       state_q;
-  gate_state_e                       state_d;
-  loaded_t                           loaded_q;
-  loaded_t                           loaded_d;
-  opening_t                          opening_q;
-  logic             [GATE_IDX_W-1:0] gate_q;
-  logic                              gap_q;
-  logic                              gap_d;
-  latest_t                           latest_q;
-  logic             [ SAMPLES_W-1:0] samples_q;
-  logic                              spacing_q;
-  logic                              spacing_d;
-
-  // stage 1 decision
-  opening_t                          current;
-  latest_t                           distance;
-  latest_t                           closing;
-  logic                              is_switch;
-  logic                              by_stop;
-  logic                              timeout;
-  logic                              gate_open;
-  logic                              close;
-  logic                              close_on_current;
-  logic                              several;
-  logic                              open_new;
-  logic                              open_with_gap;
-  logic                              add;
-  logic                              reserve;
-  logic                              switch_alone;
-  logic                              no_signal_d;
-  logic                              empty_boundary;
-  logic                              stale_trig;
-  logic                              mark;
-  logic                              marked_q;
-  logic                              marked_d;
-  logic                              load;
-  logic                              by_partner;
-  logic                              to_by_partner;
-  logic                              joins_schedule;
-  logic                              leaves_stopped;
-  kt_mode_e                          new_mode;
-  kt_mode_e                          active_mode;
-  switch_cfg_t                       switch_cfg;
-  switch_cfg_t                       switch_cfg_q;
-  logic             [    NUM_CH-1:0] enable_q;
-  kt_result_flags_t                  close_cause;
-  kt_result_flags_t                  close_flags;
-  logic             [ SAMPLES_W-1:0] samples_added;
-  kt_job_t                           closed_meta;
-  kt_job_t                           gate_meta;
+  // loaded settings and the closed gate
+  loaded_t                          loaded_q;
+  loaded_t                          loaded_d;
+  kt_mode_e                         new_mode;
+  logic                             several;
+  kt_result_flags_t                 close_flags;
+  kt_job_t                          gate_meta;
+  kt_job_t                          closed_meta;
 
   // outputs by mode
-  logic                              release_d;
-  logic                              lsq_valid_d;
-  kt_lsq_sample_t                    lsq_sample_d;
-  logic                              new_valid;
-  logic                              new_wait;
+  logic                             lsq_valid_d;
+  kt_lsq_sample_t                   lsq_sample_d;
+  logic                             new_valid;
+  logic                             new_wait;
+  kt_fin_job_t                      new_job;
 
   // time interval
-  logic                              partner_valid;
-  logic                              old_partner_valid;
-  logic                              partner_loaded;
-  logic                              switch_record;
-  logic                              partner_window;
-  logic             [      CH_W-1:0] partner_active_q;
-  logic                              total_active_q;
-  logic             [ HOLDOFF_W-1:0] holdoff_active_q;
-  logic             [  COARSE_W-1:0] holdoff_negated_active_q;
-  logic             [      CH_W-1:0] partner_stage1_q;
-  logic             [      CH_W-1:0] partner_entry_q;
-  logic             [  COARSE_W-1:0] interval_holdoff_negated;
-  logic                              interval_start;
-  logic                              interval_keep;
-  logic                              interval_add;
-  logic             [   LSQ_T_W-1:0] interval_t;
-  logic             [   COUNT_W-1:0] interval_used;
-  logic                              interval_any;
-  logic             [ SAMPLES_W-1:0] interval_ambiguous;
-  logic             [      TS_W-1:0] interval_minimum;
-  logic             [      TS_W-1:0] interval_maximum;
-  logic                              interval_uncal;
-  logic                              interval_clamp;
-
-  // jobs through the partner matching
-  kt_fin_job_t                       new_job;
+  logic                             partner_valid;
+  logic                             old_partner_valid;
+  logic                             partner_loaded;
+  logic                             switch_record;
+  logic                             partner_window;
+  logic             [     CH_W-1:0] partner_active_q;
+  logic                             total_active_q;
+  logic             [HOLDOFF_W-1:0] holdoff_active_q;
+  logic             [ COARSE_W-1:0] holdoff_negated_active_q;
+  logic             [     CH_W-1:0] partner_stage1_q;
+  logic             [     CH_W-1:0] partner_entry_q;
+  logic             [ COARSE_W-1:0] interval_holdoff_negated;
+  logic                             interval_start;
+  logic                             interval_keep;
+  logic                             interval_add;
+  logic             [  LSQ_T_W-1:0] interval_t;
+  logic             [  COUNT_W-1:0] interval_used;
+  logic                             interval_any;
+  logic             [SAMPLES_W-1:0] interval_ambiguous;
+  logic             [     TS_W-1:0] interval_minimum;
+  logic             [     TS_W-1:0] interval_maximum;
+  logic                             interval_uncal;
+  logic                             interval_clamp;
 
   // pulse width, and totalize gated by the partner's ticks
-  logic                              pulse_trig_valid;
-  kt_tag_t                           pulse_trig_tag;
-  logic                              pulse_idle;
-  logic                              partner_miss;
-  logic                              total_trig_valid;
-  kt_tag_t                           total_trig_tag;
-  logic                              total_quiet;
+  logic                             pulse_trig_valid;
+  kt_tag_t                          pulse_trig_tag;
+  logic                             pulse_idle;
+  logic                             partner_miss;
+  logic                             total_trig_valid;
+  kt_tag_t                          total_trig_tag;
+  logic                             total_quiet;
 
   // stage 0
   assign own_valid = stamp_valid_i[CHANNEL];
   assign own       = stamp_i[CHANNEL];
 
-  // The distances take two stages, which is why a stamp must be three cycles behind the
-  // record before it: the opening stamp is read in both stages.
-  kt_seq_sub #(
-    .WIDTH(TS_W)
-  ) u_distance_time (
-    .clk_i  (clk_i),
-    .valid_i(own_valid),
-    .a_i    (own.ts),
-    .b_i    (opening_q.ts),
-    .diff_o (distance_time_q)
+  kt_seq_gate #(
+    .CHANNEL(CHANNEL)
+  ) u_gate (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .own_valid_i       (own_valid),
+    .own_i             (own),
+    .entry_valid_o     (entry_valid),
+    .entry_o           (entry),
+    .record_valid_o    (record_valid),
+    .record_o          (record),
+    .open_i            (open_new),
+    .open_with_gap_i   (open_with_gap),
+    .add_i             (add),
+    .close_i           (close),
+    .close_on_current_i(close_on_current),
+    .reserve_i         (reserve),
+    .switch_alone_i    (switch_alone),
+    .cause_i           (close_cause),
+    .loaded_mode_i     (loaded_q.mode),
+    .loaded_epoch_i    (loaded_q.epoch),
+    .loaded_ftb_i      (loaded_q.ftb),
+    .loaded_nominal_i  (loaded_q.nominal),
+    .loaded_block_i    (loaded_q.block),
+    .current_uncal_o   (current_uncal),
+    .current_clamp_o   (current_clamp),
+    .sample_t_o        (sample_t),
+    .sample_x_o        (sample_x),
+    .several_o         (several),
+    .meta_o            (gate_meta),
+    .close_valid_o     (close_valid_o),
+    .close_o           (close_o)
   );
-
-  kt_seq_sub #(
-    .WIDTH(COUNT_W)
-  ) u_distance_count (
-    .clk_i  (clk_i),
-    .valid_i(own_valid),
-    .a_i    (own.count),
-    .b_i    (opening_q.count),
-    .diff_o (distance_count_q)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_valid_q  <= 1'b0;
-      record_valid_q <= 1'b0;
-    end else begin
-      entry_valid_q  <= own_valid;
-      record_valid_q <= entry_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (own_valid) begin
-      entry_q <= own;
-    end
-    if (entry_valid_q) begin
-      record_q <= entry_q;
-    end
-  end
 
   // stage 1
-  assign current = '{
-          ts: record_q.ts,
-          count: record_q.count,
-          uncal: record_q.flags.uncal,
-          clamp: record_q.flags.clamp | record_q.flags.overrange
-      };
-
-  assign distance = '{
-          delta_time: distance_time_q,
-          delta_count: distance_count_q,
-          uncal: current.uncal,
-          clamp: current.clamp
-      };
-
-  assign is_switch = record_q.tag.epoch_switch;
-  assign by_stop = record_q.flags.by_stop;
-
-  // A tick record of totalize by the partner takes no part in the gates, and there an empty
-  // TRIG record of the loaded epoch stands for the boundary it would have been.
-  assign empty_boundary = is_switch || (by_partner ? record_q.tag.kind == TAG_TRIG
-      && record_q.tag.epoch == loaded_q.epoch : record_q.tag.kind != TAG_TRIG
-      && record_q.tag.boundary);
-
-  // An empty TRIG record of an older epoch is a re-arm from before the switch timing out. It only
-  // raises NO_SIGNAL, because its flag would land on a gate of the new epoch.
-  assign stale_trig = record_q.tag.kind == TAG_TRIG && record_q.tag.epoch != loaded_q.epoch
-      && !is_switch;
-
-  // a stop never disarms a switch arm
-  assign timeout = !by_stop || is_switch;
-  assign gate_open = state_q == GATE_OPEN;
-
-  // totalize gated by the partner, before and after this record's switch
-  assign by_partner = loaded_q.mode == MODE_TOTAL && loaded_q.arm_source == ARM_PARTNER;
-  assign to_by_partner = switch_cfg_q.by_partner;
-
-  // A switch onto a partner's schedule, or off it while the partner stops, comes between the
-  // old schedule's boundaries, so the old gate it closes is flagged short.
-  assign joins_schedule = switch_cfg_q.arm_source == ARM_PARTNER &&
-      (loaded_q.arm_source == ARM_OWN || loaded_q.partner != switch_cfg_q.partner);
-  assign leaves_stopped = loaded_q.arm_source == ARM_PARTNER &&
-      switch_cfg_q.arm_source == ARM_OWN && !enable_q[loaded_q.partner];
-
-  // record decision
-  always_comb begin
-    close            = 1'b0;
-    close_on_current = 1'b0;
-    open_new         = 1'b0;
-    open_with_gap    = 1'b0;
-    add              = 1'b0;
-    reserve          = 1'b0;
-    switch_alone     = 1'b0;
-    no_signal_d      = 1'b0;
-    mark             = 1'b0;
-    load             = 1'b0;
-    close_cause      = '0;
-    state_d          = state_q;
-
-    if (record_valid_q) begin
-      unique case (record_q.kind)
-        // records of triggered arms serve only the mode that asked for them
-        REC_STAMP: begin
-          if (record_q.tag.kind == TAG_TRIG) begin
-            // only gated totalize by the partner takes them, each as a boundary
-            if (by_partner && record_q.tag.epoch == loaded_q.epoch) begin
-              open_new = 1'b1;
-              unique case (state_q)
-                GATE_IDLE: ;
-                GATE_WAIT: open_with_gap = 1'b1;
-                default: begin
-                  close            = 1'b1;
-                  close_on_current = 1'b1;
-                end
-              endcase
-            end
-          end else if (is_switch) begin
-            load          = 1'b1;
-            open_new      = !to_by_partner;
-            open_with_gap = state_q == GATE_WAIT;
-            if (gate_open) begin
-              close   = 1'b1;
-              reserve = 1'b1;
-              if (!by_partner && switch_cfg_q.fall_edge == loaded_q.fall_edge) begin
-                close_on_current       = 1'b1;
-                open_with_gap          = to_by_partner;
-                close_cause.short_gate = joins_schedule || leaves_stopped;
-              end else begin
-                close_cause.short_gate = 1'b1;
-                open_with_gap          = 1'b1;
-              end
-            end else begin
-              switch_alone = 1'b1;
-            end
-
-            // A switch into totalize by the partner opens no gate, and the first triggered stamp
-            // opens gate 0, flagged gap if a gate was open or waiting.
-            if (to_by_partner) begin
-              state_d = open_with_gap ? GATE_WAIT : GATE_IDLE;
-            end
-          end else if (by_partner) begin
-            // tick stamps take no part
-          end else begin
-            unique case (state_q)
-              GATE_IDLE: open_new = 1'b1;
-              GATE_WAIT: begin
-                open_new      = 1'b1;
-                open_with_gap = 1'b1;
-              end
-              default: begin
-                if (record_q.tag.boundary) begin
-                  close            = 1'b1;
-                  close_on_current = 1'b1;
-                  open_new         = 1'b1;
-                end else begin
-                  add = 1'b1;
-                end
-              end
-            endcase
-          end
-        end
-
-        // Only an empty boundary closes the open gate, and the next stamp then opens one flagged
-        // gap. Any other timeout flags the open gate missed and keeps it, so that an input that
-        // misses edges closes no more gates than one that does not.
-        REC_EMPTY: begin
-          if (timeout) begin
-            no_signal_d = 1'b1;
-            load        = is_switch;
-            if (empty_boundary) begin
-              state_d = GATE_WAIT;
-              if (gate_open) begin
-                close                 = 1'b1;
-                reserve               = is_switch;
-                close_cause.no_signal = 1'b1;
-              end else begin
-                switch_alone = is_switch;
-              end
-            end else if (stale_trig) begin
-              // raises NO_SIGNAL only
-            end else if (gate_open) begin
-              mark = 1'b1;
-            end else begin
-              state_d = GATE_WAIT;
-            end
-          end
-        end
-
-        // every token is a switch
-        REC_TOKEN: begin
-          load    = 1'b1;
-          state_d = GATE_IDLE;
-          if (gate_open) begin
-            close               = 1'b1;
-            reserve             = 1'b1;
-            close_cause.partial = 1'b1;
-          end else begin
-            switch_alone = 1'b1;
-          end
-        end
-
-        default: ;
-      endcase
-    end else if (partner_miss && gate_open) begin
-      close                 = 1'b1;
-      close_cause.no_signal = 1'b1;
-      state_d               = GATE_WAIT;
-    end
-
-    // A missed gate's closing stamp may have waited for its edge past the boundary tick, so the
-    // gate it opens is flagged gap.
-    if (marked_q) begin
-      close_cause.missed = 1'b1;
-      if (close) begin
-        open_with_gap = 1'b1;
-      end
-    end
-
-    if (open_new) begin
-      state_d = GATE_OPEN;
-    end
-  end
-
-  // A disabled channel keeps its mode setting but measures nothing, so it is loaded as
-  // reciprocal. Otherwise a disabled channel left in time interval would re-arm its partner.
-  assign active_mode = active_cfg_i.enable ? active_cfg_i.mode : MODE_RECIP;
-  assign new_mode = load ? switch_cfg_q.mode : loaded_q.mode;
-
-  // The settings that steer a switch record's decision are decoded into flops a cycle ahead, to
-  // keep the settings bank off the decision paths. They are the same as in the decision cycle,
-  // because a channel's active copy changes at its switch, long before the switch record is
-  // decided here, and the next switch of it or of its partner needs a commit that is accepted
-  // only after this record's marker.
-  assign switch_cfg = '{
-          mode: active_mode,
-          arm_source: active_cfg_i.arm_source,
-          fall_edge: active_cfg_i.fall_edge,
-          partner: active_cfg_i.partner,
-          by_partner: active_mode == MODE_TOTAL && active_cfg_i.arm_source == ARM_PARTNER
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      switch_cfg_q <= '{
-          mode: MODE_RECIP,
-          arm_source: ARM_OWN,
-          fall_edge: 1'b0,
-          partner: CH_W'(CHANNEL),
-          by_partner: 1'b0
-      };
-      enable_q <= '0;
-    end else begin
-      switch_cfg_q <= switch_cfg;
-      enable_q     <= enable_i;
-    end
-  end
-
-  // gate counters and flags
-  kt_seq_count #(
-    .WIDTH(SAMPLES_W),
-    .START(SAMPLES_W'(1))
-  ) u_samples (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .restart_i(open_new),
-    .step_i   (add),
-    .value_o  (samples_q),
-    .next_o   (samples_added)
+  kt_seq_decide #(
+    .CHANNEL(CHANNEL)
+  ) u_decide (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .record_valid_i     (record_valid),
+    .record_i           (record),
+    .partner_miss_i     (partner_miss),
+    .loaded_mode_i      (loaded_q.mode),
+    .loaded_arm_source_i(loaded_q.arm_source),
+    .loaded_fall_edge_i (loaded_q.fall_edge),
+    .loaded_partner_i   (loaded_q.partner),
+    .loaded_epoch_i     (loaded_q.epoch),
+    .active_cfg_i       (active_cfg_i),
+    .enable_i           (enable_i),
+    .close_o            (close),
+    .close_on_current_o (close_on_current),
+    .open_o             (open_new),
+    .open_with_gap_o    (open_with_gap),
+    .add_o              (add),
+    .reserve_o          (reserve),
+    .switch_alone_o     (switch_alone),
+    .cause_o            (close_cause),
+    .load_o             (load),
+    .job_valid_o        (new_valid),
+    .stale_trig_o       (stale_trig),
+    .by_partner_o       (by_partner),
+    .active_mode_o      (active_mode),
+    .switch_mode_o      (switch_mode),
+    .switch_arm_source_o(switch_arm_source),
+    .switch_fall_edge_o (switch_fall_edge),
+    .switch_partner_o   (switch_partner),
+    .release_o          (release_o),
+    .no_signal_o        (no_signal_o)
   );
 
+  // loaded settings
+  assign new_mode = load ? switch_mode : loaded_q.mode;
+
   always_comb begin
-    gap_d     = gap_q;
-    spacing_d = spacing_q;
-    marked_d  = marked_q | mark;
-    loaded_d  = loaded_q;
-
-    if (open_new) begin
-      gap_d     = open_with_gap;
-      spacing_d = 1'b0;
-      marked_d  = 1'b0;
-    end else if (add) begin
-      spacing_d = spacing_q | record_q.flags.spacing;
-    end
-
+    loaded_d = loaded_q;
     if (load) begin
       loaded_d = '{
-          mode: switch_cfg_q.mode,
-          arm_source: switch_cfg_q.arm_source,
-          fall_edge: switch_cfg_q.fall_edge,
-          partner: switch_cfg_q.partner,
+          mode: switch_mode,
+          arm_source: switch_arm_source,
+          fall_edge: switch_fall_edge,
+          partner: switch_partner,
           holdoff_negated: holdoff_negated_active_q,
-          epoch: record_q.tag.epoch,
+          epoch: record.tag.epoch,
           ftb: active_cfg_i.ftb,
           nominal: active_cfg_i.nominal,
           block: active_cfg_i.block
@@ -511,46 +242,16 @@ module kt_seq_ch
     end
   end
 
-  // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= GATE_IDLE;
-      loaded_q  <= LOADED_RESET;
-      spacing_q <= 1'b0;
-      marked_q  <= 1'b0;
-      gap_q     <= 1'b0;
+      loaded_q <= LOADED_RESET;
     end else begin
-      state_q   <= state_d;
-      loaded_q  <= loaded_d;
-      spacing_q <= spacing_d;
-      marked_q  <= marked_d;
-      gap_q     <= gap_d;
-    end
-  end
-
-  // gate contents
-  always_ff @(posedge clk_i) begin
-    if (open_new) begin
-      opening_q <= current;
-      gate_q    <= record_q.tag.gate;
-      latest_q  <= '{delta_time: '0, delta_count: '0, uncal: current.uncal, clamp: current.clamp};
-    end else if (add) begin
-      latest_q <= distance;
+      loaded_q <= loaded_d;
     end
   end
 
   // closed gate
-  assign closing = close_on_current ? distance : latest_q;
-  assign several = close_on_current || (samples_q != SAMPLES_W'(1));
-
-  always_comb begin
-    close_flags         = close_cause;
-    close_flags.gap     = gap_q;
-    close_flags.uncal   = opening_q.uncal | closing.uncal;
-    close_flags.clamp   = opening_q.clamp | closing.clamp;
-    close_flags.spacing = spacing_q | (close_on_current & record_q.flags.spacing);
-    close_flags.no_data = !several;
-  end
+  assign close_flags = gate_meta.flags;
 
   always_comb begin
     closed_meta = gate_meta;
@@ -567,36 +268,6 @@ module kt_seq_ch
     end
   end
 
-  assign gate_meta = '{
-          kind: several ? JOB_RECIP : JOB_PASS,
-          channel: CH_W'(CHANNEL),
-          mode: loaded_q.mode,
-          epoch: loaded_q.epoch,
-          gate: gate_q,
-          flags: close_flags,
-          reserved: reserve,
-          samples: close_on_current ? samples_added : samples_q,
-          delta_count: closing.delta_count,
-          delta_time: closing.delta_time,
-          open_ts: opening_q.ts,
-          ftb: loaded_q.ftb,
-          nominal: loaded_q.nominal,
-          block: loaded_q.block
-      };
-
-  // The gate offered to a partner, or a switch that closed none. It leaves unregistered, so that
-  // the partner sees it in the cycle after this record's decision, as it sees its own.
-  assign close_valid_o = close || switch_alone;
-  assign close_o = '{
-          none: !close,
-          several: several,
-          epoch: close ? loaded_q.epoch : record_q.tag.epoch,
-          gate: gate_q,
-          flags: close_flags,
-          delta_count: closing.delta_count,
-          delta_time: closing.delta_time
-      };
-
   // regression samples
   always_comb begin
     lsq_sample_d = '0;
@@ -609,8 +280,8 @@ module kt_seq_ch
     end
     lsq_sample_d.open = open_new && new_mode inside {MODE_LSQ, MODE_TI};
     if (lsq_sample_d.add) begin
-      lsq_sample_d.x = distance.delta_count[LSQ_X_W-1:0];
-      lsq_sample_d.t = distance.delta_time[LSQ_T_W-1:0];
+      lsq_sample_d.x = sample_x;
+      lsq_sample_d.t = sample_t;
     end
 
     // an interval paired in the previous cycle goes in ahead of this record's close
@@ -622,18 +293,10 @@ module kt_seq_ch
 
   assign lsq_valid_d = lsq_sample_d.add || lsq_sample_d.close || lsq_sample_d.open;
 
-  // A switch into or out of raw streaming, or one that closes no gate, hands back the
-  // reservation, because no job is made for it.
-  assign release_d   = switch_alone || (close && reserve && loaded_q.mode == MODE_RAW);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_o   <= 1'b0;
-      no_signal_o <= 1'b0;
       lsq_valid_o <= 1'b0;
     end else begin
-      release_o   <= release_d;
-      no_signal_o <= no_signal_d;
       lsq_valid_o <= lsq_valid_d;
     end
   end
@@ -677,8 +340,8 @@ module kt_seq_ch
 
   // B's record of stage 2 against the loaded partner after A's record of the cycle, taken from
   // flops rather than loaded_d to keep the switch decision off this path
-  assign switch_record = record_valid_q && is_switch;
-  assign partner_loaded = switch_record ? partner_stage1_q == switch_cfg_q.partner
+  assign switch_record = record_valid && record.tag.epoch_switch;
+  assign partner_loaded = switch_record ? partner_stage1_q == switch_partner
       : partner_stage1_q == loaded_q.partner;
 
   // a record of the new partner while A's switch record is still on its way
@@ -687,11 +350,11 @@ module kt_seq_ch
 
   assign interval_holdoff_negated = own.tag.epoch_switch ? holdoff_negated_active_q
       : loaded_q.holdoff_negated;
-  assign interval_start = record_valid_q && record_q.kind == REC_STAMP
-      && record_q.tag.kind != TAG_TRIG && new_mode == MODE_TI;
+  assign interval_start = record_valid && record.kind == REC_STAMP
+      && record.tag.kind != TAG_TRIG && new_mode == MODE_TI;
 
-  assign interval_keep = !(record_valid_q && record_q.kind != REC_STAMP
-      && !(record_q.kind == REC_EMPTY && stale_trig));
+  assign interval_keep = !(record_valid && record.kind != REC_STAMP
+      && !(record.kind == REC_EMPTY && stale_trig));
 
   // the partner that a re-arm goes to, as it was when its B record came in
   always_ff @(posedge clk_i) begin
@@ -708,10 +371,10 @@ module kt_seq_ch
     .a_valid_i          (own_valid),
     .a_ts_i             (own.ts),
     .a_holdoff_negated_i(interval_holdoff_negated),
-    .a_entry_valid_i    (entry_valid_q),
-    .a_entry_i          (entry_q),
-    .a_record_valid_i   (record_valid_q),
-    .a_record_i         (record_q),
+    .a_entry_valid_i    (entry_valid),
+    .a_entry_i          (entry),
+    .a_record_valid_i   (record_valid),
+    .a_record_i         (record),
     .b_valid_i          (partner_valid),
     .b_stamp_i          (stamp_i[partner_active_q]),
     .b_loaded_i         (partner_loaded),
@@ -719,8 +382,8 @@ module kt_seq_ch
     .old_valid_i        (old_partner_valid),
     .old_stamp_i        (stamp_i[loaded_q.partner]),
     .start_i            (interval_start),
-    .start_uncal_i      (current.uncal),
-    .start_clamp_i      (current.clamp),
+    .start_uncal_i      (current_uncal),
+    .start_clamp_i      (current_clamp),
     .keep_i             (interval_keep),
     .epoch_i            (loaded_d.epoch),
     .mode_ti_i          (new_mode == MODE_TI),
@@ -744,8 +407,8 @@ module kt_seq_ch
   kt_seq_pulse u_pulse (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .record_valid_i(record_valid_q),
-    .record_i      (record_q),
+    .record_valid_i(record_valid),
+    .record_i      (record),
     .pulse_mode_i  (new_mode == MODE_PULSE),
     .close_i       (close && loaded_q.mode == MODE_PULSE),
     .trig_valid_o  (pulse_trig_valid),
@@ -764,8 +427,8 @@ module kt_seq_ch
     .partner_stamp_i  (stamp_i[partner_active_q]),
     .partner_i        (partner_active_q),
     .partner_follows_i(total_active_q),
-    .record_valid_i   (record_valid_q),
-    .record_i         (record_q),
+    .record_valid_i   (record_valid),
+    .record_i         (record),
     .by_partner_i     (by_partner),
     .epoch_i          (loaded_q.epoch),
     .loaded_partner_i (loaded_q.partner),
@@ -779,16 +442,15 @@ module kt_seq_ch
     .quiet_o          (total_quiet)
   );
 
-  assign cal_quiet_o = pulse_idle && total_quiet;
-  assign ti_partner_o = partner_active_q;
+  assign cal_quiet_o       = pulse_idle && total_quiet;
+  assign ti_partner_o      = partner_active_q;
 
   assign self_trig_valid_o = pulse_trig_valid || total_trig_valid;
-  assign self_trig_tag_o = pulse_trig_valid ? pulse_trig_tag : total_trig_tag;
+  assign self_trig_tag_o   = pulse_trig_valid ? pulse_trig_tag : total_trig_tag;
 
-  // gate jobs of the modes that give one
-  assign new_valid = close && loaded_q.mode inside {MODE_RECIP, MODE_RATIO, MODE_PULSE, MODE_TOTAL};
-  assign new_wait = loaded_q.mode == MODE_RATIO;
-  assign new_job = '{meta: closed_meta, operands: '0};
+  // gate jobs, held for the partner in ratio mode
+  assign new_wait          = loaded_q.mode == MODE_RATIO;
+  assign new_job           = '{meta: closed_meta, operands: '0};
 
   kt_seq_ratio u_ratio (
     .clk_i         (clk_i),
@@ -817,50 +479,31 @@ module kt_seq_ch
       active_cfg_i.timeout
   };
 
-  // record kinds and tags
-  `KT_ASSERT(record_kind_valid,
-             record_valid_q |-> record_q.kind inside {REC_STAMP, REC_EMPTY, REC_TOKEN})
-  `KT_ASSERT(token_is_switch, (record_valid_q && record_q.kind == REC_TOKEN) |-> is_switch)
-  `KT_ASSERT(start_token_gate_closed,
-             (record_valid_q && record_q.kind == REC_TOKEN && !record_q.tag.stop) |-> !gate_open)
-  `KT_ASSERT(stop_disarm_no_switch,
-             (record_valid_q && record_q.kind == REC_EMPTY && by_stop) |-> !is_switch)
-
-  // The distance is taken against the opening stamp before the records ahead of it have been
-  // decided, so a stamp must be at least three cycles behind the previous record.
-  `KT_ASSERT_NEVER(stamp_back_to_back,
-                   own_valid && own.kind == REC_STAMP && (entry_valid_q || record_valid_q))
-
-  // No result mixes two epochs. A re-arm can still carry the epoch before the last switch.
-  `KT_ASSERT(
-      epoch_matches,
-      (record_valid_q && !is_switch && record_q.tag.kind != TAG_TRIG) |-> record_q.tag.epoch == loaded_q.epoch)
+  // time interval adds only its calibration flags to those of the gate
+  logic unused_flags;
+  assign unused_flags = ^{
+      close_flags.spare,
+      close_flags.missed,
+      close_flags.saturated,
+      close_flags.ambiguous,
+      close_flags.spacing,
+      close_flags.gap,
+      close_flags.short_gate,
+      close_flags.no_data,
+      close_flags.no_signal,
+      close_flags.partial
+  };
 
   // modes that are built
   `KT_ASSERT(mode_built, loaded_q.mode != 3'd7)
 
-  // every switch gives one reserved job or one release, and nothing else does
-  `KT_ASSERT(
-      switch_reserves_or_releases,
-      (release_d || (close && reserve && loaded_q.mode != MODE_RAW)) == (record_valid_q && is_switch))
-  `KT_ASSERT_NEVER(release_and_job, release_d && new_valid)
-
-  // an empty record closes a gate only as a boundary
-  `KT_ASSERT(empty_close_is_boundary,
-             (close && record_valid_q && record_q.kind == REC_EMPTY) |-> empty_boundary)
-
   `KT_ASSERT_NEVER(two_self_triggers, pulse_trig_valid && total_trig_valid)
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
-  `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
   `KT_ASSERT(switch_record_loads, switch_record == load)
   `KT_ASSERT(partner_loaded_from_flops, partner_loaded == (partner_stage1_q == loaded_d.partner))
-  `KT_ASSERT(partner_enable_settled,
-             load |-> enable_q[loaded_q.partner] == enable_i[loaded_q.partner])
   `KT_ASSERT(
       holdoff_settled,
       (load || (own_valid && own.tag.epoch_switch)) |-> holdoff_negated_active_q == -COARSE_W'(active_cfg_i.holdoff))
-
-  // the holding register never drops a gate
 
 endmodule

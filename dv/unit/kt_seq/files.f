@@ -10,6 +10,8 @@ rtl/kt_seq_pulse.sv
 rtl/kt_seq_ti.sv
 rtl/kt_seq_ratio.sv
 rtl/kt_seq_total.sv
+rtl/kt_seq_gate.sv
+rtl/kt_seq_decide.sv
 rtl/kt_seq_ch.sv
 rtl/kt_lsq_queue.sv
 rtl/kt_seq_arb.sv
