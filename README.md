@@ -157,7 +157,6 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   is not covered by that bound. The top test order_hold_envelope holds such a channel every
   2,880 cycles, but only for 20 cycles with two samples queued, so the queue's assertion
   remains the only check near its bound.
-- kt_seq_ch.sv has 855 lines, past the team's guide of about 600 lines of logic per file.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
   the short gates after it can enter a statistics block (R8-2). The specification advises
   TIMEOUT of at most S for statistics.
