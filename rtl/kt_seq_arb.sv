@@ -64,9 +64,13 @@ module kt_seq_arb
     end
   end
 
-  // staging register, data only
-  always_ff @(posedge clk_i) begin
-    if (pass) begin
+  // Staging register. It holds data only but is reset, because fields that every job leaves at a
+  // constant would otherwise keep a power-up value that the synthesized netlist does not have.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_meta_q     <= '0;
+      staged_operands_q <= '0;
+    end else if (pass) begin
       staged_meta_q     <= job_i[chosen].meta;
       staged_operands_q <= job_i[chosen].operands[STAGED_OPERAND_W-1:0];
     end

@@ -641,7 +641,15 @@ module kt_seq_ch
   always_ff @(posedge clk_i) begin
     if (lsq_valid_d) begin
       lsq_sample_o <= lsq_sample_d;
-      lsq_meta_o   <= closed_meta;
+    end
+  end
+
+  // job fields towards kt_lsq, reset because several of them are constants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsq_meta_o <= '0;
+    end else if (lsq_valid_d) begin
+      lsq_meta_o <= closed_meta;
       if (closed_meta.kind == JOB_RECIP) begin
         lsq_meta_o.kind <= JOB_LSQ;
       end

@@ -291,10 +291,16 @@ module kt_seq_pulse
   end
 
   // r1 is taken a cycle after its decision, at least two records before f needs it
-  always_ff @(posedge clk_i) begin
-    if (trig_d) begin
+  // trigger tag, reset because most of its fields are constants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_tag_o <= '0;
+    end else if (trig_d) begin
       trig_tag_o <= trig_tag_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (take_r1_q) begin
       fall_q  <= stage_fall_q;
       ts_r1_q <= stage_ts_q;

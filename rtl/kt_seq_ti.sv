@@ -455,7 +455,25 @@ module kt_seq_ti
       old_previous_next_q  <= b_next_q;
       old_previous_fall_q  <= b_q.tag.fall_edge;
     end
-    if (rearm) begin
+    if (old_resolve) begin
+      pending_ambiguous_q <= !old_clean;
+      pending_interval_q  <= old_against.interval;
+      pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
+      pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
+    end else if (resolve) begin
+      pending_ambiguous_q <= !clean;
+      pending_interval_q  <= against.interval;
+      pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
+      pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
+    end
+  end
+
+  // Re-arm tag, reset for the same reason as the staging register: most of its fields are
+  // constants.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_tag_o <= '0;
+    end else if (rearm) begin
       trig_tag_o <= '{
           kind: TAG_TRIG,
           epoch: b_q.tag.epoch,
@@ -469,17 +487,6 @@ module kt_seq_ti
           tick_channel: b_q.tag.tick_channel,
           late: 1'b0
       };
-    end
-    if (old_resolve) begin
-      pending_ambiguous_q <= !old_clean;
-      pending_interval_q  <= old_against.interval;
-      pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
-      pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
-    end else if (resolve) begin
-      pending_ambiguous_q <= !clean;
-      pending_interval_q  <= against.interval;
-      pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
-      pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
     end
   end
 

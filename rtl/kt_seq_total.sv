@@ -113,7 +113,13 @@ module kt_seq_total
       partner_tag_q <= partner_tag_entry_q;
       partner_q     <= partner_entry_q;
     end
-    if (trig_d) begin
+  end
+
+  // trigger tag, reset because most of its fields are constants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_tag_o <= '0;
+    end else if (trig_d) begin
       trig_tag_o <= '{
           kind: TAG_TRIG,
           epoch: partner_tag_q.epoch,
