@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Proves a routed netlist equal to its RTL.
-# Usage: equiv.sh TOP NETLIST STAGES DIR FILE_LIST MACRO_MODEL_LIST CELL_LIB "MACROS" THREADS
+# Usage: equiv.sh TOP NETLIST STAGES DIR FILE_LIST MACRO_MODEL_LIST CELL_LIB "MACROS" THREADS [RESET]
 # The macros are read from their simulation models and kept as boxes, compared at their pins.
-# Exit 0 only on a proof.
+# With RESET (an active-low reset port) both designs start from reset, and registers without a
+# reset start alike where they pair. Exit 0 only on a proof.
 set -euo pipefail
 
 top=$1
@@ -14,6 +15,7 @@ model_list=$6
 cell_lib=$7
 macros=($8)
 threads=$9
+reset=${10:-}
 
 for input in "$netlist" "$stages" "$file_list" "$model_list" "$cell_lib"; do
   if [[ ! -e $input ]]; then
@@ -37,6 +39,14 @@ gatesyn ref --top "$top" --lib "$cell_lib" "${box_options[@]}" -o "$dir/in/ref.v
   --findings "$dir/in/ref.found" -f "$file_list" -f "$model_list" > "$dir/ref.log" 2>&1
 
 # An x of the reference must not be filled in with a value that helps the netlist.
+if [[ -n $reset ]]; then
+  strictness="mode: reset
+reset: {$reset: 0}
+reset_cycles: 2
+unset_registers: coupled"
+else
+  strictness="mode: replace"
+fi
 cat > "$dir/job.yaml" << JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -44,7 +54,7 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: ['$(realpath "$cell_lib")']
-mode: replace
+$strictness
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']

@@ -44,7 +44,8 @@ LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Equivalence of a routed netlist with its RTL, by tools/equiv.sh
 EQUIV_RUN = tools/equiv.sh $(PNR_UNIT) $(PNR_NETLIST) $(PNR_DIR)/synth/stages $(PNR_DIR)/equiv \
-  $(DESIGN_FILES) $(MACRO_MODELS) $(firstword $(SYNTH_LIBS)) "$(MACROS)" $(PNR_CORES)
+  $(DESIGN_FILES) $(MACRO_MODELS) $(firstword $(SYNTH_LIBS)) "$(MACROS)" $(PNR_CORES) \
+  $(PNR_EQUIV_RESET)
 
 # Gate-level runs of a netlist with the PDK's cell models, their timing checks and delays off
 GLS_RUN = $(SIM) $(SIM_FLAGS) -nospecify -f dv/gls/files.f $(GLS_NETLIST) \
