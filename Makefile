@@ -169,6 +169,8 @@ synth: $(SYNTH_LIBS) $(SYNTH_LEFS)
 # the RTL. Every step runs, and the target fails if any of them fails. Not part of CI.
 PNR_UNIT ?= kt_capture
 PNR_CORES ?= 3
+# the reset to start the equivalence proof from (empty: registers paired without a reset)
+PNR_EQUIV_RESET ?=
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_NETLIST = $(PNR_DIR)/flow/results/ihp-sg13g2/$(PNR_UNIT)/base/6_final.v
 
