@@ -21,7 +21,11 @@ the new commit rules, and R7-8 from the top tests of the background
 recalibration of triggered channels. The R8 rows come from a review of the
 no-signal, job order and R7-3 rules as first amended, which also showed how
 a channel's closes bunch after a wait for an edge (R8-1), and R8-8 from the
-top test nosignal_modes. Each row is a fault
+top test nosignal_modes. The R9 rows come from a reviewer outside the design
+who read only the requirements, the specification and this table, and worked
+cases through the R8 changes (kt_fin's queue of 32 and ROOM, the holds
+between kt_seq and kt_lsq, the queue sizes, the missed flag, the R7-3 window
+and R8-8). Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -344,3 +348,28 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - The specification now sends no trigger and closes no gate for a tick record of P that reaches kt_seq while C's active settings are no longer gated totalize by P, and the reference model follows it. kt_seq_total checks the active settings and the partner each record came from, because the active partner alone still let P's old-epoch stamps trigger C when the commit kept P as the partner (C made the B of P), and let stamps of a new partner that carried C's loaded epoch trigger it.
      - Top test nosignal_modes, seeds 170 and 174 under both simulators. The reference model counts the case (total_partner_after_switch), which seed 170 and the Verilator run of seed 174 reach and the simulator's run of seed 174 does not, so it is not required there. Top test mode_total_to_partner_b makes C the B of its own partner P and sweeps P's edge from 17 cycles before C's switch to 40 after it over eight rounds. In seven of them an old-epoch stamp of P that the active partner alone would let trigger C reaches kt_seq between C's switch and its switch stamp (total_partner_kept_after_switch, required in six). A copy of the reference model that triggers on the active partner alone fails it against the design with 36 errors, a triggered arm of C expected and not seen. kt_seq unit testbench, totalize case: channel 2 counts on channel 1 and is moved into B of a pair on channel 1, or by a commit of channel 2 alone into another mode on channel 1's ticks or into gate-by-partner totalize on channel 0, whose stamps carry channel 2's loaded epoch. In each of the three, a tick stamp of the old or the new partner with that epoch arrives between the switch and the switch stamp (case TOTAL_PARTNER_AFTER_SWITCH, counted for each and required). Copies of the testbench model fail it against the design with the older rule (927 errors) and with a check of the active settings that leaves out the partner (658 errors), and so does the design before the change (1,243 errors).
+   * - R9-1
+     - Reciprocal at S = 96, G = 10 and TIMEOUT = 2,500 on a 1 MHz input that pauses from cycle 450 to 4,700. The arm of tick 480 times out, so gate k is flagged missed and stays open. A deferred arm that carries the boundaries 960, 1,920 and 2,880 captures the edge at 4,700 and closes gate k, and gate 3 opens flagged gap. A merged arm closes gate 3 after 96 cycles, and the arm of tick 4,800 closes gate 4 after another 96 cycles with no flag. Gate 4 is a tenth of a gate and clean, and gate k spans five gates, is flagged only missed and is clean too, so both enter the statistics block.
+     - medium
+     - Not fixed. The case needs TIMEOUT longer than about two gates, and a fix would flag every gate whose closing record carries more than one boundary, a change to the sequencer's close path. The specification now states these flags (Measurement sequencing, Block statistics), and its advice for statistics (TIMEOUT at most S, R8-2) prevents the case, because every arm that waits across a boundary then times out. Listed in the README's known issues.
+     - No test.
+   * - R9-2
+     - A commit moves time interval A's partner from channel 1 to channel 2, which was armed from A's ticks in mode 0 and shares A's epoch. A stamp of channel 2 of A's latest tick and the old epoch reaches kt_seq before A's switch stamp. It is of class current, and the specification listed only the new partner's ahead and other records in the R7-3 window, so the general rule (an early current stamp re-arms B) could be read to send a trigger of the old epoch to channel 2.
+     - medium
+     - The specification now says that the new partner's records of class current or other are ignored in the window, neither pairing, re-arming nor ending the measurement, and that only its ahead records re-arm. The design already behaved so.
+     - Top test mode_interval_new_partner (the new partner's ahead and ignored records in the window, each required, interval results checked by the reference model). It does not count the new partner's current records apart from its other ignored records.
+   * - R9-4
+     - ROOM's example accepted a commit with 26 ordinary jobs in flight, while the text before it bounds ordinary jobs at 24. If 26 were reachable, the accepted commit would leave no entry for the next ordinary close, which ROOM cannot refuse. If the bound holds, the first clause of ROOM's rule never decides alone.
+     - low
+     - The example now has 24 ordinary jobs and a commit of three channels (24 + 2 + 6 = 32). The specification says that the first clause never decides alone at the ports and stays as a guard.
+     - kt_regs unit testbench (kt_fin's counts driven directly, 29 unreserved entries, a commit of two channels refused with ROOM).
+   * - R9-5
+     - A pulse width channel switches to regression after a wait, and its pulse width job is complete only some 20 cycles after its closing record. If seq_pending counted that job only once its sums were complete, kt_lsq could take the first regression close meanwhile, and the channel's results would leave out of gate order.
+     - low
+     - Text only. A pulse width job enters the channel's queue with its closing record and takes its sums at the head, so seq_pending covers it from that record. The specification now says so. The design already behaved so.
+     - kt_seq's assertions on every channel's gate order across both sources, in every test. No test is steered to a pulse width switch into regression after a wait.
+   * - R9-7
+     - Text that the burst of R8-1 contradicts: Job hand-over said that closes come at least 96 cycles apart, Measurement sequencing that over any span a channel closes at most one gate more than its schedule has boundaries, the R6-2 example that its gates are flagged missed (after the first they are flagged gap as well, so that input forms no statistics block), and Block statistics that the switch's result comes up to 1,000 cycles after the marker (Latencies allow 1,128).
+     - low
+     - Text fixed in each place.
+     - None needed.
