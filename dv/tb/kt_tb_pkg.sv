@@ -72,5 +72,6 @@ package kt_tb_pkg;
   `include "kt_tests_modes.svh"
   `include "kt_tests_ti.svh"
   `include "kt_tests_gate.svh"
+  `include "kt_tests_review.svh"
 
 endpackage

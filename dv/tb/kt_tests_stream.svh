@@ -14,6 +14,10 @@ class kt_mode_check;
   kt_env env;
   int unsigned checked[8];
 
+  // A test that pauses a counted input without a timeout gets clean gates
+  // whose rate is not the input's, so only their exact values are checked.
+  bit input_paused[NUM_CH];
+
   // Ratio results against the partner's own gate of the same epoch and index,
   // exactly, once both have arrived; returns how many could be paired
   function int unsigned check_ratios(string what);
@@ -222,7 +226,7 @@ class kt_mode_check;
                   $sformatf("%s: value0 0x%016h value1 0x%016h, expected 0x%016h 0x%016h", where,
                             record.value0, record.value1, values.value0, values.value1));
         expected = real'(record.delta_count) / (span_ps * 1.0e-12);
-        env.check(span_ps > 0.0 && near(expected, own_signal.freq_hz * (1.0 + own_signal.offset),
+        env.check(input_paused[ch] || span_ps > 0.0 && near(expected, own_signal.freq_hz * (1.0 + own_signal.offset),
                                          own_signal.freq_hz * 3.0e-3 + 2.0e12 / span_ps),
                   $sformatf("%s: %0d events in %0.1f ns against an input of %0.6g Hz", where,
                             record.delta_count, span_ps / 1000.0, own_signal.freq_hz));

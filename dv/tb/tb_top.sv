@@ -143,6 +143,7 @@ module tb_top;
     test = kt_test_list_modes::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_ti::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_gate::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_review::create(cfg.test_name, env);
     if (test == null) test = kt_test_list::create(cfg.test_name, env);
     if (test == null) begin
       env.fail($sformatf("no test named %s", cfg.test_name));
