@@ -194,6 +194,19 @@ nosignal_burst                 two regression and two reciprocal channels at S =
 order_into_regression          a ratio channel switched into regression and into time          R6-3
                                interval while its B answers late and kt_seq's staging
                                register is busy, results of every channel in gate order
+review_partner_burst           three channels count in gate-by-partner totalize on a channel
+                               at S = 960 and G = 1, and every input pauses after the
+                               partner's tick stamp, so the counted trigger, the partner's
+                               waiting stamp, its merged arm and the next tick close four
+                               gates of every counted channel within one partner tick, in
+                               each of eight rounds with the offsets swept
+review_partner_burst_stop      review_partner_burst with a stop of the counted channels
+                               written right after the third or fourth close of each round
+review_interval_burst          time interval at S = 96 and G = 10 beside three regression
+                               channels, A's input paused across two boundaries so that
+                               three boundary stamps with their intervals reach kt_lsq
+                               within a few dozen cycles; every job timed from its closing
+                               record into kt_fin and to its result
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
@@ -301,6 +314,18 @@ the model counts them one cycle late as the specification states. The model
 then predicts every ROOM outcome, so a refusal where it expects acceptance or
 the reverse fails the test. Only the counting is checked this way; the cycles
 of the jobs themselves come from the design.
+
+The three review tests read every result from the result ring, because four
+closes within a few hundred cycles overwrite a result window before software
+reads it. review_partner_burst and its stop form count the closes of each
+counted channel that fall within fewer than 960 cycles and require 4 (5 with
+the stop's partial gate), and record the most kt_fin entries in use as the
+probe reports them. review_interval_burst requires three closes of A within
+one tick in half its rounds. It takes each job's arrival at kt_fin from the
+probe and fails a kt_lsq job that enters kt_fin later than m + 336 (m + 337
+for time interval), or a result written later than m + 1,128, where m is
+the closing record's cycle in kt_seq. Each reach check was seen to fail on a
+copy of the test whose inputs never pause.
 
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
