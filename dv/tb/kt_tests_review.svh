@@ -162,8 +162,8 @@ class kt_test_review_cases extends kt_test_gate;
       end
 
       for (int ch = 1; ch < NUM_CH; ch++) begin
-        int unsigned closes = closes_in_span(ch, tick + c_resume, SPAN, 1'b0, first, last);
         int unsigned with_stop = closes_in_span(ch, tick + c_resume, SPAN, 1'b1, first, last);
+        int unsigned closes = closes_in_span(ch, tick + c_resume, SPAN, 1'b0, first, last);
         env.note($sformatf("round %0d: channel %0d closed %0d gates in under %0d cycles (%0d with the stop), %0d to %0d",
                            round, ch, closes, SPAN, with_stop, first, last));
         if (closes > most) most = closes;
