@@ -310,7 +310,8 @@ ROOM depends on the cycles in which kt_fin takes each job and presents each
 result, which the ports do not show. A probe bound into ``kt_top``
 (``dv/tb/kt_fin_probe.sv``) reports the job valids with the job's channel,
 epoch, gate and reserved mark, the results and the two release strobes, and
-the model counts them one cycle late as the specification states. The model
+the model counts them one cycle late as the specification states. The probe
+reports nothing while the core's own reset is low. The model
 then predicts every ROOM outcome, so a refusal where it expects acceptance or
 the reverse fails the test. Only the counting is checked this way; the cycles
 of the jobs themselves come from the design.

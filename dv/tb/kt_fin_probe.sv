@@ -28,11 +28,14 @@ module kt_fin_probe
   assign job_arrives = job_valid & (~valid_before | taken_before);
 
   // Sampled on the falling edge, as the monitor samples the ports, and
-  // stamped with the testbench's cycle count.
+  // stamped with the testbench's cycle count. Nothing is reported while the
+  // core's own reset is low, because a start from random contents can show a
+  // clock edge at time 0 before the testbench has driven its reset.
   always @(negedge clk_i) begin
-    kt_tb_pkg::kt_fin_feed::report(job_arrives, job_reserved, job_channel, job_epoch, job_gate, seq_release,
-                                   stats_release, result_valid === 1'b1, result_channel, result_gate,
-                                   result_epoch, result_gate_index);
+    if (rst_ni === 1'b1)
+      kt_tb_pkg::kt_fin_feed::report(job_arrives, job_reserved, job_channel, job_epoch, job_gate, seq_release,
+                                     stats_release, result_valid === 1'b1, result_channel, result_gate,
+                                     result_epoch, result_gate_index);
     if (rst_ni !== 1'b1) begin
       valid_before <= '0;
       taken_before <= '0;
