@@ -116,7 +116,6 @@ class kt_test_review_cases extends kt_test_gate;
       longint unsigned p_resume = p_resumes[(round / 4 + round) % 4];
       longint unsigned c_resume = p_resume - c_leads[(round / 2) % 4];
       int unsigned round_most = 0;
-      int unsigned round_stop = 0;
       longint unsigned first;
       longint unsigned last;
 
@@ -169,7 +168,6 @@ class kt_test_review_cases extends kt_test_gate;
         if (closes > most) most = closes;
         if (with_stop > most_with_stop) most_with_stop = with_stop;
         if (ch == 1 && closes >= 4) rounds_four++;
-        round_stop = with_stop > round_stop ? with_stop : round_stop;
       end
       env.wait_cycles(uint64_t'($urandom_range(2_000, 1_000)));
     end
