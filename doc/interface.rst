@@ -1834,7 +1834,9 @@ A queue entry holds only the sample (add, close, open, x and t). The
 ``lsq_meta`` of a closing sample is written once, into one of four slots of
 its channel, and read when the job is staged. Four are enough because a
 channel has at most four closes in kt_lsq at once. Apart from a stop, a
-channel closes at most three gates in any 960 cycles, even when its closes
+regression or time interval channel closes at most three gates in any 960
+cycles (the four-close burst of Measurement sequencing is that of gated
+totalize, whose jobs come from kt_seq), even when its closes
 bunch after an arm waited for its edge (Measurement sequencing), and a close
 leaves kt_lsq within 760 cycles (below), so the closes still in kt_lsq and
 those of a bunch are three at most. The fourth is a stop token's close,
@@ -1869,7 +1871,13 @@ on top of one interval per tick. The arbiter serves a waiting channel that
 is not held at least once every 76 cycles, whatever the other channels do,
 so without a hold at most four samples of a channel wait. A hold of 200
 cycles leaves at most seven samples of the held channel waiting, because
-4 + floor(W / 80) - floor((W - 200) / 76) peaks at 7 (for W = 883). At the
+4 + floor(W / 80) - floor((W - 200) / 76) peaks at 7 (for W = 883). Note
+that the bound is not derived for a time interval channel whose arm waited
+across boundaries: its three boundary stamps of the burst bring their
+intervals with them, which can make five or six samples within about 30
+cycles, more than four in any window under 80 cycles (design review R9-6).
+The queue of eight still holds them, and top test review_interval_burst
+measures such bursts beside three busy regression channels. At the
 full input bound the engine has only 5 % to spare for one channel, so the
 backlog drains slowly, and it is back within four samples 3,924 cycles after
 the hold began. Holds of 200 cycles at most once in any 4,800 cycles keep
