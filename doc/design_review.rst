@@ -358,6 +358,11 @@ it. Where no fix or test exists yet, the row says so.
      - medium
      - The specification now says that the new partner's records of class current or other are ignored in the window, neither pairing, re-arming nor ending the measurement, and that only its ahead records re-arm. The design already behaved so.
      - Top test mode_interval_new_partner (the new partner's ahead and ignored records in the window, each required, interval results checked by the reference model). It does not count the new partner's current records apart from its other ignored records.
+   * - R9-3
+     - Channel P at S = 960 and G = 1, and a counted channel C in gate-by-partner totalize on P with TIMEOUT = 10,000. P's input pauses from cycle 60 to 2,850 and C's from 60 to 2,845. C's trigger arm from P's tick 0 captures near 2,845, and P's waiting arm, its merged arm and its tick-2,880 arm each trigger C again, so C closes four gates in about 215 cycles, where the specification allowed three in any span of G ticks and sized kt_seq's job store and kt_fin's 24 ordinary entries on three.
+     - medium
+     - The specification now states the four-close burst of a counted channel. kt_seq's job store of five takes the four closes and a stop's partial job, with no entry to spare. kt_lsq is not involved, because totalize jobs come from kt_seq. The reviewer counted at most about 23 ordinary kt_fin jobs by the block rules against 24, which was not derived again.
+     - Top tests review_partner_burst (seeds 190, 193) and review_partner_burst_stop (191, 195): three counted channels on one partner, offsets swept over eight rounds, four closes of a channel within one partner tick required (reached in 8 of 8 rounds, tightest 212 cycles; five with the stop's partial gate), every result checked in the result ring. kt_fin held at most 12 ordinary entries (17 with reservations) by its probe, and no assertion fired. kt_seq's job store is seen only by its assertions.
    * - R9-4
      - ROOM's example accepted a commit with 26 ordinary jobs in flight, while the text before it bounds ordinary jobs at 24. If 26 were reachable, the accepted commit would leave no entry for the next ordinary close, which ROOM cannot refuse. If the bound holds, the first clause of ROOM's rule never decides alone.
      - low
@@ -368,6 +373,11 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - Text only. A pulse width job enters the channel's queue with its closing record and takes its sums at the head, so seq_pending covers it from that record. The specification now says so. The design already behaved so.
      - kt_seq's assertions on every channel's gate order across both sources, in every test. No test is steered to a pulse width switch into regression after a wait.
+   * - R9-6
+     - Time interval A at S = 96 and G = 10 whose arm waited across boundaries: the three boundary stamps of the burst bring their intervals, five or six samples within about 30 cycles, more than the input bound of Regression sums (4 + floor(W / 80)) allows. With three busy regression channels, the fifth waiting sample could wait some 20 slots, and its job could leave kt_lsq about 408 cycles after its sample, against the stated 332, which also feeds the result latencies.
+     - medium
+     - Not fixed. The specification now says that the input bound is not derived for this burst and that the queue of eight still holds it.
+     - Top test review_interval_burst (seeds 192, 194): three closes of A within one tick in 12 of 12 rounds, beside three regression channels at S = 96. The latest kt_lsq job entered kt_fin 281 cycles after its closing sample (332 allowed), and the latest result 1,038 cycles after its closing record (1,128 allowed with a busy queue). The case of the review was not reached, and kt_lsq's input is not observed, so the number of samples in a burst is not measured.
    * - R9-7
      - Text that the burst of R8-1 contradicts: Job hand-over said that closes come at least 96 cycles apart, Measurement sequencing that over any span a channel closes at most one gate more than its schedule has boundaries, the R6-2 example that its gates are flagged missed (after the first they are flagged gap as well, so that input forms no statistics block), and Block statistics that the switch's result comes up to 1,000 cycles after the marker (Latencies allow 1,128).
      - low
