@@ -361,7 +361,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R9-3
      - Channel P at S = 960 and G = 1, and a counted channel C in gate-by-partner totalize on P with TIMEOUT = 10,000. P's input pauses from cycle 60 to 2,850 and C's from 60 to 2,845. C's trigger arm from P's tick 0 captures near 2,845, and P's waiting arm, its merged arm and its tick-2,880 arm each trigger C again, so C closes four gates in about 215 cycles, where the specification allowed three in any span of G ticks and sized kt_seq's job store and kt_fin's 24 ordinary entries on three.
      - medium
-     - The specification now states the four-close burst of a counted channel. kt_seq's job store of five takes the four closes and a stop's partial job, with no entry to spare. kt_lsq is not involved, because totalize jobs come from kt_seq. The reviewer counted at most about 23 ordinary kt_fin jobs by the block rules against 24, which was not derived again.
+     - The specification now states the four-close burst of a counted channel. kt_seq's job store of five takes the four closes and a stop's partial job, with no entry to spare. kt_lsq is not involved, because totalize jobs come from kt_seq. The review counts at most about 23 ordinary kt_fin jobs by the block rules against 24, a count that was not derived again.
      - Top tests review_partner_burst (seeds 190, 193) and review_partner_burst_stop (191, 195): three counted channels on one partner, offsets swept over eight rounds, four closes of a channel within one partner tick required (reached in 8 of 8 rounds, tightest 212 cycles; five with the stop's partial gate), every result checked in the result ring. kt_fin held at most 12 ordinary entries (17 with reservations) by its probe, and no assertion fired. kt_seq's job store is seen only by its assertions.
    * - R9-4
      - ROOM's example accepted a commit with 26 ordinary jobs in flight, while the text before it bounds ordinary jobs at 24. If 26 were reachable, the accepted commit would leave no entry for the next ordinary close, which ROOM cannot refuse. If the bound holds, the first clause of ROOM's rule never decides alone.
