@@ -242,7 +242,7 @@ class kt_test_review_cases extends kt_test_gate;
       silence(0, boundary - 30, boundary + WAIT - lead);
       // the others come back up to 16 cycles ahead of A, so their samples queue first
       if (round % 3 != 0)
-        for (int ch = 2; ch < NUM_CH; ch++) silence(ch, boundary - 30, boundary + WAIT - lead - 8 * (round % 3));
+        for (int ch = 2; ch < NUM_CH; ch++) silence(ch, boundary - 30, boundary + WAIT - lead - 8 * (longint'(round) % 3));
       if (round % 3 == 2) silence(1, boundary - 30, boundary + WAIT - lead - 16);
       env.wait_until_cycle(boundary + WAIT + 1_500);
       closes = closes_in_span(0, boundary + WAIT - lead, 96, 1'b0, first, last);
