@@ -75,7 +75,8 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   missed and leaves it open (it stays clean for the statistics), a timed-out boundary closes it
   flagged no-signal, and the gate after either is flagged gap. So an input that drops edges
   brings kt_fin no more gates than one that does not, and the bunch of up to three closes that
-  follows a wait for an edge is within the sizes of kt_seq's, kt_lsq's and kt_fin's queues.
+  follows a wait for an edge (four for the counted channel of gate-by-partner totalize) is
+  within the sizes of kt_seq's, kt_lsq's and kt_fin's queues.
 - Time interval keeps the measurement that waits when a commit moves A to another partner: until
   A's switch record, a current record of the old partner still answers it, and the new
   partner's records leave it alone.
@@ -99,10 +100,10 @@ of commit 7aa5ba5. Rows that name another commit ran on RTL that differs from it
 | Mutants, 59 rows | 56 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
 | Line and branch coverage of `rtl/` | 99.7 % of 3,924 line points and 99.5 % of 4,585 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
-| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps, on the RTL of commit fbd962b, which differs from 7aa5ba5 only in gate-by-partner totalize | `make resolution SIMULATOR=verilator` |
-| Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 7aa5ba5: 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
-| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 7aa5ba5: 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
+| Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps of channel 0, on the RTL of commit d82effb (the same figures as on fbd962b) | `make resolution SIMULATOR=verilator` |
+| Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit d82effb, with the same figures as on fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The scoring reproduces the design's value0 from the dumped stamps in every gate of every channel. The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit efb43c9 (and with the same figures on 7aa5ba5): 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit efb43c9 (and with the same figures on 7aa5ba5): 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
 | kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
@@ -144,22 +145,30 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   channel), and each close's job fields go into one of four slots per channel (6,544 flops).
   kt_stats' result queue keeps only the fields its engine reads (1,744 flops). The block has
   122,811 registers, more than the 116,315 before the queues were sized for bunched closes.
-- kt_fin's bounds have little or no margin. A window of eight jobs at full load takes 957.8 of
-  its 960 cycles, and the burst of three closes on all four channels fills exactly the 24
-  ordinary entries in the kt_fin unit testbench, so any further ordinary job in that span would
-  use an entry that ROOM keeps for reservations. The bound on kt_fin's results over spans longer
-  than a run of six, which kt_stats' result queue relies on, is not checked by an assertion
-  (R6-1).
+- kt_fin's and kt_seq's bounds have little or no margin. A window of eight jobs at full load
+  takes 957.8 of kt_fin's 960 cycles, and the burst of three closes on all four channels fills
+  exactly the 24 ordinary entries in the kt_fin unit testbench, so any further ordinary job in
+  that span would use an entry that ROOM keeps for reservations. A counted channel of
+  gate-by-partner totalize can close four gates within one partner tick (R9-3), which with a
+  stop fills kt_seq's job store of five exactly. The top tests of that burst saw at most 12
+  ordinary kt_fin entries. An assertion now checks kt_fin's results over long spans (R6-1), but
+  no test retires them near that bound.
 - kt_lsq's queue of eight per channel is shown to cover a 200-cycle hold behind kt_seq while
   such holds come at most once per 4,800 cycles with the channel's samples at the envelope of
   Regression sums, or once per 1,920 cycles at one sample per tick. A channel switched between
   ratio with a late B and regression every second gate while its samples stay at the envelope
   is not covered by that bound. The top test order_hold_envelope holds such a channel every
   2,880 cycles, but only for 20 cycles with two samples queued, so the queue's assertion
-  remains the only check near its bound.
+  remains the only check near its bound. A time interval channel whose arm waited across
+  boundaries can send five or six samples within about 30 cycles, which the queue's input
+  bound does not cover (R9-6). review_interval_burst drives such bursts beside three busy
+  regression channels and measured at most 281 cycles from a closing sample to kt_fin (332
+  allowed), but the worst case of the review was not reached.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
-  the short gates after it can enter a statistics block (R8-2). The specification advises
-  TIMEOUT of at most S for statistics.
+  the short gates after it can enter a statistics block (R8-2). With TIMEOUT longer than about
+  two gates, a wait that holds a timeout leaves the missed gate, which can span several
+  boundaries, and the second short gate after it clean as well (R9-1). The specification
+  advises TIMEOUT of at most S for statistics, which prevents both.
 - The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
   the whole block in three runs (it finds no relation between the registers of the two
   netlists). Every unit but kt_seq is proved on its own layout of the final RTL. Hold slack at
