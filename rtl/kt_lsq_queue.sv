@@ -48,9 +48,15 @@ module kt_lsq_queue #(
   end
 
   // storage
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      entries_q[write_q] <= entry_i;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '{default: '0};
+    end else begin
+      if (push_i) begin
+        entries_q[write_q] <= entry_i;
+      end
     end
   end
 

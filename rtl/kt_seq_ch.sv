@@ -301,9 +301,15 @@ module kt_seq_ch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lsq_valid_d) begin
-      lsq_sample_o <= lsq_sample_d;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsq_sample_o <= '0;
+    end else begin
+      if (lsq_valid_d) begin
+        lsq_sample_o <= lsq_sample_d;
+      end
     end
   end
 
@@ -323,16 +329,26 @@ module kt_seq_ch
   // Partner and holdoff only change at a switch, long before the records they apply to, so local
   // copies a cycle late keep the settings bank off the stage 0 paths. The holdoff is negated from
   // a plain copy, so two cycles late, to keep its carry chain off the input.
-  always_ff @(posedge clk_i) begin
-    partner_active_q         <= active_cfg_i.partner;
-    holdoff_active_q         <= active_cfg_i.holdoff;
-    holdoff_negated_active_q <= -COARSE_W'(holdoff_active_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_active_q         <= '0;
+      holdoff_active_q         <= '0;
+      holdoff_negated_active_q <= '0;
+    end else begin
+      partner_active_q         <= active_cfg_i.partner;
+      holdoff_active_q         <= active_cfg_i.holdoff;
+      holdoff_negated_active_q <= -COARSE_W'(holdoff_active_q);
+    end
   end
 
   // gate-by-partner totalize in the active settings, in step with the partner copy
-  always_ff @(posedge clk_i) begin
-    total_active_q <= active_cfg_i.enable && active_cfg_i.mode == MODE_TOTAL
-        && active_cfg_i.arm_source == ARM_PARTNER;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_active_q <= '0;
+    end else begin
+      total_active_q <= active_cfg_i.enable && active_cfg_i.mode == MODE_TOTAL
+          && active_cfg_i.arm_source == ARM_PARTNER;
+    end
   end
 
   // A partner setting that names the channel itself gives no B, because A's own records would
@@ -365,10 +381,16 @@ module kt_seq_ch
       && !(record.kind == REC_EMPTY && stale_trig));
 
   // the partner that a re-arm goes to, as it was when its B record came in
-  always_ff @(posedge clk_i) begin
-    partner_entry_q  <= partner_active_q;
-    partner_stage1_q <= partner_entry_q;
-    trig_channel_o   <= partner_stage1_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_entry_q  <= '0;
+      partner_stage1_q <= '0;
+      trig_channel_o   <= '0;
+    end else begin
+      partner_entry_q  <= partner_active_q;
+      partner_stage1_q <= partner_entry_q;
+      trig_channel_o   <= partner_stage1_q;
+    end
   end
 
   kt_seq_ti #(

@@ -125,12 +125,19 @@ module kt_seq_gate
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (own_valid_i) begin
-      entry_q <= own_i;
-    end
-    if (entry_valid_q) begin
-      record_q <= entry_q;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q  <= '0;
+      record_q <= '0;
+    end else begin
+      if (own_valid_i) begin
+        entry_q <= own_i;
+      end
+      if (entry_valid_q) begin
+        record_q <= entry_q;
+      end
     end
   end
 
@@ -185,13 +192,19 @@ module kt_seq_gate
   end
 
   // gate contents
-  always_ff @(posedge clk_i) begin
-    if (open_i) begin
-      opening_q <= current;
-      gate_q    <= record_q.tag.gate;
-      latest_q  <= '{delta_time: '0, delta_count: '0, uncal: current.uncal, clamp: current.clamp};
-    end else if (add_i) begin
-      latest_q <= distance;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opening_q <= '0;
+      gate_q    <= '0;
+      latest_q  <= '0;
+    end else begin
+      if (open_i) begin
+        opening_q <= current;
+        gate_q    <= record_q.tag.gate;
+        latest_q  <= '{delta_time: '0, delta_count: '0, uncal: current.uncal, clamp: current.clamp};
+      end else if (add_i) begin
+        latest_q <= distance;
+      end
     end
   end
 

@@ -284,10 +284,18 @@ module kt_seq_pulse
 
   assign idle_o = phase_q == PHASE_IDLE;
 
-  always_ff @(posedge clk_i) begin
-    stage_ts_q    <= record_i.ts;
-    stage_count_q <= record_i.count[PERIOD_W-1:0];
-    stage_fall_q  <= record_i.tag.fall_edge;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_ts_q    <= '0;
+      stage_count_q <= '0;
+      stage_fall_q  <= '0;
+    end else begin
+      stage_ts_q    <= record_i.ts;
+      stage_count_q <= record_i.count[PERIOD_W-1:0];
+      stage_fall_q  <= record_i.tag.fall_edge;
+    end
   end
 
   // r1 is taken a cycle after its decision, at least two records before f needs it
@@ -300,24 +308,34 @@ module kt_seq_pulse
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_r1_q) begin
-      fall_q  <= stage_fall_q;
-      ts_r1_q <= stage_ts_q;
-      n_r1_q  <= stage_count_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fall_q  <= '0;
+      ts_r1_q <= '0;
+      n_r1_q  <= '0;
+    end else begin
+      if (take_r1_q) begin
+        fall_q  <= stage_fall_q;
+        ts_r1_q <= stage_ts_q;
+        n_r1_q  <= stage_count_q;
+      end
     end
   end
 
   // The falling-edge correction of pw is taken into n_r1 here, so that no subtraction sits in
   // front of the turning register. Synthesis built the 32-bit increment as one slow chain, so
   // the upper half takes its carry from a flop a cycle later.
-  always_ff @(posedge clk_i) begin
-    if (take_r1_q) begin
-      n_r1_fall_q <= {
-        stage_count_q[PERIOD_W-1:LIMB_W], stage_count_q[LIMB_W-1:0] + LIMB_W'(stage_fall_q)
-      };
-    end else if (fall_carry_q) begin
-      n_r1_fall_q[PERIOD_W-1:LIMB_W] <= n_r1_fall_q[PERIOD_W-1:LIMB_W] + 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_r1_fall_q <= '0;
+    end else begin
+      if (take_r1_q) begin
+        n_r1_fall_q <= {
+          stage_count_q[PERIOD_W-1:LIMB_W], stage_count_q[LIMB_W-1:0] + LIMB_W'(stage_fall_q)
+        };
+      end else if (fall_carry_q) begin
+        n_r1_fall_q[PERIOD_W-1:LIMB_W] <= n_r1_fall_q[PERIOD_W-1:LIMB_W] + 1'b1;
+      end
     end
   end
 
@@ -392,22 +410,31 @@ module kt_seq_pulse
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (spans_ready_q) begin
-      width_span_q         <= width_span;
-      period_span_q        <= period_span;
-      period_total_q       <= period_span;
-      periods_q            <= periods;
-      periods_turn_q       <= periods;
-      width_periods_turn_q <= width_periods;
-    end else if (multiply_q) begin
-      periods_turn_q <= {periods_turn_q[LIMB_W-1:0], periods_turn_q[PERIOD_W-1:LIMB_W]};
-      width_periods_turn_q <= {
-        width_periods_turn_q[LIMB_W-1:0], width_periods_turn_q[PERIOD_W-1:LIMB_W]
-      };
-      if (step_q[0]) begin
-        width_span_q  <= width_span_q >> LIMB_W;
-        period_span_q <= period_span_q >> LIMB_W;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_span_q         <= '0;
+      period_span_q        <= '0;
+      period_total_q       <= '0;
+      periods_q            <= '0;
+      periods_turn_q       <= '0;
+      width_periods_turn_q <= '0;
+    end else begin
+      if (spans_ready_q) begin
+        width_span_q         <= width_span;
+        period_span_q        <= period_span;
+        period_total_q       <= period_span;
+        periods_q            <= periods;
+        periods_turn_q       <= periods;
+        width_periods_turn_q <= width_periods;
+      end else if (multiply_q) begin
+        periods_turn_q <= {periods_turn_q[LIMB_W-1:0], periods_turn_q[PERIOD_W-1:LIMB_W]};
+        width_periods_turn_q <= {
+          width_periods_turn_q[LIMB_W-1:0], width_periods_turn_q[PERIOD_W-1:LIMB_W]
+        };
+        if (step_q[0]) begin
+          width_span_q  <= width_span_q >> LIMB_W;
+          period_span_q <= period_span_q >> LIMB_W;
+        end
       end
     end
   end
@@ -416,39 +443,65 @@ module kt_seq_pulse
   // registered 8x4 terms. The next cycle sums their low half with its carry, and the cycle after
   // their high half, beside the low difference. A registered 8x8 quarter took most of a
   // period in synthesis of the whole block, and so did the sum of four quarters in one cycle.
-  always_ff @(posedge clk_i) begin
-    width_terms_q    <= terms(periods_turn_q[LIMB_W-1:0], width_span_q[LIMB_W-1:0]);
-    period_terms_q   <= terms(width_periods_turn_q[LIMB_W-1:0], period_span_q[LIMB_W-1:0]);
-    term_offset_q    <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
-    term_first_q     <= step_q == '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_terms_q    <= '0;
+      period_terms_q   <= '0;
+      term_offset_q    <= '0;
+      term_first_q     <= '0;
+      width_low_sum_q  <= '0;
+      period_low_sum_q <= '0;
+      width_upper_q    <= '0;
+      period_upper_q   <= '0;
+      product_offset_q <= '0;
+      product_first_q  <= '0;
+    end else begin
+      width_terms_q    <= terms(periods_turn_q[LIMB_W-1:0], width_span_q[LIMB_W-1:0]);
+      period_terms_q   <= terms(width_periods_turn_q[LIMB_W-1:0], period_span_q[LIMB_W-1:0]);
+      term_offset_q    <= OFFSET_W'(step_q[0]) + OFFSET_W'(step_q[STEP_W-1:1]);
+      term_first_q     <= step_q == '0;
 
-    width_low_sum_q  <= low_sum(width_terms_q);
-    period_low_sum_q <= low_sum(period_terms_q);
-    width_upper_q    <= width_terms_q;
-    period_upper_q   <= period_terms_q;
-    product_offset_q <= term_offset_q;
-    product_first_q  <= term_first_q;
+      width_low_sum_q  <= low_sum(width_terms_q);
+      period_low_sum_q <= low_sum(period_terms_q);
+      width_upper_q    <= width_terms_q;
+      period_upper_q   <= period_terms_q;
+      product_offset_q <= term_offset_q;
+      product_first_q  <= term_first_q;
+    end
   end
 
   // p * width span - pw * period span, one step at a time
   assign {low_borrow, low_difference} = {1'b0, width_low_sum_q[LIMB_W-1:0]}
       - {1'b0, period_low_sum_q[LIMB_W-1:0]};
 
-  always_ff @(posedge clk_i) begin
-    if (product_valid_q) begin
-      low_borrow_q     <= low_borrow;
-      low_difference_q <= low_difference;
-      width_high_q     <= high_sum(width_upper_q, width_low_sum_q[LOW_SUM_W-1:LIMB_W]);
-      period_high_q    <= high_sum(period_upper_q, period_low_sum_q[LOW_SUM_W-1:LIMB_W]);
-      low_offset_q     <= product_offset_q;
-      low_first_q      <= product_first_q;
-    end
-    if (low_valid_q) begin
-      difference_q <= {
-        {1'b0, width_high_q} - {1'b0, period_high_q} - (LIMB_W + 1)'(low_borrow_q), low_difference_q
-      };
-      difference_offset_q <= low_offset_q;
-      difference_first_q <= low_first_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_borrow_q        <= '0;
+      low_difference_q    <= '0;
+      width_high_q        <= '0;
+      period_high_q       <= '0;
+      low_offset_q        <= '0;
+      low_first_q         <= '0;
+      difference_q        <= '0;
+      difference_offset_q <= '0;
+      difference_first_q  <= '0;
+    end else begin
+      if (product_valid_q) begin
+        low_borrow_q     <= low_borrow;
+        low_difference_q <= low_difference;
+        width_high_q     <= high_sum(width_upper_q, width_low_sum_q[LOW_SUM_W-1:LIMB_W]);
+        period_high_q    <= high_sum(period_upper_q, period_low_sum_q[LOW_SUM_W-1:LIMB_W]);
+        low_offset_q     <= product_offset_q;
+        low_first_q      <= product_first_q;
+      end
+      if (low_valid_q) begin
+        difference_q <= {
+          {1'b0, width_high_q} - {1'b0, period_high_q} - (LIMB_W + 1)'(low_borrow_q),
+          low_difference_q
+        };
+        difference_offset_q <= low_offset_q;
+        difference_first_q <= low_first_q;
+      end
     end
   end
 

@@ -99,8 +99,14 @@ module kt_seq_ratio
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    slot_q <= slot_d;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_d;
+    end
   end
 
   // partner gate against the waiting gate, by the sign of the wrapped differences
@@ -201,8 +207,12 @@ module kt_seq_ratio
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    held_q <= held_d;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
   end
 
   assign held_valid_o = held_valid_q;

@@ -229,12 +229,19 @@ module kt_seq_ti
       && a_record_i.tag.kind != TAG_TRIG;
   assign record_switch = a_record_valid_i && a_record_i.tag.epoch_switch;
 
-  always_ff @(posedge clk_i) begin
-    if (a_valid_i) begin
-      entry_threshold_q <= {a_ts_i[TS_W-1:FRAC_W] - a_holdoff_negated_i, a_ts_i[FRAC_W-1:0]};
-    end
-    if (a_entry_valid_i) begin
-      record_threshold_q <= entry_threshold_q;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_threshold_q  <= '0;
+      record_threshold_q <= '0;
+    end else begin
+      if (a_valid_i) begin
+        entry_threshold_q <= {a_ts_i[TS_W-1:FRAC_W] - a_holdoff_negated_i, a_ts_i[FRAC_W-1:0]};
+      end
+      if (a_entry_valid_i) begin
+        record_threshold_q <= entry_threshold_q;
+      end
     end
   end
 
@@ -271,16 +278,24 @@ module kt_seq_ti
 
   // B's count is the previous stamp's or one above it, on the same edge, compared on entry so
   // that the decision only reads a flag
-  always_ff @(posedge clk_i) begin
-    if (b_valid_i) begin
-      b_entry_q <= b_stamp_i;
-      step_small_entry_q <= (b_stamp_i.count == b_previous_count_q
-          || b_stamp_i.count == b_previous_next_q) && b_stamp_i.tag.fall_edge == b_previous_fall_q;
-    end
-    if (b_entry_valid_q) begin
-      b_q          <= b_entry_q;
-      b_next_q     <= b_entry_q.count + 1'b1;
-      step_small_q <= step_small_entry_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_entry_q          <= '0;
+      step_small_entry_q <= '0;
+      b_q                <= '0;
+      b_next_q           <= '0;
+      step_small_q       <= '0;
+    end else begin
+      if (b_valid_i) begin
+        b_entry_q <= b_stamp_i;
+        step_small_entry_q <= (b_stamp_i.count == b_previous_count_q
+            || b_stamp_i.count == b_previous_next_q) && b_stamp_i.tag.fall_edge == b_previous_fall_q;
+      end
+      if (b_entry_valid_q) begin
+        b_q          <= b_entry_q;
+        b_next_q     <= b_entry_q.count + 1'b1;
+        step_small_q <= step_small_entry_q;
+      end
     end
   end
 
@@ -296,18 +311,27 @@ module kt_seq_ti
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (old_valid_i) begin
-      old_entry_q <= old_stamp_i;
-      old_step_small_entry_q <= (old_stamp_i.count == old_previous_count_q
-          || old_stamp_i.count == old_previous_next_q)
-          && old_stamp_i.tag.fall_edge == old_previous_fall_q;
-    end
-    if (old_entry_valid_q) begin
-      old_q            <= old_entry_q;
-      old_next_q       <= old_entry_q.count + 1'b1;
-      old_step_small_q <= old_step_small_entry_q;
-      old_compare_q    <= old_compare;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_entry_q            <= '0;
+      old_step_small_entry_q <= '0;
+      old_q                  <= '0;
+      old_next_q             <= '0;
+      old_step_small_q       <= '0;
+      old_compare_q          <= '0;
+    end else begin
+      if (old_valid_i) begin
+        old_entry_q <= old_stamp_i;
+        old_step_small_entry_q <= (old_stamp_i.count == old_previous_count_q
+            || old_stamp_i.count == old_previous_next_q)
+            && old_stamp_i.tag.fall_edge == old_previous_fall_q;
+      end
+      if (old_entry_valid_q) begin
+        old_q            <= old_entry_q;
+        old_next_q       <= old_entry_q.count + 1'b1;
+        old_step_small_q <= old_step_small_entry_q;
+        old_compare_q    <= old_compare;
+      end
     end
   end
 
@@ -320,18 +344,31 @@ module kt_seq_ti
   assign entry_ours      = a_entry_i.tag.tick_channel == CH_W'(CHANNEL);
   assign record_ours     = a_record_i.tag.tick_channel == CH_W'(CHANNEL);
 
-  always_ff @(posedge clk_i) begin
-    if (b_entry_valid_q) begin
-      against_entry_q   <= against_entry;
-      against_record_q  <= against_record;
-      against_waiting_q <= against_waiting;
-      epoch_entry_q     <= epoch_order_of(b_entry_q.tag.epoch - a_entry_i.tag.epoch);
-      epoch_record_q    <= epoch_order_of(b_entry_q.tag.epoch - a_record_i.tag.epoch);
-      epoch_loaded_q    <= epoch_order_of(b_entry_q.tag.epoch - loaded_epoch_q);
-      tick_entry_q      <= tick_order_of(b_entry_q.tag.tick - a_entry_i.tag.tick, entry_ours);
-      tick_record_q     <= tick_order_of(b_entry_q.tag.tick - a_record_i.tag.tick, record_ours);
-      tick_latest_q     <= tick_order_of(b_entry_q.tag.tick - latest_q, latest_ours_q);
-      ours_q            <= b_entry_q.tag.tick_channel == CH_W'(CHANNEL);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      against_entry_q   <= '0;
+      against_record_q  <= '0;
+      against_waiting_q <= '0;
+      epoch_entry_q     <= '0;
+      epoch_record_q    <= '0;
+      epoch_loaded_q    <= '0;
+      tick_entry_q      <= '0;
+      tick_record_q     <= '0;
+      tick_latest_q     <= '0;
+      ours_q            <= '0;
+    end else begin
+      if (b_entry_valid_q) begin
+        against_entry_q   <= against_entry;
+        against_record_q  <= against_record;
+        against_waiting_q <= against_waiting;
+        epoch_entry_q     <= epoch_order_of(b_entry_q.tag.epoch - a_entry_i.tag.epoch);
+        epoch_record_q    <= epoch_order_of(b_entry_q.tag.epoch - a_record_i.tag.epoch);
+        epoch_loaded_q    <= epoch_order_of(b_entry_q.tag.epoch - loaded_epoch_q);
+        tick_entry_q      <= tick_order_of(b_entry_q.tag.tick - a_entry_i.tag.tick, entry_ours);
+        tick_record_q     <= tick_order_of(b_entry_q.tag.tick - a_record_i.tag.tick, record_ours);
+        tick_latest_q     <= tick_order_of(b_entry_q.tag.tick - latest_q, latest_ours_q);
+        ours_q            <= b_entry_q.tag.tick_channel == CH_W'(CHANNEL);
+      end
     end
   end
 
@@ -432,39 +469,56 @@ module kt_seq_ti
 
   assign waiting_o = waiting_q;
 
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      waiting_ts_q        <= a_record_i.ts;
-      waiting_threshold_q <= record_threshold_q;
-    end
-    waiting_uncal_q <= waiting_uncal_d;
-    waiting_clamp_q <= waiting_clamp_d;
-    if (b_stamp) begin
-      b_previous_count_q <= b_q.count;
-      b_previous_next_q  <= b_next_q;
-      b_previous_fall_q  <= b_q.tag.fall_edge;
-    end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_ts_q         <= '0;
+      waiting_threshold_q  <= '0;
+      waiting_uncal_q      <= '0;
+      waiting_clamp_q      <= '0;
+      b_previous_count_q   <= '0;
+      b_previous_next_q    <= '0;
+      b_previous_fall_q    <= '0;
+      old_previous_count_q <= '0;
+      old_previous_next_q  <= '0;
+      old_previous_fall_q  <= '0;
+      pending_ambiguous_q  <= '0;
+      pending_interval_q   <= '0;
+      pending_uncal_q      <= '0;
+      pending_clamp_q      <= '0;
+    end else begin
+      if (start_i) begin
+        waiting_ts_q        <= a_record_i.ts;
+        waiting_threshold_q <= record_threshold_q;
+      end
+      waiting_uncal_q <= waiting_uncal_d;
+      waiting_clamp_q <= waiting_clamp_d;
+      if (b_stamp) begin
+        b_previous_count_q <= b_q.count;
+        b_previous_next_q  <= b_next_q;
+        b_previous_fall_q  <= b_q.tag.fall_edge;
+      end
 
-    // the loaded partner's previous stamp, for the old partner's skipped edges
-    if (old_seen && old_q.kind == REC_STAMP) begin
-      old_previous_count_q <= old_q.count;
-      old_previous_next_q  <= old_next_q;
-      old_previous_fall_q  <= old_q.tag.fall_edge;
-    end else if (b_stamp && b_loaded_i) begin
-      old_previous_count_q <= b_q.count;
-      old_previous_next_q  <= b_next_q;
-      old_previous_fall_q  <= b_q.tag.fall_edge;
-    end
-    if (old_resolve) begin
-      pending_ambiguous_q <= !old_clean;
-      pending_interval_q  <= old_against.interval;
-      pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
-      pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
-    end else if (resolve) begin
-      pending_ambiguous_q <= !clean;
-      pending_interval_q  <= against.interval;
-      pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
-      pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
+      // the loaded partner's previous stamp, for the old partner's skipped edges
+      if (old_seen && old_q.kind == REC_STAMP) begin
+        old_previous_count_q <= old_q.count;
+        old_previous_next_q  <= old_next_q;
+        old_previous_fall_q  <= old_q.tag.fall_edge;
+      end else if (b_stamp && b_loaded_i) begin
+        old_previous_count_q <= b_q.count;
+        old_previous_next_q  <= b_next_q;
+        old_previous_fall_q  <= b_q.tag.fall_edge;
+      end
+      if (old_resolve) begin
+        pending_ambiguous_q <= !old_clean;
+        pending_interval_q  <= old_against.interval;
+        pending_uncal_q     <= waiting_uncal_d || old_q.flags.uncal;
+        pending_clamp_q     <= waiting_clamp_d || old_q.flags.clamp || old_q.flags.overrange;
+      end else if (resolve) begin
+        pending_ambiguous_q <= !clean;
+        pending_interval_q  <= against.interval;
+        pending_uncal_q     <= waiting_uncal_d || b_q.flags.uncal;
+        pending_clamp_q     <= waiting_clamp_d || b_q.flags.clamp || b_q.flags.overrange;
+      end
     end
   end
 
@@ -544,17 +598,24 @@ module kt_seq_ti
     .next_o   (ambiguous_plus)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (gate_open_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       minimum_q <= '0;
       maximum_q <= '0;
-      uncal_q   <= 1'b0;
-      clamp_q   <= 1'b0;
+      uncal_q   <= '0;
+      clamp_q   <= '0;
     end else begin
-      minimum_q <= minimum_o;
-      maximum_q <= maximum_o;
-      uncal_q   <= uncal_o;
-      clamp_q   <= clamp_o;
+      if (gate_open_i) begin
+        minimum_q <= '0;
+        maximum_q <= '0;
+        uncal_q   <= 1'b0;
+        clamp_q   <= 1'b0;
+      end else begin
+        minimum_q <= minimum_o;
+        maximum_q <= maximum_o;
+        uncal_q   <= uncal_o;
+        clamp_q   <= clamp_o;
+      end
     end
   end
 

@@ -104,14 +104,23 @@ module kt_seq_total
       && partner_tag_q.epoch == next_epoch_i && partner_q == next_partner_i;
   assign miss_o = partner_miss || partner_miss_late_q;
 
-  always_ff @(posedge clk_i) begin
-    if (partner_record) begin
-      partner_tag_entry_q <= partner_stamp_i.tag;
-      partner_entry_q     <= partner_i;
-    end
-    if (partner_record_entry_q) begin
-      partner_tag_q <= partner_tag_entry_q;
-      partner_q     <= partner_entry_q;
+  // Data registers are reset too, so that bits that only ever load constants, and copies that
+  // synthesis merges, start alike in the design and its netlist.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_tag_entry_q <= '0;
+      partner_entry_q     <= '0;
+      partner_tag_q       <= '0;
+      partner_q           <= '0;
+    end else begin
+      if (partner_record) begin
+        partner_tag_entry_q <= partner_stamp_i.tag;
+        partner_entry_q     <= partner_i;
+      end
+      if (partner_record_entry_q) begin
+        partner_tag_q <= partner_tag_entry_q;
+        partner_q     <= partner_entry_q;
+      end
     end
   end
 
