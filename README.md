@@ -89,7 +89,11 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 ## Measured results
 
 Figures from the last runs; each names the make target that measured it. The final RTL is that
-of commit 7aa5ba5. Rows that name another commit ran on RTL that differs from it as the row says.
+of commit 644fbd5. Rows that name another commit ran on earlier RTL. From d82effb on, the RTL
+changed only in a simulation-only assertion of kt_fin, one multiplier shared by kt_lsq and
+kt_stats, kt_seq_ch split into three modules, and a reset on kt_seq's data registers (efb43c9
+lacks only that reset). None of these changes a result in the tests, but the long runs were
+not repeated on 644fbd5.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
@@ -107,9 +111,9 @@ of commit 7aa5ba5. Rows that name another commit ran on RTL that differs from it
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
 | kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.478 ns on the RTL of commit 4003c51, no failing endpoint (kt_seq's distance subtractor of channel 0); kt_lsq's worst endpoint is +1.082 ns | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.93 ns | `make synth` |
-| Cells, registers, area after synthesis | 697,861 cells, 122,821 registers, 13.39 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.241 ns, no failing endpoint, at kt_calib's run timer, which is below the aim (the same RTL read +0.514 ns at its twin counter on f7892b0); every other unit keeps at least +0.35 ns | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.82 ns | `make synth` |
+| Cells, registers, area after synthesis | 698,003 cells, 123,323 registers, 13.43 mm² | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 8 two-port 256x32, 6 two-port 512x32 (kt_fin's job store), 4 two-port 512x16 | `make synth` |
 | Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.557 ns, hold +0.276 ns; fast corner setup +4.053 ns, hold +0.071 ns) on the RTL of commit 482fa8b | `make pnr PNR_UNIT=kt_top` |
 | Gate-level runs of the synthesized kt_top | `recip_one` passed (7,576 checks), every control output known after reset from unknown values (2,000 checks) | `make gls` |
@@ -321,9 +325,9 @@ against the budgets of its ports.
 | Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | kt_top | 482fa8b | 898,870 | 19 | 13,615,800 | 46.8 % | +0.557 | +0.276 | +4.053 | +0.071 | 0 | no answer |
-| kt_seq | f7892b0 | 310,817 | 0 | 4,776,220 | 50.3 % | +1.183 | +0.501 | +4.359 | +0.138 | 0 | not proved |
-| kt_fin | f7892b0 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
-| kt_lsq | 482fa8b | 99,176 | 0 | 1,589,420 | 54.6 % | +1.218 | +0.543 | +4.374 | +0.171 | 0 | proved |
+| kt_seq | 644fbd5 | 313,995 | 0 | 4,830,750 | 50.5 % | +1.233 | +0.571 | +4.422 | +0.148 | 0 | KT_SEQ_PROOF |
+| kt_fin | 8cf01c1 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
+| kt_lsq | 8cf01c1 | 97,667 | 0 | 1,565,160 | 53.5 % | +1.449 | +0.306 | +4.537 | +0.169 | 0 | proved |
 | kt_regs | 482fa8b | 96,914 | 0 | 1,542,910 | 49.6 % | +0.774 | +0.340 | +2.266 | +0.152 | 0 | proved |
 | kt_capture | d63406c | 8,944 | 0 | 139,594 | 53.2 % | +3.439 | +0.387 | +5.306 | +0.175 | 0 | proved |
 | kt_stamp | d63406c | 17,499 | 0 | 293,145 | 56.1 % | +1.590 | +0.280 | +2.380 | +0.178 | 0 | proved |
@@ -331,13 +335,14 @@ against the budgets of its ports.
 | kt_calib | d63406c | 5,581 | 5 | 70,796 | 42.2 % | +2.290 | +0.363 | +4.845 | +0.148 | 0 | proved |
 | kt_dma | d63406c | 43,985 | 8 | 670,488 | 47.2 % | +0.144 | +0.412 | +1.798 | +0.100 | 0 | proved |
 | kt_timebase | d63406c | 17,236 | 0 | 262,056 | 54.6 % | +0.420 | +0.352 | +2.173 | +0.185 | 0 | proved |
-| kt_stats | d63406c | 44,875 | 0 | 703,846 | 50.5 % | +2.663 | +0.314 | +4.981 | +0.179 | 0 | proved |
+| kt_stats | 8cf01c1 | 44,765 | 0 | 700,667 | 50.5 % | +2.357 | +0.323 | +4.859 | +0.169 | 0 | proved |
 
-The RTL of each unit is the same at its row's commit as at 7aa5ba5, except that kt_seq changed
-between 482fa8b and f7892b0 in two files (the gate-by-partner rule of design review R8-8), so
-the whole-block layout has the kt_seq before that change. The units laid out on d63406c have the
-same files since, and kt_pkg changed there only in kt_fin's queue size and a spare flag bit
-that they do not use. kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and
+The RTL of each unit is the same at its row's commit as in the final RTL (644fbd5, merged as
+8cf01c1), except for the whole block: its layout has the kt_seq, kt_lsq and kt_stats of
+482fa8b, before the gate-by-partner rule of R8-8, the shared multiplier and the reset of
+kt_seq's data registers. kt_regs has not changed since 482fa8b, and the units laid out on
+d63406c have the same files since, while kt_pkg changed there only in kt_fin's queue size and a
+spare flag bit that they do not use. kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and
 sit in kt_top as one and four instances. Cells and area count the layout's buffers, tie and
 filler-free cells, and the macros are counted apart.
 
