@@ -126,21 +126,21 @@ the gate-level runs are in the Layout section below.
 ## Known issues
 
 This state is not a release. Every feature is in the RTL and tested at the top level, no
-simulation shows a fault that corrupts or loses a result or record, the four targets are met
-on the final RTL and the layouts pass timing at both corners, but the routed netlist of kt_seq
-is not proved equal to its RTL (first item below), and a release needs that proof.
+simulation shows a fault that corrupts or loses a result or record, the four targets are met,
+and every unit's layout of the final RTL passes timing at both corners, but the routed netlist
+of kt_seq is not proved equal to its RTL (first item below), and a release needs that proof.
 
-- kt_seq's routed netlist on the final RTL is not proved. The equivalence checker gave no
-  answer in its default mode (it found no relation between the registers, with 8,387 of them
-  unpaired) and ran out of its 40 minutes with the reset named, and with the reset named and
-  the registers that no reset sets started alike it reported a difference at `job_o[224]`, a
-  data output of the staging register toward kt_fin, and again with those registers left
-  unseen. The netlist ties `job_o[224]` low. In the RTL it is a bit of the staging register,
-  which has no reset and is only ever loaded with 0 there (kt_seq's operands end at bit 223),
-  so the two differ only in that bit's power-up value before the first job, while
-  `job_valid_o` is low. That explains the reported difference, but the proof itself was not
-  obtained. kt_seq's layout of commit c23c903 was proved, the gate-level runs of the whole
-  synthesized block pass, and the whole block's routed netlist gave no answer either.
+- kt_seq's routed netlist on the final RTL is not proved. Synthesis removes some 2,750 of its
+  registers as constants and 4,200 as unused and merges 240 more, and the equivalence checker
+  finds no relation between the registers of the two designs within its hour. On the earlier
+  netlists two runs showed a difference that lay only in the power-up value of a register
+  without a reset (bits of the staging register that every job leaves at zero), so kt_seq's
+  data registers and its job queue now take a reset, which changes nothing that a port shows.
+  The layout of that RTL (644fbd5) passes, and its proof, started from the reset, again used up
+  its hour with 7,588 registers unpaired and no difference found. The eight finished runs on
+  four netlists are listed in [tools/README.rst](tools/README.rst).
+  kt_seq's layout of commit c23c903 was proved, and the gate-level runs of the whole
+  synthesized block pass.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
   one staging register per source is missed after two attempts. A channel can close three gates
   within about one tick after a wait for an edge, and jobs come faster than a 64-bit macro port
@@ -148,7 +148,7 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   sums per channel (3,584). kt_lsq's queue entries now hold only samples (eight of 95 bits per
   channel), and each close's job fields go into one of four slots per channel (6,544 flops).
   kt_stats' result queue keeps only the fields its engine reads (1,744 flops). The block has
-  122,811 registers, more than the 116,315 before the queues were sized for bunched closes.
+  123,323 registers, more than the 116,315 before the queues were sized for bunched closes.
 - kt_fin's and kt_seq's bounds have little or no margin. A window of eight jobs at full load
   takes 957.8 of kt_fin's 960 cycles, and the burst of three closes on all four channels fills
   exactly the 24 ordinary entries in the kt_fin unit testbench, so any further ordinary job in
@@ -175,12 +175,16 @@ is not proved equal to its RTL (first item below), and a release needs that proo
   advises TIMEOUT of at most S for statistics, which prevents both.
 - The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
   the whole block in three runs (it finds no relation between the registers of the two
-  netlists). Every unit but kt_seq is proved on its own layout of the final RTL. Hold slack at
-  the fast corner is positive everywhere but below the 0.2 ns margin that the repair aims for
-  (0.071 ns on the whole block). kt_fin alone meets
-  setup at the slow corner by 0.026 ns, on an input path that hold repair lengthened.
-- The whole block was laid out on commit 482fa8b. kt_seq changed after that in two files (the
-  gate-by-partner rule of R8-8), and its unit layout on the final RTL passes.
+  netlists), so the block is signed off unit by unit, and every unit but kt_seq is proved on its
+  own layout of the final RTL. Hold slack at the fast corner is positive everywhere but below
+  the 0.2 ns margin that the repair aims for (0.071 ns on the whole block).
+- The whole block was laid out on commit 482fa8b. kt_seq, kt_lsq and kt_stats changed after
+  that (the gate-by-partner rule of R8-8, the shared multiplier and the reset of kt_seq's data
+  registers), and their unit layouts on the final RTL pass; the whole block was not laid out
+  again.
+- Synthesis meets the clock by +0.241 ns at kt_calib's run timer, below the aim of +0.3 ns. The
+  unit is unchanged since a run that gave +0.514 ns at its twin counter, so this is the
+  run-to-run movement of the synthesis result.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
@@ -325,7 +329,7 @@ against the budgets of its ports.
 | Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | kt_top | 482fa8b | 898,870 | 19 | 13,615,800 | 46.8 % | +0.557 | +0.276 | +4.053 | +0.071 | 0 | no answer |
-| kt_seq | 644fbd5 | 313,995 | 0 | 4,830,750 | 50.5 % | +1.233 | +0.571 | +4.422 | +0.148 | 0 | KT_SEQ_PROOF |
+| kt_seq | 644fbd5 | 313,995 | 0 | 4,830,750 | 50.5 % | +1.233 | +0.571 | +4.422 | +0.148 | 0 | not proved |
 | kt_fin | 8cf01c1 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
 | kt_lsq | 8cf01c1 | 97,667 | 0 | 1,565,160 | 53.5 % | +1.449 | +0.306 | +4.537 | +0.169 | 0 | proved |
 | kt_regs | 482fa8b | 96,914 | 0 | 1,542,910 | 49.6 % | +0.774 | +0.340 | +2.266 | +0.152 | 0 | proved |
@@ -374,8 +378,9 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
-| `recip_one`, seed 1, on the synthesized kt_top (696,850 cells, RTL of commit f7892b0, the same as 7aa5ba5) | passed, 7,576 checks | `make gls` |
+| `recip_one`, seed 1, on the synthesized kt_top (698,003 cells, RTL of commit 644fbd5) | passed, 7,576 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
+| `recip_one` and the reset test on the netlist of commit f7892b0 (696,850 cells) | passed, 7,576 and 2,000 checks | `make gls` |
 | `recip_one`, seed 1, on the netlist of commit d63406c (654,528 cells) | passed, 7,572 checks | `make gls` |
 | `stats_smallest`, seed 124, and `stats_large`, seed 125, on the same netlist (`GLS_TEST`, `GLS_SEED`) | passed, 9,388 and 115,883 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
