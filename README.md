@@ -269,8 +269,9 @@ Mutation testing uses two scripts. `dv/mutants/draw UNIT COUNT CONTROL [TEST]` d
 lines of logic of a unit with `shuf` from a fixed seed, CONTROL of them control lines, and
 appends one fault per line to `dv/mutants/mutants.tsv`. `make mutants` applies each row to a
 copy of `rtl/` below `build/mutants/` and runs the row's test, `MUTANT_JOBS` rows at once
-(the number of cores by default). A row is killed when the test fails. A row whose line is
-gone leaves the table and a new draw replaces it. A survivor fails the run unless its waiver
+(the number of cores by default). A row is killed when the test fails. A row's line is found
+by its text, also where it moved or took a new indentation. A row whose line is gone leaves
+the table and a new draw replaces it. A survivor fails the run unless its waiver
 column gives the reason, or names a miter in `dv/mutants/equiv/` that the formal tool proves.
 
 ## Layout
@@ -310,7 +311,8 @@ and `syn/floorplan_time_clears.tcl`), so only data pins are timed before placeme
 
 A unit passes when every net is routed, the router reports no DRC violation, no setup or hold
 slack is negative at either corner, and the equivalence checker proves the routed netlist equal
-to the RTL. At the end of the flow, `syn/final_report.tcl` writes the worst slack of each corner
+to the RTL. `PNR_EQUIV_RESET=rst_ni` starts that proof from the reset instead of pairing the
+registers of the two designs without one. At the end of the flow, `syn/final_report.tcl` writes the worst slack of each corner
 and the count of unrouted nets into `6_signoff.rpt`, and the failing and worst paths of each
 corner into `6_failing_*.rpt` and `6_worst_*.rpt`. `syn/pnr_check.py` reads that file and the
 flow's metrics and fails on a missing file, section or line it cannot parse. Everything lands in
