@@ -97,12 +97,12 @@ not repeated on 644fbd5.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 258 passed, 0 failed, none listed as known failures | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 280 passed, 0 failed, none listed as known failures | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 38 of 38 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none; one warning that a read of kt_seq's five-entry job queue can pass the end of its array, which its pointers never do, because they wrap at the last entry | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
-| Mutants, 59 rows | 56 killed, 3 proved equivalent by miters (M011, M021, M030), none survived or waived | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.7 % of 3,924 line points and 99.5 % of 4,585 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Mutants, 59 rows | 55 killed, 3 proved equivalent by miters (M011, M021, M030), 1 waived with its reason (M072), none survived | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.7 % of 4,045 line points and 99.6 % of 4,720 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps of channel 0, on the RTL of commit d82effb (the same figures as on fbd962b) | `make resolution SIMULATOR=verilator` |
 | Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit d82effb, with the same figures as on fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The scoring reproduces the design's value0 from the dumped stamps in every gate of every channel. The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
@@ -118,8 +118,8 @@ not repeated on 644fbd5.
 | Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.557 ns, hold +0.276 ns; fast corner setup +4.053 ns, hold +0.071 ns) on the RTL of commit 482fa8b | `make pnr PNR_UNIT=kt_top` |
 | Gate-level runs of the synthesized kt_top | `recip_one` passed (7,576 checks), every control output known after reset from unknown values (2,000 checks) | `make gls` |
 
-The test figures come from `make test` on commit 7aa5ba5, and the lint, elab, formal, mutant and
-coverage figures from `.ci/run` on a clean clone of commit 7aa5ba5 (1,996 s for the make targets). [tools/README.rst](tools/README.rst)
+The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone of
+commit b3ff307 (1,968 s for the make targets), whose RTL is the final one. [tools/README.rst](tools/README.rst)
 gives each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and
 the gate-level runs are in the Layout section below.
 
