@@ -73,5 +73,8 @@ package kt_tb_pkg;
   `include "kt_tests_ti.svh"
   `include "kt_tests_gate.svh"
   `include "kt_tests_review.svh"
+  `include "kt_tests_switch.svh"
+  `include "kt_tests_ratio.svh"
+  `include "kt_tests_port.svh"
 
 endpackage

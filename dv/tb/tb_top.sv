@@ -144,6 +144,9 @@ module tb_top;
     if (test == null) test = kt_test_list_ti::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_gate::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_review::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_switch::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_ratio::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_port::create(cfg.test_name, env);
     if (test == null) test = kt_test_list::create(cfg.test_name, env);
     if (test == null) begin
       env.fail($sformatf("no test named %s", cfg.test_name));
