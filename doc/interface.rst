@@ -405,7 +405,8 @@ Switches of paired channels. A pair is always named in one commit. A channel
 whose new arm source is the partner switches in the cycle of the partner's
 first tick under the new settings, with a boundary arm that carries the
 switch and opens gate 0. That cycle is the partner's switching boundary when
-the partner keeps running, and w + 3 when the partner starts. A channel that
+the partner keeps running, w + 2 when the partner leaves a partner that
+stops (below), and w + 3 when the partner starts. A channel that
 was stopped therefore starts with that boundary arm and no token. A channel
 that was running on its own schedule, or on another channel's schedule,
 closes its old gate on that switch stamp flagged *short*.

@@ -337,7 +337,7 @@ module kt_timebase_ch
   assign sched_gate_o = gate_idx_d;
   assign sched_tick_count_o = tick_count_q;
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o = (switch_tick && !orphan_now) || (first_q && tick_next_q);
+  assign sched_new_o = switch_tick || (first_q && tick_next_q);
   assign sched_stop_o = stop_now;
   assign ti_primary_o = run_q && mode_q == MODE_TI;
   assign partner_o = partner_q;

@@ -328,7 +328,7 @@ class tb_model_ch;
     if (pending && commit_window && shadow.enable && !new_follow) begin
       if (source_model.sched_stop) begin
         tally.orphans++;
-        switch_own(k, shadow, 0);
+        switch_own(k, shadow, 1);
         return;
       end
       if (source_model.sched_tick && source_model.sched_boundary) begin

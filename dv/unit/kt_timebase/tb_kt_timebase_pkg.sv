@@ -131,6 +131,7 @@ package tb_kt_timebase_pkg;
     int unsigned trig_ahead;
     int unsigned joins;
     int unsigned orphans;
+    int unsigned chain_joins;
     int unsigned holds;
     int unsigned hold_deferred;
 

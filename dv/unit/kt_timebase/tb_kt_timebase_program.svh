@@ -642,6 +642,63 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // settings of a channel that follows a partner
+  function kt_ch_cfg_t follower_cfg(int unsigned channel, int unsigned partner, bit fall = 0);
+    kt_ch_cfg_t cfg;
+    cfg            = make_cfg(channel, 1, 480, 2, 2000, fall);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = CH_W'(partner);
+    return cfg;
+  endfunction
+
+  // the first arm at or after a cycle is a switching boundary arm that opens gate 0
+  function bit opens_gate_zero(int unsigned channel, longint at);
+    kt_tag_t tag;
+    tag = env.arm_tag(channel, at);
+    return env.first_arm(channel, at) == at && tag.kind == TAG_MEAS && tag.boundary &&
+           tag.epoch_switch && tag.gate == 0 && tag.epoch == epoch;
+  endfunction
+
+  // Chains of switches in one commit: a channel joins a partner that leaves its own partner.
+  task chain_cases();
+    longint w;
+
+    // channel 2 stops, channel 1 leaves it, and channel 3 joins channel 1 in the stop cycle
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_signal(c, SIGNAL_FAST, 96);
+    env.set_shadow(2, make_cfg(2, 1, 300, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    env.set_shadow(3, make_cfg(3, 1, 200, 5, 3000, 0));
+    env.commit_at(env.now() + 2, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(2000 + $urandom_range(300, 0));
+    env.set_shadow(2, make_cfg(2, 0, 300, 5, 3000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 96, 10, 3000, 0));
+    env.set_shadow(3, follower_cfg(3, 1));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    expect_that(env.first_switch(2, w) == w + 2 && env.first_switch(1, w) == w + 2 &&
+                env.first_switch(3, w) == w + 2,
+                $sformatf("stop, leave and join in %0d, %0d and %0d, expected %0d",
+                          env.first_switch(2, w), env.first_switch(1, w),
+                          env.first_switch(3, w), w + 2));
+    expect_that(opens_gate_zero(3, env.first_arm(3, w + 2)),
+                "channel 3 did not join channel 1 with its switching arm");
+    env.wait_cycles(400);
+    expect_that(env.arm_tag(3, env.first_arm(3, w + 3)).tick_channel == 1 &&
+                env.arm_tag(3, env.first_arm(3, w + 3)).epoch == epoch,
+                "channel 3 does not follow channel 1's schedule");
+    env.tally.chain_joins++;
+
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
   // kt_seq stand-in for the triggered modes, run once per cycle. Pulse width: a tick stamp
   // triggers the other edge, its stamp triggers the configured edge, and that stamp completes
   // the measurement. Gate-by-partner totalize: every tick stamp of the partner triggers the
@@ -1417,6 +1474,7 @@ class tb_program;
     expect_that(t.orphans > 0, "no channel switched off a stopped partner");
     expect_that(t.holds > 0 && t.hold_deferred > 0, "no pulse width hold deferred a tick");
     expect_that(t.joins > directed_joins, "no join under the random commits");
+    expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
   endfunction
 
   // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
@@ -1467,6 +1525,7 @@ class tb_program;
     cal_start_deferred();
     trigger_cases();
     pair_cases();
+    chain_cases();
     cal_triggered_channels();
     pulse_cases();
     pulse_hold_cases();
