@@ -413,8 +413,14 @@ closes its old gate on that switch stamp flagged *short*.
 
 A channel that followed its partner and now follows its own schedule switches
 at the partner's switching boundary when the partner keeps running. When the
-partner stops in w + 2, the channel switches in w + 2 with a boundary arm
-that carries the switch (deferred if the channel is not free), its own
+partner joins a third channel, that is the cycle of the partner's join (w + 3
+when the third channel starts), and not a boundary of the partner's old
+schedule. When two such channels each leave a partner that joins the other
+one, the lower-numbered of the two switches at its partner's first boundary
+tick in w + 2 or later, and the other three channels switch in that cycle.
+When the partner stops in w + 2, the channel switches in w + 2 with a
+boundary arm that carries the switch (deferred if the channel is not free),
+its own
 schedule counts from that cycle, and its old gate closes on the switch stamp
 flagged *short*. A pair broken under load therefore never leaves a channel
 on a stopped schedule (DR-6). A channel that the commit disables stops in
@@ -515,7 +521,7 @@ tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
-whose partner stops can fall in that arm's span. Such a tick is deferred
+whose partner stops or joins a third channel can fall in that arm's span. Such a tick is deferred
 like any tick of a channel that is not free.
 
 A stop token pushed while a calibration arm is outstanding (the stop of a

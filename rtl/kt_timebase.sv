@@ -56,8 +56,13 @@ module kt_timebase
   logic [       NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate;
   logic [       NUM_CH-1:0][    TICK_W-1:0] sched_tick_count;
   logic [       NUM_CH-1:0]                 sched_span;
+  logic [       NUM_CH-1:0]                 sched_root;
+  logic [       NUM_CH-1:0]                 sched_join;
   logic [       NUM_CH-1:0]                 sched_new;
   logic [       NUM_CH-1:0]                 sched_stop;
+  logic [       NUM_CH-1:0]                 sched_leaving;
+  logic [       NUM_CH-1:0]                 sched_joining;
+  logic [       NUM_CH-1:0][      CH_W-1:0] sched_target;
 
   // the macros' empty flags, in step with kt_capture's response
   logic [       NUM_CH-1:0]                 response_empty_q;
@@ -143,16 +148,27 @@ module kt_timebase
       .sched_gate_i      (sched_gate),
       .sched_tick_count_i(sched_tick_count),
       .sched_span_i      (sched_span),
+      .sched_root_i      (sched_root),
+      .sched_join_i      (sched_join),
       .sched_new_i       (sched_new),
       .sched_stop_i      (sched_stop),
+      .sched_leaving_i   (sched_leaving),
+      .sched_joining_i   (sched_joining),
+      .sched_target_i    (sched_target),
+      .sched_partner_i   (partner),
       .ti_partner_i      (ti_partner[ch]),
       .sched_tick_o      (sched_tick[ch]),
       .sched_boundary_o  (sched_boundary[ch]),
       .sched_gate_o      (sched_gate[ch]),
       .sched_tick_count_o(sched_tick_count[ch]),
       .sched_span_o      (sched_span[ch]),
+      .sched_root_o      (sched_root[ch]),
+      .sched_join_o      (sched_join[ch]),
       .sched_new_o       (sched_new[ch]),
       .sched_stop_o      (sched_stop[ch]),
+      .sched_leaving_o   (sched_leaving[ch]),
+      .sched_joining_o   (sched_joining[ch]),
+      .sched_target_o    (sched_target[ch]),
       .ti_primary_o      (ti_primary[ch]),
       .partner_o         (partner[ch]),
       .switch_o          (switch_o[ch]),

@@ -31,16 +31,28 @@ module kt_timebase_ch
   input  logic       [    NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate_i,
   input  logic       [    NUM_CH-1:0][    TICK_W-1:0] sched_tick_count_i,
   input  logic       [    NUM_CH-1:0]                 sched_span_i,
+  input  logic       [    NUM_CH-1:0]                 sched_root_i,
+  input  logic       [    NUM_CH-1:0]                 sched_join_i,
   input  logic       [    NUM_CH-1:0]                 sched_new_i,
   input  logic       [    NUM_CH-1:0]                 sched_stop_i,
+  // every channel's part in the commits now waiting
+  input  logic       [    NUM_CH-1:0]                 sched_leaving_i,
+  input  logic       [    NUM_CH-1:0]                 sched_joining_i,
+  input  logic       [    NUM_CH-1:0][      CH_W-1:0] sched_target_i,
+  input  logic       [    NUM_CH-1:0][      CH_W-1:0] sched_partner_i,
   input  logic                                        ti_partner_i,
   output logic                                        sched_tick_o,
   output logic                                        sched_boundary_o,
   output logic       [GATE_IDX_W-1:0]                 sched_gate_o,
   output logic       [    TICK_W-1:0]                 sched_tick_count_o,
   output logic                                        sched_span_o,
+  output logic                                        sched_root_o,
+  output logic                                        sched_join_o,
   output logic                                        sched_new_o,
   output logic                                        sched_stop_o,
+  output logic                                        sched_leaving_o,
+  output logic                                        sched_joining_o,
+  output logic       [      CH_W-1:0]                 sched_target_o,
   output logic                                        ti_primary_o,
   output logic       [      CH_W-1:0]                 partner_o,
   output logic                                        switch_o,
@@ -72,6 +84,8 @@ module kt_timebase_ch
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned TICKS_LOW_W = 16;
+  // the channels numbered above this one
+  localparam logic [NUM_CH-1:0] HIGHER = {NUM_CH{1'b1}} << (int'(CHANNEL) + 1);
 
   // settings copy
   logic                             run_q;
@@ -111,7 +125,18 @@ module kt_timebase_ch
   logic                             start_now;
   logic                             stop_now;
   logic                             join_now;
+  logic                             join_root;
+  logic                             joining;
+  logic                             leaving;
   logic                             orphan_now;
+  logic                             own_switch;
+  logic                             leave_root;
+  logic                             leave_join;
+  logic                             leave_now;
+  logic           [       CH_W-1:0] partner_target;
+  logic           [       CH_W-1:0] loop_target;
+  logic                             partner_loop;
+  logic                             wait_join;
   logic                             switch_tick;
   logic                             token_now;
   logic                             load_now;
@@ -221,20 +246,41 @@ module kt_timebase_ch
   assign tick_next = follow ? sched_tick_i[partner_q] : tick_next_q;
   assign boundary_next = follow ? sched_boundary_i[partner_q] : boundary_next_q;
 
-  // A follower joins on its new partner's first tick under the new settings, and a follower
-  // whose partner stops switches to its own schedule in the partner's stop cycle.
+  // A follower joins on its new partner's first tick under the new settings. A follower that
+  // goes onto its own schedule switches when its partner switches: at the partner's boundary,
+  // in the partner's stop cycle, or when the partner joins a third channel.
   assign start_now = want && !run_q && !new_follow;
   assign stop_now = want && run_q && !shadow_cfg_i.enable;
-  assign join_now = want && new_follow && sched_new_i[shadow_cfg_i.partner];
-  assign orphan_now  = want && follow && shadow_cfg_i.enable && !new_follow &&
-                       sched_stop_i[partner_q];
-  assign switch_tick = want && run_q && shadow_cfg_i.enable && !new_follow &&
-                       ((tick_next && boundary_next) || orphan_now);
+  assign joining = want && new_follow;
+  assign leaving = want && follow && shadow_cfg_i.enable && !new_follow;
+  assign own_switch = want && own_run && shadow_cfg_i.enable && !new_follow && tick_next_q &&
+                      boundary_next_q;
+
+  // When two followers each leave a partner that joins the other follower, the four switches
+  // would wait on one another. The lower-numbered follower then switches at its partner's
+  // boundary, and the other three switch on it in the same cycle.
+  assign partner_target = sched_target_i[partner_q];
+  assign loop_target = sched_partner_i[partner_target];
+  assign partner_loop = sched_leaving_i[partner_target] && sched_joining_i[loop_target] &&
+                        sched_target_i[loop_target] == CHANNEL && HIGHER[partner_target];
+  assign wait_join = sched_joining_i[partner_q] && partner_target != CHANNEL && !partner_loop;
+
+  // The switches are decided in three steps, so that no loop runs through the channels: those
+  // that depend on no other channel's switch, the joins of those, and the followers that leave
+  // a partner on its join. Four channels never make a longer chain.
+  assign orphan_now = leaving && sched_stop_i[partner_q];
+  assign leave_root = orphan_now ||
+                      (leaving && !wait_join && sched_tick_i[partner_q] && sched_boundary_i[partner_q]);
+  assign join_root = joining && sched_root_i[shadow_cfg_i.partner];
+  assign leave_join = leaving && wait_join && sched_join_i[partner_q];
+  assign leave_now = leave_root || leave_join;
+  assign join_now = joining && sched_new_i[shadow_cfg_i.partner];
+  assign switch_tick = own_switch || leave_now;
   assign token_now = start_now || stop_now;
   assign load_now = start_now || stop_now || switch_tick || join_now;
 
-  assign tick_now = tick_next || join_now || orphan_now;
-  assign tick_boundary = (tick_next && boundary_next) || join_now || orphan_now;
+  assign tick_now = tick_next || join_now || leave_now;
+  assign tick_boundary = (tick_next && boundary_next) || join_now || leave_now;
 
   // settings, epoch and commit bookkeeping
   always_comb begin
@@ -337,8 +383,13 @@ module kt_timebase_ch
   assign sched_gate_o = gate_idx_d;
   assign sched_tick_count_o = tick_count_q;
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o = switch_tick || (first_q && tick_next_q);
+  assign sched_root_o = own_switch || leave_root || (first_q && tick_next_q);
+  assign sched_join_o = join_root;
+  assign sched_new_o = sched_root_o || leave_join;
   assign sched_stop_o = stop_now;
+  assign sched_leaving_o = leaving;
+  assign sched_joining_o = joining;
+  assign sched_target_o = shadow_cfg_i.partner;
   assign ti_primary_o = run_q && mode_q == MODE_TI;
   assign partner_o = partner_q;
 
@@ -725,6 +776,9 @@ module kt_timebase_ch
   `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits
+  `KT_ASSERT(one_switch_kind, $onehot0({start_now, stop_now, switch_tick, join_now}))
+  `KT_ASSERT(leave_on_first_step_join,
+             leaving && wait_join && sched_new_i[partner_target] |-> sched_root_i[partner_target])
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)
   `KT_ASSERT(commit_not_overlapping, commit_i |-> !commit_open_q && !defer_switch_q)
 

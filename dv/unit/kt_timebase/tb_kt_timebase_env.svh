@@ -315,8 +315,35 @@ class tb_env;
       end
     end
     if (!in_reset) begin
-      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, vif.shadow_cfg[c], model);
+      bit leave_plan[NUM_CH];
+      bit join_plan[NUM_CH];
+      bit wait_join[NUM_CH];
+      for (int c = 0; c < NUM_CH; c++) begin
+        leave_plan[c] = model[c].leaving(cycle, vif.shadow_cfg[c]);
+        join_plan[c]  = model[c].joining(cycle, vif.shadow_cfg[c]);
+      end
+      // A follower waits for its partner's join of a third channel, except the lower-numbered
+      // of two followers whose partners join each other's follower.
+      for (int c = 0; c < NUM_CH; c++) begin
+        int unsigned p;
+        int unsigned x;
+        int unsigned y;
+        p = model[c].partner;
+        x = int'(vif.shadow_cfg[p].partner);
+        y = model[x].partner;
+        wait_join[c] = join_plan[p] && x != c &&
+            !(leave_plan[x] && join_plan[y] && int'(vif.shadow_cfg[y].partner) == c && c < x);
+        if (leave_plan[c] && join_plan[p] && x != c && !wait_join[c]) tally.leave_loops++;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 0);
+      end
       for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
+      for (int c = 0; c < NUM_CH; c++) begin
+        model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 1);
+      end
+      for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
+      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, model);
     end
     for (int c = 0; c < NUM_CH; c++) begin
       if (in_reset) begin

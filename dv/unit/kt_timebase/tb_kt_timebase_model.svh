@@ -36,6 +36,7 @@ class tb_model_ch;
   bit          sched_boundary;
   bit          sched_new;
   bit          sched_stop;
+  bit          joined;
 
   // tick waiting for its arm
   bit          held;
@@ -107,6 +108,7 @@ class tb_model_ch;
     sched_boundary  = 0;
     sched_new       = 0;
     sched_stop      = 0;
+    joined          = 0;
     held            = 0;
     held_boundary   = 0;
     held_switch     = 0;
@@ -200,6 +202,7 @@ class tb_model_ch;
     sched_boundary = 0;
     sched_new      = 0;
     sched_stop     = 0;
+    joined         = 0;
     pending_before = pending;
     new_follow     = shadow.enable && shadow.arm_source == ARM_PARTNER;
 
@@ -310,33 +313,47 @@ class tb_model_ch;
     next_tick      = NEVER;
     first_pending  = 0;
     load(shadow);
+    joined = 1;
     tally.joins++;
     take_tick(k, 1, 1, source_model.gate_now);
   endfunction
 
-  // phase 2: ticks taken from the partner's schedule, and switches away from it
-  function void step_follow(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH]);
-    tb_model_ch source_model;
-    bit new_follow;
-    bit commit_window;
-    new_follow    = shadow.enable && shadow.arm_source == ARM_PARTNER;
-    commit_window = k > commit_seen;
-    if (!following()) return;
-    source_model = models[partner];
+  // the channel's part in the commits now waiting, from the decisions of this cycle on
+  function bit leaving(longint k, kt_ch_cfg_t shadow);
+    return pending && k > commit_seen && following() && shadow.enable &&
+           shadow.arm_source != ARM_PARTNER;
+  endfunction
 
-    // switching away: at the partner's boundary, or in the cycle the partner stops
-    if (pending && commit_window && shadow.enable && !new_follow) begin
+  function bit joining(longint k, kt_ch_cfg_t shadow);
+    return pending && k > commit_seen && shadow.enable && shadow.arm_source == ARM_PARTNER;
+  endfunction
+
+  // phase 2: switching away from the partner's schedule. A follower that goes onto its own
+  // schedule switches when its partner stops, at the partner's boundary, or, when the partner
+  // joins a third channel (wait_join), on that join.
+  function void step_leave(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH],
+                           bit leave_plan, bit wait_join, bit at_join);
+    tb_model_ch source_model;
+    if (!leave_plan || !pending || !following()) return;
+    source_model = models[partner];
+    if (!at_join) begin
       if (source_model.sched_stop) begin
         tally.orphans++;
         switch_own(k, shadow, 1);
-        return;
-      end
-      if (source_model.sched_tick && source_model.sched_boundary) begin
+      end else if (!wait_join && source_model.sched_tick && source_model.sched_boundary) begin
         switch_own(k, shadow, 1);
-        return;
       end
+    end else if (wait_join && source_model.joined) begin
+      tally.leave_joins++;
+      switch_own(k, shadow, 1);
     end
+  endfunction
 
+  // phase 4: ticks taken from the partner's schedule by a channel that did not switch
+  function void step_follow(longint k, tb_model_ch models[NUM_CH]);
+    tb_model_ch source_model;
+    if (!following() || out.switch_now) return;
+    source_model = models[partner];
     if (source_model.sched_tick) begin
       take_tick(k, source_model.sched_boundary, 0, source_model.gate_now);
     end

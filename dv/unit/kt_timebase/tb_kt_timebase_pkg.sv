@@ -132,6 +132,8 @@ package tb_kt_timebase_pkg;
     int unsigned joins;
     int unsigned orphans;
     int unsigned chain_joins;
+    int unsigned leave_joins;
+    int unsigned leave_loops;
     int unsigned holds;
     int unsigned hold_deferred;
 
@@ -167,6 +169,8 @@ package tb_kt_timebase_pkg;
                cal_quiet_arms, "refused ahead of a deferred tick", cal_defer_refused);
       $display("[%s] triggered arms %0d ahead of a tick %0d joins %0d switches off a stopped partner %0d",
                name, trig_arms, trig_ahead, joins, orphans);
+      $display("[%s] chains %0d switches on a partner's join %0d in a loop of four %0d", name,
+               chain_joins, leave_joins, leave_loops);
       $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,
                hold_deferred);
       $display("[%s] late tick arms %0d of followers %0d ticks counted in a stop cycle %0d", name,

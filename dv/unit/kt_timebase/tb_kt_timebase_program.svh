@@ -660,8 +660,17 @@ class tb_program;
   endfunction
 
   // Chains of switches in one commit: a channel joins a partner that leaves its own partner.
+  task stop_all();
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
   task chain_cases();
     longint w;
+    longint x;
 
     // channel 2 stops, channel 1 leaves it, and channel 3 joins channel 1 in the stop cycle
     wait_all_idle();
@@ -692,6 +701,115 @@ class tb_program;
                 env.arm_tag(3, env.first_arm(3, w + 3)).epoch == epoch,
                 "channel 3 does not follow channel 1's schedule");
     env.tally.chain_joins++;
+
+    // Channel 0 joins channel 3, which starts, and its follower 2 goes onto its own schedule:
+    // channel 2 switches on channel 0's join in w + 3. Channel 1 joins channel 2 on that switch.
+    for (int round = 0; round < 2; round++) begin
+      stop_all();
+      env.set_shadow(0, make_cfg(0, 1, 300, 4, 3000, 0));
+      env.set_shadow(2, follower_cfg(2, 0));
+      env.set_shadow(1, make_cfg(1, 1, 250, 4, 3000, 0));
+      env.commit_at(env.now() + 2, 4'b0111);
+      epoch++;
+      wait_all_idle();
+      env.wait_until(next_on(env.first_switch(0, 0), 1200, env.now()) + 100 +
+                     longint'($urandom_range(1000, 0)));
+      env.set_shadow(3, make_cfg(3, 1, 96, 10, 3000, 0));
+      env.set_shadow(0, follower_cfg(0, 3));
+      env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+      if (round == 1) env.set_shadow(1, follower_cfg(1, 2));
+      w = env.now() + 2;
+      env.commit_at(w, round == 1 ? 4'b1111 : 4'b1101);
+      epoch++;
+      wait_all_idle();
+      expect_that(env.first_switch(3, w) == w + 2 && env.first_switch(0, w) == w + 3 &&
+                  env.first_switch(2, w) == w + 3,
+                  $sformatf("start, join and leave in %0d, %0d and %0d, expected %0d, %0d, %0d",
+                            env.first_switch(3, w), env.first_switch(0, w),
+                            env.first_switch(2, w), w + 2, w + 3, w + 3));
+      expect_that(opens_gate_zero(2, env.first_arm(2, w + 3)),
+                  "channel 2 did not switch with a boundary arm of its own schedule");
+      if (round == 1) begin
+        expect_that(env.first_switch(1, w) == w + 3 && opens_gate_zero(1, env.first_arm(1, w + 3)),
+                    $sformatf("channel 1 joined channel 2 in %0d, expected %0d",
+                              env.first_switch(1, w), w + 3));
+      end
+      env.tally.chain_joins++;
+    end
+
+    // The same with channel 3 running: channel 0 joins it at channel 3's boundary, and channel 2
+    // leaves there, not at channel 0's own boundaries, which come first.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 200, 8, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 100, 10, 3000, 0));
+    env.set_shadow(2, follower_cfg(2, 0));
+    env.commit_at(env.now() + 2, 4'b1101);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(500 + $urandom_range(400, 0));
+    env.set_shadow(3, make_cfg(3, 1, 200, 8, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 3));
+    env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1101);
+    epoch++;
+    wait_all_idle();
+    x = env.first_switch(3, w);
+    expect_that(x > w + 200 && env.first_switch(0, w) == x && env.first_switch(2, w) == x &&
+                opens_gate_zero(2, env.first_arm(2, x)),
+                $sformatf("channel 3 switched in %0d, channel 0 in %0d, channel 2 in %0d", x,
+                          env.first_switch(0, w), env.first_switch(2, w)));
+    env.tally.chain_joins++;
+
+    // A follower and its partner swap: both switch at the partner's first boundary tick.
+    stop_all();
+    env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 1));
+    env.commit_at(env.now() + 2, 4'b0011);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(300 + $urandom_range(300, 0));
+    env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    wait_all_idle();
+    x = env.first_switch(0, w);
+    expect_that(x >= w + 2 && x < w + 2 + 600 && env.first_switch(1, w) == x &&
+                opens_gate_zero(0, env.first_arm(0, x)),
+                $sformatf("swap: channels 0 and 1 switched in %0d and %0d", x,
+                          env.first_switch(1, w)));
+
+    // Two pairs swap leaders crosswise: channel 1 joins channel 2 and channel 3 joins channel 0,
+    // while their followers 0 and 2 go onto their own schedules. All four switch at channel 1's
+    // first boundary tick, on which channel 0, the lower-numbered follower, leaves.
+    stop_all();
+    env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 1));
+    env.set_shadow(3, make_cfg(3, 1, 130, 5, 3000, 0));
+    env.set_shadow(2, follower_cfg(2, 3));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(300 + $urandom_range(300, 0));
+    env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    env.set_shadow(2, make_cfg(2, 1, 220, 5, 3000, 0));
+    env.set_shadow(3, follower_cfg(3, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    x = env.first_switch(0, w);
+    expect_that(x >= w + 2 && x < w + 2 + 600 && env.first_switch(1, w) == x &&
+                env.first_switch(2, w) == x && env.first_switch(3, w) == x &&
+                opens_gate_zero(0, env.first_arm(0, x)) &&
+                opens_gate_zero(2, env.first_arm(2, x)),
+                $sformatf("crosswise swap: switches in %0d, %0d, %0d and %0d", x,
+                          env.first_switch(1, w), env.first_switch(2, w),
+                          env.first_switch(3, w)));
+    expect_that(env.tally.leave_loops > 0, "loop of four not seen by the model");
 
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
@@ -1475,6 +1593,7 @@ class tb_program;
     expect_that(t.holds > 0 && t.hold_deferred > 0, "no pulse width hold deferred a tick");
     expect_that(t.joins > directed_joins, "no join under the random commits");
     expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
+    expect_that(t.leave_joins > 0, "no switch on a partner's join");
   endfunction
 
   // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
@@ -1484,6 +1603,7 @@ class tb_program;
     longint w;
     longint w_other;
     longint tick;
+    stop_all();
     env.set_shadow(2, make_cfg(2, 0, 480, 2, 40, 0));
     env.commit_at(env.now() + 2, 4'b0100);
     epoch++;
