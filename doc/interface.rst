@@ -302,8 +302,11 @@ late              1      set when the arm goes out after the cycle of the latest
 
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
-channel that leaves its partner's schedule (at the partner's boundary, or
-because the partner stops) carries the channel's own count. A tick of the
+channel that leaves its partner's schedule (at the partner's switching
+boundary, or because the partner stops) is the first tick of the channel's
+own schedule. It advances the channel's count by one and carries the new
+count, and so does the switch arm of a channel that joins it in that cycle.
+A tick of the
 own schedule that falls in the cycle of the channel's stop is counted,
 although it arms nothing. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears

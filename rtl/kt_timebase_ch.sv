@@ -165,6 +165,8 @@ module kt_timebase_ch
   logic                             boundary_next_q;
   logic                             boundary_next_d;
   logic           [     TICK_W-1:0] tick_count_q;
+  logic           [     TICK_W-1:0] tick_count_next;
+  logic           [     TICK_W-1:0] tick_own;
 
   // deferred tick
   logic                             defer_q;
@@ -381,7 +383,7 @@ module kt_timebase_ch
   assign sched_tick_o = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
   assign sched_gate_o = gate_idx_d;
-  assign sched_tick_count_o = tick_count_q;
+  assign sched_tick_count_o = tick_own;
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
   assign sched_root_o = own_switch || leave_root || (first_q && tick_next_q);
   assign sched_join_o = join_root;
@@ -494,8 +496,11 @@ module kt_timebase_ch
   assign gate_loaded         = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
   assign gate_kept           = follow ? sched_gate_i[partner_q] : gate_idx_d;
 
-  // tick number, the same way
-  assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_count_q;
+  // Tick number, the same way. A follower's own count is used only when it leaves its partner,
+  // and that switch is the first tick of its own schedule, so the count is taken one ahead.
+  assign tick_count_next     = tick_count_q + 1'b1;
+  assign tick_own            = follow ? tick_count_next : tick_count_q;
+  assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_own;
   assign tick_kept           = follow ? sched_tick_count_i[partner_q] : tick_count_q;
   assign tick_channel_loaded = new_follow ? shadow_cfg_i.partner : CHANNEL;
   assign tick_channel_kept   = follow ? partner_q : CHANNEL;
@@ -599,8 +604,8 @@ module kt_timebase_ch
       boundary_next_q  <= boundary_next_d;
       gate_idx_q       <= gate_idx_d;
       gate_low_full_q  <= gate_idx_d[GATE_LOW_W-1:0] == '1;
-      if (tick_next_d) begin
-        tick_count_q <= tick_count_q + 1'b1;
+      if (tick_next_d || leave_now) begin
+        tick_count_q <= tick_count_next;
       end
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;

@@ -172,8 +172,10 @@ class tb_model_ch;
     if (boundary) held_boundaries++;
   endfunction
 
-  // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0
-  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce);
+  // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0; when the
+  // channel leaves its partner's schedule, that tick is counted here
+  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce, bit leave = 0);
+    if (leave) tick_count = tick_count + 1'b1;
     out.switch_now = 1;
     epoch          = pending_epoch;
     pending        = 0;
@@ -339,13 +341,13 @@ class tb_model_ch;
     if (!at_join) begin
       if (source_model.sched_stop) begin
         tally.orphans++;
-        switch_own(k, shadow, 1);
+        switch_own(k, shadow, 1, 1);
       end else if (!wait_join && source_model.sched_tick && source_model.sched_boundary) begin
-        switch_own(k, shadow, 1);
+        switch_own(k, shadow, 1, 1);
       end
     end else if (wait_join && source_model.joined) begin
       tally.leave_joins++;
-      switch_own(k, shadow, 1);
+      switch_own(k, shadow, 1, 1);
     end
   endfunction
 

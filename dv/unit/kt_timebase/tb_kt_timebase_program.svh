@@ -668,9 +668,24 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // tick number of a channel's latest arm on its own schedule before a cycle
+  function longint own_tick_before(int unsigned channel, longint limit_cycle);
+    longint number;
+    number = -1;
+    foreach (env.arm_log[channel][i]) begin
+      if (env.arm_log[channel][i] < limit_cycle && env.arm_tag_log[channel][i].kind == TAG_MEAS &&
+          env.arm_tag_log[channel][i].tick_channel == CH_W'(channel)) begin
+        number = longint'(env.arm_tag_log[channel][i].tick);
+      end
+    end
+    return number;
+  endfunction
+
   task chain_cases();
     longint w;
     longint x;
+    longint last_own;
+    kt_tag_t tag;
 
     // channel 2 stops, channel 1 leaves it, and channel 3 joins channel 1 in the stop cycle
     wait_all_idle();
@@ -686,9 +701,17 @@ class tb_program;
     env.set_shadow(1, make_cfg(1, 1, 96, 10, 3000, 0));
     env.set_shadow(3, follower_cfg(3, 1));
     w = env.now() + 2;
+    last_own = own_tick_before(1, w);
     env.commit_at(w, 4'b1110);
     epoch++;
     wait_all_idle();
+    // the switch arm of channel 1 is the first tick of its own schedule, and counts
+    tag = env.arm_tag(1, env.first_arm(1, w + 2));
+    expect_that(last_own >= 0 && longint'(tag.tick) > last_own && tag.tick_channel == 1 &&
+                env.arm_tag(3, env.first_arm(3, w + 2)).tick == tag.tick &&
+                env.arm_tag(3, env.first_arm(3, w + 2)).tick_channel == 1,
+                $sformatf("switch arms of channels 1 and 3 carry tick %0d and %0d, last own tick %0d",
+                          tag.tick, env.arm_tag(3, env.first_arm(3, w + 2)).tick, last_own));
     expect_that(env.first_switch(2, w) == w + 2 && env.first_switch(1, w) == w + 2 &&
                 env.first_switch(3, w) == w + 2,
                 $sformatf("stop, leave and join in %0d, %0d and %0d, expected %0d",
