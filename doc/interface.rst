@@ -308,7 +308,10 @@ own schedule. It advances the channel's count by one and carries the new
 count, and so does the switch arm of a channel that joins it in that cycle.
 A tick of the
 own schedule that falls in the cycle of the channel's stop is counted,
-although it arms nothing. A triggered arm
+although it arms nothing. A channel that still follows the stopping channel
+in that cycle (one that the commit moves to another partner) is armed on
+that tick as on any other, with its boundary flag and, on a boundary, the
+index of the gate it opens. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the

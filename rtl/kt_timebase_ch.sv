@@ -355,7 +355,11 @@ module kt_timebase_ch
       tick_next_d     = shadow_cfg_i.enable;
       boundary_next_d = 1'b1;
     end else if (stop_now || join_now) begin
+      // A follower still takes a tick of this cycle, so its gate index steps as usual.
       tick_next_d = 1'b0;
+      if (tick_next_q && boundary_next_q) begin
+        gate_idx_d = gate_idx_next;
+      end
     end else if (switch_tick) begin
       until_tick_d    = shadow_cfg_i.sample;
       ticks_left_d    = shadow_cfg_i.gate;
@@ -769,6 +773,8 @@ module kt_timebase_ch
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
   `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
+  `KT_ASSERT(gate_idx_on_boundary,
+             tick_next_q && boundary_next_q && !start_now && !switch_tick |-> gate_idx_d == gate_idx_plain)
   `KT_ASSERT(timeout_low_zero_tracks,
              timeout_low_zero_q == (timeout_left_q[TIMEOUT_LOW_W-1:0] == '0))
   `KT_ASSERT(timeout_high_zero_tracks,

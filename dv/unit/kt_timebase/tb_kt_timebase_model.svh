@@ -249,9 +249,14 @@ class tb_model_ch;
           tally.starts_off++;
         end
       end else if (running && !shadow.enable) begin
-        // a tick of the own schedule in the stop's cycle is counted, though it arms nothing
+        // A tick of the own schedule in the stop's cycle is counted, though it arms nothing. A
+        // channel that still follows this one takes it, with its boundary and gate index.
         if (own_tick_due) begin
-          tick_count = tick_count + 1'b1;
+          tick_count     = tick_count + 1'b1;
+          sched_tick     = 1;
+          sched_boundary = (tick_index % gate_len) == 0;
+          gate_now       = int'(tick_index / gate_len);
+          tick_index++;
           tally.stop_tick_counted++;
         end
         token          = 1;
@@ -357,6 +362,7 @@ class tb_model_ch;
     if (!following() || out.switch_now) return;
     source_model = models[partner];
     if (source_model.sched_tick) begin
+      if (source_model.sched_stop) tally.stop_ticks_followed++;
       take_tick(k, source_model.sched_boundary, 0, source_model.gate_now);
     end
   endfunction

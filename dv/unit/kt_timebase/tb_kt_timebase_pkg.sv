@@ -134,6 +134,7 @@ package tb_kt_timebase_pkg;
     int unsigned chain_joins;
     int unsigned leave_joins;
     int unsigned leave_loops;
+    int unsigned stop_ticks_followed;
     int unsigned holds;
     int unsigned hold_deferred;
 
@@ -175,6 +176,8 @@ package tb_kt_timebase_pkg;
                hold_deferred);
       $display("[%s] late tick arms %0d of followers %0d ticks counted in a stop cycle %0d", name,
                late_arms, late_follower_arms, stop_tick_counted);
+      $display("[%s] partner's ticks in its stop cycle taken by a follower %0d", name,
+               stop_ticks_followed);
     endfunction
   endclass
 

@@ -784,6 +784,34 @@ class tb_program;
                           env.first_switch(0, w), env.first_switch(2, w)));
     env.tally.chain_joins++;
 
+    // Channel 2 stops on a boundary tick while its follower 1 moves to channel 3, which starts.
+    // Channel 1 is armed on that tick, as a boundary arm that opens the next gate.
+    stop_all();
+    env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0110);
+    epoch++;
+    wait_all_idle();
+    x = next_on(w + 3, 316 * 4, env.now() + 316 * 4 + longint'($urandom_range(3, 0)) * 316 * 4);
+    env.wait_until(x - 12);
+    env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 3));
+    env.set_shadow(3, make_cfg(3, 1, 106, 68, 3000, 0));
+    w = x - 2;
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    tag = env.arm_tag(1, x);
+    expect_that(env.first_switch(2, w) == x && env.first_arm(1, x - 1) == x && tag.boundary &&
+                !tag.epoch_switch && tag.epoch == epoch - 1 &&
+                tag.gate == env.arm_tag(1, x - 316 * 4).gate + 1,
+                $sformatf("channel 1 on channel 2's stop tick: arm %0d %s, gate before %0d",
+                          env.first_arm(1, x - 1), tag_text(tag),
+                          env.arm_tag(1, x - 316 * 4).gate));
+    expect_that(env.first_switch(1, w) == w + 3 && env.first_switch(3, w) == w + 2,
+                "channel 1 did not join channel 3 on its first tick");
+
     // A follower and its partner swap: both switch at the partner's first boundary tick.
     stop_all();
     env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
@@ -1617,6 +1645,7 @@ class tb_program;
     expect_that(t.joins > directed_joins, "no join under the random commits");
     expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
     expect_that(t.leave_joins > 0, "no switch on a partner's join");
+    expect_that(t.stop_ticks_followed > 0, "no follower armed on its partner's stop tick");
   endfunction
 
   // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
