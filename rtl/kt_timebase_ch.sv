@@ -84,8 +84,9 @@ module kt_timebase_ch
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned TICKS_LOW_W = 16;
-  // the channels numbered above this one
-  localparam logic [NUM_CH-1:0] HIGHER = {NUM_CH{1'b1}} << (int'(CHANNEL) + 1);
+  // the channels numbered above this one, shifted in one bit more than it has
+  localparam logic [NUM_CH:0] HIGHER_WIDE = {(NUM_CH + 1) {1'b1}} << (int'(CHANNEL) + 1);
+  localparam logic [NUM_CH-1:0] HIGHER = HIGHER_WIDE[NUM_CH-1:0];
 
   // settings copy
   logic                             run_q;
