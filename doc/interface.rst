@@ -358,8 +358,9 @@ TRIG arm like that of a measurement arm, and its record keeps the kind TRIG.
 A channel that takes triggers gets calibration arms only while kt_seq
 marks it quiet (below), so a trigger never waits for one. When a trigger and a deferred
 tick wait together, the trigger's arm goes first and the tick stays
-deferred, merging later ticks as usual. kt_seq sends at most one trigger per
-channel until its arm has gone out. A stop drops a waiting trigger, and a
+deferred, merging later ticks as usual. Triggers of a channel that wait
+together arm in the order they came (see Triggered arms under Measurement
+sequencing). A stop drops every waiting trigger, and a
 trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
@@ -1155,11 +1156,19 @@ gated totalize, partner    tick stamp of the partner P     the channel itself, i
 =========================  ==============================  ===================================
 
 In time interval and pulse width a channel sends at most one trigger per
-record of the channel it arms, and the trigger's arm has gone out before
-that channel's next record can reach kt_seq, so kt_timebase never holds two
-triggers of one channel. Gate-by-partner totalize waits for each trigger's
-answer instead, and sends none once the counted channel has switched in
-kt_timebase (see Gated totalize).
+record of the channel it arms, in cycle r + 10 for a record whose response
+came in cycle r. A deferred tick arm cannot see a trigger coming and may
+take the channel in the trigger's own cycle, and the record of the arm
+before it can then send the next trigger while the first still waits. For
+example, B of a time interval pair with a silent A re-arms after every
+stamp, so each of B's ticks starts a chain of re-arms, and B's deferred tick
+arms go out between the links. kt_timebase therefore holds the waiting
+triggers of a channel and arms them oldest first. A tick arm goes out only
+while no trigger waits, so at most two triggers of a channel wait at once,
+or three when FE_LATENCY is below 2 and responses can come 4 cycles apart.
+Gate-by-partner totalize waits for each trigger's answer instead, and sends
+none once the counted channel has switched in kt_timebase (see Gated
+totalize).
 
 Paired channels
 ---------------

@@ -84,6 +84,11 @@ module kt_timebase_ch
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned TICKS_LOW_W = 16;
+  // Triggers held, oldest first. A record's trigger comes 9 cycles after its response, and a
+  // tick arm goes out only when no trigger waits, so at most two records that can trigger are
+  // on their way then, or three when responses can come 4 cycles apart (FE_LATENCY below 2).
+  localparam int unsigned TRIG_DEPTH = FE_LATENCY < 2 ? 3 : 2;
+  localparam int unsigned TRIG_COUNT_W = $clog2(TRIG_DEPTH + 1);
   // the channels numbered above this one, shifted in one bit more than it has
   localparam logic [NUM_CH:0] HIGHER_WIDE = {(NUM_CH + 1) {1'b1}} << (int'(CHANNEL) + 1);
   localparam logic [NUM_CH-1:0] HIGHER = HIGHER_WIDE[NUM_CH-1:0];
@@ -178,8 +183,12 @@ module kt_timebase_ch
   logic                             defer_switch_d;
 
   // waiting trigger
-  logic                             trig_wait_q;
-  kt_tag_t                          trig_tag_q;
+  kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_q;
+  kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_d;
+  logic           [TRIG_COUNT_W-1:0] trig_count_q;
+  logic           [TRIG_COUNT_W-1:0] trig_count_d;
+  logic                             trig_wait;
+  logic                             trig_push;
   logic                             trig_req;
   kt_tag_t                          trig_tag;
 
@@ -403,8 +412,32 @@ module kt_timebase_ch
   assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
 
   // triggers
-  assign trig_req = trig_wait_q || (trig_valid_i && run_q);
-  assign trig_tag = trig_wait_q ? trig_tag_q : trig_tag_i;
+  assign trig_wait = trig_count_q != '0;
+  assign trig_push = trig_valid_i && run_q;
+  assign trig_req = trig_wait || trig_push;
+  assign trig_tag = trig_wait ? trig_queue_q[0] : trig_tag_i;
+
+  // A trigger that arrives while others wait goes behind them. The head leaves with its arm, and
+  // a stop drops them all.
+  always_comb begin
+    trig_queue_d = trig_queue_q;
+    trig_count_d = trig_count_q;
+    if (stop_now) begin
+      trig_count_d = '0;
+    end else if (trig_go) begin
+      for (int slot = 0; slot < TRIG_DEPTH - 1; slot++) begin
+        trig_queue_d[slot] = trig_queue_q[slot+1];
+      end
+      if (trig_wait && trig_push) begin
+        trig_queue_d[trig_count_q-1'b1] = trig_tag_i;
+      end else begin
+        trig_count_d = trig_count_q - TRIG_COUNT_W'(trig_wait);
+      end
+    end else if (trig_push) begin
+      trig_queue_d[trig_count_q] = trig_tag_i;
+      trig_count_d = trig_count_q + 1'b1;
+    end
+  end
 
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
   // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
@@ -599,8 +632,8 @@ module kt_timebase_ch
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
-      trig_wait_q      <= 1'b0;
-      trig_tag_q       <= '0;
+      trig_queue_q     <= '0;
+      trig_count_q     <= '0;
     end else begin
       until_tick_q     <= until_tick_d;
       ticks_left_q     <= ticks_left_d;
@@ -615,12 +648,8 @@ module kt_timebase_ch
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
-      if (trig_go || stop_now) begin
-        trig_wait_q <= 1'b0;
-      end else if (trig_req) begin
-        trig_wait_q <= 1'b1;
-        trig_tag_q  <= trig_tag;
-      end
+      trig_queue_q     <= trig_queue_d;
+      trig_count_q     <= trig_count_d;
     end
   end
 
@@ -765,7 +794,8 @@ module kt_timebase_ch
   `KT_ASSERT(one_arm_source, $onehot0({arm_go, trig_go, cal_go}))
 
   // triggers
-  `KT_ASSERT(trigger_not_waiting, trig_valid_i |-> !trig_wait_q)
+  `KT_ASSERT(trigger_room, trig_push |-> trig_count_q < TRIG_COUNT_W'(TRIG_DEPTH))
+  `KT_ASSERT(trigger_count_bound, trig_count_q <= TRIG_COUNT_W'(TRIG_DEPTH))
   `KT_ASSERT(no_tick_in_hold, hold |=> !arm_q || tag_q.kind == TAG_TRIG)
 
   // schedule

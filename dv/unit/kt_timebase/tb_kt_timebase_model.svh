@@ -48,9 +48,9 @@ class tb_model_ch;
   longint      held_since;
   bit          held_by_window;
 
-  // trigger waiting for its arm
+  // triggers waiting for their arms, oldest first; trig_wait while there is one
   bit          trig_wait;
-  kt_tag_t     trig_tag;
+  kt_tag_t     trig_queue[$];
 
   // arm in flight
   bit          in_flight;
@@ -118,7 +118,7 @@ class tb_model_ch;
     held_since      = 0;
     held_by_window  = 0;
     trig_wait       = 0;
-    trig_tag        = '0;
+    trig_queue.delete();
     in_flight       = 0;
     was_in_flight   = 0;
     outstanding     = 0;
@@ -270,6 +270,7 @@ class tb_model_ch;
         load(shadow);
         drop_held();
         trig_wait   = 0;
+        trig_queue.delete();
         stop_disarm = outstanding;
         if (outstanding) tally.stop_disarms++;
         else tally.stops_idle++;
@@ -433,6 +434,8 @@ class tb_model_ch;
     end
 
     if (free && trig_wait) begin
+      kt_tag_t trig_tag;
+      trig_tag             = trig_queue.pop_front();
       out.arm              = 1;
       out.fall             = trig_tag.fall_edge;
       out.tag_valid        = 1;
@@ -440,7 +443,7 @@ class tb_model_ch;
       out.tag.late         = 0;
       arm(k, timeout, 0);
       arm_holds = meas_pulse && trig_tag.fall_edge != meas_fall;
-      trig_wait = 0;
+      trig_wait = trig_queue.size() != 0;
       tally.trig_arms++;
       if (held) tally.trig_ahead++;
     end else if (cal_common && ((slot && !held) ||
@@ -494,13 +497,22 @@ class tb_model_ch;
 
     // a trigger in this cycle arms from the next cycle on
     if (trig_valid) begin
-      tally.check(!trig_wait, $sformatf("channel %0d: testbench sent a second trigger", channel));
+      tally.check(trig_queue.size() < trig_depth(),
+                  $sformatf("channel %0d: trigger with %0d waiting", channel, trig_queue.size()));
       if (running) begin
+        if (trig_wait) tally.trig_behind++;
+        if (trig_queue.size() > 1) tally.trig_behind_two++;
+        trig_queue.push_back(trig_tag_in);
         trig_wait = 1;
-        trig_tag  = trig_tag_in;
       end
     end
     return out;
+  endfunction
+
+  // Triggers kt_timebase holds for a channel: two, or three when responses can come four
+  // cycles apart
+  function int trig_depth();
+    return latency < 2 ? 3 : 2;
   endfunction
 
   function void arm(longint k, longint arm_timeout_in, bit cal);

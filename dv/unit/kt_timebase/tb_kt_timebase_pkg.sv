@@ -135,6 +135,9 @@ package tb_kt_timebase_pkg;
     int unsigned leave_joins;
     int unsigned leave_loops;
     int unsigned stop_ticks_followed;
+    int unsigned trig_behind;
+    int unsigned trig_behind_two;
+    int unsigned ti_triggers;
     int unsigned holds;
     int unsigned hold_deferred;
 
@@ -178,6 +181,8 @@ package tb_kt_timebase_pkg;
                late_arms, late_follower_arms, stop_tick_counted);
       $display("[%s] partner's ticks in its stop cycle taken by a follower %0d", name,
                stop_ticks_followed);
+      $display("[%s] time interval re-arms %0d, triggers behind one %0d, behind two %0d", name,
+               ti_triggers, trig_behind, trig_behind_two);
     endfunction
   endclass
 

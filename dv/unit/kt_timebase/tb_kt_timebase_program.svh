@@ -881,6 +881,9 @@ class tb_program;
   bit          total_fall;
   int unsigned total_sent;
   int unsigned total_skipped;
+  // time interval: every stamp of a B channel is early, so each re-arms it
+  bit          ti_rearm[NUM_CH];
+  int unsigned ti_sent;
 
   // quiet bits as kt_seq drives them for the triggered channels of the stand-in
   bit          quiet_on[NUM_CH];
@@ -901,6 +904,7 @@ class tb_program;
       pulse_on[c]     = 0;
       pulse_state[c]  = PULSE_IDLE;
       total_target[c] = -1;
+      ti_rearm[c]     = 0;
       quiet_on[c]     = 0;
       total_pending[c] = 0;
       own_tick[c]     = 0;
@@ -946,6 +950,11 @@ class tb_program;
   endfunction
 
   function void seq_record(int unsigned c, kt_tag_t tag, bit empty);
+    if (ti_rearm[c] && !empty && tag.kind != TAG_CAL && env.model[c].running) begin
+      env.trigger(c, trigger_tag(tag, tag.fall_edge));
+      ti_sent++;
+      env.tally.ti_triggers++;
+    end
     if (counted_channel(c)) begin
       if (tag.kind == TAG_TRIG) begin
         if (total_pending[c] != 0) total_pending[c]--;
@@ -1442,6 +1451,52 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // Time interval with a silent A: every B stamp is ahead of A's records and re-arms B, so each
+  // B tick starts a chain of re-arms, and B's deferred tick arms go out between the links.
+  // Triggers that arrive while others wait are held and armed in order, and none is lost.
+  task ti_chain_cases();
+    kt_ch_cfg_t cfg;
+    longint     from;
+    longint     at[$];
+    kt_tag_t    tags[$];
+    int         rearms;
+    int unsigned sent_before;
+    int unsigned behind_before;
+
+    stop_all();
+    seq_reset();
+    env.set_signal(0, SIGNAL_DEAD, 96);
+    env.set_signal(1, SIGNAL_FAST, 96);
+    cfg         = make_cfg(0, 1, 96, 10, 20000, 0);
+    cfg.mode    = MODE_TI;
+    cfg.partner = 1;
+    env.set_shadow(0, cfg);
+    cfg         = follower_cfg(1, 0);
+    cfg.timeout = 20000;
+    env.set_shadow(1, cfg);
+    env.commit_at(env.now() + 2, 4'b0011);
+    epoch++;
+    seq_cycles(20);
+    sent_before   = ti_sent;
+    behind_before = env.tally.trig_behind;
+    from          = env.now();
+    ti_rearm[1]   = 1;
+    seq_cycles(4000);
+    ti_rearm[1] = 0;
+    seq_cycles(400);
+    arms_in(1, from, env.now(), at, tags);
+    rearms = 0;
+    foreach (tags[i]) if (tags[i].kind == TAG_TRIG) rearms++;
+    expect_that(rearms == int'(ti_sent - sent_before) && rearms > 100,
+                $sformatf("B: %0d re-arms sent, %0d armed", ti_sent - sent_before, rearms));
+    // Above a latency of 4 responses come at least 10 cycles apart, so no two meet.
+    if (latency <= 4) begin
+      expect_that(env.tally.trig_behind > behind_before,
+                  "no re-arm arrived while another waited");
+    end
+    stop_all();
+  endtask
+
   // Timeouts past the lower half of the counter, one with that half zero when it loads: the
   // dead channels are disarmed exactly TIMEOUT cycles after their arms.
   task long_timeouts();
@@ -1702,6 +1757,7 @@ class tb_program;
     pulse_cases();
     pulse_hold_cases();
     total_partner_cases();
+    ti_chain_cases();
     long_timeouts();
     directed_joins = env.tally.joins;
     random_phase(commits);
