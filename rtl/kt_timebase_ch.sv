@@ -88,7 +88,7 @@ module kt_timebase_ch
   // tick arm goes out only when no trigger waits, so at most two records that can trigger are
   // on their way then, or three when responses can come 4 cycles apart (FE_LATENCY below 2).
   localparam int unsigned TRIG_DEPTH = FE_LATENCY < 2 ? 3 : 2;
-  localparam int unsigned TRIG_COUNT_W = $clog2(TRIG_DEPTH + 1);
+  localparam int unsigned TRIG_FILL_W = $clog2(TRIG_DEPTH + 1);
   // the channels numbered above this one, shifted in one bit more than it has
   localparam logic [NUM_CH:0] HIGHER_WIDE = {(NUM_CH + 1) {1'b1}} << (int'(CHANNEL) + 1);
   localparam logic [NUM_CH-1:0] HIGHER = HIGHER_WIDE[NUM_CH-1:0];
@@ -185,8 +185,8 @@ module kt_timebase_ch
   // waiting trigger
   kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_q;
   kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_d;
-  logic           [TRIG_COUNT_W-1:0] trig_count_q;
-  logic           [TRIG_COUNT_W-1:0] trig_count_d;
+  logic           [TRIG_FILL_W-1:0] trig_count_q;
+  logic           [TRIG_FILL_W-1:0] trig_count_d;
   logic                             trig_wait;
   logic                             trig_push;
   logic                             trig_req;
@@ -394,28 +394,28 @@ module kt_timebase_ch
   end
 
   // own schedule, for followers
-  assign sched_tick_o = tick_next_q;
-  assign sched_boundary_o = boundary_next_q;
-  assign sched_gate_o = gate_idx_d;
+  assign sched_tick_o       = tick_next_q;
+  assign sched_boundary_o   = boundary_next_q;
+  assign sched_gate_o       = gate_idx_d;
   assign sched_tick_count_o = tick_own;
-  assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_root_o = own_switch || leave_root || (first_q && tick_next_q);
-  assign sched_join_o = join_root;
-  assign sched_new_o = sched_root_o || leave_join;
-  assign sched_stop_o = stop_now;
-  assign sched_leaving_o = leaving;
-  assign sched_joining_o = joining;
-  assign sched_target_o = shadow_cfg_i.partner;
-  assign ti_primary_o = run_q && mode_q == MODE_TI;
-  assign partner_o = partner_q;
+  assign sched_span_o       = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
+  assign sched_root_o       = own_switch || leave_root || (first_q && tick_next_q);
+  assign sched_join_o       = join_root;
+  assign sched_new_o        = sched_root_o || leave_join;
+  assign sched_stop_o       = stop_now;
+  assign sched_leaving_o    = leaving;
+  assign sched_joining_o    = joining;
+  assign sched_target_o     = shadow_cfg_i.partner;
+  assign ti_primary_o       = run_q && mode_q == MODE_TI;
+  assign partner_o          = partner_q;
 
-  assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
+  assign span_clear         = follow ? sched_span_i[partner_q] : sched_span_o;
 
   // triggers
-  assign trig_wait = trig_count_q != '0;
-  assign trig_push = trig_valid_i && run_q;
-  assign trig_req = trig_wait || trig_push;
-  assign trig_tag = trig_wait ? trig_queue_q[0] : trig_tag_i;
+  assign trig_wait          = trig_count_q != '0;
+  assign trig_push          = trig_valid_i && run_q;
+  assign trig_req           = trig_wait || trig_push;
+  assign trig_tag           = trig_wait ? trig_queue_q[0] : trig_tag_i;
 
   // A trigger that arrives while others wait goes behind them. The head leaves with its arm, and
   // a stop drops them all.
@@ -431,11 +431,11 @@ module kt_timebase_ch
       if (trig_wait && trig_push) begin
         trig_queue_d[trig_count_q-1'b1] = trig_tag_i;
       end else begin
-        trig_count_d = trig_count_q - TRIG_COUNT_W'(trig_wait);
+        trig_count_d = trig_count_q - TRIG_FILL_W'(trig_wait);
       end
     end else if (trig_push) begin
       trig_queue_d[trig_count_q] = trig_tag_i;
-      trig_count_d = trig_count_q + 1'b1;
+      trig_count_d               = trig_count_q + 1'b1;
     end
   end
 
@@ -794,8 +794,8 @@ module kt_timebase_ch
   `KT_ASSERT(one_arm_source, $onehot0({arm_go, trig_go, cal_go}))
 
   // triggers
-  `KT_ASSERT(trigger_room, trig_push |-> trig_count_q < TRIG_COUNT_W'(TRIG_DEPTH))
-  `KT_ASSERT(trigger_count_bound, trig_count_q <= TRIG_COUNT_W'(TRIG_DEPTH))
+  `KT_ASSERT(trigger_room, trig_push |-> trig_count_q < TRIG_FILL_W'(TRIG_DEPTH))
+  `KT_ASSERT(trigger_count_bound, trig_count_q <= TRIG_FILL_W'(TRIG_DEPTH))
   `KT_ASSERT(no_tick_in_hold, hold |=> !arm_q || tag_q.kind == TAG_TRIG)
 
   // schedule
@@ -804,8 +804,9 @@ module kt_timebase_ch
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
   `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
-  `KT_ASSERT(gate_idx_on_boundary,
-             tick_next_q && boundary_next_q && !start_now && !switch_tick |-> gate_idx_d == gate_idx_plain)
+  `KT_ASSERT(
+      gate_idx_on_boundary,
+      tick_next_q && boundary_next_q && !start_now && !switch_tick |-> gate_idx_d == gate_idx_plain)
   `KT_ASSERT(timeout_low_zero_tracks,
              timeout_low_zero_q == (timeout_left_q[TIMEOUT_LOW_W-1:0] == '0))
   `KT_ASSERT(timeout_high_zero_tracks,
