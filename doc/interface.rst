@@ -453,8 +453,8 @@ calibration arm in slot a when all of these hold:
 * the channel is free in cycle a, with no deferred tick, no token pushed in
   cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
   and no pulse width hold covering cycle a;
-* no commit that makes the channel follow a partner has reached it and is
-  waiting for its switch;
+* no commit that makes the channel follow a partner, or leave a partner that
+  joins a third channel, has reached it and is waiting for its switch;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),

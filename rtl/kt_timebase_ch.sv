@@ -457,7 +457,7 @@ module kt_timebase_ch
   assign settled = quiet_age_q == '0 && !(response_i && !last_cal_q);
   assign cal_ok = !triggered || (cal_quiet_i && settled);
   assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
-                    span_clear && !(want && new_follow);
+                    span_clear && !(want && new_follow) && !(leaving && wait_join);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
   assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q &&
                         !last_cal_q && !triggered;

@@ -281,6 +281,7 @@ class tb_env;
     ch_out_t outs[NUM_CH];
     bit slot;
     bit ti_partner[NUM_CH];
+    bit leave_waiting[NUM_CH];
     bit window;
     bit commit;
     bit drop;
@@ -314,6 +315,7 @@ class tb_env;
                           commit && vif.commit.mask[c], vif.commit.epoch, vif.shadow_cfg[c]);
       end
     end
+    leave_waiting = '{default: 0};
     if (!in_reset) begin
       bit leave_plan[NUM_CH];
       bit join_plan[NUM_CH];
@@ -334,6 +336,7 @@ class tb_env;
         wait_join[c] = join_plan[p] && x != c &&
             !(leave_plan[x] && join_plan[y] && int'(vif.shadow_cfg[y].partner) == c && c < x);
         if (leave_plan[c] && join_plan[p] && x != c && !wait_join[c]) tally.leave_loops++;
+        leave_waiting[c] = leave_plan[c] && wait_join[c];
       end
       for (int c = 0; c < NUM_CH; c++) begin
         model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 0);
@@ -352,7 +355,7 @@ class tb_env;
       end else begin
         outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c],
                                     cal_quiet_before[c], vif.trig_valid[c], vif.trig_tag[c],
-                                    vif.shadow_cfg[c], ti_partner[c], model);
+                                    vif.shadow_cfg[c], ti_partner[c], leave_waiting[c], model);
         if (cycle == release_cycle) outs[c].disarm = 1;
         if (model[c].ticked) tick_log[c].push_back(cycle);
       end

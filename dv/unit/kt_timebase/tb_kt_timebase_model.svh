@@ -394,7 +394,8 @@ class tb_model_ch;
   // phase 4: disarms and the arm of this cycle
   function ch_out_t step_arm(longint k, bit window, bit slot, bit cal_want_before,
                              bit quiet_before, bit trig_valid, kt_tag_t trig_tag_in,
-                             kt_ch_cfg_t shadow, bit ti_partner, tb_model_ch models[NUM_CH]);
+                             kt_ch_cfg_t shadow, bit ti_partner, bit leave_waiting,
+                             tb_model_ch models[NUM_CH]);
     bit timeout_disarm;
     bit cal_disarm;
     bit free;
@@ -426,7 +427,7 @@ class tb_model_ch;
 
     cal_common = free && k > hold_until && cal_want_before &&
                  takes_cal(k, ti_partner, quiet_before) && !trig_wait && !tick_here &&
-                 span_clear(k, models) && !(pending_before && new_follow);
+                 span_clear(k, models) && !(pending_before && new_follow) && !leave_waiting;
 
     if (cal_common && held && !held_boundary && !held_switch && !last_cal &&
         triggered(ti_partner) && !trig_wait) begin

@@ -776,12 +776,19 @@ class tb_program;
     w = env.now() + 2;
     env.commit_at(w, 4'b1101);
     epoch++;
+    // channel 2 asks for calibration while it waits, and gets no arm before its switch
+    env.wait_until(w + 2);
+    env.cal_want[2] = 1;
     wait_all_idle();
+    env.cal_want[2] = 0;
     x = env.first_switch(3, w);
     expect_that(x > w + 200 && env.first_switch(0, w) == x && env.first_switch(2, w) == x &&
                 opens_gate_zero(2, env.first_arm(2, x)),
                 $sformatf("channel 3 switched in %0d, channel 0 in %0d, channel 2 in %0d", x,
                           env.first_switch(0, w), env.first_switch(2, w)));
+    expect_that(env.first_cal(2, w) > x,
+                $sformatf("calibration arm of channel 2 in %0d while it waited for its switch",
+                          env.first_cal(2, w)));
     env.tally.chain_joins++;
 
     // Channel 2 stops on a boundary tick while its follower 1 moves to channel 3, which starts.
