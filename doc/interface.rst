@@ -306,9 +306,8 @@ channel that leaves its partner's schedule (at the partner's switching
 boundary, or because the partner stops) is the first tick of the channel's
 own schedule. It advances the channel's count by one and carries the new
 count, and so does the switch arm of a channel that joins it in that cycle.
-A tick of the
-own schedule that falls in the cycle of the channel's stop is counted,
-although it arms nothing. A channel that still follows the stopping channel
+A tick of the own schedule that falls in the cycle of the channel's stop is
+counted, although it arms nothing. A channel that still follows the stopping channel
 in that cycle (one that the commit moves to another partner) is armed on
 that tick as on any other, with its boundary flag and, on a boundary, the
 index of the gate it opens. A triggered arm
@@ -413,8 +412,8 @@ whose new arm source is the partner switches in the cycle of the partner's
 first tick under the new settings, with a boundary arm that carries the
 switch and opens gate 0. That cycle is the partner's switching boundary when
 the partner keeps running, w + 2 when the partner leaves a partner that
-stops (below), and w + 3 when the partner starts. A channel that
-was stopped therefore starts with that boundary arm and no token. A channel
+stops (below), and w + 3 when the partner starts. A channel that was
+stopped therefore starts with that boundary arm and no token. A channel
 that was running on its own schedule, or on another channel's schedule,
 closes its old gate on that switch stamp flagged *short*.
 
@@ -427,9 +426,8 @@ one, the lower-numbered of the two switches at its partner's first boundary
 tick in w + 2 or later, and the other three channels switch in that cycle.
 When the partner stops in w + 2, the channel switches in w + 2 with a
 boundary arm that carries the switch (deferred if the channel is not free),
-its own
-schedule counts from that cycle, and its old gate closes on the switch stamp
-flagged *short*. A pair broken under load therefore never leaves a channel
+its own schedule counts from that cycle, and its old gate closes on the
+switch stamp flagged *short*. A pair broken under load therefore never leaves a channel
 on a stopped schedule (DR-6). A channel that the commit disables stops in
 w + 2 as any other.
 
@@ -528,8 +526,8 @@ tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
-whose partner stops or joins a third channel can fall in that arm's span. Such a tick is deferred
-like any tick of a channel that is not free.
+whose partner stops or joins a third channel can fall in that arm's span.
+Such a tick is deferred like any tick of a channel that is not free.
 
 A stop token pushed while a calibration arm is outstanding (the stop of a
 running channel, or a commit that leaves a stopped channel off) pulses
