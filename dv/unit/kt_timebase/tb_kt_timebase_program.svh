@@ -659,7 +659,6 @@ class tb_program;
            tag.epoch_switch && tag.gate == 0 && tag.epoch == epoch;
   endfunction
 
-  // Chains of switches in one commit: a channel joins a partner that leaves its own partner.
   task stop_all();
     wait_all_idle();
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
@@ -681,7 +680,9 @@ class tb_program;
     return number;
   endfunction
 
+  // Chains of switches in one commit: a channel joins a partner that leaves its own partner.
   task chain_cases();
+    longint w_start;
     longint w;
     longint x;
     longint last_own;
@@ -732,10 +733,11 @@ class tb_program;
       env.set_shadow(0, make_cfg(0, 1, 300, 4, 3000, 0));
       env.set_shadow(2, follower_cfg(2, 0));
       env.set_shadow(1, make_cfg(1, 1, 250, 4, 3000, 0));
-      env.commit_at(env.now() + 2, 4'b0111);
+      w_start = env.now() + 2;
+      env.commit_at(w_start, 4'b0111);
       epoch++;
       wait_all_idle();
-      env.wait_until(next_on(env.first_switch(0, 0), 1200, env.now()) + 100 +
+      env.wait_until(next_on(w_start + 3, 1200, env.now()) + 100 +
                      longint'($urandom_range(1000, 0)));
       env.set_shadow(3, make_cfg(3, 1, 96, 10, 3000, 0));
       env.set_shadow(0, follower_cfg(0, 3));
@@ -763,14 +765,15 @@ class tb_program;
     // The same with channel 3 running: channel 0 joins it at channel 3's boundary, and channel 2
     // leaves there, not at channel 0's own boundaries, which come first.
     stop_all();
-    env.set_shadow(3, make_cfg(3, 1, 200, 8, 3000, 0));
-    env.set_shadow(0, make_cfg(0, 1, 100, 10, 3000, 0));
+    env.set_shadow(3, make_cfg(3, 1, 480, 8, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 96, 10, 3000, 0));
     env.set_shadow(2, follower_cfg(2, 0));
-    env.commit_at(env.now() + 2, 4'b1101);
+    w_start = env.now() + 2;
+    env.commit_at(w_start, 4'b1101);
     epoch++;
     wait_all_idle();
-    env.wait_cycles(500 + $urandom_range(400, 0));
-    env.set_shadow(3, make_cfg(3, 1, 200, 8, 3000, 0));
+    env.wait_until(next_on(w_start + 3, 3840, env.now()) + 20 + longint'($urandom_range(400, 0)));
+    env.set_shadow(3, make_cfg(3, 1, 480, 8, 3000, 0));
     env.set_shadow(0, follower_cfg(0, 3));
     env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
     w = env.now() + 2;
@@ -782,7 +785,8 @@ class tb_program;
     wait_all_idle();
     env.cal_want[2] = 0;
     x = env.first_switch(3, w);
-    expect_that(x > w + 200 && env.first_switch(0, w) == x && env.first_switch(2, w) == x &&
+    expect_that(x == next_on(w_start + 3, 3840, w + 2) && x > w + 2 * 960 &&
+                env.first_switch(0, w) == x && env.first_switch(2, w) == x &&
                 opens_gate_zero(2, env.first_arm(2, x)),
                 $sformatf("channel 3 switched in %0d, channel 0 in %0d, channel 2 in %0d", x,
                           env.first_switch(0, w), env.first_switch(2, w)));
