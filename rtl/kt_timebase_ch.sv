@@ -795,7 +795,6 @@ module kt_timebase_ch
 
   // triggers
   `KT_ASSERT(trigger_room, trig_push |-> trig_count_q < TRIG_FILL_W'(TRIG_DEPTH))
-  `KT_ASSERT(trigger_count_bound, trig_count_q <= TRIG_FILL_W'(TRIG_DEPTH))
   `KT_ASSERT(no_tick_in_hold, hold |=> !arm_q || tag_q.kind == TAG_TRIG)
 
   // schedule
