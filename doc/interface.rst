@@ -423,7 +423,7 @@ partner joins a third channel, that is the cycle of the partner's join (w + 3
 when the third channel starts), and not a boundary of the partner's old
 schedule. When two such channels each leave a partner that joins the other
 one, the lower-numbered of the two switches at its partner's first boundary
-tick in w + 2 or later, and the other three channels switch in that cycle.
+tick in w + 3 or later, and the other three channels switch in that cycle.
 When the partner stops in w + 2, the channel switches in w + 2 with a
 boundary arm that carries the switch (deferred if the channel is not free),
 its own schedule counts from that cycle, and its old gate closes on the

@@ -142,6 +142,7 @@ module kt_timebase_ch
   logic           [       CH_W-1:0] partner_target;
   logic           [       CH_W-1:0] loop_target;
   logic                             partner_loop;
+  logic                             partner_loop_q;
   logic                             wait_join;
   logic                             switch_tick;
   logic                             token_now;
@@ -270,12 +271,22 @@ module kt_timebase_ch
 
   // When two followers each leave a partner that joins the other follower, the four switches
   // would wait on one another. The lower-numbered follower then switches at its partner's
-  // boundary, and the other three switch on it in the same cycle.
+  // boundary, and the other three switch on it in the same cycle. The loop is registered to keep
+  // its three selects off the switch decision, so it counts from the cycle after the commit.
   assign partner_target = sched_target_i[partner_q];
   assign loop_target = sched_partner_i[partner_target];
-  assign partner_loop = sched_leaving_i[partner_target] && sched_joining_i[loop_target] &&
-                        sched_target_i[loop_target] == CHANNEL && HIGHER[partner_target];
-  assign wait_join = sched_joining_i[partner_q] && partner_target != CHANNEL && !partner_loop;
+  assign partner_loop = leaving && sched_leaving_i[partner_target] &&
+                        sched_joining_i[loop_target] && sched_target_i[loop_target] == CHANNEL &&
+                        HIGHER[partner_target];
+  assign wait_join = sched_joining_i[partner_q] && partner_target != CHANNEL && !partner_loop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partner_loop_q <= 1'b0;
+    end else begin
+      partner_loop_q <= partner_loop;
+    end
+  end
 
   // The switches are decided in three steps, so that no loop runs through the channels: those
   // that depend on no other channel's switch, the joins of those, and the followers that leave
@@ -819,6 +830,7 @@ module kt_timebase_ch
 
   // commits
   `KT_ASSERT(one_switch_kind, $onehot0({start_now, stop_now, switch_tick, join_now}))
+  `KT_ASSERT(loop_held, leaving && partner_loop_q |-> partner_loop)
   `KT_ASSERT(leave_on_first_step_join,
              leaving && wait_join && sched_new_i[partner_target] |-> sched_root_i[partner_target])
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)

@@ -26,6 +26,9 @@ class tb_env;
   logic [NUM_CH-1:0] plan_mask[$];
   bit          junk;
 
+  // followers in a loop of four switches, as seen in the cycle before
+  bit          loop_before[NUM_CH];
+
   // inputs of the next cycle that depend on this one
   bit          response_next[NUM_CH];
   bit          response_empty[NUM_CH];
@@ -316,6 +319,7 @@ class tb_env;
       end
     end
     leave_waiting = '{default: 0};
+    if (in_reset) loop_before = '{default: 0};
     if (!in_reset) begin
       bit leave_plan[NUM_CH];
       bit join_plan[NUM_CH];
@@ -325,16 +329,20 @@ class tb_env;
         join_plan[c]  = model[c].joining(cycle, vif.shadow_cfg[c]);
       end
       // A follower waits for its partner's join of a third channel, except the lower-numbered
-      // of two followers whose partners join each other's follower.
+      // of two followers whose partners join each other's follower, from the cycle after the
+      // one in which that loop is first seen.
       for (int c = 0; c < NUM_CH; c++) begin
         int unsigned p;
         int unsigned x;
         int unsigned y;
+        bit          loop_now;
         p = model[c].partner;
         x = int'(vif.shadow_cfg[p].partner);
         y = model[x].partner;
-        wait_join[c] = join_plan[p] && x != c &&
-            !(leave_plan[x] && join_plan[y] && int'(vif.shadow_cfg[y].partner) == c && c < x);
+        loop_now = leave_plan[c] && leave_plan[x] && join_plan[y] &&
+                   int'(vif.shadow_cfg[y].partner) == c && c < x;
+        wait_join[c] = join_plan[p] && x != c && !loop_before[c];
+        loop_before[c] = loop_now;
         if (leave_plan[c] && join_plan[p] && x != c && !wait_join[c]) tally.leave_loops++;
         leave_waiting[c] = leave_plan[c] && wait_join[c];
       end
