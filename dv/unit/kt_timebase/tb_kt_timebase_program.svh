@@ -1575,8 +1575,13 @@ class tb_program;
     item   = new();
     last_w = env.now();
     env.junk = 1;
-    for (int unsigned i = 0; i < commits; i++) begin
+    // Most draws find a named channel still pending and are dropped. While no random commit has
+    // made a channel join a partner, up to 40 more are drawn, each once every channel is idle and
+    // with a pair formed.
+    for (int unsigned i = 0;
+         i < commits || (env.tally.joins == directed_joins && i < commits + 40); i++) begin
       random_side_inputs($urandom_range(300, 1));
+      if (i >= commits) wait_all_idle();
       if (i == commits / 2) begin
         env.junk = 0;
         env.request_reset(longint'($urandom_range(6, 2)));
@@ -1600,7 +1605,7 @@ class tb_program;
         end
       end
       // mostly, two of the named channels form a pair
-      if ($countones(mask) >= 2 && $urandom_range(2, 0) != 0) begin
+      if ($countones(mask) >= 2 && (i >= commits || $urandom_range(2, 0) != 0)) begin
         int unsigned primary;
         int unsigned follower;
         kt_ch_cfg_t  cfg;
@@ -1708,7 +1713,9 @@ class tb_program;
     expect_that(t.joins > 0, "no channel joined a partner");
     expect_that(t.orphans > 0, "no channel switched off a stopped partner");
     expect_that(t.holds > 0 && t.hold_deferred > 0, "no pulse width hold deferred a tick");
-    expect_that(t.joins > directed_joins, "no join under the random commits");
+    expect_that(t.joins > directed_joins,
+                $sformatf("no join under the random commits (%0d joins in the directed cases)",
+                          directed_joins));
     expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
     expect_that(t.leave_joins > 0, "no switch on a partner's join");
     expect_that(t.stop_ticks_followed > 0, "no follower armed on its partner's stop tick");
