@@ -307,10 +307,10 @@ boundary, or because the partner stops) is the first tick of the channel's
 own schedule. It advances the channel's count by one and carries the new
 count, and so does the switch arm of a channel that joins it in that cycle.
 A tick of the own schedule that falls in the cycle of the channel's stop is
-counted, although it arms nothing. A channel that still follows the stopping channel
-in that cycle (one that the commit moves to another partner) is armed on
-that tick as on any other, with its boundary flag and, on a boundary, the
-index of the gate it opens. A triggered arm
+counted, although it arms nothing. A channel that still follows the
+stopping channel in that cycle (one that the commit moves to another
+partner) is armed on that tick as on any other, with its boundary flag and,
+on a boundary, the index of the gate it opens. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -427,8 +427,8 @@ tick in w + 3 or later, and the other three channels switch in that cycle.
 When the partner stops in w + 2, the channel switches in w + 2 with a
 boundary arm that carries the switch (deferred if the channel is not free),
 its own schedule counts from that cycle, and its old gate closes on the
-switch stamp flagged *short*. A pair broken under load therefore never leaves a channel
-on a stopped schedule (DR-6). A channel that the commit disables stops in
+switch stamp flagged *short*. A pair broken under load therefore never
+leaves a channel on a stopped schedule (DR-6). A channel that the commit disables stops in
 w + 2 as any other.
 
 Calibration arms
