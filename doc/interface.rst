@@ -428,8 +428,8 @@ When the partner stops in w + 2, the channel switches in w + 2 with a
 boundary arm that carries the switch (deferred if the channel is not free),
 its own schedule counts from that cycle, and its old gate closes on the
 switch stamp flagged *short*. A pair broken under load therefore never
-leaves a channel on a stopped schedule (DR-6). A channel that the commit disables stops in
-w + 2 as any other.
+leaves a channel on a stopped schedule (DR-6). A channel that the commit
+disables stops in w + 2 as any other.
 
 Calibration arms
 ----------------
