@@ -880,9 +880,9 @@ stamp reaches kt_seq in the same cycle):
 Reservation                Returned by                                 Cycle
 =========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
-gate, no gate closed       ``seq_release[c]``                          m + 3
+gate, no gate closed       ``seq_release[c]``                          m + 4
 gate, kt_seq job           the reserved job's result leaving kt_fin    m + 32 or later
-gate, regression job       the reserved job's result leaving kt_fin    m + 46 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 45 or later
 =========================  ==========================================  ==============
 
 ROOM reads registered counts, so every change reaches it one cycle late.
@@ -921,12 +921,12 @@ A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty), up to 10 cycles
 later for every job of kt_seq ahead of it at the staging register (Job
 hand-over and store), later still while it is held behind a kt_lsq job of
-its channel (see Measurement sequencing), and at m + 9 to 336 from
-kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
-one cycle more for time interval). A kt_lsq job of a channel that met a
-hold of its own in the 4,800 cycles before its close enters at up to
-m + 764 instead. Its result leaves after the job time
-of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
+its channel (see Measurement sequencing), and at m + 8 to 335 from
+kt_lsq (the sample's 4 cycles plus the 4 to 331 cycles of Regression sums).
+A kt_lsq job of a channel that met a hold of its own in the 4,800 cycles
+before its close enters at up to m + 763 instead. Its result leaves after
+the job time of Arithmetic budget, or later when the queue holds earlier
+jobs. A ratio job
 also waits for B's stamp. kt_stats sends the job of the block that a commit
 closes unreserved (see Block statistics), so only the gate reservation rides
 on a job. kt_fin marks each queue entry whose job came reserved, and in the
@@ -1074,7 +1074,7 @@ S = 96, G = 10 and TIMEOUT = 900 while the channel's previous arm waits
 880 cycles for an edge, so the switch stamp reaches kt_seq in m, late, and
 the next boundary stamp closes gate 0 of the new mode near m + 65. The
 switch stamp's close goes to kt_lsq in m + 4, and its job (the reserved one)
-arrives between m + 9 and m + 336. Gate 0's job is held until that job has
+arrives between m + 31 and m + 335. Gate 0's job is held until that job has
 arrived, so it enters kt_fin two cycles after it at the earliest instead of
 near m + 73. No stop token comes during the hold, because ROOM refuses the
 channel's next commit, and the channel's job store holds the jobs of the
@@ -1838,7 +1838,7 @@ regression or time interval channel closes at most three gates in any 960
 cycles (the four-close burst of Measurement sequencing is that of gated
 totalize, whose jobs come from kt_seq), even when its closes
 bunch after an arm waited for its edge (Measurement sequencing), and a close
-leaves kt_lsq within 760 cycles (below), so the closes still in kt_lsq and
+leaves kt_lsq within 759 cycles (below), so the closes still in kt_lsq and
 those of a bunch are three at most. The fourth is a stop token's close,
 which can follow the last of them in the next cycle. ROOM refuses the
 channel's next commit until the stop's reserved job has left kt_fin, so no
@@ -1887,19 +1887,19 @@ switches out of ratio mode and back every second gate can meet a hold every
 cycles with a boundary sample per 960 on top. Holds that often at the full
 input bound are not covered. An assertion guards every queue.
 
-A job leaves 28 cycles after the valid of its closing sample when the unit
-is otherwise idle, or 5 cycles when that sample adds nothing. It leaves at
-most 332 cycles after it (sixteen 19-cycle slots of waiting, then 28 cycles)
+A job leaves 27 cycles after the valid of its closing sample when the unit
+is otherwise idle, or 4 cycles when that sample adds nothing. It leaves at
+most 331 cycles after it (sixteen 19-cycle slots of waiting, then 27 cycles)
 unless its channel met a hold of its own in the 4,800 cycles before, and a
 hold of one channel never delays another. A job of a channel that met a hold
-leaves at most 760 cycles after its closing sample (200 cycles of hold, then
-up to seven samples of its own ahead at 76 cycles each, then 28 cycles). The
+leaves at most 759 cycles after its closing sample (200 cycles of hold, then
+up to seven samples of its own ahead at 76 cycles each, then 27 cycles). The
 unit testbench checks the idle figures with and without holds, the bound of
-332 cycles for every channel that met no hold, also while another channel is
-held, and the bound of 760 cycles (``make test TESTS=kt_lsq``). Jobs of one
+331 cycles for every channel that met no hold, also while another channel is
+held, and the bound of 759 cycles (``make test TESTS=kt_lsq``). Jobs of one
 channel leave in the order of their closing samples. A reset abandons every
 open gate and every queued sample. Note that a job that carries a
-reservation therefore enters kt_fin 5 to 760 cycles after its closing
+reservation therefore enters kt_fin 4 to 759 cycles after its closing
 sample, and the reservation comes back when its result leaves kt_fin (see
 kt_fin reservations).
 
@@ -2020,9 +2020,9 @@ and a root 112 quotient bits and 56 root bits, after which the root's
 remainder is resolved in three more cycles. A regression job therefore
 takes 176 recurrence cycles and a statistics job 202, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
-are the job times, from a job's arrival to its result with an empty queue,
-measured by ``make test TESTS=kt_fin``. They include the copy and the read,
-which add 2 W cycles:
+are the longest job times of each kind, from a job's arrival to its result
+with an empty queue, measured by ``make test TESTS=kt_fin``. They include
+the copy and the read, which add 2 W cycles:
 
 ==========================  ======
 Job                         Cycles
@@ -2037,6 +2037,10 @@ statistics block            294
 pass-through (kt_seq)       27
 no-data block (kt_stats)    29
 ==========================  ======
+
+Jobs of a kind can take less. A time interval job of a gate that used one
+interval takes about 142 cycles, and a regression job whose residual is zero
+about 259.
 
 A pass-through or no-data job of kt_lsq has 5 words more than one of kt_seq,
 so its copy and its read take 10 cycles more, 37 in all.
