@@ -581,18 +581,25 @@ shadow to its active copy when it is accepted.
 ===============  ============  ===========  =============================================
 Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
-0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz
+0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz (32 bits)
 0x044 (0x084)    CAL_CTRL      0x1400       bit 0 background recalibration enable,
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
+                                            (32 bits)
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
+                                            (32 bits)
 0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
+                                            (32 bits)
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
+                                            (32 bits)
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
-0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
+                                            (5 bits)
+0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes (32 bits)
 0x060 (0x0A0)    RESULT_BASE   0            result ring base address, aligned to its size
+                                            (32 bits)
 0x064 (0x0A4)    RESULT_SIZE   12           log2 of the result ring size in bytes, 12 to 24
-0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes
+                                            (5 bits)
+0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes (32 bits)
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
@@ -626,8 +633,8 @@ Offset (active)    Name            Reset             Meaning
                                                      schedule, 1 partner), bits 9:8 partner
 0x04 (0x44)        SAMPLE          96,000            sample interval S in cycles (27 bits)
 0x08 (0x48)        GATE            1,000             samples per gate G (31 bits)
-0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles
-0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles
+0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles (32 bits)
+0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles (32 bits)
 0x14 (0x54)        NOMINAL_LO      0x96800000        nominal value, bits 31:0 (Hz times 2^16)
 0x18 (0x58)        NOMINAL_HI      0x98              nominal value, bits 63:32
 0x1C (0x5C)        BLOCK           100               gates per statistics block (17 bits)
