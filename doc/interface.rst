@@ -276,8 +276,8 @@ index.
 Every arm carries a tag: kind (measurement, calibration or switch token),
 epoch, gate index, boundary, switch and stop flags, the captured edge, the
 stream bit and the tick fields (below). The stream bit is set when the channel streams (CFG bit 5) or
-runs in raw streaming mode, as the settings stand at the arm, and a token
-takes it from the settings it loads.
+runs in raw streaming mode, as the settings stand at the arm, and a
+switching boundary arm and a token take it from the settings they load.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
@@ -419,6 +419,9 @@ flagged *short*. A pair broken under load therefore never leaves a channel
 on a stopped schedule (DR-6). A channel that the commit disables stops in
 w + 2 as any other.
 
+When one commit swaps a channel and its follower, both switch at the old
+leader's first boundary tick in w + 2 or later.
+
 Calibration arms
 ----------------
 
@@ -439,8 +442,8 @@ calibration arm in slot a when all of these hold:
 * the channel is free in cycle a, with no deferred tick, no token pushed in
   cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
   and no pulse width hold covering cycle a;
-* no commit that makes the channel follow a partner has reached it and is
-  waiting for its switch;
+* no commit that makes the channel follow a partner waits for its switch,
+  counted from w + 2 of that commit (an arm can still go out in w + 1);
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),
@@ -452,7 +455,11 @@ A channel has the triggered role in cycle a when, by the active settings of
 cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
 with arm source partner, or a channel that runs in time interval mode names
 it as its partner (B of a pair, whatever its own mode and arm source). Other
-channels ignore ``cal_quiet``.
+channels ignore ``cal_quiet``. A channel that a commit stops in w + 2 has no
+triggered role from w + 3, although its active settings of w + 2 still show
+it running, so a calibration arm can go out in w + 3 without ``cal_quiet`` or
+the response age rule. This is harmless, because a stopped channel takes no
+trigger.
 
 A calibration arm that goes out just before a trigger delays the triggered
 arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
@@ -2366,7 +2373,7 @@ token                                none
 any record with tag.epoch_switch     its own record as above, then one marker
 ===================================  ==============================================
 
-A channel's tag.stream is its active stream bit when the arm was issued. A
+A record's tag.stream is the stream bit that its arm or token carries. A
 marker is written for every channel switch of every commit, whether or not
 the channel streams, and it shares the timestamp of the record that carried
 the switch (a stamp, an empty record or a token). Calibration responses make
