@@ -1015,7 +1015,10 @@ stamps and the tick stamps take no part (see Gated totalize).
   epochs or two modes.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
-  deviation, delta_count and delta_time are zero.
+  deviation, delta_count and delta_time are zero. In time interval mode the
+  flag marks a gate that used no interval instead, and such a gate keeps the
+  fields of that mode: samples is the ambiguous count, and delta_count,
+  delta_time and open_ts are zero.
 
 A channel therefore closes a gate only on a boundary record (stamp or
 empty), at a switch, at a stop, and in the gate-by-partner totalize and
@@ -1614,7 +1617,8 @@ Bit  Name         Set when
 0    partial      the gate was closed by a stop
 1    no-signal    the gate was closed by a timed-out boundary or switch arm, or in
                   gate-by-partner totalize by a tick of the partner that sent no trigger
-2    no-data      the gate holds fewer than two stamps; values are zero
+2    no-data      the gate holds fewer than two stamps (in time interval, it used no
+                  interval, and in pulse width, n = 0); values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
