@@ -691,9 +691,9 @@ the same cycle that software clears it, the bit stays set. ``irq_o`` is the
 OR of STATUS AND IRQ_EN, registered: it rises in the cycle after a bit and
 its enable are both set and falls in the cycle after no such bit remains.
 IRQ_EN and the ring tails are live registers, not committed. IRQ_EN stores
-every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in every cycle in which
-a timeout's empty response reaches the sequencer, and RESULT[c] with the
-window write.
+every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in cycle r + 10,
+in which kt_seq acts on a timeout's empty response of cycle r, so with its
+enable set ``irq_o`` rises in r + 12. RESULT[c] is set with the window write.
 
 Commit protocol
 ===============
@@ -724,7 +724,8 @@ Code  Name      Refused when
                 960,000,000, or is in time interval mode with HOLDOFF above S_f + TIMEOUT
                 (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
-                and an enabled time interval channel names it as partner (below)
+                and an enabled time interval channel names it as partner, by the shadow
+                settings of every channel, named or not and itself included (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -863,9 +864,9 @@ Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
 record leaves timestamp assembly, and the channel's part of the commit is
 then complete. When every named channel is complete, the commit is complete:
-in the cycle after its last marker, PENDING clears for all its channels and
-COMMIT_DONE is set. For a commit with only the global bit this is the cycle
-after the write. Arms issued after the
+from the cycle after its last marker (m + 1), PENDING and STATE bit 1 read 0
+for all its channels and STATUS.COMMIT_DONE reads 1. For a commit with only
+the global bit, COMMIT_DONE reads 1 from w + 1. Arms issued after the
 switch carry the new epoch. Units that act later in the pipeline take what
 they need from tags and jobs, never from the active copy.
 
