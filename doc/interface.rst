@@ -2523,7 +2523,8 @@ An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
 burst whose response and every earlier one were OKAY, no further burst is
 issued to the ring, and the responses of its other outstanding bursts are
-taken and ignored. The records of those bursts are not written again to any
+taken and ignored, except that each error among them also sets DMA_ERR.
+The records of those bursts are not written again to any
 ring. Its other records keep entering the FIFO and are lost once it is
 full. The other ring goes on. A commit that changes the stopped ring's
 settings restarts it as below.
@@ -2539,19 +2540,26 @@ enable bit differs from what kt_dma has loaded; the watermarks apply at once
 and change nothing else. A ring change goes through these steps (second
 design review, R2-3):
 
-1. kt_dma issues no further burst to the old ring. A burst whose address has
-   been accepted still sends all its data.
+1. kt_dma issues no further burst to the old ring from w + 2 (one can still
+   go out in w + 1). A burst whose address has been accepted still sends all
+   its data.
 2. It waits until every outstanding burst of the ring has its response. OKAY
    responses still move HEAD.
 3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
    HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
 4. The records that were in the FIFO, or that arrived meanwhile, are written
    to the new ring from offset 0. If the new setting disables the ring, they
-   are discarded.
+   are discarded, and so is an overflow count not yet written into the FIFO
+   (LOST still counts the records it stood for).
 
 A ring stopped by an error goes through the same steps. Otherwise the old
 ring's late responses would move the new ring's HEAD over bytes never
 written there, and the old ring's last records would never be reported.
+
+A global commit that sets a ring back to what kt_dma has loaded, accepted
+before the ring's change has finished, cancels that change. The ring goes on
+at its HEAD, OLD_HEAD keeps its value, and TAIL keeps the 0 that the first
+commit wrote.
 
 Reset
 -----
