@@ -13,16 +13,16 @@ module kt_lsq_bench
   output int errors_o
 );
 
-  // latency from the closing sample's valid to the job's, as the specification states it, for
-  // an idle unit with and without an add in the closing sample
-  localparam int LATENCY_IDLE_ADD = 28;
-  localparam int LATENCY_IDLE_CLOSE = 5;
+  // cycles from the closing sample's valid to the first cycle of the job's valid, on an idle
+  // unit with and without an add in the closing sample
+  localparam int LATENCY_IDLE_ADD = 27;
+  localparam int LATENCY_IDLE_CLOSE = 4;
   localparam int WIDE_W = 192;
   localparam longint REARM_CYCLES = 4;
   localparam longint SLOT_CYCLES = 96;
-  localparam longint LATENCY_MAX = 332;
+  localparam longint LATENCY_MAX = 331;
   // a job of a channel whose own hold started at most HOLD_SPACING cycles before its close
-  localparam longint LATENCY_MAX_HELD = 760;
+  localparam longint LATENCY_MAX_HELD = 759;
   // At most three closes in any shortest gate, and more than one only as a bunch that closes
   // within a few dozen cycles.
   localparam longint CLOSE_SPAN = 960;
@@ -455,9 +455,10 @@ module kt_lsq_bench
         if (expected[ch].size() == 0) begin
           check(1'b0, $sformatf("channel %0d: job without a closing sample", ch));
         end else begin
+          // This edge is the first to see the job's valid, so the valid rose one cycle before.
           head = expected[ch].pop_front();
-          latency = int'(cycle - head.cycle);
-          arrivals[ch].push_back(cycle);
+          latency = int'(cycle - 1 - head.cycle);
+          arrivals[ch].push_back(cycle - 1);
           check(job.meta == head.meta, $sformatf("channel %0d: job fields", ch));
           check(job.operands == OPERAND_W'(head.sums),
                 $sformatf("channel %0d: sums %h, expected %h", ch,
