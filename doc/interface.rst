@@ -1008,8 +1008,11 @@ stamps and the tick stamps take no part (see Gated totalize).
   flag of one epoch reaches a result of another.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
-  marker follows it. A partial gate of one stamp is flagged partial and
-  no-data, and a stop before any stamp has opened a gate gives no result.
+  marker follows it. A partial gate is flagged no-data by the same rules as
+  any other gate, so a partial gate of one stamp is flagged no-data except
+  in time interval mode when it used an interval and in pulse width mode
+  when it holds a completed measurement (n > 0). A stop before any stamp has
+  opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
   change, above); the switch then loads the new settings, mode included.
   The old gate is closed by the rules of the old mode, so no result mixes two
