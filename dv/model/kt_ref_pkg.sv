@@ -20,11 +20,11 @@ package kt_ref_pkg;
   localparam longint unsigned SEQ_TO_TRIGGER = 4;
 
   // The 1,000 cycles of the result window do not cover a regression job of
-  // a channel that met a hold in kt_lsq. That job enters kt_fin up to 764
+  // a channel that met a hold in kt_lsq. That job enters kt_fin up to 763
   // cycles after its closing record reaches kt_seq and takes 357 cycles
   // there, and the window reads as written one cycle after the result, so
   // the bound is the larger of the two.
-  localparam longint unsigned HELD_JOB_TO_FIN = 764;
+  localparam longint unsigned HELD_JOB_TO_FIN = 763;
   localparam longint unsigned REGRESSION_JOB_CYCLES = 357;
   localparam longint unsigned HELD_RESULT_LATENCY = RECORD_TO_SEQ + HELD_JOB_TO_FIN + REGRESSION_JOB_CYCLES + 1;
   localparam longint unsigned RESULT_LATENCY_MAX = 1000 + RECORD_LATENCY_MAX > HELD_RESULT_LATENCY ?

@@ -657,8 +657,9 @@ class kt_test_gate extends kt_test_ti;
                 $sformatf("regression job of epoch %0d gate %0d entered kt_fin in cycle %0d, not after the ratio job (%0d)",
                           behind.close_epoch, behind.close_gate, close_in, ratio_in));
       env.check(close_in <= behind.cycle + kt_ref_pkg::RECORD_TO_SEQ + kt_ref_pkg::HELD_JOB_TO_FIN,
-                $sformatf("regression job of epoch %0d gate %0d entered kt_fin %0d cycles after its close reached kt_seq, past 764",
-                          behind.close_epoch, behind.close_gate, close_in - behind.cycle - kt_ref_pkg::RECORD_TO_SEQ));
+                $sformatf("regression job of epoch %0d gate %0d entered kt_fin %0d cycles after its close reached kt_seq, past %0d",
+                          behind.close_epoch, behind.close_gate, close_in - behind.cycle - kt_ref_pkg::RECORD_TO_SEQ,
+                          kt_ref_pkg::HELD_JOB_TO_FIN));
       held = ratio_in >= at_lsq ? ratio_in + 1 - at_lsq : 0;
 
       // A's samples that reached kt_lsq while the close still waited
