@@ -202,6 +202,7 @@ class kt_test_review_cases extends kt_test_gate;
   task interval_burst();
     localparam int unsigned ROUNDS = 12;
     localparam longint unsigned WAIT = 2 * 960;
+    localparam longint unsigned LSQ_JOB_TO_FIN = 335;
     longint unsigned leads[6] = '{48, 44, 40, 36, 32, 28};
     real hz[NUM_CH] = '{6.2e6, 7.3e6, 11.0e6, 13.0e6};
     int unsigned rounds_three = 0;
@@ -265,11 +266,10 @@ class kt_test_review_cases extends kt_test_gate;
     env.note(rings.summary());
     expect_all_out(4'b1111, "time interval burst");
 
-    // Closing record m = response + 6. A kt_lsq job enters kt_fin by
-    // m + 336, one cycle more for time interval, and the window reads as
-    // written one cycle after the result.
+    // The closing record reaches kt_seq in m = response + 6. A kt_lsq job
+    // of regression or time interval enters kt_fin by m + 335, and the
+    // window reads as written one cycle after the result.
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      longint unsigned lsq_bound = ch == 0 ? 337 : 336;
       int unsigned searched = 0;
       for (int i = 0; i < env.model.channels[ch].results.size() && i < env.model.fin_out[ch].size(); i++) begin
         kt_ref_pkg::kt_ref_result result = env.model.channels[ch].results[i];
@@ -294,8 +294,8 @@ class kt_test_review_cases extends kt_test_gate;
         timed[ch]++;
         if (arrival - record > worst_lsq[ch]) worst_lsq[ch] = arrival - record;
         if (out.cycle + 1 - record > worst_window[ch]) worst_window[ch] = out.cycle + 1 - record;
-        if (arrival - record > lsq_bound) over_lsq[ch]++;
-        if (arrival - record > lsq_bound || ch == 0 && arrival - record > 150) begin
+        if (arrival - record > LSQ_JOB_TO_FIN) over_lsq[ch]++;
+        if (arrival - record > LSQ_JOB_TO_FIN || ch == 0 && arrival - record > 150) begin
           env.note($sformatf("channel %0d epoch %0d gate %0d: record in %0d, kt_lsq job into kt_fin in %0d (m + %0d)",
                              ch, result.words[1], result.words[2], record, arrival, arrival - record));
         end
@@ -303,7 +303,7 @@ class kt_test_review_cases extends kt_test_gate;
         if (out.cycle + 1 - record > 1_128) over_window[ch]++;
       end
       env.note($sformatf("channel %0d: %0d jobs timed, kt_lsq job into kt_fin at most m + %0d (bound m + %0d, %0d over), window at most m + %0d (%0d over 1,000, %0d over 1,128)",
-                         ch, timed[ch], worst_lsq[ch], lsq_bound, over_lsq[ch], worst_window[ch], over_idle[ch],
+                         ch, timed[ch], worst_lsq[ch], LSQ_JOB_TO_FIN, over_lsq[ch], worst_window[ch], over_idle[ch],
                          over_window[ch]));
     end
     env.note($sformatf("rounds with three closes of A within one tick: %0d of %0d, most %0d; intervals in the burst gates %0d",
@@ -317,7 +317,7 @@ class kt_test_review_cases extends kt_test_gate;
       env.check(timed[ch] >= 4 * ROUNDS, $sformatf("channel %0d: %0d kt_lsq jobs timed", ch, timed[ch]));
       env.check(over_lsq[ch] == 0,
                 $sformatf("channel %0d: %0d kt_lsq jobs entered kt_fin after m + %0d, the latest at m + %0d", ch,
-                          over_lsq[ch], ch == 0 ? 337 : 336, worst_lsq[ch]));
+                          over_lsq[ch], LSQ_JOB_TO_FIN, worst_lsq[ch]));
       env.check(over_window[ch] == 0,
                 $sformatf("channel %0d: %0d results written after m + 1,128, the latest at m + %0d", ch,
                           over_window[ch], worst_window[ch]));
