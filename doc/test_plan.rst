@@ -350,8 +350,9 @@ after its response up to the ratio job's arrival), and A's samples that
 reached kt_lsq in that span, which waited in A's queue behind the close. It
 requires a hold in every round, samples behind a held close, and at least
 half the holds less than 4,800 cycles after the previous one. Every
-regression job must arrive after the ratio job and within 764 cycles of its
-close. In ``make test TESTS=top:order_hold_envelope`` (seed 186, both
+regression job must arrive after the ratio job and by m + 763, where m is
+the cycle in which its closing record reaches kt_seq. In ``make test
+TESTS=top:order_hold_envelope`` (seed 186, both
 simulators) all 12 rounds hold the close for 20 cycles with two
 samples in A's queue, 2,880 cycles apart, and no assertion fires. So the
 test reaches holds more often than the bound of Regression sums assumes,
@@ -404,10 +405,10 @@ counted channel that fall within fewer than 960 cycles and require 4 (5 with
 the stop's partial gate), and record the most kt_fin entries in use as the
 probe reports them. review_interval_burst requires three closes of A within
 one tick in half its rounds. It takes each job's arrival at kt_fin from the
-probe and fails a kt_lsq job that enters kt_fin later than m + 336 (m + 337
-for time interval), or a result written later than m + 1,128, where m is
-the closing record's cycle in kt_seq. Each reach check was seen to fail on a
-copy of the test whose inputs never pause.
+probe and fails a kt_lsq job that enters kt_fin later than m + 335, or a
+result written later than m + 1,128, where m is the closing record's cycle
+in kt_seq. Each reach check was seen to fail on a copy of the test whose
+inputs never pause.
 
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
