@@ -30,7 +30,7 @@ module kt_lsq
   // every 76 cycles, so four entries would do. A hold of up to 200 cycles behind kt_seq leaves up
   // to seven of the channel's samples waiting, so we keep eight.
   localparam int unsigned QUEUE_DEPTH = 8;
-  // Three bunched closes and a stop. A close leaves within 760 cycles, and outside commits a
+  // Three bunched closes and a stop. A close leaves within 759 cycles, and outside commits a
   // channel closes at most three gates in any 960.
   localparam int unsigned META_SLOTS = 4;
   localparam int unsigned META_INDEX_W = $clog2(META_SLOTS);

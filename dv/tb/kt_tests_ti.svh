@@ -998,7 +998,7 @@ class kt_test_ti extends kt_test_review;
   // stamp, so the next tick times out near m + 117. That only marks gate 0
   // of the new epoch no-signal, and the gate closes at its boundary, 960
   // cycles after the switch, when the old epoch's last regression job (at
-  // most m + 336) has entered kt_fin. Every result must leave in gate order
+  // most m + 335) has entered kt_fin. Every result must leave in gate order
   // and match the model.
   task regression_to_recip();
     real hz[NUM_CH];
