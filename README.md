@@ -166,8 +166,9 @@ of kt_seq is not proved equal to its RTL (first item below), and a release needs
   remains the only check near its bound. A time interval channel whose arm waited across
   boundaries can send five or six samples within about 30 cycles, which the queue's input
   bound does not cover (R9-6). review_interval_burst drives such bursts beside three busy
-  regression channels and measured at most 281 cycles from a closing sample to kt_fin (332
-  allowed), but the worst case of the review was not reached.
+  regression channels, and its kt_lsq jobs entered kt_fin at most 285 cycles after their
+  closing records reached kt_seq (335 allowed), but the worst case of the review was not
+  reached.
 - A wait for an edge that ends before TIMEOUT leaves no flag, so the long gate before it and
   the short gates after it can enter a statistics block (R8-2). With TIMEOUT longer than about
   two gates, a wait that holds a timeout leaves the missed gate, which can span several
