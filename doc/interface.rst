@@ -276,8 +276,8 @@ index.
 Every arm carries a tag: kind (measurement, calibration or switch token),
 epoch, gate index, boundary, switch and stop flags, the captured edge, the
 stream bit and the tick fields (below). The stream bit is set when the channel streams (CFG bit 5) or
-runs in raw streaming mode, as the settings stand at the arm, and a token
-takes it from the settings it loads.
+runs in raw streaming mode, as the settings stand at the arm, and a
+switching boundary arm and a token take it from the settings they load.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
@@ -419,6 +419,9 @@ flagged *short*. A pair broken under load therefore never leaves a channel
 on a stopped schedule (DR-6). A channel that the commit disables stops in
 w + 2 as any other.
 
+When one commit swaps a channel and its follower, both switch at the old
+leader's first boundary tick in w + 2 or later.
+
 Calibration arms
 ----------------
 
@@ -439,8 +442,8 @@ calibration arm in slot a when all of these hold:
 * the channel is free in cycle a, with no deferred tick, no token pushed in
   cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
   and no pulse width hold covering cycle a;
-* no commit that makes the channel follow a partner has reached it and is
-  waiting for its switch;
+* no commit that makes the channel follow a partner waits for its switch,
+  counted from w + 2 of that commit (an arm can still go out in w + 1);
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),
@@ -452,7 +455,11 @@ A channel has the triggered role in cycle a when, by the active settings of
 cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
 with arm source partner, or a channel that runs in time interval mode names
 it as its partner (B of a pair, whatever its own mode and arm source). Other
-channels ignore ``cal_quiet``.
+channels ignore ``cal_quiet``. A channel that a commit stops in w + 2 has no
+triggered role from w + 3, although its active settings of w + 2 still show
+it running, so a calibration arm can go out in w + 3 without ``cal_quiet`` or
+the response age rule. This is harmless, because a stopped channel takes no
+trigger.
 
 A calibration arm that goes out just before a trigger delays the triggered
 arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
@@ -581,18 +588,25 @@ shadow to its active copy when it is accepted.
 ===============  ============  ===========  =============================================
 Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
-0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz
+0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz (32 bits)
 0x044 (0x084)    CAL_CTRL      0x1400       bit 0 background recalibration enable,
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
+                                            (32 bits)
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
+                                            (32 bits)
 0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
+                                            (32 bits)
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
+                                            (32 bits)
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
-0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
+                                            (5 bits)
+0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes (32 bits)
 0x060 (0x0A0)    RESULT_BASE   0            result ring base address, aligned to its size
+                                            (32 bits)
 0x064 (0x0A4)    RESULT_SIZE   12           log2 of the result ring size in bytes, 12 to 24
-0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes
+                                            (5 bits)
+0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes (32 bits)
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
@@ -626,8 +640,8 @@ Offset (active)    Name            Reset             Meaning
                                                      schedule, 1 partner), bits 9:8 partner
 0x04 (0x44)        SAMPLE          96,000            sample interval S in cycles (27 bits)
 0x08 (0x48)        GATE            1,000             samples per gate G (31 bits)
-0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles
-0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles
+0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles (32 bits)
+0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles (32 bits)
 0x14 (0x54)        NOMINAL_LO      0x96800000        nominal value, bits 31:0 (Hz times 2^16)
 0x18 (0x58)        NOMINAL_HI      0x98              nominal value, bits 63:32
 0x1C (0x5C)        BLOCK           100               gates per statistics block (17 bits)
@@ -677,9 +691,9 @@ the same cycle that software clears it, the bit stays set. ``irq_o`` is the
 OR of STATUS AND IRQ_EN, registered: it rises in the cycle after a bit and
 its enable are both set and falls in the cycle after no such bit remains.
 IRQ_EN and the ring tails are live registers, not committed. IRQ_EN stores
-every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in every cycle in which
-a timeout's empty response reaches the sequencer, and RESULT[c] with the
-window write.
+every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in cycle r + 10,
+in which kt_seq acts on a timeout's empty response of cycle r, so with its
+enable set ``irq_o`` rises in r + 12. RESULT[c] is set with the window write.
 
 Commit protocol
 ===============
@@ -710,7 +724,8 @@ Code  Name      Refused when
                 960,000,000, or is in time interval mode with HOLDOFF above S_f + TIMEOUT
                 (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
-                and an enabled time interval channel names it as partner (below)
+                and an enabled time interval channel names it as partner, by the shadow
+                settings of every channel, named or not and itself included (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -849,9 +864,9 @@ Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
 record leaves timestamp assembly, and the channel's part of the commit is
 then complete. When every named channel is complete, the commit is complete:
-in the cycle after its last marker, PENDING clears for all its channels and
-COMMIT_DONE is set. For a commit with only the global bit this is the cycle
-after the write. Arms issued after the
+from the cycle after its last marker (m + 1), PENDING and STATE bit 1 read 0
+for all its channels and STATUS.COMMIT_DONE reads 1. For a commit with only
+the global bit, COMMIT_DONE reads 1 from w + 1. Arms issued after the
 switch carry the new epoch. Units that act later in the pipeline take what
 they need from tags and jobs, never from the active copy.
 
@@ -880,9 +895,9 @@ stamp reaches kt_seq in the same cycle):
 Reservation                Returned by                                 Cycle
 =========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
-gate, no gate closed       ``seq_release[c]``                          m + 3
+gate, no gate closed       ``seq_release[c]``                          m + 4
 gate, kt_seq job           the reserved job's result leaving kt_fin    m + 32 or later
-gate, regression job       the reserved job's result leaving kt_fin    m + 46 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 45 or later
 =========================  ==========================================  ==============
 
 ROOM reads registered counts, so every change reaches it one cycle late.
@@ -921,12 +936,12 @@ A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty), up to 10 cycles
 later for every job of kt_seq ahead of it at the staging register (Job
 hand-over and store), later still while it is held behind a kt_lsq job of
-its channel (see Measurement sequencing), and at m + 9 to 336 from
-kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
-one cycle more for time interval). A kt_lsq job of a channel that met a
-hold of its own in the 4,800 cycles before its close enters at up to
-m + 764 instead. Its result leaves after the job time
-of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
+its channel (see Measurement sequencing), and at m + 8 to 335 from
+kt_lsq (the sample's 4 cycles plus the 4 to 331 cycles of Regression sums).
+A kt_lsq job of a channel that met a hold of its own in the 4,800 cycles
+before its close enters at up to m + 763 instead. Its result leaves after
+the job time of Arithmetic budget, or later when the queue holds earlier
+jobs. A ratio job
 also waits for B's stamp. kt_stats sends the job of the block that a commit
 closes unreserved (see Block statistics), so only the gate reservation rides
 on a job. kt_fin marks each queue entry whose job came reserved, and in the
@@ -993,15 +1008,21 @@ stamps and the tick stamps take no part (see Gated totalize).
   flag of one epoch reaches a result of another.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
-  marker follows it. A partial gate of one stamp is flagged partial and
-  no-data, and a stop before any stamp has opened a gate gives no result.
+  marker follows it. A partial gate is flagged no-data by the same rules as
+  any other gate, so a partial gate of one stamp is flagged no-data except
+  in time interval mode when it used an interval and in pulse width mode
+  when it holds a completed measurement (n > 0). A stop before any stamp has
+  opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
   change, above); the switch then loads the new settings, mode included.
   The old gate is closed by the rules of the old mode, so no result mixes two
   epochs or two modes.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
-  deviation, delta_count and delta_time are zero.
+  deviation, delta_count and delta_time are zero. In time interval mode the
+  flag marks a gate that used no interval instead, and such a gate keeps the
+  fields of that mode: samples is the ambiguous count, and delta_count,
+  delta_time and open_ts are zero.
 
 A channel therefore closes a gate only on a boundary record (stamp or
 empty), at a switch, at a stop, and in the gate-by-partner totalize and
@@ -1074,7 +1095,7 @@ S = 96, G = 10 and TIMEOUT = 900 while the channel's previous arm waits
 880 cycles for an edge, so the switch stamp reaches kt_seq in m, late, and
 the next boundary stamp closes gate 0 of the new mode near m + 65. The
 switch stamp's close goes to kt_lsq in m + 4, and its job (the reserved one)
-arrives between m + 9 and m + 336. Gate 0's job is held until that job has
+arrives between m + 31 and m + 335. Gate 0's job is held until that job has
 arrived, so it enters kt_fin two cycles after it at the earliest instead of
 near m + 73. No stop token comes during the hold, because ROOM refuses the
 channel's next commit, and the channel's job store holds the jobs of the
@@ -1600,7 +1621,8 @@ Bit  Name         Set when
 0    partial      the gate was closed by a stop
 1    no-signal    the gate was closed by a timed-out boundary or switch arm, or in
                   gate-by-partner totalize by a tick of the partner that sent no trigger
-2    no-data      the gate holds fewer than two stamps; values are zero
+2    no-data      the gate holds fewer than two stamps (in time interval, it used no
+                  interval, and in pulse width, n = 0); values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
@@ -1838,7 +1860,7 @@ regression or time interval channel closes at most three gates in any 960
 cycles (the four-close burst of Measurement sequencing is that of gated
 totalize, whose jobs come from kt_seq), even when its closes
 bunch after an arm waited for its edge (Measurement sequencing), and a close
-leaves kt_lsq within 760 cycles (below), so the closes still in kt_lsq and
+leaves kt_lsq within 759 cycles (below), so the closes still in kt_lsq and
 those of a bunch are three at most. The fourth is a stop token's close,
 which can follow the last of them in the next cycle. ROOM refuses the
 channel's next commit until the stop's reserved job has left kt_fin, so no
@@ -1887,19 +1909,19 @@ switches out of ratio mode and back every second gate can meet a hold every
 cycles with a boundary sample per 960 on top. Holds that often at the full
 input bound are not covered. An assertion guards every queue.
 
-A job leaves 28 cycles after the valid of its closing sample when the unit
-is otherwise idle, or 5 cycles when that sample adds nothing. It leaves at
-most 332 cycles after it (sixteen 19-cycle slots of waiting, then 28 cycles)
+A job leaves 27 cycles after the valid of its closing sample when the unit
+is otherwise idle, or 4 cycles when that sample adds nothing. It leaves at
+most 331 cycles after it (sixteen 19-cycle slots of waiting, then 27 cycles)
 unless its channel met a hold of its own in the 4,800 cycles before, and a
 hold of one channel never delays another. A job of a channel that met a hold
-leaves at most 760 cycles after its closing sample (200 cycles of hold, then
-up to seven samples of its own ahead at 76 cycles each, then 28 cycles). The
+leaves at most 759 cycles after its closing sample (200 cycles of hold, then
+up to seven samples of its own ahead at 76 cycles each, then 27 cycles). The
 unit testbench checks the idle figures with and without holds, the bound of
-332 cycles for every channel that met no hold, also while another channel is
-held, and the bound of 760 cycles (``make test TESTS=kt_lsq``). Jobs of one
+331 cycles for every channel that met no hold, also while another channel is
+held, and the bound of 759 cycles (``make test TESTS=kt_lsq``). Jobs of one
 channel leave in the order of their closing samples. A reset abandons every
 open gate and every queued sample. Note that a job that carries a
-reservation therefore enters kt_fin 5 to 760 cycles after its closing
+reservation therefore enters kt_fin 4 to 759 cycles after its closing
 sample, and the reservation comes back when its result leaves kt_fin (see
 kt_fin reservations).
 
@@ -2020,9 +2042,9 @@ and a root 112 quotient bits and 56 root bits, after which the root's
 remainder is resolved in three more cycles. A regression job therefore
 takes 176 recurrence cycles and a statistics job 202, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
-are the job times, from a job's arrival to its result with an empty queue,
-measured by ``make test TESTS=kt_fin``. They include the copy and the read,
-which add 2 W cycles:
+are the longest job times of each kind, from a job's arrival to its result
+with an empty queue, measured by ``make test TESTS=kt_fin``. They include
+the copy and the read, which add 2 W cycles:
 
 ==========================  ======
 Job                         Cycles
@@ -2037,6 +2059,10 @@ statistics block            294
 pass-through (kt_seq)       27
 no-data block (kt_stats)    29
 ==========================  ======
+
+Jobs of a kind can take less. A time interval job of a gate that used one
+interval takes about 142 cycles, and a regression job whose residual is zero
+about 259.
 
 A pass-through or no-data job of kt_lsq has 5 words more than one of kt_seq,
 so its copy and its read take 10 cycles more, 37 in all.
@@ -2355,7 +2381,7 @@ token                                none
 any record with tag.epoch_switch     its own record as above, then one marker
 ===================================  ==============================================
 
-A channel's tag.stream is its active stream bit when the arm was issued. A
+A record's tag.stream is the stream bit that its arm or token carries. A
 marker is written for every channel switch of every commit, whether or not
 the channel streams, and it shares the timestamp of the record that carried
 the switch (a stamp, an empty record or a token). Calibration responses make
@@ -2500,7 +2526,8 @@ An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
 burst whose response and every earlier one were OKAY, no further burst is
 issued to the ring, and the responses of its other outstanding bursts are
-taken and ignored. The records of those bursts are not written again to any
+taken and ignored, except that each error among them also sets DMA_ERR.
+The records of those bursts are not written again to any
 ring. Its other records keep entering the FIFO and are lost once it is
 full. The other ring goes on. A commit that changes the stopped ring's
 settings restarts it as below.
@@ -2516,19 +2543,26 @@ enable bit differs from what kt_dma has loaded; the watermarks apply at once
 and change nothing else. A ring change goes through these steps (second
 design review, R2-3):
 
-1. kt_dma issues no further burst to the old ring. A burst whose address has
-   been accepted still sends all its data.
+1. kt_dma issues no further burst to the old ring from w + 2 (one can still
+   go out in w + 1). A burst whose address has been accepted still sends all
+   its data.
 2. It waits until every outstanding burst of the ring has its response. OKAY
    responses still move HEAD.
 3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
    HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
 4. The records that were in the FIFO, or that arrived meanwhile, are written
    to the new ring from offset 0. If the new setting disables the ring, they
-   are discarded.
+   are discarded, and so is an overflow count not yet written into the FIFO
+   (LOST still counts the records it stood for).
 
 A ring stopped by an error goes through the same steps. Otherwise the old
 ring's late responses would move the new ring's HEAD over bytes never
 written there, and the old ring's last records would never be reported.
+
+A global commit that sets a ring back to what kt_dma has loaded, accepted
+before the ring's change has finished, cancels that change. The ring goes on
+at its HEAD, OLD_HEAD keeps its value, and TAIL keeps the 0 that the first
+commit wrote.
 
 Reset
 -----
