@@ -1201,25 +1201,52 @@ Ratio A/B (mode 2)
 
 B's own sequencer closes B's gates by the gate rules, whatever B's mode, and
 offers each closed gate (epoch, gate index, dn, dt, stamps and flags) to A's
-sequencer. A switch of B that closes no gate is offered as well, as a gate of
-B's new epoch that comes before every gate of that epoch. A's sequencer keeps
-the two most recent B gates that no A gate has used, dropping the oldest when
-a third arrives. When A's gate closes, its job waits for the B gate of the
-same epoch and gate index, and then carries B's dn and dt as
+sequencer. Every record of B that is not a TRIG record also gives B's
+*position*, the epoch and gate index of the record's tag. A switch or stop
+record carries B's new epoch and every other one B's loaded epoch, so the
+position never goes back. A gate of B closes on the record that moves the
+position past it, so once B's position is past a gate (a newer epoch, or the
+same epoch and a higher gate index), that gate has been offered or never
+closes.
+
+A's sequencer keeps the closed gates and the position of one channel: the
+partner of the job that waits for B (below) while there is one, otherwise
+the partner that A's loaded settings name while A's loaded mode is ratio, and
+otherwise none. It is the channel as it stands after A's record of the cycle
+(Requests that meet). Whenever that channel changes or there is none, the
+gates and the position kept so far are dropped. So A takes no gate of the
+channel it followed before, and a gate of a new partner that closes before
+A's switch record has loaded the ratio settings is not kept, and A's gate of
+that index leaves without B.
+
+A's sequencer keeps the two most recent B gates that no A gate has used. A
+third B gate is kept one cycle more: the oldest is dropped in the cycle after
+the third arrived, unless the waiting job takes it in that cycle, so a job
+whose gate closes in the cycle in which the third B gate arrives is compared
+with the oldest first. When A's gate closes, its job waits for the B gate of
+the same epoch and gate index, and then carries B's dn and dt as
 ``kt_ratio_ops_t``, the flags of both gates ORed, and A's samples. Epochs and
 gate indices are compared by the sign of their wrapped difference. While A's
-job waits, B gates of an older epoch, or of the same epoch and a lower gate
-index, are dropped. The waiting job leaves without B, flagged no-signal and
-no-data with B's operands zero, when the next B gate has a newer epoch or a
-higher gate index, when it is a gate of the same epoch and a lower gate index
-that B's stop closed (flagged partial), or when A closes its next gate (in
-any mode) first. B closes no further gate of an epoch after its stop, so
-without that rule a stopped pair whose B lagged A by one gate would keep A's
-partial job waiting until the pair's next start. A
-switch of B that closed no gate is dropped once it has sent a job away. A
-ratio job has kind RECIP when both gates hold two or more stamps, and kind
-PASS flagged no-data otherwise. A PASS job carries delta_count and
-delta_time zero.
+job waits, kept B gates of an older epoch, or of the same epoch and a lower
+gate index, are dropped, one per cycle. The waiting job leaves without B,
+flagged no-signal and no-data with B's operands zero, when the oldest kept B
+gate is newer than the job's, when no B gate is kept and B's position is past
+the job's gate, or when A closes its next gate (in any mode) first. A ratio
+job has kind RECIP when both gates hold two or more stamps, and kind PASS
+flagged no-data otherwise. A PASS job carries delta_count and delta_time
+zero.
+
+Every ratio job therefore leaves once B's gate of its epoch and index can no
+longer come. The job leaves at most four cycles after the later of its own
+closing record and the record of B that moves the position past it. B is
+armed on A's ticks and a commit names the pair together, so that record of B
+is B's record of the tick that ends A's gate, or B's switch or stop record of
+the commit that switches or stops A. It reaches kt_seq at most two of B's
+arm spans (an outstanding arm up to its timeout, then the deferred one) after
+that tick or switch. For example, with A and B stopped by one commit, A's
+partial job leaves when B's stop token has arrived, whichever of the two
+stop tokens comes first and whether or not B's last gate matched, and its
+reservation comes back when the result leaves kt_fin.
 
 For example, when B's input stops, B's first timed-out arm flags B's gate
 missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
