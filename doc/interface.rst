@@ -1215,9 +1215,9 @@ the partner that A's loaded settings name while A's loaded mode is ratio, and
 otherwise none. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
-channel it followed before, and a gate of a new partner that closes before
-A's switch record has loaded the ratio settings is not kept, and A's gate of
-that index leaves without B.
+channel it followed before. A new partner's gates are kept only from A's
+switch record on and once A's last job of the old partner has left, and A's
+gate whose B gate closed earlier leaves without B.
 
 A's sequencer keeps the two most recent B gates that no A gate has used. A
 third B gate is kept one cycle more: the oldest is dropped in the cycle after

@@ -493,6 +493,7 @@ module kt_seq_ch
     .new_job_i     (new_job),
     .several_i     (several),
     .partner_i     (loaded_q.partner),
+    .next_ratio_i  (new_mode == MODE_RATIO),
     .next_partner_i(loaded_d.partner),
     .job_valid_o   (job_valid_o),
     .job_o         (job_o),

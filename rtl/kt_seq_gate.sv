@@ -92,6 +92,7 @@ module kt_seq_gate
   latest_t                           closing;
   logic                              several;
   kt_result_flags_t                  close_flags;
+  logic                              located;
 
   // The distances take two stages, which is why a stamp must be three cycles behind the
   // record before it: the opening stamp is read in both stages.
@@ -238,13 +239,18 @@ module kt_seq_gate
           block: loaded_block_i
       };
 
-  // The gate offered to a partner, or a switch that closed none. It leaves unregistered, so that
-  // the partner sees it in the cycle after this record's decision, as it sees its own.
-  assign close_valid_o = close_i || switch_alone_i;
+  // The gate offered to a partner, and the position of the record. It leaves unregistered, so
+  // that the partner sees it in the cycle after this record's decision, as it sees its own. A
+  // TRIG record gives no position, because an old-epoch re-arm can answer after the switch.
+  assign located = record_valid_q && record_q.tag.kind != TAG_TRIG;
+  assign close_valid_o = close_i || located;
   assign close_o = '{
           none: !close_i,
+          located: located,
+          position_epoch: record_q.tag.epoch,
+          position_gate: record_q.tag.gate,
           several: several,
-          epoch: close_i ? loaded_epoch_i : record_q.tag.epoch,
+          epoch: loaded_epoch_i,
           gate: gate_q,
           flags: close_flags,
           delta_count: closing.delta_count,
@@ -261,6 +267,9 @@ module kt_seq_gate
   assign sample_t_o = distance.delta_time[LSQ_T_W-1:0];
   assign sample_x_o = distance.delta_count[LSQ_X_W-1:0];
   assign several_o = several;
+
+  // a switch that closes no gate still offers its position
+  `KT_ASSERT(switch_alone_located, switch_alone_i |-> located && record_q.tag.epoch_switch)
 
   // The distance is taken against the opening stamp before the records ahead of it have been
   // decided, so a stamp must be at least three cycles behind the previous record.

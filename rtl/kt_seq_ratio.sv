@@ -1,10 +1,12 @@
 `include "kt_assert.svh"
 
 // Ratio gates of one channel A waiting for the partner's gate of the same epoch and index.
-// Every channel's closed gates are offered here, and the two latest of the partner's are kept.
-// A closed gate of A waits in a holding register until a partner gate matches it, a newer one
-// shows that it will not come, or A closes its next gate; gates of other modes pass through the
-// same register only when a ratio gate is still ahead of them, so jobs leave in order.
+// We keep the closed gates and the latest position of one partner channel: the waiting gate's
+// partner, or else the partner of the loaded ratio settings, and drop them when that channel
+// changes. A closed gate of A waits in a holding register until a partner gate matches it, or
+// until it leaves without one because the partner's position has passed it or A closes its next
+// gate. Gates of other modes pass through the same register only when a ratio gate is still
+// ahead of them, so jobs leave in order.
 module kt_seq_ratio
   import kt_pkg::*;
 (
@@ -18,6 +20,7 @@ module kt_seq_ratio
   input  kt_fin_job_t                 new_job_i,
   input  logic                        several_i,
   input  logic          [   CH_W-1:0] partner_i,
+  input  logic                        next_ratio_i,
   input  logic          [   CH_W-1:0] next_partner_i,
   output logic                        job_valid_o,
   output kt_fin_job_t                 job_o,
@@ -33,7 +36,19 @@ module kt_seq_ratio
     kt_fin_job_t     job;
   } held_t;
 
-  localparam int unsigned PARTNER_SLOTS = 2;
+  // latest position of the partner: every partner gate before it has been offered
+  typedef struct packed {
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+  } position_t;
+
+  // Two partner gates are kept. A third stays for one cycle, so that a gate of A that closes in
+  // the cycle it arrives is compared with the oldest before that is dropped.
+  localparam int unsigned PARTNER_SLOTS = 3;
+
+  // cycles a waiting gate can take to leave once the partner has passed it
+  localparam int unsigned PASSED_CYCLES = PARTNER_SLOTS + 1;
+  localparam int unsigned PASSED_W = $clog2(PASSED_CYCLES + 1);
 
   logic                              held_valid_q;
   held_t                             held_q;
@@ -43,50 +58,95 @@ module kt_seq_ratio
   logic          [PARTNER_SLOTS-1:0] slot_valid_q;
   kt_seq_close_t [PARTNER_SLOTS-1:0] slot_d;
   logic          [PARTNER_SLOTS-1:0] slot_valid_d;
-  logic                              slot_shift;
+  logic          [PARTNER_SLOTS-1:0] slot_valid_shifted;
+  kt_seq_close_t [PARTNER_SLOTS-1:0] slot_shifted;
+  logic                              source_valid_q;
+  logic          [         CH_W-1:0] source_q;
+  logic                              position_valid_q;
+  position_t                         position_q;
+  logic                              position_valid_d;
+  position_t                         position_d;
+  logic                              entering_wait;
+  logic                              held_stays;
+  logic                              source_valid;
   logic          [         CH_W-1:0] source;
+  logic                              source_kept;
+  kt_seq_close_t                     offered;
+  logic                              offered_valid;
   logic                              slot_push;
   logic                              slot_pop;
+  logic                              slot_drop;
+  logic                              slot_shift;
+  logic                              slot_placed;
   kt_seq_close_t                     head;
   logic                              head_valid;
   logic          [      EPOCH_W-1:0] epoch_ahead;
   logic          [   GATE_IDX_W-1:0] gate_ahead;
+  logic          [      EPOCH_W-1:0] position_epoch_ahead;
+  logic          [   GATE_IDX_W-1:0] position_gate_ahead;
   logic                              head_match;
   logic                              head_older;
   logic                              head_newer;
-  logic                              head_final;
+  logic                              position_past;
   logic                              held_waiting;
+  logic                              held_alone;
   logic                              held_leaves;
   logic                              held_forced;
   kt_fin_job_t                       held_out;
   kt_ratio_ops_t                     ratio_ops;
 
+  // partner channel kept
+  // It is taken after this cycle's record of A, so that a gate of A and one of B in the same
+  // cycle are taken in that order.
+  assign held_waiting  = held_valid_q && held_q.wait_partner;
+  assign entering_wait = new_valid_i && new_wait_i;
+  assign held_stays    = held_waiting && !held_leaves;
+  assign source_valid  = entering_wait || held_stays || next_ratio_i;
+  assign source        = entering_wait ? partner_i : held_stays ? held_q.partner : next_partner_i;
+  assign source_kept   = source_valid && source_valid_q && source == source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_valid_q <= 1'b0;
+      source_q       <= '0;
+    end else begin
+      source_valid_q <= source_valid;
+      source_q       <= source;
+    end
+  end
 
   // partner gates, oldest first
-  // Partner gates are routed by the state after this cycle's record, so that a gate of A and
-  // one of B in the same cycle are taken in that order.
-  assign source     = (held_valid_d && held_d.wait_partner) ? held_d.partner : next_partner_i;
-  assign slot_push  = close_valid_i[source];
-  assign head       = slot_q[0];
-  assign head_valid = slot_valid_q[0];
+  assign offered       = close_i[source];
+  assign offered_valid = source_valid && close_valid_i[source];
+  assign slot_push     = offered_valid && !offered.none;
+  assign head          = slot_q[0];
+  assign head_valid    = slot_valid_q[0];
 
-  // a push onto a full list drops the oldest
-  assign slot_shift = slot_pop || (slot_push && slot_valid_q[PARTNER_SLOTS-1]);
+  // the third gate's oldest goes once the waiting gate has been compared with it
+  assign slot_drop     = slot_valid_q[PARTNER_SLOTS-1] && !slot_pop;
+  assign slot_shift    = slot_pop || slot_drop;
 
   always_comb begin
-    slot_valid_d = slot_valid_q;
-    slot_d       = slot_q;
+    slot_valid_shifted = slot_valid_q;
+    slot_shifted       = slot_q;
     if (slot_shift) begin
-      slot_valid_d = {1'b0, slot_valid_q[PARTNER_SLOTS-1:1]};
-      slot_d[0]    = slot_q[1];
+      slot_valid_shifted = {1'b0, slot_valid_q[PARTNER_SLOTS-1:1]};
+      for (int slot = 0; slot < PARTNER_SLOTS - 1; slot++) begin
+        slot_shifted[slot] = slot_q[slot+1];
+      end
     end
-    if (slot_push) begin
-      if (slot_valid_d[0]) begin
-        slot_valid_d[1] = 1'b1;
-        slot_d[1]       = close_i[source];
-      end else begin
-        slot_valid_d[0] = 1'b1;
-        slot_d[0]       = close_i[source];
+    if (!source_kept) begin
+      slot_valid_shifted = '0;
+    end
+
+    slot_valid_d = slot_valid_shifted;
+    slot_d       = slot_shifted;
+    slot_placed  = 1'b0;
+    for (int slot = 0; slot < PARTNER_SLOTS; slot++) begin
+      if (slot_push && !slot_placed && !slot_valid_shifted[slot]) begin
+        slot_valid_d[slot] = 1'b1;
+        slot_d[slot]       = offered;
+        slot_placed        = 1'b1;
       end
     end
   end
@@ -109,25 +169,42 @@ module kt_seq_ratio
     end
   end
 
-  // partner gate against the waiting gate, by the sign of the wrapped differences
-  assign held_waiting = held_valid_q && held_q.wait_partner;
-  assign epoch_ahead  = head.epoch - held_q.job.meta.epoch;
-  assign gate_ahead   = head.gate - held_q.job.meta.gate;
+  // partner position
+  always_comb begin
+    position_valid_d = position_valid_q && source_kept;
+    position_d       = position_q;
+    if (offered_valid && offered.located) begin
+      position_valid_d = 1'b1;
+      position_d       = '{epoch: offered.position_epoch, gate: offered.position_gate};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_valid_q <= 1'b0;
+      position_q       <= '0;
+    end else begin
+      position_valid_q <= position_valid_d;
+      position_q       <= position_d;
+    end
+  end
+
+  // partner gate and position against the waiting gate, by the sign of the wrapped differences
+  assign epoch_ahead          = head.epoch - held_q.job.meta.epoch;
+  assign gate_ahead           = head.gate - held_q.job.meta.gate;
+  assign position_epoch_ahead = position_q.epoch - held_q.job.meta.epoch;
+  assign position_gate_ahead  = position_q.gate - held_q.job.meta.gate;
 
   always_comb begin
     head_match = 1'b0;
     head_older = 1'b0;
     head_newer = 1'b0;
-    head_final = 1'b0;
     if (held_waiting && head_valid) begin
       if (epoch_ahead == '0) begin
-        if (head.none) begin
-          head_older = 1'b1;
-        end else if (gate_ahead == '0) begin
+        if (gate_ahead == '0) begin
           head_match = 1'b1;
         end else if (gate_ahead[GATE_IDX_W-1]) begin
           head_older = 1'b1;
-          head_final = head.flags.partial;
         end else begin
           head_newer = 1'b1;
         end
@@ -139,18 +216,31 @@ module kt_seq_ratio
     end
   end
 
-  // A switch of the partner that closed no gate is used up once it has sent a gate away,
-  // because nothing of an older epoch can follow it.
-  assign slot_pop = head_match || head_older || (head_newer && head.none);
+  always_comb begin
+    position_past = 1'b0;
+    if (position_valid_q) begin
+      if (position_epoch_ahead == '0) begin
+        position_past = position_gate_ahead != '0 && !position_gate_ahead[GATE_IDX_W-1];
+      end else begin
+        position_past = !position_epoch_ahead[EPOCH_W-1];
+      end
+    end
+  end
+
+  assign slot_pop = head_match || head_older;
 
   // holding register
+  // With no partner gate kept, a position past the waiting gate shows that its gate never comes.
+  assign held_alone = held_waiting && (head_valid ? head_newer : position_past);
   assign held_forced = held_waiting && gate_close_i && !head_match;
-  // A partner gate closed by a stop is the partner's last of its epoch, so a later gate of A
-  // cannot be matched any more and leaves without it.
-  assign held_leaves = held_valid_q && (!held_q.wait_partner || head_match || head_newer
-                                        || head_final || held_forced);
+  assign held_leaves = held_valid_q && (!held_q.wait_partner || head_match || held_alone
+                                        || held_forced);
 
   assign ratio_ops = '{delta_count_b: head.delta_count, delta_time_b: head.delta_time};
+
+  // a kept gate's own position went into the position register when it came
+  logic unused_head;
+  assign unused_head = ^{head.none, head.located, head.position_epoch, head.position_gate};
 
   always_comb begin
     held_out = held_q.job;
@@ -219,6 +309,35 @@ module kt_seq_ratio
   assign held_epoch_o = held_q.job.meta.epoch;
 
   `KT_ASSERT(held_not_lost, (held_valid_q && new_valid_i) |-> held_leaves)
-  `KT_ASSERT(slots_in_order, slot_valid_q[1] |-> slot_valid_q[0])
+  `KT_ASSERT(slots_in_order,
+             (!slot_valid_q[2] || slot_valid_q[1]) && (!slot_valid_q[1] || slot_valid_q[0]))
+  `KT_ASSERT(push_placed, slot_push |-> slot_placed)
+
+  // the list and the position are those of the waiting gate's partner
+  `KT_ASSERT(held_partner_kept, held_waiting |-> source_valid_q && source_q == held_q.partner)
+
+  // A kept gate newer than the waiting one came with a position past it, and gates offered
+  // after that position are never older.
+  `KT_ASSERT(newer_head_passed, head_newer |-> position_past)
+  `KT_ASSERT(third_slot_one_cycle, slot_valid_q[PARTNER_SLOTS-1] |-> slot_shift)
+
+`ifndef SYNTHESIS
+  // A waiting gate that the partner's position has passed leaves once the older kept gates have
+  // been dropped, one per cycle.
+  logic [PASSED_W-1:0] passed_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_cycles_q <= '0;
+    end else if (held_waiting && position_past && !held_leaves) begin
+      passed_cycles_q <= passed_cycles_q + 1'b1;
+    end else begin
+      passed_cycles_q <= '0;
+    end
+  end
+
+  `KT_ASSERT(passed_gate_leaves,
+             (held_waiting && position_past) |-> passed_cycles_q < PASSED_W'(PASSED_CYCLES))
+`endif
 
 endmodule

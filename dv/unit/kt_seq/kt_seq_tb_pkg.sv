@@ -60,6 +60,11 @@ package kt_seq_tb_pkg;
     CASE_RATIO_NEWER_PARTNER,
     CASE_RATIO_FORCED,
     CASE_RATIO_OLDER_DROPPED,
+    CASE_RATIO_PASSED,
+    CASE_RATIO_PASSED_BY_SWITCH,
+    CASE_RATIO_THIRD_TAKEN,
+    CASE_RATIO_THIRD_DROPPED,
+    CASE_RATIO_SOURCE_CHANGE,
     CASE_TI_PAIR_TICK,
     CASE_TI_PAIR_REARMED,
     CASE_TI_EARLY,
@@ -1572,12 +1577,24 @@ package kt_seq_tb_pkg;
     int                    last_job_record;
     int                    record_index;
 
-    // ratio: the gate waiting for the partner's, and the partner's gates not yet used
+    // ratio: the gate waiting for the partner's, and the kept partner's gates not yet used and
+    // its latest position
     bit                    pending;
     kt_fin_job_t           pending_job;
     bit                    pending_several;
     logic [CH_W-1:0]       pending_partner;
     model_close_t          partner_gates[$];
+    bit                    kept_valid;
+    logic [CH_W-1:0]       kept_source;
+    bit                    position_valid;
+    logic [EPOCH_W-1:0]    position_epoch;
+    logic [GATE_IDX_W-1:0] position_gate;
+    bit                    compared_pop;
+
+    // this channel's own position, as its record of the cycle gives it to a ratio partner
+    bit                    located;
+    logic [EPOCH_W-1:0]    located_epoch;
+    logic [GATE_IDX_W-1:0] located_gate;
 
     // time interval: the measurement waiting for B and the gate's figures
     bit                    waiting;
@@ -1640,6 +1657,15 @@ package kt_seq_tb_pkg;
       last_job_record = -10;
       record_index    = 0;
       pending         = 1'b0;
+      kept_valid      = 1'b0;
+      kept_source     = '0;
+      position_valid  = 1'b0;
+      position_epoch  = '0;
+      position_gate   = '0;
+      compared_pop    = 1'b0;
+      located         = 1'b0;
+      located_epoch   = '0;
+      located_gate    = '0;
       holdoff         = '0;
       waiting         = 1'b0;
       used            = '0;
@@ -1953,24 +1979,31 @@ package kt_seq_tb_pkg;
       return job;
     endfunction
 
-    // one gate of the partner, oldest first, at most two kept
-    function void offer(model_close_t gate);
-      partner_gates.push_back(gate);
-      if (partner_gates.size() > 2) begin
-        void'(partner_gates.pop_front());
-      end
+    // B's position is past the waiting gate: a newer epoch, or a higher gate index
+    local function bit position_past();
+      logic [EPOCH_W-1:0] epoch_ahead;
+      logic [GATE_IDX_W-1:0] gate_ahead;
+      if (!position_valid) return 0;
+      epoch_ahead = position_epoch - pending_job.meta.epoch;
+      gate_ahead = position_gate - pending_job.meta.gate;
+      if (epoch_ahead != 0) return !epoch_ahead[EPOCH_W-1];
+      return gate_ahead != 0 && !gate_ahead[GATE_IDX_W-1];
     endfunction
 
-    // match the waiting gate against the partner's gates
-    function void resolve();
-      while (pending && partner_gates.size() != 0) begin
+    // The waiting gate against the oldest kept partner gate, or against the partner's position
+    // when none is kept. Called once per cycle ahead of the cycle's records, so that a gate that
+    // closes is compared from the next cycle on.
+    function void compare();
+      compared_pop = 1'b0;
+      if (!pending) return;
+      if (partner_gates.size() != 0) begin
         model_close_t head;
         logic [EPOCH_W-1:0] epoch_ahead;
         logic [GATE_IDX_W-1:0] gate_ahead;
         head = partner_gates[0];
         epoch_ahead = head.epoch - pending_job.meta.epoch;
         gate_ahead = head.gate - pending_job.meta.gate;
-        if (epoch_ahead == 0 && !head.none && gate_ahead == 0) begin
+        if (epoch_ahead == 0 && gate_ahead == 0) begin
           kt_fin_job_t job;
           kt_ratio_ops_t ops;
           job = pending_job;
@@ -1991,20 +2024,63 @@ package kt_seq_tb_pkg;
             job.meta.delta_count = '0;
             job.meta.delta_time = '0;
           end
+          if (partner_gates.size() == 3) seen[CASE_RATIO_THIRD_TAKEN]++;
           push_job(job);
           pending = 1'b0;
           void'(partner_gates.pop_front());
-        end else if ((epoch_ahead == 0 && (head.none || gate_ahead[GATE_IDX_W-1]))
+          compared_pop = 1'b1;
+        end else if ((epoch_ahead == 0 && gate_ahead[GATE_IDX_W-1])
                      || (epoch_ahead != 0 && epoch_ahead[EPOCH_W-1])) begin
           seen[CASE_RATIO_OLDER_DROPPED]++;
           void'(partner_gates.pop_front());
+          compared_pop = 1'b1;
         end else begin
           seen[CASE_RATIO_NEWER_PARTNER]++;
           leave_alone();
-          if (head.none) begin
-            void'(partner_gates.pop_front());
-          end
         end
+      end else if (position_past()) begin
+        seen[CASE_RATIO_PASSED]++;
+        if (position_epoch != pending_job.meta.epoch) seen[CASE_RATIO_PASSED_BY_SWITCH]++;
+        leave_alone();
+      end
+    endfunction
+
+    // the channel whose gates are kept, after this cycle's record
+    function bit source_valid();
+      return pending || (enabled && mode == MODE_RATIO);
+    endfunction
+
+    function logic [CH_W-1:0] partner_source();
+      return pending ? pending_partner : partner;
+    endfunction
+
+    // The kept partner's gates and position of this cycle, after the cycle's records. A third
+    // gate stays for one cycle and its oldest goes unless the waiting gate took it.
+    function void keep(model_close_t gates[$], bit moved, logic [EPOCH_W-1:0] moved_epoch,
+                       logic [GATE_IDX_W-1:0] moved_gate);
+      bit valid;
+      logic [CH_W-1:0] source;
+      valid = source_valid();
+      source = partner_source();
+      if (partner_gates.size() == 3 && !compared_pop) begin
+        seen[CASE_RATIO_THIRD_DROPPED]++;
+        void'(partner_gates.pop_front());
+      end
+      if (!(valid && kept_valid && source == kept_source)) begin
+        if (valid && kept_valid && partner_gates.size() != 0) seen[CASE_RATIO_SOURCE_CHANGE]++;
+        partner_gates.delete();
+        position_valid = 1'b0;
+      end
+      kept_valid = valid;
+      kept_source = source;
+      if (!valid) return;
+      foreach (gates[i]) begin
+        if (!gates[i].none) partner_gates.push_back(gates[i]);
+      end
+      if (moved) begin
+        position_valid = 1'b1;
+        position_epoch = moved_epoch;
+        position_gate = moved_gate;
       end
     endfunction
 
@@ -2247,10 +2323,6 @@ package kt_seq_tb_pkg;
       end
     endfunction
 
-    function logic [CH_W-1:0] partner_source();
-      return pending ? pending_partner : partner;
-    endfunction
-
     local function void load(kt_ch_cfg_t cfg, logic [EPOCH_W-1:0] new_epoch);
       if (cfg.mode != mode) begin
         seen[CASE_MODE_CHANGE]++;
@@ -2289,6 +2361,11 @@ package kt_seq_tb_pkg;
       lsq_expect_t      sample;
 
       record_index = record_cycle;
+      if (stamp.tag.kind != TAG_TRIG) begin
+        located       = 1'b1;
+        located_epoch = stamp.tag.epoch;
+        located_gate  = stamp.tag.gate;
+      end
       was_missed = state == GATE_OPEN && gate_marked;
       stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG
                 && stamp.tag.epoch != epoch && !stamp.tag.epoch_switch;
@@ -2568,5 +2645,6 @@ package kt_seq_tb_pkg;
   `include "kt_seq_pulse_cases.svh"
   `include "kt_seq_total_cases.svh"
   `include "kt_seq_order_cases.svh"
+  `include "kt_seq_ratio_cases.svh"
 
 endpackage

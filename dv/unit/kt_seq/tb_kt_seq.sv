@@ -28,6 +28,7 @@ module tb_kt_seq;
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
   localparam int ORDER_CASE_CYCLES = 12800;
+  localparam int RATIO_CASE_CYCLES = 28000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -186,6 +187,8 @@ module tb_kt_seq;
   total_case_source    totals;
   order_case_source    orders;
   order_case_source    orders_run;
+  ratio_case_source    ratios;
+  ratio_case_source    ratios_run;
   int unsigned         order_held_jobs;
   int                  pulse_jobs;
   int                  max_pulse_latency;
@@ -253,6 +256,7 @@ module tb_kt_seq;
     cases = null;
     totals = null;
     orders = null;
+    ratios = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -535,6 +539,12 @@ module tb_kt_seq;
       end
       return null;
     end
+    if (ratios != null) begin
+      if (ratios.items[ch].size() != 0 && ratios.items[ch][0].at == now) begin
+        return ratios.items[ch].pop_front();
+      end
+      return null;
+    end
     if (cases != null) begin
       if (cases.items[ch].size() != 0 && cases.items[ch][0].at == now) begin
         return cases.items[ch].pop_front();
@@ -614,6 +624,11 @@ module tb_kt_seq;
   task automatic drive(bit generate_records);
     int departure;
     departure = now + STAMP_LATENCY;
+
+    // waiting ratio gates against what their partners gave in earlier cycles
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      models[ch].compare();
+    end
     if (loop != null && generate_records) begin
       loop.step(now);
     end
@@ -659,7 +674,7 @@ module tb_kt_seq;
         cap[ch] = item.cap;
         records_driven++;
         if (item.cap.tag.epoch_switch) begin
-          if (loop == null && move == null && totals == null) begin
+          if (loop == null && move == null && totals == null && ratios == null) begin
             pick_partner(ch, item);
           end
           active_cfg[ch] = item.cfg;
@@ -727,18 +742,18 @@ module tb_kt_seq;
       quiet_queue.push_back(next);
     end
 
-    // partner gates of this cycle reach the ratio sequencers after their own records
+    // partner gates and positions of this cycle reach the ratio sequencers after their own
+    // records
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [CH_W-1:0] source;
       source = models[ch].partner_source();
-      foreach (models[source].closes[i]) begin
-        models[ch].offer(models[source].closes[i]);
-      end
-      models[ch].resolve();
+      models[ch].keep(models[source].closes, models[source].located, models[source].located_epoch,
+                      models[source].located_gate);
     end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       models[ch].closes.delete();
+      models[ch].located = 1'b0;
       while (models[ch].jobs.size() != 0) begin
         kt_fin_job_t next_job;
         int          earliest;
@@ -850,6 +865,7 @@ module tb_kt_seq;
     bit move_done;
     bit totals_done;
     bit orders_done;
+    bit ratios_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -895,9 +911,10 @@ module tb_kt_seq;
     move_done = 1'b0;
     totals_done = 1'b0;
     orders_done = 1'b0;
+    ratios_done = 1'b0;
     order_held_jobs = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
-        + ORDER_CASE_CYCLES;
+        + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -919,7 +936,23 @@ module tb_kt_seq;
       // Fifth reset: old-epoch re-arms after a switch into totalize gated by the partner.
       // Sixth reset: the directed pulse width cases.
       // Seventh reset: gate order across switches out of regression, with late regression jobs.
-      if (!orders_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+      // Eighth reset: the directed ratio cases.
+      if (!ratios_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+                                 + PULSE_CASE_CYCLES + ORDER_CASE_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        lsq_delay = LSQ_JOB_DELAY;
+        ratios = new(now + 20);
+        ratios_run = ratios;
+        rst_n = 1'b1;
+        ratios_done = 1'b1;
+      end else if (!orders_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
                                  + PULSE_CASE_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
@@ -1046,8 +1079,17 @@ module tb_kt_seq;
       $display("gate order cases: %0d late switches out of regression, %0d held jobs",
                orders_run.late_switches, order_held_jobs);
     end
+    check(ratios_run != null && ratios_run.switch_older == ratio_case_source::ROUNDS
+          && ratios_run.stop_b_first == ratio_case_source::ROUNDS
+          && ratios_run.b_stopped_a_runs == ratio_case_source::ROUNDS
+          && ratios_run.both_silent == ratio_case_source::ROUNDS
+          && ratios_run.followed_before == ratio_case_source::ROUNDS
+          && ratios_run.third_gate == ratio_case_source::ROUNDS
+          && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
+          && ratios_run.items[2].size() == 0,
+          "directed ratio cases: a round missing or not driven to its end");
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
-          && orders_done,
+          && orders_done && ratios_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0

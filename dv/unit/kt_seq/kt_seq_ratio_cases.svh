@@ -1,0 +1,259 @@
+// Directed ratio cases: a waiting job whose B gate can no longer come, a ratio A that followed
+// another channel before, and a third B gate arriving with A's closing record. Channel 0 is A
+// and channel 1 its B, both on ticks 100 cycles apart with A's boundary every second tick;
+// channel 2 is the channel that A follows before the ratio commit of the second kind. Every
+// case ends with its channels stopped, so each starts from stopped channels.
+class ratio_case_source;
+  localparam int unsigned TICK_CYCLES = 100;
+  localparam int unsigned GAP_CYCLES = 400;
+  localparam int unsigned ROUNDS = 2;
+  localparam int unsigned CH_A = 0;
+  localparam int unsigned CH_B = 1;
+  localparam int unsigned CH_C = 2;
+
+  stimulus                      items           [NUM_CH][$];
+  logic        [   EPOCH_W-1:0] epoch;
+  logic        [   COUNT_W-1:0] count           [NUM_CH];
+  int                           at;
+
+  // rounds driven of each case
+  int unsigned                  switch_older;
+  int unsigned                  stop_b_first;
+  int unsigned                  b_stopped_a_runs;
+  int unsigned                  both_silent;
+  int unsigned                  followed_before;
+  int unsigned                  third_gate;
+
+  function new(int start);
+    at    = start;
+    epoch = '0;
+    foreach (count[ch]) count[ch] = COUNT_W'({$urandom, $urandom});
+    switch_older     = 0;
+    stop_b_first     = 0;
+    b_stopped_a_runs = 0;
+    both_silent      = 0;
+    followed_before  = 0;
+    third_gate       = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      case_switch_closes_older();
+      case_stop_b_first();
+      case_b_stopped_a_runs();
+      case_both_silent();
+      case_followed_before();
+      case_third_gate();
+    end
+  endfunction
+
+  local function kt_ch_cfg_t settings(bit enable, kt_mode_e mode, kt_arm_source_e source,
+                                      int unsigned partner, int unsigned gate_ticks);
+    kt_ch_cfg_t cfg;
+    cfg            = random_cfg(1'b1, 1'b0);
+    cfg.enable     = enable;
+    cfg.mode       = enable ? mode : MODE_RECIP;
+    cfg.stream     = 1'b0;
+    cfg.fall_edge  = 1'b0;
+    cfg.holdoff    = '0;
+    cfg.arm_source = source;
+    cfg.partner    = CH_W'(partner);
+    cfg.sample     = SAMPLE_W'(TICK_CYCLES);
+    cfg.gate       = GATE_W'(gate_ticks);
+    return cfg;
+  endfunction
+
+  local function kt_ch_cfg_t ratio_a();
+    return settings(1'b1, MODE_RATIO, ARM_OWN, CH_B, 2);
+  endfunction
+
+  local function kt_ch_cfg_t ratio_b();
+    return settings(1'b1, MODE_RECIP, ARM_PARTNER, CH_A, 2);
+  endfunction
+
+  local function kt_ch_cfg_t stopped();
+    return settings(1'b0, MODE_RECIP, ARM_OWN, 0, 2);
+  endfunction
+
+  // one record of a channel; cfg is loaded by a switch record
+  local function void record(int unsigned ch, int cycle, kt_rec_kind_e kind, bit boundary,
+                             bit switch_record, kt_ch_cfg_t cfg, logic [GATE_IDX_W-1:0] gate,
+                             bit by_stop = 1'b0);
+    stimulus item;
+    item                      = new();
+    item.cap                  = '0;
+    item.fine                 = '0;
+    item.gap                  = 0;
+    item.at                   = cycle;
+    item.cfg                  = cfg;
+    item.cap.kind             = kind;
+    item.cap.tag.kind         = (kind == REC_TOKEN) ? TAG_SWITCH : TAG_MEAS;
+    item.cap.tag.epoch        = epoch;
+    item.cap.tag.epoch_switch = switch_record;
+    item.cap.tag.stop         = kind == REC_TOKEN && !cfg.enable;
+    item.cap.by_stop          = by_stop;
+    if (kind != REC_TOKEN) begin
+      item.cap.tag.gate         = gate;
+      item.cap.tag.boundary     = boundary;
+      item.cap.tag.tick_channel = CH_W'(CH_A);
+    end
+    if (kind == REC_STAMP) begin
+      count[ch]      = count[ch] + COUNT_W'($urandom_range(40, 200));
+      item.cap.code  = CODE_W'($urandom_range(0, TAPS));
+      item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE - 1));
+    end
+    item.cap.count = count[ch];
+    items[ch].push_back(item);
+  endfunction
+
+  // a tick stamp of A's schedule, boundary at every second tick
+  local function void tick(int unsigned ch, int unsigned k, int offset, kt_ch_cfg_t cfg);
+    record(ch, at + int'(k * TICK_CYCLES) + offset, REC_STAMP, k % 2 == 0, 1'b0, cfg,
+           GATE_IDX_W'(k / 2));
+  endfunction
+
+  local function void start_pair();
+    epoch = epoch + 1'b1;
+    record(CH_A, at, REC_TOKEN, 1'b0, 1'b1, ratio_a(), '0);
+    record(CH_B, at, REC_TOKEN, 1'b0, 1'b1, ratio_b(), '0);
+    at += 20;
+  endfunction
+
+  local function void next_case(int unsigned ticks);
+    at += int'(ticks * TICK_CYCLES) + GAP_CYCLES;
+  endfunction
+
+  // A's stop closes gate 3 while B's input is silent, and B's switch onto its own schedule
+  // closes B's gate 2 flagged no-signal: A's job leaves at B's switch record.
+  local function void case_switch_closes_older();
+    start_pair();
+    for (int unsigned k = 0; k < 8; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (k < 5) tick(CH_B, k, 4, ratio_b());
+    end
+    record(CH_B, at + 5 * TICK_CYCLES + 60, REC_EMPTY, 1'b0, 1'b0, ratio_b(), 2);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 7 * TICK_CYCLES + 30, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 7 * TICK_CYCLES + 200, REC_EMPTY, 1'b1, 1'b1,
+           settings(1'b1, MODE_RECIP, ARM_OWN, CH_A, 2), '0);
+    epoch = epoch + 1'b1;
+    record(CH_B, at + 7 * TICK_CYCLES + 300, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    switch_older++;
+    next_case(8);
+  endfunction
+
+  // One commit stops both, and B's stop token, which closes B's gate 2 partial for A's waiting
+  // gate 2, comes before A's, which closes A's gate 3.
+  local function void case_stop_b_first();
+    start_pair();
+    for (int unsigned k = 0; k < 8; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (k < 5) tick(CH_B, k, 4, ratio_b());
+    end
+    record(CH_B, at + 5 * TICK_CYCLES + 60, REC_EMPTY, 1'b0, 1'b0, ratio_b(), 2);
+    epoch = epoch + 1'b1;
+    record(CH_B, at + 7 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_A, at + 7 * TICK_CYCLES + 40, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    stop_b_first++;
+    next_case(8);
+  endfunction
+
+  // B stops while A goes on in ratio for two gates, then A's switch arm into reciprocal mode
+  // times out and A stays silent, so A closes no further gate.
+  local function void case_b_stopped_a_runs();
+    start_pair();
+    for (int unsigned k = 0; k < 8; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (k < 4) tick(CH_B, k, 4, ratio_b());
+    end
+    epoch = epoch + 1'b1;
+    record(CH_B, at + 3 * TICK_CYCLES + 30, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_A, at + 8 * TICK_CYCLES + 60, REC_EMPTY, 1'b1, 1'b1,
+           settings(1'b1, MODE_RECIP, ARM_OWN, CH_B, 2), '0);
+    record(CH_A, at + 10 * TICK_CYCLES + 60, REC_EMPTY, 1'b1, 1'b0,
+           settings(1'b1, MODE_RECIP, ARM_OWN, CH_B, 2), 1);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 11 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    b_stopped_a_runs++;
+    next_case(11);
+  endfunction
+
+  // Both inputs fall silent. B's switch closes no gate and sends A's gate 2 away, and A's switch
+  // into reciprocal mode times out and closes A's gate 3.
+  local function void case_both_silent();
+    kt_ch_cfg_t a_own;
+    start_pair();
+    for (int unsigned k = 0; k < 8; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (k < 4) tick(CH_B, k, 4, ratio_b());
+    end
+    record(CH_B, at + 4 * TICK_CYCLES + 60, REC_EMPTY, 1'b1, 1'b0, ratio_b(), 2);
+    epoch = epoch + 1'b1;
+    a_own = settings(1'b1, MODE_RECIP, ARM_OWN, CH_B, 2);
+    record(CH_B, at + 8 * TICK_CYCLES + 40, REC_EMPTY, 1'b1, 1'b1,
+           settings(1'b1, MODE_RECIP, ARM_PARTNER, CH_A, 2), '0);
+    record(CH_A, at + 8 * TICK_CYCLES + 70, REC_EMPTY, 1'b1, 1'b1, a_own, '0);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 9 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 9 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    both_silent++;
+    next_case(9);
+  endfunction
+
+  // Channel 0 follows channel 2, then one commit makes it a ratio A of channel 1 on its own
+  // schedule, with a boundary every fourth tick, while channel 2 goes on with one every second.
+  // Channel 0's switch stamp comes 250 cycles late, after channel 2 has closed gate 0 of the new
+  // epoch. Channel 0's gate 0 must take channel 1's gate 0.
+  local function void case_followed_before();
+    kt_ch_cfg_t c_own;
+    kt_ch_cfg_t a_follow;
+    kt_ch_cfg_t a_ratio;
+    c_own    = settings(1'b1, MODE_RECIP, ARM_OWN, CH_C, 2);
+    a_follow = settings(1'b1, MODE_RECIP, ARM_PARTNER, CH_C, 2);
+    a_ratio  = settings(1'b1, MODE_RATIO, ARM_OWN, CH_B, 4);
+    epoch    = epoch + 1'b1;
+    record(CH_C, at, REC_TOKEN, 1'b0, 1'b1, c_own, '0);
+    record(CH_A, at, REC_TOKEN, 1'b0, 1'b1, a_follow, '0);
+    at += 20;
+    for (int unsigned k = 0; k < 4; k++) begin
+      tick(CH_C, k, 0, c_own);
+      tick(CH_A, k, 3, a_follow);
+    end
+
+    // the commit: all three switch at channel 2's boundary of tick 4
+    epoch = epoch + 1'b1;
+    record(CH_C, at + 4 * TICK_CYCLES, REC_STAMP, 1'b1, 1'b1, c_own, '0);
+    record(CH_B, at + 4 * TICK_CYCLES + 6, REC_STAMP, 1'b1, 1'b1, ratio_b(), '0);
+    record(CH_A, at + 6 * TICK_CYCLES + 50, REC_STAMP, 1'b1, 1'b1, a_ratio, '0);
+    for (int unsigned k = 5; k < 14; k++) begin
+      record(CH_C, at + int'(k * TICK_CYCLES), REC_STAMP, k % 2 == 0, 1'b0, c_own,
+             GATE_IDX_W'((k - 4) / 2));
+      record(CH_B, at + int'(k * TICK_CYCLES) + 6, REC_STAMP, k % 4 == 0, 1'b0, ratio_b(),
+             GATE_IDX_W'((k - 4) / 4));
+      if (k >= 7) begin
+        record(CH_A, at + int'(k * TICK_CYCLES) + 3, REC_STAMP, k % 4 == 0, 1'b0, a_ratio,
+               GATE_IDX_W'((k - 4) / 4));
+      end
+    end
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 14 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 14 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_C, at + 14 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    followed_before++;
+    next_case(14);
+  endfunction
+
+  // A's input stops in its gate 2 while B closes gates 2 and 3 and has 4 open. One commit stops
+  // both, and their stop tokens come in one cycle: A's gate 2 enters the holding register as
+  // B's gate 4 arrives as the third, and must still take B's gate 2.
+  local function void case_third_gate();
+    start_pair();
+    for (int unsigned k = 0; k < 10; k++) begin
+      if (k < 5) tick(CH_A, k, 0, ratio_a());
+      tick(CH_B, k, 4, ratio_b());
+    end
+    record(CH_A, at + 9 * TICK_CYCLES + 40, REC_EMPTY, 1'b0, 1'b0, ratio_a(), 2, 1'b1);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 9 * TICK_CYCLES + 50, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 9 * TICK_CYCLES + 50, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    third_gate++;
+    next_case(10);
+  endfunction
+endclass
