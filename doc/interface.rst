@@ -1223,30 +1223,34 @@ A's sequencer keeps the two most recent B gates that no A gate has used. A
 third B gate is kept one cycle more: the oldest is dropped in the cycle after
 the third arrived, unless the waiting job takes it in that cycle, so a job
 whose gate closes in the cycle in which the third B gate arrives is compared
-with the oldest first. When A's gate closes, its job waits for the B gate of
-the same epoch and gate index, and then carries B's dn and dt as
-``kt_ratio_ops_t``, the flags of both gates ORed, and A's samples. Epochs and
-gate indices are compared by the sign of their wrapped difference. While A's
-job waits, kept B gates of an older epoch, or of the same epoch and a lower
-gate index, are dropped, one per cycle. The waiting job leaves without B,
-flagged no-signal and no-data with B's operands zero, when the oldest kept B
-gate is newer than the job's, when no B gate is kept and B's position is past
-the job's gate, or when A closes its next gate (in any mode) first. A ratio
-job has kind RECIP when both gates hold two or more stamps, and kind PASS
-flagged no-data otherwise. A PASS job carries delta_count and delta_time
-zero.
+with the oldest first. A job whose gate closes one cycle later or after is
+compared only with the two that remain.
+
+When A's gate closes, its job waits for the B gate of the same epoch and gate
+index, and then carries B's dn and dt as ``kt_ratio_ops_t``, the flags of
+both gates ORed, and A's samples. Epochs and gate indices are compared by the
+sign of their wrapped difference. While A's job waits, kept B gates of an
+older epoch, or of the same epoch and a lower gate index, are dropped, one
+per cycle. The waiting job leaves without B, flagged no-signal and no-data
+with B's operands zero, when the oldest kept B gate is newer than the job's,
+when no B gate is kept and B's position is past the job's gate, or when A
+closes its next gate (in any mode) first. A ratio job has kind RECIP when
+both gates hold two or more stamps, and kind PASS flagged no-data otherwise.
+A PASS job carries delta_count and delta_time zero.
 
 Every ratio job therefore leaves once B's gate of its epoch and index can no
 longer come. The job leaves at most four cycles after the later of its own
 closing record and the record of B that moves the position past it. B is
 armed on A's ticks and a commit names the pair together, so that record of B
 is B's record of the tick that ends A's gate, or B's switch or stop record of
-the commit that switches or stops A. It reaches kt_seq at most two of B's
-arm spans (an outstanding arm up to its timeout, then the deferred one) after
-that tick or switch. For example, with A and B stopped by one commit, A's
-partial job leaves when B's stop token has arrived, whichever of the two
-stop tokens comes first and whether or not B's last gate matched, and its
-reservation comes back when the result leaves kt_fin.
+the commit that switches or stops A. It comes once B's arm of that tick or
+B's switch arm has been answered, or as B's stop token right behind B's
+outstanding arm. Such an arm can wait behind one outstanding arm, which B's
+TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.
+For example, with A and B stopped by one commit, A's partial job leaves when
+B's stop token has arrived, whichever of the two stop tokens comes first and
+whether or not B's last gate matched, and its reservation comes back when the
+result leaves kt_fin.
 
 For example, when B's input stops, B's first timed-out arm flags B's gate
 missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
