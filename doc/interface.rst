@@ -1203,15 +1203,14 @@ B's own sequencer closes B's gates by the gate rules, whatever B's mode, and
 offers each closed gate (epoch, gate index, dn, dt, stamps and flags) to A's
 sequencer. Every record of B that is not a TRIG record also gives B's
 *position*, the epoch and gate index of the record's tag. A switch or stop
-record carries B's new epoch and every other one B's loaded epoch, so the
-position never goes back. A gate of B closes on the record that moves the
-position past it, so once B's position is past a gate (a newer epoch, or the
-same epoch and a higher gate index), that gate has been offered or never
-closes.
+record carries B's new epoch and every other one B's loaded epoch. A gate of
+B closes on the record that moves the position past it, so once B's position
+is past a gate (a newer epoch, or the same epoch and a higher gate index),
+that gate has been offered or never closes.
 
-A's sequencer keeps the closed gates and the position of one channel: the
-partner of the job that waits for B (below) while there is one, otherwise
-the partner that A's loaded settings name while A's loaded mode is ratio, and
+A's sequencer keeps the closed gates and the latest position of one channel:
+partner of the job that waits for B (below) while there is one, otherwise the
+partner that A's loaded settings name while A's loaded mode is ratio, and
 otherwise none. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
