@@ -1209,8 +1209,8 @@ is past a gate (a newer epoch, or the same epoch and a higher gate index),
 that gate has been offered or never closes.
 
 A's sequencer keeps the closed gates and the latest position of one channel:
-partner of the job that waits for B (below) while there is one, otherwise the
-partner that A's loaded settings name while A's loaded mode is ratio, and
+the partner of the job that waits for B (below) while there is one, otherwise
+the partner that A's loaded settings name while A's loaded mode is ratio, and
 otherwise none. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
