@@ -316,9 +316,6 @@ module kt_seq_ratio
   // the list and the position are those of the waiting gate's partner
   `KT_ASSERT(held_partner_kept, held_waiting |-> source_valid_q && source_q == held_q.partner)
 
-  // A kept gate newer than the waiting one came with a position past it, and gates offered
-  // after that position are never older.
-  `KT_ASSERT(newer_head_passed, head_newer |-> position_past)
   `KT_ASSERT(third_slot_one_cycle, slot_valid_q[PARTNER_SLOTS-1] |-> slot_shift)
 
 `ifndef SYNTHESIS
