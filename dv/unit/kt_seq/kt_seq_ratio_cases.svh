@@ -21,6 +21,7 @@ class ratio_case_source;
   int unsigned                  stop_b_first;
   int unsigned                  b_stopped_a_runs;
   int unsigned                  both_silent;
+  int unsigned                  silent_running;
   int unsigned                  followed_before;
   int unsigned                  third_gate;
 
@@ -32,6 +33,7 @@ class ratio_case_source;
     stop_b_first     = 0;
     b_stopped_a_runs = 0;
     both_silent      = 0;
+    silent_running   = 0;
     followed_before  = 0;
     third_gate       = 0;
     for (int round = 0; round < ROUNDS; round++) begin
@@ -39,6 +41,7 @@ class ratio_case_source;
       case_stop_b_first();
       case_b_stopped_a_runs();
       case_both_silent();
+      case_silent_running();
       case_followed_before();
       case_third_gate();
     end
@@ -195,6 +198,30 @@ class ratio_case_source;
     record(CH_B, at + 9 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
     both_silent++;
     next_case(9);
+  endfunction
+
+  // Both inputs fall silent while the pair runs on. B has no gate open when A's empty boundary
+  // closes A's gate 2, and B's empty boundary of the same tick moves B's position past it, so
+  // A's job leaves without waiting for either input or a commit.
+  local function void case_silent_running();
+    start_pair();
+    for (int unsigned k = 0; k < 6; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (k < 4) tick(CH_B, k, 4, ratio_b());
+    end
+    for (int unsigned k = 4; k < 12; k++) begin
+      if (k >= 6) begin
+        record(CH_A, at + int'(k * TICK_CYCLES) + 60, REC_EMPTY, k % 2 == 0, 1'b0, ratio_a(),
+               GATE_IDX_W'(k / 2));
+      end
+      record(CH_B, at + int'(k * TICK_CYCLES) + 64, REC_EMPTY, k % 2 == 0, 1'b0, ratio_b(),
+             GATE_IDX_W'(k / 2));
+    end
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 12 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 12 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    silent_running++;
+    next_case(12);
   endfunction
 
   // Channel 0 follows channel 2, then one commit makes it a ratio A of channel 1 on its own

@@ -62,6 +62,7 @@ package kt_seq_tb_pkg;
     CASE_RATIO_OLDER_DROPPED,
     CASE_RATIO_PASSED,
     CASE_RATIO_PASSED_BY_SWITCH,
+    CASE_RATIO_PASSED_IN_EPOCH,
     CASE_RATIO_THIRD_TAKEN,
     CASE_RATIO_THIRD_DROPPED,
     CASE_RATIO_SOURCE_CHANGE,
@@ -2040,7 +2041,11 @@ package kt_seq_tb_pkg;
         end
       end else if (position_past()) begin
         seen[CASE_RATIO_PASSED]++;
-        if (position_epoch != pending_job.meta.epoch) seen[CASE_RATIO_PASSED_BY_SWITCH]++;
+        if (position_epoch != pending_job.meta.epoch) begin
+          seen[CASE_RATIO_PASSED_BY_SWITCH]++;
+        end else begin
+          seen[CASE_RATIO_PASSED_IN_EPOCH]++;
+        end
         leave_alone();
       end
     endfunction

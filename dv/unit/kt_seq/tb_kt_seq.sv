@@ -1083,6 +1083,7 @@ module tb_kt_seq;
           && ratios_run.stop_b_first == ratio_case_source::ROUNDS
           && ratios_run.b_stopped_a_runs == ratio_case_source::ROUNDS
           && ratios_run.both_silent == ratio_case_source::ROUNDS
+          && ratios_run.silent_running == ratio_case_source::ROUNDS
           && ratios_run.followed_before == ratio_case_source::ROUNDS
           && ratios_run.third_gate == ratio_case_source::ROUNDS
           && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
