@@ -4,7 +4,7 @@
 // kt_seq_gate registers each record with its distance from the gate's opening stamp, and
 // kt_seq_decide decides it in the next cycle and says when a switch record loads new settings.
 // A closed gate leaves as a job, as regression samples to kt_lsq, or, in ratio mode, waits in a
-// holding register until the partner's gate of the same index has closed.
+// holding register for the partner's gate of the same index, or until the partner has passed it.
 module kt_seq_ch
   import kt_pkg::*;
 #(
