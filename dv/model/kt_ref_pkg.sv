@@ -381,12 +381,34 @@ package kt_ref_pkg;
     bit value_known;
     bit [63:0] open_ts;
     longint unsigned cycle;
+    longint unsigned seq_key;
     bit waiting;
     int partner;
     bit [47:0] delta_count;
     bit [63:0] delta_time;
     bit [63:0] nominal;
     bit enough;
+  endclass
+
+  // A ratio event of one sequencer cycle. The records of one cycle are
+  // taken A's side first: the closes and loads of every channel, then what
+  // each channel offers as a B (its closed gate and its position).
+  class kt_ref_ratio_event;
+    longint unsigned key;
+    int side;
+    int unsigned order;
+    int channel;
+    bit close;
+    int close_mode;
+    bit [31:0] close_epoch;
+    bit [31:0] close_gate;
+    kt_ref_stats_entry entry;
+    bit load;
+    int load_partner;
+    kt_ref_offer offer;
+    bit position;
+    bit [31:0] position_epoch;
+    bit [31:0] position_gate;
   endclass
 
   typedef class kt_ref_model;
@@ -493,6 +515,9 @@ package kt_ref_pkg;
     bit gate_missed;
     bit gap_pending;
     bit closed_by_switch;
+
+    // the response cycle (or token pop) of the record being sequenced
+    longint unsigned seq_key;
 
     // triggers asked for this channel, oldest first, until their arms go out
     kt_ref_tag triggers[$];
@@ -615,6 +640,22 @@ package kt_ref_pkg;
     function bit steps_late();
       return follows_partner() || (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
                                    pending.settings[index][S_CFG][6]);
+    endfunction
+
+    // Among the channels that step late, one steps after the channel whose
+    // ticks it takes, also when that one takes them from a third.
+    function int late_rank();
+      int rank = 0;
+      kt_ref_channel source = this;
+      while (source.steps_late() && rank < NUM_CH) begin
+        rank++;
+        if (source.pending != null && !source.pending_acted && cfg_enable(source.pending.settings[source.index]) &&
+            source.pending.settings[source.index][S_CFG][6])
+          source = model.channels[cfg_partner(source.pending.settings[source.index])];
+        else
+          source = model.channels[cfg_partner(source.active)];
+      end
+      return rank;
     endfunction
 
     // the next tick of the schedule the channel follows
@@ -908,6 +949,11 @@ package kt_ref_pkg;
         if (follow_switch && !active[S_CFG][6]) begin
           own_ticks++;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
+
+          // That switch is the first tick under the new settings, so a
+          // channel that the same commit moves onto this one starts on it.
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (ch != index) model.channels[ch].partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
         end else begin
           take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
         end
@@ -1271,13 +1317,12 @@ package kt_ref_pkg;
       if (gate_missed) gap_pending = 1'b1;
     endfunction
 
-    // a switch that closed no gate is offered to a ratio partner as well
     function void seq_load(kt_ref_commit commit, longint unsigned cycle);
-      if (!closed_by_switch) model.switch_offered(index, commit.epoch, cycle);
       closed_by_switch = 1'b0;
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
       seq_ftb = model.ftb_at_switch(index);
+      model.ratio_loaded(index, seq_key, cfg_mode(seq_regs) == MODE_RATIO ? cfg_partner(seq_regs) : -1);
     endfunction
 
     // A tick stamp starts a time interval measurement of A, and a pulse
@@ -1350,6 +1395,12 @@ package kt_ref_pkg;
     endfunction
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
+      seq_key = stamp.cycle;
+      stamp_sequence(tag, stamp);
+      if (!tag.trig) model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate);
+    endfunction
+
+    function void stamp_sequence(kt_ref_tag tag, stamp_t stamp);
       bit edge_change;
       bit was_open;
       bit was_total;
@@ -1433,6 +1484,12 @@ package kt_ref_pkg;
     endfunction
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
+      seq_key = cycle;
+      empty_sequence(tag, cycle);
+      if (!tag.trig) model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate);
+    endfunction
+
+    function void empty_sequence(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
       model.settle_crossings(cycle);
       closed_by_switch = 1'b0;
@@ -1490,7 +1547,15 @@ package kt_ref_pkg;
       end
     endfunction
 
+    // A token leaves kt_capture one cycle after the cycle it is given, so its
+    // record reaches the sequencer with the responses of that next cycle.
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
+      seq_key = cycle + 1;
+      token_sequence(tag, cycle);
+      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate);
+    endfunction
+
+    function void token_sequence(kt_ref_tag tag, longint unsigned cycle);
       model.settle_crossings(cycle);
       closed_by_switch = 1'b0;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
@@ -1668,10 +1733,32 @@ package kt_ref_pkg;
     // STATS[c] sets, one per closed block
     kt_ref_event stats_sets[NUM_CH][$];
 
-    // gate results in order on their way into the blocks, and the last two
-    // gates of each channel that no ratio has used
+    // gate results in order on their way into the blocks
     kt_ref_stats_entry stats_queue[NUM_CH][$];
-    kt_ref_offer offers[NUM_CH][$];
+
+    // Each ratio A's holding register, the channel whose gates and position
+    // it keeps (-1 for none), those gates and that position, and the cycle
+    // in which a third kept gate drops the oldest.
+    kt_ref_stats_entry ratio_holding[NUM_CH];
+    int ratio_loaded_partner[NUM_CH];
+    int ratio_kept_channel[NUM_CH];
+    kt_ref_offer ratio_kept[NUM_CH][$];
+    bit ratio_position_known[NUM_CH];
+    bit [31:0] ratio_position_epoch[NUM_CH];
+    bit [31:0] ratio_position_gate[NUM_CH];
+    longint unsigned ratio_position_key[NUM_CH];
+    longint unsigned ratio_third_drop[NUM_CH];
+    kt_ref_ratio_event ratio_events[$];
+    kt_ref_ratio_event ratio_close_event[NUM_CH];
+    int unsigned ratio_event_order;
+
+    // The cycle in which each ratio job left the holding register (the key
+    // of the record that let it leave), and the kt_fin arrivals of kt_seq's
+    // and kt_lsq's jobs, to bound the ratio job's arrival.
+    longint unsigned ratio_left[string][$];
+    longint unsigned ratio_arrival[string][$];
+    longint unsigned seq_arrivals[$];
+    longint unsigned lsq_arrivals[NUM_CH][$];
 
     // registers
     bit [31:0] global_shadow[GLOBAL_COUNT];
@@ -1764,7 +1851,14 @@ package kt_ref_pkg;
         stats[ch].clear();
         stats_sets[ch].delete();
         stats_queue[ch].delete();
-        offers[ch].delete();
+        ratio_holding[ch] = null;
+        ratio_loaded_partner[ch] = -1;
+        ratio_kept_channel[ch] = -1;
+        ratio_kept[ch].delete();
+        ratio_position_known[ch] = 1'b0;
+        ratio_third_drop[ch] = NEVER;
+        ratio_close_event[ch] = null;
+        lsq_arrivals[ch].delete();
         channels[ch].clear(cycle);
         stamp_seen[ch] = 1'b0;
         b_tick_seen[ch] = 1'b0;
@@ -1782,6 +1876,10 @@ package kt_ref_pkg;
         window_lost[ch] = 1'b0;
         window_words[ch] = '0;
       end
+      ratio_events.delete();
+      ratio_left.delete();
+      ratio_arrival.delete();
+      seq_arrivals.delete();
       epoch_count = 0;
       commit_err_choices.delete();
       commit_err_choices.push_back(0);
@@ -1825,12 +1923,19 @@ package kt_ref_pkg;
     endfunction
 
     // kt_fin's side of ROOM, as seen at its ports in each cycle
-    function void fin_job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate);
+    function void fin_job(longint unsigned cycle, bit reserved, int ch, bit [31:0] epoch, bit [31:0] gate,
+                          int source = 0);
       fin_out_t job = '{cycle: cycle, epoch: epoch, gate: gate};
+      string name = kt_ref_room::key(ch, epoch, gate);
       if (room == null) room = new();
       room_observed = 1'b1;
       fin_in[ch].push_back(job);
       room.job(cycle, reserved, ch, epoch, gate);
+      if (source == 1) lsq_arrivals[ch].push_back(cycle);
+      if (source != 0) return;
+      seq_arrivals.push_back(cycle);
+      ratio_arrival[name].push_back(cycle);
+      ratio_arrival_check(ch, name);
     endfunction
 
     function void fin_result(longint unsigned cycle, int ch, bit gate_result, bit [31:0] epoch, bit [31:0] gate);
@@ -1895,6 +2000,7 @@ package kt_ref_pkg;
     function void advance(longint unsigned cycle);
       if (cycle < now) fail($sformatf("event of cycle %0d reported after cycle %0d", cycle, now));
       now = cycle;
+      settle_ratio(cycle);
       settle_crossings(cycle > COMMIT_TO_SEQ ? cycle - COMMIT_TO_SEQ : 0);
       predict_through(cycle);
       run_irq_checks(cycle);
@@ -1911,12 +2017,12 @@ package kt_ref_pkg;
         longint unsigned next = NEVER;
         longint unsigned engine;
         int who = -1;
-        bit who_late = 1'b0;
+        int who_late = 0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           longint unsigned step_at = channels[ch].next_step();
-          bit late = channels[ch].steps_late();
+          int late = channels[ch].late_rank();
           if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
-          if (step_at < next || (step_at == next && step_at != NEVER && who_late && !late)) begin
+          if (step_at < next || (step_at == next && step_at != NEVER && late < who_late)) begin
             next = step_at;
             who = ch;
             who_late = late;
@@ -2393,8 +2499,13 @@ package kt_ref_pkg;
     endfunction
 
     // A ratio job leaves with B's gate, ORing B's flags into its own, or
-    // without B, flagged no-signal and no-data.
+    // without B, flagged no-signal and no-data. Its words are known from
+    // then on, and its result can be written from the cycle it left.
     function void ratio_leave(kt_ref_stats_entry entry, kt_ref_offer offer, longint unsigned cycle);
+      kt_ref_result result = entry.result;
+      bit recip = offer != null && entry.enough && offer.enough;
+      mode_values_t values = '{default: '0};
+      string name = kt_ref_room::key(result.channel, entry.epoch, entry.gate);
       entry.waiting = 1'b0;
       entry.flags[F_SATURATED] = 1'b0;
       entry.cycle = max_cycle(entry.cycle, cycle);
@@ -2405,69 +2516,225 @@ package kt_ref_pkg;
         entry.flags[F_NO_DATA] = 1'b1;
       end else begin
         entry.flags |= offer.flags;
-        if (entry.enough && offer.enough) begin
-          mode_values_t values = kt_ref_modes::ratio_values(entry.delta_count, entry.delta_time, offer.delta_count,
-                                                             offer.delta_time, entry.nominal);
+        if (recip) begin
+          values = kt_ref_modes::ratio_values(entry.delta_count, entry.delta_time, offer.delta_count,
+                                              offer.delta_time, entry.nominal);
           entry.value = longint'(values.deviation);
           entry.flags[F_SATURATED] = values.saturated;
         end else begin
           entry.flags[F_NO_DATA] = 1'b1;
         end
       end
-      entry.result.words[0][31:16] = entry.flags;
-      entry.result.known[0] = 1'b1;
+      result.words[0][31:16] = entry.flags;
+      result.known[0] = 1'b1;
+
+      // A PASS job carries zero values and zero dn and dt.
+      {result.words[11], result.words[10]} = recip ? 64'(entry.delta_count) : 64'h0;
+      {result.words[13], result.words[12]} = recip ? entry.delta_time : 64'h0;
+      result.known[13:10] = 4'hF;
+      if (!recip || (values.value1_known && values.deviation_known)) begin
+        {result.words[5], result.words[4]} = values.value0;
+        {result.words[7], result.words[6]} = values.value1;
+        {result.words[9], result.words[8]} = values.deviation;
+        result.known[9:4] = 6'h3F;
+      end
+
+      // The job leaves within four cycles of that record, waits for kt_seq's
+      // staging register, and its result follows the job time.
+      result.written.lo = max_cycle(result.written.lo, cycle + 1);
+      result.written.hi = max_cycle(result.written.lo,
+                                    max_cycle(job_hi, cycle + 4 + RESULT_LATENCY_MAX) + JOB_CYCLES_MAX);
+      job_hi = max_cycle(job_hi, result.written.hi);
+      add_check_window(result.written.lo, result.written.hi);
+      order_results(result.channel);
+      ratio_left[name].push_back(cycle);
+      ratio_arrival_check(result.channel, name);
     endfunction
 
-    // Match a waiting ratio job against the partner's offered gates: older
-    // ones are dropped, the same epoch and gate index pairs, and a newer one
-    // sends the job away without B.
-    function void ratio_match(kt_ref_stats_entry entry, longint unsigned cycle);
-      int b = entry.partner;
-      while (entry.waiting && offers[b].size() > 0) begin
-        kt_ref_offer offer = offers[b][0];
-        int epoch_order = $signed(offer.epoch - entry.epoch);
-        if (epoch_order == 0 && !offer.switch_only && $signed(offer.gate - entry.gate) < 0 && offer.flags[F_PARTIAL]) begin
-          // B's gate closed by a stop is its last of the epoch
-          void'(offers[b].pop_front());
-          ratio_leave(entry, null, cycle);
-        end else if (epoch_order < 0 || (epoch_order == 0 && (offer.switch_only || $signed(offer.gate - entry.gate) < 0))) begin
-          void'(offers[b].pop_front());
-        end else if (epoch_order == 0 && offer.gate == entry.gate) begin
-          void'(offers[b].pop_front());
-          ratio_leave(entry, offer, cycle);
-        end else begin
-          if (offer.switch_only) void'(offers[b].pop_front());
-          ratio_leave(entry, null, cycle);
-        end
+    // A ratio job enters kt_fin after the record that let it leave has
+    // reached kt_seq, and at most 4 + 12 cycles later, 10 more for each
+    // kt_seq job that arrived ahead of it, or two cycles after a kt_lsq job of
+    // its channel that it was held behind.
+    function void ratio_arrival_check(int ch, string name);
+      while (ratio_left.exists(name) && ratio_arrival.exists(name) && ratio_left[name].size() > 0 &&
+             ratio_arrival[name].size() > 0) begin
+        longint unsigned left = ratio_left[name].pop_front();
+        longint unsigned arrival = ratio_arrival[name].pop_front();
+        longint unsigned at_seq = left + RECORD_TO_SEQ;
+        longint unsigned bound = ratio_arrival_bound(ch, left, arrival);
+        checks++;
+        if (arrival <= at_seq || arrival > bound)
+          fail($sformatf("ratio job %s entered kt_fin in cycle %0d; the record that let it leave reached kt_seq in %0d, so it was due in cycles %0d to %0d",
+                         name, arrival, at_seq, at_seq + 1, bound));
       end
     endfunction
 
-    // keep the two latest offers of a channel and try every waiting ratio
-    function void add_offer(int ch, kt_ref_offer gate_offer, longint unsigned cycle);
-      offers[ch].push_back(gate_offer);
-      if (offers[ch].size() > 2) void'(offers[ch].pop_front());
-      for (int a = 0; a < NUM_CH; a++) begin
-        if (stats_queue[a].size() == 0 || !stats_queue[a][$].waiting || stats_queue[a][$].partner != ch) continue;
-        ratio_match(stats_queue[a][$], cycle);
+    function longint unsigned ratio_arrival_bound(int ch, longint unsigned left, longint unsigned upto);
+      longint unsigned at_seq = left + RECORD_TO_SEQ;
+      longint unsigned bound = at_seq + 4 + 12;
+      foreach (seq_arrivals[i]) if (seq_arrivals[i] >= at_seq && seq_arrivals[i] < upto) bound += 10;
+      foreach (lsq_arrivals[ch][i])
+        if (lsq_arrivals[ch][i] >= at_seq && lsq_arrivals[ch][i] < upto)
+          bound = max_cycle(bound, lsq_arrivals[ch][i] + 2 + bound - at_seq);
+      return bound;
+    endfunction
+
+    // The waiting job of A against the gates and position it keeps: older
+    // gates are dropped, the same epoch and index pairs, and a newer gate, or
+    // no gate and a position past the job's gate, send it away without B.
+    function void ratio_match(int a, longint unsigned cycle);
+      kt_ref_stats_entry entry = ratio_holding[a];
+      while (entry != null) begin
+        if (ratio_kept[a].size() > 0) begin
+          kt_ref_offer offer = ratio_kept[a][0];
+          int epoch_order = $signed(offer.epoch - entry.epoch);
+          int gate_order = $signed(offer.gate - entry.gate);
+          if (epoch_order < 0 || (epoch_order == 0 && gate_order < 0)) begin
+            void'(ratio_kept[a].pop_front());
+            continue;
+          end
+          if (epoch_order == 0 && gate_order == 0) begin
+            void'(ratio_kept[a].pop_front());
+            ratio_leave(entry, offer, cycle);
+          end else begin
+            ratio_leave(entry, null, cycle);
+          end
+        end else if (ratio_position_known[a] &&
+                     ($signed(ratio_position_epoch[a] - entry.epoch) > 0 ||
+                      (ratio_position_epoch[a] == entry.epoch && $signed(ratio_position_gate[a] - entry.gate) > 0))) begin
+          count_reach("ratio_left_by_position");
+          if (ratio_position_key[a] < entry.seq_key) count_reach("ratio_left_by_position_before_close");
+          ratio_leave(entry, null, cycle);
+        end else begin
+          break;
+        end
+        ratio_holding[a] = null;
+        entry = null;
         stats_drain(a);
       end
+      if (ratio_kept[a].size() <= 2) ratio_third_drop[a] = NEVER;
     endfunction
 
-    // A gate closed by the sequencer, in any mode: it sends a ratio job of
-    // the channel that still waits away without B, and is offered to a partner.
-    function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags, longint unsigned cycle);
-      kt_ref_offer gate_offer = new();
-      if (stats_queue[ch].size() > 0 && stats_queue[ch][$].waiting) begin
-        int mode = cfg_mode(channels[ch].seq_regs);
-        if (stats_queue[ch][$].epoch != epoch && (mode == MODE_LSQ || mode == MODE_TI)) begin
-          ratio_behind_t behind = '{cycle: cycle, ratio_epoch: stats_queue[ch][$].epoch,
-                                    ratio_gate: stats_queue[ch][$].gate, close_epoch: epoch, close_gate: stamps[0].gate};
-          count_reach($sformatf("ratio_waits_at_mode%0d_close", mode));
+    function void ratio_add(kt_ref_ratio_event event_in);
+      int at = ratio_events.size();
+      event_in.order = ratio_event_order++;
+      while (at > 0 && (ratio_events[at - 1].key > event_in.key ||
+                        (ratio_events[at - 1].key == event_in.key && ratio_events[at - 1].side > event_in.side)))
+        at--;
+      ratio_events.insert(at, event_in);
+    endfunction
+
+    // Every record of a channel that is not a TRIG record gives its position.
+    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate);
+      kt_ref_ratio_event position = new();
+      position.key = key;
+      position.side = 1;
+      position.channel = ch;
+      position.position = 1'b1;
+      position.position_epoch = epoch;
+      position.position_gate = gate;
+      ratio_add(position);
+    endfunction
+
+    function void ratio_loaded(int ch, longint unsigned key, int partner);
+      kt_ref_ratio_event load = new();
+      load.key = key;
+      load.side = 0;
+      load.channel = ch;
+      load.load = 1'b1;
+      load.load_partner = partner;
+      ratio_add(load);
+    endfunction
+
+    // The channel whose gates A keeps, as it stands after A's records of the
+    // cycle; a change drops what was kept.
+    function void ratio_keep(int a);
+      int keep = ratio_holding[a] != null ? ratio_holding[a].partner : ratio_loaded_partner[a];
+      if (keep == ratio_kept_channel[a]) return;
+      ratio_kept_channel[a] = keep;
+      ratio_kept[a].delete();
+      ratio_position_known[a] = 1'b0;
+      ratio_third_drop[a] = NEVER;
+    endfunction
+
+    function void ratio_close(kt_ref_ratio_event close);
+      int ch = close.channel;
+      kt_ref_stats_entry waiting = ratio_holding[ch];
+      if (waiting != null) begin
+        if (waiting.epoch != close.close_epoch && (close.close_mode == MODE_LSQ || close.close_mode == MODE_TI)) begin
+          ratio_behind_t behind = '{cycle: close.key, ratio_epoch: waiting.epoch, ratio_gate: waiting.gate,
+                                    close_epoch: close.close_epoch, close_gate: close.close_gate};
+          count_reach($sformatf("ratio_waits_at_mode%0d_close", close.close_mode));
           ratio_behind[ch].push_back(behind);
         end
-        ratio_leave(stats_queue[ch][$], null, cycle);
+        count_reach("ratio_left_by_close");
+        ratio_leave(waiting, null, close.key);
+        ratio_holding[ch] = null;
         stats_drain(ch);
       end
+      if (close.entry != null) ratio_holding[ch] = close.entry;
+    endfunction
+
+    function void ratio_offered(kt_ref_ratio_event record);
+      for (int a = 0; a < NUM_CH; a++) begin
+        if (ratio_kept_channel[a] != record.channel) continue;
+        if (record.offer != null) begin
+          ratio_kept[a].push_back(record.offer);
+          ratio_match(a, record.key);
+          if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
+        end
+        if (record.position) begin
+          ratio_position_known[a] = 1'b1;
+          ratio_position_epoch[a] = record.position_epoch;
+          ratio_position_gate[a] = record.position_gate;
+          ratio_position_key[a] = record.key;
+          ratio_match(a, record.key);
+        end
+      end
+    endfunction
+
+    // Ratio events of every cycle before `limit`, cycle by cycle. A third
+    // kept gate drops the oldest in the cycle after it arrived, before that
+    // cycle's closes.
+    function void settle_ratio(longint unsigned limit);
+      while (ratio_events.size() > 0 && ratio_events[0].key < limit) begin
+        longint unsigned key = ratio_events[0].key;
+        for (int a = 0; a < NUM_CH; a++) begin
+          if (ratio_third_drop[a] > key || ratio_kept[a].size() <= 2) continue;
+          void'(ratio_kept[a].pop_front());
+          ratio_third_drop[a] = NEVER;
+          count_reach("ratio_third_gate_dropped");
+        end
+        while (ratio_events.size() > 0 && ratio_events[0].key == key && ratio_events[0].side == 0) begin
+          kt_ref_ratio_event record = ratio_events.pop_front();
+          if (record.close) ratio_close(record);
+          if (record.load) ratio_loaded_partner[record.channel] = record.load_partner;
+        end
+        for (int a = 0; a < NUM_CH; a++) ratio_keep(a);
+        for (int a = 0; a < NUM_CH; a++) ratio_match(a, key);
+        while (ratio_events.size() > 0 && ratio_events[0].key == key) begin
+          kt_ref_ratio_event record = ratio_events.pop_front();
+          ratio_offered(record);
+        end
+      end
+    endfunction
+
+    // A gate closed by the sequencer, in any mode: on A's side it sends A's
+    // waiting job away, and on B's side it is offered to the A that keeps
+    // this channel. predict_result adds the ratio job of the gate.
+    function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags, longint unsigned cycle);
+      kt_ref_ratio_event close = new();
+      kt_ref_ratio_event offered = new();
+      kt_ref_offer gate_offer = new();
+      close.key = channels[ch].seq_key;
+      close.side = 0;
+      close.channel = ch;
+      close.close = 1'b1;
+      close.close_mode = cfg_mode(channels[ch].seq_regs);
+      close.close_epoch = epoch;
+      close.close_gate = stamps[0].gate;
+      ratio_add(close);
+      ratio_close_event[ch] = close;
       gate_offer.epoch = epoch;
       gate_offer.gate = stamps[0].gate;
       gate_offer.flags = flags;
@@ -2477,14 +2744,11 @@ package kt_ref_pkg;
         gate_offer.delta_count = stamps[$].count - stamps[0].count;
         gate_offer.delta_time = stamps[$].ts - stamps[0].ts;
       end
-      add_offer(ch, gate_offer, cycle);
-    endfunction
-
-    function void switch_offered(int ch, bit [31:0] epoch, longint unsigned cycle);
-      kt_ref_offer gate_offer = new();
-      gate_offer.epoch = epoch;
-      gate_offer.switch_only = 1'b1;
-      add_offer(ch, gate_offer, cycle);
+      offered.key = close.key;
+      offered.side = 1;
+      offered.channel = ch;
+      offered.offer = gate_offer;
+      ratio_add(offered);
     endfunction
 
     function void predict_result(int ch, ch_regs_t regs, bit [31:0] epoch, bit [31:0] ftb, stamp_t stamps[$],
@@ -2513,6 +2777,7 @@ package kt_ref_pkg;
         entry.value_known = result.known == 16'hFFFF;
         entry.open_ts = {result.words[15], result.words[14]};
         entry.cycle = cycle;
+        entry.seq_key = channels[ch].seq_key;
         if (cfg_mode(regs) == MODE_RATIO) begin
           entry.waiting = 1'b1;
           entry.partner = cfg_partner(regs);
@@ -2522,7 +2787,7 @@ package kt_ref_pkg;
           entry.enough = stamps.size() >= 2;
         end
         stats_queue[ch].push_back(entry);
-        if (entry.waiting) ratio_match(entry, cycle);
+        if (entry.waiting) ratio_close_event[ch].entry = entry;
         stats_drain(ch);
       end
 
@@ -2530,11 +2795,9 @@ package kt_ref_pkg;
       job_hi = max_cycle(cycle + RESULT_LATENCY_MAX, job_hi + JOB_CYCLES_MAX);
       result.written = new(cycle + 1, job_hi, $sformatf("ch%0d result %0d written", ch, result.index));
 
-      // A ratio job waits in kt_seq for B's gate of the same index, or at
-      // most until A closes its next gate, so it holds up no other job.
-      if (cfg_mode(regs) == MODE_RATIO)
-        result.written.hi += longint'(regs[S_SAMPLE]) * longint'(regs[S_GATE]) + longint'(regs[S_TIMEOUT])
-                             + RECORD_LATENCY_MAX;
+      // A ratio job waits in kt_seq until B's gate pairs or can no longer
+      // come, and its window is set when it leaves.
+      if (cfg_mode(regs) == MODE_RATIO) result.written.hi = NEVER;
       if (result.index > 0)
         result.written.lo = max_cycle(result.written.lo, channels[ch].results[$].written.lo + 1);
       channels[ch].results.push_back(result);
@@ -3213,6 +3476,14 @@ package kt_ref_pkg;
     endfunction
 
     function void final_check();
+      settle_ratio(NEVER);
+      foreach (ratio_left[name])
+        foreach (ratio_left[name][i])
+          if (ratio_arrival_bound(name.atoi(), ratio_left[name][i], now) < now) begin
+            checks++;
+            fail($sformatf("ratio job %s left kt_seq's holding register with the record of cycle %0d and never entered kt_fin",
+                           name, ratio_left[name][i]));
+          end
       run_irq_checks(now + 1);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         kt_ref_result list[$] = channels[ch].results;

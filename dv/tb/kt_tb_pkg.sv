@@ -47,7 +47,7 @@ package kt_tb_pkg;
       for (int source = 0; source < 3; source++)
         if (job_valid[source])
           model.fin_job(cycle, job_reserved[source], int'(job_channel[source]), 32'(job_epoch[source]),
-                        32'(job_gate[source]));
+                        32'(job_gate[source]), source);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (seq_release[ch]) model.fin_release(cycle, ch, 1'b1);
         if (stats_release[ch]) model.fin_release(cycle, ch, 1'b0);
