@@ -278,6 +278,25 @@ lsq_input_stop                 the input stops mid-gate in regression mode
 lsq_full_load                  regression on every channel at 10 us gates, a commit at every
                                boundary, no job lost
 precision_short                four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
+ratio_leave_b_switch           a ratio A stopped 14 and 23 cycles after its boundary tick of
+                               gate N + 1 while its silent B goes on its own schedule; B's
+                               switch closes B's gate N, A's partial job leaves by B's
+                               position, FIN_ROOM idle and the pair taken again
+ratio_leave_stop_order         one commit stops a ratio pair whose B lags by one gate, with
+                               B's stop token in kt_seq before A's; A's gate N pairs with
+                               B's partial gate N and A's partial gate N + 1 leaves at once
+ratio_leave_a_joins            a commit stops B and puts A in gated totalize by a silent
+                               third channel; A's last ratio gate, closed short by its
+                               switch, leaves by B's stop and ROOM takes the next commit
+ratio_leave_both_silent        A and B silent, A switched to mode 0 with B kept on A's
+                               schedule; B's switch closes no gate and A's last ratio job,
+                               closed by A's timed-out switch, leaves by B's position
+ratio_partner_change           a follower turned into a ratio A with a new B, its switch
+                               stamp 1,200 or 2,100 cycles late; the old leader's gates of
+                               the new epoch never pair, every gate pairs with B's own
+ratio_third_gate               a ratio pair stopped one cycle before a tick in B's gate
+                               N + 2 while A's arm waits, both stop tokens in one cycle;
+                               A's partial gate N takes B's gate N
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
@@ -294,7 +313,12 @@ time interval sequencer collected for each gate, and pulse width results with
 a replay of the records the model saw by the sequencing rules of the
 specification (the standard deviation, a square root, to 1e-12 relative).
 Ratio results are compared exactly with the partner's own gate of the same
-epoch and index.
+epoch and index. The model also keeps each ratio A's holding register, the
+B gates and B position it keeps, and takes the records of one cycle with A's
+first, so it predicts every word of a ratio result, its flags and the cycle
+from which it can be written. It checks that each ratio job enters kt_fin
+after the record that let it leave has reached kt_seq and within 16 cycles
+of it, 10 more for each kt_seq job that arrived ahead of it.
 
 The model counts the cases of time interval pairing, gate-by-partner totalize
 and ROOM that the directed tests must reach, and each of those tests fails
@@ -341,6 +365,14 @@ cal_withheld_deferred_pulse               that goes ahead of a deferred tick but
                                           width counted, not required)
 cal_withheld_deferred_quiet               the same with the channel's quiet bit high and its
                                           response age at 11 or more (counted, not required)
+ratio_left_by_position                    a ratio job leaves without B because B's position is
+                                          past its gate and no B gate is kept
+ratio_left_by_position_before_close       the same with the position taken before the job's gate
+                                          closed
+ratio_left_by_close                       a ratio job leaves without B at A's next close
+                                          (counted, not required)
+ratio_third_gate_dropped                  a third kept B gate drops the oldest in the next
+                                          cycle (counted, not required)
 ========================================  ==========================================================
 
 In order_hold_envelope the testbench takes the kt_fin arrival cycles of the

@@ -83,8 +83,8 @@ class kt_test_gate extends kt_test_ti;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!mask[ch]) continue;
       env.check(env.model.fin_out[ch].size() == env.model.channels[ch].results.size(),
-                $sformatf("%s: %0d results of channel %0d left kt_fin, the model closed %0d gates", what, ch,
-                          env.model.fin_out[ch].size(), env.model.channels[ch].results.size()));
+                $sformatf("%s: %0d results of channel %0d left kt_fin, the model closed %0d gates", what,
+                          env.model.fin_out[ch].size(), ch, env.model.channels[ch].results.size()));
     end
   endfunction
 
