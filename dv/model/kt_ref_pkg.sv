@@ -357,12 +357,10 @@ package kt_ref_pkg;
     endfunction
   endclass
 
-  // A closed gate as its channel offers it to a ratio partner, or a switch
-  // that closed no gate, which comes before every gate of its new epoch.
+  // a closed gate as its channel offers it to a ratio partner
   class kt_ref_offer;
     bit [31:0] epoch;
     bit [31:0] gate;
-    bit switch_only;
     bit [15:0] flags;
     bit [47:0] delta_count;
     bit [63:0] delta_time;
@@ -396,7 +394,6 @@ package kt_ref_pkg;
   class kt_ref_ratio_event;
     longint unsigned key;
     int side;
-    int unsigned order;
     int channel;
     bit close;
     int close_mode;
@@ -514,8 +511,6 @@ package kt_ref_pkg;
     bit gate_gap;
     bit gate_missed;
     bit gap_pending;
-    bit closed_by_switch;
-
     // the response cycle (or token pop) of the record being sequenced
     longint unsigned seq_key;
 
@@ -589,7 +584,6 @@ package kt_ref_pkg;
       gate_open = 1'b0;
       gate_missed = 1'b0;
       gap_pending = 1'b0;
-      closed_by_switch = 1'b0;
       triggers.delete();
       pulse_state = 0;
       pulse_unanswered = 0;
@@ -1307,8 +1301,7 @@ package kt_ref_pkg;
       flags[F_UNCAL] = open_stamp.uncal || last_stamp.uncal;
       flags[F_CLAMP] = open_stamp.clamp || last_stamp.clamp;
       flags[F_SPACING] = gate_spacing;
-      closed_by_switch = 1'b1;
-      model.gate_closed(index, seq_epoch, gate_stamps, flags, cycle);
+      model.gate_closed(index, seq_epoch, gate_stamps, flags);
       model.predict_result(index, seq_regs, seq_epoch, seq_ftb, gate_stamps, flags, cycle, origin);
       gate_open = 1'b0;
 
@@ -1317,8 +1310,7 @@ package kt_ref_pkg;
       if (gate_missed) gap_pending = 1'b1;
     endfunction
 
-    function void seq_load(kt_ref_commit commit, longint unsigned cycle);
-      closed_by_switch = 1'b0;
+    function void seq_load(kt_ref_commit commit);
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
       seq_ftb = model.ftb_at_switch(index);
@@ -1405,7 +1397,6 @@ package kt_ref_pkg;
       bit was_open;
       bit was_total;
       model.settle_crossings(stamp.cycle);
-      closed_by_switch = 1'b0;
       switch_ts = stamp.ts;
       if (tag.stream)
         model.stream.stamp(index, stamp.ts, stamp.count, stamp.uncal, stamp.clamp, tag.boundary, stamp.spacing,
@@ -1437,7 +1428,7 @@ package kt_ref_pkg;
           join_gate(stamp);
           close_gate(-1, stamp.cycle, "switch boundary");
         end
-        seq_load(tag.commit, stamp.cycle);
+        seq_load(tag.commit);
         marker(tag, stamp.cycle);
         pulse_unanswered = 0;
         total_unanswered = 1'b0;
@@ -1492,7 +1483,6 @@ package kt_ref_pkg;
     function void empty_sequence(kt_ref_tag tag, longint unsigned cycle);
       kt_ref_event no_signal;
       model.settle_crossings(cycle);
-      closed_by_switch = 1'b0;
       switch_ts = ((cycle - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       if (tag.stream)
         model.stream.status(index, switch_ts, have_count ? last_count : {model.count_top_preset[15:0], 32'h0},
@@ -1536,7 +1526,7 @@ package kt_ref_pkg;
         no_signal_sets.push_back(no_signal);
         model.add_check_window(cycle, cycle + RECORD_LATENCY_MAX);
         if (tag.epoch_switch) begin
-          seq_load(tag.commit, cycle);
+          seq_load(tag.commit);
           marker(tag, cycle);
         end
       end
@@ -1557,7 +1547,6 @@ package kt_ref_pkg;
 
     function void token_sequence(kt_ref_tag tag, longint unsigned cycle);
       model.settle_crossings(cycle);
-      closed_by_switch = 1'b0;
       switch_ts = ((cycle + 1 - longint'(model.fe_latency)) % COARSE_MOD) << 16;
       model.stream.remember(index, REC_KIND_TOKEN, 1'b0, 1'b0, 1'b0, tag.epoch, 32'h0, switch_ts, last_count, 1'b0,
                             1'b0, cycle + 1);
@@ -1566,7 +1555,7 @@ package kt_ref_pkg;
       total_unanswered = 1'b0;
       if (tag.stop) close_gate(F_PARTIAL, cycle, "stop");
       gap_pending = 1'b0;
-      seq_load(tag.commit, cycle);
+      seq_load(tag.commit);
       marker(tag, cycle);
       interval_seq.a_token(seq_epoch, interval_loaded());
       interval_report("A token", cycle);
@@ -1750,7 +1739,6 @@ package kt_ref_pkg;
     longint unsigned ratio_third_drop[NUM_CH];
     kt_ref_ratio_event ratio_events[$];
     kt_ref_ratio_event ratio_close_event[NUM_CH];
-    int unsigned ratio_event_order;
 
     // The cycle in which each ratio job left the holding register (the key
     // of the record that let it leave), and the kt_fin arrivals of kt_seq's
@@ -2573,7 +2561,7 @@ package kt_ref_pkg;
       longint unsigned at_seq = left + RECORD_TO_SEQ;
       longint unsigned bound = at_seq + 4 + 12;
       foreach (seq_arrivals[i]) if (seq_arrivals[i] >= at_seq && seq_arrivals[i] < upto) bound += 10;
-      foreach (lsq_arrivals[ch][i])
+      for (int i = 0; i < lsq_arrivals[ch].size(); i++)
         if (lsq_arrivals[ch][i] >= at_seq && lsq_arrivals[ch][i] < upto)
           bound = max_cycle(bound, lsq_arrivals[ch][i] + 2 + bound - at_seq);
       return bound;
@@ -2588,12 +2576,12 @@ package kt_ref_pkg;
         if (ratio_kept[a].size() > 0) begin
           kt_ref_offer offer = ratio_kept[a][0];
           int epoch_order = $signed(offer.epoch - entry.epoch);
-          int gate_order = $signed(offer.gate - entry.gate);
-          if (epoch_order < 0 || (epoch_order == 0 && gate_order < 0)) begin
+          int index_order = $signed(offer.gate - entry.gate);
+          if (epoch_order < 0 || (epoch_order == 0 && index_order < 0)) begin
             void'(ratio_kept[a].pop_front());
             continue;
           end
-          if (epoch_order == 0 && gate_order == 0) begin
+          if (epoch_order == 0 && index_order == 0) begin
             void'(ratio_kept[a].pop_front());
             ratio_leave(entry, offer, cycle);
           end else begin
@@ -2617,7 +2605,6 @@ package kt_ref_pkg;
 
     function void ratio_add(kt_ref_ratio_event event_in);
       int at = ratio_events.size();
-      event_in.order = ratio_event_order++;
       while (at > 0 && (ratio_events[at - 1].key > event_in.key ||
                         (ratio_events[at - 1].key == event_in.key && ratio_events[at - 1].side > event_in.side)))
         at--;
@@ -2722,7 +2709,7 @@ package kt_ref_pkg;
     // A gate closed by the sequencer, in any mode: on A's side it sends A's
     // waiting job away, and on B's side it is offered to the A that keeps
     // this channel. predict_result adds the ratio job of the gate.
-    function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags, longint unsigned cycle);
+    function void gate_closed(int ch, bit [31:0] epoch, stamp_t stamps[$], bit [15:0] flags);
       kt_ref_ratio_event close = new();
       kt_ref_ratio_event offered = new();
       kt_ref_offer gate_offer = new();
@@ -2787,7 +2774,10 @@ package kt_ref_pkg;
           entry.enough = stamps.size() >= 2;
         end
         stats_queue[ch].push_back(entry);
-        if (entry.waiting) ratio_close_event[ch].entry = entry;
+        if (entry.waiting) begin
+          kt_ref_ratio_event close = ratio_close_event[ch];
+          close.entry = entry;
+        end
         stats_drain(ch);
       end
 
@@ -3478,7 +3468,7 @@ package kt_ref_pkg;
     function void final_check();
       settle_ratio(NEVER);
       foreach (ratio_left[name])
-        foreach (ratio_left[name][i])
+        for (int i = 0; i < ratio_left[name].size(); i++)
           if (ratio_arrival_bound(name.atoi(), ratio_left[name][i], now) < now) begin
             checks++;
             fail($sformatf("ratio job %s left kt_seq's holding register with the record of cycle %0d and never entered kt_fin",
