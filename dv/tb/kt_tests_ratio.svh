@@ -234,6 +234,8 @@ class kt_test_ratio_cases extends kt_test_gate;
     env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with B's gate N closed by its switch and A's job sent away by B's position",
                                       reached));
     rings.drain(100_000, "ratio job after B's switch");
+    env.check(mode_check.check_ratios("ratio job after B's switch") > 0,
+              "ratio results compared with the own partner's gates");
   endtask
 
   // The one-commit form: a commit stops A (channel 2) and B (channel 1) while
@@ -299,6 +301,8 @@ class kt_test_ratio_cases extends kt_test_gate;
               $sformatf("reached: %0d of %0d rounds with B's stop first, A's gate N paired with it and gate N + 1 sent away",
                         reached, ROUNDS));
     rings.drain(100_000, "stops with B's token first");
+    env.check(mode_check.check_ratios("stops with B's token first") > 0,
+              "ratio results compared with the own partner's gates");
   endtask
 
   // Case B. Channel 0 (A, S = 300, G = 4) and channel 1 (B) in ratio, channel
@@ -366,6 +370,8 @@ class kt_test_ratio_cases extends kt_test_gate;
     env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with A's last ratio gate closed by its switch and sent away by B's stop",
                                       reached));
     rings.drain(100_000, "ratio A joining a silent channel");
+    env.check(mode_check.check_ratios("ratio A joining a silent channel") > 0,
+              "ratio results compared with the own partner's gates");
   endtask
 
   // Case B with both inputs silent. Channel 0 (A, S = 300, G = 4, TIMEOUT
@@ -427,6 +433,8 @@ class kt_test_ratio_cases extends kt_test_gate;
     env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with B's switch first and A's last ratio job sent away by it",
                                       reached));
     rings.drain(100_000, "ratio pair switched with both inputs silent");
+    env.check(mode_check.check_ratios("ratio pair switched with both inputs silent") > 0,
+              "ratio results compared with the own partner's gates");
   endtask
 
   // A ratio A takes only its own partner's gates. Channel 2 runs mode 0 on its
@@ -579,6 +587,8 @@ class kt_test_ratio_cases extends kt_test_gate;
     env.check(reached >= 3, $sformatf("reached: %0d of %0d rounds with both stop tokens in one cycle and B's gates N to N + 2 closed",
                                       reached, ROUNDS));
     rings.drain(100_000, "third B gate in the cycle of A's close");
+    env.check(mode_check.check_ratios("third B gate in the cycle of A's close") > 0,
+              "ratio results compared with the own partner's gates");
   endtask
 endclass
 
