@@ -318,7 +318,9 @@ B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
 from which it can be written. It checks that each ratio job enters kt_fin
 after the record that let it leave has reached kt_seq and within 16 cycles
-of it, 10 more for each kt_seq job that arrived ahead of it.
+of it, 10 more for each kt_seq job that arrived ahead of it, or that much
+after a kt_lsq job of its channel that held it. ROOM itself is still counted
+from the probe below.
 
 The model counts the cases of time interval pairing, gate-by-partner totalize
 and ROOM that the directed tests must reach, and each of those tests fails
