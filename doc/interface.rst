@@ -2579,6 +2579,8 @@ Ring change while an error stops the same ring     one change: the remaining res
                                                    taken, then OLD_HEAD is loaded
 Error response and ring change of the other ring   independent, each ring follows its own
                                                    rules
+Error response and a burst ready for the same      the burst is not issued, the ring stops in
+ring in one cycle                                  the response cycle
 =================================================  ==========================================
 
 Latencies

@@ -72,6 +72,7 @@ module kt_dma_ring
   logic [            3:0]      records;
   logic                        change;
   logic                        drained;
+  logic                        failing;
   logic [   OFFSET_W-1:0]      burst_bytes;
   logic [   OFFSET_W-1:0]      next_block;
   logic [   OFFSET_W-1:0]      issue_next;
@@ -117,8 +118,11 @@ module kt_dma_ring
   assign drained = pending_q == '0;
   // The burst is the least of three counts, and the one to the boundary is never zero, so the
   // request tests the other two directly and stays off the minimum's compares.
+  // An error response stops the ring in its own cycle. stopped_q only follows a cycle later, so
+  // the response itself drops the request, as the last term of the AND.
+  assign failing = response_i && !okay_i;
   assign request_o = enable_q && !change && !stopped_q && !settle_q
-      && pending_q < PENDING_W'(OUTSTANDING) && unclaimed_i != '0 && room_q != '0;
+      && pending_q < PENDING_W'(OUTSTANDING) && unclaimed_i != '0 && room_q != '0 && !failing;
   assign records_o = records;
   assign address_o = (base_q & ~AXI_ADDR_W'(mask)) | AXI_ADDR_W'(issue_q);
 
@@ -167,7 +171,7 @@ module kt_dma_ring
 
       if (response_i) begin
         slot_read_q <= slot_read_q + SLOT_W'(1);
-        if (!okay_i) begin
+        if (failing) begin
           stopped_q <= 1'b1;
           error_q   <= 1'b1;
         end else if (!stopped_q) begin
@@ -247,6 +251,11 @@ module kt_dma_ring
 `endif
 
   `KT_ASSERT_NEVER(grant_without_request, grant_i && !request_o)
+
+  // no burst for a stopped ring, nor in the cycle of the error response that stops it
+  `KT_ASSERT_NEVER(grant_to_stopped, grant_i && (stopped_q || failing))
+  // a ring stays stopped until a ring change loads new settings
+  `KT_ASSERT(stopped_until_change, stopped_q && !(change && drained) |=> stopped_q)
 
   // The room is registered. It lags the tail by a cycle, which only understates it, and a grant
   // is never followed by another one in the next cycle, so a grant never sees it lag the issue

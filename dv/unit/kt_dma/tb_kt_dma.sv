@@ -7,6 +7,7 @@ module tb_kt_dma;
   localparam int RECORD_BYTES[RINGS] = '{16, 64};
   localparam int STALL_MAX = 480;
   localparam int QUIET_CYCLES = 4;
+  localparam int STEER_WAIT = 300;
 
   typedef struct {
     bit [3:0]  id;
@@ -169,6 +170,44 @@ module tb_kt_dma;
     end
   end
 
+  // A ring stopped by an error response gets no new address until a ring change restarts it.
+  // The count is of error responses that met a ring with a burst otherwise ready for the grant.
+  bit          steer_errors;
+  bit          error_stopped[RINGS];
+  bit          address_open;
+  int unsigned error_with_burst_ready[RINGS];
+
+  function automatic bit burst_ready(int ring);
+    if (ring == 0) begin
+      return u_dma.address_free && u_dma.g_ring[0].u_ring.enable_q
+          && !u_dma.g_ring[0].u_ring.change && !u_dma.g_ring[0].u_ring.stopped_q
+          && !u_dma.g_ring[0].u_ring.settle_q && u_dma.g_ring[0].u_ring.pending_q < 4
+          && u_dma.g_ring[0].u_ring.unclaimed_i != 0 && u_dma.g_ring[0].u_ring.room_q != 0;
+    end
+    return u_dma.address_free && u_dma.g_ring[1].u_ring.enable_q
+        && !u_dma.g_ring[1].u_ring.change && !u_dma.g_ring[1].u_ring.stopped_q
+        && !u_dma.g_ring[1].u_ring.settle_q && u_dma.g_ring[1].u_ring.pending_q < 4
+        && u_dma.g_ring[1].u_ring.unclaimed_i != 0 && u_dma.g_ring[1].u_ring.room_q != 0;
+  endfunction
+
+  initial forever begin
+    @(negedge clk);
+    if (!rst_n) begin
+      error_stopped = '{default: 1'b0};
+      address_open  = 1'b0;
+    end else begin
+      if (awvalid && !address_open && awid < AXI_ID_W'(RINGS)) begin
+        check(!error_stopped[int'(awid)],
+              $sformatf("ring %0d: burst at 0x%08h after its error response", awid, awaddr));
+      end
+      address_open = awvalid && !awready;
+      if (bvalid && bready && bresp != 2'b00 && bid < AXI_ID_W'(RINGS)) begin
+        error_stopped[int'(bid)] = 1'b1;
+        if (burst_ready(int'(bid))) error_with_burst_ready[int'(bid)]++;
+      end
+    end
+  end
+
   // cycles in which a beat waits in the skid register behind a stalled W register
   int unsigned skid_cycles;
 
@@ -209,7 +248,11 @@ module tb_kt_dma;
         int pick;
         pick = -1;
         for (int r = 0; r < RINGS; r++) begin
+          // A steered error response waits, up to STEER_WAIT cycles, for a cycle in which the
+          // ring has a burst ready for the grant.
           if (responses[r].size() != 0 && responses[r][0].due <= cycle && stall_left == 0
+              && !(steer_errors && responses[r][0].resp != 2'b00 && !burst_ready(r)
+                   && cycle < responses[r][0].due + STEER_WAIT)
               && (pick < 0 || $urandom_range(1) != 0)) begin
             pick = r;
           end
@@ -424,7 +467,11 @@ module tb_kt_dma;
   // scenarios
 
   task automatic configure(int ring, bit [31:0] base, int size, bit enable);
-    // A commit that changes a ring also clears its tail in the register bank.
+    // A commit that changes a ring also clears its tail in the register bank. The settings change
+    // just after a clock edge, as they do from the register bank's flops, and before the records
+    // of that cycle are sent.
+    @(posedge clk);
+    #1;
     old_base[ring] = ring_base[ring];
     old_size[ring] = ring_size[ring];
     ring_base[ring] = base;
@@ -438,6 +485,7 @@ module tb_kt_dma;
     end
     global_cfg.dma_ctrl[ring] = enable;
     ring_tail[ring] = '0;
+    error_stopped[ring] = 1'b0;
     changing[ring] = 1'b1;
     quiet[ring] = 0;
     new_ring_seen[ring] = 1'b0;
@@ -614,6 +662,48 @@ module tb_kt_dma;
     wait_settled();
     repeat (2000) @(posedge clk);
 
+    // Error responses one or two cycles after the last beat while the stream ring has records
+    // waiting and the address channel is free: the response cycle must not grant a burst. The
+    // FIFOs start empty, so that the stream ring has fewer than four bursts out when the failing
+    // one is answered.
+    drain();
+    traffic = 1'b1;
+    aw_chance = 30;
+    w_chance = 100;
+    response_delay_max = 1;
+    stream_chance_ppm = 60_000;
+    result_chance_ppm = 0;
+    tail_chance = 100;
+    steer_errors = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      int guard;
+      fail_resp[0] = i % 2 == 0 ? 2'b10 : 2'b11;
+      fail_countdown[0] = $urandom_range(12, 3);
+      guard = 0;
+      while (fail_countdown[0] != 0 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      repeat (400) @(posedge clk);
+      resync[0] = 1'b1;
+      configure(0, 32'h1004_0000 + 32'(i % 4) * 32'h0001_0000, 14, 1'b1);
+      wait_settled();
+    end
+    steer_errors = 1'b0;
+    check(failures_sent[0] == 17, $sformatf("%0d stream bursts failed, not 17", failures_sent[0]));
+    $display("tb_kt_dma: %0d stream error responses met a burst ready for the grant",
+             error_with_burst_ready[0]);
+    check(error_with_burst_ready[0] >= 4,
+          $sformatf("only %0d error responses met a stream burst ready for the grant",
+                    error_with_burst_ready[0]));
+    aw_chance = 50;
+    w_chance = 25;
+    response_delay_max = 20;
+    tail_chance = 30;
+    stream_chance_ppm = 100_000;
+    result_chance_ppm = 20_000;
+    repeat (2000) @(posedge clk);
+
     // ring changes with bursts in flight and slow responses
     response_delay_max = 200;
     w_chance = 50;
@@ -662,8 +752,9 @@ module tb_kt_dma;
     for (int r = 0; r < RINGS; r++) begin
       check(expected[r].size() == 0, $sformatf("ring %0d: %0d records never arrived", r,
                                                 expected[r].size()));
-      check(error_skipped[r] <= 64, $sformatf("ring %0d: %0d records gone after its error", r,
-                                               error_skipped[r]));
+      check(error_skipped[r] <= 64 * failures_sent[r],
+            $sformatf("ring %0d: %0d records gone after %0d errors", r, error_skipped[r],
+                      failures_sent[r]));
       check(wm_pulses[r] != 0, $sformatf("ring %0d: no watermark pulse", r));
       check(longint'(ring_regs[r].lost) == lost_since_reset[r],
             $sformatf("ring %0d: LOST %0d, overflow records count %0d", r, ring_regs[r].lost,
