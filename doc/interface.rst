@@ -1297,8 +1297,13 @@ can lie between the threshold and it. Such a stamp makes the measurement
 ambiguous when its event count is more than one above that of B's previous
 stamp (of any class and epoch), or when that previous stamp captured the
 other edge (after a commit that changed B's edge), because counts of the two
-edges do not tell a skipped edge apart. A tick stamp with late clear went
-out in its tick's cycle, before A's stamp of that tick, and is not checked.
+edges do not tell a skipped edge apart. B's previous stamp is the latest
+stamp of that channel, whatever its role was then, so it can also be one
+taken before the pairing, on its own schedule, in another mode or as the B
+of another time interval channel. A channel without a stamp since reset has
+no previous stamp, and its first stamp is not flagged. A tick stamp with
+late clear went out in its tick's cycle, before A's stamp of that tick, and
+is not checked.
 
 An empty record of B of class current ends the waiting measurement without
 counting it, and other empty records of B change nothing. An ambiguous

@@ -100,6 +100,10 @@ module kt_seq
   logic          [NUM_CH-1:0][      EPOCH_W-1:0] held_epoch;
   logic          [NUM_CH-1:0]                    pending;
   logic          [NUM_CH-1:0][      EPOCH_W-1:0] pending_epoch;
+  logic          [NUM_CH-1:0]                    latest_seen_q;
+  logic          [NUM_CH-1:0][      COUNT_W-1:0] latest_count_q;
+  logic          [NUM_CH-1:0][      COUNT_W-1:0] latest_next_q;
+  logic          [NUM_CH-1:0]                    latest_fall_q;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -115,6 +119,27 @@ module kt_seq
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (stamp_valid_i[ch]) begin
         stamp_q[ch] <= stamp_i[ch];
+      end
+    end
+  end
+
+  // Latest stamp of each channel, whatever its class, epoch or the channel's role, for the
+  // skipped-edge check of every time interval sequencer that takes the channel as its B. The count
+  // plus one follows a cycle later, which a channel's stamps, at least three cycles apart, allow.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_seen_q  <= '0;
+      latest_count_q <= '0;
+      latest_next_q  <= '0;
+      latest_fall_q  <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (stamp_valid_q[ch] && stamp_q[ch].kind == REC_STAMP) begin
+          latest_seen_q[ch]  <= 1'b1;
+          latest_count_q[ch] <= stamp_q[ch].count;
+          latest_fall_q[ch]  <= stamp_q[ch].tag.fall_edge;
+        end
+        latest_next_q[ch] <= latest_count_q[ch] + 1'b1;
       end
     end
   end
@@ -159,6 +184,10 @@ module kt_seq
       .rst_ni           (rst_ni),
       .stamp_valid_i    (stamp_valid_q),
       .stamp_i          (stamp_q),
+      .latest_seen_i    (latest_seen_q),
+      .latest_count_i   (latest_count_q),
+      .latest_next_i    (latest_next_q),
+      .latest_fall_i    (latest_fall_q),
       .active_cfg_i     (active_cfg_i[ch]),
       .enable_i         (enable),
       .close_valid_i    (close_valid),
@@ -241,6 +270,11 @@ module kt_seq
     `KT_ASSERT(lsq_outstanding_no_overflow, lsq_close[ch] |-> lsq_outstanding_q[ch] != '1)
     `KT_ASSERT(lsq_arrival_was_sent,
                (lsq_arrived[ch] && !lsq_close[ch]) |-> lsq_outstanding_q[ch] != '0)
+
+    // the count plus one has settled whenever a stamp of the channel is compared with it
+    `KT_ASSERT(latest_next_settled,
+               (stamp_valid_q[ch] && stamp_q[ch].kind == REC_STAMP)
+               |-> latest_next_q[ch] == latest_count_q[ch] + 1'b1)
   end
 
   // pending jobs for kt_lsq's hold

@@ -10,36 +10,40 @@ module kt_seq_ch
 #(
   parameter int unsigned CHANNEL = 0
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic           [ NUM_CH-1:0] stamp_valid_i,
-  input  kt_stamp_t      [ NUM_CH-1:0] stamp_i,
-  input  kt_ch_cfg_t                   active_cfg_i,
-  input  logic           [ NUM_CH-1:0] enable_i,
-  input  logic           [ NUM_CH-1:0] close_valid_i,
-  input  kt_seq_close_t  [ NUM_CH-1:0] close_i,
-  output logic                         close_valid_o,
-  output kt_seq_close_t                close_o,
-  output logic                         job_valid_o,
-  output kt_fin_job_t                  job_o,
-  output logic                         held_valid_o,
-  output logic           [EPOCH_W-1:0] held_epoch_o,
-  output logic                         lsq_valid_o,
-  output kt_lsq_sample_t               lsq_sample_o,
-  output kt_job_t                      lsq_meta_o,
-  output logic                         trig_valid_o,
-  output kt_tag_t                      trig_tag_o,
-  output logic           [   CH_W-1:0] trig_channel_o,
-  output logic                         self_trig_valid_o,
-  output kt_tag_t                      self_trig_tag_o,
-  output logic                         cal_quiet_o,
-  output logic                         ti_waiting_o,
-  output logic           [   CH_W-1:0] ti_partner_o,
-  output logic                         pulse_ops_valid_o,
-  output kt_pulse_ops_t                pulse_ops_o,
-  input  logic                         pulse_ops_pop_i,
-  output logic                         release_o,
-  output logic                         no_signal_o
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  input  logic           [ NUM_CH-1:0]              stamp_valid_i,
+  input  kt_stamp_t      [ NUM_CH-1:0]              stamp_i,
+  input  logic           [ NUM_CH-1:0]              latest_seen_i,
+  input  logic           [ NUM_CH-1:0][COUNT_W-1:0] latest_count_i,
+  input  logic           [ NUM_CH-1:0][COUNT_W-1:0] latest_next_i,
+  input  logic           [ NUM_CH-1:0]              latest_fall_i,
+  input  kt_ch_cfg_t                                active_cfg_i,
+  input  logic           [ NUM_CH-1:0]              enable_i,
+  input  logic           [ NUM_CH-1:0]              close_valid_i,
+  input  kt_seq_close_t  [ NUM_CH-1:0]              close_i,
+  output logic                                      close_valid_o,
+  output kt_seq_close_t                             close_o,
+  output logic                                      job_valid_o,
+  output kt_fin_job_t                               job_o,
+  output logic                                      held_valid_o,
+  output logic           [EPOCH_W-1:0]              held_epoch_o,
+  output logic                                      lsq_valid_o,
+  output kt_lsq_sample_t                            lsq_sample_o,
+  output kt_job_t                                   lsq_meta_o,
+  output logic                                      trig_valid_o,
+  output kt_tag_t                                   trig_tag_o,
+  output logic           [   CH_W-1:0]              trig_channel_o,
+  output logic                                      self_trig_valid_o,
+  output kt_tag_t                                   self_trig_tag_o,
+  output logic                                      cal_quiet_o,
+  output logic                                      ti_waiting_o,
+  output logic           [   CH_W-1:0]              ti_partner_o,
+  output logic                                      pulse_ops_valid_o,
+  output kt_pulse_ops_t                             pulse_ops_o,
+  input  logic                                      pulse_ops_pop_i,
+  output logic                                      release_o,
+  output logic                                      no_signal_o
 );
 
   // settings and epoch of the last switch
@@ -116,7 +120,6 @@ module kt_seq_ch
   // time interval
   logic                             partner_valid;
   logic                             old_partner_valid;
-  logic                             partner_loaded;
   logic                             switch_record;
   logic                             partner_window;
   logic             [     CH_W-1:0] partner_active_q;
@@ -362,13 +365,9 @@ module kt_seq_ch
       && stamp_i[loaded_q.partner].kind != REC_TOKEN && loaded_q.mode == MODE_TI
       && loaded_q.partner != partner_active_q && loaded_q.partner != CH_W'(CHANNEL);
 
-  // B's record of stage 2 against the loaded partner after A's record of the cycle, taken from
-  // flops rather than loaded_d to keep the switch decision off this path
+  // a record of the new partner while A's switch record is still on its way, taken from flops
+  // rather than loaded_d to keep the switch decision off this path
   assign switch_record = record_valid && record.tag.epoch_switch;
-  assign partner_loaded = switch_record ? partner_stage1_q == switch_partner
-      : partner_stage1_q == loaded_q.partner;
-
-  // a record of the new partner while A's switch record is still on its way
   assign partner_window = !switch_record && loaded_q.mode == MODE_TI
       && partner_stage1_q != loaded_q.partner;
 
@@ -396,41 +395,48 @@ module kt_seq_ch
   kt_seq_ti #(
     .CHANNEL(CHANNEL)
   ) u_interval (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .a_valid_i          (own_valid),
-    .a_ts_i             (own.ts),
-    .a_holdoff_negated_i(interval_holdoff_negated),
-    .a_entry_valid_i    (entry_valid),
-    .a_entry_i          (entry),
-    .a_record_valid_i   (record_valid),
-    .a_record_i         (record),
-    .b_valid_i          (partner_valid),
-    .b_stamp_i          (stamp_i[partner_active_q]),
-    .b_loaded_i         (partner_loaded),
-    .b_window_i         (partner_window),
-    .old_valid_i        (old_partner_valid),
-    .old_stamp_i        (stamp_i[loaded_q.partner]),
-    .start_i            (interval_start),
-    .start_uncal_i      (current_uncal),
-    .start_clamp_i      (current_clamp),
-    .keep_i             (interval_keep),
-    .epoch_i            (loaded_d.epoch),
-    .mode_ti_i          (new_mode == MODE_TI),
-    .active_ti_i        (active_mode == MODE_TI),
-    .gate_open_i        (open_new),
-    .trig_valid_o       (trig_valid_o),
-    .trig_tag_o         (trig_tag_o),
-    .waiting_o          (ti_waiting_o),
-    .add_o              (interval_add),
-    .add_t_o            (interval_t),
-    .used_o             (interval_used),
-    .any_used_o         (interval_any),
-    .ambiguous_o        (interval_ambiguous),
-    .minimum_o          (interval_minimum),
-    .maximum_o          (interval_maximum),
-    .uncal_o            (interval_uncal),
-    .clamp_o            (interval_clamp)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .a_valid_i           (own_valid),
+    .a_ts_i              (own.ts),
+    .a_holdoff_negated_i (interval_holdoff_negated),
+    .a_entry_valid_i     (entry_valid),
+    .a_entry_i           (entry),
+    .a_record_valid_i    (record_valid),
+    .a_record_i          (record),
+    .b_valid_i           (partner_valid),
+    .b_stamp_i           (stamp_i[partner_active_q]),
+    .b_window_i          (partner_window),
+    .b_previous_seen_i   (latest_seen_i[partner_active_q]),
+    .b_previous_count_i  (latest_count_i[partner_active_q]),
+    .b_previous_next_i   (latest_next_i[partner_active_q]),
+    .b_previous_fall_i   (latest_fall_i[partner_active_q]),
+    .old_valid_i         (old_partner_valid),
+    .old_stamp_i         (stamp_i[loaded_q.partner]),
+    .old_previous_seen_i (latest_seen_i[loaded_q.partner]),
+    .old_previous_count_i(latest_count_i[loaded_q.partner]),
+    .old_previous_next_i (latest_next_i[loaded_q.partner]),
+    .old_previous_fall_i (latest_fall_i[loaded_q.partner]),
+    .start_i             (interval_start),
+    .start_uncal_i       (current_uncal),
+    .start_clamp_i       (current_clamp),
+    .keep_i              (interval_keep),
+    .epoch_i             (loaded_d.epoch),
+    .mode_ti_i           (new_mode == MODE_TI),
+    .active_ti_i         (active_mode == MODE_TI),
+    .gate_open_i         (open_new),
+    .trig_valid_o        (trig_valid_o),
+    .trig_tag_o          (trig_tag_o),
+    .waiting_o           (ti_waiting_o),
+    .add_o               (interval_add),
+    .add_t_o             (interval_t),
+    .used_o              (interval_used),
+    .any_used_o          (interval_any),
+    .ambiguous_o         (interval_ambiguous),
+    .minimum_o           (interval_minimum),
+    .maximum_o           (interval_maximum),
+    .uncal_o             (interval_uncal),
+    .clamp_o             (interval_clamp)
   );
 
   // pulse width
@@ -531,7 +537,6 @@ module kt_seq_ch
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
   `KT_ASSERT(switch_record_loads, switch_record == load)
-  `KT_ASSERT(partner_loaded_from_flops, partner_loaded == (partner_stage1_q == loaded_d.partner))
   `KT_ASSERT(
       holdoff_settled,
       (load || (own_valid && own.tag.epoch_switch)) |-> holdoff_negated_active_q == -COARSE_W'(active_cfg_i.holdoff))

@@ -28,16 +28,26 @@ module kt_seq_ti
   input logic      a_record_valid_i,
   input kt_stamp_t a_record_i,
 
-  // B's record entering stage 0, and whether B's record of stage 2 is of A's loaded partner or of
-  // a new partner before A's switch record
+  // B's record entering stage 0, and whether B's record of stage 2 is of a new partner before A's
+  // switch record
   input logic      b_valid_i,
   input kt_stamp_t b_stamp_i,
-  input logic      b_loaded_i,
   input logic      b_window_i,
 
-  // record of A's loaded partner entering stage 0, while that is no longer the active one
-  input logic      old_valid_i,
-  input kt_stamp_t old_stamp_i,
+  // B's channel's latest stamp before that record, whatever its class, epoch or role
+  input logic               b_previous_seen_i,
+  input logic [COUNT_W-1:0] b_previous_count_i,
+  input logic [COUNT_W-1:0] b_previous_next_i,
+  input logic               b_previous_fall_i,
+
+  // record of A's loaded partner entering stage 0, while that is no longer the active one, and
+  // that channel's latest stamp before it
+  input logic                    old_valid_i,
+  input kt_stamp_t               old_stamp_i,
+  input logic                    old_previous_seen_i,
+  input logic      [COUNT_W-1:0] old_previous_count_i,
+  input logic      [COUNT_W-1:0] old_previous_next_i,
+  input logic                    old_previous_fall_i,
 
   // A's decision in stage 2, as the state after A's record
   input logic               start_i,
@@ -110,10 +120,6 @@ module kt_seq_ti
   kt_stamp_t                 b_entry_q;
   logic                      b_valid_q;
   kt_stamp_t                 b_q;
-  logic      [  COUNT_W-1:0] b_previous_count_q;
-  logic      [  COUNT_W-1:0] b_previous_next_q;
-  logic                      b_previous_fall_q;
-  logic      [  COUNT_W-1:0] b_next_q;
   logic                      step_small_entry_q;
   logic                      step_small_q;
 
@@ -167,10 +173,6 @@ module kt_seq_ti
   logic                      old_valid_q;
   kt_stamp_t                 old_q;
   logic                      old_seen;
-  logic      [  COUNT_W-1:0] old_previous_count_q;
-  logic      [  COUNT_W-1:0] old_previous_next_q;
-  logic                      old_previous_fall_q;
-  logic      [  COUNT_W-1:0] old_next_q;
   logic                      old_step_small_entry_q;
   logic                      old_step_small_q;
   former_t                   old_compare;
@@ -277,23 +279,22 @@ module kt_seq_ti
   end
 
   // B's count is the previous stamp's or one above it, on the same edge, compared on entry so
-  // that the decision only reads a flag
+  // that the decision only reads a flag. Without a stamp since reset no edge can be shown skipped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_entry_q          <= '0;
       step_small_entry_q <= '0;
       b_q                <= '0;
-      b_next_q           <= '0;
       step_small_q       <= '0;
     end else begin
       if (b_valid_i) begin
         b_entry_q <= b_stamp_i;
-        step_small_entry_q <= (b_stamp_i.count == b_previous_count_q
-            || b_stamp_i.count == b_previous_next_q) && b_stamp_i.tag.fall_edge == b_previous_fall_q;
+        step_small_entry_q <= !b_previous_seen_i || ((b_stamp_i.count == b_previous_count_i
+            || b_stamp_i.count == b_previous_next_i)
+            && b_stamp_i.tag.fall_edge == b_previous_fall_i);
       end
       if (b_entry_valid_q) begin
         b_q          <= b_entry_q;
-        b_next_q     <= b_entry_q.count + 1'b1;
         step_small_q <= step_small_entry_q;
       end
     end
@@ -316,19 +317,17 @@ module kt_seq_ti
       old_entry_q            <= '0;
       old_step_small_entry_q <= '0;
       old_q                  <= '0;
-      old_next_q             <= '0;
       old_step_small_q       <= '0;
       old_compare_q          <= '0;
     end else begin
       if (old_valid_i) begin
         old_entry_q <= old_stamp_i;
-        old_step_small_entry_q <= (old_stamp_i.count == old_previous_count_q
-            || old_stamp_i.count == old_previous_next_q)
-            && old_stamp_i.tag.fall_edge == old_previous_fall_q;
+        old_step_small_entry_q <= !old_previous_seen_i || ((old_stamp_i.count
+            == old_previous_count_i || old_stamp_i.count == old_previous_next_i)
+            && old_stamp_i.tag.fall_edge == old_previous_fall_i);
       end
       if (old_entry_valid_q) begin
         old_q            <= old_entry_q;
-        old_next_q       <= old_entry_q.count + 1'b1;
         old_step_small_q <= old_step_small_entry_q;
         old_compare_q    <= old_compare;
       end
@@ -471,20 +470,14 @@ module kt_seq_ti
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_ts_q         <= '0;
-      waiting_threshold_q  <= '0;
-      waiting_uncal_q      <= '0;
-      waiting_clamp_q      <= '0;
-      b_previous_count_q   <= '0;
-      b_previous_next_q    <= '0;
-      b_previous_fall_q    <= '0;
-      old_previous_count_q <= '0;
-      old_previous_next_q  <= '0;
-      old_previous_fall_q  <= '0;
-      pending_ambiguous_q  <= '0;
-      pending_interval_q   <= '0;
-      pending_uncal_q      <= '0;
-      pending_clamp_q      <= '0;
+      waiting_ts_q        <= '0;
+      waiting_threshold_q <= '0;
+      waiting_uncal_q     <= '0;
+      waiting_clamp_q     <= '0;
+      pending_ambiguous_q <= '0;
+      pending_interval_q  <= '0;
+      pending_uncal_q     <= '0;
+      pending_clamp_q     <= '0;
     end else begin
       if (start_i) begin
         waiting_ts_q        <= a_record_i.ts;
@@ -492,22 +485,6 @@ module kt_seq_ti
       end
       waiting_uncal_q <= waiting_uncal_d;
       waiting_clamp_q <= waiting_clamp_d;
-      if (b_stamp) begin
-        b_previous_count_q <= b_q.count;
-        b_previous_next_q  <= b_next_q;
-        b_previous_fall_q  <= b_q.tag.fall_edge;
-      end
-
-      // the loaded partner's previous stamp, for the old partner's skipped edges
-      if (old_seen && old_q.kind == REC_STAMP) begin
-        old_previous_count_q <= old_q.count;
-        old_previous_next_q  <= old_next_q;
-        old_previous_fall_q  <= old_q.tag.fall_edge;
-      end else if (b_stamp && b_loaded_i) begin
-        old_previous_count_q <= b_q.count;
-        old_previous_next_q  <= b_next_q;
-        old_previous_fall_q  <= b_q.tag.fall_edge;
-      end
       if (old_resolve) begin
         pending_ambiguous_q <= !old_clean;
         pending_interval_q  <= old_against.interval;
@@ -626,6 +603,7 @@ module kt_seq_ti
   logic unused_stamp;
   assign unused_stamp = ^{
       b_q.ts,
+      b_q.count,
       b_q.flags.spacing,
       b_q.flags.by_stop,
       b_q.flags.bank,
@@ -635,6 +613,7 @@ module kt_seq_ti
       a_entry_i,
       a_record_i,
       old_q.ts,
+      old_q.count,
       old_q.flags.spacing,
       old_q.flags.by_stop,
       old_q.flags.bank,

@@ -121,8 +121,18 @@ package kt_seq_tb_pkg;
     CASE_TI_WINDOW_AHEAD,
     CASE_TI_WINDOW_OTHER,
     CASE_TI_WINDOW_BOTH,
+    CASE_TI_PREVIOUS_UNNAMED,
     CASE_COUNT
   } case_e;
+
+  // A channel's latest stamp, whatever its class, epoch or role, and the channels whose active
+  // partner setting named it then. A later stamp of the channel as B is checked against it.
+  typedef struct {
+    bit                 seen;
+    logic [COUNT_W-1:0] count;
+    bit                 fall;
+    logic [NUM_CH-1:0]  named;
+  } latest_stamp_t;
 
   // one record as the capture unit would hand it over
   class stimulus;
@@ -824,7 +834,10 @@ package kt_seq_tb_pkg;
   // cycles late, and the old B's re-arm answer and its own switch stamp come in between, so that
   // they still meet A's waiting measurement. One epoch in three has a holdoff of 215 cycles,
   // past A's next tick, so that some of those answers come before the threshold, and one answer
-  // in four is empty.
+  // in four is empty. In two of three moves without that window, or where the old B answers
+  // early in it, the new B's switch arm waits behind an arm of its own schedule and captures its
+  // next edge late, past A's threshold, one or two edges above the stamp of its own schedule
+  // before it.
   // How the records of a move fall into the window before A's late switch stamp: the old
   // partner answers early, or late behind a record of the new partner's own schedule and the new
   // partner's switch stamp, or in the cycle of the new partner's switch stamp.
@@ -860,6 +873,7 @@ package kt_seq_tb_pkg;
     int                    switch_at;
     int                    a_switch_at;
     bit                    window;
+    bit                    late_switch;
     window_kind_e          window_kind;
     int unsigned           holdoff_cycles;
     int                    settings_at[$];
@@ -873,6 +887,7 @@ package kt_seq_tb_pkg;
     int unsigned           window_answers;
     int unsigned           window_late;
     int unsigned           window_same_cycle;
+    int unsigned           late_switches;
 
     function new(int start);
       tick_time = start;
@@ -894,6 +909,8 @@ package kt_seq_tb_pkg;
       window_answers = 0;
       window_late = 0;
       window_same_cycle = 0;
+      late_switch = 1'b0;
+      late_switches = 0;
       ticks = 0;
       gate = '0;
       moves = 0;
@@ -1024,6 +1041,8 @@ package kt_seq_tb_pkg;
           if (partner != 0) window_kind = window_kind_e'($urandom_range(0, 2));
         end
         a_switch_at = a_at;
+        late_switch = (!window || window_kind == WINDOW_EARLY) && partner != 0
+            && old_partner != 0 && holdoff_cycles == HOLDOFF_CYCLES && $urandom_range(0, 2) != 0;
 
         // a capture of the new partner's own schedule, late, before its switch stamp
         if (window && window_kind == WINDOW_LATE) begin
@@ -1048,12 +1067,24 @@ package kt_seq_tb_pkg;
           // the new B's switch stamp comes before A's half of the time, and always before it
           // when the old partner answers late
           int b_at;
+          logic [COUNT_W-1:0] count_before;
+          stimulus b_switch;
           b_at = tick_time + int'($urandom_range(3, 10));
           if (switch_arm) begin
             b_at = a_switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3);
             if (window && window_kind != WINDOW_EARLY) b_at = a_switch_at - 3;
+            if (late_switch) b_at = a_switch_at + HOLDOFF_CYCLES + int'($urandom_range(2, 8));
           end
-          void'(record(ch, b_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+          count_before = count[ch];
+          b_switch = record(ch, b_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A));
+          if (switch_arm && late_switch) begin
+            // the first one shows no skipped edge, later ones skip one edge now and then
+            count[ch] = count_before + 1'b1;
+            if (late_switches != 0 && $urandom_range(0, 3) == 0) count[ch] = count[ch] + 1'b1;
+            b_switch.cap.count = count[ch];
+            b_switch.cap.tag.late = 1'b1;
+            late_switches++;
+          end
         end else begin
           // a channel on its own schedule, half a tick later, or the old B's switch stamp
           // before A's late one
@@ -1583,7 +1614,6 @@ package kt_seq_tb_pkg;
     bit                    waiting;
     logic [TS_W-1:0]       waiting_ts;
     logic [TS_W-1:0]       threshold;
-    logic [COUNT_W-1:0]    b_previous_count;
     logic [COUNT_W-1:0]    used;
     logic [SAMPLES_W-1:0]  ambiguous;
     logic [TS_W-1:0]       minimum;
@@ -1597,9 +1627,6 @@ package kt_seq_tb_pkg;
     bit                    latest_ours;
     int                    b_source;
     bit                    moved;
-    bit                    b_previous_fall;
-    logic [COUNT_W-1:0]    old_previous_count;
-    bit                    old_previous_fall;
     bit                    paused;
     bit                    total_waiting;
     int                    old_partner_cycle;
@@ -1627,8 +1654,6 @@ package kt_seq_tb_pkg;
       gate_gap        = 1'b0;
       gate_marked     = 1'b0;
       wait_after_boundary = 1'b0;
-      old_previous_count = '0;
-      old_previous_fall = 1'b0;
       mode            = MODE_RECIP;
       fall_edge       = 1'b0;
       partner         = CH_W'(channel);
@@ -1655,7 +1680,6 @@ package kt_seq_tb_pkg;
       latest_ours     = 1'b0;
       b_source        = -1;
       moved           = 1'b0;
-      b_previous_fall = 1'b0;
       paused          = 1'b0;
       total_waiting   = 1'b0;
       old_partner_cycle = -1;
@@ -2028,7 +2052,7 @@ package kt_seq_tb_pkg;
     // A record of the active partner, after this channel's own record of the same cycle.
     // active_total says that the active settings are gated totalize by that partner.
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               bit active_total, int record_cycle);
+                               bit active_total, latest_stamp_t previous, int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
@@ -2138,9 +2162,14 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && ((stamp.count - b_previous_count) > 1
-                              || stamp.tag.fall_edge != b_previous_fall);
-        if (checked && stamp.tag.fall_edge != b_previous_fall) seen[CASE_TI_EDGE_CHECK]++;
+        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
+                                               || stamp.tag.fall_edge != previous.fall);
+        if (checked && previous.seen && stamp.tag.fall_edge != previous.fall) begin
+          seen[CASE_TI_EDGE_CHECK]++;
+        end
+        if (checked && current && previous.seen && !previous.named[channel]) begin
+          seen[CASE_TI_PREVIOUS_UNNAMED]++;
+        end
         waiting = 1'b0;
         if (record_index == record_cycle) begin
           seen[CASE_TI_SAME_CYCLE]++;
@@ -2198,18 +2227,12 @@ package kt_seq_tb_pkg;
         seen[CASE_TI_ENDED_NO_REARM]++;
         if (a_tick_empty) seen[CASE_TI_ENDED_AFTER_TIMEOUT]++;
       end
-      b_previous_count = stamp.count;
-      b_previous_fall = stamp.tag.fall_edge;
-      if (source == partner) begin
-        old_previous_count = stamp.count;
-        old_previous_fall = stamp.tag.fall_edge;
-      end
     endfunction
 
     // A record of the partner of A's loaded settings after a commit moved the pair elsewhere,
     // before A's switch stamp. Only one of A's measured tick answers the waiting measurement, and
     // nothing re-arms the old partner.
-    function void take_old_partner(kt_stamp_t stamp, int record_cycle);
+    function void take_old_partner(kt_stamp_t stamp, latest_stamp_t previous, int record_cycle);
       logic [TS_W-1:0] past;
       bit              current;
       if (stamp.kind == REC_TOKEN) return;
@@ -2221,10 +2244,8 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && ((stamp.count - old_previous_count) > 1
-                              || stamp.tag.fall_edge != old_previous_fall);
-        old_previous_count = stamp.count;
-        old_previous_fall = stamp.tag.fall_edge;
+        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
+                                               || stamp.tag.fall_edge != previous.fall);
         if (!waiting) return;
         if (!current) begin
           seen[CASE_TI_OLD_PARTNER_IGNORED]++;

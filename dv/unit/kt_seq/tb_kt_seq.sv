@@ -194,6 +194,7 @@ module tb_kt_seq;
   bit                  driven_stamp[NUM_CH];
   logic [CODE_W-1:0]   driven_code[NUM_CH];
   int unsigned         case_total[CASE_COUNT];
+  latest_stamp_t       latest_stamp[NUM_CH];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -214,6 +215,7 @@ module tb_kt_seq;
       end
       sources[ch]  = new(lockstep_records, sample_gap, regression_only);
       models[ch]   = new(ch);
+      latest_stamp[ch] = '{seen: 1'b0, count: '0, fall: 1'b0, named: '0};
       upcoming[ch] = sources[ch].next();
       countdown[ch] = (first_now && ch == 0) ? 0 : int'(upcoming[ch].gap);
       active_cfg[ch] = '{
@@ -701,7 +703,8 @@ module tb_kt_seq;
       old_source = models[ch].partner;
       if (old_source != source && old_source != CH_W'(ch) && driven_now[old_source]
           && models[ch].enabled && models[ch].mode == MODE_TI) begin
-        models[ch].take_old_partner(driven_record[old_source], departure);
+        models[ch].take_old_partner(driven_record[old_source], latest_stamp[old_source],
+                                    departure);
       end
       if (driven_now[source]) begin
         int unsigned after_switch;
@@ -709,10 +712,26 @@ module tb_kt_seq;
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TOTAL
-                                && active_cfg[ch].arm_source == ARM_PARTNER, departure);
+                                && active_cfg[ch].arm_source == ARM_PARTNER,
+                                latest_stamp[source], departure);
         if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
         begin
           totals.window_record(int'(source));
+        end
+      end
+    end
+
+    // each channel's latest stamp, for the skipped-edge check of a later B stamp
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (driven_now[ch] && driven_record[ch].kind == REC_STAMP) begin
+        latest_stamp[ch] = '{
+            seen: 1'b1,
+            count: driven_record[ch].count,
+            fall: driven_record[ch].tag.fall_edge,
+            named: '0
+        };
+        for (int a = 0; a < NUM_CH; a++) begin
+          latest_stamp[ch].named[a] = a != ch && active_cfg[a].partner == CH_W'(ch);
         end
       end
     end
@@ -1051,7 +1070,7 @@ module tb_kt_seq;
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0
-          && move_run.window_same_cycle != 0,
+          && move_run.window_same_cycle != 0 && move_run.late_switches != 0,
           "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
@@ -1060,6 +1079,7 @@ module tb_kt_seq;
                move_run.window_moves, move_run.window_answers);
       $display("  of them late behind the new partner's records %0d, with its switch stamp %0d",
                move_run.window_late, move_run.window_same_cycle);
+      $display("new partner's switch stamps late past the threshold %0d", move_run.late_switches);
     end
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
