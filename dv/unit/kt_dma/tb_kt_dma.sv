@@ -252,7 +252,7 @@ module tb_kt_dma;
           // ring has a burst ready for the grant.
           if (responses[r].size() != 0 && responses[r][0].due <= cycle && stall_left == 0
               && !(steer_errors && responses[r][0].resp != 2'b00 && !burst_ready(r)
-                   && cycle < responses[r][0].due + STEER_WAIT)
+                   && cycle < responses[r][0].due + longint'(STEER_WAIT))
               && (pick < 0 || $urandom_range(1) != 0)) begin
             pick = r;
           end
