@@ -344,75 +344,122 @@ module kt_seq
 `endif
 
 `ifndef SYNTHESIS
-  // Gate order at the final arithmetic. A channel's jobs, from either source, never go back in
-  // epoch, nor in gate index within one epoch. Arrivals of one cycle count in the order kt_seq,
-  // kt_lsq, which is the order in which the final arithmetic queues them.
-  logic                              seq_job_staged_q;
-  logic                              seq_arrival;
-  logic [NUM_CH-1:0]                 order_seen_q;
-  logic [NUM_CH-1:0][   EPOCH_W-1:0] last_epoch_q;
-  logic [NUM_CH-1:0][GATE_IDX_W-1:0] last_gate_q;
-  logic [NUM_CH-1:0]                 order_seen;
-  logic [NUM_CH-1:0][   EPOCH_W-1:0] last_epoch;
-  logic [NUM_CH-1:0][GATE_IDX_W-1:0] last_gate;
-  logic                              seq_in_order;
-  logic                              lsq_in_order;
+  // Gate order at the final arithmetic. Every close that makes a job is noted in its channel's
+  // list, with its source, epoch and gate index, in the order the closes are decided, and each
+  // job arriving at the final arithmetic must be the oldest entry of its channel. Gate indices
+  // need not rise within an epoch, because a follower's last gates of its old epoch can carry
+  // its partner's new indices. A close of kt_seq is noted a cycle after its decision, in step
+  // with the regression sample of a close for kt_lsq, so a channel notes at most one close per
+  // cycle. Arrivals of one cycle count in the order kt_seq, kt_lsq, which is the order in which
+  // the final arithmetic queues them.
+  localparam int unsigned ORDER_DEPTH = 16;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
 
-  function automatic logic not_before(
-      input logic [EPOCH_W-1:0] earlier_epoch, input logic [GATE_IDX_W-1:0] earlier_gate,
-      input logic [EPOCH_W-1:0] epoch, input logic [GATE_IDX_W-1:0] gate);
-    logic [   EPOCH_W-1:0] epoch_ahead;
-    logic [GATE_IDX_W-1:0] gate_ahead;
-    epoch_ahead = epoch - earlier_epoch;
-    gate_ahead  = gate - earlier_gate;
-    return (epoch_ahead == '0) ? !gate_ahead[GATE_IDX_W-1] : !epoch_ahead[EPOCH_W-1];
+  typedef struct packed {
+    logic                  from_lsq;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [GATE_IDX_W-1:0] gate;
+  } order_entry_t;
+
+  logic                                       seq_job_staged_q;
+  logic                                       seq_arrival;
+  logic         [NUM_CH-1:0]                  seq_close_q;
+  order_entry_t [NUM_CH-1:0]                  seq_close_entry_q;
+  order_entry_t [NUM_CH-1:0][ORDER_DEPTH-1:0] order_q;
+  logic         [NUM_CH-1:0][    ORDER_W-1:0] order_write_q;
+  logic         [NUM_CH-1:0][    ORDER_W-1:0] order_read_q;
+  logic         [NUM_CH-1:0][      ORDER_W:0] order_count_q;
+  logic         [NUM_CH-1:0][    ORDER_W-1:0] order_read;
+  logic         [NUM_CH-1:0][      ORDER_W:0] order_count;
+  logic         [NUM_CH-1:0]                  order_push;
+  order_entry_t [NUM_CH-1:0]                  order_push_entry;
+  logic                                       seq_in_order;
+  logic                                       lsq_in_order;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_close_order
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seq_close_q[ch]       <= 1'b0;
+        seq_close_entry_q[ch] <= '0;
+      end else begin
+        seq_close_q[ch] <= g_channel[ch].u_channel.new_valid;
+        seq_close_entry_q[ch] <= '{
+            from_lsq: 1'b0,
+            epoch: g_channel[ch].u_channel.closed_meta.epoch,
+            gate: g_channel[ch].u_channel.closed_meta.gate
+        };
+      end
+    end
+
+    assign order_push[ch] = seq_close_q[ch] || lsq_close[ch];
+    assign order_push_entry[ch] = seq_close_q[ch] ? seq_close_entry_q[ch] : '{
+            from_lsq: 1'b1,
+            epoch: lsq_meta_o[ch].epoch,
+            gate: lsq_meta_o[ch].gate
+        };
+
+    `KT_ASSERT_NEVER(one_close_per_cycle, seq_close_q[ch] && lsq_close[ch])
+    `KT_ASSERT(order_list_fits, order_push[ch] |-> order_count_q[ch] < (ORDER_W + 1)'(ORDER_DEPTH))
+  end
+
+  function automatic logic order_head_is(input order_entry_t head, input logic from_lsq,
+                                         input logic [EPOCH_W-1:0] epoch,
+                                         input logic [GATE_IDX_W-1:0] gate);
+    return head.from_lsq == from_lsq && head.epoch == epoch && head.gate == gate;
   endfunction
 
   assign seq_arrival = job_valid_o && !seq_job_staged_q;
 
   always_comb begin
-    order_seen   = order_seen_q;
-    last_epoch   = last_epoch_q;
-    last_gate    = last_gate_q;
+    order_read   = order_read_q;
+    order_count  = order_count_q;
     seq_in_order = 1'b1;
     lsq_in_order = 1'b1;
 
     if (seq_arrival) begin
-      seq_in_order = !order_seen[job_o.meta.channel] || not_before(
-        last_epoch[job_o.meta.channel],
-        last_gate[job_o.meta.channel],
+      seq_in_order = order_count[job_o.meta.channel] != '0 && order_head_is(
+        order_q[job_o.meta.channel][order_read[job_o.meta.channel]],
+        1'b0,
         job_o.meta.epoch,
         job_o.meta.gate
       );
-      order_seen[job_o.meta.channel] = 1'b1;
-      last_epoch[job_o.meta.channel] = job_o.meta.epoch;
-      last_gate[job_o.meta.channel] = job_o.meta.gate;
+      order_read[job_o.meta.channel] = order_read[job_o.meta.channel] + 1'b1;
+      order_count[job_o.meta.channel] = order_count[job_o.meta.channel] - 1'b1;
     end
 
     if (lsq_arrival) begin
-      lsq_in_order = !order_seen[lsq_job_channel_i] ||
-          not_before(last_epoch[lsq_job_channel_i], last_gate[lsq_job_channel_i], lsq_job_epoch_i,
-                     lsq_job_gate_i);
-      order_seen[lsq_job_channel_i] = 1'b1;
-      last_epoch[lsq_job_channel_i] = lsq_job_epoch_i;
-      last_gate[lsq_job_channel_i] = lsq_job_gate_i;
+      lsq_in_order = order_count[lsq_job_channel_i] != '0 && order_head_is(
+        order_q[lsq_job_channel_i][order_read[lsq_job_channel_i]],
+        1'b1,
+        lsq_job_epoch_i,
+        lsq_job_gate_i
+      );
+      order_read[lsq_job_channel_i] = order_read[lsq_job_channel_i] + 1'b1;
+      order_count[lsq_job_channel_i] = order_count[lsq_job_channel_i] - 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_job_staged_q <= 1'b0;
-      order_seen_q     <= '0;
-      last_epoch_q     <= '0;
-      last_gate_q      <= '0;
+      order_q          <= '0;
+      order_write_q    <= '0;
+      order_read_q     <= '0;
+      order_count_q    <= '0;
     end else begin
       seq_job_staged_q <= job_valid_o && !job_taken_i;
-      order_seen_q     <= order_seen;
-      last_epoch_q     <= last_epoch;
-      last_gate_q      <= last_gate;
+      order_read_q     <= order_read;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        order_count_q[ch] <= order_count[ch] + (ORDER_W + 1)'(order_push[ch]);
+        if (order_push[ch]) begin
+          order_q[ch][order_write_q[ch]] <= order_push_entry[ch];
+          order_write_q[ch]              <= order_write_q[ch] + 1'b1;
+        end
+      end
     end
   end
 
+  // every job arrives as the oldest close of its channel that has not arrived yet
   `KT_ASSERT(seq_job_in_gate_order, seq_in_order)
   `KT_ASSERT(lsq_job_in_gate_order, lsq_in_order)
 

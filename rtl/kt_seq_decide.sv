@@ -406,7 +406,10 @@ module kt_seq_decide
 
   // the settings decoded a cycle ahead still hold when a switch record loads them
   `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
-  `KT_ASSERT(partner_enable_settled,
-             load |-> enable_q[loaded_partner_i] == enable_i[loaded_partner_i])
+  // The partner's enable only counts for a channel that leaves its partner's schedule. A partner
+  // field that pairs nothing can name a channel whose stop falls at this switch.
+  `KT_ASSERT(
+      partner_enable_settled,
+      (load && loaded_arm_source_i == ARM_PARTNER && switch_cfg_q.arm_source == ARM_OWN) |-> enable_q[loaded_partner_i] == enable_i[loaded_partner_i])
 
 endmodule

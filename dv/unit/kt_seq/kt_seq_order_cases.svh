@@ -3,13 +3,22 @@
 // regression gate and switches to reciprocal, but the switch arm waits 895 cycles for its edge.
 // The ticks deferred behind it merge into one late arm, and the next boundary stamp closes gate 0
 // of the new mode 65 cycles after the switch stamp. The bench hands each regression job over as
-// late as kt_lsq may, so gate 0's job must wait for the job of the switch stamp.
+// late as kt_lsq may, so gate 0's job must wait for the job of the switch stamp. After the
+// rounds the gate index starts again from 0 within the reciprocal epoch, as a follower's last
+// gates of its old epoch carry its partner's new indices, and the jobs still leave in the order
+// their gates closed. Channel 0's partner field names channel 2, which pairs nothing, and
+// channel 2 is started and stopped by tokens of its own around each switch of channel 0, at an
+// offset that steps from 2 to 9 cycles after, so that channel 2's enable changes near
+// channel 0's switch record.
 class order_case_source;
   localparam int unsigned TICK_CYCLES = 96;
   localparam int unsigned GATE_TICKS = 10;
   localparam int unsigned SWITCH_WAIT = 895;
   localparam int unsigned MERGED_DELAY = 6;
   localparam int unsigned ROUNDS = 4;
+  localparam int unsigned OTHER = 2;
+  localparam int OFFSET_FIRST = 2;
+  localparam int OFFSETS = 8;
 
   stimulus                      items           [NUM_CH][$];
   kt_ch_cfg_t                   cfg;
@@ -23,6 +32,8 @@ class order_case_source;
   // what the run reached
   int unsigned                  switches_out;
   int unsigned                  late_switches;
+  int unsigned                  index_restarts;
+  bit                           restart_index;
 
   function new(int start);
     at              = start;
@@ -33,10 +44,12 @@ class order_case_source;
     count           = COUNT_W'({$urandom, $urandom});
     switches_out    = 0;
     late_switches   = 0;
+    index_restarts  = 0;
+    restart_index   = 1'b0;
     cfg             = random_cfg(1'b1, 1'b0);
     cfg.stream      = 1'b0;
     cfg.arm_source  = ARM_OWN;
-    cfg.partner     = '0;
+    cfg.partner     = CH_W'(OTHER);
     cfg.sample      = SAMPLE_W'(TICK_CYCLES);
     cfg.gate        = GATE_W'(GATE_TICKS);
 
@@ -48,7 +61,44 @@ class order_case_source;
       tick(MODE_RECIP, SWITCH_WAIT);
       repeat (GATE_TICKS) tick(MODE_RECIP, 0);
     end
+    restart_index = 1'b1;
+    repeat (3 * GATE_TICKS) tick(MODE_RECIP, 0);
     tick(MODE_LSQ, 0);
+    other_tokens();
+  endfunction
+
+  // Tokens of channel 2 in pulse width on its own schedule, one near each switch of channel 0,
+  // alternately starting and stopping it.
+  local function void other_tokens();
+    kt_ch_cfg_t         other_cfg;
+    logic [EPOCH_W-1:0] other_epoch;
+    int                 switches;
+    other_cfg            = random_cfg(1'b1, 1'b0);
+    other_cfg.stream     = 1'b0;
+    other_cfg.mode       = MODE_PULSE;
+    other_cfg.arm_source = ARM_OWN;
+    other_cfg.partner    = CH_W'(OTHER);
+    other_epoch          = EPOCH_W'(32'h4000_0000);
+    other_cfg.enable     = 1'b0;
+    switches             = 0;
+    for (int i = 0; i < items[0].size(); i++) begin
+      stimulus token;
+      if (!items[0][i].cap.tag.epoch_switch || items[0][i].cap.kind != REC_STAMP) continue;
+      other_epoch               = other_epoch + 1'b1;
+      other_cfg.enable          = !other_cfg.enable;
+      token                     = new();
+      token.cap                 = '0;
+      token.fine                = '0;
+      token.cfg                 = other_cfg;
+      token.cap.kind            = REC_TOKEN;
+      token.cap.tag.kind        = TAG_SWITCH;
+      token.cap.tag.epoch       = other_epoch;
+      token.cap.tag.epoch_switch = 1'b1;
+      token.cap.tag.stop        = !other_cfg.enable;
+      token.at                  = items[0][i].at + OFFSET_FIRST + switches % OFFSETS;
+      items[OTHER].push_back(token);
+      switches++;
+    end
   endfunction
 
   local function void start_token();
@@ -89,6 +139,10 @@ class order_case_source;
         gate                      = '0;
         item.cfg                  = cfg;
         item.cap.tag.epoch_switch = 1'b1;
+      end else if (restart_index) begin
+        gate          = '0;
+        restart_index = 1'b0;
+        index_restarts++;
       end else if (tick_number > 1) begin
         gate = gate + 1'b1;
       end

@@ -27,7 +27,7 @@ module tb_kt_seq;
   // channel ahead of it.
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
-  localparam int ORDER_CASE_CYCLES = 12800;
+  localparam int ORDER_CASE_CYCLES = 16000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -187,6 +187,7 @@ module tb_kt_seq;
   order_case_source    orders;
   order_case_source    orders_run;
   int unsigned         order_held_jobs;
+  int unsigned         partner_enable_moved;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -275,15 +276,15 @@ module tb_kt_seq;
     return step != '0 && !step[EPOCH_W-1];
   endfunction
 
-  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them.
+  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them. The
+  // gates of one epoch all come from one unit and are checked in order against the model's jobs,
+  // so here only the epoch may not go back. Gate indices need not rise within an epoch, because
+  // a follower's last gates of its old epoch can carry its partner's new indices.
   function automatic void check_order(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch,
                                       logic [GATE_IDX_W-1:0] gate, string source);
-    logic [GATE_IDX_W-1:0] step;
     order_arrivals++;
     if (order_seen[ch]) begin
-      step = gate - order_gate[ch];
-      check(!epoch_older(epoch, order_epoch[ch])
-            && (epoch != order_epoch[ch] || !step[GATE_IDX_W-1]),
+      check(!epoch_older(epoch, order_epoch[ch]),
             $sformatf("channel %0d: %s job of epoch %0d gate %0d after epoch %0d gate %0d", ch,
                       source, epoch, gate, order_epoch[ch], order_gate[ch]));
     end
@@ -915,6 +916,7 @@ module tb_kt_seq;
     totals_done = 1'b0;
     orders_done = 1'b0;
     order_held_jobs = 0;
+    partner_enable_moved = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
         + ORDER_CASE_CYCLES;
 
@@ -1034,6 +1036,14 @@ module tb_kt_seq;
 
       drive(records_on);
       #1 check_lookups();
+
+      // Channel 0's switch record of the gate order cases loads while the enable of the channel
+      // its partner field names, which pairs nothing, changes at the next edge.
+      if (orders != null && u_seq.g_channel[0].u_channel.u_decide.load
+          && u_seq.g_channel[0].u_channel.u_decide.enable_q[2]
+             !== u_seq.g_channel[0].u_channel.u_decide.enable_i[2]) begin
+        partner_enable_moved++;
+      end
       @(negedge clk);
     end
 
@@ -1059,11 +1069,17 @@ module tb_kt_seq;
     end
     check(orders_run != null && orders_run.switches_out == order_case_source::ROUNDS
           && orders_run.late_switches == order_case_source::ROUNDS
-          && order_held_jobs >= order_case_source::ROUNDS,
-          "gate order cases: a late switch out of regression missing, or gate 0's job not held");
+          && order_held_jobs >= order_case_source::ROUNDS && orders_run.index_restarts == 1
+          && partner_enable_moved != 0,
+          {"gate order cases: a late switch out of regression missing, gate 0's job not held, ",
+           "no gate index restart within an epoch, or no switch as the partner field's channel ",
+           "changed its enable"});
     if (orders_run != null) begin
-      $display("gate order cases: %0d late switches out of regression, %0d held jobs",
-               orders_run.late_switches, order_held_jobs);
+      $display("gate order cases: %0d late switches out of regression, %0d held jobs, %s %0d",
+               orders_run.late_switches, order_held_jobs, "gate index restarts in an epoch",
+               orders_run.index_restarts);
+      $display("gate order cases: %0d switches of channel 0 as channel 2's enable changed",
+               partner_enable_moved);
     end
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
           && orders_done,
