@@ -92,6 +92,7 @@ module kt_seq_decide
   logic                          by_partner;
   logic                          to_by_partner;
   logic                          joins_schedule;
+  logic                          leaves_partner;
   logic                          leaves_stopped;
   kt_mode_e                      active_mode;
   switch_cfg_t                   switch_cfg;
@@ -127,8 +128,8 @@ module kt_seq_decide
   // old schedule's boundaries, so the old gate it closes is flagged short.
   assign joins_schedule = switch_cfg_q.arm_source == ARM_PARTNER &&
       (loaded_arm_source_i == ARM_OWN || loaded_partner_i != switch_cfg_q.partner);
-  assign leaves_stopped = loaded_arm_source_i == ARM_PARTNER &&
-      switch_cfg_q.arm_source == ARM_OWN && !enable_q[loaded_partner_i];
+  assign leaves_partner = loaded_arm_source_i == ARM_PARTNER && switch_cfg_q.arm_source == ARM_OWN;
+  assign leaves_stopped = leaves_partner && !enable_q[loaded_partner_i];
 
   // record decision
   always_comb begin
@@ -408,8 +409,7 @@ module kt_seq_decide
   `KT_ASSERT(switch_cfg_settled, load |-> switch_cfg_q == switch_cfg)
   // The partner's enable only counts for a channel that leaves its partner's schedule. A partner
   // field that pairs nothing can name a channel whose stop falls at this switch.
-  `KT_ASSERT(
-      partner_enable_settled,
-      (load && loaded_arm_source_i == ARM_PARTNER && switch_cfg_q.arm_source == ARM_OWN) |-> enable_q[loaded_partner_i] == enable_i[loaded_partner_i])
+  `KT_ASSERT(partner_enable_settled,
+             (load && leaves_partner) |-> enable_q[loaded_partner_i] == enable_i[loaded_partner_i])
 
 endmodule
