@@ -27,7 +27,7 @@ module tb_kt_seq;
   // channel ahead of it.
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
-  localparam int ORDER_CASE_CYCLES = 12800;
+  localparam int ORDER_CASE_CYCLES = 16000;
   localparam int RATIO_CASE_CYCLES = 28000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
@@ -190,6 +190,7 @@ module tb_kt_seq;
   ratio_case_source    ratios;
   ratio_case_source    ratios_run;
   int unsigned         order_held_jobs;
+  int unsigned         partner_enable_moved;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -197,6 +198,7 @@ module tb_kt_seq;
   bit                  driven_stamp[NUM_CH];
   logic [CODE_W-1:0]   driven_code[NUM_CH];
   int unsigned         case_total[CASE_COUNT];
+  latest_stamp_t       latest_stamp[NUM_CH];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -217,6 +219,7 @@ module tb_kt_seq;
       end
       sources[ch]  = new(lockstep_records, sample_gap, regression_only);
       models[ch]   = new(ch);
+      latest_stamp[ch] = '{seen: 1'b0, count: '0, fall: 1'b0, named: '0};
       upcoming[ch] = sources[ch].next();
       countdown[ch] = (first_now && ch == 0) ? 0 : int'(upcoming[ch].gap);
       active_cfg[ch] = '{
@@ -277,15 +280,15 @@ module tb_kt_seq;
     return step != '0 && !step[EPOCH_W-1];
   endfunction
 
-  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them.
+  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them. The
+  // gates of one epoch all come from one unit and are checked in order against the model's jobs,
+  // so here only the epoch may not go back. Gate indices need not rise within an epoch, because
+  // a follower's last gates of its old epoch can carry its partner's new indices.
   function automatic void check_order(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch,
                                       logic [GATE_IDX_W-1:0] gate, string source);
-    logic [GATE_IDX_W-1:0] step;
     order_arrivals++;
     if (order_seen[ch]) begin
-      step = gate - order_gate[ch];
-      check(!epoch_older(epoch, order_epoch[ch])
-            && (epoch != order_epoch[ch] || !step[GATE_IDX_W-1]),
+      check(!epoch_older(epoch, order_epoch[ch]),
             $sformatf("channel %0d: %s job of epoch %0d gate %0d after epoch %0d gate %0d", ch,
                       source, epoch, gate, order_epoch[ch], order_gate[ch]));
     end
@@ -716,7 +719,8 @@ module tb_kt_seq;
       old_source = models[ch].partner;
       if (old_source != source && old_source != CH_W'(ch) && driven_now[old_source]
           && models[ch].enabled && models[ch].mode == MODE_TI) begin
-        models[ch].take_old_partner(driven_record[old_source], departure);
+        models[ch].take_old_partner(driven_record[old_source], latest_stamp[old_source],
+                                    departure);
       end
       if (driven_now[source]) begin
         int unsigned after_switch;
@@ -724,10 +728,26 @@ module tb_kt_seq;
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TOTAL
-                                && active_cfg[ch].arm_source == ARM_PARTNER, departure);
+                                && active_cfg[ch].arm_source == ARM_PARTNER,
+                                latest_stamp[source], departure);
         if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
         begin
           totals.window_record(int'(source));
+        end
+      end
+    end
+
+    // each channel's latest stamp, for the skipped-edge check of a later B stamp
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (driven_now[ch] && driven_record[ch].kind == REC_STAMP) begin
+        latest_stamp[ch] = '{
+            seen: 1'b1,
+            count: driven_record[ch].count,
+            fall: driven_record[ch].tag.fall_edge,
+            named: '0
+        };
+        for (int a = 0; a < NUM_CH; a++) begin
+          latest_stamp[ch].named[a] = a != ch && active_cfg[a].partner == CH_W'(ch);
         end
       end
     end
@@ -913,6 +933,7 @@ module tb_kt_seq;
     orders_done = 1'b0;
     ratios_done = 1'b0;
     order_held_jobs = 0;
+    partner_enable_moved = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
         + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES;
 
@@ -1048,6 +1069,14 @@ module tb_kt_seq;
 
       drive(records_on);
       #1 check_lookups();
+
+      // Channel 0's switch record of the gate order cases loads while the enable of the channel
+      // its partner field names, which pairs nothing, changes at the next edge.
+      if (orders != null && u_seq.g_channel[0].u_channel.u_decide.load
+          && u_seq.g_channel[0].u_channel.u_decide.enable_q[2]
+             !== u_seq.g_channel[0].u_channel.u_decide.enable_i[2]) begin
+        partner_enable_moved++;
+      end
       @(negedge clk);
     end
 
@@ -1073,11 +1102,17 @@ module tb_kt_seq;
     end
     check(orders_run != null && orders_run.switches_out == order_case_source::ROUNDS
           && orders_run.late_switches == order_case_source::ROUNDS
-          && order_held_jobs >= order_case_source::ROUNDS,
-          "gate order cases: a late switch out of regression missing, or gate 0's job not held");
+          && order_held_jobs >= order_case_source::ROUNDS && orders_run.index_restarts == 1
+          && partner_enable_moved != 0,
+          {"gate order cases: a late switch out of regression missing, gate 0's job not held, ",
+           "no gate index restart within an epoch, or no switch as the partner field's channel ",
+           "changed its enable"});
     if (orders_run != null) begin
-      $display("gate order cases: %0d late switches out of regression, %0d held jobs",
-               orders_run.late_switches, order_held_jobs);
+      $display("gate order cases: %0d late switches out of regression, %0d held jobs, %s %0d",
+               orders_run.late_switches, order_held_jobs, "gate index restarts in an epoch",
+               orders_run.index_restarts);
+      $display("gate order cases: %0d switches of channel 0 as channel 2's enable changed",
+               partner_enable_moved);
     end
     check(ratios_run != null && ratios_run.switch_older == ratio_case_source::ROUNDS
           && ratios_run.stop_b_first == ratio_case_source::ROUNDS
@@ -1094,7 +1129,7 @@ module tb_kt_seq;
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0
-          && move_run.window_same_cycle != 0,
+          && move_run.window_same_cycle != 0 && move_run.late_switches != 0,
           "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
@@ -1103,6 +1138,7 @@ module tb_kt_seq;
                move_run.window_moves, move_run.window_answers);
       $display("  of them late behind the new partner's records %0d, with its switch stamp %0d",
                move_run.window_late, move_run.window_same_cycle);
+      $display("new partner's switch stamps late past the threshold %0d", move_run.late_switches);
     end
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
