@@ -278,6 +278,11 @@ lsq_input_stop                 the input stops mid-gate in regression mode
 lsq_full_load                  regression on every channel at 10 us gates, a commit at every
                                boundary, no job lost
 precision_short                four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
+ring_error_burst               SLVERR on a stream burst answered one or two cycles after its
+                               last beat, while records wait in the FIFO and the address
+                               slot has just come free: no burst after the response, HEAD
+                               at the error burst, and after each of eight ring changes every
+                               other record in the old ring, the new ring or counted lost
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and

@@ -93,6 +93,7 @@
     // read may skip up to this many expected records.
     int unsigned skip_allowed;
     longint unsigned skipped;
+    longint unsigned dropped;
 
     // the ring writer exists in the design and its registers are checked by
     // the ring checker instead of being expected to read 0
@@ -133,6 +134,7 @@
       lost = 0;
       skip_allowed = 0;
       skipped = 0;
+      dropped = 0;
     endfunction
 
     function void remember(int ch, int kind, bit trig, bit boundary, bit fall, bit [31:0] epoch, bit [31:0] gate,
@@ -304,12 +306,27 @@
       skip_allowed = 0;
     endfunction
 
+    // A record that the ring lost without counting it, known by its
+    // content. It leaves the expected records wherever it waits; returns 0
+    // when no expected record has that content.
+    function bit drop(bit [127:0] bits);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        foreach (pending[ch][i]) begin
+          if (srec_pack(pending[ch][i]) != bits) continue;
+          pending[ch].delete(i);
+          dropped++;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // after the channels stopped and the ring drained, nothing may be left over
     function void check_drained(string what);
       checks++;
       if (waiting() != 0)
         fail($sformatf("%s: %0d expected records never reached the ring (%0d read, %0d stood for by overflow records, %0d skipped), first %s",
-                       what, waiting(), consumed - lost - skipped, lost, skipped, srec_describe(pending[first_channel()][0])));
+                       what, waiting(), consumed - lost - skipped, lost, skipped + dropped, srec_describe(pending[first_channel()][0])));
     endfunction
   endclass
 

@@ -8,6 +8,11 @@ typedef struct {
   int        ring;
   int        beats_seen;
   bit [1:0]  resp;
+  // cycles of the first AWVALID, the address handshake and the response
+  longint unsigned valid_cycle;
+  longint unsigned address_cycle;
+  longint unsigned response_cycle;
+  bit [63:0] beats[16];
 } kt_axi_burst_t;
 
 typedef struct {
@@ -17,7 +22,17 @@ typedef struct {
   int unsigned     bytes;
   int              ring;
   longint unsigned ready_tick;
+  kt_axi_burst_t   burst;
 } kt_axi_response_t;
+
+// steps of a planned error response
+typedef enum int {
+  PLAN_OFF,
+  PLAN_HOLD,
+  PLAN_RELEASE,
+  PLAN_LAST_BEAT,
+  PLAN_RESPONSE
+} kt_axi_plan_t;
 
 // one address range that a ring may write, the current one or one being drained
 typedef struct {
@@ -40,6 +55,8 @@ class kt_axi_mem;
   real               stall_chance = 0.0005;
   int unsigned       stall_max = 480;
   int unsigned       response_delay_max = 20;
+  // cycles from the last beat to BVALID, before the random part
+  int unsigned       response_lead = 2;
   int unsigned       max_beats = 16;
 
   // ready in the first cycle after a reset, for the handshake-after-reset test
@@ -61,6 +78,10 @@ class kt_axi_mem;
   int unsigned       max_outstanding = 4;
 
   kt_axi_burst_t     addresses[$];
+  kt_axi_burst_t     finished[$];
+  bit                keep_finished;
+  longint unsigned   valid_since;
+  bit                valid_seen;
   kt_axi_response_t  responses[$];
   bit [63:0]         early_data[$];
   bit [7:0]          early_strb[$];
@@ -78,6 +99,23 @@ class kt_axi_mem;
   int unsigned       outstanding[2];
   int unsigned       outstanding_max[2];
   int unsigned       first_cycle_handshakes;
+
+  // A planned error: the memory holds the ring's write data once no more
+  // than `plan_limit` of its bursts are out and takes no further address,
+  // so records pile up in the FIFO behind a waiting address. The oldest
+  // burst then gets the error, BVALID comes `plan_delay` + 1 cycles after
+  // its last beat, and the waiting address is taken in the cycle before
+  // that response.
+  kt_axi_plan_t      plan = PLAN_OFF;
+  int                plan_ring;
+  int unsigned       plan_limit;
+  int unsigned       plan_delay;
+  longint unsigned   plan_last_cycle;
+  longint unsigned   plan_address_cycle;
+  longint unsigned   plan_error_cycle;
+  int unsigned       plan_outstanding;
+  bit                aw_waiting;
+  bit                w_waiting;
 
   function new(virtual kt_axi_if vif, virtual kt_sys_if sys, real drive_ps);
     this.vif = vif;
@@ -158,6 +196,8 @@ class kt_axi_mem;
     acked.delete();
     stall_left = 0;
     outstanding = '{0, 0};
+    valid_seen = 1'b0;
+    plan = PLAN_OFF;
   endfunction
 
   function void take_address();
@@ -170,6 +210,9 @@ class kt_axi_mem;
     burst.size = vif.awsize;
     burst.beats_seen = 0;
     burst.resp = 2'b00;
+    burst.valid_cycle = valid_since;
+    burst.address_cycle = sys.cycle;
+    burst.response_cycle = 0;
     bytes = (uint64_t'(burst.len) + 1) << burst.size;
     rule(vif.awburst == 2'b01, $sformatf("burst type %0d, only INCR is used", vif.awburst));
     rule(burst.size == 3'd3, $sformatf("AWSIZE %0d, the rings are written in 64-bit beats", burst.size));
@@ -231,6 +274,7 @@ class kt_axi_mem;
     for (int b = 0; b < 8; b++) begin
       if (strb[b]) memory[{beat_addr[31:3], 3'b000} + b] = data[8*b +: 8];
     end
+    if (index < 16) addresses[0].beats[index] = data;
     rule(last == (index == int'(addresses[0].len)),
          $sformatf("WLAST %0d on beat %0d of %0d", last, index + 1, int'(addresses[0].len) + 1));
     addresses[0].beats_seen++;
@@ -241,7 +285,12 @@ class kt_axi_mem;
       response.addr = addresses[0].addr;
       response.bytes = (int'(addresses[0].len) + 1) << addresses[0].size;
       response.ring = addresses[0].ring;
-      response.ready_tick = tick + 1 + uint64_t'($urandom_range(response_delay_max, 0));
+      response.ready_tick = tick + uint64_t'(response_lead) - 1 + uint64_t'($urandom_range(response_delay_max, 0));
+      if (plan == PLAN_LAST_BEAT && addresses[0].resp != 2'b00) begin
+        response.ready_tick = tick + uint64_t'(plan_delay);
+        plan_last_cycle = sys.cycle;
+      end
+      response.burst = addresses[0];
       responses.push_back(response);
       void'(addresses.pop_front());
     end
@@ -250,10 +299,74 @@ class kt_axi_mem;
   function void take_response();
     kt_axi_response_t response;
     response = responses.pop_front();
+    if (plan == PLAN_RESPONSE && response.resp != 2'b00 && response.ring == plan_ring) begin
+      plan_error_cycle = sys.cycle;
+      plan_outstanding = outstanding[response.ring];
+      plan = PLAN_OFF;
+    end
+    response.burst.response_cycle = sys.cycle;
+    if (keep_finished) finished.push_back(response.burst);
     outstanding[response.ring]--;
     if (response.resp == 2'b00) begin
       for (int unsigned i = 0; i < response.bytes; i++) acked[response.addr + i] = 1'b1;
     end
+  endfunction
+
+  // hold the ring's data and let at most `limit` of its bursts be outstanding
+  function void plan_hold(int ring, int unsigned limit);
+    plan_ring = ring;
+    plan_limit = limit;
+    plan_error_cycle = 0;
+    plan_address_cycle = 0;
+    plan_last_cycle = 0;
+    plan = PLAN_HOLD;
+  endfunction
+
+  // the oldest burst of the ring that waits for data gets `resp`; returns 0
+  // when none waits
+  function bit plan_error(bit [1:0] resp, int unsigned delay);
+    foreach (addresses[i]) begin
+      if (addresses[i].ring != plan_ring) continue;
+      if (i != 0) return 1'b0;
+      addresses[i].resp = resp;
+      errors_sent[plan_ring]++;
+      error_addr[plan_ring] = addresses[i].addr;
+      plan_delay = delay;
+      plan = PLAN_RELEASE;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // readies of the next cycle while a plan runs
+  function void drive_plan();
+    case (plan)
+      PLAN_HOLD: begin
+        vif.wready = outstanding[plan_ring] > plan_limit && vif.wready;
+        vif.awready = outstanding[plan_ring] < plan_limit && vif.awready;
+      end
+      PLAN_RELEASE: begin
+        // the last beat of the error burst is taken only once it waits, so
+        // that its cycle is known one cycle ahead
+        vif.awready = 1'b0;
+        vif.wready = 1'b0;
+        if (addresses.size() != 0 && addresses[0].beats_seen < int'(addresses[0].len)) vif.wready = 1'b1;
+        else if (addresses.size() != 0 && w_waiting) begin
+          vif.wready = 1'b1;
+          vif.awready = plan_delay == 0;
+          plan = PLAN_LAST_BEAT;
+        end
+      end
+      PLAN_LAST_BEAT: begin
+        vif.wready = 1'b0;
+        vif.awready = plan_delay == 1;
+        plan = PLAN_RESPONSE;
+      end
+      default: begin
+        vif.wready = 1'b0;
+        vif.awready = 1'b0;
+      end
+    endcase
   endfunction
 
   function int unsigned bytes_written();
@@ -305,7 +418,17 @@ class kt_axi_mem;
       b_go = (vif.bvalid === 1'b1) && (vif.bready === 1'b1);
       if (first_cycle && (aw_go || w_go)) first_cycle_handshakes++;
       first_cycle = 1'b0;
-      if (aw_go) take_address();
+      if (vif.awvalid === 1'b1 && !valid_seen) begin
+        valid_seen = 1'b1;
+        valid_since = sys.cycle;
+      end
+      aw_waiting = vif.awvalid === 1'b1 && !aw_go;
+      w_waiting = vif.wvalid === 1'b1 && !w_go;
+      if (aw_go) begin
+        take_address();
+        valid_seen = 1'b0;
+        if (plan == PLAN_LAST_BEAT || plan == PLAN_RESPONSE) plan_address_cycle = sys.cycle;
+      end
       while (addresses.size() != 0 && early_data.size() != 0) begin
         data = early_data.pop_front();
         strb = early_strb.pop_front();
@@ -329,6 +452,7 @@ class kt_axi_mem;
         vif.awready = ($urandom_range(999, 0) < int'(aw_ready_chance * 1000.0));
         vif.wready = ($urandom_range(999, 0) < int'(w_ready_chance * 1000.0));
       end
+      if (plan != PLAN_OFF) drive_plan();
       // responses in order; a shown response is held until taken
       if (vif.bvalid === 1'b1 && !b_go) begin
       end else if (responses.size() != 0 && responses[0].ready_tick <= tick && stall_left == 0) begin
