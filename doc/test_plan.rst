@@ -283,6 +283,19 @@ ring_error_burst               SLVERR on a stream burst answered one or two cycl
                                slot has just come free: no burst after the response, HEAD
                                at the error burst, and after each of eight ring changes every
                                other record in the old ring, the new ring or counted lost
+mode_interval_previous_pulse   a pulse width channel becomes B of a time interval A, and its
+                               switch arm, late behind a pulse width arm, takes the next edge
+                               one count above its last pulse width stamp: gate 0 uses it
+mode_interval_previous_other   the same for a B whose last stamp was taken as B of another
+                               time interval channel, its input silent up to T + 1,600
+mode_interval_previous_ratio   the same for a channel that joins a ratio A, which named
+                               another partner, as B of that A in time interval
+seq_order_follower_move        a follower moved to another leader while its old leader
+                               switches first, so its old epoch's last gates take the
+                               leader's new indices from 0; results leave in close order
+seq_partner_stop_near_switch   a regression channel whose partner field names a pulse width
+                               channel switches while that channel is stopped, the stop swept
+                               across the cycle in which the switch record reaches kt_seq
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and

@@ -1844,13 +1844,15 @@ package kt_ref_pkg;
       room.result(cycle, ch, gate_result, epoch, gate);
     endfunction
 
-    // A channel's gate results leave kt_fin by epoch, then gate index, and
-    // exactly in the order the model closed the gates.
+    // A channel's gate results leave kt_fin by epoch, and exactly in the
+    // order the model closed the gates. Gate indices need not rise within an
+    // epoch, because a follower whose partner switches first takes the
+    // partner's new indices from 0 until its own switch.
     function void gate_order(int ch, fin_out_t out);
       checks++;
       if (fin_order_seen[ch]) begin
         int epoch_order = $signed(out.epoch - fin_order_last[ch].epoch);
-        if (epoch_order < 0 || (epoch_order == 0 && $signed(out.gate - fin_order_last[ch].gate) < 0))
+        if (epoch_order < 0)
           fail($sformatf("ch%0d: result of epoch %0d gate %0d left kt_fin in cycle %0d after epoch %0d gate %0d",
                          ch, out.epoch, out.gate, out.cycle, fin_order_last[ch].epoch, fin_order_last[ch].gate));
       end

@@ -186,11 +186,330 @@ class kt_test_ring_error_burst extends kt_stream_test;
   endtask
 endclass
 
+// Time interval pairings after which B's previous stamp was not taken as a
+// record of B by A's sequencer, and commits that meet two sequencer checks
+class kt_test_port_cases extends kt_test_gate;
+
+  function new(kt_env env, string scenario);
+    super.new(env, scenario);
+  endfunction
+
+  function longint unsigned budget();
+    return 1_000_000;
+  endfunction
+
+  task body();
+    env.model.stream.keep_history = 1'b1;
+    collect(4'b1111);
+    case (scenario)
+      "mode_interval_previous_pulse": previous_stamp(0);
+      "mode_interval_previous_other": previous_stamp(1);
+      "mode_interval_previous_ratio": previous_stamp(2);
+      "seq_order_follower_move": follower_move();
+      "seq_partner_stop_near_switch": partner_stop_near_switch();
+      default: env.fail($sformatf("no scenario %s", scenario));
+    endcase
+  endtask
+
+  // Settings of the three channels before a pairing (`paired` clear) and
+  // after it. A is channel 0 at 30 MHz and B is channel 1 on a 64 kHz input
+  // (one edge in 1,500 cycles, 85 % duty), H = 0.
+  //   pulse  channel 0 in mode 0 (S = 3,000, G = 1, TIMEOUT 400), channel 1
+  //          in pulse width (S = 960, G = 2, TIMEOUT 900, rising edge)
+  //   other  channel 1 is B of channel 2 (TIMEOUT 1,500), a time interval A
+  //          at S = 960 and G = 20, channel 0 as in the pulse form
+  //   ratio  channel 0 is a ratio A (S = 3,000, G = 1) with channel 2 as its
+  //          B, and channel 1 runs mode 0 at S = 960, G = 2 (TIMEOUT 1,500)
+  // After the pairing A is in time interval with B at S = 3,000 and G = 1,
+  // B's TIMEOUT is 4,000, and channel 2 runs mode 0 on its own schedule.
+  function void previous_settings(int variant, bit paired);
+    real a_hz = 30.0e6;
+    real b_hz = 64.0e3;
+    if (paired) begin
+      interval_pair(0, 1, 3_000, 1, a_hz, 0);
+      env.settings[0].timeout = 400;
+      env.settings[1].timeout = 4_000;
+      if (variant != 0) env.settings[2] = recip(2, 960, 2, a_hz, 400);
+      return;
+    end
+    case (variant)
+      0: begin
+        env.settings[0] = recip(0, 3_000, 1, a_hz, 400);
+        env.settings[1] = pulse(1, 960, 2, b_hz);
+        env.settings[1].timeout = 900;
+      end
+      1: begin
+        env.settings[0] = recip(0, 3_000, 1, a_hz, 400);
+        interval_pair(2, 1, 960, 20, a_hz, 0);
+        env.settings[2].timeout = 400;
+        env.settings[1].timeout = 1_500;
+      end
+      default: begin
+        interval_pair(0, 2, 3_000, 1, a_hz, 0);
+        env.settings[0].mode = 3'd2;
+        env.settings[0].timeout = 400;
+        env.settings[2].timeout = 400;
+        env.settings[1] = recip(1, 960, 2, b_hz, 1_500);
+      end
+    endcase
+  endfunction
+
+  // B's input falls silent right after its next capture from cycle `from`
+  // on, and comes back with an edge at `resume`
+  task silence_after_capture(int ch, longint unsigned from, real resume, string what);
+    int unsigned seen;
+    env.wait_until_cycle(from);
+    seen = env.fe[ch].capture_count;
+    while (env.fe[ch].capture_count == seen && real'(env.sys.cycle) < resume - 2_000.0) env.wait_cycles(1);
+    env.check(env.fe[ch].capture_count != seen, $sformatf("%s: a capture of channel %0d from cycle %0d", what, ch,
+                                                          from));
+    restart_input(ch, resume);
+  endtask
+
+  // Each round sets up the channels before the pairing, lets them run, and
+  // commits the pairing, which switches A at its boundary T. B's switch arm
+  // must go out late behind an arm of B's previous settings and take the
+  // next rising edge, one count above B's last stamp, which reached kt_seq
+  // before T and was no B stamp of A. In the pulse form B's pulse width arms
+  // hold it, as they fall. In the other two B's input falls silent right
+  // after a capture well before T and comes back at T + 1,600, so B's arm
+  // that is out at T times out after T, its record is empty, and the switch
+  // arm takes the edge at T + 1,600. Gate 0 of each new epoch must use the
+  // interval to that switch stamp.
+  task previous_stamp(int variant);
+    localparam int ROUNDS = 8;
+    bit [3:0] mask = variant == 0 ? 4'b0011 : 4'b0111;
+    int unsigned epochs[$];
+    int unsigned before_epochs[$];
+    int unsigned reached = 0;
+    bit ok;
+
+    env.continuity_strict = 1'b0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned switch_tick;
+      longint unsigned cycle;
+      string what = $sformatf("round %0d", round);
+      previous_settings(variant, 1'b0);
+      signal(0, 30.0e6, 1.0e-6, 3.0);
+      signal(1, 64.0e3, -2.0e-6, 3.0, 0.0, 0.85);
+      signal(2, 30.0e6, 2.0e-6, 3.0);
+      start_named(mask, ok);
+      if (!ok) return;
+      before_epochs.push_back(env.epoch);
+      env.wait_cycles(uint64_t'($urandom_range(6_000, 3_000)));
+
+      // the pairing switches A at a boundary T, before channel 2's next one
+      previous_settings(variant, 1'b1);
+      do begin
+        env.wait_cycles(1);
+        switch_tick = next_boundary(0);
+      end while (switch_tick == kt_ref_pkg::NEVER || switch_tick < env.sys.cycle + 2_600
+                 || (variant == 1 && next_boundary(2) < switch_tick + 100));
+      commit_named(mask, ok, cycle);
+      if (!ok) return;
+      env.check(cycle + 2 < switch_tick, $sformatf("%s: commit in %0d before the boundary %0d", what, cycle,
+                                                   switch_tick));
+      epochs.push_back(env.epoch);
+      if (variant != 0) silence_after_capture(1, switch_tick - 2_500, real'(switch_tick) + 1_600.5, what);
+      env.wait_not_pending(mask, 20_000, "pairing");
+      env.wait_cycles(8_000);
+    end
+    stop_channels(mask, 20_000);
+    env.wait_cycles(3_000);
+
+    foreach (epochs[i]) begin
+      kt_ref_pkg::hist_t records[$];
+      kt_ref_gate_sums sums = env.model.channels[0].interval_gates.find(epochs[i], 0);
+      int first = -1;
+      int previous = -1;
+      bit met;
+      kt_result_t list[$];
+      history(1, records);
+      foreach (records[k]) if (records[k].epoch == epochs[i]) begin first = k; break; end
+      for (int k = first - 1; k >= 0; k--) if (records[k].kind == kt_ref_pkg::REC_KIND_STAMP) begin previous = k; break; end
+      if (first < 0 || previous < 0) begin
+        env.fail($sformatf("pairing into epoch %0d: B's switch record or an earlier stamp not found", epochs[i]));
+        continue;
+      end
+      met = records[first].kind == kt_ref_pkg::REC_KIND_STAMP && records[first].late
+            && records[previous].epoch == before_epochs[i] && records[first].count == records[previous].count + 1
+            && records[first].fall == records[previous].fall && sums != null && sums.used != 0;
+      env.note($sformatf("pairing into epoch %0d: B's switch record %s late %0d count %0d, previous stamp epoch %0d count %0d; gate 0 used %0d ambiguous %0d",
+                         epochs[i], records[first].kind == kt_ref_pkg::REC_KIND_STAMP ? "stamp" : "not a stamp",
+                         records[first].late, records[first].count, records[previous].epoch, records[previous].count,
+                         sums == null ? 0 : sums.used, sums == null ? 0 : sums.ambiguous));
+      if (!met) continue;
+      reached++;
+      epoch_results(0, epochs[i], list);
+      env.check(list.size() != 0 && list[0].gate == 0 && list[0].delta_count != 0 && !list[0].header.flags.ambiguous
+                && !list[0].header.flags.no_data,
+                $sformatf("pairing into epoch %0d: gate 0 uses B's late switch stamp, one count above B's previous stamp (%s)",
+                          epochs[i], list.size() != 0 ? env.describe_result(list[0]) : "no result"));
+    end
+    env.note($sformatf("pairings whose gate 0 used a late B stamp checked against a stamp from before the pairing: %0d of %0d",
+                       reached, ROUNDS));
+    env.check(reached >= (variant == 0 ? ROUNDS / 4 : ROUNDS - 1),
+              $sformatf("reached: %0d of %0d pairings checked against B's stamp from before them", reached, ROUNDS));
+    env.check(check_interval(0, "pairings") >= 2 * ROUNDS, "time interval results replayed");
+    if (variant == 0) env.check(check_pulse(1, "pulse width before the pairings") >= ROUNDS, "pulse width results replayed");
+    if (variant == 1) env.check(check_interval(2, "the other time interval A") >= ROUNDS,
+                                "time interval results of channel 2 replayed");
+  endtask
+
+  // Channel 0 (S = 96, G = 10) leads channel 1, channel 3 runs at S = 96,
+  // G = 60. Right after a boundary of channel 3, COMMIT 0xB moves channel 1
+  // to partner 3. Channel 0 switches at its next boundary, and channel 1
+  // follows it with channel 0's new boundaries and gate indices, from 0,
+  // until channel 3's boundary some 5,000 cycles later, still in its old
+  // epoch. A commit then moves channel 1 back to channel 0.
+  task follower_move();
+    localparam int ROUNDS = 3;
+    int unsigned reached = 0;
+    bit ok;
+    env.continuity_strict = 1'b0;
+    signal(0, 10.0e6, 1.0e-6, 3.0);
+    signal(1, 10.3e6, -2.0e-6, 3.0);
+    signal(3, 9.7e6, 3.0e-6, 3.0);
+    env.settings[0] = recip(0, 96, 10, 10.0e6, 3_000);
+    env.settings[1] = recip(1, 96, 10, 10.3e6, 3_000);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    env.settings[3] = recip(3, 96, 60, 9.7e6, 3_000);
+    start_named(4'b1011, ok);
+    if (!ok) return;
+    env.wait_cycles(uint64_t'($urandom_range(3_000, 1_500)));
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned cycle;
+      int unsigned epoch_before = env.model.channels[1].epoch;
+      bit [31:0] last_gate;
+      bit have_gate = 1'b0;
+      int unsigned lower = 0;
+      do env.wait_cycles(1);
+      while (next_boundary(3) == kt_ref_pkg::NEVER || next_boundary(3) < env.sys.cycle + 5_000);
+      env.settings[1].partner = 2'd3;
+      commit_named(4'b1011, ok, cycle);
+      if (!ok) return;
+      env.wait_not_pending(4'b1011, 20_000, "channel 1 to partner 3");
+      env.wait_cycles(3_000);
+      foreach (env.model.channels[1].results[i]) begin
+        kt_ref_pkg::kt_ref_result result = env.model.channels[1].results[i];
+        if (result.words[1] != epoch_before) continue;
+        if (have_gate && $signed(result.words[2] - last_gate) < 0) lower++;
+        last_gate = result.words[2];
+        have_gate = 1'b1;
+      end
+      env.note($sformatf("round %0d: channel 1's epoch %0d has %0d gates with a lower index than the gate before",
+                         round, epoch_before, lower));
+      if (lower > 0) reached++;
+
+      env.settings[1].partner = 2'd0;
+      commit_named(4'b1011, ok, cycle);
+      if (!ok) return;
+      env.wait_not_pending(4'b1011, 20_000, "channel 1 back to partner 0");
+      env.wait_cycles(uint64_t'($urandom_range(2_000, 500)));
+    end
+    stop_mid_gate(4'b1011);
+    env.wait_cycles(3_000);
+    expect_all_out(4'b1011, "follower moved to another partner");
+    env.check(reached == ROUNDS, $sformatf("reached: %0d of %0d moves gave the follower gate indices from 0 in its old epoch",
+                                           reached, ROUNDS));
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (ch != 2) env.check(env.results[ch].size() == env.model.channels[ch].results.size(),
+                             $sformatf("channel %0d: %0d results read, the model closed %0d gates", ch,
+                                       env.results[ch].size(), env.model.channels[ch].results.size()));
+  endtask
+
+  // Channel 0 runs regression on its own schedule (S = 96, G = 10 or 12) on
+  // 24 MHz, so its edges keep their place against its ticks, with partner
+  // field 2, and channel 2 runs pulse width on its own at
+  // 100 kHz, 10 MHz or 2 MHz. Each round a commit of channel 0 alone
+  // switches it at its next boundary b, and a commit of channel 2 alone
+  // stops it in w + 2, swept from b + 10 to b + 18 over the rounds, so that
+  // the stop falls on every cycle around the one in which channel 0's switch
+  // record reaches kt_seq (b + 12 to b + 15).
+  task partner_stop_near_switch();
+    localparam int TARGETS = 9;
+    real pulse_hz[3] = '{100.0e3, 10.0e6, 2.0e6};
+    longint unsigned latency = 6;
+    int offsets[int];
+    bit ok;
+    signal(0, 24.0e6, 0.0, 3.0);
+    signal(2, pulse_hz[0], 2.0e-6, 3.0, 0.0, 0.3);
+    env.settings[0] = recip(0, 96, 10, 24.0e6, 3_000);
+    env.settings[0].mode = 3'd1;
+    env.settings[0].partner = 2'd2;
+    env.settings[2] = pulse(2, 960, 2, pulse_hz[0]);
+    start_named(4'b0101, ok);
+    if (!ok) return;
+    env.wait_cycles(3_000);
+    for (int round = 0; round < 5 * TARGETS; round++) begin
+      longint unsigned boundary;
+      longint unsigned target = longint'(10 + round / 5);
+      longint unsigned call;
+      longint unsigned w;
+      longint unsigned cycle;
+      int unsigned epoch;
+      longint unsigned arrival = 0;
+      bit [3:0] code;
+      kt_ref_pkg::hist_t records[$];
+
+      env.settings[0].gate = round % 2 == 0 ? 12 : 10;
+      env.set_channel(2, disabled(env.settings[2]));
+      do begin
+        env.wait_cycles(1);
+        boundary = next_boundary(0);
+      end while (boundary == kt_ref_pkg::NEVER || boundary < env.sys.cycle + 300);
+      commit_named(4'b0001, ok, cycle);
+      if (!ok) return;
+      epoch = env.epoch;
+      env.check(cycle + 2 < boundary, $sformatf("round %0d: commit of channel 0 in %0d before its boundary %0d", round,
+                                                cycle, boundary));
+
+      // the stop of channel 2 in b + target
+      env.wait_until_cycle(boundary + target - 2 - latency);
+      call = env.sys.cycle;
+      env.host.next_gap = 0;
+      env.commit(4'b0100, 1'b0, ok, code, w);
+      latency = w - call;
+      env.check(ok, $sformatf("round %0d: stop of channel 2 accepted (code %0d)", round, code));
+      if (!ok) return;
+      env.wait_not_pending(4'b0101, 20_000, "stop near the switch");
+      history(0, records);
+      foreach (records[k]) if (records[k].epoch == epoch) begin arrival = records[k].cycle + kt_ref_pkg::RECORD_TO_SEQ; break; end
+      env.check(arrival != 0, $sformatf("round %0d: channel 0's switch record found", round));
+      if (arrival != 0) begin
+        int offset = int'(longint'(w + 2) - longint'(arrival));
+        offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
+        env.note($sformatf("round %0d (%0.0f kHz): channel 0 switches in %0d, its switch record reaches kt_seq in %0d, channel 2 stops in %0d (b + %0d, record %0d)",
+                           round, pulse_hz[round % 3] / 1.0e3, boundary, arrival, w + 2, w + 2 - boundary, offset));
+      end
+      env.wait_cycles(500);
+      signal(2, pulse_hz[(round + 1) % 3], 2.0e-6, 3.0, 0.0, 0.3);
+      env.settings[2].enable = 1'b1;
+      start_named(4'b0100, ok);
+      if (!ok) return;
+      env.wait_cycles(uint64_t'($urandom_range(1_500, 800)));
+    end
+    stop_mid_gate(4'b0101);
+    env.wait_cycles(3_000);
+    expect_all_out(4'b0101, "stops near a switch");
+    for (int offset = -1; offset <= 3; offset++)
+      env.check(offsets.exists(offset), $sformatf("reached: channel 2 stopped %0d cycles after channel 0's switch record",
+                                                  offset));
+    env.check(check_pulse(2, "pulse width stopped near a switch") >= 4 * TARGETS, "pulse width results replayed");
+  endtask
+endclass
+
 class kt_test_list_port;
   static function kt_test create(string name, kt_env env);
     case (name)
       "ring_error_burst": begin
         kt_test_ring_error_burst test = new(env);
+        return test;
+      end
+      "mode_interval_previous_pulse", "mode_interval_previous_other", "mode_interval_previous_ratio",
+      "seq_order_follower_move", "seq_partner_stop_near_switch": begin
+        kt_test_port_cases test = new(env, name);
         return test;
       end
       default: return null;
