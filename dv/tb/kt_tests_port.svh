@@ -293,6 +293,11 @@ class kt_test_port_cases extends kt_test_gate;
       signal(0, 30.0e6, 1.0e-6, 3.0);
       signal(1, 64.0e3, -2.0e-6, 3.0, 0.0, 0.85);
       signal(2, 30.0e6, 2.0e-6, 3.0);
+      // Channel 1 goes back to channel 2, and channel 2 must switch before
+      // channel 0, or channel 1 would follow channel 0's new gate indices.
+      if (variant == 1 && round > 0)
+        do env.wait_cycles(1);
+        while (next_boundary(0) != kt_ref_pkg::NEVER && next_boundary(0) < env.sys.cycle + 2_400);
       start_named(mask, ok);
       if (!ok) return;
       before_epochs.push_back(env.epoch);
