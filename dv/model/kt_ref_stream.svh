@@ -311,7 +311,7 @@
     // when no expected record has that content.
     function bit drop(bit [127:0] bits);
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        foreach (pending[ch][i]) begin
+        for (int i = 0; i < pending[ch].size(); i++) begin
           if (srec_pack(pending[ch][i]) != bits) continue;
           pending[ch].delete(i);
           dropped++;

@@ -114,7 +114,7 @@ class kt_test_ring_error_burst extends kt_stream_test;
       env.note($sformatf("round %0d: SLVERR response in cycle %0d, %0d cycles after the last beat, address taken in %0d, %0d bursts out, at least %0d records waiting",
                          round, response, response - env.memory.plan_last_cycle, env.memory.plan_address_cycle,
                          env.memory.plan_outstanding, waiting));
-      env.check(response - env.memory.plan_last_cycle == 1 + delay,
+      env.check(response - env.memory.plan_last_cycle == 1 + longint'(delay),
                 $sformatf("round %0d: response %0d cycles after the last beat, %0d planned", round,
                           response - env.memory.plan_last_cycle, 1 + delay));
       if (case_met) reached++;
@@ -449,7 +449,7 @@ class kt_test_port_cases extends kt_test_gate;
     env.wait_cycles(3_000);
     for (int round = 0; round < 5 * TARGETS; round++) begin
       longint unsigned boundary;
-      longint unsigned target = longint'(10 + round / 5);
+      longint unsigned target = 10 + longint'(round) / 5;
       longint unsigned call;
       longint unsigned w;
       longint unsigned cycle;
