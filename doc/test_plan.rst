@@ -190,7 +190,7 @@ mode_regression_to_recip       ten switches of a regression channel to reciproca
                                two samples per channel at the switch and the next tick times
                                out, gate 0 closing at its boundary after the old regression
                                job, results in the order they leave kt_fin
-nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16    R6-2
+nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16     R6-2
                                on an input with one pulse per tick that misses every third
                                pulse, each closing one gate per 960 cycles, flagged missed or
                                no-signal, with 7 or more samples
@@ -269,7 +269,7 @@ cal_timeout                    runs that cannot collect their hits before CAL_TI
 cal_dead_taps                  dead taps fail GAP and keep the old table; a small CAL_MAXBIN
                                fails WIDE
 cal_background                 background runs on four live channels, one result per stamp
-cal_never_idle                 500 kHz at 1 us sampling: calibration arms go first on              DR-9
+cal_never_idle                 500 kHz at 1 us sampling: calibration arms go first on          DR-9
                                deferred ticks and the run completes
 lsq_four                       regression on four channels at 1 MS/s with offset, drift and
                                jitter
