@@ -60,6 +60,12 @@ package kt_seq_tb_pkg;
     CASE_RATIO_NEWER_PARTNER,
     CASE_RATIO_FORCED,
     CASE_RATIO_OLDER_DROPPED,
+    CASE_RATIO_PASSED,
+    CASE_RATIO_PASSED_BY_SWITCH,
+    CASE_RATIO_PASSED_IN_EPOCH,
+    CASE_RATIO_THIRD_TAKEN,
+    CASE_RATIO_THIRD_DROPPED,
+    CASE_RATIO_SOURCE_CHANGE,
     CASE_TI_PAIR_TICK,
     CASE_TI_PAIR_REARMED,
     CASE_TI_EARLY,
@@ -121,8 +127,18 @@ package kt_seq_tb_pkg;
     CASE_TI_WINDOW_AHEAD,
     CASE_TI_WINDOW_OTHER,
     CASE_TI_WINDOW_BOTH,
+    CASE_TI_PREVIOUS_UNNAMED,
     CASE_COUNT
   } case_e;
+
+  // A channel's latest stamp, whatever its class, epoch or role, and the channels whose active
+  // partner setting named it then. A later stamp of the channel as B is checked against it.
+  typedef struct {
+    bit                 seen;
+    logic [COUNT_W-1:0] count;
+    bit                 fall;
+    logic [NUM_CH-1:0]  named;
+  } latest_stamp_t;
 
   // one record as the capture unit would hand it over
   class stimulus;
@@ -824,7 +840,10 @@ package kt_seq_tb_pkg;
   // cycles late, and the old B's re-arm answer and its own switch stamp come in between, so that
   // they still meet A's waiting measurement. One epoch in three has a holdoff of 215 cycles,
   // past A's next tick, so that some of those answers come before the threshold, and one answer
-  // in four is empty.
+  // in four is empty. In two of three moves without that window, or where the old B answers
+  // early in it, the new B's switch arm waits behind an arm of its own schedule and captures its
+  // next edge late, past A's threshold, one or two edges above the stamp of its own schedule
+  // before it.
   // How the records of a move fall into the window before A's late switch stamp: the old
   // partner answers early, or late behind a record of the new partner's own schedule and the new
   // partner's switch stamp, or in the cycle of the new partner's switch stamp.
@@ -860,6 +879,7 @@ package kt_seq_tb_pkg;
     int                    switch_at;
     int                    a_switch_at;
     bit                    window;
+    bit                    late_switch;
     window_kind_e          window_kind;
     int unsigned           holdoff_cycles;
     int                    settings_at[$];
@@ -873,6 +893,7 @@ package kt_seq_tb_pkg;
     int unsigned           window_answers;
     int unsigned           window_late;
     int unsigned           window_same_cycle;
+    int unsigned           late_switches;
 
     function new(int start);
       tick_time = start;
@@ -894,6 +915,8 @@ package kt_seq_tb_pkg;
       window_answers = 0;
       window_late = 0;
       window_same_cycle = 0;
+      late_switch = 1'b0;
+      late_switches = 0;
       ticks = 0;
       gate = '0;
       moves = 0;
@@ -1024,6 +1047,8 @@ package kt_seq_tb_pkg;
           if (partner != 0) window_kind = window_kind_e'($urandom_range(0, 2));
         end
         a_switch_at = a_at;
+        late_switch = (!window || window_kind == WINDOW_EARLY) && partner != 0
+            && old_partner != 0 && holdoff_cycles == HOLDOFF_CYCLES && $urandom_range(0, 2) != 0;
 
         // a capture of the new partner's own schedule, late, before its switch stamp
         if (window && window_kind == WINDOW_LATE) begin
@@ -1048,12 +1073,24 @@ package kt_seq_tb_pkg;
           // the new B's switch stamp comes before A's half of the time, and always before it
           // when the old partner answers late
           int b_at;
+          logic [COUNT_W-1:0] count_before;
+          stimulus b_switch;
           b_at = tick_time + int'($urandom_range(3, 10));
           if (switch_arm) begin
             b_at = a_switch_at + (($urandom_range(0, 1) == 0) ? -3 : 3);
             if (window && window_kind != WINDOW_EARLY) b_at = a_switch_at - 3;
+            if (late_switch) b_at = a_switch_at + HOLDOFF_CYCLES + int'($urandom_range(2, 8));
           end
-          void'(record(ch, b_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A)));
+          count_before = count[ch];
+          b_switch = record(ch, b_at, REC_STAMP, switch_arm, boundary, tick_number, CH_W'(CH_A));
+          if (switch_arm && late_switch) begin
+            // the first one shows no skipped edge, later ones skip one edge now and then
+            count[ch] = count_before + 1'b1;
+            if (late_switches != 0 && $urandom_range(0, 3) == 0) count[ch] = count[ch] + 1'b1;
+            b_switch.cap.count = count[ch];
+            b_switch.cap.tag.late = 1'b1;
+            late_switches++;
+          end
         end else begin
           // a channel on its own schedule, half a tick later, or the old B's switch stamp
           // before A's late one
@@ -1572,18 +1609,29 @@ package kt_seq_tb_pkg;
     int                    last_job_record;
     int                    record_index;
 
-    // ratio: the gate waiting for the partner's, and the partner's gates not yet used
+    // ratio: the gate waiting for the partner's, and the kept partner's gates not yet used and
+    // its latest position
     bit                    pending;
     kt_fin_job_t           pending_job;
     bit                    pending_several;
     logic [CH_W-1:0]       pending_partner;
     model_close_t          partner_gates[$];
+    bit                    kept_valid;
+    logic [CH_W-1:0]       kept_source;
+    bit                    position_valid;
+    logic [EPOCH_W-1:0]    position_epoch;
+    logic [GATE_IDX_W-1:0] position_gate;
+    bit                    compared_pop;
+
+    // this channel's own position, as its record of the cycle gives it to a ratio partner
+    bit                    located;
+    logic [EPOCH_W-1:0]    located_epoch;
+    logic [GATE_IDX_W-1:0] located_gate;
 
     // time interval: the measurement waiting for B and the gate's figures
     bit                    waiting;
     logic [TS_W-1:0]       waiting_ts;
     logic [TS_W-1:0]       threshold;
-    logic [COUNT_W-1:0]    b_previous_count;
     logic [COUNT_W-1:0]    used;
     logic [SAMPLES_W-1:0]  ambiguous;
     logic [TS_W-1:0]       minimum;
@@ -1597,9 +1645,6 @@ package kt_seq_tb_pkg;
     bit                    latest_ours;
     int                    b_source;
     bit                    moved;
-    bit                    b_previous_fall;
-    logic [COUNT_W-1:0]    old_previous_count;
-    bit                    old_previous_fall;
     bit                    paused;
     bit                    total_waiting;
     int                    old_partner_cycle;
@@ -1627,8 +1672,6 @@ package kt_seq_tb_pkg;
       gate_gap        = 1'b0;
       gate_marked     = 1'b0;
       wait_after_boundary = 1'b0;
-      old_previous_count = '0;
-      old_previous_fall = 1'b0;
       mode            = MODE_RECIP;
       fall_edge       = 1'b0;
       partner         = CH_W'(channel);
@@ -1640,6 +1683,15 @@ package kt_seq_tb_pkg;
       last_job_record = -10;
       record_index    = 0;
       pending         = 1'b0;
+      kept_valid      = 1'b0;
+      kept_source     = '0;
+      position_valid  = 1'b0;
+      position_epoch  = '0;
+      position_gate   = '0;
+      compared_pop    = 1'b0;
+      located         = 1'b0;
+      located_epoch   = '0;
+      located_gate    = '0;
       holdoff         = '0;
       waiting         = 1'b0;
       used            = '0;
@@ -1655,7 +1707,6 @@ package kt_seq_tb_pkg;
       latest_ours     = 1'b0;
       b_source        = -1;
       moved           = 1'b0;
-      b_previous_fall = 1'b0;
       paused          = 1'b0;
       total_waiting   = 1'b0;
       old_partner_cycle = -1;
@@ -1953,24 +2004,31 @@ package kt_seq_tb_pkg;
       return job;
     endfunction
 
-    // one gate of the partner, oldest first, at most two kept
-    function void offer(model_close_t gate);
-      partner_gates.push_back(gate);
-      if (partner_gates.size() > 2) begin
-        void'(partner_gates.pop_front());
-      end
+    // B's position is past the waiting gate: a newer epoch, or a higher gate index
+    local function bit position_past();
+      logic [EPOCH_W-1:0] epoch_ahead;
+      logic [GATE_IDX_W-1:0] gate_ahead;
+      if (!position_valid) return 0;
+      epoch_ahead = position_epoch - pending_job.meta.epoch;
+      gate_ahead = position_gate - pending_job.meta.gate;
+      if (epoch_ahead != 0) return !epoch_ahead[EPOCH_W-1];
+      return gate_ahead != 0 && !gate_ahead[GATE_IDX_W-1];
     endfunction
 
-    // match the waiting gate against the partner's gates
-    function void resolve();
-      while (pending && partner_gates.size() != 0) begin
+    // The waiting gate against the oldest kept partner gate, or against the partner's position
+    // when none is kept. Called once per cycle ahead of the cycle's records, so that a gate that
+    // closes is compared from the next cycle on.
+    function void compare();
+      compared_pop = 1'b0;
+      if (!pending) return;
+      if (partner_gates.size() != 0) begin
         model_close_t head;
         logic [EPOCH_W-1:0] epoch_ahead;
         logic [GATE_IDX_W-1:0] gate_ahead;
         head = partner_gates[0];
         epoch_ahead = head.epoch - pending_job.meta.epoch;
         gate_ahead = head.gate - pending_job.meta.gate;
-        if (epoch_ahead == 0 && !head.none && gate_ahead == 0) begin
+        if (epoch_ahead == 0 && gate_ahead == 0) begin
           kt_fin_job_t job;
           kt_ratio_ops_t ops;
           job = pending_job;
@@ -1991,20 +2049,67 @@ package kt_seq_tb_pkg;
             job.meta.delta_count = '0;
             job.meta.delta_time = '0;
           end
+          if (partner_gates.size() == 3) seen[CASE_RATIO_THIRD_TAKEN]++;
           push_job(job);
           pending = 1'b0;
           void'(partner_gates.pop_front());
-        end else if ((epoch_ahead == 0 && (head.none || gate_ahead[GATE_IDX_W-1]))
+          compared_pop = 1'b1;
+        end else if ((epoch_ahead == 0 && gate_ahead[GATE_IDX_W-1])
                      || (epoch_ahead != 0 && epoch_ahead[EPOCH_W-1])) begin
           seen[CASE_RATIO_OLDER_DROPPED]++;
           void'(partner_gates.pop_front());
+          compared_pop = 1'b1;
         end else begin
           seen[CASE_RATIO_NEWER_PARTNER]++;
           leave_alone();
-          if (head.none) begin
-            void'(partner_gates.pop_front());
-          end
         end
+      end else if (position_past()) begin
+        seen[CASE_RATIO_PASSED]++;
+        if (position_epoch != pending_job.meta.epoch) begin
+          seen[CASE_RATIO_PASSED_BY_SWITCH]++;
+        end else begin
+          seen[CASE_RATIO_PASSED_IN_EPOCH]++;
+        end
+        leave_alone();
+      end
+    endfunction
+
+    // the channel whose gates are kept, after this cycle's record
+    function bit source_valid();
+      return pending || (enabled && mode == MODE_RATIO);
+    endfunction
+
+    function logic [CH_W-1:0] partner_source();
+      return pending ? pending_partner : partner;
+    endfunction
+
+    // The kept partner's gates and position of this cycle, after the cycle's records. A third
+    // gate stays for one cycle and its oldest goes unless the waiting gate took it.
+    function void keep(model_close_t gates[$], bit moved, logic [EPOCH_W-1:0] moved_epoch,
+                       logic [GATE_IDX_W-1:0] moved_gate);
+      bit valid;
+      logic [CH_W-1:0] source;
+      valid = source_valid();
+      source = partner_source();
+      if (partner_gates.size() == 3 && !compared_pop) begin
+        seen[CASE_RATIO_THIRD_DROPPED]++;
+        void'(partner_gates.pop_front());
+      end
+      if (!(valid && kept_valid && source == kept_source)) begin
+        if (valid && kept_valid && partner_gates.size() != 0) seen[CASE_RATIO_SOURCE_CHANGE]++;
+        partner_gates.delete();
+        position_valid = 1'b0;
+      end
+      kept_valid = valid;
+      kept_source = source;
+      if (!valid) return;
+      foreach (gates[i]) begin
+        if (!gates[i].none) partner_gates.push_back(gates[i]);
+      end
+      if (moved) begin
+        position_valid = 1'b1;
+        position_epoch = moved_epoch;
+        position_gate = moved_gate;
       end
     endfunction
 
@@ -2028,7 +2133,7 @@ package kt_seq_tb_pkg;
     // A record of the active partner, after this channel's own record of the same cycle.
     // active_total says that the active settings are gated totalize by that partner.
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               bit active_total, int record_cycle);
+                               bit active_total, latest_stamp_t previous, int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
@@ -2138,9 +2243,14 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && ((stamp.count - b_previous_count) > 1
-                              || stamp.tag.fall_edge != b_previous_fall);
-        if (checked && stamp.tag.fall_edge != b_previous_fall) seen[CASE_TI_EDGE_CHECK]++;
+        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
+                                               || stamp.tag.fall_edge != previous.fall);
+        if (checked && previous.seen && stamp.tag.fall_edge != previous.fall) begin
+          seen[CASE_TI_EDGE_CHECK]++;
+        end
+        if (checked && current && previous.seen && !previous.named[channel]) begin
+          seen[CASE_TI_PREVIOUS_UNNAMED]++;
+        end
         waiting = 1'b0;
         if (record_index == record_cycle) begin
           seen[CASE_TI_SAME_CYCLE]++;
@@ -2198,18 +2308,12 @@ package kt_seq_tb_pkg;
         seen[CASE_TI_ENDED_NO_REARM]++;
         if (a_tick_empty) seen[CASE_TI_ENDED_AFTER_TIMEOUT]++;
       end
-      b_previous_count = stamp.count;
-      b_previous_fall = stamp.tag.fall_edge;
-      if (source == partner) begin
-        old_previous_count = stamp.count;
-        old_previous_fall = stamp.tag.fall_edge;
-      end
     endfunction
 
     // A record of the partner of A's loaded settings after a commit moved the pair elsewhere,
     // before A's switch stamp. Only one of A's measured tick answers the waiting measurement, and
     // nothing re-arms the old partner.
-    function void take_old_partner(kt_stamp_t stamp, int record_cycle);
+    function void take_old_partner(kt_stamp_t stamp, latest_stamp_t previous, int record_cycle);
       logic [TS_W-1:0] past;
       bit              current;
       if (stamp.kind == REC_TOKEN) return;
@@ -2221,10 +2325,8 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && ((stamp.count - old_previous_count) > 1
-                              || stamp.tag.fall_edge != old_previous_fall);
-        old_previous_count = stamp.count;
-        old_previous_fall = stamp.tag.fall_edge;
+        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
+                                               || stamp.tag.fall_edge != previous.fall);
         if (!waiting) return;
         if (!current) begin
           seen[CASE_TI_OLD_PARTNER_IGNORED]++;
@@ -2245,10 +2347,6 @@ package kt_seq_tb_pkg;
       end else if (waiting) begin
         seen[CASE_TI_OLD_PARTNER_IGNORED]++;
       end
-    endfunction
-
-    function logic [CH_W-1:0] partner_source();
-      return pending ? pending_partner : partner;
     endfunction
 
     local function void load(kt_ch_cfg_t cfg, logic [EPOCH_W-1:0] new_epoch);
@@ -2289,6 +2387,11 @@ package kt_seq_tb_pkg;
       lsq_expect_t      sample;
 
       record_index = record_cycle;
+      if (stamp.tag.kind != TAG_TRIG) begin
+        located       = 1'b1;
+        located_epoch = stamp.tag.epoch;
+        located_gate  = stamp.tag.gate;
+      end
       was_missed = state == GATE_OPEN && gate_marked;
       stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG
                 && stamp.tag.epoch != epoch && !stamp.tag.epoch_switch;
@@ -2568,5 +2671,6 @@ package kt_seq_tb_pkg;
   `include "kt_seq_pulse_cases.svh"
   `include "kt_seq_total_cases.svh"
   `include "kt_seq_order_cases.svh"
+  `include "kt_seq_ratio_cases.svh"
 
 endpackage

@@ -27,7 +27,8 @@ module tb_kt_seq;
   // channel ahead of it.
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
-  localparam int ORDER_CASE_CYCLES = 12800;
+  localparam int ORDER_CASE_CYCLES = 16000;
+  localparam int RATIO_CASE_CYCLES = 28000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -186,7 +187,10 @@ module tb_kt_seq;
   total_case_source    totals;
   order_case_source    orders;
   order_case_source    orders_run;
+  ratio_case_source    ratios;
+  ratio_case_source    ratios_run;
   int unsigned         order_held_jobs;
+  int unsigned         partner_enable_moved;
   int                  pulse_jobs;
   int                  max_pulse_latency;
   int                  min_pulse_latency;
@@ -194,6 +198,7 @@ module tb_kt_seq;
   bit                  driven_stamp[NUM_CH];
   logic [CODE_W-1:0]   driven_code[NUM_CH];
   int unsigned         case_total[CASE_COUNT];
+  latest_stamp_t       latest_stamp[NUM_CH];
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -214,6 +219,7 @@ module tb_kt_seq;
       end
       sources[ch]  = new(lockstep_records, sample_gap, regression_only);
       models[ch]   = new(ch);
+      latest_stamp[ch] = '{seen: 1'b0, count: '0, fall: 1'b0, named: '0};
       upcoming[ch] = sources[ch].next();
       countdown[ch] = (first_now && ch == 0) ? 0 : int'(upcoming[ch].gap);
       active_cfg[ch] = '{
@@ -253,6 +259,7 @@ module tb_kt_seq;
     cases = null;
     totals = null;
     orders = null;
+    ratios = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -273,15 +280,15 @@ module tb_kt_seq;
     return step != '0 && !step[EPOCH_W-1];
   endfunction
 
-  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them.
+  // A channel's jobs reach the final arithmetic in gate order, whichever unit sends them. The
+  // gates of one epoch all come from one unit and are checked in order against the model's jobs,
+  // so here only the epoch may not go back. Gate indices need not rise within an epoch, because
+  // a follower's last gates of its old epoch can carry its partner's new indices.
   function automatic void check_order(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch,
                                       logic [GATE_IDX_W-1:0] gate, string source);
-    logic [GATE_IDX_W-1:0] step;
     order_arrivals++;
     if (order_seen[ch]) begin
-      step = gate - order_gate[ch];
-      check(!epoch_older(epoch, order_epoch[ch])
-            && (epoch != order_epoch[ch] || !step[GATE_IDX_W-1]),
+      check(!epoch_older(epoch, order_epoch[ch]),
             $sformatf("channel %0d: %s job of epoch %0d gate %0d after epoch %0d gate %0d", ch,
                       source, epoch, gate, order_epoch[ch], order_gate[ch]));
     end
@@ -535,6 +542,12 @@ module tb_kt_seq;
       end
       return null;
     end
+    if (ratios != null) begin
+      if (ratios.items[ch].size() != 0 && ratios.items[ch][0].at == now) begin
+        return ratios.items[ch].pop_front();
+      end
+      return null;
+    end
     if (cases != null) begin
       if (cases.items[ch].size() != 0 && cases.items[ch][0].at == now) begin
         return cases.items[ch].pop_front();
@@ -614,6 +627,11 @@ module tb_kt_seq;
   task automatic drive(bit generate_records);
     int departure;
     departure = now + STAMP_LATENCY;
+
+    // waiting ratio gates against what their partners gave in earlier cycles
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      models[ch].compare();
+    end
     if (loop != null && generate_records) begin
       loop.step(now);
     end
@@ -659,7 +677,7 @@ module tb_kt_seq;
         cap[ch] = item.cap;
         records_driven++;
         if (item.cap.tag.epoch_switch) begin
-          if (loop == null && move == null && totals == null) begin
+          if (loop == null && move == null && totals == null && ratios == null) begin
             pick_partner(ch, item);
           end
           active_cfg[ch] = item.cfg;
@@ -701,7 +719,8 @@ module tb_kt_seq;
       old_source = models[ch].partner;
       if (old_source != source && old_source != CH_W'(ch) && driven_now[old_source]
           && models[ch].enabled && models[ch].mode == MODE_TI) begin
-        models[ch].take_old_partner(driven_record[old_source], departure);
+        models[ch].take_old_partner(driven_record[old_source], latest_stamp[old_source],
+                                    departure);
       end
       if (driven_now[source]) begin
         int unsigned after_switch;
@@ -709,10 +728,26 @@ module tb_kt_seq;
         models[ch].take_partner(driven_record[source], source,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TOTAL
-                                && active_cfg[ch].arm_source == ARM_PARTNER, departure);
+                                && active_cfg[ch].arm_source == ARM_PARTNER,
+                                latest_stamp[source], departure);
         if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
         begin
           totals.window_record(int'(source));
+        end
+      end
+    end
+
+    // each channel's latest stamp, for the skipped-edge check of a later B stamp
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (driven_now[ch] && driven_record[ch].kind == REC_STAMP) begin
+        latest_stamp[ch] = '{
+            seen: 1'b1,
+            count: driven_record[ch].count,
+            fall: driven_record[ch].tag.fall_edge,
+            named: '0
+        };
+        for (int a = 0; a < NUM_CH; a++) begin
+          latest_stamp[ch].named[a] = a != ch && active_cfg[a].partner == CH_W'(ch);
         end
       end
     end
@@ -727,18 +762,18 @@ module tb_kt_seq;
       quiet_queue.push_back(next);
     end
 
-    // partner gates of this cycle reach the ratio sequencers after their own records
+    // partner gates and positions of this cycle reach the ratio sequencers after their own
+    // records
     for (int ch = 0; ch < NUM_CH; ch++) begin
       logic [CH_W-1:0] source;
       source = models[ch].partner_source();
-      foreach (models[source].closes[i]) begin
-        models[ch].offer(models[source].closes[i]);
-      end
-      models[ch].resolve();
+      models[ch].keep(models[source].closes, models[source].located, models[source].located_epoch,
+                      models[source].located_gate);
     end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       models[ch].closes.delete();
+      models[ch].located = 1'b0;
       while (models[ch].jobs.size() != 0) begin
         kt_fin_job_t next_job;
         int          earliest;
@@ -850,6 +885,7 @@ module tb_kt_seq;
     bit move_done;
     bit totals_done;
     bit orders_done;
+    bit ratios_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -895,9 +931,11 @@ module tb_kt_seq;
     move_done = 1'b0;
     totals_done = 1'b0;
     orders_done = 1'b0;
+    ratios_done = 1'b0;
     order_held_jobs = 0;
+    partner_enable_moved = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
-        + ORDER_CASE_CYCLES;
+        + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -919,7 +957,23 @@ module tb_kt_seq;
       // Fifth reset: old-epoch re-arms after a switch into totalize gated by the partner.
       // Sixth reset: the directed pulse width cases.
       // Seventh reset: gate order across switches out of regression, with late regression jobs.
-      if (!orders_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+      // Eighth reset: the directed ratio cases.
+      if (!ratios_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+                                 + PULSE_CASE_CYCLES + ORDER_CASE_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        lsq_delay = LSQ_JOB_DELAY;
+        ratios = new(now + 20);
+        ratios_run = ratios;
+        rst_n = 1'b1;
+        ratios_done = 1'b1;
+      end else if (!orders_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
                                  + PULSE_CASE_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
@@ -1015,6 +1069,14 @@ module tb_kt_seq;
 
       drive(records_on);
       #1 check_lookups();
+
+      // Channel 0's switch record of the gate order cases loads while the enable of the channel
+      // its partner field names, which pairs nothing, changes at the next edge.
+      if (orders != null && u_seq.g_channel[0].u_channel.u_decide.load
+          && u_seq.g_channel[0].u_channel.u_decide.enable_q[2]
+             !== u_seq.g_channel[0].u_channel.u_decide.enable_i[2]) begin
+        partner_enable_moved++;
+      end
       @(negedge clk);
     end
 
@@ -1040,18 +1102,34 @@ module tb_kt_seq;
     end
     check(orders_run != null && orders_run.switches_out == order_case_source::ROUNDS
           && orders_run.late_switches == order_case_source::ROUNDS
-          && order_held_jobs >= order_case_source::ROUNDS,
-          "gate order cases: a late switch out of regression missing, or gate 0's job not held");
+          && order_held_jobs >= order_case_source::ROUNDS && orders_run.index_restarts == 1
+          && partner_enable_moved != 0,
+          {"gate order cases: a late switch out of regression missing, gate 0's job not held, ",
+           "no gate index restart within an epoch, or no switch as the partner field's channel ",
+           "changed its enable"});
     if (orders_run != null) begin
-      $display("gate order cases: %0d late switches out of regression, %0d held jobs",
-               orders_run.late_switches, order_held_jobs);
+      $display("gate order cases: %0d late switches out of regression, %0d held jobs, %s %0d",
+               orders_run.late_switches, order_held_jobs, "gate index restarts in an epoch",
+               orders_run.index_restarts);
+      $display("gate order cases: %0d switches of channel 0 as channel 2's enable changed",
+               partner_enable_moved);
     end
+    check(ratios_run != null && ratios_run.switch_older == ratio_case_source::ROUNDS
+          && ratios_run.stop_b_first == ratio_case_source::ROUNDS
+          && ratios_run.b_stopped_a_runs == ratio_case_source::ROUNDS
+          && ratios_run.both_silent == ratio_case_source::ROUNDS
+          && ratios_run.silent_running == ratio_case_source::ROUNDS
+          && ratios_run.followed_before == ratio_case_source::ROUNDS
+          && ratios_run.third_gate == ratio_case_source::ROUNDS
+          && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
+          && ratios_run.items[2].size() == 0,
+          "directed ratio cases: a round missing or not driven to its end");
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
-          && orders_done,
+          && orders_done && ratios_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0
-          && move_run.window_same_cycle != 0,
+          && move_run.window_same_cycle != 0 && move_run.late_switches != 0,
           "no commit moved A's partner with the old partner's re-arm still out, or none left");
     if (move_run != null) begin
       $display("partner moves %0d (%0d out of time interval), re-arms answered after a move %0d",
@@ -1060,6 +1138,7 @@ module tb_kt_seq;
                move_run.window_moves, move_run.window_answers);
       $display("  of them late behind the new partner's records %0d, with its switch stamp %0d",
                move_run.window_late, move_run.window_same_cycle);
+      $display("new partner's switch stamps late past the threshold %0d", move_run.late_switches);
     end
     $display("pulse width jobs %0d, latency %0d to %0d cycles", pulse_jobs, min_pulse_latency,
              max_pulse_latency);
