@@ -26,6 +26,9 @@ class tb_env;
   logic [NUM_CH-1:0] plan_mask[$];
   bit          junk;
 
+  // followers in a loop of four switches, as seen in the cycle before
+  bit          loop_before[NUM_CH];
+
   // inputs of the next cycle that depend on this one
   bit          response_next[NUM_CH];
   bit          response_empty[NUM_CH];
@@ -281,6 +284,7 @@ class tb_env;
     ch_out_t outs[NUM_CH];
     bit slot;
     bit ti_partner[NUM_CH];
+    bit leave_waiting[NUM_CH];
     bit window;
     bit commit;
     bit drop;
@@ -314,9 +318,43 @@ class tb_env;
                           commit && vif.commit.mask[c], vif.commit.epoch, vif.shadow_cfg[c]);
       end
     end
+    leave_waiting = '{default: 0};
+    if (in_reset) loop_before = '{default: 0};
     if (!in_reset) begin
-      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, vif.shadow_cfg[c], model);
+      bit leave_plan[NUM_CH];
+      bit join_plan[NUM_CH];
+      bit wait_join[NUM_CH];
+      for (int c = 0; c < NUM_CH; c++) begin
+        leave_plan[c] = model[c].leaving(cycle, vif.shadow_cfg[c]);
+        join_plan[c]  = model[c].joining(cycle, vif.shadow_cfg[c]);
+      end
+      // A follower waits for its partner's join of a third channel, except the lower-numbered
+      // of two followers whose partners join each other's follower, from the cycle after the
+      // one in which that loop is first seen.
+      for (int c = 0; c < NUM_CH; c++) begin
+        int unsigned p;
+        int unsigned x;
+        int unsigned y;
+        bit          loop_now;
+        p = model[c].partner;
+        x = int'(vif.shadow_cfg[p].partner);
+        y = model[x].partner;
+        loop_now = leave_plan[c] && leave_plan[x] && join_plan[y] &&
+                   int'(vif.shadow_cfg[y].partner) == c && c < x;
+        wait_join[c] = join_plan[p] && x != c && !loop_before[c];
+        loop_before[c] = loop_now;
+        if (leave_plan[c] && join_plan[p] && x != c && !wait_join[c]) tally.leave_loops++;
+        leave_waiting[c] = leave_plan[c] && wait_join[c];
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 0);
+      end
       for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
+      for (int c = 0; c < NUM_CH; c++) begin
+        model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 1);
+      end
+      for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
+      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, model);
     end
     for (int c = 0; c < NUM_CH; c++) begin
       if (in_reset) begin
@@ -325,7 +363,7 @@ class tb_env;
       end else begin
         outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c],
                                     cal_quiet_before[c], vif.trig_valid[c], vif.trig_tag[c],
-                                    vif.shadow_cfg[c], ti_partner[c], model);
+                                    vif.shadow_cfg[c], ti_partner[c], leave_waiting[c], model);
         if (cycle == release_cycle) outs[c].disarm = 1;
         if (model[c].ticked) tick_log[c].push_back(cycle);
       end

@@ -642,6 +642,243 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // settings of a channel that follows a partner
+  function kt_ch_cfg_t follower_cfg(int unsigned channel, int unsigned partner, bit fall = 0);
+    kt_ch_cfg_t cfg;
+    cfg            = make_cfg(channel, 1, 480, 2, 2000, fall);
+    cfg.arm_source = ARM_PARTNER;
+    cfg.partner    = CH_W'(partner);
+    return cfg;
+  endfunction
+
+  // the first arm at or after a cycle is a switching boundary arm that opens gate 0
+  function bit opens_gate_zero(int unsigned channel, longint at);
+    kt_tag_t tag;
+    tag = env.arm_tag(channel, at);
+    return env.first_arm(channel, at) == at && tag.kind == TAG_MEAS && tag.boundary &&
+           tag.epoch_switch && tag.gate == 0 && tag.epoch == epoch;
+  endfunction
+
+  task stop_all();
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
+  // tick number of a channel's latest arm on its own schedule before a cycle
+  function longint own_tick_before(int unsigned channel, longint limit_cycle);
+    longint number;
+    number = -1;
+    foreach (env.arm_log[channel][i]) begin
+      if (env.arm_log[channel][i] < limit_cycle && env.arm_tag_log[channel][i].kind == TAG_MEAS &&
+          env.arm_tag_log[channel][i].tick_channel == CH_W'(channel)) begin
+        number = longint'(env.arm_tag_log[channel][i].tick);
+      end
+    end
+    return number;
+  endfunction
+
+  // Chains of switches in one commit: a channel joins a partner that leaves its own partner.
+  task chain_cases();
+    longint w_start;
+    longint w;
+    longint x;
+    longint last_own;
+    kt_tag_t tag;
+
+    // channel 2 stops, channel 1 leaves it, and channel 3 joins channel 1 in the stop cycle
+    wait_all_idle();
+    for (int c = 0; c < NUM_CH; c++) env.set_signal(c, SIGNAL_FAST, 96);
+    env.set_shadow(2, make_cfg(2, 1, 300, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    env.set_shadow(3, make_cfg(3, 1, 200, 5, 3000, 0));
+    env.commit_at(env.now() + 2, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(2000 + $urandom_range(300, 0));
+    env.set_shadow(2, make_cfg(2, 0, 300, 5, 3000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 96, 10, 3000, 0));
+    env.set_shadow(3, follower_cfg(3, 1));
+    w = env.now() + 2;
+    last_own = own_tick_before(1, w);
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    // the switch arm of channel 1 is the first tick of its own schedule, and counts
+    tag = env.arm_tag(1, env.first_arm(1, w + 2));
+    expect_that(last_own >= 0 && longint'(tag.tick) > last_own && tag.tick_channel == 1 &&
+                env.arm_tag(3, env.first_arm(3, w + 2)).tick == tag.tick &&
+                env.arm_tag(3, env.first_arm(3, w + 2)).tick_channel == 1,
+                $sformatf("switch arms of channels 1 and 3 carry tick %0d and %0d, last own tick %0d",
+                          tag.tick, env.arm_tag(3, env.first_arm(3, w + 2)).tick, last_own));
+    expect_that(env.first_switch(2, w) == w + 2 && env.first_switch(1, w) == w + 2 &&
+                env.first_switch(3, w) == w + 2,
+                $sformatf("stop, leave and join in %0d, %0d and %0d, expected %0d",
+                          env.first_switch(2, w), env.first_switch(1, w),
+                          env.first_switch(3, w), w + 2));
+    expect_that(opens_gate_zero(3, env.first_arm(3, w + 2)),
+                "channel 3 did not join channel 1 with its switching arm");
+    env.wait_cycles(400);
+    expect_that(env.arm_tag(3, env.first_arm(3, w + 3)).tick_channel == 1 &&
+                env.arm_tag(3, env.first_arm(3, w + 3)).epoch == epoch,
+                "channel 3 does not follow channel 1's schedule");
+    env.tally.chain_joins++;
+
+    // Channel 0 joins channel 3, which starts, and its follower 2 goes onto its own schedule:
+    // channel 2 switches on channel 0's join in w + 3. Channel 1 joins channel 2 on that switch.
+    for (int round = 0; round < 2; round++) begin
+      stop_all();
+      env.set_shadow(0, make_cfg(0, 1, 300, 4, 3000, 0));
+      env.set_shadow(2, follower_cfg(2, 0));
+      env.set_shadow(1, make_cfg(1, 1, 250, 4, 3000, 0));
+      w_start = env.now() + 2;
+      env.commit_at(w_start, 4'b0111);
+      epoch++;
+      wait_all_idle();
+      env.wait_until(next_on(w_start + 3, 1200, env.now()) + 100 +
+                     longint'($urandom_range(1000, 0)));
+      env.set_shadow(3, make_cfg(3, 1, 96, 10, 3000, 0));
+      env.set_shadow(0, follower_cfg(0, 3));
+      env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+      if (round == 1) env.set_shadow(1, follower_cfg(1, 2));
+      w = env.now() + 2;
+      env.commit_at(w, round == 1 ? 4'b1111 : 4'b1101);
+      epoch++;
+      wait_all_idle();
+      expect_that(env.first_switch(3, w) == w + 2 && env.first_switch(0, w) == w + 3 &&
+                  env.first_switch(2, w) == w + 3,
+                  $sformatf("start, join and leave in %0d, %0d and %0d, expected %0d, %0d, %0d",
+                            env.first_switch(3, w), env.first_switch(0, w),
+                            env.first_switch(2, w), w + 2, w + 3, w + 3));
+      expect_that(opens_gate_zero(2, env.first_arm(2, w + 3)),
+                  "channel 2 did not switch with a boundary arm of its own schedule");
+      if (round == 1) begin
+        expect_that(env.first_switch(1, w) == w + 3 && opens_gate_zero(1, env.first_arm(1, w + 3)),
+                    $sformatf("channel 1 joined channel 2 in %0d, expected %0d",
+                              env.first_switch(1, w), w + 3));
+      end
+      env.tally.chain_joins++;
+    end
+
+    // The same with channel 3 running: channel 0 joins it at channel 3's boundary, and channel 2
+    // leaves there, not at channel 0's own boundaries, which come first.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 480, 8, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 96, 10, 3000, 0));
+    env.set_shadow(2, follower_cfg(2, 0));
+    w_start = env.now() + 2;
+    env.commit_at(w_start, 4'b1101);
+    epoch++;
+    wait_all_idle();
+    env.wait_until(next_on(w_start + 3, 3840, env.now()) + 20 + longint'($urandom_range(400, 0)));
+    env.set_shadow(3, make_cfg(3, 1, 480, 8, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 3));
+    env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1101);
+    epoch++;
+    // channel 2 asks for calibration while it waits, and gets no arm before its switch
+    env.wait_until(w + 2);
+    env.cal_want[2] = 1;
+    wait_all_idle();
+    env.cal_want[2] = 0;
+    x = env.first_switch(3, w);
+    expect_that(x == next_on(w_start + 3, 3840, w + 2) && x > w + 2 * 960 &&
+                env.first_switch(0, w) == x && env.first_switch(2, w) == x &&
+                opens_gate_zero(2, env.first_arm(2, x)),
+                $sformatf("channel 3 switched in %0d, channel 0 in %0d, channel 2 in %0d", x,
+                          env.first_switch(0, w), env.first_switch(2, w)));
+    expect_that(env.first_cal(2, w) > x,
+                $sformatf("calibration arm of channel 2 in %0d while it waited for its switch",
+                          env.first_cal(2, w)));
+    env.tally.chain_joins++;
+
+    // Channel 2 stops on a boundary tick while its follower 1 moves to channel 3, which starts.
+    // Channel 1 is armed on that tick, as a boundary arm that opens the next gate.
+    stop_all();
+    env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0110);
+    epoch++;
+    wait_all_idle();
+    x = next_on(w + 3, 316 * 4, env.now() + 316 * 4 + longint'($urandom_range(3, 0)) * 316 * 4);
+    env.wait_until(x - 12);
+    env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 3));
+    env.set_shadow(3, make_cfg(3, 1, 106, 68, 3000, 0));
+    w = x - 2;
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    tag = env.arm_tag(1, x);
+    expect_that(env.first_switch(2, w) == x && env.first_arm(1, x - 1) == x && tag.boundary &&
+                !tag.epoch_switch && tag.epoch == epoch - 1 &&
+                tag.gate == env.arm_tag(1, x - 316 * 4).gate + 1,
+                $sformatf("channel 1 on channel 2's stop tick: arm %0d %s, gate before %0d",
+                          env.first_arm(1, x - 1), tag_text(tag),
+                          env.arm_tag(1, x - 316 * 4).gate));
+    expect_that(env.first_switch(1, w) == w + 3 && env.first_switch(3, w) == w + 2,
+                "channel 1 did not join channel 3 on its first tick");
+
+    // A follower and its partner swap: both switch at the partner's first boundary tick.
+    stop_all();
+    env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 1));
+    env.commit_at(env.now() + 2, 4'b0011);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(300 + $urandom_range(300, 0));
+    env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b0011);
+    epoch++;
+    wait_all_idle();
+    x = env.first_switch(0, w);
+    expect_that(x >= w + 2 && x < w + 2 + 600 && env.first_switch(1, w) == x &&
+                opens_gate_zero(0, env.first_arm(0, x)),
+                $sformatf("swap: channels 0 and 1 switched in %0d and %0d", x,
+                          env.first_switch(1, w)));
+
+    // Two pairs swap leaders crosswise: channel 1 joins channel 2 and channel 3 joins channel 0,
+    // while their followers 0 and 2 go onto their own schedules. All four switch at channel 1's
+    // first boundary tick, on which channel 0, the lower-numbered follower, leaves.
+    stop_all();
+    env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 1));
+    env.set_shadow(3, make_cfg(3, 1, 130, 5, 3000, 0));
+    env.set_shadow(2, follower_cfg(2, 3));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    env.wait_cycles(300 + $urandom_range(300, 0));
+    env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    env.set_shadow(2, make_cfg(2, 1, 220, 5, 3000, 0));
+    env.set_shadow(3, follower_cfg(3, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    x = env.first_switch(0, w);
+    expect_that(x >= w + 2 && x < w + 2 + 600 && env.first_switch(1, w) == x &&
+                env.first_switch(2, w) == x && env.first_switch(3, w) == x &&
+                opens_gate_zero(0, env.first_arm(0, x)) &&
+                opens_gate_zero(2, env.first_arm(2, x)),
+                $sformatf("crosswise swap: switches in %0d, %0d, %0d and %0d", x,
+                          env.first_switch(1, w), env.first_switch(2, w),
+                          env.first_switch(3, w)));
+    expect_that(env.tally.leave_loops > 0, "loop of four not seen by the model");
+
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
   // kt_seq stand-in for the triggered modes, run once per cycle. Pulse width: a tick stamp
   // triggers the other edge, its stamp triggers the configured edge, and that stamp completes
   // the measurement. Gate-by-partner totalize: every tick stamp of the partner triggers the
@@ -655,6 +892,9 @@ class tb_program;
   bit          total_fall;
   int unsigned total_sent;
   int unsigned total_skipped;
+  // time interval: every stamp of a B channel is early, so each re-arms it
+  bit          ti_rearm[NUM_CH];
+  int unsigned ti_sent;
 
   // quiet bits as kt_seq drives them for the triggered channels of the stand-in
   bit          quiet_on[NUM_CH];
@@ -675,6 +915,7 @@ class tb_program;
       pulse_on[c]     = 0;
       pulse_state[c]  = PULSE_IDLE;
       total_target[c] = -1;
+      ti_rearm[c]     = 0;
       quiet_on[c]     = 0;
       total_pending[c] = 0;
       own_tick[c]     = 0;
@@ -720,6 +961,11 @@ class tb_program;
   endfunction
 
   function void seq_record(int unsigned c, kt_tag_t tag, bit empty);
+    if (ti_rearm[c] && !empty && tag.kind != TAG_CAL && env.model[c].running) begin
+      env.trigger(c, trigger_tag(tag, tag.fall_edge));
+      ti_sent++;
+      env.tally.ti_triggers++;
+    end
     if (counted_channel(c)) begin
       if (tag.kind == TAG_TRIG) begin
         if (total_pending[c] != 0) total_pending[c]--;
@@ -1216,6 +1462,52 @@ class tb_program;
     wait_all_idle();
   endtask
 
+  // Time interval with a silent A: every B stamp is ahead of A's records and re-arms B, so each
+  // B tick starts a chain of re-arms, and B's deferred tick arms go out between the links.
+  // Triggers that arrive while others wait are held and armed in order, and none is lost.
+  task ti_chain_cases();
+    kt_ch_cfg_t cfg;
+    longint     from;
+    longint     at[$];
+    kt_tag_t    tags[$];
+    int         rearms;
+    int unsigned sent_before;
+    int unsigned behind_before;
+
+    stop_all();
+    seq_reset();
+    env.set_signal(0, SIGNAL_DEAD, 96);
+    env.set_signal(1, SIGNAL_FAST, 96);
+    cfg         = make_cfg(0, 1, 96, 10, 20000, 0);
+    cfg.mode    = MODE_TI;
+    cfg.partner = 1;
+    env.set_shadow(0, cfg);
+    cfg         = follower_cfg(1, 0);
+    cfg.timeout = 20000;
+    env.set_shadow(1, cfg);
+    env.commit_at(env.now() + 2, 4'b0011);
+    epoch++;
+    seq_cycles(20);
+    sent_before   = ti_sent;
+    behind_before = env.tally.trig_behind;
+    from          = env.now();
+    ti_rearm[1]   = 1;
+    seq_cycles(4000);
+    ti_rearm[1] = 0;
+    seq_cycles(400);
+    arms_in(1, from, env.now(), at, tags);
+    rearms = 0;
+    foreach (tags[i]) if (tags[i].kind == TAG_TRIG) rearms++;
+    expect_that(rearms == int'(ti_sent - sent_before) && rearms > 100,
+                $sformatf("B: %0d re-arms sent, %0d armed", ti_sent - sent_before, rearms));
+    // Above a latency of 4 responses come at least 10 cycles apart, so no two meet.
+    if (latency <= 4) begin
+      expect_that(env.tally.trig_behind > behind_before,
+                  "no re-arm arrived while another waited");
+    end
+    stop_all();
+  endtask
+
   // Timeouts past the lower half of the counter, one with that half zero when it loads: the
   // dead channels are disarmed exactly TIMEOUT cycles after their arms.
   task long_timeouts();
@@ -1283,8 +1575,13 @@ class tb_program;
     item   = new();
     last_w = env.now();
     env.junk = 1;
-    for (int unsigned i = 0; i < commits; i++) begin
+    // Most draws find a named channel still pending and are dropped. While no random commit has
+    // made a channel join a partner, up to 40 more are drawn, each once every channel is idle and
+    // with a pair formed.
+    for (int unsigned i = 0;
+         i < commits || (env.tally.joins == directed_joins && i < commits + 40); i++) begin
       random_side_inputs($urandom_range(300, 1));
+      if (i >= commits) wait_all_idle();
       if (i == commits / 2) begin
         env.junk = 0;
         env.request_reset(longint'($urandom_range(6, 2)));
@@ -1308,7 +1605,7 @@ class tb_program;
         end
       end
       // mostly, two of the named channels form a pair
-      if ($countones(mask) >= 2 && $urandom_range(2, 0) != 0) begin
+      if ($countones(mask) >= 2 && (i >= commits || $urandom_range(2, 0) != 0)) begin
         int unsigned primary;
         int unsigned follower;
         kt_ch_cfg_t  cfg;
@@ -1416,7 +1713,12 @@ class tb_program;
     expect_that(t.joins > 0, "no channel joined a partner");
     expect_that(t.orphans > 0, "no channel switched off a stopped partner");
     expect_that(t.holds > 0 && t.hold_deferred > 0, "no pulse width hold deferred a tick");
-    expect_that(t.joins > directed_joins, "no join under the random commits");
+    expect_that(t.joins > directed_joins,
+                $sformatf("no join under the random commits (%0d joins in the directed cases)",
+                          directed_joins));
+    expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
+    expect_that(t.leave_joins > 0, "no switch on a partner's join");
+    expect_that(t.stop_ticks_followed > 0, "no follower armed on its partner's stop tick");
   endfunction
 
   // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
@@ -1426,6 +1728,7 @@ class tb_program;
     longint w;
     longint w_other;
     longint tick;
+    stop_all();
     env.set_shadow(2, make_cfg(2, 0, 480, 2, 40, 0));
     env.commit_at(env.now() + 2, 4'b0100);
     epoch++;
@@ -1467,10 +1770,12 @@ class tb_program;
     cal_start_deferred();
     trigger_cases();
     pair_cases();
+    chain_cases();
     cal_triggered_channels();
     pulse_cases();
     pulse_hold_cases();
     total_partner_cases();
+    ti_chain_cases();
     long_timeouts();
     directed_joins = env.tally.joins;
     random_phase(commits);
