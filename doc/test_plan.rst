@@ -229,6 +229,23 @@ review_interval_burst          time interval at S = 96 and G = 10 beside three r
                                three boundary stamps with their intervals reach kt_lsq
                                within a few dozen cycles; every job timed from its closing
                                record into kt_fin and to its result
+switch_leader_stop_join        a commit stops a leader, puts its follower on its own schedule
+                               and makes a third channel follow that one, written so that
+                               all three are free in w + 2; both switches in w + 2, the
+                               third's old gate short, PENDING clear by w + 120
+switch_leave_partner_join      a commit makes a leader follow another channel and puts its
+                               follower on its own schedule, with the other channel starting
+                               (all switch in w + 3) or running with a boundary of the
+                               leader's own schedule before its switching boundary
+switch_stop_tick_gate          a leader stopped by a commit written two cycles before its
+                               boundary tick, its follower moved to a starting channel; the
+                               follower's gates of the old epoch carry rising indices
+switch_trigger_chains          B of a time interval pair at 10.9 to 12 MHz re-armed in chains
+                               while A's input is silent, then running, with B's deferred
+                               tick arm free in the cycle a trigger of B is driven
+switch_counted_cal             a counted channel and its partner swap roles while a
+                               calibration run wants the counted channel, no calibration arm
+                               of it from its switch until its first answer
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
@@ -335,6 +352,16 @@ room_first_cycle                          a commit is accepted in the first cycl
                                           return (counted, not required)
 ratio_waits_at_mode1_close,               a ratio job still waits for B when its channel's first
 ratio_waits_at_mode3_close                regression or time interval close goes to kt_lsq
+join_on_partner_stop_switch               a channel joins a follower that switches onto its own
+                                          schedule because its leader stops
+leave_on_partner_join                     a follower goes onto its own schedule as its leader
+                                          joins another channel
+switch_swap                               a leader and its follower swap roles at the leader's
+                                          switching boundary
+stop_tick_boundary_follower               a follower is armed on its leader's boundary tick in
+                                          the leader's stop cycle
+tick_free_in_trigger_cycle                a deferred tick arm could go out in the cycle in which
+                                          a trigger of its channel is driven
 cal_withheld_deferred_interval_b,         the first cycle of a deferred tick of a triggered
 cal_withheld_deferred_total_partner,      channel meets every condition of the calibration arm
 cal_withheld_deferred_pulse               that goes ahead of a deferred tick but the role (pulse

@@ -610,11 +610,39 @@ package kt_ref_pkg;
              cfg_enable(pending.settings[index]) && pending.settings[index][S_CFG][6];
     endfunction
 
+    // the channel whose ticks this one takes in the cycles ahead, -1 for its own
+    function int tick_source();
+      if (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
+          pending.settings[index][S_CFG][6] && !swap_join())
+        return cfg_partner(pending.settings[index]);
+      if (follows_partner()) return cfg_partner(active);
+      return -1;
+    endfunction
+
     // Ticks handed over from another channel must be taken in the same
-    // cycle, so such a channel steps after the others in each cycle.
-    function bit steps_late();
-      return follows_partner() || (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
-                                   pending.settings[index][S_CFG][6]);
+    // cycle, so such a channel steps after the channel it takes them from,
+    // also when that one takes them from a third.
+    function int step_rank();
+      int rank = 0;
+      int source = tick_source();
+      while (source >= 0 && rank < NUM_CH) begin
+        rank++;
+        source = model.channels[source].tick_source();
+      end
+      return rank;
+    endfunction
+
+    // A channel on its own schedule that is to follow the channel that now
+    // follows it, which goes back to its own schedule in the same commit.
+    // The two switch together at this channel's switching boundary, which
+    // is the other's first tick under the new settings.
+    function bit swap_join();
+      kt_ref_channel other;
+      if (pending == null || pending_acted || !running || follows_partner()) return 1'b0;
+      if (!cfg_enable(pending.settings[index]) || !pending.settings[index][S_CFG][6]) return 1'b0;
+      other = model.channels[cfg_partner(pending.settings[index])];
+      return other.follows_partner() && cfg_partner(other.active) == index && other.pending == pending &&
+             cfg_enable(pending.settings[other.index]) && !pending.settings[other.index][S_CFG][6];
     endfunction
 
     // the next tick of the schedule the channel follows
@@ -631,7 +659,7 @@ package kt_ref_pkg;
     // partner's first tick under a commit is also the switch of a channel
     // that the same commit moves onto that schedule or off it.
     function void partner_ticked(int from, longint unsigned cycle, bit boundary, bit [31:0] gate, bit [31:0] epoch,
-                                 bit [TICK_W-1:0] number);
+                                 bit [TICK_W-1:0] number, bit leave_short = 1'b0);
       bit on_schedule = follows_partner() && cfg_partner(active) == from;
       bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
                       epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
@@ -646,7 +674,7 @@ package kt_ref_pkg;
       follow_cycle = cycle;
       follow_boundary = boundary || switching;
       follow_switch = switching;
-      follow_short = switching && running && !on_schedule;
+      follow_short = switching && running && (!on_schedule || leave_short);
       follow_gate = switching ? 32'h0 : gate;
       follow_number = number;
     endfunction
@@ -839,8 +867,23 @@ package kt_ref_pkg;
             timeout_done = 1'b1;
           end else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
-          // a tick of the own schedule in the stop cycle is counted, though it arms nothing
-          if (running && !follows_partner() && next_tick == cycle) own_ticks++;
+          // A tick of the own schedule in the stop cycle is counted, though it
+          // arms nothing here. A channel that follows this one is armed on it,
+          // with the gate index stepped at a boundary.
+          if (running && !follows_partner() && next_tick == cycle) begin
+            if (first_tick) begin
+              boundary = 1'b1;
+              gate_index = 0;
+            end else begin
+              since_boundary++;
+              boundary = since_boundary >= active[S_GATE];
+              if (boundary) gate_index++;
+            end
+            own_ticks++;
+            for (int ch = 0; ch < NUM_CH; ch++)
+              if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
+            if (boundary) model.count_reach("stop_tick_boundary_follower");
+          end
           running = 1'b0;
           deferred = 1'b0;
           foreach (triggers[i]) begin
@@ -870,6 +913,16 @@ package kt_ref_pkg;
           own_ticks++;
           take_tick(cycle, 1'b1, 1'b1, 1'b1, own_ticks, index);
           ticked = 1'b1;
+          // that switch is the first tick under the new settings, so a channel
+          // that joins this one switches on it
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            kt_ref_channel other = model.channels[ch];
+            if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
+                !deferred_commit.settings[ch][S_CFG][6] || cfg_partner(deferred_commit.settings[ch]) != index)
+              continue;
+            model.count_reach("join_on_partner_stop_switch");
+            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
+          end
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
@@ -912,6 +965,20 @@ package kt_ref_pkg;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
         end
         ticked = 1'b1;
+
+        // A channel that joins another stops its own schedule here, so a
+        // channel that followed it and goes on its own schedule switches in
+        // this cycle, as on a boundary that its old schedule does not have.
+        if (follow_switch && active[S_CFG][6]) begin
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            kt_ref_channel other = model.channels[ch];
+            if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
+                deferred_commit.settings[ch][S_CFG][6])
+              continue;
+            model.count_reach("leave_on_partner_join");
+            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, follow_number, 1'b1);
+          end
+        end
       end else if (follow_due && follow_cycle < cycle) begin
         model.fail($sformatf("ch%0d: partner's tick of cycle %0d taken late", index, follow_cycle));
         follow_due = 1'b0;
@@ -933,21 +1000,40 @@ package kt_ref_pkg;
             gate_index++;
           end
         end
-        if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
-            !pending.settings[index][S_CFG][6]) begin
-          switching = 1'b1;
+        if (boundary && swap_join() && cycle >= pending.write_cycle + 2) begin
+          // The channel that followed this one takes its first own tick here
+          // and this channel joins it on that tick, so the arm carries that
+          // channel's count.
+          kt_ref_channel other = model.channels[cfg_partner(pending.settings[index])];
+          bit [TICK_W-1:0] number = other.own_ticks + 1'b1;
+          own_ticks++;
+          model.count_reach("switch_swap");
           pending_acted = 1'b1;
           deferred_commit = pending;
           load_switch(pending, cycle);
           pending = null;
           gate_index = 0;
           since_boundary = 0;
+          next_tick = NEVER;
+          take_tick(cycle, 1'b1, 1'b1, 1'b1, number, other.index);
+          other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, number);
+        end else begin
+          if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
+              !pending.settings[index][S_CFG][6]) begin
+            switching = 1'b1;
+            pending_acted = 1'b1;
+            deferred_commit = pending;
+            load_switch(pending, cycle);
+            pending = null;
+            gate_index = 0;
+            since_boundary = 0;
+          end
+          next_tick = cycle + longint'(active[S_SAMPLE]);
+          own_ticks++;
+          take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
         end
-        next_tick = cycle + longint'(active[S_SAMPLE]);
-        own_ticks++;
-        take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
-        for (int ch = 0; ch < NUM_CH; ch++)
-          if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
@@ -974,6 +1060,11 @@ package kt_ref_pkg;
         if (model.cal_quiet(index, cycle - 1) && !(record_seen && last_record_response + 11 > cycle))
           model.count_reach("cal_withheld_deferred_quiet");
       end
+
+      // A deferred tick that could arm in the very cycle a trigger is driven,
+      // the case in which two triggers of one channel could meet.
+      if (running && deferred && tick_free_at(cycle))
+        foreach (triggers[i]) if (triggers[i].trig_valid == cycle) model.count_reach("tick_free_in_trigger_cycle");
 
       // a trigger for a channel that is not running is ignored
       while (triggers.size() > 0 && !running && triggers[0].trig_valid < cycle) void'(triggers.pop_front());
@@ -1086,6 +1177,8 @@ package kt_ref_pkg;
     // the oldest waiting trigger arms in this cycle
     function void triggered_arm(longint unsigned cycle);
       kt_ref_tag tag = triggers.pop_front();
+      // another trigger was driven while this one still waited
+      if (triggers.size() > 0 && triggers[0].trig_valid < cycle) model.count_reach("trigger_met_waiting_trigger");
       tag.arm_cycle = cycle;
       tag.timeout = longint'(active[S_TIMEOUT]);
       tag.holds = last_measure_pulse && tag.fall != last_measure_fall;
@@ -1911,15 +2004,15 @@ package kt_ref_pkg;
         longint unsigned next = NEVER;
         longint unsigned engine;
         int who = -1;
-        bit who_late = 1'b0;
+        int who_rank = 0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           longint unsigned step_at = channels[ch].next_step();
-          bit late = channels[ch].steps_late();
+          int rank = channels[ch].step_rank();
           if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
-          if (step_at < next || (step_at == next && step_at != NEVER && who_late && !late)) begin
+          if (step_at < next || (step_at == next && step_at != NEVER && rank < who_rank)) begin
             next = step_at;
             who = ch;
-            who_late = late;
+            who_rank = rank;
           end
         end
         engine = calib.next_event(next);

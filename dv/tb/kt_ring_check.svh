@@ -50,6 +50,9 @@ class kt_ring_check;
   longint unsigned result_skipped;
   longint unsigned result_skip_allowed;
 
+  // gate results as the result ring held them, per channel
+  kt_result_t     ring_results[NUM_CH][$];
+
   function new(kt_env env);
     this.env = env;
     for (int r = 0; r < 2; r++) rings[r] = new(r);
@@ -227,6 +230,7 @@ class kt_ring_check;
       check_stats_record(record, ring_index);
       return;
     end
+    ring_results[ch].push_back(record);
     if (result_index[ch] >= env.model.channels[ch].results.size()) begin
       env.fail($sformatf("result ring record %0d: channel %0d result that the model does not expect (%s)",
                          ring_index, ch, env.describe_result(record)));
