@@ -227,6 +227,7 @@ class kt_test_switch_cases extends kt_test_gate;
       longint unsigned w;
       longint unsigned switch_at;
       longint unsigned own_boundary = 0;
+      longint unsigned started;
       int unsigned old_epoch;
       int unsigned new_epoch;
       int unsigned leaves = env.model.reached("leave_on_partner_join");
@@ -234,7 +235,8 @@ class kt_test_switch_cases extends kt_test_gate;
       signal(0, 10.2e6 - 0.1e6 * real'(round), 1.0e-6, 3.0);
       signal(2, 9.8e6 + 0.1e6 * real'(round), -1.0e-6, 3.0);
       signal(3, 10.0e6, 2.0e-6, 3.0);
-      env.settings[0] = recip(0, 960, running_three ? 4 : 40, 10.2e6, 3_000);
+      // with 3 running, S = 1,000 keeps 0's ticks moving against 3's boundaries
+      env.settings[0] = recip(0, running_three ? 1_000 : 960, running_three ? 4 : 40, 10.2e6, 3_000);
       env.settings[2] = recip(2, 960, 40, 9.8e6, 3_000);
       env.settings[2].arm_source = 1'b1;
       env.settings[2].partner = 2'd0;
@@ -244,21 +246,9 @@ class kt_test_switch_cases extends kt_test_gate;
       start_named(4'b1101, ok);
       if (!ok) return;
       old_epoch = env.epoch;
+      started = env.sys.cycle;
 
-      if (running_three) begin
-        // just after a boundary of 3, so that one of 0's comes before 3's next
-        longint unsigned boundary;
-        env.wait_cycles(2_000);
-        do begin
-          env.wait_cycles(1);
-          boundary = next_boundary(3);
-        end while (boundary > env.sys.cycle + 96 * 100 - 300);
-        target = env.sys.cycle + 20;
-      end else begin
-        env.wait_cycles(uint64_t'($urandom_range(2_000, 100)));
-        target = env.sys.cycle + 20;
-      end
-
+      env.wait_cycles(running_three ? 2_000 : uint64_t'($urandom_range(2_000, 100)));
       env.settings[3].enable = 1'b1;
       env.set_channel(3, env.settings[3]);
       env.settings[0].arm_source = 1'b1;
@@ -267,29 +257,33 @@ class kt_test_switch_cases extends kt_test_gate;
       env.settings[2] = recip(2, 500, 4, 9.8e6, 3_000);
       env.set_channel(2, env.settings[2]);
 
-      // the switch cycle clear of every other arm of channels 0 and 2
+      // The switch cycle clear of channel 0's ticks, which channel 2 takes as
+      // well, and with 3 running a boundary of 0's own schedule before it.
       forever begin
-        longint unsigned at = running_three ? next_boundary(3) : target + 3;
-        bit clear = idle_around(0, at, 60) && idle_around(2, at, 60) && env.model.channels[0].next_tick > at + 8;
+        longint unsigned sample = longint'(env.model.channels[0].active[kt_ref_pkg::S_SAMPLE]);
+        longint unsigned tick = env.model.channels[0].next_tick;
+        longint unsigned at;
+        bit clear = 1'b1;
+        env.wait_cycles(1);
+        target = env.sys.cycle + 2 * write_latency;
+        at = running_three ? next_boundary(3) : target + 3;
         if (running_three) begin
-          longint unsigned ahead = next_boundary(0);
-          clear = clear && ahead > target + 40 && ahead + 60 < at;
-          for (longint unsigned t = env.model.channels[0].next_tick; t < at + 8;
-               t += longint'(env.model.channels[0].active[kt_ref_pkg::S_SAMPLE]))
-            if (t + 60 > at) clear = 1'b0;
+          own_boundary = next_boundary(0);
+          clear = own_boundary > target + 40 && own_boundary + 60 < at && at < target + 6_000;
         end
-        if (clear || target > env.sys.cycle + 3_000) break;
-        target++;
+        for (longint unsigned t = tick > sample ? tick - sample : 0; t < at + 8; t += sample)
+          if (t + 60 > at) clear = 1'b0;
+        if (clear) break;
+        if (env.sys.cycle > started + 40_000) begin
+          env.fail($sformatf("round %0d: no commit cycle found clear of channel 0's ticks", round));
+          return;
+        end
       end
-      if (running_three) own_boundary = next_boundary(0);
       commit_at(4'b1101, target, ok, w);
       if (!ok) return;
       new_epoch = env.epoch;
+      // with 3 running, its switching boundary is its first boundary from w + 2
       switch_at = running_three ? next_boundary(3) : w + 3;
-      if (running_three) begin
-        // the commit reaches 3 in w + 2, so its switching boundary is its first boundary from then
-        switch_at = env.model.channels[3].pending == null ? switch_at : next_boundary(3);
-      end
       env.note($sformatf("round %0d (%s): commit written in %0d, switch expected in %0d, 0's own boundary %0d",
                          round, running_three ? "3 running" : "3 starts", w, switch_at, own_boundary));
       if (running_three) begin
