@@ -679,6 +679,21 @@ package kt_ref_pkg;
       follow_number = number;
     endfunction
 
+    // The switch of a channel that goes onto its own schedule is its first
+    // tick under the new settings, so a channel that the same commit makes
+    // follow it switches on it.
+    function void announce_to_joiners(longint unsigned cycle, string reach);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        kt_ref_channel other = model.channels[ch];
+        if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
+            !deferred_commit.settings[ch][S_CFG][6] || cfg_partner(deferred_commit.settings[ch]) != index)
+          continue;
+        model.count_reach(reach);
+        if (total_by_partner(deferred_commit.settings[ch])) model.count_reach("join_leaver_counted");
+        other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
+      end
+    endfunction
+
     // the next cycle after the last stepped one in which something can happen
     function longint unsigned next_step();
       longint unsigned cycle = NEVER;
@@ -913,16 +928,7 @@ package kt_ref_pkg;
           own_ticks++;
           take_tick(cycle, 1'b1, 1'b1, 1'b1, own_ticks, index);
           ticked = 1'b1;
-          // that switch is the first tick under the new settings, so a channel
-          // that joins this one switches on it
-          for (int ch = 0; ch < NUM_CH; ch++) begin
-            kt_ref_channel other = model.channels[ch];
-            if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
-                !deferred_commit.settings[ch][S_CFG][6] || cfg_partner(deferred_commit.settings[ch]) != index)
-              continue;
-            model.count_reach("join_on_partner_stop_switch");
-            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
-          end
+          announce_to_joiners(cycle, "join_on_partner_stop_switch");
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
@@ -961,6 +967,7 @@ package kt_ref_pkg;
         if (follow_switch && !active[S_CFG][6]) begin
           own_ticks++;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
+          announce_to_joiners(cycle, "join_on_leaver_switch");
         end else begin
           take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
         end

@@ -30,6 +30,9 @@ class kt_test_switch_cases extends kt_test_gate;
       "switch_stop_tick_gate": stop_tick_gate();
       "switch_trigger_chains": trigger_chains();
       "switch_counted_cal": counted_cal();
+      "switch_counted_cal_join": counted_cal_join(0);
+      "switch_counted_cal_join_own": counted_cal_join(1);
+      "switch_counted_cal_join_third": counted_cal_join(2);
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -442,7 +445,9 @@ class kt_test_switch_cases extends kt_test_gate;
   endtask
 
   // Channel 2 runs regression and channel 0 streams raw on its schedule,
-  // with background calibration going round the two. While a run collects on
+  // with background calibration going round the two. Runs end by their
+  // last hit rather than by CAL_TIMEOUT, whose last cycle of cal_want the
+  // specification leaves open. While a run collects on
   // channel 2, channel 0's input slows to one edge in about 2,600 cycles and
   // one commit swaps the roles: 0 on its own schedule, 2 counting in gated
   // totalize by 0. Channel 2 must take no calibration arm from its switch
@@ -454,7 +459,7 @@ class kt_test_switch_cases extends kt_test_gate;
     int unsigned wanted = 0;
     bit ok;
     setup_rings();
-    background_calibration(12, 300, 5_000);
+    background_calibration(12, 300, 400_000);
     for (int round = 0; round < ROUNDS; round++) begin
       longint unsigned w;
       longint unsigned switch_at;
@@ -498,20 +503,7 @@ class kt_test_switch_cases extends kt_test_gate;
       switch_at = next_boundary(2);
 
       // the answer to channel 2's first trigger of the new epoch, with cal_want sampled on the way
-      answer_at = kt_ref_pkg::NEVER;
-      begin
-        int unsigned seen = 0;
-        started = env.sys.cycle;
-        while (answer_at == kt_ref_pkg::NEVER && env.sys.cycle < started + 20_000) begin
-          @(negedge env.sys.clk);
-          if (env.sys.cycle > switch_at && env.model.calib.want(2, env.sys.cycle - 1)) want_cycles++;
-          while (seen < env.model.stream.history[2].size()) begin
-            kt_ref_pkg::hist_t record = env.model.stream.history[2][seen];
-            seen++;
-            if (record.trig && record.epoch == env.epoch && answer_at == kt_ref_pkg::NEVER) answer_at = record.cycle;
-          end
-        end
-      end
+      first_answer(2, env.epoch, switch_at, 20_000, answer_at, want_cycles);
       env.check(answer_at != kt_ref_pkg::NEVER, $sformatf("round %0d: channel 2 answered a trigger of epoch %0d",
                                                           round, env.epoch));
       if (answer_at == kt_ref_pkg::NEVER) answer_at = env.sys.cycle;
@@ -532,13 +524,124 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(swaps == ROUNDS, $sformatf("reached: %0d swaps of roles at channel 2's boundary", swaps));
     env.check(wanted > 0, $sformatf("reached: a run wanted channel 2 before its first answer in %0d rounds", wanted));
   endtask
+
+  // The answer to channel c's first trigger of the current epoch, from `from`
+  // on, with the cycles in which a run wanted channel c counted on the way.
+  task first_answer(int c, int unsigned epoch, longint unsigned from, longint unsigned limit,
+                    output longint unsigned answer_at, output int unsigned want_cycles);
+    int unsigned seen = env.model.stream.history[c].size();
+    longint unsigned started = env.sys.cycle;
+    answer_at = kt_ref_pkg::NEVER;
+    want_cycles = 0;
+    while (answer_at == kt_ref_pkg::NEVER && env.sys.cycle < started + limit) begin
+      @(negedge env.sys.clk);
+      if (env.sys.cycle > from && env.model.calib.want(c, env.sys.cycle - 1)) want_cycles++;
+      while (seen < env.model.stream.history[c].size()) begin
+        kt_ref_pkg::hist_t record = env.model.stream.history[c][seen];
+        seen++;
+        if (record.trig && record.epoch == epoch && answer_at == kt_ref_pkg::NEVER) answer_at = record.cycle;
+      end
+    end
+  endtask
+
+  // Channel 0 counts in gated totalize by channel 3 for a while, then stops
+  // (between = 0) or runs its own schedule (1) while 3 follows channel 1, or
+  // it counts by 1 all along while 3 follows 1 (2). One commit then puts 3
+  // back on its own schedule at 1's switching boundary, and 0 joins 3 there
+  // in gated totalize. Channel 0's answer register holds an older tick than
+  // its switch record, or one of another channel, so it must take no
+  // calibration arm from that record until its first answer of the new
+  // epoch. Calibration is turned on right after the
+  // switch, so that the first run since reset goes to channel 0. The test
+  // lines set FE_LATENCY = 44.
+  task counted_cal_join(int between);
+    localparam int C = 0;
+    localparam int P = 3;
+    localparam int X = 1;
+    real slow_hz = 1.0e12 / (2_600.0 * env.cfg.period_ps);
+    longint unsigned w;
+    longint unsigned switch_at;
+    longint unsigned answer_at;
+    int unsigned want_cycles;
+    int unsigned cal_arms;
+    int unsigned joins = env.model.reached("join_leaver_counted");
+    int unsigned epoch;
+    bit ok;
+    setup_rings();
+
+    signal(C, 20.3e6, -1.0e-6, 3.0);
+    signal(P, 19.7e6, 1.0e-6, 3.0);
+    signal(X, 10.1e6, 2.0e-6, 3.0);
+    env.settings[X] = recip(X, 960, 1, 10.1e6, 3_000);
+    env.settings[P] = recip(P, 960, 2, 19.7e6, 3_000);
+    env.settings[C] = recip(C, 960, 2, 20.3e6, 3_000);
+    env.settings[C].mode = MODE_TOTALIZE;
+    env.settings[C].arm_source = 1'b1;
+    if (between == 2) begin
+      // 0 counts by 1, and 3 follows 1
+      env.settings[C].partner = 2'(X);
+      env.settings[P].arm_source = 1'b1;
+      env.settings[P].partner = 2'(X);
+      start_named(4'b1011, ok);
+      if (!ok) return;
+      env.wait_cycles(uint64_t'($urandom_range(24_000, 18_000)));
+    end else begin
+      // 0 counts by 3, then leaves it, and 3 follows 1
+      env.settings[C].partner = 2'(P);
+      start_named(4'b1001, ok);
+      if (!ok) return;
+      env.wait_cycles(20_000);
+      env.settings[C] = recip(C, 960, 2, 20.3e6, 3_000);
+      env.settings[C].enable = between == 1;
+      start_named(4'b1001, ok);
+      if (!ok) return;
+      env.wait_cycles(2_000);
+      env.settings[P].arm_source = 1'b1;
+      env.settings[P].partner = 2'(X);
+      start_named(4'b1010, ok);
+      if (!ok) return;
+      env.wait_cycles(uint64_t'($urandom_range(12_000, 6_000)));
+    end
+
+    // third phase: 3 leaves 1 at 1's switching boundary and 0 joins 3
+    env.settings[P] = recip(P, 2_923, 2, slow_hz, 2_500);
+    env.settings[C].enable = 1'b1;
+    env.settings[C].mode = MODE_TOTALIZE;
+    env.settings[C].arm_source = 1'b1;
+    env.settings[C].partner = 2'(P);
+    for (int ch = 0; ch < NUM_CH; ch++) if (ch != 2) env.set_channel(ch, env.settings[ch]);
+    while (next_boundary(X) < env.sys.cycle + 60 || next_boundary(X) > env.sys.cycle + 400) env.wait_cycles(1);
+    signal(P, slow_hz, 1.0e-6, 3.0);
+    commit_named(4'b1011, ok, w);
+    if (!ok) return;
+    epoch = env.epoch;
+    switch_at = next_boundary(X);
+    env.wait_until_cycle(switch_at + 1);
+    background_calibration(12, 300, 400_000);
+    first_answer(C, epoch, switch_at, 40_000, answer_at, want_cycles);
+    env.check(answer_at != kt_ref_pkg::NEVER, $sformatf("channel %0d answered a trigger of epoch %0d", C, epoch));
+    if (answer_at == kt_ref_pkg::NEVER) answer_at = env.sys.cycle;
+    cal_arms = arms_between(C, switch_at, answer_at + kt_ref_pkg::RECORD_TO_SEQ + kt_ref_pkg::SEQ_TO_TRIGGER, 1'b1);
+    env.note($sformatf("commit in %0d, switch in %0d, first answer in %0d, cal_want high in %0d of those cycles, %0d calibration arms of channel %0d",
+                       w, switch_at, answer_at, want_cycles, cal_arms, C));
+    env.check(cal_arms == 0, $sformatf("%0d calibration arms of channel %0d before its first answer", cal_arms, C));
+    env.wait_not_pending(4'b1011, 40_000, "counted channel joins a leaver");
+    env.wait_cycles(6_000);
+    stop_and_drain(4'b1111, "counted channel joins a leaver");
+    expect_all_out(4'b1111, "counted channel joins a leaver");
+    env.check(env.model.reached("join_leaver_counted") > joins,
+              "reached: a counted channel joined a partner that left a third");
+    env.check(want_cycles > 0, "reached: a run wanted the counted channel before its first answer");
+    env.check(check_total_partner(C, "counted channel joins a leaver") >= 2, "gated totalize results replayed");
+  endtask
 endclass
 
 class kt_test_list_switch;
   static function kt_test create(string name, kt_env env);
     case (name)
       "switch_leader_stop_join", "switch_leave_partner_join", "switch_stop_tick_gate", "switch_trigger_chains",
-      "switch_counted_cal": begin
+      "switch_counted_cal", "switch_counted_cal_join", "switch_counted_cal_join_own",
+      "switch_counted_cal_join_third": begin
         kt_test_switch_cases test = new(env, name);
         return test;
       end
