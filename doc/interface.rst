@@ -302,10 +302,16 @@ late              1      set when the arm goes out after the cycle of the latest
 
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
-channel that leaves its partner's schedule (at the partner's boundary, or
-because the partner stops) carries the channel's own count. A tick of the
+channel that leaves its partner's schedule (at the partner's switching
+boundary, or because the partner stops) is the first tick of the channel's
+own schedule. It advances the channel's count by one and carries the new
+count, and so does the switch arm of a channel that joins it in that cycle.
+A tick of the
 own schedule that falls in the cycle of the channel's stop is counted,
-although it arms nothing. A triggered arm
+although it arms nothing. A channel that still follows the stopping channel
+in that cycle (one that the commit moves to another partner) is armed on
+that tick as on any other, with its boundary flag and, on a boundary, the
+index of the gate it opens. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -352,8 +358,9 @@ TRIG arm like that of a measurement arm, and its record keeps the kind TRIG.
 A channel that takes triggers gets calibration arms only while kt_seq
 marks it quiet (below), so a trigger never waits for one. When a trigger and a deferred
 tick wait together, the trigger's arm goes first and the tick stays
-deferred, merging later ticks as usual. kt_seq sends at most one trigger per
-channel until its arm has gone out. A stop drops a waiting trigger, and a
+deferred, merging later ticks as usual. Triggers of a channel that wait
+together arm in the order they came (see Triggered arms under Measurement
+sequencing). A stop drops every waiting trigger, and a
 trigger for a channel that is not running is ignored. The modes use them as
 follows:
 
@@ -413,8 +420,14 @@ closes its old gate on that switch stamp flagged *short*.
 
 A channel that followed its partner and now follows its own schedule switches
 at the partner's switching boundary when the partner keeps running. When the
-partner stops in w + 2, the channel switches in w + 2 with a boundary arm
-that carries the switch (deferred if the channel is not free), its own
+partner joins a third channel, that is the cycle of the partner's join (w + 3
+when the third channel starts), and not a boundary of the partner's old
+schedule. When two such channels each leave a partner that joins the other
+one, the lower-numbered of the two switches at its partner's first boundary
+tick in w + 2 or later, and the other three channels switch in that cycle.
+When the partner stops in w + 2, the channel switches in w + 2 with a
+boundary arm that carries the switch (deferred if the channel is not free),
+its own
 schedule counts from that cycle, and its old gate closes on the switch stamp
 flagged *short*. A pair broken under load therefore never leaves a channel
 on a stopped schedule (DR-6). A channel that the commit disables stops in
@@ -515,7 +528,7 @@ tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
 and then the first tick after a start, a join or the switch of a channel
-whose partner stops can fall in that arm's span. Such a tick is deferred
+whose partner stops or joins a third channel can fall in that arm's span. Such a tick is deferred
 like any tick of a channel that is not free.
 
 A stop token pushed while a calibration arm is outstanding (the stop of a
@@ -1143,11 +1156,19 @@ gated totalize, partner    tick stamp of the partner P     the channel itself, i
 =========================  ==============================  ===================================
 
 In time interval and pulse width a channel sends at most one trigger per
-record of the channel it arms, and the trigger's arm has gone out before
-that channel's next record can reach kt_seq, so kt_timebase never holds two
-triggers of one channel. Gate-by-partner totalize waits for each trigger's
-answer instead, and sends none once the counted channel has switched in
-kt_timebase (see Gated totalize).
+record of the channel it arms, in cycle r + 10 for a record whose response
+came in cycle r. A deferred tick arm cannot see a trigger coming and may
+take the channel in the trigger's own cycle, and the record of the arm
+before it can then send the next trigger while the first still waits. For
+example, B of a time interval pair with a silent A re-arms after every
+stamp, so each of B's ticks starts a chain of re-arms, and B's deferred tick
+arms go out between the links. kt_timebase therefore holds the waiting
+triggers of a channel and arms them oldest first. A tick arm goes out only
+while no trigger waits, so at most two triggers of a channel wait at once,
+or three when FE_LATENCY is below 2 and responses can come 4 cycles apart.
+Gate-by-partner totalize waits for each trigger's answer instead, and sends
+none once the counted channel has switched in kt_timebase (see Gated
+totalize).
 
 Paired channels
 ---------------

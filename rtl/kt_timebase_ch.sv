@@ -31,16 +31,28 @@ module kt_timebase_ch
   input  logic       [    NUM_CH-1:0][GATE_IDX_W-1:0] sched_gate_i,
   input  logic       [    NUM_CH-1:0][    TICK_W-1:0] sched_tick_count_i,
   input  logic       [    NUM_CH-1:0]                 sched_span_i,
+  input  logic       [    NUM_CH-1:0]                 sched_root_i,
+  input  logic       [    NUM_CH-1:0]                 sched_join_i,
   input  logic       [    NUM_CH-1:0]                 sched_new_i,
   input  logic       [    NUM_CH-1:0]                 sched_stop_i,
+  // every channel's part in the commits now waiting
+  input  logic       [    NUM_CH-1:0]                 sched_leaving_i,
+  input  logic       [    NUM_CH-1:0]                 sched_joining_i,
+  input  logic       [    NUM_CH-1:0][      CH_W-1:0] sched_target_i,
+  input  logic       [    NUM_CH-1:0][      CH_W-1:0] sched_partner_i,
   input  logic                                        ti_partner_i,
   output logic                                        sched_tick_o,
   output logic                                        sched_boundary_o,
   output logic       [GATE_IDX_W-1:0]                 sched_gate_o,
   output logic       [    TICK_W-1:0]                 sched_tick_count_o,
   output logic                                        sched_span_o,
+  output logic                                        sched_root_o,
+  output logic                                        sched_join_o,
   output logic                                        sched_new_o,
   output logic                                        sched_stop_o,
+  output logic                                        sched_leaving_o,
+  output logic                                        sched_joining_o,
+  output logic       [      CH_W-1:0]                 sched_target_o,
   output logic                                        ti_primary_o,
   output logic       [      CH_W-1:0]                 partner_o,
   output logic                                        switch_o,
@@ -72,6 +84,14 @@ module kt_timebase_ch
   localparam int unsigned QUIET_AGE_W = $clog2(QUIET_AGE + 1);
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned TICKS_LOW_W = 16;
+  // Triggers held, oldest first. A record's trigger comes 9 cycles after its response, and a
+  // tick arm goes out only when no trigger waits, so at most two records that can trigger are
+  // on their way then, or three when responses can come 4 cycles apart (FE_LATENCY below 2).
+  localparam int unsigned TRIG_DEPTH = FE_LATENCY < 2 ? 3 : 2;
+  localparam int unsigned TRIG_COUNT_W = $clog2(TRIG_DEPTH + 1);
+  // the channels numbered above this one, shifted in one bit more than it has
+  localparam logic [NUM_CH:0] HIGHER_WIDE = {(NUM_CH + 1) {1'b1}} << (int'(CHANNEL) + 1);
+  localparam logic [NUM_CH-1:0] HIGHER = HIGHER_WIDE[NUM_CH-1:0];
 
   // settings copy
   logic                             run_q;
@@ -111,7 +131,18 @@ module kt_timebase_ch
   logic                             start_now;
   logic                             stop_now;
   logic                             join_now;
+  logic                             join_root;
+  logic                             joining;
+  logic                             leaving;
   logic                             orphan_now;
+  logic                             own_switch;
+  logic                             leave_root;
+  logic                             leave_join;
+  logic                             leave_now;
+  logic           [       CH_W-1:0] partner_target;
+  logic           [       CH_W-1:0] loop_target;
+  logic                             partner_loop;
+  logic                             wait_join;
   logic                             switch_tick;
   logic                             token_now;
   logic                             load_now;
@@ -140,6 +171,8 @@ module kt_timebase_ch
   logic                             boundary_next_q;
   logic                             boundary_next_d;
   logic           [     TICK_W-1:0] tick_count_q;
+  logic           [     TICK_W-1:0] tick_count_next;
+  logic           [     TICK_W-1:0] tick_own;
 
   // deferred tick
   logic                             defer_q;
@@ -150,8 +183,12 @@ module kt_timebase_ch
   logic                             defer_switch_d;
 
   // waiting trigger
-  logic                             trig_wait_q;
-  kt_tag_t                          trig_tag_q;
+  kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_q;
+  kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_d;
+  logic           [TRIG_COUNT_W-1:0] trig_count_q;
+  logic           [TRIG_COUNT_W-1:0] trig_count_d;
+  logic                             trig_wait;
+  logic                             trig_push;
   logic                             trig_req;
   kt_tag_t                          trig_tag;
 
@@ -221,20 +258,41 @@ module kt_timebase_ch
   assign tick_next = follow ? sched_tick_i[partner_q] : tick_next_q;
   assign boundary_next = follow ? sched_boundary_i[partner_q] : boundary_next_q;
 
-  // A follower joins on its new partner's first tick under the new settings, and a follower
-  // whose partner stops switches to its own schedule in the partner's stop cycle.
+  // A follower joins on its new partner's first tick under the new settings. A follower that
+  // goes onto its own schedule switches when its partner switches: at the partner's boundary,
+  // in the partner's stop cycle, or when the partner joins a third channel.
   assign start_now = want && !run_q && !new_follow;
   assign stop_now = want && run_q && !shadow_cfg_i.enable;
-  assign join_now = want && new_follow && sched_new_i[shadow_cfg_i.partner];
-  assign orphan_now  = want && follow && shadow_cfg_i.enable && !new_follow &&
-                       sched_stop_i[partner_q];
-  assign switch_tick = want && run_q && shadow_cfg_i.enable && !new_follow &&
-                       ((tick_next && boundary_next) || orphan_now);
+  assign joining = want && new_follow;
+  assign leaving = want && follow && shadow_cfg_i.enable && !new_follow;
+  assign own_switch = want && own_run && shadow_cfg_i.enable && !new_follow && tick_next_q &&
+                      boundary_next_q;
+
+  // When two followers each leave a partner that joins the other follower, the four switches
+  // would wait on one another. The lower-numbered follower then switches at its partner's
+  // boundary, and the other three switch on it in the same cycle.
+  assign partner_target = sched_target_i[partner_q];
+  assign loop_target = sched_partner_i[partner_target];
+  assign partner_loop = sched_leaving_i[partner_target] && sched_joining_i[loop_target] &&
+                        sched_target_i[loop_target] == CHANNEL && HIGHER[partner_target];
+  assign wait_join = sched_joining_i[partner_q] && partner_target != CHANNEL && !partner_loop;
+
+  // The switches are decided in three steps, so that no loop runs through the channels: those
+  // that depend on no other channel's switch, the joins of those, and the followers that leave
+  // a partner on its join. Four channels never make a longer chain.
+  assign orphan_now = leaving && sched_stop_i[partner_q];
+  assign leave_root = orphan_now ||
+                      (leaving && !wait_join && sched_tick_i[partner_q] && sched_boundary_i[partner_q]);
+  assign join_root = joining && sched_root_i[shadow_cfg_i.partner];
+  assign leave_join = leaving && wait_join && sched_join_i[partner_q];
+  assign leave_now = leave_root || leave_join;
+  assign join_now = joining && sched_new_i[shadow_cfg_i.partner];
+  assign switch_tick = own_switch || leave_now;
   assign token_now = start_now || stop_now;
   assign load_now = start_now || stop_now || switch_tick || join_now;
 
-  assign tick_now = tick_next || join_now || orphan_now;
-  assign tick_boundary = (tick_next && boundary_next) || join_now || orphan_now;
+  assign tick_now = tick_next || join_now || leave_now;
+  assign tick_boundary = (tick_next && boundary_next) || join_now || leave_now;
 
   // settings, epoch and commit bookkeeping
   always_comb begin
@@ -307,7 +365,11 @@ module kt_timebase_ch
       tick_next_d     = shadow_cfg_i.enable;
       boundary_next_d = 1'b1;
     end else if (stop_now || join_now) begin
+      // A follower still takes a tick of this cycle, so its gate index steps as usual.
       tick_next_d = 1'b0;
+      if (tick_next_q && boundary_next_q) begin
+        gate_idx_d = gate_idx_next;
+      end
     end else if (switch_tick) begin
       until_tick_d    = shadow_cfg_i.sample;
       ticks_left_d    = shadow_cfg_i.gate;
@@ -335,18 +397,47 @@ module kt_timebase_ch
   assign sched_tick_o = tick_next_q;
   assign sched_boundary_o = boundary_next_q;
   assign sched_gate_o = gate_idx_d;
-  assign sched_tick_count_o = tick_count_q;
+  assign sched_tick_count_o = tick_own;
   assign sched_span_o = !own_run || (!tick_next_q && until_tick_q >= SPAN_TICKS);
-  assign sched_new_o = switch_tick || (first_q && tick_next_q);
+  assign sched_root_o = own_switch || leave_root || (first_q && tick_next_q);
+  assign sched_join_o = join_root;
+  assign sched_new_o = sched_root_o || leave_join;
   assign sched_stop_o = stop_now;
+  assign sched_leaving_o = leaving;
+  assign sched_joining_o = joining;
+  assign sched_target_o = shadow_cfg_i.partner;
   assign ti_primary_o = run_q && mode_q == MODE_TI;
   assign partner_o = partner_q;
 
   assign span_clear = follow ? sched_span_i[partner_q] : sched_span_o;
 
   // triggers
-  assign trig_req = trig_wait_q || (trig_valid_i && run_q);
-  assign trig_tag = trig_wait_q ? trig_tag_q : trig_tag_i;
+  assign trig_wait = trig_count_q != '0;
+  assign trig_push = trig_valid_i && run_q;
+  assign trig_req = trig_wait || trig_push;
+  assign trig_tag = trig_wait ? trig_queue_q[0] : trig_tag_i;
+
+  // A trigger that arrives while others wait goes behind them. The head leaves with its arm, and
+  // a stop drops them all.
+  always_comb begin
+    trig_queue_d = trig_queue_q;
+    trig_count_d = trig_count_q;
+    if (stop_now) begin
+      trig_count_d = '0;
+    end else if (trig_go) begin
+      for (int slot = 0; slot < TRIG_DEPTH - 1; slot++) begin
+        trig_queue_d[slot] = trig_queue_q[slot+1];
+      end
+      if (trig_wait && trig_push) begin
+        trig_queue_d[trig_count_q-1'b1] = trig_tag_i;
+      end else begin
+        trig_count_d = trig_count_q - TRIG_COUNT_W'(trig_wait);
+      end
+    end else if (trig_push) begin
+      trig_queue_d[trig_count_q] = trig_tag_i;
+      trig_count_d = trig_count_q + 1'b1;
+    end
+  end
 
   // Arm slot. A token pushed in the next cycle holds any arm back by one cycle, so the
   // tag queue takes at most one push per cycle. A waiting trigger goes ahead of a tick.
@@ -443,8 +534,11 @@ module kt_timebase_ch
   assign gate_loaded         = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
   assign gate_kept           = follow ? sched_gate_i[partner_q] : gate_idx_d;
 
-  // tick number, the same way
-  assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_count_q;
+  // Tick number, the same way. A follower's own count is used only when it leaves its partner,
+  // and that switch is the first tick of its own schedule, so the count is taken one ahead.
+  assign tick_count_next     = tick_count_q + 1'b1;
+  assign tick_own            = follow ? tick_count_next : tick_count_q;
+  assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_own;
   assign tick_kept           = follow ? sched_tick_count_i[partner_q] : tick_count_q;
   assign tick_channel_loaded = new_follow ? shadow_cfg_i.partner : CHANNEL;
   assign tick_channel_kept   = follow ? partner_q : CHANNEL;
@@ -538,8 +632,8 @@ module kt_timebase_ch
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
-      trig_wait_q      <= 1'b0;
-      trig_tag_q       <= '0;
+      trig_queue_q     <= '0;
+      trig_count_q     <= '0;
     end else begin
       until_tick_q     <= until_tick_d;
       ticks_left_q     <= ticks_left_d;
@@ -548,18 +642,14 @@ module kt_timebase_ch
       boundary_next_q  <= boundary_next_d;
       gate_idx_q       <= gate_idx_d;
       gate_low_full_q  <= gate_idx_d[GATE_LOW_W-1:0] == '1;
-      if (tick_next_d) begin
-        tick_count_q <= tick_count_q + 1'b1;
+      if (tick_next_d || leave_now) begin
+        tick_count_q <= tick_count_next;
       end
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
-      if (trig_go || stop_now) begin
-        trig_wait_q <= 1'b0;
-      end else if (trig_req) begin
-        trig_wait_q <= 1'b1;
-        trig_tag_q  <= trig_tag;
-      end
+      trig_queue_q     <= trig_queue_d;
+      trig_count_q     <= trig_count_d;
     end
   end
 
@@ -704,7 +794,8 @@ module kt_timebase_ch
   `KT_ASSERT(one_arm_source, $onehot0({arm_go, trig_go, cal_go}))
 
   // triggers
-  `KT_ASSERT(trigger_not_waiting, trig_valid_i |-> !trig_wait_q)
+  `KT_ASSERT(trigger_room, trig_push |-> trig_count_q < TRIG_COUNT_W'(TRIG_DEPTH))
+  `KT_ASSERT(trigger_count_bound, trig_count_q <= TRIG_COUNT_W'(TRIG_DEPTH))
   `KT_ASSERT(no_tick_in_hold, hold |=> !arm_q || tag_q.kind == TAG_TRIG)
 
   // schedule
@@ -713,6 +804,8 @@ module kt_timebase_ch
   `KT_ASSERT(boundary_kept_defer, defer_boundary_q && !stop_now |=> boundary_kept)
   `KT_ASSERT(gate_low_full_tracks, gate_low_full_q == (gate_idx_q[GATE_LOW_W-1:0] == '1))
   `KT_ASSERT(gate_idx_step, gate_idx_next == gate_idx_plain)
+  `KT_ASSERT(gate_idx_on_boundary,
+             tick_next_q && boundary_next_q && !start_now && !switch_tick |-> gate_idx_d == gate_idx_plain)
   `KT_ASSERT(timeout_low_zero_tracks,
              timeout_low_zero_q == (timeout_left_q[TIMEOUT_LOW_W-1:0] == '0))
   `KT_ASSERT(timeout_high_zero_tracks,
@@ -725,6 +818,9 @@ module kt_timebase_ch
   `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
 
   // commits
+  `KT_ASSERT(one_switch_kind, $onehot0({start_now, stop_now, switch_tick, join_now}))
+  `KT_ASSERT(leave_on_first_step_join,
+             leaving && wait_join && sched_new_i[partner_target] |-> sched_root_i[partner_target])
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)
   `KT_ASSERT(commit_not_overlapping, commit_i |-> !commit_open_q && !defer_switch_q)
 

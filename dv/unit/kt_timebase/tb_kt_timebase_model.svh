@@ -36,6 +36,7 @@ class tb_model_ch;
   bit          sched_boundary;
   bit          sched_new;
   bit          sched_stop;
+  bit          joined;
 
   // tick waiting for its arm
   bit          held;
@@ -47,9 +48,9 @@ class tb_model_ch;
   longint      held_since;
   bit          held_by_window;
 
-  // trigger waiting for its arm
+  // triggers waiting for their arms, oldest first; trig_wait while there is one
   bit          trig_wait;
-  kt_tag_t     trig_tag;
+  kt_tag_t     trig_queue[$];
 
   // arm in flight
   bit          in_flight;
@@ -107,6 +108,7 @@ class tb_model_ch;
     sched_boundary  = 0;
     sched_new       = 0;
     sched_stop      = 0;
+    joined          = 0;
     held            = 0;
     held_boundary   = 0;
     held_switch     = 0;
@@ -116,7 +118,7 @@ class tb_model_ch;
     held_since      = 0;
     held_by_window  = 0;
     trig_wait       = 0;
-    trig_tag        = '0;
+    trig_queue.delete();
     in_flight       = 0;
     was_in_flight   = 0;
     outstanding     = 0;
@@ -170,8 +172,10 @@ class tb_model_ch;
     if (boundary) held_boundaries++;
   endfunction
 
-  // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0
-  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce);
+  // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0; when the
+  // channel leaves its partner's schedule, that tick is counted here
+  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce, bit leave = 0);
+    if (leave) tick_count = tick_count + 1'b1;
     out.switch_now = 1;
     epoch          = pending_epoch;
     pending        = 0;
@@ -200,6 +204,7 @@ class tb_model_ch;
     sched_boundary = 0;
     sched_new      = 0;
     sched_stop     = 0;
+    joined         = 0;
     pending_before = pending;
     new_follow     = shadow.enable && shadow.arm_source == ARM_PARTNER;
 
@@ -244,9 +249,14 @@ class tb_model_ch;
           tally.starts_off++;
         end
       end else if (running && !shadow.enable) begin
-        // a tick of the own schedule in the stop's cycle is counted, though it arms nothing
+        // A tick of the own schedule in the stop's cycle is counted, though it arms nothing. A
+        // channel that still follows this one takes it, with its boundary and gate index.
         if (own_tick_due) begin
-          tick_count = tick_count + 1'b1;
+          tick_count     = tick_count + 1'b1;
+          sched_tick     = 1;
+          sched_boundary = (tick_index % gate_len) == 0;
+          gate_now       = int'(tick_index / gate_len);
+          tick_index++;
           tally.stop_tick_counted++;
         end
         token          = 1;
@@ -260,6 +270,7 @@ class tb_model_ch;
         load(shadow);
         drop_held();
         trig_wait   = 0;
+        trig_queue.delete();
         stop_disarm = outstanding;
         if (outstanding) tally.stop_disarms++;
         else tally.stops_idle++;
@@ -310,34 +321,49 @@ class tb_model_ch;
     next_tick      = NEVER;
     first_pending  = 0;
     load(shadow);
+    joined = 1;
     tally.joins++;
     take_tick(k, 1, 1, source_model.gate_now);
   endfunction
 
-  // phase 2: ticks taken from the partner's schedule, and switches away from it
-  function void step_follow(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH]);
-    tb_model_ch source_model;
-    bit new_follow;
-    bit commit_window;
-    new_follow    = shadow.enable && shadow.arm_source == ARM_PARTNER;
-    commit_window = k > commit_seen;
-    if (!following()) return;
-    source_model = models[partner];
+  // the channel's part in the commits now waiting, from the decisions of this cycle on
+  function bit leaving(longint k, kt_ch_cfg_t shadow);
+    return pending && k > commit_seen && following() && shadow.enable &&
+           shadow.arm_source != ARM_PARTNER;
+  endfunction
 
-    // switching away: at the partner's boundary, or in the cycle the partner stops
-    if (pending && commit_window && shadow.enable && !new_follow) begin
+  function bit joining(longint k, kt_ch_cfg_t shadow);
+    return pending && k > commit_seen && shadow.enable && shadow.arm_source == ARM_PARTNER;
+  endfunction
+
+  // phase 2: switching away from the partner's schedule. A follower that goes onto its own
+  // schedule switches when its partner stops, at the partner's boundary, or, when the partner
+  // joins a third channel (wait_join), on that join.
+  function void step_leave(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH],
+                           bit leave_plan, bit wait_join, bit at_join);
+    tb_model_ch source_model;
+    if (!leave_plan || !pending || !following()) return;
+    source_model = models[partner];
+    if (!at_join) begin
       if (source_model.sched_stop) begin
         tally.orphans++;
-        switch_own(k, shadow, 1);
-        return;
+        switch_own(k, shadow, 1, 1);
+      end else if (!wait_join && source_model.sched_tick && source_model.sched_boundary) begin
+        switch_own(k, shadow, 1, 1);
       end
-      if (source_model.sched_tick && source_model.sched_boundary) begin
-        switch_own(k, shadow, 1);
-        return;
-      end
+    end else if (wait_join && source_model.joined) begin
+      tally.leave_joins++;
+      switch_own(k, shadow, 1, 1);
     end
+  endfunction
 
+  // phase 4: ticks taken from the partner's schedule by a channel that did not switch
+  function void step_follow(longint k, tb_model_ch models[NUM_CH]);
+    tb_model_ch source_model;
+    if (!following() || out.switch_now) return;
+    source_model = models[partner];
     if (source_model.sched_tick) begin
+      if (source_model.sched_stop) tally.stop_ticks_followed++;
       take_tick(k, source_model.sched_boundary, 0, source_model.gate_now);
     end
   endfunction
@@ -408,6 +434,8 @@ class tb_model_ch;
     end
 
     if (free && trig_wait) begin
+      kt_tag_t trig_tag;
+      trig_tag             = trig_queue.pop_front();
       out.arm              = 1;
       out.fall             = trig_tag.fall_edge;
       out.tag_valid        = 1;
@@ -415,7 +443,7 @@ class tb_model_ch;
       out.tag.late         = 0;
       arm(k, timeout, 0);
       arm_holds = meas_pulse && trig_tag.fall_edge != meas_fall;
-      trig_wait = 0;
+      trig_wait = trig_queue.size() != 0;
       tally.trig_arms++;
       if (held) tally.trig_ahead++;
     end else if (cal_common && ((slot && !held) ||
@@ -469,13 +497,22 @@ class tb_model_ch;
 
     // a trigger in this cycle arms from the next cycle on
     if (trig_valid) begin
-      tally.check(!trig_wait, $sformatf("channel %0d: testbench sent a second trigger", channel));
+      tally.check(trig_queue.size() < trig_depth(),
+                  $sformatf("channel %0d: trigger with %0d waiting", channel, trig_queue.size()));
       if (running) begin
+        if (trig_wait) tally.trig_behind++;
+        if (trig_queue.size() > 1) tally.trig_behind_two++;
+        trig_queue.push_back(trig_tag_in);
         trig_wait = 1;
-        trig_tag  = trig_tag_in;
       end
     end
     return out;
+  endfunction
+
+  // Triggers kt_timebase holds for a channel: two, or three when responses can come four
+  // cycles apart
+  function int trig_depth();
+    return latency < 2 ? 3 : 2;
   endfunction
 
   function void arm(longint k, longint arm_timeout_in, bit cal);
