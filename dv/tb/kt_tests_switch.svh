@@ -427,7 +427,7 @@ class kt_test_switch_cases extends kt_test_gate;
       silence(0, from, from + 3_000);
       start_named(4'b0011, ok);
       if (!ok) return;
-      env.wait_until_cycle(from + 3_000 + 3_000);
+      env.wait_until_cycle(from + 3_000 + 5_000);
       met = env.model.reached("tick_free_in_trigger_cycle") - earlier;
       if (met > 0) rounds_met++;
       env.note($sformatf("round %0d: B at %0.3g MHz, %0d deferred tick arms of B free in a trigger's cycle", round,
@@ -437,11 +437,16 @@ class kt_test_switch_cases extends kt_test_gate;
     end
     stop_and_drain(4'b1111, "re-arm chains of B");
     expect_all_out(4'b1111, "re-arm chains of B");
-    void'(count_reached("trigger_met_waiting_trigger"));
+    env.check(count_reached("trigger_met_waiting_trigger") > 0,
+              "reached: a trigger of B driven while an older one still waited");
     env.check(rounds_met == ROUNDS,
               $sformatf("reached: B's deferred tick arm free in the cycle of a trigger in %0d of %0d rounds", rounds_met,
                         ROUNDS));
-    env.check(check_interval(0, "re-arm chains of B") >= 20, "time interval results replayed");
+    begin
+      int unsigned compared = check_interval(0, "re-arm chains of B");
+      env.note($sformatf("time interval results compared with the model's sums: %0d", compared));
+      env.check(compared >= 3 * ROUNDS, $sformatf("%0d time interval results compared", compared));
+    end
   endtask
 
   // Channel 2 runs regression and channel 0 streams raw on its schedule,
