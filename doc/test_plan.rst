@@ -236,7 +236,8 @@ switch_leader_stop_join        a commit stops a leader, puts its follower on its
 switch_leave_partner_join      a commit makes a leader follow another channel and puts its
                                follower on its own schedule, with the other channel starting
                                (all switch in w + 3) or running with a boundary of the
-                               leader's own schedule before its switching boundary
+                               leader's own schedule before its switching boundary; then two
+                               pairs swap crosswise, all four switches in one cycle
 switch_stop_tick_gate          a leader stopped by a commit written two cycles before its
                                boundary tick, its follower moved to a starting channel; the
                                follower's gates of the old epoch carry rising indices
@@ -246,6 +247,12 @@ switch_trigger_chains          B of a time interval pair at 10.9 to 12 MHz re-ar
 switch_counted_cal             a counted channel and its partner swap roles while a
                                calibration run wants the counted channel, no calibration arm
                                of it from its switch until its first answer
+switch_counted_cal_join        a counted channel joins a partner that leaves a third
+                               channel's schedule at FE_LATENCY = 44, after counting on that
+                               partner and stopping (also _own: after its own schedule, and
+                               _third: after counting on the third channel), with the first
+                               calibration run since reset on it; no calibration arm of it
+                               until its first answer
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
@@ -356,12 +363,18 @@ join_on_partner_stop_switch               a channel joins a follower that switch
                                           schedule because its leader stops
 leave_on_partner_join                     a follower goes onto its own schedule as its leader
                                           joins another channel
-switch_swap                               a leader and its follower swap roles at the leader's
-                                          switching boundary
+switch_swap,                              a leader and its follower swap roles at the leader's
+switch_swap_crosswise                     switching boundary, or two pairs swap crosswise at the
+                                          boundary of the lower-numbered follower's partner
 stop_tick_boundary_follower               a follower is armed on its leader's boundary tick in
                                           the leader's stop cycle
 tick_free_in_trigger_cycle                a deferred tick arm could go out in the cycle in which
                                           a trigger of its channel is driven
+trigger_met_waiting_trigger               a trigger of a channel is driven while an older one
+                                          still waits for the channel
+join_on_leaver_switch,                    a channel joins a follower that goes onto its own
+join_leaver_counted                       schedule at its leader's switching boundary, or such a
+                                          channel joins it in gate-by-partner totalize
 cal_withheld_deferred_interval_b,         the first cycle of a deferred tick of a triggered
 cal_withheld_deferred_total_partner,      channel meets every condition of the calibration arm
 cal_withheld_deferred_pulse               that goes ahead of a deferred tick but the role (pulse

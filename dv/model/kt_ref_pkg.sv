@@ -621,28 +621,48 @@ package kt_ref_pkg;
 
     // Ticks handed over from another channel must be taken in the same
     // cycle, so such a channel steps after the channel it takes them from,
-    // also when that one takes them from a third.
-    function int step_rank();
+    // also when that one takes them from a third. A channel that has stepped
+    // in this cycle already has handed its tick over.
+    function int step_rank(longint unsigned cycle);
       int rank = 0;
       int source = tick_source();
       while (source >= 0 && rank < NUM_CH) begin
         rank++;
+        if (model.channels[source].stepped >= cycle) break;
         source = model.channels[source].tick_source();
       end
       return rank;
     endfunction
 
-    // A channel on its own schedule that is to follow the channel that now
-    // follows it, which goes back to its own schedule in the same commit.
-    // The two switch together at this channel's switching boundary, which
-    // is the other's first tick under the new settings.
+    // a channel that follows its partner now and goes onto its own schedule under this commit
+    function bit leaves(kt_ref_commit commit);
+      return follows_partner() && pending == commit && commit != null && !pending_acted &&
+             cfg_enable(commit.settings[index]) && !commit.settings[index][S_CFG][6];
+    endfunction
+
+    // A channel on its own schedule that is to follow a channel L, which
+    // leaves its own leader in the same commit, where the commit closes a
+    // ring back to this channel: L follows this channel (two channels swap
+    // roles), or L's leader joins a channel that follows this one and
+    // leaves it too (two pairs swap crosswise). The whole ring switches in
+    // one cycle. With two leavers, that is the first boundary tick in w + 2
+    // or later of the lower-numbered leaver's partner, and this channel is
+    // that partner.
     function bit swap_join();
+      kt_ref_channel follower;
+      kt_ref_channel leader;
       kt_ref_channel other;
       if (pending == null || pending_acted || !running || follows_partner()) return 1'b0;
       if (!cfg_enable(pending.settings[index]) || !pending.settings[index][S_CFG][6]) return 1'b0;
-      other = model.channels[cfg_partner(pending.settings[index])];
-      return other.follows_partner() && cfg_partner(other.active) == index && other.pending == pending &&
-             cfg_enable(pending.settings[other.index]) && !pending.settings[other.index][S_CFG][6];
+      follower = model.channels[cfg_partner(pending.settings[index])];
+      if (!follower.leaves(pending)) return 1'b0;
+      leader = model.channels[cfg_partner(follower.active)];
+      if (leader.index == index) return 1'b1;
+      if (leader.pending != pending || !leader.running || leader.follows_partner() ||
+          !cfg_enable(pending.settings[leader.index]) || !pending.settings[leader.index][S_CFG][6])
+        return 1'b0;
+      other = model.channels[cfg_partner(pending.settings[leader.index])];
+      return other.leaves(pending) && cfg_partner(other.active) == index && other.index < follower.index;
     endfunction
 
     // the next tick of the schedule the channel follows
@@ -1014,7 +1034,7 @@ package kt_ref_pkg;
           kt_ref_channel other = model.channels[cfg_partner(pending.settings[index])];
           bit [TICK_W-1:0] number = other.own_ticks + 1'b1;
           own_ticks++;
-          model.count_reach("switch_swap");
+          model.count_reach(cfg_partner(other.active) == index ? "switch_swap" : "switch_swap_crosswise");
           pending_acted = 1'b1;
           deferred_commit = pending;
           load_switch(pending, cycle);
@@ -1023,7 +1043,10 @@ package kt_ref_pkg;
           since_boundary = 0;
           next_tick = NEVER;
           take_tick(cycle, 1'b1, 1'b1, 1'b1, number, other.index);
-          other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, number);
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (ch != index && model.channels[ch].leaves(deferred_commit) &&
+                cfg_partner(model.channels[ch].active) == index)
+              model.channels[ch].partner_ticked(index, cycle, 1'b1, 32'h0, epoch, number);
         end else begin
           if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
               !pending.settings[index][S_CFG][6]) begin
@@ -2014,7 +2037,7 @@ package kt_ref_pkg;
         int who_rank = 0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           longint unsigned step_at = channels[ch].next_step();
-          int rank = channels[ch].step_rank();
+          int rank = channels[ch].step_rank(step_at);
           if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
           if (step_at < next || (step_at == next && step_at != NEVER && rank < who_rank)) begin
             next = step_at;

@@ -324,6 +324,7 @@ class kt_test_switch_cases extends kt_test_gate;
       stop_channels(4'b1101, 20_000);
       env.wait_cycles(1_500);
     end
+    crosswise();
     stop_and_drain(4'b1111, "follower leaves a joining leader");
     expect_all_out(4'b1111, "follower leaves a joining leader");
     env.note($sformatf("rounds with the three switches in one cycle: %0d with 3 starting, %0d with 3 running",
@@ -331,6 +332,82 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(reached[0] >= ROUNDS / 2 - 1, "reached: a follower switched as its leader joined a starting channel");
     env.check(reached[1] >= ROUNDS / 2 - 1,
               "reached: a follower switched as its leader joined a running channel after its own boundary");
+  endtask
+
+  // Two pairs swap crosswise: 0 follows 1 and 2 follows 3, and one commit
+  // puts 0 and 2 on their own schedules, 1 to follow 2 and 3 to follow 0.
+  // All four switch at the first boundary tick of 1, the partner of the
+  // lower-numbered follower, in w + 2 or later.
+  task crosswise();
+    localparam int unsigned ROUNDS = 2;
+    int unsigned reached = 0;
+    bit ok;
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned target;
+      longint unsigned w;
+      longint unsigned switch_at;
+      longint unsigned started;
+      int unsigned rings_before = env.model.reached("switch_swap_crosswise");
+      for (int ch = 0; ch < NUM_CH; ch++) signal(ch, 9.6e6 + 0.2e6 * real'(ch), 1.0e-6 * real'(ch - 1), 3.0);
+      env.settings[1] = recip(1, 1_000, 4, 9.8e6, 3_000);
+      env.settings[3] = recip(3, 960, 5, 10.2e6, 3_000);
+      env.settings[0] = recip(0, 1_000, 4, 9.6e6, 3_000);
+      env.settings[0].arm_source = 1'b1;
+      env.settings[0].partner = 2'd1;
+      env.settings[2] = recip(2, 960, 5, 10.0e6, 3_000);
+      env.settings[2].arm_source = 1'b1;
+      env.settings[2].partner = 2'd3;
+      start_named(4'b1111, ok);
+      if (!ok) return;
+      started = env.sys.cycle;
+      env.wait_cycles(uint64_t'($urandom_range(3_000, 1_000)));
+
+      env.settings[0] = recip(0, 500, 4, 9.6e6, 3_000);
+      env.settings[2] = recip(2, 700, 3, 10.0e6, 3_000);
+      env.settings[1].arm_source = 1'b1;
+      env.settings[1].partner = 2'd2;
+      env.settings[3].arm_source = 1'b1;
+      env.settings[3].partner = 2'd0;
+      for (int ch = 0; ch < NUM_CH; ch++) env.set_channel(ch, env.settings[ch]);
+
+      // 1's boundary clear of the ticks of 3, which 2 takes as well
+      forever begin
+        longint unsigned sample = longint'(env.model.channels[3].active[kt_ref_pkg::S_SAMPLE]);
+        longint unsigned tick = env.model.channels[3].next_tick;
+        bit clear;
+        env.wait_cycles(1);
+        target = env.sys.cycle + 2 * write_latency;
+        switch_at = next_boundary(1);
+        clear = switch_at > target + 40;
+        for (longint unsigned t = tick > sample ? tick - sample : 0; t < switch_at + 8; t += sample)
+          if (t + 60 > switch_at) clear = 1'b0;
+        if (clear) break;
+        if (env.sys.cycle > started + 40_000) begin
+          env.fail($sformatf("crosswise round %0d: no commit cycle found clear of channel 3's ticks", round));
+          return;
+        end
+      end
+      commit_at(4'b1111, target, ok, w);
+      if (!ok) return;
+      env.note($sformatf("crosswise round %0d: commit written in %0d, switch expected at 1's boundary in %0d", round, w,
+                         switch_at));
+      env.wait_until_cycle(switch_at + 10);
+      expect_done(4'b1111, switch_at, 120, "two pairs swap crosswise", ok);
+      if (!ok) return;
+      begin
+        bit all = 1'b1;
+        for (int ch = 0; ch < NUM_CH; ch++)
+          all &= arm_in(ch, switch_at, $sformatf("crosswise round %0d: channel %0d switches at 1's boundary", round, ch));
+        if (all && env.model.reached("switch_swap_crosswise") > rings_before) reached++;
+      end
+      env.wait_cycles(4_000);
+      for (int ch = 0; ch < NUM_CH; ch++) env.settings[ch].enable = 1'b0;
+      start_named(4'b1111, ok);
+      if (!ok) return;
+      env.wait_cycles(1_500);
+    end
+    env.check(reached == ROUNDS, $sformatf("reached: %0d crosswise swaps with all four switches at 1's boundary",
+                                           reached));
   endtask
 
   // Channel 1 follows channel 2. One commit stops 2, moves 1 to channel 3
