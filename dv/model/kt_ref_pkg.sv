@@ -604,10 +604,18 @@ package kt_ref_pkg;
       return running && active[S_CFG][6];
     endfunction
 
-    // a commit that moves the channel onto its partner's schedule has reached it
+    // A commit that moves the channel onto its partner's schedule, or off the
+    // schedule of a partner that joins a third channel, has reached it and
+    // waits for its switch.
     function bit joining(longint unsigned cycle);
-      return pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
-             cfg_enable(pending.settings[index]) && pending.settings[index][S_CFG][6];
+      int partner;
+      if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
+        return 1'b0;
+      if (pending.settings[index][S_CFG][6]) return 1'b1;
+      if (!follows_partner()) return 1'b0;
+      partner = cfg_partner(active);
+      return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
+             cfg_partner(pending.settings[partner]) != index;
     endfunction
 
     // the channel whose ticks this one takes in the cycles ahead, -1 for its own
