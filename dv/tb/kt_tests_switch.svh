@@ -88,8 +88,8 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(accepted, $sformatf("%s: commit of mask 0x%0h accepted (code %0d)", scenario, mask, code));
   endtask
 
-  // PENDING clears for the commit written in w no later than w + limit
-  // A commit that never completes locks its channels, so the test ends there.
+  // PENDING clears for the commit no later than w + limit. A commit that
+  // never completes locks its channels, so the caller ends the test then.
   task expect_done(bit [3:0] mask, longint unsigned w, longint unsigned limit, string what, output bit done);
     bit [31:0] pending;
     bit err;
@@ -111,7 +111,7 @@ class kt_test_switch_cases extends kt_test_gate;
       if (rings.ring_results[ch][i].epoch == epoch) list.push_back(rings.ring_results[ch][i]);
   endtask
 
-  // the arm of a channel in cycle `cycle`, as the spec names it, checked at the port
+  // channel ch's first measurement arm from `cycle` on is in `cycle`
   function bit arm_in(int ch, longint unsigned cycle, string what);
     longint unsigned seen = arm_from(ch, cycle);
     env.check(seen == cycle, $sformatf("%s: channel %0d armed first in cycle %0d, expected %0d", what, ch,
