@@ -449,6 +449,18 @@ for time interval), or a result written later than m + 1,128, where m is
 the closing record's cycle in kt_seq. Each reach check was seen to fail on a
 copy of the test whose inputs never pause.
 
+The switch tests time their COMMIT writes from the cycle they aim at and
+check the arms at the ports in the switch cycles that the specification
+gives, PENDING, and the gate indices and flags of the results in the result
+ring. Each counts the rounds in which the write landed where it aimed and the
+model switched the channels as the case needs, and fails without them.
+switch_trigger_chains requires a deferred tick arm of B that was free in the
+cycle of a trigger of B in every round (B at 10.9 to 12 MHz; at 10.2 MHz and
+below that case did not occur). The three switch_counted_cal_join tests
+follow the description of a calibration arm seen on a counted channel that
+joins a partner leaving a third channel, but none of them gives such an arm
+on the design before its mend either, so that cause is not shown by a test.
+
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles
 and prints the highest fill of the stream ring and of the stream FIFO. The
