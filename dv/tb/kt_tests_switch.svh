@@ -633,9 +633,8 @@ class kt_test_switch_cases extends kt_test_gate;
   // in gated totalize. Channel 0's answer register holds an older tick than
   // its switch record, or one of another channel, so it must take no
   // calibration arm from that record until its first answer of the new
-  // epoch. Calibration is turned on right after the
-  // switch, so that the first run since reset goes to channel 0. The test
-  // lines set FE_LATENCY = 44.
+  // epoch. Calibration is turned on so that the first run since reset goes
+  // to channel 0. The test lines set FE_LATENCY = 44.
   task counted_cal_join(int between);
     localparam int C = 0;
     localparam int P = 3;
@@ -692,14 +691,22 @@ class kt_test_switch_cases extends kt_test_gate;
     env.settings[C].arm_source = 1'b1;
     env.settings[C].partner = 2'(P);
     for (int ch = 0; ch < NUM_CH; ch++) if (ch != 2) env.set_channel(ch, env.settings[ch]);
-    while (next_boundary(X) < env.sys.cycle + 60 || next_boundary(X) > env.sys.cycle + 400) env.wait_cycles(1);
+    while (next_boundary(X) < env.sys.cycle + 500 || next_boundary(X) > env.sys.cycle + 900) env.wait_cycles(1);
+    switch_at = next_boundary(X);
+
+    // 3's first edge 1,200 cycles after the switch, so the first answer comes well after it
     signal(P, slow_hz, 1.0e-6, 3.0);
+    env.fe[P].input_signal.start_ps = cycle_ps(switch_at + 1_200) + 0.4 * env.cfg.period_ps;
+    env.fe[P].retarget($realtime);
+
+    // A running channel 0 takes the first run at once, so it collects from
+    // before its switch. A stopped one is eligible only from its switch.
+    if (between != 0) background_calibration(12, 300, 400_000);
     commit_named(4'b1011, ok, w);
     if (!ok) return;
     epoch = env.epoch;
-    switch_at = next_boundary(X);
     env.wait_until_cycle(switch_at + 1);
-    background_calibration(12, 300, 400_000);
+    if (between == 0) background_calibration(12, 300, 400_000);
     first_answer(C, epoch, switch_at, 40_000, answer_at, want_cycles);
     env.check(answer_at != kt_ref_pkg::NEVER, $sformatf("channel %0d answered a trigger of epoch %0d", C, epoch));
     if (answer_at == kt_ref_pkg::NEVER) answer_at = env.sys.cycle;
