@@ -626,14 +626,15 @@ class kt_test_switch_cases extends kt_test_gate;
     end
   endtask
 
-  // Channel 0 counts in gated totalize by channel 3 for a while, then stops
-  // (between = 0) or runs its own schedule (1) while 3 follows channel 1, or
-  // it counts by 1 all along while 3 follows 1 (2). One commit then puts 3
+  // Channel 0 counts in gated totalize by channel 3 for a while, then follows
+  // channel 1 together with 3 (between = 0), so that 3's count stands at the
+  // tick of 0's last answer, or runs its own schedule while 3 follows 1 (1),
+  // or it counts by 1 all along while 3 follows 1 (2). One commit then puts 3
   // back on its own schedule at 1's switching boundary, and 0 joins 3 there
-  // in gated totalize. Channel 0's answer register holds an older tick than
-  // its switch record, or one of another channel, so it must take no
-  // calibration arm from that record until its first answer of the new
-  // epoch. Calibration is turned on so that the first run since reset goes
+  // in gated totalize. 3's switch arm is the first tick of its own schedule,
+  // so 0's switch record carries a later tick than its latest answer (or one
+  // of another channel), and 0 must take no calibration arm from that record
+  // until its first answer of the new epoch. Calibration is turned on so that the first run since reset goes
   // to channel 0. The test lines set FE_LATENCY = 44.
   task counted_cal_join(int between);
     localparam int C = 0;
@@ -666,14 +667,30 @@ class kt_test_switch_cases extends kt_test_gate;
       start_named(4'b1011, ok);
       if (!ok) return;
       env.wait_cycles(uint64_t'($urandom_range(24_000, 18_000)));
+    end else if (between == 0) begin
+      // 0 counts by 3, then one commit starts 1 and makes 3 and 0 follow it,
+      // so that 0's last answer is of 3's last own tick
+      env.settings[C].partner = 2'(P);
+      env.settings[X].enable = 1'b0;
+      start_named(4'b1011, ok);
+      if (!ok) return;
+      env.wait_cycles(20_000);
+      env.settings[X].enable = 1'b1;
+      env.settings[P].arm_source = 1'b1;
+      env.settings[P].partner = 2'(X);
+      env.settings[C] = recip(C, 960, 2, 20.3e6, 3_000);
+      env.settings[C].arm_source = 1'b1;
+      env.settings[C].partner = 2'(X);
+      start_named(4'b1011, ok);
+      if (!ok) return;
+      env.wait_cycles(uint64_t'($urandom_range(12_000, 6_000)));
     end else begin
-      // 0 counts by 3, then leaves it, and 3 follows 1
+      // 0 counts by 3, then runs its own schedule, and 3 follows 1
       env.settings[C].partner = 2'(P);
       start_named(4'b1001, ok);
       if (!ok) return;
       env.wait_cycles(20_000);
       env.settings[C] = recip(C, 960, 2, 20.3e6, 3_000);
-      env.settings[C].enable = between == 1;
       start_named(4'b1001, ok);
       if (!ok) return;
       env.wait_cycles(2_000);
@@ -699,14 +716,12 @@ class kt_test_switch_cases extends kt_test_gate;
     env.fe[P].input_signal.start_ps = cycle_ps(switch_at + 1_200) + 0.4 * env.cfg.period_ps;
     env.fe[P].retarget($realtime);
 
-    // A running channel 0 takes the first run at once, so it collects from
-    // before its switch. A stopped one is eligible only from its switch.
-    if (between != 0) background_calibration(12, 300, 400_000);
+    // channel 0 runs, so it takes the first run at once and collects from before its switch
+    background_calibration(12, 300, 400_000);
     commit_named(4'b1011, ok, w);
     if (!ok) return;
     epoch = env.epoch;
     env.wait_until_cycle(switch_at + 1);
-    if (between == 0) background_calibration(12, 300, 400_000);
     first_answer(C, epoch, switch_at, 40_000, answer_at, want_cycles);
     env.check(answer_at != kt_ref_pkg::NEVER, $sformatf("channel %0d answered a trigger of epoch %0d", C, epoch));
     if (answer_at == kt_ref_pkg::NEVER) answer_at = env.sys.cycle;
