@@ -249,10 +249,10 @@ switch_counted_cal             a counted channel and its partner swap roles whil
                                of it from its switch until its first answer
 switch_counted_cal_join        a counted channel joins a partner that leaves a third
                                channel's schedule at FE_LATENCY = 44, after counting on that
-                               partner and stopping (also _own: after its own schedule, and
-                               _third: after counting on the third channel), with the first
-                               calibration run since reset on it; no calibration arm of it
-                               until its first answer
+                               partner and following the third channel with it (also _own:
+                               after its own schedule, and _third: after counting on the
+                               third channel), with the first calibration run since reset on
+                               it; no calibration arm of it until its first answer
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
