@@ -105,18 +105,26 @@ class kt_test_switch_cases extends kt_test_gate;
   // few cycles apart can both pass through the window before software reads
   // it, so the ring is read first.
   task read_epoch(int ch, int unsigned epoch, output kt_result_t list[$]);
+    while (rings.busy) env.wait_cycles(1);
     rings.service_all();
     list.delete();
     foreach (rings.ring_results[ch][i])
       if (rings.ring_results[ch][i].epoch == epoch) list.push_back(rings.ring_results[ch][i]);
   endtask
 
-  // channel ch's first measurement arm from `cycle` on is in `cycle`
+  // Channel ch's first measurement arm from `cycle` on is in `cycle`, or,
+  // when a calibration arm's span covers that cycle, in the first cycle the
+  // channel is free again.
   function bit arm_in(int ch, longint unsigned cycle, string what);
-    longint unsigned seen = arm_from(ch, cycle);
-    env.check(seen == cycle, $sformatf("%s: channel %0d armed first in cycle %0d, expected %0d", what, ch,
-                                       seen == kt_ref_pkg::NEVER ? 0 : seen, cycle));
-    return seen == cycle;
+    longint unsigned expected = cycle;
+    longint unsigned seen;
+    foreach (arm_log[ch][i])
+      if (cal_log[ch][i] && arm_log[ch][i] <= cycle && arm_log[ch][i] + 4 + env.cfg.fe_latency > cycle)
+        expected = arm_log[ch][i] + 4 + env.cfg.fe_latency;
+    seen = arm_from(ch, cycle);
+    env.check(seen == expected, $sformatf("%s: channel %0d armed first in cycle %0d, expected %0d", what, ch,
+                                          seen == kt_ref_pkg::NEVER ? 0 : seen, expected));
+    return seen == expected;
   endfunction
 
   // channel ch has neither armed nor received a response since `quiet` cycles before `at`
@@ -214,13 +222,16 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(reached >= ROUNDS - 1, "reached: a channel joined a follower that switched on its leader's stop");
   endtask
 
-  // Channel 0 leads channel 2. One commit makes 0 follow channel 3 and puts
-  // 2 on its own schedule. Channel 2 switches when 0 joins 3: in w + 3 when
+  // Channel 2 leads channel 0. One commit makes 2 follow channel 3 and puts
+  // 0 on its own schedule. Channel 0 switches when 2 joins 3: in w + 3 when
   // the commit starts 3 (form A), and at 3's switching boundary when 3 keeps
-  // running, even though a boundary of 0's own schedule comes first (form B).
+  // running, even though a boundary of 2's own schedule comes first (form
+  // B). From the first form B on, calibration runs, and channel 0 takes no
+  // calibration arm while it waits for that switch.
   task leave_partner_join();
     localparam int unsigned ROUNDS = 6;
     int unsigned reached[2] = '{0, 0};
+    int unsigned waiting_want = 0;
     bit ok;
     setup_rings();
     env.continuity_strict = 1'b0;
@@ -235,17 +246,17 @@ class kt_test_switch_cases extends kt_test_gate;
       int unsigned new_epoch;
       int unsigned leaves = env.model.reached("leave_on_partner_join");
       kt_result_t list[$];
-      signal(0, 10.2e6 - 0.1e6 * real'(round), 1.0e-6, 3.0);
-      signal(2, 9.8e6 + 0.1e6 * real'(round), -1.0e-6, 3.0);
+      signal(2, 10.2e6 - 0.1e6 * real'(round), 1.0e-6, 3.0);
+      signal(0, 9.8e6 + 0.1e6 * real'(round), -1.0e-6, 3.0);
       signal(3, 10.0e6, 2.0e-6, 3.0);
-      // with 3 running, S = 1,000 keeps 0's ticks moving against 3's boundaries
-      env.settings[0] = recip(0, running_three ? 1_000 : 960, running_three ? 4 : 40, 10.2e6, 3_000);
-      env.settings[2] = recip(2, 960, 40, 9.8e6, 3_000);
-      env.settings[2].arm_source = 1'b1;
-      env.settings[2].partner = 2'd0;
+      // with 3 running, S = 1,000 keeps 2's ticks moving against 3's boundaries
+      env.settings[2] = recip(2, running_three ? 1_000 : 960, running_three ? 4 : 40, 10.2e6, 3_000);
+      env.settings[0] = recip(0, 960, 40, 9.8e6, 3_000);
+      env.settings[0].arm_source = 1'b1;
+      env.settings[0].partner = 2'd2;
       env.settings[3] = recip(3, 96, running_three ? 100 : 10, 10.0e6, 3_000);
       env.settings[3].enable = running_three;
-      // channel 0's active settings may still name 3 from the last round, so 3 is always named
+      // channel 2's active settings may still name 3 from the last round, so 3 is always named
       start_named(4'b1101, ok);
       if (!ok) return;
       old_epoch = env.epoch;
@@ -254,73 +265,82 @@ class kt_test_switch_cases extends kt_test_gate;
       env.wait_cycles(running_three ? 2_000 : uint64_t'($urandom_range(2_000, 100)));
       env.settings[3].enable = 1'b1;
       env.set_channel(3, env.settings[3]);
-      env.settings[0].arm_source = 1'b1;
-      env.settings[0].partner = 2'd3;
-      env.set_channel(0, env.settings[0]);
-      env.settings[2] = recip(2, 500, 4, 9.8e6, 3_000);
+      env.settings[2].arm_source = 1'b1;
+      env.settings[2].partner = 2'd3;
       env.set_channel(2, env.settings[2]);
+      env.settings[0] = recip(0, 500, 4, 9.8e6, 3_000);
+      env.set_channel(0, env.settings[0]);
 
-      // The switch cycle clear of channel 0's ticks, which channel 2 takes as
-      // well, and with 3 running a boundary of 0's own schedule before it.
+      // The switch cycle clear of channel 2's ticks, which channel 0 takes as
+      // well, and with 3 running a boundary of 2's own schedule before it.
       forever begin
-        longint unsigned sample = longint'(env.model.channels[0].active[kt_ref_pkg::S_SAMPLE]);
-        longint unsigned tick = env.model.channels[0].next_tick;
+        longint unsigned sample = longint'(env.model.channels[2].active[kt_ref_pkg::S_SAMPLE]);
+        longint unsigned tick = env.model.channels[2].next_tick;
         longint unsigned at;
         bit clear = 1'b1;
         env.wait_cycles(1);
         target = env.sys.cycle + 2 * write_latency;
         at = running_three ? next_boundary(3) : target + 3;
         if (running_three) begin
-          own_boundary = next_boundary(0);
+          own_boundary = next_boundary(2);
           clear = own_boundary > target + 40 && own_boundary + 60 < at && at < target + 6_000;
         end
         for (longint unsigned t = tick > sample ? tick - sample : 0; t < at + 8; t += sample)
           if (t + 60 > at) clear = 1'b0;
         if (clear) break;
         if (env.sys.cycle > started + 40_000) begin
-          env.fail($sformatf("round %0d: no commit cycle found clear of channel 0's ticks", round));
+          env.fail($sformatf("round %0d: no commit cycle found clear of channel 2's ticks", round));
           return;
         end
       end
+      // The first calibration run since reset goes to channel 0, so it wants
+      // channel 0 while that waits for its switch.
+      if (round == 1) background_calibration(12, 300, 400_000);
       commit_at(4'b1101, target, ok, w);
       if (!ok) return;
       new_epoch = env.epoch;
       // with 3 running, its switching boundary is its first boundary from w + 2
       switch_at = running_three ? next_boundary(3) : w + 3;
-      env.note($sformatf("round %0d (%s): commit written in %0d, switch expected in %0d, 0's own boundary %0d",
+      env.note($sformatf("round %0d (%s): commit written in %0d, switch expected in %0d, 2's own boundary %0d",
                          round, running_three ? "3 running" : "3 starts", w, switch_at, own_boundary));
       if (running_three) begin
         env.check(own_boundary > w + 2 && own_boundary < switch_at,
-                  $sformatf("round %0d: a boundary of channel 0's own schedule (%0d) between w + 2 and %0d", round,
+                  $sformatf("round %0d: a boundary of channel 2's own schedule (%0d) between w + 2 and %0d", round,
                             own_boundary, switch_at));
+        while (env.sys.cycle < switch_at) begin
+          @(negedge env.sys.clk);
+          if (env.sys.cycle > w + 2 && env.model.calib.want(0, env.sys.cycle - 1)) waiting_want++;
+        end
+        env.check(arms_between(0, w + 2, switch_at, 1'b1) == 0,
+                  $sformatf("round %0d: channel 0 took a calibration arm while it waited for its switch", round));
         env.wait_until_cycle(switch_at + 10);
       end
       expect_done(4'b1101, running_three ? switch_at : w, 120, "a follower leaves a channel that joins another", ok);
       if (!ok) return;
       begin
         bit three = arm_in(3, switch_at, "channel 3's first tick under the new settings");
-        bit zero = arm_in(0, switch_at, "channel 0 joins channel 3");
-        bit two = arm_in(2, switch_at, "channel 2 goes on its own schedule when channel 0 joins 3");
-        if (three && zero && two && env.model.reached("leave_on_partner_join") > leaves)
+        bit lead = arm_in(2, switch_at, "channel 2 joins channel 3");
+        bit follow = arm_in(0, switch_at, "channel 0 goes on its own schedule when channel 2 joins 3");
+        if (three && lead && follow && env.model.reached("leave_on_partner_join") > leaves)
           reached[running_three]++;
       end
       if (running_three)
-        env.check(arms_between(2, own_boundary, own_boundary, 1'b0) == 1,
-                  $sformatf("round %0d: channel 2 still armed on channel 0's own boundary in %0d", round,
+        env.check(arms_between(0, own_boundary, own_boundary, 1'b0) == 1,
+                  $sformatf("round %0d: channel 0 still armed on channel 2's own boundary in %0d", round,
                             own_boundary));
-      env.wait_cycles(500 * 4 * 2 + 600);
+      env.wait_cycles(500 * 4 * 2 + 1_500);
 
-      // channel 2's gates of the new epoch start at the switch
-      read_epoch(2, new_epoch, list);
+      // channel 0's gates of the new epoch start at the switch
+      read_epoch(0, new_epoch, list);
       env.check(list.size() >= 2 && list[0].gate == 0 && list[1].gate == 1,
-                $sformatf("round %0d: channel 2 has %0d gates of epoch %0d from gate 0", round, list.size(),
+                $sformatf("round %0d: channel 0 has %0d gates of epoch %0d from gate 0", round, list.size(),
                           new_epoch));
       if (list.size() > 0)
         env.check(list[0].open_ts >= 64'(switch_at) << 16,
-                  $sformatf("round %0d: channel 2's gate 0 opens at 0x%016h, before its switch in %0d", round,
+                  $sformatf("round %0d: channel 0's gate 0 opens at 0x%016h, before its switch in %0d", round,
                             list[0].open_ts, switch_at));
-      read_epoch(2, old_epoch, list);
-      env.check(list.size() > 0, $sformatf("round %0d: channel 2 closed its gate of epoch %0d", round, old_epoch));
+      read_epoch(0, old_epoch, list);
+      env.check(list.size() > 0, $sformatf("round %0d: channel 0 closed its gate of epoch %0d", round, old_epoch));
       stop_channels(4'b1101, 20_000);
       env.wait_cycles(1_500);
     end
@@ -332,6 +352,8 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(reached[0] >= ROUNDS / 2 - 1, "reached: a follower switched as its leader joined a starting channel");
     env.check(reached[1] >= ROUNDS / 2 - 1,
               "reached: a follower switched as its leader joined a running channel after its own boundary");
+    env.note($sformatf("cycles in which a run wanted channel 0 while it waited for its switch: %0d", waiting_want));
+    env.check(waiting_want > 0, "reached: a run wanted the follower while it waited for its leader's join");
   endtask
 
   // Two pairs swap crosswise: 0 follows 1 and 2 follows 3, and one commit
