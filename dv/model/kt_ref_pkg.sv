@@ -618,6 +618,13 @@ package kt_ref_pkg;
              cfg_partner(pending.settings[partner]) != index;
     endfunction
 
+    // The first cycle in which the boundary of a swap can fall: w + 2 when
+    // two channels swap roles, w + 3 when two pairs swap crosswise.
+    function longint unsigned swap_from();
+      kt_ref_channel follower = model.channels[cfg_partner(pending.settings[index])];
+      return pending.write_cycle + (cfg_partner(follower.active) == index ? 2 : 3);
+    endfunction
+
     // the channel whose ticks this one takes in the cycles ahead, -1 for its own
     function int tick_source();
       if (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
@@ -653,7 +660,7 @@ package kt_ref_pkg;
     // ring back to this channel: L follows this channel (two channels swap
     // roles), or L's leader joins a channel that follows this one and
     // leaves it too (two pairs swap crosswise). The whole ring switches in
-    // one cycle. With two leavers, that is the first boundary tick in w + 2
+    // one cycle. With two leavers, that is the first boundary tick in w + 3
     // or later of the lower-numbered leaver's partner, and this channel is
     // that partner.
     function bit swap_join();
@@ -1035,7 +1042,7 @@ package kt_ref_pkg;
             gate_index++;
           end
         end
-        if (boundary && swap_join() && cycle >= pending.write_cycle + 2) begin
+        if (boundary && swap_join() && cycle >= swap_from()) begin
           // The channel that followed this one takes its first own tick here
           // and this channel joins it on that tick, so the arm carries that
           // channel's count.
