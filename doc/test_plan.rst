@@ -236,8 +236,10 @@ switch_leader_stop_join        a commit stops a leader, puts its follower on its
 switch_leave_partner_join      a commit makes a leader follow another channel and puts its
                                follower on its own schedule, with the other channel starting
                                (all switch in w + 3) or running with a boundary of the
-                               leader's own schedule before its switching boundary; then two
-                               pairs swap crosswise, all four switches in one cycle
+                               leader's own schedule before its switching boundary, where a
+                               calibration run wants the waiting follower and it takes no
+                               calibration arm; then two pairs swap crosswise, all four
+                               switches in one cycle
 switch_stop_tick_gate          a leader stopped by a commit written two cycles before its
                                boundary tick, its follower moved to a starting channel; the
                                follower's gates of the old epoch carry rising indices
