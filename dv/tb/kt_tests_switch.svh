@@ -53,14 +53,14 @@ class kt_test_switch_cases extends kt_test_gate;
 
   // the first measurement arm of channel ch in cycle `from` or later, NEVER if none
   function longint unsigned arm_from(int ch, longint unsigned from);
-    foreach (arm_log[ch][i])
+    for (int i = 0; i < arm_log[ch].size(); i++)
       if (arm_log[ch][i] >= from && !cal_log[ch][i]) return arm_log[ch][i];
     return kt_ref_pkg::NEVER;
   endfunction
 
   function int unsigned arms_between(int ch, longint unsigned from, longint unsigned to, bit cal);
     int unsigned count = 0;
-    foreach (arm_log[ch][i])
+    for (int i = 0; i < arm_log[ch].size(); i++)
       if (arm_log[ch][i] >= from && arm_log[ch][i] <= to && cal_log[ch][i] == cal) count++;
     return count;
   endfunction
@@ -118,9 +118,9 @@ class kt_test_switch_cases extends kt_test_gate;
   function bit arm_in(int ch, longint unsigned cycle, string what);
     longint unsigned expected = cycle;
     longint unsigned seen;
-    foreach (arm_log[ch][i])
-      if (cal_log[ch][i] && arm_log[ch][i] <= cycle && arm_log[ch][i] + 4 + env.cfg.fe_latency > cycle)
-        expected = arm_log[ch][i] + 4 + env.cfg.fe_latency;
+    longint unsigned span = 4 + longint'(env.cfg.fe_latency);
+    for (int i = 0; i < arm_log[ch].size(); i++)
+      if (cal_log[ch][i] && arm_log[ch][i] <= cycle && arm_log[ch][i] + span > cycle) expected = arm_log[ch][i] + span;
     seen = arm_from(ch, cycle);
     env.check(seen == expected, $sformatf("%s: channel %0d armed first in cycle %0d, expected %0d", what, ch,
                                           seen == kt_ref_pkg::NEVER ? 0 : seen, expected));
@@ -586,12 +586,12 @@ class kt_test_switch_cases extends kt_test_gate;
       // a run that has just begun on channel 2, and channel 2's boundary soon
       started = env.sys.cycle;
       forever begin
-        kt_ref_pkg::kt_ref_cal_run run = env.model.calib.run;
+        kt_ref_pkg::kt_ref_cal_run current = env.model.calib.run;
         longint unsigned boundary = next_boundary(2);
         env.wait_cycles(1);
         if (env.sys.cycle > started + 400_000) break;
-        if (run == null || run.channel != 2 || !env.model.calib.collecting(2)) continue;
-        if (env.sys.cycle > run.start + 1_500) continue;
+        if (current == null || current.channel != 2 || !env.model.calib.collecting(2)) continue;
+        if (env.sys.cycle > current.start + 1_500) continue;
         if (boundary < env.sys.cycle + 200 || boundary > env.sys.cycle + 400) continue;
         break;
       end
