@@ -276,8 +276,8 @@ index.
 Every arm carries a tag: kind (measurement, calibration or switch token),
 epoch, gate index, boundary, switch and stop flags, the captured edge, the
 stream bit and the tick fields (below). The stream bit is set when the channel streams (CFG bit 5) or
-runs in raw streaming mode, as the settings stand at the arm, and a token
-takes it from the settings it loads.
+runs in raw streaming mode, as the settings stand at the arm, and a
+switching boundary arm and a token take it from the settings they load.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
@@ -431,6 +431,9 @@ switch stamp flagged *short*. A pair broken under load therefore never
 leaves a channel on a stopped schedule (DR-6). A channel that the commit
 disables stops in w + 2 as any other.
 
+When one commit swaps a channel and its follower, both switch at the old
+leader's first boundary tick in w + 2 or later.
+
 Calibration arms
 ----------------
 
@@ -452,7 +455,8 @@ calibration arm in slot a when all of these hold:
   cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
   and no pulse width hold covering cycle a;
 * no commit that makes the channel follow a partner, or leave a partner that
-  joins a third channel, has reached it and is waiting for its switch;
+  joins a third channel, waits for its switch, counted from w + 2 of that
+  commit (an arm can still go out in w + 1);
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),
@@ -464,7 +468,11 @@ A channel has the triggered role in cycle a when, by the active settings of
 cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
 with arm source partner, or a channel that runs in time interval mode names
 it as its partner (B of a pair, whatever its own mode and arm source). Other
-channels ignore ``cal_quiet``.
+channels ignore ``cal_quiet``. A channel that a commit stops in w + 2 has no
+triggered role from w + 3, although its active settings of w + 2 still show
+it running, so a calibration arm can go out in w + 3 without ``cal_quiet`` or
+the response age rule. This is harmless, because a stopped channel takes no
+trigger.
 
 A calibration arm that goes out just before a trigger delays the triggered
 arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
@@ -593,18 +601,25 @@ shadow to its active copy when it is accepted.
 ===============  ============  ===========  =============================================
 Shadow (active)  Name          Reset        Meaning
 ===============  ============  ===========  =============================================
-0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz
+0x040 (0x080)    FTB           96,000,000   timebase frequency F in Hz (32 bits)
 0x044 (0x084)    CAL_CTRL      0x1400       bit 0 background recalibration enable,
                                             bits 12:8 log2 of the hits per run (12 to 20)
 0x048 (0x088)    CAL_INTERVAL  96,000,000   cycles between the starts of two runs
+                                            (32 bits)
 0x04C (0x08C)    CAL_TIMEOUT   960,000,000  cycles a run may take before it is abandoned
+                                            (32 bits)
 0x050 (0x090)    CAL_MAXBIN    0x1000       widest bin a table may hold, in T/65536
+                                            (32 bits)
 0x054 (0x094)    STREAM_BASE   0            stream ring base address, aligned to its size
+                                            (32 bits)
 0x058 (0x098)    STREAM_SIZE   12           log2 of the stream ring size in bytes, 12 to 24
-0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes
+                                            (5 bits)
+0x05C (0x09C)    STREAM_WM     2048         stream ring watermark in bytes (32 bits)
 0x060 (0x0A0)    RESULT_BASE   0            result ring base address, aligned to its size
+                                            (32 bits)
 0x064 (0x0A4)    RESULT_SIZE   12           log2 of the result ring size in bytes, 12 to 24
-0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes
+                                            (5 bits)
+0x068 (0x0A8)    RESULT_WM     2048         result ring watermark in bytes (32 bits)
 0x06C (0x0AC)    DMA_CTRL      0            bit 0 stream ring enable, bit 1 result ring enable
 ===============  ============  ===========  =============================================
 
@@ -638,8 +653,8 @@ Offset (active)    Name            Reset             Meaning
                                                      schedule, 1 partner), bits 9:8 partner
 0x04 (0x44)        SAMPLE          96,000            sample interval S in cycles (27 bits)
 0x08 (0x48)        GATE            1,000             samples per gate G (31 bits)
-0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles
-0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles
+0x0C (0x4C)        HOLDOFF         0                 holdoff in cycles (32 bits)
+0x10 (0x50)        TIMEOUT         96,000,000        no-signal timeout in cycles (32 bits)
 0x14 (0x54)        NOMINAL_LO      0x96800000        nominal value, bits 31:0 (Hz times 2^16)
 0x18 (0x58)        NOMINAL_HI      0x98              nominal value, bits 63:32
 0x1C (0x5C)        BLOCK           100               gates per statistics block (17 bits)
@@ -689,9 +704,9 @@ the same cycle that software clears it, the bit stays set. ``irq_o`` is the
 OR of STATUS AND IRQ_EN, registered: it rises in the cycle after a bit and
 its enable are both set and falls in the cycle after no such bit remains.
 IRQ_EN and the ring tails are live registers, not committed. IRQ_EN stores
-every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in every cycle in which
-a timeout's empty response reaches the sequencer, and RESULT[c] with the
-window write.
+every bit position named in the table (mask 0x0F1F3FF1). NO_SIGNAL[c] is set in cycle r + 10,
+in which kt_seq acts on a timeout's empty response of cycle r, so with its
+enable set ``irq_o`` rises in r + 12. RESULT[c] is set with the window write.
 
 Commit protocol
 ===============
@@ -722,7 +737,8 @@ Code  Name      Refused when
                 960,000,000, or is in time interval mode with HOLDOFF above S_f + TIMEOUT
                 (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
-                and an enabled time interval channel names it as partner (below)
+                and an enabled time interval channel names it as partner, by the shadow
+                settings of every channel, named or not and itself included (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -861,9 +877,9 @@ Every switch reaches the record path either on a boundary arm's record
 (stamp or empty) or as a token. The channel's marker is emitted when that
 record leaves timestamp assembly, and the channel's part of the commit is
 then complete. When every named channel is complete, the commit is complete:
-in the cycle after its last marker, PENDING clears for all its channels and
-COMMIT_DONE is set. For a commit with only the global bit this is the cycle
-after the write. Arms issued after the
+from the cycle after its last marker (m + 1), PENDING and STATE bit 1 read 0
+for all its channels and STATUS.COMMIT_DONE reads 1. For a commit with only
+the global bit, COMMIT_DONE reads 1 from w + 1. Arms issued after the
 switch carry the new epoch. Units that act later in the pipeline take what
 they need from tags and jobs, never from the active copy.
 
@@ -892,9 +908,9 @@ stamp reaches kt_seq in the same cycle):
 Reservation                Returned by                                 Cycle
 =========================  ==========================================  ==============
 statistics block           ``stats_release[c]``, always                m + 1
-gate, no gate closed       ``seq_release[c]``                          m + 3
+gate, no gate closed       ``seq_release[c]``                          m + 4
 gate, kt_seq job           the reserved job's result leaving kt_fin    m + 32 or later
-gate, regression job       the reserved job's result leaving kt_fin    m + 46 or later
+gate, regression job       the reserved job's result leaving kt_fin    m + 45 or later
 =========================  ==========================================  ==============
 
 ROOM reads registered counts, so every change reaches it one cycle late.
@@ -933,12 +949,12 @@ A job enters kt_fin at m + 5 to 12 from kt_seq (26 to 29 cycles after the
 closing record for pulse width, see Pulse width and duty), up to 10 cycles
 later for every job of kt_seq ahead of it at the staging register (Job
 hand-over and store), later still while it is held behind a kt_lsq job of
-its channel (see Measurement sequencing), and at m + 9 to 336 from
-kt_lsq (the sample's 4 cycles plus the 5 to 332 cycles of Regression sums,
-one cycle more for time interval). A kt_lsq job of a channel that met a
-hold of its own in the 4,800 cycles before its close enters at up to
-m + 764 instead. Its result leaves after the job time
-of Arithmetic budget, or later when the queue holds earlier jobs. A ratio job
+its channel (see Measurement sequencing), and at m + 8 to 335 from
+kt_lsq (the sample's 4 cycles plus the 4 to 331 cycles of Regression sums).
+A kt_lsq job of a channel that met a hold of its own in the 4,800 cycles
+before its close enters at up to m + 763 instead. Its result leaves after
+the job time of Arithmetic budget, or later when the queue holds earlier
+jobs. A ratio job
 also waits for B's stamp. kt_stats sends the job of the block that a commit
 closes unreserved (see Block statistics), so only the gate reservation rides
 on a job. kt_fin marks each queue entry whose job came reserved, and in the
@@ -1005,15 +1021,21 @@ stamps and the tick stamps take no part (see Gated totalize).
   flag of one epoch reaches a result of another.
 * A stop token closes the open gate on its last stamp flagged *partial*, so a
   channel disabled mid-gate returns exactly one partial result, and the
-  marker follows it. A partial gate of one stamp is flagged partial and
-  no-data, and a stop before any stamp has opened a gate gives no result.
+  marker follows it. A partial gate is flagged no-data by the same rules as
+  any other gate, so a partial gate of one stamp is flagged no-data except
+  in time interval mode when it used an interval and in pulse width mode
+  when it holds a completed measurement (n > 0). A stop before any stamp has
+  opened a gate gives no result.
 * A switch stamp closes the old gate as a boundary does (or as an edge
   change, above); the switch then loads the new settings, mode included.
   The old gate is closed by the rules of the old mode, so no result mixes two
   epochs or two modes.
 * A gate closed with fewer than two stamps gives a result flagged *no-data*.
   Its samples (1) and open_ts are those of the gate, and value0, value1,
-  deviation, delta_count and delta_time are zero.
+  deviation, delta_count and delta_time are zero. In time interval mode the
+  flag marks a gate that used no interval instead, and such a gate keeps the
+  fields of that mode: samples is the ambiguous count, and delta_count,
+  delta_time and open_ts are zero.
 
 A channel therefore closes a gate only on a boundary record (stamp or
 empty), at a switch, at a stop, and in the gate-by-partner totalize and
@@ -1086,7 +1108,7 @@ S = 96, G = 10 and TIMEOUT = 900 while the channel's previous arm waits
 880 cycles for an edge, so the switch stamp reaches kt_seq in m, late, and
 the next boundary stamp closes gate 0 of the new mode near m + 65. The
 switch stamp's close goes to kt_lsq in m + 4, and its job (the reserved one)
-arrives between m + 9 and m + 336. Gate 0's job is held until that job has
+arrives between m + 31 and m + 335. Gate 0's job is held until that job has
 arrived, so it enters kt_fin two cycles after it at the earliest instead of
 near m + 73. No stop token comes during the hold, because ROOM refuses the
 channel's next commit, and the channel's job store holds the jobs of the
@@ -1221,25 +1243,55 @@ Ratio A/B (mode 2)
 
 B's own sequencer closes B's gates by the gate rules, whatever B's mode, and
 offers each closed gate (epoch, gate index, dn, dt, stamps and flags) to A's
-sequencer. A switch of B that closes no gate is offered as well, as a gate of
-B's new epoch that comes before every gate of that epoch. A's sequencer keeps
-the two most recent B gates that no A gate has used, dropping the oldest when
-a third arrives. When A's gate closes, its job waits for the B gate of the
-same epoch and gate index, and then carries B's dn and dt as
-``kt_ratio_ops_t``, the flags of both gates ORed, and A's samples. Epochs and
-gate indices are compared by the sign of their wrapped difference. While A's
-job waits, B gates of an older epoch, or of the same epoch and a lower gate
-index, are dropped. The waiting job leaves without B, flagged no-signal and
-no-data with B's operands zero, when the next B gate has a newer epoch or a
-higher gate index, when it is a gate of the same epoch and a lower gate index
-that B's stop closed (flagged partial), or when A closes its next gate (in
-any mode) first. B closes no further gate of an epoch after its stop, so
-without that rule a stopped pair whose B lagged A by one gate would keep A's
-partial job waiting until the pair's next start. A
-switch of B that closed no gate is dropped once it has sent a job away. A
-ratio job has kind RECIP when both gates hold two or more stamps, and kind
-PASS flagged no-data otherwise. A PASS job carries delta_count and
-delta_time zero.
+sequencer. Every record of B that is not a TRIG record also gives B's
+*position*, the epoch and gate index of the record's tag. A switch or stop
+record carries B's new epoch and every other one B's loaded epoch. A gate of
+B closes on the record that moves the position past it, so once B's position
+is past a gate (a newer epoch, or the same epoch and a higher gate index),
+that gate has been offered or never closes.
+
+A's sequencer keeps the closed gates and the latest position of one channel:
+the partner of the job that waits for B (below) while there is one, otherwise
+the partner that A's loaded settings name while A's loaded mode is ratio, and
+otherwise none. It is the channel as it stands after A's record of the cycle
+(Requests that meet). Whenever that channel changes or there is none, the
+gates and the position kept so far are dropped. So A takes no gate of the
+channel it followed before. A new partner's gates are kept only from A's
+switch record on and once A's last job of the old partner has left, and A's
+gate whose B gate closed earlier leaves without B.
+
+A's sequencer keeps the two most recent B gates that no A gate has used. A
+third B gate is kept one cycle more: the oldest is dropped in the cycle after
+the third arrived, unless the waiting job takes it in that cycle, so a job
+whose gate closes in the cycle in which the third B gate arrives is compared
+with the oldest first. A job whose gate closes one cycle later or after is
+compared only with the two that remain.
+
+When A's gate closes, its job waits for the B gate of the same epoch and gate
+index, and then carries B's dn and dt as ``kt_ratio_ops_t``, the flags of
+both gates ORed, and A's samples. Epochs and gate indices are compared by the
+sign of their wrapped difference. While A's job waits, kept B gates of an
+older epoch, or of the same epoch and a lower gate index, are dropped, one
+per cycle. The waiting job leaves without B, flagged no-signal and no-data
+with B's operands zero, when the oldest kept B gate is newer than the job's,
+when no B gate is kept and B's position is past the job's gate, or when A
+closes its next gate (in any mode) first. A ratio job has kind RECIP when
+both gates hold two or more stamps, and kind PASS flagged no-data otherwise.
+A PASS job carries delta_count and delta_time zero.
+
+Every ratio job therefore leaves once B's gate of its epoch and index can no
+longer come. The job leaves at most four cycles after the later of its own
+closing record and the record of B that moves the position past it. B is
+armed on A's ticks and a commit names the pair together, so that record of B
+is B's record of the tick that ends A's gate, or B's switch or stop record of
+the commit that switches or stops A. It comes once B's arm of that tick or
+B's switch arm has been answered, or as B's stop token right behind B's
+outstanding arm. Such an arm can wait behind one outstanding arm, which B's
+TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.
+For example, with A and B stopped by one commit, A's partial job leaves when
+B's stop token has arrived, whichever of the two stop tokens comes first and
+whether or not B's last gate matched, and its reservation comes back when the
+result leaves kt_fin.
 
 For example, when B's input stops, B's first timed-out arm flags B's gate
 missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
@@ -1317,8 +1369,13 @@ can lie between the threshold and it. Such a stamp makes the measurement
 ambiguous when its event count is more than one above that of B's previous
 stamp (of any class and epoch), or when that previous stamp captured the
 other edge (after a commit that changed B's edge), because counts of the two
-edges do not tell a skipped edge apart. A tick stamp with late clear went
-out in its tick's cycle, before A's stamp of that tick, and is not checked.
+edges do not tell a skipped edge apart. B's previous stamp is the latest
+stamp of that channel, whatever its role was then, so it can also be one
+taken before the pairing, on its own schedule, in another mode or as the B
+of another time interval channel. A channel without a stamp since reset has
+no previous stamp, and its first stamp is not flagged. A tick stamp with
+late clear went out in its tick's cycle, before A's stamp of that tick, and
+is not checked.
 
 An empty record of B of class current ends the waiting measurement without
 counting it, and other empty records of B change nothing. An ambiguous
@@ -1620,7 +1677,8 @@ Bit  Name         Set when
 0    partial      the gate was closed by a stop
 1    no-signal    the gate was closed by a timed-out boundary or switch arm, or in
                   gate-by-partner totalize by a tick of the partner that sent no trigger
-2    no-data      the gate holds fewer than two stamps; values are zero
+2    no-data      the gate holds fewer than two stamps (in time interval, it used no
+                  interval, and in pulse width, n = 0); values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
                   or a switch of gate-by-partner totalize), or on a switch stamp that moved
                   the channel onto another schedule (see Switches of paired channels)
@@ -1858,7 +1916,7 @@ regression or time interval channel closes at most three gates in any 960
 cycles (the four-close burst of Measurement sequencing is that of gated
 totalize, whose jobs come from kt_seq), even when its closes
 bunch after an arm waited for its edge (Measurement sequencing), and a close
-leaves kt_lsq within 760 cycles (below), so the closes still in kt_lsq and
+leaves kt_lsq within 759 cycles (below), so the closes still in kt_lsq and
 those of a bunch are three at most. The fourth is a stop token's close,
 which can follow the last of them in the next cycle. ROOM refuses the
 channel's next commit until the stop's reserved job has left kt_fin, so no
@@ -1907,19 +1965,19 @@ switches out of ratio mode and back every second gate can meet a hold every
 cycles with a boundary sample per 960 on top. Holds that often at the full
 input bound are not covered. An assertion guards every queue.
 
-A job leaves 28 cycles after the valid of its closing sample when the unit
-is otherwise idle, or 5 cycles when that sample adds nothing. It leaves at
-most 332 cycles after it (sixteen 19-cycle slots of waiting, then 28 cycles)
+A job leaves 27 cycles after the valid of its closing sample when the unit
+is otherwise idle, or 4 cycles when that sample adds nothing. It leaves at
+most 331 cycles after it (sixteen 19-cycle slots of waiting, then 27 cycles)
 unless its channel met a hold of its own in the 4,800 cycles before, and a
 hold of one channel never delays another. A job of a channel that met a hold
-leaves at most 760 cycles after its closing sample (200 cycles of hold, then
-up to seven samples of its own ahead at 76 cycles each, then 28 cycles). The
+leaves at most 759 cycles after its closing sample (200 cycles of hold, then
+up to seven samples of its own ahead at 76 cycles each, then 27 cycles). The
 unit testbench checks the idle figures with and without holds, the bound of
-332 cycles for every channel that met no hold, also while another channel is
-held, and the bound of 760 cycles (``make test TESTS=kt_lsq``). Jobs of one
+331 cycles for every channel that met no hold, also while another channel is
+held, and the bound of 759 cycles (``make test TESTS=kt_lsq``). Jobs of one
 channel leave in the order of their closing samples. A reset abandons every
 open gate and every queued sample. Note that a job that carries a
-reservation therefore enters kt_fin 5 to 760 cycles after its closing
+reservation therefore enters kt_fin 4 to 759 cycles after its closing
 sample, and the reservation comes back when its result leaves kt_fin (see
 kt_fin reservations).
 
@@ -2040,9 +2098,9 @@ and a root 112 quotient bits and 56 root bits, after which the root's
 remainder is resolved in three more cycles. A regression job therefore
 takes 176 recurrence cycles and a statistics job 202, and each quotient adds
 about 16 cycles of normalization, remainder resolution and rounding. These
-are the job times, from a job's arrival to its result with an empty queue,
-measured by ``make test TESTS=kt_fin``. They include the copy and the read,
-which add 2 W cycles:
+are the longest job times of each kind, from a job's arrival to its result
+with an empty queue, measured by ``make test TESTS=kt_fin``. They include
+the copy and the read, which add 2 W cycles:
 
 ==========================  ======
 Job                         Cycles
@@ -2057,6 +2115,10 @@ statistics block            294
 pass-through (kt_seq)       27
 no-data block (kt_stats)    29
 ==========================  ======
+
+Jobs of a kind can take less. A time interval job of a gate that used one
+interval takes about 142 cycles, and a regression job whose residual is zero
+about 259.
 
 A pass-through or no-data job of kt_lsq has 5 words more than one of kt_seq,
 so its copy and its read take 10 cycles more, 37 in all.
@@ -2375,7 +2437,7 @@ token                                none
 any record with tag.epoch_switch     its own record as above, then one marker
 ===================================  ==============================================
 
-A channel's tag.stream is its active stream bit when the arm was issued. A
+A record's tag.stream is the stream bit that its arm or token carries. A
 marker is written for every channel switch of every commit, whether or not
 the channel streams, and it shares the timestamp of the record that carried
 the switch (a stamp, an empty record or a token). Calibration responses make
@@ -2520,7 +2582,8 @@ An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
 burst whose response and every earlier one were OKAY, no further burst is
 issued to the ring, and the responses of its other outstanding bursts are
-taken and ignored. The records of those bursts are not written again to any
+taken and ignored, except that each error among them also sets DMA_ERR.
+The records of those bursts are not written again to any
 ring. Its other records keep entering the FIFO and are lost once it is
 full. The other ring goes on. A commit that changes the stopped ring's
 settings restarts it as below.
@@ -2536,19 +2599,26 @@ enable bit differs from what kt_dma has loaded; the watermarks apply at once
 and change nothing else. A ring change goes through these steps (second
 design review, R2-3):
 
-1. kt_dma issues no further burst to the old ring. A burst whose address has
-   been accepted still sends all its data.
+1. kt_dma issues no further burst to the old ring from w + 2 (one can still
+   go out in w + 1). A burst whose address has been accepted still sends all
+   its data.
 2. It waits until every outstanding burst of the ring has its response. OKAY
    responses still move HEAD.
 3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
    HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
 4. The records that were in the FIFO, or that arrived meanwhile, are written
    to the new ring from offset 0. If the new setting disables the ring, they
-   are discarded.
+   are discarded, and so is an overflow count not yet written into the FIFO
+   (LOST still counts the records it stood for).
 
 A ring stopped by an error goes through the same steps. Otherwise the old
 ring's late responses would move the new ring's HEAD over bytes never
 written there, and the old ring's last records would never be reported.
+
+A global commit that sets a ring back to what kt_dma has loaded, accepted
+before the ring's change has finished, cancels that change. The ring goes on
+at its HEAD, OLD_HEAD keeps its value, and TAIL keeps the 0 that the first
+commit wrote.
 
 Reset
 -----
@@ -2599,6 +2669,8 @@ Ring change while an error stops the same ring     one change: the remaining res
                                                    taken, then OLD_HEAD is loaded
 Error response and ring change of the other ring   independent, each ring follows its own
                                                    rules
+Error response and a burst ready for the same      the burst is not issued, the ring stops in
+ring in one cycle                                  the response cycle
 =================================================  ==========================================
 
 Latencies

@@ -190,7 +190,7 @@ mode_regression_to_recip       ten switches of a regression channel to reciproca
                                two samples per channel at the switch and the next tick times
                                out, gate 0 closing at its boundary after the old regression
                                job, results in the order they leave kt_fin
-nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16    R6-2
+nosignal_budget                four regression channels at S = 96, G = 10 and TIMEOUT = 16     R6-2
                                on an input with one pulse per tick that misses every third
                                pulse, each closing one gate per 960 cycles, flagged missed or
                                no-signal, with 7 or more samples
@@ -295,7 +295,7 @@ cal_timeout                    runs that cannot collect their hits before CAL_TI
 cal_dead_taps                  dead taps fail GAP and keep the old table; a small CAL_MAXBIN
                                fails WIDE
 cal_background                 background runs on four live channels, one result per stamp
-cal_never_idle                 500 kHz at 1 us sampling: calibration arms go first on              DR-9
+cal_never_idle                 500 kHz at 1 us sampling: calibration arms go first on          DR-9
                                deferred ticks and the run completes
 lsq_four                       regression on four channels at 1 MS/s with offset, drift and
                                jitter
@@ -304,6 +304,43 @@ lsq_input_stop                 the input stops mid-gate in regression mode
 lsq_full_load                  regression on every channel at 10 us gates, a commit at every
                                boundary, no job lost
 precision_short                four tables of 2^12 hits, then ten regression gates of 200 us   DR-13
+ratio_leave_b_switch           a ratio A stopped 14 and 23 cycles after its boundary tick of
+                               gate N + 1 while its silent B goes on its own schedule; B's
+                               switch closes B's gate N, A's partial job leaves by B's
+                               position, FIN_ROOM idle and the pair taken again
+ratio_leave_stop_order         one commit stops a ratio pair whose B lags by one gate, with
+                               B's stop token in kt_seq before A's; A's gate N pairs with
+                               B's partial gate N and A's partial gate N + 1 leaves at once
+ratio_leave_a_joins            a commit stops B and puts A in gated totalize by a silent
+                               third channel; A's last ratio gate, closed short by its
+                               switch, leaves by B's stop and ROOM takes the next commit
+ratio_leave_both_silent        A and B silent, A switched to mode 0 with B kept on A's
+                               schedule; B's switch closes no gate and A's last ratio job,
+                               closed by A's timed-out switch, leaves by B's position
+ratio_partner_change           a follower turned into a ratio A with a new B, its switch
+                               stamp 1,200 or 2,100 cycles late; the old leader's gates of
+                               the new epoch never pair, every gate pairs with B's own
+ratio_third_gate               a ratio pair stopped one cycle before a tick in B's gate
+                               N + 2 while A's arm waits, both stop tokens in one cycle;
+                               A's partial gate N takes B's gate N
+ring_error_burst               SLVERR on a stream burst answered one or two cycles after its
+                               last beat, while records wait in the FIFO and the address
+                               slot has just come free: no burst after the response, HEAD
+                               at the error burst, and after each of eight ring changes every
+                               other record in the old ring, the new ring or counted lost
+mode_interval_previous_pulse   a pulse width channel becomes B of a time interval A, and its
+                               switch arm, late behind a pulse width arm, takes the next edge
+                               one count above its last pulse width stamp: gate 0 uses it
+mode_interval_previous_other   the same for a B whose last stamp was taken as B of another
+                               time interval channel, its input silent up to T + 1,600
+mode_interval_previous_ratio   the same for a channel that joins a ratio A, which named
+                               another partner, as B of that A in time interval
+seq_order_follower_move        a follower moved to another leader while its old leader
+                               switches first, so its old epoch's last gates take the
+                               leader's new indices from 0; results leave in close order
+seq_partner_stop_near_switch   a regression channel whose partner field names a pulse width
+                               channel switches while that channel is stopped, the stop swept
+                               across the cycle in which the switch record reaches kt_seq
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
@@ -320,7 +357,14 @@ time interval sequencer collected for each gate, and pulse width results with
 a replay of the records the model saw by the sequencing rules of the
 specification (the standard deviation, a square root, to 1e-12 relative).
 Ratio results are compared exactly with the partner's own gate of the same
-epoch and index.
+epoch and index. The model also keeps each ratio A's holding register, the
+B gates and B position it keeps, and takes the records of one cycle with A's
+first, so it predicts every word of a ratio result, its flags and the cycle
+from which it can be written. It checks that each ratio job enters kt_fin
+after the record that let it leave has reached kt_seq and within 16 cycles
+of it, 10 more for each kt_seq job that arrived ahead of it, or that much
+after a kt_lsq job of its channel that held it. ROOM itself is still counted
+from the probe below.
 
 The model counts the cases of time interval pairing, gate-by-partner totalize
 and ROOM that the directed tests must reach, and each of those tests fails
@@ -383,6 +427,14 @@ cal_withheld_deferred_pulse               that goes ahead of a deferred tick but
                                           width counted, not required)
 cal_withheld_deferred_quiet               the same with the channel's quiet bit high and its
                                           response age at 11 or more (counted, not required)
+ratio_left_by_position                    a ratio job leaves without B because B's position is
+                                          past its gate and no B gate is kept
+ratio_left_by_position_before_close       the same with the position taken before the job's gate
+                                          closed
+ratio_left_by_close                       a ratio job leaves without B at A's next close
+                                          (counted, not required)
+ratio_third_gate_dropped                  a third kept B gate drops the oldest in the next
+                                          cycle (counted, not required)
 ========================================  ==========================================================
 
 In order_hold_envelope the testbench takes the kt_fin arrival cycles of the
@@ -392,8 +444,9 @@ after its response up to the ratio job's arrival), and A's samples that
 reached kt_lsq in that span, which waited in A's queue behind the close. It
 requires a hold in every round, samples behind a held close, and at least
 half the holds less than 4,800 cycles after the previous one. Every
-regression job must arrive after the ratio job and within 764 cycles of its
-close. In ``make test TESTS=top:order_hold_envelope`` (seed 186, both
+regression job must arrive after the ratio job and by m + 763, where m is
+the cycle in which its closing record reaches kt_seq. In ``make test
+TESTS=top:order_hold_envelope`` (seed 186, both
 simulators) all 12 rounds hold the close for 20 cycles with two
 samples in A's queue, 2,880 cycles apart, and no assertion fires. So the
 test reaches holds more often than the bound of Regression sums assumes,
@@ -446,10 +499,10 @@ counted channel that fall within fewer than 960 cycles and require 4 (5 with
 the stop's partial gate), and record the most kt_fin entries in use as the
 probe reports them. review_interval_burst requires three closes of A within
 one tick in half its rounds. It takes each job's arrival at kt_fin from the
-probe and fails a kt_lsq job that enters kt_fin later than m + 336 (m + 337
-for time interval), or a result written later than m + 1,128, where m is
-the closing record's cycle in kt_seq. Each reach check was seen to fail on a
-copy of the test whose inputs never pause.
+probe and fails a kt_lsq job that enters kt_fin later than m + 335, or a
+result written later than m + 1,128, where m is the closing record's cycle
+in kt_seq. Each reach check was seen to fail on a copy of the test whose
+inputs never pause.
 
 The switch tests time their COMMIT writes from the cycle they aim at and
 check the arms at the ports in the switch cycles that the specification
