@@ -229,6 +229,32 @@ review_interval_burst          time interval at S = 96 and G = 10 beside three r
                                three boundary stamps with their intervals reach kt_lsq
                                within a few dozen cycles; every job timed from its closing
                                record into kt_fin and to its result
+switch_leader_stop_join        a commit stops a leader, puts its follower on its own schedule
+                               and makes a third channel follow that one, written so that
+                               all three are free in w + 2; both switches in w + 2, the
+                               third's old gate short, PENDING clear by w + 120
+switch_leave_partner_join      a commit makes a leader follow another channel and puts its
+                               follower on its own schedule, with the other channel starting
+                               (all switch in w + 3) or running with a boundary of the
+                               leader's own schedule before its switching boundary, where a
+                               calibration run wants the waiting follower and it takes no
+                               calibration arm; then two pairs swap crosswise, all four
+                               switches in one cycle
+switch_stop_tick_gate          a leader stopped by a commit written two cycles before its
+                               boundary tick, its follower moved to a starting channel; the
+                               follower's gates of the old epoch carry rising indices
+switch_trigger_chains          B of a time interval pair at 10.9 to 12 MHz re-armed in chains
+                               while A's input is silent, then running, with B's deferred
+                               tick arm free in the cycle a trigger of B is driven
+switch_counted_cal             a counted channel and its partner swap roles while a
+                               calibration run wants the counted channel, no calibration arm
+                               of it from its switch until its first answer
+switch_counted_cal_join        a counted channel joins a partner that leaves a third
+                               channel's schedule at FE_LATENCY = 44, after counting on that
+                               partner and following the third channel with it (also _own:
+                               after its own schedule, and _third: after counting on the
+                               third channel), with the first calibration run since reset on
+                               it; no calibration arm of it until its first answer
 calib_triggered_channels       background calibration beside a time interval pair and pulse    R4-5, R5-4
                                width, runs on all four channels, A's intervals without uncal
                                once A and B are calibrated
@@ -379,6 +405,22 @@ room_first_cycle                          a commit is accepted in the first cycl
                                           return (counted, not required)
 ratio_waits_at_mode1_close,               a ratio job still waits for B when its channel's first
 ratio_waits_at_mode3_close                regression or time interval close goes to kt_lsq
+join_on_partner_stop_switch               a channel joins a follower that switches onto its own
+                                          schedule because its leader stops
+leave_on_partner_join                     a follower goes onto its own schedule as its leader
+                                          joins another channel
+switch_swap,                              a leader and its follower swap roles at the leader's
+switch_swap_crosswise                     switching boundary, or two pairs swap crosswise at the
+                                          boundary of the lower-numbered follower's partner
+stop_tick_boundary_follower               a follower is armed on its leader's boundary tick in
+                                          the leader's stop cycle
+tick_free_in_trigger_cycle                a deferred tick arm could go out in the cycle in which
+                                          a trigger of its channel is driven
+trigger_met_waiting_trigger               a trigger of a channel is driven while an older one
+                                          still waits for the channel
+join_on_leaver_switch,                    a channel joins a follower that goes onto its own
+join_leaver_counted                       schedule at its leader's switching boundary, or such a
+                                          channel joins it in gate-by-partner totalize
 cal_withheld_deferred_interval_b,         the first cycle of a deferred tick of a triggered
 cal_withheld_deferred_total_partner,      channel meets every condition of the calibration arm
 cal_withheld_deferred_pulse               that goes ahead of a deferred tick but the role (pulse
@@ -461,6 +503,18 @@ probe and fails a kt_lsq job that enters kt_fin later than m + 335, or a
 result written later than m + 1,128, where m is the closing record's cycle
 in kt_seq. Each reach check was seen to fail on a copy of the test whose
 inputs never pause.
+
+The switch tests time their COMMIT writes from the cycle they aim at and
+check the arms at the ports in the switch cycles that the specification
+gives, PENDING, and the gate indices and flags of the results in the result
+ring. Each counts the rounds in which the write landed where it aimed and the
+model switched the channels as the case needs, and fails without them.
+switch_trigger_chains requires a deferred tick arm of B that was free in the
+cycle of a trigger of B in every round (B at 10.9 to 12 MHz; at 10.2 MHz and
+below that case did not occur). The three switch_counted_cal_join tests
+follow the description of a calibration arm seen on a counted channel that
+joins a partner leaving a third channel, but none of them gives such an arm
+on the design before its mend either, so that cause is not shown by a test.
 
 The streaming and reconfiguration targets run the long forms of two of these
 tests outside CI. ``make streaming`` runs stream_four for 10 million cycles

@@ -623,33 +623,80 @@ package kt_ref_pkg;
       return running && active[S_CFG][6];
     endfunction
 
-    // a commit that moves the channel onto its partner's schedule has reached it
+    // A commit that moves the channel onto its partner's schedule, or off the
+    // schedule of a partner that joins a third channel, has reached it and
+    // waits for its switch.
     function bit joining(longint unsigned cycle);
-      return pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
-             cfg_enable(pending.settings[index]) && pending.settings[index][S_CFG][6];
+      int partner;
+      if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
+        return 1'b0;
+      if (pending.settings[index][S_CFG][6]) return 1'b1;
+      if (!follows_partner()) return 1'b0;
+      partner = cfg_partner(active);
+      return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
+             cfg_partner(pending.settings[partner]) != index;
+    endfunction
+
+    // The first cycle in which the boundary of a swap can fall: w + 2 when
+    // two channels swap roles, w + 3 when two pairs swap crosswise.
+    function longint unsigned swap_from();
+      kt_ref_channel follower = model.channels[cfg_partner(pending.settings[index])];
+      return pending.write_cycle + (cfg_partner(follower.active) == index ? 2 : 3);
+    endfunction
+
+    // the channel whose ticks this one takes in the cycles ahead, -1 for its own
+    function int tick_source();
+      if (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
+          pending.settings[index][S_CFG][6] && !swap_join())
+        return cfg_partner(pending.settings[index]);
+      if (follows_partner()) return cfg_partner(active);
+      return -1;
     endfunction
 
     // Ticks handed over from another channel must be taken in the same
-    // cycle, so such a channel steps after the others in each cycle.
-    function bit steps_late();
-      return follows_partner() || (pending != null && !pending_acted && cfg_enable(pending.settings[index]) &&
-                                   pending.settings[index][S_CFG][6]);
-    endfunction
-
-    // Among the channels that step late, one steps after the channel whose
-    // ticks it takes, also when that one takes them from a third.
-    function int late_rank();
+    // cycle, so such a channel steps after the channel it takes them from,
+    // also when that one takes them from a third. A channel that has stepped
+    // in this cycle already has handed its tick over.
+    function int step_rank(longint unsigned cycle);
       int rank = 0;
-      kt_ref_channel source = this;
-      while (source.steps_late() && rank < NUM_CH) begin
+      int source = tick_source();
+      while (source >= 0 && rank < NUM_CH) begin
         rank++;
-        if (source.pending != null && !source.pending_acted && cfg_enable(source.pending.settings[source.index]) &&
-            source.pending.settings[source.index][S_CFG][6])
-          source = model.channels[cfg_partner(source.pending.settings[source.index])];
-        else
-          source = model.channels[cfg_partner(source.active)];
+        if (model.channels[source].stepped >= cycle) break;
+        source = model.channels[source].tick_source();
       end
       return rank;
+    endfunction
+
+    // a channel that follows its partner now and goes onto its own schedule under this commit
+    function bit leaves(kt_ref_commit commit);
+      return follows_partner() && pending == commit && commit != null && !pending_acted &&
+             cfg_enable(commit.settings[index]) && !commit.settings[index][S_CFG][6];
+    endfunction
+
+    // A channel on its own schedule that is to follow a channel L, which
+    // leaves its own leader in the same commit, where the commit closes a
+    // ring back to this channel: L follows this channel (two channels swap
+    // roles), or L's leader joins a channel that follows this one and
+    // leaves it too (two pairs swap crosswise). The whole ring switches in
+    // one cycle. With two leavers, that is the first boundary tick in w + 3
+    // or later of the lower-numbered leaver's partner, and this channel is
+    // that partner.
+    function bit swap_join();
+      kt_ref_channel follower;
+      kt_ref_channel leader;
+      kt_ref_channel other;
+      if (pending == null || pending_acted || !running || follows_partner()) return 1'b0;
+      if (!cfg_enable(pending.settings[index]) || !pending.settings[index][S_CFG][6]) return 1'b0;
+      follower = model.channels[cfg_partner(pending.settings[index])];
+      if (!follower.leaves(pending)) return 1'b0;
+      leader = model.channels[cfg_partner(follower.active)];
+      if (leader.index == index) return 1'b1;
+      if (leader.pending != pending || !leader.running || leader.follows_partner() ||
+          !cfg_enable(pending.settings[leader.index]) || !pending.settings[leader.index][S_CFG][6])
+        return 1'b0;
+      other = model.channels[cfg_partner(pending.settings[leader.index])];
+      return other.leaves(pending) && cfg_partner(other.active) == index && other.index < follower.index;
     endfunction
 
     // the next tick of the schedule the channel follows
@@ -666,7 +713,7 @@ package kt_ref_pkg;
     // partner's first tick under a commit is also the switch of a channel
     // that the same commit moves onto that schedule or off it.
     function void partner_ticked(int from, longint unsigned cycle, bit boundary, bit [31:0] gate, bit [31:0] epoch,
-                                 bit [TICK_W-1:0] number);
+                                 bit [TICK_W-1:0] number, bit leave_short = 1'b0);
       bit on_schedule = follows_partner() && cfg_partner(active) == from;
       bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
                       epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
@@ -681,9 +728,24 @@ package kt_ref_pkg;
       follow_cycle = cycle;
       follow_boundary = boundary || switching;
       follow_switch = switching;
-      follow_short = switching && running && !on_schedule;
+      follow_short = switching && running && (!on_schedule || leave_short);
       follow_gate = switching ? 32'h0 : gate;
       follow_number = number;
+    endfunction
+
+    // The switch of a channel that goes onto its own schedule is its first
+    // tick under the new settings, so a channel that the same commit makes
+    // follow it switches on it.
+    function void announce_to_joiners(longint unsigned cycle, string reach);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        kt_ref_channel other = model.channels[ch];
+        if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
+            !deferred_commit.settings[ch][S_CFG][6] || cfg_partner(deferred_commit.settings[ch]) != index)
+          continue;
+        model.count_reach(reach);
+        if (total_by_partner(deferred_commit.settings[ch])) model.count_reach("join_leaver_counted");
+        other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
+      end
     endfunction
 
     // the next cycle after the last stepped one in which something can happen
@@ -874,8 +936,23 @@ package kt_ref_pkg;
             timeout_done = 1'b1;
           end else if (running && outstanding != null && last_response + 1 == cycle)
             expect_disarm(cycle, 1'b1);
-          // a tick of the own schedule in the stop cycle is counted, though it arms nothing
-          if (running && !follows_partner() && next_tick == cycle) own_ticks++;
+          // A tick of the own schedule in the stop cycle is counted, though it
+          // arms nothing here. A channel that follows this one is armed on it,
+          // with the gate index stepped at a boundary.
+          if (running && !follows_partner() && next_tick == cycle) begin
+            if (first_tick) begin
+              boundary = 1'b1;
+              gate_index = 0;
+            end else begin
+              since_boundary++;
+              boundary = since_boundary >= active[S_GATE];
+              if (boundary) gate_index++;
+            end
+            own_ticks++;
+            for (int ch = 0; ch < NUM_CH; ch++)
+              if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
+            if (boundary) model.count_reach("stop_tick_boundary_follower");
+          end
           running = 1'b0;
           deferred = 1'b0;
           foreach (triggers[i]) begin
@@ -905,6 +982,7 @@ package kt_ref_pkg;
           own_ticks++;
           take_tick(cycle, 1'b1, 1'b1, 1'b1, own_ticks, index);
           ticked = 1'b1;
+          announce_to_joiners(cycle, "join_on_partner_stop_switch");
         end else if (!running) begin
           pending_acted = 1'b1;
           load_switch(pending, cycle);
@@ -943,15 +1021,25 @@ package kt_ref_pkg;
         if (follow_switch && !active[S_CFG][6]) begin
           own_ticks++;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
-
-          // That switch is the first tick under the new settings, so a
-          // channel that the same commit moves onto this one starts on it.
-          for (int ch = 0; ch < NUM_CH; ch++)
-            if (ch != index) model.channels[ch].partner_ticked(index, cycle, 1'b1, 32'h0, epoch, own_ticks);
+          announce_to_joiners(cycle, "join_on_leaver_switch");
         end else begin
           take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
         end
         ticked = 1'b1;
+
+        // A channel that joins another stops its own schedule here, so a
+        // channel that followed it and goes on its own schedule switches in
+        // this cycle, as on a boundary that its old schedule does not have.
+        if (follow_switch && active[S_CFG][6]) begin
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            kt_ref_channel other = model.channels[ch];
+            if (ch == index || other.pending != deferred_commit || !cfg_enable(deferred_commit.settings[ch]) ||
+                deferred_commit.settings[ch][S_CFG][6])
+              continue;
+            model.count_reach("leave_on_partner_join");
+            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, follow_number, 1'b1);
+          end
+        end
       end else if (follow_due && follow_cycle < cycle) begin
         model.fail($sformatf("ch%0d: partner's tick of cycle %0d taken late", index, follow_cycle));
         follow_due = 1'b0;
@@ -973,21 +1061,43 @@ package kt_ref_pkg;
             gate_index++;
           end
         end
-        if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
-            !pending.settings[index][S_CFG][6]) begin
-          switching = 1'b1;
+        if (boundary && swap_join() && cycle >= swap_from()) begin
+          // The channel that followed this one takes its first own tick here
+          // and this channel joins it on that tick, so the arm carries that
+          // channel's count.
+          kt_ref_channel other = model.channels[cfg_partner(pending.settings[index])];
+          bit [TICK_W-1:0] number = other.own_ticks + 1'b1;
+          own_ticks++;
+          model.count_reach(cfg_partner(other.active) == index ? "switch_swap" : "switch_swap_crosswise");
           pending_acted = 1'b1;
           deferred_commit = pending;
           load_switch(pending, cycle);
           pending = null;
           gate_index = 0;
           since_boundary = 0;
+          next_tick = NEVER;
+          take_tick(cycle, 1'b1, 1'b1, 1'b1, number, other.index);
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (ch != index && model.channels[ch].leaves(deferred_commit) &&
+                cfg_partner(model.channels[ch].active) == index)
+              model.channels[ch].partner_ticked(index, cycle, 1'b1, 32'h0, epoch, number);
+        end else begin
+          if (boundary && pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
+              !pending.settings[index][S_CFG][6]) begin
+            switching = 1'b1;
+            pending_acted = 1'b1;
+            deferred_commit = pending;
+            load_switch(pending, cycle);
+            pending = null;
+            gate_index = 0;
+            since_boundary = 0;
+          end
+          next_tick = cycle + longint'(active[S_SAMPLE]);
+          own_ticks++;
+          take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
+          for (int ch = 0; ch < NUM_CH; ch++)
+            if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
         end
-        next_tick = cycle + longint'(active[S_SAMPLE]);
-        own_ticks++;
-        take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
-        for (int ch = 0; ch < NUM_CH; ch++)
-          if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
       end
 
       // A calibration arm goes first in the first cycle a deferred tick could
@@ -1014,6 +1124,11 @@ package kt_ref_pkg;
         if (model.cal_quiet(index, cycle - 1) && !(record_seen && last_record_response + 11 > cycle))
           model.count_reach("cal_withheld_deferred_quiet");
       end
+
+      // A deferred tick that could arm in the very cycle a trigger is driven,
+      // the case in which two triggers of one channel could meet.
+      if (running && deferred && tick_free_at(cycle))
+        foreach (triggers[i]) if (triggers[i].trig_valid == cycle) model.count_reach("tick_free_in_trigger_cycle");
 
       // a trigger for a channel that is not running is ignored
       while (triggers.size() > 0 && !running && triggers[0].trig_valid < cycle) void'(triggers.pop_front());
@@ -1126,6 +1241,8 @@ package kt_ref_pkg;
     // the oldest waiting trigger arms in this cycle
     function void triggered_arm(longint unsigned cycle);
       kt_ref_tag tag = triggers.pop_front();
+      // another trigger was driven while this one still waited
+      if (triggers.size() > 0 && triggers[0].trig_valid < cycle) model.count_reach("trigger_met_waiting_trigger");
       tag.arm_cycle = cycle;
       tag.timeout = longint'(active[S_TIMEOUT]);
       tag.holds = last_measure_pulse && tag.fall != last_measure_fall;
@@ -2007,15 +2124,15 @@ package kt_ref_pkg;
         longint unsigned next = NEVER;
         longint unsigned engine;
         int who = -1;
-        int who_late = 0;
+        int who_rank = 0;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           longint unsigned step_at = channels[ch].next_step();
-          int late = channels[ch].late_rank();
+          int rank = channels[ch].step_rank(step_at);
           if (step_at != NEVER && step_at <= channels[ch].stepped) step_at = channels[ch].stepped + 1;
-          if (step_at < next || (step_at == next && step_at != NEVER && late < who_late)) begin
+          if (step_at < next || (step_at == next && step_at != NEVER && rank < who_rank)) begin
             next = step_at;
             who = ch;
-            who_late = late;
+            who_rank = rank;
           end
         end
         engine = calib.next_event(next);
