@@ -25,7 +25,12 @@ top test nosignal_modes. The R9 rows come from a reviewer outside the design
 who read only the requirements, the specification and this table, and worked
 cases through the R8 changes (kt_fin's queue of 32 and ROOM, the holds
 between kt_seq and kt_lsq, the queue sizes, the missed flag, the R7-3 window
-and R8-8). Each row is a fault
+and R8-8). The R10 rows are faults that show at the block's ports with
+settings that commit validation accepts, each with its failing case at the
+ports, and R10-12 and R10-13 came up while their tests were written. The
+R10-14 to R10-27 rows come from a reviewer outside the design who read only
+the requirements, the specification and this table, and worked cases by
+hand through the rules that the R10 fixes changed. Each row is a fault
 that was shown with a failing case, the fix, and the test or run that covers
 it. Where no fix or test exists yet, the row says so.
 
@@ -383,3 +388,140 @@ it. Where no fix or test exists yet, the row says so.
      - low
      - Text fixed in each place.
      - None needed.
+
+   * - R10-1
+     - Channel 2 runs mode 0 on its own schedule (S = 1,297, G = 5), channel 1 follows it and channel 3 runs on its own (S = 568, G = 21). One commit stops channel 2, puts channel 1 on its own schedule (S = 96, G = 71) and makes channel 3 follow channel 1. Channel 1 switches in w + 2, but kt_timebase did not announce a switch that a partner's stop causes, so channel 3 never saw channel 1's first tick under the new settings, kept arming on its old schedule, and PENDING read 0xE until reset. Every later commit naming channels 1 to 3 was refused with OVERLAP.
+     - high
+     - Every switch onto a channel's own schedule is announced, also one that a partner's stop causes, so channel 3 switches in w + 2 on channel 1's tick.
+     - Top test switch_leader_stop_join (seed 701), four rounds, arms in w + 2 and PENDING checked at the ports. kt_timebase unit testbench, a directed case of the same commit.
+   * - R10-2
+     - Channel 2 follows channel 0, and one commit starts channel 3, makes channel 0 follow it and puts channel 2 on its own schedule. Channel 0 joins channel 3 in w + 3 and so ends its own schedule. Channel 2 switched only on a boundary of channel 0's own schedule or on its stop, so it never switched (PENDING 0xD for good), and when channel 3 was already running and a boundary of channel 0's schedule came before channel 3's, channel 2 switched there, under its new epoch while channel 0 still ran its old one.
+     - high
+     - A follower whose partner joins a third channel switches in the cycle of the partner's join, with a boundary arm of its own schedule. kt_timebase decides switches in three steps (channels that depend on none, joins of those, followers leaving on such a join) so that no loop runs through the channels. Two pairs that swap crosswise would wait on each other, so the lower-numbered follower switches at its partner's first boundary in w + 3 or later and the other three in that cycle. A follower that waits for its partner's join takes no calibration arm.
+     - Top test switch_leave_partner_join (seed 702): switch cycles, PENDING, gate indices, calibration arms and the crosswise swap checked at the ports. kt_timebase unit testbench cases of the join of a starting and of a running channel, a swap and the crosswise swap. The short flag of that test is R10-12.
+   * - R10-3
+     - Ratio A on channel 2 (S = 200, G = 5) with B on channel 1 on A's schedule. B's input stops, and a commit stops A and puts B on its own schedule 14 to 23 cycles after A's boundary tick. A's partial job waits for B's gate of its index, which B, silent and switched, never closes. FIN_ROOM stays 0x120 and every commit naming either channel is refused with ROOM until reset. The same happens when one commit stops both and B's stop record comes first, when A becomes gated totalize by a silent channel with B stopped, and with both inputs silent.
+     - high
+     - Every record of B that is not a TRIG record gives B's position (epoch and gate index of its tag, the new epoch for a switch or stop). A waiting job leaves without B, flagged no-signal and no-data, when the oldest kept B gate is newer, when no B gate is kept and B's position is past the job's gate, or when A closes its next gate. The job leaves at most four cycles after the later of its own close and the record of B that passes it (Ratio A/B).
+     - Top tests ratio_leave_b_switch (751), ratio_leave_stop_order (752), ratio_leave_a_joins (753) and ratio_leave_both_silent (754): the partial result, FIN_ROOM back to 0x20 and a later commit accepted. kt_seq unit testbench, seven directed cases. Assertion passed_gate_leaves.
+   * - R10-4
+     - Channel 1 follows channel 2, and a commit makes channel 1 a ratio A with channel 0 as its B. A's list of B gates was filled from the partner of A's loaded settings whatever A's mode and was kept across A's switch, so channel 2's gates of the new epoch were taken as B gates. A's gate 3 left without B, or was paired with channel 2's gate of the same index and reported a ratio of channel 2's counts.
+     - high
+     - A keeps the gates and position of one channel: the waiting job's partner, otherwise the partner of its loaded ratio settings, otherwise none, and drops them when that channel changes.
+     - Top test ratio_partner_change (755), every ratio result compared with its own partner's gate. kt_seq unit testbench.
+   * - R10-5
+     - Ratio pair at S = 96 with B on A's schedule. A's input stops, B closes gates N and N + 1, and a commit stops both so that both stop records reach kt_seq in one cycle. B's gate N + 2 was pushed onto the full list of two in the cycle in which A's job N entered its holding register and dropped gate N first, so A's partial gate N left without B.
+     - medium
+     - A third B gate is kept for one cycle, and the oldest is dropped in the next cycle unless the waiting job takes it then. A job whose gate closes a cycle or more later sees only the two that remain (Ratio A/B).
+     - Top test ratio_third_gate (756), the stop swept over six ticks of B's gate N + 2. kt_seq unit testbench.
+   * - R10-6
+     - Time interval A silent, B at a constant 7 to 12 MHz. Each of B's tick stamps starts a chain of re-arms, and a deferred tick arm of B can take the channel in the cycle in which a trigger arrives, which then waits for that arm. The trigger from the arm's predecessor then arrives while the first still waits. kt_timebase held one trigger and dropped the second, so a measurement could end without its interval, and the assertion trigger_not_waiting fired.
+     - high
+     - kt_timebase holds the waiting triggers of a channel and arms them oldest first, at most two (three when FE_LATENCY is below 2), and a stop drops them. The specification no longer claims that two never meet (Triggered arms).
+     - Top test switch_trigger_chains (704), every triggered arm against the model and 502 triggers that met a waiting one. kt_timebase unit testbench. Assertion trigger_room.
+   * - R10-7
+     - Four raw streaming channels, AWREADY high 30 % of cycles, SLVERR on a stream burst whose response comes one or two cycles after its last beat. The ring's request tested its stop flag, which is set in the cycle after the error response, so a new stream burst won the grant in the response cycle. Its records went past HEAD into the stopped ring and were counted neither lost nor in an overflow record.
+     - high
+     - The ring's request also tests the error response of its own cycle. An assertion checks that no burst is granted to a stopped ring or in the cycle of its error response.
+     - Top test ring_error_burst (801), eight rounds, every record found in a ring or counted. kt_dma unit testbench, 16 held error responses.
+   * - R10-8
+     - Channel 1 follows channel 2, and a commit written in b - 2 for a boundary tick b of channel 2 stops channel 2. Channel 1 is armed on that tick in w + 2 as a boundary arm, but kt_timebase skipped the gate index step in the stop cycle, so the gate it opened carried the index of the gate it closed, and two results of one epoch had index 1.
+     - medium
+     - The index steps on a boundary tick in the stop cycle as on any other. The specification states that a channel still following a stopping channel is armed on the stop cycle's tick (Tick fields).
+     - Top test switch_stop_tick_gate (703). kt_timebase unit testbench. Assertion gate_idx_on_boundary.
+   * - R10-9
+     - A channel in pulse width becomes B of a time interval pair. B's switch arm waits behind a pulse width arm, captures the next edge late, and its count is one above B's last stamp, taken under the pulse width epoch. kt_seq_ti remembered B's previous count only from stamps of the channel that A's active partner named, so it compared with a stale count, flagged the interval ambiguous and lost it. The same happened when B's previous stamp was taken as the B of another pair, and when a ratio A became a time interval A.
+     - medium
+     - kt_seq keeps the latest stamp of every channel in any role, and every time interval sequencer checks its B against it (Skipped edges).
+     - Top tests mode_interval_previous_pulse (802), mode_interval_previous_other (803) and mode_interval_previous_ratio (804). kt_seq unit testbench case TI_PREVIOUS_UNNAMED.
+   * - R10-10
+     - Channel 2 in regression and channel 0 streaming on its ticks, with background recalibration. A commit swaps the roles: channel 0 on its own schedule, channel 2 in gated totalize by channel 0. Channel 0's switch arm, the first tick of its own schedule, carried its count unadvanced (0), so channel 2's switch stamp carried the tick that the answer register holds after reset, and the quiet term read high. Channel 2 took a calibration arm in every slot until channel 0's first trigger arrived during one.
+     - medium
+     - The switch arm of a channel that leaves its partner's schedule is the first tick of its own schedule and carries the advanced count (Tick fields). A second case (answer register at tick 239, own tick record at 563, FE_LATENCY = 44) was not reproduced by any test, and no cause for it was found in kt_timebase or kt_seq.
+     - Top test switch_counted_cal (705), no calibration arm before the first answer in three swaps. switch_counted_cal_join, _own and _third (706 to 708) check the joining variants but pass on the earlier design as well. kt_timebase unit testbench.
+   * - R10-11
+     - Two assertions fired on legal input. seq_job_in_gate_order assumed that gate indices rise within an epoch, but a follower moved to another leader takes its old leader's new indices from 0 until its own switch. partner_enable_settled checked the partner's enable for every switch, while only a switch that leaves the partner's schedule reads it.
+     - low
+     - The order checks compare each job with the channel's closes in the order they were decided. partner_enable_settled checks only switches that leave the partner's schedule. Each rewritten assertion fired on a copy of the RTL with a planted fault.
+     - Top tests seq_order_follower_move (805) and seq_partner_stop_near_switch (806). kt_seq unit testbench.
+   * - R10-12
+     - As R10-2: a follower that leaves a partner which joins a third channel closes its old gate between the old schedule's boundaries, like a follower whose partner stops, but without the short flag, so a block of statistics takes it as a full gate. Bit 3 of Result flags asks for the flag on a switch that moves the channel onto another schedule.
+     - medium
+     - Not fixed. A change that flags every follower whose partner's new settings follow another channel also flags the lower-numbered follower of a crosswise swap, whose switch falls on a boundary of its old schedule, and telling the two apart needs the partner's settings from before the commit. The top test stays in the known failures.
+     - Top test switch_leave_partner_join (702).
+   * - R10-13
+     - A background calibration run that times out in cycle x. The specification did not say whether cal_want is still high in x. The design keeps it high, so the channel of that run can take a calibration arm in x + 1 whose response no run counts, while the reference model takes cal_want low in x.
+     - low
+     - The specification now states what the design does: cal_want is still high in the cycle of the timeout, so one more calibration arm can go out, and its response is discarded. The reference model follows it.
+     - Seen in a variant of switch_counted_cal_join with CAL_TIMEOUT = 5,000 (eight such arms in 1.3 million cycles). The top tests use calibration timeouts that their runs never reach.
+
+   * - R10-14
+     - Ratio A on channel 0 (S = 96, G = 10) with B on channel 1 on A's schedule, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3, whose boundary is far off. A switches first, and until channel 3's boundary B follows A's new schedule under its old epoch with A's new gate indices from 0 (R10-11). B's position goes back within its epoch, B closes a second gate of index 1, and A's last ratio job can take that gate, which covers a span of A's new schedule, as a clean result. With B silent, the job waits until B's switch, which can be far beyond the stated bound.
+     - high
+     - Not fixed. The numbering of a follower's old-epoch gates after its leader's switch is the rule that R10-11 relies on. A fix needs a ratio job to leave at its A's switch when its B has not yet switched, or B's old-epoch gates to keep a numbering of their own. Listed in the README's known issues.
+     - No test.
+   * - R10-15
+     - Ratio pair at S = 96, A's input stops mid-gate, and B closes gates N, N + 1 and N + 2 before A's record that closes gate N arrives, either because a stop token of B pops F + 1 cycles before A's (A's disarmed arm answers first) or because A's wait for an edge ends after B's third close. Gate N is dropped one cycle after the third arrives, and A's job N leaves without B although B's gate closed clean.
+     - medium
+     - Not fixed. The list of two B gates (three for one cycle, R10-5) bounds how far B may run ahead, and R10-5 only covers the records of one cycle. Keeping B's gates until A's job of that index has left needs a deeper list, sized by how many gates B can close while A waits for an edge. Listed in the README's known issues.
+     - Top test ratio_third_gate covers the one-cycle case only.
+   * - R10-16
+     - Ratio A on channel 0 with B on channel 1, and a commit that makes channel 2 the new B (following A) and puts channel 1 on its own schedule, with channel 1 silent. A's old job waits for channel 1, so channel 2's first gate of the new epoch is not kept, and A's first new job leaves without B. The job leaves about 60 cycles past the stated four-cycle bound, and more with a slow channel 2.
+     - medium
+     - Not fixed. The specification states that a new partner's gate that closes while A's last job of the old partner waits is not kept. The bound's text does not cover this wait.
+     - No test.
+   * - R10-17
+     - Ratio A on channel 0 (S = 960) with B on channel 1, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3 (S = 96). B switches at channel 3's boundary first, its switch stamp closes its old gate N flagged short, and channel 3's schedule closes two more gates of B before A switches, so gate N is dropped and A's job N leaves without B.
+     - medium
+     - Not fixed. A keeps gates that its B closes on another schedule, and the list of two drops the one it needs (as R10-15).
+     - No test.
+   * - R10-18
+     - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
+     - medium
+     - Not fixed. The specification's promise that a broken pair never leaves a channel on a stopped schedule (DR-6) and that every enabled channel is armed within 10 s does not hold for a follower that waits for a far switching boundary of its new leader.
+     - No test.
+   * - R10-19
+     - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
+     - low
+     - Not fixed. Needs 2^31 commits between two starts. Dropping the kept gates at A's stop would close it.
+     - No test.
+   * - R10-20
+     - With the trigger queue of R10-6, a trigger's arm can wait for up to two other arms of B, and three at FE_LATENCY below 2. The TICK_W argument of Time interval still assumes one, so at FE_LATENCY of 0 or 1 with S = 96 and TIMEOUT near its limit, a stamp can arrive more than 2^25 ticks after its tick and is classed ahead, re-arms B with a stale tick and ends measurements as ambiguous.
+     - medium
+     - Not fixed. At FE_LATENCY of 2 or more the bound still holds (about 3 x 10^7 ticks against 2^25). The specification's TICK_W text was not corrected.
+     - No test.
+   * - R10-21
+     - Gate-by-partner totalize whose partner is silent for more than 2^25 ticks (about 335 s at S = 960). The counted channel's own tick records advance while its latest answer stays, the modulo 2^26 compare of the quiet term flips, and the channel takes calibration arms, so the partner's first trigger after the pause can wait behind one.
+     - medium
+     - Not fixed. Needs a partner silent for minutes with recalibration on.
+     - No test.
+   * - R10-22
+     - kt_dma: AWVALID of burst K + 1 of a ring is up and not yet accepted when burst K's error response comes. AXI4 keeps AWVALID until it is accepted, so K + 1 is written past HEAD into the stopped ring, and the specification does not say whether LOST counts its records. A burst whose AWVALID rises in w + 1 of a ring change and waits longer than the drain can likewise complete after HEAD has moved to the new base.
+     - medium
+     - Not fixed. R10-7 stops only bursts not yet requested. The specification's outstanding count starts at the address handshake.
+     - No test. ring_error_burst accepts the waiting address in the cycle before the error response.
+   * - R10-23
+     - Time interval B's first stamp after reset is not checked for skipped edges. If the first edge of B falls in a disarm gap and a late arm captures the next one, the interval is wrong by one period of B and not flagged.
+     - medium
+     - Not fixed. The specification states that a channel's first stamp after reset is not flagged.
+     - No test.
+   * - R10-24
+     - Channels 0 and 1 follow channel 2, and a commit written two cycles before a boundary tick t of channel 2 stops channel 2, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Channel 0 switches in w + 2 on channel 1's tick, while the Tick fields sentence of R10-8 reads as if it were also armed on channel 2's stop-cycle tick with the old epoch.
+     - low
+     - Not fixed in the text. Only the switch arm goes out.
+     - No test.
+   * - R10-25
+     - The Tick fields sentence of R10-10 reads as if a channel that leaves its stopping partner to follow a third channel also carried its own advanced count, where the tick table gives it the third channel's count and tick_channel.
+     - low
+     - Not fixed in the text.
+     - No test.
+   * - R10-26
+     - Two pairs swap crosswise by one commit written two cycles before a boundary of the lower-numbered follower's partner. The paired-switch rule of R10-2 says the four switch at that partner's first boundary in w + 3 or later, while the swap rule and a row of Requests that meet still say w + 2.
+     - low
+     - Not fixed in the text. The design switches in w + 3 or later, as the rule of R10-2 says.
+     - Top test switch_leave_partner_join (the crosswise rounds) checks the w + 3 rule.
+   * - R10-27
+     - A ratio job whose B lags A by more than one gate and less than TIMEOUT: A's next close sends the job away without B, and B's clean gate arrives a few hundred cycles later and is dropped as older.
+     - medium
+     - Not fixed. This is the rule that A's next close ends the wait, kept from before.
+     - No test.

@@ -2372,6 +2372,8 @@ A run ends in one of three ways besides its checks.
 * Timeout: a run that starts in cycle s and has not counted its H-th hit by
   cycle s + CAL_TIMEOUT - 1 fails in the first cycle x > s with
   x - s >= CAL_TIMEOUT. A hit that reaches kt_calib in cycle x is not counted.
+  ``cal_want`` is still high in cycle x, so the channel can take one more
+  calibration arm in x + 1, whose response no run counts.
   A CAL_TIMEOUT of 257 or less therefore always times out.
 * Abandonment: a run is abandoned in the first cycle in which ``cal_abort``
   is set for its channel (a stop disarmed its calibration arm) or its

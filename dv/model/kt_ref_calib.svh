@@ -306,11 +306,12 @@
 
     // cal_want of a channel in a cycle. The engine steps ahead of the channels
     // within a cycle, so a slot may ask about the cycle in which a run ended.
+    // cal_want is still high in the cycle in which a run times out.
     function bit want(int ch, longint unsigned cycle);
       kt_ref_cal_run last = latest();
       if (last == null || last.channel != ch) return 1'b0;
       if (cycle < last.start + CAL_CLEAR_CYCLES + 1) return 1'b0;
-      if (cycle >= last.timeout_at || cycle >= last.abandon_at || cycle > last.end_cycle) return 1'b0;
+      if (cycle > last.timeout_at || cycle >= last.abandon_at || cycle > last.end_cycle) return 1'b0;
       return last.counted_by(cycle - 1) < (1 << last.log2_hits);
     endfunction
 
