@@ -76,5 +76,7 @@ package kt_tb_pkg;
   `include "kt_tests_switch.svh"
   `include "kt_tests_ratio.svh"
   `include "kt_tests_port.svh"
+  `include "kt_tests_pairing.svh"
+  `include "kt_tests_edges.svh"
 
 endpackage
