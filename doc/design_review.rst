@@ -503,8 +503,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-23
      - Time interval B's first stamp after reset is not checked for skipped edges. If the first edge of B falls in a disarm gap and a late arm captures the next one, the interval is wrong by one period of B and not flagged.
      - medium
-     - Not fixed. The specification states that a channel's first stamp after reset is not flagged.
-     - No test.
+     - A checked stamp (TRIG, or late) of a channel that has had no stamp since reset makes the measurement ambiguous (Skipped edges). Nothing earlier can be checked against: the macros' event counters are not reset with the block, and the counts of records before the first stamp are {COUNT_TOP_PRESET, 0} or that of a calibration response, which kt_seq cannot tell apart. This costs at most one measurement per channel after a reset. Assertions first_stamp_not_small and first_old_stamp_not_small.
+     - kt_seq unit testbench, directed edge cases: B's first stamp after reset, late and past the threshold, ends the measurement as ambiguous, and B's next late stamp one count above it pairs. The case fails on the earlier design.
    * - R10-24
      - Channels 0 and 1 follow channel 2, and a commit written two cycles before a boundary tick t of channel 2 stops channel 2, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Channel 0 switches in w + 2 on channel 1's tick, while the Tick fields sentence of R10-8 reads as if it were also armed on channel 2's stop-cycle tick with the old epoch.
      - low

@@ -1373,9 +1373,13 @@ edges do not tell a skipped edge apart. B's previous stamp is the latest
 stamp of that channel, whatever its role was then, so it can also be one
 taken before the pairing, on its own schedule, in another mode or as the B
 of another time interval channel. A channel without a stamp since reset has
-no previous stamp, and its first stamp is not flagged. A tick stamp with
-late clear went out in its tick's cycle, before A's stamp of that tick, and
-is not checked.
+no previous stamp, and such a first stamp makes the measurement ambiguous
+when it is checked. Nothing earlier tells how many edges came before it,
+because the macros' event counters are not reset with the block, and the
+records before the first stamp carry either {COUNT_TOP_PRESET, 0} or the
+count of a calibration response, which the sequencer cannot tell apart. A
+tick stamp with late clear went out in its tick's cycle, before A's stamp of
+that tick, and is not checked.
 
 An empty record of B of class current ends the waiting measurement without
 counting it, and other empty records of B change nothing. An ambiguous

@@ -279,7 +279,9 @@ module kt_seq_ti
   end
 
   // B's count is the previous stamp's or one above it, on the same edge, compared on entry so
-  // that the decision only reads a flag. Without a stamp since reset no edge can be shown skipped.
+  // that the decision only reads a flag. The macros' event counters are not reset, so a channel
+  // without a stamp since reset has nothing to compare with, and its first checked stamp is
+  // taken as one that may have skipped an edge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_entry_q          <= '0;
@@ -289,7 +291,7 @@ module kt_seq_ti
     end else begin
       if (b_valid_i) begin
         b_entry_q <= b_stamp_i;
-        step_small_entry_q <= !b_previous_seen_i || ((b_stamp_i.count == b_previous_count_i
+        step_small_entry_q <= b_previous_seen_i && ((b_stamp_i.count == b_previous_count_i
             || b_stamp_i.count == b_previous_next_i)
             && b_stamp_i.tag.fall_edge == b_previous_fall_i);
       end
@@ -322,7 +324,7 @@ module kt_seq_ti
     end else begin
       if (old_valid_i) begin
         old_entry_q <= old_stamp_i;
-        old_step_small_entry_q <= !old_previous_seen_i || ((old_stamp_i.count
+        old_step_small_entry_q <= old_previous_seen_i && ((old_stamp_i.count
             == old_previous_count_i || old_stamp_i.count == old_previous_next_i)
             && old_stamp_i.tag.fall_edge == old_previous_fall_i);
       end
@@ -625,6 +627,9 @@ module kt_seq_ti
   `KT_ASSERT(interval_not_negative_old, old_resolve && old_clean |-> !old_against.interval[TS_W-1])
   `KT_ASSERT(interval_not_negative, resolve && clean |-> !against.interval[TS_W-1])
   `KT_ASSERT_NEVER(two_resolves, resolve && old_resolve)
+  `KT_ASSERT(first_stamp_not_small, b_valid_i && !b_previous_seen_i |=> !step_small_entry_q)
+  `KT_ASSERT(first_old_stamp_not_small,
+             old_valid_i && !old_previous_seen_i |=> !old_step_small_entry_q)
   `KT_ASSERT(used_no_overflow, use_pending |-> used_q != '1)
   // the epoch that A's records leave, as kt_seq_ch loads it
   `KT_ASSERT(epoch_after_switch, record_switch |-> epoch_i == a_record_i.tag.epoch)

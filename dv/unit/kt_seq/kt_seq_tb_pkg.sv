@@ -2243,8 +2243,8 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
-                                               || stamp.tag.fall_edge != previous.fall);
+        skipped = checked && (!previous.seen || (stamp.count - previous.count) > 1
+                              || stamp.tag.fall_edge != previous.fall);
         if (checked && previous.seen && stamp.tag.fall_edge != previous.fall) begin
           seen[CASE_TI_EDGE_CHECK]++;
         end
@@ -2325,8 +2325,8 @@ package kt_seq_tb_pkg;
         bit checked;
         bit skipped;
         checked = stamp.tag.kind == TAG_TRIG || stamp.tag.late;
-        skipped = checked && previous.seen && ((stamp.count - previous.count) > 1
-                                               || stamp.tag.fall_edge != previous.fall);
+        skipped = checked && (!previous.seen || (stamp.count - previous.count) > 1
+                              || stamp.tag.fall_edge != previous.fall);
         if (!waiting) return;
         if (!current) begin
           seen[CASE_TI_OLD_PARTNER_IGNORED]++;
