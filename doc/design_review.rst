@@ -488,8 +488,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-20
      - With the trigger queue of R10-6, a trigger's arm can wait for up to two other arms of B, and three at FE_LATENCY below 2. The TICK_W argument of Time interval still assumes one, so at FE_LATENCY of 0 or 1 with S = 96 and TIMEOUT near its limit, a stamp can arrive more than 2^25 ticks after its tick and is classed ahead, re-arms B with a stale tick and ends measurements as ambiguous.
      - medium
-     - Not fixed. At FE_LATENCY of 2 or more the bound still holds (about 3 x 10^7 ticks against 2^25). The specification's TICK_W text was not corrected.
-     - No test.
+     - TICK_W is 28, and the sign compare covers 2^27 ticks either way. The bound also has to take in A's own lag: L can stay behind A's tick count for about two TIMEOUTs of A, so with 26 bits a stale re-arm could read as ahead even behind a single other arm. With up to three arms ahead of the re-arm, a record of B is at most 6.1 x 10^7 ticks behind L and 2.1 x 10^7 ahead for every setting that RANGE and SPAN accept (TICK_W under Time interval).
+     - kt_seq unit testbench, directed edge cases: a re-arm of B answered after A's tick records have moved 2^25 + 1,000 ticks on is classed older, re-arms nothing and ends the measurement as ambiguous. The case fails with TICK_W = 26. No test reaches such tick distances at the top.
    * - R10-21
      - Gate-by-partner totalize whose partner is silent for more than 2^25 ticks (about 335 s at S = 960). The counted channel's own tick records advance while its latest answer stays, the modulo 2^26 compare of the quiet term flips, and the channel takes calibration arms, so the partner's first trigger after the pause can wait behind one.
      - medium

@@ -283,7 +283,7 @@ carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
 
 Tick fields. Every channel counts the ticks of its own schedule modulo
-2^TICK_W (TICK_W = 26), from zero after reset, so the first tick is number 1.
+2^TICK_W (TICK_W = 28), from zero after reset, so the first tick is number 1.
 The count is never cleared, and it stands still while the channel is stopped
 or follows its partner. A tick arm carries the count of the schedule it
 follows as that count stands in the arm's cycle, which is the number of the
@@ -292,7 +292,7 @@ latest tick merged into the arm:
 ================  =====  =====================================================================
 Field             Width  Value
 ================  =====  =====================================================================
-tick              26     the count of the schedule the arm follows (the partner's count with
+tick              28     the count of the schedule the arm follows (the partner's count with
                          arm source partner), in the arm's cycle
 tick_channel      2      the channel whose count that is
 late              1      set when the arm goes out after the cycle of the latest tick it
@@ -1417,14 +1417,22 @@ switch stamp can no longer be the first B edge after the threshold.
 Otherwise it is ignored, and B's switch stamp is checked by its event count
 like any late stamp.
 
-TICK_W. The sign of tick - L is exact while the two are less than 2^25
-apart, and it is only taken while L's tick_channel is A. A record of a tick
-arm, of A or of B, reaches kt_seq at most S + TIMEOUT + FE_LATENCY + 8
-cycles after its tick. A trigger is sent only for a current or ahead tick,
-and its arm waits for at most one other arm of B before going out, each
-answered within TIMEOUT + 1 cycles. RANGE keeps S at or above 96 and SPAN
-keeps TIMEOUT below 960,000,000, so a record of B and L stay within
-2 * 10^7 + 4 ticks of each other.
+TICK_W. The sign of tick - L is exact while the two are less than 2^27
+apart, and it is only taken while L's tick_channel is A. A tick arm's record
+reaches kt_seq at most TIMEOUT + FE_LATENCY + 11 cycles after the arm, and
+A's next arm goes out at most TIMEOUT + FE_LATENCY + 3 cycles after the one
+before it or on the next tick, so L can stay behind A's tick count for about
+2 * (TIMEOUT + FE_LATENCY) + S cycles. A tick record of B carries the count
+of its arm's cycle and is at most that far ahead of L. A trigger is sent
+only for a current or ahead tick, so its tick is at least L when it is sent.
+Its arm then waits for up to two other arms of B, or three when FE_LATENCY
+is below 2 (Triggered arms), each of which frees B within TIMEOUT +
+FE_LATENCY + 3 cycles, and its own record comes within TIMEOUT +
+FE_LATENCY + 11 cycles of its arm. By then L can have passed the re-arm's
+tick by the ticks of six TIMEOUTs (two of A and four of B). RANGE keeps S
+at or above 96 and SPAN keeps TIMEOUT below 960,000,000, so a record of B is
+at most 2.1 * 10^7 ticks ahead of L and at most 6.1 * 10^7 ticks behind it,
+both below 2^27 (1.34 * 10^8).
 
 The first example has B pausing over three ticks of A (S = 960 and B at
 100 kHz, so B has one edge per tick while it runs). Records are listed in

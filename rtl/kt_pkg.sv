@@ -114,9 +114,9 @@ package kt_pkg;
     TAG_TRIG   = 2'd3
   } kt_tag_kind_e;
 
-  // Tick numbers are compared by the sign of their wrapped difference, and a record of a time
-  // interval partner stays within 2 * 10^7 + 4 ticks of A's latest tick.
-  localparam int unsigned TICK_W = 26;
+  // Tick numbers are compared by the sign of their wrapped difference. The answer to a re-arm of
+  // a time interval partner can come up to 6.1 * 10^7 ticks behind A's latest tick.
+  localparam int unsigned TICK_W = 28;
 
   typedef struct packed {
     kt_tag_kind_e          kind;
