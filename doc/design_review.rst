@@ -493,8 +493,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-21
      - Gate-by-partner totalize whose partner is silent for more than 2^25 ticks (about 335 s at S = 960). The counted channel's own tick records advance while its latest answer stays, the modulo 2^26 compare of the quiet term flips, and the channel takes calibration arms, so the partner's first trigger after the pause can wait behind one.
      - medium
-     - Not fixed. Needs a partner silent for minutes with recalibration on.
-     - No test.
+     - The quiet term keeps a behind bit, which an own tick record or an answer sets or clears by comparing the two ticks as it arrives, while both are recent, and which an own tick record of the same schedule keeps set. A silent partner therefore keeps the counted channel unquiet however long it stays silent (the cal_quiet table under Calibration arms). The assertion behind_near_ticks checks the bit against the stored ticks while they are near.
+     - kt_seq unit testbench, directed edge cases: the counted channel's own ticks jump 2^27 + 2^25 + 1,000 past its latest answer, and cal_quiet stays low in every cycle until the partner's next trigger is answered. The case fails on the earlier design.
    * - R10-22
      - kt_dma: AWVALID of burst K + 1 of a ring is up and not yet accepted when burst K's error response comes. AXI4 keeps AWVALID until it is accepted, so K + 1 is written past HEAD into the stopped ring, and the specification does not say whether LOST counts its records. A burst whose AWVALID rises in w + 1 of a ring change and waits longer than the drain can likewise complete after HEAD has moved to the new base.
      - medium

@@ -499,14 +499,27 @@ B of time interval A       while a measurement waits in the sequencer of a chann
 pulse width                while c's loaded mode is pulse width and a measurement is in progress,
                            from its r1 until its r2 completes it or it is abandoned
 gate-by-partner counted    while c's loaded mode is gated totalize with arm source partner and a
-channel                    trigger of c is unanswered, or the tick of c's latest answer is before the
-                           tick of c's latest own tick record (by the sign of the difference modulo
-                           2^TICK_W), or the two carry different tick_channel values
+channel                    trigger of c is unanswered, or c is behind (below), or c's latest answer
+                           and c's latest own tick record carry different tick_channel values
 =========================  ===========================================================================
 
 Here an own tick record is a record of c (stamp or empty) whose tag kind is
 not TRIG, and an answer is a TRIG record of c's loaded epoch, as under
-Gated totalize. Both registers are zero after reset. Every record that
+Gated totalize. The counted channel is *behind* when its latest own tick
+record is later than its latest answer. The two ticks are compared only
+when one of them arrives, by the sign of their difference modulo
+2^TICK_W:
+
+* an own tick record makes c behind when the tick of c's latest answer is
+  before its own tick, and keeps c behind when c already was and the record
+  carries the same tick_channel as c's previous own tick record;
+* an answer makes c behind exactly when its tick is before the tick of c's
+  latest own tick record.
+
+The latest answer, the latest own tick record and behind are zero after
+reset. A partner that stays silent therefore keeps c behind however far its
+own ticks run ahead of the latest answer, which a compare of the two stored
+ticks would get wrong once they are 2^(TICK_W - 1) apart. Every record that
 changes a term does so in cycle r + 10, r being its response cycle, which is
 the cycle in which a trigger caused by that record is driven. The tick rule
 is needed because the partner's record of a tick can reach kt_seq after the

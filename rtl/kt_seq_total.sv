@@ -57,6 +57,9 @@ module kt_seq_total
   logic    [TICK_W-1:0] answered_tick_q;
   logic    [  CH_W-1:0] answered_tick_channel_q;
   logic    [TICK_W-1:0] answered_lead;
+  logic    [TICK_W-1:0] answer_lead;
+  logic    [TICK_W-1:0] stored_lead;
+  logic                 behind_q;
 
   // the partner's tick records
   assign partner_record = partner_valid_i && partner_follows_i && partner_stamp_i.kind != REC_TOKEN
@@ -173,29 +176,45 @@ module kt_seq_total
 
   // Quiet for background calibration. The counted channel is quiet once the partner's trigger of
   // its latest own tick has been answered, because the partner's record of a tick can still be
-  // on its way after this channel's own record of it.
+  // on its way after this channel's own record of it. The two ticks are compared only when one
+  // of them arrives, while both are recent, and an own tick record of the same schedule keeps a
+  // lag that was already there. Comparing the stored ticks instead would flip once a silent
+  // partner let the own ticks run 2^(TICK_W-1) ahead of the latest answer.
+  assign answered_lead = answered_tick_q - record_i.tag.tick;
+  assign answer_lead   = record_i.tag.tick - own_tick_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_tick_q              <= '0;
       own_tick_channel_q      <= '0;
       answered_tick_q         <= '0;
       answered_tick_channel_q <= '0;
+      behind_q                <= 1'b0;
     end else if (record_valid_i && record_i.kind != REC_TOKEN) begin
       if (record_i.tag.kind == TAG_TRIG) begin
         if (record_i.tag.epoch == epoch_i) begin
           answered_tick_q         <= record_i.tag.tick;
           answered_tick_channel_q <= record_i.tag.tick_channel;
+          behind_q                <= answer_lead[TICK_W-1];
         end
       end else begin
         own_tick_q         <= record_i.tag.tick;
         own_tick_channel_q <= record_i.tag.tick_channel;
+        behind_q           <= answered_lead[TICK_W-1]
+            || (behind_q && record_i.tag.tick_channel == own_tick_channel_q);
       end
     end
   end
 
-  assign answered_lead = answered_tick_q - own_tick_q;
-  assign quiet_o = !by_partner_i || (!waiting_q && !answered_lead[TICK_W-1]
+  assign quiet_o = !by_partner_i || (!waiting_q && !behind_q
       && answered_tick_channel_q == own_tick_channel_q);
+
+  // while the stored ticks are near, the kept lag agrees with their difference
+  assign stored_lead = answered_tick_q - own_tick_q;
+  `KT_ASSERT(behind_near_ticks,
+             answered_tick_channel_q == own_tick_channel_q
+             && (stored_lead[TICK_W-1:20] == '0 || stored_lead[TICK_W-1:20] == '1)
+             |-> behind_q == stored_lead[TICK_W-1])
 
   `KT_ASSERT_NEVER(partner_miss_on_record, partner_miss_late_q && record_valid_i)
 

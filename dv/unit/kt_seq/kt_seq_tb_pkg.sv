@@ -1656,6 +1656,7 @@ package kt_seq_tb_pkg;
     logic [CH_W-1:0]       own_tick_channel;
     logic [TICK_W-1:0]     answered_tick;
     logic [CH_W-1:0]       answered_tick_channel;
+    bit                    behind;
 
     // pulse width: the measurement, the triggers not yet answered and the open gate's sums
     int unsigned           pulse_phase;
@@ -1715,6 +1716,7 @@ package kt_seq_tb_pkg;
       own_tick_channel = '0;
       answered_tick   = '0;
       answered_tick_channel = '0;
+      behind          = 1'b0;
       pulse_phase     = 0;
       pulse_pending   = 0;
       sum_width       = '0;
@@ -1725,11 +1727,9 @@ package kt_seq_tb_pkg;
 
     // this channel's own part of the quiet bit for background calibration
     function bit own_quiet();
-      logic [TICK_W-1:0] lead;
-      lead = answered_tick - own_tick;
       if (pulse_phase != 0) return 0;
       if (!by_partner()) return 1;
-      return !total_waiting && !lead[TICK_W-1] && answered_tick_channel == own_tick_channel;
+      return !total_waiting && !behind && answered_tick_channel == own_tick_channel;
     endfunction
 
     function bit by_partner();
@@ -2396,10 +2396,18 @@ package kt_seq_tb_pkg;
       stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG
                 && stamp.tag.epoch != epoch && !stamp.tag.epoch_switch;
       if (stamp.kind != REC_TOKEN) begin
+        // the latest answer is compared with the latest own tick as either arrives, and an own
+        // tick of the same schedule keeps a lag that was there
         if (stamp.tag.kind != TAG_TRIG) begin
+          logic [TICK_W-1:0] lead;
+          lead = answered_tick - stamp.tag.tick;
+          behind = lead[TICK_W-1] || (behind && stamp.tag.tick_channel == own_tick_channel);
           own_tick         = stamp.tag.tick;
           own_tick_channel = stamp.tag.tick_channel;
         end else if (stamp.tag.epoch == epoch) begin
+          logic [TICK_W-1:0] lead;
+          lead = stamp.tag.tick - own_tick;
+          behind = lead[TICK_W-1];
           answered_tick         = stamp.tag.tick;
           answered_tick_channel = stamp.tag.tick_channel;
         end
