@@ -2680,5 +2680,6 @@ package kt_seq_tb_pkg;
   `include "kt_seq_total_cases.svh"
   `include "kt_seq_order_cases.svh"
   `include "kt_seq_ratio_cases.svh"
+  `include "kt_seq_edge_cases.svh"
 
 endpackage

@@ -29,6 +29,7 @@ module tb_kt_seq;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
   localparam int ORDER_CASE_CYCLES = 16000;
   localparam int RATIO_CASE_CYCLES = 28000;
+  localparam int EDGE_CASE_CYCLES = 3000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -189,6 +190,8 @@ module tb_kt_seq;
   order_case_source    orders_run;
   ratio_case_source    ratios;
   ratio_case_source    ratios_run;
+  edge_case_source     edges;
+  edge_case_source     edges_run;
   int unsigned         order_held_jobs;
   int unsigned         partner_enable_moved;
   int                  pulse_jobs;
@@ -260,6 +263,7 @@ module tb_kt_seq;
     totals = null;
     orders = null;
     ratios = null;
+    edges = null;
     if (paired) begin
       pair = new(now + 10);
     end
@@ -364,6 +368,9 @@ module tb_kt_seq;
       if (quiet_state.waiting[ch] && active_cfg[ch].partner != CH_W'(ch)) quiet_low_interval++;
       if (!quiet_state.quiet[ch] && models[ch].mode == MODE_PULSE) quiet_low_pulse++;
       if (!quiet_state.quiet[ch] && models[ch].mode == MODE_TOTAL) quiet_low_total++;
+    end
+    if (edges != null) begin
+      edges.observe(now, trig_valid, cal_quiet, lsq_valid[0] === 1'b1 && lsq_sample[0].add);
     end
     hand_over_lsq_jobs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -545,6 +552,12 @@ module tb_kt_seq;
     if (ratios != null) begin
       if (ratios.items[ch].size() != 0 && ratios.items[ch][0].at == now) begin
         return ratios.items[ch].pop_front();
+      end
+      return null;
+    end
+    if (edges != null) begin
+      if (edges.items[ch].size() != 0 && edges.items[ch][0].at == now) begin
+        return edges.items[ch].pop_front();
       end
       return null;
     end
@@ -847,6 +860,9 @@ module tb_kt_seq;
         if (totals != null) begin
           totals.trigger(int'(trigger.target), trigger.tag, trigger.due);
         end
+        if (edges != null) begin
+          edges.trigger(int'(trigger.target), trigger.tag, trigger.due);
+        end
       end
     end
   endtask
@@ -864,6 +880,7 @@ module tb_kt_seq;
 
   `include "tb_kt_seq_pulse_checks.svh"
   `include "tb_kt_seq_total_checks.svh"
+  `include "tb_kt_seq_edge_checks.svh"
 
   task automatic check_quiet();
     check(stamp_valid === '0 && marker === '0 && job_valid === 1'b0 && seq_release === '0
@@ -886,6 +903,7 @@ module tb_kt_seq;
     bit totals_done;
     bit orders_done;
     bit ratios_done;
+    bit edges_done;
 
     if (!$value$plusargs("SEED=%d", loop_seed)) begin
       loop_seed = 1;
@@ -932,10 +950,11 @@ module tb_kt_seq;
     totals_done = 1'b0;
     orders_done = 1'b0;
     ratios_done = 1'b0;
+    edges_done = 1'b0;
     order_held_jobs = 0;
     partner_enable_moved = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
-        + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES;
+        + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES + EDGE_CASE_CYCLES;
 
     rst_n     = 1'b0;
     cap_valid = '0;
@@ -958,7 +977,23 @@ module tb_kt_seq;
       // Sixth reset: the directed pulse width cases.
       // Seventh reset: gate order across switches out of regression, with late regression jobs.
       // Eighth reset: the directed ratio cases.
-      if (!ratios_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+      // Ninth reset: the directed cases of far tick numbers and of B's first stamp.
+      if (!edges_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
+                                + PULSE_CASE_CYCLES + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES) begin
+        #2 rst_n = 1'b0;
+        #1 check_quiet();
+        cap_valid = '0;
+        @(negedge clk);
+        start_channels(1'b0, 0, 1'b0);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          countdown[ch] = 1 << 30;
+        end
+        lsq_delay = LSQ_JOB_DELAY;
+        edges = new(now + 20);
+        edges_run = edges;
+        rst_n = 1'b1;
+        edges_done = 1'b1;
+      end else if (!ratios_done && now == run_cycles + LOOP_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
                                  + PULSE_CASE_CYCLES + ORDER_CASE_CYCLES) begin
         #2 rst_n = 1'b0;
         #1 check_quiet();
@@ -1124,8 +1159,9 @@ module tb_kt_seq;
           && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
           && ratios_run.items[2].size() == 0,
           "directed ratio cases: a round missing or not driven to its end");
+    check_edge_cases();
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
-          && orders_done && ratios_done,
+          && orders_done && ratios_done && edges_done,
           "reset in mid-traffic did not happen");
     check(move_run != null && move_run.moves != 0 && move_run.rearms_after_move != 0
           && move_run.leaves != 0 && move_run.window_answers != 0 && move_run.window_late != 0

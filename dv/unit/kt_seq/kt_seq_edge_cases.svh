@@ -1,0 +1,256 @@
+// Directed cases of tick numbers far apart and of a partner's first stamp after reset. Channel 0
+// is a time interval A with channel 1 as its B on A's ticks, and channel 3 runs reciprocal mode
+// on its own schedule with channel 2 counting in totalize gated by it. Both pairs start right
+// after a reset, so B has no stamp before the case.
+//
+// Pair 0/1, one tick every TICK_CYCLES:
+//   tick n      B's arm times out, its empty record ends A's measurement
+//   tick n + 1  B's first stamp since reset, late and past the threshold: ambiguous
+//   tick n + 2  B's late stamp one count above the first: paired
+//   tick n + 3  B early, re-armed. A's next tick record is FAR_REARM ticks on, and the re-arm's
+//               answer then carries a tick that far behind A's latest: older, so no re-arm, and
+//               ambiguous
+//   two more ticks with B's tick stamps on time: paired
+// Pair 3/2: channel 3's tick stamp is answered by channel 2, then channel 3 falls silent while
+// channel 2's own tick records go on and jump FAR_SILENCE ticks ahead of the latest answer.
+class edge_case_source;
+  localparam int unsigned TICK_CYCLES = 200;
+  localparam int unsigned CH_A = 0;
+  localparam int unsigned CH_B = 1;
+  localparam int unsigned CH_C = 2;
+  localparam int unsigned CH_P = 3;
+  localparam int unsigned HOLDOFF = 5;
+
+  // A re-arm's tick FAR_REARM behind A's latest reads as ahead in 26 bits and as older in the
+  // design's. Own ticks FAR_SILENCE ahead of the latest answer read as not behind in 26 bits
+  // and in the design's, wherever the stored ticks are compared.
+  localparam logic [TICK_W-1:0] FAR_REARM = TICK_W'((1 << 25) + 1000);
+  localparam logic [TICK_W-1:0] FAR_SILENCE = TICK_W'((1 << 27) + (1 << 25) + 1000);
+
+  stimulus                   items [NUM_CH][$];
+  kt_ch_cfg_t                cfg   [NUM_CH];
+  logic      [  EPOCH_W-1:0] epoch;
+  logic      [  EPOCH_W-1:0] stop_epoch;
+  logic      [  COUNT_W-1:0] count [NUM_CH];
+
+  // the answers to triggers, and when the re-arm of B may answer
+  int                        rearm_at;
+  int                        answer_delay;
+  int unsigned               rearms;
+  int unsigned               answers;
+
+  // what the outputs showed
+  int unsigned               intervals;
+  int unsigned               b_triggers;
+  int                        quiet_from;
+  int                        quiet_to;
+  int unsigned               quiet_cycles;
+  int unsigned               quiet_high;
+
+  function new(int start);
+    logic [TICK_W-1:0] n;
+    logic [TICK_W-1:0] m;
+    logic [GATE_IDX_W-1:0] gate;
+    int t;
+
+    epoch      = channel_source::take_shared_epoch();
+    stop_epoch = channel_source::take_shared_epoch();
+    foreach (count[ch]) count[ch] = COUNT_W'({$urandom, $urandom});
+    rearms       = 0;
+    answers      = 0;
+    intervals    = 0;
+    b_triggers   = 0;
+    quiet_cycles = 0;
+    quiet_high   = 0;
+    answer_delay = 30;
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      cfg[ch]            = random_cfg(1'b1, 1'b0);
+      cfg[ch].mode       = MODE_RECIP;
+      cfg[ch].arm_source = ARM_OWN;
+      cfg[ch].partner    = CH_W'(ch);
+      cfg[ch].holdoff    = '0;
+    end
+    cfg[CH_A].mode       = MODE_TI;
+    cfg[CH_A].partner    = CH_W'(CH_B);
+    cfg[CH_A].holdoff    = HOLDOFF_W'(HOLDOFF);
+    cfg[CH_B].arm_source = ARM_PARTNER;
+    cfg[CH_B].partner    = CH_W'(CH_A);
+    cfg[CH_C].mode       = MODE_TOTAL;
+    cfg[CH_C].arm_source = ARM_PARTNER;
+    cfg[CH_C].partner    = CH_W'(CH_P);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      token(ch, start + ch);
+    end
+
+    // pair 0/1
+    n = TICK_W'({$urandom, $urandom});
+    t = start + 20;
+    gate = '0;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 60, REC_EMPTY, 1'b1, gate, n, CH_A, 1'b0, 0));
+
+    t += TICK_CYCLES;
+    void'(arm(CH_A, t, REC_STAMP, 1'b0, gate, n + 1, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 20, REC_STAMP, 1'b0, gate, n + 1, CH_A, 1'b1, 57));
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n + 2, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 20, REC_STAMP, 1'b1, gate, n + 2, CH_A, 1'b1, 1));
+
+    // B's capture two cycles after A's, before the threshold
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n + 3, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 2, REC_STAMP, 1'b1, gate, n + 3, CH_A, 1'b0, 1));
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n + 3 + FAR_REARM, CH_A, 1'b0, 1));
+    rearm_at = t + 40;
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n + 4 + FAR_REARM, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 20, REC_STAMP, 1'b1, gate, n + 4 + FAR_REARM, CH_A, 1'b0, 1));
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_A, t, REC_STAMP, 1'b1, gate, n + 5 + FAR_REARM, CH_A, 1'b0, 1));
+    void'(arm(CH_B, t + 20, REC_STAMP, 1'b1, gate, n + 5 + FAR_REARM, CH_A, 1'b0, 1));
+    stop(CH_A, t + TICK_CYCLES);
+    stop(CH_B, t + TICK_CYCLES + 2);
+
+    // pair 3/2: an answered tick, then channel 3 silent
+    m = TICK_W'({$urandom, $urandom});
+    t = start + 40;
+    gate = '0;
+    void'(arm(CH_P, t, REC_STAMP, 1'b1, gate, m, CH_P, 1'b0, 1));
+    void'(arm(CH_C, t + 5, REC_STAMP, 1'b1, gate, m, CH_P, 1'b0, 1));
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_P, t, REC_EMPTY, 1'b1, gate, m + 1, CH_P, 1'b0, 0));
+    void'(arm(CH_C, t + 5, REC_STAMP, 1'b1, gate, m + 1, CH_P, 1'b0, 1));
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_P, t, REC_EMPTY, 1'b1, gate, m + FAR_SILENCE, CH_P, 1'b0, 0));
+    void'(arm(CH_C, t + 5, REC_STAMP, 1'b1, gate, m + FAR_SILENCE, CH_P, 1'b0, 1));
+    quiet_from = t + 5 + 20;
+
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_P, t, REC_EMPTY, 1'b1, gate, m + FAR_SILENCE + 1, CH_P, 1'b0, 0));
+    void'(arm(CH_C, t + 5, REC_STAMP, 1'b1, gate, m + FAR_SILENCE + 1, CH_P, 1'b0, 1));
+    quiet_to = t + TICK_CYCLES;
+
+    // channel 3 comes back
+    t += TICK_CYCLES;
+    gate++;
+    void'(arm(CH_C, t - 5, REC_STAMP, 1'b1, gate, m + FAR_SILENCE + 2, CH_P, 1'b0, 1));
+    void'(arm(CH_P, t, REC_STAMP, 1'b1, gate, m + FAR_SILENCE + 2, CH_P, 1'b0, 1));
+    stop(CH_P, t + TICK_CYCLES);
+    stop(CH_C, t + TICK_CYCLES + 2);
+  endfunction
+
+  local function stimulus blank(int at);
+    stimulus item = new();
+    item.cap  = '0;
+    item.fine = '0;
+    item.fine.fine = FINE_W'($urandom_range(0, FULL_FINE));
+    item.gap  = 0;
+    item.at   = at;
+    return item;
+  endfunction
+
+  local function void place(int ch, stimulus item);
+    int position;
+    position = items[ch].size();
+    while (position > 0 && items[ch][position - 1].at > item.at) position--;
+    items[ch].insert(position, item);
+  endfunction
+
+  local function void token(int ch, int at);
+    stimulus item = blank(at);
+    item.cfg                  = cfg[ch];
+    item.cap.kind             = REC_TOKEN;
+    item.cap.tag.kind         = TAG_SWITCH;
+    item.cap.tag.epoch        = epoch;
+    item.cap.tag.epoch_switch = 1'b1;
+    item.cap.tag.fall_edge    = cfg[ch].fall_edge;
+    item.cap.count            = count[ch];
+    place(ch, item);
+  endfunction
+
+  local function void stop(int ch, int at);
+    stimulus item = blank(at);
+    item.cfg                  = cfg[ch];
+    item.cfg.enable           = 1'b0;
+    item.cap.kind             = REC_TOKEN;
+    item.cap.tag.kind         = TAG_SWITCH;
+    item.cap.tag.epoch        = stop_epoch;
+    item.cap.tag.epoch_switch = 1'b1;
+    item.cap.tag.stop         = 1'b1;
+    item.cap.tag.fall_edge    = cfg[ch].fall_edge;
+    item.cap.count            = count[ch];
+    place(ch, item);
+  endfunction
+
+  // a record of a tick arm, its count the given steps above the channel's previous one
+  local function stimulus arm(int ch, int at, kt_rec_kind_e kind, bit boundary,
+                              logic [GATE_IDX_W-1:0] gate, logic [TICK_W-1:0] tick,
+                              int tick_channel, bit late, int unsigned step);
+    stimulus item = blank(at);
+    count[ch]                 = count[ch] + COUNT_W'(step);
+    item.cfg                  = cfg[ch];
+    item.cap.kind             = kind;
+    item.cap.tag.kind         = TAG_MEAS;
+    item.cap.tag.epoch        = epoch;
+    item.cap.tag.gate         = gate;
+    item.cap.tag.boundary     = boundary;
+    item.cap.tag.fall_edge    = cfg[ch].fall_edge;
+    item.cap.tag.tick         = tick;
+    item.cap.tag.tick_channel = CH_W'(tick_channel);
+    item.cap.tag.late         = late;
+    item.cap.count            = count[ch];
+    if (kind == REC_STAMP) begin
+      item.cap.code = CODE_W'($urandom_range(0, TAPS));
+    end
+    place(ch, item);
+    return item;
+  endfunction
+
+  // The re-arm of B answers after A's tick records have moved FAR_REARM on, and channel 2's triggers
+  // answer a few cycles after they go out.
+  function void trigger(int target, kt_tag_t tag, int due);
+    stimulus item;
+    if (target == CH_B) begin
+      rearms++;
+      item = blank(rearm_at);
+    end else begin
+      item = blank(due + answer_delay);
+    end
+    count[target]  = count[target] + 1'b1;
+    item.cfg       = cfg[target];
+    item.cap.kind  = REC_STAMP;
+    item.cap.tag   = tag;
+    item.cap.count = count[target];
+    item.cap.code  = CODE_W'($urandom_range(0, TAPS));
+    place(target, item);
+    answers++;
+  endfunction
+
+  // outputs of one cycle
+  function void observe(int now, logic [NUM_CH-1:0] trig_valid, logic [NUM_CH-1:0] quiet,
+                        logic lsq_add);
+    if (trig_valid[CH_B] === 1'b1) b_triggers++;
+    if (lsq_add === 1'b1) intervals++;
+    if (now >= quiet_from && now < quiet_to) begin
+      quiet_cycles++;
+      if (quiet[CH_C] !== 1'b0) quiet_high++;
+    end
+  endfunction
+endclass
