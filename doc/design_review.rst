@@ -458,8 +458,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-14
      - Ratio A on channel 0 (S = 96, G = 10) with B on channel 1 on A's schedule, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3, whose boundary is far off. A switches first, and until channel 3's boundary B follows A's new schedule under its old epoch with A's new gate indices from 0 (R10-11). B's position goes back within its epoch, B closes a second gate of index 1, and A's last ratio job can take that gate, which covers a span of A's new schedule, as a clean result. With B silent, the job waits until B's switch, which can be far beyond the stated bound.
      - high
-     - Not fixed. The numbering of a follower's old-epoch gates after its leader's switch is the rule that R10-11 relies on. A fix needs a ratio job to leave at its A's switch when its B has not yet switched, or B's old-epoch gates to keep a numbering of their own. Listed in the README's known issues.
-     - No test.
+     - A's sequencer takes B's first boundary record of an epoch that is not a switch, does not follow a token and whose gate index is not above B's position as B's record of A's switching tick. That record still closes B's gate of A's old schedule, and from it on B's position is past every gate of that epoch and B's later gates of the epoch are not kept. So A's last job of the old epoch takes only the gate that B's record of the switching tick closes and leaves on that record, within the stated bound. B's numbering, which R10-11 relies on, is unchanged. A record of B that merges A's switching tick with later ticks into a gate index above B's position, after B had no record in A's last gate, is not recognized. The job then leaves by gate index or at A's next close, and a later B gate of its index can still pair with it if A's next close is late as well.
+     - kt_seq unit testbench case leader_switch, with B silent over A's last gate and with B running. The silent variant fails on the design before the fix (the job stayed until A's next close). Assertions left_gate_leaves and passed_gate_leaves.
    * - R10-15
      - Ratio pair at S = 96, A's input stops mid-gate, and B closes gates N, N + 1 and N + 2 before A's record that closes gate N arrives, either because a stop token of B pops F + 1 cycles before A's (A's disarmed arm answers first) or because A's wait for an edge ends after B's third close. Gate N is dropped one cycle after the third arrives, and A's job N leaves without B although B's gate closed clean.
      - medium
@@ -483,8 +483,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low
-     - Not fixed. Needs 2^31 commits between two starts. Dropping the kept gates at A's stop would close it.
-     - No test.
+     - The design already drops them: a stopped channel loads as reciprocal whatever its mode setting, so once the job of A's stop has left, A keeps no partner and drops the kept gates and position. The specification now says so (Ratio A/B).
+     - kt_seq unit testbench case stale_after_stop, which starts the pair again 2^31 + 1 epochs after a stop that left B's gate 3 unused.
    * - R10-20
      - With the trigger queue of R10-6, a trigger's arm can wait for up to two other arms of B, and three at FE_LATENCY below 2. The TICK_W argument of Time interval still assumes one, so at FE_LATENCY of 0 or 1 with S = 96 and TIMEOUT near its limit, a stamp can arrive more than 2^25 ticks after its tick and is classed ahead, re-arms B with a stale tick and ends measurements as ambiguous.
      - medium

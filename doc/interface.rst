@@ -1250,10 +1250,28 @@ B closes on the record that moves the position past it, so once B's position
 is past a gate (a newer epoch, or the same epoch and a higher gate index),
 that gate has been offered or never closes.
 
+While B follows A's schedule, its gate indices step only forward within one of
+its epochs. When A switches and the commit moves B to another channel's
+schedule, B follows A's new schedule under its old epoch until its own
+switch, with A's new gate indices from 0 (Switches of paired channels). A's
+sequencer takes B's first boundary record of an epoch that is not a switch
+and whose gate index is not above B's position as B's record of A's
+switching tick, unless B's latest position came from a token (a switch
+without a boundary, as at a start). That record still closes B's gate of A's
+old schedule, and from it on B's position is past every gate of its epoch.
+The gates that B closes later under that epoch cover spans of A's new
+schedule, so A's sequencer does not keep them. For example, with A's last
+ratio gate 4, B's record of A's switching tick carries gate index 0 and
+closes B's gate 4, which A's job 4 takes, and B's next gate, numbered 0
+again, is never taken.
+
 A's sequencer keeps the closed gates and the latest position of one channel:
 the partner of the job that waits for B (below) while there is one, otherwise
 the partner that A's loaded settings name while A's loaded mode is ratio, and
-otherwise none. It is the channel as it stands after A's record of the cycle
+otherwise none. A stopped channel loads as reciprocal whatever its mode
+setting, so once the job of A's stop has left, nothing is kept, and A starts
+again with no B gate or position of an earlier epoch, however far EPOCH has
+moved in between. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
 channel it followed before. A new partner's gates are kept only from A's
@@ -1284,7 +1302,9 @@ longer come. The job leaves at most four cycles after the later of its own
 closing record and the record of B that moves the position past it. B is
 armed on A's ticks and a commit names the pair together, so that record of B
 is B's record of the tick that ends A's gate, or B's switch or stop record of
-the commit that switches or stops A. It comes once B's arm of that tick or
+the commit that switches or stops A. When that commit moves B to another
+channel's schedule and A switches first, it is B's record of A's switching
+tick (above). It comes once B's arm of that tick or
 B's switch arm has been answered, or as B's stop token right behind B's
 outstanding arm. Such an arm can wait behind one outstanding arm, which B's
 TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.

@@ -286,12 +286,15 @@ package kt_pkg;
 
   // A gate as the sequencer closed it, offered to the partner channel's sequencer. none marks a
   // record that closed no gate. located marks a record that gives the channel's position, the
-  // epoch and gate index of its tag, which every record but a TRIG record does.
+  // epoch, gate index and boundary and switch flags of its tag, which every record but a TRIG
+  // record does.
   typedef struct packed {
     logic                  none;
     logic                  located;
     logic [EPOCH_W-1:0]    position_epoch;
     logic [GATE_IDX_W-1:0] position_gate;
+    logic                  position_boundary;
+    logic                  position_switch;
     logic                  several;
     logic [EPOCH_W-1:0]    epoch;
     logic [GATE_IDX_W-1:0] gate;

@@ -249,6 +249,8 @@ module kt_seq_gate
           located: located,
           position_epoch: record_q.tag.epoch,
           position_gate: record_q.tag.gate,
+          position_boundary: record_q.tag.boundary,
+          position_switch: record_q.tag.epoch_switch,
           several: several,
           epoch: loaded_epoch_i,
           gate: gate_q,

@@ -5,7 +5,8 @@
 // partner, or else the partner of the loaded ratio settings, and drop them when that channel
 // changes. A closed gate of A waits in a holding register until a partner gate matches it, or
 // until it leaves without one because the partner's position has passed it or A closes its next
-// gate. Gates of other modes pass through the same register only when a ratio gate is still
+// gate. A partner that comes back to gate indices it has passed within one epoch follows its
+// leader's new schedule, so it has passed every gate of that epoch. Gates of other modes pass through the same register only when a ratio gate is still
 // ahead of them, so jobs leave in order.
 module kt_seq_ratio
   import kt_pkg::*;
@@ -66,6 +67,14 @@ module kt_seq_ratio
   position_t                         position_q;
   logic                              position_valid_d;
   position_t                         position_d;
+  logic                              position_left_q;
+  logic                              position_left_d;
+  logic                              position_token_q;
+  logic                              position_token_d;
+  logic          [   GATE_IDX_W-1:0] position_step;
+  logic                              position_back;
+  logic                              position_same_epoch;
+  logic                              stray;
   logic                              entering_wait;
   logic                              held_stays;
   logic                              source_valid;
@@ -118,7 +127,7 @@ module kt_seq_ratio
   // partner gates, oldest first
   assign offered       = close_i[source];
   assign offered_valid = source_valid && close_valid_i[source];
-  assign slot_push     = offered_valid && !offered.none;
+  assign slot_push     = offered_valid && !offered.none && !stray;
   assign head          = slot_q[0];
   assign head_valid    = slot_valid_q[0];
 
@@ -170,12 +179,29 @@ module kt_seq_ratio
   end
 
   // partner position
+  // A boundary record that is no switch and does not step the gate index past the position comes
+  // from the leader's new schedule, whose indices start again from 0 under the partner's old
+  // epoch. Every later gate of that epoch covers a span of the new schedule, so none is kept.
+  // A start token is a switch without a boundary, and the first tick after it opens gate 0 again.
+  assign position_step       = offered.position_gate - position_q.gate;
+  assign position_same_epoch = source_kept && position_valid_q
+      && offered.position_epoch == position_q.epoch;
+  assign position_back       = offered.located && offered.position_boundary
+      && !offered.position_switch && position_same_epoch && !position_token_q
+      && (position_step == '0 || position_step[GATE_IDX_W-1]);
+  assign stray = source_kept && position_valid_q && position_left_q
+      && offered.epoch == position_q.epoch;
+
   always_comb begin
     position_valid_d = position_valid_q && source_kept;
     position_d       = position_q;
+    position_left_d  = position_left_q && source_kept;
+    position_token_d = position_token_q;
     if (offered_valid && offered.located) begin
       position_valid_d = 1'b1;
       position_d       = '{epoch: offered.position_epoch, gate: offered.position_gate};
+      position_left_d  = position_back || (position_left_q && position_same_epoch);
+      position_token_d = offered.position_switch && !offered.position_boundary;
     end
   end
 
@@ -183,9 +209,13 @@ module kt_seq_ratio
     if (!rst_ni) begin
       position_valid_q <= 1'b0;
       position_q       <= '0;
+      position_left_q  <= 1'b0;
+      position_token_q <= 1'b0;
     end else begin
       position_valid_q <= position_valid_d;
       position_q       <= position_d;
+      position_left_q  <= position_left_d;
+      position_token_q <= position_token_d;
     end
   end
 
@@ -220,7 +250,8 @@ module kt_seq_ratio
     position_past = 1'b0;
     if (position_valid_q) begin
       if (position_epoch_ahead == '0) begin
-        position_past = position_gate_ahead != '0 && !position_gate_ahead[GATE_IDX_W-1];
+        position_past = position_left_q
+            || (position_gate_ahead != '0 && !position_gate_ahead[GATE_IDX_W-1]);
       end else begin
         position_past = !position_epoch_ahead[EPOCH_W-1];
       end
@@ -240,7 +271,14 @@ module kt_seq_ratio
 
   // a kept gate's own position went into the position register when it came
   logic unused_head;
-  assign unused_head = ^{head.none, head.located, head.position_epoch, head.position_gate};
+  assign unused_head = ^{
+      head.none,
+      head.located,
+      head.position_epoch,
+      head.position_gate,
+      head.position_boundary,
+      head.position_switch
+  };
 
   always_comb begin
     held_out = held_q.job;
@@ -317,6 +355,11 @@ module kt_seq_ratio
   `KT_ASSERT(held_partner_kept, held_waiting |-> source_valid_q && source_q == held_q.partner)
 
   `KT_ASSERT(third_slot_one_cycle, slot_valid_q[PARTNER_SLOTS-1] |-> slot_shift)
+
+  // once the partner has left the waiting gate's epoch, only gates kept before can match
+  `KT_ASSERT(left_gate_leaves,
+             (held_waiting && position_valid_q && position_left_q && !head_valid
+              && position_q.epoch == held_q.job.meta.epoch) |-> held_leaves)
 
 `ifndef SYNTHESIS
   // A waiting gate that the partner's position has passed leaves once the older kept gates have

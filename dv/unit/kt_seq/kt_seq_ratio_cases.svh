@@ -1,5 +1,6 @@
 // Directed ratio cases: a waiting job whose B gate can no longer come, a ratio A that followed
-// another channel before, and a third B gate arriving with A's closing record. Channel 0 is A
+// another channel before, a third B gate arriving with A's closing record, a B that follows A's
+// new schedule under its old epoch, and kept gates across a stop. Channel 0 is A
 // and channel 1 its B, both on ticks 100 cycles apart with A's boundary every second tick;
 // channel 2 is the channel that A follows before the ratio commit of the second kind. Every
 // case ends with its channels stopped, so each starts from stopped channels.
@@ -24,6 +25,11 @@ class ratio_case_source;
   int unsigned                  silent_running;
   int unsigned                  followed_before;
   int unsigned                  third_gate;
+  int unsigned                  leader_switch;
+  int unsigned                  stale_after_stop;
+
+  // first epochs after a jump, where a channel's epochs go back by their sign
+  logic        [   EPOCH_W-1:0] jumped          [$];
 
   function new(int start);
     at    = start;
@@ -36,6 +42,8 @@ class ratio_case_source;
     silent_running   = 0;
     followed_before  = 0;
     third_gate       = 0;
+    leader_switch    = 0;
+    stale_after_stop = 0;
     for (int round = 0; round < ROUNDS; round++) begin
       case_switch_closes_older();
       case_stop_b_first();
@@ -44,6 +52,9 @@ class ratio_case_source;
       case_silent_running();
       case_followed_before();
       case_third_gate();
+      case_leader_switch(1'b1);
+      case_leader_switch(1'b0);
+      case_stale_after_stop();
     end
   endfunction
 
@@ -282,5 +293,88 @@ class ratio_case_source;
     record(CH_B, at + 9 * TICK_CYCLES + 50, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
     third_gate++;
     next_case(10);
+  endfunction
+
+  // A commit puts A on its own schedule in reciprocal mode at A's boundary of tick 4 and moves B
+  // to follow channel 2, whose boundary is far off. Until then B follows A's new schedule under
+  // its old epoch, with A's new gate indices from 0. With B silent over A's last ratio gate 1,
+  // B's record of tick 4 goes back to gate 0 and A's job 1 leaves on it. B's later gate of index
+  // 1, which covers ticks 6 to 8 of A's new schedule, closes clean before A's late record of
+  // tick 8 closes A's new gate 0, and must not pair. With B running, B's record of tick 4 closes
+  // B's gate 1, which pairs.
+  local function void case_leader_switch(bit silent);
+    kt_ch_cfg_t a_own;
+    kt_ch_cfg_t b_moved;
+    a_own   = settings(1'b1, MODE_RECIP, ARM_OWN, CH_B, 2);
+    b_moved = settings(1'b1, MODE_RECIP, ARM_PARTNER, CH_C, 2);
+    start_pair();
+    for (int unsigned k = 0; k < 4; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      if (!silent || k < 2) tick(CH_B, k, 4, ratio_b());
+    end
+    if (silent) begin
+      record(CH_B, at + 2 * TICK_CYCLES + 60, REC_EMPTY, 1'b1, 1'b0, ratio_b(), 1);
+      record(CH_B, at + 3 * TICK_CYCLES + 60, REC_EMPTY, 1'b0, 1'b0, ratio_b(), 1);
+    end
+
+    // A switches, B goes on with A's new indices under the old epoch
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 4 * TICK_CYCLES, REC_STAMP, 1'b1, 1'b1, a_own, '0);
+    record(CH_A, at + 5 * TICK_CYCLES, REC_STAMP, 1'b0, 1'b0, a_own, '0);
+    epoch = epoch - 1'b1;
+    if (silent) begin
+      record(CH_B, at + 4 * TICK_CYCLES + 60, REC_EMPTY, 1'b1, 1'b0, b_moved, '0);
+    end else begin
+      record(CH_B, at + 4 * TICK_CYCLES + 4, REC_STAMP, 1'b1, 1'b0, b_moved, '0);
+    end
+    for (int unsigned k = 5; k < 11; k++) begin
+      record(CH_B, at + int'(k * TICK_CYCLES) + 4, REC_STAMP, k % 2 == 0, 1'b0, b_moved,
+             GATE_IDX_W'((k - 4) / 2));
+    end
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 8 * TICK_CYCLES + 60, REC_STAMP, 1'b1, 1'b0, a_own, 2);
+    record(CH_A, at + 9 * TICK_CYCLES, REC_STAMP, 1'b0, 1'b0, a_own, 2);
+    record(CH_A, at + 10 * TICK_CYCLES, REC_STAMP, 1'b1, 1'b0, a_own, 3);
+
+    // B's switch onto channel 2's schedule, then a commit stops both
+    record(CH_B, at + 11 * TICK_CYCLES + 30, REC_STAMP, 1'b1, 1'b1, b_moved, '0);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 12 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 12 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    leader_switch++;
+    next_case(12);
+  endfunction
+
+  // A's input stops in its gate 2 while B closes gates 2 and 3, and one commit stops both. A's
+  // partial gate 2 takes B's gate 2, and B's gate 3 must not stay kept: the pair starts again
+  // 2^31 + 1 epochs later, where gate 3 of the old epoch would compare as newer than gate 0.
+  local function void case_stale_after_stop();
+    start_pair();
+    for (int unsigned k = 0; k < 10; k++) begin
+      if (k < 5) tick(CH_A, k, 0, ratio_a());
+      tick(CH_B, k, 4, ratio_b());
+    end
+    record(CH_A, at + 9 * TICK_CYCLES + 40, REC_EMPTY, 1'b0, 1'b0, ratio_a(), 2, 1'b1);
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 9 * TICK_CYCLES + 50, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 9 * TICK_CYCLES + 70, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    next_case(10);
+
+    epoch = epoch + EPOCH_W'(32'h7fff_ffff);
+    start_pair();
+    jumped.push_back(epoch);
+    for (int unsigned k = 0; k < 5; k++) begin
+      tick(CH_A, k, 0, ratio_a());
+      tick(CH_B, k, 4, ratio_b());
+    end
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 5 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 5 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    stale_after_stop++;
+    next_case(5);
+
+    // back to the range of the epochs before the jump
+    epoch = epoch + EPOCH_W'(32'h8000_0000);
+    jumped.push_back(epoch + 1'b1);
   endfunction
 endclass

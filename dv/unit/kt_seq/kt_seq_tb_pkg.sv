@@ -66,6 +66,8 @@ package kt_seq_tb_pkg;
     CASE_RATIO_THIRD_TAKEN,
     CASE_RATIO_THIRD_DROPPED,
     CASE_RATIO_SOURCE_CHANGE,
+    CASE_RATIO_PARTNER_BACK,
+    CASE_RATIO_PASSED_BY_LEADER,
     CASE_TI_PAIR_TICK,
     CASE_TI_PAIR_REARMED,
     CASE_TI_EARLY,
@@ -1621,12 +1623,16 @@ package kt_seq_tb_pkg;
     bit                    position_valid;
     logic [EPOCH_W-1:0]    position_epoch;
     logic [GATE_IDX_W-1:0] position_gate;
+    bit                    position_left;
+    bit                    position_token;
     bit                    compared_pop;
 
     // this channel's own position, as its record of the cycle gives it to a ratio partner
     bit                    located;
     logic [EPOCH_W-1:0]    located_epoch;
     logic [GATE_IDX_W-1:0] located_gate;
+    bit                    located_boundary;
+    bit                    located_switch;
 
     // time interval: the measurement waiting for B and the gate's figures
     bit                    waiting;
@@ -1688,10 +1694,14 @@ package kt_seq_tb_pkg;
       position_valid  = 1'b0;
       position_epoch  = '0;
       position_gate   = '0;
+      position_left   = 1'b0;
+      position_token  = 1'b0;
       compared_pop    = 1'b0;
       located         = 1'b0;
       located_epoch   = '0;
       located_gate    = '0;
+      located_boundary = 1'b0;
+      located_switch  = 1'b0;
       holdoff         = '0;
       waiting         = 1'b0;
       used            = '0;
@@ -2012,6 +2022,7 @@ package kt_seq_tb_pkg;
       epoch_ahead = position_epoch - pending_job.meta.epoch;
       gate_ahead = position_gate - pending_job.meta.gate;
       if (epoch_ahead != 0) return !epoch_ahead[EPOCH_W-1];
+      if (position_left) return 1;
       return gate_ahead != 0 && !gate_ahead[GATE_IDX_W-1];
     endfunction
 
@@ -2067,6 +2078,8 @@ package kt_seq_tb_pkg;
         seen[CASE_RATIO_PASSED]++;
         if (position_epoch != pending_job.meta.epoch) begin
           seen[CASE_RATIO_PASSED_BY_SWITCH]++;
+        end else if (position_left) begin
+          seen[CASE_RATIO_PASSED_BY_LEADER]++;
         end else begin
           seen[CASE_RATIO_PASSED_IN_EPOCH]++;
         end
@@ -2086,8 +2099,10 @@ package kt_seq_tb_pkg;
     // The kept partner's gates and position of this cycle, after the cycle's records. A third
     // gate stays for one cycle and its oldest goes unless the waiting gate took it.
     function void keep(model_close_t gates[$], bit moved, logic [EPOCH_W-1:0] moved_epoch,
-                       logic [GATE_IDX_W-1:0] moved_gate);
+                       logic [GATE_IDX_W-1:0] moved_gate, bit moved_boundary, bit moved_switch);
       bit valid;
+      bit same_epoch;
+      logic [GATE_IDX_W-1:0] step;
       logic [CH_W-1:0] source;
       valid = source_valid();
       source = partner_source();
@@ -2099,17 +2114,34 @@ package kt_seq_tb_pkg;
         if (valid && kept_valid && partner_gates.size() != 0) seen[CASE_RATIO_SOURCE_CHANGE]++;
         partner_gates.delete();
         position_valid = 1'b0;
+        position_left = 1'b0;
       end
       kept_valid = valid;
       kept_source = source;
       if (!valid) return;
+
+      // gates of an epoch whose schedule the partner has left cover the leader's new schedule
       foreach (gates[i]) begin
-        if (!gates[i].none) partner_gates.push_back(gates[i]);
+        if (gates[i].none) continue;
+        if (position_valid && position_left && gates[i].epoch == position_epoch) continue;
+        partner_gates.push_back(gates[i]);
       end
+
+      // a boundary that is no switch and comes back to a passed gate index, not behind a token
       if (moved) begin
+        same_epoch = position_valid && moved_epoch == position_epoch;
+        step = moved_gate - position_gate;
+        if (same_epoch && moved_boundary && !moved_switch && !position_token
+            && (step == 0 || step[GATE_IDX_W-1])) begin
+          if (!position_left) seen[CASE_RATIO_PARTNER_BACK]++;
+          position_left = 1'b1;
+        end else if (!same_epoch) begin
+          position_left = 1'b0;
+        end
         position_valid = 1'b1;
         position_epoch = moved_epoch;
         position_gate = moved_gate;
+        position_token = moved_switch && !moved_boundary;
       end
     endfunction
 
@@ -2391,6 +2423,8 @@ package kt_seq_tb_pkg;
         located       = 1'b1;
         located_epoch = stamp.tag.epoch;
         located_gate  = stamp.tag.gate;
+        located_boundary = stamp.tag.boundary;
+        located_switch = stamp.tag.epoch_switch;
       end
       was_missed = state == GATE_OPEN && gate_marked;
       stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG

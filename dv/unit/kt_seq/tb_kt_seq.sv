@@ -28,7 +28,7 @@ module tb_kt_seq;
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
   localparam int ORDER_CASE_CYCLES = 16000;
-  localparam int RATIO_CASE_CYCLES = 28000;
+  localparam int RATIO_CASE_CYCLES = 36000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -287,6 +287,11 @@ module tb_kt_seq;
   function automatic void check_order(logic [CH_W-1:0] ch, logic [EPOCH_W-1:0] epoch,
                                       logic [GATE_IDX_W-1:0] gate, string source);
     order_arrivals++;
+
+    // the directed ratio cases restart a pair after a jump of half the epoch range
+    if (ratios_run != null && epoch inside {ratios_run.jumped}) begin
+      order_seen[ch] = 1'b0;
+    end
     if (order_seen[ch]) begin
       check(!epoch_older(epoch, order_epoch[ch]),
             $sformatf("channel %0d: %s job of epoch %0d gate %0d after epoch %0d gate %0d", ch,
@@ -768,7 +773,8 @@ module tb_kt_seq;
       logic [CH_W-1:0] source;
       source = models[ch].partner_source();
       models[ch].keep(models[source].closes, models[source].located, models[source].located_epoch,
-                      models[source].located_gate);
+                      models[source].located_gate, models[source].located_boundary,
+                      models[source].located_switch);
     end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1121,6 +1127,8 @@ module tb_kt_seq;
           && ratios_run.silent_running == ratio_case_source::ROUNDS
           && ratios_run.followed_before == ratio_case_source::ROUNDS
           && ratios_run.third_gate == ratio_case_source::ROUNDS
+          && ratios_run.leader_switch == 2 * ratio_case_source::ROUNDS
+          && ratios_run.stale_after_stop == ratio_case_source::ROUNDS
           && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
           && ratios_run.items[2].size() == 0,
           "directed ratio cases: a round missing or not driven to its end");
