@@ -463,17 +463,17 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-15
      - Ratio pair at S = 96, A's input stops mid-gate, and B closes gates N, N + 1 and N + 2 before A's record that closes gate N arrives, either because a stop token of B pops F + 1 cycles before A's (A's disarmed arm answers first) or because A's wait for an edge ends after B's third close. Gate N is dropped one cycle after the third arrives, and A's job N leaves without B although B's gate closed clean.
      - medium
-     - Not fixed. The list of two B gates (three for one cycle, R10-5) bounds how far B may run ahead, and R10-5 only covers the records of one cycle. Keeping B's gates until A's job of that index has left needs a deeper list, sized by how many gates B can close while A waits for an edge. Listed in the README's known issues.
+     - Not fixed in the design. How far B runs ahead of A is bounded only by A's TIMEOUT (or by the two schedules, R10-17), so no list depth covers it. The specification now states the limit and the cases that reach it (Ratio A/B).
      - Top test ratio_third_gate covers the one-cycle case only.
    * - R10-16
      - Ratio A on channel 0 with B on channel 1, and a commit that makes channel 2 the new B (following A) and puts channel 1 on its own schedule, with channel 1 silent. A's old job waits for channel 1, so channel 2's first gate of the new epoch is not kept, and A's first new job leaves without B. The job leaves about 60 cycles past the stated four-cycle bound, and more with a slow channel 2.
      - medium
-     - Not fixed. The specification states that a new partner's gate that closes while A's last job of the old partner waits is not kept. The bound's text does not cover this wait.
+     - Not fixed in the design. The specification now states the bound of this wait: the job leaves at most four cycles after the later of its own close and the new partner's first record, other than a TRIG record, after the old job has left, which can be one tick of A and that tick's arm wait past the general bound.
      - No test.
    * - R10-17
      - Ratio A on channel 0 (S = 960) with B on channel 1, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3 (S = 96). B switches at channel 3's boundary first, its switch stamp closes its old gate N flagged short, and channel 3's schedule closes two more gates of B before A switches, so gate N is dropped and A's job N leaves without B.
      - medium
-     - Not fixed. A keeps gates that its B closes on another schedule, and the list of two drops the one it needs (as R10-15).
+     - Not fixed in the design. The specification now states this case with R10-15's limit (Ratio A/B).
      - No test.
    * - R10-18
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.

@@ -1268,13 +1268,13 @@ again, is never taken.
 A's sequencer keeps the closed gates and the latest position of one channel:
 the partner of the job that waits for B (below) while there is one, otherwise
 the partner that A's loaded settings name while A's loaded mode is ratio, and
-otherwise none. A stopped channel loads as reciprocal whatever its mode
-setting, so once the job of A's stop has left, nothing is kept, and A starts
-again with no B gate or position of an earlier epoch, however far EPOCH has
-moved in between. It is the channel as it stands after A's record of the cycle
+otherwise none. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
-channel it followed before. A new partner's gates are kept only from A's
+channel it followed before. A stopped channel loads as reciprocal whatever
+its mode setting, so once the job of A's stop has left, nothing is kept, and
+A starts again with no B gate or position of an earlier epoch, however far
+EPOCH has moved in between. A new partner's gates are kept only from A's
 switch record on and once A's last job of the old partner has left, and A's
 gate whose B gate closed earlier leaves without B.
 
@@ -1284,6 +1284,14 @@ the third arrived, unless the waiting job takes it in that cycle, so a job
 whose gate closes in the cycle in which the third B gate arrives is compared
 with the oldest first. A job whose gate closes one cycle later or after is
 compared only with the two that remain.
+
+So when B closes two more gates before A's record that closes gate N
+arrives, B's gate N is dropped, and A's job N leaves without B although B's
+gate closed clean. This happens when A's arm waits for an edge across B's
+boundaries, when B's stop token pops before A's, and when B switches first
+onto a faster schedule. A deeper list would not remove the limit, because how
+far B runs ahead of A is bounded only by A's TIMEOUT, or by the ratio of the
+two schedules once B has switched.
 
 When A's gate closes, its job waits for the B gate of the same epoch and gate
 index, and then carries B's dn and dt as ``kt_ratio_ops_t``, the flags of
@@ -1304,14 +1312,24 @@ armed on A's ticks and a commit names the pair together, so that record of B
 is B's record of the tick that ends A's gate, or B's switch or stop record of
 the commit that switches or stops A. When that commit moves B to another
 channel's schedule and A switches first, it is B's record of A's switching
-tick (above). It comes once B's arm of that tick or
-B's switch arm has been answered, or as B's stop token right behind B's
+tick (above). It comes once B's arm of that tick or B's switch arm has been
+answered, or as B's stop token right behind B's
 outstanding arm. Such an arm can wait behind one outstanding arm, which B's
 TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.
 For example, with A and B stopped by one commit, A's partial job leaves when
 B's stop token has arrived, whichever of the two stop tokens comes first and
 whether or not B's last gate matched, and its reservation comes back when the
 result leaves kt_fin.
+
+A new partner's gate that closes while A's last job of the old partner still
+waits is not kept (above). A's job of that gate leaves at most four cycles
+after the later of its own closing record and the new partner's first record
+other than a TRIG record after the old job has left. That record belongs to a
+later tick of A's schedule, so this job can leave up to one tick of A, plus
+the wait of that tick's arm, later than the bound above allows. The old job
+leaves at the latest when A closes the new job's gate. For example, when the
+old partner is silent, its switch record comes only when its switch arm times
+out, and the new partner's gate 0 has often closed by then.
 
 For example, when B's input stops, B's first timed-out arm flags B's gate
 missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal

@@ -6,8 +6,8 @@
 // changes. A closed gate of A waits in a holding register until a partner gate matches it, or
 // until it leaves without one because the partner's position has passed it or A closes its next
 // gate. A partner that comes back to gate indices it has passed within one epoch follows its
-// leader's new schedule, so it has passed every gate of that epoch. Gates of other modes pass through the same register only when a ratio gate is still
-// ahead of them, so jobs leave in order.
+// leader's new schedule, so it has passed every gate of that epoch. Gates of other modes pass
+// through the same register only when a ratio gate is still ahead of them, so jobs leave in order.
 module kt_seq_ratio
   import kt_pkg::*;
 (
@@ -71,7 +71,9 @@ module kt_seq_ratio
   logic                              position_left_d;
   logic                              position_token_q;
   logic                              position_token_d;
-  logic          [   GATE_IDX_W-1:0] position_step;
+  logic          [NUM_CH-1:0]        same_epoch_by_channel;
+  logic          [NUM_CH-1:0]        back_by_channel;
+  logic          [NUM_CH-1:0]        stray_by_channel;
   logic                              position_back;
   logic                              position_same_epoch;
   logic                              stray;
@@ -183,14 +185,21 @@ module kt_seq_ratio
   // from the leader's new schedule, whose indices start again from 0 under the partner's old
   // epoch. Every later gate of that epoch covers a span of the new schedule, so none is kept.
   // A start token is a switch without a boundary, and the first tick after it opens gate 0 again.
-  assign position_step       = offered.position_gate - position_q.gate;
-  assign position_same_epoch = source_kept && position_valid_q
-      && offered.position_epoch == position_q.epoch;
-  assign position_back       = offered.located && offered.position_boundary
-      && !offered.position_switch && position_same_epoch && !position_token_q
-      && (position_step == '0 || position_step[GATE_IDX_W-1]);
-  assign stray = source_kept && position_valid_q && position_left_q
-      && offered.epoch == position_q.epoch;
+  // The compares run on every channel's close ahead of the partner select, which comes late.
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_compare
+    logic [GATE_IDX_W-1:0] step;
+
+    assign step = close_i[ch].position_gate - position_q.gate;
+    assign same_epoch_by_channel[ch] = close_i[ch].position_epoch == position_q.epoch;
+    assign back_by_channel[ch] = close_i[ch].position_boundary && !close_i[ch].position_switch
+        && (step == '0 || step[GATE_IDX_W-1]);
+    assign stray_by_channel[ch] = close_i[ch].epoch == position_q.epoch;
+  end
+
+  assign position_same_epoch = source_kept && position_valid_q && same_epoch_by_channel[source];
+  assign position_back = offered.located && position_same_epoch && !position_token_q
+      && back_by_channel[source];
+  assign stray = source_kept && position_valid_q && position_left_q && stray_by_channel[source];
 
   always_comb begin
     position_valid_d = position_valid_q && source_kept;

@@ -183,6 +183,11 @@ of kt_seq is not proved equal to its RTL (first item below), and a release needs
   that (the gate-by-partner rule of R8-8, the shared multiplier and the reset of kt_seq's data
   registers), and their unit layouts on the final RTL pass; the whole block was not laid out
   again.
+- Ratio pairing has stated limits. A's job leaves without B when B has closed two more gates
+  before A's record that closes the job's gate (R10-15, R10-17), and A's first job of a new
+  partner can wait up to one tick of A longer than the general bound (R10-16). A record of B
+  that merges A's switching tick with later ticks into a gate index above B's position is not
+  taken as that tick (R10-14).
 - Synthesis meets the clock by +0.241 ns at kt_calib's run timer, below the aim of +0.3 ns. The
   unit is unchanged since a run that gave +0.514 ns at its twin counter, so this is the
   run-to-run movement of the synthesis result.
