@@ -1263,13 +1263,31 @@ B closes on the record that moves the position past it, so once B's position
 is past a gate (a newer epoch, or the same epoch and a higher gate index),
 that gate has been offered or never closes.
 
+While B follows A's schedule, its gate indices step only forward within one of
+its epochs. When A switches and the commit moves B to another channel's
+schedule, B follows A's new schedule under its old epoch until its own
+switch, with A's new gate indices from 0 (Switches of paired channels). A's
+sequencer takes B's first boundary record of an epoch that is not a switch
+and whose gate index is not above B's position as B's record of A's
+switching tick, unless B's latest position came from a token (a switch
+without a boundary, as at a start). That record still closes B's gate of A's
+old schedule, and from it on B's position is past every gate of its epoch.
+The gates that B closes later under that epoch cover spans of A's new
+schedule, so A's sequencer does not keep them. For example, with A's last
+ratio gate 4, B's record of A's switching tick carries gate index 0 and
+closes B's gate 4, which A's job 4 takes, and B's next gate, numbered 0
+again, is never taken.
+
 A's sequencer keeps the closed gates and the latest position of one channel:
 the partner of the job that waits for B (below) while there is one, otherwise
 the partner that A's loaded settings name while A's loaded mode is ratio, and
 otherwise none. It is the channel as it stands after A's record of the cycle
 (Requests that meet). Whenever that channel changes or there is none, the
 gates and the position kept so far are dropped. So A takes no gate of the
-channel it followed before. A new partner's gates are kept only from A's
+channel it followed before. A stopped channel loads as reciprocal whatever
+its mode setting, so once the job of A's stop has left, nothing is kept, and
+A starts again with no B gate or position of an earlier epoch, however far
+EPOCH has moved in between. A new partner's gates are kept only from A's
 switch record on and once A's last job of the old partner has left, and A's
 gate whose B gate closed earlier leaves without B.
 
@@ -1279,6 +1297,14 @@ the third arrived, unless the waiting job takes it in that cycle, so a job
 whose gate closes in the cycle in which the third B gate arrives is compared
 with the oldest first. A job whose gate closes one cycle later or after is
 compared only with the two that remain.
+
+So when B closes two more gates before A's record that closes gate N
+arrives, B's gate N is dropped, and A's job N leaves without B although B's
+gate closed clean. This happens when A's arm waits for an edge across B's
+boundaries, when B's stop token pops before A's, and when B switches first
+onto a faster schedule. A deeper list would not remove the limit, because how
+far B runs ahead of A is bounded only by A's TIMEOUT, or by the ratio of the
+two schedules once B has switched.
 
 When A's gate closes, its job waits for the B gate of the same epoch and gate
 index, and then carries B's dn and dt as ``kt_ratio_ops_t``, the flags of
@@ -1297,14 +1323,26 @@ longer come. The job leaves at most four cycles after the later of its own
 closing record and the record of B that moves the position past it. B is
 armed on A's ticks and a commit names the pair together, so that record of B
 is B's record of the tick that ends A's gate, or B's switch or stop record of
-the commit that switches or stops A. It comes once B's arm of that tick or
-B's switch arm has been answered, or as B's stop token right behind B's
+the commit that switches or stops A. When that commit moves B to another
+channel's schedule and A switches first, it is B's record of A's switching
+tick (above). It comes once B's arm of that tick or B's switch arm has been
+answered, or as B's stop token right behind B's
 outstanding arm. Such an arm can wait behind one outstanding arm, which B's
 TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.
 For example, with A and B stopped by one commit, A's partial job leaves when
 B's stop token has arrived, whichever of the two stop tokens comes first and
 whether or not B's last gate matched, and its reservation comes back when the
 result leaves kt_fin.
+
+A new partner's gate that closes while A's last job of the old partner still
+waits is not kept (above). A's job of that gate leaves at most four cycles
+after the later of its own closing record and the new partner's first record
+other than a TRIG record after the old job has left. That record belongs to a
+later tick of A's schedule, so this job can leave up to one tick of A, plus
+the wait of that tick's arm, later than the bound above allows. The old job
+leaves at the latest when A closes the new job's gate. For example, when the
+old partner is silent, its switch record comes only when its switch arm times
+out, and the new partner's gate 0 has often closed by then.
 
 For example, when B's input stops, B's first timed-out arm flags B's gate
 missed, and B's boundary arm times out and closes it flagged no-signal. The ratio result of that gate is flagged no-signal
