@@ -114,6 +114,12 @@ class kt_axi_mem;
   longint unsigned   plan_address_cycle;
   longint unsigned   plan_error_cycle;
   int unsigned       plan_outstanding;
+  // With plan_address_wait set, the waiting address is not taken before the
+  // error response but only plan_address_wait cycles after it.
+  int unsigned       plan_address_wait;
+  int unsigned       address_hold_left;
+  // AWREADY low for as long as a test holds it
+  bit                address_hold;
   bit                aw_waiting;
   bit                w_waiting;
 
@@ -195,6 +201,7 @@ class kt_axi_mem;
     early_last.delete();
     acked.delete();
     stall_left = 0;
+    address_hold_left = 0;
     outstanding = '{0, 0};
     valid_seen = 1'b0;
     plan = PLAN_OFF;
@@ -302,6 +309,7 @@ class kt_axi_mem;
     if (plan == PLAN_RESPONSE && response.resp != 2'b00 && response.ring == plan_ring) begin
       plan_error_cycle = sys.cycle;
       plan_outstanding = outstanding[response.ring];
+      address_hold_left = plan_address_wait;
       plan = PLAN_OFF;
     end
     response.burst.response_cycle = sys.cycle;
@@ -353,13 +361,13 @@ class kt_axi_mem;
         if (addresses.size() != 0 && addresses[0].beats_seen < int'(addresses[0].len)) vif.wready = 1'b1;
         else if (addresses.size() != 0 && w_waiting) begin
           vif.wready = 1'b1;
-          vif.awready = plan_delay == 0;
+          vif.awready = plan_delay == 0 && plan_address_wait == 0;
           plan = PLAN_LAST_BEAT;
         end
       end
       PLAN_LAST_BEAT: begin
         vif.wready = 1'b0;
-        vif.awready = plan_delay == 1;
+        vif.awready = plan_delay == 1 && plan_address_wait == 0;
         plan = PLAN_RESPONSE;
       end
       default: begin
@@ -453,6 +461,8 @@ class kt_axi_mem;
         vif.wready = ($urandom_range(999, 0) < int'(w_ready_chance * 1000.0));
       end
       if (plan != PLAN_OFF) drive_plan();
+      if (address_hold || address_hold_left != 0) vif.awready = 1'b0;
+      if (address_hold_left != 0) address_hold_left--;
       // responses in order; a shown response is held until taken
       if (vif.bvalid === 1'b1 && !b_go) begin
       end else if (responses.size() != 0 && responses[0].ready_tick <= tick && stall_left == 0) begin
