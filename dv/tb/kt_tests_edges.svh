@@ -7,13 +7,16 @@
 // waiting address only 40 cycles after that response. AXI4 keeps AWVALID up
 // until it is taken, so that burst is written past HEAD into the stopped ring
 // and its records must be counted in LOST. In the change form AWREADY is held
-// low with no burst out and an address waiting, a commit moves STREAM_BASE,
-// and AWREADY stays low for 600 cycles after it. No burst of the old ring may
-// be taken after OLD_HEAD has been loaded.
+// low with no burst out and an address waiting, or the commit is timed so
+// that an address rises in w + 1, a commit moves STREAM_BASE, and AWREADY
+// stays low for 600 cycles after it. No burst of the old ring may be taken
+// after OLD_HEAD has been loaded, and records written past OLD_HEAD must be
+// counted in LOST.
 class kt_test_ring_waiting extends kt_stream_test;
-  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned ROUNDS = 6;
   localparam int unsigned ADDRESS_WAIT = 40;
   localparam int unsigned CHANGE_HOLD = 600;
+  localparam int unsigned STREAM_S = 96;
 
   string scenario;
   bit [31:0] base = STREAM_RING_BASE;
@@ -38,11 +41,21 @@ class kt_test_ring_waiting extends kt_stream_test;
     env.memory.response_delay_max = 1;
     env.memory.keep_finished = 1'b1;
     setup_rings(1'b1, 1'b0);
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      signal(ch, hz[ch], env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 5.0);
-      env.settings[ch] = streaming(ch, 96, 20, hz[ch], 6);
+    if (scenario == "ring_change_waiting_address") begin
+      real tick_rate = 1.0e12 / (real'(STREAM_S) * env.cfg.period_ps);
+      // one raw streaming channel on an input locked to its ticks
+      env.memory.aw_ready_chance = 1.0;
+      env.memory.w_ready_chance = 1.0;
+      signal(0, tick_rate);
+      env.settings[0] = streaming(0, STREAM_S, 20, tick_rate, 6);
+      start_channels(4'b0001);
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        signal(ch, hz[ch], env.fe[ch].rng.range(-20.0e-6, 20.0e-6), 5.0);
+        env.settings[ch] = streaming(ch, STREAM_S, 20, hz[ch], 6);
+      end
+      start_channels(4'b1111);
     end
-    start_channels(4'b1111);
     case (scenario)
       "ring_error_waiting_address": error_rounds();
       "ring_change_waiting_address": change_rounds();
@@ -196,9 +209,13 @@ class kt_test_ring_waiting extends kt_stream_test;
 
   task change_rounds();
     int unsigned reached = 0;
+    int unsigned rising = 0;
+    longint unsigned write_latency = 6;
+    longint signed aim = 1;
     bit [31:0] old_head_before = 0;
     for (int round = 0; round < ROUNDS; round++) begin
       string what = $sformatf("round %0d", round);
+      bit rise_form = round % 2 == 1;
       bit [31:0] old_base = base;
       bit [31:0] old_size = rings.rings[0].size;
       bit [31:0] old_head = old_head_before;
@@ -206,6 +223,8 @@ class kt_test_ring_waiting extends kt_stream_test;
       kt_axi_burst_t late[$];
       int unsigned late_records = 0;
       longint unsigned w;
+      longint unsigned call;
+      longint unsigned rise = 0;
       longint unsigned moved = 0;
       longint unsigned released;
       bit accepted;
@@ -216,23 +235,49 @@ class kt_test_ring_waiting extends kt_stream_test;
       env.wait_cycles(uint64_t'($urandom_range(6_000, 3_000)));
       lost_since(lost);
       env.memory.finished.delete();
-
-      // no burst out and an address waiting on AW
-      env.memory.address_hold = 1'b1;
-      while (!(env.memory.outstanding[0] == 0 && env.memory.aw_waiting) && waited < 5_000) begin
-        env.wait_cycles(1);
-        waited++;
-      end
-      env.check(waited < 5_000, $sformatf("%s: an address waiting with no stream burst out", what));
-
       rings.running = 1'b0;
       while (rings.busy) env.wait_cycles(1);
       rings.service(0);
       base = STREAM_RING_BASE + 32'h0100_0000 * (round + 1);
       env.write_reg(REG_STREAM_BASE, base, err);
       env.memory.add_region(0, base, rings.rings[0].size);
+
+      if (!rise_form) begin
+        // no burst out and an address waiting on AW
+        env.memory.address_hold = 1'b1;
+        while (!(env.memory.outstanding[0] == 0 && env.memory.aw_waiting) && waited < 5_000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        env.check(waited < 5_000, $sformatf("%s: an address waiting with no stream burst out", what));
+        env.host.next_gap = 0;
+      end else begin
+        // The stream's bursts rise once per tick at a fixed phase, so the
+        // commit is timed for a rise in w + 1 with AWREADY already low.
+        while ((env.memory.aw_waiting || env.memory.outstanding[0] != 0 || env.memory.finished.size() == 0)
+               && waited < 5_000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        rise = env.memory.finished[$].valid_cycle;
+        while (rise < env.sys.cycle + write_latency + 20) rise += STREAM_S;
+        env.memory.address_hold = 1'b1;
+        // the write's latency from the call differs between the two forms, so
+        // the aim follows the last miss
+        env.wait_until_cycle(longint'(rise - 1 - write_latency) + aim);
+        env.host.next_gap = 0;
+      end
+      call = env.sys.cycle;
       env.commit(4'b0000, 1'b1, accepted, code, w);
       env.check(accepted, $sformatf("%s: ring change accepted (code %0d)", what, code));
+      if (accepted && !rise_form) write_latency = w - call;
+      if (rise_form) aim += longint'(rise - 1) - longint'(w);
+      if (rise_form) begin
+        env.wait_cycles(4);
+        env.note($sformatf("%s: ring change written in %0d, AWVALID %0d since %0d (aimed at %0d)", what, w,
+                           env.memory.aw_waiting, env.memory.valid_since, rise));
+        if (env.memory.aw_waiting && env.memory.valid_since == w + 1) rising++;
+      end
 
       // OLD_HEAD while the address still waits
       while (env.sys.cycle < w + CHANGE_HOLD) begin
@@ -243,9 +288,10 @@ class kt_test_ring_waiting extends kt_stream_test;
         end
       end
       env.wait_until_cycle(w + CHANGE_HOLD);
-      env.check(env.memory.aw_waiting && env.memory.valid_since < w + 2,
-                $sformatf("%s: the address waiting since %0d still waits at w + %0d", what, env.memory.valid_since,
-                          CHANGE_HOLD));
+      if (!rise_form)
+        env.check(env.memory.aw_waiting && env.memory.valid_since <= w + 1,
+                  $sformatf("%s: the address waiting since %0d still waits at w + %0d", what, env.memory.valid_since,
+                            CHANGE_HOLD));
       released = env.sys.cycle;
       env.memory.address_hold = 1'b0;
       env.note($sformatf("%s: ring change written in %0d, address waiting since %0d, OLD_HEAD 0x%08h seen in %0d, AWREADY back in %0d",
@@ -267,7 +313,7 @@ class kt_test_ring_waiting extends kt_stream_test;
                                   what, burst.addr, burst.valid_cycle, burst.address_cycle, burst.response_cycle,
                                   old_head, moved));
       end
-      if (late.size() == 0 && moved < released) reached++;
+      if (moved < released) reached++;
       env.check(env.memory.all_acked(rings.rings[0].base + rings.rings[0].tail,
                                      (old_head - rings.rings[0].tail) & (rings.rings[0].size - 1)),
                 $sformatf("%s: OLD_HEAD 0x%08h covers only acknowledged bytes", what, old_head));
@@ -284,6 +330,8 @@ class kt_test_ring_waiting extends kt_stream_test;
       rings.running = 1'b1;
     end
     env.note($sformatf("rounds with OLD_HEAD loaded while an old-ring address waited: %0d of %0d", reached, ROUNDS));
+    env.note($sformatf("rounds with AWVALID rising in w + 1: %0d of %0d", rising, ROUNDS / 2));
+    env.check(rising >= ROUNDS / 2 - 1, "reached: an address rose in w + 1 of a ring change and waited");
   endtask
 endclass
 
