@@ -165,7 +165,7 @@ class kt_test_ring_waiting extends kt_stream_test;
                          gone.size(), late.size()));
       env.check(early == 0, $sformatf("%s: %0d stream bursts requested after the error response in %0d", what, early,
                                       response));
-      if (late.size() == 1 && early == 0 && late[0].address_cycle >= response + ADDRESS_WAIT) reached++;
+      if (late.size() == 1 && early == 0 && late[0].address_cycle >= response + longint'(ADDRESS_WAIT)) reached++;
       every_burst_answered(what);
       env.read_reg(REG_STATUS, status, err);
       env.check(!err && status[ST_DMA_ERR], $sformatf("%s: DMA_ERR set after the error response", what));
@@ -260,7 +260,7 @@ class kt_test_ring_waiting extends kt_stream_test;
           waited++;
         end
         rise = env.memory.finished[$].valid_cycle;
-        while (rise < env.sys.cycle + write_latency + 20) rise += STREAM_S;
+        while (rise < env.sys.cycle + write_latency + 20) rise += longint'(STREAM_S);
         env.memory.address_hold = 1'b1;
         // the write's latency from the call differs between the two forms, so
         // the aim follows the last miss
@@ -280,14 +280,14 @@ class kt_test_ring_waiting extends kt_stream_test;
       end
 
       // OLD_HEAD while the address still waits
-      while (env.sys.cycle < w + CHANGE_HOLD) begin
+      while (env.sys.cycle < w + longint'(CHANGE_HOLD)) begin
         env.read_reg(REG_STREAM_OLD_HEAD, old_head, err);
         if (old_head != old_head_before) begin
           moved = env.sys.cycle;
           break;
         end
       end
-      env.wait_until_cycle(w + CHANGE_HOLD);
+      env.wait_until_cycle(w + longint'(CHANGE_HOLD));
       if (!rise_form)
         env.check(env.memory.aw_waiting && env.memory.valid_since <= w + 1,
                   $sformatf("%s: the address waiting since %0d still waits at w + %0d", what, env.memory.valid_since,
@@ -396,7 +396,7 @@ class kt_test_edge_cases extends kt_test_switch_cases;
     localparam int unsigned S = 960;
     localparam int unsigned FAR_GATE = 100;
     localparam int unsigned B_TIMEOUT = 3_000;
-    longint unsigned bound = S + B_TIMEOUT + 6 + longint'(env.cfg.fe_latency);
+    longint unsigned bound = longint'(S) + longint'(B_TIMEOUT) + 6 + longint'(env.cfg.fe_latency);
     longint unsigned boundary;
     longint unsigned w;
     longint unsigned waited;
@@ -505,10 +505,10 @@ class kt_test_edge_cases extends kt_test_switch_cases;
       if (w + 2 == boundary) begin
         bit zero = arm_in(0, w + 2, "channel 0 joins channel 1 in the stop cycle");
         bit one = arm_in(1, w + 2, "channel 1 switches on its own schedule in the stop cycle");
-        int unsigned arms = arms_between(0, w + 2, w + 1 + NEW_S, 1'b0);
+        int unsigned arms = arms_between(0, w + 2, w + 1 + longint'(NEW_S), 1'b0);
         env.check(arms == 1, $sformatf("round %0d: channel 0 armed %0d times from w + 2 up to channel 1's next tick",
                                        round, arms));
-        env.check(arms_between(1, w + 2, w + 1 + NEW_S, 1'b0) == 1,
+        env.check(arms_between(1, w + 2, w + 1 + longint'(NEW_S), 1'b0) == 1,
                   $sformatf("round %0d: channel 1 armed once from w + 2 up to its next tick", round));
         env.check(arm_from(2, w + 3) == kt_ref_pkg::NEVER, $sformatf("round %0d: channel 2 arms nothing after its stop",
                                                                     round));
@@ -585,8 +585,9 @@ class kt_test_edge_cases extends kt_test_switch_cases;
       tick = first_tick + longint'(n) * S;
       env.wait_until_cycle(tick + 1);
       last_arm = 0;
-      foreach (arm_log[1][i]) if (!cal_log[1][i] && arm_log[1][i] < tick) last_arm = arm_log[1][i];
-      disarm = last_arm + b_timeout;
+      for (int i = 0; i < arm_log[1].size(); i++)
+        if (!cal_log[1][i] && arm_log[1][i] < tick) last_arm = arm_log[1][i];
+      disarm = last_arm + longint'(b_timeout);
       if (disarm >= tick + 6) begin
         edge_cycle = disarm + 2;
         restart_input(1, real'(edge_cycle) + 0.5);
