@@ -344,7 +344,7 @@ class kt_test_edge_cases extends kt_test_switch_cases;
   endfunction
 
   function longint unsigned budget();
-    if (scenario == "switch_far_leader") return 600_000;
+    if (scenario == "switch_far_leader" || scenario == "mode_interval_late_trigger") return 600_000;
     return 200_000;
   endfunction
 
@@ -358,6 +358,7 @@ class kt_test_edge_cases extends kt_test_switch_cases;
       "switch_far_leader": far_leader();
       "switch_stop_partner_arms": stop_partner_arms();
       "mode_interval_first_b": interval_first_b();
+      "mode_interval_late_trigger": interval_late_trigger();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -425,8 +426,13 @@ class kt_test_edge_cases extends kt_test_switch_cases;
     env.set_channel(1, env.settings[1]);
     env.set_channel(3, env.settings[3]);
     boundary = next_boundary(3);
-    commit_at(4'b1011, env.sys.cycle + 20, ok, w);
-    if (!ok) return;
+    begin
+      bit [3:0] code;
+      env.commit(4'b1011, 1'b0, ok, code, w);
+      // A rule that refuses this commit keeps the pair running, which also
+      // keeps B armed, so the arm bound is checked either way.
+      if (!ok) env.note($sformatf("commit refused with code %0d, the pair runs on", code));
+    end
     env.note($sformatf("commit written in %0d, channel 3's next boundary tick in %0d, %0d cycles on", w, boundary,
                        boundary - w));
     env.check(boundary > w + 20 * bound, "channel 3's switching boundary is far beyond the arm bound");
@@ -440,8 +446,13 @@ class kt_test_edge_cases extends kt_test_switch_cases;
                                          waited, since, bound));
 
     // the commit completes at channel 3's boundary at the latest
-    expect_done(4'b1011, w, boundary - w + 200, "B follows a far leader", ok);
-    if (!ok) return;
+    begin
+      bit accepted = ok;
+      if (accepted) begin
+        expect_done(4'b1011, w, boundary - w + 200, "B follows a far leader", ok);
+        if (!ok) return;
+      end
+    end
     switched = arm_from(1, boundary);
     env.check(switched != kt_ref_pkg::NEVER && switched <= boundary + bound,
               $sformatf("channel 1 armed from channel 3's boundary %0d in %0d", boundary, switched));
@@ -640,6 +651,65 @@ class kt_test_edge_cases extends kt_test_switch_cases;
     end
     stop_and_drain(4'b1111, "B's first edge in a disarm gap");
   endtask
+
+  // Time interval A on channel 0 and B on channel 1 at S = 96, with A's edge
+  // 40 cycles and B's edges 10 and 58 cycles after each tick, so B's tick
+  // stamp is ahead and a re-arm takes the edge at 58. B's input falls silent
+  // right after its edge at 10 of tick k and comes back 180,000 cycles later,
+  // inside B's TIMEOUT of 200,000, so the re-arm's stamp carries tick k and
+  // arrives some 1,875 ticks after it. The bound of the TICK_W argument
+  // (2^25 ticks, about 3.2 x 10^9 cycles at S = 96) is far out of a
+  // simulation's reach, so this case stays well inside it. Every result of A
+  // must match the sequencer's replay in the model, and B's re-arms must
+  // take the edge of their trigger's epoch.
+  task interval_late_trigger();
+    localparam int unsigned S = 96;
+    localparam int unsigned B_TIMEOUT = 200_000;
+    localparam longint unsigned SILENT = 180_000;
+    kt_ref_pkg::hist_t own[$];
+    kt_ref_pkg::hist_t records[$];
+    longint unsigned tick;
+    longint unsigned latest = 0;
+    longint unsigned delay = 0;
+    bit ok;
+    setup_rings();
+    // B's ticks merge across many of its own boundaries while it waits
+    env.continuity_strict = 1'b0;
+    interval_pair(0, 1, S, 10, tick_hz(S), 0);
+    env.settings[0].timeout = 400;
+    env.settings[1].timeout = B_TIMEOUT;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    tick_input(0, S, 40);
+    tick_input(1, S, 10, 0.5, 2);
+    env.wait_results(0, 3, 100_000, "time interval before the pause");
+
+    tick = env.model.channels[0].next_tick;
+    while (tick < env.sys.cycle + 200) tick += longint'(S);
+    pause_input(1, tick + 11, tick + SILENT);
+    env.wait_until_cycle(tick + SILENT + 20 * longint'(S));
+    env.wait_results(0, 3, 100_000, "time interval after the pause");
+    stop_channels(4'b0011, 20_000);
+    env.wait_cycles(3_000);
+
+    // B's first TRIG stamp after the pause against A's own record of that tick
+    history(0, own);
+    history(1, records);
+    foreach (records[i]) begin
+      if (records[i].kind != kt_ref_pkg::REC_KIND_STAMP || !records[i].trig || records[i].cycle < tick + SILENT) continue;
+      foreach (own[j])
+        if (!own[j].trig && own[j].tick == records[i].tick && own[j].cycle < records[i].cycle) latest = own[j].cycle;
+      if (latest != 0) delay = records[i].cycle - latest;
+      env.note($sformatf("B's re-arm stamp of tick %0d in cycle %0d, %0d cycles after A's record of that tick",
+                         records[i].tick, records[i].cycle, delay));
+      break;
+    end
+    env.check(delay > SILENT - 1_000, $sformatf("reached: a B stamp %0d cycles after its tick, %0d wanted", delay,
+                                               SILENT - 1_000));
+    env.check(check_interval(0, "late re-arm stamp") >= 10, "time interval results compared with the replay");
+    env.check(check_rearm_edges(1, "late re-arm stamp") > 0, "B re-arms checked");
+    stop_and_drain(4'b1111, "late re-arm stamp");
+  endtask
 endclass
 
 class kt_test_list_edges;
@@ -649,7 +719,8 @@ class kt_test_list_edges;
         kt_test_ring_waiting test = new(env, name);
         return test;
       end
-      "switch_far_leader", "switch_stop_partner_arms", "mode_interval_first_b": begin
+      "switch_far_leader", "switch_stop_partner_arms", "mode_interval_first_b",
+      "mode_interval_late_trigger": begin
         kt_test_edge_cases test = new(env, name);
         return test;
       end
