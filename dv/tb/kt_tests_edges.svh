@@ -1,7 +1,7 @@
 // Top-level tests of switch waits, ring changes and time interval edges
 
-// A stream burst whose address still waits on AW when its ring stops. Four
-// raw streaming channels write a 16 KB ring. In the error form the memory
+// A stream burst whose address still waits on AW when its ring stops. In the
+// error form four raw streaming channels write a 16 KB ring, and the memory
 // holds the write data with two bursts out and a third address waiting, then
 // answers the oldest with SLVERR while it keeps AWREADY low, and takes the
 // waiting address only 40 cycles after that response. AXI4 keeps AWVALID up
@@ -388,10 +388,10 @@ class kt_test_edge_cases extends kt_test_switch_cases;
   // Ratio A on channel 0 with B on channel 1 at S = 960 and G = 2, and
   // channel 3 on its own schedule at S = 960 and G = 100, all started
   // together. After two ratio results one commit stops A and makes B follow
-  // channel 3, whose next switching boundary is some 90,000 cycles off. A pair broken this way
-  // must not leave B on a stopped schedule, so B must be armed at least once
-  // per tick of the schedules in play (S = 960) plus its TIMEOUT and the
-  // deferral of a tick arm. The 10 s bound of SPAN is out of a simulation's
+  // channel 3, whose next switching boundary is some 90,000 cycles off. A
+  // pair broken this way must not leave B on a stopped schedule, so B must be
+  // armed at least once per tick of the schedules in play (S = 960) plus its
+  // TIMEOUT and the deferral of a tick arm. The 10 s bound of SPAN is out of a simulation's
   // reach.
   task far_leader();
     localparam int unsigned S = 960;
@@ -563,8 +563,8 @@ class kt_test_edge_cases extends kt_test_switch_cases;
   // a disarm of B falls six or more cycles after A's tick, B's first edge
   // after reset is placed just after that disarm, before B is free again.
   // The late arm then captures B's second edge. Gate n of A, the gate of
-  // that tick, must be flagged ambiguous or carry no interval, because the
-  // first B edge at or after A's stamp was never captured.
+  // that tick, must be flagged ambiguous, carry no interval, or hold the
+  // interval to B's first edge, which B's macro never captured.
   task interval_first_b();
     localparam int unsigned S = 960;
     localparam real B_PERIOD = 96.0;
@@ -615,7 +615,7 @@ class kt_test_edge_cases extends kt_test_switch_cases;
               $sformatf("B's first edge in %0d falls before its next arm in %0d", edge_cycle, arm_from(1, tick + 1)));
     env.check(arm_from(0, tick) == tick, $sformatf("A armed on its tick %0d", tick));
 
-    // the gate of that tick: flagged, or no interval to a B edge never captured
+    // the gate of that tick: flagged, empty or right
     stop_channels(4'b0011, 20_000);
     env.wait_cycles(2_000);
     begin
