@@ -6,10 +6,11 @@
 // answers the oldest with SLVERR while it keeps AWREADY low, and takes the
 // waiting address only 40 cycles after that response. AXI4 keeps AWVALID up
 // until it is taken, so that burst is written past HEAD into the stopped ring
-// and its records must be counted in LOST. In the change form AWREADY is held
-// low with no burst out and an address waiting, or the commit is timed so
-// that an address rises in w + 1, a commit moves STREAM_BASE, and AWREADY
-// stays low for 600 cycles after it. No burst of the old ring may be taken
+// and its records must be counted in LOST. In the change form one raw
+// streaming channel on an input locked to its ticks writes the ring. AWREADY
+// is held low with no burst out and an address waiting, or the commit is
+// timed so that an address rises in w + 1, a commit moves STREAM_BASE, and
+// AWREADY stays low for 600 cycles after it. No burst of the old ring may be taken
 // after OLD_HEAD has been loaded, and records written past OLD_HEAD must be
 // counted in LOST.
 class kt_test_ring_waiting extends kt_stream_test;
