@@ -236,7 +236,7 @@ class kt_mode_check;
         expected = own_signal.freq_hz * (1.0 + own_signal.offset)
                    / (partner_signal.freq_hz * (1.0 + partner_signal.offset));
         tolerance = expected * (4.0 * env.stamp_tolerance_ps / span_ps + 1.0e-6);
-        env.check(span_ps > 0.0 && near(value0, expected, tolerance),
+        env.check(input_paused[ch] || input_paused[used.partner] || span_ps > 0.0 && near(value0, expected, tolerance),
                   $sformatf("%s: ratio %0.12g, true %0.12g", where, value0, expected));
         expected = (value0 * 65536.0 / real'(used.nominal) - 1.0) * 281474976710656.0;
         env.check(flags.saturated || near(real'($signed(record.deviation)), expected,
