@@ -267,6 +267,8 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       bit [31:0] old_epoch;
       bit [31:0] gate;
       longint unsigned arrival = kt_ref_pkg::NEVER;
+      kt_ref_pkg::kt_ref_result a_gate;
+      int unsigned b_before = 0;
 
       signal(A, 9.1e6, 2.0e-6, 5.0);
       signal(B, 7.3e6, -3.0e-6, 5.0);
@@ -304,20 +306,29 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       env.wait_not_pending(NAMED, 60_000, "B onto channel 3's schedule");
       env.wait_cycles(2_000);
 
+      // B's gates of the old epoch that closed after A's switch tick and before A's gate
+      a_gate = model_result(A, old_epoch, gate);
+      foreach (env.model.channels[B].results[i])
+        if (a_gate != null && env.model.channels[B].results[i].words[1] == old_epoch &&
+            env.model.channels[B].results[i].closed > boundary && env.model.channels[B].results[i].closed < a_gate.closed)
+          b_before++;
       foreach (env.model.fin_in[A][i])
         if (env.model.fin_in[A][i].epoch == old_epoch && env.model.fin_in[A][i].gate == gate)
           arrival = env.model.fin_in[A][i].cycle;
-      env.note($sformatf("round %0d: B closed %0d gates of index %0d in epoch %0d, A's job entered kt_fin in cycle %0d",
-                         round, gates_of(B, old_epoch, gate), gate, old_epoch, arrival));
-      if (round == 0 && gates_of(B, old_epoch, gate) == 2) reached++;
-      if (round == 1 && gates_of(B, old_epoch, gate) == 0 && model_result(A, old_epoch, gate) != null) reached++;
+      env.note($sformatf("round %0d: B closed %0d gates of epoch %0d between A's switch tick and A's close of gate %0d, %0d of them of index %0d, its first record of epoch %0d came in cycle %0d, A's job entered kt_fin in cycle %0d",
+                         round, b_before, old_epoch, gate, gates_of(B, old_epoch, gate), gate, env.epoch,
+                         first_record(B, env.epoch), arrival));
+      if (round == 0 && b_before >= 3) reached++;
+      if (round == 1 && a_gate != null && gates_of(B, old_epoch, gate) == 0 &&
+          first_record(B, env.epoch) > boundary + 10_000)
+        reached++;
 
       env.settings[A].enable = 1'b0;
       env.settings[B].enable = 1'b0;
       env.settings[P].enable = 1'b0;
       expect_room_back(NAMED, $sformatf("round %0d", round));
     end
-    env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with B renumbered under its old epoch as planned",
+    env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with B on A's new schedule under its old epoch as planned",
                                       reached));
     check_all(A, 1'b0, "B renumbered under its old epoch");
   endtask
