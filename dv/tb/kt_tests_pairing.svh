@@ -35,8 +35,8 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
 
   // records of the model's history
 
-  function bit tick_not_before(bit [kt_ref_pkg::TICK_W-1:0] tick, bit [kt_ref_pkg::TICK_W-1:0] reference);
-    bit [kt_ref_pkg::TICK_W-1:0] difference = tick - reference;
+  function bit tick_not_before(bit [kt_ref_pkg::TICK_W-1:0] tick, bit [kt_ref_pkg::TICK_W-1:0] since);
+    bit [kt_ref_pkg::TICK_W-1:0] difference = tick - since;
     return !difference[kt_ref_pkg::TICK_W-1];
   endfunction
 
@@ -110,7 +110,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
         env.fail($sformatf("%s: no stamp of channel %0d opened it (open_ts 0x%016h)", where, a, record.open_ts));
         continue;
       end
-      b_gate = gate_holding(used.partner, record.epoch, env.model.stream.history[a][opening]);
+      b_gate = gate_holding(int'(used.partner), record.epoch, env.model.stream.history[a][opening]);
       b_data = b_gate != null && b_gate.words[3] >= 2;
       same_index = b_gate != null && b_gate.words[2] == record.gate;
 
