@@ -91,9 +91,10 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   // pairing checks
 
   // Every ratio result of channel a in the result ring against B's gate that
-  // was open at A's opening tick. A result with data must carry exactly that
-  // gate's operands and flags. With `carry` set, a gate of two or more stamps
-  // whose B gate of the same index holds two or more must not leave without it.
+  // was open at A's opening tick. A result with data must overlap that gate
+  // in time and carry exactly its operands and flags. With `carry` set, a gate
+  // of two or more stamps whose B gate of the same index holds two or more
+  // and closes after A's opening stamp must not leave without it.
   function void check_pairing(int a, bit carry, string what);
     foreach (rings.ring_results[a][i]) begin
       kt_result_t record = rings.ring_results[a][i];
@@ -101,6 +102,9 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       kt_ref_pkg::kt_ref_result b_gate;
       bit b_data;
       bit same_index;
+      bit b_after_open = 1'b0;
+      bit [63:0] b_open;
+      bit [63:0] b_close;
       int opening;
       string where;
       if (used == null || used.mode != 3'd2) continue;
@@ -114,12 +118,23 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       b_data = b_gate != null && b_gate.words[3] >= 2;
       same_index = b_gate != null && b_gate.words[2] == record.gate;
 
+      // A deferred opening arm carries an early tick, so B's gate must also
+      // reach past A's opening stamp in time to cover any of A's gate.
+      if (b_data) begin
+        b_open = {b_gate.words[15], b_gate.words[14]};
+        b_close = b_open + {b_gate.words[13], b_gate.words[12]};
+        b_after_open = $signed(b_close - record.open_ts) > 0;
+      end
+
       if (!record.header.flags.no_data) begin
         mode_values_t values;
         bit [15:0] b_flags;
         env.check(b_data, $sformatf("%s: has data, but channel %0d had no gate of two or more stamps open at A's opening tick",
                                     where, used.partner));
         if (!b_data) continue;
+        env.check(b_after_open && $signed(b_open - (record.open_ts + record.delta_time)) < 0,
+                  $sformatf("%s: spans 0x%016h to 0x%016h, but B's gate of its opening tick spans 0x%016h to 0x%016h",
+                            where, record.open_ts, record.open_ts + record.delta_time, b_open, b_close));
         values = kt_ref_modes::ratio_values(record.delta_count[47:0], record.delta_time, 48'({b_gate.words[11],
                                             b_gate.words[10]}), {b_gate.words[13], b_gate.words[12]}, used.nominal);
         env.check(record.value0 == values.value0 && record.value1 == values.value1 && record.deviation == values.deviation,
@@ -134,7 +149,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
                             record.header.flags, b_flags));
         compared++;
         if (same_index) carried++;
-      end else if (carry && record.samples >= 2 && b_data && same_index) begin
+      end else if (carry && record.samples >= 2 && b_data && same_index && b_after_open) begin
         env.check(1'b0, $sformatf("%s: left without B (flags 0x%03h, %0d samples), although channel %0d's gate %0d of that tick closed in cycle %0d with %0d stamps and flags 0x%03h",
                                   where, record.header.flags, record.samples, used.partner, b_gate.words[2],
                                   b_gate.closed, b_gate.words[3], b_gate.words[0][31:16]));
