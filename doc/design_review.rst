@@ -398,7 +398,7 @@ it. Where no fix or test exists yet, the row says so.
      - Channel 2 follows channel 0, and one commit starts channel 3, makes channel 0 follow it and puts channel 2 on its own schedule. Channel 0 joins channel 3 in w + 3 and so ends its own schedule. Channel 2 switched only on a boundary of channel 0's own schedule or on its stop, so it never switched (PENDING 0xD for good), and when channel 3 was already running and a boundary of channel 0's schedule came before channel 3's, channel 2 switched there, under its new epoch while channel 0 still ran its old one.
      - high
      - A follower whose partner joins a third channel switches in the cycle of the partner's join, with a boundary arm of its own schedule. kt_timebase decides switches in three steps (channels that depend on none, joins of those, followers leaving on such a join) so that no loop runs through the channels. Two pairs that swap crosswise would wait on each other, so the lower-numbered follower switches at its partner's first boundary in w + 3 or later and the other three in that cycle. A follower that waits for its partner's join takes no calibration arm.
-     - Top test switch_leave_partner_join (seed 702): switch cycles, PENDING, gate indices, calibration arms and the crosswise swap checked at the ports. kt_timebase unit testbench cases of the join of a starting and of a running channel, a swap and the crosswise swap. The short flag of that test is R10-12.
+     - Top test switch_leave_partner_join (seed 702): switch cycles, PENDING, gate indices, calibration arms and the crosswise swap checked at the ports. kt_timebase unit testbench cases of the join of a starting and of a running channel, a swap and the crosswise swap.
    * - R10-3
      - Ratio A on channel 2 (S = 200, G = 5) with B on channel 1 on A's schedule. B's input stops, and a commit stops A and puts B on its own schedule 14 to 23 cycles after A's boundary tick. A's partial job waits for B's gate of its index, which B, silent and switched, never closes. FIN_ROOM stays 0x120 and every commit naming either channel is refused with ROOM until reset. The same happens when one commit stops both and B's stop record comes first, when A becomes gated totalize by a silent channel with B stopped, and with both inputs silent.
      - high
@@ -447,8 +447,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-12
      - As R10-2: a follower that leaves a partner which joins a third channel closes its old gate between the old schedule's boundaries, like a follower whose partner stops, but without the short flag, so a block of statistics takes it as a full gate. Bit 3 of Result flags asks for the flag on a switch that moves the channel onto another schedule.
      - medium
-     - Not fixed. A change that flags every follower whose partner's new settings follow another channel also flags the lower-numbered follower of a crosswise swap, whose switch falls on a boundary of its old schedule, and telling the two apart needs the partner's settings from before the commit. The top test stays in the known failures.
-     - Top test switch_leave_partner_join (702).
+     - kt_timebase knows whether a switch falls on a boundary tick of the schedule the channel leaves. A follower that leaves its partner's schedule in a cycle that is not such a tick (on the partner's join of a third channel, or on its stop) now sends its switch arm without the boundary flag, also when the arm is deferred, and kt_seq flags the old gate short for a leave without that flag, beside the stop and join rules it had. The lower-numbered follower of a crosswise swap leaves on its partner's boundary tick and stays unflagged, and so does a follower whose partner joins a third channel on a boundary tick of its own. The stream keeps the boundary flag on every switch stamp. The rule is in Result flags (bit 3).
+     - Top test switch_leave_partner_join (702), no longer a known failure. kt_timebase unit testbench: the unit model gives every switch arm its boundary flag by the rule, and directed cases check it for a leave on a starting channel's join (cut), on a running channel's join that falls on the partner's own boundary (not cut), both followers of the crosswise swap, and the leaves of a stopping partner, one of them deferred behind a trigger. Assertions leave_cut_kept, cut_with_switch, cut_only_on_leave and leave_on_boundary_kept.
    * - R10-13
      - A background calibration run that times out in cycle x. The specification did not say whether cal_want is still high in x. The design keeps it high, so the channel of that run can take a calibration arm in x + 1 whose response no run counts, while the reference model takes cal_want low in x.
      - low

@@ -281,6 +281,10 @@ switching boundary arm and a token take it from the settings they load.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
+A switch arm carries the boundary flag, except when the channel leaves its
+partner's schedule in a cycle that is not a boundary tick of that schedule.
+A deferred switch arm keeps the flag of its switch cycle, and kt_seq reads
+it for the short flag (Result flags).
 
 Tick fields. Every channel counts the ticks of its own schedule modulo
 2^TICK_W (TICK_W = 26), from zero after reset, so the first tick is number 1.
@@ -413,26 +417,33 @@ first tick under the new settings, with a boundary arm that carries the
 switch and opens gate 0. That cycle is the partner's switching boundary when
 the partner keeps running, w + 2 when the partner leaves a partner that
 stops (below), and w + 3 when the partner starts. A channel that was
-stopped therefore starts with that boundary arm and no token. A channel
-that was running on its own schedule, or on another channel's schedule,
-closes its old gate on that switch stamp flagged *short*.
+stopped therefore starts with that boundary arm and no token.
 
 A channel that followed its partner and now follows its own schedule switches
 at the partner's switching boundary when the partner keeps running. When the
-partner joins a third channel, that is the cycle of the partner's join (w + 3
-when the third channel starts), and not a boundary of the partner's old
-schedule. When two such channels each leave a partner that joins the other
-one, the lower-numbered of the two switches at its partner's first boundary
-tick in w + 3 or later, and the other three channels switch in that cycle.
-When the partner stops in w + 2, the channel switches in w + 2 with a
-boundary arm that carries the switch (deferred if the channel is not free),
-its own schedule counts from that cycle, and its old gate closes on the
-switch stamp flagged *short*. A pair broken under load therefore never
-leaves a channel on a stopped schedule (DR-6). A channel that the commit
-disables stops in w + 2 as any other.
+partner joins a third channel, it switches in the cycle of the partner's join
+(w + 3 when the third channel starts), which need not be a boundary of the
+partner's old schedule. When the partner stops in w + 2, the channel switches
+in w + 2. In each case the switch is a boundary arm that carries the switch
+(deferred if the channel is not free), and the channel's own schedule counts
+from that cycle. A pair broken under load therefore never leaves a channel on
+a stopped schedule (DR-6). A channel that the commit disables stops in w + 2
+as any other.
 
 When one commit swaps a channel and its follower, both switch at the old
-leader's first boundary tick in w + 2 or later.
+leader's first boundary tick in w + 2 or later. Two pairs can also swap
+crosswise, each follower leaving a partner that joins the other follower.
+Those four switches would wait on one another, so the lower-numbered
+follower switches at its partner's first boundary tick in w + 3 or later,
+and the other three channels switch in that cycle.
+
+Every switch stamp closes the channel's old gate, and Result flags (bit 3)
+tells which of them flag it short. For example, when channel 2 follows
+channel 0 and a commit makes channel 0 join channel 3 and puts channel 2 on
+its own schedule, channel 2 switches at channel 3's switching boundary. Its
+old gate is flagged short unless that cycle is also a boundary tick of
+channel 0's schedule. In a crosswise swap the lower-numbered follower leaves
+on its partner's boundary tick, so its old gate is not flagged.
 
 Calibration arms
 ----------------
@@ -1680,8 +1691,13 @@ Bit  Name         Set when
 2    no-data      the gate holds fewer than two stamps (in time interval, it used no
                   interval, and in pulse width, n = 0); values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
-                  or a switch of gate-by-partner totalize), or on a switch stamp that moved
-                  the channel onto another schedule (see Switches of paired channels)
+                  or a switch of gate-by-partner totalize), or on the switch stamp of a
+                  switch onto the schedule of a partner that the channel did not follow
+                  before, of a switch off the partner's schedule in the partner's stop
+                  cycle, or of a switch off the partner's schedule in a cycle that is not a
+                  boundary tick of that schedule (when the partner joins a third channel).
+                  A switch off the partner's schedule on one of its boundary ticks, other
+                  than in the partner's stop cycle, leaves the flag clear
 4    gap          the gate opened after a gap (after a gate closed by no-signal or flagged
                   missed, a no-signal event with no gate open, an edge change, or a switch
                   into or out of gate-by-partner totalize)
@@ -2472,10 +2488,11 @@ Type     Name      time                            count                flags (b
 =======  ========  ==============================  ===================  ==========================
 
 The channel field is the record's channel (for an overflow record, that of
-the last lost record), and flag bits not named above are 0. The epoch byte
-is bits 7:0 of the tag's epoch, so the switch record and its marker both
-carry the new epoch. For an overflow record it is that of the last lost
-record.
+the last lost record), and flag bits not named above are 0. A stamp
+record's boundary flag is set when its tag carries the boundary flag or the
+switch, so every switch stamp has it. The epoch byte is bits 7:0 of the
+tag's epoch, so the switch record and its marker both carry the new epoch.
+For an overflow record it is that of the last lost record.
 
 Merge order
 -----------

@@ -125,7 +125,8 @@ module kt_seq_decide
   assign to_by_partner = switch_cfg_q.by_partner;
 
   // A switch onto a partner's schedule, or off it while the partner stops, comes between the
-  // old schedule's boundaries, so the old gate it closes is flagged short.
+  // old schedule's boundaries, so the old gate it closes is flagged short. So does a leave that
+  // kt_timebase marks by a switch stamp without its boundary flag (the partner's join).
   assign joins_schedule = switch_cfg_q.arm_source == ARM_PARTNER &&
       (loaded_arm_source_i == ARM_OWN || loaded_partner_i != switch_cfg_q.partner);
   assign leaves_partner = loaded_arm_source_i == ARM_PARTNER && switch_cfg_q.arm_source == ARM_OWN;
@@ -173,7 +174,8 @@ module kt_seq_decide
               if (!by_partner && switch_cfg_q.fall_edge == loaded_fall_edge_i) begin
                 close_on_current       = 1'b1;
                 open_with_gap          = to_by_partner;
-                close_cause.short_gate = joins_schedule || leaves_stopped;
+                close_cause.short_gate = joins_schedule || leaves_stopped ||
+                                         (leaves_partner && !record_i.tag.boundary);
               end else begin
                 close_cause.short_gate = 1'b1;
                 open_with_gap          = 1'b1;

@@ -103,11 +103,13 @@ module kt_stamp_merge
       own.count      = stamp_i[ch].count;
       own.channel    = CHANNEL;
       own.epoch      = stamp_i[ch].tag.epoch[7:0];
+      // A switch stamp whose tag lacks the boundary flag (a follower's cut leave) still opens
+      // gate 0, so the stream shows it as a boundary.
       if (stamp_i[ch].kind == REC_STAMP) begin
         own.kind = SREC_STAMP;
         own.flags = {
           stamp_i[ch].flags.spacing,
-          stamp_i[ch].tag.boundary,
+          stamp_i[ch].tag.boundary || switched,
           stamp_i[ch].flags.clamp || stamp_i[ch].flags.overrange,
           stamp_i[ch].flags.uncal
         };

@@ -139,6 +139,7 @@ module kt_timebase_ch
   logic                             leave_root;
   logic                             leave_join;
   logic                             leave_now;
+  logic                             leave_cut;
   logic           [       CH_W-1:0] partner_target;
   logic           [       CH_W-1:0] loop_target;
   logic                             partner_loop;
@@ -182,6 +183,8 @@ module kt_timebase_ch
   logic                             defer_boundary_d;
   logic                             defer_switch_q;
   logic                             defer_switch_d;
+  logic                             defer_cut_q;
+  logic                             defer_cut_d;
 
   // waiting trigger
   kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_q;
@@ -297,6 +300,11 @@ module kt_timebase_ch
   assign join_root = joining && sched_root_i[shadow_cfg_i.partner];
   assign leave_join = leaving && wait_join && sched_join_i[partner_q];
   assign leave_now = leave_root || leave_join;
+
+  // A follower that leaves its partner's schedule between that schedule's boundaries (on the
+  // partner's stop or join) clears the boundary flag of its switch arm, and kt_seq flags the old
+  // gate short. The flag keeps this value while the switch arm is deferred.
+  assign leave_cut = leave_now && !(tick_next && boundary_next);
   assign join_now = joining && sched_new_i[shadow_cfg_i.partner];
   assign switch_tick = own_switch || leave_now;
   assign token_now = start_now || stop_now;
@@ -527,15 +535,18 @@ module kt_timebase_ch
     defer_d          = defer_q;
     defer_boundary_d = defer_boundary_q;
     defer_switch_d   = defer_switch_q;
+    defer_cut_d      = defer_cut_q;
 
     if (arm_go || stop_now) begin
       defer_d          = 1'b0;
       defer_boundary_d = 1'b0;
       defer_switch_d   = 1'b0;
+      defer_cut_d      = 1'b0;
     end else if (sched_req) begin
       defer_d          = 1'b1;
       defer_boundary_d = defer_boundary_q || tick_boundary;
       defer_switch_d   = defer_switch_q || switch_tick || join_now;
+      defer_cut_d      = defer_cut_q || leave_cut;
     end
   end
 
@@ -574,7 +585,7 @@ module kt_timebase_ch
       tag_d.kind         = TAG_MEAS;
       tag_d.epoch        = epoch_d;
       tag_d.gate         = load_now ? gate_loaded : gate_kept;
-      tag_d.boundary     = defer_boundary_q || tick_boundary;
+      tag_d.boundary     = (defer_boundary_q || tick_boundary) && !(defer_cut_q || leave_cut);
       tag_d.epoch_switch = defer_switch_q || switch_tick || join_now;
       tag_d.fall_edge    = edge_fall_d;
       tag_d.stream       = stream_d;
@@ -643,6 +654,7 @@ module kt_timebase_ch
       defer_q          <= 1'b0;
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
+      defer_cut_q      <= 1'b0;
       trig_queue_q     <= '0;
       trig_count_q     <= '0;
     end else begin
@@ -659,6 +671,7 @@ module kt_timebase_ch
       defer_q          <= defer_d;
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
+      defer_cut_q      <= defer_cut_d;
       trig_queue_q     <= trig_queue_d;
       trig_count_q     <= trig_count_d;
     end
@@ -776,7 +789,10 @@ module kt_timebase_ch
     end
   end
 
-  assign boundary_kept = (arm_q && tag_q.boundary) || defer_boundary_q;
+  assign boundary_kept = (arm_q && (tag_q.boundary || tag_q.epoch_switch)) || defer_boundary_q;
+
+  logic cut_kept;
+  assign cut_kept = (arm_q && tag_q.epoch_switch && !tag_q.boundary) || defer_cut_q;
 
   logic [GATE_IDX_W-1:0] gate_idx_plain;
   assign gate_idx_plain = gate_idx_q + 1'b1;
@@ -834,6 +850,12 @@ module kt_timebase_ch
   `KT_ASSERT(leave_on_first_step_join,
              leaving && wait_join && sched_new_i[partner_target] |-> sched_root_i[partner_target])
   `KT_ASSERT(switch_once, switch_q |-> commit_open_q)
+  `KT_ASSERT(leave_on_boundary_kept, leave_root && !orphan_now |-> !leave_cut)
+  `KT_ASSERT(leave_cut_kept, leave_cut && !stop_now |=> cut_kept)
+  `KT_ASSERT(cut_with_switch, defer_cut_q |-> defer_switch_q)
+  `KT_ASSERT(cut_only_on_leave,
+             arm_q && tag_q.kind == TAG_MEAS && tag_q.epoch_switch && !tag_q.boundary |->
+             tag_q.tick_channel == CHANNEL && !follow)
   `KT_ASSERT(commit_not_overlapping, commit_i |-> !commit_open_q && !defer_switch_q)
 
 endmodule

@@ -1100,8 +1100,9 @@ package kt_seq_tb_pkg;
             own_at = switch_at + int'($urandom_range(8, 20));
             if (window_kind != WINDOW_EARLY) own_at = a_switch_at + int'($urandom_range(4, 10));
           end
+          // its switch falls on A's switching boundary, so the switch stamp carries the flag
           own_ticks[ch] = own_ticks[ch] + 1'b1;
-          void'(record(ch, own_at, REC_STAMP, switch_arm, 1'b0, own_ticks[ch], CH_W'(ch)));
+          void'(record(ch, own_at, REC_STAMP, switch_arm, switch_arm, own_ticks[ch], CH_W'(ch)));
         end
       end
       if (ticks % TICKS_PER_MOVE == TICKS_PER_MOVE - 1) begin

@@ -94,7 +94,7 @@ module tb_kt_stamp;
       bits[113:112] = 2'd0;
       bits[116]     = s.flags.uncal;
       bits[117]     = s.flags.clamp | s.flags.overrange;
-      bits[118]     = s.tag.boundary;
+      bits[118]     = s.tag.boundary | s.tag.epoch_switch;
       bits[119]     = s.flags.spacing;
     end else begin
       bits[111:64]  = s.count;

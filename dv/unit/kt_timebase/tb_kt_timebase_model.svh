@@ -42,6 +42,7 @@ class tb_model_ch;
   bit          held;
   bit          held_boundary;
   bit          held_switch;
+  bit          held_cut;
   int unsigned held_gate;
   int unsigned held_ticks;
   int unsigned held_boundaries;
@@ -112,6 +113,7 @@ class tb_model_ch;
     held            = 0;
     held_boundary   = 0;
     held_switch     = 0;
+    held_cut        = 0;
     held_gate       = 0;
     held_ticks      = 0;
     held_boundaries = 0;
@@ -153,6 +155,7 @@ class tb_model_ch;
     held            = 0;
     held_boundary   = 0;
     held_switch     = 0;
+    held_cut        = 0;
     held_ticks      = 0;
     held_boundaries = 0;
     held_by_window  = 0;
@@ -173,8 +176,10 @@ class tb_model_ch;
   endfunction
 
   // switch in cycle k onto the own schedule, as a boundary tick that opens gate 0; when the
-  // channel leaves its partner's schedule, that tick is counted here
-  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce, bit leave = 0);
+  // channel leaves its partner's schedule, that tick is counted here, and a leave between that
+  // schedule's boundaries (cut) clears the arm's boundary flag
+  function void switch_own(longint k, kt_ch_cfg_t shadow, bit announce, bit leave = 0,
+                           bit cut = 0);
     if (leave) tick_count = tick_count + 1'b1;
     out.switch_now = 1;
     epoch          = pending_epoch;
@@ -187,6 +192,8 @@ class tb_model_ch;
     sched_new      = announce;
     tally.boundary_switches++;
     if (k == commit_seen + 1) tally.switches_at_w2++;
+    if (cut) tally.cut_switches++;
+    held_cut = held_cut || cut;
     take_tick(k, 1, 1, 0);
   endfunction
 
@@ -342,18 +349,21 @@ class tb_model_ch;
   function void step_leave(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH],
                            bit leave_plan, bit wait_join, bit at_join);
     tb_model_ch source_model;
+    bit         on_boundary;
     if (!leave_plan || !pending || !following()) return;
     source_model = models[partner];
+    on_boundary  = source_model.sched_tick && source_model.sched_boundary;
     if (!at_join) begin
       if (source_model.sched_stop) begin
         tally.orphans++;
-        switch_own(k, shadow, 1, 1);
-      end else if (!wait_join && source_model.sched_tick && source_model.sched_boundary) begin
+        switch_own(k, shadow, 1, 1, !on_boundary);
+      end else if (!wait_join && on_boundary) begin
         switch_own(k, shadow, 1, 1);
       end
     end else if (wait_join && source_model.joined) begin
       tally.leave_joins++;
-      switch_own(k, shadow, 1, 1);
+      if (on_boundary) tally.leave_joins_on_boundary++;
+      switch_own(k, shadow, 1, 1, !on_boundary);
     end
   endfunction
 
@@ -471,7 +481,7 @@ class tb_model_ch;
       out.tag.kind         = TAG_MEAS;
       out.tag.epoch        = epoch;
       out.tag.gate         = held_gate;
-      out.tag.boundary     = held_boundary;
+      out.tag.boundary     = held_boundary && !held_cut;
       out.tag.epoch_switch = held_switch;
       out.tag.stop         = 0;
       out.tag.fall_edge    = fall;

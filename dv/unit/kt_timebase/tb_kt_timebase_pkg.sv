@@ -133,6 +133,8 @@ package tb_kt_timebase_pkg;
     int unsigned orphans;
     int unsigned chain_joins;
     int unsigned leave_joins;
+    int unsigned leave_joins_on_boundary;
+    int unsigned cut_switches;
     int unsigned leave_loops;
     int unsigned stop_ticks_followed;
     int unsigned trig_behind;
@@ -175,6 +177,8 @@ package tb_kt_timebase_pkg;
                name, trig_arms, trig_ahead, joins, orphans);
       $display("[%s] chains %0d switches on a partner's join %0d in a loop of four %0d", name,
                chain_joins, leave_joins, leave_loops);
+      $display("[%s] switches cut between the old schedule's boundaries %0d, %s %0d", name,
+               cut_switches, "partner's joins on its own boundary", leave_joins_on_boundary);
       $display("[%s] pulse width holds %0d cycles a waiting tick was held %0d", name, holds,
                hold_deferred);
       $display("[%s] late tick arms %0d of followers %0d ticks counted in a stop cycle %0d", name,

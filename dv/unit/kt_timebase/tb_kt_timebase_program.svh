@@ -526,6 +526,7 @@ class tb_program;
   task pair_cases();
     longint  w;
     longint  x;
+    longint  leader_switch;
     kt_tag_t tag;
     kt_ch_cfg_t cfg;
     int      misses;
@@ -585,8 +586,10 @@ class tb_program;
     expect_that(env.first_switch(2, w) == x && env.token_tag(2, w + 2).kind != TAG_SWITCH,
                 "stopped channel 2 did not join at channel 0's boundary without a token");
 
-    // break the pairs under load: channel 0 stops, channels 1 and 2 go back to their own
-    // schedules in the stop cycle
+    // Break the pairs under load: channel 0 stops, channels 1 and 2 go back to their own
+    // schedules in the stop cycle. Their switch arms carry the boundary flag only when the stop
+    // cycle is one of channel 0's boundary ticks, 960 cycles apart from its switch.
+    leader_switch = x;
     env.set_shadow(0, make_cfg(0, 0, 120, 8, 2000, 0));
     env.set_shadow(1, make_cfg(1, 1, 300, 4, 2000, 0));
     env.set_shadow(2, make_cfg(2, 1, 250, 4, 2000, 0));
@@ -598,7 +601,8 @@ class tb_program;
     for (int c = 1; c < 3; c++) begin
       x = env.first_arm(c, w + 2);
       tag = env.arm_tag(c, x);
-      expect_that(env.first_switch(c, w) == w + 2 && tag.boundary && tag.epoch_switch &&
+      expect_that(env.first_switch(c, w) == w + 2 &&
+                  tag.boundary == ((w + 2 - leader_switch) % 960 == 0) && tag.epoch_switch &&
                   tag.gate == 0, $sformatf("channel %0d after its partner stopped: switch %0d arm %0d %s",
                                            c, env.first_switch(c, w), x, tag_text(tag)));
       expect_that(env.first_arm(c, w + 3 + latency + 20) == w + 2 + (c == 1 ? 300 : 250),
@@ -651,11 +655,12 @@ class tb_program;
     return cfg;
   endfunction
 
-  // the first arm at or after a cycle is a switching boundary arm that opens gate 0
-  function bit opens_gate_zero(int unsigned channel, longint at);
+  // The first arm at or after a cycle is a switching arm that opens gate 0. Its boundary flag is
+  // clear only when it leaves the partner's schedule between that schedule's boundaries (cut).
+  function bit opens_gate_zero(int unsigned channel, longint at, bit cut = 0);
     kt_tag_t tag;
     tag = env.arm_tag(channel, at);
-    return env.first_arm(channel, at) == at && tag.kind == TAG_MEAS && tag.boundary &&
+    return env.first_arm(channel, at) == at && tag.kind == TAG_MEAS && tag.boundary == !cut &&
            tag.epoch_switch && tag.gate == 0 && tag.epoch == epoch;
   endfunction
 
@@ -752,8 +757,10 @@ class tb_program;
                   $sformatf("start, join and leave in %0d, %0d and %0d, expected %0d, %0d, %0d",
                             env.first_switch(3, w), env.first_switch(0, w),
                             env.first_switch(2, w), w + 2, w + 3, w + 3));
-      expect_that(opens_gate_zero(2, env.first_arm(2, w + 3)),
-                  "channel 2 did not switch with a boundary arm of its own schedule");
+      // channel 0's join in w + 3 falls between its boundaries, so channel 2's switch cuts its gate
+      expect_that(opens_gate_zero(2, env.first_arm(2, w + 3), 1),
+                  $sformatf("channel 2 did not switch with a cut arm of its own schedule: %s",
+                            tag_text(env.arm_tag(2, env.first_arm(2, w + 3)))));
       if (round == 1) begin
         expect_that(env.first_switch(1, w) == w + 3 && opens_gate_zero(1, env.first_arm(1, w + 3)),
                     $sformatf("channel 1 joined channel 2 in %0d, expected %0d",
@@ -763,7 +770,9 @@ class tb_program;
     end
 
     // The same with channel 3 running: channel 0 joins it at channel 3's boundary, and channel 2
-    // leaves there, not at channel 0's own boundaries, which come first.
+    // leaves there, not at channel 0's own boundaries, which come first. Channel 0 started with
+    // channel 3 and 3,840 is four of its gates, so that cycle is also a boundary of channel 0 and
+    // channel 2's switch arm keeps its boundary flag.
     stop_all();
     env.set_shadow(3, make_cfg(3, 1, 480, 8, 3000, 0));
     env.set_shadow(0, make_cfg(0, 1, 96, 10, 3000, 0));
@@ -845,7 +854,8 @@ class tb_program;
 
     // Two pairs swap leaders crosswise: channel 1 joins channel 2 and channel 3 joins channel 0,
     // while their followers 0 and 2 go onto their own schedules. All four switch at channel 1's
-    // first boundary tick, on which channel 0, the lower-numbered follower, leaves.
+    // first boundary tick, on which channel 0, the lower-numbered follower, leaves. Channel 2
+    // leaves as channel 3 joins, between channel 3's boundaries, so only its switch arm is cut.
     stop_all();
     env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
     env.set_shadow(0, follower_cfg(0, 1));
@@ -867,7 +877,7 @@ class tb_program;
     expect_that(x >= w + 2 && x < w + 2 + 600 && env.first_switch(1, w) == x &&
                 env.first_switch(2, w) == x && env.first_switch(3, w) == x &&
                 opens_gate_zero(0, env.first_arm(0, x)) &&
-                opens_gate_zero(2, env.first_arm(2, x)),
+                opens_gate_zero(2, env.first_arm(2, x), 1),
                 $sformatf("crosswise swap: switches in %0d, %0d, %0d and %0d", x,
                           env.first_switch(1, w), env.first_switch(2, w),
                           env.first_switch(3, w)));
@@ -1437,7 +1447,8 @@ class tb_program;
 
     // break the pair with a trigger waiting: the counted channel's arm hangs, the partner stops,
     // and the trigger goes out ahead of the deferred switch arm, which carries the gate index of
-    // the latest tick merged into it
+    // the latest tick merged into it. The stop falls 43 cycles after a tick of channel 0, so the
+    // switch arm has no boundary flag, although later boundary ticks merge into it.
     env.macro[3].forced_gap.push_back(NEVER);
     x = next_on(x, 200, env.now() + 10);
     seq_cycles(x + 40 - env.now());
@@ -1451,7 +1462,7 @@ class tb_program;
     arms_in(3, w + 2, env.now(), at, tags);
     expect_that(env.first_switch(3, w) == w + 2, "counted channel did not switch in w + 2");
     expect_that(at.size() >= 2 && tags[0].kind == TAG_TRIG && tags[1].kind == TAG_MEAS &&
-                tags[1].boundary && tags[1].epoch_switch &&
+                !tags[1].boundary && tags[1].epoch_switch &&
                 longint'(tags[1].gate) == (at[1] - w - 2) / 960 && tags[1].epoch == epoch &&
                 !tags[1].fall_edge,
                 "after the break, the trigger and then the switch arm");
@@ -1718,6 +1729,7 @@ class tb_program;
                           directed_joins));
     expect_that(t.chain_joins > 0, "no join of a channel that left its partner");
     expect_that(t.leave_joins > 0, "no switch on a partner's join");
+    expect_that(t.cut_switches > 0, "no switch cut between the old schedule's boundaries");
     expect_that(t.stop_ticks_followed > 0, "no follower armed on its partner's stop tick");
   endfunction
 
