@@ -508,18 +508,18 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-24
      - Channels 0 and 1 follow channel 2, and a commit written two cycles before a boundary tick t of channel 2 stops channel 2, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Channel 0 switches in w + 2 on channel 1's tick, while the Tick fields sentence of R10-8 reads as if it were also armed on channel 2's stop-cycle tick with the old epoch.
      - low
-     - Not fixed in the text. Only the switch arm goes out.
-     - No test.
+     - Text fixed (Tick fields). A channel that the commit moves to another partner is armed on the stop cycle's tick only when it has not switched by then, and a channel that switches in that cycle takes only its switch arm. The design already behaved so.
+     - kt_timebase unit testbench, the commit of this row: all three switch in w + 2, channel 0's arm there is its switch arm with the new epoch and channel 1's new tick, and its next arm is channel 1's next tick.
    * - R10-25
      - The Tick fields sentence of R10-10 reads as if a channel that leaves its stopping partner to follow a third channel also carried its own advanced count, where the tick table gives it the third channel's count and tick_channel.
      - low
-     - Not fixed in the text.
-     - No test.
+     - Text fixed (Tick fields). Only a channel that leaves for its own schedule advances and carries its own count. A channel whose new arm source is the partner carries that partner's count and tick_channel from its switch arm on. The design already behaved so.
+     - kt_timebase unit testbench: channel 1 leaves its stopping partner 2 to join channel 3, which starts, and its switch arm carries channel 3's count and channel number.
    * - R10-26
      - Two pairs swap crosswise by one commit written two cycles before a boundary of the lower-numbered follower's partner. The paired-switch rule of R10-2 says the four switch at that partner's first boundary in w + 3 or later, while the swap rule and a row of Requests that meet still say w + 2.
      - low
-     - Not fixed in the text. The design switches in w + 3 or later, as the rule of R10-2 says.
-     - Top test switch_leave_partner_join (the crosswise rounds) checks the w + 3 rule.
+     - Text fixed. Switches of paired channels states the crosswise swap beside the plain swap, with the w + 3 rule, and the row of Requests that meet refers to it. The design switches in w + 3 or later, as the rule of R10-2 says.
+     - kt_timebase unit testbench: both swaps with the commit two cycles before a boundary of the leader. The plain swap switches in that boundary, w + 2, and the crosswise swap at the next one. Top test switch_leave_partner_join (the crosswise rounds) has its boundaries later than w + 3.
    * - R10-27
      - A ratio job whose B lags A by more than one gate and less than TIMEOUT: A's next close sends the job away without B, and B's clean gate arrives a few hundred cycles later and is dropped as older.
      - medium

@@ -306,15 +306,20 @@ late              1      set when the arm goes out after the cycle of the latest
 
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
-channel that leaves its partner's schedule (at the partner's switching
-boundary, or because the partner stops) is the first tick of the channel's
-own schedule. It advances the channel's count by one and carries the new
-count, and so does the switch arm of a channel that joins it in that cycle.
+channel that leaves its partner's schedule for its own (at the partner's
+switching boundary, in the partner's stop cycle or on the partner's join of
+a third channel) is the first tick of the channel's own schedule. It
+advances the channel's count by one and carries the new count with its own
+channel number. A channel whose new arm source is the partner carries the
+count and tick_channel of that partner from its switch arm on, so a channel
+that joins such a leaver in that cycle carries the leaver's new count.
 A tick of the own schedule that falls in the cycle of the channel's stop is
-counted, although it arms nothing. A channel that still follows the
-stopping channel in that cycle (one that the commit moves to another
-partner) is armed on that tick as on any other, with its boundary flag and,
-on a boundary, the index of the gate it opens. A triggered arm
+counted, although it arms nothing. A channel that the commit moves to
+another partner and that has not switched by that cycle still follows the
+stopping channel, and it is armed on that tick as on any other, with its
+boundary flag and, on a boundary, the index of the gate it opens. A channel
+that switches in that cycle (for example one that joins a channel leaving
+the stopping one) takes only its switch arm there. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -2662,7 +2667,9 @@ COMMIT write and a marker that completes an        the order is free: the commit
 overlapping commit in the 5 cycles before the      accepted or refused with OVERLAP
 write completes
 COMMIT completes in cycle w and a boundary tick    the switch is at the first boundary tick
-of a named channel                                 in cycle w + 2 or later
+of a named channel                                 in cycle w + 2 or later (w + 3 for a
+                                                   crosswise swap, see Switches of paired
+                                                   channels)
 Timeout of a boundary arm that carries a switch    the switch acts on the empty response
 Stop commit while an arm is outstanding            disarm in w + 2; the stop token follows
                                                    the arm's record

@@ -831,6 +831,13 @@ class tb_program;
                           env.arm_tag(1, x - 316 * 4).gate));
     expect_that(env.first_switch(1, w) == w + 3 && env.first_switch(3, w) == w + 2,
                 "channel 1 did not join channel 3 on its first tick");
+    // channel 1 was armed on that tick, so its switch arm may be deferred
+    tag = env.arm_tag(1, env.first_arm(1, w + 3));
+    expect_that(tag.epoch_switch && tag.tick_channel == 3 &&
+                env.arm_tag(3, env.first_arm(3, w + 3)).tick_channel == 3 &&
+                tag.tick == env.arm_tag(3, env.first_arm(3, w + 3)).tick,
+                $sformatf("channel 1 joins channel 3 with %s, channel 3's first tick %s",
+                          tag_text(tag), tag_text(env.arm_tag(3, env.first_arm(3, w + 3)))));
 
     // A follower and its partner swap: both switch at the partner's first boundary tick.
     stop_all();
@@ -882,6 +889,78 @@ class tb_program;
                           env.first_switch(1, w), env.first_switch(2, w),
                           env.first_switch(3, w)));
     expect_that(env.tally.leave_loops > 0, "loop of four not seen by the model");
+
+    // The same two swaps with the commit two cycles before a boundary b of channel 1. The plain
+    // swap switches in b = w + 2, while the crosswise swap waits for channel 1's next boundary.
+    for (int crosswise = 0; crosswise < 2; crosswise++) begin
+      stop_all();
+      env.set_shadow(1, make_cfg(1, 1, 150, 4, 3000, 0));
+      env.set_shadow(0, follower_cfg(0, 1));
+      env.set_shadow(3, make_cfg(3, 1, 130, 5, 3000, 0));
+      env.set_shadow(2, follower_cfg(2, 3));
+      w_start = env.now() + 2;
+      env.commit_at(w_start, crosswise ? 4'b1111 : 4'b0011);
+      epoch++;
+      wait_all_idle();
+      x = next_on(w_start + 3, 600, env.now() + 300 + longint'($urandom_range(300, 0)));
+      env.wait_until(x - 10);
+      env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
+      env.set_shadow(1, follower_cfg(1, crosswise ? 2 : 0));
+      if (crosswise) begin
+        env.set_shadow(2, make_cfg(2, 1, 220, 5, 3000, 0));
+        env.set_shadow(3, follower_cfg(3, 0));
+      end
+      w = x - 2;
+      env.commit_at(w, crosswise ? 4'b1111 : 4'b0011);
+      epoch++;
+      wait_all_idle();
+      if (crosswise) begin
+        expect_that(env.first_switch(0, w) == x + 600 && env.first_switch(1, w) == x + 600 &&
+                    env.first_switch(2, w) == x + 600 && env.first_switch(3, w) == x + 600,
+                    $sformatf("crosswise swap with channel 1's boundary in w + 2 = %0d: %0d, %0d, %0d, %0d",
+                              x, env.first_switch(0, w), env.first_switch(1, w),
+                              env.first_switch(2, w), env.first_switch(3, w)));
+      end else begin
+        expect_that(env.first_switch(0, w) == x && env.first_switch(1, w) == x &&
+                    opens_gate_zero(0, x),
+                    $sformatf("swap with channel 1's boundary in w + 2 = %0d: %0d and %0d", x,
+                              env.first_switch(0, w), env.first_switch(1, w)));
+      end
+    end
+
+    // Channels 0 and 1 follow channel 2, and a commit two cycles before channel 2's boundary b
+    // stops it, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Both
+    // switch in b = w + 2, channel 0 with only its switch arm, which carries channel 1's new tick.
+    // Channel 1 leaves on a boundary, so its switch arm keeps the boundary flag.
+    stop_all();
+    env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    env.set_shadow(0, follower_cfg(0, 2));
+    w_start = env.now() + 2;
+    env.commit_at(w_start, 4'b0111);
+    epoch++;
+    wait_all_idle();
+    x = next_on(w_start + 3, 316 * 4, env.now() + 316 * 4);
+    env.wait_until(x - 12);
+    env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
+    env.set_shadow(1, make_cfg(1, 1, 200, 5, 3000, 0));
+    env.set_shadow(0, follower_cfg(0, 1));
+    w = x - 2;
+    env.commit_at(w, 4'b0111);
+    epoch++;
+    wait_all_idle();
+    tag = env.arm_tag(0, x);
+    expect_that(env.first_switch(2, w) == x && env.first_switch(1, w) == x &&
+                env.first_switch(0, w) == x && opens_gate_zero(1, x) &&
+                tag.epoch_switch && tag.epoch == epoch && tag.tick_channel == 1 &&
+                tag.tick == env.arm_tag(1, x).tick && env.arm_tag(1, x).tick_channel == 1,
+                $sformatf("stop of channel 2 on its boundary %0d: switches %0d, %0d, %0d, arm of 0 %s",
+                          x, env.first_switch(2, w), env.first_switch(1, w),
+                          env.first_switch(0, w), tag_text(tag)));
+    env.wait_until(x + 260);
+    expect_that(env.first_arm(0, x + 1) == x + 200,
+                $sformatf("channel 0 armed in %0d after its switch in %0d, expected %0d",
+                          env.first_arm(0, x + 1), x, x + 200));
 
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
