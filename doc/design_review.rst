@@ -478,8 +478,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-18
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
      - medium
-     - Not fixed. The specification's promise that a broken pair never leaves a channel on a stopped schedule (DR-6) and that every enabled channel is armed within 10 s does not hold for a follower that waits for a far switching boundary of its new leader.
-     - No test.
+     - Not fixed. The specification now states the true behaviour (Switches of paired channels, and the exception under Timestamps and event counts): a channel moved to another partner whose old partner stops or joins a third channel first has no ticks and no calibration arm until its new partner's switching boundary, and the switch stamp after a wait longer than SPACING_CYCLES is flagged spacing. Keeping the promise would need the waiting channel armed on its new partner's ticks under its old epoch, with its calibration arms kept clear of the join, and A's partial job of this case would still wait for B's switch.
+     - kt_timebase unit testbench: channel 1 moved from a stopping channel 2 to channel 3 has no arm and no calibration arm, while it asks for one, for the 80,000 cycles up to channel 3's boundary, and joins there. The spacing flag after a wait longer than 10 s is not simulated.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low

@@ -206,7 +206,8 @@ response, calibration responses included. The first non-empty response
 after reset gives n = {COUNT_TOP_PRESET, b}. This is exact while fewer than
 2^32 events pass between two responses of a channel. Every enabled channel is
 armed on every tick, and the commit rules keep S + timeout + holdoff at or
-below 10 s (2^32 events at 400 MHz take 10.74 s). A response that arrives
+below 10 s (2^32 events at 400 MHz take 10.74 s). The one exception is a
+channel that waits to join a new partner (Switches of paired channels). A response that arrives
 more than ``SPACING_CYCLES`` cycles (960,000,000) after the channel's
 previous non-empty response is flagged *spacing*; its count is still extended
 by the same rule, and any result that spans it carries the flag. Empty
@@ -431,9 +432,22 @@ partner joins a third channel, it switches in the cycle of the partner's join
 partner's old schedule. When the partner stops in w + 2, the channel switches
 in w + 2. In each case the switch is a boundary arm that carries the switch
 (deferred if the channel is not free), and the channel's own schedule counts
-from that cycle. A pair broken under load therefore never leaves a channel on
-a stopped schedule (DR-6). A channel that the commit disables stops in w + 2
-as any other.
+from that cycle. A pair broken under load therefore never leaves a channel
+that goes onto its own schedule on a stopped schedule (DR-6). A channel that
+the commit disables stops in w + 2 as any other.
+
+A channel that the commit moves to another partner follows its old partner
+until it joins the new one. When the old partner stops or joins a third
+channel first, the moving channel has no ticks and takes no calibration arm
+until its new partner's switching boundary, which can be as far off as S
+times G of that partner (1,000 s at the limits). So a channel can go longer
+than 10 s without an arm here, and its event count is exact across the wait
+only while fewer than 2^32 events pass. The switch stamp that ends a wait
+longer than SPACING_CYCLES is flagged spacing, and so is the gate it closes.
+For example, with channel 1 following channel 2 and channel 3 running with
+S = 2,000 and G = 40, a commit that stops channel 2 and makes channel 1
+follow channel 3 just after a boundary of channel 3 leaves channel 1 unarmed
+for almost 80,000 cycles.
 
 When one commit swaps a channel and its follower, both switch at the old
 leader's first boundary tick in w + 2 or later. Two pairs can also swap

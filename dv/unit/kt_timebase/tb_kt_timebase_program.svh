@@ -962,6 +962,35 @@ class tb_program;
                 $sformatf("channel 0 armed in %0d after its switch in %0d, expected %0d",
                           env.first_arm(0, x + 1), x, x + 200));
 
+    // Channel 1 follows channel 2, and a commit stops channel 2 and moves channel 1 to channel 3,
+    // whose next boundary is far off. Channel 1 has no tick and takes no calibration arm until
+    // it joins channel 3 there, although it asks for one all along.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+    env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w_start = env.now() + 2;
+    env.commit_at(w_start, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    x = next_on(w_start + 3, 80000, env.now() + 1);
+    env.wait_until(x + 600);
+    env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 3));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    env.wait_until(w + 2);
+    env.cal_want[1] = 1;
+    env.wait_until(x + 80000 + 20);
+    env.cal_want[1] = 0;
+    wait_all_idle();
+    expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(1, w) == x + 80000 &&
+                env.first_arm(1, w + 3) == x + 80000 && env.first_cal(1, w + 3) > x + 80000,
+                $sformatf("far join: switches %0d and %0d, first arm of channel 1 after w + 2 %0d, calibration arm %0d, boundary %0d",
+                          env.first_switch(3, w), env.first_switch(1, w), env.first_arm(1, w + 3),
+                          env.first_cal(1, w + 3), x + 80000));
+
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
     epoch++;

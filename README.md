@@ -174,6 +174,11 @@ of kt_seq is not proved equal to its RTL (first item below), and a release needs
   two gates, a wait that holds a timeout leaves the missed gate, which can span several
   boundaries, and the second short gate after it clean as well (R9-1). The specification
   advises TIMEOUT of at most S for statistics, which prevents both.
+- A channel that a commit moves to another partner, while its old partner stops or joins a
+  third channel, is not armed until its new partner's switching boundary, up to S times G of
+  that partner (R10-18), so the 10 s rule of the event count extension does not hold across
+  that wait. The specification states this, and the switch stamp after a wait longer than
+  SPACING_CYCLES is flagged spacing.
 - The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
   the whole block in three runs (it finds no relation between the registers of the two
   netlists), so the block is signed off unit by unit, and every unit but kt_seq is proved on its
