@@ -398,7 +398,7 @@ it. Where no fix or test exists yet, the row says so.
      - Channel 2 follows channel 0, and one commit starts channel 3, makes channel 0 follow it and puts channel 2 on its own schedule. Channel 0 joins channel 3 in w + 3 and so ends its own schedule. Channel 2 switched only on a boundary of channel 0's own schedule or on its stop, so it never switched (PENDING 0xD for good), and when channel 3 was already running and a boundary of channel 0's schedule came before channel 3's, channel 2 switched there, under its new epoch while channel 0 still ran its old one.
      - high
      - A follower whose partner joins a third channel switches in the cycle of the partner's join, with a boundary arm of its own schedule. kt_timebase decides switches in three steps (channels that depend on none, joins of those, followers leaving on such a join) so that no loop runs through the channels. Two pairs that swap crosswise would wait on each other, so the lower-numbered follower switches at its partner's first boundary in w + 3 or later and the other three in that cycle. A follower that waits for its partner's join takes no calibration arm.
-     - Top test switch_leave_partner_join (seed 702): switch cycles, PENDING, gate indices, calibration arms and the crosswise swap checked at the ports. kt_timebase unit testbench cases of the join of a starting and of a running channel, a swap and the crosswise swap. The short flag of that test is R10-12.
+     - Top test switch_leave_partner_join (seed 702): switch cycles, PENDING, gate indices, calibration arms and the crosswise swap checked at the ports. kt_timebase unit testbench cases of the join of a starting and of a running channel, a swap and the crosswise swap.
    * - R10-3
      - Ratio A on channel 2 (S = 200, G = 5) with B on channel 1 on A's schedule. B's input stops, and a commit stops A and puts B on its own schedule 14 to 23 cycles after A's boundary tick. A's partial job waits for B's gate of its index, which B, silent and switched, never closes. FIN_ROOM stays 0x120 and every commit naming either channel is refused with ROOM until reset. The same happens when one commit stops both and B's stop record comes first, when A becomes gated totalize by a silent channel with B stopped, and with both inputs silent.
      - high
@@ -447,8 +447,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-12
      - As R10-2: a follower that leaves a partner which joins a third channel closes its old gate between the old schedule's boundaries, like a follower whose partner stops, but without the short flag, so a block of statistics takes it as a full gate. Bit 3 of Result flags asks for the flag on a switch that moves the channel onto another schedule.
      - medium
-     - Not fixed. A change that flags every follower whose partner's new settings follow another channel also flags the lower-numbered follower of a crosswise swap, whose switch falls on a boundary of its old schedule, and telling the two apart needs the partner's settings from before the commit. The top test stays in the known failures.
-     - Top test switch_leave_partner_join (702).
+     - kt_timebase knows whether a switch falls on a boundary tick of the schedule the channel leaves. A follower that leaves its partner's schedule in a cycle that is not such a tick (on the partner's join of a third channel, or on its stop) now sends its switch arm without the boundary flag, also when the arm is deferred, and kt_seq flags the old gate short for a leave without that flag, beside the stop and join rules it had. The lower-numbered follower of a crosswise swap leaves on its partner's boundary tick and stays unflagged, and so does a follower whose partner joins a third channel on a boundary tick of its own. The stream keeps the boundary flag on every switch stamp. The rule is in Result flags (bit 3).
+     - Top test switch_leave_partner_join (702), no longer a known failure. kt_timebase unit testbench: the unit model gives every switch arm its boundary flag by the rule, and directed cases check it for a leave on a starting channel's join (cut), on a running channel's join that falls on the partner's own boundary (not cut), both followers of the crosswise swap, and the leaves of a stopping partner, one of them deferred behind a trigger. Assertions leave_cut_kept, cut_with_switch, cut_only_on_leave and leave_on_boundary_kept.
    * - R10-13
      - A background calibration run that times out in cycle x. The specification did not say whether cal_want is still high in x. The design keeps it high, so the channel of that run can take a calibration arm in x + 1 whose response no run counts, while the reference model takes cal_want low in x.
      - low
@@ -478,8 +478,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-18
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
      - medium
-     - Not fixed. The specification's promise that a broken pair never leaves a channel on a stopped schedule (DR-6) and that every enabled channel is armed within 10 s does not hold for a follower that waits for a far switching boundary of its new leader.
-     - No test.
+     - Not fixed. The specification now states the true behaviour (Switches of paired channels, and the exception under Timestamps and event counts): a channel moved to another partner whose old partner stops or joins a third channel first has no ticks and no calibration arm until its new partner's switching boundary, and the switch stamp after a wait longer than SPACING_CYCLES is flagged spacing. Keeping the promise would need the waiting channel armed on its new partner's ticks under its old epoch, with its calibration arms kept clear of the join, and A's partial job of this case would still wait for B's switch.
+     - kt_timebase unit testbench: channel 1 moved from a stopping channel 2 to channel 3 has no arm and no calibration arm, while it asks for one, for the 80,000 cycles up to channel 3's boundary, and joins there. The spacing flag after a wait longer than 10 s is not simulated.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low
@@ -508,18 +508,18 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-24
      - Channels 0 and 1 follow channel 2, and a commit written two cycles before a boundary tick t of channel 2 stops channel 2, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Channel 0 switches in w + 2 on channel 1's tick, while the Tick fields sentence of R10-8 reads as if it were also armed on channel 2's stop-cycle tick with the old epoch.
      - low
-     - Not fixed in the text. Only the switch arm goes out.
-     - No test.
+     - Text fixed (Tick fields). A channel that the commit moves to another partner is armed on the stop cycle's tick only when it has not switched by then, and a channel that switches in that cycle takes only its switch arm. The design already behaved so.
+     - kt_timebase unit testbench, the commit of this row: all three switch in w + 2, channel 0's arm there is its switch arm with the new epoch and channel 1's new tick, and its next arm is channel 1's next tick.
    * - R10-25
      - The Tick fields sentence of R10-10 reads as if a channel that leaves its stopping partner to follow a third channel also carried its own advanced count, where the tick table gives it the third channel's count and tick_channel.
      - low
-     - Not fixed in the text.
-     - No test.
+     - Text fixed (Tick fields). Only a channel that leaves for its own schedule advances and carries its own count. A channel whose new arm source is the partner carries that partner's count and tick_channel from its switch arm on. The design already behaved so.
+     - kt_timebase unit testbench: channel 1 leaves its stopping partner 2 to join channel 3, which starts, and its switch arm carries channel 3's count and channel number.
    * - R10-26
      - Two pairs swap crosswise by one commit written two cycles before a boundary of the lower-numbered follower's partner. The paired-switch rule of R10-2 says the four switch at that partner's first boundary in w + 3 or later, while the swap rule and a row of Requests that meet still say w + 2.
      - low
-     - Not fixed in the text. The design switches in w + 3 or later, as the rule of R10-2 says.
-     - Top test switch_leave_partner_join (the crosswise rounds) checks the w + 3 rule.
+     - Text fixed. Switches of paired channels states the crosswise swap beside the plain swap, with the w + 3 rule, and the row of Requests that meet refers to it. The design switches in w + 3 or later, as the rule of R10-2 says.
+     - kt_timebase unit testbench: both swaps with the commit two cycles before a boundary of the leader. The plain swap switches in that boundary, w + 2, and the crosswise swap at the next one. Top test switch_leave_partner_join (the crosswise rounds) has its boundaries later than w + 3.
    * - R10-27
      - A ratio job whose B lags A by more than one gate and less than TIMEOUT: A's next close sends the job away without B, and B's clean gate arrives a few hundred cycles later and is dropped as older.
      - medium

@@ -206,7 +206,8 @@ response, calibration responses included. The first non-empty response
 after reset gives n = {COUNT_TOP_PRESET, b}. This is exact while fewer than
 2^32 events pass between two responses of a channel. Every enabled channel is
 armed on every tick, and the commit rules keep S + timeout + holdoff at or
-below 10 s (2^32 events at 400 MHz take 10.74 s). A response that arrives
+below 10 s (2^32 events at 400 MHz take 10.74 s). The one exception is a
+channel that waits to join a new partner (Switches of paired channels). A response that arrives
 more than ``SPACING_CYCLES`` cycles (960,000,000) after the channel's
 previous non-empty response is flagged *spacing*; its count is still extended
 by the same rule, and any result that spans it carries the flag. Empty
@@ -281,6 +282,10 @@ switching boundary arm and a token take it from the settings they load.
 The gate index of a boundary arm is that of the gate it opens; other arms
 carry the index of the gate they fall in. When ticks merge across more than
 one boundary, the arm carries the gate index of the latest merged tick.
+A switch arm carries the boundary flag, except when the channel leaves its
+partner's schedule in a cycle that is not a boundary tick of that schedule.
+A deferred switch arm keeps the flag of its switch cycle, and kt_seq reads
+it for the short flag (Result flags).
 
 Tick fields. Every channel counts the ticks of its own schedule modulo
 2^TICK_W (TICK_W = 28), from zero after reset, so the first tick is number 1.
@@ -302,15 +307,20 @@ late              1      set when the arm goes out after the cycle of the latest
 
 A and B of a pair therefore number the ticks of A's schedule alike, and B's
 switch arm carries the number of A's switch tick. The switch arm of a
-channel that leaves its partner's schedule (at the partner's switching
-boundary, or because the partner stops) is the first tick of the channel's
-own schedule. It advances the channel's count by one and carries the new
-count, and so does the switch arm of a channel that joins it in that cycle.
+channel that leaves its partner's schedule for its own (at the partner's
+switching boundary, in the partner's stop cycle or on the partner's join of
+a third channel) is the first tick of the channel's own schedule. It
+advances the channel's count by one and carries the new count with its own
+channel number. A channel whose new arm source is the partner carries the
+count and tick_channel of that partner from its switch arm on, so a channel
+that joins such a leaver in that cycle carries the leaver's new count.
 A tick of the own schedule that falls in the cycle of the channel's stop is
-counted, although it arms nothing. A channel that still follows the
-stopping channel in that cycle (one that the commit moves to another
-partner) is armed on that tick as on any other, with its boundary flag and,
-on a boundary, the index of the gate it opens. A triggered arm
+counted, although it arms nothing. A channel that the commit moves to
+another partner and that has not switched by that cycle still follows the
+stopping channel, and it is armed on that tick as on any other, with its
+boundary flag and, on a boundary, the index of the gate it opens. A channel
+that switches in that cycle (for example one that joins a channel leaving
+the stopping one) takes only its switch arm there. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -413,26 +423,46 @@ first tick under the new settings, with a boundary arm that carries the
 switch and opens gate 0. That cycle is the partner's switching boundary when
 the partner keeps running, w + 2 when the partner leaves a partner that
 stops (below), and w + 3 when the partner starts. A channel that was
-stopped therefore starts with that boundary arm and no token. A channel
-that was running on its own schedule, or on another channel's schedule,
-closes its old gate on that switch stamp flagged *short*.
+stopped therefore starts with that boundary arm and no token.
 
 A channel that followed its partner and now follows its own schedule switches
 at the partner's switching boundary when the partner keeps running. When the
-partner joins a third channel, that is the cycle of the partner's join (w + 3
-when the third channel starts), and not a boundary of the partner's old
-schedule. When two such channels each leave a partner that joins the other
-one, the lower-numbered of the two switches at its partner's first boundary
-tick in w + 3 or later, and the other three channels switch in that cycle.
-When the partner stops in w + 2, the channel switches in w + 2 with a
-boundary arm that carries the switch (deferred if the channel is not free),
-its own schedule counts from that cycle, and its old gate closes on the
-switch stamp flagged *short*. A pair broken under load therefore never
-leaves a channel on a stopped schedule (DR-6). A channel that the commit
-disables stops in w + 2 as any other.
+partner joins a third channel, it switches in the cycle of the partner's join
+(w + 3 when the third channel starts), which need not be a boundary of the
+partner's old schedule. When the partner stops in w + 2, the channel switches
+in w + 2. In each case the switch is a boundary arm that carries the switch
+(deferred if the channel is not free), and the channel's own schedule counts
+from that cycle. A pair broken under load therefore never leaves a channel
+that goes onto its own schedule on a stopped schedule (DR-6). A channel that
+the commit disables stops in w + 2 as any other.
+
+A channel that the commit moves to another partner follows its old partner
+until it joins the new one. When the old partner stops or joins a third
+channel first, the moving channel has no ticks and takes no calibration arm
+until its new partner's switching boundary, which can be as far off as S
+times G of that partner (1,000 s at the limits). So a channel can go longer
+than 10 s without an arm here, and its event count is exact across the wait
+only while fewer than 2^32 events pass. The switch stamp that ends a wait
+longer than SPACING_CYCLES is flagged spacing, and so is the gate it closes.
+For example, with channel 1 following channel 2 and channel 3 running with
+S = 2,000 and G = 40, a commit that stops channel 2 and makes channel 1
+follow channel 3 just after a boundary of channel 3 leaves channel 1 unarmed
+for almost 80,000 cycles.
 
 When one commit swaps a channel and its follower, both switch at the old
-leader's first boundary tick in w + 2 or later.
+leader's first boundary tick in w + 2 or later. Two pairs can also swap
+crosswise, each follower leaving a partner that joins the other follower.
+Those four switches would wait on one another, so the lower-numbered
+follower switches at its partner's first boundary tick in w + 3 or later,
+and the other three channels switch in that cycle.
+
+Every switch stamp closes the channel's old gate, and Result flags (bit 3)
+tells which of them flag it short. For example, when channel 2 follows
+channel 0 and a commit makes channel 0 join channel 3 and puts channel 2 on
+its own schedule, channel 2 switches at channel 3's switching boundary. Its
+old gate is flagged short unless that cycle is also a boundary tick of
+channel 0's schedule. In a crosswise swap the lower-numbered follower leaves
+on its partner's boundary tick, so its old gate is not flagged.
 
 Calibration arms
 ----------------
@@ -1743,8 +1773,13 @@ Bit  Name         Set when
 2    no-data      the gate holds fewer than two stamps (in time interval, it used no
                   interval, and in pulse width, n = 0); values are zero
 3    short        the gate was closed on its last stamp before its boundary (edge change,
-                  or a switch of gate-by-partner totalize), or on a switch stamp that moved
-                  the channel onto another schedule (see Switches of paired channels)
+                  or a switch of gate-by-partner totalize), or on the switch stamp of a
+                  switch onto the schedule of a partner that the channel did not follow
+                  before, of a switch off the partner's schedule in the partner's stop
+                  cycle, or of a switch off the partner's schedule in a cycle that is not a
+                  boundary tick of that schedule (when the partner joins a third channel).
+                  A switch off the partner's schedule on one of its boundary ticks, other
+                  than in the partner's stop cycle, leaves the flag clear
 4    gap          the gate opened after a gap (after a gate closed by no-signal or flagged
                   missed, a no-signal event with no gate open, an edge change, or a switch
                   into or out of gate-by-partner totalize)
@@ -2535,10 +2570,11 @@ Type     Name      time                            count                flags (b
 =======  ========  ==============================  ===================  ==========================
 
 The channel field is the record's channel (for an overflow record, that of
-the last lost record), and flag bits not named above are 0. The epoch byte
-is bits 7:0 of the tag's epoch, so the switch record and its marker both
-carry the new epoch. For an overflow record it is that of the last lost
-record.
+the last lost record), and flag bits not named above are 0. A stamp
+record's boundary flag is set when its tag carries the boundary flag or the
+switch, so every switch stamp has it. The epoch byte is bits 7:0 of the
+tag's epoch, so the switch record and its marker both carry the new epoch.
+For an overflow record it is that of the last lost record.
 
 Merge order
 -----------
@@ -2708,7 +2744,9 @@ COMMIT write and a marker that completes an        the order is free: the commit
 overlapping commit in the 5 cycles before the      accepted or refused with OVERLAP
 write completes
 COMMIT completes in cycle w and a boundary tick    the switch is at the first boundary tick
-of a named channel                                 in cycle w + 2 or later
+of a named channel                                 in cycle w + 2 or later (w + 3 for a
+                                                   crosswise swap, see Switches of paired
+                                                   channels)
 Timeout of a boundary arm that carries a switch    the switch acts on the empty response
 Stop commit while an arm is outstanding            disarm in w + 2; the stop token follows
                                                    the arm's record
