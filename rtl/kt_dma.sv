@@ -75,6 +75,8 @@ module kt_dma
   logic     [                 RINGS-1:0]                   grant;
   logic     [                 RINGS-1:0]                   response;
   logic     [                 RINGS-1:0]                   ring_error;
+  logic     [                 RINGS-1:0]                   ring_stop;
+  logic     [                 RINGS-1:0][             5:0] stop_records;
   logic     [                 RINGS-1:0][            31:0] lost_total;
   logic     [                 RINGS-1:0][            31:0] head;
   logic     [                 RINGS-1:0][            31:0] old_head;
@@ -141,17 +143,19 @@ module kt_dma
     .DEPTH      (STREAM_DEPTH),
     .RESULT_RING(1'b0)
   ) u_stream_intake (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush[RING_STREAM]),
-    .enable_i    (enable[RING_STREAM]),
-    .valid_i     (stream_valid_i),
-    .record_i    (stream_rec_i),
-    .fill_i      (stream_fill),
-    .push_o      (intake_push[RING_STREAM]),
-    .data_o      (stream_push_data),
-    .lost_o      (ring_ovf_o[RING_STREAM]),
-    .lost_total_o(lost_total[RING_STREAM])
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush[RING_STREAM]),
+    .enable_i      (enable[RING_STREAM]),
+    .stop_i        (ring_stop[RING_STREAM]),
+    .stop_records_i(stop_records[RING_STREAM]),
+    .valid_i       (stream_valid_i),
+    .record_i      (stream_rec_i),
+    .fill_i        (stream_fill),
+    .push_o        (intake_push[RING_STREAM]),
+    .data_o        (stream_push_data),
+    .lost_o        (ring_ovf_o[RING_STREAM]),
+    .lost_total_o  (lost_total[RING_STREAM])
   );
 
   kt_dma_intake #(
@@ -159,17 +163,19 @@ module kt_dma
     .DEPTH      (RESULT_STAGE),
     .RESULT_RING(1'b1)
   ) u_result_intake (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush[RING_RESULT]),
-    .enable_i    (enable[RING_RESULT]),
-    .valid_i     (result_valid_i),
-    .record_i    (result_i),
-    .fill_i      (stage_fill),
-    .push_o      (intake_push[RING_RESULT]),
-    .data_o      (result_push_data),
-    .lost_o      (ring_ovf_o[RING_RESULT]),
-    .lost_total_o(lost_total[RING_RESULT])
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush[RING_RESULT]),
+    .enable_i      (enable[RING_RESULT]),
+    .stop_i        (ring_stop[RING_RESULT]),
+    .stop_records_i(stop_records[RING_RESULT]),
+    .valid_i       (result_valid_i),
+    .record_i      (result_i),
+    .fill_i        (stage_fill),
+    .push_o        (intake_push[RING_RESULT]),
+    .data_o        (result_push_data),
+    .lost_o        (ring_ovf_o[RING_RESULT]),
+    .lost_total_o  (lost_total[RING_RESULT])
   );
 
   // FIFOs
@@ -258,25 +264,27 @@ module kt_dma
       .RECORD_SHIFT(ring == RING_STREAM ? 4 : 6),
       .UNCLAIMED_W (FIFO_COUNT_W)
     ) u_ring (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .base_i     (base[ring]),
-      .size_i     (size[ring]),
-      .enable_i   (enable[ring]),
-      .watermark_i(watermark[ring]),
-      .tail_i     (ring_tail_i[ring]),
-      .unclaimed_i(unclaimed_q[ring]),
-      .request_o  (request[ring]),
-      .records_o  (records[ring]),
-      .address_o  (address[ring]),
-      .grant_i    (grant[ring]),
-      .response_i (response[ring]),
-      .okay_i     (bresp_i == RESP_OKAY),
-      .flush_o    (flush[ring]),
-      .head_o     (head[ring]),
-      .old_head_o (old_head[ring]),
-      .watermark_o(ring_wm_o[ring]),
-      .error_o    (ring_error[ring])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .base_i        (base[ring]),
+      .size_i        (size[ring]),
+      .enable_i      (enable[ring]),
+      .watermark_i   (watermark[ring]),
+      .tail_i        (ring_tail_i[ring]),
+      .unclaimed_i   (unclaimed_q[ring]),
+      .request_o     (request[ring]),
+      .records_o     (records[ring]),
+      .address_o     (address[ring]),
+      .grant_i       (grant[ring]),
+      .response_i    (response[ring]),
+      .okay_i        (bresp_i == RESP_OKAY),
+      .flush_o       (flush[ring]),
+      .head_o        (head[ring]),
+      .old_head_o    (old_head[ring]),
+      .watermark_o   (ring_wm_o[ring]),
+      .error_o       (ring_error[ring]),
+      .stop_o        (ring_stop[ring]),
+      .stop_records_o(stop_records[ring])
     );
 
     assign ring_regs_o[ring] = '{
@@ -285,6 +293,12 @@ module kt_dma
             head: head[ring]
         };
     assign response[ring] = bvalid_i && bready_q && bid_i == AXI_ID_W'(ring);
+
+    // A presented address is already one of the ring's outstanding bursts, so the ring's settings
+    // never load under it and an error stop counts its records.
+    `KT_ASSERT(presented_outstanding,
+               awvalid_q && awid_q == AXI_ID_W'(ring) |-> u_ring.pending_q != '0)
+    `KT_ASSERT_NEVER(load_under_address, awvalid_q && awid_q == AXI_ID_W'(ring) && u_ring.load)
   end
 
   assign dma_err_o = |ring_error;

@@ -3,7 +3,9 @@
 // Input of a ring's FIFO: drops and counts records that find it full, and writes an overflow
 // record before the first record after a loss. The overflow record waits for a cycle in which
 // the FIFO has room and no record arrives, and records arriving before that join the lost run,
-// so no record ever has to wait for the write port.
+// so no record ever has to wait for the write port. LOST also takes the records of the bursts
+// that an error stop leaves behind HEAD, which have already left the FIFO and get no overflow
+// record.
 module kt_dma_intake
   import kt_pkg::*;
 #(
@@ -15,6 +17,8 @@ module kt_dma_intake
   input  logic                       rst_ni,
   input  logic                       flush_i,
   input  logic                       enable_i,
+  input  logic                       stop_i,
+  input  logic [                5:0] stop_records_i,
   input  logic                       valid_i,
   input  logic [          WIDTH-1:0] record_i,
   input  logic [$clog2(DEPTH+1)-1:0] fill_i,
@@ -47,6 +51,7 @@ module kt_dma_intake
   logic                         lost_saturated;
   lost_info_t                   lost_info_q;
   logic       [           31:0] lost_total_q;
+  logic       [           32:0] lost_stop_sum;
   logic                         lost_q;
 
   logic                         arrive;
@@ -142,6 +147,9 @@ module kt_dma_intake
 
   assign lost_saturated = &chunk_full_q;
 
+  // The stop's sum is formed from flops, so the late error response only picks it.
+  assign lost_stop_sum  = 33'(lost_total_q) + 33'(stop_records_i) + 33'(drop);
+
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,7 +176,9 @@ module kt_dma_intake
           end
         end
       end
-      if (drop && lost_total_q != '1) begin
+      if (stop_i) begin
+        lost_total_q <= lost_stop_sum[32] ? '1 : lost_stop_sum[31:0];
+      end else if (drop && lost_total_q != '1) begin
         lost_total_q <= lost_total_q + 32'd1;
       end
       lost_q <= drop;

@@ -3,7 +3,8 @@
 // Pointers of one ring: the issue offset of the next burst, the head that OKAY responses move,
 // the outstanding bursts in response order, and the ring change that drains the old ring before
 // loading the new settings. A burst is offered whenever the FIFO holds records that are not yet
-// in a burst and the ring has room for them.
+// in a burst and the ring has room for them. A burst counts as outstanding from its grant, so an
+// address still waiting for AWREADY holds off a ring change and is counted lost by an error stop.
 module kt_dma_ring
   import kt_pkg::*;
 #(
@@ -28,7 +29,9 @@ module kt_dma_ring
   output logic [           31:0] head_o,
   output logic [           31:0] old_head_o,
   output logic                   watermark_o,
-  output logic                   error_o
+  output logic                   error_o,
+  output logic                   stop_o,
+  output logic [            5:0] stop_records_o
 );
 
   localparam int unsigned OFFSET_W = 24;
@@ -41,6 +44,7 @@ module kt_dma_ring
   localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
   localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
+  localparam int unsigned SPAN_W = $clog2(OUTSTANDING * BOUNDARY) + 1;
   localparam logic [4:0] SIZE_RESET = 5'd12;
 
   if (HALF_W > SIZE_MIN) begin : g_half_check
@@ -72,6 +76,8 @@ module kt_dma_ring
   logic [            3:0]      records;
   logic                        change;
   logic                        drained;
+  logic                        load;
+  logic [     SPAN_W-1:0]      in_flight_bytes;
   logic                        failing;
   logic [   OFFSET_W-1:0]      burst_bytes;
   logic [   OFFSET_W-1:0]      next_block;
@@ -116,6 +122,7 @@ module kt_dma_ring
 
   assign change = base_i != base_q || size_i != size_q || enable_i != enable_q;
   assign drained = pending_q == '0;
+  assign load = change && drained;
   // The burst is the least of three counts, and the one to the boundary is never zero, so the
   // request tests the other two directly and stays off the minimum's compares.
   // An error response stops the ring in its own cycle. stopped_q only follows a cycle later, so
@@ -135,6 +142,12 @@ module kt_dma_ring
   assign issue_next = records == to_boundary ? next_block
       : {issue_q[OFFSET_W-1:BOUNDARY_W], issue_q[BOUNDARY_W-1:0] + BOUNDARY_W'(burst_bytes)};
   assign acked_bytes = OFFSET_W'(slot_records_q[slot_read_q]) << RECORD_SHIFT;
+
+  // Records of the bursts not yet answered OKAY, from the head up to the issue offset. At most four
+  // bursts of one 128-byte block each are out, so the low bits of both offsets give the span.
+  assign in_flight_bytes = issue_q[SPAN_W-1:0] - head_q[SPAN_W-1:0];
+  assign stop_o = failing && !stopped_q;
+  assign stop_records_o = 6'(in_flight_bytes >> RECORD_SHIFT);
 
   // settings, pointers and outstanding bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,7 +196,7 @@ module kt_dma_ring
       pending_q <= pending_q + PENDING_W'(grant_i) - PENDING_W'(response_i);
 
       // The change waits for the last response, so it never meets a grant or a response.
-      if (change && drained) begin
+      if (load) begin
         base_q     <= base_i;
         size_q     <= size_i;
         enable_q   <= enable_i;
@@ -243,6 +256,19 @@ module kt_dma_ring
 
   assign fill = (head_q - OFFSET_W'(tail_i)) & mask;
 
+  // bytes of the bursts granted and not yet answered, from their slots
+  logic [OFFSET_W-1:0] slot_bytes;
+
+  always_comb begin
+    slot_bytes = '0;
+    for (int unsigned count = 0; count < OUTSTANDING; count++) begin
+      if (PENDING_W'(count) < pending_q) begin
+        slot_bytes += OFFSET_W'(slot_records_q[SLOT_W'(slot_read_q + SLOT_W'(count))])
+            << RECORD_SHIFT;
+      end
+    end
+  end
+
   always_comb begin
     least_ref = OFFSET_W'(to_boundary);
     if (OFFSET_W'(unclaimed_i) < least_ref) least_ref = OFFSET_W'(unclaimed_i);
@@ -255,7 +281,11 @@ module kt_dma_ring
   // no burst for a stopped ring, nor in the cycle of the error response that stops it
   `KT_ASSERT_NEVER(grant_to_stopped, grant_i && (stopped_q || failing))
   // a ring stays stopped until a ring change loads new settings
-  `KT_ASSERT(stopped_until_change, stopped_q && !(change && drained) |=> stopped_q)
+  `KT_ASSERT(stopped_until_change, stopped_q && !load |=> stopped_q)
+  // HEAD stays at the stop, over every burst still out
+  `KT_ASSERT(head_held_when_stopped, stopped_q && !load |=> $stable(head_q))
+  `KT_ASSERT(stop_counts_records,
+             stop_o |-> stop_records_o != '0 && stop_records_o <= 6'(OUTSTANDING * BURST_RECORDS))
 
   // The room is registered. It lags the tail by a cycle, which only understates it, and a grant
   // is never followed by another one in the next cycle, so a grant never sees it lag the issue
@@ -270,6 +300,11 @@ module kt_dma_ring
   `KT_ASSERT(watermark_exact, watermark_o == (moved_q && 32'(fill) >= watermark_i))
   `KT_ASSERT(records_least, OFFSET_W'(records) == least_ref)
   `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
+  // The issue offset runs ahead of the head by exactly the bursts out, so the count of a stop is
+  // the records of the failed burst and of every burst granted after it.
+  `KT_ASSERT(
+      in_flight_exact,
+      !stopped_q |-> ((issue_q - head_q) & mask) == slot_bytes && OFFSET_W'(in_flight_bytes) == slot_bytes)
 
   // a burst never runs past the ring's end or a 128-byte boundary
   `KT_ASSERT(burst_inside,

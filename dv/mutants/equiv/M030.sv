@@ -24,6 +24,8 @@ module equiv_M030
     logic [31:0]           old_head;
     logic                  watermark;
     logic                  error;
+    logic                  stop;
+    logic [5:0]            stop_records;
   } ring_out_t;
 
   ring_out_t gold[2];
@@ -54,7 +56,9 @@ module equiv_M030
     .head_o     (OUT[ring].head), \
     .old_head_o (OUT[ring].old_head), \
     .watermark_o(OUT[ring].watermark), \
-    .error_o    (OUT[ring].error) \
+    .error_o    (OUT[ring].error), \
+    .stop_o     (OUT[ring].stop), \
+    .stop_records_o(OUT[ring].stop_records) \
   );
 
   // both record sizes of kt_dma: 16-byte stream records and 64-byte results

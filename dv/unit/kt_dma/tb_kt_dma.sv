@@ -53,6 +53,9 @@ module tb_kt_dma;
   response_t   responses[RINGS][$];
   int          outstanding[RINGS];
   int          aw_chance;
+  int          aw_budget;
+  bit          hold_responses[RINGS];
+  longint      accepted_cycle[RINGS];
   int          w_chance;
   int          stall_per_million;
   int          stall_left;
@@ -89,6 +92,7 @@ module tb_kt_dma;
     check(awsize == 3'd3 && awburst == 2'b01 && awlock == 1'b0 && awcache == 4'b0010
           && awprot == 3'b000, "AW attributes");
     check(b.beats <= 16, $sformatf("burst of %0d beats", b.beats));
+    if (aw_budget > 0) aw_budget--;
     check(awaddr[2:0] == 3'b000, $sformatf("address 0x%08h not aligned", awaddr));
     check(int'(awaddr[11:0]) + 8 * b.beats <= 4096,
           $sformatf("burst at 0x%08h of %0d beats crosses 4 KB", awaddr, b.beats));
@@ -102,6 +106,7 @@ module tb_kt_dma;
             $sformatf("burst at 0x%08h outside ring %0d", awaddr, ring));
       check(b.beats % (RECORD_BYTES[ring] / 8) == 0, "burst of a partial record");
       bursts_seen[ring]++;
+      accepted_cycle[ring] = cycle;
       if (changing[ring] && inside_ring(awaddr, ring_base[ring], ring_size[ring])) begin
         new_ring_seen[ring] = 1'b1;
       end
@@ -177,6 +182,43 @@ module tb_kt_dma;
   bit          address_open;
   int unsigned error_with_burst_ready[RINGS];
 
+  // Bursts from the first cycle of their address to their response. The first error response
+  // of a ring stops it, and LOST takes the records of every burst still in this list then, which
+  // lie from HEAD on without a gap.
+  typedef struct {
+    bit [31:0] addr;
+    int        records;
+  } issued_t;
+
+  issued_t     issued[RINGS][$];
+  int unsigned presented_count[RINGS];
+  bit          stop_counted[RINGS];
+  int          stop_step[RINGS];
+  longint      stop_cycle[RINGS];
+  int unsigned skip[RINGS];
+  longint unsigned stop_lost[RINGS];
+
+  function automatic void take_stop(int ring);
+    int        step;
+    bit [31:0] offset;
+    int        size;
+    step   = 0;
+    size   = old_size[ring];
+    offset = ring_regs[ring].head;
+    for (int i = 0; i < issued[ring].size(); i++) begin
+      check(issued[ring][i].addr == old_base[ring] + offset,
+            $sformatf("ring %0d: burst %0d out at the stop starts at 0x%08h, 0x%08h expected", ring,
+                      i, issued[ring][i].addr, old_base[ring] + offset));
+      offset = (offset + 32'(issued[ring][i].records * RECORD_BYTES[ring])) % (32'd1 << size);
+      step += issued[ring][i].records;
+    end
+    stop_counted[ring] = 1'b1;
+    stop_step[ring]    = step;
+    stop_cycle[ring]   = cycle;
+    skip[ring] += step;
+    stop_lost[ring] += longint'(step);
+  endfunction
+
   function automatic bit burst_ready(int ring);
     if (ring == 0) begin
       return u_dma.address_free && u_dma.g_ring[0].u_ring.enable_q
@@ -195,15 +237,28 @@ module tb_kt_dma;
     if (!rst_n) begin
       error_stopped = '{default: 1'b0};
       address_open  = 1'b0;
+      stop_counted  = '{default: 1'b0};
+      for (int r = 0; r < RINGS; r++) issued[r].delete();
     end else begin
       if (awvalid && !address_open && awid < AXI_ID_W'(RINGS)) begin
         check(!error_stopped[int'(awid)],
               $sformatf("ring %0d: burst at 0x%08h after its error response", awid, awaddr));
+        presented_count[int'(awid)]++;
+        issued[int'(awid)].push_back('{
+            addr: awaddr,
+            records: (int'(awlen) + 1) * 8 / RECORD_BYTES[int'(awid)]
+        });
       end
       address_open = awvalid && !awready;
-      if (bvalid && bready && bresp != 2'b00 && bid < AXI_ID_W'(RINGS)) begin
-        error_stopped[int'(bid)] = 1'b1;
-        if (burst_ready(int'(bid))) error_with_burst_ready[int'(bid)]++;
+      if (bvalid && bready && bid < AXI_ID_W'(RINGS)) begin
+        if (bresp != 2'b00) begin
+          error_stopped[int'(bid)] = 1'b1;
+          if (burst_ready(int'(bid))) error_with_burst_ready[int'(bid)]++;
+          if (!stop_counted[int'(bid)]) take_stop(int'(bid));
+        end
+        check(issued[int'(bid)].size() != 0,
+              $sformatf("ring %0d: response without a burst", bid));
+        if (issued[int'(bid)].size() != 0) void'(issued[int'(bid)].pop_front());
       end
     end
   end
@@ -241,6 +296,7 @@ module tb_kt_dma;
         wready  = 1'b0;
       end else begin
         awready = $urandom_range(99) < aw_chance;
+        if (aw_budget >= 0) awready = aw_budget > 0;
         wready  = $urandom_range(99) < w_chance;
       end
       // a shown response stays until taken, and each ID answers in order
@@ -251,6 +307,7 @@ module tb_kt_dma;
           // A steered error response waits, up to STEER_WAIT cycles, for a cycle in which the
           // ring has a burst ready for the grant.
           if (responses[r].size() != 0 && responses[r][0].due <= cycle && stall_left == 0
+              && !hold_responses[r]
               && !(steer_errors && responses[r][0].resp != 2'b00 && !burst_ready(r)
                    && cycle < responses[r][0].due + longint'(STEER_WAIT))
               && (pick < 0 || $urandom_range(1) != 0)) begin
@@ -279,11 +336,11 @@ module tb_kt_dma;
   int                stream_chance_ppm;
   int                result_chance_ppm;
   int                result_burst;
+  int                stream_burst;
   bit                traffic;
   bit                host_paused;
   int                tail_chance;
   int unsigned       read_offset[RINGS];
-  bit                resync[RINGS];
   int                quiet[RINGS];
   int unsigned       err_pulses;
   int unsigned       wm_pulses[RINGS];
@@ -343,21 +400,6 @@ module tb_kt_dma;
       take_overflow(ring, bits);
       return;
     end
-    // After an error the records of the failed bursts are in neither ring.
-    if (resync[ring]) begin
-      int found;
-      found = -1;
-      for (int i = 0; i < expected[ring].size() && i < 64; i++) begin
-        if (expected[ring][i] == bits) begin
-          found = i;
-          break;
-        end
-      end
-      check(found >= 0, $sformatf("ring %0d: record after the error not among those sent", ring));
-      for (int i = 0; i < found; i++) void'(expected[ring].pop_front());
-      error_skipped[ring] += found;
-      resync[ring] = 1'b0;
-    end
     check(expected[ring].size() != 0, $sformatf("ring %0d: record with none outstanding", ring));
     if (expected[ring].size() != 0) begin
       bit [RESULT_W-1:0] want;
@@ -385,7 +427,8 @@ module tb_kt_dma;
     cycle++;
     if (rst_n) begin
       // new records
-      stream_valid = traffic && $urandom_range(999_999) < stream_chance_ppm;
+      stream_valid = (traffic && $urandom_range(999_999) < stream_chance_ppm) || stream_burst != 0;
+      if (stream_burst != 0) stream_burst--;
       stream_rec   = kt_srec_t'({$urandom, $urandom, $urandom, $urandom});
       stream_rec.kind = kt_srec_type_e'($urandom_range(2));
       if (stream_valid && global_cfg.dma_ctrl[0]) begin
@@ -411,6 +454,16 @@ module tb_kt_dma;
           if (quiet[r] >= QUIET_CYCLES || new_ring_seen[r]) begin
             read_up_to(1'(r), old_base[r], old_size[r], ring_regs[r].old_head);
             read_offset[r] = 0;
+            // the records of the bursts out at an error stop follow OLD_HEAD, counted in LOST
+            check(int'(skip[r]) <= expected[r].size(),
+                  $sformatf("ring %0d: %0d records to skip, %0d outstanding", r, skip[r],
+                            expected[r].size()));
+            for (int unsigned i = 0; i < skip[r] && expected[r].size() != 0; i++) begin
+              void'(expected[r].pop_front());
+            end
+            error_skipped[r] += skip[r];
+            skip[r] = 0;
+            stop_counted[r] = 1'b0;
             // a ring switched off discards what its FIFO held
             if (!global_cfg.dma_ctrl[r]) expected[r].delete();
             old_base[r] = ring_base[r];
@@ -455,14 +508,204 @@ module tb_kt_dma;
                 $sformatf("ring %0d: head moved after an error response", r));
         end
         if (ring_ovf[r]) ovf_pulses[r]++;
-        check(ring_regs[r].lost == lost_before[r] + 32'(ring_ovf[r]),
-              $sformatf("ring %0d: LOST moved without its pulse", r));
+        begin
+          int step;
+          step = stop_counted[r] && stop_cycle[r] == cycle - 1 ? stop_step[r] : 0;
+          check(ring_regs[r].lost == lost_before[r] + 32'(ring_ovf[r]) + 32'(step),
+                $sformatf("ring %0d: LOST %0d after %0d, with an OVF pulse %0d and a stop of %0d",
+                          r, ring_regs[r].lost, lost_before[r], ring_ovf[r], step));
+        end
         head_before[r] = ring_regs[r].head;
         failed_before[r] = ring_failed[r];
         lost_before[r] = ring_regs[r].lost;
       end
     end
   end
+
+  // directed cases with AWREADY held low
+
+  // one record into a ring, in the next cycle
+  task automatic send_one(int ring);
+    if (ring == 0) stream_burst = 1;
+    else result_burst = 1;
+    @(posedge clk);
+    #3;
+  endtask
+
+  task automatic wait_presented(int ring, int unsigned count, string what);
+    int guard;
+    guard = 0;
+    while (presented_count[ring] < count && guard < 400) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(presented_count[ring] >= count, $sformatf("ring %0d: %s", ring, what));
+  endtask
+
+  // Bursts of one record each: `accepted` of them are taken at once, the first gets `resp`, and
+  // the next one's address waits for AWREADY across that response and for 60 cycles more. It must
+  // then still be taken, write its data and get its response, while HEAD stays at the failed
+  // burst and LOST takes all of them.
+  task automatic error_behind_address(int ring, int accepted, bit [1:0] resp, bit second_fails);
+    int unsigned mark;
+    int unsigned err_mark;
+    bit [31:0]   head_mark;
+    bit [31:0]   lost_mark;
+    bit [31:0]   waiting_addr;
+    longint      response_cycle;
+    int          guard;
+
+    drain();
+    aw_chance = 100;
+    w_chance = 100;
+    response_delay_max = 0;
+    hold_responses[ring] = 1'b1;
+    fail_resp[ring] = resp;
+    fail_countdown[ring] = 1;
+    aw_budget = accepted;
+    mark = presented_count[ring];
+    for (int i = 0; i <= accepted; i++) begin
+      send_one(ring);
+      wait_presented(ring, mark + i + 1, $sformatf("burst %0d of the error case never came", i));
+    end
+    guard = 0;
+    while (responses[ring].size() < accepted && guard < 400) begin
+      @(posedge clk);
+      guard++;
+    end
+    @(negedge clk);
+    check(responses[ring].size() == accepted && outstanding[ring] == accepted,
+          $sformatf("ring %0d: %0d bursts taken, %0d expected", ring, outstanding[ring], accepted));
+    check(awvalid && awid == AXI_ID_W'(ring) && !awready,
+          $sformatf("ring %0d: no address waiting for AWREADY", ring));
+    waiting_addr = awaddr;
+    head_mark = ring_regs[ring].head;
+    lost_mark = ring_regs[ring].lost;
+    err_mark = err_pulses;
+
+    // the error response, then the address still waits
+    hold_responses[ring] = 1'b0;
+    guard = 0;
+    while (!stop_counted[ring] && guard < 400) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(stop_counted[ring], $sformatf("ring %0d: error response never came", ring));
+    response_cycle = stop_cycle[ring];
+    repeat (60) begin
+      @(negedge clk);
+      check(awvalid && awid == AXI_ID_W'(ring) && awaddr == waiting_addr,
+            $sformatf("ring %0d: address 0x%08h withdrawn after the error response", ring,
+                      waiting_addr));
+    end
+    if (second_fails) fail_countdown[ring] = 1;
+    aw_budget = -1;
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+
+    check(accepted_cycle[ring] > response_cycle,
+          $sformatf("ring %0d: waiting address taken in %0d, error response in %0d", ring,
+                    accepted_cycle[ring], response_cycle));
+    check(issued[ring].size() == 0 && outstanding[ring] == 0 && responses[ring].size() == 0,
+          $sformatf("ring %0d: %0d bursts left without a response", ring, issued[ring].size()));
+    check(stop_step[ring] == accepted + 1,
+          $sformatf("ring %0d: %0d records out at the stop, %0d expected", ring, stop_step[ring],
+                    accepted + 1));
+    check(ring_regs[ring].lost == lost_mark + 32'(accepted + 1),
+          $sformatf("ring %0d: LOST %0d after the stop, %0d before, %0d records out", ring,
+                    ring_regs[ring].lost, lost_mark, accepted + 1));
+    check(ring_regs[ring].head == head_mark,
+          $sformatf("ring %0d: HEAD 0x%08h, 0x%08h at the stop", ring, ring_regs[ring].head,
+                    head_mark));
+    check(waiting_addr == old_base[ring] + ((head_mark + 32'(accepted * RECORD_BYTES[ring]))
+                                            % (32'd1 << old_size[ring])),
+          $sformatf("ring %0d: waiting burst at 0x%08h, not the last record of the stop", ring,
+                    waiting_addr));
+    check(err_pulses == err_mark + 1 + int'(second_fails),
+          $sformatf("ring %0d: %0d DMA_ERR pulses", ring, err_pulses - err_mark));
+
+    // restart, then records reach the new ring from offset 0
+    configure(ring, (ring == 0 ? 32'h1500_0000 : 32'h2500_0000) + 32'(accepted) * 32'h0001_0000,
+              12, 1'b1);
+    wait_settled();
+    check(ring_regs[ring].old_head == head_mark,
+          $sformatf("ring %0d: OLD_HEAD 0x%08h, HEAD was 0x%08h", ring, ring_regs[ring].old_head,
+                    head_mark));
+    for (int i = 0; i < 3; i++) send_one(ring);
+    repeat (300) @(posedge clk);
+    check(ring_regs[ring].head == 32'(3 * RECORD_BYTES[ring]),
+          $sformatf("ring %0d: HEAD 0x%08h in the new ring", ring, ring_regs[ring].head));
+    aw_chance = 50;
+    w_chance = 25;
+    response_delay_max = 20;
+  endtask
+
+  // A burst's address waits for AWREADY while a commit changes its ring, either from before the
+  // change or rising in the first cycle of the new settings. The old ring must stay loaded for
+  // as long as the address waits, the burst then goes to the old ring, and OLD_HEAD takes its
+  // end.
+  task automatic change_behind_address(int ring, bit rise_with_change, bit [31:0] base);
+    int unsigned mark;
+    bit [31:0]   head_mark;
+    bit [31:0]   old_head_mark;
+    bit [31:0]   waiting_addr;
+    bit [31:0]   region;
+    int          region_size;
+    int          guard;
+
+    drain();
+    aw_chance = 100;
+    w_chance = 100;
+    response_delay_max = 0;
+    head_mark = ring_regs[ring].head;
+    old_head_mark = ring_regs[ring].old_head;
+    region = old_base[ring];
+    region_size = old_size[ring];
+    aw_budget = 0;
+    mark = presented_count[ring];
+    send_one(ring);
+    if (rise_with_change) begin
+      guard = 0;
+      @(negedge clk);
+      while (!u_dma.grant[ring] && guard < 400) begin
+        @(negedge clk);
+        guard++;
+      end
+      check(u_dma.grant[ring], $sformatf("ring %0d: no grant for the change case", ring));
+      configure(ring, base, 12, 1'b1);
+      @(negedge clk);
+      check(awvalid && awid == AXI_ID_W'(ring) && presented_count[ring] == mark + 1,
+            $sformatf("ring %0d: address not rising with the new settings", ring));
+    end else begin
+      wait_presented(ring, mark + 1, "no address for the change case");
+      configure(ring, base, 12, 1'b1);
+      @(negedge clk);
+    end
+    waiting_addr = awaddr;
+    check(waiting_addr == region + head_mark,
+          $sformatf("ring %0d: waiting address 0x%08h, 0x%08h expected", ring, waiting_addr,
+                    region + head_mark));
+    repeat (300) begin
+      @(negedge clk);
+      check(awvalid && awaddr == waiting_addr && ring_regs[ring].head == head_mark
+            && ring_regs[ring].old_head == old_head_mark,
+            $sformatf("ring %0d: loaded while its address 0x%08h waits (HEAD 0x%08h OLD_HEAD 0x%08h)",
+                      ring, waiting_addr, ring_regs[ring].head, ring_regs[ring].old_head));
+    end
+    aw_budget = -1;
+    wait_settled();
+    check(ring_regs[ring].old_head == (head_mark + 32'(RECORD_BYTES[ring]))
+                                      % (32'd1 << region_size),
+          $sformatf("ring %0d: OLD_HEAD 0x%08h after the waiting burst, 0x%08h expected", ring,
+                    ring_regs[ring].old_head, head_mark + 32'(RECORD_BYTES[ring])));
+    for (int i = 0; i < 2; i++) send_one(ring);
+    repeat (300) @(posedge clk);
+    check(ring_regs[ring].head == 32'(2 * RECORD_BYTES[ring]),
+          $sformatf("ring %0d: HEAD 0x%08h in the new ring", ring, ring_regs[ring].head));
+    aw_chance = 50;
+    w_chance = 25;
+    response_delay_max = 20;
+  endtask
 
   // scenarios
 
@@ -520,8 +763,9 @@ module tb_kt_dma;
       read_offset[r] = 0;
       head_before[r] = 0;
       lost_before[r] = 0;
-      resync[r] = 1'b0;
       lost_since_reset[r] = 0;
+      stop_lost[r] = 0;
+      skip[r] = 0;
     end
     @(negedge clk);
     check(!awvalid && !wvalid, "AXI valid in the first cycle after reset");
@@ -544,12 +788,14 @@ module tb_kt_dma;
     host_paused = 1'b0;
     tail_chance = 30;
     aw_chance = 50;
+    aw_budget = -1;
     w_chance = 25;
     stall_per_million = 0;
     response_delay_max = 20;
     stream_valid = 1'b0;
     result_valid = 1'b0;
     result_burst = 0;
+    stream_burst = 0;
     stream_rec = '0;
     result = '0;
     ring_tail = '0;
@@ -650,14 +896,12 @@ module tb_kt_dma;
     reads_mark = read_count[1];
     repeat (3000) @(posedge clk);
     check(read_count[1] > reads_mark, "result ring stopped with the stream ring");
-    resync[0] = 1'b1;
     configure(0, 32'h1003_0000, 12, 1'b1);
     wait_settled();
     fail_resp[1] = 2'b11;
     fail_countdown[1] = 5;
     repeat (3000) @(posedge clk);
     check(failures_sent[1] == 1, "no result burst failed");
-    resync[1] = 1'b1;
     configure(1, 32'h2003_0000, 12, 1'b1);
     wait_settled();
     repeat (2000) @(posedge clk);
@@ -685,7 +929,6 @@ module tb_kt_dma;
         guard++;
       end
       repeat (400) @(posedge clk);
-      resync[0] = 1'b1;
       configure(0, 32'h1004_0000 + 32'(i % 4) * 32'h0001_0000, 14, 1'b1);
       wait_settled();
     end
@@ -723,6 +966,17 @@ module tb_kt_dma;
     response_delay_max = 20;
     w_chance = 25;
 
+    // an address waiting for AWREADY across an error response and across a ring change
+    error_behind_address(0, 1, 2'b10, 1'b0);
+    error_behind_address(0, 3, 2'b11, 1'b1);
+    error_behind_address(1, 1, 2'b11, 1'b0);
+    error_behind_address(1, 2, 2'b10, 1'b1);
+    change_behind_address(0, 1'b0, 32'h1600_0000);
+    change_behind_address(0, 1'b1, 32'h1700_0000);
+    change_behind_address(1, 1'b0, 32'h2600_0000);
+    change_behind_address(1, 1'b1, 32'h2700_0000);
+    traffic = 1'b1;
+
     // a ring switched off and on again
     configure(1, 32'h2200_0000, 12, 1'b0);
     wait_settled();
@@ -752,13 +1006,11 @@ module tb_kt_dma;
     for (int r = 0; r < RINGS; r++) begin
       check(expected[r].size() == 0, $sformatf("ring %0d: %0d records never arrived", r,
                                                 expected[r].size()));
-      check(error_skipped[r] <= 64 * failures_sent[r],
-            $sformatf("ring %0d: %0d records gone after %0d errors", r, error_skipped[r],
-                      failures_sent[r]));
+      check(skip[r] == 0, $sformatf("ring %0d: %0d records of a stop never skipped", r, skip[r]));
       check(wm_pulses[r] != 0, $sformatf("ring %0d: no watermark pulse", r));
-      check(longint'(ring_regs[r].lost) == lost_since_reset[r],
-            $sformatf("ring %0d: LOST %0d, overflow records count %0d", r, ring_regs[r].lost,
-                      lost_since_reset[r]));
+      check(longint'(ring_regs[r].lost) == lost_since_reset[r] + stop_lost[r],
+            $sformatf("ring %0d: LOST %0d, overflow records count %0d and stops %0d", r,
+                      ring_regs[r].lost, lost_since_reset[r], stop_lost[r]));
     end
     $display("tb_kt_dma: stream %0d sent %0d read, %0d overflow records for %0d lost",
              sent[0], read_count[0], overflow_records[0], overflow_lost[0]);
