@@ -630,7 +630,7 @@ Offset  Name             Access  Reset  Meaning
 ======  ===============  ======  =====  ====================================================
 0x0C0   STREAM_HEAD      RO      0      byte offset up to which the stream ring is written
 0x0C4   STREAM_TAIL      RW      0      byte offset up to which software has read
-0x0C8   STREAM_LOST      RO      0      stream records dropped
+0x0C8   STREAM_LOST      RO      0      stream records lost at the FIFO input or by an error stop
 0x0CC   STREAM_OLD_HEAD  RO      0      final head of the previous stream ring
 0x0D0   RESULT_HEAD      RO      0      as above, result ring
 0x0D4   RESULT_TAIL      RW      0
@@ -2551,7 +2551,9 @@ rings have a burst ready, they take turns. Write data follows the address
 order, and a burst's data can be offered before its address has been
 accepted (AXI4 allows this).
 
-A burst is *outstanding* from its address handshake to its response. Each
+A burst is *outstanding* from the cycle in which its AWVALID rises to its
+response, so an address that still waits for AWREADY counts toward the four
+and is waited for wherever a ring waits for its outstanding bursts. Each
 ring has its own ID, so its responses return in order, and HEAD advances by
 a burst's bytes in the cycle after that burst's OKAY response.
 
@@ -2569,25 +2571,42 @@ results wait in an input stage in front of it. A burst of up to ten results
 in consecutive cycles therefore fits when the FIFO has room. For the result ring, *full*
 means that this input stage is full.
 
-Records are lost at the FIFO input only. A record that finds its ring's FIFO
-full is dropped and counted: LOST increases by one (saturating at
-2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. After a loss, an overflow
+Records are lost at the FIFO input and by an error stop (below). A record
+that finds its ring's FIFO full is dropped and counted: LOST increases by
+one (saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. After a loss, an overflow
 record is written into the FIFO in the first cycle in which the FIFO has
 room and no record arrives. It counts the records lost since the previous
 overflow record (saturating at 2^48 - 1). A record that arrives before the
 overflow record is written is lost and counted as well, so the overflow
 record always comes before the first record kept after a loss. A model
-therefore checks a ring as the expected sequence in which each run of lost
-records is replaced by one overflow record holding the run's length.
+therefore checks a ring as the expected sequence in which each run of
+records lost at the FIFO input is replaced by one overflow record holding
+the run's length.
 
 An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
-burst whose response and every earlier one were OKAY, no further burst is
-issued to the ring, and the responses of its other outstanding bursts are
+burst whose response and every earlier one were OKAY, and no further burst
+is issued to the ring. The bursts outstanding at the error response, the
+failed one included, hold the records from HEAD up to the end of the last
+burst issued, at most four bursts in four 128-byte blocks. Each of them is
+still completed as AXI4 requires. An address that waits for AWREADY stays
+presented until it is accepted, all data are sent, and every response is
 taken and ignored, except that each error among them also sets DMA_ERR.
-The records of those bursts are not written again to any
-ring. Its other records keep entering the FIFO and are lost once it is
-full. The other ring goes on. A commit that changes the stopped ring's
+In the cycle after the error response LOST increases by the number of
+records in these bursts, and no overflow record stands for them. They are
+not written again to any ring.
+
+These bursts are the only writes to the ring past HEAD. With n the records
+that LOST took at the stop, the n records from HEAD may or may not have been
+written, and no other byte of the ring changes. For example, when the
+stream ring's burst at offset 0x100 of 3 records gets SLVERR while a burst
+of 2 records has been accepted and one of 3 records waits for AWREADY,
+HEAD stays at 0x100, the waiting burst is still accepted and written at
+0x150, LOST increases by 8, and bytes 0x100 to 0x17F may hold any of the
+three bursts' data.
+
+The stopped ring's other records keep entering the FIFO and are lost once
+it is full. The other ring goes on. A commit that changes the stopped ring's
 settings restarts it as below.
 
 While a ring is disabled in DMA_CTRL, its records are discarded at the FIFO
@@ -2601,11 +2620,12 @@ enable bit differs from what kt_dma has loaded; the watermarks apply at once
 and change nothing else. A ring change goes through these steps (second
 design review, R2-3):
 
-1. kt_dma issues no further burst to the old ring from w + 2 (one can still
-   go out in w + 1). A burst whose address has been accepted still sends all
-   its data.
-2. It waits until every outstanding burst of the ring has its response. OKAY
-   responses still move HEAD.
+1. kt_dma issues no further burst to the old ring from w + 2 (AWVALID of one
+   can still rise in w + 1). Every burst already issued is completed. Its
+   address stays presented until AWREADY, and all its data are sent.
+2. It waits until every outstanding burst of the ring has its response,
+   also one whose address still waits for AWREADY. OKAY responses still
+   move HEAD.
 3. It copies HEAD to OLD_HEAD, loads the new base, size and enable, and sets
    HEAD to 0. kt_regs sets the ring's TAIL to 0 when it accepts the commit.
 4. The records that were in the FIFO, or that arrived meanwhile, are written
@@ -2613,6 +2633,8 @@ design review, R2-3):
    are discarded, and so is an overflow count not yet written into the FIFO
    (LOST still counts the records it stood for).
 
+No burst of the old ring is presented, written or answered after step 3,
+so the old ring's memory is free from the cycle in which OLD_HEAD is loaded.
 A ring stopped by an error goes through the same steps. Otherwise the old
 ring's late responses would move the new ring's HEAD over bytes never
 written there, and the old ring's last records would never be reported.
@@ -2667,8 +2689,17 @@ TAIL write and HEAD advance in one cycle           the room seen in that cycle u
                                                    TAIL
 Record arrives as a FIFO entry is read             the entry read does not make room in that
                                                    cycle
-Ring change while an error stops the same ring     one change: the remaining responses are
-                                                   taken, then OLD_HEAD is loaded
+Ring change while an error stops the same ring     one change: every burst issued before
+                                                   the stop, a waiting address included, is
+                                                   completed and answered, then OLD_HEAD is
+                                                   loaded with the HEAD of the stop
+Error response while the same ring's next address  the address stays until accepted, the
+waits for AWREADY                                  burst is written and answered, and LOST
+                                                   counts its records with the failed
+                                                   burst's
+Ring change while the ring's address waits for     the change waits for that burst's
+AWREADY, from before w + 2                         response, and the burst goes to the old
+                                                   ring
 Error response and ring change of the other ring   independent, each ring follows its own
                                                    rules
 Error response and a burst ready for the same      the burst is not issued, the ring stops in

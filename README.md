@@ -63,8 +63,9 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 - The record stream: a four-way time-ordered merge with epoch markers, status and overflow
   records, correct across the 64-bit timestamp wrap.
 - kt_dma: 256-record stream FIFO in SRAM, the stream ring and the result ring over AXI4 with
-  INCR bursts, at most four outstanding, heads after OKAY, watermarks, loss counts, error stop
-  per ring and ring changes that drain first and keep OLD_HEAD.
+  INCR bursts, at most four outstanding (counted from AWVALID), heads after OKAY, watermarks,
+  loss counts, an error stop per ring that completes the bursts still out and counts their
+  records in LOST, and ring changes that drain first and keep OLD_HEAD.
 - The register bank: shadow and active copies, commits checked against every rule of the
   specification, disjoint commits pending together, epochs, shadow locks, kt_fin reservations,
   sticky W1C status, the interrupt line and tear-free result and statistics windows, with the
