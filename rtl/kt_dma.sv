@@ -293,12 +293,6 @@ module kt_dma
             head: head[ring]
         };
     assign response[ring] = bvalid_i && bready_q && bid_i == AXI_ID_W'(ring);
-
-    // A presented address is already one of the ring's outstanding bursts, so the ring's settings
-    // never load under it and an error stop counts its records.
-    `KT_ASSERT(presented_outstanding,
-               awvalid_q && awid_q == AXI_ID_W'(ring) |-> u_ring.pending_q != '0)
-    `KT_ASSERT_NEVER(load_under_address, awvalid_q && awid_q == AXI_ID_W'(ring) && u_ring.load)
   end
 
   assign dma_err_o = |ring_error;
@@ -472,5 +466,14 @@ module kt_dma
 
   `KT_ASSERT_NEVER(command_overflow, |grant && commands_q == (COMMAND_W + 1)'(COMMANDS))
   `KT_ASSERT_KNOWN(axi_valid_known, {awvalid_o, wvalid_o, bready_o})
+
+  // A presented address is already one of its ring's outstanding bursts, so the ring's settings
+  // never load under it and an error stop counts its records.
+  for (genvar ring = 0; ring < RINGS; ring++) begin : g_ring_checks
+    `KT_ASSERT(presented_outstanding,
+               awvalid_q && awid_q == AXI_ID_W'(ring) |-> g_ring[ring].u_ring.pending_q != '0)
+    `KT_ASSERT_NEVER(load_under_address,
+                     awvalid_q && awid_q == AXI_ID_W'(ring) && g_ring[ring].u_ring.load)
+  end
 
 endmodule

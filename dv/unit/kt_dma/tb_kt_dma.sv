@@ -987,7 +987,15 @@ module tb_kt_dma;
 
     // reset in mid-burst, memory reset with the block, then traffic from the first cycle after
     repeat (200) @(posedge clk);
-    while (outstanding[0] + outstanding[1] == 0) @(posedge clk);
+    begin
+      int guard;
+      guard = 0;
+      while (outstanding[0] + outstanding[1] == 0 && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(outstanding[0] + outstanding[1] != 0, "no burst in flight for the reset");
+    end
     #4;
     apply_reset();
     check(ring_regs == '0, "ring registers after a reset in traffic");
