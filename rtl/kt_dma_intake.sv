@@ -51,6 +51,8 @@ module kt_dma_intake
   logic                         lost_saturated;
   lost_info_t                   lost_info_q;
   logic       [           31:0] lost_total_q;
+  logic       [           32:0] lost_stop_kept;
+  logic       [           32:0] lost_stop_dropped;
   logic       [           32:0] lost_stop_sum;
   logic                         lost_q;
 
@@ -145,10 +147,13 @@ module kt_dma_intake
     end
   end
 
-  assign lost_saturated = &chunk_full_q;
+  assign lost_saturated    = &chunk_full_q;
 
-  // The stop's sum is formed from flops, so the late error response only picks it.
-  assign lost_stop_sum  = 33'(lost_total_q) + 33'(stop_records_i) + 33'(drop);
+  // Both sums of a stop are formed from flops, and the drop and the late error response only
+  // pick one, so neither runs through the 33-bit carry.
+  assign lost_stop_kept    = 33'(lost_total_q) + 33'(stop_records_i);
+  assign lost_stop_dropped = 33'(lost_total_q) + 33'(stop_records_i) + 33'd1;
+  assign lost_stop_sum     = drop ? lost_stop_dropped : lost_stop_kept;
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
