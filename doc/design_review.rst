@@ -498,7 +498,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-22
      - kt_dma: AWVALID of burst K + 1 of a ring is up and not yet accepted when burst K's error response comes. AXI4 keeps AWVALID until it is accepted, so K + 1 is written past HEAD into the stopped ring, and the specification does not say whether LOST counts its records. A burst whose AWVALID rises in w + 1 of a ring change and waits longer than the drain can likewise complete after HEAD has moved to the new base.
      - medium
-     - A burst is outstanding from the cycle in which its AWVALID rises. kt_dma already counted it so from the grant, so the ring change's drain waited for an address not yet accepted, and only the specification's text was wrong there. It now says so, and that no burst of the old ring is presented, written or answered once OLD_HEAD is loaded. After an error stop every outstanding burst, a waiting address included, is still accepted, written and answered, HEAD does not move over it, and LOST increases by the records from HEAD to the end of the last burst issued in the cycle after the error response, with no overflow record. Those records are the only bytes past HEAD that may have been written (Watermark, loss and errors, Ring change, Requests that meet).
+     - A burst is outstanding from the cycle in which its AWVALID rises. kt_dma already counted it so from the grant, so the ring change's drain waited for an address not yet accepted, and only the specification's text was wrong there. It now says so, and that no burst of the old ring is presented, written or answered once OLD_HEAD is loaded. After an error stop every outstanding burst, a waiting address included, is still accepted, written and answered, HEAD does not move over it, and LOST increases by the records from HEAD to the end of the last burst issued two cycles after the error response, with no overflow record. Those records are the only bytes past HEAD that may have been written (Watermark, loss and errors, Ring change, Requests that meet).
      - kt_dma unit testbench: AWREADY held low so that an address waits from before the error response to 60 cycles after it (both rings, with one, two or three bursts accepted ahead of it, twice with the waiting burst failing too), and for 300 cycles of a ring change's drain, waiting from before the change or rising in its first cycle. LOST's step is checked at every error response of the random scenarios as well. The error cases fail on the earlier RTL. The change cases pass there too and fail on a copy whose drain ignores an address not yet accepted. Assertions presented_outstanding, load_under_address, head_held_when_stopped and in_flight_exact.
    * - R10-23
      - Time interval B's first stamp after reset is not checked for skipped edges. If the first edge of B falls in a disarm gap and a late arm captures the next one, the interval is wrong by one period of B and not flagged.

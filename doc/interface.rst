@@ -2592,8 +2592,9 @@ burst issued, at most four bursts in four 128-byte blocks. Each of them is
 still completed as AXI4 requires. An address that waits for AWREADY stays
 presented until it is accepted, all data are sent, and every response is
 taken and ignored, except that each error among them also sets DMA_ERR.
-In the cycle after the error response LOST increases by the number of
-records in these bursts, and no overflow record stands for them. They are
+Two cycles after the error response, one cycle after DMA_ERR is set, LOST
+increases by the number of records in these bursts, and no overflow record
+stands for them. They are
 not written again to any ring.
 
 These bursts are the only writes to the ring past HEAD. With n the records
@@ -2734,6 +2735,7 @@ result.
 A stream record enters kt_dma's FIFO in the cycle after the merge releases
 it, and a result in the cycle after kt_fin presents it. A ring's HEAD, LOST
 and OLD_HEAD change in the cycle after the response, loss or drain that
-moves them. The pulses to STREAM_WM, RESULT_WM, the OVF bits and DMA_ERR
+moves them, except that LOST takes the records of an error stop one cycle
+later (Watermark, loss and errors). The pulses to STREAM_WM, RESULT_WM, the OVF bits and DMA_ERR
 come in that same cycle, and the watermark pulse uses the TAIL of that
 cycle.

@@ -149,8 +149,7 @@ module kt_dma_intake
 
   assign lost_saturated    = &chunk_full_q;
 
-  // Both sums of a stop are formed from flops, and the drop and the late error response only
-  // pick one, so neither runs through the 33-bit carry.
+  // Both sums of a stop are formed from flops, and the drop only picks one.
   assign lost_stop_kept    = 33'(lost_total_q) + 33'(stop_records_i);
   assign lost_stop_dropped = 33'(lost_total_q) + 33'(stop_records_i) + 33'd1;
   assign lost_stop_sum     = drop ? lost_stop_dropped : lost_stop_kept;

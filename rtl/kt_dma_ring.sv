@@ -44,7 +44,6 @@ module kt_dma_ring
   localparam int unsigned BURST_RECORDS = BOUNDARY >> RECORD_SHIFT;
   localparam int unsigned PENDING_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned SLOT_W = $clog2(OUTSTANDING);
-  localparam int unsigned SPAN_W = $clog2(OUTSTANDING * BOUNDARY) + 1;
   localparam logic [4:0] SIZE_RESET = 5'd12;
 
   if (HALF_W > SIZE_MIN) begin : g_half_check
@@ -77,7 +76,9 @@ module kt_dma_ring
   logic                        change;
   logic                        drained;
   logic                        load;
-  logic [     SPAN_W-1:0]      in_flight_bytes;
+  logic [            5:0]      out_records;
+  logic                        stop_q;
+  logic [            5:0]      stop_records_q;
   logic                        failing;
   logic [   OFFSET_W-1:0]      burst_bytes;
   logic [   OFFSET_W-1:0]      next_block;
@@ -143,11 +144,20 @@ module kt_dma_ring
       : {issue_q[OFFSET_W-1:BOUNDARY_W], issue_q[BOUNDARY_W-1:0] + BOUNDARY_W'(burst_bytes)};
   assign acked_bytes = OFFSET_W'(slot_records_q[slot_read_q]) << RECORD_SHIFT;
 
-  // Records of the bursts not yet answered OKAY, from the head up to the issue offset. At most four
-  // bursts of one 128-byte block each are out, so the low bits of both offsets give the span.
-  assign in_flight_bytes = issue_q[SPAN_W-1:0] - head_q[SPAN_W-1:0];
-  assign stop_o = failing && !stopped_q;
-  assign stop_records_o = 6'(in_flight_bytes >> RECORD_SHIFT);
+  // Records of the bursts not yet answered, from the head up to the issue offset, summed from the
+  // slots. The sum and the stop are registered, so LOST takes them a cycle after DMA_ERR rises and
+  // neither the slot sum nor the error response sits in front of LOST's carry.
+  always_comb begin
+    out_records = '0;
+    for (int unsigned count = 0; count < OUTSTANDING; count++) begin
+      if (PENDING_W'(count) < pending_q) begin
+        out_records += 6'(slot_records_q[SLOT_W'(slot_read_q+SLOT_W'(count))]);
+      end
+    end
+  end
+
+  assign stop_o         = stop_q;
+  assign stop_records_o = stop_records_q;
 
   // settings, pointers and outstanding bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,13 +178,18 @@ module kt_dma_ring
       slot_records_q <= '0;
       room_q         <= '0;
       settle_q       <= 1'b0;
+      stop_q         <= 1'b0;
+      stop_records_q <= '0;
     end else begin
-      room_q   <= room;
-      settle_q <= 1'b0;
+      stop_q         <= failing && !stopped_q;
+      stop_records_q <= out_records;
 
-      moved_q  <= 1'b0;
-      error_q  <= 1'b0;
-      flush_q  <= 1'b0;
+      room_q         <= room;
+      settle_q       <= 1'b0;
+
+      moved_q        <= 1'b0;
+      error_q        <= 1'b0;
+      flush_q        <= 1'b0;
 
       if (grant_i) begin
         issue_q                      <= issue_next;
@@ -256,18 +271,6 @@ module kt_dma_ring
 
   assign fill = (head_q - OFFSET_W'(tail_i)) & mask;
 
-  // bytes of the bursts granted and not yet answered, from their slots
-  logic [OFFSET_W-1:0] slot_bytes;
-
-  always_comb begin
-    slot_bytes = '0;
-    for (int unsigned count = 0; count < OUTSTANDING; count++) begin
-      if (PENDING_W'(count) < pending_q) begin
-        slot_bytes += OFFSET_W'(slot_records_q[SLOT_W'(slot_read_q + SLOT_W'(count))])
-            << RECORD_SHIFT;
-      end
-    end
-  end
 
   always_comb begin
     least_ref = OFFSET_W'(to_boundary);
@@ -302,9 +305,8 @@ module kt_dma_ring
   `KT_ASSERT(issue_step, grant_i |-> issue_next == ((issue_q + burst_bytes) & mask))
   // The issue offset runs ahead of the head by exactly the bursts out, so the count of a stop is
   // the records of the failed burst and of every burst granted after it.
-  `KT_ASSERT(
-      in_flight_exact,
-      !stopped_q |-> ((issue_q - head_q) & mask) == slot_bytes && OFFSET_W'(in_flight_bytes) == slot_bytes)
+  `KT_ASSERT(in_flight_exact,
+             !stopped_q |-> ((issue_q - head_q) & mask) == OFFSET_W'(out_records) << RECORD_SHIFT)
 
   // a burst never runs past the ring's end or a 128-byte boundary
   `KT_ASSERT(burst_inside,

@@ -510,7 +510,7 @@ module tb_kt_dma;
         if (ring_ovf[r]) ovf_pulses[r]++;
         begin
           int step;
-          step = stop_counted[r] && stop_cycle[r] == cycle - 1 ? stop_step[r] : 0;
+          step = stop_counted[r] && stop_cycle[r] == cycle - 2 ? stop_step[r] : 0;
           check(ring_regs[r].lost == lost_before[r] + 32'(ring_ovf[r]) + 32'(step),
                 $sformatf("ring %0d: LOST %0d after %0d, with an OVF pulse %0d and a stop of %0d",
                           r, ring_regs[r].lost, lost_before[r], ring_ovf[r], step));
