@@ -2573,15 +2573,15 @@ means that this input stage is full.
 
 Records are lost at the FIFO input and by an error stop (below). A record
 that finds its ring's FIFO full is dropped and counted: LOST increases by
-one (saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. After a loss, an overflow
-record is written into the FIFO in the first cycle in which the FIFO has
-room and no record arrives. It counts the records lost since the previous
-overflow record (saturating at 2^48 - 1). A record that arrives before the
-overflow record is written is lost and counted as well, so the overflow
-record always comes before the first record kept after a loss. A model
-therefore checks a ring as the expected sequence in which each run of
-records lost at the FIFO input is replaced by one overflow record holding
-the run's length.
+one (saturating at 2^32 - 1), and STREAM_OVF (RESULT_OVF) is set. After a
+loss, an overflow record is written into the FIFO in the first cycle in
+which the FIFO has room and no record arrives. It counts the records lost
+since the previous overflow record (saturating at 2^48 - 1). A record that
+arrives before the overflow record is written is lost and counted as well,
+so the overflow record always comes before the first record kept after a
+loss. A model therefore checks a ring as the expected sequence in which each
+run of records lost at the FIFO input is replaced by one overflow record
+holding the run's length.
 
 An error response (SLVERR or DECERR, or EXOKAY, which a plain write must not
 get) stops that ring. DMA_ERR is set, HEAD stays at the end of the last
@@ -2594,8 +2594,7 @@ presented until it is accepted, all data are sent, and every response is
 taken and ignored, except that each error among them also sets DMA_ERR.
 Two cycles after the error response, one cycle after DMA_ERR is set, LOST
 increases by the number of records in these bursts, and no overflow record
-stands for them. They are
-not written again to any ring.
+stands for them. They are not written again to any ring.
 
 These bursts are the only writes to the ring past HEAD. With n the records
 that LOST took at the stop, the n records from HEAD may or may not have been
@@ -2736,6 +2735,6 @@ A stream record enters kt_dma's FIFO in the cycle after the merge releases
 it, and a result in the cycle after kt_fin presents it. A ring's HEAD, LOST
 and OLD_HEAD change in the cycle after the response, loss or drain that
 moves them, except that LOST takes the records of an error stop one cycle
-later (Watermark, loss and errors). The pulses to STREAM_WM, RESULT_WM, the OVF bits and DMA_ERR
-come in that same cycle, and the watermark pulse uses the TAIL of that
-cycle.
+later (Watermark, loss and errors). The pulses to STREAM_WM, RESULT_WM, the
+OVF bits and DMA_ERR come in that same cycle, and the watermark pulse uses
+the TAIL of that cycle.
