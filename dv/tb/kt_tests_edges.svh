@@ -4,15 +4,18 @@
 // error form four raw streaming channels write a 16 KB ring, and the memory
 // holds the write data with two bursts out and a third address waiting, then
 // answers the oldest with SLVERR while it keeps AWREADY low, and takes the
-// waiting address only 40 cycles after that response. AXI4 keeps AWVALID up
-// until it is taken, so that burst is written past HEAD into the stopped ring
-// and its records must be counted in LOST. In the change form one raw
+// waiting address only 40 cycles after that response. That burst is still
+// taken, written past HEAD into the stopped ring and answered, and STREAM_LOST
+// takes the records of every burst out at the response, the waiting one
+// included, two cycles after it. Those bursts must lie in the records from
+// HEAD to the end of the last one issued. In the change form one raw
 // streaming channel on an input locked to its ticks writes the ring. AWREADY
 // is held low with no burst out and an address waiting, or the commit is
 // timed so that an address rises in w + 1, a commit moves STREAM_BASE, and
-// AWREADY stays low for 600 cycles after it. No burst of the old ring may be taken
-// after OLD_HEAD has been loaded, and records written past OLD_HEAD must be
-// counted in LOST.
+// AWREADY stays low for 600 cycles after it. The waiting burst goes to the old
+// ring, OLD_HEAD is loaded only after its response and covers it, nothing of
+// the old ring is presented, written or answered after that, and LOST does
+// not move.
 class kt_test_ring_waiting extends kt_stream_test;
   localparam int unsigned ROUNDS = 6;
   localparam int unsigned ADDRESS_WAIT = 40;
@@ -63,7 +66,15 @@ class kt_test_ring_waiting extends kt_stream_test;
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
     env.wait_cycles(5_000);
-    stop_and_drain(4'b1111, scenario);
+    if (scenario == "ring_error_waiting_address") begin
+      stop_and_drain(4'b1111, scenario, 1'b0);
+      env.check(rings.rings[0].lost == lost_seen && rings.rings[0].overflow_records == 0,
+                $sformatf("%s: STREAM_LOST %0d at the end, %0d after the last stop, %0d overflow records", scenario,
+                          rings.rings[0].lost, lost_seen, rings.rings[0].overflow_records));
+      check_step_reached();
+    end else begin
+      stop_and_drain(4'b1111, scenario);
+    end
     every_burst_answered(scenario);
   endtask
 
@@ -121,10 +132,14 @@ class kt_test_ring_waiting extends kt_stream_test;
       bit [31:0] later;
       bit [31:0] status;
       bit [31:0] lost;
+      bit [31:0] lost_start;
+      int unsigned records;
       bit err;
 
       env.wait_cycles(uint64_t'($urandom_range(4_000, 1_500)));
       lost_since(lost);
+      env.check(lost == 0, $sformatf("%s: STREAM_LOST rose by %0d before the error", what, lost));
+      lost_start = lost_seen;
       env.memory.finished.delete();
 
       // two bursts out, a third address waiting on AW
@@ -135,14 +150,21 @@ class kt_test_ring_waiting extends kt_stream_test;
       end
       env.check(waited < 5_000, $sformatf("%s: two stream bursts out and a third address waiting", what));
       env.wait_cycles(uint64_t'($urandom_range(400, 200)));
+      rings.running = 1'b0;
+      while (rings.busy) env.wait_cycles(1);
       env.memory.plan_address_wait = ADDRESS_WAIT;
-      env.check(env.memory.plan_error(2'b10, round % 2), $sformatf("%s: the oldest stream burst waits for its data",
-                                                                  what));
       waited = 0;
-      while (env.memory.plan != PLAN_OFF && waited < 2_000) begin
-        env.wait_cycles(1);
-        waited++;
-      end
+      fork
+        poll_stop_lost();
+        begin
+          env.check(env.memory.plan_error(2'b10, round % 2), $sformatf("%s: the oldest stream burst waits for its data",
+                                                                      what));
+          while (env.memory.plan != PLAN_OFF && waited < 2_000) begin
+            env.wait_cycles(1);
+            waited++;
+          end
+        end
+      join
       env.check(env.memory.plan == PLAN_OFF, $sformatf("%s: the error response was taken", what));
       response = env.memory.plan_error_cycle;
       env.memory.plan_address_wait = 0;
@@ -152,7 +174,7 @@ class kt_test_ring_waiting extends kt_stream_test;
       foreach (env.memory.finished[i]) begin
         kt_axi_burst_t burst = env.memory.finished[i];
         if (burst.ring != 0) continue;
-        if (burst.address_cycle <= response && burst.response_cycle >= response) gone.push_back(burst);
+        if (burst.valid_cycle <= response && burst.response_cycle >= response) gone.push_back(burst);
         if (burst.address_cycle > response) begin
           late.push_back(burst);
           late_records += records_of(burst);
@@ -180,6 +202,7 @@ class kt_test_ring_waiting extends kt_stream_test;
       env.check(head == ((env.memory.error_addr[0] - base) & (rings.rings[0].size - 1)),
                 $sformatf("%s: HEAD 0x%08h after the error, the error burst was at 0x%08h", what, head,
                           env.memory.error_addr[0]));
+      records = check_stop_lost(response, lost_start, head, base, what);
 
       // move the ring; the old one ends at its HEAD
       base = STREAM_RING_BASE + 32'h0100_0000 * (round + 1);
@@ -190,15 +213,17 @@ class kt_test_ring_waiting extends kt_stream_test;
       env.read_reg(REG_STREAM_OLD_HEAD, later, err);
       env.check(later == head, $sformatf("%s: OLD_HEAD 0x%08h, HEAD was 0x%08h", what, later, head));
 
-      // Records of the bursts out at the response are gone uncounted. A
-      // burst taken after it was written past HEAD, so LOST must hold its
-      // records.
-      void'(drop_records(gone, what));
+      // the waiting burst is among those out at the response, and LOST
+      // took their records and nothing more
+      foreach (late[i]) env.check(late[i].valid_cycle <= response,
+                               $sformatf("%s: burst at 0x%08h taken after the error response was waiting at it", what,
+                                         late[i].addr));
+      env.check(drop_records(gone, what) == records,
+                $sformatf("%s: records of the bursts out at the error response found, %0d counted", what, records));
       lost_since(lost);
-      env.check(lost >= late_records,
-                $sformatf("%s: %0d records written past HEAD by bursts taken after the error response, LOST rose by %0d",
-                          what, late_records, lost));
-      void'(drop_records(late, what));
+      env.check(lost == records,
+                $sformatf("%s: STREAM_LOST rose by %0d up to the ring change, %0d records in the bursts out at the error (%0d taken after it)",
+                          what, lost, records, late_records));
       rings.configure(0, base, stream_log2, 2048, 1'b1, 1'b1);
       env.memory.retire_regions(0);
       rings.running = 1'b1;
@@ -223,6 +248,11 @@ class kt_test_ring_waiting extends kt_stream_test;
       bit [31:0] lost;
       kt_axi_burst_t late[$];
       int unsigned late_records = 0;
+      int unsigned waiting = 0;
+      int unsigned past = 0;
+      longint unsigned last_valid = 0;
+      bit [31:0] last_end = 0;
+      bit have_last = 1'b0;
       longint unsigned w;
       longint unsigned call;
       longint unsigned rise = 0;
@@ -280,7 +310,7 @@ class kt_test_ring_waiting extends kt_stream_test;
         if (env.memory.aw_waiting && env.memory.valid_since == w + 1) rising++;
       end
 
-      // OLD_HEAD while the address still waits
+      // OLD_HEAD stays while the address still waits
       while (env.sys.cycle < w + longint'(CHANGE_HOLD)) begin
         env.read_reg(REG_STREAM_OLD_HEAD, old_head, err);
         if (old_head != old_head_before) begin
@@ -288,6 +318,9 @@ class kt_test_ring_waiting extends kt_stream_test;
           break;
         end
       end
+      env.check(moved == 0 || !env.memory.aw_waiting,
+                $sformatf("%s: OLD_HEAD 0x%08h loaded by cycle %0d while an address waits since %0d", what, old_head,
+                          moved, env.memory.valid_since));
       env.wait_until_cycle(w + longint'(CHANGE_HOLD));
       if (!rise_form)
         env.check(env.memory.aw_waiting && env.memory.valid_since <= w + 1,
@@ -297,40 +330,80 @@ class kt_test_ring_waiting extends kt_stream_test;
       env.memory.address_hold = 1'b0;
       env.note($sformatf("%s: ring change written in %0d, address waiting since %0d, OLD_HEAD 0x%08h seen in %0d, AWREADY back in %0d",
                          what, w, env.memory.valid_since, old_head, moved, released));
-      env.wait_cycles(2_000);
-      if (moved == 0) begin
+      // OLD_HEAD after the waiting burst's response, read back to back
+      while (moved == 0 && env.sys.cycle < released + 2_000) begin
+        env.host.next_gap = 0;
         env.read_reg(REG_STREAM_OLD_HEAD, old_head, err);
-        moved = env.sys.cycle;
+        if (old_head != old_head_before) moved = env.sys.cycle;
       end
+      env.wait_cycles(2_000);
       old_head_before = old_head;
 
-      // no write of the old ring after OLD_HEAD was loaded
+      // OLD_HEAD is HEAD after the last old-ring burst. When it repeats the
+      // previous round's value its load is not seen, and the new ring's first
+      // burst, which comes after the load, bounds it instead.
       foreach (env.memory.finished[i]) begin
         kt_axi_burst_t burst = env.memory.finished[i];
-        if (burst.ring != 0 || !in_ring(burst.addr, old_base, old_size) || burst.address_cycle < moved) continue;
+        if (burst.ring != 0) continue;
+        if (in_ring(burst.addr, old_base, old_size) && burst.valid_cycle >= last_valid) begin
+          last_valid = burst.valid_cycle;
+          last_end = (burst.addr - old_base + (32'(burst.len) + 1) * 8) & (old_size - 1);
+          have_last = 1'b1;
+        end
+        if (moved == 0 && in_ring(burst.addr, base, rings.rings[0].size)) moved = burst.valid_cycle;
+      end
+      env.check(!have_last || old_head == last_end,
+                $sformatf("%s: OLD_HEAD 0x%08h, the last burst of the old ring ended at 0x%08h", what, old_head,
+                          last_end));
+      env.check(moved != 0, $sformatf("%s: OLD_HEAD loaded or the new ring written within 2,000 cycles of AWREADY's return",
+                                      what));
+      if (moved == 0) moved = env.sys.cycle;
+
+      // The burst that waited goes to the old ring, and nothing of the old
+      // ring is presented, written or answered once OLD_HEAD is loaded.
+      foreach (env.memory.finished[i]) begin
+        kt_axi_burst_t burst = env.memory.finished[i];
+        if (burst.ring != 0) continue;
+        if (burst.valid_cycle <= w + 1 && burst.address_cycle >= released) begin
+          waiting++;
+          env.check(in_ring(burst.addr, old_base, old_size) && burst.resp == 2'b00 && burst.response_cycle < moved,
+                    $sformatf("%s: the burst at 0x%08h that waited from %0d to %0d goes to the old ring at 0x%08h, response %0d in %0d, OLD_HEAD seen in %0d",
+                              what, burst.addr, burst.valid_cycle, burst.address_cycle, old_base, burst.resp,
+                              burst.response_cycle, moved));
+        end
+        if (!in_ring(burst.addr, old_base, old_size) || burst.response_cycle < moved) continue;
         late.push_back(burst);
         late_records += records_of(burst);
         env.check(1'b0, $sformatf("%s: burst at 0x%08h of the old ring (AWVALID from %0d) taken in %0d, response in %0d, after OLD_HEAD 0x%08h was read in %0d",
                                   what, burst.addr, burst.valid_cycle, burst.address_cycle, burst.response_cycle,
                                   old_head, moved));
       end
-      if (moved < released) reached++;
+      env.check(rise_form || waiting == 1, $sformatf("%s: %0d bursts waited across the hold", what, waiting));
+      if (waiting != 0) reached++;
       env.check(env.memory.all_acked(rings.rings[0].base + rings.rings[0].tail,
                                      (old_head - rings.rings[0].tail) & (rings.rings[0].size - 1)),
                 $sformatf("%s: OLD_HEAD 0x%08h covers only acknowledged bytes", what, old_head));
 
-      // records past OLD_HEAD in the old ring must be counted
+      // every OKAY write of the old ring lies below OLD_HEAD, and no record is lost
       rings.service_old(old_head);
+      foreach (env.memory.finished[i]) begin
+        kt_axi_burst_t burst = env.memory.finished[i];
+        int unsigned bytes = (int'(burst.len) + 1) * 8;
+        if (burst.ring != 0 || !in_ring(burst.addr, old_base, old_size)) continue;
+        for (int unsigned b = 0; b < bytes; b++) if (env.memory.acked.exists(burst.addr + b)) past++;
+      end
+      env.check(past == 0, $sformatf("%s: %0d bytes of the old ring written past OLD_HEAD 0x%08h", what, past,
+                                     old_head));
       lost_since(lost);
-      env.check(lost >= late_records,
-                $sformatf("%s: %0d records written to the old ring past OLD_HEAD, LOST rose by %0d", what,
-                          late_records, lost));
+      env.check(lost == 0,
+                $sformatf("%s: LOST rose by %0d at the ring change, %0d records of the old ring answered after OLD_HEAD",
+                          what, lost, late_records));
       void'(drop_records(late, what));
       rings.configure(0, base, stream_log2, 2048, 1'b1, 1'b1);
       env.memory.retire_regions(0);
       rings.running = 1'b1;
     end
-    env.note($sformatf("rounds with OLD_HEAD loaded while an old-ring address waited: %0d of %0d", reached, ROUNDS));
+    env.note($sformatf("rounds with an old-ring address waiting across the change: %0d of %0d", reached, ROUNDS));
     env.note($sformatf("rounds with AWVALID rising in w + 1: %0d of %0d", rising, ROUNDS / 2));
     env.check(rising >= ROUNDS / 2 - 1, "reached: an address rose in w + 1 of a ring change and waited");
   endtask

@@ -9,9 +9,11 @@
 // taken in the cycle before that response, so in the response cycle the
 // ring would be free to issue its next burst. No burst may be issued after
 // the response, HEAD stays at the error burst, and a commit that moves
-// STREAM_BASE restarts the ring. The records of the bursts issued up to the
-// response are gone uncounted. Every other record must reach the old ring
-// up to its HEAD or the new ring, or be counted lost.
+// STREAM_BASE restarts the ring. The bursts out at the response hold the
+// records from HEAD to the end of the last one issued, and STREAM_LOST, read
+// back to back around the response, takes exactly those records two cycles
+// after it and changes nowhere else. Every other record must reach the old
+// ring up to its HEAD or the new ring.
 class kt_test_ring_error_burst extends kt_stream_test;
   localparam int unsigned ROUNDS = 8;
 
@@ -54,6 +56,7 @@ class kt_test_ring_error_burst extends kt_stream_test;
     real hz[NUM_CH] = '{3.0e6, 11.0e6, 19.5e6, 30.0e6};
     int unsigned reached = 0;
     int unsigned late_bursts = 0;
+    longint unsigned stop_lost = 0;
     bit [31:0] base = STREAM_RING_BASE;
 
     env.memory.aw_ready_chance = 0.3;
@@ -83,11 +86,16 @@ class kt_test_ring_error_burst extends kt_stream_test;
       bit [31:0] old_head;
       bit [31:0] status;
       bit [31:0] lost;
+      bit [31:0] lost_start;
+      int unsigned records;
       bit err;
       bit case_met;
       int unsigned waited = 0;
 
       env.wait_cycles(uint64_t'($urandom_range(4_000, 1_500)));
+      env.read_reg(REG_STREAM_LOST, lost_start, err);
+      env.check(!err && lost_start == stop_lost, $sformatf("round %0d: STREAM_LOST %0d before the error, %0d from the earlier stops",
+                                                       round, lost_start, stop_lost));
 
       // two bursts out, a third waiting on AW, records piling up behind it
       env.memory.plan_hold(0, 2);
@@ -97,13 +105,20 @@ class kt_test_ring_error_burst extends kt_stream_test;
       end
       env.check(waited < 5_000, $sformatf("round %0d: two stream bursts out and a third address waiting", round));
       env.wait_cycles(uint64_t'($urandom_range(400, 200)));
-      env.check(env.memory.plan_error(2'b10, delay),
-                $sformatf("round %0d: the oldest stream burst waits for its data", round));
+      rings.running = 1'b0;
+      while (rings.busy) env.wait_cycles(1);
       waited = 0;
-      while (env.memory.plan != PLAN_OFF && waited < 2_000) begin
-        env.wait_cycles(1);
-        waited++;
-      end
+      fork
+        poll_stop_lost();
+        begin
+          env.check(env.memory.plan_error(2'b10, delay),
+                    $sformatf("round %0d: the oldest stream burst waits for its data", round));
+          while (env.memory.plan != PLAN_OFF && waited < 2_000) begin
+            env.wait_cycles(1);
+            waited++;
+          end
+        end
+      join
       env.check(env.memory.plan == PLAN_OFF, $sformatf("round %0d: the error response was taken", round));
       response = env.memory.plan_error_cycle;
 
@@ -143,6 +158,8 @@ class kt_test_ring_error_burst extends kt_stream_test;
       env.check(head == ((env.memory.error_addr[0] - base) & (rings.rings[0].size - 1)),
                 $sformatf("round %0d: HEAD 0x%08h after the error, the error burst was at 0x%08h", round, head,
                           env.memory.error_addr[0]));
+      records = check_stop_lost(response, lost_start, head, base, $sformatf("round %0d", round));
+      stop_lost += records;
       env.wait_cycles(500);
       env.read_reg(REG_STREAM_HEAD, later, err);
       env.check(later == head, $sformatf("round %0d: HEAD moved from 0x%08h to 0x%08h after the error", round, head,
@@ -169,16 +186,22 @@ class kt_test_ring_error_burst extends kt_stream_test;
         end
       end
       env.note($sformatf("round %0d: %0d records in the bursts out at the error", round, gone));
-      env.check(gone > 0, $sformatf("round %0d: the error burst's records found", round));
+      env.check(gone > 0 && gone == records, $sformatf("round %0d: %0d of the error bursts' records found, %0d counted",
+                                                     round, gone, records));
       rings.configure(0, base, stream_log2, 2048, 1'b1, 1'b1);
       env.memory.retire_regions(0);
       rings.running = 1'b1;
       env.read_reg(REG_STREAM_LOST, lost, err);
-      env.check(!err && lost == 0, $sformatf("round %0d: STREAM_LOST %0d", round, lost));
+      env.check(!err && lost == stop_lost, $sformatf("round %0d: STREAM_LOST %0d after the ring change, %0d from the stops",
+                                                     round, lost, stop_lost));
     end
 
     env.wait_cycles(5_000);
-    stop_and_drain(4'b1111, "stream ring stopped by an error response");
+    stop_and_drain(4'b1111, "stream ring stopped by an error response", 1'b0);
+    env.check(rings.rings[0].lost == stop_lost && rings.rings[0].overflow_records == 0,
+              $sformatf("STREAM_LOST %0d at the end, %0d from the error stops, %0d overflow records",
+                        rings.rings[0].lost, stop_lost, rings.rings[0].overflow_records));
+    check_step_reached();
     env.note($sformatf("rounds with a record waiting and a free address slot at the error response: %0d of %0d; late bursts %0d",
                        reached, ROUNDS, late_bursts));
     env.check(reached >= ROUNDS - 1,

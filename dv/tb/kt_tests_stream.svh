@@ -345,6 +345,101 @@ virtual class kt_stream_test extends kt_test;
     env.note(rings.summary());
   endtask
 
+  // STREAM_LOST read back to back around an error stop, with the cycle in
+  // which each read completed, and the reads that fell right before and on
+  // the cycle of LOST's step
+  longint unsigned lost_cycles[$];
+  bit [31:0]       lost_values[$];
+  int unsigned     reads_before_step;
+  int unsigned     reads_on_step;
+
+  // until 12 cycles after the planned error response, for at most 3,000 cycles
+  task poll_stop_lost();
+    kt_apb_result_t result;
+    longint unsigned start = env.sys.cycle;
+    lost_cycles.delete();
+    lost_values.delete();
+    while (env.sys.cycle < start + 3_000
+           && (env.memory.plan != PLAN_OFF || env.sys.cycle < env.memory.plan_error_cycle + 12)) begin
+      env.host.next_gap = 0;
+      env.host.read(REG_STREAM_LOST, result);
+      if (result.aborted || result.err) continue;
+      lost_cycles.push_back(result.cycle);
+      lost_values.push_back(result.rdata);
+    end
+  endtask
+
+  // The stream bursts outstanding at the error response in cycle `response`
+  // must hold the records from HEAD to the end of the last burst issued, and
+  // write nothing else past HEAD. STREAM_LOST reads `lost_start` up to the
+  // cycle after the response and `lost_start` plus those records from two cycles after
+  // it. Returns the records.
+  function int unsigned check_stop_lost(longint unsigned response, bit [31:0] lost_start, bit [31:0] head,
+                                        bit [31:0] ring_base, string what);
+    bit [31:0] size = rings.rings[0].size;
+    bit [31:0] last_end = head;
+    longint unsigned last_valid = 0;
+    int unsigned records = 0;
+    int unsigned open = 0;
+    kt_axi_burst_t bursts[$];
+
+    foreach (env.memory.addresses[i]) if (env.memory.addresses[i].ring == 0) open++;
+    foreach (env.memory.responses[i]) if (env.memory.responses[i].ring == 0) open++;
+    env.check(open == 0 && !env.memory.aw_waiting,
+              $sformatf("%s: every stream burst out at the error response answered (%0d open)", what, open));
+    foreach (env.memory.finished[i])
+      if (env.memory.finished[i].ring == 0 && env.memory.finished[i].valid_cycle <= response
+          && env.memory.finished[i].response_cycle >= response)
+        bursts.push_back(env.memory.finished[i]);
+
+    foreach (bursts[i]) begin
+      bit [31:0] offset = (bursts[i].addr - ring_base) & (size - 1);
+      bit [31:0] bytes = (32'(bursts[i].len) + 1) * 8;
+      records += bytes / SREC_BYTES;
+      env.check(bursts[i].addr >= ring_base && bursts[i].addr - ring_base < size,
+                $sformatf("%s: burst at 0x%08h out at the error lies in the stopped ring at 0x%08h", what,
+                          bursts[i].addr, ring_base));
+      if (bursts[i].valid_cycle >= last_valid) begin
+        last_valid = bursts[i].valid_cycle;
+        last_end = (offset + bytes) & (size - 1);
+      end
+    end
+    env.check(records == ((last_end - head) & (size - 1)) / SREC_BYTES,
+              $sformatf("%s: %0d records in the bursts out at the error, %0d from HEAD 0x%08h to the end 0x%08h of the last one issued",
+                        what, records, ((last_end - head) & (size - 1)) / SREC_BYTES, head, last_end));
+    foreach (bursts[i]) begin
+      bit [31:0] offset = (bursts[i].addr - ring_base) & (size - 1);
+      bit [31:0] bytes = (32'(bursts[i].len) + 1) * 8;
+      env.check(((offset - head) & (size - 1)) + bytes <= records * SREC_BYTES,
+                $sformatf("%s: burst at offset 0x%08h of %0d bytes inside the %0d records from HEAD 0x%08h", what,
+                          offset, bytes, records, head));
+    end
+
+    foreach (lost_cycles[i]) begin
+      bit [31:0] expected = lost_cycles[i] >= response + 2 ? lost_start + records : lost_start;
+      env.check(lost_values[i] == expected,
+                $sformatf("%s: STREAM_LOST %0d in cycle %0d, %0d expected with the error response in %0d", what,
+                          lost_values[i], lost_cycles[i], expected, response));
+      if (lost_cycles[i] == response + 1) reads_before_step++;
+      if (lost_cycles[i] == response + 2) reads_on_step++;
+    end
+    env.check(lost_cycles.size() != 0 && lost_cycles[0] <= response + 1 && lost_cycles[$] >= response + 2,
+              $sformatf("%s: STREAM_LOST read both before and after its step for the error response in %0d", what,
+                        response));
+    env.note($sformatf("%s: %0d records in %0d bursts out at the error response in %0d, STREAM_LOST from %0d, read in %0d cycles from %0d to %0d",
+                       what, records, bursts.size(), response, lost_start, lost_cycles.size(),
+                       lost_cycles.size() != 0 ? lost_cycles[0] : 0, lost_cycles.size() != 0 ? lost_cycles[$] : 0));
+    return records;
+  endfunction
+
+  // some round read LOST in the cycle before its step and some in the cycle of it
+  function void check_step_reached();
+    env.note($sformatf("STREAM_LOST read in the cycle after an error response %0d times, two cycles after it %0d times",
+                       reads_before_step, reads_on_step));
+    env.check(reads_before_step != 0 && reads_on_step != 0,
+              "reached: STREAM_LOST read one and two cycles after an error response");
+  endfunction
+
   // the slowest memory that the streaming target names
   function void slow_memory();
     env.memory.w_ready_chance = 0.25;
