@@ -423,7 +423,7 @@ it. Where no fix or test exists yet, the row says so.
      - Four raw streaming channels, AWREADY high 30 % of cycles, SLVERR on a stream burst whose response comes one or two cycles after its last beat. The ring's request tested its stop flag, which is set in the cycle after the error response, so a new stream burst won the grant in the response cycle. Its records went past HEAD into the stopped ring and were counted neither lost nor in an overflow record.
      - high
      - The ring's request also tests the error response of its own cycle. An assertion checks that no burst is granted to a stopped ring or in the cycle of its error response.
-     - Top test ring_error_burst (801), eight rounds, every record found in a ring or counted. kt_dma unit testbench, 16 held error responses.
+     - Top test ring_error_burst (801), eight rounds: no burst is issued after the response, STREAM_LOST, read back to back around it, steps by exactly the records of the bursts out at the response two cycles after it and nowhere else, and every other record is found in the old or the new ring. kt_dma unit testbench, 16 held error responses.
    * - R10-8
      - Channel 1 follows channel 2, and a commit written in b - 2 for a boundary tick b of channel 2 stops channel 2. Channel 1 is armed on that tick in w + 2 as a boundary arm, but kt_timebase skipped the gate index step in the stop cycle, so the gate it opened carried the index of the gate it closed, and two results of one epoch had index 1.
      - medium
@@ -499,7 +499,7 @@ it. Where no fix or test exists yet, the row says so.
      - kt_dma: AWVALID of burst K + 1 of a ring is up and not yet accepted when burst K's error response comes. AXI4 keeps AWVALID until it is accepted, so K + 1 is written past HEAD into the stopped ring, and the specification does not say whether LOST counts its records. A burst whose AWVALID rises in w + 1 of a ring change and waits longer than the drain can likewise complete after HEAD has moved to the new base.
      - medium
      - A burst is outstanding from the cycle in which its AWVALID rises. kt_dma already counted it so from the grant, so the ring change's drain waited for an address not yet accepted, and only the specification's text was wrong there. It now says so, and that no burst of the old ring is presented, written or answered once OLD_HEAD is loaded. After an error stop every outstanding burst, a waiting address included, is still accepted, written and answered, HEAD does not move over it, and LOST increases by the records from HEAD to the end of the last burst issued two cycles after the error response, with no overflow record. Those records are the only bytes past HEAD that may have been written (Watermark, loss and errors, Ring change, Requests that meet).
-     - kt_dma unit testbench: AWREADY held low so that an address waits from before the error response to 60 cycles after it (both rings, with one, two or three bursts accepted ahead of it, twice with the waiting burst failing too), and for 300 cycles of a ring change's drain, waiting from before the change or rising in its first cycle. LOST's step is checked at every error response of the random scenarios as well. The error cases fail on the earlier RTL. The change cases pass there too and fail on a copy whose drain ignores an address not yet accepted. Assertions presented_outstanding, load_under_address, head_held_when_stopped and in_flight_exact.
+     - kt_dma unit testbench: AWREADY held low so that an address waits from before the error response to 60 cycles after it (both rings, with one, two or three bursts accepted ahead of it, twice with the waiting burst failing too), and for 300 cycles of a ring change's drain, waiting from before the change or rising in its first cycle. LOST's step is checked at every error response of the random scenarios as well. The error cases fail on the earlier RTL. The change cases pass there too and fail on a copy whose drain ignores an address not yet accepted. Assertions presented_outstanding, load_under_address, head_held_when_stopped and in_flight_exact. Top test ring_error_waiting_address (951), six rounds in which the address waiting at the SLVERR response is taken 40 cycles after it: STREAM_LOST steps two cycles after the response by the records of all three bursts out at it and nowhere else, and those bursts lie in the records from HEAD to the end of the last one issued. Top test ring_change_waiting_address (952), six ring changes with AWREADY held low for 600 cycles and an address waiting from before the change or rising in w + 1: that burst goes to the old ring and is answered before OLD_HEAD is loaded, OLD_HEAD ends at the old ring's last burst, no byte past it is written, and LOST does not move.
    * - R10-23
      - Time interval B's first stamp after reset is not checked for skipped edges. If the first edge of B falls in a disarm gap and a late arm captures the next one, the interval is wrong by one period of B and not flagged.
      - medium

@@ -323,11 +323,13 @@ ratio_partner_change           a follower turned into a ratio A with a new B, it
 ratio_third_gate               a ratio pair stopped one cycle before a tick in B's gate
                                N + 2 while A's arm waits, both stop tokens in one cycle;
                                A's partial gate N takes B's gate N
-ring_error_burst               SLVERR on a stream burst answered one or two cycles after its
+ring_error_burst               SLVERR on a stream burst answered one or two cycles after its   R10-7
                                last beat, while records wait in the FIFO and the address
                                slot has just come free: no burst after the response, HEAD
-                               at the error burst, and after each of eight ring changes every
-                               other record in the old ring, the new ring or counted lost
+                               at the error burst, STREAM_LOST read back to back steps by
+                               the records of the bursts out at the response two cycles
+                               after it and nowhere else, and after each of eight ring
+                               changes every other record is in the old or the new ring
 mode_interval_previous_pulse   a pulse width channel becomes B of a time interval A, and its
                                switch arm, late behind a pulse width arm, takes the next edge
                                one count above its last pulse width stamp: gate 0 uses it
@@ -341,6 +343,16 @@ seq_order_follower_move        a follower moved to another leader while its old 
 seq_partner_stop_near_switch   a regression channel whose partner field names a pulse width
                                channel switches while that channel is stopped, the stop swept
                                across the cycle in which the switch record reaches kt_seq
+ring_error_waiting_address     as ring_error_burst, but the address waiting at the SLVERR      R10-22
+                               response is taken 40 cycles after it: that burst is written
+                               and answered, LOST steps by the records of all three bursts
+                               two cycles after the response, and they lie in the records
+                               from HEAD to the end of the last burst issued
+ring_change_waiting_address    a ring change while AWREADY is held low for 600 cycles, with    R10-22
+                               an address waiting from before the change or rising in w + 1:
+                               that burst goes to the old ring and is answered before
+                               OLD_HEAD is loaded, nothing is written past OLD_HEAD, and
+                               LOST does not move
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
