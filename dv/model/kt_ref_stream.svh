@@ -88,9 +88,9 @@
     longint unsigned consumed;
     longint unsigned lost;
 
-    // Records that a ring loses without counting them: those of the bursts
-    // outstanding when an error response stopped the ring. The next record
-    // read may skip up to this many expected records.
+    // Records that an error stop takes: those of the bursts outstanding at
+    // the error response, which LOST counts and no overflow record stands
+    // for. The next record read may skip up to this many expected records.
     int unsigned skip_allowed;
     longint unsigned skipped;
     longint unsigned dropped;
@@ -306,9 +306,9 @@
       skip_allowed = 0;
     endfunction
 
-    // A record that the ring lost without counting it, known by its
-    // content. It leaves the expected records wherever it waits; returns 0
-    // when no expected record has that content.
+    // A record that an error stop took, known by its content. It leaves the
+    // expected records wherever it waits; returns 0 when no expected record
+    // has that content.
     function bit drop(bit [127:0] bits);
       for (int ch = 0; ch < NUM_CH; ch++) begin
         for (int i = 0; i < pending[ch].size(); i++) begin

@@ -56,7 +56,7 @@ class kt_test_ring_error_burst extends kt_stream_test;
     real hz[NUM_CH] = '{3.0e6, 11.0e6, 19.5e6, 30.0e6};
     int unsigned reached = 0;
     int unsigned late_bursts = 0;
-    longint unsigned stop_lost = 0;
+    bit [31:0] stop_lost = 0;
     bit [31:0] base = STREAM_RING_BASE;
 
     env.memory.aw_ready_chance = 0.3;

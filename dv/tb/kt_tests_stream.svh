@@ -704,7 +704,8 @@ class kt_test_ring_error extends kt_stream_test;
     env.check(env.memory.ring_bursts[1 - ring] > other_bursts, $sformatf("ring %0d kept writing", 1 - ring));
 
     // a ring change restarts the stopped ring; the records of the bursts that
-    // were outstanding at the error are gone without being counted
+    // were outstanding at the error are gone, counted in LOST with no
+    // overflow record
     new_base = (ring == 0 ? STREAM_RING_BASE : RESULT_RING_BASE) + 32'h0400_0000;
     env.write_reg(ring == 0 ? REG_STREAM_BASE : REG_RESULT_BASE, new_base, err);
     env.memory.add_region(ring, new_base, rings.rings[ring].size);
