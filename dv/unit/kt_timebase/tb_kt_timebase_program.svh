@@ -899,22 +899,22 @@ class tb_program;
       env.set_shadow(3, make_cfg(3, 1, 130, 5, 3000, 0));
       env.set_shadow(2, follower_cfg(2, 3));
       w_start = env.now() + 2;
-      env.commit_at(w_start, crosswise ? 4'b1111 : 4'b0011);
+      env.commit_at(w_start, (crosswise != 0) ? 4'b1111 : 4'b0011);
       epoch++;
       wait_all_idle();
       x = next_on(w_start + 3, 600, env.now() + 300 + longint'($urandom_range(300, 0)));
       env.wait_until(x - 10);
       env.set_shadow(0, make_cfg(0, 1, 200, 5, 3000, 0));
-      env.set_shadow(1, follower_cfg(1, crosswise ? 2 : 0));
-      if (crosswise) begin
+      env.set_shadow(1, follower_cfg(1, (crosswise != 0) ? 2 : 0));
+      if (crosswise != 0) begin
         env.set_shadow(2, make_cfg(2, 1, 220, 5, 3000, 0));
         env.set_shadow(3, follower_cfg(3, 0));
       end
       w = x - 2;
-      env.commit_at(w, crosswise ? 4'b1111 : 4'b0011);
+      env.commit_at(w, (crosswise != 0) ? 4'b1111 : 4'b0011);
       epoch++;
       wait_all_idle();
-      if (crosswise) begin
+      if (crosswise != 0) begin
         expect_that(env.first_switch(0, w) == x + 600 && env.first_switch(1, w) == x + 600 &&
                     env.first_switch(2, w) == x + 600 && env.first_switch(3, w) == x + 600,
                     $sformatf("crosswise swap with channel 1's boundary in w + 2 = %0d: %0d, %0d, %0d, %0d",
