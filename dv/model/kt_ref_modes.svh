@@ -359,7 +359,7 @@
             paired = 1'b1;
             interval = ts - start_ts;
             checked = trig || late;
-            ambiguous = checked && have_previous && (count - previous_count > 48'd1 || previous_fall != fall);
+            ambiguous = checked && (!have_previous || count - previous_count > 48'd1 || previous_fall != fall);
             waiting = 1'b0;
           end else begin
             rearm = 1'b1;
@@ -402,7 +402,7 @@
         paired = 1'b1;
         interval = ts - start_ts;
         checked = trig || late;
-        ambiguous = checked && have_previous && (count - previous_count > 48'd1 || previous_fall != fall);
+        ambiguous = checked && (!have_previous || count - previous_count > 48'd1 || previous_fall != fall);
       end else begin
         ended = 1'b1;
         ambiguous = 1'b1;

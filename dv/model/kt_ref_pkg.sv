@@ -34,7 +34,7 @@ package kt_ref_pkg;
   // and its active copy reads new from w + 3, so it reaches a record in kt_seq
   // when w is at most 3 cycles after the record.
   localparam longint unsigned COMMIT_TO_SEQ = 3;
-  localparam int TICK_W = 26;
+  localparam int TICK_W = 28;
 
   // macro and fine values
   localparam longint unsigned REARM_MIN = 4;
@@ -406,6 +406,9 @@ package kt_ref_pkg;
     bit position;
     bit [31:0] position_epoch;
     bit [31:0] position_gate;
+    bit position_boundary;
+    bit position_switch;
+    bit position_token;
   endclass
 
   typedef class kt_ref_model;
@@ -470,6 +473,7 @@ package kt_ref_pkg;
     bit [1:0] answer_tick_channel;
     bit [TICK_W-1:0] own_tick;
     bit [1:0] own_tick_channel;
+    bit behind;
     bit timeout_done;
     bit last_arm_cal;
     longint unsigned deferred_tick;
@@ -565,6 +569,7 @@ package kt_ref_pkg;
       answer_tick_channel = '0;
       own_tick = '0;
       own_tick_channel = '0;
+      behind = 1'b0;
       token_cycle = NEVER;
       last_tick = NEVER;
       last_measure_pulse = 1'b0;
@@ -1003,6 +1008,8 @@ package kt_ref_pkg;
 
       // tick of the partner's schedule
       if (follow_due && follow_cycle == cycle) begin
+        bit own_boundary = running && !follows_partner() && next_tick == cycle &&
+                           (first_tick || since_boundary + 1 >= active[S_GATE]);
         follow_due = 1'b0;
         if (follow_switch) begin
           pending_acted = 1'b1;
@@ -1029,7 +1036,8 @@ package kt_ref_pkg;
 
         // A channel that joins another stops its own schedule here, so a
         // channel that followed it and goes on its own schedule switches in
-        // this cycle, as on a boundary that its old schedule does not have.
+        // this cycle. Its old gate is cut short unless the schedule it
+        // leaves has a boundary tick in this very cycle.
         if (follow_switch && active[S_CFG][6]) begin
           for (int ch = 0; ch < NUM_CH; ch++) begin
             kt_ref_channel other = model.channels[ch];
@@ -1037,7 +1045,7 @@ package kt_ref_pkg;
                 deferred_commit.settings[ch][S_CFG][6])
               continue;
             model.count_reach("leave_on_partner_join");
-            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, follow_number, 1'b1);
+            other.partner_ticked(index, cycle, 1'b1, 32'h0, epoch, follow_number, !own_boundary);
           end
         end
       end else if (follow_due && follow_cycle < cycle) begin
@@ -1350,19 +1358,28 @@ package kt_ref_pkg;
       if (tag.trig && tag.epoch == seq_epoch) begin
         answer_tick = tag.tick;
         answer_tick_channel = 2'(tag.tick_channel);
+        behind = tick_before(tag.tick, own_tick);
       end else if (!tag.trig) begin
+        behind = tick_before(answer_tick, tag.tick) || (behind && 2'(tag.tick_channel) == own_tick_channel);
         own_tick = tag.tick;
         own_tick_channel = 2'(tag.tick_channel);
       end
     endfunction
 
+    // The two ticks are compared only as a record arrives, while both are
+    // recent. A silent partner keeps the channel behind however far its own
+    // ticks run, where a compare of the stored ticks would flip its sign.
+    function bit tick_before(bit [TICK_W-1:0] first, bit [TICK_W-1:0] second);
+      bit [TICK_W-1:0] difference = first - second;
+      return difference[TICK_W-1];
+    endfunction
+
     function quiet_t quiet_now(longint unsigned cycle);
       quiet_t state;
-      bit [TICK_W-1:0] behind = answer_tick - own_tick;
       state.cycle = cycle + RECORD_TO_SEQ + SEQ_TO_TRIGGER;
       state.pulse_busy = cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_PULSE && pulse_state != 0;
       state.total_busy = cfg_enable(seq_regs) && total_by_partner(seq_regs) &&
-                         (total_unanswered || behind[TICK_W-1] || answer_tick_channel != own_tick_channel);
+                         (total_unanswered || behind || answer_tick_channel != own_tick_channel);
       state.interval_waiting = interval_loaded() && interval_seq.waiting;
       return state;
     endfunction
@@ -1431,7 +1448,8 @@ package kt_ref_pkg;
       seq_regs = commit.settings[index];
       seq_epoch = commit.epoch;
       seq_ftb = model.ftb_at_switch(index);
-      model.ratio_loaded(index, seq_key, cfg_mode(seq_regs) == MODE_RATIO ? cfg_partner(seq_regs) : -1);
+      model.ratio_loaded(index, seq_key, cfg_enable(seq_regs) && cfg_mode(seq_regs) == MODE_RATIO ?
+                                         cfg_partner(seq_regs) : -1);
     endfunction
 
     // A tick stamp starts a time interval measurement of A, and a pulse
@@ -1506,7 +1524,9 @@ package kt_ref_pkg;
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       seq_key = stamp.cycle;
       stamp_sequence(tag, stamp);
-      if (!tag.trig) model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate);
+      if (!tag.trig)
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
+                             tag.epoch_switch, 1'b0);
     endfunction
 
     function void stamp_sequence(kt_ref_tag tag, stamp_t stamp);
@@ -1594,7 +1614,9 @@ package kt_ref_pkg;
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       seq_key = cycle;
       empty_sequence(tag, cycle);
-      if (!tag.trig) model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate);
+      if (!tag.trig)
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
+                             tag.epoch_switch, 1'b0);
     endfunction
 
     function void empty_sequence(kt_ref_tag tag, longint unsigned cycle);
@@ -1659,7 +1681,7 @@ package kt_ref_pkg;
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
       seq_key = cycle + 1;
       token_sequence(tag, cycle);
-      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate);
+      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate, 1'b0, 1'b1, 1'b1);
     endfunction
 
     function void token_sequence(kt_ref_tag tag, longint unsigned cycle);
@@ -1852,6 +1874,8 @@ package kt_ref_pkg;
     bit ratio_position_known[NUM_CH];
     bit [31:0] ratio_position_epoch[NUM_CH];
     bit [31:0] ratio_position_gate[NUM_CH];
+    bit ratio_position_token[NUM_CH];
+    bit ratio_position_passed[NUM_CH];
     longint unsigned ratio_position_key[NUM_CH];
     longint unsigned ratio_third_drop[NUM_CH];
     kt_ref_ratio_event ratio_events[$];
@@ -1861,6 +1885,7 @@ package kt_ref_pkg;
     // of the record that let it leave), and the kt_fin arrivals of kt_seq's
     // and kt_lsq's jobs, to bound the ratio job's arrival.
     longint unsigned ratio_left[string][$];
+    longint unsigned ratio_left_key[string];
     longint unsigned ratio_arrival[string][$];
     longint unsigned seq_arrivals[$];
     longint unsigned lsq_arrivals[NUM_CH][$];
@@ -1961,6 +1986,8 @@ package kt_ref_pkg;
         ratio_kept_channel[ch] = -1;
         ratio_kept[ch].delete();
         ratio_position_known[ch] = 1'b0;
+        ratio_position_token[ch] = 1'b0;
+        ratio_position_passed[ch] = 1'b0;
         ratio_third_drop[ch] = NEVER;
         ratio_close_event[ch] = null;
         lsq_arrivals[ch].delete();
@@ -1983,6 +2010,7 @@ package kt_ref_pkg;
       end
       ratio_events.delete();
       ratio_left.delete();
+      ratio_left_key.delete();
       ratio_arrival.delete();
       seq_arrivals.delete();
       epoch_count = 0;
@@ -2655,6 +2683,7 @@ package kt_ref_pkg;
       add_check_window(result.written.lo, result.written.hi);
       order_results(result.channel);
       ratio_left[name].push_back(cycle);
+      ratio_left_key[name] = cycle;
       ratio_arrival_check(result.channel, name);
     endfunction
 
@@ -2708,7 +2737,8 @@ package kt_ref_pkg;
           end
         end else if (ratio_position_known[a] &&
                      ($signed(ratio_position_epoch[a] - entry.epoch) > 0 ||
-                      (ratio_position_epoch[a] == entry.epoch && $signed(ratio_position_gate[a] - entry.gate) > 0))) begin
+                      (ratio_position_epoch[a] == entry.epoch &&
+                       (ratio_position_passed[a] || $signed(ratio_position_gate[a] - entry.gate) > 0)))) begin
           count_reach("ratio_left_by_position");
           if (ratio_position_key[a] < entry.seq_key) count_reach("ratio_left_by_position_before_close");
           ratio_leave(entry, null, cycle);
@@ -2731,7 +2761,8 @@ package kt_ref_pkg;
     endfunction
 
     // Every record of a channel that is not a TRIG record gives its position.
-    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate);
+    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate, bit boundary,
+                                 bit switching, bit token);
       kt_ref_ratio_event position = new();
       position.key = key;
       position.side = 1;
@@ -2739,6 +2770,9 @@ package kt_ref_pkg;
       position.position = 1'b1;
       position.position_epoch = epoch;
       position.position_gate = gate;
+      position.position_boundary = boundary;
+      position.position_switch = switching;
+      position.position_token = token;
       ratio_add(position);
     endfunction
 
@@ -2760,6 +2794,8 @@ package kt_ref_pkg;
       ratio_kept_channel[a] = keep;
       ratio_kept[a].delete();
       ratio_position_known[a] = 1'b0;
+      ratio_position_token[a] = 1'b0;
+      ratio_position_passed[a] = 1'b0;
       ratio_third_drop[a] = NEVER;
     endfunction
 
@@ -2784,15 +2820,35 @@ package kt_ref_pkg;
     function void ratio_offered(kt_ref_ratio_event record);
       for (int a = 0; a < NUM_CH; a++) begin
         if (ratio_kept_channel[a] != record.channel) continue;
-        if (record.offer != null) begin
+
+        // A gate that B closes after its record of A's switching tick, in
+        // the same epoch, covers a span of A's new schedule and is not kept.
+        if (record.offer != null && ratio_position_known[a] && ratio_position_passed[a] &&
+            record.offer.epoch == ratio_position_epoch[a]) begin
+          count_reach("ratio_renumbered_gate_dropped");
+        end else if (record.offer != null) begin
           ratio_kept[a].push_back(record.offer);
           ratio_match(a, record.key);
           if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
         end
+
+        // B's first boundary record of an epoch that is no switch and does
+        // not step past B's position is its record of A's switching tick,
+        // unless that position came from a token. From it on B is past every
+        // gate of the epoch.
         if (record.position) begin
+          bit same_epoch = ratio_position_known[a] && record.position_epoch == ratio_position_epoch[a];
+          if (same_epoch && !ratio_position_passed[a] && !ratio_position_token[a] && record.position_boundary &&
+              !record.position_switch && $signed(record.position_gate - ratio_position_gate[a]) <= 0) begin
+            count_reach("ratio_switch_tick_of_b");
+            ratio_position_passed[a] = 1'b1;
+          end else if (!same_epoch) begin
+            ratio_position_passed[a] = 1'b0;
+          end
           ratio_position_known[a] = 1'b1;
           ratio_position_epoch[a] = record.position_epoch;
           ratio_position_gate[a] = record.position_gate;
+          ratio_position_token[a] = record.position_token;
           ratio_position_key[a] = record.key;
           ratio_match(a, record.key);
         end
