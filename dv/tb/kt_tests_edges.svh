@@ -659,7 +659,7 @@ class kt_test_edge_cases extends kt_test_switch_cases;
   // right after its edge at 10 of tick k and comes back 180,000 cycles later,
   // inside B's TIMEOUT of 200,000, so the re-arm's stamp carries tick k and
   // arrives some 1,875 ticks after it. The bound of the TICK_W argument
-  // (2^25 ticks, about 3.2 x 10^9 cycles at S = 96) is far out of a
+  // (2^27 ticks, about 1.3 x 10^10 cycles at S = 96) is far out of a
   // simulation's reach, so this case stays well inside it. Every result of A
   // must match the sequencer's replay in the model, and B's re-arms must
   // take the edge of their trigger's epoch.

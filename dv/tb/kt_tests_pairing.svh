@@ -7,6 +7,10 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   int unsigned carried;
   int unsigned bounded;
 
+  // A's jobs of a new partner's gate that closed while the old job waited,
+  // with the new partner's record that their leave bound counts from
+  longint unsigned late_kept_due[string];
+
   function new(kt_env env, string scenario);
     super.new(env, scenario);
   endfunction
@@ -197,8 +201,13 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
         continue;
       end
       due = closing.cycle;
-      if (env.model.stream.history[used.partner][b_end].cycle > due)
+      if (late_kept_due.exists(kt_ref_pkg::kt_ref_room::key(a, result.words[1], result.words[2]))) begin
+        longint unsigned record_cycle = late_kept_due[kt_ref_pkg::kt_ref_room::key(a, result.words[1], result.words[2])];
+        if (record_cycle > due) due = record_cycle;
+        where = {where, " (new partner's gate closed while the old job waited)"};
+      end else if (env.model.stream.history[used.partner][b_end].cycle > due) begin
         due = env.model.stream.history[used.partner][b_end].cycle;
+      end
 
       foreach (env.model.fin_in[a][j])
         if (env.model.fin_in[a][j].epoch == result.words[1] && env.model.fin_in[a][j].gate == result.words[2]) begin
@@ -222,6 +231,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   // Drain the rings and run every pairing check on channel a, then the
   // check of each ratio against B's gate of the same epoch and index.
   task check_all(int a, bit carry, string what);
+    wait_result_ring(20_000);
     rings.drain(100_000, what);
     check_pairing(a, carry, what);
     check_leave_bound(a, what);
@@ -229,6 +239,20 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
                        what, compared, carried, bounded));
     env.check(compared > 0 && bounded > 0, $sformatf("%s: pairing checks ran on ratio results", what));
     void'(mode_check.check_ratios(what));
+  endtask
+
+  // The stop's last results reach the result ring some cycles after their
+  // windows, and the drain reads the rings only while stream records wait.
+  task wait_result_ring(longint unsigned max_cycles);
+    longint unsigned start = env.sys.cycle;
+    bit behind;
+    do begin
+      env.wait_cycles(100);
+      rings.service_all();
+      behind = 1'b0;
+      for (int ch = 0; ch < NUM_CH; ch++)
+        if (rings.result_index[ch] < env.model.channels[ch].results.size()) behind = 1'b1;
+    end while (behind && env.sys.cycle < start + max_cycles);
   endtask
 
   // stimulus
@@ -419,7 +443,8 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   // inputs of the new pair have one pulse per tick, channel 2's some cycles
   // after A's tick and A's 60 cycles after it, so channel 2's gate 0 closes
   // while A's last job of channel 1 still waits, and A's gate 0 of the new
-  // pair waits for channel 2's next record, a tick later.
+  // pair waits for channel 2's next record, a tick later. That job's leave
+  // bound counts from channel 2's first record after the old job left.
   task new_partner_kept();
     localparam int A = 0;
     localparam int OLD = 1;
@@ -434,6 +459,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       longint unsigned boundary;
       longint unsigned w;
       bit [3:0] code;
+      bit [31:0] old_epoch;
       bit [31:0] new_epoch;
       kt_ref_pkg::kt_ref_result a_gate;
       kt_ref_pkg::kt_ref_result b_gate;
@@ -443,6 +469,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       env.settings[NEW] = disabled(recip(NEW, 480, 2, 1.0, 6_000));
       start_named(NAMED, ok);
       if (!ok) return;
+      old_epoch = env.epoch;
       locked_input(A, A, 480, 60);
       env.wait_cycles(4_000);
 
@@ -467,6 +494,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
                          b_gate == null ? "never closed" : b_gate.describe()));
       if (a_gate != null && b_gate != null && b_gate.closed < a_gate.closed && b_gate.words[3] >= 2) reached++;
       if (a_gate != null && a_gate.known[0] && !a_gate.words[0][16 + FLAG_NO_DATA]) kept++;
+      if (b_gate != null) note_late_kept(A, NEW, old_epoch, new_epoch, b_gate, round);
 
       env.settings[A].enable = 1'b0;
       env.settings[OLD].enable = 1'b0;
@@ -478,6 +506,31 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
     env.check(reached == 2, $sformatf("reached: %0d of 2 rounds with channel 2's gate 0 closed before A's", reached));
     check_all(A, 1'b0, "new partner's gate while the old job waits");
   endtask
+
+  // When the new partner's gate 0 closed before A's last job of the old
+  // partner left, A's job of gate 0 may wait for the new partner's first
+  // record other than a TRIG record after that leave.
+  function void note_late_kept(int a, int b, bit [31:0] old_epoch, bit [31:0] new_epoch,
+                               kt_ref_pkg::kt_ref_result b_gate, int round);
+    kt_ref_pkg::kt_ref_result old_job;
+    string old_key;
+    longint unsigned left;
+    foreach (env.model.channels[a].results[i])
+      if (env.model.channels[a].results[i].words[1] == old_epoch) old_job = env.model.channels[a].results[i];
+    if (old_job == null) return;
+    old_key = kt_ref_pkg::kt_ref_room::key(a, old_epoch, old_job.words[2]);
+    if (!env.model.ratio_left_key.exists(old_key)) return;
+    left = env.model.ratio_left_key[old_key];
+    if (b_gate.closed >= left) return;
+    foreach (env.model.stream.history[b][i]) begin
+      kt_ref_pkg::hist_t record = env.model.stream.history[b][i];
+      if (record.trig || record.cycle <= left) continue;
+      late_kept_due[kt_ref_pkg::kt_ref_room::key(a, new_epoch, 32'h0)] = record.cycle;
+      env.note($sformatf("round %0d: A's old job of gate %0d left on the record of cycle %0d, after channel %0d's gate 0 closed in %0d, so A's gate 0 is due from channel %0d's record of cycle %0d",
+                         round, old_job.words[2], left, b, b_gate.closed, b, record.cycle));
+      return;
+    end
+  endfunction
 
   // R10-17. Channel 0 (A, S = 960, G = 4) and channel 1 (B) in ratio, with
   // channel 3 on its own schedule (S = 96, G = 10). A commit 100 or 400
