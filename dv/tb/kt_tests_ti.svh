@@ -211,13 +211,13 @@ class kt_test_ti extends kt_test_review;
   function int unsigned stream_per_tick(int b, int a, bit triggered, int unsigned minimum);
     kt_ref_pkg::hist_t own[$];
     kt_ref_pkg::hist_t records[$];
-    int unsigned ticks[bit [25:0]];
-    int unsigned trigs[bit [25:0]];
+    int unsigned ticks[bit [kt_ref_pkg::TICK_W-1:0]];
+    int unsigned trigs[bit [kt_ref_pkg::TICK_W-1:0]];
     int unsigned ahead = 0;
     int unsigned next_own = 0;
-    bit [25:0] latest = '0;
+    bit [kt_ref_pkg::TICK_W-1:0] latest = '0;
     bit have_latest = 1'b0;
-    bit [25:0] tick;
+    bit [kt_ref_pkg::TICK_W-1:0] tick;
     history(a, own);
     history(b, records);
     foreach (records[i]) begin
@@ -239,8 +239,8 @@ class kt_test_ti extends kt_test_review;
     end
     env.check(ticks.num() >= minimum, $sformatf("channel %0d: tick records of %0d ticks of channel %0d", b, ticks.num(), a));
     if (ticks.first(tick) != 0) begin
-      bit [25:0] first = tick;
-      bit [25:0] last = tick;
+      bit [kt_ref_pkg::TICK_W-1:0] first = tick;
+      bit [kt_ref_pkg::TICK_W-1:0] last = tick;
       do begin
         env.check(ticks[tick] == 1, $sformatf("channel %0d: %0d tick records of tick %0d", b, ticks[tick], tick));
         if (tick != first)
