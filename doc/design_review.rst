@@ -459,27 +459,27 @@ it. Where no fix or test exists yet, the row says so.
      - Ratio A on channel 0 (S = 96, G = 10) with B on channel 1 on A's schedule, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3, whose boundary is far off. A switches first, and until channel 3's boundary B follows A's new schedule under its old epoch with A's new gate indices from 0 (R10-11). B's position goes back within its epoch, B closes a second gate of index 1, and A's last ratio job can take that gate, which covers a span of A's new schedule, as a clean result. With B silent, the job waits until B's switch, which can be far beyond the stated bound.
      - high
      - A's sequencer takes B's first boundary record of an epoch that is not a switch, does not follow a token and whose gate index is not above B's position as B's record of A's switching tick. That record still closes B's gate of A's old schedule, and from it on B's position is past every gate of that epoch and B's later gates of the epoch are not kept. So A's last job of the old epoch takes only the gate that B's record of the switching tick closes and leaves on that record, within the stated bound. B's numbering, which R10-11 relies on, is unchanged. A record of B that merges A's switching tick with later ticks into a gate index above B's position, after B had no record in A's last gate, is not recognized. The job then leaves by gate index or at A's next close, and a later B gate of its index can still pair with it if A's next close is late as well.
-     - kt_seq unit testbench case leader_switch, with B silent over A's last gate and with B running. The silent variant fails on the design before the fix (the job stayed until A's next close). Assertions left_gate_leaves and passed_gate_leaves.
+     - Top test pairing_renumbered_b (901): B running and B silent across A's switch, every ratio result compared with B's gate of A's opening tick and every job held to its leave bound. kt_seq unit testbench case leader_switch, with B silent over A's last gate and with B running. The silent variant fails on the design before the fix (the job stayed until A's next close). Assertions left_gate_leaves and passed_gate_leaves.
    * - R10-15
      - Ratio pair at S = 96, A's input stops mid-gate, and B closes gates N, N + 1 and N + 2 before A's record that closes gate N arrives, either because a stop token of B pops F + 1 cycles before A's (A's disarmed arm answers first) or because A's wait for an edge ends after B's third close. Gate N is dropped one cycle after the third arrives, and A's job N leaves without B although B's gate closed clean.
      - medium
      - Not fixed in the design. How far B runs ahead of A is bounded only by A's TIMEOUT (or by the two schedules, R10-17), so no list depth covers it. The specification now states the limit and the cases that reach it (Ratio A/B).
-     - Top test ratio_third_gate covers the one-cycle case only.
+     - Top test pairing_b_three_ahead (902) checks the promise of the requirements in four rounds and is listed as a known failure, because the specification states this limit. Top test ratio_third_gate covers the one-cycle case, which passes.
    * - R10-16
      - Ratio A on channel 0 with B on channel 1, and a commit that makes channel 2 the new B (following A) and puts channel 1 on its own schedule, with channel 1 silent. A's old job waits for channel 1, so channel 2's first gate of the new epoch is not kept, and A's first new job leaves without B. The job leaves about 60 cycles past the stated four-cycle bound, and more with a slow channel 2.
      - medium
      - Not fixed in the design. The specification now states the bound of this wait: the job leaves at most four cycles after the later of its own close and the new partner's first record, other than a TRIG record, after the old job has left, which can be one tick of A and that tick's arm wait past the general bound.
-     - No test.
+     - Top test pairing_new_partner_kept (903), two rounds, A's job of the new partner's gate 0 held to that bound and every other job to the general one.
    * - R10-17
      - Ratio A on channel 0 (S = 960) with B on channel 1, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3 (S = 96). B switches at channel 3's boundary first, its switch stamp closes its old gate N flagged short, and channel 3's schedule closes two more gates of B before A switches, so gate N is dropped and A's job N leaves without B.
      - medium
      - Not fixed in the design. The specification now states this case with R10-15's limit (Ratio A/B).
-     - No test.
+     - Top test pairing_b_moves_first (904) checks the promise of the requirements and is listed as a known failure, because the specification states this limit.
    * - R10-18
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
      - medium
      - Not fixed. The specification now states the true behaviour (Switches of paired channels, and the exception under Timestamps and event counts): a channel moved to another partner whose old partner stops or joins a third channel first has no ticks and no calibration arm until its new partner's switching boundary, and the switch stamp after a wait longer than SPACING_CYCLES is flagged spacing. Keeping the promise would need the waiting channel armed on its new partner's ticks under its old epoch, with its calibration arms kept clear of the join, and A's partial job of this case would still wait for B's switch.
-     - kt_timebase unit testbench: channel 1 moved from a stopping channel 2 to channel 3 has no arm and no calibration arm, while it asks for one, for the 80,000 cycles up to channel 3's boundary, and joins there. The spacing flag after a wait longer than 10 s is not simulated.
+     - Top test switch_far_leader (953) checks the promise of the requirements (B armed at least once per tick plus TIMEOUT) and is listed as a known failure, because the specification states this wait. The reference model keeps B without ticks or calibration arms up to channel 3's boundary, as the design does. kt_timebase unit testbench: channel 1 moved from a stopping channel 2 to channel 3 has no arm and no calibration arm, while it asks for one, for the 80,000 cycles up to channel 3's boundary, and joins there. The spacing flag after a wait longer than 10 s is not simulated.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low
@@ -489,7 +489,7 @@ it. Where no fix or test exists yet, the row says so.
      - With the trigger queue of R10-6, a trigger's arm can wait for up to two other arms of B, and three at FE_LATENCY below 2. The TICK_W argument of Time interval still assumes one, so at FE_LATENCY of 0 or 1 with S = 96 and TIMEOUT near its limit, a stamp can arrive more than 2^25 ticks after its tick and is classed ahead, re-arms B with a stale tick and ends measurements as ambiguous.
      - medium
      - TICK_W is 28, and the sign compare covers 2^27 ticks either way. The bound also has to take in A's own lag: L can stay behind A's tick count for about two TIMEOUTs of A, so with 26 bits a stale re-arm could read as ahead even behind a single other arm. With up to three arms ahead of the re-arm, a record of B is at most 6.1 x 10^7 ticks behind L and 2.1 x 10^7 ahead for every setting that RANGE and SPAN accept (TICK_W under Time interval).
-     - kt_seq unit testbench, directed edge cases: a re-arm of B answered after A's tick records have moved 2^25 + 1,000 ticks on is classed older, re-arms nothing and ends the measurement as ambiguous. The case fails with TICK_W = 26. No test reaches such tick distances at the top.
+     - kt_seq unit testbench, directed edge cases: a re-arm of B answered after A's tick records have moved 2^25 + 1,000 ticks on is classed older, re-arms nothing and ends the measurement as ambiguous. The case fails with TICK_W = 26. No test reaches such tick distances at the top. Top test mode_interval_late_trigger (956, FE_LATENCY = 1) has a re-arm answered some 1,875 ticks after its tick, well inside the bound, with the reference model at TICK_W = 28.
    * - R10-21
      - Gate-by-partner totalize whose partner is silent for more than 2^25 ticks (about 335 s at S = 960). The counted channel's own tick records advance while its latest answer stays, the modulo 2^26 compare of the quiet term flips, and the channel takes calibration arms, so the partner's first trigger after the pause can wait behind one.
      - medium
@@ -504,12 +504,12 @@ it. Where no fix or test exists yet, the row says so.
      - Time interval B's first stamp after reset is not checked for skipped edges. If the first edge of B falls in a disarm gap and a late arm captures the next one, the interval is wrong by one period of B and not flagged.
      - medium
      - A checked stamp (TRIG, or late) of a channel that has had no stamp since reset makes the measurement ambiguous (Skipped edges). Nothing earlier can be checked against: the macros' event counters are not reset with the block, and the counts of records before the first stamp are {COUNT_TOP_PRESET, 0} or that of a calibration response, which kt_seq cannot tell apart. This costs at most one measurement per channel after a reset. Assertions first_stamp_not_small and first_old_stamp_not_small.
-     - kt_seq unit testbench, directed edge cases: B's first stamp after reset, late and past the threshold, ends the measurement as ambiguous, and B's next late stamp one count above it pairs. The case fails on the earlier design.
+     - Top test mode_interval_first_b (955): B's first edge after reset in a disarm gap, A's gate ambiguous or holding the right interval. kt_seq unit testbench, directed edge cases: B's first stamp after reset, late and past the threshold, ends the measurement as ambiguous, and B's next late stamp one count above it pairs. The case fails on the earlier design.
    * - R10-24
      - Channels 0 and 1 follow channel 2, and a commit written two cycles before a boundary tick t of channel 2 stops channel 2, puts channel 1 on its own schedule and makes channel 0 follow channel 1. Channel 0 switches in w + 2 on channel 1's tick, while the Tick fields sentence of R10-8 reads as if it were also armed on channel 2's stop-cycle tick with the old epoch.
      - low
      - Text fixed (Tick fields). A channel that the commit moves to another partner is armed on the stop cycle's tick only when it has not switched by then, and a channel that switches in that cycle takes only its switch arm. The design already behaved so.
-     - kt_timebase unit testbench, the commit of this row: all three switch in w + 2, channel 0's arm there is its switch arm with the new epoch and channel 1's new tick, and its next arm is channel 1's next tick.
+     - Top test switch_stop_partner_arms (954): two followers of a stopped leader switch in w + 2 with one arm each and count new gates from 0. kt_timebase unit testbench, the commit of this row: all three switch in w + 2, channel 0's arm there is its switch arm with the new epoch and channel 1's new tick, and its next arm is channel 1's next tick.
    * - R10-25
      - The Tick fields sentence of R10-10 reads as if a channel that leaves its stopping partner to follow a third channel also carried its own advanced count, where the tick table gives it the third channel's count and tick_channel.
      - low
@@ -524,4 +524,4 @@ it. Where no fix or test exists yet, the row says so.
      - A ratio job whose B lags A by more than one gate and less than TIMEOUT: A's next close sends the job away without B, and B's clean gate arrives a few hundred cycles later and is dropped as older.
      - medium
      - Not fixed. This is the rule that A's next close ends the wait, kept from before.
-     - No test.
+     - Top test pairing_b_lags_gate (905) checks the promise of the requirements and is listed as a known failure, because the specification states this rule.

@@ -341,6 +341,40 @@ seq_order_follower_move        a follower moved to another leader while its old 
 seq_partner_stop_near_switch   a regression channel whose partner field names a pulse width
                                channel switches while that channel is stopped, the stop swept
                                across the cycle in which the switch record reaches kt_seq
+pairing_renumbered_b           a ratio A put on its own schedule while its B moves to a far    R10-14
+                               leader, so B follows A's new schedule under its old epoch from
+                               gate 0, with B running and with B silent; A's last job takes
+                               only B's gate closed by B's record of A's switching tick,
+                               every job within its leave bound
+pairing_b_three_ahead          A's input paused in gate N while B closes gates N to N + 2,     R10-15
+                               ended by stop tokens or by A's late edge; A's job N should
+                               take B's clean gate N (known failure, a limit that the
+                               specification states)
+pairing_new_partner_kept       a new B given while the old B is silent, so the new B's gate 0  R10-16
+                               closes while A's old job waits; A's job of gate 0 held to the
+                               bound from the new B's first record after the old job left
+pairing_b_moves_first          B moved onto a faster schedule before A switches, closing two   R10-17
+                               gates there; A's job N should take B's short gate N (known
+                               failure, the limit of R10-15)
+pairing_b_lags_gate            B's input paused so that B's clean gate N closes after A's      R10-27
+                               close of gate N + 1; A's job N should take it (known failure,
+                               A's next close ends the wait as the specification states)
+ring_error_waiting_address     a stream address that waits on AW across its ring's error       R10-22
+                               response; its burst must be counted in LOST (known failure)
+ring_change_waiting_address    a stream address that waits on AW, or rises in w + 1, across a  R10-22
+                               ring change; no burst of the old ring after OLD_HEAD is loaded
+switch_far_leader              a ratio A stopped while its B moves to a leader whose boundary  R10-18
+                               is some 90,000 cycles off; B should be armed at least once per
+                               tick plus TIMEOUT (known failure, the wait that the
+                               specification states)
+switch_stop_partner_arms       two followers of a leader stopped in w + 2 = t, one on its own  R10-24
+                               schedule and the other joining it; one arm each in t, no arm
+                               of the old epoch, new gates from 0
+mode_interval_first_b          time interval B silent from reset, its first edge placed in a   R10-23
+                               disarm gap so that a late arm takes its second; A's gate must
+                               be ambiguous, empty or hold the interval to the first edge
+mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
+                               FE_LATENCY = 1; every result of A matches the model's replay
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
