@@ -394,7 +394,8 @@ Ratio results are compared exactly with the partner's own gate of the same
 epoch and index. The model also keeps each ratio A's holding register, the
 B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
-from which it can be written. It checks that each ratio job enters kt_fin
+from which it can be written. It takes B's record of A's switching tick by
+the rule of Ratio A/B and keeps none of B's later gates of that epoch. It checks that each ratio job enters kt_fin
 after the record that let it leave has reached kt_seq and within 16 cycles
 of it, 10 more for each kt_seq job that arrived ahead of it, or that much
 after a kt_lsq job of its channel that held it. ROOM itself is still counted
