@@ -343,6 +343,24 @@ seq_order_follower_move        a follower moved to another leader while its old 
 seq_partner_stop_near_switch   a regression channel whose partner field names a pulse width
                                channel switches while that channel is stopped, the stop swept
                                across the cycle in which the switch record reaches kt_seq
+pairing_renumbered_b           a ratio A put on its own schedule while its B moves to a far    R10-14
+                               leader, so B follows A's new schedule under its old epoch from
+                               gate 0, with B running and with B silent; A's last job takes
+                               only B's gate closed by B's record of A's switching tick,
+                               every job within its leave bound
+pairing_b_three_ahead          A's input paused in gate N while B closes gates N to N + 2,     R10-15
+                               ended by stop tokens or by A's late edge; A's job N should
+                               take B's clean gate N (known failure, a limit that the
+                               specification states)
+pairing_new_partner_kept       a new B given while the old B is silent, so the new B's gate 0  R10-16
+                               closes while A's old job waits; A's job of gate 0 held to the
+                               bound from the new B's first record after the old job left
+pairing_b_moves_first          B moved onto a faster schedule before A switches, closing two   R10-17
+                               gates there; A's job N should take B's short gate N (known
+                               failure, the limit of R10-15)
+pairing_b_lags_gate            B's input paused so that B's clean gate N closes after A's      R10-27
+                               close of gate N + 1; A's job N should take it (known failure,
+                               A's next close ends the wait as the specification states)
 ring_error_waiting_address     as ring_error_burst, but the address waiting at the SLVERR      R10-22
                                response is taken 40 cycles after it: that burst is written
                                and answered, LOST steps by the records of all three bursts
@@ -353,6 +371,18 @@ ring_change_waiting_address    a ring change while AWREADY is held low for 600 c
                                that burst goes to the old ring and is answered before
                                OLD_HEAD is loaded, nothing is written past OLD_HEAD, and
                                LOST does not move
+switch_far_leader              a ratio A stopped while its B moves to a leader whose boundary  R10-18
+                               is some 90,000 cycles off; B should be armed at least once per
+                               tick plus TIMEOUT (known failure, the wait that the
+                               specification states)
+switch_stop_partner_arms       two followers of a leader stopped in w + 2 = t, one on its own  R10-24
+                               schedule and the other joining it; one arm each in t, no arm
+                               of the old epoch, new gates from 0
+mode_interval_first_b          time interval B silent from reset, its first edge placed in a   R10-23
+                               disarm gap so that a late arm takes its second; A's gate must
+                               be ambiguous, empty or hold the interval to the first edge
+mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
+                               FE_LATENCY = 1; every result of A matches the model's replay
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
@@ -372,7 +402,8 @@ Ratio results are compared exactly with the partner's own gate of the same
 epoch and index. The model also keeps each ratio A's holding register, the
 B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
-from which it can be written. It checks that each ratio job enters kt_fin
+from which it can be written. It takes B's record of A's switching tick by
+the rule of Ratio A/B and keeps none of B's later gates of that epoch. It checks that each ratio job enters kt_fin
 after the record that let it leave has reached kt_seq and within 16 cycles
 of it, 10 more for each kt_seq job that arrived ahead of it, or that much
 after a kt_lsq job of its channel that held it. ROOM itself is still counted
