@@ -567,17 +567,17 @@ kt_dma, and that line has to go before the testbench runs on a netlist.
 ``make reconfig`` runs reconfig with 1,000 commits. Each passes only on its
 RESULT line with no errors, and ``SIMULATOR=verilator`` runs either of them on
 a Verilator build of the same testbench. In the last run of ``make streaming
-SIMULATOR=verilator`` (RTL of commit ade5534) the stream ring took 416,684
-records in 10 million cycles with none lost. Its fill peaked at 976 of 65,536
+SIMULATOR=verilator`` (commit 1a2cfb7) the stream ring took 416,684
+records in 10 million cycles with none lost. Its fill peaked at 848 of 65,536
 bytes with software reading every 400 cycles, and the stream FIFO's at 44 of
 256 records.
 ``make reconfig`` draws every mode and pairing that
 commit validation accepts, and ROOM's answer to each of its commits is
-predicted exactly. In its last run, on commit ade5534, it accepted 1,000
-commits after 590 ROOM refusals, checked 40,380 stream records with none
-lost, duplicated or mis-epoched and no overflow record, counted 442 gap flags
-and no switch whose gate 0 did not open on the closing stamp, and replayed 296
-pulse width results. None of its 196 time interval results has an interval
+predicted exactly. In its last run, on commit 1a2cfb7, it accepted 1,000
+commits after 622 ROOM refusals, checked 43,078 stream records with none
+lost, duplicated or mis-epoched and no overflow record, counted 439 gap flags
+and no switch whose gate 0 did not open on the closing stamp, and replayed 344
+pulse width results. None of its 200 time interval results has an interval
 past the holdoff plus one period of B.
 
 In the calibration tests the reference model predicts every calibration arm

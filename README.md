@@ -78,6 +78,21 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   brings kt_fin no more gates than one that does not, and the bunch of up to three closes that
   follows a wait for an edge (four for the counted channel of gate-by-partner totalize) is
   within the sizes of kt_seq's, kt_lsq's and kt_fin's queues.
+- Paired channels switch together whatever else the same commit does. Every switch onto a
+  channel's own schedule is announced, also one that a partner's stop causes, so a channel that
+  joins such a leader switches on its first tick. A follower that leaves a partner which joins
+  a third channel switches at that join, and its old gate is flagged short when the join falls
+  between the old schedule's boundaries. Each channel queues up to two triggered re-arms (three
+  at FE_LATENCY below 2), so two triggers that meet are both kept.
+- Ratio A/B pairs A's gate only with B's gate of the same epoch and index from the partner
+  that A's settings name, recognises B's record of A's switching tick, and sends every waiting
+  job away without B once that gate can no longer come, so the partial result of a stop always
+  returns and its reservation comes back. A third B gate in one cycle does not push out the
+  one that a waiting job needs.
+- Time interval checks each late or triggered stamp against the latest stamp of B, whatever
+  role B had when it was taken, and a checked first stamp of B after reset makes the
+  measurement ambiguous. Tick numbers are 28 bits, enough for every setting that commit
+  validation accepts.
 - Time interval keeps the measurement that waits when a commit moves A to another partner: until
   A's switch record, a current record of the old partner still answers it, and the new
   partner's records leave it alone.
@@ -90,58 +105,63 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 ## Measured results
 
 Figures from the last runs; each names the make target that measured it. The final RTL is that
-of commit 644fbd5. Rows that name another commit ran on earlier RTL. From d82effb on, the RTL
-changed only in a simulation-only assertion of kt_fin, one multiplier shared by kt_lsq and
-kt_stats, kt_seq_ch split into three modules, and a reset on kt_seq's data registers (efb43c9
-lacks only that reset). None of these changes a result in the tests, but the long runs were
-not repeated on 644fbd5.
+of commit cf4caaf. Rows that name another commit ran on earlier RTL. Since d82effb the RTL
+changed in a simulation-only assertion of kt_fin, one multiplier shared by kt_lsq and kt_stats,
+kt_seq_ch split into three modules, a reset on kt_seq's data registers, and the fixes of the
+R10 rows of the design review, which change the switch, ratio, time interval and error stop rules
+and widen tick numbers to 28 bits. None of them touches the histogram, the calibration tables or
+the fine time lookup, and the resolution and precision runs were not repeated after d82effb.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 280 passed, 0 failed, none listed as known failures | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 334 passed, 8 failed, all 8 listed as known failures (four top tests in both simulators, R10-15, R10-17, R10-18 and R10-27) | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 38 of 38 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none; one warning that a read of kt_seq's five-entry job queue can pass the end of its array, which its pointers never do, because they wrap at the last entry | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
 | Mutants, 59 rows | 55 killed, 3 proved equivalent by miters (M011, M021, M030), 1 waived with its reason (M072), none survived | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.7 % of 4,045 line points and 99.6 % of 4,720 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8 % of 4,128 line points and 99.6 % of 4,824 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps of channel 0, on the RTL of commit d82effb (the same figures as on fbd962b) | `make resolution SIMULATOR=verilator` |
 | Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit d82effb, with the same figures as on fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The scoring reproduces the design's value0 from the dumped stamps in every gate of every channel. The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit efb43c9 (and with the same figures on 7aa5ba5): 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
-| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit efb43c9 (and with the same figures on 7aa5ba5): 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 1a2cfb7, whose RTL is the final one, with the same figures as on efb43c9 and 7aa5ba5: 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 1a2cfb7, whose RTL is the final one, with the same figures as on efb43c9 and 7aa5ba5: 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
 | kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.241 ns, no failing endpoint, at kt_calib's run timer, which is below the aim (the same RTL read +0.514 ns at its twin counter on f7892b0); every other unit keeps at least +0.35 ns | `make synth` |
-| Same, the synthesis tool's layout estimate | +1.82 ns | `make synth` |
-| Cells, registers, area after synthesis | 698,003 cells, 123,323 registers, 13.43 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | +0.050 ns, no failing endpoint, at kt_seq's count distance, below the aim; kt_fin, unchanged, reads +0.055 ns (+0.364 ns in the run before) | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.66 ns | `make synth` |
+| Cells, registers, area after synthesis | 710,145 cells, 123,422 registers, 13.53 mm² | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 8 two-port 256x32, 6 two-port 512x32 (kt_fin's job store), 4 two-port 512x16 | `make synth` |
-| Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.557 ns, hold +0.276 ns; fast corner setup +4.053 ns, hold +0.071 ns) on the RTL of commit 482fa8b | `make pnr PNR_UNIT=kt_top` |
+| Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.121 ns, hold +0.096 ns; fast corner setup +3.880 ns, hold +0.038 ns) | `make pnr PNR_UNIT=kt_top` |
 | Gate-level runs of the synthesized kt_top | `recip_one` passed (7,576 checks), every control output known after reset from unknown values (2,000 checks) | `make gls` |
 
 The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone of
-commit b3ff307 (1,968 s for the make targets), whose RTL is the final one. [tools/README.rst](tools/README.rst)
+commit 1a2cfb7 (2,543 s for the make targets, beside layout and long runs on the same
+machine), whose RTL and tests are the final ones. [tools/README.rst](tools/README.rst)
 gives each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and
 the gate-level runs are in the Layout section below.
 
 ## Known issues
 
-This state is not a release. Every feature is in the RTL and tested at the top level, no
-simulation shows a fault that corrupts or loses a result or record, the four targets are met,
-and every unit's layout of the final RTL passes timing at both corners, but the routed netlist
-of kt_seq is not proved equal to its RTL (first item below), and a release needs that proof.
+This state is not a release. Every feature is in the RTL and tested at the top level, the four
+targets are met, and every unit's layout of the final RTL and the layout of the whole block pass
+timing at both corners. Four top tests fail and are listed as known failures, each on a limit
+that the specification states: three ratio jobs that leave without a B gate that closed clean
+(R10-15, R10-17, R10-27), and a follower left unarmed while it waits for a far switching
+boundary (R10-18). The routed netlist of kt_seq is not proved equal to its RTL (first item
+below), and a release needs that proof.
 
 - kt_seq's routed netlist on the final RTL is not proved. Synthesis removes some 2,750 of its
   registers as constants and 4,200 as unused and merges 240 more, and the equivalence checker
-  finds no relation between the registers of the two designs within its hour. On the earlier
+  finds no relation between the registers of the two designs within its hour. On earlier
   netlists two runs showed a difference that lay only in the power-up value of a register
   without a reset (bits of the staging register that every job leaves at zero), so kt_seq's
-  data registers and its job queue now take a reset, which changes nothing that a port shows.
-  The layout of that RTL (644fbd5) passes, and its proof, started from the reset, again used up
-  its hour with 7,588 registers unpaired and no difference found. The eight finished runs on
-  four netlists are listed in [tools/README.rst](tools/README.rst).
-  kt_seq's layout of commit c23c903 was proved, and the gate-level runs of the whole
-  synthesized block pass.
+  data registers and its job queue take a reset, which changes nothing that a port shows. The
+  layout of the final RTL passes, and its proof, started from the reset, again used up its hour
+  with 9,224 registers unpaired and no difference found, as did the runs on 644fbd5 and on the
+  RTL before the last round of fixes. Keeping every register through synthesis did not help
+  either. The runs are listed in [tools/README.rst](tools/README.rst). kt_seq's layout of
+  commit c23c903 was proved, and the gate-level runs of the whole synthesized block pass.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
   one staging register per source is missed after two attempts. A channel can close three gates
   within about one tick after a wait for an edge, and jobs come faster than a 64-bit macro port
@@ -179,24 +199,45 @@ of kt_seq is not proved equal to its RTL (first item below), and a release needs
   third channel, is not armed until its new partner's switching boundary, up to S times G of
   that partner (R10-18), so the 10 s rule of the event count extension does not hold across
   that wait. The specification states this, and the switch stamp after a wait longer than
-  SPACING_CYCLES is flagged spacing.
-- The routed kt_top is not proved equal to its RTL: the equivalence checker gave no answer on
-  the whole block in three runs (it finds no relation between the registers of the two
-  netlists), so the block is signed off unit by unit, and every unit but kt_seq is proved on its
-  own layout of the final RTL. Hold slack at the fast corner is positive everywhere but below
-  the 0.2 ns margin that the repair aims for (0.071 ns on the whole block).
-- The whole block was laid out on commit 482fa8b. kt_seq, kt_lsq and kt_stats changed after
-  that (the gate-by-partner rule of R8-8, the shared multiplier and the reset of kt_seq's data
-  registers), and their unit layouts on the final RTL pass; the whole block was not laid out
-  again.
-- Ratio pairing has stated limits. A's job leaves without B when B has closed two more gates
-  before A's record that closes the job's gate (R10-15, R10-17), and A's first job of a new
-  partner can wait up to one tick of A longer than the general bound (R10-16). A record of B
-  that merges A's switching tick with later ticks into a gate index above B's position is not
-  taken as that tick (R10-14).
-- Synthesis meets the clock by +0.241 ns at kt_calib's run timer, below the aim of +0.3 ns. The
-  unit is unchanged since a run that gave +0.514 ns at its twin counter, so this is the
-  run-to-run movement of the synthesis result.
+  SPACING_CYCLES is flagged spacing. The top test switch_far_leader holds the design to the
+  requirements' promise and is listed as a known failure.
+- The routed kt_top is not proved equal to its RTL. The equivalence checker gave no answer on
+  the whole block in four runs, the last on the final RTL (it finds no relation between the
+  registers of the two netlists), so the block is signed off unit by unit, and every unit but
+  kt_seq is proved on its own layout of the final RTL. Hold slack at the fast corner is
+  positive everywhere but below the 0.2 ns margin that the repair aims for (0.038 ns on the
+  whole block).
+- The layout of the whole block on the final RTL passes with little margin: +0.121 ns of setup
+  at the slow corner, from the write response `bid_i` into kt_dma's ring HEAD, and +0.038 ns of
+  hold at the fast corner, into the stream FIFO macro. kt_dma's own layout reads +0.216 ns and
+  +0.060 ns. The error stop's record count, which now reaches LOST, added logic beside those
+  paths.
+- Ratio pairing has stated limits, and three top tests that hold the design to the promise of
+  the requirements fail on them and are listed as known failures. A's job leaves without B when
+  B has closed two more gates before A's record that closes the job's gate (R10-15, R10-17,
+  tests pairing_b_three_ahead and pairing_b_moves_first), or when B's gate closes after A's
+  next close (R10-27, pairing_b_lags_gate). A's first job of a new partner can wait up to one
+  tick of A longer than the general bound (R10-16). A record of B that merges A's switching
+  tick with later ticks into a gate index above B's position is not taken as that tick
+  (R10-14), which no test reaches.
+- The fixes of this round (R10-1 to R10-13 and R10-14, R10-19 to R10-26) were not given to an
+  outside reviewer again, so the rules they changed have only been worked through by their
+  own tests. R10-20 and R10-21 are shown only in the kt_seq unit testbench, because their tick
+  distances (2^25 and more) take days of simulation at the top level.
+- R10-10 was also reported with a counted channel of gate-by-partner totalize that joins a
+  partner leaving a third channel's schedule, at FE_LATENCY = 44, taking a calibration arm with
+  its latest answer at tick 239 and its own tick record at 563. The top tests built on that
+  description (switch_counted_cal_join and its two variants) give no such arm on the design
+  before the fix either, so that case was not reproduced and its cause is not known.
+- No top test reaches a follower whose partner joins a third channel on a boundary tick of the
+  partner's old schedule, whose old gate is not flagged short. The reference model and the
+  kt_timebase unit testbench follow that rule, and only the unit testbench reaches it. Around an
+  error stop the model lets the stream skip up to the records that LOST took, and the ring tests
+  check LOST's exact step.
+- Synthesis meets the clock by +0.050 ns at kt_seq's count distance, below the aim of +0.3 ns,
+  with kt_fin's rounding mask at +0.055 ns. kt_fin is unchanged since a run that gave +0.364 ns
+  there, so much of this is the run-to-run movement of the synthesis result, which trades spare
+  time for area. The layouts of the final RTL meet the clock at both corners.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
@@ -342,33 +383,32 @@ against the budgets of its ports.
 
 | Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| kt_top | 482fa8b | 898,870 | 19 | 13,615,800 | 46.8 % | +0.557 | +0.276 | +4.053 | +0.071 | 0 | no answer |
-| kt_seq | 644fbd5 | 313,995 | 0 | 4,830,750 | 50.5 % | +1.233 | +0.571 | +4.422 | +0.148 | 0 | not proved |
+| kt_top | cf4caaf | 939,924 | 19 | 13,878,700 | 47.2 % | +0.121 | +0.096 | +3.880 | +0.038 | 0 | no answer |
+| kt_seq | 90336ac | 313,553 | 0 | 4,837,830 | 49.8 % | +1.057 | +0.408 | +4.439 | +0.098 | 0 | not proved |
 | kt_fin | 8cf01c1 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
 | kt_lsq | 8cf01c1 | 97,667 | 0 | 1,565,160 | 53.5 % | +1.449 | +0.306 | +4.537 | +0.169 | 0 | proved |
 | kt_regs | 482fa8b | 96,914 | 0 | 1,542,910 | 49.6 % | +0.774 | +0.340 | +2.266 | +0.152 | 0 | proved |
-| kt_capture | d63406c | 8,944 | 0 | 139,594 | 53.2 % | +3.439 | +0.387 | +5.306 | +0.175 | 0 | proved |
-| kt_stamp | d63406c | 17,499 | 0 | 293,145 | 56.1 % | +1.590 | +0.280 | +2.380 | +0.178 | 0 | proved |
-| kt_stamp_merge | d63406c | 17,224 | 0 | 283,553 | 54.7 % | +2.381 | +0.347 | +4.876 | +0.179 | 0 | proved |
+| kt_capture | 90336ac | 9,013 | 0 | 140,511 | 52.9 % | +3.468 | +0.318 | +5.323 | +0.169 | 0 | proved |
+| kt_stamp | 90336ac | 17,955 | 0 | 297,324 | 56.7 % | +1.233 | +0.359 | +2.242 | +0.192 | 0 | proved |
+| kt_stamp_merge | 90336ac | 17,757 | 0 | 282,787 | 54.0 % | +2.135 | +0.283 | +4.771 | +0.168 | 0 | proved |
 | kt_calib | d63406c | 5,581 | 5 | 70,796 | 42.2 % | +2.290 | +0.363 | +4.845 | +0.148 | 0 | proved |
-| kt_dma | d63406c | 43,985 | 8 | 670,488 | 47.2 % | +0.144 | +0.412 | +1.798 | +0.100 | 0 | proved |
-| kt_timebase | d63406c | 17,236 | 0 | 262,056 | 54.6 % | +0.420 | +0.352 | +2.173 | +0.185 | 0 | proved |
+| kt_dma | cf4caaf | 43,171 | 8 | 661,088 | 46.6 % | +0.216 | +0.250 | +1.812 | +0.060 | 0 | proved |
+| kt_timebase | 90336ac | 20,274 | 0 | 314,060 | 53.7 % | +0.354 | +0.339 | +2.138 | +0.183 | 0 | proved |
 | kt_stats | 8cf01c1 | 44,765 | 0 | 700,667 | 50.5 % | +2.357 | +0.323 | +4.859 | +0.169 | 0 | proved |
 
-The RTL of each unit is the same at its row's commit as in the final RTL (644fbd5, merged as
-8cf01c1), except for the whole block: its layout has the kt_seq, kt_lsq and kt_stats of
-482fa8b, before the gate-by-partner rule of R8-8, the shared multiplier and the reset of
-kt_seq's data registers. kt_regs has not changed since 482fa8b, and the units laid out on
-d63406c have the same files since, while kt_pkg changed there only in kt_fin's queue size and a
-spare flag bit that they do not use. kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and
-sit in kt_top as one and four instances. Cells and area count the layout's buffers, tie and
+The final RTL is that of cf4caaf. The units laid out on 90336ac have the same files as the
+final RTL. kt_calib, kt_fin, kt_lsq, kt_regs and kt_stats have not changed since their rows'
+commits except for a comment in kt_lsq, and they use none of the kt_pkg types that changed
+since (the arm tag, whose tick number grew from 26 to 28 bits, and kt_seq's close record).
+kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and sit in kt_top as one and
+four instances. Cells and area count the layout's buffers, tie and
 filler-free cells, and the macros are counted apart.
 
 In a unit run every port that faces another unit has the host buses' budget, so the worst
 paths of the units start at input ports. kt_fin's worst path alone was +0.026 ns on d63406c,
 mostly hold repair on `job_valid_i`, whose minimum input delay of 0.1 ns is below the hold
 margin; with its read data registered it is +0.392 ns. Hold slack at the fast corner ends
-between 0.071 ns (the whole block) and 0.185 ns, below the 0.2 ns margin that the repair aims
+between 0.038 ns (the whole block) and 0.192 ns, below the 0.2 ns margin that the repair aims
 at, but positive everywhere.
 
 ### Gate-level simulation
@@ -392,6 +432,8 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
+| `recip_one`, seed 1, on the synthesized kt_top (710,145 cells, RTL of commit cf4caaf) | passed, 7,576 checks | `make gls` |
+| Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
 | `recip_one`, seed 1, on the synthesized kt_top (698,003 cells, RTL of commit 644fbd5) | passed, 7,576 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
 | `recip_one` and the reset test on the netlist of commit f7892b0 (696,850 cells) | passed, 7,576 and 2,000 checks | `make gls` |
