@@ -494,15 +494,18 @@ calibration arm in slot a when all of these hold:
   other than a calibration response came in cycle a - 11 or earlier, and the
   arm goes out in a slot (never ahead of a deferred tick).
 
-A channel has the triggered role in cycle a when, by the active settings of
-cycle a - 1, it runs and it is in pulse width mode, or in gated totalize
-with arm source partner, or a channel that runs in time interval mode names
-it as its partner (B of a pair, whatever its own mode and arm source). Other
-channels ignore ``cal_quiet``. A channel that a commit stops in w + 2 has no
-triggered role from w + 3, although its active settings of w + 2 still show
-it running, so a calibration arm can go out in w + 3 without ``cal_quiet`` or
-the response age rule. This is harmless, because a stopped channel takes no
-trigger.
+A channel has the triggered role in cycle a when, by the settings as they
+stand after cycle a - 1, a switch in that cycle included, it runs and it is in
+pulse width mode, or in gated totalize with arm source partner, or a channel
+that runs in time interval mode names it as its partner (B of a pair, whatever
+its own mode and arm source). Other channels ignore ``cal_quiet``. A switch in
+cycle s therefore starts or ends a role from s + 1. For example, a channel that
+a commit stops in w + 2 has no triggered role from w + 3, and the B of a time
+interval A that switches to another mode in s can take a calibration arm in
+s + 1 while A's last measurement still waits and ``cal_quiet`` is low. Neither
+does harm. A stopped channel takes no trigger, a channel that switched in s is
+busy with its switch arm in s + 1, and a B that is not armed on A's ticks gets
+no re-arm from A.
 
 A calibration arm that goes out just before a trigger delays the triggered
 arm by up to FE_LATENCY + 4 cycles. In time interval mode that made about
