@@ -60,6 +60,8 @@ module kt_timebase
   logic [       NUM_CH-1:0]                 sched_join;
   logic [       NUM_CH-1:0]                 sched_new;
   logic [       NUM_CH-1:0]                 sched_stop;
+  logic [       NUM_CH-1:0]                 sched_own;
+  logic [       NUM_CH-1:0]                 sched_follow;
   logic [       NUM_CH-1:0]                 sched_leaving;
   logic [       NUM_CH-1:0]                 sched_joining;
   logic [       NUM_CH-1:0][      CH_W-1:0] sched_target;
@@ -152,6 +154,8 @@ module kt_timebase
       .sched_join_i      (sched_join),
       .sched_new_i       (sched_new),
       .sched_stop_i      (sched_stop),
+      .sched_own_i       (sched_own),
+      .sched_follow_i    (sched_follow),
       .sched_leaving_i   (sched_leaving),
       .sched_joining_i   (sched_joining),
       .sched_target_i    (sched_target),
@@ -166,6 +170,8 @@ module kt_timebase
       .sched_join_o      (sched_join[ch]),
       .sched_new_o       (sched_new[ch]),
       .sched_stop_o      (sched_stop[ch]),
+      .sched_own_o       (sched_own[ch]),
+      .sched_follow_o    (sched_follow[ch]),
       .sched_leaving_o   (sched_leaving[ch]),
       .sched_joining_o   (sched_joining[ch]),
       .sched_target_o    (sched_target[ch]),

@@ -35,6 +35,8 @@ module kt_timebase_ch
   input  logic       [    NUM_CH-1:0]                 sched_join_i,
   input  logic       [    NUM_CH-1:0]                 sched_new_i,
   input  logic       [    NUM_CH-1:0]                 sched_stop_i,
+  input  logic       [    NUM_CH-1:0]                 sched_own_i,
+  input  logic       [    NUM_CH-1:0]                 sched_follow_i,
   // every channel's part in the commits now waiting
   input  logic       [    NUM_CH-1:0]                 sched_leaving_i,
   input  logic       [    NUM_CH-1:0]                 sched_joining_i,
@@ -50,6 +52,8 @@ module kt_timebase_ch
   output logic                                        sched_join_o,
   output logic                                        sched_new_o,
   output logic                                        sched_stop_o,
+  output logic                                        sched_own_o,
+  output logic                                        sched_follow_o,
   output logic                                        sched_leaving_o,
   output logic                                        sched_joining_o,
   output logic       [      CH_W-1:0]                 sched_target_o,
@@ -150,9 +154,24 @@ module kt_timebase_ch
   logic                             load_now;
   logic                             first_q;
 
+  // follower moved to another partner, waiting to join it
+  logic           [       CH_W-1:0] move_leader;
+  logic                             moving;
+  logic                             moved;
+  logic                             moved_q;
+  logic                             move_cal;
+  logic           [       CH_W-1:0] span_leader;
+  logic           [     TICK_W-1:0] old_count_q;
+
   // ticks of the schedule the channel follows
   logic                             tick_next;
   logic                             boundary_next;
+  logic                             old_tick;
+  logic                             new_tick;
+  logic                             fields_new;
+  logic           [       CH_W-1:0] field_leader;
+  logic                             old_fields;
+  logic           [     TICK_W-1:0] leader_count;
   logic                             tick_now;
   logic                             tick_boundary;
   logic                             span_clear;
@@ -185,6 +204,8 @@ module kt_timebase_ch
   logic                             defer_switch_d;
   logic                             defer_cut_q;
   logic                             defer_cut_d;
+  logic                             defer_old_q;
+  logic                             defer_old_d;
 
   // waiting trigger
   kt_tag_t        [ TRIG_DEPTH-1:0] trig_queue_q;
@@ -259,8 +280,24 @@ module kt_timebase_ch
   assign follow = run_q && arm_source_q == ARM_PARTNER;
   assign own_run = run_q && arm_source_q == ARM_OWN;
 
-  assign tick_next = follow ? sched_tick_i[partner_q] : tick_next_q;
-  assign boundary_next = follow ? sched_boundary_i[partner_q] : boundary_next_q;
+  // A follower that the commit moves to another partner follows its old partner until it joins
+  // the new one. When the old partner stops or joins a third channel first, the follower moves
+  // in that cycle onto the schedule that its new partner follows then, the new partner's own or
+  // that of the partner it is leaving, and keeps its old settings and epoch until its join.
+  assign move_leader = sched_follow_i[shadow_cfg_i.partner] ?
+                       sched_partner_i[shadow_cfg_i.partner] : shadow_cfg_i.partner;
+  assign moving = joining && follow && !moved_q &&
+                  (sched_stop_i[partner_q] || sched_join_i[partner_q]);
+  assign moved = moved_q || moving;
+  assign span_leader = moved_q ? move_leader : partner_q;
+
+  // The old partner's tick in the cycle of its stop or join is still taken.
+  assign old_tick = follow && !moved_q && sched_tick_i[partner_q];
+  assign new_tick = moved && sched_tick_i[move_leader];
+  assign tick_next = follow ? old_tick || new_tick : tick_next_q;
+  assign boundary_next = follow ?
+                         (old_tick && sched_boundary_i[partner_q]) ||
+                         (new_tick && sched_boundary_i[move_leader]) : boundary_next_q;
 
   // A follower joins on its new partner's first tick under the new settings. A follower that
   // goes onto its own schedule switches when its partner switches: at the partner's boundary,
@@ -422,13 +459,15 @@ module kt_timebase_ch
   assign sched_join_o       = join_root;
   assign sched_new_o        = sched_root_o || leave_join;
   assign sched_stop_o       = stop_now;
+  assign sched_own_o        = own_run;
+  assign sched_follow_o     = follow;
   assign sched_leaving_o    = leaving;
   assign sched_joining_o    = joining;
   assign sched_target_o     = shadow_cfg_i.partner;
   assign ti_primary_o       = run_q && mode_q == MODE_TI;
   assign partner_o          = partner_q;
 
-  assign span_clear         = follow ? sched_span_i[partner_q] : sched_span_o;
+  assign span_clear         = follow ? sched_span_i[span_leader] : sched_span_o;
 
   // triggers
   assign trig_wait          = trig_count_q != '0;
@@ -475,8 +514,13 @@ module kt_timebase_ch
                                (mode_q == MODE_TOTAL && arm_source_q == ARM_PARTNER));
   assign settled = quiet_age_q == '0 && !(response_i && !last_cal_q);
   assign cal_ok = !triggered || (cal_quiet_i && settled);
+
+  // A follower waiting to join takes no calibration arm, except after its move while the schedule
+  // it follows is a running channel's own. That schedule's ticks then include the join, so the
+  // span rule keeps the switch arm clear.
+  assign move_cal = moved_q && sched_own_i[move_leader];
   assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
-                    span_clear && !(want && new_follow) && !(leaving && wait_join);
+                    span_clear && !(joining && !move_cal) && !(leaving && wait_join);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
   assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q &&
                         !last_cal_q && !triggered;
@@ -536,34 +580,46 @@ module kt_timebase_ch
     defer_boundary_d = defer_boundary_q;
     defer_switch_d   = defer_switch_q;
     defer_cut_d      = defer_cut_q;
+    defer_old_d      = defer_old_q;
 
     if (arm_go || stop_now) begin
       defer_d          = 1'b0;
       defer_boundary_d = 1'b0;
       defer_switch_d   = 1'b0;
       defer_cut_d      = 1'b0;
+      defer_old_d      = 1'b0;
     end else if (sched_req) begin
       defer_d          = 1'b1;
       defer_boundary_d = defer_boundary_q || tick_boundary;
       defer_switch_d   = defer_switch_q || switch_tick || join_now;
       defer_cut_d      = defer_cut_q || leave_cut;
+      defer_old_d      = !load_now && (old_tick || (defer_old_q && !new_tick));
     end
   end
+
+  // An arm takes the fields of the latest tick merged into it. When the old partner and the new
+  // schedule tick in the cycle of the move, the old partner's tick gives them. A tick of the old
+  // partner deferred across the move keeps them until a tick of the new schedule merges, and its
+  // count is held from the move because the old partner's count output moves on if it joins.
+  assign fields_new          = moved && !old_tick && (new_tick || !defer_old_q);
+  assign field_leader        = fields_new ? move_leader : partner_q;
+  assign old_fields          = moved_q && !fields_new;
+  assign leader_count        = old_fields ? old_count_q : sched_tick_count_i[field_leader];
 
   // A follower's gate index comes from its partner's schedule in the same cycle. Both choices
   // are made before the switch decision, which comes late from the partner, and it only picks
   // between them at the end.
   assign gate_loaded         = new_follow ? sched_gate_i[shadow_cfg_i.partner] : gate_idx_d;
-  assign gate_kept           = follow ? sched_gate_i[partner_q] : gate_idx_d;
+  assign gate_kept           = follow ? sched_gate_i[field_leader] : gate_idx_d;
 
   // Tick number, the same way. A follower's own count is used only when it leaves its partner,
   // and that switch is the first tick of its own schedule, so the count is taken one ahead.
   assign tick_count_next     = tick_count_q + 1'b1;
   assign tick_own            = follow ? tick_count_next : tick_count_q;
   assign tick_loaded         = new_follow ? sched_tick_count_i[shadow_cfg_i.partner] : tick_own;
-  assign tick_kept           = follow ? sched_tick_count_i[partner_q] : tick_count_q;
+  assign tick_kept           = follow ? leader_count : tick_count_q;
   assign tick_channel_loaded = new_follow ? shadow_cfg_i.partner : CHANNEL;
-  assign tick_channel_kept   = follow ? partner_q : CHANNEL;
+  assign tick_channel_kept   = follow ? field_leader : CHANNEL;
 
   // tag of the next push
   always_comb begin
@@ -619,6 +675,8 @@ module kt_timebase_ch
       wait_q       <= 1'b0;
       wait_epoch_q <= '0;
       first_q      <= 1'b0;
+      moved_q      <= 1'b0;
+      old_count_q  <= '0;
     end else begin
       run_q        <= run_d;
       mode_q       <= mode_d;
@@ -633,6 +691,10 @@ module kt_timebase_ch
       epoch_q      <= epoch_d;
       wait_q       <= wait_d;
       wait_epoch_q <= wait_epoch_d;
+      moved_q      <= moved && !load_now;
+      if (moving) begin
+        old_count_q <= sched_tick_count_i[partner_q];
+      end
       if (start_now) begin
         first_q <= shadow_cfg_i.enable;
       end else if (tick_next_q || stop_now) begin
@@ -655,6 +717,7 @@ module kt_timebase_ch
       defer_boundary_q <= 1'b0;
       defer_switch_q   <= 1'b0;
       defer_cut_q      <= 1'b0;
+      defer_old_q      <= 1'b0;
       trig_queue_q     <= '0;
       trig_count_q     <= '0;
     end else begin
@@ -672,6 +735,7 @@ module kt_timebase_ch
       defer_boundary_q <= defer_boundary_d;
       defer_switch_q   <= defer_switch_d;
       defer_cut_q      <= defer_cut_d;
+      defer_old_q      <= defer_old_d;
       trig_queue_q     <= trig_queue_d;
       trig_count_q     <= trig_count_d;
     end
@@ -796,6 +860,19 @@ module kt_timebase_ch
 
   logic [GATE_IDX_W-1:0] gate_idx_plain;
   assign gate_idx_plain = gate_idx_q + 1'b1;
+
+  logic [GATE_IDX_W-1:0] old_gate;
+  assign old_gate = sched_gate_i[partner_q];
+
+  // a tick of the schedule that the new partner follows now
+  logic [CH_W-1:0] partner_next;
+  logic            partner_next_tick;
+  assign partner_next = shadow_cfg_i.partner;
+  assign partner_next_tick = sched_tick_i[partner_next] ||
+                             (sched_follow_i[partner_next] && sched_tick_i[sched_partner_i[partner_next]]);
+
+  logic moved_gate_free;
+  assign moved_gate_free = trig_go || (moved && !load_now);
 `endif
 
   // arming
@@ -804,7 +881,9 @@ module kt_timebase_ch
   `KT_ASSERT(arm_spacing, arm_q |=> !arm_q [* REARM_MIN - 1])
   `KT_ASSERT(
       gate_pick,
-      tag_d.kind != TAG_MEAS || trig_go || tag_d.gate == (follow_d ? sched_gate_i[partner_d] : gate_idx_d))
+      tag_d.kind != TAG_MEAS || moved_gate_free || tag_d.gate == (follow_d ? sched_gate_i[partner_d] : gate_idx_d))
+  `KT_ASSERT(gate_of_tick_channel,
+             tag_d.kind == TAG_MEAS |-> tag_d.gate == sched_gate_i[tag_d.tick_channel])
   `KT_ASSERT(arm_has_tag, arm_q |-> tag_valid_q && tag_q.kind != TAG_SWITCH)
   `KT_ASSERT(tag_has_arm, tag_valid_q && tag_q.kind != TAG_SWITCH |-> arm_q)
   `KT_ASSERT(cal_tag, arm_q |-> cal_q == (tag_q.kind == TAG_CAL))
@@ -842,7 +921,10 @@ module kt_timebase_ch
       timeout_running && !arm_go && !trig_go && !cal_go |-> timeout_left_d == timeout_left_q - 1'b1)
   `KT_ASSERT_NEVER(no_trigger_in_cal_arm,
                    trig_valid_i && triggered && (cal_q || (last_cal_q && outstanding_q)))
-  `KT_ASSERT(no_tick_in_cal_span, cal_q && run_q |-> !(tick_next && !first_q) [* FE_LATENCY + 3])
+  `KT_ASSERT(no_tick_in_cal_span,
+             cal_q && run_q |-> !(tick_next && !first_q && !moved) [* FE_LATENCY + 3])
+  `KT_ASSERT(no_tick_in_moved_cal_span, cal_q && moved_q |-> !tick_next [* FE_LATENCY + 3])
+  `KT_ASSERT(no_join_in_moved_cal_span, cal_q && moved_q |-> !join_now [* FE_LATENCY + 3])
 
   // commits
   `KT_ASSERT(one_switch_kind, $onehot0({start_now, stop_now, switch_tick, join_now}))
@@ -857,5 +939,19 @@ module kt_timebase_ch
              arm_q && tag_q.kind == TAG_MEAS && tag_q.epoch_switch && !tag_q.boundary |->
              tag_q.tick_channel == CHANNEL && !follow)
   `KT_ASSERT(commit_not_overlapping, commit_i |-> !commit_open_q && !defer_switch_q)
+
+  // moves
+  `KT_ASSERT(move_seen, joining && follow && !sched_own_i[partner_q] |-> moved_q)
+  `KT_ASSERT(moved_takes_new_ticks,
+             joining && follow && !sched_own_i[partner_q] && partner_next_tick |-> tick_now)
+  `KT_ASSERT(moved_arm_on_new_schedule,
+             moved_q && tick_now && !load_now |-> tick_channel_kept == move_leader)
+  `KT_ASSERT(moved_old_fields_held, moved_q && defer_old_q |-> $stable(old_gate))
+  // The leader of a moved channel's schedule can join only the new partner, which then leaves it
+  // on one of its boundary ticks. A join of a third channel would fall outside that schedule's
+  // ticks and so outside the span rule.
+  `KT_ASSERT(
+      moved_leader_joins_partner,
+      moved_q && sched_joining_i[move_leader] |-> sched_target_i[move_leader] == partner_next)
 
 endmodule
