@@ -354,7 +354,7 @@ class tb_env;
         model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 1);
       end
       for (int c = 0; c < NUM_CH; c++) model[c].step_join(cycle, vif.shadow_cfg[c], model);
-      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, model);
+      for (int c = 0; c < NUM_CH; c++) model[c].step_follow(cycle, vif.shadow_cfg[c], model);
     end
     for (int c = 0; c < NUM_CH; c++) begin
       if (in_reset) begin

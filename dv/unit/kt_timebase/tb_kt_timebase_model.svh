@@ -30,6 +30,15 @@ class tb_model_ch;
   logic [TICK_W-1:0] tick_count;
   int unsigned gate_now;
   bit          first_pending;
+  // own schedule as it stood at the end of the cycle before
+  bit          own_before;
+
+  // A follower moved to another partner: the cycle of the move, when its old partner stopped or
+  // joined a third channel, and the channel whose own schedule it follows from then until its
+  // join
+  bit          moved;
+  longint      moved_at;
+  int unsigned move_leader;
 
   // what the own schedule did in this cycle, for followers
   bit          sched_tick;
@@ -44,6 +53,8 @@ class tb_model_ch;
   bit          held_switch;
   bit          held_cut;
   int unsigned held_gate;
+  logic [TICK_W-1:0] held_tick;
+  int unsigned held_tick_channel;
   int unsigned held_ticks;
   int unsigned held_boundaries;
   longint      held_since;
@@ -105,6 +116,10 @@ class tb_model_ch;
     tick_count      = '0;
     gate_now        = 0;
     first_pending   = 0;
+    own_before      = 0;
+    moved           = 0;
+    moved_at        = 0;
+    move_leader     = 0;
     sched_tick      = 0;
     sched_boundary  = 0;
     sched_new       = 0;
@@ -115,6 +130,8 @@ class tb_model_ch;
     held_switch     = 0;
     held_cut        = 0;
     held_gate       = 0;
+    held_tick       = '0;
+    held_tick_channel = 0;
     held_ticks      = 0;
     held_boundaries = 0;
     held_since      = 0;
@@ -161,8 +178,10 @@ class tb_model_ch;
     held_by_window  = 0;
   endfunction
 
-  // a tick of the followed schedule in cycle k
-  function void take_tick(longint k, bit boundary, bit switch_here, int unsigned gate);
+  // A tick of the followed schedule in cycle k. The arm carries the fields of the latest tick
+  // merged into it.
+  function void take_tick(longint k, bit boundary, bit switch_here, int unsigned gate,
+                          logic [TICK_W-1:0] tick, int unsigned tick_channel);
     tally.ticks++;
     ticked = 1;
     if (boundary) tally.boundary_ticks++;
@@ -171,6 +190,8 @@ class tb_model_ch;
     held_boundary = held_boundary || boundary;
     held_switch   = held_switch || switch_here;
     held_gate     = gate;
+    held_tick     = tick;
+    held_tick_channel = tick_channel;
     held_ticks++;
     if (boundary) held_boundaries++;
   endfunction
@@ -194,7 +215,8 @@ class tb_model_ch;
     if (k == commit_seen + 1) tally.switches_at_w2++;
     if (cut) tally.cut_switches++;
     held_cut = held_cut || cut;
-    take_tick(k, 1, 1, 0);
+    moved    = 0;
+    take_tick(k, 1, 1, 0, tick_count, channel);
   endfunction
 
   // phase 1: response, commit, tokens and the own schedule
@@ -213,6 +235,7 @@ class tb_model_ch;
     sched_stop     = 0;
     joined         = 0;
     pending_before = pending;
+    own_before     = running && source == ARM_OWN;
     new_follow     = shadow.enable && shadow.arm_source == ARM_PARTNER;
 
     // response to the arm in flight
@@ -273,6 +296,7 @@ class tb_model_ch;
         running        = 0;
         next_tick      = NEVER;
         first_pending  = 0;
+        moved          = 0;
         sched_stop     = 1;
         load(shadow);
         drop_held();
@@ -308,7 +332,7 @@ class tb_model_ch;
       end
       next_tick = k + sample;
       gate_now  = int'(tick_index / gate_len);
-      take_tick(k, boundary, 0, gate_now);
+      take_tick(k, boundary, 0, gate_now, tick_count, channel);
       tick_index++;
     end
   endfunction
@@ -329,8 +353,9 @@ class tb_model_ch;
     first_pending  = 0;
     load(shadow);
     joined = 1;
+    moved  = 0;
     tally.joins++;
-    take_tick(k, 1, 1, source_model.gate_now);
+    take_tick(k, 1, 1, source_model.gate_now, source_model.tick_count, int'(shadow.partner));
   endfunction
 
   // the channel's part in the commits now waiting, from the decisions of this cycle on
@@ -367,21 +392,53 @@ class tb_model_ch;
     end
   endfunction
 
-  // phase 4: ticks taken from the partner's schedule by a channel that did not switch
-  function void step_follow(longint k, tb_model_ch models[NUM_CH]);
+  // Phase 4: ticks taken from the partner's schedule by a channel that did not switch. A follower
+  // that waits to join another partner moves when its old partner stops or joins a third
+  // channel, onto the schedule that the new partner follows then. In the cycle of the move it
+  // takes the ticks of both schedules, and the old partner's tick gives the arm its fields.
+  function void step_follow(longint k, kt_ch_cfg_t shadow, tb_model_ch models[NUM_CH]);
     tb_model_ch source_model;
+    tb_model_ch leader_model;
+    bit         move_now;
     if (!following() || out.switch_now) return;
     source_model = models[partner];
-    if (source_model.sched_tick) begin
-      if (source_model.sched_stop) tally.stop_ticks_followed++;
-      take_tick(k, source_model.sched_boundary, 0, source_model.gate_now);
+    move_now     = 0;
+    if (!moved && joining(k, shadow) && (source_model.sched_stop || source_model.joined)) begin
+      moved       = 1;
+      moved_at    = k;
+      move_now    = 1;
+      move_leader = models[shadow.partner].following() ? models[shadow.partner].partner :
+                                                         int'(shadow.partner);
+      if (source_model.sched_stop) tally.moves_on_stop++;
+      else tally.moves_on_join++;
+      if (move_leader != int'(shadow.partner)) tally.moves_to_leader++;
     end
+    if (moved) begin
+      leader_model = models[move_leader];
+      if (leader_model.sched_tick) begin
+        tally.moved_ticks++;
+        take_tick(k, leader_model.sched_boundary, 0, leader_model.gate_now,
+                  leader_model.tick_count, move_leader);
+      end
+    end
+    if ((!moved || move_now) && source_model.sched_tick) begin
+      if (source_model.sched_stop) tally.stop_ticks_followed++;
+      if (move_now) tally.move_old_ticks++;
+      take_tick(k, source_model.sched_boundary, 0, source_model.gate_now, source_model.tick_count,
+                partner);
+    end
+  endfunction
+
+  // A moved follower takes calibration arms from the cycle after its move, while the schedule it
+  // follows is the own schedule of a running channel.
+  function bit move_cal(longint k, tb_model_ch models[NUM_CH]);
+    return moved && moved_at < k && models[move_leader].own_before;
   endfunction
 
   function bit span_clear(longint k, tb_model_ch models[NUM_CH]);
     tb_model_ch source_model;
     if (!running) return 1;
-    source_model = following() ? models[partner] : this;
+    source_model = !following() ? this : moved ? models[move_leader] : models[partner];
     if (!source_model.running || source_model.source != ARM_OWN) return 1;
     return source_model.next_tick >= k + latency + 4;
   endfunction
@@ -437,7 +494,8 @@ class tb_model_ch;
 
     cal_common = free && k > hold_until && cal_want_before &&
                  takes_cal(k, ti_partner, quiet_before) && !trig_wait && !tick_here &&
-                 span_clear(k, models) && !(pending_before && new_follow) && !leave_waiting;
+                 span_clear(k, models) && !leave_waiting &&
+                 !(pending_before && new_follow && !move_cal(k, models));
 
     if (cal_common && held && !held_boundary && !held_switch && !last_cal &&
         triggered(ti_partner) && !trig_wait) begin
@@ -468,6 +526,7 @@ class tb_model_ch;
       out.tag.epoch = epoch;
       arm(k, 0, 1);
       if (triggered(ti_partner)) tally.cal_quiet_arms++;
+      if (moved) tally.moved_cal_arms++;
       if (held) begin
         tally.cal_defer_arms++;
         held_since = -NEVER;
@@ -486,8 +545,8 @@ class tb_model_ch;
       out.tag.stop         = 0;
       out.tag.fall_edge    = fall;
       out.tag.stream       = stream;
-      out.tag.tick         = following() ? models[partner].tick_count : tick_count;
-      out.tag.tick_channel = following() ? CH_W'(partner) : CH_W'(channel);
+      out.tag.tick         = held_tick;
+      out.tag.tick_channel = CH_W'(held_tick_channel);
       out.tag.late         = !tick_here;
       arm(k, timeout, 0);
       arm_holds  = mode == MODE_PULSE;
@@ -503,6 +562,7 @@ class tb_model_ch;
       if (held_boundaries > 1) tally.multi_boundaries++;
       if (held_switch && k != held_since) tally.deferred_switch_arms++;
       if (held_by_window) tally.window_held++;
+      if (moved && k > moved_at && held_tick_channel == partner) tally.moved_old_arms++;
       drop_held();
     end
 

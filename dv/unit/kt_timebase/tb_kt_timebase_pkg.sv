@@ -137,6 +137,13 @@ package tb_kt_timebase_pkg;
     int unsigned cut_switches;
     int unsigned leave_loops;
     int unsigned stop_ticks_followed;
+    int unsigned moves_on_stop;
+    int unsigned moves_on_join;
+    int unsigned moves_to_leader;
+    int unsigned moved_ticks;
+    int unsigned moved_cal_arms;
+    int unsigned move_old_ticks;
+    int unsigned moved_old_arms;
     int unsigned trig_behind;
     int unsigned trig_behind_two;
     int unsigned ti_triggers;
@@ -185,6 +192,12 @@ package tb_kt_timebase_pkg;
                late_arms, late_follower_arms, stop_tick_counted);
       $display("[%s] partner's ticks in its stop cycle taken by a follower %0d", name,
                stop_ticks_followed);
+      $display("[%s] moves on a stop %0d on a join %0d onto the new partner's leader %0d", name,
+               moves_on_stop, moves_on_join, moves_to_leader);
+      $display("[%s] ticks taken after a move %0d calibration arms after a move %0d", name,
+               moved_ticks, moved_cal_arms);
+      $display("[%s] old partner's ticks in the cycle of a move %0d, arms of them after it %0d",
+               name, move_old_ticks, moved_old_arms);
       $display("[%s] time interval re-arms %0d, triggers behind one %0d, behind two %0d", name,
                ti_triggers, trig_behind, trig_behind_two);
     endfunction

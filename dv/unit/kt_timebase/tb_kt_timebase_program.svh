@@ -962,18 +962,80 @@ class tb_program;
                 $sformatf("channel 0 armed in %0d after its switch in %0d, expected %0d",
                           env.first_arm(0, x + 1), x, x + 200));
 
-    // Channel 1 follows channel 2, and a commit stops channel 2 and moves channel 1 to channel 3,
-    // whose next boundary is far off. Channel 1 has no tick and takes no calibration arm until
-    // it joins channel 3 there, although it asks for one all along.
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
+  // Every tick of a leader's schedule (origin, period) in [from, upto) arms the moved channel in
+  // its cycle, under the old epoch, with the leader's tick number and gate index. The leader's
+  // input is fast, so its own arm marks each tick.
+  function void expect_on_leader(int unsigned channel, int unsigned leader, longint origin,
+                                 longint period, longint from, longint upto,
+                                 int unsigned old_epoch, string what);
+    kt_tag_t tag;
+    kt_tag_t lead;
+    int      ticks;
+    ticks = 0;
+    for (longint t = next_on(origin, period, from); t < upto; t += period) begin
+      tag  = env.arm_tag(channel, t);
+      lead = env.arm_tag(leader, t);
+      expect_that(env.first_arm(channel, t) == t && tag.kind == TAG_MEAS &&
+                  tag.epoch == old_epoch && !tag.epoch_switch && !tag.boundary && !tag.late &&
+                  tag.tick_channel == CH_W'(leader) && lead.kind == TAG_MEAS &&
+                  tag.tick == lead.tick && tag.gate == lead.gate,
+                  $sformatf("%s: channel %0d on channel %0d's tick %0d: arm %0d %s tick %0d/%0d, leader %s tick %0d",
+                            what, channel, leader, t, env.first_arm(channel, t), tag_text(tag),
+                            tag.tick, tag.tick_channel, tag_text(lead), lead.tick));
+      ticks++;
+    end
+    expect_that(ticks > 0, $sformatf("%s: no tick of channel %0d in the window", what, leader));
+  endfunction
+
+  // Calibration arms of a moved channel in [from, upto): there are some, and no tick of the
+  // leader's schedule falls in the span of any of them.
+  function void expect_cal_clear(int unsigned channel, longint origin, longint period,
+                                 longint from, longint upto, string what);
+    int cals;
+    cals = 0;
+    foreach (env.cal_log[channel][i]) begin
+      longint a;
+      a = env.cal_log[channel][i];
+      if (a < from || a >= upto) continue;
+      cals++;
+      expect_that(next_on(origin, period, a) > a + latency + 3,
+                  $sformatf("%s: calibration arm in %0d, leader's tick in %0d", what, a,
+                            next_on(origin, period, a)));
+    end
+    expect_that(cals > 0, $sformatf("%s: no calibration arm between %0d and %0d", what, from,
+                                    upto));
+  endfunction
+
+  // A follower that the commit moves to another partner, when its old partner stops or joins a
+  // third channel first. Channel 3's schedule (S = 2,000, G = 40) puts the join 80,000 cycles
+  // after its previous boundary, and channel 1 asks for calibration all along.
+  task move_cases();
+    longint w_start;
+    longint w;
+    longint x;
+    longint y;
+    longint origin;
+    kt_tag_t tag;
+
+    // Channel 1 follows channel 2, and a commit stops channel 2 and moves channel 1 to channel 3.
+    // From w + 2 channel 1 is armed on channel 3's ticks under its old epoch, takes calibration
+    // arms between them from w + 3, and joins on channel 3's boundary without waiting.
     stop_all();
     env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
     env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
     env.set_shadow(1, follower_cfg(1, 2));
     w_start = env.now() + 2;
+    origin  = w_start + 3;
     env.commit_at(w_start, 4'b1110);
     epoch++;
     wait_all_idle();
-    x = next_on(w_start + 3, 80000, env.now() + 1);
+    x = next_on(origin, 80000, env.now() + 1);
     env.wait_until(x + 600);
     env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
     env.set_shadow(1, follower_cfg(1, 3));
@@ -986,10 +1048,154 @@ class tb_program;
     env.cal_want[1] = 0;
     wait_all_idle();
     expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(1, w) == x + 80000 &&
-                env.first_arm(1, w + 3) == x + 80000 && env.first_cal(1, w + 3) > x + 80000,
-                $sformatf("far join: switches %0d and %0d, first arm of channel 1 after w + 2 %0d, calibration arm %0d, boundary %0d",
-                          env.first_switch(3, w), env.first_switch(1, w), env.first_arm(1, w + 3),
-                          env.first_cal(1, w + 3), x + 80000));
+                opens_gate_zero(1, x + 80000),
+                $sformatf("move on a stop: switches %0d and %0d, boundary %0d, arm there %s",
+                          env.first_switch(3, w), env.first_switch(1, w), x + 80000,
+                          tag_text(env.arm_tag(1, x + 80000))));
+    expect_on_leader(1, 3, origin, 2000, w + 2, x + 80000, epoch - 1, "move on a stop");
+    expect_that(env.first_cal(1, w + 2) >= w + 3,
+                $sformatf("move on a stop: calibration arm in %0d", env.first_cal(1, w + 2)));
+    expect_cal_clear(1, origin, 2000, w + 2, x + 80000, "move on a stop");
+
+    // Channel 2 joins channel 0 at channel 0's switching boundary y, and channel 1, its follower,
+    // moves to channel 3. Channel 1 follows channel 2 up to y and channel 3 from y on, and takes
+    // no calibration arm up to y.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 500, 4, 3000, 0));
+    env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w_start = env.now() + 2;
+    origin  = w_start + 3;
+    env.commit_at(w_start, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    x = next_on(origin, 80000, env.now() + 1);
+    env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+    env.set_shadow(2, follower_cfg(2, 0));
+    env.set_shadow(1, follower_cfg(1, 3));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    env.wait_until(w + 2);
+    env.cal_want[1] = 1;
+    env.wait_until(x + 80000 + 20);
+    env.cal_want[1] = 0;
+    wait_all_idle();
+    y = env.first_switch(2, w);
+    expect_that(y == next_on(origin, 2000, w + 2) && env.first_switch(0, w) == y,
+                $sformatf("move on a join: channel 2 joined in %0d, channel 0 switched in %0d",
+                          y, env.first_switch(0, w)));
+    expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(1, w) == x + 80000 &&
+                opens_gate_zero(1, x + 80000),
+                $sformatf("move on a join: switches %0d and %0d, boundary %0d, arm there %s",
+                          env.first_switch(3, w), env.first_switch(1, w), x + 80000,
+                          tag_text(env.arm_tag(1, x + 80000))));
+    foreach (env.arm_log[1][i]) begin
+      tag = env.arm_tag_log[1][i];
+      if (env.arm_log[1][i] < w + 2 || env.arm_log[1][i] >= y || tag.kind != TAG_MEAS) continue;
+      expect_that(tag.tick_channel == 2 && tag.epoch == epoch - 1,
+                  $sformatf("move on a join: arm in %0d before the move %s on channel %0d",
+                            env.arm_log[1][i], tag_text(tag), tag.tick_channel));
+    end
+    expect_on_leader(1, 3, origin, 2000, y + 1, x + 80000, epoch - 1, "move on a join");
+    expect_that(env.first_cal(1, w + 2) > y,
+                $sformatf("move on a join: calibration arm in %0d, move in %0d",
+                          env.first_cal(1, w + 2), y));
+    expect_cal_clear(1, origin, 2000, y + 1, x + 80000, "move on a join");
+
+    // Channel 3 follows channel 0 and leaves it by the same commit, at channel 0's switching
+    // boundary z. Channel 1 moves to channel 3 when channel 2 stops, and follows channel 0's
+    // schedule from w + 2 to z. In the second round channel 0 joins channel 3, a swap, which
+    // still happens at z.
+    for (int round = 0; round < 2; round++) begin
+      stop_all();
+      env.set_shadow(0, make_cfg(0, 1, 2000, 40, 3000, 0));
+      env.set_shadow(3, follower_cfg(3, 0));
+      env.set_shadow(2, make_cfg(2, 1, 316, 4, 3000, 0));
+      env.set_shadow(1, follower_cfg(1, 2));
+      w_start = env.now() + 2;
+      origin  = w_start + 3;
+      env.commit_at(w_start, 4'b1111);
+      epoch++;
+      wait_all_idle();
+      x = next_on(origin, 80000, env.now() + 1);
+      env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+      env.set_shadow(2, make_cfg(2, 0, 316, 4, 3000, 0));
+      env.set_shadow(3, make_cfg(3, 1, 700, 3, 3000, 0));
+      env.set_shadow(1, follower_cfg(1, 3));
+      if (round == 1) env.set_shadow(0, follower_cfg(0, 3));
+      w = env.now() + 2;
+      env.commit_at(w, 4'b1111);
+      epoch++;
+      env.wait_until(w + 2);
+      env.cal_want[1] = 1;
+      env.wait_until(x + 80000 + 20);
+      env.cal_want[1] = 0;
+      wait_all_idle();
+      expect_that(env.first_switch(0, w) == x + 80000 && env.first_switch(3, w) == x + 80000 &&
+                  env.first_switch(1, w) == x + 80000 && opens_gate_zero(1, x + 80000) &&
+                  env.arm_tag(1, x + 80000).tick_channel == 3,
+                  $sformatf("move onto the leader of the new partner, round %0d: switches %0d, %0d, %0d, boundary %0d, arm there %s",
+                            round, env.first_switch(0, w), env.first_switch(3, w),
+                            env.first_switch(1, w), x + 80000,
+                            tag_text(env.arm_tag(1, x + 80000))));
+      expect_on_leader(1, 0, origin, 2000, w + 2, x + 80000, epoch - 1,
+                       round == 0 ? "move onto the leader" : "move onto the leader of a swap");
+      expect_cal_clear(1, origin, 2000, w + 3, x + 80000, "move onto the leader");
+    end
+
+    // Channel 2 ticks with channel 0 (both S = 500, G = 4 from one start) and joins it on a
+    // boundary y, which is also a tick of channel 3 and a boundary of channel 2's own. Channel 1
+    // takes channel 2's tick there with its fields. In the second round channel 1's input is dead
+    // and its TIMEOUT 1,500, so that tick is deferred across the move and still carries channel
+    // 2's count, which channel 2 holds while it follows channel 0.
+    for (int round = 0; round < 2; round++) begin
+      kt_ch_cfg_t cfg;
+      longint     own_tick;
+      longint     a;
+      stop_all();
+      env.set_signal(1, round == 0 ? SIGNAL_FAST : SIGNAL_DEAD, 96);
+      env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+      env.set_shadow(0, make_cfg(0, 1, 500, 4, 3000, 0));
+      env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+      cfg         = follower_cfg(1, 2);
+      cfg.timeout = 1500;
+      env.set_shadow(1, cfg);
+      w_start = env.now() + 2;
+      origin  = w_start + 3;
+      env.commit_at(w_start, 4'b1111);
+      epoch++;
+      wait_all_idle();
+      x = next_on(origin, 80000, env.now() + 1);
+      env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+      env.set_shadow(2, follower_cfg(2, 0));
+      cfg.partner = 3;
+      env.set_shadow(1, cfg);
+      w = env.now() + 2;
+      env.commit_at(w, 4'b1111);
+      epoch++;
+      env.wait_until(x + 80000 + 20);
+      wait_all_idle();
+      y        = env.first_switch(2, w);
+      own_tick = own_tick_before(2, y) + 1;
+      a        = env.first_arm(1, y);
+      tag      = env.arm_tag(1, a);
+      expect_that(y == next_on(origin, 2000, w + 2) && own_tick > 0 &&
+                  (round == 0 ? a == y && !tag.late : a > y && a < y + 2000 && tag.late) &&
+                  tag.kind == TAG_MEAS && tag.boundary && !tag.epoch_switch &&
+                  tag.epoch == epoch - 1 && tag.tick_channel == 2 && longint'(tag.tick) == own_tick,
+                  $sformatf("move in the cycle of the old partner's tick, round %0d: join %0d, arm %0d %s tick %0d/%0d, expected tick %0d of channel 2",
+                            round, y, a, tag_text(tag), tag.tick, tag.tick_channel, own_tick));
+      if (round == 0) begin
+        expect_on_leader(1, 3, origin, 2000, y + 1, x + 80000, epoch - 1,
+                         "move in the cycle of the old partner's tick");
+      end
+      expect_that(env.first_switch(1, w) == x + 80000,
+                  $sformatf("move in the cycle of the old partner's tick, round %0d: join in %0d, expected %0d",
+                            round, env.first_switch(1, w), x + 80000));
+    end
+    env.set_signal(1, SIGNAL_FAST, 96);
 
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
@@ -1839,6 +2045,12 @@ class tb_program;
     expect_that(t.leave_joins > 0, "no switch on a partner's join");
     expect_that(t.cut_switches > 0, "no switch cut between the old schedule's boundaries");
     expect_that(t.stop_ticks_followed > 0, "no follower armed on its partner's stop tick");
+    expect_that(t.moves_on_stop > 0 && t.moves_on_join > 0 && t.moves_to_leader > 0,
+                "no move of a follower on each cause");
+    expect_that(t.moved_ticks > 0 && t.moved_cal_arms > 0,
+                "no tick or calibration arm taken after a move");
+    expect_that(t.move_old_ticks > 0 && t.moved_old_arms > 0,
+                "no old partner's tick in the cycle of a move, or none deferred across it");
   endfunction
 
   // A stop in the cycle of an own tick still counts that tick, so the first arm after the next
@@ -1891,6 +2103,7 @@ class tb_program;
     trigger_cases();
     pair_cases();
     chain_cases();
+    move_cases();
     cal_triggered_channels();
     pulse_cases();
     pulse_hold_cases();
