@@ -206,8 +206,7 @@ response, calibration responses included. The first non-empty response
 after reset gives n = {COUNT_TOP_PRESET, b}. This is exact while fewer than
 2^32 events pass between two responses of a channel. Every enabled channel is
 armed on every tick, and the commit rules keep S + timeout + holdoff at or
-below 10 s (2^32 events at 400 MHz take 10.74 s). The one exception is a
-channel that waits to join a new partner (Switches of paired channels). A response that arrives
+below 10 s (2^32 events at 400 MHz take 10.74 s). A response that arrives
 more than ``SPACING_CYCLES`` cycles (960,000,000) after the channel's
 previous non-empty response is flagged *spacing*; its count is still extended
 by the same rule, and any result that spans it carries the flag. Empty
@@ -316,11 +315,17 @@ count and tick_channel of that partner from its switch arm on, so a channel
 that joins such a leaver in that cycle carries the leaver's new count.
 A tick of the own schedule that falls in the cycle of the channel's stop is
 counted, although it arms nothing. A channel that the commit moves to
-another partner and that has not switched by that cycle still follows the
-stopping channel, and it is armed on that tick as on any other, with its
-boundary flag and, on a boundary, the index of the gate it opens. A channel
-that switches in that cycle (for example one that joins a channel leaving
-the stopping one) takes only its switch arm there. A triggered arm
+another partner and that has not switched by that cycle is armed on that
+tick as on any other, with its boundary flag and, on a boundary, the index
+of the gate it opens. The same holds for a tick of the old partner's own
+schedule in the cycle in which the old partner joins a third channel. A
+channel that switches in that cycle (for example one that joins a channel
+leaving the stopping one) takes only its switch arm there. From its move on (Switches of paired channels), a
+moved channel's tick arms carry the count, gate index and tick_channel of the
+schedule it has moved onto, as any follower's do. In the cycle of the move a
+tick of that schedule merges into the arm of the old partner's tick, which
+gives the arm its fields, and an old partner's tick deferred across the move
+keeps them until a tick of the new schedule merges into it. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -437,17 +442,19 @@ that goes onto its own schedule on a stopped schedule (DR-6). A channel that
 the commit disables stops in w + 2 as any other.
 
 A channel that the commit moves to another partner follows its old partner
-until it joins the new one. When the old partner stops or joins a third
-channel first, the moving channel has no ticks and takes no calibration arm
-until its new partner's switching boundary, which can be as far off as S
-times G of that partner (1,000 s at the limits). So a channel can go longer
-than 10 s without an arm here, and its event count is exact across the wait
-only while fewer than 2^32 events pass. The switch stamp that ends a wait
-longer than SPACING_CYCLES is flagged spacing, and so is the gate it closes.
-For example, with channel 1 following channel 2 and channel 3 running with
-S = 2,000 and G = 40, a commit that stops channel 2 and makes channel 1
-follow channel 3 just after a boundary of channel 3 leaves channel 1 unarmed
-for almost 80,000 cycles.
+until it joins the new one. When the old partner stops (w + 2) or joins a
+third channel first, the channel *moves* in that cycle onto the schedule
+that its new partner follows then. That is the new partner's own schedule,
+or the schedule of the partner that the new partner leaves by the same
+commit. From the move until its join the channel is armed on the ticks of
+that schedule under its old epoch and settings, as a follower of it. The
+join itself is unchanged, and the gate open at the move stays open until the
+switch stamp closes it, flagged short (Result flags, bit 3). For example,
+with channel 1 following channel 2 and channel 3 running with S = 2,000 and
+G = 40, a commit that stops channel 2 and makes channel 1 follow channel 3
+just after a boundary of channel 3 arms channel 1 on each of channel 3's
+ticks under its old epoch, and channel 1 joins channel 3 on its next
+boundary almost 80,000 cycles later.
 
 When one commit swaps a channel and its follower, both switch at the old
 leader's first boundary tick in w + 2 or later. Two pairs can also swap
@@ -486,7 +493,11 @@ calibration arm in slot a when all of these hold:
   and no pulse width hold covering cycle a;
 * no commit that makes the channel follow a partner, or leave a partner that
   joins a third channel, waits for its switch, counted from w + 2 of that
-  commit (an arm can still go out in w + 1);
+  commit (an arm can still go out in w + 1). A channel that has moved
+  (Switches of paired channels) is exempt from the cycle after its move, as
+  long as the schedule it follows is the own schedule of a channel that runs
+  by the active settings of cycle a - 1. Its join falls on a tick of that
+  schedule, so the next rule keeps its switch arm clear;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),
@@ -576,8 +587,9 @@ out in f + 4 + FE_LATENCY, exactly FE_LATENCY + 4 cycles late, and no other
 tick has merged into it.
 Boundary arms and triggered arms never wait for a calibration arm, with one
 exception. A commit can reach a channel after a calibration arm has gone out,
-and then the first tick after a start, a join or the switch of a channel
-whose partner stops or joins a third channel can fall in that arm's span.
+and then the first tick after a start, a join, a move or the switch of a
+channel whose partner stops or joins a third channel can fall in that arm's
+span.
 Such a tick is deferred like any tick of a channel that is not free.
 
 A stop token pushed while a calibration arm is outstanding (the stop of a

@@ -38,7 +38,9 @@ Testbench       What it checks
 kt_timebase     every output in every cycle against a cycle model: tick spacing, boundaries,
                 deferral and merging, timeout disarm, switch at the first boundary at or
                 after w + 2, start at w + 3, stop with disarm and token, reset window, coarse
-                count preset and wrap; three latencies at once; random commits with resets
+                count preset and wrap; followers moved onto a new partner's schedule when
+                the old partner stops or joins a third channel (R10-18); three latencies at
+                once; random commits with resets
 kt_capture      popcount with bubbles, overrange, Gray wraps, 48-bit extension and wrap,
                 spacing flag, tokens behind arms, by-stop marking, reset discard window,
                 fastest response rate; kt_calib's nominal lookups and table path
@@ -373,8 +375,8 @@ ring_change_waiting_address    a ring change while AWREADY is held low for 600 c
                                LOST does not move
 switch_far_leader              a ratio A stopped while its B moves to a leader whose boundary  R10-18
                                is some 90,000 cycles off; B should be armed at least once per
-                               tick plus TIMEOUT (known failure, the wait that the
-                               specification states)
+                               tick plus TIMEOUT (known failure while the reference model
+                               keeps the old wait)
 switch_stop_partner_arms       two followers of a leader stopped in w + 2 = t, one on its own  R10-24
                                schedule and the other joining it; one arm each in t, no arm
                                of the old epoch, new gates from 0
