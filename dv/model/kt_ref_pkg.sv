@@ -456,6 +456,15 @@ package kt_ref_pkg;
     bit follow_short;
     bit [31:0] follow_gate;
     bit [TICK_W-1:0] follow_number;
+    int follow_channel;
+
+    // a tick of the schedule a moving channel is to take, kept until its own step decides
+    bit move_due;
+    longint unsigned move_cycle;
+    bit move_boundary;
+    bit [31:0] move_gate;
+    bit [TICK_W-1:0] move_number;
+    int move_channel;
 
     // arm and response
     bit armed_ever;
@@ -555,6 +564,7 @@ package kt_ref_pkg;
       deferred = 1'b0;
       deferred_commit = null;
       follow_due = 1'b0;
+      move_due = 1'b0;
       pending = null;
       pending_acted = 1'b0;
       stepped = cycle;
@@ -635,7 +645,7 @@ package kt_ref_pkg;
       int partner;
       if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
         return 1'b0;
-      if (pending.settings[index][S_CFG][6]) return 1'b1;
+      if (pending.settings[index][S_CFG][6]) return !move_calibrates();
       if (!follows_partner()) return 1'b0;
       partner = cfg_partner(active);
       return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
@@ -647,6 +657,45 @@ package kt_ref_pkg;
     function longint unsigned swap_from();
       kt_ref_channel follower = model.channels[cfg_partner(pending.settings[index])];
       return pending.write_cycle + (cfg_partner(follower.active) == index ? 2 : 3);
+    endfunction
+
+    // A channel that the commit moves from partner P to partner Q has moved
+    // once P has stopped or joined a third channel and it has not switched
+    // yet. From then on it takes the ticks of the schedule that Q follows.
+    // The old partner steps ahead of the channel in every cycle
+    // (step_rank), so its stop or join is seen in its own cycle.
+    function bit moving();
+      if (pending == null || pending_acted || !follows_partner() || !cfg_enable(pending.settings[index]) ||
+          !pending.settings[index][S_CFG][6])
+        return 1'b0;
+      return cfg_partner(pending.settings[index]) != cfg_partner(active);
+    endfunction
+
+    function bit moved();
+      kt_ref_channel old_partner;
+      if (!moving()) return 1'b0;
+      old_partner = model.channels[cfg_partner(active)];
+      return !old_partner.running || old_partner.follows_partner();
+    endfunction
+
+    // the schedule a moving channel is to take: Q's own, or Q's partner's while Q still follows it
+    function int move_plan();
+      kt_ref_channel new_partner;
+      if (!moving()) return -1;
+      new_partner = model.channels[cfg_partner(pending.settings[index])];
+      if (!new_partner.running) return -1;
+      return new_partner.follows_partner() ? cfg_partner(new_partner.active) : new_partner.index;
+    endfunction
+
+    function int move_source();
+      return moved() ? move_plan() : -1;
+    endfunction
+
+    // A moved channel calibrates while the schedule it takes is the own schedule of a running channel.
+    function bit move_calibrates();
+      int source = move_source();
+      if (source < 0) return 1'b0;
+      return model.channels[source].running && !model.channels[source].follows_partner();
     endfunction
 
     // the channel whose ticks this one takes in the cycles ahead, -1 for its own
@@ -669,6 +718,12 @@ package kt_ref_pkg;
         rank++;
         if (model.channels[source].stepped >= cycle) break;
         source = model.channels[source].tick_source();
+      end
+
+      // a moving channel also steps after its old partner, whose stop or join starts the move
+      if (moving() && model.channels[cfg_partner(active)].stepped < cycle) begin
+        int after_old = model.channels[cfg_partner(active)].step_rank(cycle) + 1;
+        if (after_old > rank) rank = after_old;
       end
       return rank;
     endfunction
@@ -707,8 +762,14 @@ package kt_ref_pkg;
     // the next tick of the schedule the channel follows
     function longint unsigned schedule_next();
       kt_ref_channel partner;
+      int source;
       if (!running) return NEVER;
       if (!follows_partner()) return next_tick;
+      if (moved()) begin
+        source = move_source();
+        if (source < 0 || !model.channels[source].running) return NEVER;
+        return model.channels[source].next_tick;
+      end
       partner = model.channels[cfg_partner(active)];
       return partner.running ? partner.next_tick : NEVER;
     endfunction
@@ -723,7 +784,17 @@ package kt_ref_pkg;
       bit switching = pending != null && !pending_acted && cycle >= pending.write_cycle + 2 &&
                       epoch == pending.epoch && cfg_enable(pending.settings[index]) &&
                       (pending.settings[index][S_CFG][6] ? cfg_partner(pending.settings[index]) == from : on_schedule);
-      if (!on_schedule && !switching) return;
+      if (!on_schedule && !switching) begin
+        if (move_plan() == from) begin
+          move_due = 1'b1;
+          move_cycle = cycle;
+          move_boundary = boundary;
+          move_gate = gate;
+          move_number = number;
+          move_channel = from;
+        end
+        return;
+      end
 
       // A channel that moves to another partner switches on the new
       // partner's tick. The old partner can tick in the same cycle, and then
@@ -736,6 +807,7 @@ package kt_ref_pkg;
       follow_short = switching && running && (!on_schedule || leave_short);
       follow_gate = switching ? 32'h0 : gate;
       follow_number = number;
+      follow_channel = from;
     endfunction
 
     // The switch of a channel that goes onto its own schedule is its first
@@ -757,6 +829,7 @@ package kt_ref_pkg;
     function longint unsigned next_step();
       longint unsigned cycle = NEVER;
       if (follow_due) cycle = min_cycle(cycle, follow_cycle);
+      if (move_due) cycle = min_cycle(cycle, move_cycle);
       if (pending != null && !pending_acted && pending.write_cycle + 2 > stepped)
         cycle = min_cycle(cycle, pending.write_cycle + 2);
       if (running) cycle = min_cycle(cycle, next_tick);
@@ -1006,6 +1079,28 @@ package kt_ref_pkg;
         expect_disarm(cycle, 1'b0);
       end
 
+      // A tick of the new partner's schedule counts once the channel has
+      // moved. The old partner's tick in its stop cycle and a switch keep
+      // their cycle against it.
+      if (move_due && move_cycle <= cycle) begin
+        move_due = 1'b0;
+        if (move_cycle == cycle && move_source() == move_channel) begin
+          if (follow_due && follow_cycle == cycle) begin
+            model.count_reach(follow_switch ? "move_tick_meets_switch" : "move_tick_meets_stop_tick");
+          end else begin
+            model.count_reach("move_tick");
+            follow_due = 1'b1;
+            follow_cycle = cycle;
+            follow_boundary = move_boundary;
+            follow_switch = 1'b0;
+            follow_short = 1'b0;
+            follow_gate = move_gate;
+            follow_number = move_number;
+            follow_channel = move_channel;
+          end
+        end
+      end
+
       // tick of the partner's schedule
       if (follow_due && follow_cycle == cycle) begin
         bit own_boundary = running && !follows_partner() && next_tick == cycle &&
@@ -1030,7 +1125,7 @@ package kt_ref_pkg;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
           announce_to_joiners(cycle, "join_on_leaver_switch");
         end else begin
-          take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, cfg_partner(active));
+          take_tick(cycle, follow_boundary, follow_switch, follow_short, follow_number, follow_channel);
         end
         ticked = 1'b1;
 
