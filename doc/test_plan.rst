@@ -383,6 +383,18 @@ mode_interval_first_b          time interval B silent from reset, its first edge
                                be ambiguous, empty or hold the interval to the first edge
 mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
                                FE_LATENCY = 1; every result of A matches the model's replay
+switch_move_stop               channel 1 moved from channel 2 to channel 3 (S = 2,000,         R10-18
+                               G = 40) by a commit that stops 2 one tick after 3's boundary,
+                               at both latencies; 1 must be armed on each of 3's ticks from
+                               w + 2, switch on 3's next boundary and close its old gate
+                               short on the switch stamp with every stamp of the wait in it
+switch_move_join               the same move while channel 2 joins channel 0 at 0's near       R10-18
+                               switching boundary; 1 stays on 2's ticks up to the join and
+                               takes 3's ticks from it
+switch_move_cal                the join form with a calibration run collecting on channel 1;   R10-18
+                               no calibration arm from w + 2 up to the join, and after it
+                               calibration arms in slots whose spans hold no tick of channel
+                               3, while the switch arm still goes out on 3's boundary
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
