@@ -447,6 +447,8 @@ package kt_ref_pkg;
     kt_ref_commit pending;
     bit pending_acted;
     longint unsigned stepped;
+    // the cycle in which the channel last left its own schedule by a stop or a join
+    longint unsigned own_end;
 
     // a tick of the partner's schedule, handed over by the partner's own step
     bit follow_due;
@@ -565,6 +567,7 @@ package kt_ref_pkg;
       deferred_commit = null;
       follow_due = 1'b0;
       move_due = 1'b0;
+      own_end = NEVER;
       pending = null;
       pending_acted = 1'b0;
       stepped = cycle;
@@ -645,7 +648,7 @@ package kt_ref_pkg;
       int partner;
       if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
         return 1'b0;
-      if (pending.settings[index][S_CFG][6]) return !move_calibrates();
+      if (pending.settings[index][S_CFG][6]) return !move_calibrates(cycle);
       if (!follows_partner()) return 1'b0;
       partner = cfg_partner(active);
       return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
@@ -691,10 +694,11 @@ package kt_ref_pkg;
       return moved() ? move_plan() : -1;
     endfunction
 
-    // A moved channel calibrates while the schedule it takes is the own schedule of a running channel.
-    function bit move_calibrates();
+    // A moved channel calibrates from the cycle after the move, while the
+    // schedule it takes is the own schedule of a running channel.
+    function bit move_calibrates(longint unsigned cycle);
       int source = move_source();
-      if (source < 0) return 1'b0;
+      if (source < 0 || cycle <= model.channels[cfg_partner(active)].own_end) return 1'b0;
       return model.channels[source].running && !model.channels[source].follows_partner();
     endfunction
 
@@ -1032,6 +1036,7 @@ package kt_ref_pkg;
             if (boundary) model.count_reach("stop_tick_boundary_follower");
           end
           running = 1'b0;
+          own_end = cycle;
           deferred = 1'b0;
           foreach (triggers[i]) begin
             if (triggers[i].trig_valid == cycle - 1) model.count_reach("stop_trigger_w1");
@@ -1080,13 +1085,17 @@ package kt_ref_pkg;
       end
 
       // A tick of the new partner's schedule counts once the channel has
-      // moved. The old partner's tick in its stop cycle and a switch keep
-      // their cycle against it.
+      // moved. A switch keeps its cycle against it, and the old partner's
+      // tick in the move cycle makes one arm with it, with the old
+      // partner's fields and either boundary.
       if (move_due && move_cycle <= cycle) begin
         move_due = 1'b0;
         if (move_cycle == cycle && move_source() == move_channel) begin
-          if (follow_due && follow_cycle == cycle) begin
-            model.count_reach(follow_switch ? "move_tick_meets_switch" : "move_tick_meets_stop_tick");
+          if (follow_due && follow_cycle == cycle && follow_switch) begin
+            model.count_reach("move_tick_meets_switch");
+          end else if (follow_due && follow_cycle == cycle) begin
+            model.count_reach("move_tick_meets_old_tick");
+            follow_boundary |= move_boundary;
           end else begin
             model.count_reach("move_tick");
             follow_due = 1'b1;
@@ -1106,6 +1115,23 @@ package kt_ref_pkg;
         bit own_boundary = running && !follows_partner() && next_tick == cycle &&
                            (first_tick || since_boundary + 1 >= active[S_GATE]);
         follow_due = 1'b0;
+
+        // A tick of the own schedule in the cycle of a join is counted,
+        // and a channel that the commit moves off this one takes it.
+        if (follow_switch && pending.settings[index][S_CFG][6] && running && !follows_partner()) begin
+          own_end = cycle;
+          if (next_tick == cycle) begin
+            bit [31:0] own_gate = first_tick ? 32'h0 : gate_index + (own_boundary ? 32'h1 : 32'h0);
+            own_ticks++;
+            for (int ch = 0; ch < NUM_CH; ch++) begin
+              kt_ref_channel other = model.channels[ch];
+              if (ch == index || !other.moving() || cfg_partner(other.active) != index) continue;
+              model.count_reach("move_join_cycle_tick");
+              other.partner_ticked(index, cycle, own_boundary, own_gate, epoch, own_ticks);
+            end
+          end
+        end
+
         if (follow_switch) begin
           pending_acted = 1'b1;
           deferred_commit = pending;
