@@ -372,9 +372,8 @@ ring_change_waiting_address    a ring change while AWREADY is held low for 600 c
                                OLD_HEAD is loaded, nothing is written past OLD_HEAD, and
                                LOST does not move
 switch_far_leader              a ratio A stopped while its B moves to a leader whose boundary  R10-18
-                               is some 90,000 cycles off; B should be armed at least once per
-                               tick plus TIMEOUT (known failure, the wait that the
-                               specification states)
+                               is some 90,000 cycles off; B must be armed at least once per
+                               tick plus TIMEOUT
 switch_stop_partner_arms       two followers of a leader stopped in w + 2 = t, one on its own  R10-24
                                schedule and the other joining it; one arm each in t, no arm
                                of the old epoch, new gates from 0
