@@ -38,9 +38,7 @@ Testbench       What it checks
 kt_timebase     every output in every cycle against a cycle model: tick spacing, boundaries,
                 deferral and merging, timeout disarm, switch at the first boundary at or
                 after w + 2, start at w + 3, stop with disarm and token, reset window, coarse
-                count preset and wrap; followers moved onto a new partner's schedule when
-                the old partner stops or joins a third channel (R10-18); three latencies at
-                once; random commits with resets
+                count preset and wrap; three latencies at once; random commits with resets
 kt_capture      popcount with bubbles, overrange, Gray wraps, 48-bit extension and wrap,
                 spacing flag, tokens behind arms, by-stop marking, reset discard window,
                 fastest response rate; kt_calib's nominal lookups and table path
@@ -374,9 +372,8 @@ ring_change_waiting_address    a ring change while AWREADY is held low for 600 c
                                OLD_HEAD is loaded, nothing is written past OLD_HEAD, and
                                LOST does not move
 switch_far_leader              a ratio A stopped while its B moves to a leader whose boundary  R10-18
-                               is some 90,000 cycles off; B should be armed at least once per
-                               tick plus TIMEOUT (known failure while the reference model
-                               keeps the old wait)
+                               is some 90,000 cycles off; B must be armed at least once per
+                               tick plus TIMEOUT
 switch_stop_partner_arms       two followers of a leader stopped in w + 2 = t, one on its own  R10-24
                                schedule and the other joining it; one arm each in t, no arm
                                of the old epoch, new gates from 0
@@ -385,6 +382,18 @@ mode_interval_first_b          time interval B silent from reset, its first edge
                                be ambiguous, empty or hold the interval to the first edge
 mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
                                FE_LATENCY = 1; every result of A matches the model's replay
+switch_move_stop               channel 1 moved from channel 2 to channel 3 (S = 2,000,         R10-18
+                               G = 40) by a commit that stops 2 one tick after 3's boundary,
+                               at both latencies; 1 must be armed on each of 3's ticks from
+                               w + 2, switch on 3's next boundary and close its old gate
+                               short on the switch stamp with every stamp of the wait in it
+switch_move_join               the same move while channel 2 joins channel 0 at 0's near       R10-18
+                               switching boundary; 1 stays on 2's ticks up to the join and
+                               takes 3's ticks from it
+switch_move_cal                the join form with a calibration run collecting on channel 1;   R10-18
+                               no calibration arm from w + 2 up to the join, and after it
+                               calibration arms in slots whose spans hold no tick of channel
+                               3, while the switch arm still goes out on 3's boundary
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
