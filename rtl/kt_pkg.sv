@@ -286,8 +286,8 @@ package kt_pkg;
 
   // A gate as the sequencer closed it, offered to the partner channel's sequencer. none marks a
   // record that closed no gate. located marks a record that gives the channel's position, the
-  // epoch, gate index and boundary and switch flags of its tag, which every record but a TRIG
-  // record does.
+  // epoch, gate index, boundary and switch flags and tick fields of its tag, which every record
+  // but a TRIG record does. position_ticked is clear for a token, whose tick fields are zero.
   typedef struct packed {
     logic                  none;
     logic                  located;
@@ -295,6 +295,9 @@ package kt_pkg;
     logic [GATE_IDX_W-1:0] position_gate;
     logic                  position_boundary;
     logic                  position_switch;
+    logic                  position_ticked;
+    logic [TICK_W-1:0]     position_tick;
+    logic [CH_W-1:0]       position_tick_channel;
     logic                  several;
     logic [EPOCH_W-1:0]    epoch;
     logic [GATE_IDX_W-1:0] gate;

@@ -116,6 +116,7 @@ module kt_seq_ch
   logic                             new_valid;
   logic                             new_wait;
   kt_fin_job_t                      new_job;
+  logic                             close_ticked;
 
   // time interval
   logic                             partner_valid;
@@ -488,7 +489,13 @@ module kt_seq_ch
   assign new_wait          = loaded_q.mode == MODE_RATIO;
   assign new_job           = '{meta: closed_meta, operands: '0};
 
-  kt_seq_ratio u_ratio (
+  // the closing record's tick, when it is a tick of this channel's own schedule
+  assign close_ticked = record_valid && record.kind != REC_TOKEN
+      && record.tag.tick_channel == CH_W'(CHANNEL);
+
+  kt_seq_ratio #(
+    .CHANNEL(CHANNEL)
+  ) u_ratio (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .close_valid_i (close_valid_i),
@@ -497,6 +504,8 @@ module kt_seq_ch
     .new_valid_i   (new_valid),
     .new_wait_i    (new_wait),
     .new_job_i     (new_job),
+    .new_ticked_i  (close_ticked),
+    .new_tick_i    (record.tag.tick),
     .several_i     (several),
     .partner_i     (loaded_q.partner),
     .next_ratio_i  (new_mode == MODE_RATIO),
