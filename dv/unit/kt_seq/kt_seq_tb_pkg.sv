@@ -67,7 +67,10 @@ package kt_seq_tb_pkg;
     CASE_RATIO_THIRD_DROPPED,
     CASE_RATIO_SOURCE_CHANGE,
     CASE_RATIO_PARTNER_BACK,
-    CASE_RATIO_PASSED_BY_LEADER,
+    CASE_RATIO_PARTNER_LEFT,
+    CASE_RATIO_AFTER_CLOSE,
+    CASE_RATIO_PASSED_BY_TICK,
+    CASE_RATIO_PASSED_BY_LEFT,
     CASE_TI_PAIR_TICK,
     CASE_TI_PAIR_REARMED,
     CASE_TI_EARLY,
@@ -216,6 +219,10 @@ package kt_seq_tb_pkg;
     int unsigned           lockstep_records;
     int unsigned           lockstep_arms;
 
+    // tick count of the channel's arms, carried with the number of the channel it follows
+    logic [CH_W-1:0]       channel;
+    logic [TICK_W-1:0]     tick_count;
+
     // A sample gap above zero puts arms that far apart, and regression_only keeps every
     // commit in regression mode.
     int unsigned           sample_gap;
@@ -237,8 +244,10 @@ package kt_seq_tb_pkg;
       return result;
     endfunction
 
-    function new(int unsigned lockstep_records, int unsigned sample_gap = 0,
+    function new(int unsigned channel, int unsigned lockstep_records, int unsigned sample_gap = 0,
                  bit regression_only = 1'b0);
+      this.channel         = CH_W'(channel);
+      tick_count           = '0;
       this.sample_gap      = sample_gap;
       this.regression_only = regression_only;
       running        = 1'b0;
@@ -324,7 +333,10 @@ package kt_seq_tb_pkg;
 
     // arm of the schedule, carrying a pending switch on its boundary
     local function void make_arm(stimulus item, bit empty);
+      tick_count = tick_count + 1'b1;
       item.cap.tag.kind = TAG_MEAS;
+      item.cap.tag.tick = tick_count;
+      item.cap.tag.tick_channel = (cfg.arm_source == ARM_PARTNER) ? cfg.partner : channel;
       item.cap.tag.epoch = epoch;
       item.cap.tag.fall_edge = cfg.fall_edge;
       if (first_arm || ticks >= gate_length) begin
@@ -1557,7 +1569,8 @@ package kt_seq_tb_pkg;
     GATE_OPEN
   } model_state_e;
 
-  // a closed gate as a partner's sequencer sees it
+  // a closed gate as a partner's sequencer sees it, and the tick at which the partner's
+  // sequencer noted its span began
   typedef struct {
     bit                    none;
     bit                    several;
@@ -1566,6 +1579,9 @@ package kt_seq_tb_pkg;
     kt_result_flags_t      flags;
     logic [COUNT_W-1:0]    delta_count;
     logic [TS_W-1:0]       delta_time;
+    bit                    opening_known;
+    bit                    opening_ours;
+    logic [TICK_W-1:0]     opening_tick;
   } model_close_t;
 
   // a re-arm with the cycle it must appear in
@@ -1618,6 +1634,10 @@ package kt_seq_tb_pkg;
     kt_fin_job_t           pending_job;
     bit                    pending_several;
     logic [CH_W-1:0]       pending_partner;
+    bit                    pending_ticked;
+    logic [TICK_W-1:0]     pending_tick;
+    bit                    closing_ticked;
+    logic [TICK_W-1:0]     closing_tick;
     model_close_t          partner_gates[$];
     bit                    kept_valid;
     logic [CH_W-1:0]       kept_source;
@@ -1626,7 +1646,19 @@ package kt_seq_tb_pkg;
     logic [GATE_IDX_W-1:0] position_gate;
     bit                    position_left;
     bit                    position_token;
+    bit                    position_ours;
     bit                    compared_pop;
+
+    // Ticks of the partner's latest boundary or switch record and of its latest record that is
+    // no switch. A change of either, or of the waiting gate, keeps the tick compare out for a
+    // cycle.
+    bit                    opening_known;
+    bit                    opening_ours;
+    logic [TICK_W-1:0]     opening_tick;
+    bit                    latest_known;
+    bit                    latest_tick_ours;
+    logic [TICK_W-1:0]     latest_tick;
+    bit                    tick_stale;
 
     // this channel's own position, as its record of the cycle gives it to a ratio partner
     bit                    located;
@@ -1634,6 +1666,9 @@ package kt_seq_tb_pkg;
     logic [GATE_IDX_W-1:0] located_gate;
     bit                    located_boundary;
     bit                    located_switch;
+    bit                    located_ticked;
+    logic [TICK_W-1:0]     located_tick;
+    logic [CH_W-1:0]       located_tick_channel;
 
     // time interval: the measurement waiting for B and the gate's figures
     bit                    waiting;
@@ -1698,12 +1733,27 @@ package kt_seq_tb_pkg;
       position_gate   = '0;
       position_left   = 1'b0;
       position_token  = 1'b0;
+      position_ours   = 1'b0;
       compared_pop    = 1'b0;
+      pending_ticked  = 1'b0;
+      pending_tick    = '0;
+      closing_ticked  = 1'b0;
+      closing_tick    = '0;
+      opening_known   = 1'b0;
+      opening_ours    = 1'b0;
+      opening_tick    = '0;
+      latest_known    = 1'b0;
+      latest_tick_ours = 1'b0;
+      latest_tick     = '0;
+      tick_stale      = 1'b1;
       located         = 1'b0;
       located_epoch   = '0;
       located_gate    = '0;
       located_boundary = 1'b0;
       located_switch  = 1'b0;
+      located_ticked  = 1'b0;
+      located_tick    = '0;
+      located_tick_channel = '0;
       holdoff         = '0;
       waiting         = 1'b0;
       used            = '0;
@@ -1962,7 +2012,8 @@ package kt_seq_tb_pkg;
 
       offered = '{none: 1'b0, several: size >= 2, epoch: epoch, gate: job.gate,
                   flags: gate_flags, delta_count: gate_stamps[last].count - gate_stamps[0].count,
-                  delta_time: gate_stamps[last].ts - gate_stamps[0].ts};
+                  delta_time: gate_stamps[last].ts - gate_stamps[0].ts, opening_known: 1'b0,
+                  opening_ours: 1'b0, opening_tick: '0};
       closes.push_back(offered);
 
       // a gate that closes forces a waiting ratio gate out first
@@ -2002,6 +2053,9 @@ package kt_seq_tb_pkg;
           pending_job     = '{meta: job, operands: '0};
           pending_several = size >= 2;
           pending_partner = partner;
+          pending_ticked  = closing_ticked;
+          pending_tick    = closing_tick;
+          tick_stale      = 1'b1;
         end
         MODE_RAW: begin
           if (reserved) begin
@@ -2015,15 +2069,36 @@ package kt_seq_tb_pkg;
       return job;
     endfunction
 
-    // B's position is past the waiting gate: a newer epoch, or a higher gate index
-    local function bit position_past();
+    // a before b, by the sign of the wrapped difference
+    local function bit tick_before(logic [TICK_W-1:0] a, logic [TICK_W-1:0] b);
+      logic [TICK_W-1:0] difference;
+      difference = a - b;
+      return difference[TICK_W-1];
+    endfunction
+
+    // A kept gate pairs only when its span began before the waiting gate's closing tick on this
+    // channel's schedule, or when either tick is not known.
+    local function bit pairs(model_close_t gate);
+      if (!pending_ticked || !gate.opening_known) return 1;
+      return gate.opening_ours && tick_before(gate.opening_tick, pending_tick);
+    endfunction
+
+    // B's latest record that is no switch has reached the waiting gate's closing tick
+    local function bit tick_past(bit stale);
+      return !stale && latest_known && latest_tick_ours && pending_ticked
+          && !tick_before(latest_tick, pending_tick);
+    endfunction
+
+    // B's position is past the waiting gate: a newer epoch, a higher gate index, a record of
+    // the same epoch at or after the gate's closing tick, or B has left A's schedule
+    local function bit position_past(bit stale);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [GATE_IDX_W-1:0] gate_ahead;
       if (!position_valid) return 0;
       epoch_ahead = position_epoch - pending_job.meta.epoch;
       gate_ahead = position_gate - pending_job.meta.gate;
       if (epoch_ahead != 0) return !epoch_ahead[EPOCH_W-1];
-      if (position_left) return 1;
+      if (position_left || tick_past(stale)) return 1;
       return gate_ahead != 0 && !gate_ahead[GATE_IDX_W-1];
     endfunction
 
@@ -2031,7 +2106,10 @@ package kt_seq_tb_pkg;
     // when none is kept. Called once per cycle ahead of the cycle's records, so that a gate that
     // closes is compared from the next cycle on.
     function void compare();
+      bit stale;
       compared_pop = 1'b0;
+      stale = tick_stale;
+      tick_stale = 1'b0;
       if (!pending) return;
       if (partner_gates.size() != 0) begin
         model_close_t head;
@@ -2040,7 +2118,7 @@ package kt_seq_tb_pkg;
         head = partner_gates[0];
         epoch_ahead = head.epoch - pending_job.meta.epoch;
         gate_ahead = head.gate - pending_job.meta.gate;
-        if (epoch_ahead == 0 && gate_ahead == 0) begin
+        if (epoch_ahead == 0 && gate_ahead == 0 && pairs(head)) begin
           kt_fin_job_t job;
           kt_ratio_ops_t ops;
           job = pending_job;
@@ -2072,17 +2150,22 @@ package kt_seq_tb_pkg;
           void'(partner_gates.pop_front());
           compared_pop = 1'b1;
         end else begin
+          if (epoch_ahead == 0 && gate_ahead == 0) seen[CASE_RATIO_AFTER_CLOSE]++;
           seen[CASE_RATIO_NEWER_PARTNER]++;
           leave_alone();
         end
-      end else if (position_past()) begin
+      end else if (position_past(stale)) begin
+        logic [GATE_IDX_W-1:0] gate_ahead;
+        gate_ahead = position_gate - pending_job.meta.gate;
         seen[CASE_RATIO_PASSED]++;
         if (position_epoch != pending_job.meta.epoch) begin
           seen[CASE_RATIO_PASSED_BY_SWITCH]++;
         end else if (position_left) begin
-          seen[CASE_RATIO_PASSED_BY_LEADER]++;
-        end else begin
+          seen[CASE_RATIO_PASSED_BY_LEFT]++;
+        end else if (gate_ahead != 0 && !gate_ahead[GATE_IDX_W-1]) begin
           seen[CASE_RATIO_PASSED_IN_EPOCH]++;
+        end else begin
+          seen[CASE_RATIO_PASSED_BY_TICK]++;
         end
         leave_alone();
       end
@@ -2098,11 +2181,20 @@ package kt_seq_tb_pkg;
     endfunction
 
     // The kept partner's gates and position of this cycle, after the cycle's records. A third
-    // gate stays for one cycle and its oldest goes unless the waiting gate took it.
+    // gate stays for one cycle and its oldest goes unless the waiting gate took it. A kept gate
+    // notes the tick of the partner's latest boundary or switch record before the one that
+    // closed it. The partner leaves A's schedule within an epoch in which it followed A with a
+    // record of another channel's schedule, or with a boundary that is no switch and comes back
+    // to a passed gate index, not behind a token.
     function void keep(model_close_t gates[$], bit moved, logic [EPOCH_W-1:0] moved_epoch,
-                       logic [GATE_IDX_W-1:0] moved_gate, bit moved_boundary, bit moved_switch);
+                       logic [GATE_IDX_W-1:0] moved_gate, bit moved_boundary, bit moved_switch,
+                       bit moved_ticked, logic [TICK_W-1:0] moved_tick,
+                       logic [CH_W-1:0] moved_tick_channel);
       bit valid;
       bit same_epoch;
+      bit ours;
+      bit back;
+      bit other;
       logic [GATE_IDX_W-1:0] step;
       logic [CH_W-1:0] source;
       valid = source_valid();
@@ -2116,33 +2208,53 @@ package kt_seq_tb_pkg;
         partner_gates.delete();
         position_valid = 1'b0;
         position_left = 1'b0;
+        position_ours = 1'b0;
+        opening_known = 1'b0;
+        latest_known = 1'b0;
+        tick_stale = 1'b1;
       end
       kept_valid = valid;
       kept_source = source;
       if (!valid) return;
 
-      // gates of an epoch whose schedule the partner has left cover the leader's new schedule
+      // gates of an epoch whose schedule the partner has left
       foreach (gates[i]) begin
+        model_close_t gate;
         if (gates[i].none) continue;
         if (position_valid && position_left && gates[i].epoch == position_epoch) continue;
-        partner_gates.push_back(gates[i]);
+        gate = gates[i];
+        gate.opening_known = opening_known;
+        gate.opening_ours = opening_ours;
+        gate.opening_tick = opening_tick;
+        partner_gates.push_back(gate);
       end
+      if (moved || gates.size() != 0) tick_stale = 1'b1;
 
-      // a boundary that is no switch and comes back to a passed gate index, not behind a token
       if (moved) begin
+        ours = moved_ticked && moved_tick_channel == channel;
         same_epoch = position_valid && moved_epoch == position_epoch;
         step = moved_gate - position_gate;
-        if (same_epoch && moved_boundary && !moved_switch && !position_token
-            && (step == 0 || step[GATE_IDX_W-1])) begin
-          if (!position_left) seen[CASE_RATIO_PARTNER_BACK]++;
-          position_left = 1'b1;
-        end else if (!same_epoch) begin
-          position_left = 1'b0;
+        back = same_epoch && moved_boundary && !moved_switch && !position_token
+            && (step == 0 || step[GATE_IDX_W-1]);
+        other = !moved_switch && !ours && position_ours && same_epoch;
+        if (!(position_left && same_epoch)) begin
+          if (back) seen[CASE_RATIO_PARTNER_BACK]++;
+          if (other) seen[CASE_RATIO_PARTNER_LEFT]++;
         end
+        position_left = back || other || (position_left && same_epoch);
+        position_token = moved_switch && !moved_boundary;
+        position_ours = ours || (position_ours && same_epoch);
+        if (moved_boundary || moved_switch) begin
+          opening_known = moved_ticked;
+          opening_ours = ours;
+          opening_tick = moved_tick;
+        end
+        latest_known = !moved_switch && moved_ticked;
+        latest_tick_ours = ours;
+        latest_tick = moved_tick;
         position_valid = 1'b1;
         position_epoch = moved_epoch;
         position_gate = moved_gate;
-        position_token = moved_switch && !moved_boundary;
       end
     endfunction
 
@@ -2402,6 +2514,7 @@ package kt_seq_tb_pkg;
     local function void switch_alone(logic [EPOCH_W-1:0] new_epoch);
       releases.push_back(1'b1);
       closes.push_back('{none: 1'b1, several: 1'b0, epoch: new_epoch, gate: '0, flags: '0,
+                         opening_known: 1'b0, opening_ours: 1'b0, opening_tick: '0,
                          delta_count: '0, delta_time: '0});
     endfunction
 
@@ -2426,7 +2539,12 @@ package kt_seq_tb_pkg;
         located_gate  = stamp.tag.gate;
         located_boundary = stamp.tag.boundary;
         located_switch = stamp.tag.epoch_switch;
+        located_ticked = stamp.kind != REC_TOKEN;
+        located_tick = stamp.tag.tick;
+        located_tick_channel = stamp.tag.tick_channel;
       end
+      closing_ticked = stamp.kind != REC_TOKEN && stamp.tag.tick_channel == channel;
+      closing_tick = stamp.tag.tick;
       was_missed = state == GATE_OPEN && gate_marked;
       stale_trig = stamp.kind == REC_EMPTY && stamp.tag.kind == TAG_TRIG
                 && stamp.tag.epoch != epoch && !stamp.tag.epoch_switch;

@@ -28,7 +28,7 @@ module tb_kt_seq;
   localparam int LSQ_JOB_DELAY = 5;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
   localparam int ORDER_CASE_CYCLES = 16000;
-  localparam int RATIO_CASE_CYCLES = 36000;
+  localparam int RATIO_CASE_CYCLES = 52000;
   localparam int EDGE_CASE_CYCLES = 3000;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
@@ -220,7 +220,7 @@ module tb_kt_seq;
       if (models[ch] != null) begin
         foreach (models[ch].seen[i]) case_total[i] += models[ch].seen[i];
       end
-      sources[ch]  = new(lockstep_records, sample_gap, regression_only);
+      sources[ch]  = new(ch, lockstep_records, sample_gap, regression_only);
       models[ch]   = new(ch);
       latest_stamp[ch] = '{seen: 1'b0, count: '0, fall: 1'b0, named: '0};
       upcoming[ch] = sources[ch].next();
@@ -787,7 +787,8 @@ module tb_kt_seq;
       source = models[ch].partner_source();
       models[ch].keep(models[source].closes, models[source].located, models[source].located_epoch,
                       models[source].located_gate, models[source].located_boundary,
-                      models[source].located_switch);
+                      models[source].located_switch, models[source].located_ticked,
+                      models[source].located_tick, models[source].located_tick_channel);
     end
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -1163,6 +1164,9 @@ module tb_kt_seq;
           && ratios_run.followed_before == ratio_case_source::ROUNDS
           && ratios_run.third_gate == ratio_case_source::ROUNDS
           && ratios_run.leader_switch == 2 * ratio_case_source::ROUNDS
+          && ratios_run.merged_switch_tick == ratio_case_source::ROUNDS
+          && ratios_run.merged_switch_late == ratio_case_source::ROUNDS
+          && ratios_run.b_leaves_schedule == 2 * ratio_case_source::ROUNDS
           && ratios_run.stale_after_stop == ratio_case_source::ROUNDS
           && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
           && ratios_run.items[2].size() == 0,
