@@ -1293,20 +1293,40 @@ B closes on the record that moves the position past it, so once B's position
 is past a gate (a newer epoch, or the same epoch and a higher gate index),
 that gate has been offered or never closes.
 
-While B follows A's schedule, its gate indices step only forward within one of
-its epochs. When A switches and the commit moves B to another channel's
-schedule, B follows A's new schedule under its old epoch until its own
-switch, with A's new gate indices from 0 (Switches of paired channels). A's
-sequencer takes B's first boundary record of an epoch that is not a switch
-and whose gate index is not above B's position as B's record of A's
-switching tick, unless B's latest position came from a token (a switch
-without a boundary, as at a start). That record still closes B's gate of A's
-old schedule, and from it on B's position is past every gate of its epoch.
-The gates that B closes later under that epoch cover spans of A's new
-schedule, so A's sequencer does not keep them. For example, with A's last
-ratio gate 4, B's record of A's switching tick carries gate index 0 and
-closes B's gate 4, which A's job 4 takes, and B's next gate, numbered 0
-again, is never taken.
+B's records carry the tick numbers of A's schedule (Tick fields), and A's
+sequencer uses them to tell B's gate of A's gate from a later gate with the
+same epoch and index. Such a gate comes when A switches and the commit moves
+B to another channel's schedule, because B then follows A's new schedule
+under its old epoch, with A's new gate indices from 0, until its own switch
+(Switches of paired channels). A's job notes its *closing tick*, that of the
+record that closed A's gate, when that record is a stamp or empty record of
+A's own schedule. With every B gate it keeps, A's sequencer notes the tick
+of B's latest boundary or switch record before the record that closed the
+gate, which is where the gate's span began. The kept gate pairs with the job
+only when that tick is of A's schedule and before the closing tick, and
+otherwise it is newer than the job. A job without a closing tick, or a gate
+whose span began before A's sequencer kept B's gates, pairs by epoch and
+index alone. B's position is also past the job's gate once B's latest record
+of the job's epoch that is not a switch carries a tick of A's schedule at or
+after the closing tick. Ticks are compared by the sign of their difference
+modulo 2^TICK_W.
+
+B has left A's schedule within an epoch in which its records carried A's
+ticks after a record of that epoch that carries a tick of another channel's
+schedule, and after a boundary record that is not a switch and whose gate
+index is not above B's position, unless B's latest position came from a
+token (a switch without a boundary, as at a start). From such a record on,
+B's position is past every gate of the epoch and no later B gate of the
+epoch is kept, so that the gates of A's new schedule do not push B's gate of
+A's last gate out of the two kept gates (below) while A's switch stamp is
+late.
+
+For example, A's ratio gate 1 spans ticks 11 to 21 and closes on A's switch
+stamp of tick 21. B is silent over that gate, and B's deferred arm merges
+ticks 4 to 32 into one record of A's new gate 1, whose index is above B's
+position. That record carries tick 32, so A's job 1 leaves on it without B,
+flagged no-signal and no-data, and the gate that the record opens, which
+spans ticks 32 to 41, is never taken although it is numbered 1 as well.
 
 A's sequencer keeps the closed gates and the latest position of one channel:
 the partner of the job that waits for B (below) while there is one, otherwise
@@ -1352,17 +1372,17 @@ Every ratio job therefore leaves once B's gate of its epoch and index can no
 longer come. The job leaves at most four cycles after the later of its own
 closing record and the record of B that moves the position past it. B is
 armed on A's ticks and a commit names the pair together, so that record of B
-is B's record of the tick that ends A's gate, or B's switch or stop record of
-the commit that switches or stops A. When that commit moves B to another
-channel's schedule and A switches first, it is B's record of A's switching
-tick (above). It comes once B's arm of that tick or B's switch arm has been
-answered, or as B's stop token right behind B's
-outstanding arm. Such an arm can wait behind one outstanding arm, which B's
-TIMEOUT ends, and one calibration arm, and B's TIMEOUT ends its own wait too.
-For example, with A and B stopped by one commit, A's partial job leaves when
-B's stop token has arrived, whichever of the two stop tokens comes first and
-whether or not B's last gate matched, and its reservation comes back when the
-result leaves kt_fin.
+is B's record of the tick that ends A's gate, or B's switch or stop record
+of the commit that switches or stops A. When that commit moves B to another
+channel's schedule, it can also be B's first record at or after the job's
+closing tick, or the record with which B leaves A's schedule (above). It
+comes once B's arm of that tick or B's switch arm has been answered, or as
+B's stop token right behind B's outstanding arm. Such an arm can wait behind
+one outstanding arm, which B's TIMEOUT ends, and one calibration arm, and
+B's TIMEOUT ends its own wait too. For example, with A and B stopped by one
+commit, A's partial job leaves when B's stop token has arrived, whichever of
+the two stop tokens comes first and whether or not B's last gate matched,
+and its reservation comes back when the result leaves kt_fin.
 
 A new partner's gate that closes while A's last job of the old partner still
 waits is not kept (above). A's job of that gate leaves at most four cycles
