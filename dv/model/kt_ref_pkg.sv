@@ -365,6 +365,11 @@ package kt_ref_pkg;
     bit [47:0] delta_count;
     bit [63:0] delta_time;
     bit enough;
+
+    // tick of the record that moved B's position to this gate
+    bit open_known;
+    bit [TICK_W-1:0] open_tick;
+    int open_channel;
   endclass
 
   // a gate result on its way into the statistics; a ratio waits for B's gate
@@ -386,6 +391,10 @@ package kt_ref_pkg;
     bit [63:0] delta_time;
     bit [63:0] nominal;
     bit enough;
+
+    // tick of the record that closed a ratio gate, when it is a tick of A's own schedule
+    bit close_tick_known;
+    bit [TICK_W-1:0] close_tick;
   endclass
 
   // A ratio event of one sequencer cycle. The records of one cycle are
@@ -406,9 +415,10 @@ package kt_ref_pkg;
     bit position;
     bit [31:0] position_epoch;
     bit [31:0] position_gate;
-    bit position_boundary;
     bit position_switch;
     bit position_token;
+    bit [TICK_W-1:0] position_tick;
+    int position_tick_channel;
   endclass
 
   typedef class kt_ref_model;
@@ -515,8 +525,12 @@ package kt_ref_pkg;
     bit gate_gap;
     bit gate_missed;
     bit gap_pending;
-    // the response cycle (or token pop) of the record being sequenced
+    // the response cycle (or token pop) of the record being sequenced, and
+    // its tick when it is a tick record (neither a token nor TRIG)
     longint unsigned seq_key;
+    bit seq_tick_record;
+    bit [TICK_W-1:0] seq_tick;
+    int seq_tick_channel;
 
     // triggers asked for this channel, oldest first, until their arms go out
     kt_ref_tag triggers[$];
@@ -589,6 +603,7 @@ package kt_ref_pkg;
       gate_open = 1'b0;
       gate_missed = 1'b0;
       gap_pending = 1'b0;
+      seq_tick_record = 1'b0;
       triggers.delete();
       pulse_state = 0;
       pulse_unanswered = 0;
@@ -1523,10 +1538,13 @@ package kt_ref_pkg;
 
     function void stamp_record(kt_ref_tag tag, stamp_t stamp);
       seq_key = stamp.cycle;
+      seq_tick_record = !tag.trig;
+      seq_tick = tag.tick;
+      seq_tick_channel = tag.tick_channel;
       stamp_sequence(tag, stamp);
       if (!tag.trig)
-        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
-                             tag.epoch_switch, 1'b0);
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate,
+                             tag.epoch_switch, 1'b0, tag.tick, tag.tick_channel);
     endfunction
 
     function void stamp_sequence(kt_ref_tag tag, stamp_t stamp);
@@ -1613,10 +1631,13 @@ package kt_ref_pkg;
 
     function void empty_record(kt_ref_tag tag, longint unsigned cycle);
       seq_key = cycle;
+      seq_tick_record = !tag.trig;
+      seq_tick = tag.tick;
+      seq_tick_channel = tag.tick_channel;
       empty_sequence(tag, cycle);
       if (!tag.trig)
-        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
-                             tag.epoch_switch, 1'b0);
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate,
+                             tag.epoch_switch, 1'b0, tag.tick, tag.tick_channel);
     endfunction
 
     function void empty_sequence(kt_ref_tag tag, longint unsigned cycle);
@@ -1680,8 +1701,9 @@ package kt_ref_pkg;
     // record reaches the sequencer with the responses of that next cycle.
     function void token_record(kt_ref_tag tag, longint unsigned cycle);
       seq_key = cycle + 1;
+      seq_tick_record = 1'b0;
       token_sequence(tag, cycle);
-      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate, 1'b0, 1'b1, 1'b1);
+      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate, 1'b1, 1'b1, tag.tick, tag.tick_channel);
     endfunction
 
     function void token_sequence(kt_ref_tag tag, longint unsigned cycle);
@@ -1866,7 +1888,10 @@ package kt_ref_pkg;
 
     // Each ratio A's holding register, the channel whose gates and position
     // it keeps (-1 for none), those gates and that position, and the cycle
-    // in which a third kept gate drops the oldest.
+    // in which a third kept gate drops the oldest. With the position goes
+    // the tick of B's latest record of that epoch other than a switch or
+    // stop, whether B's records of that epoch were on A's schedule, and
+    // whether a later one has left it.
     kt_ref_stats_entry ratio_holding[NUM_CH];
     int ratio_loaded_partner[NUM_CH];
     int ratio_kept_channel[NUM_CH];
@@ -1874,9 +1899,19 @@ package kt_ref_pkg;
     bit ratio_position_known[NUM_CH];
     bit [31:0] ratio_position_epoch[NUM_CH];
     bit [31:0] ratio_position_gate[NUM_CH];
-    bit ratio_position_token[NUM_CH];
-    bit ratio_position_passed[NUM_CH];
+    bit ratio_position_tick_known[NUM_CH];
+    bit [TICK_W-1:0] ratio_position_tick[NUM_CH];
+    int ratio_position_tick_channel[NUM_CH];
+    bit ratio_position_on_a[NUM_CH];
+    bit ratio_position_left[NUM_CH];
     longint unsigned ratio_position_key[NUM_CH];
+
+    // each channel's latest position as a B, with the record that moved it there
+    bit b_opened_known[NUM_CH];
+    bit [31:0] b_opened_epoch[NUM_CH];
+    bit [31:0] b_opened_gate[NUM_CH];
+    bit [TICK_W-1:0] b_opened_tick[NUM_CH];
+    int b_opened_channel[NUM_CH];
     longint unsigned ratio_third_drop[NUM_CH];
     kt_ref_ratio_event ratio_events[$];
     kt_ref_ratio_event ratio_close_event[NUM_CH];
@@ -1986,8 +2021,10 @@ package kt_ref_pkg;
         ratio_kept_channel[ch] = -1;
         ratio_kept[ch].delete();
         ratio_position_known[ch] = 1'b0;
-        ratio_position_token[ch] = 1'b0;
-        ratio_position_passed[ch] = 1'b0;
+        ratio_position_tick_known[ch] = 1'b0;
+        ratio_position_on_a[ch] = 1'b0;
+        ratio_position_left[ch] = 1'b0;
+        b_opened_known[ch] = 1'b0;
         ratio_third_drop[ch] = NEVER;
         ratio_close_event[ch] = null;
         lsq_arrivals[ch].delete();
@@ -2715,9 +2752,38 @@ package kt_ref_pkg;
       return bound;
     endfunction
 
+    function bit ratio_tick_before(bit [TICK_W-1:0] first, bit [TICK_W-1:0] second);
+      bit [TICK_W-1:0] difference = first - second;
+      return difference[TICK_W-1];
+    endfunction
+
+    // A B gate of the job's epoch and index lies in A's gate when the record
+    // that opened it is a tick of A's schedule before the job's closing tick.
+    // A job closed by a token or off A's own schedule has no closing tick.
+    function bit ratio_gate_inside(int a, kt_ref_stats_entry entry, kt_ref_offer offer);
+      if (!offer.open_known || offer.open_channel != a) return 1'b0;
+      return !entry.close_tick_known || ratio_tick_before(offer.open_tick, entry.close_tick);
+    endfunction
+
+    // B's position is past the job's gate in a newer epoch, at a higher gate
+    // index, or when B's latest record of the job's epoch (switch and stop
+    // aside) has left A's schedule or carries the job's closing tick or a
+    // later one.
+    function bit ratio_position_past(int a, kt_ref_stats_entry entry);
+      int epoch_order;
+      if (!ratio_position_known[a]) return 1'b0;
+      epoch_order = $signed(ratio_position_epoch[a] - entry.epoch);
+      if (epoch_order != 0) return epoch_order > 0;
+      if ($signed(ratio_position_gate[a] - entry.gate) > 0) return 1'b1;
+      if (!ratio_position_tick_known[a]) return 1'b0;
+      if (ratio_position_tick_channel[a] != a) return 1'b1;
+      return entry.close_tick_known && !ratio_tick_before(ratio_position_tick[a], entry.close_tick);
+    endfunction
+
     // The waiting job of A against the gates and position it keeps: older
-    // gates are dropped, the same epoch and index pairs, and a newer gate, or
-    // no gate and a position past the job's gate, send it away without B.
+    // gates are dropped, the same epoch and index pairs when it lies in A's
+    // gate, and a newer gate, or no gate and a position past the job's gate,
+    // send it away without B.
     function void ratio_match(int a, longint unsigned cycle);
       kt_ref_stats_entry entry = ratio_holding[a];
       while (entry != null) begin
@@ -2729,16 +2795,14 @@ package kt_ref_pkg;
             void'(ratio_kept[a].pop_front());
             continue;
           end
-          if (epoch_order == 0 && index_order == 0) begin
+          if (epoch_order == 0 && index_order == 0 && ratio_gate_inside(a, entry, offer)) begin
             void'(ratio_kept[a].pop_front());
             ratio_leave(entry, offer, cycle);
           end else begin
+            if (epoch_order == 0 && index_order == 0) count_reach("ratio_gate_outside_job");
             ratio_leave(entry, null, cycle);
           end
-        end else if (ratio_position_known[a] &&
-                     ($signed(ratio_position_epoch[a] - entry.epoch) > 0 ||
-                      (ratio_position_epoch[a] == entry.epoch &&
-                       (ratio_position_passed[a] || $signed(ratio_position_gate[a] - entry.gate) > 0)))) begin
+        end else if (ratio_position_past(a, entry)) begin
           count_reach("ratio_left_by_position");
           if (ratio_position_key[a] < entry.seq_key) count_reach("ratio_left_by_position_before_close");
           ratio_leave(entry, null, cycle);
@@ -2761,16 +2825,17 @@ package kt_ref_pkg;
     endfunction
 
     // Every record of a channel that is not a TRIG record gives its position.
-    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate, bit boundary,
-                                 bit switching, bit token);
+    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate, bit switching,
+                                 bit token, bit [TICK_W-1:0] tick, int tick_channel);
       kt_ref_ratio_event position = new();
+      position.position_tick = tick;
+      position.position_tick_channel = tick_channel;
       position.key = key;
       position.side = 1;
       position.channel = ch;
       position.position = 1'b1;
       position.position_epoch = epoch;
       position.position_gate = gate;
-      position.position_boundary = boundary;
       position.position_switch = switching;
       position.position_token = token;
       ratio_add(position);
@@ -2794,8 +2859,9 @@ package kt_ref_pkg;
       ratio_kept_channel[a] = keep;
       ratio_kept[a].delete();
       ratio_position_known[a] = 1'b0;
-      ratio_position_token[a] = 1'b0;
-      ratio_position_passed[a] = 1'b0;
+      ratio_position_tick_known[a] = 1'b0;
+      ratio_position_on_a[a] = 1'b0;
+      ratio_position_left[a] = 1'b0;
       ratio_third_drop[a] = NEVER;
     endfunction
 
@@ -2821,38 +2887,67 @@ package kt_ref_pkg;
       for (int a = 0; a < NUM_CH; a++) begin
         if (ratio_kept_channel[a] != record.channel) continue;
 
-        // A gate that B closes after its record of A's switching tick, in
-        // the same epoch, covers a span of A's new schedule and is not kept.
-        if (record.offer != null && ratio_position_known[a] && ratio_position_passed[a] &&
+        // Once B has left A's schedule within an epoch, its later gates of
+        // that epoch are not kept.
+        if (record.offer != null && ratio_position_known[a] && ratio_position_left[a] &&
             record.offer.epoch == ratio_position_epoch[a]) begin
-          count_reach("ratio_renumbered_gate_dropped");
+          count_reach("ratio_gate_off_schedule_dropped");
         end else if (record.offer != null) begin
           ratio_kept[a].push_back(record.offer);
           ratio_match(a, record.key);
           if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
         end
 
-        // B's first boundary record of an epoch that is no switch and does
-        // not step past B's position is its record of A's switching tick,
-        // unless that position came from a token. From it on B is past every
-        // gate of the epoch.
+        // A token carries no tick, and a switch record's tick only tells
+        // which schedule B follows in its new epoch.
         if (record.position) begin
-          bit same_epoch = ratio_position_known[a] && record.position_epoch == ratio_position_epoch[a];
-          if (same_epoch && !ratio_position_passed[a] && !ratio_position_token[a] && record.position_boundary &&
-              !record.position_switch && $signed(record.position_gate - ratio_position_gate[a]) <= 0) begin
-            count_reach("ratio_switch_tick_of_b");
-            ratio_position_passed[a] = 1'b1;
-          end else if (!same_epoch) begin
-            ratio_position_passed[a] = 1'b0;
+          if (!ratio_position_known[a] || record.position_epoch != ratio_position_epoch[a]) begin
+            ratio_position_on_a[a] = 1'b0;
+            ratio_position_left[a] = 1'b0;
+          end
+          if (record.position_token) begin
+            ratio_position_tick_known[a] = 1'b0;
+          end else if (record.position_switch) begin
+            ratio_position_tick_known[a] = 1'b0;
+            ratio_position_on_a[a] = record.position_tick_channel == a;
+          end else begin
+            ratio_position_tick_known[a] = 1'b1;
+            ratio_position_tick[a] = record.position_tick;
+            ratio_position_tick_channel[a] = record.position_tick_channel;
+            if (record.position_tick_channel == a) begin
+              ratio_position_on_a[a] = 1'b1;
+            end else if (ratio_position_on_a[a] && !ratio_position_left[a]) begin
+              count_reach("ratio_b_off_schedule");
+              ratio_position_left[a] = 1'b1;
+            end
           end
           ratio_position_known[a] = 1'b1;
           ratio_position_epoch[a] = record.position_epoch;
           ratio_position_gate[a] = record.position_gate;
-          ratio_position_token[a] = record.position_token;
           ratio_position_key[a] = record.key;
           ratio_match(a, record.key);
         end
       end
+    endfunction
+
+    // The first record of a channel with a new epoch or gate index opened the
+    // gate that the channel offers later under that epoch and index.
+    function void b_opened(kt_ref_ratio_event record);
+      int ch = record.channel;
+      if (record.offer != null) begin
+        record.offer.open_known = b_opened_known[ch] && b_opened_epoch[ch] == record.offer.epoch &&
+                                  b_opened_gate[ch] == record.offer.gate;
+        record.offer.open_tick = b_opened_tick[ch];
+        record.offer.open_channel = b_opened_channel[ch];
+      end
+      if (!record.position || (b_opened_known[ch] && b_opened_epoch[ch] == record.position_epoch &&
+                               b_opened_gate[ch] == record.position_gate))
+        return;
+      b_opened_known[ch] = 1'b1;
+      b_opened_epoch[ch] = record.position_epoch;
+      b_opened_gate[ch] = record.position_gate;
+      b_opened_tick[ch] = record.position_tick;
+      b_opened_channel[ch] = record.position_tick_channel;
     endfunction
 
     // Ratio events of every cycle before `limit`, cycle by cycle. A third
@@ -2876,6 +2971,7 @@ package kt_ref_pkg;
         for (int a = 0; a < NUM_CH; a++) ratio_match(a, key);
         while (ratio_events.size() > 0 && ratio_events[0].key == key) begin
           kt_ref_ratio_event record = ratio_events.pop_front();
+          b_opened(record);
           ratio_offered(record);
         end
       end
@@ -2947,6 +3043,8 @@ package kt_ref_pkg;
           entry.delta_time = stamps[$].ts - stamps[0].ts;
           entry.nominal = cfg_nominal(regs);
           entry.enough = stamps.size() >= 2;
+          entry.close_tick_known = channels[ch].seq_tick_record && channels[ch].seq_tick_channel == ch;
+          entry.close_tick = channels[ch].seq_tick;
         end
         stats_queue[ch].push_back(entry);
         if (entry.waiting) begin
