@@ -6,6 +6,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   int unsigned compared;
   int unsigned carried;
   int unsigned bounded;
+  int unsigned spanned;
 
   // A's jobs of a new partner's gate that closed while the old job waited,
   // with the new partner's record that their leave bound counts from
@@ -16,6 +17,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   endfunction
 
   function longint unsigned budget();
+    if (scenario == "pairing_merged_switch_tick") return 800_000;
     return 400_000;
   endfunction
 
@@ -33,6 +35,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
       "pairing_new_partner_kept": new_partner_kept();
       "pairing_b_moves_first": b_moves_first();
       "pairing_b_lags_gate": b_lags_gate();
+      "pairing_merged_switch_tick": merged_switch_tick();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -42,6 +45,36 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   function bit tick_not_before(bit [kt_ref_pkg::TICK_W-1:0] tick, bit [kt_ref_pkg::TICK_W-1:0] since);
     bit [kt_ref_pkg::TICK_W-1:0] difference = tick - since;
     return !difference[kt_ref_pkg::TICK_W-1];
+  endfunction
+
+  // The ticks of channel a's schedule in which the tick of its record `at`
+  // fell. A late record carries the latest tick merged into its arm, so its
+  // own tick came after that of the record before it. Returns 0 for a token,
+  // a TRIG record or a record off a's own schedule.
+  function bit tick_range(int a, int at, output bit [kt_ref_pkg::TICK_W-1:0] low,
+                          output bit [kt_ref_pkg::TICK_W-1:0] high);
+    kt_ref_pkg::hist_t record = env.model.stream.history[a][at];
+    low = record.tick;
+    high = record.tick;
+    if (record.trig || record.kind == kt_ref_pkg::REC_KIND_TOKEN || record.tick_channel != a) return 1'b0;
+    if (!record.late) return 1'b1;
+    for (int i = at - 1; i >= 0; i--) begin
+      kt_ref_pkg::hist_t previous = env.model.stream.history[a][i];
+      if (previous.trig || previous.kind == kt_ref_pkg::REC_KIND_TOKEN) continue;
+      if (previous.tick_channel != a) return 1'b0;
+      low = previous.tick + 1;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // channel ch's first record of an epoch and gate index, -1 when there is none
+  function int first_of_gate(int ch, bit [31:0] epoch, bit [31:0] gate);
+    foreach (env.model.stream.history[ch][i])
+      if (!env.model.stream.history[ch][i].trig && env.model.stream.history[ch][i].epoch == epoch &&
+          env.model.stream.history[ch][i].gate == gate)
+        return i;
+    return -1;
   endfunction
 
   // channel ch's tick or switch stamp with timestamp ts, -1 when there is none
@@ -161,6 +194,82 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
     end
   endfunction
 
+  // B's gate lies in A's gate by A's ticks: every record of it up to the one
+  // that closes it is on A's schedule and before A's closing tick, it opens
+  // at or after the tick that opened A's gate, and it closes on B's record
+  // of A's closing tick or a later one, or on B's switch or stop.
+  function bit b_gate_inside(int a, int b, kt_ref_pkg::kt_ref_result gate, bit open_known,
+                             bit [kt_ref_pkg::TICK_W-1:0] open_low, bit close_known,
+                             bit [kt_ref_pkg::TICK_W-1:0] close_low, bit [kt_ref_pkg::TICK_W-1:0] close_high);
+    int first = stamp_at(b, {gate.words[15], gate.words[14]});
+    int last = close_at(b, gate.closed);
+    kt_ref_pkg::hist_t ending;
+    if (first < 0 || last <= first) return 1'b0;
+    for (int i = first; i < last; i++) begin
+      kt_ref_pkg::hist_t record = env.model.stream.history[b][i];
+      if (record.trig) continue;
+      if (record.tick_channel != a || (close_known && tick_not_before(record.tick, close_high))) return 1'b0;
+    end
+    if (open_known && !tick_not_before(env.model.stream.history[b][first].tick, open_low)) return 1'b0;
+    ending = env.model.stream.history[b][last];
+    if (ending.epoch != gate.words[1]) return 1'b1;
+    return ending.tick_channel == a && (!close_known || tick_not_before(ending.tick, close_low));
+  endfunction
+
+  // Every ratio result with data of channel a must carry the operands of a
+  // gate of B of its epoch that lies in A's gate, whatever the gate indices
+  // say. The gates of B are the model's, which the result ring holds to the
+  // design's, and a gate matches when its dn and dt give exactly the
+  // result's values.
+  function void check_inside(int a, string what);
+    foreach (rings.ring_results[a][i]) begin
+      kt_result_t record = rings.ring_results[a][i];
+      kt_ch_settings used = env.settings_of(a, record.epoch);
+      kt_ref_pkg::kt_ref_result a_gate;
+      int b;
+      int opening;
+      int closing;
+      bit open_known;
+      bit close_known;
+      bit [kt_ref_pkg::TICK_W-1:0] open_low;
+      bit [kt_ref_pkg::TICK_W-1:0] open_high;
+      bit [kt_ref_pkg::TICK_W-1:0] close_low;
+      bit [kt_ref_pkg::TICK_W-1:0] close_high;
+      bit found = 1'b0;
+      string outside = "";
+      string where;
+      if (used == null || used.mode != 3'd2 || record.header.flags.no_data) continue;
+      b = int'(used.partner);
+      where = $sformatf("%s: ratio result of channel %0d epoch %0d gate %0d", what, a, record.epoch, record.gate);
+      a_gate = model_result(a, record.epoch, record.gate);
+      opening = first_of_gate(a, record.epoch, record.gate);
+      closing = a_gate == null ? -1 : close_at(a, a_gate.closed);
+      if (opening < 0 || closing < 0) begin
+        env.fail($sformatf("%s: the model has no record of channel %0d that opened or closed that gate", where, a));
+        continue;
+      end
+      open_known = tick_range(a, opening, open_low, open_high);
+      close_known = tick_range(a, closing, close_low, close_high);
+
+      foreach (env.model.channels[b].results[j]) begin
+        kt_ref_pkg::kt_ref_result gate = env.model.channels[b].results[j];
+        mode_values_t values;
+        if (gate.words[1] != record.epoch || gate.words[3] < 2) continue;
+        values = kt_ref_modes::ratio_values(record.delta_count[47:0], record.delta_time, 48'({gate.words[11],
+                                            gate.words[10]}), {gate.words[13], gate.words[12]}, used.nominal);
+        if (record.value0 != values.value0 || record.value1 != values.value1 || record.deviation != values.deviation)
+          continue;
+        if (b_gate_inside(a, b, gate, open_known, open_low, close_known, close_low, close_high)) found = 1'b1;
+        else outside = {outside, $sformatf(" gate %0d closed in cycle %0d", gate.words[2], gate.closed)};
+      end
+      env.check(found, $sformatf("%s, A's ticks %s to %s: its B operands come from no gate of channel %0d that lies in A's gate (%s)",
+                                  where, open_known ? $sformatf("%0d", open_low) : "unknown",
+                                  close_known ? $sformatf("%0d", close_high) : "unknown", b,
+                                  outside == "" ? "they match no gate of that epoch" : {"they match", outside}));
+      spanned++;
+    end
+  endfunction
+
   // Every ratio job of channel a enters kt_fin within the bound that follows
   // from leaving four cycles after the later of its closing record and B's
   // record that ends A's gate: B's record of A's closing tick or a later one,
@@ -234,9 +343,10 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
     wait_result_ring(20_000);
     rings.drain(100_000, what);
     check_pairing(a, carry, what);
+    check_inside(a, what);
     check_leave_bound(a, what);
-    env.note($sformatf("%s: %0d ratio results with data compared with B's gate of A's opening tick (%0d of the same index), %0d jobs checked against the leave bound",
-                       what, compared, carried, bounded));
+    env.note($sformatf("%s: %0d ratio results with data compared with B's gate of A's opening tick (%0d of the same index), %0d checked for a B gate inside A's gate, %0d jobs checked against the leave bound",
+                       what, compared, carried, spanned, bounded));
     env.check(compared > 0 && bounded > 0, $sformatf("%s: pairing checks ran on ratio results", what));
     void'(mode_check.check_ratios(what));
   endtask
@@ -651,13 +761,144 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
                                       reached));
     check_all(A, 1'b1, "B a gate behind A");
   endtask
+
+  // Channel 0 (A) is a ratio A on its own schedule (S = 96, G = 10, TIMEOUT
+  // 20,000) with channel 1 (B) on its schedule, and channel 3 runs on its
+  // own (S = 2,000, G = 40, TIMEOUT 3,000), on 10, 7 and 10 MHz. A's first
+  // tick f opens gate 0, and B's input pauses from f + 140 to f + 2,980, so
+  // B has no stamp in A's gate 1. A commit that completes in f + 1,060 puts
+  // A on mode 0 and moves B to channel 3, whose boundary is 80,000 cycles
+  // off. A switches in f + 1,920, and B follows A's new schedule under its
+  // old epoch with A's new gate indices. B's arm of f + 192 is answered
+  // late, and its deferred arm then merges A's switching tick with A's new
+  // ticks up to the boundary of A's new gate 1. A's input pauses from
+  // f + 1,950 to f + 4,140, so A's next close is late. A's job of gate 1
+  // must leave without B, within the leave bound, in every round.
+  task merged_switch_tick();
+    localparam int A = 0;
+    localparam int B = 1;
+    localparam int P = 3;
+    localparam bit [3:0] NAMED = 4'b1011;
+    localparam int ROUNDS = 3;
+    int unsigned reached = 0;
+    bit ok;
+    env.mode_check.input_paused[A] = 1'b1;
+    env.mode_check.input_paused[B] = 1'b1;
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint unsigned start;
+      longint unsigned first;
+      longint unsigned w;
+      bit [3:0] code;
+      bit [31:0] ratio_epoch;
+      string where = $sformatf("round %0d", round);
+
+      signal(A, 10.0e6, 0.0, 5.0);
+      signal(B, 7.0e6, 0.0, 5.0);
+      signal(P, 10.0e6, 0.0, 5.0);
+      ratio_pair(A, B, 96, 10, 20_000, 20_000, 10.0e6, 7.0e6);
+      env.settings[P] = recip(P, 2_000, 40, 10.0e6, 3_000);
+      commit_named(NAMED, ok, start);
+      if (!ok) return;
+      ratio_epoch = env.epoch;
+      first = start + 3;
+      silence(B, first + 140, first + 2_980);
+      env.wait_not_pending(NAMED, 40_000, where);
+      env.check(next_boundary(A) == first + 960,
+                $sformatf("%s: A's first tick in cycle %0d, its next boundary in %0d", where, first, next_boundary(A)));
+
+      // Hold the ring checker off as well, because its reads would delay the COMMIT write.
+      env.settings[A] = recip(A, 96, 10, 10.0e6, 20_000);
+      env.settings[B].partner = 2'(P);
+      rings.running = 1'b0;
+      while (rings.busy) env.wait_cycles(1);
+      commit_at(NAMED, first + 1_060, ok, code, w);
+      rings.running = 1'b1;
+      env.check(ok && w == first + 1_060, $sformatf("%s: commit 0xB completed in cycle %0d (accepted %0d, code %0d), wanted f + 1,060 = %0d",
+                                                    where, w, ok, code, first + 1_060));
+      if (!ok) return;
+      silence(A, first + 1_950, first + 4_140);
+      env.wait_not_pending(NAMED, 100_000, "B onto channel 3's schedule");
+      env.wait_cycles(2_000);
+      wait_result_ring(20_000);
+      if (merged_round(A, B, ratio_epoch, where)) reached++;
+
+      env.settings[A].enable = 1'b0;
+      env.settings[B].enable = 1'b0;
+      env.settings[P].enable = 1'b0;
+      expect_room_back(NAMED, where);
+    end
+    env.check(reached == ROUNDS, $sformatf("reached: %0d of %0d rounds with B's record of A's switching tick merged into a higher gate index",
+                                           reached, ROUNDS));
+    check_all(A, 1'b0, "B's record of A's switching tick merged with later ticks");
+  endtask
+
+  // One round of merged_switch_tick: whether the stimulus met the case, and
+  // A's result of gate 1 as the result ring holds it, which must have left
+  // without B, flagged no-signal and no-data with zero values.
+  function bit merged_round(int a, int b, bit [31:0] epoch, string where);
+    kt_ref_pkg::kt_ref_result a_gate = model_result(a, epoch, 1);
+    kt_ref_pkg::hist_t switching;
+    kt_ref_pkg::hist_t merged;
+    int closing = a_gate == null ? -1 : close_at(a, a_gate.closed);
+    int merged_at = -1;
+    int b_inside = 0;
+    int later_gates = 0;
+    int results = 0;
+    bit met;
+
+    if (closing < 0) begin
+      env.fail($sformatf("%s: A closed no gate 1 of epoch %0d", where, epoch));
+      return 1'b0;
+    end
+    switching = env.model.stream.history[a][closing];
+
+    // B's first record of the epoch at or after A's switching tick, and B's stamps in A's gate
+    foreach (env.model.stream.history[b][i]) begin
+      kt_ref_pkg::hist_t record = env.model.stream.history[b][i];
+      if (record.trig || record.epoch != epoch) continue;
+      if (record.kind == kt_ref_pkg::REC_KIND_STAMP && $signed(record.ts - {a_gate.words[15], a_gate.words[14]}) > 0
+          && $signed(record.ts - switching.ts) < 0)
+        b_inside++;
+      if (merged_at < 0 && record.tick_channel == a && tick_not_before(record.tick, switching.tick)) merged_at = i;
+    end
+    if (merged_at >= 0) begin
+      merged = env.model.stream.history[b][merged_at];
+      foreach (env.model.channels[b].results[j])
+        if (env.model.channels[b].results[j].words[1] == epoch && env.model.channels[b].results[j].words[2] == 1 &&
+            env.model.channels[b].results[j].words[3] >= 2 && env.model.channels[b].results[j].closed > merged.cycle)
+          later_gates++;
+    end
+    met = switching.epoch != epoch && switching.tick_channel == a && b_inside == 0 && merged_at > 0 && merged.late &&
+          merged.boundary && $signed(merged.gate - env.model.stream.history[b][merged_at - 1].gate) > 0 &&
+          later_gates > 0;
+    env.note($sformatf("%s: A's switch stamp of tick %0d closed gate 1 in cycle %0d, B had %0d stamps in it, B's first record of tick %0d or later is %s, %0d gates of B numbered 1 with data closed after it",
+                       where, switching.tick, switching.cycle, b_inside, switching.tick,
+                       merged_at < 0 ? "missing" : $sformatf("tick %0d gate %0d late %0d boundary %0d in cycle %0d",
+                                                             merged.tick, merged.gate, merged.late,
+                                                             merged.boundary, merged.cycle),
+                       later_gates));
+
+    foreach (rings.ring_results[a][i]) begin
+      kt_result_t record = rings.ring_results[a][i];
+      if (record.epoch != epoch || record.gate != 1) continue;
+      results++;
+      env.check(record.header.flags.no_signal && record.header.flags.no_data && record.delta_count == 0 &&
+                record.delta_time == 0 && record.value0 == 0 && record.value1 == 0 && record.deviation == 0,
+                $sformatf("%s: A's ratio result of epoch %0d gate 1 has flags 0x%03h, value0 %0.6g, dn %0d, dt %0d; it should have left without B, flagged no-signal and no-data with zero values, as channel %0d had no stamp in that gate",
+                          where, epoch, record.header.flags, $bitstoreal(record.value0), record.delta_count,
+                          record.delta_time, b));
+    end
+    env.check(results == 1, $sformatf("%s: %0d results of A's epoch %0d gate 1 in the result ring, expected 1", where,
+                                      results, epoch));
+    return met;
+  endfunction
 endclass
 
 class kt_test_list_pairing;
   static function kt_test create(string name, kt_env env);
     case (name)
       "pairing_renumbered_b", "pairing_b_three_ahead", "pairing_new_partner_kept", "pairing_b_moves_first",
-      "pairing_b_lags_gate": begin
+      "pairing_b_lags_gate", "pairing_merged_switch_tick": begin
         kt_test_pairing_cases test = new(env, name);
         return test;
       end
