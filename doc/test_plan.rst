@@ -361,6 +361,11 @@ pairing_b_moves_first          B moved onto a faster schedule before A switches,
 pairing_b_lags_gate            B's input paused so that B's clean gate N closes after A's      R10-27
                                close of gate N + 1; A's job N should take it (known failure,
                                A's next close ends the wait as the specification states)
+pairing_merged_switch_tick     the ratio A of R10-14 switches while B, silent over A's gate    R10-14
+                               1, answers late, so B's deferred arm merges A's switching tick
+                               into A's new gate 1; A's job of gate 1 must leave without B,
+                               flagged no-signal and no-data, within its leave bound, in three
+                               rounds, at the default FE_LATENCY and at 44
 ring_error_waiting_address     as ring_error_burst, but the address waiting at the SLVERR      R10-22
                                response is taken 40 cycles after it: that burst is written
                                and answered, LOST steps by the records of all three bursts
@@ -399,11 +404,16 @@ time interval sequencer collected for each gate, and pulse width results with
 a replay of the records the model saw by the sequencing rules of the
 specification (the standard deviation, a square root, to 1e-12 relative).
 Ratio results are compared exactly with the partner's own gate of the same
-epoch and index. The model also keeps each ratio A's holding register, the
+epoch and index. The pairing tests also require every ratio result with data
+to carry the operands of a B gate of its epoch that lies in A's gate by A's
+tick numbers, whatever its gate index. The model also keeps each ratio A's holding register, the
 B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
-from which it can be written. It takes B's record of A's switching tick by
-the rule of Ratio A/B and keeps none of B's later gates of that epoch. It checks that each ratio job enters kt_fin
+from which it can be written. It pairs a B gate with A's job only when the
+B record that opened that gate carries a tick of A's schedule before the tick
+of A's record that closed the job's gate, and takes B's position as past the
+job's gate once B's latest record of its epoch carries that tick or a later
+one, or a tick of another schedule. It checks that each ratio job enters kt_fin
 after the record that let it leave has reached kt_seq and within 16 cycles
 of it, 10 more for each kt_seq job that arrived ahead of it, or that much
 after a kt_lsq job of its channel that held it. ROOM itself is still counted
