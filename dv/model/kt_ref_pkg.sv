@@ -366,10 +366,25 @@ package kt_ref_pkg;
     bit [63:0] delta_time;
     bit enough;
 
-    // tick of the record that moved B's position to this gate
+    // as A keeps it: the tick of B's latest boundary or switch record
+    // before the one that closed the gate, where the gate began
     bit open_known;
     bit [TICK_W-1:0] open_tick;
     int open_channel;
+
+    function kt_ref_offer noted(bit known, bit [TICK_W-1:0] tick, int tick_channel);
+      kt_ref_offer kept = new();
+      kept.epoch = epoch;
+      kept.gate = gate;
+      kept.flags = flags;
+      kept.delta_count = delta_count;
+      kept.delta_time = delta_time;
+      kept.enough = enough;
+      kept.open_known = known;
+      kept.open_tick = tick;
+      kept.open_channel = tick_channel;
+      return kept;
+    endfunction
   endclass
 
   // a gate result on its way into the statistics; a ratio waits for B's gate
@@ -415,6 +430,7 @@ package kt_ref_pkg;
     bit position;
     bit [31:0] position_epoch;
     bit [31:0] position_gate;
+    bit position_boundary;
     bit position_switch;
     bit position_token;
     bit [TICK_W-1:0] position_tick;
@@ -1543,7 +1559,7 @@ package kt_ref_pkg;
       seq_tick_channel = tag.tick_channel;
       stamp_sequence(tag, stamp);
       if (!tag.trig)
-        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate,
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
                              tag.epoch_switch, 1'b0, tag.tick, tag.tick_channel);
     endfunction
 
@@ -1636,7 +1652,7 @@ package kt_ref_pkg;
       seq_tick_channel = tag.tick_channel;
       empty_sequence(tag, cycle);
       if (!tag.trig)
-        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate,
+        model.ratio_position(index, seq_key, tag.epoch_switch ? tag.commit.epoch : seq_epoch, tag.gate, tag.boundary,
                              tag.epoch_switch, 1'b0, tag.tick, tag.tick_channel);
     endfunction
 
@@ -1703,7 +1719,7 @@ package kt_ref_pkg;
       seq_key = cycle + 1;
       seq_tick_record = 1'b0;
       token_sequence(tag, cycle);
-      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate, 1'b1, 1'b1, tag.tick, tag.tick_channel);
+      model.ratio_position(index, seq_key, tag.commit.epoch, tag.gate, 1'b0, 1'b1, 1'b1, tag.tick, tag.tick_channel);
     endfunction
 
     function void token_sequence(kt_ref_tag tag, longint unsigned cycle);
@@ -1890,8 +1906,8 @@ package kt_ref_pkg;
     // it keeps (-1 for none), those gates and that position, and the cycle
     // in which a third kept gate drops the oldest. With the position goes
     // the tick of B's latest record of that epoch other than a switch or
-    // stop, whether B's records of that epoch were on A's schedule, and
-    // whether a later one has left it.
+    // stop, whether such a record has left A's schedule, and the tick of
+    // B's latest boundary or switch record, which each kept gate notes.
     kt_ref_stats_entry ratio_holding[NUM_CH];
     int ratio_loaded_partner[NUM_CH];
     int ratio_kept_channel[NUM_CH];
@@ -1902,16 +1918,12 @@ package kt_ref_pkg;
     bit ratio_position_tick_known[NUM_CH];
     bit [TICK_W-1:0] ratio_position_tick[NUM_CH];
     int ratio_position_tick_channel[NUM_CH];
-    bit ratio_position_on_a[NUM_CH];
     bit ratio_position_left[NUM_CH];
+    bit ratio_note_known[NUM_CH];
+    bit [TICK_W-1:0] ratio_note_tick[NUM_CH];
+    int ratio_note_channel[NUM_CH];
     longint unsigned ratio_position_key[NUM_CH];
 
-    // each channel's latest position as a B, with the record that moved it there
-    bit b_opened_known[NUM_CH];
-    bit [31:0] b_opened_epoch[NUM_CH];
-    bit [31:0] b_opened_gate[NUM_CH];
-    bit [TICK_W-1:0] b_opened_tick[NUM_CH];
-    int b_opened_channel[NUM_CH];
     longint unsigned ratio_third_drop[NUM_CH];
     kt_ref_ratio_event ratio_events[$];
     kt_ref_ratio_event ratio_close_event[NUM_CH];
@@ -2022,9 +2034,8 @@ package kt_ref_pkg;
         ratio_kept[ch].delete();
         ratio_position_known[ch] = 1'b0;
         ratio_position_tick_known[ch] = 1'b0;
-        ratio_position_on_a[ch] = 1'b0;
         ratio_position_left[ch] = 1'b0;
-        b_opened_known[ch] = 1'b0;
+        ratio_note_known[ch] = 1'b0;
         ratio_third_drop[ch] = NEVER;
         ratio_close_event[ch] = null;
         lsq_arrivals[ch].delete();
@@ -2757,12 +2768,13 @@ package kt_ref_pkg;
       return difference[TICK_W-1];
     endfunction
 
-    // A B gate of the job's epoch and index lies in A's gate when the record
-    // that opened it is a tick of A's schedule before the job's closing tick.
-    // A job closed by a token or off A's own schedule has no closing tick.
+    // A B gate of the job's epoch and index lies in A's gate when it began on
+    // a tick of A's schedule before the job's closing tick. A job closed by a
+    // token or off A's own schedule has no closing tick, and a gate whose
+    // beginning A did not see takes no part in the test.
     function bit ratio_gate_inside(int a, kt_ref_stats_entry entry, kt_ref_offer offer);
-      if (!offer.open_known || offer.open_channel != a) return 1'b0;
-      return !entry.close_tick_known || ratio_tick_before(offer.open_tick, entry.close_tick);
+      if (!entry.close_tick_known || !offer.open_known) return 1'b1;
+      return offer.open_channel == a && ratio_tick_before(offer.open_tick, entry.close_tick);
     endfunction
 
     // B's position is past the job's gate in a newer epoch, at a higher gate
@@ -2825,9 +2837,10 @@ package kt_ref_pkg;
     endfunction
 
     // Every record of a channel that is not a TRIG record gives its position.
-    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate, bit switching,
-                                 bit token, bit [TICK_W-1:0] tick, int tick_channel);
+    function void ratio_position(int ch, longint unsigned key, bit [31:0] epoch, bit [31:0] gate, bit boundary,
+                                 bit switching, bit token, bit [TICK_W-1:0] tick, int tick_channel);
       kt_ref_ratio_event position = new();
+      position.position_boundary = boundary;
       position.position_tick = tick;
       position.position_tick_channel = tick_channel;
       position.key = key;
@@ -2860,8 +2873,8 @@ package kt_ref_pkg;
       ratio_kept[a].delete();
       ratio_position_known[a] = 1'b0;
       ratio_position_tick_known[a] = 1'b0;
-      ratio_position_on_a[a] = 1'b0;
       ratio_position_left[a] = 1'b0;
+      ratio_note_known[a] = 1'b0;
       ratio_third_drop[a] = NEVER;
     endfunction
 
@@ -2893,30 +2906,29 @@ package kt_ref_pkg;
             record.offer.epoch == ratio_position_epoch[a]) begin
           count_reach("ratio_gate_off_schedule_dropped");
         end else if (record.offer != null) begin
-          ratio_kept[a].push_back(record.offer);
+          ratio_kept[a].push_back(record.offer.noted(ratio_note_known[a], ratio_note_tick[a], ratio_note_channel[a]));
           ratio_match(a, record.key);
           if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
         end
 
-        // A token carries no tick, and a switch record's tick only tells
-        // which schedule B follows in its new epoch.
+        // A token carries no tick, so it leaves the note unknown.
         if (record.position) begin
-          if (!ratio_position_known[a] || record.position_epoch != ratio_position_epoch[a]) begin
-            ratio_position_on_a[a] = 1'b0;
+          if (!ratio_position_known[a] || record.position_epoch != ratio_position_epoch[a])
             ratio_position_left[a] = 1'b0;
-          end
           if (record.position_token) begin
+            ratio_note_known[a] = 1'b0;
+          end else if (record.position_boundary || record.position_switch) begin
+            ratio_note_known[a] = 1'b1;
+            ratio_note_tick[a] = record.position_tick;
+            ratio_note_channel[a] = record.position_tick_channel;
+          end
+          if (record.position_switch || record.position_token) begin
             ratio_position_tick_known[a] = 1'b0;
-          end else if (record.position_switch) begin
-            ratio_position_tick_known[a] = 1'b0;
-            ratio_position_on_a[a] = record.position_tick_channel == a;
           end else begin
             ratio_position_tick_known[a] = 1'b1;
             ratio_position_tick[a] = record.position_tick;
             ratio_position_tick_channel[a] = record.position_tick_channel;
-            if (record.position_tick_channel == a) begin
-              ratio_position_on_a[a] = 1'b1;
-            end else if (ratio_position_on_a[a] && !ratio_position_left[a]) begin
+            if (record.position_tick_channel != a && !ratio_position_left[a]) begin
               count_reach("ratio_b_off_schedule");
               ratio_position_left[a] = 1'b1;
             end
@@ -2928,26 +2940,6 @@ package kt_ref_pkg;
           ratio_match(a, record.key);
         end
       end
-    endfunction
-
-    // The first record of a channel with a new epoch or gate index opened the
-    // gate that the channel offers later under that epoch and index.
-    function void b_opened(kt_ref_ratio_event record);
-      int ch = record.channel;
-      if (record.offer != null) begin
-        record.offer.open_known = b_opened_known[ch] && b_opened_epoch[ch] == record.offer.epoch &&
-                                  b_opened_gate[ch] == record.offer.gate;
-        record.offer.open_tick = b_opened_tick[ch];
-        record.offer.open_channel = b_opened_channel[ch];
-      end
-      if (!record.position || (b_opened_known[ch] && b_opened_epoch[ch] == record.position_epoch &&
-                               b_opened_gate[ch] == record.position_gate))
-        return;
-      b_opened_known[ch] = 1'b1;
-      b_opened_epoch[ch] = record.position_epoch;
-      b_opened_gate[ch] = record.position_gate;
-      b_opened_tick[ch] = record.position_tick;
-      b_opened_channel[ch] = record.position_tick_channel;
     endfunction
 
     // Ratio events of every cycle before `limit`, cycle by cycle. A third
@@ -2971,7 +2963,6 @@ package kt_ref_pkg;
         for (int a = 0; a < NUM_CH; a++) ratio_match(a, key);
         while (ratio_events.size() > 0 && ratio_events[0].key == key) begin
           kt_ref_ratio_event record = ratio_events.pop_front();
-          b_opened(record);
           ratio_offered(record);
         end
       end
