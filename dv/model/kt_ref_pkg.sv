@@ -1905,9 +1905,10 @@ package kt_ref_pkg;
     // Each ratio A's holding register, the channel whose gates and position
     // it keeps (-1 for none), those gates and that position, and the cycle
     // in which a third kept gate drops the oldest. With the position goes
-    // the tick of B's latest record of that epoch other than a switch or
-    // stop, whether such a record has left A's schedule, and the tick of
-    // B's latest boundary or switch record, which each kept gate notes.
+    // whether it came from a token, the tick of B's latest record of that
+    // epoch other than a switch or stop, whether B's records of that epoch
+    // were on A's schedule and B has since left it, and the tick of B's
+    // latest boundary or switch record, which each kept gate notes.
     kt_ref_stats_entry ratio_holding[NUM_CH];
     int ratio_loaded_partner[NUM_CH];
     int ratio_kept_channel[NUM_CH];
@@ -1918,6 +1919,8 @@ package kt_ref_pkg;
     bit ratio_position_tick_known[NUM_CH];
     bit [TICK_W-1:0] ratio_position_tick[NUM_CH];
     int ratio_position_tick_channel[NUM_CH];
+    bit ratio_position_token[NUM_CH];
+    bit ratio_position_on_a[NUM_CH];
     bit ratio_position_left[NUM_CH];
     bit ratio_note_known[NUM_CH];
     bit [TICK_W-1:0] ratio_note_tick[NUM_CH];
@@ -2034,6 +2037,8 @@ package kt_ref_pkg;
         ratio_kept[ch].delete();
         ratio_position_known[ch] = 1'b0;
         ratio_position_tick_known[ch] = 1'b0;
+        ratio_position_token[ch] = 1'b0;
+        ratio_position_on_a[ch] = 1'b0;
         ratio_position_left[ch] = 1'b0;
         ratio_note_known[ch] = 1'b0;
         ratio_third_drop[ch] = NEVER;
@@ -2778,18 +2783,17 @@ package kt_ref_pkg;
     endfunction
 
     // B's position is past the job's gate in a newer epoch, at a higher gate
-    // index, or when B's latest record of the job's epoch (switch and stop
-    // aside) has left A's schedule or carries the job's closing tick or a
-    // later one.
+    // index, once B has left A's schedule within the job's epoch, or when
+    // B's latest record of that epoch (switch and stop aside) carries the
+    // job's closing tick or a later one.
     function bit ratio_position_past(int a, kt_ref_stats_entry entry);
       int epoch_order;
       if (!ratio_position_known[a]) return 1'b0;
       epoch_order = $signed(ratio_position_epoch[a] - entry.epoch);
       if (epoch_order != 0) return epoch_order > 0;
-      if ($signed(ratio_position_gate[a] - entry.gate) > 0) return 1'b1;
-      if (!ratio_position_tick_known[a]) return 1'b0;
-      if (ratio_position_tick_channel[a] != a) return 1'b1;
-      return entry.close_tick_known && !ratio_tick_before(ratio_position_tick[a], entry.close_tick);
+      if ($signed(ratio_position_gate[a] - entry.gate) > 0 || ratio_position_left[a]) return 1'b1;
+      if (!ratio_position_tick_known[a] || ratio_position_tick_channel[a] != a || !entry.close_tick_known) return 1'b0;
+      return !ratio_tick_before(ratio_position_tick[a], entry.close_tick);
     endfunction
 
     // The waiting job of A against the gates and position it keeps: older
@@ -2873,6 +2877,8 @@ package kt_ref_pkg;
       ratio_kept[a].delete();
       ratio_position_known[a] = 1'b0;
       ratio_position_tick_known[a] = 1'b0;
+      ratio_position_token[a] = 1'b0;
+      ratio_position_on_a[a] = 1'b0;
       ratio_position_left[a] = 1'b0;
       ratio_note_known[a] = 1'b0;
       ratio_third_drop[a] = NEVER;
@@ -2900,21 +2906,25 @@ package kt_ref_pkg;
       for (int a = 0; a < NUM_CH; a++) begin
         if (ratio_kept_channel[a] != record.channel) continue;
 
-        // Once B has left A's schedule within an epoch, its later gates of
-        // that epoch are not kept.
+        // Once B has left A's schedule within an epoch, or passed A's
+        // switching tick, its later gates of that epoch are not kept.
         if (record.offer != null && ratio_position_known[a] && ratio_position_left[a] &&
             record.offer.epoch == ratio_position_epoch[a]) begin
-          count_reach("ratio_gate_off_schedule_dropped");
+          count_reach("ratio_later_gate_dropped");
         end else if (record.offer != null) begin
           ratio_kept[a].push_back(record.offer.noted(ratio_note_known[a], ratio_note_tick[a], ratio_note_channel[a]));
           ratio_match(a, record.key);
           if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
         end
 
-        // A token carries no tick, so it leaves the note unknown.
+        // A token carries no tick, so it leaves the note unknown and says
+        // nothing of the schedule B follows.
         if (record.position) begin
-          if (!ratio_position_known[a] || record.position_epoch != ratio_position_epoch[a])
+          bit same_epoch = ratio_position_known[a] && record.position_epoch == ratio_position_epoch[a];
+          if (!same_epoch) begin
+            ratio_position_on_a[a] = 1'b0;
             ratio_position_left[a] = 1'b0;
+          end
           if (record.position_token) begin
             ratio_note_known[a] = 1'b0;
           end else if (record.position_boundary || record.position_switch) begin
@@ -2922,13 +2932,25 @@ package kt_ref_pkg;
             ratio_note_tick[a] = record.position_tick;
             ratio_note_channel[a] = record.position_tick_channel;
           end
+
           if (record.position_switch || record.position_token) begin
             ratio_position_tick_known[a] = 1'b0;
+            if (!record.position_token && record.position_tick_channel == a) ratio_position_on_a[a] = 1'b1;
           end else begin
+            // B's first boundary record of an epoch that does not step past
+            // B's position is its record of A's switching tick, unless that
+            // position came from a token.
+            if (same_epoch && !ratio_position_left[a] && !ratio_position_token[a] && record.position_boundary &&
+                $signed(record.position_gate - ratio_position_gate[a]) <= 0) begin
+              count_reach("ratio_switch_tick_of_b");
+              ratio_position_left[a] = 1'b1;
+            end
             ratio_position_tick_known[a] = 1'b1;
             ratio_position_tick[a] = record.position_tick;
             ratio_position_tick_channel[a] = record.position_tick_channel;
-            if (record.position_tick_channel != a && !ratio_position_left[a]) begin
+            if (record.position_tick_channel == a) begin
+              ratio_position_on_a[a] = 1'b1;
+            end else if (ratio_position_on_a[a] && !ratio_position_left[a]) begin
               count_reach("ratio_b_off_schedule");
               ratio_position_left[a] = 1'b1;
             end
@@ -2936,6 +2958,7 @@ package kt_ref_pkg;
           ratio_position_known[a] = 1'b1;
           ratio_position_epoch[a] = record.position_epoch;
           ratio_position_gate[a] = record.position_gate;
+          ratio_position_token[a] = record.position_token;
           ratio_position_key[a] = record.key;
           ratio_match(a, record.key);
         end
