@@ -410,10 +410,13 @@ tick numbers, whatever its gate index. The model also keeps each ratio A's holdi
 B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
 from which it can be written. It pairs a B gate with A's job only when the
-B record that opened that gate carries a tick of A's schedule before the tick
-of A's record that closed the job's gate, and takes B's position as past the
-job's gate once B's latest record of its epoch carries that tick or a later
-one, or a tick of another schedule. It checks that each ratio job enters kt_fin
+gate began (at B's latest boundary or switch record before the one that
+closed it) on a tick of A's schedule before the tick of A's record that
+closed the job's gate, and takes B's position as past the job's gate once
+B's latest record of its epoch carries that tick or a later one. It also
+takes B's record of A's switching tick by its gate index, and once B has
+passed that tick or left A's schedule it keeps none of B's later gates of
+that epoch. It checks that each ratio job enters kt_fin
 after the record that let it leave has reached kt_seq and within 16 cycles
 of it, 10 more for each kt_seq job that arrived ahead of it, or that much
 after a kt_lsq job of its channel that held it. ROOM itself is still counted
