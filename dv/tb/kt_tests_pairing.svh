@@ -338,8 +338,9 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
   endfunction
 
   // Drain the rings and run every pairing check on channel a, then the
-  // check of each ratio against B's gate of the same epoch and index.
-  task check_all(int a, bit carry, string what);
+  // check of each ratio against B's gate of the same epoch and index. A
+  // test whose ratio jobs all leave without B clears `with_data`.
+  task check_all(int a, bit carry, string what, bit with_data = 1'b1);
     wait_result_ring(20_000);
     rings.drain(100_000, what);
     check_pairing(a, carry, what);
@@ -347,7 +348,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
     check_leave_bound(a, what);
     env.note($sformatf("%s: %0d ratio results with data compared with B's gate of A's opening tick (%0d of the same index), %0d checked for a B gate inside A's gate, %0d jobs checked against the leave bound",
                        what, compared, carried, spanned, bounded));
-    env.check(compared > 0 && bounded > 0, $sformatf("%s: pairing checks ran on ratio results", what));
+    env.check((compared > 0 || !with_data) && bounded > 0, $sformatf("%s: pairing checks ran on ratio results", what));
     void'(mode_check.check_ratios(what));
   endtask
 
@@ -829,7 +830,7 @@ class kt_test_pairing_cases extends kt_test_ratio_cases;
     end
     env.check(reached == ROUNDS, $sformatf("reached: %0d of %0d rounds with B's record of A's switching tick merged into a higher gate index",
                                            reached, ROUNDS));
-    check_all(A, 1'b0, "B's record of A's switching tick merged with later ticks");
+    check_all(A, 1'b0, "B's record of A's switching tick merged with later ticks", 1'b0);
   endtask
 
   // One round of merged_switch_tick: whether the stimulus met the case, and
