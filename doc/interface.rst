@@ -320,12 +320,16 @@ tick as on any other, with its boundary flag and, on a boundary, the index
 of the gate it opens. The same holds for a tick of the old partner's own
 schedule in the cycle in which the old partner joins a third channel. A
 channel that switches in that cycle (for example one that joins a channel
-leaving the stopping one) takes only its switch arm there. From its move on (Switches of paired channels), a
-moved channel's tick arms carry the count, gate index and tick_channel of the
-schedule it has moved onto, as any follower's do. In the cycle of the move a
-tick of that schedule merges into the arm of the old partner's tick, which
-gives the arm its fields, and an old partner's tick deferred across the move
-keeps them until a tick of the new schedule merges into it. A triggered arm
+leaving the stopping one) takes only its switch arm there. From its move on
+(Switches of paired channels), a moved channel's tick arms carry the count,
+gate index and tick_channel of the schedule it has moved onto, as any
+follower's do. In the cycle of the move a tick of that schedule merges into
+the arm of the old partner's tick, which gives the arm its fields. When that
+tick is a boundary of the old partner's schedule, the arm closes the gate
+open before it and opens the next one with the old partner's next index,
+which is then the index of that gate's result. An old partner's tick
+deferred across the move keeps its fields until a tick of the new schedule
+merges into it. A triggered arm
 keeps the tick and tick_channel of its trigger's tag, and kt_timebase clears
 its late bit.
 Calibration arms and tokens carry zero in all three. TICK_W follows from the
@@ -448,8 +452,9 @@ that its new partner follows then. That is the new partner's own schedule,
 or the schedule of the partner that the new partner leaves by the same
 commit. From the move until its join the channel is armed on the ticks of
 that schedule under its old epoch and settings, as a follower of it. The
-join itself is unchanged, and the gate open at the move stays open until the
-switch stamp closes it, flagged short (Result flags, bit 3). For example,
+join itself is unchanged, and the gate open after the arm of the move's cycle
+stays open until the switch stamp closes it, flagged short (Result flags,
+bit 3). For example,
 with channel 1 following channel 2 and channel 3 running with S = 2,000 and
 G = 40, a commit that stops channel 2 and makes channel 1 follow channel 3
 just after a boundary of channel 3 arms channel 1 on each of channel 3's
