@@ -1316,25 +1316,27 @@ under its old epoch, with A's new gate indices from 0, until its own switch
 (Switches of paired channels). A's job notes its *closing tick*, that of the
 record that closed A's gate, when that record is a stamp or empty record of
 A's own schedule. With every B gate it keeps, A's sequencer notes the tick
-of B's latest boundary or switch record before the record that closed the
-gate, which is where the gate's span began. The kept gate pairs with the job
-only when that tick is of A's schedule and before the closing tick, and
-otherwise it is newer than the job. A job without a closing tick, or a gate
-whose span began before A's sequencer kept B's gates, pairs by epoch and
-index alone. B's position is also past the job's gate once B's latest record
-of the job's epoch that is not a switch carries a tick of A's schedule at or
-after the closing tick. Ticks are compared by the sign of their difference
-modulo 2^TICK_W.
+of B's record just before the record that closed the gate, which is B's
+latest record of any kind before it that is not a TRIG record. The kept gate
+pairs with the job only when that tick is of A's schedule and before the
+closing tick, and otherwise it is newer than the job. A job without a
+closing tick pairs by epoch and index alone, and so does a gate whose noted
+record was a token or came before A's sequencer kept B's gates. B's position
+is also past the job's gate once B's latest record of the job's epoch that
+is not a switch carries a tick of A's schedule at or after the closing tick.
+Ticks are compared by the sign of their difference modulo 2^TICK_W. This
+holds for any gate length, because the two ticks compared always lie near
+each other, far less than 2^(TICK_W-1) apart.
 
-B has left A's schedule within an epoch in which its records carried A's
-ticks after a record of that epoch that carries a tick of another channel's
-schedule, and after a boundary record that is not a switch and whose gate
-index is not above B's position, unless B's latest position came from a
-token (a switch without a boundary, as at a start). From such a record on,
-B's position is past every gate of the epoch and no later B gate of the
-epoch is kept, so that the gates of A's new schedule do not push B's gate of
-A's last gate out of the two kept gates (below) while A's switch stamp is
-late.
+B has left A's schedule, within an epoch in which its records carried A's
+ticks, after a record of that epoch with a tick of another channel's
+schedule, or after a boundary record that is not a switch and whose gate
+index is not above B's position (unless B's latest position came from a
+token). A token is a switch without a boundary, as at a start. From such a
+record on, B's position is past every gate of the epoch and no later B gate
+of the epoch is kept, so that the gates of A's new schedule do not push B's
+gate of A's last gate out of the two kept gates (below) while A's switch
+stamp is late.
 
 For example, A's ratio gate 1 spans ticks 11 to 21 and closes on A's switch
 stamp of tick 21. B is silent over that gate, and B's deferred arm merges

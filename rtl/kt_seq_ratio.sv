@@ -77,9 +77,9 @@ module kt_seq_ratio
   logic          [PARTNER_SLOTS-1:0] slot_valid_d;
   logic          [PARTNER_SLOTS-1:0] slot_valid_shifted;
   kt_seq_close_t [PARTNER_SLOTS-1:0] slot_shifted;
-  tick_note_t    [PARTNER_SLOTS-1:0] slot_opening_q;
-  tick_note_t    [PARTNER_SLOTS-1:0] slot_opening_d;
-  tick_note_t    [PARTNER_SLOTS-1:0] slot_opening_shifted;
+  tick_note_t    [PARTNER_SLOTS-1:0] slot_previous_q;
+  tick_note_t    [PARTNER_SLOTS-1:0] slot_previous_d;
+  tick_note_t    [PARTNER_SLOTS-1:0] slot_previous_shifted;
   logic          [PARTNER_SLOTS-1:0] slot_pairs_q;
   logic          [PARTNER_SLOTS-1:0] slot_pairs_d;
   logic          [PARTNER_SLOTS-1:0] slot_pairs_shifted;
@@ -97,11 +97,11 @@ module kt_seq_ratio
   logic                              position_token_d;
   logic                              position_ours_q;
   logic                              position_ours_d;
-  tick_note_t                        opening_q;
-  tick_note_t                        opening_d;
-  tick_note_t                        opening_push;
-  logic                              opening_before_new;
-  logic                              opening_before_held;
+  tick_note_t                        previous_q;
+  tick_note_t                        previous_d;
+  tick_note_t                        previous_push;
+  logic                              previous_before_new;
+  logic                              previous_before_held;
   logic                              push_pairs;
   tick_note_t                        latest_q;
   tick_note_t                        latest_d;
@@ -152,8 +152,9 @@ module kt_seq_ratio
     return difference[TICK_W-1];
   endfunction
 
-  // A partner gate pairs with a waiting gate only when its span began before the waiting gate's
-  // closing tick on this channel's schedule. When either tick is unknown it pairs by its index.
+  // A partner gate pairs with a waiting gate only when the partner's record before the one that
+  // closed it carries a tick of this channel's schedule before the waiting gate's closing tick.
+  // When either tick is unknown it pairs by its index.
   function automatic logic pairs_with(logic known, logic ours, logic ticked, logic earlier);
     return !ticked || !known || (ours && earlier);
   endfunction
@@ -193,48 +194,49 @@ module kt_seq_ratio
   // next cycle. Its tick compares are made from registers a cycle ahead, against the closing tick
   // of a gate that enters the holding register or of the one that stays there.
   for (genvar slot = 0; slot < PARTNER_SLOTS; slot++) begin : g_slot_before
-    assign slot_before_new[slot] = tick_before(slot_opening_q[slot].tick, new_tick_i);
+    assign slot_before_new[slot] = tick_before(slot_previous_q[slot].tick, new_tick_i);
     assign slot_pairs_now[slot] = held_load ? pairs_with(
-        slot_opening_q[slot].known, slot_opening_q[slot].ours, new_ticked_i, slot_before_new[slot]
+        slot_previous_q[slot].known, slot_previous_q[slot].ours, new_ticked_i,
+        slot_before_new[slot]
     ) : slot_pairs_q[slot];
   end
 
-  assign opening_before_new  = tick_before(opening_q.tick, new_tick_i);
-  assign opening_before_held = tick_before(opening_q.tick, held_q.tick);
-  assign opening_push        = source_kept ? opening_q : '0;
+  assign previous_before_new  = tick_before(previous_q.tick, new_tick_i);
+  assign previous_before_held = tick_before(previous_q.tick, held_q.tick);
+  assign previous_push        = source_kept ? previous_q : '0;
   assign push_pairs = !source_kept || (held_load
-      ? pairs_with(opening_q.known, opening_q.ours, new_ticked_i, opening_before_new)
-      : pairs_with(opening_q.known, opening_q.ours, held_q.ticked, opening_before_held));
+      ? pairs_with(previous_q.known, previous_q.ours, new_ticked_i, previous_before_new)
+      : pairs_with(previous_q.known, previous_q.ours, held_q.ticked, previous_before_held));
 
   always_comb begin
-    slot_valid_shifted   = slot_valid_q;
-    slot_shifted         = slot_q;
-    slot_opening_shifted = slot_opening_q;
-    slot_pairs_shifted   = slot_pairs_now;
+    slot_valid_shifted    = slot_valid_q;
+    slot_shifted          = slot_q;
+    slot_previous_shifted = slot_previous_q;
+    slot_pairs_shifted    = slot_pairs_now;
     if (slot_shift) begin
       slot_valid_shifted = {1'b0, slot_valid_q[PARTNER_SLOTS-1:1]};
       for (int slot = 0; slot < PARTNER_SLOTS - 1; slot++) begin
-        slot_shifted[slot]         = slot_q[slot+1];
-        slot_opening_shifted[slot] = slot_opening_q[slot+1];
-        slot_pairs_shifted[slot]   = slot_pairs_now[slot+1];
+        slot_shifted[slot]          = slot_q[slot+1];
+        slot_previous_shifted[slot] = slot_previous_q[slot+1];
+        slot_pairs_shifted[slot]    = slot_pairs_now[slot+1];
       end
     end
     if (!source_kept) begin
       slot_valid_shifted = '0;
     end
 
-    slot_valid_d   = slot_valid_shifted;
-    slot_d         = slot_shifted;
-    slot_opening_d = slot_opening_shifted;
-    slot_pairs_d   = slot_pairs_shifted;
-    slot_placed    = 1'b0;
+    slot_valid_d    = slot_valid_shifted;
+    slot_d          = slot_shifted;
+    slot_previous_d = slot_previous_shifted;
+    slot_pairs_d    = slot_pairs_shifted;
+    slot_placed     = 1'b0;
     for (int slot = 0; slot < PARTNER_SLOTS; slot++) begin
       if (slot_push && !slot_placed && !slot_valid_shifted[slot]) begin
-        slot_valid_d[slot]   = 1'b1;
-        slot_d[slot]         = offered;
-        slot_opening_d[slot] = opening_push;
-        slot_pairs_d[slot]   = push_pairs;
-        slot_placed          = 1'b1;
+        slot_valid_d[slot]    = 1'b1;
+        slot_d[slot]          = offered;
+        slot_previous_d[slot] = previous_push;
+        slot_pairs_d[slot]    = push_pairs;
+        slot_placed           = 1'b1;
       end
     end
   end
@@ -251,23 +253,26 @@ module kt_seq_ratio
   // synthesis merges, start alike in the design and its netlist.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q         <= '0;
-      slot_opening_q <= '0;
-      slot_pairs_q   <= '0;
+      slot_q          <= '0;
+      slot_previous_q <= '0;
+      slot_pairs_q    <= '0;
     end else begin
-      slot_q         <= slot_d;
-      slot_opening_q <= slot_opening_d;
-      slot_pairs_q   <= slot_pairs_d;
+      slot_q          <= slot_d;
+      slot_previous_q <= slot_previous_d;
+      slot_pairs_q    <= slot_pairs_d;
     end
   end
 
   // partner position
-  // Besides the epoch and gate index of B's latest record we note two ticks of A's schedule: that
-  // of B's latest boundary or switch record, where the span of B's open gate began, and that of
-  // B's latest record that is no switch. B has left A's schedule within an epoch in which it
-  // followed A after a record of another channel's schedule, or after a boundary record that is
-  // no switch and does not step the gate index past the position, which comes from A's new
-  // schedule. Every later gate of that epoch covers a span of another schedule, so none is kept.
+  // Besides the epoch and gate index of B's latest record we note two ticks: that of B's latest
+  // record of any kind, which a gate closed by B's next record keeps, and that of B's latest
+  // record that is no switch. A gate never notes the tick where it began, because a gate can span
+  // more than half the tick range and that tick would then wrap to after A's closing tick. B's
+  // consecutive records lie far closer together than that.
+  // B has left A's schedule within an epoch in which it followed A after a record of another
+  // channel's schedule, or after a boundary record that is no switch and does not step the gate
+  // index past the position, which comes from A's new schedule. Every later gate of that epoch
+  // covers a span of another schedule, so none is kept.
   // A start token is a switch without a boundary, and the first tick after it opens gate 0 again.
   // The compares run on every channel's close ahead of the partner select, which comes late.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_compare
@@ -298,7 +303,7 @@ module kt_seq_ratio
     position_left_d  = position_left_q && source_kept;
     position_token_d = position_token_q;
     position_ours_d  = position_ours_q && source_kept;
-    opening_d        = source_kept ? opening_q : '0;
+    previous_d       = source_kept ? previous_q : '0;
     latest_d         = source_kept ? latest_q : '0;
     if (offered_valid && offered.located) begin
       position_valid_d = 1'b1;
@@ -308,10 +313,8 @@ module kt_seq_ratio
           || (position_left_q && position_same_epoch);
       position_token_d = offered.position_switch && !offered.position_boundary;
       position_ours_d  = offered_note.ours || (position_ours_q && position_same_epoch);
-      if (offered.position_boundary || offered.position_switch) begin
-        opening_d = offered_note;
-      end
-      latest_d = offered_plain ? offered_note : '0;
+      previous_d       = offered_note;
+      latest_d         = offered_plain ? offered_note : '0;
     end
   end
 
@@ -322,7 +325,7 @@ module kt_seq_ratio
       position_left_q  <= 1'b0;
       position_token_q <= 1'b0;
       position_ours_q  <= 1'b0;
-      opening_q        <= '0;
+      previous_q       <= '0;
       latest_q         <= '0;
     end else begin
       position_valid_q <= position_valid_d;
@@ -330,13 +333,15 @@ module kt_seq_ratio
       position_left_q  <= position_left_d;
       position_token_q <= position_token_d;
       position_ours_q  <= position_ours_d;
-      opening_q        <= opening_d;
+      previous_q       <= previous_d;
       latest_q         <= latest_d;
     end
   end
 
   // B's latest tick against the waiting gate's closing tick, registered. The result is not used
-  // in the cycle after either of them changed, which delays a leave by one cycle at most.
+  // in the cycle after either of them changed, which delays a leave by one cycle at most. The two
+  // ticks stay close, because the gate leaves a few cycles after B's first record at or past its
+  // closing tick, and B's records before that one trail A's tick count by a bounded time.
   assign latest_past_d = latest_q.known && latest_q.ours && held_q.ticked
       && !tick_before(latest_q.tick, held_q.tick);
 
@@ -495,17 +500,21 @@ module kt_seq_ratio
 
   `KT_ASSERT(third_slot_one_cycle, slot_valid_q[PARTNER_SLOTS-1] |-> slot_shift)
 
-  // a waiting gate never pairs with a partner gate whose span began at or after its closing tick
+  // a partner gate pairs only when its record before the close is before the closing tick
   `KT_ASSERT(pairs_before_close,
-             (head_match && held_q.ticked && slot_opening_q[0].known)
-             |-> slot_opening_q[0].ours && tick_before(slot_opening_q[0].tick, held_q.tick))
+             (head_match && held_q.ticked && slot_previous_q[0].known)
+             |-> slot_previous_q[0].ours && tick_before(slot_previous_q[0].tick, held_q.tick))
+
+  // a gate pushed next keeps the tick of B's record before the one that closes it
+  `KT_ASSERT(previous_is_latest,
+             (offered_valid && offered.located) |=> previous_q == $past(offered_note))
 
   // the pairing bits made a cycle ahead hold for the gate that waits
   for (genvar slot = 0; slot < PARTNER_SLOTS; slot++) begin : g_pairs_check
     `KT_ASSERT(slot_pairs_exact,
                (held_waiting && slot_valid_q[slot]) |-> slot_pairs_q[slot] == pairs_with(
-                   slot_opening_q[slot].known, slot_opening_q[slot].ours, held_q.ticked,
-                   tick_before(slot_opening_q[slot].tick, held_q.tick)))
+                   slot_previous_q[slot].known, slot_previous_q[slot].ours, held_q.ticked,
+                   tick_before(slot_previous_q[slot].tick, held_q.tick)))
   end
 
   // once the partner has left this channel's schedule, only gates kept before can match

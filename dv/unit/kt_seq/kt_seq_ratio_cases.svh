@@ -1,12 +1,13 @@
 // Directed ratio cases: a waiting job whose B gate can no longer come, a ratio A that followed
 // another channel before, a third B gate arriving with A's closing record, a B that follows A's
-// new schedule under its old epoch, a B that leaves A's schedule under its old epoch, and kept
-// gates across a stop. Channel 0 is A and channel 1 its B, both on ticks 100 cycles apart with
-// A's boundary every second tick. Channel 2 is the channel that A follows before the ratio
-// commit of the second kind, and the one that B moves to. A record carries tick k of its case,
-// which falls in cycle at + 100 k, or the tick that the case gives, both counted from a base that
-// each case moves past the ticks of the one before, as a tick count never goes back. Every case
-// ends with its channels stopped, so each starts from stopped channels.
+// new schedule under its old epoch, a B that leaves A's schedule under its old epoch, kept gates
+// across a stop, and gates that span more than half the tick range. Channel 0 is A and channel 1
+// its B, both on ticks 100 cycles apart with A's boundary every second tick. Channel 2 is the
+// channel that A follows before the ratio commit of the second kind, and the one that B moves to.
+// A record carries tick k of its case, which falls in cycle at + 100 k, or the tick that the case
+// gives, both counted from a base that each case moves past the ticks of the one before, as a
+// tick count never goes back. Every case ends with its channels stopped, so each starts from
+// stopped channels.
 class ratio_case_source;
   localparam int unsigned TICK_CYCLES = 100;
   localparam int unsigned GAP_CYCLES = 400;
@@ -14,6 +15,9 @@ class ratio_case_source;
   localparam int unsigned CH_A = 0;
   localparam int unsigned CH_B = 1;
   localparam int unsigned CH_C = 2;
+
+  // tick step of the long gate case, so that one gate spans more than 2^27 ticks
+  localparam int unsigned LONG_TICK_STEP = (1 << 26) + 12345;
 
   stimulus                      items           [NUM_CH][$];
   logic        [   EPOCH_W-1:0] epoch;
@@ -34,9 +38,13 @@ class ratio_case_source;
   int unsigned                  merged_switch_late;
   int unsigned                  b_leaves_schedule;
   int unsigned                  stale_after_stop;
+  int unsigned                  long_gate;
 
   // first epochs after a jump, where a channel's epochs go back by their sign
   logic        [   EPOCH_W-1:0] jumped          [$];
+
+  // epochs of the long gate case, whose jobs closed on a tick must all take B's gate
+  logic        [   EPOCH_W-1:0] long_epochs     [$];
 
   function new(int start);
     at    = start;
@@ -55,6 +63,7 @@ class ratio_case_source;
     merged_switch_late = 0;
     b_leaves_schedule  = 0;
     stale_after_stop   = 0;
+    long_gate          = 0;
     for (int round = 0; round < ROUNDS; round++) begin
       case_switch_closes_older();
       case_stop_b_first();
@@ -70,6 +79,7 @@ class ratio_case_source;
       case_b_leaves_schedule(1'b1);
       case_b_leaves_schedule(1'b0);
       case_stale_after_stop();
+      case_long_gate();
     end
   endfunction
 
@@ -532,5 +542,26 @@ class ratio_case_source;
     // back to the range of the epochs before the jump
     epoch = epoch + EPOCH_W'(32'h8000_0000);
     jumped.push_back(epoch + 1'b1);
+  endfunction
+
+  // A gate spans 2 * LONG_TICK_STEP ticks, as with S = 96 and G = 200,000,000, where the tick of
+  // B's boundary that began a gate lies more than half the tick range before A's closing tick.
+  // The tick count wraps within the case. Jobs 0 to 2 close on ticks and must each take B's gate
+  // of the same index, and job 3, closed by A's stop, takes the gate that B's stop closes.
+  local function void case_long_gate();
+    start_pair();
+    long_epochs.push_back(epoch);
+    for (int unsigned k = 0; k < 8; k++) begin
+      record(CH_A, at + int'(k * TICK_CYCLES), REC_STAMP, k % 2 == 0, 1'b0, ratio_a(),
+             GATE_IDX_W'(k / 2), 1'b0, int'(k * LONG_TICK_STEP));
+      record(CH_B, at + int'(k * TICK_CYCLES) + 4, REC_STAMP, k % 2 == 0, 1'b0, ratio_b(),
+             GATE_IDX_W'(k / 2), 1'b0, int'(k * LONG_TICK_STEP));
+    end
+    epoch = epoch + 1'b1;
+    record(CH_A, at + 8 * TICK_CYCLES, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    record(CH_B, at + 8 * TICK_CYCLES + 20, REC_TOKEN, 1'b0, 1'b1, stopped(), '0);
+    long_gate++;
+    tick_base += int'(8 * LONG_TICK_STEP);
+    next_case(8);
   endfunction
 endclass

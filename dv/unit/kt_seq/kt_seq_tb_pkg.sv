@@ -1569,8 +1569,8 @@ package kt_seq_tb_pkg;
     GATE_OPEN
   } model_state_e;
 
-  // a closed gate as a partner's sequencer sees it, and the tick at which the partner's
-  // sequencer noted its span began
+  // a closed gate as a partner's sequencer sees it, with the tick of the partner's record before
+  // the one that closed it
   typedef struct {
     bit                    none;
     bit                    several;
@@ -1579,9 +1579,9 @@ package kt_seq_tb_pkg;
     kt_result_flags_t      flags;
     logic [COUNT_W-1:0]    delta_count;
     logic [TS_W-1:0]       delta_time;
-    bit                    opening_known;
-    bit                    opening_ours;
-    logic [TICK_W-1:0]     opening_tick;
+    bit                    previous_known;
+    bit                    previous_ours;
+    logic [TICK_W-1:0]     previous_tick;
   } model_close_t;
 
   // a re-arm with the cycle it must appear in
@@ -1649,12 +1649,11 @@ package kt_seq_tb_pkg;
     bit                    position_ours;
     bit                    compared_pop;
 
-    // Ticks of the partner's latest boundary or switch record and of its latest record that is
-    // no switch. A change of either, or of the waiting gate, keeps the tick compare out for a
-    // cycle.
-    bit                    opening_known;
-    bit                    opening_ours;
-    logic [TICK_W-1:0]     opening_tick;
+    // Ticks of the partner's latest record and of its latest record that is no switch. A record of
+    // the partner, or a new waiting gate, keeps the tick compare out for a cycle.
+    bit                    previous_known;
+    bit                    previous_ours;
+    logic [TICK_W-1:0]     previous_tick;
     bit                    latest_known;
     bit                    latest_tick_ours;
     logic [TICK_W-1:0]     latest_tick;
@@ -1739,9 +1738,9 @@ package kt_seq_tb_pkg;
       pending_tick    = '0;
       closing_ticked  = 1'b0;
       closing_tick    = '0;
-      opening_known   = 1'b0;
-      opening_ours    = 1'b0;
-      opening_tick    = '0;
+      previous_known  = 1'b0;
+      previous_ours   = 1'b0;
+      previous_tick   = '0;
       latest_known    = 1'b0;
       latest_tick_ours = 1'b0;
       latest_tick     = '0;
@@ -2012,8 +2011,8 @@ package kt_seq_tb_pkg;
 
       offered = '{none: 1'b0, several: size >= 2, epoch: epoch, gate: job.gate,
                   flags: gate_flags, delta_count: gate_stamps[last].count - gate_stamps[0].count,
-                  delta_time: gate_stamps[last].ts - gate_stamps[0].ts, opening_known: 1'b0,
-                  opening_ours: 1'b0, opening_tick: '0};
+                  delta_time: gate_stamps[last].ts - gate_stamps[0].ts, previous_known: 1'b0,
+                  previous_ours: 1'b0, previous_tick: '0};
       closes.push_back(offered);
 
       // a gate that closes forces a waiting ratio gate out first
@@ -2076,11 +2075,12 @@ package kt_seq_tb_pkg;
       return difference[TICK_W-1];
     endfunction
 
-    // A kept gate pairs only when its span began before the waiting gate's closing tick on this
-    // channel's schedule, or when either tick is not known.
+    // A kept gate pairs only when the partner's record before the one that closed it carries a
+    // tick of this channel's schedule before the waiting gate's closing tick, or when either tick
+    // is not known.
     local function bit pairs(model_close_t gate);
-      if (!pending_ticked || !gate.opening_known) return 1;
-      return gate.opening_ours && tick_before(gate.opening_tick, pending_tick);
+      if (!pending_ticked || !gate.previous_known) return 1;
+      return gate.previous_ours && tick_before(gate.previous_tick, pending_tick);
     endfunction
 
     // B's latest record that is no switch has reached the waiting gate's closing tick
@@ -2182,10 +2182,10 @@ package kt_seq_tb_pkg;
 
     // The kept partner's gates and position of this cycle, after the cycle's records. A third
     // gate stays for one cycle and its oldest goes unless the waiting gate took it. A kept gate
-    // notes the tick of the partner's latest boundary or switch record before the one that
-    // closed it. The partner leaves A's schedule within an epoch in which it followed A with a
-    // record of another channel's schedule, or with a boundary that is no switch and comes back
-    // to a passed gate index, not behind a token.
+    // notes the tick of the partner's record just before the one that closed it. The partner
+    // leaves A's schedule within an epoch in which it followed A with a record of another
+    // channel's schedule, or with a boundary that is no switch and comes back to a passed gate
+    // index, not behind a token.
     function void keep(model_close_t gates[$], bit moved, logic [EPOCH_W-1:0] moved_epoch,
                        logic [GATE_IDX_W-1:0] moved_gate, bit moved_boundary, bit moved_switch,
                        bit moved_ticked, logic [TICK_W-1:0] moved_tick,
@@ -2209,7 +2209,7 @@ package kt_seq_tb_pkg;
         position_valid = 1'b0;
         position_left = 1'b0;
         position_ours = 1'b0;
-        opening_known = 1'b0;
+        previous_known = 1'b0;
         latest_known = 1'b0;
         tick_stale = 1'b1;
       end
@@ -2223,9 +2223,9 @@ package kt_seq_tb_pkg;
         if (gates[i].none) continue;
         if (position_valid && position_left && gates[i].epoch == position_epoch) continue;
         gate = gates[i];
-        gate.opening_known = opening_known;
-        gate.opening_ours = opening_ours;
-        gate.opening_tick = opening_tick;
+        gate.previous_known = previous_known;
+        gate.previous_ours = previous_ours;
+        gate.previous_tick = previous_tick;
         partner_gates.push_back(gate);
       end
       if (moved || gates.size() != 0) tick_stale = 1'b1;
@@ -2244,11 +2244,9 @@ package kt_seq_tb_pkg;
         position_left = back || other || (position_left && same_epoch);
         position_token = moved_switch && !moved_boundary;
         position_ours = ours || (position_ours && same_epoch);
-        if (moved_boundary || moved_switch) begin
-          opening_known = moved_ticked;
-          opening_ours = ours;
-          opening_tick = moved_tick;
-        end
+        previous_known = moved_ticked;
+        previous_ours = ours;
+        previous_tick = moved_tick;
         latest_known = !moved_switch && moved_ticked;
         latest_tick_ours = ours;
         latest_tick = moved_tick;
@@ -2514,7 +2512,7 @@ package kt_seq_tb_pkg;
     local function void switch_alone(logic [EPOCH_W-1:0] new_epoch);
       releases.push_back(1'b1);
       closes.push_back('{none: 1'b1, several: 1'b0, epoch: new_epoch, gate: '0, flags: '0,
-                         opening_known: 1'b0, opening_ours: 1'b0, opening_tick: '0,
+                         previous_known: 1'b0, previous_ours: 1'b0, previous_tick: '0,
                          delta_count: '0, delta_time: '0});
     endfunction
 

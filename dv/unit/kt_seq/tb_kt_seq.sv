@@ -193,6 +193,7 @@ module tb_kt_seq;
   edge_case_source     edges;
   edge_case_source     edges_run;
   int unsigned         order_held_jobs;
+  int unsigned         long_gate_pairs;
   int unsigned         partner_enable_moved;
   int                  pulse_jobs;
   int                  max_pulse_latency;
@@ -502,6 +503,11 @@ module tb_kt_seq;
       ch = job.meta.channel;
       jobs_seen++;
       check_order(ch, job.meta.epoch, job.meta.gate, "sequencer");
+      if (ratios_run != null && ch == CH_W'(ratio_case_source::CH_A)
+          && job.meta.epoch inside {ratios_run.long_epochs} && job.meta.kind != JOB_PASS
+          && !job.meta.flags.no_signal && !job.meta.flags.no_data) begin
+        long_gate_pairs++;
+      end
       check(job_queue[ch].size() != 0, $sformatf("unexpected job %p", job));
       if (job_queue[ch].size() != 0) begin
         job_expect_t expected = job_queue[ch].pop_front();
@@ -959,6 +965,7 @@ module tb_kt_seq;
     ratios_done = 1'b0;
     edges_done = 1'b0;
     order_held_jobs = 0;
+    long_gate_pairs = 0;
     partner_enable_moved = 0;
     end_at = run_cycles + LOOP_CYCLES + PULSE_CASE_CYCLES + MOVE_CYCLES + TOTAL_CASE_CYCLES
         + ORDER_CASE_CYCLES + RATIO_CASE_CYCLES + EDGE_CASE_CYCLES;
@@ -1168,9 +1175,13 @@ module tb_kt_seq;
           && ratios_run.merged_switch_late == ratio_case_source::ROUNDS
           && ratios_run.b_leaves_schedule == 2 * ratio_case_source::ROUNDS
           && ratios_run.stale_after_stop == ratio_case_source::ROUNDS
+          && ratios_run.long_gate == ratio_case_source::ROUNDS
           && ratios_run.items[0].size() == 0 && ratios_run.items[1].size() == 0
           && ratios_run.items[2].size() == 0,
           "directed ratio cases: a round missing or not driven to its end");
+    $display("long gate ratio jobs that took B's gate: %0d", long_gate_pairs);
+    check(long_gate_pairs == 4 * ratio_case_source::ROUNDS,
+          "long gate cases: a ratio job whose gate spans over 2^27 ticks left without B");
     check_edge_cases();
     check(reset_done && regression_done && loop_done && cases_done && move_done && totals_done
           && orders_done && ratios_done && edges_done,
