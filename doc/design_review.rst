@@ -479,7 +479,7 @@ it. Where no fix or test exists yet, the row says so.
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
      - medium
      - Fixed. When the old partner stops or joins a third channel before the moved channel joins its new partner, the channel moves in that cycle onto the schedule that the new partner follows then and is armed on its ticks under its old epoch until its join, which is unchanged. From the cycle after the move it takes calibration arms by the usual rules while that schedule is a running channel's own. The join falls on a tick of that schedule, so the span rule keeps the switch arm clear (Switches of paired channels, Tick fields, Calibration arms).
-     - Top test switch_far_leader (953) checks the promise of the requirements (B armed at least once per tick plus TIMEOUT), which the design now keeps, and the reference model arms a moved channel by the same rule. Top tests switch_move_stop, switch_move_join and switch_move_cal, each at the default FE_LATENCY and at 44, fail on the earlier design: channel 1 moved to channel 3 (S = 2,000, G = 40) after channel 2 stops, or after channel 2 joins channel 0, must be armed on each of channel 3's ticks, switch on its boundary and close its old gate short with every stamp of the wait, and with a calibration run on it must take calibration arms after the move and none from w + 2 up to it. kt_timebase unit testbench, directed cases that fail on the earlier design: channel 1 moved from a stopping channel 2 to channel 3 is armed on each of channel 3's 39 ticks with its tick number and gate index and takes calibration arms clear of them until it joins on channel 3's boundary without delay; the same when channel 2 joins a third channel first, when channel 3 still follows channel 0 (also as a swap), and with channel 2's tick in the cycle of its join, taken on time and deferred across the move. Assertions move_seen, moved_takes_new_ticks and no_join_in_moved_cal_span.
+     - Top test switch_far_leader (953) checks the promise of the requirements (B armed at least once per tick plus TIMEOUT), which the design now keeps, and the reference model arms a moved channel by the same rule. Top tests switch_move_stop, switch_move_join and switch_move_cal, each at the default FE_LATENCY and at 44, fail on the earlier design: channel 1 moved to channel 3 (S = 2,000, G = 40) after channel 2 stops, or after channel 2 joins channel 0, must be armed on each of channel 3's ticks, switch on its boundary and close its old gate short with every stamp of the wait, and with a calibration run on it must take calibration arms after the move and none from w + 2 up to it. kt_timebase unit testbench, directed cases that fail on the earlier design: channel 1 moved from a stopping channel 2 to channel 3 is armed on each of channel 3's 39 ticks with its tick number and gate index and takes calibration arms clear of them until it joins on channel 3's boundary without delay; the same when channel 2 joins a third channel first, when channel 3 still follows channel 0 (also as a swap), and with channel 2's tick in the cycle of its join, taken on time and deferred across the move. Assertions move_seen, moved_takes_new_ticks and no_join_in_wait_cal_span.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low

@@ -491,13 +491,12 @@ calibration arm in slot a when all of these hold:
 * the channel is free in cycle a, with no deferred tick, no token pushed in
   cycle a, no trigger waiting (a trigger in cycle a - 1 counts as waiting)
   and no pulse width hold covering cycle a;
-* no commit that makes the channel follow a partner, or leave a partner that
-  joins a third channel, waits for its switch, counted from w + 2 of that
-  commit (an arm can still go out in w + 1). A channel that has moved
-  (Switches of paired channels) is exempt from the cycle after its move, as
-  long as the schedule it follows is the own schedule of a channel that runs
-  by the active settings of cycle a - 1. Its join falls on a tick of that
-  schedule, so the next rule keeps its switch arm clear;
+* while a commit that makes the channel follow a partner, or leave a partner
+  that joins a third channel, waits for the channel's switch, a is w + 3 of
+  that commit or later, the new partner (on a leave, the third channel)
+  follows the own schedule of a channel that runs by the active settings of
+  cycle a - 1, and no tick of that schedule falls in the span. The switch
+  falls on one of those ticks;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),

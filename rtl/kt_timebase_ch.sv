@@ -159,7 +159,6 @@ module kt_timebase_ch
   logic                             moving;
   logic                             moved;
   logic                             moved_q;
-  logic                             move_cal;
   logic           [       CH_W-1:0] span_leader;
   logic           [     TICK_W-1:0] old_count_q;
 
@@ -239,6 +238,11 @@ module kt_timebase_ch
   logic                             triggered;
   logic                             settled;
   logic           [QUIET_AGE_W-1:0] quiet_age_q;
+  logic                             waiting;
+  logic           [       CH_W-1:0] wait_leader;
+  logic           [       CH_W-1:0] wait_leader_q;
+  logic                             waited_q;
+  logic                             wait_cal;
   logic                             cal_free;
   logic                             cal_slot_go;
   logic                             cal_defer_go;
@@ -515,12 +519,30 @@ module kt_timebase_ch
   assign settled = quiet_age_q == '0 && !(response_i && !last_cal_q);
   assign cal_ok = !triggered || (cal_quiet_i && settled);
 
-  // A follower waiting to join takes no calibration arm, except after its move while the schedule
-  // it follows is a running channel's own. That schedule's ticks then include the join, so the
-  // span rule keeps the switch arm clear.
-  assign move_cal = moved_q && sched_own_i[move_leader];
+  // A channel waiting to join a partner, or to leave one that joins a third channel, switches on
+  // a tick of the schedule that the new partner follows. It calibrates only while that schedule
+  // is a running channel's own with no tick in the span, on top of the span rule on the schedule
+  // it follows now. The leader is registered to keep its selects off the arm decision, so the
+  // first cycle of the wait takes no arm. It changes only with the switch, whose arm takes the
+  // slot.
+  assign waiting = joining || (leaving && wait_join);
+  assign wait_leader = joining ? move_leader :
+                       sched_follow_i[partner_target] ? sched_partner_i[partner_target] :
+                                                        partner_target;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waited_q      <= 1'b0;
+      wait_leader_q <= '0;
+    end else begin
+      waited_q      <= waiting;
+      wait_leader_q <= wait_leader;
+    end
+  end
+
+  assign wait_cal = waited_q && sched_own_i[wait_leader_q] && sched_span_i[wait_leader_q];
   assign cal_free = cal_want_i && cal_ok && slot_free && !hold && !trig_req && !tick_now &&
-                    span_clear && !(joining && !move_cal) && !(leaving && wait_join);
+                    span_clear && !(waiting && !wait_cal);
   assign cal_slot_go = cal_free && slot_next_i && !defer_q;
   assign cal_defer_go = cal_free && defer_q && !defer_boundary_q && !defer_switch_q &&
                         !last_cal_q && !triggered;
@@ -924,7 +946,11 @@ module kt_timebase_ch
   `KT_ASSERT(no_tick_in_cal_span,
              cal_q && run_q |-> !(tick_next && !first_q && !moved) [* FE_LATENCY + 3])
   `KT_ASSERT(no_tick_in_moved_cal_span, cal_q && moved_q |-> !tick_next [* FE_LATENCY + 3])
-  `KT_ASSERT(no_join_in_moved_cal_span, cal_q && moved_q |-> !join_now [* FE_LATENCY + 3])
+  `KT_ASSERT(no_tick_in_wait_cal_span, cal_q && waited_q |-> !tick_next [* FE_LATENCY + 3])
+  `KT_ASSERT(no_leader_tick_in_wait_cal_span,
+             cal_q && waited_q |-> !sched_tick_i[wait_leader_q] [* FE_LATENCY + 3])
+  `KT_ASSERT(no_join_in_wait_cal_span,
+             cal_q && waited_q |-> !(join_now || leave_now) [* FE_LATENCY + 3])
 
   // commits
   `KT_ASSERT(one_switch_kind, $onehot0({start_now, stop_now, switch_tick, join_now}))

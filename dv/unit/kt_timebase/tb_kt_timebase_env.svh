@@ -285,6 +285,7 @@ class tb_env;
     bit slot;
     bit ti_partner[NUM_CH];
     bit leave_waiting[NUM_CH];
+    int unsigned leave_target[NUM_CH];
     bit window;
     bit commit;
     bit drop;
@@ -319,6 +320,7 @@ class tb_env;
       end
     end
     leave_waiting = '{default: 0};
+    leave_target = '{default: 0};
     if (in_reset) loop_before = '{default: 0};
     if (!in_reset) begin
       bit leave_plan[NUM_CH];
@@ -345,6 +347,7 @@ class tb_env;
         loop_before[c] = loop_now;
         if (leave_plan[c] && join_plan[p] && x != c && !wait_join[c]) tally.leave_loops++;
         leave_waiting[c] = leave_plan[c] && wait_join[c];
+        leave_target[c]  = x;
       end
       for (int c = 0; c < NUM_CH; c++) begin
         model[c].step_leave(cycle, vif.shadow_cfg[c], model, leave_plan[c], wait_join[c], 0);
@@ -363,7 +366,8 @@ class tb_env;
       end else begin
         outs[c] = model[c].step_arm(cycle, window, slot, cal_want_before[c],
                                     cal_quiet_before[c], vif.trig_valid[c], vif.trig_tag[c],
-                                    vif.shadow_cfg[c], ti_partner[c], leave_waiting[c], model);
+                                    vif.shadow_cfg[c], ti_partner[c], leave_waiting[c],
+                                    leave_target[c], model);
         if (cycle == release_cycle) outs[c].disarm = 1;
         if (model[c].ticked) tick_log[c].push_back(cycle);
       end

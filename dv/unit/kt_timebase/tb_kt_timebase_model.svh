@@ -39,6 +39,8 @@ class tb_model_ch;
   bit          moved;
   longint      moved_at;
   int unsigned move_leader;
+  // waiting for a join, or for a leave on the partner's join, as decided in the cycle before
+  bit          wait_seen;
 
   // what the own schedule did in this cycle, for followers
   bit          sched_tick;
@@ -120,6 +122,7 @@ class tb_model_ch;
     moved           = 0;
     moved_at        = 0;
     move_leader     = 0;
+    wait_seen       = 0;
     sched_tick      = 0;
     sched_boundary  = 0;
     sched_new       = 0;
@@ -429,18 +432,30 @@ class tb_model_ch;
     end
   endfunction
 
-  // A moved follower takes calibration arms from the cycle after its move, while the schedule it
-  // follows is the own schedule of a running channel.
-  function bit move_cal(longint k, tb_model_ch models[NUM_CH]);
-    return moved && moved_at < k && models[move_leader].own_before;
+  function bit clear_of(longint k, tb_model_ch source_model);
+    if (!source_model.running || source_model.source != ARM_OWN) return 1;
+    return source_model.next_tick >= k + latency + 4;
   endfunction
 
   function bit span_clear(longint k, tb_model_ch models[NUM_CH]);
-    tb_model_ch source_model;
     if (!running) return 1;
-    source_model = !following() ? this : moved ? models[move_leader] : models[partner];
-    if (!source_model.running || source_model.source != ARM_OWN) return 1;
-    return source_model.next_tick >= k + latency + 4;
+    return clear_of(k, !following() ? this : moved ? models[move_leader] : models[partner]);
+  endfunction
+
+  // The channel whose own schedule carries the switch of a waiting channel: the one its new
+  // partner follows, or, on a leave, the one its partner's new partner follows
+  function int unsigned wait_leader(kt_ch_cfg_t shadow, bit leave_waiting,
+                                    int unsigned leave_target, tb_model_ch models[NUM_CH]);
+    int unsigned target;
+    if (moved) return move_leader;
+    target = leave_waiting ? leave_target : int'(shadow.partner);
+    return models[target].following() ? models[target].partner : target;
+  endfunction
+
+  // A waiting channel takes calibration arms from its second cycle of waiting, while that
+  // schedule is a running channel's own and none of its ticks falls in the span.
+  function bit wait_cal(longint k, int unsigned leader, tb_model_ch models[NUM_CH]);
+    return wait_seen && models[leader].own_before && clear_of(k, models[leader]);
   endfunction
 
   // Channels that kt_seq triggers while they run: pulse width, the counted channel of
@@ -462,15 +477,19 @@ class tb_model_ch;
   function ch_out_t step_arm(longint k, bit window, bit slot, bit cal_want_before,
                              bit quiet_before, bit trig_valid, kt_tag_t trig_tag_in,
                              kt_ch_cfg_t shadow, bit ti_partner, bit leave_waiting,
-                             tb_model_ch models[NUM_CH]);
+                             int unsigned leave_target, tb_model_ch models[NUM_CH]);
     bit timeout_disarm;
     bit cal_disarm;
     bit free;
     bit tick_here;
     bit cal_common;
     bit new_follow;
+    bit waiting;
+    int unsigned leader;
     new_follow = shadow.enable && shadow.arm_source == ARM_PARTNER;
     tick_here  = ticked;
+    waiting    = (pending_before && new_follow) || leave_waiting;
+    leader     = wait_leader(shadow, leave_waiting, leave_target, models);
 
     // disarms: timeout, stop, and the calibration arm's own in the cycle after it
     timeout_disarm = outstanding && arm_timeout != 0 && k == arm_cycle + arm_timeout;
@@ -494,8 +513,8 @@ class tb_model_ch;
 
     cal_common = free && k > hold_until && cal_want_before &&
                  takes_cal(k, ti_partner, quiet_before) && !trig_wait && !tick_here &&
-                 span_clear(k, models) && !leave_waiting &&
-                 !(pending_before && new_follow && !move_cal(k, models));
+                 span_clear(k, models) && !(waiting && !wait_cal(k, leader, models));
+    wait_seen  = waiting;
 
     if (cal_common && held && !held_boundary && !held_switch && !last_cal &&
         triggered(ti_partner) && !trig_wait) begin
@@ -527,6 +546,7 @@ class tb_model_ch;
       arm(k, 0, 1);
       if (triggered(ti_partner)) tally.cal_quiet_arms++;
       if (moved) tally.moved_cal_arms++;
+      if (waiting && !moved) tally.waiting_cal_arms++;
       if (held) begin
         tally.cal_defer_arms++;
         held_since = -NEVER;

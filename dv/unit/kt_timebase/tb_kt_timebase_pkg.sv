@@ -142,6 +142,7 @@ package tb_kt_timebase_pkg;
     int unsigned moves_to_leader;
     int unsigned moved_ticks;
     int unsigned moved_cal_arms;
+    int unsigned waiting_cal_arms;
     int unsigned move_old_ticks;
     int unsigned moved_old_arms;
     int unsigned trig_behind;
@@ -196,6 +197,8 @@ package tb_kt_timebase_pkg;
                moves_on_stop, moves_on_join, moves_to_leader);
       $display("[%s] ticks taken after a move %0d calibration arms after a move %0d", name,
                moved_ticks, moved_cal_arms);
+      $display("[%s] calibration arms of channels waiting for a switch, unmoved %0d", name,
+               waiting_cal_arms);
       $display("[%s] old partner's ticks in the cycle of a move %0d, arms of them after it %0d",
                name, move_old_ticks, moved_old_arms);
       $display("[%s] time interval re-arms %0d, triggers behind one %0d, behind two %0d", name,

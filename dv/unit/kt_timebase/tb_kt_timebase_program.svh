@@ -788,7 +788,8 @@ class tb_program;
     w = env.now() + 2;
     env.commit_at(w, 4'b1101);
     epoch++;
-    // channel 2 asks for calibration while it waits, and gets no arm before its switch
+    // Channel 2 asks for calibration while it waits, and gets arms clear of channel 0's and
+    // channel 3's ticks.
     env.wait_until(w + 2);
     env.cal_want[2] = 1;
     wait_all_idle();
@@ -799,9 +800,10 @@ class tb_program;
                 opens_gate_zero(2, env.first_arm(2, x)),
                 $sformatf("channel 3 switched in %0d, channel 0 in %0d, channel 2 in %0d", x,
                           env.first_switch(0, w), env.first_switch(2, w)));
-    expect_that(env.first_cal(2, w) > x,
+    expect_that(env.first_cal(2, w) >= w + 3,
                 $sformatf("calibration arm of channel 2 in %0d while it waited for its switch",
                           env.first_cal(2, w)));
+    expect_wait_cal_clear(2, '{0, 2, 3}, w + 2, x, "leave on a join of channel 3");
     env.tally.chain_joins++;
 
     // Channel 2 stops on a boundary tick while its follower 1 moves to channel 3, which starts.
@@ -1099,9 +1101,9 @@ class tb_program;
                             env.arm_log[1][i], tag_text(tag), tag.tick_channel));
     end
     expect_on_leader(1, 3, origin, 2000, y + 1, x + 80000, epoch - 1, "move on a join");
-    expect_that(env.first_cal(1, w + 2) > y,
-                $sformatf("move on a join: calibration arm in %0d, move in %0d",
-                          env.first_cal(1, w + 2), y));
+    expect_that(env.first_cal(1, w + 2) >= w + 3,
+                $sformatf("move on a join: calibration arm in %0d", env.first_cal(1, w + 2)));
+    expect_wait_cal_clear(1, '{1, 3}, w + 2, y, "move on a join, before the move");
     expect_cal_clear(1, origin, 2000, y + 1, x + 80000, "move on a join");
 
     // Channel 3 follows channel 0 and leaves it by the same commit, at channel 0's switching
@@ -1196,6 +1198,145 @@ class tb_program;
                             round, env.first_switch(1, w), x + 80000));
     end
     env.set_signal(1, SIGNAL_FAST, 96);
+
+    for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
+    env.commit_at(env.now() + 2, 4'b1111);
+    epoch++;
+    wait_all_idle();
+  endtask
+
+  // Calibration arms of a waiting channel in [from, upto): there are some, and no tick that the
+  // listed channels take falls in the span of any of them.
+  function void expect_wait_cal_clear(int unsigned channel, int unsigned schedules[$],
+                                      longint from, longint upto, string what);
+    int cals;
+    cals = 0;
+    foreach (env.cal_log[channel][i]) begin
+      longint a;
+      a = env.cal_log[channel][i];
+      if (a < from || a >= upto) continue;
+      cals++;
+      foreach (schedules[j]) begin
+        expect_that(count_in(env.tick_log[schedules[j]], a, a + latency + 3) == 0,
+                    $sformatf("%s: calibration arm in %0d with a tick of channel %0d in its span",
+                              what, a, schedules[j]));
+      end
+    end
+    expect_that(cals > 0, $sformatf("%s: no calibration arm between %0d and %0d", what, from,
+                                    upto));
+  endfunction
+
+  // A channel that waits for a switch on a far boundary of channel 3 (S = 2,000, G = 40) while
+  // its old partner keeps running. It asks for calibration all along and must get calibration
+  // arms clear of the ticks it takes and of channel 3's, and switch on channel 3's boundary.
+  task wait_cal_cases();
+    longint w_start;
+    longint w;
+    longint x;
+    longint y;
+    longint origin;
+
+    // Channel 0 keeps running and channel 1 moves from it to channel 3, so channel 1 never
+    // moves and follows channel 0 until its join.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 500, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 0));
+    w_start = env.now() + 2;
+    origin  = w_start + 3;
+    env.commit_at(w_start, 4'b1011);
+    epoch++;
+    wait_all_idle();
+    x = next_on(origin, 80000, env.now() + 1);
+    env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+    env.set_shadow(1, follower_cfg(1, 3));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1011);
+    epoch++;
+    env.wait_until(w + 2);
+    env.cal_want[1] = 1;
+    env.wait_until(x + 80000 + 20);
+    env.cal_want[1] = 0;
+    wait_all_idle();
+    expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(1, w) == x + 80000 &&
+                opens_gate_zero(1, x + 80000),
+                $sformatf("join while the old partner runs: switches %0d and %0d, boundary %0d, arm there %s",
+                          env.first_switch(3, w), env.first_switch(1, w), x + 80000,
+                          tag_text(env.arm_tag(1, x + 80000))));
+    expect_that(env.first_cal(1, w + 2) >= w + 3,
+                $sformatf("join while the old partner runs: calibration arm in %0d",
+                          env.first_cal(1, w + 2)));
+    expect_wait_cal_clear(1, '{0, 1, 3}, w + 2, x + 80000, "join while the old partner runs");
+
+    // Channel 2 joins channel 0 on its boundary y (S = 1,000, G = 30) long after the commit, and
+    // channel 1, its follower, moves to channel 3 there. Calibration arms come before the move
+    // and after it.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+    env.set_shadow(0, make_cfg(0, 1, 1000, 30, 3000, 0));
+    env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w_start = env.now() + 2;
+    origin  = w_start + 3;
+    env.commit_at(w_start, 4'b1111);
+    epoch++;
+    wait_all_idle();
+    x = next_on(origin, 80000, env.now() + 1);
+    env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+    env.set_shadow(2, follower_cfg(2, 0));
+    env.set_shadow(1, follower_cfg(1, 3));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1111);
+    epoch++;
+    env.wait_until(w + 2);
+    env.cal_want[1] = 1;
+    env.wait_until(x + 80000 + 20);
+    env.cal_want[1] = 0;
+    wait_all_idle();
+    y = env.first_switch(2, w);
+    expect_that(y == next_on(origin, 30000, w + 2) && env.first_switch(0, w) == y &&
+                y < x + 80000,
+                $sformatf("late move: channel 2 joined in %0d, channel 0 switched in %0d", y,
+                          env.first_switch(0, w)));
+    expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(1, w) == x + 80000 &&
+                opens_gate_zero(1, x + 80000),
+                $sformatf("late move: switches %0d and %0d, boundary %0d, arm there %s",
+                          env.first_switch(3, w), env.first_switch(1, w), x + 80000,
+                          tag_text(env.arm_tag(1, x + 80000))));
+    expect_wait_cal_clear(1, '{1, 2, 3}, w + 2, y, "late move, before the move");
+    expect_wait_cal_clear(1, '{1, 3}, y + 1, x + 80000, "late move, after the move");
+
+    // Channel 1 goes onto its own schedule and leaves channel 2, which joins channel 3 on its far
+    // boundary, so channel 1 switches there too.
+    stop_all();
+    env.set_shadow(3, make_cfg(3, 1, 2000, 40, 3000, 0));
+    env.set_shadow(2, make_cfg(2, 1, 500, 4, 3000, 0));
+    env.set_shadow(1, follower_cfg(1, 2));
+    w_start = env.now() + 2;
+    origin  = w_start + 3;
+    env.commit_at(w_start, 4'b1110);
+    epoch++;
+    wait_all_idle();
+    x = next_on(origin, 80000, env.now() + 1);
+    env.wait_until(x + 600 + longint'($urandom_range(400, 0)));
+    env.set_shadow(2, follower_cfg(2, 3));
+    env.set_shadow(1, make_cfg(1, 1, 700, 3, 3000, 0));
+    w = env.now() + 2;
+    env.commit_at(w, 4'b1110);
+    epoch++;
+    env.wait_until(w + 2);
+    env.cal_want[1] = 1;
+    env.wait_until(x + 80000 + 20);
+    env.cal_want[1] = 0;
+    wait_all_idle();
+    expect_that(env.first_switch(3, w) == x + 80000 && env.first_switch(2, w) == x + 80000 &&
+                env.first_switch(1, w) == x + 80000 && opens_gate_zero(1, x + 80000),
+                $sformatf("leave on a far join: switches %0d, %0d and %0d, boundary %0d, arm there %s",
+                          env.first_switch(3, w), env.first_switch(2, w), env.first_switch(1, w),
+                          x + 80000, tag_text(env.arm_tag(1, x + 80000))));
+    expect_that(env.first_cal(1, w + 2) >= w + 3,
+                $sformatf("leave on a far join: calibration arm in %0d", env.first_cal(1, w + 2)));
+    expect_wait_cal_clear(1, '{1, 2, 3}, w + 2, x + 80000, "leave on a far join");
 
     for (int c = 0; c < NUM_CH; c++) env.set_shadow(c, make_cfg(c, 0, 96, 10, 2000, 0));
     env.commit_at(env.now() + 2, 4'b1111);
@@ -2049,6 +2190,7 @@ class tb_program;
                 "no move of a follower on each cause");
     expect_that(t.moved_ticks > 0 && t.moved_cal_arms > 0,
                 "no tick or calibration arm taken after a move");
+    expect_that(t.waiting_cal_arms > 0, "no calibration arm of a channel waiting unmoved");
     expect_that(t.move_old_ticks > 0 && t.moved_old_arms > 0,
                 "no old partner's tick in the cycle of a move, or none deferred across it");
   endfunction
@@ -2104,6 +2246,7 @@ class tb_program;
     pair_cases();
     chain_cases();
     move_cases();
+    wait_cal_cases();
     cal_triggered_channels();
     pulse_cases();
     pulse_hold_cases();
