@@ -383,6 +383,21 @@ mode_interval_first_b          time interval B silent from reset, its first edge
                                be ambiguous, empty or hold the interval to the first edge
 mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
                                FE_LATENCY = 1; every result of A matches the model's replay
+sweep_moves                    random rounds of commits that move followers whose old partner  R10-14,
+                               stops, joins a third channel or runs on, move a ratio B while   R10-18
+                               A switches first, stop, start and join leaders and swap pairs
+                               (plain and crosswise), written just before, on, just after or
+                               far from a boundary, with random modes, input pauses and
+                               FE_LATENCY per list line (odd seeds with background
+                               calibration); checked at the ports without the model: every
+                               enabled channel armed within two ticks of the slowest schedule
+                               in play plus its TIMEOUT and 2 * FE_LATENCY + 16, every commit
+                               complete within its bound, every ratio that is not no-signal or
+                               no-data paired with a B gate whose stamps' arms lie from A's
+                               opening tick to before A's closing arm (or stop), its closing
+                               one at most B's TIMEOUT and 2 * FE_LATENCY + 12 after A's
+                               closing arm, every time interval within (S + TIMEOUT) * 2^16;
+                               +SWEEP_ROUNDS=n sets the rounds (10 by default)
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and

@@ -78,5 +78,6 @@ package kt_tb_pkg;
   `include "kt_tests_port.svh"
   `include "kt_tests_pairing.svh"
   `include "kt_tests_edges.svh"
+  `include "kt_tests_sweep.svh"
 
 endpackage
