@@ -641,6 +641,7 @@ class kt_test_sweep extends kt_test_edge_cases;
           endcase
         end
         draw_modes(change, '0, 1.0);
+        add_ratio(change);
       end
     endcase
     legalize(change);
@@ -692,6 +693,23 @@ class kt_test_sweep extends kt_test_edge_cases;
     recipe_stage = 0;
     recipe_a = -1;
   endtask
+
+  // The ratio round's pauses send its gates away without B, so the random
+  // round holds a ratio pair whenever a leader has a follower.
+  function void add_ratio(kt_sweep_config s);
+    for (int c = 0; c < NUM_CH; c++) if (s.leader(c) && s.ch[c].mode == 3'd2) return;
+    for (int c = 0; c < NUM_CH; c++) begin
+      int list[$];
+      if (!s.leader(c)) continue;
+      s.followers_of(c, list);
+      if (list.size() == 0) continue;
+      s.ch[c].mode = 3'd2;
+      s.ch[c].partner = 2'(list[0]);
+      s.ch[c].holdoff = 0;
+      s.ch[list[0]].mode = 3'd0;
+      return;
+    end
+  endfunction
 
   // a running channel on its own schedule to time the write against, -1 when there is none
   function int pick_leader(kt_sweep_config s);
@@ -885,7 +903,8 @@ class kt_test_sweep extends kt_test_edge_cases;
   endfunction
 
   // Input pauses of the round. When the ratio pair starts, B is mostly
-  // silent from its gate 0 up to A's new gate 1 after A's switch, and A from
+  // silent from its gate 0, after three ticks so that the gate keeps data,
+  // up to A's new gate 1 after A's switch, and A from
   // just after its switch for two to three new gates, both inside their
   // TIMEOUT. Otherwise some channels pause somewhere between
   // now and a gate past the write, shorter or longer than TIMEOUT.
@@ -895,7 +914,8 @@ class kt_test_sweep extends kt_test_edge_cases;
     if (recipe) begin
       longint unsigned first = target + 3;
       longint unsigned span_old = next.span(recipe_a);
-      longint unsigned b_from = first + 60 + below(span_old - 200);
+      longint unsigned sample = longint'(next.ch[recipe_a].sample);
+      longint unsigned b_from = first + 3 * sample + 60 + below(span_old - 3 * sample - 160);
       longint unsigned b_to;
       longint unsigned a_from;
       longint unsigned a_to;
