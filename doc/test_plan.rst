@@ -413,7 +413,8 @@ sweep_moves                    random rounds of commits that move followers whos
                                opening tick to before A's closing arm (or stop), its closing
                                one at most B's TIMEOUT and 2 * FE_LATENCY + 12 after A's
                                closing arm, every time interval within (S + TIMEOUT) * 2^16;
-                               +SWEEP_ROUNDS=n sets the rounds (10 by default)
+                               +SWEEP_ROUNDS=n sets the rounds (10 by default; 60 rounds
+                               run about 6.6 million cycles, two minutes in the simulator)
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
