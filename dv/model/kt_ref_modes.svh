@@ -306,15 +306,18 @@
     endfunction
 
     // Class of a B record against L. While L is not a tick of A's own
-    // schedule, every tick of A's schedule is after it.
-    function int classify(bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick, bit active_interval);
+    // schedule, every tick of A's schedule is after it. A newer epoch is
+    // ahead only as A's active epoch, because a B that moved onto A's
+    // schedule under an older commit still carries tick_channel A.
+    function int classify(bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick, bit active_interval,
+                          bit [31:0] active_epoch);
       bit [TICK_W-1:0] distance = tick - latest;
       bit own = latest_channel == a_index;
       bit after = !own || (distance != 0 && !distance[TICK_W-1]);
       int age = $signed(b_epoch - epoch);
       if (tick_channel != a_index) return TICK_OTHER;
       if (own && age == 0 && tick == latest) return TICK_CURRENT;
-      if (after && ((age == 0 && loaded) || (age > 0 && active_interval))) return TICK_AHEAD;
+      if (after && ((age == 0 && loaded) || (age > 0 && active_interval && b_epoch == active_epoch))) return TICK_AHEAD;
       return TICK_OTHER;
     endfunction
 
@@ -324,9 +327,9 @@
     // A's switch record, while the loaded settings still name the old one.
     function void b_record(bit stamp, bit trig, bit late, bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick,
                            bit fall, bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
-                           bit previous_fall, bit active_interval, bit moved = 1'b0);
+                           bit previous_fall, bit active_interval, bit [31:0] active_epoch, bit moved = 1'b0);
       bit measuring = loaded && waiting;
-      position = classify(b_epoch, tick_channel, tick, active_interval);
+      position = classify(b_epoch, tick_channel, tick, active_interval, active_epoch);
       past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
       paired = 1'b0;
       ambiguous = 1'b0;
@@ -385,7 +388,7 @@
                                      bit [TICK_W-1:0] tick, bit fall, bit [63:0] ts, bit [47:0] count,
                                      bit have_previous, bit [47:0] previous_count, bit previous_fall);
       bit measuring = loaded && waiting;
-      position = classify(b_epoch, tick_channel, tick, 1'b0);
+      position = classify(b_epoch, tick_channel, tick, 1'b0, epoch);
       past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
       paired = 1'b0;
       ambiguous = 1'b0;

@@ -679,7 +679,7 @@ package kt_ref_pkg;
       int partner;
       if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
         return 1'b0;
-      if (pending.settings[index][S_CFG][6]) return !move_calibrates(cycle);
+      if (pending.settings[index][S_CFG][6]) return !move_calibrates(cycle) && !wait_calibrates(cycle);
       if (!follows_partner()) return 1'b0;
       partner = cfg_partner(active);
       return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
@@ -731,6 +731,24 @@ package kt_ref_pkg;
       int source = move_source();
       if (source < 0 || cycle <= model.channels[cfg_partner(active)].own_end) return 1'b0;
       return model.channels[source].running && !model.channels[source].follows_partner();
+    endfunction
+
+    // A channel that waits to join its new partner while its old partner
+    // keeps its own schedule calibrates as usual once the schedule it is to
+    // take is the own schedule of a running channel. The span rule then
+    // holds on both schedules (wait_span_clear).
+    function bit wait_calibrates(longint unsigned cycle);
+      kt_ref_channel old_partner;
+      int source = move_plan();
+      if (source < 0 || moved()) return 1'b0;
+      old_partner = model.channels[cfg_partner(active)];
+      if (!old_partner.running || old_partner.follows_partner()) return 1'b0;
+      return model.channels[source].running && !model.channels[source].follows_partner();
+    endfunction
+
+    function bit wait_span_clear(longint unsigned cycle);
+      if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !wait_calibrates(cycle)) return 1'b1;
+      return model.channels[move_plan()].next_tick > cycle + 3 + longint'(model.fe_latency);
     endfunction
 
     // the channel whose ticks this one takes in the cycles ahead, -1 for its own
@@ -903,6 +921,7 @@ package kt_ref_pkg;
       if (trigger_waiting(cycle)) return 1'b0;
       if (joining(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
+      if (!wait_span_clear(cycle)) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -968,10 +987,19 @@ package kt_ref_pkg;
     // schedule switches at its first boundary tick in w + 2 or later, any
     // other in w + 2.
     function ch_regs_t active_at(longint unsigned cycle);
+      return pending_switched(cycle) ? pending.settings[index] : model.active_read(index, cycle);
+    endfunction
+
+    // epoch of that copy, the epoch of the commit that switched the channel
+    function bit [31:0] active_epoch_at(longint unsigned cycle);
+      return pending_switched(cycle) ? pending.epoch : model.active_epoch_read(index, cycle);
+    endfunction
+
+    // the pending commit will have switched the channel by this cycle
+    function bit pending_switched(longint unsigned cycle);
       longint unsigned switch_cycle;
       longint unsigned gate_span = longint'(active[S_GATE]) * longint'(active[S_SAMPLE]);
-      if (pending == null || pending_acted || (running && pending.settings[index][S_CFG][6]))
-        return model.active_read(index, cycle);
+      if (pending == null || pending_acted || (running && pending.settings[index][S_CFG][6])) return 1'b0;
       switch_cycle = pending.write_cycle + 2;
       if (running && cfg_enable(pending.settings[index]) && !follows_partner()) begin
         if (first_tick) switch_cycle = next_tick;
@@ -979,7 +1007,7 @@ package kt_ref_pkg;
                                        longint'(active[S_SAMPLE]);
         while (switch_cycle < pending.write_cycle + 2) switch_cycle += gate_span;
       end
-      return cycle > switch_cycle ? pending.settings[index] : model.active_read(index, cycle);
+      return cycle > switch_cycle;
     endfunction
 
     // copy a commit's settings into the schedule
@@ -990,7 +1018,7 @@ package kt_ref_pkg;
         model.count_reach("ti_partner_moved_rearm_out");
       active = commit.settings[index];
       epoch  = commit.epoch;
-      model.set_active(index, active, cycle + 1);
+      model.set_active(index, active, cycle + 1, epoch);
     endfunction
 
     function void push_token(kt_ref_commit commit, bit stop, longint unsigned cycle);
@@ -2069,6 +2097,8 @@ package kt_ref_pkg;
     ch_regs_t shadow[NUM_CH];
     ch_regs_t active_now[NUM_CH];
     ch_regs_t active_old[NUM_CH];
+    bit [31:0] active_epoch_now[NUM_CH];
+    bit [31:0] active_epoch_old[NUM_CH];
     longint unsigned active_from[NUM_CH];
     bit [31:0] ftb_active_now[NUM_CH];
     bit [31:0] ftb_active_old[NUM_CH];
@@ -2173,6 +2203,8 @@ package kt_ref_pkg;
         shadow[ch] = channels[ch].active;
         active_now[ch] = channels[ch].active;
         active_old[ch] = channels[ch].active;
+        active_epoch_now[ch] = channels[ch].epoch;
+        active_epoch_old[ch] = channels[ch].epoch;
         active_from[ch] = 0;
         ftb_active_now[ch] = GLOBAL_RESET[G_FTB];
         ftb_active_old[ch] = GLOBAL_RESET[G_FTB];
@@ -2454,7 +2486,8 @@ package kt_ref_pkg;
         moved = sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) != b;
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
                       record.tag.tick, record.tag.fall, record.ts, record.count, record.have_previous,
-                      record.previous_count, record.previous_fall, active, moved);
+                      record.previous_count, record.previous_fall, active,
+                      sequencer.active_epoch_at(record.cycle + RECORD_TO_SEQ), moved);
         if (moved && rule.waiting && rule.rearm) count_reach("ti_new_partner_ahead");
         else if (moved && rule.waiting) count_reach("ti_new_partner_ignored");
         if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
@@ -2577,7 +2610,9 @@ package kt_ref_pkg;
     endfunction
 
     // settings the schedule switched to, readable from the given cycle
-    function void set_active(int ch, ch_regs_t regs, longint unsigned from);
+    function void set_active(int ch, ch_regs_t regs, longint unsigned from, bit [31:0] epoch);
+      active_epoch_old[ch] = active_epoch_read(ch, from - 1);
+      active_epoch_now[ch] = epoch;
       active_old[ch] = active_read(ch, from - 1);
       ftb_active_old[ch] = ftb_active_read(ch, from - 1);
       active_now[ch] = regs;
@@ -2587,6 +2622,10 @@ package kt_ref_pkg;
 
     function ch_regs_t active_read(int ch, longint unsigned cycle);
       return cycle >= active_from[ch] ? active_now[ch] : active_old[ch];
+    endfunction
+
+    function bit [31:0] active_epoch_read(int ch, longint unsigned cycle);
+      return cycle >= active_from[ch] ? active_epoch_now[ch] : active_epoch_old[ch];
     endfunction
 
     function bit [31:0] ftb_active_read(int ch, longint unsigned cycle);
@@ -3038,8 +3077,10 @@ package kt_ref_pkg;
           if (ratio_kept[a].size() > 2 && ratio_third_drop[a] == NEVER) ratio_third_drop[a] = record.key + 1;
         end
 
-        // A token carries no tick, so it leaves the note unknown and says
-        // nothing of the schedule B follows.
+        // A kept gate notes the tick of B's record just before the one that
+        // closed it, not where its span began, so that gates of 2^27 ticks
+        // and more still compare. A token carries no tick, so it leaves the
+        // note unknown and says nothing of the schedule B follows.
         if (record.position) begin
           bit same_epoch = ratio_position_known[a] && record.position_epoch == ratio_position_epoch[a];
           if (!same_epoch) begin
@@ -3048,7 +3089,7 @@ package kt_ref_pkg;
           end
           if (record.position_token) begin
             ratio_note_known[a] = 1'b0;
-          end else if (record.position_boundary || record.position_switch) begin
+          end else begin
             ratio_note_known[a] = 1'b1;
             ratio_note_tick[a] = record.position_tick;
             ratio_note_channel[a] = record.position_tick_channel;

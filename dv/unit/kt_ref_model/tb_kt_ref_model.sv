@@ -456,9 +456,9 @@ module tb_kt_ref_model;
   task automatic b_step(kt_ref_interval sequencer, string what, bit trig, bit late, bit [31:0] epoch, int owner,
                         bit [TICK_W-1:0] tick, longint unsigned cycle, bit [47:0] count, bit [47:0] previous,
                         bit paired, bit rearm, bit ambiguous = 1'b0, bit previous_fall = 1'b0,
-                        bit moved = 1'b0);
+                        bit moved = 1'b0, bit [31:0] active_epoch = epoch);
     sequencer.b_record(1'b1, trig, late, epoch, owner, tick, 1'b0, 64'(cycle) << 16, count, 1'b1, previous,
-                       previous_fall, 1'b1, moved);
+                       previous_fall, 1'b1, active_epoch, moved);
     checks++;
     if (sequencer.paired !== paired || sequencer.rearm !== rearm || sequencer.ambiguous !== ambiguous) begin
       errors++;
@@ -534,11 +534,11 @@ module tb_kt_ref_model;
     sequencer.a_tick(1'b1, 1'b0, 32'd5, 32'd0, 64'd1900 << 16, 1'b1, 20, TICK_W'(50), 0);
     b_step(sequencer, "B numbered by another channel", 1'b0, 1'b0, 32'd5, 2, 50, 1905, 48'd23, 48'd22, 1'b0, 1'b0);
     sequencer.b_record(1'b0, 1'b0, 1'b0, 32'd5, 0, TICK_W'(49), 1'b0, 64'd1908 << 16, 48'd23, 1'b1, 48'd23, 1'b0,
-                       1'b1);
+                       1'b1, 32'd5);
     b_step(sequencer, "B after an empty record of an older tick", 1'b0, 1'b0, 32'd5, 0, 50, 1909, 48'd23, 48'd23,
            1'b0, 1'b1);
     sequencer.b_record(1'b0, 1'b1, 1'b0, 32'd5, 0, TICK_W'(50), 1'b0, 64'd1910 << 16, 48'd23, 1'b1, 48'd23, 1'b0,
-                       1'b1);
+                       1'b1, 32'd5);
     b_step(sequencer, "B after its empty record", 1'b1, 1'b0, 32'd5, 0, 50, 1930, 48'd24, 48'd23, 1'b0, 1'b0);
     sequencer.a_tick(1'b0, 1'b0, 32'd5, 32'd0, 64'd2000 << 16, 1'b1, 20, TICK_W'(51), 0);
     b_step(sequencer, "B after A's timeout", 1'b0, 1'b0, 32'd5, 0, 51, 2005, 48'd25, 48'd24, 1'b0, 1'b0);
@@ -578,6 +578,8 @@ module tb_kt_ref_model;
            48'd81, 48'd80, 1'b0, 1'b0);
     b_step(sequencer, "B switched first while L is another channel's tick", 1'b0, 1'b0, 32'd11, 0, 5, 2820, 48'd82,
            48'd81, 1'b0, 1'b1);
+    b_step(sequencer, "B of a newer epoch that did not switch A", 1'b0, 1'b0, 32'd11, 0, 6, 2830, 48'd83, 48'd82, 1'b0,
+           1'b0, 1'b0, 1'b0, 1'b0, 32'd12);
 
     // A's switch moved the pair from channel 1 to channel 2 (epoch 12 to 13)
     // and A's switch record is still to come
@@ -585,6 +587,9 @@ module tb_kt_ref_model;
     b_step(sequencer, "new partner ahead past the threshold", 1'b0, 1'b0, 32'd13, 0, 91, 3030, 48'd90, 48'd89, 1'b0,
            1'b1, 1'b0, 1'b0, 1'b1);
     still_waiting(sequencer, "new partner ahead past the threshold");
+    b_step(sequencer, "new partner of a newer epoch that did not switch A", 1'b0, 1'b0, 32'd13, 0, 91, 3031, 48'd90,
+           48'd89, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 32'd14);
+    still_waiting(sequencer, "new partner of a newer epoch that did not switch A");
     b_step(sequencer, "new partner of another tick channel past the threshold", 1'b0, 1'b0, 32'd12, 2, 90, 3032,
            48'd91, 48'd90, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
     b_step(sequencer, "new partner current past the threshold", 1'b1, 1'b0, 32'd12, 0, 90, 3034, 48'd92, 48'd91,
@@ -596,7 +601,7 @@ module tb_kt_ref_model;
              1'b0, 1'b0);
     sequencer.a_tick(1'b1, 1'b0, 32'd12, 32'd0, 64'd3100 << 16, 1'b1, 20, TICK_W'(91), 0);
     sequencer.b_record(1'b0, 1'b0, 1'b0, 32'd12, 0, TICK_W'(91), 1'b0, 64'd3105 << 16, 48'd92, 1'b1, 48'd92, 1'b0,
-                       1'b1, 1'b1);
+                       1'b1, 32'd12, 1'b1);
     still_waiting(sequencer, "new partner empty current");
     old_step(sequencer, "old partner of an older tick past the threshold", 1'b1, 1'b1, 32'd12, 0, 90, 3125, 48'd42,
              48'd41, 1'b0, 1'b0, 1'b1);
