@@ -2484,6 +2484,9 @@ package kt_ref_pkg;
         // the same result, because in the window neither record changes what
         // the other one does.
         moved = sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) != b;
+        if (active && record.stamp && record.tag.tick_channel == a && $signed(record.tag.epoch - rule.epoch) > 0 &&
+            record.tag.epoch != sequencer.active_epoch_at(record.cycle + RECORD_TO_SEQ))
+          count_reach("ti_newer_epoch_not_active");
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
                       record.tag.tick, record.tag.fall, record.ts, record.count, record.have_previous,
                       record.previous_count, record.previous_fall, active,

@@ -53,6 +53,10 @@ class kt_ring_check;
   // gate results as the result ring held them, per channel
   kt_result_t     ring_results[NUM_CH][$];
 
+  // stream records as the ring held them, kept on request
+  bit             keep_stream;
+  srec_t          stream_seen[$];
+
   function new(kt_env env);
     this.env = env;
     for (int r = 0; r < 2; r++) rings[r] = new(r);
@@ -130,6 +134,7 @@ class kt_ring_check;
       if (r == 0) begin
         for (int b = 0; b < SREC_BYTES; b++) rec16[8*b +: 8] = env.memory.byte_at(addr + b);
         env.model.stream.check_record(rec16, state.records);
+        if (keep_stream) stream_seen.push_back(srec_unpack(rec16));
         if (srec_unpack(rec16).kind == SREC_OVERFLOW) begin
           state.overflow_records++;
           state.overflow_lost += longint'(srec_unpack(rec16).count);

@@ -10,6 +10,8 @@ package kt_tb_pkg;
   import kt_ref_pkg::kt_ref_stats;
   import kt_ref_pkg::srec_unpack;
   import kt_ref_pkg::SREC_OVERFLOW;
+  import kt_ref_pkg::SREC_MARKER;
+  import kt_ref_pkg::srec_t;
   import kt_ref_pkg::mode_values_t;
   import kt_ref_pkg::kt_ref_modes;
   import kt_ref_pkg::kt_ref_replay;

@@ -21,7 +21,7 @@ class kt_test_move_cases extends kt_test_edge_cases;
   endfunction
 
   function longint unsigned budget();
-    return 400_000;
+    return scenario == "switch_wait_cal" || scenario == "mode_interval_moved_epoch" ? 600_000 : 400_000;
   endfunction
 
   task body();
@@ -34,6 +34,8 @@ class kt_test_move_cases extends kt_test_edge_cases;
       "switch_move_stop": move_stop();
       "switch_move_join": move_join(1'b0);
       "switch_move_cal": move_join(1'b1);
+      "switch_wait_cal": wait_calibration();
+      "mode_interval_moved_epoch": moved_epoch();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
   endtask
@@ -283,6 +285,226 @@ class kt_test_move_cases extends kt_test_edge_cases;
     expect_all_out(4'b1111, "follower moved from a joining partner");
   endtask
 
+  // Channel 0 on its own schedule (S = 960, G = 10) with channel 1 following
+  // it, and channel 3 on its own (S = 2,000, G = 60), with a calibration run
+  // collecting on channel 1. A COMMIT 0xB just after a boundary of channel 3
+  // keeps channel 0 running and makes channel 1 follow channel 3. Channel 1
+  // never moves, and it waits some 120,000 cycles for channel 3's switching
+  // boundary, taking calibration arms clear of the ticks of both schedules.
+  task wait_calibration();
+    localparam int unsigned OLD_SAMPLE = 960;
+    localparam int unsigned OLD_GATE = 10;
+    localparam int unsigned NEW_GATE = 60;
+    longint unsigned span = 4 + longint'(env.cfg.fe_latency);
+    longint unsigned started;
+    longint unsigned boundary;
+    longint unsigned switch_at;
+    longint unsigned anchor;
+    longint unsigned first_missed;
+    longint unsigned w;
+    int unsigned want_cycles = 0;
+    int unsigned during = 0;
+    int unsigned misplaced = 0;
+    int unsigned ticks;
+    int unsigned missed;
+    bit ok;
+    setup_rings();
+    env.continuity_strict = 1'b0;
+    signal(0, 10.2e6, 1.0e-6, 3.0);
+    signal(1, 9.9e6, -1.0e-6, 3.0);
+    signal(3, 10.0e6, 2.0e-6, 3.0);
+
+    // a run on channel 1 while channel 0 is still stopped
+    env.settings[1] = recip(1, OLD_SAMPLE, OLD_GATE, 9.9e6, MOVE_TIMEOUT);
+    env.settings[3] = recip(3, FAR_SAMPLE, NEW_GATE, 10.0e6, MOVE_TIMEOUT);
+    start_named(4'b1010, ok);
+    if (!ok) return;
+    background_calibration(14, 300, 600_000);
+    started = env.sys.cycle;
+    while (!env.model.calib.want(1, env.sys.cycle - 1) && env.sys.cycle < started + 5_000) env.wait_cycles(1);
+    env.check(env.model.calib.want(1, env.sys.cycle - 1), "reached: a calibration run wants channel 1");
+
+    // channel 1 joins channel 0 as channel 0 starts
+    env.settings[0] = recip(0, OLD_SAMPLE, OLD_GATE, 10.2e6, MOVE_TIMEOUT);
+    env.settings[1].arm_source = 1'b1;
+    env.settings[1].partner = 2'd0;
+    start_named(4'b0011, ok);
+    if (!ok) return;
+    env.check(env.model.channels[1].follows_partner(), "channel 1 follows channel 0 before the commit");
+
+    // commit just after a boundary of channel 3
+    env.settings[1].partner = 2'd3;
+    for (int ch = 0; ch < NUM_CH; ch++) env.set_channel(ch, env.settings[ch]);
+    boundary = next_boundary(3);
+    while (boundary < env.sys.cycle + 2 * write_latency + 20) boundary += longint'(FAR_SAMPLE * NEW_GATE);
+    commit_at(4'b1011, boundary + 40, ok, w);
+    if (!ok) return;
+    switch_at = boundary + longint'(FAR_SAMPLE * NEW_GATE);
+    env.note($sformatf("commit written in %0d, channel 3's boundary in %0d, switching boundary in %0d", w, boundary,
+                       switch_at));
+    env.check(w > boundary && w + 1_000 < boundary + longint'(FAR_SAMPLE),
+              $sformatf("reached: commit in %0d just after channel 3's boundary %0d", w, boundary));
+    while (env.sys.cycle < switch_at + 10) begin
+      @(negedge env.sys.clk);
+      if (env.sys.cycle > w + 2 && env.sys.cycle < switch_at && env.model.calib.want(1, env.sys.cycle - 1))
+        want_cycles++;
+    end
+    expect_done(4'b1011, w, switch_at - w + 200, "channel 1 waits for channel 3", ok);
+    if (!ok) return;
+    env.wait_cycles(3 * longint'(FAR_SAMPLE));
+
+    // on channel 0's ticks up to the join, which is on channel 3's switching boundary
+    anchor = env.model.channels[0].next_tick;
+    missed = ticks_missed(1, anchor, longint'(OLD_SAMPLE), w + 2, switch_at, ticks, first_missed);
+    env.check(!env.model.channels[1].moving() && env.model.channels[0].running,
+              "channel 0 kept running and channel 1 never moved");
+    env.check(missed == 0, $sformatf("channel 1 not armed on %0d of channel 0's %0d ticks in the wait, first in %0d",
+                                     missed, ticks, first_missed));
+    env.check(arm_from(1, switch_at) == switch_at && arm_from(3, switch_at) == switch_at,
+              $sformatf("channels 1 and 3 armed in %0d and %0d, channel 3's switching boundary in %0d",
+                        arm_from(1, switch_at), arm_from(3, switch_at), switch_at));
+
+    // calibration arms in the wait, in slots clear of both schedules
+    for (int i = 0; i < arm_log[1].size(); i++) begin
+      longint unsigned arm = arm_log[1][i];
+      longint unsigned old_distance;
+      longint unsigned new_distance;
+      if (!cal_log[1][i] || arm < w + 2 || arm >= switch_at) continue;
+      during++;
+      old_distance = (anchor - arm) % longint'(OLD_SAMPLE);
+      new_distance = (switch_at - arm) % longint'(FAR_SAMPLE);
+      if (arm % 8 != 0 || old_distance < span || new_distance < span) begin
+        misplaced++;
+        env.note($sformatf("calibration arm of channel 1 in %0d, %0d cycles before a tick of channel 0, %0d before one of channel 3",
+                           arm, old_distance, new_distance));
+      end
+    end
+    env.note($sformatf("%0d calibration arms of channel 1 in the wait from %0d to %0d, cal_want high in %0d cycles",
+                       during, w + 2, switch_at, want_cycles));
+    env.check(want_cycles > 0, "reached: a run wanted channel 1 in the wait");
+    env.check(during > 0, $sformatf("channel 1 took no calibration arm in the %0d cycles it waited for channel 3",
+                                    switch_at - w - 2));
+    env.check(misplaced == 0, $sformatf("%0d calibration arms of channel 1 outside a slot or with a tick in their span",
+                                        misplaced));
+    stop_and_drain(4'b1011, "follower waiting for a new partner");
+    expect_all_out(4'b1011, "follower waiting for a new partner");
+  endtask
+
+  // Channel 2 is a time interval A with B = channel 3 (epoch e), and channel
+  // 1 a streaming mode 0 follower of channel 0 (a newer epoch e'). A COMMIT
+  // 0xF stops channels 0 and 3, gives channel 2 partner 1, and makes channel
+  // 1 a non-streaming follower of channel 2, so channel 1 moves onto channel
+  // 2's schedule in w + 2 under e'. Both inputs fall silent before tick T -
+  // S, where T is channel 2's switching boundary, and come back after T with
+  // channel 1's edge first. Channel 1's stamp of T - S (e', tick_channel 2)
+  // then reaches kt_seq after A's switch in kt_timebase and before A's stamp
+  // of that tick. It must be of class other, so nothing re-arms channel 1
+  // under e' after its switch.
+  task moved_epoch();
+    localparam int unsigned SAMPLE = 480;
+    localparam int unsigned GATE = 4;
+    real hz = tick_hz(SAMPLE);
+    int unsigned offsets[1] = '{20};
+    int unsigned hazard_rounds = 0;
+    rings.keep_stream = 1'b1;
+    setup_rings();
+    env.continuity_strict = 1'b0;
+    foreach (offsets[round]) begin
+      longint unsigned boundary;
+      longint unsigned w;
+      bit [31:0] interval_epoch;
+      bit [31:0] follower_epoch;
+      bit [31:0] switch_epoch;
+      int unsigned hazards = env.model.reached("ti_newer_epoch_not_active");
+      int unsigned marker_at = 0;
+      int unsigned stale = 0;
+      kt_result_t list[$];
+      bit ok;
+
+      // the pair, then the follower under a newer epoch
+      signal(0, hz);
+      signal(1, 2.0 * hz);
+      signal(2, 2.0 * hz);
+      signal(3, 2.0 * hz);
+      interval_pair(2, 3, SAMPLE, GATE, hz, 150);
+      start_named(4'b1100, ok);
+      if (!ok) return;
+      interval_epoch = env.model.channels[2].epoch;
+      env.settings[0] = recip(0, SAMPLE, GATE, hz, SAMPLE + 20_000);
+      env.settings[1] = recip(1, SAMPLE, GATE, 2.0 * hz, SAMPLE + 20_000);
+      env.settings[1].arm_source = 1'b1;
+      env.settings[1].partner = 2'd0;
+      env.settings[1].stream = 1'b1;
+      start_named(4'b0011, ok);
+      if (!ok) return;
+      follower_epoch = env.model.channels[1].epoch;
+      align_input(2, 2, 30);
+      align_input(3, 2, 60);
+      env.wait_cycles(4 * SAMPLE * GATE);
+
+      // commit two ticks or more ahead of channel 2's boundary T
+      env.settings[0] = disabled(env.settings[0]);
+      env.settings[3] = disabled(env.settings[3]);
+      env.settings[2].partner = 2'd1;
+      env.settings[1].partner = 2'd2;
+      env.settings[1].stream = 1'b0;
+      for (int ch = 0; ch < NUM_CH; ch++) env.set_channel(ch, env.settings[ch]);
+      boundary = next_boundary(2);
+      while (boundary < env.sys.cycle + 2 * write_latency + 3 * SAMPLE) boundary += longint'(SAMPLE * GATE);
+      commit_at(4'b1111, boundary - 2 * SAMPLE - 100, ok, w);
+      if (!ok) return;
+
+      // both inputs silent over tick T - S, channel 1 back first
+      env.wait_until_cycle(boundary - SAMPLE - 20);
+      restart_input(1, real'(boundary + offsets[round]) + 0.5);
+      restart_input(2, real'(boundary + offsets[round] + 150) + 0.5);
+      env.wait_until_cycle(boundary + 2_000);
+      switch_epoch = env.model.channels[1].epoch;
+      env.check(env.model.channels[1].moving() == 1'b0 && switch_epoch != follower_epoch &&
+                env.model.channels[2].epoch == switch_epoch,
+                $sformatf("round %0d: channels 1 and 2 switched to epoch %0d in %0d", round, switch_epoch, boundary));
+      env.check(follower_epoch > interval_epoch, $sformatf("round %0d: follower epoch %0d newer than A's %0d",
+                                                           round, follower_epoch, interval_epoch));
+      signal(1, 2.0 * hz);
+      signal(2, 2.0 * hz);
+      align_input(2, 2, 30);
+      align_input(1, 2, 60);
+      env.wait_results(2, 2, 40_000, "time interval after the move");
+      stop_channels(4'b1111, 40_000);
+      env.wait_cycles(2_000);
+      rings.service_all();
+
+      // the stream after channel 1's marker of the switch
+      foreach (rings.stream_seen[i]) begin
+        srec_t record = rings.stream_seen[i];
+        if (record.channel != 1) continue;
+        if (record.kind == SREC_MARKER && record.epoch == switch_epoch[7:0]) marker_at = i + 1;
+        else if (marker_at != 0 && record.epoch == follower_epoch[7:0]) stale++;
+      end
+      rings.stream_seen.delete();
+      env.check(marker_at != 0, $sformatf("round %0d: channel 1's marker of epoch %0d in the stream", round,
+                                          switch_epoch));
+      env.check(stale == 0, $sformatf("round %0d: %0d records of channel 1 with epoch %0d after its epoch %0d marker",
+                                      round, stale, follower_epoch, switch_epoch));
+
+      // channel 2's first time interval gate of the new epoch
+      read_epoch(2, switch_epoch, list);
+      env.check(list.size() > 0, $sformatf("round %0d: channel 2 has results of epoch %0d", round, switch_epoch));
+      if (list.size() > 0)
+        env.check(!list[0].header.flags.ambiguous,
+                  $sformatf("round %0d: channel 2's first gate of epoch %0d flagged ambiguous (flags 0x%03h)", round,
+                            switch_epoch, list[0].header.flags));
+
+      env.note($sformatf("round %0d: T = %0d, channel 1 back at T + %0d, %0d stamps of epoch %0d met A's active epoch %0d",
+                         round, boundary, offsets[round], env.model.reached("ti_newer_epoch_not_active") - hazards,
+                         follower_epoch, switch_epoch));
+      if (env.model.reached("ti_newer_epoch_not_active") > hazards) hazard_rounds++;
+    end
+    env.note($sformatf("rounds that reached the hazard: %0d of %0d", hazard_rounds, $size(offsets)));
+    env.check(hazard_rounds > 0, "reached: a moved follower's stamp of an older commit met A's new epoch");
+    env.check(check_interval(2, "moved follower's old epoch") > 0, "time interval results compared");
+  endtask
+
   // No calibration arm of channel 1 from w + 2 up to the move, and after it
   // calibration arms in slots whose spans hold no tick of channel 3.
   task check_move_calibration(longint unsigned w, longint unsigned move_at, longint unsigned switch_at,
@@ -318,7 +540,8 @@ endclass
 class kt_test_list_move;
   static function kt_test create(string name, kt_env env);
     case (name)
-      "switch_move_stop", "switch_move_join", "switch_move_cal": begin
+      "switch_move_stop", "switch_move_join", "switch_move_cal", "switch_wait_cal",
+          "mode_interval_moved_epoch": begin
         kt_test_move_cases test = new(env, name);
         return test;
       end
