@@ -69,7 +69,9 @@ kt_fin_budget   kt_fin under the jobs of the design review R6-2 input: four regr
                 channels, each with one flagged gate and one block closed early per 960
                 cycles, boundary stamps deferred, for 40 windows; no job meets a full queue
 kt_ram          RAM wrappers and the reset synchronizer
-kt_ref_model    the reference model's own arithmetic against hand-worked cases
+kt_ref_model    the reference model's own arithmetic against hand-worked cases, including
+                time interval classes of a B record whose epoch is newer than A's loaded
+                one but not A's active one (class other)
 kt_ref_stream   the model's stream merge (ties, markers, the 2^64 wrap), its ring check
                 against every kind of faulty ring, the mode values and the statistics
                 block rules, all against hand-worked cases
@@ -399,6 +401,18 @@ switch_move_cal                the join form with a calibration run collecting o
                                no calibration arm from w + 2 up to the join, and after it
                                calibration arms in slots whose spans hold no tick of channel
                                3, while the switch arm still goes out on 3's boundary
+switch_wait_cal                channel 1 follows channel 0 (S = 960, G = 10) and a commit      R10-18
+                               just after a boundary of channel 3 (S = 2,000, G = 60) makes
+                               it follow 3 while 0 runs on, with a calibration run on 1; 1
+                               must take calibration arms in the wait, in slots whose spans
+                               hold no tick of 0 or 3, and join on 3's switching boundary
+mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, which moved     R10-18
+                               onto 2's schedule under an older epoch; with both inputs
+                               silent over tick T - S, 1's stamp of that tick reaches kt_seq
+                               after A's switch and before A's own; it must be of class
+                               other, so no re-arm, no old-epoch record of 1 after its
+                               marker and no ambiguous first gate of 2 (the round must reach
+                               the case, counted by the model)
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
@@ -838,6 +852,10 @@ Cases still open
 
 These cases are fixed in the specification and have no passing test yet.
 
+* The ratio note of a kept B gate is the tick of B's record just before the
+  record that closed the gate, so gates of 2^27 ticks or more pair. Such a
+  gate takes over 1,000 s of simulated time at the top level, so the kt_seq
+  unit testbench covers it, and the top-level tests check the short gates.
 * The regression sums at the largest gate's widths are checked in the kt_lsq
   unit testbench (accumulators driven to their top values), not at the top
   level, where a gate of 2^30 samples would take 1,000 s of simulated time.
