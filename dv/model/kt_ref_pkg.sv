@@ -734,7 +734,7 @@ package kt_ref_pkg;
     endfunction
 
     // A channel that waits to join its new partner while its old partner
-    // keeps its own schedule calibrates as usual once the schedule it is to
+    // keeps its own schedule under the commit calibrates as usual once the schedule it is to
     // take is the own schedule of a running channel. The span rule then
     // holds on both schedules (wait_span_clear).
     function bit wait_calibrates(longint unsigned cycle);
@@ -743,6 +743,11 @@ package kt_ref_pkg;
       if (source < 0 || moved()) return 1'b0;
       old_partner = model.channels[cfg_partner(active)];
       if (!old_partner.running || old_partner.follows_partner()) return 1'b0;
+
+      // an old partner that this commit stops or makes join a third channel moves the channel later
+      if (pending.mask[old_partner.index] &&
+          (!cfg_enable(pending.settings[old_partner.index]) || pending.settings[old_partner.index][S_CFG][6]))
+        return 1'b0;
       return model.channels[source].running && !model.channels[source].follows_partner();
     endfunction
 
