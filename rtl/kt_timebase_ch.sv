@@ -246,12 +246,17 @@ module kt_timebase_ch
   logic                             last_cal_q;
 
   // timeout and disarm
+  logic                             setting_low_zero_q;
+  logic                             setting_high_zero_q;
   logic           [  TIMEOUT_W-1:0] timeout_left_q;
   logic           [  TIMEOUT_W-1:0] timeout_left_d;
+  logic           [  TIMEOUT_W-1:0] timeout_left;
   logic                             timeout_low_zero_q;
   logic                             timeout_low_zero_d;
+  logic                             timeout_low_zero;
   logic                             timeout_high_zero_q;
   logic                             timeout_high_zero_d;
+  logic                             timeout_high_zero;
   logic                             timeout_running;
   logic                             timeout_due;
   logic                             disarm_req_q;
@@ -655,8 +660,8 @@ module kt_timebase_ch
   // answered in the cycle before, so the disarm is withheld. Note that this puts a
   // combinational path from response_i to disarm_o. A calibration arm is disarmed in the
   // cycle after it and never times out.
-  assign timeout_due = busy && timeout_high_zero_q &&
-                       timeout_left_q[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
+  assign timeout_due = busy && timeout_high_zero &&
+                       timeout_left[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
   assign disarm = disarm_req_q && outstanding && !disarmed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -744,29 +749,29 @@ module kt_timebase_ch
   // The timeout counter steps in two halves, with a flop for each half being zero, so the
   // borrow into the upper half and the stop at zero come from flops. Synthesis merges a split
   // chain back into one unless its carry comes from a flop.
-  assign timeout_running = !(timeout_low_zero_q && timeout_high_zero_q);
+  //
+  // The count is loaded a cycle late, because a load select behind the arm decision missed the
+  // clock. In the cycle after an arm it is taken from the settings (zero after a calibration
+  // arm), whose zero flags are kept in flops, and the register holds it from the cycle after.
+  // No arm can go out in that cycle, so no load is lost.
+  assign timeout_left      = arm_q ? (cal_q ? '0 : timeout_q) : timeout_left_q;
+  assign timeout_low_zero  = arm_q ? cal_q || setting_low_zero_q : timeout_low_zero_q;
+  assign timeout_high_zero = arm_q ? cal_q || setting_high_zero_q : timeout_high_zero_q;
+  assign timeout_running   = !(timeout_low_zero && timeout_high_zero);
 
   always_comb begin
-    timeout_left_d      = timeout_left_q;
-    timeout_low_zero_d  = timeout_low_zero_q;
-    timeout_high_zero_d = timeout_high_zero_q;
+    timeout_left_d      = timeout_left;
+    timeout_low_zero_d  = timeout_low_zero;
+    timeout_high_zero_d = timeout_high_zero;
 
-    if (arm_go || trig_go) begin
-      timeout_left_d      = timeout_d;
-      timeout_low_zero_d  = timeout_d[TIMEOUT_LOW_W-1:0] == '0;
-      timeout_high_zero_d = timeout_d[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0;
-    end else if (cal_go) begin
-      timeout_left_d      = '0;
-      timeout_low_zero_d  = 1'b1;
-      timeout_high_zero_d = 1'b1;
-    end else if (timeout_running) begin
+    if (timeout_running) begin
       timeout_left_d = {
-        timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] - TIMEOUT_HIGH_W'(timeout_low_zero_q),
-        timeout_left_q[TIMEOUT_LOW_W-1:0] - 1'b1
+        timeout_left[TIMEOUT_W-1:TIMEOUT_LOW_W] - TIMEOUT_HIGH_W'(timeout_low_zero),
+        timeout_left[TIMEOUT_LOW_W-1:0] - 1'b1
       };
-      timeout_low_zero_d = timeout_left_q[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
-      timeout_high_zero_d = timeout_high_zero_q
-          || (timeout_low_zero_q && timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] == TIMEOUT_HIGH_W'(1));
+      timeout_low_zero_d = timeout_left[TIMEOUT_LOW_W-1:0] == TIMEOUT_LOW_W'(1);
+      timeout_high_zero_d = timeout_high_zero
+          || (timeout_low_zero && timeout_left[TIMEOUT_W-1:TIMEOUT_LOW_W] == TIMEOUT_HIGH_W'(1));
     end
   end
 
@@ -775,6 +780,8 @@ module kt_timebase_ch
     if (!rst_ni) begin
       outstanding_q       <= 1'b0;
       since_arm_q         <= REARM_DONE;
+      setting_low_zero_q  <= 1'b1;
+      setting_high_zero_q <= 1'b1;
       timeout_left_q      <= '0;
       timeout_low_zero_q  <= 1'b1;
       timeout_high_zero_q <= 1'b1;
@@ -789,6 +796,11 @@ module kt_timebase_ch
         last_cal_q  <= cal_q;
       end else if (since_arm_q != REARM_DONE) begin
         since_arm_q <= since_arm_q + 1'b1;
+      end
+
+      if (load_now) begin
+        setting_low_zero_q  <= shadow_cfg_i.timeout[TIMEOUT_LOW_W-1:0] == '0;
+        setting_high_zero_q <= shadow_cfg_i.timeout[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0;
       end
 
       timeout_left_q      <= timeout_left_d;
@@ -873,6 +885,21 @@ module kt_timebase_ch
 
   logic moved_gate_free;
   assign moved_gate_free = trig_go || (moved && !load_now);
+
+  // the timeout counter as one register loaded in the arm cycle
+  logic [TIMEOUT_W-1:0] timeout_plain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_plain_q <= '0;
+    end else if (arm_go || trig_go) begin
+      timeout_plain_q <= timeout_d;
+    end else if (cal_go) begin
+      timeout_plain_q <= '0;
+    end else if (timeout_plain_q != '0) begin
+      timeout_plain_q <= timeout_plain_q - 1'b1;
+    end
+  end
 `endif
 
   // arming
@@ -913,12 +940,16 @@ module kt_timebase_ch
       gate_idx_on_boundary,
       tick_next_q && boundary_next_q && !start_now && !switch_tick |-> gate_idx_d == gate_idx_plain)
   `KT_ASSERT(timeout_low_zero_tracks,
-             timeout_low_zero_q == (timeout_left_q[TIMEOUT_LOW_W-1:0] == '0))
+             timeout_low_zero == (timeout_left[TIMEOUT_LOW_W-1:0] == '0))
   `KT_ASSERT(timeout_high_zero_tracks,
-             timeout_high_zero_q == (timeout_left_q[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0))
-  `KT_ASSERT(
-      timeout_step,
-      timeout_running && !arm_go && !trig_go && !cal_go |-> timeout_left_d == timeout_left_q - 1'b1)
+             timeout_high_zero == (timeout_left[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0))
+  `KT_ASSERT(setting_low_zero_tracks,
+             setting_low_zero_q == (timeout_q[TIMEOUT_LOW_W-1:0] == '0))
+  `KT_ASSERT(setting_high_zero_tracks,
+             setting_high_zero_q == (timeout_q[TIMEOUT_W-1:TIMEOUT_LOW_W] == '0))
+  `KT_ASSERT(timeout_step, timeout_running |-> timeout_left_d == timeout_left - 1'b1)
+  `KT_ASSERT(timeout_stop, !timeout_running |-> timeout_left_d == '0)
+  `KT_ASSERT(timeout_matches_plain, timeout_left == timeout_plain_q)
   `KT_ASSERT_NEVER(no_trigger_in_cal_arm,
                    trig_valid_i && triggered && (cal_q || (last_cal_q && outstanding_q)))
   `KT_ASSERT(no_tick_in_cal_span,
