@@ -501,7 +501,9 @@ calibration arm in slot a when all of these hold:
   that commit or later, the new partner (on a leave, the third channel)
   follows the own schedule of a channel that runs by the active settings of
   cycle a - 1, and no tick of that schedule falls in the span. The switch
-  falls on one of those ticks;
+  falls on one of those ticks. The lower-numbered follower of a crosswise
+  swap switches on a boundary tick of the schedule it follows, which the
+  next rule keeps clear, so it is not held by this one;
 * no tick of the schedule the channel follows falls in the span (a stopped
   channel has none);
 * when the channel takes triggered arms (its *triggered role*, below),
