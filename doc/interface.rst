@@ -1402,7 +1402,13 @@ closing tick, or the record with which B leaves A's schedule (above). It
 comes once B's arm of that tick or B's switch arm has been answered, or as
 B's stop token right behind B's outstanding arm. Such an arm can wait behind
 one outstanding arm, which B's TIMEOUT ends, and one calibration arm, and
-B's TIMEOUT ends its own wait too. For example, with A and B stopped by one
+B's TIMEOUT ends its own wait too. When the commit stops A and moves B
+(Switches of paired channels), B's gate stays open across the move, so A's
+partial job takes no B gate and leaves on B's first record on its new
+schedule, up to one tick of that schedule and B's TIMEOUT after the stop.
+When B's new partner starts with the commit instead, B joins it in w + 3,
+and its switch stamp closes B's gate, flagged short, for A's partial job to
+take. For example, with A and B stopped by one
 commit, A's partial job leaves when B's stop token has arrived, whichever of
 the two stop tokens comes first and whether or not B's last gate matched,
 and its reservation comes back when the result leaves kt_fin.
