@@ -899,6 +899,12 @@ that within the budget, so B of a time interval pair never streams. For
 example, with channel 0 in time interval mode and partner 1, a commit of
 M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
+STREAM reads the shadow settings only. A channel that moves (Switches of
+paired channels) keeps its old mode and stream bit on its new partner's
+schedule until its join, and STREAM does not check that pair of settings.
+A streaming pulse width channel that moves onto a schedule with S below
+288 can therefore stream above the budget until its join.
+
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
 entries per named channel, copies the global shadows to their active copies
