@@ -1444,12 +1444,17 @@ Class      Record of B
 =========  ===================================================================================
 current    epoch equal to A's loaded epoch, tick_channel A and tick equal to L
 ahead      tick_channel A and tick after L, with an epoch equal to A's loaded epoch while A's
-           loaded mode is time interval, or newer while A's active mode is time interval (B
-           switched first)
-other      every other record: an older tick, another tick_channel, an older epoch, A's
-           loaded epoch while A's loaded mode is not time interval, or a newer epoch while
-           A's active mode is not time interval
+           loaded mode is time interval, or equal to A's active epoch, when that is newer,
+           while A's active mode is time interval (B switched first)
+other      every other record: an older tick, another tick_channel, an epoch that is neither
+           A's loaded nor A's active epoch, A's loaded epoch while A's loaded mode is not time
+           interval, or A's active epoch while A's active mode is not time interval
 =========  ===================================================================================
+
+A's active epoch is the epoch of the commit that last switched A in kt_timebase. For
+example, a follower that moved onto A's schedule under an older commit (Switches of paired
+channels) can carry an epoch newer than A's loaded one that is still not A's active epoch,
+and its records are of class other.
 
 A's active mode is A's active copy in the cycle A's sequencer takes the
 record, a disabled A counting as not time interval. It changes at A's switch

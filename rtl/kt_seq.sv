@@ -17,6 +17,9 @@ module kt_seq
   input  logic           [    NUM_CH-1:0]              stamp_valid_i,
   input  kt_stamp_t      [    NUM_CH-1:0]              stamp_i,
   input  kt_ch_cfg_t     [    NUM_CH-1:0]              active_cfg_i,
+  input  logic                                         commit_valid_i,
+  input  kt_commit_t                                   commit_i,
+  input  logic           [    NUM_CH-1:0]              switch_i,
   output logic                                         job_valid_o,
   output kt_fin_job_t                                  job_o,
   input  logic                                         job_taken_i,
@@ -104,6 +107,8 @@ module kt_seq
   logic          [NUM_CH-1:0][      COUNT_W-1:0] latest_count_q;
   logic          [NUM_CH-1:0][      COUNT_W-1:0] latest_next_q;
   logic          [NUM_CH-1:0]                    latest_fall_q;
+  logic          [NUM_CH-1:0][      EPOCH_W-1:0] commit_epoch_q;
+  logic          [NUM_CH-1:0]                    switched_q;
 
   // Records are registered on entry, so that the wide differences start from flops next to them
   // and not from timestamp assembly.
@@ -172,6 +177,28 @@ module kt_seq
     end
   end
 
+  // Epoch of each channel's active settings. A channel switches only after its commit has come,
+  // and until then its active epoch is the one its sequencer loaded from its last switch record,
+  // so only the commit's epoch and whether the switch has happened are kept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_epoch_q <= '0;
+      switched_q     <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (commit_valid_i && commit_i.mask[ch]) begin
+          commit_epoch_q[ch] <= commit_i.epoch;
+          switched_q[ch]     <= switch_i[ch];
+        end else if (switch_i[ch]) begin
+          switched_q[ch] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic unused_commit;
+  assign unused_commit = commit_i.globals;
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_enable
     assign enable[ch] = active_cfg_i[ch].enable;
   end
@@ -189,6 +216,8 @@ module kt_seq
       .latest_next_i    (latest_next_q),
       .latest_fall_i    (latest_fall_q),
       .active_cfg_i     (active_cfg_i[ch]),
+      .active_switched_i(switched_q[ch]),
+      .active_epoch_i   (commit_epoch_q[ch]),
       .enable_i         (enable),
       .close_valid_i    (close_valid),
       .close_i          (close),
@@ -467,6 +496,12 @@ module kt_seq
   `KT_ASSERT(
       arrival_announced,
       seq_arrival |-> seq_pending_o[job_o.meta.channel] && seq_pending_epoch_o[job_o.meta.channel] == job_o.meta.epoch)
+
+  // a channel switches once for each commit that names it
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_switch_once
+    `KT_ASSERT(switch_after_commit,
+               switch_i[ch] |-> !switched_q[ch] || (commit_valid_i && commit_i.mask[ch]))
+  end
 
   // announced epochs follow the channel's order
   logic [NUM_CH-1:0]              pending_last_q;

@@ -59,6 +59,10 @@ module kt_seq_ti
   input logic               active_ti_i,
   input logic               gate_open_i,
 
+  // epoch of A's active settings, valid once A has switched to them
+  input logic               active_switched_i,
+  input logic [EPOCH_W-1:0] active_epoch_i,
+
   // re-arm of B
   output logic    trig_valid_o,
   output kt_tag_t trig_tag_o,
@@ -145,6 +149,7 @@ module kt_seq_ti
   order_t                    epoch_entry_q;
   order_t                    epoch_record_q;
   order_t                    epoch_loaded_q;
+  logic                      epoch_active_q;
   order_t                    tick_entry_q;
   order_t                    tick_record_q;
   order_t                    tick_latest_q;
@@ -353,6 +358,7 @@ module kt_seq_ti
       epoch_entry_q     <= '0;
       epoch_record_q    <= '0;
       epoch_loaded_q    <= '0;
+      epoch_active_q    <= '0;
       tick_entry_q      <= '0;
       tick_record_q     <= '0;
       tick_latest_q     <= '0;
@@ -365,6 +371,7 @@ module kt_seq_ti
         epoch_entry_q     <= epoch_order_of(b_entry_q.tag.epoch - a_entry_i.tag.epoch);
         epoch_record_q    <= epoch_order_of(b_entry_q.tag.epoch - a_record_i.tag.epoch);
         epoch_loaded_q    <= epoch_order_of(b_entry_q.tag.epoch - loaded_epoch_q);
+        epoch_active_q    <= active_switched_i && b_entry_q.tag.epoch == active_epoch_i;
         tick_entry_q      <= tick_order_of(b_entry_q.tag.tick - a_entry_i.tag.tick, entry_ours);
         tick_record_q     <= tick_order_of(b_entry_q.tag.tick - a_record_i.tag.tick, record_ours);
         tick_latest_q     <= tick_order_of(b_entry_q.tag.tick - latest_q, latest_ours_q);
@@ -434,10 +441,12 @@ module kt_seq_ti
     end
   end
 
-  // B's stamp against it. Only a newer epoch is taken outside time interval, when B switched
-  // first.
+  // B's stamp against it. A newer epoch is taken only when it is the one A has switched to, so
+  // B switched first. A follower that moved onto A's schedule under an older commit can carry an
+  // epoch that is newer than A's loaded one and still not A's.
   assign b_stamp   = b_valid_q && b_q.kind == REC_STAMP;
-  assign taken     = (epoch_order.same && mode_ti_i) || (epoch_order.newer && active_ti_i);
+  assign taken     = (epoch_order.same && mode_ti_i)
+      || (epoch_order.newer && epoch_active_q && active_ti_i);
   assign current   = epoch_order.same && ours_q && tick_order.same;
   assign ahead     = taken && ours_q && tick_order.newer;
 
@@ -635,5 +644,9 @@ module kt_seq_ti
   `KT_ASSERT(epoch_after_switch, record_switch |-> epoch_i == a_record_i.tag.epoch)
   `KT_ASSERT(epoch_kept, !record_switch |-> epoch_i == loaded_epoch_q)
   `KT_ASSERT(start_is_tick, start_i |-> record_tick && a_record_i.kind == REC_STAMP)
+  // a re-arm of B carries A's loaded epoch or the epoch A has switched to
+  `KT_ASSERT(rearm_epoch,
+             rearm |-> b_q.tag.epoch == epoch_i
+             || ($past(active_switched_i) && b_q.tag.epoch == $past(active_epoch_i)))
 
 endmodule

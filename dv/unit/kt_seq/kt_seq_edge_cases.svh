@@ -13,6 +13,12 @@
 //   two more ticks with B's tick stamps on time: paired
 // Pair 3/2: channel 3's tick stamp is answered by channel 2, then channel 3 falls silent while
 // channel 2's own tick records go on and jump FAR_SILENCE ticks ahead of the latest answer.
+// Moved follower, after both pairs stop: channel 0 restarts in time interval with channel 3 as
+// its B, and channel 1 restarts under a later commit as a follower of channel 2. A third commit
+// gives channel 0 partner 1 and stops channels 2 and 3, so channel 1 moves onto channel 0's
+// schedule under its old epoch. After channel 0's switch in the timebase, channel 1's stamp of
+// the tick after L carries an epoch newer than channel 0's loaded one and not its active one. It
+// is class other, so it re-arms nothing (and, before channel 0's switch stamp, ends nothing).
 class edge_case_source;
   localparam int unsigned TICK_CYCLES = 200;
   localparam int unsigned CH_A = 0;
@@ -47,10 +53,17 @@ class edge_case_source;
   int unsigned               quiet_cycles;
   int unsigned               quiet_high;
 
+  // A's switch in the timebase ahead of the stamp of a moved B
+  int                        switch_at;
+  logic      [  EPOCH_W-1:0] switch_epoch;
+  kt_ch_cfg_t                switch_cfg;
+
   function new(int start);
     logic [TICK_W-1:0] n;
     logic [TICK_W-1:0] m;
     logic [GATE_IDX_W-1:0] gate;
+    logic [EPOCH_W-1:0] moved_epoch;
+    logic [EPOCH_W-1:0] restart_epoch;
     int t;
 
     epoch      = channel_source::take_shared_epoch();
@@ -154,6 +167,40 @@ class edge_case_source;
     void'(arm(CH_P, t, REC_STAMP, 1'b1, gate, m + FAR_SILENCE + 2, CH_P, 1'b0, 1));
     stop(CH_P, t + TICK_CYCLES);
     stop(CH_C, t + TICK_CYCLES + 2);
+
+    // moved follower
+    t = start + 9 * TICK_CYCLES;
+    restart_epoch = channel_source::take_shared_epoch();
+    epoch = restart_epoch;
+    cfg[CH_A].partner    = CH_W'(CH_P);
+    cfg[CH_P].mode       = MODE_RECIP;
+    cfg[CH_P].arm_source = ARM_PARTNER;
+    cfg[CH_P].partner    = CH_W'(CH_A);
+    token(CH_A, t);
+    token(CH_P, t);
+    moved_epoch = channel_source::take_shared_epoch();
+    epoch = moved_epoch;
+    cfg[CH_C].mode       = MODE_RECIP;
+    cfg[CH_C].arm_source = ARM_OWN;
+    cfg[CH_C].partner    = CH_W'(CH_C);
+    cfg[CH_B].partner    = CH_W'(CH_C);
+    token(CH_C, t + 1);
+    token(CH_B, t + 1);
+    epoch = restart_epoch;
+    m = TICK_W'({$urandom, $urandom});
+    void'(arm(CH_A, t + 50, REC_STAMP, 1'b1, '0, m, CH_A, 1'b0, 1));
+    switch_epoch = channel_source::take_shared_epoch();
+    switch_cfg = cfg[CH_A];
+    switch_cfg.partner = CH_W'(CH_B);
+    switch_at = t + 70;
+    epoch = moved_epoch;
+    void'(arm(CH_B, t + 90, REC_STAMP, 1'b0, '0, m + 1, CH_A, 1'b0, 1));
+    stop_epoch = channel_source::take_shared_epoch();
+    cfg[CH_A] = switch_cfg;
+    stop(CH_A, t + TICK_CYCLES);
+    stop(CH_B, t + TICK_CYCLES + 1);
+    stop(CH_C, t + TICK_CYCLES + 2);
+    stop(CH_P, t + TICK_CYCLES + 3);
   endfunction
 
   local function stimulus blank(int at);

@@ -133,6 +133,7 @@ package kt_seq_tb_pkg;
     CASE_TI_WINDOW_OTHER,
     CASE_TI_WINDOW_BOTH,
     CASE_TI_PREVIOUS_UNNAMED,
+    CASE_TI_NEWER_NOT_ACTIVE,
     CASE_COUNT
   } case_e;
 
@@ -499,6 +500,7 @@ package kt_seq_tb_pkg;
     // A's new settings taking effect at its switch tick, ahead of its switch record
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
+    logic [EPOCH_W-1:0]    settings_epoch[$];
     bit                    after_early_settings;
 
     function new(int start);
@@ -783,6 +785,7 @@ package kt_seq_tb_pkg;
         if (clear) begin
           settings_at.push_back(change_at);
           settings_cfg.push_back(cfg[0]);
+          settings_epoch.push_back(epoch);
           after_early_settings = 1'b1;
         end
       end
@@ -898,6 +901,7 @@ package kt_seq_tb_pkg;
     int unsigned           holdoff_cycles;
     int                    settings_at[$];
     kt_ch_cfg_t            settings_cfg[$];
+    logic [EPOCH_W-1:0]    settings_epoch[$];
 
     // what the run reached
     int unsigned           moves;
@@ -1051,6 +1055,7 @@ package kt_seq_tb_pkg;
         end
         settings_at.push_back(late_a_at != 0 ? late_a_at - 2 : switch_at - 6);
         settings_cfg.push_back(cfg[0]);
+        settings_epoch.push_back(epoch);
         late_a_at = 0;
         a_at = switch_at;
         window = old_partner != 0 && $urandom_range(0, 2) != 0;
@@ -2278,7 +2283,9 @@ package kt_seq_tb_pkg;
     // A record of the active partner, after this channel's own record of the same cycle.
     // active_total says that the active settings are gated totalize by that partner.
     function void take_partner(kt_stamp_t stamp, logic [CH_W-1:0] source, bit active_ti,
-                               bit active_total, latest_stamp_t previous, int record_cycle);
+                               bit active_total, bit active_switched,
+                               logic [EPOCH_W-1:0] active_epoch, latest_stamp_t previous,
+                               int record_cycle);
       logic [EPOCH_W-1:0] epoch_ahead;
       logic [TICK_W-1:0]  tick_step;
       logic [TS_W-1:0]    past;
@@ -2350,7 +2357,11 @@ package kt_seq_tb_pkg;
       end
 
       // B's record against A's latest tick and loaded epoch
-      taken = (same && ti_on) || (newer && active_ti);
+      taken = (same && ti_on)
+          || (newer && active_ti && active_switched && stamp.tag.epoch == active_epoch);
+      if (newer && active_ti && stamp.tag.tick_channel == channel && !taken) begin
+        seen[CASE_TI_NEWER_NOT_ACTIVE]++;
+      end
       tick_step = stamp.tag.tick - latest;
       ours = stamp.tag.tick_channel == channel;
       current = same && ours && latest_ours && tick_step == 0;

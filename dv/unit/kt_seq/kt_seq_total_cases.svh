@@ -60,6 +60,7 @@ class total_case_source;
   // active copies, which change at the switch tick as in the core
   int                           settings_at       [       $];
   int                           settings_ch       [       $];
+  logic [EPOCH_W-1:0]           settings_epoch    [       $];
   kt_ch_cfg_t                   settings_cfg      [       $];
 
   // square-wave inputs
@@ -343,6 +344,7 @@ class total_case_source;
         settings_ch.push_back(C);
         settings_cfg.push_back(cfg[C]);
         epoch[C]       = channel_source::take_shared_epoch();
+        settings_epoch.push_back(epoch[C]);
         change_pending = 1'b0;
         tick(P, boundary, 1'b0, gate);
         tick(C, 1'b1, 1'b1, gate);
@@ -383,6 +385,8 @@ class total_case_source;
         settings_cfg.push_back(cfg[C]);
         epoch[P]       = channel_source::take_shared_epoch();
         epoch[C]       = epoch[P];
+        settings_epoch.push_back(epoch[P]);
+        settings_epoch.push_back(epoch[C]);
         change_pending = 1'b0;
         if (to_total) begin
           q_pending = 1'b1;
@@ -422,6 +426,7 @@ class total_case_source;
         settings_at.push_back(now);
         settings_ch.push_back(Q);
         settings_cfg.push_back(cfg[Q]);
+        settings_epoch.push_back(epoch[Q]);
       end
       tick(Q, 1'b1, q_switch, q_gate);
       if (c_switch) begin
@@ -434,6 +439,7 @@ class total_case_source;
         settings_at.push_back(now);
         settings_ch.push_back(C);
         settings_cfg.push_back(cfg[C]);
+        settings_epoch.push_back(epoch[C]);
       end
       if (c_on_q) tick(C, 1'b1, c_switch, q_gate);
       q_next_tick = now + int'(cfg[Q].sample);

@@ -70,6 +70,9 @@ module tb_kt_seq;
   kt_stamp_t  [NUM_CH-1:0]             stamp;
   logic       [NUM_CH-1:0]             marker;
   kt_ch_cfg_t [NUM_CH-1:0]             active_cfg;
+  logic                                commit_valid;
+  kt_commit_t                          commit;
+  logic       [NUM_CH-1:0]             switch_now;
   logic                                job_valid;
   kt_fin_job_t                         job;
   logic           [NUM_CH-1:0]         lsq_valid;
@@ -104,6 +107,9 @@ module tb_kt_seq;
     .stamp_valid_i (stamp_valid),
     .stamp_i       (stamp),
     .active_cfg_i  (active_cfg),
+    .commit_valid_i(commit_valid),
+    .commit_i      (commit),
+    .switch_i      (switch_now),
     .job_valid_o   (job_valid),
     .job_o         (job),
     .job_taken_i   (job_valid),
@@ -203,6 +209,13 @@ module tb_kt_seq;
   int unsigned         case_total[CASE_COUNT];
   latest_stamp_t       latest_stamp[NUM_CH];
 
+  // epoch of each channel's active settings, and the commits and switches that carry it to the
+  // sequencer, one commit per cycle
+  bit                  active_switched[NUM_CH];
+  logic [EPOCH_W-1:0]  active_epoch[NUM_CH];
+  int                  switch_channel[$];
+  logic [EPOCH_W-1:0]  switch_epoch[$];
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -216,6 +229,11 @@ module tb_kt_seq;
                                          bit paired, int unsigned sample_gap = 0,
                                          bit regression_only = 1'b0);
     channel_source::reset_epochs();
+    switch_channel.delete();
+    switch_epoch.delete();
+    commit_valid = 1'b0;
+    commit       = '0;
+    switch_now   = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (models[ch] != null) begin
         foreach (models[ch].seen[i]) case_total[i] += models[ch].seen[i];
@@ -240,6 +258,8 @@ module tb_kt_seq;
           block: BLOCK_RESET,
           ftb: FTB_RESET
       };
+      active_switched[ch] = 1'b0;
+      active_epoch[ch]    = '0;
       stamp_queue[ch].delete();
       lookup_queue[ch].delete();
       job_queue[ch].delete();
@@ -266,6 +286,35 @@ module tb_kt_seq;
     edges = null;
     if (paired) begin
       pair = new(now + 10);
+    end
+  endfunction
+
+  // A channel's active settings change at its switch. The sequencer hears of it through a
+  // commit and a switch in one cycle, which the core never does but which reaches the same
+  // state a cycle later.
+  function automatic void set_active(int ch, kt_ch_cfg_t cfg, logic [EPOCH_W-1:0] epoch);
+    active_cfg[ch] = cfg;
+    if (!active_switched[ch] || active_epoch[ch] != epoch) begin
+      active_switched[ch] = 1'b1;
+      active_epoch[ch]    = epoch;
+      switch_channel.push_back(ch);
+      switch_epoch.push_back(epoch);
+    end
+  endfunction
+
+  function automatic void drive_switches();
+    commit_valid = 1'b0;
+    commit       = '0;
+    switch_now   = '0;
+    if (switch_epoch.size() != 0) begin
+      commit_valid = 1'b1;
+      commit.epoch = switch_epoch[0];
+      while (switch_epoch.size() != 0 && switch_epoch[0] == commit.epoch) begin
+        commit.mask[switch_channel[0]] = 1'b1;
+        switch_now[switch_channel[0]]  = 1'b1;
+        void'(switch_channel.pop_front());
+        void'(switch_epoch.pop_front());
+      end
     end
   endfunction
 
@@ -659,20 +708,24 @@ module tb_kt_seq;
     if (totals != null && generate_records) begin
       totals.step(now);
       while (totals.settings_at.size() != 0 && totals.settings_at[0] <= now) begin
-        active_cfg[totals.settings_ch.pop_front()] = totals.settings_cfg.pop_front();
+        set_active(totals.settings_ch.pop_front(), totals.settings_cfg.pop_front(),
+                   totals.settings_epoch.pop_front());
         void'(totals.settings_at.pop_front());
       end
     end
 
     if (move != null && generate_records) begin
       while (move.settings_at.size() != 0 && move.settings_at[0] <= now) begin
-        active_cfg[0] = move.settings_cfg.pop_front();
+        set_active(0, move.settings_cfg.pop_front(), move.settings_epoch.pop_front());
         void'(move.settings_at.pop_front());
       end
     end
+    if (edges != null && generate_records && edges.switch_at == now) begin
+      set_active(edges.CH_A, edges.switch_cfg, edges.switch_epoch);
+    end
     if (pair != null && generate_records) begin
       while (pair.settings_at.size() != 0 && pair.settings_at[0] <= now) begin
-        active_cfg[0] = pair.settings_cfg.pop_front();
+        set_active(0, pair.settings_cfg.pop_front(), pair.settings_epoch.pop_front());
         void'(pair.settings_at.pop_front());
       end
     end
@@ -698,7 +751,13 @@ module tb_kt_seq;
           if (loop == null && move == null && totals == null && ratios == null) begin
             pick_partner(ch, item);
           end
-          active_cfg[ch] = item.cfg;
+          set_active(ch, item.cfg, item.cap.tag.epoch);
+          // A follower joins its partner no earlier than the partner's own switch, which the
+          // stimulus can place a few cycles after the follower's.
+          if (item.cfg.enable && item.cfg.arm_source == ARM_PARTNER
+              && int'(item.cfg.partner) != ch) begin
+            set_active(int'(item.cfg.partner), active_cfg[item.cfg.partner], item.cap.tag.epoch);
+          end
           last_switch_driven = now;
         end
         if (item.cap.kind == REC_STAMP) begin
@@ -747,6 +806,7 @@ module tb_kt_seq;
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TI,
                                 active_cfg[ch].enable && active_cfg[ch].mode == MODE_TOTAL
                                 && active_cfg[ch].arm_source == ARM_PARTNER,
+                                active_switched[ch], active_epoch[ch],
                                 latest_stamp[source], departure);
         if (totals != null && models[ch].seen[CASE_TOTAL_PARTNER_AFTER_SWITCH] != after_switch)
         begin
@@ -872,6 +932,8 @@ module tb_kt_seq;
         end
       end
     end
+
+    drive_switches();
   endtask
 
   task automatic check_lookups();

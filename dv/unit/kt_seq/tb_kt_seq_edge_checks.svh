@@ -1,6 +1,7 @@
   // The directed cases of far tick numbers and of B's first stamp, beside the model's checks:
-  // the first stamp and the stale re-arm answer give no interval, the stale answer re-arms
-  // nothing, and the counted channel stays unquiet over the long silence of its partner.
+  // the first stamp and the stale re-arm answer give no interval, the stale answer and the moved
+  // B's stamp re-arm nothing, and the counted channel stays unquiet over the long silence of its
+  // partner.
   task automatic check_edge_cases();
     check(edges_run != null, "directed edge cases did not run");
     if (edges_run == null) return;
