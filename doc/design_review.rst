@@ -30,9 +30,15 @@ settings that commit validation accepts, each with its failing case at the
 ports, and R10-12 and R10-13 came up while their tests were written. The
 R10-14 to R10-27 rows come from a reviewer outside the design who read only
 the requirements, the specification and this table, and worked cases by
-hand through the rules that the R10 fixes changed. Each row is a fault
-that was shown with a failing case, the fix, and the test or run that covers
-it. Where no fix or test exists yet, the row says so.
+hand through the rules that the R10 fixes changed. R11-1 and R11-2 are
+faults at the block's ports that the R10 rows had left as stated limits
+(R10-18 and the residual case of R10-14). R11-3 to R11-9 come from a
+reviewer outside the design who read only the requirements, the
+specification and this table, and worked cases by hand through the mends of
+R11-1 and R11-2. R11-10 came up while R11-1 was mended, and R11-11 from the
+random top test sweep_moves. Each row is a fault that was shown with a
+failing case, the fix, and the test or run that covers it. Where no fix or
+test exists yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +464,7 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-14
      - Ratio A on channel 0 (S = 96, G = 10) with B on channel 1 on A's schedule, and a commit that puts A on its own schedule in mode 0 and moves B to follow channel 3, whose boundary is far off. A switches first, and until channel 3's boundary B follows A's new schedule under its old epoch with A's new gate indices from 0 (R10-11). B's position goes back within its epoch, B closes a second gate of index 1, and A's last ratio job can take that gate, which covers a span of A's new schedule, as a clean result. With B silent, the job waits until B's switch, which can be far beyond the stated bound.
      - high
-     - A's sequencer takes B's first boundary record of an epoch that is not a switch, does not follow a token and whose gate index is not above B's position as B's record of A's switching tick. That record still closes B's gate of A's old schedule, and from it on B's position is past every gate of that epoch and B's later gates of the epoch are not kept. So A's last job of the old epoch takes only the gate that B's record of the switching tick closes and leaves on that record, within the stated bound. B's numbering, which R10-11 relies on, is unchanged. A record of B that merges A's switching tick with later ticks into a gate index above B's position, after B had no record in A's last gate, is not recognized. The job then leaves by gate index or at A's next close, and a later B gate of its index can still pair with it if A's next close is late as well.
+     - A's sequencer takes B's first boundary record of an epoch that is not a switch, does not follow a token and whose gate index is not above B's position as B's record of A's switching tick. That record still closes B's gate of A's old schedule, and from it on B's position is past every gate of that epoch and B's later gates of the epoch are not kept. So A's last job of the old epoch takes only the gate that B's record of the switching tick closes and leaves on that record, within the stated bound. B's numbering, which R10-11 relies on, is unchanged. A record of B that merges A's switching tick with later ticks into a gate index above B's position, after B had no record in A's last gate, is not recognized. That residual case is fixed by R11-2, which tells B's gates apart by the tick numbers of A's schedule and keeps this recognition beside it.
      - Top test pairing_renumbered_b (901): B running and B silent across A's switch, every ratio result compared with B's gate of A's opening tick and every job held to its leave bound. kt_seq unit testbench case leader_switch, with B silent over A's last gate and with B running. The silent variant fails on the design before the fix (the job stayed until A's next close). Assertions left_gate_leaves and passed_gate_leaves.
    * - R10-15
      - Ratio pair at S = 96, A's input stops mid-gate, and B closes gates N, N + 1 and N + 2 before A's record that closes gate N arrives, either because a stop token of B pops F + 1 cycles before A's (A's disarmed arm answers first) or because A's wait for an edge ends after B's third close. Gate N is dropped one cycle after the third arrives, and A's job N leaves without B although B's gate closed clean.
@@ -478,8 +484,8 @@ it. Where no fix or test exists yet, the row says so.
    * - R10-18
      - Ratio pair on channel 0 and B on channel 1, and a commit that stops A and moves B to follow channel 3, whose S times G is at the limit of 1,000 s. B switches only at channel 3's boundary, up to 1,000 s later, and until then has no ticks and no calibration arms, so B is not armed at all and A's partial job waits that long.
      - medium
-     - Fixed. When the old partner stops or joins a third channel before the moved channel joins its new partner, the channel moves in that cycle onto the schedule that the new partner follows then and is armed on its ticks under its old epoch until its join, which is unchanged. From the cycle after the move it takes calibration arms by the usual rules while that schedule is a running channel's own. The join falls on a tick of that schedule, so the span rule keeps the switch arm clear (Switches of paired channels, Tick fields, Calibration arms).
-     - Top test switch_far_leader (953) checks the promise of the requirements (B armed at least once per tick plus TIMEOUT), which the design now keeps, and the reference model arms a moved channel by the same rule. Top tests switch_move_stop, switch_move_join and switch_move_cal, each at the default FE_LATENCY and at 44, fail on the earlier design: channel 1 moved to channel 3 (S = 2,000, G = 40) after channel 2 stops, or after channel 2 joins channel 0, must be armed on each of channel 3's ticks, switch on its boundary and close its old gate short with every stamp of the wait, and with a calibration run on it must take calibration arms after the move and none from w + 2 up to it. kt_timebase unit testbench, directed cases that fail on the earlier design: channel 1 moved from a stopping channel 2 to channel 3 is armed on each of channel 3's 39 ticks with its tick number and gate index and takes calibration arms clear of them until it joins on channel 3's boundary without delay; the same when channel 2 joins a third channel first, when channel 3 still follows channel 0 (also as a swap), and with channel 2's tick in the cycle of its join, taken on time and deferred across the move. Assertions move_seen, moved_takes_new_ticks and no_join_in_wait_cal_span.
+     - Fixed by R11-1, which reached the same cause with another case.
+     - See R11-1. Top test switch_far_leader (953), which held the design to the promise of the requirements, now passes and is no longer a known failure.
    * - R10-19
      - A ratio A whose B gates N + 1 and N + 2 stay kept after a stop of both, software clearing only the enable bits, and EPOCH then advanced by 2^31 or more before the pair is started again. The stale gates compare as newer than the new job, which leaves without B.
      - low
@@ -525,3 +531,59 @@ it. Where no fix or test exists yet, the row says so.
      - medium
      - Not fixed. This is the rule that A's next close ends the wait, kept from before.
      - Top test pairing_b_lags_gate (905) checks the promise of the requirements and is listed as a known failure, because the specification states this rule.
+
+   * - R11-1
+     - Channel 2 on its own schedule (S = 300, G = 4, TIMEOUT 3,000), channel 1 following it, channel 3 on its own schedule (S = 2,000, G = 40), all near 10 MHz. One tick after a boundary tick of channel 3, a commit disables channel 2 and makes channel 1 follow channel 3. Channel 2 stops in w + 2, and channel 1 gets no arm of any kind, tick or calibration, for 77,985 cycles, up to channel 3's next boundary, where it joins. The same happens when channel 2 joins a third channel first, and at FE_LATENCY = 44. The wait can reach S times G of the new partner (1,000 s), against every enabled channel armed on every tick and the 10 s rule of the event count extension.
+     - high
+     - A channel that the commit moves to another partner follows its old partner until it joins the new one, and when the old partner stops or joins a third channel first, it moves in that cycle onto the schedule that the new partner follows then (the new partner's own, or that of the partner the new partner leaves). It is armed on those ticks under its old epoch and settings, with that schedule's boundaries, gate indices, tick numbers and tick_channel, until its join, which is unchanged. The gate open after the move's arm is closed by the switch stamp, flagged short. Calibration arms follow R11-4 (Switches of paired channels, Tick fields, Calibration arms). The exception under Timestamps and event counts is gone. The cross-channel decision of the move lengthened the arm decision, so kt_timebase now loads the no-signal timeout from flops in the cycle after the arm, which a port miter of the old and new kt_timebase proved to change nothing at the ports.
+     - Top tests switch_move_stop (961, 962), switch_move_join (963, 964) and switch_move_cal (965, 966), at the default FE_LATENCY and at 44, fail on the design before the mend (77,997 and 79,051 cycles without an arm): channel 1 must be armed on each of channel 3's ticks, switch on channel 3's boundary and close its old gate short with every stamp of the wait. switch_far_leader (953) passes. kt_timebase unit testbench, directed cases for both causes, for a new partner that still follows its own partner (also as a swap) and for the old partner's tick in the move's cycle, taken and deferred. Assertions move_seen, moved_takes_new_ticks and moved_arm_on_new_schedule. sweep_moves (1001 to 1004) found the fault in nine of ten seeds before the mend.
+   * - R11-2
+     - Ratio A on channel 0 (S = 96, G = 10) with B on channel 1 following it, and channel 3 on its own schedule (S = 2,000, G = 40). B is silent over A's gate 1, and a commit puts A on its own schedule in mode 0 and moves B to follow channel 3. A switches first, and B's deferred arm merges A's switching tick with A's new ticks into one record of gate index 1, which is above B's position, so R10-14's recognition misses it. B's next gate on A's new schedule is numbered 1 as well, and A's job of ratio gate 1 takes it and reports a ratio of 1.4286 with only the uncal flag, although channel 1 had no edge in A's gate 1.
+     - high
+     - B's records carry A's tick numbers, and A's sequencer uses them. A's job notes the tick of the record that closed its gate. A kept B gate notes the tick of B's record before the one that closed it, and pairs only when that tick is of A's schedule and before the job's closing tick. B's record at or after the closing tick moves B's position past the job's gate, and a record of another channel's schedule within the epoch means that B has left A's schedule. The R10-14 recognition stays for a late switch stamp of A. A remaining case is not mended: when A's switch arm is itself deferred across ticks of its new schedule and B's record of the switching tick merges above B's position, a gate of A's new schedule with the job's index that began before A's late closing tick still pairs. That gate lies inside A's gate in time (Ratio A/B).
+     - Top test pairing_merged_switch_tick (906, 907), the exact input in three rounds at the default FE_LATENCY and at 44, fails on the design before the mend (flags 0x020, value0 1.42858, and the job left late). Every pairing test now checks that a ratio result's B operands come from a B gate inside A's gate. kt_seq unit testbench cases merged_switch_tick, merged_switch_late and b_leaves_schedule, which fail before the mend. sweep_moves found the fault in six of ten seeds before it. Assertion pairs_before_close.
+   * - R11-3
+     - R11-2 as first built noted where a kept B gate's span began. A legitimate B gate began a whole gate before A's closing tick, and gates can span up to 2^30 ticks, so with a gate of 2^27 ticks or more (S = 96, G = 200,000,000) the sign compare modulo 2^28 took every legitimate B gate for a later one, and every ratio job left without B, flagged no-signal and no-data.
+     - high
+     - The note is the tick of B's record just before the record that closed the gate. B is armed on every tick and each arm is answered within its TIMEOUT, so two consecutive records of B lie at most about 10^7 ticks apart, and both compares of the rule stay far inside 2^27 ticks for any gate length (Ratio A/B).
+     - kt_seq unit testbench case long_gate, with records 2^26 + 12,345 ticks apart so that each gate spans more than 2^27 ticks: every job takes B's gate, where the design before the mend paired two of eight. No top test reaches such gates (over 1,000 s of simulated time). Assertion previous_is_latest.
+   * - R11-4
+     - A follower that waits to join a new partner but does not move, because its old partner keeps running (or joins a third channel only late), was still kept from calibration arms for the whole wait, up to S times G of the new partner, so every background run started on it timed out.
+     - medium
+     - A channel whose commit makes it follow a partner, or leave a partner that joins a third channel, takes calibration arms while it waits from w + 3, when the channel whose schedule it will switch on runs its own schedule, and when no tick of that schedule, nor of the one it follows now, falls in the arm's span. Its switch falls on one of those ticks, so the switch arm never waits for a calibration arm (Calibration arms).
+     - Top test switch_wait_cal (971, 972): channel 1 follows channel 0 while it waits about 120,000 cycles for channel 3 and must take calibration arms in slots clear of both schedules and join on time. It took none before the mend. kt_timebase unit testbench, the same case scaled, the late join of the old partner and a leave on a far join. Assertions no_join_in_wait_cal_span, no_tick_in_wait_cal_span and no_leader_tick_in_wait_cal_span.
+   * - R11-5
+     - A follower that moved onto a time interval A's schedule under an older commit carries tick_channel A and an epoch newer than A's loaded epoch. When the commit that switches A makes it A's B, its stamp of a tick after L reaches kt_seq after A's switch and before A's stamp of that tick, is classed ahead ("newer while A's active mode is time interval") and re-arms B with the old epoch's tag after B's switch arm. The stamp of that re-arm is streamed after B's marker of the new epoch with the old epoch.
+     - medium
+     - A record of a newer epoch is ahead only when that epoch is A's active epoch, the epoch of the commit that last switched A. Every other epoch is class other. kt_seq takes the commit and switch strobes to know it (Time interval A to B, classes).
+     - Top test mode_interval_moved_epoch (973, 974) fails on the design before the mend (an epoch-3 record of channel 1 after its epoch-4 marker). kt_seq unit testbench edge case with the class counter CASE_TI_NEWER_NOT_ACTIVE. Assertion rearm_epoch.
+   * - R11-6
+     - In a move's cycle the old partner's boundary tick and a tick of the new schedule make one arm, and the text gave that arm two gate indices and said that the gate open at the move stays open, while that arm closes a gate.
+     - low
+     - Text fixed (Tick fields, Switches of paired channels). The arm takes the old partner's fields, opens the next gate with the old partner's next index, and that gate is the one the switch stamp closes. The design already behaved so.
+     - kt_timebase unit testbench, the old partner's tick in the move's cycle.
+   * - R11-7
+     - A commit that stops a ratio A and moves B: B's gate stays open across the move, so A's partial job leaves on B's first record on its new schedule, up to one tick of that schedule and B's TIMEOUT after the stop, which the leave bound did not say. When B's new partner starts with the commit instead, B's switch stamp closes its gate and the partial job pairs with it.
+     - low
+     - Text fixed (Ratio A/B, leave bound). The design already behaved so.
+     - sweep_moves, rounds in which A stops and B moves.
+   * - R11-8
+     - STREAM checks the shadow settings. A streaming pulse width channel that moves onto a schedule with S = 96 keeps its old mode and stream bit until its join and can make three records per tick, above the stream budget. No loss was shown.
+     - low
+     - Not fixed in the design. The specification states it under STREAM.
+     - None.
+   * - R11-9
+     - The rows R10-14 and R10-18 still described the rules before R11-1 and R11-2.
+     - low
+     - Rows updated.
+     - None needed.
+   * - R11-10
+     - SPAN checks a channel's own SAMPLE + TIMEOUT + HOLDOFF, and a follower's own SAMPLE is not used by its schedule. A follower of a partner with S = 1 s can therefore have TIMEOUT near 10 s, so about 11 s can pass between two of its responses, above the 10.74 s in which 2^32 events at 400 MHz fit. The event count extension can then be wrong by 2^32 without the spacing flag's help.
+     - medium
+     - Not fixed in the design. This predates R11-1 and affects moved channels the same way.
+     - None.
+   * - R11-11
+     - In a crosswise swap the lower-numbered follower takes calibration arms while it waits for its switch, which the calibration rule for a channel that leaves a partner joining a third channel forbade. Its switch falls on a boundary tick of the schedule it follows, which the span rule keeps clear.
+     - low
+     - Text fixed (Calibration arms). The design already behaved so.
+     - sweep_moves (1019), a crosswise swap with background calibration.
