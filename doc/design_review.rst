@@ -578,7 +578,7 @@ test exists yet, the row says so.
      - Rows updated.
      - None needed.
    * - R11-10
-     - SPAN checks a channel's own SAMPLE + TIMEOUT + HOLDOFF, and a follower's own SAMPLE is not used by its schedule. A follower of a partner with S = 1 s can therefore have TIMEOUT near 10 s, so about 11 s can pass between two of its responses, above the 10.74 s in which 2^32 events at 400 MHz fit. The event count extension can then be wrong by 2^32 without the spacing flag's help.
+     - SPAN checks a channel's own SAMPLE + TIMEOUT + HOLDOFF, and a follower's own SAMPLE is not used by its schedule. A follower of a partner with S = 1 s can therefore have TIMEOUT near 10 s, so about 11 s can pass between two of its responses, above the 10.74 s in which 2^32 events at 400 MHz fit. The event count extension can then be wrong by 2^32, which only the spacing flag marks.
      - medium
      - Not fixed in the design. This predates R11-1 and affects moved channels the same way.
      - None.
