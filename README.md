@@ -82,10 +82,17 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
   channel's own schedule is announced, also one that a partner's stop causes, so a channel that
   joins such a leader switches on its first tick. A follower that leaves a partner which joins
   a third channel switches at that join, and its old gate is flagged short when the join falls
-  between the old schedule's boundaries. Each channel queues up to two triggered re-arms (three
-  at FE_LATENCY below 2), so two triggers that meet are both kept.
+  between the old schedule's boundaries. A follower that a commit moves to another partner
+  follows its old partner until it joins the new one, and when the old partner stops or joins
+  a third channel first, it moves onto the new partner's schedule and is armed on its ticks
+  under its old epoch, so it is never left without ticks. A channel that waits for such a
+  switch takes calibration arms clear of the schedule it will switch on. Each channel queues up
+  to two triggered re-arms (three at FE_LATENCY below 2), so two triggers that meet are both
+  kept.
 - Ratio A/B pairs A's gate only with B's gate of the same epoch and index from the partner
-  that A's settings name, recognises B's record of A's switching tick, and sends every waiting
+  that A's settings name, tells B's gates apart by the tick numbers of A's schedule, so that a
+  gate of A's new schedule that B closes under its old epoch never pairs with A's last job
+  (for gates of any length), and sends every waiting
   job away without B once that gate can no longer come, so the partial result of a stop always
   returns and its reservation comes back. A third B gate in one cycle does not push out the
   one that a waiting job needs.
@@ -145,11 +152,10 @@ the gate-level runs are in the Layout section below.
 
 This state is not a release. Every feature is in the RTL and tested at the top level, the four
 targets are met, and every unit's layout of the final RTL and the layout of the whole block pass
-timing at both corners. Four top tests fail and are listed as known failures, each on a limit
-that the specification states: three ratio jobs that leave without a B gate that closed clean
-(R10-15, R10-17, R10-27), and a follower left unarmed while it waits for a far switching
-boundary (R10-18). The routed netlist of kt_seq is not proved equal to its RTL (first item
-below), and a release needs that proof.
+timing at both corners. Three top tests fail and are listed as known failures, each on a limit
+that the specification states: ratio jobs that leave without a B gate that closed clean
+(R10-15, R10-17, R10-27). The routed netlist of kt_seq is not proved equal to its RTL (first
+item below), and a release needs that proof.
 
 - kt_seq's routed netlist on the final RTL is not proved. Synthesis removes some 2,750 of its
   registers as constants and 4,200 as unused and merges 240 more, and the equivalence checker
@@ -195,12 +201,14 @@ below), and a release needs that proof.
   two gates, a wait that holds a timeout leaves the missed gate, which can span several
   boundaries, and the second short gate after it clean as well (R9-1). The specification
   advises TIMEOUT of at most S for statistics, which prevents both.
-- A channel that a commit moves to another partner, while its old partner stops or joins a
-  third channel, is not armed until its new partner's switching boundary, up to S times G of
-  that partner (R10-18), so the 10 s rule of the event count extension does not hold across
-  that wait. The specification states this, and the switch stamp after a wait longer than
-  SPACING_CYCLES is flagged spacing. The top test switch_far_leader holds the design to the
-  requirements' promise and is listed as a known failure.
+- Commit validation checks a follower's own SAMPLE + TIMEOUT + HOLDOFF against 10 s (SPAN),
+  but a follower's responses come on its partner's ticks. With a partner at S = 1 s and
+  TIMEOUT near 10 s, about 11 s can pass between two responses, above the 10.74 s in which
+  2^32 events at 400 MHz fit, and the extended count can then be wrong by 2^32, marked only
+  by the spacing flag (R11-10, not fixed).
+- STREAM checks the shadow settings only. A streaming pulse width channel that moves onto a
+  schedule with S below 288 streams above the budget until its join (R11-8, stated in the
+  specification, no loss shown).
 - The routed kt_top is not proved equal to its RTL. The equivalence checker gave no answer on
   the whole block in four runs, the last on the final RTL (it finds no relation between the
   registers of the two netlists), so the block is signed off unit by unit, and every unit but
@@ -217,13 +225,17 @@ below), and a release needs that proof.
   B has closed two more gates before A's record that closes the job's gate (R10-15, R10-17,
   tests pairing_b_three_ahead and pairing_b_moves_first), or when B's gate closes after A's
   next close (R10-27, pairing_b_lags_gate). A's first job of a new partner can wait up to one
-  tick of A longer than the general bound (R10-16). A record of B that merges A's switching
-  tick with later ticks into a gate index above B's position is not taken as that tick
-  (R10-14), which no test reaches.
-- The fixes of this round (R10-1 to R10-13 and R10-14, R10-19 to R10-26) were not given to an
-  outside reviewer again, so the rules they changed have only been worked through by their
-  own tests. R10-20 and R10-21 are shown only in the kt_seq unit testbench, because their tick
-  distances (2^25 and more) take days of simulation at the top level.
+  tick of A longer than the general bound (R10-16). When A's switch arm is itself deferred
+  across ticks of its new schedule and B's record of A's switching tick merges above B's
+  position, a gate of A's new schedule with the job's index that began before A's late closing
+  tick still pairs (R11-2). That gate lies inside A's gate in time, and no test reaches it.
+- The R10 fixes were not given to an outside reviewer again. The mends of R11-1 and R11-2 were
+  (R11-3 to R11-9), and the mends of R11-3 to R11-5 and R11-11 only by their own tests and
+  sweep_moves. R10-20, R10-21 and R11-3 are shown only in the kt_seq unit testbench, because
+  their tick distances (2^25 and more) take days of simulation at the top level.
+- mode_interval_moved_epoch runs one round. The start commit of a second round was refused
+  with PAIRING after all four channels were stopped, and the cause in the test's settings was
+  not found.
 - R10-10 was also reported with a counted channel of gate-by-partner totalize that joins a
   partner leaving a third channel's schedule, at FE_LATENCY = 44, taking a calibration arm with
   its latest answer at tick 239 and its own tick record at 563. The top tests built on that
