@@ -473,8 +473,8 @@ package kt_ref_pkg;
     kt_ref_commit pending;
     bit pending_acted;
     longint unsigned stepped;
-    // the cycle in which the channel last left its own schedule by a stop or a join
-    longint unsigned own_end;
+    // the cycle of the latest tick of the own schedule
+    longint unsigned own_tick_cycle;
 
     // a tick of the partner's schedule, handed over by the partner's own step
     bit follow_due;
@@ -597,7 +597,7 @@ package kt_ref_pkg;
       deferred_commit = null;
       follow_due = 1'b0;
       move_due = 1'b0;
-      own_end = NEVER;
+      own_tick_cycle = NEVER;
       pending = null;
       pending_acted = 1'b0;
       stepped = cycle;
@@ -672,18 +672,56 @@ package kt_ref_pkg;
       return running && active[S_CFG][6];
     endfunction
 
-    // A commit that moves the channel onto its partner's schedule, or off the
-    // schedule of a partner that joins a third channel, has reached it and
-    // waits for its switch.
-    function bit joining(longint unsigned cycle);
+    // A commit that makes the channel follow a partner, or leave a partner
+    // that joins a third channel, has reached it and waits for its switch.
+    // The lower-numbered follower of a crosswise swap leaves on a boundary
+    // tick of the schedule it follows, so it does not count.
+    function bit waiting(longint unsigned cycle);
       int partner;
       if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !cfg_enable(pending.settings[index]))
         return 1'b0;
-      if (pending.settings[index][S_CFG][6]) return !move_calibrates(cycle) && !wait_calibrates(cycle);
+      if (pending.settings[index][S_CFG][6]) return 1'b1;
       if (!follows_partner()) return 1'b0;
       partner = cfg_partner(active);
       return pending.mask[partner] && cfg_enable(pending.settings[partner]) && pending.settings[partner][S_CFG][6] &&
-             cfg_partner(pending.settings[partner]) != index;
+             cfg_partner(pending.settings[partner]) != index && !crosswise_low();
+    endfunction
+
+    // this channel leaves a partner that swaps crosswise, and it is the lower-numbered follower
+    function bit crosswise_low();
+      kt_ref_channel partner = model.channels[cfg_partner(active)];
+      kt_ref_channel joined;
+      if (!partner.swap_join()) return 1'b0;
+      joined = model.channels[cfg_partner(pending.settings[partner.index])];
+      if (joined.index == index) return 1'b0;
+      return cfg_partner(pending.settings[cfg_partner(joined.active)]) == index;
+    endfunction
+
+    // The channel whose own schedule carries the switch of a waiting
+    // channel: the one that the new partner follows, or on a leave the one
+    // that the third channel follows. -1 while that is no running channel
+    // on its own schedule.
+    function int switch_leader();
+      kt_ref_channel target;
+      kt_ref_channel leader;
+      if (pending.settings[index][S_CFG][6]) target = model.channels[cfg_partner(pending.settings[index])];
+      else target = model.channels[cfg_partner(pending.settings[cfg_partner(active)])];
+      if (!target.running) return -1;
+      leader = target.follows_partner() ? model.channels[cfg_partner(target.active)] : target;
+      return leader.running && !leader.follows_partner() ? leader.index : -1;
+    endfunction
+
+    // A waiting channel takes no calibration arm in w + 2, and from w + 3
+    // only with no tick of the switch schedule in the span.
+    function bit wait_clear(longint unsigned cycle);
+      int leader;
+      kt_ref_channel schedule;
+      if (!waiting(cycle)) return 1'b1;
+      if (cycle < pending.write_cycle + 3) return 1'b0;
+      leader = switch_leader();
+      if (leader < 0) return 1'b0;
+      schedule = model.channels[leader];
+      return schedule.own_tick_cycle != cycle && schedule.next_tick > cycle + 3 + longint'(model.fe_latency);
     endfunction
 
     // The first cycle in which the boundary of a swap can fall: w + 2 when
@@ -723,37 +761,6 @@ package kt_ref_pkg;
 
     function int move_source();
       return moved() ? move_plan() : -1;
-    endfunction
-
-    // A moved channel calibrates from the cycle after the move, while the
-    // schedule it takes is the own schedule of a running channel.
-    function bit move_calibrates(longint unsigned cycle);
-      int source = move_source();
-      if (source < 0 || cycle <= model.channels[cfg_partner(active)].own_end) return 1'b0;
-      return model.channels[source].running && !model.channels[source].follows_partner();
-    endfunction
-
-    // A channel that waits to join its new partner while its old partner
-    // keeps its own schedule under the commit calibrates as usual once the schedule it is to
-    // take is the own schedule of a running channel. The span rule then
-    // holds on both schedules (wait_span_clear).
-    function bit wait_calibrates(longint unsigned cycle);
-      kt_ref_channel old_partner;
-      int source = move_plan();
-      if (source < 0 || moved()) return 1'b0;
-      old_partner = model.channels[cfg_partner(active)];
-      if (!old_partner.running || old_partner.follows_partner()) return 1'b0;
-
-      // an old partner that this commit stops or makes join a third channel moves the channel later
-      if (pending.mask[old_partner.index] &&
-          (!cfg_enable(pending.settings[old_partner.index]) || pending.settings[old_partner.index][S_CFG][6]))
-        return 1'b0;
-      return model.channels[source].running && !model.channels[source].follows_partner();
-    endfunction
-
-    function bit wait_span_clear(longint unsigned cycle);
-      if (pending == null || pending_acted || cycle < pending.write_cycle + 2 || !wait_calibrates(cycle)) return 1'b1;
-      return model.channels[move_plan()].next_tick > cycle + 3 + longint'(model.fe_latency);
     endfunction
 
     // the channel whose ticks this one takes in the cycles ahead, -1 for its own
@@ -924,9 +931,8 @@ package kt_ref_pkg;
       if (!model.calib.want(index, cycle - 1)) return 1'b0;
       if (!tick_free_at(cycle) || token_cycle == cycle) return 1'b0;
       if (trigger_waiting(cycle)) return 1'b0;
-      if (joining(cycle)) return 1'b0;
+      if (!wait_clear(cycle)) return 1'b0;
       if (schedule_next() <= cycle + 3 + longint'(model.fe_latency)) return 1'b0;
-      if (!wait_span_clear(cycle)) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -952,7 +958,7 @@ package kt_ref_pkg;
       expect_disarm(cycle + 1, 1'b0);
       model.calib.note_arm(index);
       if (model.triggered_role(index, cycle)) begin
-        ch_regs_t regs = model.active_read(index, cycle - 1);
+        ch_regs_t regs = model.active_read(index, cycle);
         if (cfg_mode(regs) == MODE_PULSE) model.count_reach("cal_arm_pulse");
         else if (total_by_partner(regs)) model.count_reach("cal_arm_total_partner");
         else model.count_reach("cal_arm_interval_b");
@@ -1095,12 +1101,12 @@ package kt_ref_pkg;
               if (boundary) gate_index++;
             end
             own_ticks++;
+            own_tick_cycle = cycle;
             for (int ch = 0; ch < NUM_CH; ch++)
               if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
             if (boundary) model.count_reach("stop_tick_boundary_follower");
           end
           running = 1'b0;
-          own_end = cycle;
           deferred = 1'b0;
           foreach (triggers[i]) begin
             if (triggers[i].trig_valid == cycle - 1) model.count_reach("stop_trigger_w1");
@@ -1127,6 +1133,7 @@ package kt_ref_pkg;
           gate_index = 0;
           next_tick = cycle + longint'(active[S_SAMPLE]);
           own_ticks++;
+          own_tick_cycle = cycle;
           take_tick(cycle, 1'b1, 1'b1, 1'b1, own_ticks, index);
           ticked = 1'b1;
           announce_to_joiners(cycle, "join_on_partner_stop_switch");
@@ -1183,10 +1190,10 @@ package kt_ref_pkg;
         // A tick of the own schedule in the cycle of a join is counted,
         // and a channel that the commit moves off this one takes it.
         if (follow_switch && pending.settings[index][S_CFG][6] && running && !follows_partner()) begin
-          own_end = cycle;
           if (next_tick == cycle) begin
             bit [31:0] own_gate = first_tick ? 32'h0 : gate_index + (own_boundary ? 32'h1 : 32'h0);
             own_ticks++;
+            own_tick_cycle = cycle;
             for (int ch = 0; ch < NUM_CH; ch++) begin
               kt_ref_channel other = model.channels[ch];
               if (ch == index || !other.moving() || cfg_partner(other.active) != index) continue;
@@ -1212,6 +1219,7 @@ package kt_ref_pkg;
         // a channel that leaves its partner's schedule here takes its own count
         if (follow_switch && !active[S_CFG][6]) begin
           own_ticks++;
+          own_tick_cycle = cycle;
           take_tick(cycle, follow_boundary, follow_switch, follow_short, own_ticks, index);
           announce_to_joiners(cycle, "join_on_leaver_switch");
         end else begin
@@ -1261,7 +1269,17 @@ package kt_ref_pkg;
           kt_ref_channel other = model.channels[cfg_partner(pending.settings[index])];
           bit [TICK_W-1:0] number = other.own_ticks + 1'b1;
           own_ticks++;
+          own_tick_cycle = cycle;
           model.count_reach(cfg_partner(other.active) == index ? "switch_swap" : "switch_swap_crosswise");
+
+          // a follower that the commit moves off this channel is armed on this tick, as on a join
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            kt_ref_channel moving_follower = model.channels[ch];
+            if (ch == index || !moving_follower.moving() || cfg_partner(moving_follower.active) != index) continue;
+            model.count_reach("move_swap_cycle_tick");
+            moving_follower.partner_ticked(index, cycle, 1'b1, gate_index, epoch, own_ticks);
+          end
+
           pending_acted = 1'b1;
           deferred_commit = pending;
           load_switch(pending, cycle);
@@ -1287,6 +1305,7 @@ package kt_ref_pkg;
           end
           next_tick = cycle + longint'(active[S_SAMPLE]);
           own_ticks++;
+          own_tick_cycle = cycle;
           take_tick(cycle, boundary, switching, 1'b0, own_ticks, index);
           for (int ch = 0; ch < NUM_CH; ch++)
             if (ch != index) model.channels[ch].partner_ticked(index, cycle, boundary, gate_index, epoch, own_ticks);
@@ -1310,7 +1329,7 @@ package kt_ref_pkg;
       // the cycles in which only its role keeps the arm out, and those in
       // which its quiet bit and response age would have let it go as well.
       if (deferred_first && model.triggered_role(index, cycle) && cal_ready_any_role(cycle)) begin
-        ch_regs_t regs = model.active_read(index, cycle - 1);
+        ch_regs_t regs = model.active_read(index, cycle);
         if (cfg_mode(regs) == MODE_PULSE) model.count_reach("cal_withheld_deferred_pulse");
         else if (total_by_partner(regs)) model.count_reach("cal_withheld_deferred_total_partner");
         else model.count_reach("cal_withheld_deferred_interval_b");
@@ -2657,14 +2676,15 @@ package kt_ref_pkg;
       channels[ch].quiet_push(channels[ch].quiet_now(record_cycle));
     endfunction
 
-    // Triggered role in cycle a, by the active settings of a - 1: pulse width,
-    // gate-by-partner totalize, or B of a running time interval channel.
+    // Triggered role in cycle a, by the active settings as they stand after
+    // a - 1, a switch in a - 1 included: pulse width, gate-by-partner
+    // totalize, or B of a running time interval channel.
     function bit triggered_role(int ch, longint unsigned cycle);
-      ch_regs_t regs = active_read(ch, cycle - 1);
+      ch_regs_t regs = active_read(ch, cycle);
       if (!cfg_enable(regs)) return 1'b0;
       if (cfg_mode(regs) == MODE_PULSE || total_by_partner(regs)) return 1'b1;
       for (int a = 0; a < NUM_CH; a++) begin
-        ch_regs_t other = active_read(a, cycle - 1);
+        ch_regs_t other = active_read(a, cycle);
         if (a != ch && cfg_enable(other) && cfg_mode(other) == MODE_TI && cfg_partner(other) == ch) return 1'b1;
       end
       return 1'b0;
