@@ -7,9 +7,9 @@
 // schedule under its old epoch, keep the gate it has open, and switch at
 // channel 3's boundary, where its switch stamp closes that gate flagged
 // short. The calibration form runs the join form with a calibration run
-// collecting on channel 1, which must take no calibration arm from w + 2 up
-// to the join and must take calibration arms in slots clear of channel 3's
-// ticks after it.
+// collecting on channel 1, which must take no calibration arm in w + 2 and
+// after that only arms in slots clear of channel 3's ticks and, up to the
+// join, of channel 2's.
 class kt_test_move_cases extends kt_test_edge_cases;
 
   localparam int unsigned FAR_SAMPLE = 2_000;
@@ -280,7 +280,7 @@ class kt_test_move_cases extends kt_test_edge_cases;
     end
     env.wait_cycles(3 * longint'(FAR_SAMPLE));
     check_move(w, join_at, switch_at, old_epoch, form);
-    if (calibrate) check_move_calibration(w, join_at, switch_at, want_cycles, form);
+    if (calibrate) check_move_calibration(w, old_tick, longint'(OLD_SAMPLE), join_at, switch_at, want_cycles, form);
     stop_and_drain(4'b1111, "follower moved from a joining partner");
     expect_all_out(4'b1111, "follower moved from a joining partner");
   endtask
@@ -382,6 +382,8 @@ class kt_test_move_cases extends kt_test_edge_cases;
     env.note($sformatf("%0d calibration arms of channel 1 in the wait from %0d to %0d, cal_want high in %0d cycles",
                        during, w + 2, switch_at, want_cycles));
     env.check(want_cycles > 0, "reached: a run wanted channel 1 in the wait");
+    env.check(arms_between(1, w + 2, w + 2, 1'b1) == 0,
+              $sformatf("channel 1 took a calibration arm in w + 2 (%0d)", w + 2));
     env.check(during > 0, $sformatf("channel 1 took no calibration arm in the %0d cycles it waited for channel 3",
                                     switch_at - w - 2));
     env.check(misplaced == 0, $sformatf("%0d calibration arms of channel 1 outside a slot or with a tick in their span",
@@ -505,34 +507,40 @@ class kt_test_move_cases extends kt_test_edge_cases;
     env.check(check_interval(2, "moved follower's old epoch") > 0, "time interval results compared");
   endtask
 
-  // No calibration arm of channel 1 from w + 2 up to the move, and after it
-  // calibration arms in slots whose spans hold no tick of channel 3.
-  task check_move_calibration(longint unsigned w, longint unsigned move_at, longint unsigned switch_at,
-                              int unsigned want_cycles, string what);
+  // Channel 1 waits for its switch from w + 2. It takes no calibration arm
+  // in w + 2, and every later one in the wait is in a slot whose span holds
+  // no tick of channel 3 and, up to the move, none of the old partner's own
+  // schedule (a tick every `old_sample` cycles from `old_tick`).
+  task check_move_calibration(longint unsigned w, longint unsigned old_tick, longint unsigned old_sample,
+                              longint unsigned move_at, longint unsigned switch_at, int unsigned want_cycles,
+                              string what);
     longint unsigned span = 4 + longint'(env.cfg.fe_latency);
+    int unsigned early = 0;
     int unsigned after = 0;
     int unsigned misplaced = 0;
-    env.check(arms_between(1, w + 2, move_at - 1, 1'b1) == 0,
-              $sformatf("%s: %0d calibration arms of channel 1 from w + 2 up to the move in %0d", what,
-                        arms_between(1, w + 2, move_at - 1, 1'b1), move_at));
+    env.check(arms_between(1, w + 2, w + 2, 1'b1) == 0,
+              $sformatf("%s: channel 1 took a calibration arm in w + 2 (%0d)", what, w + 2));
     for (int i = 0; i < arm_log[1].size(); i++) begin
       longint unsigned arm = arm_log[1][i];
-      longint unsigned distance;
-      if (!cal_log[1][i] || arm < move_at || arm >= switch_at) continue;
-      after++;
-      distance = (switch_at - arm) % longint'(FAR_SAMPLE);
-      if (arm % 8 != 0 || distance < span) begin
+      bit old_tick_near;
+      bit new_tick_near;
+      if (!cal_log[1][i] || arm < w + 3 || arm >= switch_at) continue;
+      if (arm < move_at) early++;
+      else after++;
+      old_tick_near = tick_in_span(old_tick, old_sample, arm, span, move_at);
+      new_tick_near = tick_in_span(switch_at, longint'(FAR_SAMPLE), arm, span, switch_at + 1);
+      if (arm % 8 != 0 || old_tick_near || new_tick_near) begin
         misplaced++;
-        env.note($sformatf("%s: calibration arm of channel 1 in %0d, %0d cycles before a tick of channel 3", what,
-                           arm, distance));
+        env.note($sformatf("%s: calibration arm of channel 1 in %0d, tick of channel 2 in its span %0b, of channel 3 %0b",
+                           what, arm, old_tick_near, new_tick_near));
       end
     end
-    env.note($sformatf("%s: %0d calibration arms of channel 1 from the move in %0d to the switch in %0d, cal_want high in %0d of those cycles",
-                       what, after, move_at, switch_at, want_cycles));
+    env.note($sformatf("%s: %0d calibration arms of channel 1 from w + 3 to the move in %0d, %0d from there to the switch in %0d, cal_want high in %0d cycles after the move",
+                       what, early, move_at, after, switch_at, want_cycles));
     env.check(want_cycles > 0, $sformatf("reached: %s: a run wanted channel 1 after the move", what));
     env.check(after > 0, $sformatf("%s: channel 1 took no calibration arm in the %0d cycles from the move to its switch",
                                    what, switch_at - move_at));
-    env.check(misplaced == 0, $sformatf("%s: %0d calibration arms of channel 1 outside a slot or with a tick of channel 3 in their span",
+    env.check(misplaced == 0, $sformatf("%s: %0d calibration arms of channel 1 outside a slot or with a tick of channel 2 or 3 in their span",
                                         what, misplaced));
   endtask
 endclass

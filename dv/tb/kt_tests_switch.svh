@@ -65,6 +65,17 @@ class kt_test_switch_cases extends kt_test_gate;
     return count;
   endfunction
 
+  // A tick of the schedule with sample interval `sample` and a tick in
+  // `anchor` falls in cycles `from` to `from + span - 1`, counting only ticks
+  // before `limit`.
+  function bit tick_in_span(longint unsigned anchor, longint unsigned sample, longint unsigned from,
+                            longint unsigned span, longint unsigned limit);
+    longint unsigned tick = anchor;
+    while (tick >= from + sample) tick -= sample;
+    while (tick < from) tick += sample;
+    return tick < from + span && tick < limit;
+  endfunction
+
   // Writes COMMIT so that the write completes in cycle `target` when the bus
   // is free. Result reads pause meanwhile, so that no other access holds the
   // bus. The measured latency steers the next timed write.
@@ -222,12 +233,43 @@ class kt_test_switch_cases extends kt_test_gate;
     env.check(reached >= ROUNDS - 1, "reached: a channel joined a follower that switched on its leader's stop");
   endtask
 
+  // Channel 0 waits from w + 2 for its switch in `switch_at`. It takes no
+  // calibration arm in w + 2, and every later one in the wait is in a slot
+  // whose span holds no tick of channel 2's own schedule (S = 1,000, a
+  // boundary in `own_boundary`) or of channel 3's (S = 96).
+  function void check_leave_calibration(int round, longint unsigned w, longint unsigned own_boundary,
+                                        longint unsigned switch_at, int unsigned want_cycles);
+    longint unsigned span = 4 + longint'(env.cfg.fe_latency);
+    int unsigned during = 0;
+    int unsigned misplaced = 0;
+    env.check(arms_between(0, w + 2, w + 2, 1'b1) == 0,
+              $sformatf("round %0d: channel 0 took a calibration arm in w + 2 (%0d)", round, w + 2));
+    for (int i = 0; i < arm_log[0].size(); i++) begin
+      longint unsigned arm = arm_log[0][i];
+      bit old_tick_near;
+      bit new_tick_near;
+      if (!cal_log[0][i] || arm < w + 3 || arm >= switch_at) continue;
+      during++;
+      old_tick_near = tick_in_span(own_boundary, 1_000, arm, span, switch_at);
+      new_tick_near = tick_in_span(switch_at, 96, arm, span, switch_at + 1);
+      if (arm % 8 != 0 || old_tick_near || new_tick_near) begin
+        misplaced++;
+        env.note($sformatf("round %0d: calibration arm of channel 0 in %0d, tick of channel 2 in its span %0b, of channel 3 %0b",
+                           round, arm, old_tick_near, new_tick_near));
+      end
+    end
+    env.note($sformatf("round %0d: %0d calibration arms of channel 0 in the wait from %0d to %0d, cal_want high in %0d cycles",
+                       round, during, w + 2, switch_at, want_cycles));
+    env.check(misplaced == 0, $sformatf("round %0d: %0d calibration arms of channel 0 outside a slot or with a tick of channel 2 or 3 in their span",
+                                        round, misplaced));
+  endfunction
+
   // Channel 2 leads channel 0. One commit makes 2 follow channel 3 and puts
   // 0 on its own schedule. Channel 0 switches when 2 joins 3: in w + 3 when
   // the commit starts 3 (form A), and at 3's switching boundary when 3 keeps
   // running, even though a boundary of 2's own schedule comes first (form
-  // B). From the first form B on, calibration runs, and channel 0 takes no
-  // calibration arm while it waits for that switch.
+  // B). From the first form B on, calibration runs, and channel 0 takes
+  // calibration arms in the wait only clear of both schedules.
   task leave_partner_join();
     localparam int unsigned ROUNDS = 6;
     int unsigned reached[2] = '{0, 0};
@@ -311,8 +353,7 @@ class kt_test_switch_cases extends kt_test_gate;
           @(negedge env.sys.clk);
           if (env.sys.cycle > w + 2 && env.model.calib.want(0, env.sys.cycle - 1)) waiting_want++;
         end
-        env.check(arms_between(0, w + 2, switch_at, 1'b1) == 0,
-                  $sformatf("round %0d: channel 0 took a calibration arm while it waited for its switch", round));
+        check_leave_calibration(round, w, own_boundary, switch_at, waiting_want);
         env.wait_until_cycle(switch_at + 10);
       end
       expect_done(4'b1101, running_three ? switch_at : w, 120, "a follower leaves a channel that joins another", ok);
