@@ -239,9 +239,10 @@ switch_leave_partner_join      a commit makes a leader follow another channel an
                                follower on its own schedule, with the other channel starting
                                (all switch in w + 3) or running with a boundary of the
                                leader's own schedule before its switching boundary, where a
-                               calibration run wants the waiting follower and it takes no
-                               calibration arm; then two pairs swap crosswise, all four
-                               switches in one cycle
+                               calibration run wants the waiting follower, which takes no
+                               calibration arm in w + 2 and later ones only in slots whose
+                               spans hold no tick of either schedule; then two pairs swap
+                               crosswise, all four switches in one cycle
 switch_stop_tick_gate          a leader stopped by a commit written two cycles before its
                                boundary tick, its follower moved to a starting channel; the
                                follower's gates of the old epoch carry rising indices
@@ -398,9 +399,10 @@ switch_move_join               the same move while channel 2 joins channel 0 at 
                                switching boundary; 1 stays on 2's ticks up to the join and
                                takes 3's ticks from it
 switch_move_cal                the join form with a calibration run collecting on channel 1;   R10-18
-                               no calibration arm from w + 2 up to the join, and after it
-                               calibration arms in slots whose spans hold no tick of channel
-                               3, while the switch arm still goes out on 3's boundary
+                               no calibration arm in w + 2, later ones only in slots whose
+                               spans hold no tick of channel 3 (nor of channel 2 up to the
+                               join), some after the join, and the switch arm still on 3's
+                               boundary
 sweep_moves                    random rounds of commits that move followers whose old partner  R10-14,
                                stops, joins a third channel or runs on, move a ratio B while   R10-18
                                A switches first, stop, start and join leaders and swap pairs
@@ -420,8 +422,9 @@ sweep_moves                    random rounds of commits that move followers whos
 switch_wait_cal                channel 1 follows channel 0 (S = 960, G = 10) and a commit      R10-18
                                just after a boundary of channel 3 (S = 2,000, G = 60) makes
                                it follow 3 while 0 runs on, with a calibration run on 1; 1
-                               must take calibration arms in the wait, in slots whose spans
-                               hold no tick of 0 or 3, and join on 3's switching boundary
+                               must take calibration arms in the wait, none in w + 2 and all
+                               in slots whose spans hold no tick of 0 or 3, and join on 3's
+                               switching boundary
 mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, which moved     R10-18
                                onto 2's schedule under an older epoch; with both inputs
                                silent over tick T - S, 1's stamp of that tick reaches kt_seq
@@ -450,11 +453,14 @@ to carry the operands of a B gate of its epoch that lies in A's gate by A's
 tick numbers, whatever its gate index. The model also keeps each ratio A's holding register, the
 B gates and B position it keeps, and takes the records of one cycle with A's
 first, so it predicts every word of a ratio result, its flags and the cycle
-from which it can be written. It pairs a B gate with A's job only when the
-gate began (at B's latest boundary or switch record before the one that
-closed it) on a tick of A's schedule before the tick of A's record that
-closed the job's gate, and takes B's position as past the job's gate once
-B's latest record of its epoch carries that tick or a later one. It also
+from which it can be written. For each kept B gate it notes B's record just
+before the one that closed the gate (B's latest record that is not a TRIG
+record, of any kind). It pairs the gate with A's job when that record carries
+a tick of A's schedule before the tick of A's record that closed the job's
+gate, or when the note is unknown (a token, or no record of B since A began
+keeping B), or when the job has no closing tick. It takes B's position as
+past the job's gate once B's latest record of its epoch carries that tick or
+a later one. It also
 takes B's record of A's switching tick by its gate index, and once B has
 passed that tick or left A's schedule it keeps none of B's later gates of
 that epoch. It checks that each ratio job enters kt_fin
