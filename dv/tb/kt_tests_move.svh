@@ -457,9 +457,9 @@ class kt_test_move_cases extends kt_test_edge_cases;
       if (!ok) return;
 
       // both inputs silent over tick T - S, channel 1 back first
-      env.wait_until_cycle(boundary - SAMPLE - 20);
-      restart_input(1, real'(boundary + offsets[round]) + 0.5);
-      restart_input(2, real'(boundary + offsets[round] + 150) + 0.5);
+      env.wait_until_cycle(boundary - longint'(SAMPLE) - 20);
+      restart_input(1, real'(boundary + longint'(offsets[round])) + 0.5);
+      restart_input(2, real'(boundary + longint'(offsets[round]) + 150) + 0.5);
       env.wait_until_cycle(boundary + 2_000);
       switch_epoch = env.model.channels[1].epoch;
       env.check(env.model.channels[1].moving() == 1'b0 && switch_epoch != follower_epoch &&
