@@ -205,7 +205,8 @@ pnr: $(SYNTH_LIBS) $(SYNTH_LEFS)
 # Gate-level runs of the synthesized kt_top (the netlist of the last make synth) in the simulator,
 # from unknown values: the top-level test GLS_TEST, and dv/gls/tb_gls_reset.sv, which fails on an
 # unknown control output after reset. Each passes only on its RESULT line with checks above 0 and
-# no errors. Not part of CI.
+# no errors. SYNTH_DIR can name a folder that holds another netlist of kt_top as kt_top.v, such
+# as the routed one. Not part of CI.
 GLS_DIR := $(BUILD)/gls
 GLS_NETLIST := $(GLS_DIR)/kt_top_netlist.v
 GLS_CELL_MODELS = $(PDK_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
@@ -218,7 +219,7 @@ gls_run = $(subst {plusargs},$(2),$(subst {top},$(1),$(GLS_RUN)))
 gls:
 	@[ -f $(SYNTH_DIR)/$(DESIGN_TOP).v ] || { echo "FAIL  gls: no $(SYNTH_DIR)/$(DESIGN_TOP).v, run make synth first"; exit 1; }
 	@mkdir -p $(GLS_DIR)
-	sed 's/^module $(DESIGN_TOP)(/module $(DESIGN_TOP)_netlist(/' $(SYNTH_DIR)/$(DESIGN_TOP).v > $(GLS_NETLIST)
+	sed 's/^module $(DESIGN_TOP) *(/module $(DESIGN_TOP)_netlist(/' $(SYNTH_DIR)/$(DESIGN_TOP).v > $(GLS_NETLIST)
 	@status=0; \
 	run() { \
 	  local name=$$1; shift; local code=0; \
