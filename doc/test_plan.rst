@@ -426,12 +426,16 @@ switch_wait_cal                channel 1 follows channel 0 (S = 960, G = 10) and
                                in slots whose spans hold no tick of 0 or 3, and join on 3's
                                switching boundary
 mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, which moved     R10-18
-                               onto 2's schedule under an older epoch; with both inputs
+                               onto 2's schedule under an older epoch. With both inputs
                                silent over tick T - S, 1's stamp of that tick reaches kt_seq
-                               after A's switch and before A's own; it must be of class
-                               other, so no re-arm, no old-epoch record of 1 after its
-                               marker and no ambiguous first gate of 2 (the round must reach
-                               the case, counted by the model)
+                               after A's switch and before A's own, in three rounds with 1
+                               back 20, 110 and 260 cycles after T. The model must class the
+                               stamp other, re-arm nothing on it and end no measurement on
+                               it. The stream must hold no stamp of 1's old epoch after that
+                               one and no record of it after 1's marker, and each gate of 2
+                               must hold exactly the model's ambiguous measurements less any
+                               that such a stamp ended (at least one round must reach the
+                               case, counted by the model)
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and

@@ -161,6 +161,7 @@
     bit [31:0] gate;
     longint unsigned used;
     longint unsigned ambiguous;
+    longint unsigned newer_epoch_ended;
     wide_t sum;
     wide_t sum_squares;
     bit [63:0] low = '1;

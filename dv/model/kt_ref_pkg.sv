@@ -2041,6 +2041,7 @@ package kt_ref_pkg;
 
     // cases of the paired modes that the tests must reach
     int unsigned reach[string];
+    kt_ref_crossing newer_epoch_stamps[$];
     longint unsigned boundary_closes[NUM_CH][$];
     longint unsigned burst_end[NUM_CH];
 
@@ -2485,6 +2486,7 @@ package kt_ref_pkg;
         bit old_partner = !named && sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) == b;
         bit switch_waits;
         bit moved;
+        bit newer_not_active;
         record.taken[a] = a != b && (loaded || active);
         record.loaded[a] = sequencer.interval_loaded();
         if (a != b && old_partner) begin
@@ -2508,13 +2510,15 @@ package kt_ref_pkg;
         // the same result, because in the window neither record changes what
         // the other one does.
         moved = sequencer.interval_loaded() && cfg_partner(sequencer.seq_regs) != b;
-        if (active && record.stamp && record.tag.tick_channel == a && $signed(record.tag.epoch - rule.epoch) > 0 &&
-            record.tag.epoch != sequencer.active_epoch_at(record.cycle + RECORD_TO_SEQ))
-          count_reach("ti_newer_epoch_not_active");
+        newer_not_active = active && record.stamp && record.tag.tick_channel == a &&
+                           $signed(record.tag.epoch - rule.epoch) > 0 &&
+                           record.tag.epoch != sequencer.active_epoch_at(record.cycle + RECORD_TO_SEQ);
+        if (newer_not_active) count_reach("ti_newer_epoch_not_active");
         rule.b_record(record.stamp, record.tag.trig, record.tag.late, record.tag.epoch, record.tag.tick_channel,
                       record.tag.tick, record.tag.fall, record.ts, record.count, record.have_previous,
                       record.previous_count, record.previous_fall, active,
                       sequencer.active_epoch_at(record.cycle + RECORD_TO_SEQ), moved);
+        if (newer_not_active) newer_epoch_record(sequencer, rule, record);
         if (moved && rule.waiting && rule.rearm) count_reach("ti_new_partner_ahead");
         else if (moved && rule.waiting) count_reach("ti_new_partner_ignored");
         if (rule.rearm) channels[b].request_trigger(record.tag, record.tag.fall, record.cycle);
@@ -2551,6 +2555,20 @@ package kt_ref_pkg;
 
     function int unsigned reached(string name);
       return reach.exists(name) ? reach[name] : 0;
+    endfunction
+
+    // R11-5: what a stamp of B did whose epoch is newer than A's loaded one
+    // but is not A's active epoch. The stamp is kept so that a test can look
+    // in the stream for the stamp of any re-arm it sent.
+    function void newer_epoch_record(kt_ref_channel sequencer, kt_ref_interval rule, kt_ref_crossing record);
+      kt_ref_gate_sums sums;
+      newer_epoch_stamps.push_back(record);
+      if (rule.position == TICK_AHEAD) count_reach("ti_newer_epoch_not_active_ahead");
+      if (rule.rearm) count_reach("ti_newer_epoch_not_active_rearm");
+      if (!rule.ended) return;
+      count_reach("ti_newer_epoch_not_active_ended");
+      sums = sequencer.interval_gates.gate_of(rule.start_epoch, rule.start_gate);
+      sums.newer_epoch_ended++;
     endfunction
 
     // R7-3: a current record of the old partner that met a waiting measurement

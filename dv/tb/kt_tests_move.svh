@@ -400,13 +400,14 @@ class kt_test_move_cases extends kt_test_edge_cases;
   // S, where T is channel 2's switching boundary, and come back after T with
   // channel 1's edge first. Channel 1's stamp of T - S (e', tick_channel 2)
   // then reaches kt_seq after A's switch in kt_timebase and before A's stamp
-  // of that tick. It must be of class other, so nothing re-arms channel 1
-  // under e' after its switch.
+  // of that tick. It must be of class other, so it neither re-arms channel 1
+  // under e' nor ends a measurement of channel 2. Three rounds bring channel
+  // 1 back at different distances after T.
   task moved_epoch();
     localparam int unsigned SAMPLE = 480;
     localparam int unsigned GATE = 4;
     real hz = tick_hz(SAMPLE);
-    int unsigned offsets[1] = '{20};
+    int unsigned offsets[3] = '{20, 110, 260};
     int unsigned hazard_rounds = 0;
     rings.keep_stream = 1'b1;
     setup_rings();
@@ -418,9 +419,19 @@ class kt_test_move_cases extends kt_test_edge_cases;
       bit [31:0] follower_epoch;
       bit [31:0] switch_epoch;
       int unsigned hazards = env.model.reached("ti_newer_epoch_not_active");
+      int unsigned ahead = env.model.reached("ti_newer_epoch_not_active_ahead");
+      int unsigned rearms = env.model.reached("ti_newer_epoch_not_active_rearm");
+      int unsigned ended = env.model.reached("ti_newer_epoch_not_active_ended");
+      int unsigned first_stamp = env.model.newer_epoch_stamps.size();
+      int unsigned newer;
       int unsigned marker_at = 0;
       int unsigned stale = 0;
+      int unsigned rearmed = 0;
+      bit hazard_streamed = 1'b0;
+      bit [63:0] last_stamp_ts = '0;
+      srec_t stream_round[$];
       kt_result_t list[$];
+      kt_result_t switched[$];
       bit ok;
 
       // the pair, then the follower under a newer epoch
@@ -429,7 +440,12 @@ class kt_test_move_cases extends kt_test_edge_cases;
       signal(2, 2.0 * hz);
       signal(3, 2.0 * hz);
       interval_pair(2, 3, SAMPLE, GATE, hz, 150);
-      start_named(4'b1100, ok);
+
+      // Channel 2's active settings still name channel 1 after a round, so
+      // the start names 1 as well, stopped and armed on its own, or PAIRING
+      // refuses it.
+      env.settings[1] = disabled(recip(1, SAMPLE, GATE, 2.0 * hz, SAMPLE + 20_000));
+      start_named(4'b1110, ok);
       if (!ok) return;
       interval_epoch = env.model.channels[2].epoch;
       env.settings[0] = recip(0, SAMPLE, GATE, hz, SAMPLE + 20_000);
@@ -483,24 +499,63 @@ class kt_test_move_cases extends kt_test_edge_cases;
         if (record.kind == SREC_MARKER && record.epoch == switch_epoch[7:0]) marker_at = i + 1;
         else if (marker_at != 0 && record.epoch == follower_epoch[7:0]) stale++;
       end
+      stream_round = rings.stream_seen;
       rings.stream_seen.delete();
       env.check(marker_at != 0, $sformatf("round %0d: channel 1's marker of epoch %0d in the stream", round,
                                           switch_epoch));
       env.check(stale == 0, $sformatf("round %0d: %0d records of channel 1 with epoch %0d after its epoch %0d marker",
                                       round, stale, follower_epoch, switch_epoch));
 
-      // channel 2's first time interval gate of the new epoch
-      read_epoch(2, switch_epoch, list);
-      env.check(list.size() > 0, $sformatf("round %0d: channel 2 has results of epoch %0d", round, switch_epoch));
-      if (list.size() > 0)
-        env.check(!list[0].header.flags.ambiguous,
-                  $sformatf("round %0d: channel 2's first gate of epoch %0d flagged ambiguous (flags 0x%03h)", round,
-                            switch_epoch, list[0].header.flags));
+      // the model's account of the stamps of epoch e' that met A
+      newer = env.model.reached("ti_newer_epoch_not_active") - hazards;
+      env.check(env.model.reached("ti_newer_epoch_not_active_ahead") == ahead,
+                $sformatf("round %0d: the model classed %0d of the %0d stamps of epoch %0d ahead", round,
+                          env.model.reached("ti_newer_epoch_not_active_ahead") - ahead, newer, follower_epoch));
+      env.check(env.model.reached("ti_newer_epoch_not_active_rearm") == rearms,
+                $sformatf("round %0d: the model re-armed channel 1 on %0d of the %0d stamps of epoch %0d", round,
+                          env.model.reached("ti_newer_epoch_not_active_rearm") - rearms, newer, follower_epoch));
+      env.check(env.model.reached("ti_newer_epoch_not_active_ended") == ended,
+                $sformatf("round %0d: the model ended %0d measurements of channel 2 on the stamps of epoch %0d", round,
+                          env.model.reached("ti_newer_epoch_not_active_ended") - ended, follower_epoch));
+
+      // Channel 1 sends no arm of epoch e' after the one of that stamp, so a
+      // later stamp of e' in the stream can only answer a re-arm.
+      for (int i = first_stamp; i < env.model.newer_epoch_stamps.size(); i++) begin
+        kt_ref_pkg::kt_ref_crossing stamp = env.model.newer_epoch_stamps[i];
+        if (stamp.channel == 1 && stamp.tag.epoch == follower_epoch) last_stamp_ts = stamp.ts;
+      end
+      foreach (stream_round[i]) begin
+        srec_t record = stream_round[i];
+        if (newer == 0 || record.channel != 1 || record.kind != kt_ref_pkg::SREC_STAMP ||
+            record.epoch != follower_epoch[7:0])
+          continue;
+        if (record.time_stamp == last_stamp_ts) hazard_streamed = 1'b1;
+        else if ($signed(record.time_stamp - last_stamp_ts) > 0) rearmed++;
+      end
+      env.check(newer == 0 || hazard_streamed,
+                $sformatf("round %0d: channel 1's stamp of epoch %0d at 0x%016h in the stream", round, follower_epoch,
+                          last_stamp_ts));
+      env.check(rearmed == 0, $sformatf("round %0d: %0d stamps of channel 1 with epoch %0d after the one that met A",
+                                        round, rearmed, follower_epoch));
+
+      // ambiguous measurements of channel 2, none of them ended by such a stamp
+      read_epoch(2, interval_epoch, list);
+      read_epoch(2, switch_epoch, switched);
+      list = {list, switched};
+      env.check(switched.size() > 0, $sformatf("round %0d: channel 2 has results of epoch %0d", round, switch_epoch));
+      foreach (list[i]) begin
+        kt_ref_gate_sums sums = env.model.channels[2].interval_gates.find(list[i].epoch, list[i].gate);
+        longint unsigned expected = sums == null ? 0 : sums.ambiguous - sums.newer_epoch_ended;
+        if (list[i].header.flags.no_data && sums == null) continue;
+        env.check(longint'(list[i].samples) == expected,
+                  $sformatf("round %0d: channel 2 epoch %0d gate %0d has %0d ambiguous measurements, the model %0d, %0d of them ended by a stamp of epoch %0d",
+                            round, list[i].epoch, list[i].gate, list[i].samples, sums == null ? 0 : sums.ambiguous,
+                            sums == null ? 0 : sums.newer_epoch_ended, follower_epoch));
+      end
 
       env.note($sformatf("round %0d: T = %0d, channel 1 back at T + %0d, %0d stamps of epoch %0d met A's active epoch %0d",
-                         round, boundary, offsets[round], env.model.reached("ti_newer_epoch_not_active") - hazards,
-                         follower_epoch, switch_epoch));
-      if (env.model.reached("ti_newer_epoch_not_active") > hazards) hazard_rounds++;
+                         round, boundary, offsets[round], newer, follower_epoch, switch_epoch));
+      if (newer > 0) hazard_rounds++;
     end
     env.note($sformatf("rounds that reached the hazard: %0d of %0d", hazard_rounds, $size(offsets)));
     env.check(hazard_rounds > 0, "reached: a moved follower's stamp of an older commit met A's new epoch");
