@@ -364,7 +364,7 @@ pairing_b_moves_first          B moved onto a faster schedule before A switches,
 pairing_b_lags_gate            B's input paused so that B's clean gate N closes after A's      R10-27
                                close of gate N + 1; A's job N should take it (known failure,
                                A's next close ends the wait as the specification states)
-pairing_merged_switch_tick     the ratio A of R10-14 switches while B, silent over A's gate    R10-14
+pairing_merged_switch_tick     the ratio A of R10-14 switches while B, silent over A's gate    R11-2
                                1, answers late, so B's deferred arm merges A's switching tick
                                into A's new gate 1; A's job of gate 1 must leave without B,
                                flagged no-signal and no-data, within its leave bound, in three
@@ -390,21 +390,21 @@ mode_interval_first_b          time interval B silent from reset, its first edge
                                be ambiguous, empty or hold the interval to the first edge
 mode_interval_late_trigger     a re-arm of B answered 180,000 cycles after its tick at         R10-20
                                FE_LATENCY = 1; every result of A matches the model's replay
-switch_move_stop               channel 1 moved from channel 2 to channel 3 (S = 2,000,         R10-18
+switch_move_stop               channel 1 moved from channel 2 to channel 3 (S = 2,000,         R11-1
                                G = 40) by a commit that stops 2 one tick after 3's boundary,
                                at both latencies; 1 must be armed on each of 3's ticks from
                                w + 2, switch on 3's next boundary and close its old gate
                                short on the switch stamp with every stamp of the wait in it
-switch_move_join               the same move while channel 2 joins channel 0 at 0's near       R10-18
+switch_move_join               the same move while channel 2 joins channel 0 at 0's near       R11-1
                                switching boundary; 1 stays on 2's ticks up to the join and
                                takes 3's ticks from it
-switch_move_cal                the join form with a calibration run collecting on channel 1;   R10-18
+switch_move_cal                the join form with a calibration run collecting on channel 1;   R11-1
                                no calibration arm in w + 2, later ones only in slots whose
                                spans hold no tick of channel 3 (nor of channel 2 up to the
                                join), some after the join, and the switch arm still on 3's
                                boundary
-sweep_moves                    random rounds of commits that move followers whose old partner  R10-14,
-                               stops, joins a third channel or runs on, move a ratio B while   R10-18
+sweep_moves                    random rounds of commits that move followers whose old partner  R11-1,
+                               stops, joins a third channel or runs on, move a ratio B while   R11-2
                                A switches first, stop, start and join leaders and swap pairs
                                (plain and crosswise), written just before, on, just after or
                                far from a boundary, with random modes, input pauses and
@@ -419,13 +419,13 @@ sweep_moves                    random rounds of commits that move followers whos
                                closing arm, every time interval within (S + TIMEOUT) * 2^16;
                                +SWEEP_ROUNDS=n sets the rounds (10 by default; 60 rounds
                                run about 6.6 million cycles, two minutes in the simulator)
-switch_wait_cal                channel 1 follows channel 0 (S = 960, G = 10) and a commit      R10-18
+switch_wait_cal                channel 1 follows channel 0 (S = 960, G = 10) and a commit      R11-4
                                just after a boundary of channel 3 (S = 2,000, G = 60) makes
                                it follow 3 while 0 runs on, with a calibration run on 1; 1
                                must take calibration arms in the wait, none in w + 2 and all
                                in slots whose spans hold no tick of 0 or 3, and join on 3's
                                switching boundary
-mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, which moved     R10-18
+mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, which moved     R11-5
                                onto 2's schedule under an older epoch. With both inputs
                                silent over tick T - S, 1's stamp of that tick reaches kt_seq
                                after A's switch and before A's own, in three rounds with 1
