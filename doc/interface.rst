@@ -498,7 +498,8 @@ calibration arm in slot a when all of these hold:
   and no pulse width hold covering cycle a;
 * while a commit that makes the channel follow a partner, or leave a partner
   that joins a third channel, waits for the channel's switch, a is w + 3 of
-  that commit or later, the new partner (on a leave, the third channel)
+  that commit or later (an arm can still go out in w + 1, decided before the
+  commit reaches the channel), the new partner (on a leave, the third channel)
   follows the own schedule of a channel that runs by the active settings of
   cycle a - 1, and no tick of that schedule falls in the span. The switch
   falls on one of those ticks. The lower-numbered follower of a crosswise
