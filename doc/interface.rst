@@ -803,7 +803,9 @@ Code  Name      Refused when
                 (below)
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
                 and an enabled time interval channel names it as partner, by the shadow
-                settings of every channel, named or not and itself included (below)
+                settings of every channel, named or not and itself included; or a named
+                channel that the commit moves to another partner streams by its active
+                settings and S_m is below k * 96 of its active mode (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -811,7 +813,9 @@ Code  Name      Refused when
                 armed from it or is in pulse width or gate-by-partner totalize, or a
                 named enabled ratio channel has a disabled partner, or a named
                 channel is enabled in gate-by-partner totalize and its partner's S is
-                below 960 (below)
+                below 960, or a named channel that the commit moves to another partner is
+                in gate-by-partner totalize by its active settings and S_m is below 960
+                (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
@@ -900,11 +904,30 @@ that within the budget, so B of a time interval pair never streams. For
 example, with channel 0 in time interval mode and partner 1, a commit of
 M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
-STREAM reads the shadow settings only. A channel that moves (Switches of
-paired channels) keeps its old mode and stream bit on its new partner's
-schedule until its join, and STREAM does not check that pair of settings.
-A streaming pulse width channel that moves onto a schedule with S below
-288 can therefore stream above the budget until its join.
+A channel that the commit *moves to another partner* is one that its active
+and its shadow settings both enable with arm source partner, naming
+different partners. Until its join it is armed under its active settings:
+on the ticks of its old partner's schedule, also after the old partner's
+own switch, and from a move on those of the schedule its new partner
+follows (Switches of paired channels). STREAM and PAIRING therefore hold its
+active settings against S_m as well, the smallest S of the schedules it can
+be armed on before its join. S_m is taken over the channels linked to it by
+pairings, directly or through other channels, in active or shadow settings
+(every such channel is named when PAIRING passes): it is the smallest
+active SAMPLE of those that their active settings enable with arm source
+own, and the smallest shadow SAMPLE of those that their shadow settings
+enable with arm source own. k is taken from its active mode and arm source,
+and it streams when its active CFG bit 5 is set or its active mode is raw
+streaming. The set can hold a schedule that the channel is never armed on,
+so such a commit can be refused although the channel would stay within the
+budget; software then first commits the channel's stream bit off, or a new
+mode, with its old partner, and moves it in a second commit. For example,
+with channels 0 and 1 streaming in pulse width mode on the schedule of
+channel 2 (S = 288) and channel 3 running on its own with S = 96, a commit
+of M = 1111b that stops channel 2 and makes channels 0 and 1 follow channel
+3 is refused with STREAM, whatever the new mode and stream bit of channels 0
+and 1, and the same commit is accepted after a commit of M = 0111b has
+cleared their stream bits.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
