@@ -804,8 +804,11 @@ Code  Name      Refused when
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
                 and an enabled time interval channel names it as partner, by the shadow
                 settings of every channel, named or not and itself included; or a named
-                channel that the commit moves to another partner streams by its active
-                settings and S_m is below k * 96 of its active mode (below)
+                channel that an enabled time interval channel names as partner by the
+                shadow settings is enabled and streams by its active settings; or a named
+                channel that the commit moves to another partner is enabled in pulse
+                width mode and streams by its active settings, and S_m is below 288
+                (below)
 7     PAIRING   the mask is not closed under pairing, or a named channel is enabled
                 with the partner as its arm source and its partner is not enabled
                 with arm source own, or a named enabled time interval or ratio
@@ -813,9 +816,7 @@ Code  Name      Refused when
                 armed from it or is in pulse width or gate-by-partner totalize, or a
                 named enabled ratio channel has a disabled partner, or a named
                 channel is enabled in gate-by-partner totalize and its partner's S is
-                below 960, or a named channel that the commit moves to another partner is
-                in gate-by-partner totalize by its active settings and S_m is below 960
-                (below)
+                below 960 (below)
 8     FTB       G is set, FTB differs from its active copy, and M does not name every
                 running channel
 9     ROOM      the entries of kt_fin's queue held by unreserved jobs plus the
@@ -904,30 +905,40 @@ that within the budget, so B of a time interval pair never streams. For
 example, with channel 0 in time interval mode and partner 1, a commit of
 M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
-A channel that the commit *moves to another partner* is one that its active
-and its shadow settings both enable with arm source partner, naming
-different partners. Until its join it is armed under its active settings:
-on the ticks of its old partner's schedule, also after the old partner's
-own switch, and from a move on those of the schedule its new partner
-follows (Switches of paired channels). STREAM and PAIRING therefore hold its
-active settings against S_m as well, the smallest S of the schedules it can
-be armed on before its join. S_m is taken over the channels linked to it by
-pairings, directly or through other channels, in active or shadow settings
-(every such channel is named when PAIRING passes): it is the smallest
-active SAMPLE of those that their active settings enable with arm source
-own, and the smallest shadow SAMPLE of those that their shadow settings
-enable with arm source own. k is taken from its active mode and arm source,
-and it streams when its active CFG bit 5 is set or its active mode is raw
-streaming. The set can hold a schedule that the channel is never armed on,
-so such a commit can be refused although the channel would stay within the
-budget; software then first commits the channel's stream bit off, or a new
-mode, with its old partner, and moves it in a second commit. For example,
-with channels 0 and 1 streaming in pulse width mode on the schedule of
-channel 2 (S = 288) and channel 3 running on its own with S = 96, a commit
-of M = 1111b that stops channel 2 and makes channels 0 and 1 follow channel
-3 is refused with STREAM, whatever the new mode and stream bit of channels 0
-and 1, and the same commit is accepted after a commit of M = 0111b has
-cleared their stream bits.
+STREAM also reads the active settings where a channel can be armed under them
+on a schedule or in a role that the shadow check did not see. A channel that
+the commit *moves to another partner* is one that its active and its shadow
+settings both enable with arm source partner, naming different partners.
+Until its join it is armed under its active settings: on the ticks of its
+old partner's schedule, also after the old partner's own switch, and from a
+move on those of the schedule its new partner follows (Switches of paired
+channels). S_m is the smallest S of the schedules it can be armed on before
+its join, taken over the channels linked to it by pairings, directly or
+through other channels, in active or shadow settings, named or not: the
+smallest active SAMPLE of those that their active settings enable with arm
+source own, and the smallest shadow SAMPLE of those that their shadow
+settings enable with arm source own. Only pulse width makes more than one
+record per tick on such a schedule, because the triggered capture of gated
+totalize comes only from the old partner's records of the channel's active
+epoch. The set can hold a schedule that the channel is never armed on (the
+new partner's shadow S, for example), so such a commit can be refused
+although the channel would stay within the budget. Software then first
+commits the channel's stream bit off with its old partner and moves it in
+a second commit. For example, with channels 0 and 1 streaming in pulse width
+mode on the schedule of channel 2 (S = 288) and channel 3 running on its own
+with S = 96, a commit of M = 1111b that stops channel 2 and makes channels 0
+and 1 follow channel 3 in pulse width mode without streaming is refused with
+STREAM. The same commit is accepted after a commit of M = 0111b has cleared
+their stream bits.
+
+A channel that a commit makes the B of a time interval channel A can be
+re-armed as B before its own switch. A's active partner changes in A's
+switch cycle, and until A's switch stamp reaches kt_seq, an ahead record of
+the new partner re-arms it with the record's own tag (Time interval A to
+B). Such a record of a channel that followed A under A's old epoch carries
+that epoch and the channel's old stream bit. STREAM therefore refuses a
+commit that makes a channel B while it streams by its active settings, and
+software clears the stream bit first, as above.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
