@@ -804,8 +804,6 @@ Code  Name      Refused when
 6     STREAM    a named enabled channel streams and S_f is below k * 96, or it streams
                 and an enabled time interval channel names it as partner, by the shadow
                 settings of every channel, named or not and itself included; or a named
-                channel that an enabled time interval channel names as partner by the
-                shadow settings is enabled and streams by its active settings; or a named
                 channel that the commit moves to another partner is enabled in pulse
                 width mode and streams by its active settings, and S_m is below 288
                 (below)
@@ -905,9 +903,9 @@ that within the budget, so B of a time interval pair never streams. For
 example, with channel 0 in time interval mode and partner 1, a commit of
 M = 0011b in which channel 1 has CFG bit 5 set is refused with STREAM.
 
-STREAM also reads the active settings where a channel can be armed under them
-on a schedule or in a role that the shadow check did not see. A channel that
-the commit *moves to another partner* is one that its active and its shadow
+STREAM also reads the active settings of a channel that can be armed under
+them on a schedule that the shadow check did not see. A channel that the
+commit *moves to another partner* is one that its active and its shadow
 settings both enable with arm source partner, naming different partners.
 Until its join it is armed under its active settings: on the ticks of its
 old partner's schedule, also after the old partner's own switch, and from a
@@ -930,15 +928,6 @@ with S = 96, a commit of M = 1111b that stops channel 2 and makes channels 0
 and 1 follow channel 3 in pulse width mode without streaming is refused with
 STREAM. The same commit is accepted after a commit of M = 0111b has cleared
 their stream bits.
-
-A channel that a commit makes the B of a time interval channel A can be
-re-armed as B before its own switch. A's active partner changes in A's
-switch cycle, and until A's switch stamp reaches kt_seq, an ahead record of
-the new partner re-arms it with the record's own tag (Time interval A to
-B). Such a record of a channel that followed A under A's old epoch carries
-that epoch and the channel's old stream bit. STREAM therefore refuses a
-commit that makes a channel B while it streams by its active settings, and
-software clears the stream bit first, as above.
 
 An accepted commit increments EPOCH (a 32-bit counter, 0 after reset) and
 owns that epoch. It marks its channels pending, reserves two kt_fin queue
@@ -1499,11 +1488,13 @@ Class      Record of B
 =========  ===================================================================================
 current    epoch equal to A's loaded epoch, tick_channel A and tick equal to L
 ahead      tick_channel A and tick after L, with an epoch equal to A's loaded epoch while A's
-           loaded mode is time interval, or equal to A's active epoch, when that is newer,
-           while A's active mode is time interval (B switched first)
+           loaded mode is time interval and B is the partner of A's loaded settings, or equal
+           to A's active epoch, when that is newer, while A's active mode is time interval (B
+           switched first)
 other      every other record: an older tick, another tick_channel, an epoch that is neither
            A's loaded nor A's active epoch, A's loaded epoch while A's loaded mode is not time
-           interval, or A's active epoch while A's active mode is not time interval
+           interval or from a B that is not the partner of A's loaded settings, or A's active
+           epoch while A's active mode is not time interval
 =========  ===================================================================================
 
 A's active epoch is the epoch of the commit that last switched A in kt_timebase. For
@@ -1579,7 +1570,10 @@ that is no longer A's partner. In the same window the new partner's records
 leave the waiting measurement alone, because its edges say nothing about
 the old partner's: an ahead record of the new partner re-arms it but ends
 nothing, and its records of class current or other are ignored (they
-neither pair, re-arm nor end it, design review R9-2). When a record of each
+neither pair, re-arm nor end it, design review R9-2). A record of the new
+partner with A's loaded epoch is of class other, because the new partner
+made it under its own old settings, and a re-arm with that record's tag
+would carry its old epoch and stream bit after its switch. When a record of each
 comes in the same cycle, the old partner's is taken first. The window ends
 with A's switch record, stamp or empty.
 
