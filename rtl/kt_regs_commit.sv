@@ -2,8 +2,9 @@
 
 // Commit validation, epoch, pending commits and kt_fin reservations.
 // A COMMIT write is held for COMMIT_WAIT wait states while kt_regs_check settles on the shadows.
-// In the completing cycle the live rules (overlap, pairing, F_tb, room) are evaluated against
-// the state of that cycle, and the first failing rule in protocol order gives the refusal code.
+// In the completing cycle the live rules (overlap, pairing, the moved-channel terms of stream and
+// pairing, F_tb, room) are evaluated against the state of that cycle, and the first failing rule
+// in protocol order gives the refusal code.
 // An accepted commit takes a free entry of the pending table and stays pending on all of its
 // channels until the last of them has had its marker.
 module kt_regs_commit
@@ -196,6 +197,137 @@ module kt_regs_commit
     end
   end
 
+  // Channels that the commit moves to another partner
+  // Until its join such a channel is armed under its active settings on the schedules of the
+  // channels linked to it by pairings, in either copy, so its active mode and stream bit are held
+  // against the smallest own S among them. The shadow halves are registered, because the shadows
+  // hold still from the setup phase on. The active halves stay combinational, because a switch
+  // can load an active copy in the cycle before the completing one.
+  localparam int unsigned FLOORS = 4;
+  localparam int unsigned FLOOR_SLOT = 0;
+  localparam int unsigned FLOOR_PARTNER_TOTAL = 1;
+  localparam int unsigned FLOOR_PULSE = 2;
+  localparam int unsigned FLOOR_GATE = 3;
+  localparam int unsigned RECORDS_PULSE = 3;
+  localparam int unsigned RECORDS_PARTNER_TOTAL = 2;
+
+  if (NUM_CH > 5) begin : g_closure_check
+    $error("kt_regs_commit: two squarings of the pairing links cover paths among five channels");
+  end
+
+  function automatic logic [FLOORS-1:0] below_floors(logic [SAMPLE_W-1:0] sample);
+    logic [FLOORS-1:0] below;
+    below[FLOOR_SLOT]          = sample < SAMPLE_W'(STREAM_SLOT);
+    below[FLOOR_PARTNER_TOTAL] = sample < SAMPLE_W'(RECORDS_PARTNER_TOTAL * STREAM_SLOT);
+    below[FLOOR_PULSE]         = sample < SAMPLE_W'(RECORDS_PULSE * STREAM_SLOT);
+    below[FLOOR_GATE]          = sample < SAMPLE_W'(GATE_SPAN_MIN);
+    return below;
+  endfunction
+
+  // shadow halves, one stage
+  logic [NUM_CH-1:0][NUM_CH-1:0] shadow_link_d;
+  logic [NUM_CH-1:0][NUM_CH-1:0] shadow_link_q;
+  logic [NUM_CH-1:0][NUM_CH-1:0] shadow_follow_d;
+  logic [NUM_CH-1:0][NUM_CH-1:0] shadow_follow_q;
+  logic [FLOORS-1:0][NUM_CH-1:0] shadow_below_d;
+  logic [FLOORS-1:0][NUM_CH-1:0] shadow_below_q;
+
+  logic [NUM_CH-1:0][FLOORS-1:0] shadow_sample_below;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      shadow_sample_below[ch] = below_floors(shadow_cfg_i[ch].sample);
+      for (int other = 0; other < NUM_CH; other++) begin
+        shadow_link_d[ch][other] = paired_shadow[ch] && shadow_cfg_i[ch].partner == CH_W'(other);
+        shadow_follow_d[ch][other] = shadow_cfg_i[ch].enable
+            && shadow_cfg_i[ch].arm_source == ARM_PARTNER
+            && shadow_cfg_i[ch].partner == CH_W'(other);
+      end
+      for (int floor = 0; floor < FLOORS; floor++) begin
+        shadow_below_d[floor][ch] = own_schedule[ch] && shadow_sample_below[ch][floor];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    shadow_link_q   <= shadow_link_d;
+    shadow_follow_q <= shadow_follow_d;
+    shadow_below_q  <= shadow_below_d;
+  end
+
+  // active halves and the links of both copies
+  logic [NUM_CH-1:0][NUM_CH-1:0] active_link;
+  logic [NUM_CH-1:0][FLOORS-1:0] active_sample_below;
+  logic [FLOORS-1:0][NUM_CH-1:0] schedule_below;
+  logic [NUM_CH-1:0][NUM_CH-1:0] adjacent;
+  logic [NUM_CH-1:0][NUM_CH-1:0] near;
+  logic [NUM_CH-1:0][NUM_CH-1:0] linked;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int other = 0; other < NUM_CH; other++) begin
+        active_link[ch][other] = paired_active[ch] && active_cfg_i[ch].partner == CH_W'(other);
+      end
+      active_sample_below[ch] = below_floors(active_cfg_i[ch].sample);
+      for (int floor = 0; floor < FLOORS; floor++) begin
+        schedule_below[floor][ch] = shadow_below_q[floor][ch]
+            || (active_cfg_i[ch].enable && active_cfg_i[ch].arm_source == ARM_OWN
+                && active_sample_below[ch][floor]);
+      end
+    end
+    // A link joins both ends whichever names the other, so the matrix is symmetric and a
+    // column equals its row.
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int other = 0; other < NUM_CH; other++) begin
+        adjacent[ch][other] = (ch == other) || active_link[ch][other] || active_link[other][ch]
+            || shadow_link_q[ch][other] || shadow_link_q[other][ch];
+      end
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int other = 0; other < NUM_CH; other++) begin
+        near[ch][other] = (adjacent[ch] & adjacent[other]) != '0;
+      end
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int other = 0; other < NUM_CH; other++) begin
+        linked[ch][other] = (near[ch] & near[other]) != '0;
+      end
+    end
+  end
+
+  // k of the active mode against the linked schedules
+  logic [NUM_CH-1:0]             moved;
+  logic [NUM_CH-1:0][FLOORS-1:0] moved_below;
+  logic                          moved_stream_bad;
+  logic                          moved_pairing_bad;
+
+  always_comb begin
+    moved_stream_bad  = 1'b0;
+    moved_pairing_bad = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      moved[ch] = active_cfg_i[ch].enable && active_cfg_i[ch].arm_source == ARM_PARTNER
+          && (shadow_follow_q[ch] != '0) && !shadow_follow_q[ch][active_cfg_i[ch].partner];
+      for (int floor = 0; floor < FLOORS; floor++) begin
+        moved_below[ch][floor] = (linked[ch] & schedule_below[floor]) != '0;
+      end
+      if (mask_i[ch] && moved[ch]
+          && (active_cfg_i[ch].stream || active_cfg_i[ch].mode == MODE_RAW)) begin
+        if (active_cfg_i[ch].mode == MODE_PULSE) begin
+          moved_stream_bad |= moved_below[ch][FLOOR_PULSE];
+        end else if (active_cfg_i[ch].mode == MODE_TOTAL
+                     && active_cfg_i[ch].arm_source == ARM_PARTNER) begin
+          moved_stream_bad |= moved_below[ch][FLOOR_PARTNER_TOTAL];
+        end else begin
+          moved_stream_bad |= moved_below[ch][FLOOR_SLOT];
+        end
+      end
+      if (mask_i[ch] && moved[ch] && active_cfg_i[ch].mode == MODE_TOTAL
+          && active_cfg_i[ch].arm_source == ARM_PARTNER && moved_below[ch][FLOOR_GATE]) begin
+        moved_pairing_bad = 1'b1;
+      end
+    end
+  end
+
   // pending table, one entry per commit: its channels and those still waiting for a marker
   logic [NUM_CH-1:0][NUM_CH-1:0] entry_mask_q;
   logic [NUM_CH-1:0][NUM_CH-1:0] entry_mask_d;
@@ -258,9 +390,9 @@ module kt_regs_commit
       verdict = COMMIT_ERR_RANGE;
     end else if ((mask_i & span_bad) != '0) begin
       verdict = COMMIT_ERR_SPAN;
-    end else if ((mask_i & stream_bad) != '0) begin
+    end else if (((mask_i & stream_bad) != '0) || moved_stream_bad) begin
       verdict = COMMIT_ERR_STREAM;
-    end else if (pairing_bad) begin
+    end else if (pairing_bad || moved_pairing_bad) begin
       verdict = COMMIT_ERR_PAIRING;
     end else if (ftb_bad) begin
       verdict = COMMIT_ERR_FTB;
@@ -400,6 +532,10 @@ module kt_regs_commit
   `KT_ASSERT(ready_in_access, ready_o |-> access_i && $past(access_i, COMMIT_WAIT))
   `KT_ASSERT(shadow_still_from_setup, access_i && !$past(access_i) |-> $stable(shadow_cfg_i))
   `KT_ASSERT(entry_found, accept_o && mask_i != '0 |-> entry_take != '0)
+
+  // the registered shadow halves of the moved-channel rules
+  `KT_ASSERT(shadow_halves_current, access_i |-> shadow_link_q == shadow_link_d
+             && shadow_follow_q == shadow_follow_d && shadow_below_q == shadow_below_d)
 
   // reservations
   `KT_ASSERT(reserve_underflow, reserved_sum >= released)
