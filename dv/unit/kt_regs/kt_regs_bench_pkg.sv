@@ -994,6 +994,173 @@ package kt_regs_bench_pkg;
       wait_no_pending("stream rules");
     endtask
 
+    // settings of the moved-channel cases: a channel on its own schedule, and one armed from
+    // its partner
+    task set_own(int ch, bit [31:0] sample, bit [2:0] mode = 3'd0, int partner = -1);
+      set_channel(ch, 1'b1, mode, sample, 10, 0, 1000, 1, 4, 1'b0, 1'b0, partner);
+    endtask
+
+    task set_follower(int ch, bit [2:0] mode, bit stream, int partner);
+      set_channel(ch, 1'b1, mode, 960, 10, 0, 1000, 1, 4, stream, 1'b1, partner);
+    endtask
+
+    task all_off(string what);
+      for (int ch = 0; ch < NUM_CH; ch++) set_valid(ch, 1'b0);
+      expect_commit(4'b1111, 1'b0, CODE_OK, what);
+      wait_no_pending(what);
+    endtask
+
+    // A channel that the commit moves to another partner is held by its active mode and stream
+    // bit against S_m, the smallest own S of every channel linked to it by pairings, active or
+    // shadow. The old rules alone would accept every refused commit here.
+    task test_moved_rules();
+      quiet_env();
+      all_off("every channel off before the moved-channel rules");
+
+      // channels 0 and 1 streaming pulse width on channel 2 (S = 288), channel 3 own at S = 96
+      set_own(2, 288);
+      set_own(3, 96);
+      set_follower(0, 3'd4, 1'b1, 2);
+      set_follower(1, 3'd4, 1'b1, 2);
+      expect_commit(4'b1111, 1'b0, CODE_OK, "pulse width followers streaming on S = 288");
+      wait_no_pending("pulse width followers");
+      set_valid(2, 1'b0);
+      set_follower(0, 3'd0, 1'b0, 3);
+      set_follower(1, 3'd0, 1'b0, 3);
+      expect_commit(4'b1111, 1'b0, CODE_STREAM, "streaming followers moved onto S = 96");
+      set_follower(0, 3'd0, 1'b1, 3);
+      expect_commit(4'b1111, 1'b0, CODE_STREAM,
+                    "streaming followers moved onto S = 96, new mode streaming within its budget");
+      expect_commit(4'b1100, 1'b0, CODE_PAIRING, "moved channels not named are left to PAIRING");
+      set_own(2, 288);
+      set_follower(0, 3'd4, 1'b0, 2);
+      set_follower(1, 3'd4, 1'b0, 2);
+      expect_commit(4'b0111, 1'b0, CODE_OK, "stream bits cleared on the old partner");
+      wait_no_pending("stream bits cleared");
+      set_valid(2, 1'b0);
+      set_follower(0, 3'd0, 1'b0, 3);
+      set_follower(1, 3'd0, 1'b0, 3);
+      expect_commit(4'b1111, 1'b0, CODE_OK, "followers without stream bits moved onto S = 96");
+      wait_no_pending("followers moved");
+      all_off("every channel off after the first move");
+
+      // k = 1: a streaming mode 0 follower may ride S = 96
+      set_own(2, 288);
+      set_own(3, 96);
+      set_follower(0, 3'd0, 1'b1, 2);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "mode 0 follower streaming on S = 288");
+      wait_no_pending("mode 0 follower");
+      set_follower(0, 3'd0, 1'b1, 3);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "mode 0 follower streaming moved onto S = 96");
+      wait_no_pending("mode 0 follower moved");
+      all_off("every channel off after the mode 0 move");
+
+      // the old partner's new shadow S counts, not only the new partner's
+      set_own(2, 288);
+      set_own(3, 288);
+      set_follower(0, 3'd4, 1'b1, 2);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "pulse width follower streaming on S = 288");
+      wait_no_pending("pulse width follower");
+      set_own(2, 96);
+      set_follower(0, 3'd4, 1'b1, 3);
+      expect_commit(4'b1101, 1'b0, CODE_STREAM,
+                    "pulse width follower moved onto S = 288 while its old partner goes to S = 96");
+      set_own(2, 288);
+      expect_commit(4'b1101, 1'b0, CODE_OK,
+                    "pulse width follower moved onto S = 288, old partner kept at S = 288");
+      wait_no_pending("pulse width follower moved");
+      all_off("every channel off after the pulse width move");
+
+      // gate-by-partner totalize: 960 for PAIRING, and k = 2 for STREAM
+      set_own(2, 960);
+      set_own(3, 960);
+      set_follower(0, 3'd5, 1'b0, 2);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize on S = 960");
+      wait_no_pending("gate-by-partner totalize");
+      set_own(3, 480);
+      set_follower(0, 3'd0, 1'b0, 3);
+      expect_commit(4'b1101, 1'b0, CODE_PAIRING, "gate-by-partner totalize moved onto S = 480");
+      set_own(3, 960);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize moved onto S = 960");
+      wait_no_pending("gate-by-partner totalize moved");
+      set_follower(0, 3'd5, 1'b1, 3);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize streaming on S = 960");
+      wait_no_pending("streaming gate-by-partner totalize");
+      set_own(2, 191);
+      set_follower(0, 3'd0, 1'b0, 2);
+      expect_commit(4'b1101, 1'b0, CODE_STREAM,
+                    "streaming gate-by-partner totalize moved onto S = 191");
+      set_own(2, 192);
+      expect_commit(4'b1101, 1'b0, CODE_PAIRING,
+                    "streaming gate-by-partner totalize moved onto S = 192");
+      all_off("every channel off after the totalize moves");
+
+      // The new partner leaves its own partner, so the schedule it followed is linked through
+      // its active copy.
+      set_own(2, 288);
+      set_own(3, 96);
+      set_follower(0, 3'd4, 1'b1, 2);
+      set_follower(1, 3'd0, 1'b0, 3);
+      expect_commit(4'b1111, 1'b0, CODE_OK, "pulse width on channel 2, channel 1 on channel 3");
+      wait_no_pending("chain");
+      set_own(1, 288);
+      set_valid(3, 1'b0);
+      set_follower(0, 3'd4, 1'b1, 1);
+      expect_commit(4'b1111, 1'b0, CODE_STREAM,
+                    "moved onto a partner that leaves its own, stopping at S = 96");
+      set_own(3, 288);
+      expect_commit(4'b1111, 1'b0, CODE_STREAM,
+                    "moved onto a partner that leaves its own, whose active S is still 96");
+      all_off("every channel off after the chain");
+
+      // A follower that names itself in its shadow is refused by PAIRING, but STREAM comes
+      // first, and there the schedule three links away counts.
+      set_own(1, 288);
+      set_follower(0, 3'd4, 1'b1, 1);
+      expect_commit(4'b0011, 1'b0, CODE_OK, "pulse width follower streaming on channel 1");
+      wait_no_pending("self-named follower");
+      set_follower(0, 3'd4, 1'b1, 0);
+      set_channel(1, 1'b1, 3'd0, 288, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 2);
+      set_channel(2, 1'b0, 3'd0, 288, 10, 0, 1000, 1, 4, 1'b0, 1'b1, 3);
+      set_own(3, 96);
+      expect_commit(4'b1111, 1'b0, CODE_STREAM, "schedule three links away at S = 96");
+      set_own(3, 288);
+      expect_commit(4'b1111, 1'b0, CODE_PAIRING, "schedule three links away at S = 288");
+      all_off("every channel off after the long chain");
+
+      // Channel 1's active copy at S = 96 is linked through channel 3's shadow, and its switch
+      // to off falls in w - offset. From the cycle before w on, the commit sees it off.
+      for (int offset = 0; offset <= 2; offset++) begin
+        longint planned;
+        set_own(2, 288);
+        set_own(3, 288);
+        set_own(1, 96);
+        set_follower(0, 3'd4, 1'b1, 2);
+        expect_commit(4'b1111, 1'b0, CODE_OK, "channel 1 own at S = 96 beside the pulse width pair");
+        wait_no_pending("channel 1 own");
+        set_valid(1, 1'b0);
+        env.switch_delay_max = 100_000;
+        env.hold_marker[1] = 1'b1;
+        expect_commit(4'b0010, 1'b0, CODE_OK, "channel 1 stopped, its switch held");
+        set_follower(0, 3'd0, 1'b0, 3);
+        set_own(3, 288, 3'd3, 1);
+        @(negedge vif.clk);
+        #2;
+        planned = cycle + 6;
+        env.switch_at[1] = planned - offset;
+        commit_at(4'b1101, planned, (offset == 0) ? CODE_STREAM : CODE_PAIRING,
+                  $sformatf("linked active S of 96 switched off in w - %0d", offset));
+        env.let_marker(1, cycle + 1);
+        env.switch_delay_max = 6;
+        wait_no_pending("channel 1 stopped");
+        set_follower(0, 3'd4, 1'b1, 2);
+        set_own(3, 288);
+        expect_commit(4'b1101, 1'b0, CODE_OK, "channel 3 unpaired again");
+        wait_no_pending("channel 3 unpaired");
+      end
+      all_off("every channel off after the moved-channel rules");
+    endtask
+
     // A COMMIT submitted now, back to back, completes 6 cycles later: setup, then the access
     // phase with its four wait states.
     task commit_at(bit [3:0] mask, longint planned, bit [3:0] code, string what);
@@ -1582,7 +1749,11 @@ package kt_regs_bench_pkg;
     task test_random(int requests);
       int resets;
       int changes_before;
+      int moved_named_before;
+      int moved_refused_before;
       changes_before = model.ring_changes;
+      moved_named_before = model.moved_named;
+      moved_refused_before = model.moved_refused;
       env.switch_delay_max = 40;
       env.marker_delay_max = 60;
       env.no_signal_per_mille = 4;
@@ -1609,6 +1780,8 @@ package kt_regs_bench_pkg;
                model.verdicts[CODE_OVERLAP], model.verdicts[CODE_MODE], model.verdicts[CODE_RANGE],
                model.verdicts[CODE_SPAN], model.verdicts[CODE_STREAM], model.verdicts[CODE_PAIRING],
                model.verdicts[CODE_FTB], model.verdicts[CODE_ROOM]);
+      $display("random run: %0d moved channels named, %0d of them refused by the moved-channel rules",
+               model.moved_named - moved_named_before, model.moved_refused - moved_refused_before);
       check(model.verdicts[CODE_OK] > 0 && model.completions > 0, "random run accepted and completed commits");
       check(model.ring_changes > changes_before, "random run changed a ring");
     endtask
@@ -1629,6 +1802,7 @@ package kt_regs_bench_pkg;
       test_refusals();
       test_check_rules();
       test_pairing_rules();
+      test_moved_rules();
       test_room_at_retirement();
       test_room_cycles();
       test_lock_and_disjoint();

@@ -381,6 +381,8 @@ package kt_regs_tb_pkg;
     bit commit_globals;
     bit [31:0] commit_epoch;
     int verdicts[16];
+    int moved_named;
+    int moved_refused;
     int completions;
     int ring_changes;
     string trouble[$];
@@ -531,6 +533,52 @@ package kt_regs_tb_pkg;
       return KIND_RO;
     endfunction
 
+    // A channel moves when both copies enable it on a partner's schedule and name different
+    // partners.
+    function bit moves(int ch);
+      return active[ch].enable && active[ch].arm_partner && shadow[ch].enable
+          && shadow[ch].arm_partner && active[ch].partner != shadow[ch].partner;
+    endfunction
+
+    // channels linked to ch by pairings, directly or through others, in either copy
+    function bit [3:0] linked_to(int ch);
+      bit [3:0] linked;
+      linked = 4'(1 << ch);
+      repeat (CHANNELS) begin
+        for (int other = 0; other < CHANNELS; other++) begin
+          if (is_paired(active[other]) && (linked[other] || linked[active[other].partner])) begin
+            linked[other] = 1'b1;
+            linked[active[other].partner] = 1'b1;
+          end
+          if (is_paired(shadow[other]) && (linked[other] || linked[shadow[other].partner])) begin
+            linked[other] = 1'b1;
+            linked[shadow[other].partner] = 1'b1;
+          end
+        end
+      end
+      return linked;
+    endfunction
+
+    // S_m: the smallest own S among the linked channels, active and shadow. With no such
+    // schedule there is no limit.
+    function longint moved_sample(int ch);
+      longint smallest;
+      bit [3:0] linked;
+      smallest = longint'(1) << 40;
+      linked = linked_to(ch);
+      for (int other = 0; other < CHANNELS; other++) begin
+        if (linked[other] && active[other].enable && !active[other].arm_partner
+            && longint'(active[other].sample) < smallest) begin
+          smallest = longint'(active[other].sample);
+        end
+        if (linked[other] && shadow[other].enable && !shadow[other].arm_partner
+            && longint'(shadow[other].sample) < smallest) begin
+          smallest = longint'(shadow[other].sample);
+        end
+      end
+      return smallest;
+    endfunction
+
     // the commit rules in their order
     function bit [3:0] evaluate(bit [3:0] mask, bit globals, bit [5:0] fin_unreserved);
       longint unsigned sample;
@@ -598,6 +646,20 @@ package kt_regs_tb_pkg;
           return CODE_STREAM;
         end
       end
+      // a named channel that moves, by its active mode and stream bit
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        longint records;
+        settings = active[ch];
+        if (!mask[ch] || !moves(ch)) continue;
+        moved_named++;
+        records = 1;
+        if (settings.mode == MODE_PULSE_VALUE) records = 3;
+        if (settings.mode == MODE_TOTAL_VALUE && settings.arm_partner) records = 2;
+        if ((settings.stream || settings.mode == MODE_RAW_VALUE) && moved_sample(ch) < records * SLOT) begin
+          moved_refused++;
+          return CODE_STREAM;
+        end
+      end
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (is_paired(active[ch]) && mask[ch] != mask[active[ch].partner]) return CODE_PAIRING;
         if (is_paired(shadow[ch]) && mask[ch] != mask[shadow[ch].partner]) return CODE_PAIRING;
@@ -631,6 +693,13 @@ package kt_regs_tb_pkg;
         // a ratio channel whose B is disabled
         if (mask[ch] && shadow[ch].enable && shadow[ch].mode == MODE_RATIO_VALUE
             && !shadow[shadow[ch].partner].enable) begin
+          return CODE_PAIRING;
+        end
+      end
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (mask[ch] && moves(ch) && active[ch].mode == MODE_TOTAL_VALUE && active[ch].arm_partner
+            && moved_sample(ch) < SPAN_LOW) begin
+          moved_refused++;
           return CODE_PAIRING;
         end
       end
@@ -1168,17 +1237,30 @@ package kt_regs_tb_pkg;
       return closed;
     endfunction
 
-    function bit [31:0] setting_value(int index);
+    // A fifth of the CFG writes keep a channel's active mode and stream bit on a partner's
+    // schedule under another partner, which moves the channel if it follows one now.
+    function bit [31:0] setting_value(int index, int ch);
       int pick;
+      settings_t moved;
       pick = $urandom_range(99, 0);
       case (index)
         0: begin
-          return {22'd0, 2'($urandom_range(3, 0)), 1'b0, 1'($urandom_range(9, 0) == 0),
+          if (pick < 20) begin
+            moved = model.active[ch];
+            moved.enable = 1'b1;
+            moved.arm_partner = 1'b1;
+            moved.partner = 2'(moved.partner + $urandom_range(3, 1));
+            return settings_word(moved, 0);
+          end
+          return {22'd0, 2'($urandom_range(3, 0)), 1'b0, 1'($urandom_range(4, 0) == 0),
                   1'($urandom_range(1, 0)), 1'($urandom_range(1, 0)),
-                  3'(($urandom_range(7, 0) == 0) ? $urandom_range(7, 0) : 0),
+                  3'(($urandom_range(3, 0) == 0) ? $urandom_range(7, 0) : 0),
                   1'($urandom_range(2, 0) != 0)};
         end
-        1: return (pick < 90) ? $urandom_range(20_000, 96) : $urandom_range(200, 0);
+        1: begin
+          if (pick < 70) return $urandom_range(20_000, 96);
+          return (pick < 90) ? $urandom_range(1000, 96) : $urandom_range(200, 0);
+        end
         2: return (pick < 90) ? $urandom_range(200, 10) : $urandom_range(12, 0);
         3: return (pick < 90) ? $urandom_range(1000, 0) : 32'd960_000_000 - $urandom_range(100_000, 0);
         4: return (pick < 90) ? $urandom_range(100_000, 16) : $urandom_range(20, 0);
@@ -1218,7 +1300,7 @@ package kt_regs_tb_pkg;
       if (pick < 30) begin
         index = $urandom_range(SETTINGS - 1, 0);
         request.addr = 12'(channel_address(ch, index * 4));
-        request.data = setting_value(index);
+        request.data = setting_value(index, ch);
       end else if (pick < 36) begin
         index = $urandom_range(GLOBAL_COUNT - 1, 0);
         request.addr = 12'(ADDR_GLOBALS + index * 4);
