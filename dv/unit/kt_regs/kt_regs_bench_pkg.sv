@@ -1147,7 +1147,7 @@ package kt_regs_bench_pkg;
         @(negedge vif.clk);
         #2;
         planned = cycle + 6;
-        env.switch_at[1] = planned - offset;
+        env.switch_at[1] = planned - longint'(offset);
         commit_at(4'b1101, planned, (offset == 0) ? CODE_STREAM : CODE_PAIRING,
                   $sformatf("linked active S of 96 switched off in w - %0d", offset));
         env.let_marker(1, cycle + 1);
