@@ -81,6 +81,7 @@ package kt_tb_pkg;
   `include "kt_tests_pairing.svh"
   `include "kt_tests_edges.svh"
   `include "kt_tests_move.svh"
+  `include "kt_tests_moved_rules.svh"
   `include "kt_tests_sweep.svh"
 
 endpackage

@@ -150,6 +150,7 @@ module tb_top;
     if (test == null) test = kt_test_list_pairing::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_edges::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_move::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_moved_rules::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_sweep::create(cfg.test_name, env);
     if (test == null) test = kt_test_list::create(cfg.test_name, env);
     if (test == null) begin
