@@ -82,5 +82,6 @@ package kt_tb_pkg;
   `include "kt_tests_edges.svh"
   `include "kt_tests_move.svh"
   `include "kt_tests_sweep.svh"
+  `include "kt_tests_new_b.svh"
 
 endpackage

@@ -151,6 +151,7 @@ module tb_top;
     if (test == null) test = kt_test_list_edges::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_move::create(cfg.test_name, env);
     if (test == null) test = kt_test_list_sweep::create(cfg.test_name, env);
+    if (test == null) test = kt_test_list_new_b::create(cfg.test_name, env);
     if (test == null) test = kt_test_list::create(cfg.test_name, env);
     if (test == null) begin
       env.fail($sformatf("no test named %s", cfg.test_name));
