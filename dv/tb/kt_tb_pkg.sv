@@ -84,5 +84,6 @@ package kt_tb_pkg;
   `include "kt_tests_moved_rules.svh"
   `include "kt_tests_sweep.svh"
   `include "kt_tests_budget.svh"
+  `include "kt_tests_new_b.svh"
 
 endpackage
