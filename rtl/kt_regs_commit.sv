@@ -2,9 +2,9 @@
 
 // Commit validation, epoch, pending commits and kt_fin reservations.
 // A COMMIT write is held for COMMIT_WAIT wait states while kt_regs_check settles on the shadows.
-// In the completing cycle the live rules (overlap, pairing, the moved-channel terms of stream and
-// pairing, F_tb, room) are evaluated against the state of that cycle, and the first failing rule
-// in protocol order gives the refusal code.
+// In the completing cycle the live rules (overlap, the moved-channel term of stream, pairing, F_tb,
+// room) are evaluated against the state of that cycle, and the first failing rule in protocol
+// order gives the refusal code.
 // An accepted commit takes a free entry of the pending table and stays pending on all of its
 // channels until the last of them has had its marker.
 module kt_regs_commit
@@ -199,53 +199,35 @@ module kt_regs_commit
 
   // Channels that the commit moves to another partner
   // Until its join such a channel is armed under its active settings on the schedules of the
-  // channels linked to it by pairings, in either copy, so its active mode and stream bit are held
-  // against the smallest own S among them. The shadow halves are registered, because the shadows
-  // hold still from the setup phase on. The active halves stay combinational, because a switch
-  // can load an active copy in the cycle before the completing one.
-  localparam int unsigned FLOORS = 4;
-  localparam int unsigned FLOOR_SLOT = 0;
-  localparam int unsigned FLOOR_PARTNER_TOTAL = 1;
-  localparam int unsigned FLOOR_PULSE = 2;
-  localparam int unsigned FLOOR_GATE = 3;
+  // channels linked to it by pairings, in either copy. Only pulse width makes more than one
+  // record per tick there, so a streaming pulse width channel is held against the smallest own S
+  // among them. The shadow halves are registered, because the shadows hold still from the setup
+  // phase on. The active halves stay combinational, because a switch can load an active copy in
+  // the cycle before the completing one.
   localparam int unsigned RECORDS_PULSE = 3;
-  localparam int unsigned RECORDS_PARTNER_TOTAL = 2;
+  localparam logic [SAMPLE_W-1:0] PULSE_FLOOR = SAMPLE_W'(RECORDS_PULSE * STREAM_SLOT);
 
   if (NUM_CH > 5) begin : g_closure_check
     $error("kt_regs_commit: two squarings of the pairing links cover paths among five channels");
   end
-
-  function automatic logic [FLOORS-1:0] below_floors(logic [SAMPLE_W-1:0] sample);
-    logic [FLOORS-1:0] below;
-    below[FLOOR_SLOT]          = sample < SAMPLE_W'(STREAM_SLOT);
-    below[FLOOR_PARTNER_TOTAL] = sample < SAMPLE_W'(RECORDS_PARTNER_TOTAL * STREAM_SLOT);
-    below[FLOOR_PULSE]         = sample < SAMPLE_W'(RECORDS_PULSE * STREAM_SLOT);
-    below[FLOOR_GATE]          = sample < SAMPLE_W'(GATE_SPAN_MIN);
-    return below;
-  endfunction
 
   // shadow halves, one stage
   logic [NUM_CH-1:0][NUM_CH-1:0] shadow_link_d;
   logic [NUM_CH-1:0][NUM_CH-1:0] shadow_link_q;
   logic [NUM_CH-1:0][NUM_CH-1:0] shadow_follow_d;
   logic [NUM_CH-1:0][NUM_CH-1:0] shadow_follow_q;
-  logic [FLOORS-1:0][NUM_CH-1:0] shadow_below_d;
-  logic [FLOORS-1:0][NUM_CH-1:0] shadow_below_q;
-
-  logic [NUM_CH-1:0][FLOORS-1:0] shadow_sample_below;
+  logic [NUM_CH-1:0]             shadow_below_d;
+  logic [NUM_CH-1:0]             shadow_below_q;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      shadow_sample_below[ch] = below_floors(shadow_cfg_i[ch].sample);
       for (int other = 0; other < NUM_CH; other++) begin
         shadow_link_d[ch][other] = paired_shadow[ch] && shadow_cfg_i[ch].partner == CH_W'(other);
         shadow_follow_d[ch][other] = shadow_cfg_i[ch].enable
             && shadow_cfg_i[ch].arm_source == ARM_PARTNER
             && shadow_cfg_i[ch].partner == CH_W'(other);
       end
-      for (int floor = 0; floor < FLOORS; floor++) begin
-        shadow_below_d[floor][ch] = own_schedule[ch] && shadow_sample_below[ch][floor];
-      end
+      shadow_below_d[ch] = own_schedule[ch] && shadow_cfg_i[ch].sample < PULSE_FLOOR;
     end
   end
 
@@ -257,8 +239,7 @@ module kt_regs_commit
 
   // active halves and the links of both copies
   logic [NUM_CH-1:0][NUM_CH-1:0] active_link;
-  logic [NUM_CH-1:0][FLOORS-1:0] active_sample_below;
-  logic [FLOORS-1:0][NUM_CH-1:0] schedule_below;
+  logic [NUM_CH-1:0]             schedule_below;
   logic [NUM_CH-1:0][NUM_CH-1:0] adjacent;
   logic [NUM_CH-1:0][NUM_CH-1:0] near;
   logic [NUM_CH-1:0][NUM_CH-1:0] linked;
@@ -268,12 +249,9 @@ module kt_regs_commit
       for (int other = 0; other < NUM_CH; other++) begin
         active_link[ch][other] = paired_active[ch] && active_cfg_i[ch].partner == CH_W'(other);
       end
-      active_sample_below[ch] = below_floors(active_cfg_i[ch].sample);
-      for (int floor = 0; floor < FLOORS; floor++) begin
-        schedule_below[floor][ch] = shadow_below_q[floor][ch]
-            || (active_cfg_i[ch].enable && active_cfg_i[ch].arm_source == ARM_OWN
-                && active_sample_below[ch][floor]);
-      end
+      schedule_below[ch] = shadow_below_q[ch]
+          || (active_cfg_i[ch].enable && active_cfg_i[ch].arm_source == ARM_OWN
+              && active_cfg_i[ch].sample < PULSE_FLOOR);
     end
     // A link joins both ends whichever names the other, so the matrix is symmetric and a
     // column equals its row.
@@ -295,35 +273,18 @@ module kt_regs_commit
     end
   end
 
-  // k of the active mode against the linked schedules
-  logic [NUM_CH-1:0]             moved;
-  logic [NUM_CH-1:0][FLOORS-1:0] moved_below;
-  logic                          moved_stream_bad;
-  logic                          moved_pairing_bad;
+  // streaming pulse width against the linked schedules
+  logic [NUM_CH-1:0] moved;
+  logic              moved_stream_bad;
 
   always_comb begin
-    moved_stream_bad  = 1'b0;
-    moved_pairing_bad = 1'b0;
+    moved_stream_bad = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       moved[ch] = active_cfg_i[ch].enable && active_cfg_i[ch].arm_source == ARM_PARTNER
           && (shadow_follow_q[ch] != '0) && !shadow_follow_q[ch][active_cfg_i[ch].partner];
-      for (int floor = 0; floor < FLOORS; floor++) begin
-        moved_below[ch][floor] = (linked[ch] & schedule_below[floor]) != '0;
-      end
-      if (mask_i[ch] && moved[ch]
-          && (active_cfg_i[ch].stream || active_cfg_i[ch].mode == MODE_RAW)) begin
-        if (active_cfg_i[ch].mode == MODE_PULSE) begin
-          moved_stream_bad |= moved_below[ch][FLOOR_PULSE];
-        end else if (active_cfg_i[ch].mode == MODE_TOTAL
-                     && active_cfg_i[ch].arm_source == ARM_PARTNER) begin
-          moved_stream_bad |= moved_below[ch][FLOOR_PARTNER_TOTAL];
-        end else begin
-          moved_stream_bad |= moved_below[ch][FLOOR_SLOT];
-        end
-      end
-      if (mask_i[ch] && moved[ch] && active_cfg_i[ch].mode == MODE_TOTAL
-          && active_cfg_i[ch].arm_source == ARM_PARTNER && moved_below[ch][FLOOR_GATE]) begin
-        moved_pairing_bad = 1'b1;
+      if (mask_i[ch] && moved[ch] && active_cfg_i[ch].mode == MODE_PULSE
+          && active_cfg_i[ch].stream && ((linked[ch] & schedule_below) != '0)) begin
+        moved_stream_bad = 1'b1;
       end
     end
   end
@@ -392,7 +353,7 @@ module kt_regs_commit
       verdict = COMMIT_ERR_SPAN;
     end else if (((mask_i & stream_bad) != '0) || moved_stream_bad) begin
       verdict = COMMIT_ERR_STREAM;
-    end else if (pairing_bad || moved_pairing_bad) begin
+    end else if (pairing_bad) begin
       verdict = COMMIT_ERR_PAIRING;
     end else if (ftb_bad) begin
       verdict = COMMIT_ERR_FTB;

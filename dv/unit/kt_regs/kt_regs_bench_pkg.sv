@@ -1010,9 +1010,9 @@ package kt_regs_bench_pkg;
       wait_no_pending(what);
     endtask
 
-    // A channel that the commit moves to another partner is held by its active mode and stream
-    // bit against S_m, the smallest own S of every channel linked to it by pairings, active or
-    // shadow. The old rules alone would accept every refused commit here.
+    // A channel that the commit moves to another partner and that streams in pulse width mode by
+    // its active settings is held against S_m, the smallest own S of every channel linked to it by
+    // pairings, active or shadow. The old rules alone would accept every refused commit here.
     task test_moved_rules();
       quiet_env();
       all_off("every channel off before the moved-channel rules");
@@ -1071,29 +1071,33 @@ package kt_regs_bench_pkg;
       wait_no_pending("pulse width follower moved");
       all_off("every channel off after the pulse width move");
 
-      // gate-by-partner totalize: 960 for PAIRING, and k = 2 for STREAM
+      // Gate-by-partner totalize closes no gate on the schedule it rides and makes one record
+      // per tick there, so no floor holds it.
       set_own(2, 960);
       set_own(3, 960);
-      set_follower(0, 3'd5, 1'b0, 2);
-      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize on S = 960");
+      set_follower(0, 3'd5, 1'b1, 2);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "streaming gate-by-partner totalize on S = 960");
       wait_no_pending("gate-by-partner totalize");
-      set_own(3, 480);
+      set_own(3, 96);
       set_follower(0, 3'd0, 1'b0, 3);
-      expect_commit(4'b1101, 1'b0, CODE_PAIRING, "gate-by-partner totalize moved onto S = 480");
-      set_own(3, 960);
-      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize moved onto S = 960");
+      expect_commit(4'b1101, 1'b0, CODE_OK,
+                    "streaming gate-by-partner totalize moved onto S = 96");
       wait_no_pending("gate-by-partner totalize moved");
-      set_follower(0, 3'd5, 1'b1, 3);
-      expect_commit(4'b1101, 1'b0, CODE_OK, "gate-by-partner totalize streaming on S = 960");
-      wait_no_pending("streaming gate-by-partner totalize");
-      set_own(2, 191);
-      set_follower(0, 3'd0, 1'b0, 2);
-      expect_commit(4'b1101, 1'b0, CODE_STREAM,
-                    "streaming gate-by-partner totalize moved onto S = 191");
-      set_own(2, 192);
-      expect_commit(4'b1101, 1'b0, CODE_PAIRING,
-                    "streaming gate-by-partner totalize moved onto S = 192");
-      all_off("every channel off after the totalize moves");
+      all_off("every channel off after the totalize move");
+
+      // streaming pulse width against the new partner's S of 287 and 288
+      set_own(2, 960);
+      set_own(3, 288);
+      set_follower(0, 3'd4, 1'b1, 2);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "pulse width follower streaming on S = 960");
+      wait_no_pending("pulse width on S = 960");
+      set_own(3, 287);
+      set_follower(0, 3'd4, 1'b0, 3);
+      expect_commit(4'b1101, 1'b0, CODE_STREAM, "streaming pulse width moved onto S = 287");
+      set_own(3, 288);
+      expect_commit(4'b1101, 1'b0, CODE_OK, "streaming pulse width moved onto S = 288");
+      wait_no_pending("pulse width moved onto S = 288");
+      all_off("every channel off after the pulse width floor");
 
       // The new partner leaves its own partner, so the schedule it followed is linked through
       // its active copy.

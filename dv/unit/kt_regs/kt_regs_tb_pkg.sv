@@ -646,16 +646,12 @@ package kt_regs_tb_pkg;
           return CODE_STREAM;
         end
       end
-      // a named channel that moves, by its active mode and stream bit
+      // a named channel that moves, streaming pulse width by its active settings
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        longint records;
         settings = active[ch];
         if (!mask[ch] || !moves(ch)) continue;
         moved_named++;
-        records = 1;
-        if (settings.mode == MODE_PULSE_VALUE) records = 3;
-        if (settings.mode == MODE_TOTAL_VALUE && settings.arm_partner) records = 2;
-        if ((settings.stream || settings.mode == MODE_RAW_VALUE) && moved_sample(ch) < records * SLOT) begin
+        if (settings.mode == MODE_PULSE_VALUE && settings.stream && moved_sample(ch) < 3 * SLOT) begin
           moved_refused++;
           return CODE_STREAM;
         end
@@ -693,13 +689,6 @@ package kt_regs_tb_pkg;
         // a ratio channel whose B is disabled
         if (mask[ch] && shadow[ch].enable && shadow[ch].mode == MODE_RATIO_VALUE
             && !shadow[shadow[ch].partner].enable) begin
-          return CODE_PAIRING;
-        end
-      end
-      for (int ch = 0; ch < CHANNELS; ch++) begin
-        if (mask[ch] && moves(ch) && active[ch].mode == MODE_TOTAL_VALUE && active[ch].arm_partner
-            && moved_sample(ch) < SPAN_LOW) begin
-          moved_refused++;
           return CODE_PAIRING;
         end
       end
