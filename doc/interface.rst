@@ -783,8 +783,9 @@ changes nothing else; COMMIT_ERR keeps the last refusal code until the next
 refusal. COMMIT bits 31:5 are ignored. The checks on the written settings
 (EMPTY, MODE, RANGE, SPAN, STREAM) use the shadows as they are when the write
 completes, which cannot change during its wait states. OVERLAP, PAIRING, FTB
-and ROOM use PENDING, the active settings and the reservations as they stand
-at the start of the completing cycle, and kt_fin's count of entries held by
+and ROOM, and STREAM's rule for a moved channel, use PENDING, the active
+settings and the reservations as they stand at the start of the completing
+cycle, and kt_fin's count of entries held by
 unreserved jobs in that cycle. The rules are checked in this order, and the first one that fails
 gives the code:
 
@@ -915,7 +916,8 @@ its join, taken over the channels linked to it by pairings, directly or
 through other channels, in active or shadow settings, named or not: the
 smallest active SAMPLE of those that their active settings enable with arm
 source own, and the smallest shadow SAMPLE of those that their shadow
-settings enable with arm source own. Only pulse width makes more than one
+settings enable with arm source own (no limit when there is none, and
+PAIRING then refuses the commit). Only pulse width makes more than one
 record per tick on such a schedule, because the triggered capture of gated
 totalize comes only from the old partner's records of the channel's active
 epoch. The set can hold a schedule that the channel is never armed on (the

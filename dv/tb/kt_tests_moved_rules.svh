@@ -1,6 +1,6 @@
 // Top-level test of commits that move a streaming or gate-by-partner follower onto a faster schedule
 
-// The commits of rounds 1 to 3 must be refused, but each round still runs on
+// The commits of rounds 1 and 3 must be refused, but each round still runs on
 // past the join that an accepted commit would have, so that the stream budget,
 // stream loss and the result path are checked at the ports either way.
 class kt_test_moved_rules extends kt_test_move_cases;
@@ -45,9 +45,9 @@ class kt_test_moved_rules extends kt_test_move_cases;
       signal(ch, input_hz(ch), env.fe[ch].rng.range(-5.0e-6, 5.0e-6), 3.0, 0.0, 0.3);
 
     old_partner_speeds_up();
-    totalize_moved(480, 1'b0, REFUSE_PAIRING, "round 2a (gate-by-partner totalize moved onto S = 480)");
+    totalize_moved(480, 1'b0, 4'd0, "round 2a (gate-by-partner totalize moved onto S = 480)");
     totalize_moved(960, 1'b0, 4'd0, "round 2b (gate-by-partner totalize moved onto S = 960)");
-    totalize_moved(960, 1'b1, REFUSE_PAIRING, "round 2c (gate-by-partner totalize, old partner speeds up to S = 480)");
+    totalize_moved(960, 1'b1, 4'd0, "round 2c (gate-by-partner totalize, old partner speeds up to S = 480)");
     chain();
     control_recip();
     control_pulse();
