@@ -3534,14 +3534,18 @@ package kt_ref_pkg;
 
       // one stream record per 96 cycles, and never a stream from B of a time interval pair
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        longint unsigned per_tick = 1;
         if (!mask[ch] || !cfg_enable(shadow[ch]) || !cfg_stream(shadow[ch])) continue;
-        if (cfg_mode(shadow[ch]) == MODE_PULSE) per_tick = 3;
-        else if (total_by_partner(shadow[ch])) per_tick = 2;
-        if (followed_sample(ch) < per_tick * 96) return ERR_STREAM;
+        if (followed_sample(ch) < records_per_tick(shadow[ch]) * 96) return ERR_STREAM;
         for (int a = 0; a < NUM_CH; a++)
           if (a != ch && cfg_enable(shadow[a]) && cfg_mode(shadow[a]) == MODE_TI && cfg_partner(shadow[a]) == ch)
             return ERR_STREAM;
+      end
+
+      // a moved channel streams by its active settings until its join
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        ch_regs_t active = active_read(ch, cycle);
+        if (!mask[ch] || !moves_partner(ch, cycle) || !cfg_stream(active)) continue;
+        if (moved_sample(ch, cycle) < records_per_tick(active) * 96) return ERR_STREAM;
       end
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -3578,6 +3582,12 @@ package kt_ref_pkg;
         if (cfg_mode(shadow[ch]) == 5 && shadow[ch][S_CFG][6] && partner[S_SAMPLE] < 960) return ERR_PAIRING;
       end
 
+      // a moved channel counts by its active settings until its join
+      for (int ch = 0; ch < NUM_CH; ch++)
+        if (mask[ch] && moves_partner(ch, cycle) && total_by_partner(active_read(ch, cycle)) &&
+            moved_sample(ch, cycle) < 960)
+          return ERR_PAIRING;
+
       if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin
         for (int ch = 0; ch < NUM_CH; ch++)
           if (running_at(ch, cycle) && !mask[ch]) return ERR_FTB;
@@ -3589,6 +3599,47 @@ package kt_ref_pkg;
     function longint unsigned followed_sample(int ch);
       if (shadow[ch][S_CFG][6]) return longint'(shadow[cfg_partner(shadow[ch])][S_SAMPLE]);
       return longint'(shadow[ch][S_SAMPLE]);
+    endfunction
+
+    // stream records per tick of the followed schedule
+    function longint unsigned records_per_tick(ch_regs_t regs);
+      if (cfg_mode(regs) == MODE_PULSE) return 3;
+      if (total_by_partner(regs)) return 2;
+      return 1;
+    endfunction
+
+    // enabled with arm source partner in both copies, naming different partners
+    function bit moves_partner(int ch, longint unsigned cycle);
+      ch_regs_t active = active_read(ch, cycle);
+      return cfg_enable(active) && active[S_CFG][6] && cfg_enable(shadow[ch]) && shadow[ch][S_CFG][6] &&
+             cfg_partner(active) != cfg_partner(shadow[ch]);
+    endfunction
+
+    // S_m: the smallest own S, active or shadow, of the channels linked to ch
+    // by pairings in either copy. NEVER when none of them runs on its own.
+    function longint unsigned moved_sample(int ch, longint unsigned cycle);
+      bit [NUM_CH-1:0] linked = '0;
+      longint unsigned smallest = NEVER;
+      linked[ch] = 1'b1;
+      for (int pass = 0; pass < NUM_CH; pass++)
+        for (int c = 0; c < NUM_CH; c++) begin
+          ch_regs_t copies[2];
+          copies[0] = active_read(c, cycle);
+          copies[1] = shadow[c];
+          foreach (copies[k]) begin
+            if (!cfg_paired(copies[k])) continue;
+            if (linked[c]) linked[cfg_partner(copies[k])] = 1'b1;
+            if (linked[cfg_partner(copies[k])]) linked[c] = 1'b1;
+          end
+        end
+      for (int c = 0; c < NUM_CH; c++) begin
+        ch_regs_t active = active_read(c, cycle);
+        if (!linked[c]) continue;
+        if (cfg_enable(active) && !active[S_CFG][6]) smallest = min_cycle(smallest, longint'(active[S_SAMPLE]));
+        if (cfg_enable(shadow[c]) && !shadow[c][S_CFG][6])
+          smallest = min_cycle(smallest, longint'(shadow[c][S_SAMPLE]));
+      end
+      return smallest;
     endfunction
 
     function bit ring_ok(bit [31:0] base, bit [31:0] size);
