@@ -618,7 +618,132 @@ module tb_kt_ref_model;
              1'b0);
   endtask
 
+  // Commit validation of channels moved to another partner. The active
+  // copies are loaded straight into the model, switched from cycle 500, and
+  // each commit is judged in cycle 1000 unless a case says otherwise.
+  function automatic ch_regs_t settings_of(bit enable, int mode, bit stream, bit by_partner, int partner,
+                                           int unsigned sample = 96_000);
+    ch_regs_t regs = CH_RESET;
+    regs[S_CFG] = {22'd0, 2'(partner), 1'b0, by_partner, stream, 1'b0, 3'(mode), enable};
+    regs[S_SAMPLE] = sample;
+    regs[S_GATE] = (960 + sample - 1) / sample;
+    regs[S_TIMEOUT] = 1_000;
+    return regs;
+  endfunction
+
+  function automatic ch_regs_t own(int unsigned sample, int mode = 0, bit stream = 1'b0);
+    return settings_of(1'b1, mode, stream, 1'b0, 0, sample);
+  endfunction
+
+  function automatic ch_regs_t follower(int partner, int mode = 0, bit stream = 1'b0);
+    return settings_of(1'b1, mode, stream, 1'b1, partner);
+  endfunction
+
+  function automatic ch_regs_t off();
+    return settings_of(1'b0, 0, 1'b0, 1'b0, 0);
+  endfunction
+
+  task automatic expect_commit(string what, ch_regs_t active[NUM_CH], ch_regs_t next[NUM_CH], bit [3:0] mask,
+                               int expected, longint unsigned cycle = 1000);
+    int codes[$];
+    model = new(4, 0, 0, 960_000_000);
+    model.reset_begin();
+    model.reset_end(0);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      model.set_active(ch, active[ch], 500, 1);
+      model.shadow[ch] = next[ch];
+    end
+    model.commit_outcomes(cycle, mask, 1'b0, codes);
+    checks++;
+    if (codes.size() != 1 || codes[0] != expected) begin
+      errors++;
+      $error("moved channel, %s: commit of mask 0x%0h gives codes %p, expected %0d", what, mask, codes, expected);
+    end
+  endtask
+
+  task automatic moved_cases();
+    ch_regs_t active[NUM_CH];
+    ch_regs_t next[NUM_CH];
+    int modes[3] = '{0, 1, MODE_PULSE};
+
+    // channels 0 and 1 stream pulse width on channel 2 (S = 288) and move
+    // to channel 3 (S = 96) while channel 2 stops
+    active = '{follower(2, MODE_PULSE, 1), follower(2, MODE_PULSE, 1), own(288), own(96)};
+    foreach (modes[i]) begin
+      next = '{follower(3, modes[i]), follower(3, modes[i]), off(), own(96)};
+      expect_commit($sformatf("pulse width streaming onto S 96, new mode %0d", modes[i]), active, next, 4'b1111,
+                    ERR_STREAM);
+    end
+    next = '{follower(3, 0, 1), follower(3, 0, 1), off(), own(96)};
+    expect_commit("pulse width streaming onto S 96, new stream bit set", active, next, 4'b1111, ERR_STREAM);
+
+    // STREAM comes before the PAIRING refusal of the unnamed channel 2
+    next = '{follower(3), follower(3), off(), own(96)};
+    expect_commit("pulse width streaming onto S 96, channel 2 not named", active, next, 4'b1011, ERR_STREAM);
+
+    // the stream bits cleared first with the old partner, then the move
+    next = '{follower(2, MODE_PULSE), follower(2, MODE_PULSE), own(288), own(96)};
+    expect_commit("stream bits cleared on the old partner", active, next, 4'b0111, 0);
+    active = '{follower(2, MODE_PULSE), follower(2, MODE_PULSE), own(288), own(96)};
+    next = '{follower(3), follower(3), off(), own(96)};
+    expect_commit("pulse width without stream onto S 96", active, next, 4'b1111, 0);
+
+    // mode 0 streams one record per tick, so S = 96 is enough
+    active = '{follower(2, 0, 1), off(), own(288), own(96)};
+    next = '{follower(3, 0, 1), off(), own(288), own(96)};
+    expect_commit("mode 0 streaming onto S 96", active, next, 4'b1101, 0);
+
+    // the old partner's new shadow S counts as well
+    active = '{follower(2, MODE_PULSE, 1), off(), own(288), own(288)};
+    next = '{follower(3), off(), own(96), own(288)};
+    expect_commit("old partner's shadow S 96", active, next, 4'b1101, ERR_STREAM);
+    next = '{follower(3), off(), own(288), own(288)};
+    expect_commit("old partner's shadow S 288", active, next, 4'b1101, 0);
+
+    // gated totalize by partner moving onto S = 480 and 960
+    active = '{follower(2, MODE_TOTAL), off(), own(960), own(480)};
+    next = '{follower(3), off(), own(960), own(480)};
+    expect_commit("gated totalize onto S 480", active, next, 4'b1101, ERR_PAIRING);
+    active[3] = own(960);
+    next[3] = own(960);
+    expect_commit("gated totalize onto S 960", active, next, 4'b1101, 0);
+
+    // the same channel streaming takes STREAM first below 192
+    active = '{follower(2, MODE_TOTAL, 1), off(), own(960), own(96)};
+    next = '{follower(3), off(), own(960), own(96)};
+    expect_commit("streaming gated totalize onto S 96", active, next, 4'b1101, ERR_STREAM);
+    active[3] = own(192);
+    next[3] = own(192);
+    expect_commit("streaming gated totalize onto S 192", active, next, 4'b1101, ERR_PAIRING);
+
+    // channel 2 leaves channel 3 (S = 96) in the commit that makes it
+    // channel 0's partner, so channel 0 can ride channel 3's schedule
+    active = '{follower(1, MODE_PULSE, 1), own(288), follower(3), own(96)};
+    next = '{follower(2), own(288), own(288), off()};
+    expect_commit("chain through a partner that leaves its own", active, next, 4'b1111, ERR_STREAM);
+    active[3] = own(288);
+    expect_commit("chain through a partner that leaves its own, S 288", active, next, 4'b1111, 0);
+
+    // not moved: the active copy is off, the new copy is off, or the partner stays
+    active = '{settings_of(1'b0, MODE_PULSE, 1'b1, 1'b1, 2), off(), own(288), own(96)};
+    next = '{follower(3), off(), own(288), own(96)};
+    expect_commit("active copy not enabled", active, next, 4'b1101, 0);
+    active[0] = follower(2, MODE_PULSE, 1);
+    expect_commit("active copy enabled", active, next, 4'b1101, ERR_STREAM);
+    next[0] = settings_of(1'b0, 0, 1'b0, 1'b1, 3);
+    expect_commit("new copy not enabled", active, next, 4'b1101, 0);
+    next = '{follower(2), off(), own(96), own(96)};
+    expect_commit("same partner", active, next, 4'b0101, 0);
+
+    // the active copy as it stands in the completing cycle
+    active = '{follower(2, MODE_PULSE, 1), off(), own(288), own(96)};
+    next = '{follower(3), off(), own(288), own(96)};
+    expect_commit("before the switch to the active copy", active, next, 4'b1101, 0, 499);
+    expect_commit("in the cycle of the switch to the active copy", active, next, 4'b1101, ERR_STREAM, 500);
+  endtask
+
   initial begin
+    moved_cases();
     scenario_start_timeout_stop();
     scenario_switch();
     scenario_timed_out_switch_and_stop();
