@@ -1320,8 +1320,9 @@ class kt_test_stats extends kt_stream_test;
 endclass
 
 // Random commits under full streaming load: modes, intervals, gates, edges,
-// enables, stream settings and F. Nothing may be lost, duplicated or carry the
-// wrong epoch, and gates follow each other without a gap except at an edge change.
+// enables, stream settings, F and moves of a follower to the other pair's A.
+// Nothing may be lost, duplicated or carry the wrong epoch, and gates follow
+// each other without a gap except at an edge change.
 class kt_test_reconfig extends kt_stream_test;
   int unsigned commits;
   bit calibrate;
@@ -1376,6 +1377,83 @@ class kt_test_reconfig extends kt_stream_test;
     return value;
   endfunction
 
+  // a schedule slow enough for every mode a follower can ride it in
+  function void slow(kt_ch_settings value);
+    value.sample = 96 * $urandom_range(12, 10);
+    value.gate = $urandom_range(6, 1);
+    value.timeout = value.sample + 20_000;
+  endfunction
+
+  // a link between the pairs (0, 1) and (2, 3), which every commit must then name
+  function bit crossed();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      kt_ch_settings value = env.settings[ch];
+      if ((value.mode == 2 || value.mode == 3 || value.arm_source) && int'(value.partner) / 2 != ch / 2)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A B on its own A's schedule to move to the other A, -1 for none. A B
+  // streaming pulse width or counting between its partner's ticks comes
+  // first, because only its move can be refused.
+  function int pick_mover();
+    int followers[$];
+    int riders[$];
+    for (int b = 1; b < NUM_CH; b += 2) begin
+      kt_ch_settings value = env.settings[b];
+      if (!value.enable || !value.arm_source || int'(value.partner) != b - 1) continue;
+      followers.push_back(b);
+      if ((value.mode == 3'd4 && value.stream) || gated_by_partner(value)) riders.push_back(b);
+    end
+    if (riders.size() != 0) return riders[$urandom_range(riders.size() - 1, 0)];
+    if (followers.size() != 0 && $urandom_range(1, 0) == 1) return followers[$urandom_range(followers.size() - 1, 0)];
+    return -1;
+  endfunction
+
+  // The mover follows the other pair's A from here on. Both As keep their
+  // drawn schedules or, sometimes, take slow ones, so that some moves pass
+  // and most of those of a streaming pulse width or gate-by-partner mover
+  // are refused.
+  function void draw_move(int mover, kt_ch_settings next[NUM_CH]);
+    int unsigned modes[] = '{0, 4, 5, 6};
+    int old_a = mover - 1;
+    int new_a = (mover + 1) % NUM_CH;
+    kt_ch_settings value = next[mover];
+    if (next[old_a].mode == 2 || next[old_a].mode == 3) begin
+      next[old_a].mode = 3'd0;
+      next[old_a].partner = 2'(old_a);
+    end
+    if (!next[new_a].enable) begin
+      next[new_a].enable = 1'b1;
+      if (next[new_a].mode == 2 || next[new_a].mode == 3) begin
+        next[new_a].mode = 3'd0;
+        next[new_a].partner = 2'(new_a);
+      end
+    end
+    if ($urandom_range(99, 0) < 40) begin
+      slow(next[old_a]);
+      slow(next[new_a]);
+    end
+    value.enable = 1'b1;
+    value.arm_source = 1'b1;
+    value.partner = 2'(new_a);
+    value.mode = 3'(modes[$urandom_range(modes.size() - 1, 0)]);
+    if (value.mode == 3'd5 && next[new_a].sample < 960) value.mode = 3'd0;
+    if (value.mode == 3'd4 && next[new_a].sample < 288) value.stream = 1'b0;
+  endfunction
+
+  // enabled on a partner's schedule before and after, with another partner
+  function bit [3:0] moved(kt_ch_settings next[NUM_CH], bit [3:0] mask);
+    bit [3:0] channels = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      kt_ch_settings value = env.settings[ch];
+      channels[ch] = mask[ch] && value.enable && value.arm_source && next[ch].enable && next[ch].arm_source &&
+                     value.partner != next[ch].partner;
+    end
+    return channels;
+  endfunction
+
   task body();
     bit accepted;
     bit [3:0] code;
@@ -1395,6 +1473,13 @@ class kt_test_reconfig extends kt_stream_test;
     int unsigned partner_pulses = 0;
     int unsigned pulse_checked;
     int unsigned long_intervals;
+    int mover;
+    bit [3:0] moves;
+    kt_ch_settings next[NUM_CH];
+    kt_ch_settings previous[NUM_CH];
+    int unsigned moves_accepted = 0;
+    int unsigned stream_refusals = 0;
+    int unsigned pairing_refusals = 0;
 
     env.continuity_strict = 1'b0;
     env.model.stream.keep_history = 1'b1;
@@ -1414,7 +1499,20 @@ class kt_test_reconfig extends kt_stream_test;
     room_retries = 0;
     for (int round = 0; done < commits && round < 200 * commits; round++) begin
       env.read_reg(REG_PENDING, pending, err);
-      mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
+      // A move to the other pair, and any commit while the pairs are linked,
+      // names all four channels once nothing is pending, so that the active
+      // settings are the ones last committed.
+      mover = -1;
+      if (!crossed() && $urandom_range(99, 0) < 30) mover = pick_mover();
+      if (crossed() || mover >= 0) begin
+        mask = 4'b1111;
+        if (pending[3:0] != 0) begin
+          env.wait_cycles(100);
+          continue;
+        end
+      end else begin
+        mask = 4'($urandom_range(15, 1)) & ~pending[3:0];
+      end
       if (mask == 0) begin
         env.wait_cycles(100);
         continue;
@@ -1425,6 +1523,7 @@ class kt_test_reconfig extends kt_stream_test;
         env.wait_cycles(100);
         continue;
       end
+      for (int ch = 0; ch < NUM_CH; ch++) next[ch] = env.settings[ch];
       for (int ch = 0; ch < NUM_CH; ch += 2) begin
         kt_ch_settings a;
         kt_ch_settings b;
@@ -1457,25 +1556,29 @@ class kt_test_reconfig extends kt_stream_test;
             b.gate = a.gate;
             b.timeout = a.timeout;
             b.enable = b.enable && a.enable;
-            if (b.enable) partner_totals++;
           end else if (b.mode == 3'd4 && $urandom_range(99, 0) < 50) begin
             // pulse width on A's schedule streams three records per tick of A
             b.arm_source = 1'b1;
             b.partner = 2'(ch);
             b.enable = b.enable && a.enable;
             if (a.sample < 288) b.stream = 1'b0;
-            if (b.enable) partner_pulses++;
           end
         end
-        if (a.fall_edge != env.settings[ch].fall_edge && a.enable) edge_changes[ch]++;
-        if (b.fall_edge != env.settings[ch+1].fall_edge && b.enable) edge_changes[ch+1]++;
-
-        // a switch into or out of gate-by-partner totalize opens its next gate after a gap
-        if (b.enable && env.settings[ch+1].enable &&
-            (gated_by_partner(b) || gated_by_partner(env.settings[ch+1])))
-          partner_total_switches[ch+1]++;
-        env.set_channel(ch, a);
-        env.set_channel(ch + 1, b);
+        next[ch] = a;
+        next[ch+1] = b;
+      end
+      if (mover >= 0) begin
+        draw_move(mover, next);
+        env.note($sformatf("move drawn: channel %0d from channel %0d (mode %0d, stream %0d) to channel %0d (mode %0d, stream %0d, S %0d), old partner's S %0d",
+                           mover, env.settings[mover].partner, env.settings[mover].mode, env.settings[mover].stream,
+                           next[mover].partner, next[mover].mode, next[mover].stream, next[next[mover].partner].sample,
+                           next[mover - 1].sample));
+      end
+      moves = moved(next, mask);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!mask[ch]) continue;
+        previous[ch] = env.settings[ch];
+        env.set_channel(ch, next[ch]);
       end
       // F changes only with every running channel named
       globals = (mask == 4'b1111) && ($urandom_range(3, 0) == 0);
@@ -1487,9 +1590,30 @@ class kt_test_reconfig extends kt_stream_test;
       // commit is written again as a driver would
       commit_retry(mask, globals, accepted, code, w, retries);
       room_retries += retries;
+
+      // The model tells whether a move is refused, and with which code.
+      // The shadows go back to the settings in force.
+      if (!accepted && moves != 0 && (code == REFUSE_STREAM || code == REFUSE_PAIRING)) begin
+        if (code == REFUSE_STREAM) stream_refusals++;
+        else pairing_refusals++;
+        env.note($sformatf("commit of mask 0x%0h moving channels 0x%0h refused with code %0d", mask, moves, code));
+        for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) env.set_channel(ch, previous[ch]);
+        env.wait_cycles(uint64_t'($urandom_range(3_000, 200)));
+        continue;
+      end
       env.check(accepted, $sformatf("random commit %0d of mask 0x%0h accepted (code %0d)", done, mask, code));
       if (accepted) begin
         done++;
+        if (moves != 0) moves_accepted++;
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (!mask[ch]) continue;
+          if (next[ch].fall_edge != previous[ch].fall_edge && next[ch].enable) edge_changes[ch]++;
+          // a switch into or out of gate-by-partner totalize opens its next gate after a gap
+          if (next[ch].enable && previous[ch].enable && (gated_by_partner(next[ch]) || gated_by_partner(previous[ch])))
+            partner_total_switches[ch]++;
+          if (next[ch].enable && gated_by_partner(next[ch])) partner_totals++;
+          if (next[ch].enable && next[ch].arm_source && next[ch].mode == 3'd4) partner_pulses++;
+        end
         for (int ch = 0; ch < NUM_CH; ch++) begin
           if (!mask[ch]) continue;
           env.note($sformatf("commit of epoch %0d written in cycle %0d: channel %0d %s, arm source %0d, partner %0d, stream %0d",
@@ -1546,8 +1670,9 @@ class kt_test_reconfig extends kt_stream_test;
       gaps += channel_gaps;
     end
     long_intervals = interval_bound_misses();
-    $display("RECONFIG %0d commits (%0d ROOM refusals written again), %0d stream records checked, %0d lost, %0d overflow records",
-             done, room_retries, rings.rings[0].records, rings.rings[0].lost, rings.rings[0].overflow_records);
+    $display("RECONFIG %0d commits (%0d ROOM refusals written again, %0d moves refused with STREAM and %0d with PAIRING, %0d moves accepted), %0d stream records checked, %0d lost, %0d overflow records",
+             done, room_retries, stream_refusals, pairing_refusals, moves_accepted, rings.rings[0].records,
+             rings.rings[0].lost, rings.rings[0].overflow_records);
     $display("RECONFIG %0d stream ring mismatches against the model", env.model.stream.errors);
     $display("RECONFIG %0d gap flags, %0d switches where gate 0 did not open on the closing stamp", gaps, breaks);
     $display("RECONFIG %0d commits of gate-by-partner totalize, %0d of pulse width on the partner's schedule",
