@@ -36,7 +36,11 @@ faults at the block's ports that the R10 rows had left as stated limits
 reviewer outside the design who read only the requirements, the
 specification and this table, and worked cases by hand through the mends of
 R11-1 and R11-2. R11-10 came up while R11-1 was mended, and R11-11 from the
-random top test sweep_moves. Each row is a fault that was shown with a
+random top test sweep_moves. R11-8 was later shown to lose stream records
+and mended. R12-1 to R12-6 come from a reviewer outside the design who read
+only the requirements, the specification and this table, and worked cases
+by hand through that mend, and R12-1 was also found by a reading of the
+RTL. Each row is a fault that was shown with a
 failing case, the fix, and the test or run that covers it. Where no fix or
 test exists yet, the row says so.
 
@@ -568,10 +572,10 @@ test exists yet, the row says so.
      - Text fixed (Ratio A/B, leave bound). The design already behaved so.
      - sweep_moves, rounds in which A stops and B moves.
    * - R11-8
-     - STREAM checks the shadow settings. A streaming pulse width channel that moves onto a schedule with S = 96 keeps its old mode and stream bit until its join and can make three records per tick, above the stream budget. No loss was shown.
-     - low
-     - Not fixed in the design. The specification states it under STREAM.
-     - None.
+     - Channels 0 and 1 stream in pulse width mode on channel 2's schedule (S = 288, G = 4), channel 2 runs mode 0 on its own, and channel 3 streams mode 0 on its own with S = 96, G = 1,000, inputs near 10 MHz, memory at one beat in four with 5 us stalls every 300 to 500 free cycles. Just after a boundary of channel 3, a commit stops channel 2 and makes channels 0 and 1 follow channel 3. They move in w + 2 and stream three records per 96 cycles each under their old settings until their join 96,000 cycles later, and 683 to 945 stream records were lost per 60,000 cycles. STREAM read only the shadow settings.
+     - high
+     - STREAM also holds a channel that the commit moves to another partner, when it streams in pulse width mode by its active settings, against S_m, the smallest own S, active or shadow, of the channels linked to it by pairings (Commit protocol). That set holds every schedule the channel can be armed on before its join, the old partner's new S included. The commit above is refused, and the move is accepted after a commit that clears the two stream bits.
+     - Top test stream_moved_budget (1101 to 1104) fails on the design before the mend (779 to 945 records lost by STREAM_LOST at FE_LATENCY = 4, 301 records per 9,600 cycles) and checks the refusal, no loss, the budget per channel and the join after the two-commit path. commit_moved_rules (1111 to 1113) holds the old partner's new S (round 1: 813 and 853 lost before the mend) and a new partner that leaves its own partner (round 3) to the same rule, and accepts a streaming mode 0 move onto S = 96 and a pulse width move onto S = 288. kt_regs unit testbench, directed cases and a random checker.
    * - R11-9
      - The rows R10-14 and R10-18 still described the rules before R11-1 and R11-2.
      - low
@@ -587,3 +591,28 @@ test exists yet, the row says so.
      - low
      - Text fixed (Calibration arms). The design already behaved so.
      - sweep_moves (1019), a crosswise swap with background calibration.
+   * - R12-2
+     - A moved channel's gate runs from the old partner's last boundary before the move to the new partner's next boundary. With both schedules at S = 96,000,000 and G = 1,000 (1,000 s gates), a commit that stops channel 2 900 s into its gate and moves its regression follower to channel 3, 1 s after 3's boundary, leaves a gate of about 1,899 s. From about 1,432 s on, t of the regression sums passes 2^53 units, so the value is wrong and flagged only short.
+     - medium
+     - Not fixed. Closing the old gate on the move's arm would keep every gate within one schedule's S * G, and changes the move rule of R11-1.
+     - None. The case needs over 1,400 s of simulated time.
+   * - R12-3
+     - The moved-channel rule as first written held a moved gated-totalize-by-partner channel against 960 under PAIRING and against 192 under STREAM. Such a channel is triggered only by its old partner's records of the channel's active epoch, so on the schedule it rides it makes one record per tick and closes no gate, and the rule refused commits that harm nothing.
+     - low
+     - The rule holds only streaming pulse width (Commit protocol). Every other mode makes one record per tick, which S_m of 96 or more always meets.
+     - commit_moved_rules, rounds 2a and 2c: a gated-totalize-by-partner channel moved onto S = 480 and riding its old partner's new S = 480 is accepted, and its results, the result ring and later commits stay sound. kt_regs unit testbench.
+   * - R12-4
+     - S_m is taken over every own schedule of the linked channels, so it holds schedules that the channel is never armed on under its old settings, for example the new partner's shadow S. A streaming pulse width channel moved onto a partner whose S goes from 288 to 96 by the same commit is refused, although it joins on the new partner's first tick under the new settings.
+     - low
+     - Stated (Commit protocol). The exact set depends on whether the old partner stops, joins a third channel or switches first, and on whom the new partner follows. Software clears the stream bit with the old partner first.
+     - kt_regs unit testbench and the reference model's unit test, which take the stated set.
+   * - R12-5
+     - STREAM comes before PAIRING, and the text said that every linked channel is named when PAIRING passes, which left open whether S_m takes a linked channel that the mask does not name.
+     - low
+     - Text fixed: named or not.
+     - Reference model unit test, the example with channel 2 not named (STREAM).
+   * - R12-6
+     - The example's second commit is accepted only if the new settings pass the shadow check, which the text did not say, and the design review still gave R11-8 as not fixed.
+     - low
+     - The example names the new settings, and R11-8 is updated.
+     - None needed.

@@ -251,7 +251,7 @@ class kt_test_new_b_cases extends kt_test_edge_cases;
     // edge, and at 1 MHz channel 1 then keeps arming on responses, each arm
     // taking the next tick with it. A lead of 2 puts its arms back on the
     // ticks, and a later shift moves the edges earlier without losing that.
-    if (!fast) phase_to(1, boundary - (lead < 2 || across ? lead : 2) - latency, period_ps);
+    if (!fast) phase_to(1, boundary - ((lead < 2 || across) ? longint'(lead) : longint'(2)) - latency, period_ps);
 
     // epoch e': partner 1 without streaming, channel 2 stopped
     env.settings[0] = interval_a(1);
@@ -266,14 +266,14 @@ class kt_test_new_b_cases extends kt_test_edge_cases;
               $sformatf("%s: commit in w = %0d makes %0d A's switching boundary", what, w, boundary));
     if (fast) begin
       env.wait_until_cycle(boundary - 150);
-      edge_next_in(1, boundary - lead - latency);
+      edge_next_in(1, boundary - longint'(lead) - latency);
     end else if (lead > 2 && !across) begin
       env.wait_until_cycle(boundary - 3 * SAMPLE - 1);
       env.check(response_log.size() != 0 && response_log[$] == boundary - 3 * SAMPLE - 2,
                 $sformatf("%s: channel 1 answered in b - %0d, two cycles before A's tick b - %0d", what,
                           response_log.size() != 0 ? longint'(boundary) - longint'(response_log[$]) : 0,
                           3 * SAMPLE));
-      phase_to(1, boundary - lead - latency, 1.5 * env.cfg.period_ps);
+      phase_to(1, boundary - longint'(lead) - latency, 1.5 * env.cfg.period_ps);
     end
 
     // A's switch stamp waits for its edge after the one at b + 300
