@@ -8,7 +8,7 @@
 // measurement that can be waiting then, so the decision only picks registered results. Until A's
 // switch record arrives, a record of the old partner of A's loaded settings of A's latest tick
 // still ends the waiting measurement, through a second set of compares that never re-arms, and
-// the new partner's records only re-arm it.
+// the new partner's records only re-arm it, and only those of the epoch A has switched to.
 module kt_seq_ti
   import kt_pkg::*;
 #(
@@ -443,9 +443,12 @@ module kt_seq_ti
 
   // B's stamp against it. A newer epoch is taken only when it is the one A has switched to, so
   // B switched first. A follower that moved onto A's schedule under an older commit can carry an
-  // epoch that is newer than A's loaded one and still not A's.
+  // epoch that is newer than A's loaded one and still not A's. A's loaded epoch is taken only
+  // from the partner of A's loaded settings. The new partner made such a record under its own
+  // old settings, and a re-arm with its tag would carry the old epoch and stream bit past the
+  // new partner's switch.
   assign b_stamp   = b_valid_q && b_q.kind == REC_STAMP;
-  assign taken     = (epoch_order.same && mode_ti_i)
+  assign taken     = (epoch_order.same && mode_ti_i && !b_window_i)
       || (epoch_order.newer && epoch_active_q && active_ti_i);
   assign current   = epoch_order.same && ours_q && tick_order.same;
   assign ahead     = taken && ours_q && tick_order.newer;
@@ -648,5 +651,7 @@ module kt_seq_ti
   `KT_ASSERT(rearm_epoch,
              rearm |-> b_q.tag.epoch == epoch_i
              || ($past(active_switched_i) && b_q.tag.epoch == $past(active_epoch_i)))
+  // and A's loaded epoch only for the partner of A's loaded settings
+  `KT_ASSERT_NEVER(rearm_new_partner_loaded_epoch, rearm && b_window_i && b_q.tag.epoch == epoch_i)
 
 endmodule
