@@ -19,6 +19,14 @@
 // schedule under its old epoch. After channel 0's switch in the timebase, channel 1's stamp of
 // the tick after L carries an epoch newer than channel 0's loaded one and not its active one. It
 // is class other, so it re-arms nothing (and, before channel 0's switch stamp, ends nothing).
+// New partner's old records, after the moved follower stops: channel 0 restarts in time interval
+// with channel 3 as its B, and channels 1 (streaming) and 3 follow it under the same epoch. A
+// commit keeps channel 0 in time interval with partner 1, clears channel 1's stream bit and stops
+// channel 3. Channel 0's stamp of tick k + 1 is late, so in the window before its switch stamp
+// channel 1's stamp of that tick carries channel 0's loaded epoch and the old stream bit. It is of
+// class other and re-arms nothing. Channel 1's switch stamp carries channel 0's active epoch and
+// re-arms it, channel 3's late stamp of tick k pairs as the old partner, and the answer to the
+// re-arm pairs with channel 0's switch stamp.
 class edge_case_source;
   localparam int unsigned TICK_CYCLES = 200;
   localparam int unsigned CH_A = 0;
@@ -53,10 +61,20 @@ class edge_case_source;
   int unsigned               quiet_cycles;
   int unsigned               quiet_high;
 
-  // A's switch in the timebase ahead of the stamp of a moved B
-  int                        switch_at;
-  logic      [  EPOCH_W-1:0] switch_epoch;
-  kt_ch_cfg_t                switch_cfg;
+  // A's switches in the timebase, each ahead of the records it is for
+  int                        switch_at    [$];
+  logic      [  EPOCH_W-1:0] switch_epoch [$];
+  kt_ch_cfg_t                switch_cfg   [$];
+
+  // the new partner's case: re-arms of B expected and seen from its start, intervals, and re-arms
+  // of B that carry A's old epoch
+  int                        window_from;
+  logic      [  EPOCH_W-1:0] window_old_epoch;
+  int unsigned               window_rearms;
+  int unsigned               window_b_triggers;
+  int unsigned               window_intervals;
+  int unsigned               window_old_rearms;
+  logic      [  COUNT_W-1:0] window_b_count;
 
   function new(int start);
     logic [TICK_W-1:0] n;
@@ -64,7 +82,11 @@ class edge_case_source;
     logic [GATE_IDX_W-1:0] gate;
     logic [EPOCH_W-1:0] moved_epoch;
     logic [EPOCH_W-1:0] restart_epoch;
+    logic [EPOCH_W-1:0] switch_to;
+    kt_ch_cfg_t next_cfg;
+    stimulus item;
     int t;
+    int b;
 
     epoch      = channel_source::take_shared_epoch();
     stop_epoch = channel_source::take_shared_epoch();
@@ -76,6 +98,10 @@ class edge_case_source;
     quiet_cycles = 0;
     quiet_high   = 0;
     answer_delay = 30;
+    window_rearms     = 0;
+    window_b_triggers = 0;
+    window_intervals  = 0;
+    window_old_rearms = 0;
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       cfg[ch]            = random_cfg(1'b1, 1'b0);
@@ -189,18 +215,82 @@ class edge_case_source;
     epoch = restart_epoch;
     m = TICK_W'({$urandom, $urandom});
     void'(arm(CH_A, t + 50, REC_STAMP, 1'b1, '0, m, CH_A, 1'b0, 1));
-    switch_epoch = channel_source::take_shared_epoch();
-    switch_cfg = cfg[CH_A];
-    switch_cfg.partner = CH_W'(CH_B);
-    switch_at = t + 70;
+    switch_to = channel_source::take_shared_epoch();
+    next_cfg = cfg[CH_A];
+    next_cfg.partner = CH_W'(CH_B);
+    switch_at.push_back(t + 70);
+    switch_epoch.push_back(switch_to);
+    switch_cfg.push_back(next_cfg);
     epoch = moved_epoch;
     void'(arm(CH_B, t + 90, REC_STAMP, 1'b0, '0, m + 1, CH_A, 1'b0, 1));
     stop_epoch = channel_source::take_shared_epoch();
-    cfg[CH_A] = switch_cfg;
+    cfg[CH_A] = next_cfg;
     stop(CH_A, t + TICK_CYCLES);
     stop(CH_B, t + TICK_CYCLES + 1);
     stop(CH_C, t + TICK_CYCLES + 2);
     stop(CH_P, t + TICK_CYCLES + 3);
+
+    // new partner's old records: start under one epoch, channel 1 streaming
+    t = start + 11 * TICK_CYCLES;
+    window_from = t;
+    epoch = channel_source::take_shared_epoch();
+    window_old_epoch = epoch;
+    cfg[CH_A].enable     = 1'b1;
+    cfg[CH_A].mode       = MODE_TI;
+    cfg[CH_A].arm_source = ARM_OWN;
+    cfg[CH_A].partner    = CH_W'(CH_P);
+    cfg[CH_A].holdoff    = HOLDOFF_W'(HOLDOFF);
+    for (int ch = CH_B; ch < NUM_CH; ch += 2) begin
+      cfg[ch].enable     = 1'b1;
+      cfg[ch].mode       = MODE_RECIP;
+      cfg[ch].arm_source = ARM_PARTNER;
+      cfg[ch].partner    = CH_W'(CH_A);
+    end
+    cfg[CH_B].stream = 1'b1;
+    token(CH_A, t);
+    token(CH_B, t);
+    token(CH_P, t);
+
+    // tick k: A waits for channel 3, whose stamp comes late, after the commit's switch
+    m = TICK_W'({$urandom, $urandom});
+    void'(arm(CH_A, t + 50, REC_STAMP, 1'b1, '0, m, CH_A, 1'b0, 1));
+    item = arm(CH_B, t + 60, REC_STAMP, 1'b1, '0, m, CH_A, 1'b0, 1);
+    item.cap.tag.stream = 1'b1;
+
+    // A switches to partner 1 on tick k + 2, while its arm of tick k + 1 still waits for an edge
+    b = t + 50 + 2 * TICK_CYCLES;
+    switch_to = channel_source::take_shared_epoch();
+    next_cfg = cfg[CH_A];
+    next_cfg.partner = CH_W'(CH_B);
+    switch_at.push_back(b);
+    switch_epoch.push_back(switch_to);
+    switch_cfg.push_back(next_cfg);
+
+    // channel 1's stamp of tick k + 1 under the old epoch and stream bit, then its switch stamp
+    item = arm(CH_B, b + 5, REC_STAMP, 1'b1, 1, m + 1, CH_A, 1'b0, 1);
+    item.cap.tag.stream = 1'b1;
+    epoch = switch_to;
+    cfg[CH_B].stream = 1'b0;
+    item = arm(CH_B, b + 8, REC_STAMP, 1'b1, '0, m + 2, CH_A, 1'b0, 1);
+    item.cap.tag.epoch_switch = 1'b1;
+    window_b_count = count[CH_B];
+
+    // the old partner's late stamp of tick k, then its stop
+    epoch = window_old_epoch;
+    void'(arm(CH_P, b + 12, REC_STAMP, 1'b1, '0, m, CH_A, 1'b0, 1));
+    stop_epoch = switch_to;
+    stop(CH_P, b + 14);
+
+    // A's late stamp of tick k + 1 and its deferred switch stamp
+    void'(arm(CH_A, b + 20, REC_STAMP, 1'b1, 1, m + 1, CH_A, 1'b0, 1));
+    epoch = switch_to;
+    cfg[CH_A] = next_cfg;
+    item = arm(CH_A, b + 30, REC_STAMP, 1'b1, '0, m + 2, CH_A, 1'b1, 1);
+    item.cap.tag.epoch_switch = 1'b1;
+
+    stop_epoch = channel_source::take_shared_epoch();
+    stop(CH_A, b + TICK_CYCLES);
+    stop(CH_B, b + TICK_CYCLES + 1);
   endfunction
 
   local function stimulus blank(int at);
@@ -271,16 +361,22 @@ class edge_case_source;
   endfunction
 
   // The re-arm of B answers after A's tick records have moved FAR_REARM on, and channel 2's triggers
-  // answer a few cycles after they go out.
+  // answer a few cycles after they go out. In the new partner's case B's answer counts one edge
+  // on from B's switch stamp, whatever the earlier answers added.
   function void trigger(int target, kt_tag_t tag, int due);
     stimulus item;
-    if (target == CH_B) begin
+    if (target == CH_B && due < window_from) begin
       rearms++;
       item = blank(rearm_at);
     end else begin
+      if (target == CH_B) begin
+        window_rearms++;
+        count[target] = window_b_count;
+      end
       item = blank(due + answer_delay);
     end
     count[target]  = count[target] + 1'b1;
+    if (target == CH_B && due >= window_from) window_b_count = count[target];
     item.cfg       = cfg[target];
     item.cap.kind  = REC_STAMP;
     item.cap.tag   = tag;
@@ -291,10 +387,16 @@ class edge_case_source;
   endfunction
 
   // outputs of one cycle
-  function void observe(int now, logic [NUM_CH-1:0] trig_valid, logic [NUM_CH-1:0] quiet,
-                        logic lsq_add);
-    if (trig_valid[CH_B] === 1'b1) b_triggers++;
-    if (lsq_add === 1'b1) intervals++;
+  function void observe(int now, logic [NUM_CH-1:0] trig_valid, kt_tag_t b_tag,
+                        logic [NUM_CH-1:0] quiet, logic lsq_add);
+    if (now < window_from) begin
+      if (trig_valid[CH_B] === 1'b1) b_triggers++;
+      if (lsq_add === 1'b1) intervals++;
+    end else begin
+      if (trig_valid[CH_B] === 1'b1) window_b_triggers++;
+      if (trig_valid[CH_B] === 1'b1 && b_tag.epoch === window_old_epoch) window_old_rearms++;
+      if (lsq_add === 1'b1) window_intervals++;
+    end
     if (now >= quiet_from && now < quiet_to) begin
       quiet_cycles++;
       if (quiet[CH_C] !== 1'b0) quiet_high++;

@@ -134,6 +134,7 @@ package kt_seq_tb_pkg;
     CASE_TI_WINDOW_BOTH,
     CASE_TI_PREVIOUS_UNNAMED,
     CASE_TI_NEWER_NOT_ACTIVE,
+    CASE_TI_WINDOW_LOADED_EPOCH,
     CASE_COUNT
   } case_e;
 
@@ -2295,6 +2296,7 @@ package kt_seq_tb_pkg;
       bit                 ours;
       bit                 current;
       bit                 ahead;
+      bit                 after;
       bit                 was_waiting;
       bit                 window;
       epoch_ahead = stamp.tag.epoch - epoch;
@@ -2354,17 +2356,22 @@ package kt_seq_tb_pkg;
         seen[CASE_TI_WINDOW_BOTH]++;
       end
 
-      // B's record against A's latest tick and loaded epoch
-      taken = (same && ti_on)
+      // B's record against A's latest tick and loaded epoch. A record of A's loaded epoch is only
+      // taken from the partner of A's loaded settings, because the new partner made it under its
+      // own old settings.
+      taken = (same && ti_on && !window)
           || (newer && active_ti && active_switched && stamp.tag.epoch == active_epoch);
       if (newer && active_ti && stamp.tag.tick_channel == channel && !taken) begin
         seen[CASE_TI_NEWER_NOT_ACTIVE]++;
       end
       tick_step = stamp.tag.tick - latest;
       ours = stamp.tag.tick_channel == channel;
+      after = !latest_ours || (tick_step != 0 && !tick_step[TICK_W-1]);
       current = same && ours && latest_ours && tick_step == 0;
-      ahead = taken && ours && (!latest_ours
-                                || (tick_step != 0 && !tick_step[TICK_W-1]));
+      ahead = taken && ours && after;
+      if (window && same && ours && after) begin
+        seen[CASE_TI_WINDOW_LOADED_EPOCH]++;
+      end
       if (same && ours && latest_ours && $signed(tick_step) <= -2) begin
         paused = 1'b1;
         seen[CASE_TI_OLDER_TICK]++;

@@ -29,7 +29,7 @@ module tb_kt_seq;
   localparam int ORDER_LSQ_JOB_DELAY = 331;
   localparam int ORDER_CASE_CYCLES = 16000;
   localparam int RATIO_CASE_CYCLES = 52000;
-  localparam int EDGE_CASE_CYCLES = 3000;
+  localparam int EDGE_CASE_CYCLES = 3600;
   localparam int HELD_WINDOW = 44;
   localparam int COPY_CYCLES = 10;
   localparam int PARTNER_WAIT_SETTLED = 8;
@@ -425,7 +425,8 @@ module tb_kt_seq;
       if (!quiet_state.quiet[ch] && models[ch].mode == MODE_TOTAL) quiet_low_total++;
     end
     if (edges != null) begin
-      edges.observe(now, trig_valid, cal_quiet, lsq_valid[0] === 1'b1 && lsq_sample[0].add);
+      edges.observe(now, trig_valid, trig_tag[edges.CH_B], cal_quiet,
+                    lsq_valid[0] === 1'b1 && lsq_sample[0].add);
     end
     hand_over_lsq_jobs();
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -726,8 +727,11 @@ module tb_kt_seq;
         void'(move.settings_at.pop_front());
       end
     end
-    if (edges != null && generate_records && edges.switch_at == now) begin
-      set_active(edges.CH_A, edges.switch_cfg, edges.switch_epoch);
+    if (edges != null && generate_records) begin
+      while (edges.switch_at.size() != 0 && edges.switch_at[0] <= now) begin
+        set_active(edges.CH_A, edges.switch_cfg.pop_front(), edges.switch_epoch.pop_front());
+        void'(edges.switch_at.pop_front());
+      end
     end
     if (pair != null && generate_records) begin
       while (pair.settings_at.size() != 0 && pair.settings_at[0] <= now) begin
