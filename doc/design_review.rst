@@ -591,6 +591,11 @@ test exists yet, the row says so.
      - low
      - Text fixed (Calibration arms). The design already behaved so.
      - sweep_moves (1019), a crosswise swap with background calibration.
+   * - R12-1
+     - Time interval A on channel 0 (S = 96, G = 10, TIMEOUT = 192,000, 1 kHz input) with B on channel 2, and channel 1 following channel 0 in mode 0 with its stream bit set, all of one epoch E1. A commit gives A partner 1, clears channel 1's stream bit and stops channel 2. A's switch stamp comes late, and channel 1's record of the tick before A's switching boundary reaches kt_seq after A's switch. It carried A's loaded epoch, so it was ahead and re-armed channel 1 with its own tag: old epoch, stream bit set, after channel 1's E2 marker. Each answer was ahead again, and the chain streamed up to 4 records per 96 cycles until A's stamp of that tick arrived.
+     - high
+     - A record with A's loaded epoch is ahead only from the partner of A's loaded settings. In the window before A's switch stamp reaches kt_seq, the new partner's record of that epoch is of class other and neither pairs, re-arms nor ends the measurement (Time interval A to B). The newer-epoch path of R11-5 is unchanged.
+     - Top test mode_interval_new_b_stream (1121 to 1123), eight rounds of commit phases at 1 MHz and 24 MHz inputs, fails on the design before the mend (10,536 old-epoch records after the marker at the default FE_LATENCY, 4,518 at 44, and 400 records per 9,600 cycles). kt_seq unit testbench, the new partner's case with class counter CASE_TI_WINDOW_LOADED_EPOCH. Assertion rearm_new_partner_loaded_epoch.
    * - R12-2
      - A moved channel's gate runs from the old partner's last boundary before the move to the new partner's next boundary. With both schedules at S = 96,000,000 and G = 1,000 (1,000 s gates), a commit that stops channel 2 900 s into its gate and moves its regression follower to channel 3, 1 s after 3's boundary, leaves a gate of about 1,899 s. From about 1,432 s on, t of the regression sums passes 2^53 units, so the value is wrong and flagged only short.
      - medium

@@ -436,6 +436,30 @@ mode_interval_moved_epoch      time interval A (channel 2) is given channel 1, w
                                must hold exactly the model's ambiguous measurements less any
                                that such a stamp ended (at least one round must reach the
                                case, counted by the model)
+stream_moved_budget            channels 0 and 1 stream pulse width on channel 2 (S = 288) and  R11-8
+                               channel 3 streams mode 0 at S = 96, memory at one beat in four
+                               with 5 us stalls every 300 to 500 free cycles; a commit just
+                               after 3's boundary that stops 2 and moves 0 and 1 to 3 must be
+                               refused with STREAM, then accepted after a commit that clears
+                               their stream bits; STREAM_LOST 0, no overflow record, at most
+                               100 + 2k records of a channel in any 9,600 cycles, and the
+                               join on 3's next boundary
+commit_moved_rules             rounds of moved followers: an old partner that goes to S = 96   R11-8,
+                               while its streaming pulse width followers wait for a far        R12-3
+                               partner (STREAM), a gated-totalize-by-partner follower moved
+                               onto S = 480 and riding its old partner's new S = 480
+                               (accepted, results and later commits sound), a new partner
+                               that leaves a schedule of S = 96 (STREAM), and accepted
+                               controls; each round runs past the join with the budget and
+                               loss checks of stream_moved_budget
+mode_interval_new_b_stream     time interval A (channel 0, 1 kHz) takes its streaming          R12-1
+                               follower channel 1 as B while channel 1's stream bit is
+                               cleared, in eight rounds that place 1's last response before
+                               A's switching boundary from 0 to 5 cycles ahead at 1 MHz and
+                               24 MHz; no record of 1's old epoch after its new marker, no
+                               streamed record of 1 beyond its arms before the boundary, at
+                               most 101 records in 9,600 cycles, and A's results as the model
+                               gives them
 =============================  ==============================================================  ==========
 
 The ring checker reads each ring up to its HEAD the way software would, and
