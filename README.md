@@ -210,9 +210,15 @@ item below), and a release needs that proof.
   TIMEOUT near 10 s, about 11 s can pass between two responses, above the 10.74 s in which
   2^32 events at 400 MHz fit, and the extended count can then be wrong by 2^32, marked only
   by the spacing flag (R11-10, not fixed).
-- STREAM checks the shadow settings only. A streaming pulse width channel that moves onto a
-  schedule with S below 288 streams above the budget until its join (R11-8, stated in the
-  specification, no loss shown).
+- A channel that a commit moves to another partner keeps its gate open from its old partner's
+  last boundary to its new partner's next one, so with both schedules near the 1,000 s gate
+  limit that gate can last up to about 2,000 s. Past about 1,432 s the time of the regression
+  sums passes its 2^53 units and the value is wrong, flagged only short (R12-2, not fixed, no
+  test: the case needs over 1,400 s of simulated time).
+- STREAM holds a moved streaming pulse width channel against every own schedule of the
+  channels linked to it, some of which it is never armed on, so it can refuse a move that
+  would stay within the stream budget (R12-4). Clearing the stream bit with the old partner
+  first always works.
 - The routed kt_top is not proved equal to its RTL. The equivalence checker gave no answer on
   the whole block in five runs, the last on the final RTL (it finds no relation between the
   registers of the two netlists), so the block is signed off unit by unit, and every unit but
@@ -241,7 +247,8 @@ item below), and a release needs that proof.
   tick still pairs (R11-2). That gate lies inside A's gate in time, and no test reaches it.
 - The R10 fixes were not given to an outside reviewer again. The mends of R11-1 and R11-2 were
   (R11-3 to R11-9), and the mends of R11-3 to R11-5 and R11-11 only by their own tests and
-  sweep_moves. R10-20, R10-21 and R11-3 are shown only in the kt_seq unit testbench, because
+  sweep_moves. The mend of R11-8 was (R12-1 to R12-6), and the mend of R12-1 in the time
+  interval class only by its own tests and the existing time interval tests. R10-20, R10-21 and R11-3 are shown only in the kt_seq unit testbench, because
   their tick distances (2^25 and more) take days of simulation at the top level.
 - R10-10 was also reported with a counted channel of gate-by-partner totalize that joins a
   partner leaving a third channel's schedule, at FE_LATENCY = 44, taking a calibration arm with
