@@ -3541,11 +3541,15 @@ package kt_ref_pkg;
             return ERR_STREAM;
       end
 
-      // a moved channel streams by its active settings until its join
+      // A moved channel streams by its active settings until its join. Only
+      // pulse width makes more than one record per tick there, because the
+      // triggered capture of gated totalize needs the old partner's records
+      // of the channel's active epoch.
       for (int ch = 0; ch < NUM_CH; ch++) begin
         ch_regs_t active = active_read(ch, cycle);
-        if (!mask[ch] || !moves_partner(ch, cycle) || !cfg_stream(active)) continue;
-        if (moved_sample(ch, cycle) < records_per_tick(active) * 96) return ERR_STREAM;
+        if (!mask[ch] || !moves_partner(ch, cycle)) continue;
+        if (cfg_mode(active) != MODE_PULSE || !cfg_stream(active)) continue;
+        if (moved_sample(ch, cycle) < 288) return ERR_STREAM;
       end
 
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -3581,12 +3585,6 @@ package kt_ref_pkg;
         if (cfg_mode(shadow[ch]) == MODE_RATIO && !cfg_enable(partner)) return ERR_PAIRING;
         if (cfg_mode(shadow[ch]) == 5 && shadow[ch][S_CFG][6] && partner[S_SAMPLE] < 960) return ERR_PAIRING;
       end
-
-      // a moved channel counts by its active settings until its join
-      for (int ch = 0; ch < NUM_CH; ch++)
-        if (mask[ch] && moves_partner(ch, cycle) && total_by_partner(active_read(ch, cycle)) &&
-            moved_sample(ch, cycle) < 960)
-          return ERR_PAIRING;
 
       if (globals && global_shadow[G_FTB] != global_read_active(G_FTB, cycle)) begin
         for (int ch = 0; ch < NUM_CH; ch++)

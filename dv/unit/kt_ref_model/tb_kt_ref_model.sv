@@ -700,21 +700,37 @@ module tb_kt_ref_model;
     next = '{follower(3), off(), own(288), own(288)};
     expect_commit("old partner's shadow S 288", active, next, 4'b1101, 0);
 
-    // gated totalize by partner moving onto S = 480 and 960
+    // the limit of 288 on the new partner's S
+    active = '{follower(2, MODE_PULSE, 1), off(), own(288), own(287)};
+    next = '{follower(3), off(), own(288), own(287)};
+    expect_commit("pulse width streaming onto S 287", active, next, 4'b1101, ERR_STREAM);
+    active[3] = own(288);
+    next[3] = own(288);
+    expect_commit("pulse width streaming onto S 288", active, next, 4'b1101, 0);
+
+    // gated totalize by partner is triggered only by its old partner, so
+    // neither PAIRING nor STREAM holds it on the new schedule
     active = '{follower(2, MODE_TOTAL), off(), own(960), own(480)};
     next = '{follower(3), off(), own(960), own(480)};
-    expect_commit("gated totalize onto S 480", active, next, 4'b1101, ERR_PAIRING);
-    active[3] = own(960);
-    next[3] = own(960);
-    expect_commit("gated totalize onto S 960", active, next, 4'b1101, 0);
-
-    // the same channel streaming takes STREAM first below 192
+    expect_commit("gated totalize onto S 480", active, next, 4'b1101, 0);
+    active[3] = own(96);
+    next[3] = own(96);
+    expect_commit("gated totalize onto S 96", active, next, 4'b1101, 0);
     active = '{follower(2, MODE_TOTAL, 1), off(), own(960), own(96)};
-    next = '{follower(3), off(), own(960), own(96)};
-    expect_commit("streaming gated totalize onto S 96", active, next, 4'b1101, ERR_STREAM);
+    expect_commit("streaming gated totalize onto S 96", active, next, 4'b1101, 0);
     active[3] = own(192);
     next[3] = own(192);
-    expect_commit("streaming gated totalize onto S 192", active, next, 4'b1101, ERR_PAIRING);
+    expect_commit("streaming gated totalize onto S 192", active, next, 4'b1101, 0);
+
+    // raw streaming makes one record per tick
+    active = '{follower(2, MODE_RAW), off(), own(288), own(96)};
+    next = '{follower(3), off(), own(288), own(96)};
+    expect_commit("raw streaming onto S 96", active, next, 4'b1101, 0);
+
+    // no own schedule in the linked set sets no limit, and PAIRING refuses
+    active = '{follower(1, MODE_PULSE, 1), off(), off(), off()};
+    next = '{follower(2), off(), off(), off()};
+    expect_commit("pulse width streaming, no own schedule linked", active, next, 4'b0111, ERR_PAIRING);
 
     // channel 2 leaves channel 3 (S = 96) in the commit that makes it
     // channel 0's partner, so channel 0 can ride channel 3's schedule
