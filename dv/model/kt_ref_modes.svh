@@ -309,16 +309,20 @@
     // Class of a B record against L. While L is not a tick of A's own
     // schedule, every tick of A's schedule is after it. A newer epoch is
     // ahead only as A's active epoch, because a B that moved onto A's
-    // schedule under an older commit still carries tick_channel A.
+    // schedule under an older commit still carries tick_channel A. A's
+    // loaded epoch is ahead only from the partner of A's loaded settings,
+    // because a new partner made such a record under its own old settings.
     function int classify(bit [31:0] b_epoch, int tick_channel, bit [TICK_W-1:0] tick, bit active_interval,
-                          bit [31:0] active_epoch);
+                          bit [31:0] active_epoch, bit loaded_partner = 1'b1);
       bit [TICK_W-1:0] distance = tick - latest;
       bit own = latest_channel == a_index;
       bit after = !own || (distance != 0 && !distance[TICK_W-1]);
       int age = $signed(b_epoch - epoch);
+      bit loaded_ahead = age == 0 && loaded && loaded_partner;
+      bit active_ahead = age > 0 && active_interval && b_epoch == active_epoch;
       if (tick_channel != a_index) return TICK_OTHER;
       if (own && age == 0 && tick == latest) return TICK_CURRENT;
-      if (after && ((age == 0 && loaded) || (age > 0 && active_interval && b_epoch == active_epoch))) return TICK_AHEAD;
+      if (after && (loaded_ahead || active_ahead)) return TICK_AHEAD;
       return TICK_OTHER;
     endfunction
 
@@ -330,7 +334,7 @@
                            bit fall, bit [63:0] ts, bit [47:0] count, bit have_previous, bit [47:0] previous_count,
                            bit previous_fall, bit active_interval, bit [31:0] active_epoch, bit moved = 1'b0);
       bit measuring = loaded && waiting;
-      position = classify(b_epoch, tick_channel, tick, active_interval, active_epoch);
+      position = classify(b_epoch, tick_channel, tick, active_interval, active_epoch, !moved);
       past = measuring && longint'(ts - start_ts) >= longint'(holdoff) * 65536;
       paired = 1'b0;
       ambiguous = 1'b0;
@@ -339,8 +343,8 @@
       rearm = 1'b0;
 
       // The new partner's edges say nothing about the old partner's, so its
-      // records leave the waiting measurement alone and an ahead stamp only
-      // re-arms it.
+      // records leave the waiting measurement alone and an ahead stamp (of
+      // A's active epoch only) just re-arms it.
       if (moved) begin
         rearm = stamp && position == TICK_AHEAD;
         return;

@@ -490,6 +490,14 @@ module tb_kt_ref_model;
     end
   endtask
 
+  task automatic class_other(kt_ref_interval sequencer, string what);
+    checks++;
+    if (sequencer.position != TICK_OTHER) begin
+      errors++;
+      $error("%s: class %0d, expected other", what, sequencer.position);
+    end
+  endtask
+
   // B's ticks by tick number. Times are in cycles and the holdoff is 20 cycles.
   task automatic interval_cases();
     kt_ref_interval sequencer = new(0);
@@ -590,6 +598,13 @@ module tb_kt_ref_model;
     b_step(sequencer, "new partner of a newer epoch that did not switch A", 1'b0, 1'b0, 32'd13, 0, 91, 3031, 48'd90,
            48'd89, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 32'd14);
     still_waiting(sequencer, "new partner of a newer epoch that did not switch A");
+    b_step(sequencer, "new partner of A's loaded epoch before the threshold", 1'b0, 1'b0, 32'd12, 0, 91, 3010,
+           48'd90, 48'd89, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 32'd13);
+    class_other(sequencer, "new partner of A's loaded epoch before the threshold");
+    b_step(sequencer, "new partner of A's loaded epoch past the threshold", 1'b1, 1'b0, 32'd12, 0, 91, 3031,
+           48'd90, 48'd89, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 32'd13);
+    class_other(sequencer, "new partner of A's loaded epoch past the threshold");
+    still_waiting(sequencer, "new partner of A's loaded epoch");
     b_step(sequencer, "new partner of another tick channel past the threshold", 1'b0, 1'b0, 32'd12, 2, 90, 3032,
            48'd91, 48'd90, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
     b_step(sequencer, "new partner current past the threshold", 1'b1, 1'b0, 32'd12, 0, 90, 3034, 48'd92, 48'd91,
