@@ -1395,8 +1395,9 @@ class kt_test_reconfig extends kt_stream_test;
   endfunction
 
   // A B on its own A's schedule to move to the other A, -1 for none. A B
-  // streaming pulse width or counting between its partner's ticks comes
-  // first, because only its move can be refused.
+  // streaming pulse width comes first, because only its move can be refused,
+  // and so does one counting between its partner's ticks, whose move must be
+  // accepted although it keeps counting on its old partner until its join.
   function int pick_mover();
     int followers[$];
     int riders[$];
@@ -1412,9 +1413,8 @@ class kt_test_reconfig extends kt_stream_test;
   endfunction
 
   // The mover follows the other pair's A from here on. Both As keep their
-  // drawn schedules or, sometimes, take slow ones, so that some moves pass
-  // and most of those of a streaming pulse width or gate-by-partner mover
-  // are refused.
+  // drawn schedules or, sometimes, take slow ones, so that the move of a
+  // streaming pulse width mover is refused in some rounds and passes in others.
   function void draw_move(int mover, kt_ch_settings next[NUM_CH]);
     int unsigned modes[] = '{0, 4, 5, 6};
     int old_a = mover - 1;
