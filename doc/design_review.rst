@@ -40,7 +40,8 @@ random top test sweep_moves. R11-8 was later shown to lose stream records
 and mended. R12-1 to R12-6 come from a reviewer outside the design who read
 only the requirements, the specification and this table, and worked cases
 by hand through that mend, and R12-1 was also found by a reading of the
-RTL. Each row is a fault that was shown with a
+RTL. R12-7 and R12-8 come from a second such reviewer, who worked cases
+through the mend of R12-1. Each row is a fault that was shown with a
 failing case, the fix, and the test or run that covers it. Where no fix or
 test exists yet, the row says so.
 
@@ -620,4 +621,14 @@ test exists yet, the row says so.
      - The example's second commit is accepted only if the new settings pass the shadow check, which the text did not say, and the design review still gave R11-8 as not fixed.
      - low
      - The example names the new settings, and R11-8 is updated.
+     - None needed.
+   * - R12-7
+     - Time interval A (channel 0) waits with B = channel 2, and channel 1 follows A with its stream bit set. A commit disables A but leaves it in time interval with partner 1, puts channel 1 on its own schedule and stops channel 2. The text applied the window before A's switch record only to a switch that moves the pair, so read literally, channel 1's record of tick L that reaches kt_seq before A's stop token was current and re-armed channel 1 with its old epoch and stream bit after its marker.
+     - medium
+     - Text fixed (Time interval A to B). A stop of A whose new settings name another partner counts as a switch for the window, and its stop token ends it. The design already behaved so, because the window is the time in which A's active partner differs from the partner of its loaded settings, up to A's switch record or token.
+     - None beyond the kt_seq unit testbench's window cases. No top test stops A with a new partner named.
+   * - R12-8
+     - The class table gave a new partner's record of A's loaded epoch and tick L both to current and to other, and the reason given for R12-1 (a re-arm after the switch with the old epoch) would also condemn the re-arm of an unchanged B, which the table keeps.
+     - low
+     - Text fixed. The new partner's records of a tick after L are other, those of tick L stay current and are ignored in the window (R9-2), and the reason names the stream bit, which the partner of A's loaded settings never has set.
      - None needed.

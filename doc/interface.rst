@@ -1495,8 +1495,8 @@ ahead      tick_channel A and tick after L, with an epoch equal to A's loaded ep
            switched first)
 other      every other record: an older tick, another tick_channel, an epoch that is neither
            A's loaded nor A's active epoch, A's loaded epoch while A's loaded mode is not time
-           interval or from a B that is not the partner of A's loaded settings, or A's active
-           epoch while A's active mode is not time interval
+           interval, A's loaded epoch with a tick after L from a B that is not the partner of
+           A's loaded settings, or A's active epoch while A's active mode is not time interval
 =========  ===================================================================================
 
 A's active epoch is the epoch of the commit that last switched A in kt_timebase. For
@@ -1559,7 +1559,9 @@ sequencer keeps no list of outstanding re-arms.
 B is the channel named by A's active settings, which change in A's switch
 cycle. When a switch of A moves the pair to another partner, the old
 partner's records are no longer B's from that cycle on, with one exception
-for the measurement still waiting. Until A's switch stamp reaches kt_seq, a
+for the measurement still waiting. A stop of A whose new settings name
+another partner counts as such a switch, and its stop token as A's switch
+record. Until A's switch stamp reaches kt_seq, a
 record of the old partner (the partner of A's loaded settings) of class
 current is still a record of B for that measurement (design review R7-3). A
 stamp at or past the threshold pairs as usual. A stamp before the threshold
@@ -1573,9 +1575,10 @@ leave the waiting measurement alone, because its edges say nothing about
 the old partner's: an ahead record of the new partner re-arms it but ends
 nothing, and its records of class current or other are ignored (they
 neither pair, re-arm nor end it, design review R9-2). A record of the new
-partner with A's loaded epoch is of class other, because the new partner
-made it under its own old settings, and a re-arm with that record's tag
-would carry its old epoch and stream bit after its switch. When a record of each
+partner with A's loaded epoch and a tick after L is of class other. The
+new partner made it under its own old settings, which may stream, where the
+partner of A's loaded settings never does, and a re-arm with its tag would
+go out after the new partner's switch (design review R12-1). When a record of each
 comes in the same cycle, the old partner's is taken first. The window ends
 with A's switch record, stamp or empty.
 

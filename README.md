@@ -247,8 +247,7 @@ item below), and a release needs that proof.
   tick still pairs (R11-2). That gate lies inside A's gate in time, and no test reaches it.
 - The R10 fixes were not given to an outside reviewer again. The mends of R11-1 and R11-2 were
   (R11-3 to R11-9), and the mends of R11-3 to R11-5 and R11-11 only by their own tests and
-  sweep_moves. The mend of R11-8 was (R12-1 to R12-6), and the mend of R12-1 in the time
-  interval class only by its own tests and the existing time interval tests. R10-20, R10-21 and R11-3 are shown only in the kt_seq unit testbench, because
+  sweep_moves. The mends of R11-8 (R12-1 to R12-6) and of R12-1 (R12-7, R12-8) were as well. R10-20, R10-21 and R11-3 are shown only in the kt_seq unit testbench, because
   their tick distances (2^25 and more) take days of simulation at the top level.
 - R10-10 was also reported with a counted channel of gate-by-partner totalize that joins a
   partner leaving a third channel's schedule, at FE_LATENCY = 44, taking a calibration arm with
