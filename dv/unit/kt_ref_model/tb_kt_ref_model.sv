@@ -639,7 +639,7 @@ module tb_kt_ref_model;
   function automatic ch_regs_t settings_of(bit enable, int mode, bit stream, bit by_partner, int partner,
                                            int unsigned sample = 96_000);
     ch_regs_t regs = CH_RESET;
-    regs[S_CFG] = {22'd0, 2'(partner), 1'b0, by_partner, stream, 1'b0, 3'(mode), enable};
+    regs[S_CFG] = {22'd0, 2'(partner % 4), 1'b0, by_partner, stream, 1'b0, 3'(mode % 8), enable};
     regs[S_SAMPLE] = sample;
     regs[S_GATE] = (960 + sample - 1) / sample;
     regs[S_TIMEOUT] = 1_000;
