@@ -441,6 +441,16 @@
       return null;
     endfunction
 
+    // A pulse width gate is found by its opening stamp as well, because one
+    // epoch can hold two gates of the same index. A follower that a commit
+    // moves stays in its old epoch while the old partner's switching boundary
+    // opens gate 0 again.
+    function kt_ref_gate_sums find_opened(bit [31:0] epoch, bit [31:0] gate, bit [63:0] open_ts);
+      foreach (gates[i])
+        if (gates[i].epoch == epoch && gates[i].gate == gate && gates[i].open_ts == open_ts) return gates[i];
+      return null;
+    endfunction
+
     // a measurement that A's sequencer paired or ended as ambiguous
     function void interval_taken(kt_ref_interval sequencer, bit b_uncal, bit b_clamp);
       kt_ref_gate_sums sums = gate_of(sequencer.start_epoch, sequencer.start_gate);
@@ -469,6 +479,13 @@
     // stamp of any other epoch, an empty record or a token abandons it. Each
     // trigger's edge is that of its measurement's epoch, and a TRIG record of
     // another edge counts in edge_errors.
+    //
+    // Gates follow the tick records alone. A tick stamp opens a gate when none
+    // is open, on a boundary, or when it carries a new epoch (a switch whose
+    // arm has no boundary flag). An empty boundary or switch record and a
+    // token close the gate. A measurement belongs to the gate open at its r1,
+    // whatever gate index r1 carries, because a moved follower's ticks carry
+    // the indices of the schedule it moved onto.
     function void pulse_epochs(hist_t records[$], bit falls[bit [31:0]]);
       int state = 0;
       bit sent[$];
@@ -477,6 +494,8 @@
       bit falling = 1'b0;
       hist_t r1;
       hist_t f;
+      kt_ref_gate_sums open_gate;
+      kt_ref_gate_sums r1_gate;
       longint signed width;
       longint unsigned period;
       longint unsigned periods;
@@ -484,18 +503,35 @@
       foreach (records[i]) begin
         hist_t record = records[i];
         bit latest = 1'b0;
+        bit switched;
         if (record.kind == REC_KIND_TOKEN) begin
           state = 0;
           sent.delete();
           loaded = record.epoch;
           loaded_known = 1'b1;
+          open_gate = null;
           continue;
         end
-        if (!record.trig && (!loaded_known || record.epoch != loaded)) begin
+        switched = !record.trig && (!loaded_known || record.epoch != loaded);
+        if (switched) begin
           sent.delete();
           loaded = record.epoch;
           loaded_known = 1'b1;
         end
+
+        // gate of the tick records
+        if (!record.trig && record.kind == REC_KIND_STAMP) begin
+          if (open_gate == null || record.boundary || record.epoch != open_gate.epoch) begin
+            open_gate = new();
+            open_gate.epoch = record.epoch;
+            open_gate.gate = record.gate;
+            open_gate.open_ts = record.ts;
+            gates.push_back(open_gate);
+          end
+        end else if (!record.trig && (record.boundary || switched)) begin
+          open_gate = null;
+        end
+
         if (record.trig && record.epoch == loaded && sent.size() > 0) begin
           bit expected = sent.pop_front();
           if (record.kind == REC_KIND_STAMP && record.fall != expected) edge_errors++;
@@ -507,6 +543,7 @@
           state = 0;
         end else if (!record.trig) begin
           r1 = record;
+          r1_gate = open_gate;
           falling = falls[record.epoch];
           state = 1;
           sent.push_back(!falling);
@@ -517,7 +554,7 @@
         end else if (latest && state == 2) begin
           kt_ref_modes::pulse_terms(r1.ts, r1.count, f.ts, f.count, record.ts, record.count, falling, width,
                                     period, periods);
-          gate_of(r1.epoch, r1.gate).add_pulse(width, period, periods);
+          r1_gate.add_pulse(width, period, periods);
           state = 0;
         end
       end

@@ -84,8 +84,8 @@ class kt_test_modes extends kt_stream_test;
   endfunction
 
   // Pulse width results of one channel against a replay of its records with
-  // each epoch's own edge; returns the results compared. A gate closed by a
-  // timeout shares its index with the gap gate after it, so both are skipped.
+  // each epoch's own edge; returns the results compared. Gates flagged
+  // no-signal, gap or spacing are skipped.
   function int unsigned check_pulse(int ch, string what);
     kt_ref_replay replay = new();
     kt_ref_pkg::hist_t records[$];
@@ -107,7 +107,7 @@ class kt_test_modes extends kt_stream_test;
     for (int i = 0; i < env.results[ch].size(); i++) begin
       kt_result_t record = env.results[ch][i].record;
       kt_ch_settings used = env.settings_of(ch, record.epoch);
-      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      kt_ref_gate_sums sums = replay.find_opened(record.epoch, record.gate, record.open_ts);
       mode_values_t values;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
       if (used == null || used.mode != MODE_PULSE_WIDTH || (event_flags(record) & PULSE_SKIP) != 0) continue;

@@ -73,7 +73,8 @@ class kt_mode_check;
     for (int i = 0; i < env.results[ch].size(); i++) begin
       kt_result_t record = env.results[ch][i].record;
       kt_result_flags_t flags = record.header.flags;
-      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      kt_ref_gate_sums sums = used.mode == 3'd3 ? replay.find(record.epoch, record.gate)
+                                                : replay.find_opened(record.epoch, record.gate, record.open_ts);
       kt_ch_settings epoch_settings = env.settings_of(ch, record.epoch);
       mode_values_t values;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
@@ -119,18 +120,13 @@ class kt_mode_check;
 
   // Pulse width results of a channel whose edge changes between epochs,
   // against a replay with each epoch's own edge; returns the results
-  // compared. A gate closed by a timeout shares its index with the gap gate
-  // after it, so both are left out, and so are gates flagged spacing.
+  // compared. Gates are matched by their opening stamp, and gates flagged
+  // spacing are left out.
   function int unsigned check_pulse_epochs(int ch, string what);
     kt_ref_replay replay = new();
     bit falls[bit [31:0]];
-    bit timed_out[string];
     int unsigned compared = 0;
     int unsigned epoch;
-    for (int i = 0; i < env.results[ch].size(); i++) begin
-      kt_result_t record = env.results[ch][i].record;
-      if (record.header.flags.no_signal) timed_out[$sformatf("%0d.%0d", record.epoch, record.gate)] = 1'b1;
-    end
     if (env.epoch_settings[ch].first(epoch) != 0) begin
       do if (env.epoch_settings[ch][epoch].mode == 3'd4) falls[epoch] = env.epoch_settings[ch][epoch].fall_edge;
       while (env.epoch_settings[ch].next(epoch) != 0);
@@ -143,12 +139,10 @@ class kt_mode_check;
       kt_result_t record = env.results[ch][i].record;
       kt_result_flags_t flags = record.header.flags;
       kt_ch_settings used = env.settings_of(ch, record.epoch);
-      kt_ref_gate_sums sums = replay.find(record.epoch, record.gate);
+      kt_ref_gate_sums sums = replay.find_opened(record.epoch, record.gate, record.open_ts);
       mode_values_t values;
       string where = $sformatf("%s: channel %0d epoch %0d gate %0d", what, ch, record.epoch, record.gate);
-      if (used == null || used.mode != 3'd4 || flags.spacing ||
-          timed_out.exists($sformatf("%0d.%0d", record.epoch, record.gate)))
-        continue;
+      if (used == null || used.mode != 3'd4 || flags.spacing) continue;
       compared++;
       if (sums == null || sums.used == 0) begin
         env.check(flags.no_data, $sformatf("%s: a result where the replay has no measurement", where));
