@@ -31,7 +31,13 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_REF)/lib/$(ma
 
 # corners
 export CORNERS = slow fast
+# The whole block lost 0.22 ns of hold after routing at a result FIFO macro input of kt_dma when
+# its repair aimed at 0.2 ns, so it aims at 0.3 ns.
+ifeq ($(PNR_UNIT),kt_top)
+export HOLD_SLACK_MARGIN = 0.3
+else
 export HOLD_SLACK_MARGIN = 0.2
+endif
 
 # floorplan, macros and power
 export CORE_UTILIZATION ?= 40
