@@ -112,43 +112,42 @@ failing cases is [doc/design_review.rst](doc/design_review.rst), and the test pl
 ## Measured results
 
 Figures from the last runs; each names the make target that measured it. The final RTL is that
-of commit ea4e656. Rows that name another commit ran on earlier RTL. Since d82effb the RTL
+of commit 268d01a. Rows that name another commit ran on earlier RTL. Since d82effb the RTL
 changed in a simulation-only assertion of kt_fin, one multiplier shared by kt_lsq and kt_stats,
 kt_seq_ch split into three modules, a reset on kt_seq's data registers, and the fixes of the
-R10 and R11 rows of the design review, which change the switch, ratio, time interval,
-calibration slot and error stop rules and widen tick numbers to 28 bits. None of them touches
+R10, R11 and R12 rows of the design review, which change the switch, ratio, time interval,
+calibration slot, error stop and commit check rules and widen tick numbers to 28 bits. None of them touches
 the histogram, the calibration tables or the fine time lookup, and the resolution and precision
 runs were not repeated after d82effb.
 
 | Figure | Value | Measured by |
 | --- | --- | --- |
-| Tests, unit and top level, under the simulator and Verilator | 370 passed, 10 failed, all 10 listed as known failures at the time of the run: the three ratio limits R10-15, R10-17 and R10-27 (902, 904, 905) and mode_interval_moved_epoch (973, 974), each in both simulators. The check of 973 and 974 was then narrowed to the R11-5 property and they pass, so 6 known failures remain | `make test` |
+| Tests, unit and top level, under the simulator and Verilator | 394 passed, 6 failed, all 6 listed as known failures: the three ratio limits R10-15, R10-17 and R10-27 (902, 904, 905), each in both simulators | `make test` |
 | Lint checks (Verilator `-Wall` and slang, design and testbenches) | 38 of 38 checks pass | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none; one warning that a read of kt_seq's five-entry job queue can pass the end of its array, which its pointers never do, because they wrap at the last entry | `make elab` |
 | Formal proofs (bounded) | commit bookkeeping, depth 24, and the two-channel merge, depth 22: both pass | `make formal` |
 | Mutants, 59 rows | 55 killed, 3 proved equivalent by miters (M011, M021, M030), 1 waived with its reason (M072), none survived | `make mutants` |
-| Line and branch coverage of `rtl/` | 99.8 % of 4,224 line points and 99.6 % of 4,946 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8 % of 4,259 line points and 99.6 % of 4,982 branch points hit (Verilator's coverage points, goal 90 %) | `make coverage` |
 | Test plan cover points | 55 of 55 hit, none excluded | `make coverage` |
 | Single-shot resolution, taps of 27 to 63 ps, 2^20 hits (targets 20 ps RMS, 70 ps worst) | met: 14.68 ps RMS and 35.28 ps worst case over 2,000 calibrated stamps of channel 0, on the RTL of commit d82effb (the same figures as on fbd962b) | `make resolution SIMULATOR=verilator` |
 | Regression precision, 100 gates of 200 us at 1 us sampling, 2^20-hit tables (target 1.25 sigma_t sqrt(12/N)/tau, 2.242e-8 with sigma_t = 14.68 ps) | met at three generic inputs on the RTL of commit d82effb, with the same figures as on fbd962b: spread 1.852e-8, 1.716e-8 and 1.686e-8 at 7.31, 13.17 and 2.72 MHz (seed 61). The scoring reproduces the design's value0 from the dumped stamps in every gate of every channel. The near-commensurate input of DR-13 (9.999681 MHz, channel 3) gives 1.194e-7, a stated limitation. A second run (seed 62, inputs set by `PRECISION_INPUTS`, none scored apart) met at four more: 1.942e-8, 1.529e-8, 1.872e-8 and 1.402e-8 at 2.72, 11.62, 19.74 and 5.38 MHz. | `make precision SIMULATOR=verilator` |
-| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit ea4e656, whose RTL is the final one, with the same figures as on 1a2cfb7, efb43c9 and 7aa5ba5: 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
-| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit ea4e656, whose RTL is the final one, with the same figures as on 1a2cfb7, efb43c9 and 7aa5ba5: 1,000 commits accepted (622 ROOM refusals written again; 166 of gate-by-partner totalize, 28 of pulse width on the partner's schedule), 43,078 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 439 gap flags, all of kinds the specification makes; 344 pulse width results replayed, and none of 200 time interval results has an interval past the holdoff plus one period of B | `make reconfig SIMULATOR=verilator` |
+| Streaming, four channels at 1 MS/s, memory at one beat in four with stalls up to 5 us | met on commit 73eaf8c, whose RTL is the final one, with the same figures as on ea4e656, 1a2cfb7, efb43c9 and 7aa5ba5: 416,684 records in 10 million cycles, none lost; highest fill 848 of 65,536 bytes in the stream ring and 44 of 256 records in the stream FIFO (read inside kt_dma by the testbench) | `make streaming SIMULATOR=verilator` |
+| Reconfiguration, 1,000 random commits under full streaming load, drawing every mode and pairing the specification accepts and moves of followers onto the other pair's schedule (targets zero lost, duplicated or mis-epoched records and zero gap between gates) | met on commit 68d2e58, whose RTL is the final one: 1,000 commits accepted (624 ROOM refusals written again; 89 moves accepted and 4 refused with STREAM; 184 of gate-by-partner totalize, 47 of pulse width on the partner's schedule), 44,288 stream records checked against the model with none lost, duplicated or mis-epoched and no overflow record; every switch opened gate 0 on the closing stamp; 507 gap flags, all of kinds the specification makes; 353 pulse width results replayed, and none of 238 time interval results has an interval past the holdoff plus one period of B. The run on 73eaf8c, before the replay followed the gates of a moved channel, failed 7 replay checks while the model's checks of the same results passed | `make reconfig SIMULATOR=verilator` |
 | kt_fin job time with an empty queue, copy and read included | reciprocal 172 cycles, regression 357, statistics block 294 | `make test TESTS=kt_fin` |
 | kt_fin load at the budget (8 jobs per 960 cycles, each source at its hand-over spacing) | 24 windows in 22,987 cycles (957.8 per window), worst queue occupancy 8 of 32 | `make test TESTS=kt_fin` |
 | kt_fin load in a burst of three closes on every channel at once, with 8 entries reserved | 16 bursts, worst ordinary occupancy 24 of the 24 entries left beside the reservations, no job at a full queue | `make test TESTS=kt_fin` |
-| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | -0.393 ns, missed in the report: three failing endpoints (-0.518 ns in all), at kt_seq's 48-bit count distance, unchanged since it read +0.050 ns, and kt_dma's `unclaimed_q` at -0.028 ns; the layouts of the same RTL meet both corners | `make synth` |
-| Same, the synthesis tool's layout estimate | +2.00 ns | `make synth` |
-| Cells, registers, area after synthesis | 718,306 cells, 124,438 registers, 13.64 mm² | `make synth` |
+| Worst setup slack at 96 MHz, slow corner, synthesis report (aim +0.3 ns) | -0.243 ns, missed in the report: one failing endpoint, kt_dma's `unclaimed_q[8]` from `bvalid_i`, unchanged RTL since it read -0.028 ns; kt_seq's count distance follows at +0.236 ns; the layouts of the same RTL meet both corners | `make synth` |
+| Same, the synthesis tool's layout estimate | +1.95 ns | `make synth` |
+| Cells, registers, area after synthesis | 718,132 cells, 124,470 registers, 13.66 mm² | `make synth` |
 | SRAM macros in the netlist | 1 single-port 256x32, 8 two-port 256x32, 6 two-port 512x32 (kt_fin's job store), 4 two-port 512x16 | `make synth` |
-| Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.241 ns, hold +0.229 ns; fast corner setup +4.004 ns, hold +0.090 ns) | `make pnr PNR_UNIT=kt_top` |
+| Layout of the whole block, both corners | every net routed, no DRC violation, no negative slack (slow corner setup +0.021 ns, hold +0.575 ns; fast corner setup +4.005 ns, hold +0.172 ns), in the second run; the first, with a hold margin of 0.2 ns, ended at -0.022 ns of hold at the fast corner | `make pnr PNR_UNIT=kt_top` |
 | Gate-level runs of the synthesized and of the routed kt_top | `recip_one` passed (7,576 checks) and every control output known after reset from unknown values (2,000 checks), on each netlist | `make gls` |
 
-The test, lint, elab, formal, mutant and coverage figures come from `.ci/run` on a clean clone of
-commit a1e96a0 (3,481 s for the make targets, beside layout, proof and long runs on the same
-machine), whose RTL is the final one. The commits after it change the test
-mode_interval_moved_epoch, the reference model's record of that case, the gate-level target's
-reading of a netlist header and documents. `make test TESTS="kt_ref_model kt_ref_stream
-top:mode_interval top:switch_move top:sweep_moves"` on the final commit's tree passed all 82 runs. [tools/README.rst](tools/README.rst)
+The test, lint, elab and formal figures come from `.ci/run` on a clean clone of commit f6a763f
+with an empty HOME, whose RTL and tests are the final ones, on a machine loaded with layouts and
+proofs. That run's mutant step stopped when the machine's disk filled, so `make mutants
+coverage` ran again in the same clone after space was freed (244 s). The commits after
+f6a763f change only documents. [tools/README.rst](tools/README.rst)
 gives each unit's worst endpoint, cells and registers. The layouts, their equivalence proofs and
 the gate-level runs are in the Layout section below.
 
@@ -168,8 +167,8 @@ item below), and a release needs that proof.
   without a reset (bits of the staging register that every job leaves at zero), so kt_seq's
   data registers and its job queue take a reset, which changes nothing that a port shows. The
   layout of the final RTL passes, and its proof, started from the reset, again used up its hour
-  with 9,593 registers unpaired and no difference found, as did the runs on cf4caaf, 644fbd5
-  and the RTL before the R10 fixes. Keeping every register through synthesis did not help
+  (3,593 s) with no relation between the registers found and no difference found, as did the
+  runs on ea4e656, cf4caaf, 644fbd5 and the RTL before the R10 fixes. Keeping every register through synthesis did not help
   either. The runs are listed in [tools/README.rst](tools/README.rst). kt_seq's layout of
   commit c23c903 was proved, and the gate-level runs of the whole synthesized block pass.
 - Whole jobs still wait in flop queues in front of kt_fin's staging hand-over, so the target of
@@ -220,22 +219,25 @@ item below), and a release needs that proof.
   would stay within the stream budget (R12-4). Clearing the stream bit with the old partner
   first always works.
 - The routed kt_top is not proved equal to its RTL. The equivalence checker gave no answer on
-  the whole block in five runs, the last on the final RTL (it finds no relation between the
+  the whole block in six runs, the last on the final RTL (it finds no relation between the
   registers of the two netlists), so the block is signed off unit by unit, and every unit but
   kt_seq is proved on its own layout of the final RTL. Hold slack at the fast corner is
-  positive everywhere but below the 0.2 ns margin that the repair aims for (0.048 ns in
-  kt_seq's layout, 0.090 ns on the whole block).
-- The layout of the whole block on the final RTL passes with little margin: +0.241 ns of setup
-  at the slow corner, from the front-end input `fe_empty_i` into kt_capture's `gray_q`, and
-  +0.090 ns of hold at the fast corner, from kt_lsq's staging register into a job bank macro
-  of kt_fin. kt_dma's own layout reads +0.216 ns and +0.060 ns.
-- Synthesis of the final RTL misses the clock in its own report by 0.393 ns at kt_seq's 48-bit
-  count distance (three failing endpoints, -0.518 ns in all, one of them kt_dma's
-  `unclaimed_q` at -0.028 ns), against the team's aim of +0.3 ns. Neither path's RTL changed
-  since the run that read +0.050 ns there. The layouts of the same RTL, which repair timing
-  with the wires in place, meet both corners in the units and in the whole block, and those are
-  what the block is signed off on. Splitting that subtraction into 16-bit chunks with carries
-  from flops, as elsewhere in the block, would remove the path, and was not done.
+  positive everywhere but below the 0.2 ns margin that the repair aims for (0.060 ns in
+  kt_dma's layout, 0.144 ns in kt_seq's, 0.172 ns on the whole block).
+- The layout of the whole block on the final RTL passes with little margin: +0.021 ns of setup
+  at the slow corner, from the front-end tap input `fe_taps_i` into kt_capture's popcount
+  (`group_count_q`), and +0.172 ns of hold at the fast corner, into a data input of kt_dma's
+  result FIFO macro, after a first run with a hold margin of 0.2 ns ended at -0.022 ns there.
+  kt_dma's own layout reads +0.216 ns and +0.060 ns.
+- Synthesis of the final RTL misses the clock in its own report by 0.243 ns at kt_dma's
+  `unclaimed_q[8]`, from the AXI input `bvalid_i` (one failing endpoint), against the team's
+  aim of +0.3 ns; kt_seq's 48-bit count distance follows at +0.236 ns. Neither path's RTL
+  changed since runs that read -0.028 ns and -0.393 ns there, so this is the run-to-run
+  movement of the synthesis result. The layouts of the same RTL, which repair timing with the
+  wires in place, meet both corners in the units and in the whole block, and those are what the
+  block is signed off on. Splitting the count-distance subtraction into 16-bit chunks with
+  carries from flops, as elsewhere in the block, and registering `bvalid_i` before the count
+  would remove both paths, and was not done.
 - Ratio pairing has stated limits, and three top tests that hold the design to the promise of
   the requirements fail on them and are listed as known failures. A's job leaves without B when
   B has closed two more gates before A's record that closes the job's gate (R10-15, R10-17,
@@ -259,10 +261,6 @@ item below), and a release needs that proof.
   kt_timebase unit testbench follow that rule, and only the unit testbench reaches it. Around an
   error stop the model lets the stream skip up to the records that LOST took, and the ring tests
   check LOST's exact step.
-- Synthesis meets the clock by +0.050 ns at kt_seq's count distance, below the aim of +0.3 ns,
-  with kt_fin's rounding mask at +0.055 ns. kt_fin is unchanged since a run that gave +0.364 ns
-  there, so much of this is the run-to-run movement of the synthesis result, which trades spare
-  time for area. The layouts of the final RTL meet the clock at both corners.
 - The reference model predicts ROOM exactly, but it takes the cycles in which kt_fin receives a
   job and presents a result from a probe inside kt_top, because the ports do not show them, so
   those cycles are not checked independently.
@@ -376,7 +374,7 @@ The layout settings are:
 | Setting | Value |
 | --- | --- |
 | Corners | slow (1.08 V, 125 C) and fast (1.32 V, -40 C), each with the SRAM macros' Liberty of that corner (the kit's fast macro views are for -55 C) |
-| Hold margin | 0.2 ns (`HOLD_SLACK_MARGIN`) |
+| Hold margin | 0.2 ns (`HOLD_SLACK_MARGIN`), 0.3 ns for the whole block |
 | Floorplan | 40 % utilization at the start, square core |
 | SRAM macros | placed by the flow's macro placer with a 20 um halo, LEF and GDS from `$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram` |
 | Power grid | the platform's grid, plus Metal5 stripes across each macro that join its VDD!, VDDARRAY! and VSS! pins on Metal4 to the TopMetal1 stripes (`syn/pdn.tcl`) |
@@ -408,11 +406,11 @@ against the budgets of its ports.
 
 | Unit | Commit | Cells | Macros | Area (um²) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Equivalence |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| kt_top | ea4e656 | 929,249 | 19 | 13,898,100 | 46.9 % | +0.241 | +0.229 | +4.004 | +0.090 | 0 | no answer |
-| kt_seq | ea4e656 | 323,688 | 0 | 4,966,750 | 50.0 % | +0.669 | +0.368 | +4.258 | +0.048 | 0 | not proved |
+| kt_top | 968afe5 | 942,361 | 19 | 14,291,900 | 48.0 % | +0.021 | +0.575 | +4.005 | +0.172 | 0 | no answer |
+| kt_seq | 268d01a | 329,780 | 0 | 5,004,130 | 50.3 % | +0.765 | +0.479 | +4.282 | +0.144 | 0 | not proved |
 | kt_fin | 8cf01c1 | 259,228 | 6 | 3,440,660 | 45.0 % | +0.392 | +0.588 | +1.923 | +0.167 | 0 | proved |
 | kt_lsq | 8cf01c1 | 97,667 | 0 | 1,565,160 | 53.5 % | +1.449 | +0.306 | +4.537 | +0.169 | 0 | proved |
-| kt_regs | 482fa8b | 96,914 | 0 | 1,542,910 | 49.6 % | +0.774 | +0.340 | +2.266 | +0.152 | 0 | proved |
+| kt_regs | 055959c | 98,224 | 0 | 1,555,570 | 50.0 % | +0.425 | +0.180 | +1.947 | +0.153 | 0 | proved |
 | kt_capture | 90336ac | 9,013 | 0 | 140,511 | 52.9 % | +3.468 | +0.318 | +5.323 | +0.169 | 0 | proved |
 | kt_stamp | 90336ac | 17,955 | 0 | 297,324 | 56.7 % | +1.233 | +0.359 | +2.242 | +0.192 | 0 | proved |
 | kt_stamp_merge | 90336ac | 17,757 | 0 | 282,787 | 54.0 % | +2.135 | +0.283 | +4.771 | +0.168 | 0 | proved |
@@ -421,13 +419,16 @@ against the budgets of its ports.
 | kt_timebase | ea4e656 | 21,902 | 0 | 334,212 | 53.3 % | +0.938 | +0.491 | +2.149 | +0.181 | 0 | proved |
 | kt_stats | 8cf01c1 | 44,765 | 0 | 700,667 | 50.5 % | +2.357 | +0.323 | +4.859 | +0.169 | 0 | proved |
 
-The final RTL is that of ea4e656. Since cf4caaf it changed only in kt_timebase, kt_seq and
-kt_top's wiring of three strobes into kt_seq, and kt_pkg's close record, which only kt_seq
-uses, so those three were laid out again. The units laid out on 90336ac and cf4caaf have the
-same files as the final RTL apart from that record type. kt_calib, kt_fin,
-kt_lsq, kt_regs and kt_stats have not changed since their rows' commits except for a comment
-in kt_lsq, and they use none of the kt_pkg types that changed since (the arm tag, whose tick
-number grew from 26 to 28 bits, and kt_seq's close record).
+The final RTL is that of 268d01a. Since ea4e656 it changed only in kt_regs' commit check
+(the moved-channel term of STREAM) and kt_seq's time interval class, so kt_regs, kt_seq and the
+whole block were laid out again; kt_regs' row ran on 055959c, whose kt_regs files are the
+final ones, and the whole block's on 968afe5, whose RTL is the final one. kt_timebase is
+unchanged since ea4e656. Since cf4caaf the RTL changed in kt_timebase, kt_seq, kt_top's wiring
+of three strobes into kt_seq and kt_pkg's close record, which only kt_seq uses. The units laid
+out on 90336ac and cf4caaf have the same files as the final RTL apart from that record type.
+kt_calib, kt_fin, kt_lsq and kt_stats have not changed since their rows' commits except for a
+comment in kt_lsq, and they use none of the kt_pkg types that changed since (the arm tag, whose
+tick number grew from 26 to 28 bits, and kt_seq's close record).
 kt_capture, kt_stamp and kt_stamp_merge are laid out by themselves and sit in kt_top as one and
 four instances. Cells and area count the layout's buffers, tie and
 filler-free cells, and the macros are counted apart.
@@ -436,8 +437,12 @@ In a unit run every port that faces another unit has the host buses' budget, so 
 paths of the units start at input ports. kt_fin's worst path alone was +0.026 ns on d63406c,
 mostly hold repair on `job_valid_i`, whose minimum input delay of 0.1 ns is below the hold
 margin; with its read data registered it is +0.392 ns. Hold slack at the fast corner ends
-between 0.038 ns (the whole block) and 0.192 ns, below the 0.2 ns margin that the repair aims
-at, but positive everywhere.
+between 0.060 ns (kt_dma) and 0.192 ns, below the 0.2 ns margin that the repair aims
+at, but positive everywhere. The whole block's first layout of the final RTL, with a hold
+margin of 0.2 ns, ended at -0.022 ns of hold at the fast corner, from kt_dma's result packer
+into a data input of its result FIFO macro (setup +0.704 ns slow), so the whole block now aims
+its repair at 0.3 ns; the second run passes with +0.172 ns there and +0.021 ns of setup at the
+slow corner, from the front-end tap input `fe_taps_i` into kt_capture's count.
 
 ### Gate-level simulation
 
@@ -462,10 +467,12 @@ valid or ready and are printed but not checked: `prdata_o`, the AXI address fiel
 
 | Test | Result | Measured by |
 | --- | --- | --- |
-| `recip_one`, seed 1, on the routed kt_top of `make pnr PNR_UNIT=kt_top` (`6_final.v`, 929,249 cells, RTL of commit ea4e656) | passed, 7,576 checks | `make gls SYNTH_DIR=...` |
+| `recip_one`, seed 1, on the routed kt_top of `make pnr PNR_UNIT=kt_top` (`6_final.v`, 942,361 cells, RTL of commit 268d01a, the final one) | passed, 7,576 checks | `make gls SYNTH_DIR=...` |
 | Control outputs known after reset, on the same routed netlist | passed, 2,000 checks | `make gls SYNTH_DIR=...` |
-| `recip_one`, seed 1, on the synthesized kt_top (718,306 cells, RTL of commit ea4e656) | passed, 7,576 checks | `make gls` |
+| `recip_one`, seed 1, on the synthesized kt_top (718,132 cells, RTL of commit 268d01a) | passed, 7,576 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
+| `recip_one`, seed 1, on the routed kt_top (929,249 cells, RTL of commit ea4e656) | passed, 7,576 checks | `make gls SYNTH_DIR=...` |
+| `recip_one`, seed 1, on the synthesized kt_top (718,306 cells, RTL of commit ea4e656) | passed, 7,576 checks | `make gls` |
 | `recip_one`, seed 1, on the synthesized kt_top (710,145 cells, RTL of commit cf4caaf) | passed, 7,576 checks | `make gls` |
 | Control outputs known after reset, on the same netlist | passed, 2,000 checks | `make gls` |
 | `recip_one`, seed 1, on the synthesized kt_top (698,003 cells, RTL of commit 644fbd5) | passed, 7,576 checks | `make gls` |
